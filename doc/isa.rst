@@ -1,0 +1,488 @@
+Instruction set
+===============
+
+Kapok-SC runs a SIMT instruction set of 64-bit instructions. A warp of 32 threads executes each instruction
+for every thread in its execution mask, which is the warp's active mask ANDed with the instruction's guard.
+Instructions are fetched two at a time in a 128-bit line of 16 bytes, with the instruction at the lower
+address in bits 63:0. A PC is a byte address and must be a multiple of 8.
+
+Each thread has 64 registers R0 to R63 of 32 bits and four predicates P0 to P3 of one bit. A warp launched
+with a register count of N may use R0 to R(N-1). All registers and predicates are zero when a warp starts.
+
+Encoding
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 63:58
+     - ``opcode``
+     - operation, see the opcode table
+   * - 57
+     - ``guard_en``
+     - 1 guards the instruction with a predicate, 0 runs it on every active thread
+   * - 56
+     - ``guard_neg``
+     - the guard is the inverted predicate
+   * - 55:54
+     - ``guard_pred``
+     - guard predicate P0 to P3
+   * - 53:48
+     - ``rd``
+     - destination register, or destination predicate in ``rd[1:0]`` for compares and ``PSETP``
+   * - 47:42
+     - ``ra``
+     - first source register (``PSETP``: source predicate in ``ra[1:0]``)
+   * - 41:36
+     - ``rb``
+     - second source register (``PSETP``: source predicate in ``rb[1:0]``)
+   * - 35
+     - ``b_imm``
+     - operand B is ``imm`` instead of ``rb``, where the opcode table allows it
+   * - 34:32
+     - ``func``
+     - compare condition, logic function, signedness or special register
+   * - 31:0
+     - ``imm``
+     - 32-bit immediate, used by ``b_imm`` forms, ``MOV``, branches and memory offsets
+
+Instructions without an immediate use the low word as register fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:26
+     - ``rc``
+     - third source register (``IMAD``, ``FFMA``)
+   * - 25:23
+     - ``rm``
+     - rounding mode of FP operations
+   * - 22
+     - ``neg_a``
+     - negate the product or first operand (FP), or invert the first predicate (``PSETP``)
+   * - 21
+     - ``neg_c``
+     - negate the addend or second operand (FP), or invert the second predicate (``PSETP``)
+   * - 20:0
+     - reserved
+     - ignored
+
+Operand B is ``imm`` when ``b_imm`` is 1 and the opcode allows it, and register ``rb`` otherwise. Fields that
+an opcode does not use are ignored, and so is ``b_imm`` on opcodes that do not allow it.
+
+Rounding modes
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``rm``
+     - Mode
+   * - 0
+     - round to nearest, ties to even (RNE)
+   * - 1
+     - toward zero (RTZ)
+   * - 2
+     - toward negative infinity (RDN)
+   * - 3
+     - toward positive infinity (RUP)
+   * - 4
+     - round to nearest, ties away from zero (RMM)
+
+Values 5 to 7 are illegal on every opcode that rounds (``FADD``, ``FMUL``, ``FFMA``, ``F2I``, ``I2F``).
+
+Opcodes
+-------
+
+In the table, ``a`` is register ``ra``, ``b`` is operand B, ``c`` is register ``rc`` and ``P[n]`` is
+predicate n of the thread. Arithmetic is modulo 2\ :sup:`32` unless stated. The pipe column names the unit
+that executes the instruction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 40 10 8 10
+
+   * - Opcode
+     - Name
+     - Operation
+     - ``func``
+     - ``b_imm``
+     - Pipe
+   * - 0x00
+     - ``NOP``
+     - nothing
+     - any
+     - no
+     - INT
+   * - 0x01
+     - ``IADD``
+     - ``rd = a + b``
+     - any
+     - yes
+     - INT
+   * - 0x02
+     - ``ISUB``
+     - ``rd = a - b``
+     - any
+     - yes
+     - INT
+   * - 0x03
+     - ``IMUL``
+     - ``rd`` = low 32 bits of ``a * b``
+     - any
+     - yes
+     - INT
+   * - 0x04
+     - ``IMULHI``
+     - ``rd`` = high 32 bits of the 64-bit product, signed (``func`` 0) or unsigned (``func`` 1)
+     - 0, 1
+     - yes
+     - INT
+   * - 0x05
+     - ``IMAD``
+     - ``rd`` = low 32 bits of ``a * b + c``
+     - any
+     - must be 0
+     - INT
+   * - 0x06
+     - ``LOP``
+     - ``rd = a & b`` (0), ``a | b`` (1), ``a ^ b`` (2), ``a & ~b`` (3)
+     - 0 to 3
+     - yes
+     - INT
+   * - 0x07
+     - ``SHL``
+     - ``rd = a << b[4:0]``
+     - 0
+     - yes
+     - INT
+   * - 0x08
+     - ``SHR``
+     - ``rd = a >> b[4:0]``, logical (``func`` 0) or arithmetic (``func`` 1)
+     - 0, 1
+     - yes
+     - INT
+   * - 0x09
+     - ``IMIN``
+     - ``rd`` = smaller of ``a`` and ``b``, signed (``func`` 0) or unsigned (``func`` 1)
+     - 0, 1
+     - yes
+     - INT
+   * - 0x0A
+     - ``IMAX``
+     - ``rd`` = larger of ``a`` and ``b``, signed (0) or unsigned (1)
+     - 0, 1
+     - yes
+     - INT
+   * - 0x0B
+     - ``SEL``
+     - ``rd = (P[func[1:0]] ^ func[2]) ? a : b``
+     - any
+     - yes
+     - INT
+   * - 0x0C
+     - ``MOV``
+     - ``rd = b``
+     - any
+     - yes
+     - INT
+   * - 0x0D
+     - ``ISETP``
+     - ``P[rd[1:0]] = a cmp b``, signed
+     - 0 to 5
+     - yes
+     - INT
+   * - 0x0E
+     - ``ISETPU``
+     - ``P[rd[1:0]] = a cmp b``, unsigned
+     - 0 to 5
+     - yes
+     - INT
+   * - 0x0F
+     - ``S2R``
+     - ``rd`` = special register ``func``
+     - 0 to 5
+     - no
+     - INT
+   * - 0x10
+     - ``PSETP``
+     - ``P[rd[1:0]] = (P[ra[1:0]] ^ neg_a) op (P[rb[1:0]] ^ neg_c)``, op AND (0), OR (1), XOR (2)
+     - 0 to 2
+     - no
+     - INT
+   * - 0x20
+     - ``FADD``
+     - ``rd = (neg_a ? -a : a) + (neg_c ? -b : b)``, rounded with ``rm``
+     - any
+     - no
+     - FMA
+   * - 0x21
+     - ``FMUL``
+     - ``rd = neg_a ? -(a * b) : a * b``, rounded with ``rm``
+     - any
+     - no
+     - FMA
+   * - 0x22
+     - ``FFMA``
+     - ``rd = (neg_a ? -(a * b) : a * b) + (neg_c ? -c : c)``, one rounding with ``rm``
+     - any
+     - no
+     - FMA
+   * - 0x23
+     - ``FMIN``
+     - ``rd`` = IEEE 754-2019 minimumNumber of ``a`` and ``b``
+     - any
+     - no
+     - FMA
+   * - 0x24
+     - ``FMAX``
+     - ``rd`` = IEEE 754-2019 maximumNumber of ``a`` and ``b``
+     - any
+     - no
+     - FMA
+   * - 0x25
+     - ``FSETP``
+     - ``P[rd[1:0]] = a cmp b`` on FP32 values
+     - 0 to 7
+     - no
+     - FMA
+   * - 0x26
+     - ``F2I``
+     - ``rd`` = ``a`` converted to int32 (``func[0]`` 0) or uint32 (``func[0]`` 1), rounded with ``rm``
+     - 0, 1
+     - no
+     - FMA
+   * - 0x27
+     - ``I2F``
+     - ``rd`` = int32 (``func[0]`` 0) or uint32 (``func[0]`` 1) ``a`` converted to FP32, rounded with ``rm``
+     - 0, 1
+     - no
+     - FMA
+   * - 0x30
+     - ``BRA``
+     - branch to ``imm`` for threads in the execution mask, see Divergence
+     - any
+     - no
+     - control
+   * - 0x31
+     - ``SSY``
+     - push a reconvergence point at ``imm``
+     - any
+     - no
+     - control
+   * - 0x32
+     - ``SYNC``
+     - pop the reconvergence stack
+     - any
+     - no
+     - control
+   * - 0x33
+     - ``BAR``
+     - wait at the CTA barrier
+     - any
+     - no
+     - control
+   * - 0x34
+     - ``EXIT``
+     - threads in the execution mask exit
+     - any
+     - no
+     - control
+   * - 0x38
+     - ``LDG``
+     - ``rd`` = word at global address ``a + imm``
+     - any
+     - no
+     - memory
+   * - 0x39
+     - ``STG``
+     - word at global address ``a + imm`` = ``rb``
+     - any
+     - no
+     - memory
+   * - 0x3A
+     - ``LDS``
+     - ``rd`` = word at shared address ``a + imm``
+     - any
+     - no
+     - memory
+   * - 0x3B
+     - ``STS``
+     - word at shared address ``a + imm`` = ``rb``
+     - any
+     - no
+     - memory
+
+Every other opcode is illegal, and so is a ``func`` value outside the listed set, ``b_imm`` set on ``IMAD``,
+and a rounding mode of 5 to 7 on a rounding instruction.
+
+Integer compare conditions (``ISETP``, ``ISETPU``): 0 equal, 1 not equal, 2 less than, 3 less or equal,
+4 greater than, 5 greater or equal.
+
+FP compare conditions (``FSETP``): 0 to 5 as above, 6 ordered (neither operand is NaN), 7 unordered (either
+is NaN). Conditions 0 and 2 to 5 are false when either operand is NaN, and condition 1 is true. Zeros compare
+equal whatever their sign.
+
+Special registers (``S2R``): 0 lane number (0 to 31), 1 warp slot, 2 CTA index, 3 launch argument,
+4 partition, 5 launch ID (zero-extended).
+
+Registers read and written
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Registers read
+     - Predicates read
+     - Written
+   * - ``IADD`` to ``IMULHI``, ``LOP`` to ``IMAX``, ``FADD``, ``FMUL``, ``FMIN``, ``FMAX``
+     - ``ra``, and ``rb`` unless ``b_imm`` applies
+     - guard
+     - ``rd``
+   * - ``IMAD``, ``FFMA``
+     - ``ra``, ``rb``, ``rc``
+     - guard
+     - ``rd``
+   * - ``SEL``
+     - ``ra``, and ``rb`` unless ``b_imm``
+     - guard, ``P[func[1:0]]``
+     - ``rd``
+   * - ``MOV``
+     - ``rb`` unless ``b_imm``
+     - guard
+     - ``rd``
+   * - ``ISETP``, ``ISETPU``
+     - ``ra``, and ``rb`` unless ``b_imm``
+     - guard
+     - predicate ``rd[1:0]``
+   * - ``FSETP``
+     - ``ra``, ``rb``
+     - guard
+     - predicate ``rd[1:0]``
+   * - ``F2I``, ``I2F``
+     - ``ra``
+     - guard
+     - ``rd``
+   * - ``S2R``
+     - none
+     - guard
+     - ``rd``
+   * - ``PSETP``
+     - none
+     - guard, ``P[ra[1:0]]``, ``P[rb[1:0]]``
+     - predicate ``rd[1:0]``
+   * - ``LDG``, ``LDS``
+     - ``ra``
+     - guard
+     - ``rd``
+   * - ``STG``, ``STS``
+     - ``ra``, ``rb``
+     - guard
+     - nothing
+   * - ``NOP``, ``BRA``, ``SSY``, ``SYNC``, ``BAR``, ``EXIT``
+     - none
+     - guard
+     - nothing
+
+Only threads in the execution mask are written. A register number that the instruction reads or writes and
+that is at or above the warp's register count traps with cause register range. A predicate index is never
+out of range.
+
+FP32 arithmetic
+---------------
+
+FP32 follows IEEE 754 binary32. Subnormal inputs and results are kept, never flushed. Tininess is detected
+after rounding. The sign of an exact zero sum is positive in every mode but RDN, where it is negative. Every
+NaN result is the canonical quiet NaN ``0x7FC00000``, whatever the inputs. ``FMIN`` and ``FMAX`` return the
+other operand when exactly one operand is a NaN (quiet or signaling), the canonical NaN when both are, and
+order -0 below +0. No exception flags are kept.
+
+``F2I`` saturates: a NaN or a value above the range gives ``0x7FFFFFFF`` (signed) or ``0xFFFFFFFF``
+(unsigned), and a value below the range gives ``0x80000000`` (signed) or 0 (unsigned).
+
+Memory
+------
+
+Addresses are 32-bit byte addresses. A load or store moves one 32-bit little-endian word per thread, at
+address ``a + imm``, which must be a multiple of 4 for every thread in the execution mask, or the instruction
+traps with cause misaligned and accesses nothing. The global space is common to all partitions. The shared
+space is separate for each partition: the same shared address in two partitions names two words.
+
+When two threads of one store write the same word, the higher-numbered thread's value is stored. Within one
+warp, loads and stores take effect in program order. Between warps, and between partitions, the order of
+accesses to one address is free, except that a warp that passes a barrier sees every store that the other
+warps of its CTA made before the barrier.
+
+Divergence
+----------
+
+Each warp has a PC, an active mask, the launch mask given at launch, an exited mask and a reconvergence stack
+of 16 entries. An entry holds a type (reconvergence or divergence), a PC and a mask.
+
+- ``SSY target`` pushes a reconvergence entry with ``target`` and the active mask, and continues at the next
+  instruction.
+- ``BRA target`` with taken mask T (the execution mask) and active mask A: when T equals A the warp jumps to
+  ``target``, and when T is empty it continues at the next instruction. Otherwise it pushes a divergence entry
+  with the next PC and the mask A & ~T, and continues at ``target`` with active mask T.
+- ``SYNC`` pops the top entry. The active mask becomes the entry's mask less the exited threads, and execution
+  continues at the entry's PC. An entry whose mask is empty once the exited threads are removed is popped in
+  turn.
+- ``EXIT`` adds the threads in the execution mask to the exited mask and removes them from the active mask.
+  When the active mask becomes empty, the warp pops as ``SYNC`` does. The warp finishes when its exited mask
+  equals its launch mask. An ``EXIT`` whose execution mask is empty continues at the next instruction.
+- ``BAR`` waits until every warp of the CTA has arrived at the barrier or finished, then continues at the next
+  instruction. A warp that traps or is killed counts as finished.
+
+A push onto a full stack traps with cause stack overflow, and a ``SYNC`` on an empty stack (or an empty active
+mask with an empty stack while threads remain unexited) traps with cause stack underflow. The guard of
+``SSY``, ``SYNC`` and ``BAR`` is ignored: they act on the whole active mask.
+
+Traps
+-----
+
+A trapping instruction changes no register, predicate or memory word. The warp issues nothing after it once
+the trap is known. Instructions of the same warp that issued before the trap became known and do not depend on
+the trapping instruction complete normally, in program order of issue. The warp then completes with status
+TRAP, the cause and the PC of the trapping instruction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Code
+     - Raised by
+   * - illegal instruction
+     - 1
+     - an undefined opcode or field value
+   * - register range
+     - 2
+     - a register number at or above the warp's register count
+   * - stack overflow
+     - 3
+     - a push onto a full reconvergence stack
+   * - stack underflow
+     - 4
+     - a pop of an empty reconvergence stack
+   * - misaligned
+     - 5
+     - a memory address that is not a multiple of 4
+   * - memory error
+     - 6
+     - a memory response with its error bit set
+   * - fetch error
+     - 7
+     - an instruction-cache response with its error bit set
+   * - killed
+     - 8
+     - an instruction in flight when its partition was killed or halted
+   * - fault
+     - 9
+     - an instruction that read a double-bit ECC error, a predicate with bad parity, or a row outside its
+       partition's region

@@ -2,6 +2,9 @@
 
 package ksc_isa_pkg;
 
+  // Not every width is used by every build
+  /* verilator lint_off UNUSEDPARAM */
+
   // Widths
   localparam int unsigned InstW = 64;
   localparam int unsigned OpcodeW = 6;
@@ -138,5 +141,7 @@ package ksc_isa_pkg;
 
   // Instruction size in bytes
   localparam int unsigned InstBytes = 8;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -2,6 +2,9 @@
 
 package ksc_pkg;
 
+  // Not every width is used by every build
+  /* verilator lint_off UNUSEDPARAM */
+
   import ksc_isa_pkg::*;
 
   // Partitions and warps
@@ -266,7 +269,7 @@ package ksc_pkg;
   typedef struct packed {
     logic                 valid;
     slot_t                slot;
-    logic                 stack;
+    logic                 on_stack;
     logic [3:0]           entry;
   } mask_inject_t;
 
@@ -307,12 +310,15 @@ package ksc_pkg;
   } rank_t;
 
   // Arbitration key, larger wins: in-budget first, then rank
+  // The in-budget flags are not needed here: the reclaimed bit carries them
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [PartW:0] rank_key(input rank_t rank, input part_t part,
                                               input logic reclaimed);
     logic [PartW-1:0] inv_pos;
     inv_pos = PartW'(NumParts - 1) - rank.pos[part];
     return {~reclaimed, inv_pos};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ------------------------------------------------------------------
   // Front end
@@ -516,5 +522,7 @@ package ksc_pkg;
     mask_t            exec;
     mask_t            active;
   } ctrl_in_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

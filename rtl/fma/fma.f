@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/pkg/ksc_isa_pkg.sv
+rtl/pkg/ksc_pkg.sv
+rtl/fma/ksc_fma_lane.sv
+rtl/fma/ksc_fma_pipe.sv

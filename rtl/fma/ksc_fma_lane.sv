@@ -1,0 +1,613 @@
+// FP32 FMA lane
+
+`include "ksc_assert.svh"
+
+module ksc_fma_lane
+  import ksc_pkg::*;
+  import ksc_isa_pkg::*;
+(
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  input  logic                live_i,
+  input  opcode_e             opcode_i,
+  input  logic    [FuncW-1:0] func_i,
+  input  logic    [  RmW-1:0] rm_i,
+  input  logic                neg_a_i,
+  input  logic                neg_c_i,
+  input  logic    [DataW-1:0] a_i,
+  input  logic    [DataW-1:0] b_i,
+  input  logic    [DataW-1:0] c_i,
+  output logic                live_o,
+  output logic    [DataW-1:0] result_o,
+  output logic                pred_o
+);
+
+  // Register stages
+  localparam int unsigned Stages = 5;
+
+  // Binary32 fields
+  localparam int unsigned ExpW = 8;
+  localparam int unsigned FracW = 23;
+  localparam int unsigned SigW = FracW + 1;
+  localparam int unsigned MagW = DataW - 1;
+  localparam logic [ExpW-1:0] ExpMax = '1;
+  localparam logic [ExpW-1:0] ExpMaxFinite = ExpMax - 1'b1;
+  localparam logic [DataW-1:0] FloatOne = 32'h3F80_0000;
+
+  // Product partial products, split at the low half of the multiplier
+  localparam int unsigned MulSplit = 12;
+  localparam int unsigned PartialW = SigW + MulSplit;
+  localparam int unsigned ProdW = 2 * SigW;
+
+  // Sum field: addend on top, two gap bits, product, three low bits
+  localparam int unsigned ProdLsb = 3;
+  localparam int unsigned SumW = SigW + 2 + ProdW + ProdLsb;
+  localparam int unsigned AddendLsb = SumW - SigW;
+  localparam int unsigned AlignW = SumW + SigW;
+  localparam int unsigned ShiftW = 7;
+  localparam int unsigned MaxAlignShift = SumW;
+
+  // Exponent arithmetic, signed and wide enough for every intermediate
+  localparam int unsigned ExpCalcW = 10;
+  typedef logic signed [ExpCalcW-1:0] exp_calc_t;
+
+  // Biased exponent of sum bit SumW-1 is ea + eb - ProdTopOffset
+  localparam exp_calc_t ProdTopOffset = 100;
+
+  // Exponent that makes sum bit ProdLsb weigh one, for integer sources
+  localparam exp_calc_t IntTopExp = 200;
+
+  // Conversion to integer: shift = F2iShiftBase - exp, through the align shifter
+  localparam exp_calc_t F2iShiftBase = 158;
+  localparam exp_calc_t F2iShiftMax = 64;
+  localparam int unsigned IntLsb = AlignW - DataW;
+
+  // Integer limits
+  localparam logic [DataW-1:0] IntMax = 32'h7FFF_FFFF;
+  localparam logic [DataW-1:0] IntMin = 32'h8000_0000;
+  localparam logic [DataW-1:0] UintMax = 32'hFFFF_FFFF;
+
+  // Result source at the last stage
+  typedef enum logic [1:0] {
+    SRC_EARLY = 2'd0,
+    SRC_FMA   = 2'd1,
+    SRC_F2I   = 2'd2
+  } src_e;
+
+  // Unpacked binary32 operand
+  typedef struct packed {
+    logic            sign;
+    logic [ExpW-1:0] exp;
+    logic [SigW-1:0] sig;
+    logic            is_zero;
+    logic            is_inf;
+    logic            is_nan;
+  } unpacked_t;
+
+  typedef struct packed {
+    src_e                src;
+    logic [RmW-1:0]      rm;
+    logic [DataW-1:0]    early;
+    logic                pred;
+    logic                is_unsigned;
+    logic [PartialW-1:0] part_lo;
+    logic [PartialW-1:0] part_hi;
+    logic [SigW-1:0]     shift_sig;
+    logic [ShiftW-1:0]   shift_amount;
+    exp_calc_t           exp_top;
+    logic                sign_prod;
+    logic                sign_add;
+  } stage1_t;
+
+  typedef struct packed {
+    src_e             src;
+    logic [RmW-1:0]   rm;
+    logic [DataW-1:0] early;
+    logic             pred;
+    logic             is_unsigned;
+    logic [ProdW-1:0] prod;
+    logic [SumW-1:0]  addend;
+    logic             addend_sticky;
+    exp_calc_t        exp_top;
+    logic             sign_prod;
+    logic             sign_add;
+  } stage2_t;
+
+  typedef struct packed {
+    src_e             src;
+    logic [RmW-1:0]   rm;
+    logic [DataW-1:0] early;
+    logic             pred;
+    logic [SumW-1:0]  mag;
+    logic             sign;
+    logic             sub;
+    exp_calc_t        exp_top;
+    logic             is_unsigned;
+    logic [DataW-1:0] int_mag;
+  } stage3_t;
+
+  typedef struct packed {
+    src_e             src;
+    logic [RmW-1:0]   rm;
+    logic [DataW-1:0] early;
+    logic             pred;
+    logic [SigW-1:0]  sig;
+    logic             guard;
+    logic             sticky;
+    logic [ExpW-1:0]  exp;
+    logic             overflow;
+    logic             zero;
+    logic             sign;
+  } stage4_t;
+
+  // Split a binary32 word
+  function automatic unpacked_t unpack(input logic [DataW-1:0] word);
+    unpacked_t op;
+    op.sign = word[DataW-1];
+    op.exp = (word[MagW-1-:ExpW] == '0) ? ExpW'(1) : word[MagW-1-:ExpW];
+    op.sig = {word[MagW-1-:ExpW] != '0, word[FracW-1:0]};
+    op.is_zero = word[MagW-1:0] == '0;
+    op.is_inf = (word[MagW-1-:ExpW] == ExpMax) && (word[FracW-1:0] == '0);
+    op.is_nan = (word[MagW-1-:ExpW] == ExpMax) && (word[FracW-1:0] != '0);
+    return op;
+  endfunction
+
+  // Decide a round-up from the rounding mode
+  function automatic logic round_up(input logic [RmW-1:0] rm, input logic sign, input logic lsb,
+                                    input logic guard, input logic sticky);
+    logic up;
+    unique case (rm)
+      RM_RTZ:  up = 1'b0;
+      RM_RDN:  up = sign & (guard | sticky);
+      RM_RUP:  up = ~sign & (guard | sticky);
+      RM_RMM:  up = guard;
+      default: up = guard & (sticky | lsb);
+    endcase
+    return up;
+  endfunction
+
+  // Count leading zeros of the sum field
+  function automatic logic [ShiftW-1:0] count_lz(input logic [SumW-1:0] value);
+    logic [ShiftW-1:0] count;
+    count = ShiftW'(SumW);
+    for (int unsigned i = 0; i < SumW; i++) begin
+      if (value[i]) begin
+        count = ShiftW'(SumW - 1 - i);
+      end
+    end
+    return count;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Stage 1: decode, specials, compares, partial products, exponents
+  // ------------------------------------------------------------------
+
+  stage1_t stage1_d, stage1_q;
+
+  logic is_fadd, is_fmul, is_ffma, is_fmin, is_fmax, is_fsetp, is_f2i, is_i2f;
+  logic [DataW-1:0] mul_b, add_c;
+  unpacked_t op_a, op_b, op_c, cmp_b;
+
+  // Decode the operation
+  assign is_fadd = opcode_i == OP_FADD;
+  assign is_fmul = opcode_i == OP_FMUL;
+  assign is_ffma = opcode_i == OP_FFMA;
+  assign is_fmin = opcode_i == OP_FMIN;
+  assign is_fmax = opcode_i == OP_FMAX;
+  assign is_fsetp = opcode_i == OP_FSETP;
+  assign is_f2i = opcode_i == OP_F2I;
+  assign is_i2f = opcode_i == OP_I2F;
+
+  // Map an add onto a * 1.0 + b
+  assign mul_b = is_fadd ? FloatOne : b_i;
+  assign add_c = is_fadd ? b_i : c_i;
+
+  assign op_a = unpack(a_i);
+  assign op_b = unpack(mul_b);
+  assign op_c = unpack(add_c);
+  assign cmp_b = unpack(b_i);
+
+  // Compares read only the class and sign of b
+  logic unused_fields;
+  assign unused_fields = ^{op_c.is_zero, cmp_b.exp, cmp_b.sig, cmp_b.is_inf};
+
+  // Compare a and b
+  logic unordered, both_zero, mag_lt, mag_gt, order_lt, order_gt, cmp_eq, cmp_lt, cmp_gt;
+  logic cmp_pred;
+
+  assign unordered = op_a.is_nan | cmp_b.is_nan;
+  assign both_zero = op_a.is_zero & cmp_b.is_zero;
+  assign mag_lt    = a_i[MagW-1:0] < b_i[MagW-1:0];
+  assign mag_gt    = a_i[MagW-1:0] > b_i[MagW-1:0];
+
+  // Order with -0 below +0
+  always_comb begin
+    if (op_a.sign != cmp_b.sign) begin
+      order_lt = op_a.sign;
+      order_gt = cmp_b.sign;
+    end else if (op_a.sign) begin
+      order_lt = mag_gt;
+      order_gt = mag_lt;
+    end else begin
+      order_lt = mag_lt;
+      order_gt = mag_gt;
+    end
+  end
+
+  // Apply IEEE equality of zeros
+  assign cmp_eq = (a_i == b_i) | both_zero;
+  assign cmp_lt = order_lt & ~both_zero;
+  assign cmp_gt = order_gt & ~both_zero;
+
+  always_comb begin
+    unique case (func_i)
+      CMP_EQ:  cmp_pred = ~unordered & cmp_eq;
+      CMP_NE:  cmp_pred = unordered | ~cmp_eq;
+      CMP_LT:  cmp_pred = ~unordered & cmp_lt;
+      CMP_LE:  cmp_pred = ~unordered & (cmp_lt | cmp_eq);
+      CMP_GT:  cmp_pred = ~unordered & cmp_gt;
+      CMP_GE:  cmp_pred = ~unordered & (cmp_gt | cmp_eq);
+      CMP_NUM: cmp_pred = ~unordered;
+      default: cmp_pred = unordered;
+    endcase
+  end
+
+  // Pick the minimum or maximum number
+  logic [DataW-1:0] minmax;
+
+  always_comb begin
+    if (op_a.is_nan && cmp_b.is_nan) begin
+      minmax = CanonicalNan;
+    end else if (op_a.is_nan) begin
+      minmax = b_i;
+    end else if (cmp_b.is_nan) begin
+      minmax = a_i;
+    end else if (is_fmin) begin
+      minmax = order_lt ? a_i : b_i;
+    end else begin
+      minmax = order_lt ? b_i : a_i;
+    end
+  end
+
+  // Resolve special operands of add, multiply and fused multiply-add
+  logic sign_prod, prod_inf, prod_invalid, use_add;
+  logic [DataW-1:0] fma_special;
+  logic fma_is_special;
+
+  assign use_add      = is_fadd | is_ffma;
+  assign sign_prod    = op_a.sign ^ op_b.sign ^ neg_a_i;
+  assign prod_inf     = op_a.is_inf | op_b.is_inf;
+  assign prod_invalid = (op_a.is_inf & op_b.is_zero) | (op_a.is_zero & op_b.is_inf);
+
+  always_comb begin
+    fma_is_special = 1'b1;
+    if (op_a.is_nan || op_b.is_nan || (use_add && op_c.is_nan) || prod_invalid) begin
+      fma_special = CanonicalNan;
+    end else if (prod_inf && use_add && op_c.is_inf && (sign_prod != (op_c.sign ^ neg_c_i))) begin
+      fma_special = CanonicalNan;
+    end else if (prod_inf) begin
+      fma_special = {sign_prod, ExpMax, FracW'(0)};
+    end else if (use_add && op_c.is_inf) begin
+      fma_special = {op_c.sign ^ neg_c_i, ExpMax, FracW'(0)};
+    end else begin
+      fma_is_special = 1'b0;
+      fma_special = '0;
+    end
+  end
+
+  // Take the magnitude of an integer source
+  logic i2f_sign;
+  logic [DataW-1:0] i2f_mag;
+
+  assign i2f_sign = a_i[DataW-1] & ~func_i[0];
+  assign i2f_mag  = i2f_sign ? -a_i : a_i;
+
+  // Resolve special operands of the conversion to integer
+  logic f2i_is_special, f2i_large;
+  logic [DataW-1:0] f2i_special;
+  exp_calc_t f2i_shift;
+
+  assign f2i_large = exp_calc_t'(op_a.exp) > F2iShiftBase;
+
+  always_comb begin
+    f2i_is_special = 1'b1;
+    if (op_a.is_nan || (!op_a.sign && (op_a.is_inf || f2i_large))) begin
+      f2i_special = func_i[0] ? UintMax : IntMax;
+    end else if (op_a.is_inf || f2i_large) begin
+      f2i_special = func_i[0] ? '0 : IntMin;
+    end else begin
+      f2i_is_special = 1'b0;
+      f2i_special = '0;
+    end
+  end
+
+  // Clamp the conversion shift so every dropped bit still reaches the sticky
+  always_comb begin
+    f2i_shift = F2iShiftBase - exp_calc_t'(op_a.exp);
+    if (f2i_shift > F2iShiftMax) begin
+      f2i_shift = F2iShiftMax;
+    end
+  end
+
+  // Place the addend against the product
+  exp_calc_t exp_prod, exp_add, align_diff, exp_top;
+  logic [ShiftW-1:0] align_shift;
+
+  assign exp_prod   = exp_calc_t'(op_a.exp) + exp_calc_t'(op_b.exp) - ProdTopOffset;
+  assign exp_add    = use_add ? exp_calc_t'(op_c.exp) : exp_calc_t'(1);
+  assign align_diff = exp_prod - exp_add;
+
+  // Keep a zero product from pushing the addend out of the field
+  always_comb begin
+    if (align_diff <= 0 || op_a.is_zero || op_b.is_zero) begin
+      exp_top     = exp_add;
+      align_shift = '0;
+    end else if (align_diff >= exp_calc_t'(MaxAlignShift)) begin
+      exp_top     = exp_prod;
+      align_shift = ShiftW'(MaxAlignShift);
+    end else begin
+      exp_top     = exp_prod;
+      align_shift = align_diff[ShiftW-1:0];
+    end
+  end
+
+  // Form the partial products
+  logic [PartialW-1:0] part_lo, part_hi;
+
+  assign part_lo = op_a.sig * op_b.sig[MulSplit-1:0];
+  assign part_hi = op_a.sig * op_b.sig[SigW-1:MulSplit];
+
+  // Assemble stage 1
+  always_comb begin
+    stage1_d              = '0;
+    stage1_d.rm           = rm_i;
+    stage1_d.is_unsigned  = func_i[0];
+    stage1_d.pred         = is_fsetp & cmp_pred;
+    stage1_d.sign_prod    = sign_prod;
+    stage1_d.sign_add     = use_add ? op_c.sign ^ neg_c_i : sign_prod;
+    stage1_d.part_lo      = part_lo;
+    stage1_d.part_hi      = part_hi;
+    stage1_d.shift_sig    = use_add ? op_c.sig : '0;
+    stage1_d.shift_amount = align_shift;
+    stage1_d.exp_top      = exp_top;
+    stage1_d.src          = SRC_EARLY;
+    stage1_d.early        = '0;
+
+    if (is_fadd || is_fmul || is_ffma) begin
+      stage1_d.src   = fma_is_special ? SRC_EARLY : SRC_FMA;
+      stage1_d.early = fma_special;
+    end else if (is_fmin || is_fmax) begin
+      stage1_d.early = minmax;
+    end else if (is_i2f) begin
+      stage1_d.src       = SRC_FMA;
+      stage1_d.sign_prod = i2f_sign;
+      stage1_d.sign_add  = i2f_sign;
+      stage1_d.part_lo   = PartialW'(i2f_mag);
+      stage1_d.part_hi   = '0;
+      stage1_d.shift_sig = '0;
+      stage1_d.exp_top   = IntTopExp;
+    end else if (is_f2i) begin
+      stage1_d.src          = f2i_is_special ? SRC_EARLY : SRC_F2I;
+      stage1_d.early        = f2i_special;
+      stage1_d.sign_prod    = op_a.sign;
+      stage1_d.shift_sig    = op_a.sig;
+      stage1_d.shift_amount = f2i_shift[ShiftW-1:0];
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Stage 2: sum the partial products, align the addend
+  // ------------------------------------------------------------------
+
+  stage2_t stage2_d, stage2_q;
+  logic [AlignW-1:0] aligned;
+
+  // Shift the addend or the converted significand right
+  assign aligned = {stage1_q.shift_sig, SumW'(0)} >> stage1_q.shift_amount;
+
+  always_comb begin
+    stage2_d               = '0;
+    stage2_d.src           = stage1_q.src;
+    stage2_d.rm            = stage1_q.rm;
+    stage2_d.early         = stage1_q.early;
+    stage2_d.pred          = stage1_q.pred;
+    stage2_d.is_unsigned   = stage1_q.is_unsigned;
+    stage2_d.prod          = ProdW'(stage1_q.part_lo) + (ProdW'(stage1_q.part_hi) << MulSplit);
+    stage2_d.addend        = aligned[AlignW-1-:SumW];
+    stage2_d.addend_sticky = |aligned[SigW-1:0];
+    stage2_d.exp_top       = stage1_q.exp_top;
+    stage2_d.sign_prod     = stage1_q.sign_prod;
+    stage2_d.sign_add      = stage1_q.sign_add;
+  end
+
+  // ------------------------------------------------------------------
+  // Stage 3: add or subtract, round the integer conversion
+  // ------------------------------------------------------------------
+
+  stage3_t stage3_d, stage3_q;
+
+  logic [SumW-1:0] prod_field, add_field, sum, diff, rdiff;
+  logic sub, borrow, sum_carry;
+
+  // Fold the dropped addend bits into the lowest bit
+  assign prod_field = {(SumW - ProdW - ProdLsb)'(0), stage2_q.prod, ProdLsb'(0)};
+  assign add_field = {stage2_q.addend[SumW-1:1], stage2_q.addend[0] | stage2_q.addend_sticky};
+  assign sub = stage2_q.sign_prod ^ stage2_q.sign_add;
+
+  assign {sum_carry, sum} = {1'b0, prod_field} + {1'b0, add_field};
+  assign {borrow, diff} = {1'b0, prod_field} - {1'b0, add_field};
+  assign rdiff = add_field - prod_field;
+
+  // Round the integer part of the conversion
+  logic [DataW-1:0] int_part;
+  logic int_guard, int_sticky, int_inc;
+
+  assign int_part   = stage2_q.addend[SumW-1-:DataW];
+  assign int_guard  = stage2_q.addend[IntLsb-SigW-1];
+  assign int_sticky = (|stage2_q.addend[IntLsb-SigW-2:0]) | stage2_q.addend_sticky;
+
+  always_comb begin
+    int_inc = round_up(stage2_q.rm, stage2_q.sign_prod, int_part[0], int_guard, int_sticky);
+  end
+
+  always_comb begin
+    stage3_d             = '0;
+    stage3_d.src         = stage2_q.src;
+    stage3_d.rm          = stage2_q.rm;
+    stage3_d.early       = stage2_q.early;
+    stage3_d.pred        = stage2_q.pred;
+    stage3_d.sub         = sub;
+    stage3_d.exp_top     = stage2_q.exp_top;
+    stage3_d.is_unsigned = stage2_q.is_unsigned;
+    stage3_d.int_mag     = int_part + DataW'(int_inc);
+
+    if (!sub) begin
+      stage3_d.mag  = sum;
+      stage3_d.sign = stage2_q.sign_prod;
+    end else if (borrow) begin
+      stage3_d.mag  = rdiff;
+      stage3_d.sign = stage2_q.sign_add;
+    end else begin
+      stage3_d.mag  = diff;
+      stage3_d.sign = stage2_q.sign_prod;
+    end
+
+    // Keep the sign of the converted value
+    if (stage2_q.src == SRC_F2I) begin
+      stage3_d.sign = stage2_q.sign_prod;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Stage 4: normalize, saturate the integer conversion
+  // ------------------------------------------------------------------
+
+  stage4_t stage4_d, stage4_q;
+
+  logic [ShiftW-1:0] lead_zeros, norm_shift;
+  logic [SumW-1:0] normalized;
+  logic norm_full;
+  exp_calc_t exp_norm;
+
+  assign lead_zeros = count_lz(stage3_q.mag);
+  assign exp_norm   = stage3_q.exp_top - exp_calc_t'(lead_zeros);
+
+  // Stop the shift at the minimum exponent for subnormal results
+  assign norm_full  = exp_norm >= 1;
+  assign norm_shift = norm_full ? lead_zeros : ShiftW'(stage3_q.exp_top - 1);
+  assign normalized = stage3_q.mag << norm_shift;
+
+  // Saturate and sign the integer conversion
+  // Magnitudes of 2^32 and up were resolved in stage 1, so an unsigned result never saturates here.
+  logic [DataW-1:0] int_result;
+
+  always_comb begin
+    if (stage3_q.is_unsigned) begin
+      int_result = stage3_q.sign ? '0 : stage3_q.int_mag;
+    end else if (stage3_q.sign) begin
+      int_result = stage3_q.int_mag > IntMin ? IntMin : -stage3_q.int_mag;
+    end else begin
+      int_result = stage3_q.int_mag > IntMax ? IntMax : stage3_q.int_mag;
+    end
+  end
+
+  always_comb begin
+    stage4_d          = '0;
+    stage4_d.src      = stage3_q.src;
+    stage4_d.rm       = stage3_q.rm;
+    stage4_d.early    = stage3_q.src == SRC_F2I ? int_result : stage3_q.early;
+    stage4_d.pred     = stage3_q.pred;
+    stage4_d.sig      = normalized[SumW-1-:SigW];
+    stage4_d.guard    = normalized[AddendLsb-1];
+    stage4_d.sticky   = |normalized[AddendLsb-2:0];
+    stage4_d.exp      = norm_full ? exp_norm[ExpW-1:0] : '0;
+    stage4_d.overflow = exp_norm > exp_calc_t'(ExpMaxFinite);
+    stage4_d.zero     = stage3_q.mag == '0;
+    stage4_d.sign     = stage3_q.sign;
+
+    // Give an exact zero sum its sign
+    if (stage3_q.mag == '0 && stage3_q.sub) begin
+      stage4_d.sign = stage3_q.rm == RM_RDN;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Stage 5: round and select the result
+  // ------------------------------------------------------------------
+
+  logic [DataW-1:0] result_d, result_q, fma_result;
+  logic [MagW-1:0] rounded;
+  logic rnd_inc, ovf_to_inf;
+
+  always_comb begin
+    rnd_inc =
+        round_up(stage4_q.rm, stage4_q.sign, stage4_q.sig[0], stage4_q.guard, stage4_q.sticky);
+  end
+  assign rounded = {stage4_q.exp, stage4_q.sig[FracW-1:0]} + MagW'(rnd_inc);
+
+  // Choose infinity or the largest finite value on overflow
+  always_comb begin
+    unique case (stage4_q.rm)
+      RM_RTZ:  ovf_to_inf = 1'b0;
+      RM_RDN:  ovf_to_inf = stage4_q.sign;
+      RM_RUP:  ovf_to_inf = ~stage4_q.sign;
+      default: ovf_to_inf = 1'b1;
+    endcase
+  end
+
+  always_comb begin
+    if (stage4_q.zero) begin
+      fma_result = {stage4_q.sign, MagW'(0)};
+    end else if (stage4_q.overflow && ovf_to_inf) begin
+      fma_result = {stage4_q.sign, ExpMax, FracW'(0)};
+    end else if (stage4_q.overflow) begin
+      fma_result = {stage4_q.sign, ExpMaxFinite, {FracW{1'b1}}};
+    end else begin
+      fma_result = {stage4_q.sign, rounded};
+    end
+  end
+
+  assign result_d = stage4_q.src == SRC_FMA ? fma_result : stage4_q.early;
+
+  // ------------------------------------------------------------------
+  // Registers
+  // ------------------------------------------------------------------
+
+  logic [Stages-1:0] live_q;
+  logic pred_q;
+
+  // Track lanes that carry an active thread
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else begin
+      live_q <= {live_q[Stages-2:0], live_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage1_q <= stage1_d;
+    stage2_q <= stage2_d;
+    stage3_q <= stage3_d;
+    stage4_q <= stage4_d;
+    result_q <= result_d;
+    pred_q   <= stage4_q.pred;
+  end
+
+  // Drive zero for idle lanes
+  assign live_o   = live_q[Stages-1];
+  assign result_o = live_o ? result_q : '0;
+  assign pred_o   = live_o & pred_q;
+
+  // ------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------
+
+  `KSC_ASSERT_KNOWN(LiveKnown_A, live_q)
+  `KSC_ASSERT_IF(OpcodeKnown_A, live_i, !$isunknown({opcode_i, rm_i, func_i, neg_a_i, neg_c_i}))
+  `KSC_ASSERT_IF(ResultKnown_A, live_o, !$isunknown({result_o, pred_o}))
+  `KSC_ASSERT_IF(PredOnlyCompare_A, live_i && opcode_i != OP_FSETP, ##Stages !pred_o)
+  `KSC_ASSERT_IF(ExpTopPositive_A, live_q[2] && stage3_q.src == SRC_FMA, stage3_q.exp_top >= 1)
+  `KSC_ASSERT_IF(NoSumCarry_A, live_q[1] && stage2_q.src == SRC_FMA && !sub, !sum_carry)
+
+endmodule

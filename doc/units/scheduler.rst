@@ -1,0 +1,211 @@
+Partitioned scheduler
+=====================
+
+The scheduler (``ksc_scheduler``) issues at most one warp instruction per cycle. It has two stages. Stage 1
+computes, from registered state of the other units, which warps may issue and registers the result. Stage 2
+picks the oldest eligible warp of each partition and then one partition by the registered partition rank,
+and registers the issue packet on ``issue_o``. The scheduler also keeps the 1,024-cycle window, the
+per-partition budget, pace and issue counters, the partition rank that every shared arbiter uses, and the
+starvation and progress watchdogs. The file list is ``rtl/sched/sched.f``.
+
+Pipeline
+--------
+
+A warp whose state allows an issue in cycle *c* leaves the scheduler as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - *c*
+     - stage 1: eligibility per warp and the collector and budget rules per partition, registered
+   * - *c* + 1
+     - stage 2: oldest eligible warp per partition (age matrix), one partition by ``rank_o``, the grant;
+       ``seq``, ``active_mask_i`` and ``head_i`` of the granted warp are registered
+   * - *c* + 2
+     - ``issue_o.valid`` is high (the issue cycle *t*); fetch, scoreboard, collector, tracker and slot
+       manager act on it
+   * - *c* + 3
+     - the effects of the issue are visible at the scheduler inputs (``head_i``, ``hazard_free_i``,
+       ``trk_avail_i``, ``cu_busy_i``)
+
+Because stage 1 works from state that lags the grants, two issues are not yet visible when stage 1 decides
+in cycle *c*: the grant of cycle *c* and ``issue_o`` of cycle *c* (the grant of cycle *c* - 1). Stage 1
+removes both warps from its result and counts both issues against free collector units and against the
+budget of their partitions. The grant of cycle *c* - 2 issued in cycle *c* - 1 and is already visible in
+the inputs of cycle *c*. As a result a warp issues at most once every three cycles, so a dependent
+instruction can never pass the scoreboard on state that predates its producer.
+
+Eligibility
+-----------
+
+Warp *w* of partition *p* is eligible in stage 1 when all of these hold:
+
+- ``warp_ready_i[w]``, ``head_valid_i[w]`` and ``hazard_free_i[w]``;
+- no control instruction of the warp is pending;
+- the head is not a memory instruction, or ``trk_avail_i[w]`` is high;
+- *w* is neither the grant of this cycle nor the warp of ``issue_o``;
+- the state of *p* is RUNNING or DRAINING;
+- *p* may take a collector unit;
+- *p* is in budget, or it has ``slack_en``.
+
+The control-pending bit of a warp is set in the cycle after ``issue_o`` carries a ``PIPE_CTRL`` instruction
+of the warp (trapping instructions included) and is cleared in the cycle after ``ctrl_done_i`` for the warp.
+Fetch flushes the buffer in the cycle of ``ctrl_done_i``, so stage 1 sees the new head when the bit has
+cleared. ``warp_init_i`` clears the bit and the sequence number of its slot.
+
+Stage 2 drops a candidate whose ``warp_ready_i`` has fallen since stage 1, and every candidate of a
+partition that is no longer RUNNING or DRAINING, so no new grant follows a kill or a trap.
+
+Collector units
+---------------
+
+Partition *p* may take a unit while it holds fewer than its ``cu_min``, or while more units are free than
+the other partitions' unmet minimums need. The counts are taken from ``cu_busy_i`` and ``cu_part_i`` plus
+the two pending issues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Definition
+   * - held(*q*)
+     - busy units with ``cu_part_i`` = *q*, plus pending issues of *q*
+   * - free
+     - 8 less busy units less pending issues
+   * - unmet(*q*)
+     - ``cu_min``\ (*q*) - held(*q*) when positive, else 0
+   * - may take
+     - free > 0, and held(*p*) < ``cu_min``\ (*p*) or free > sum of unmet(*q*) over *q* != *p*
+
+Units freed after the decision only add room, so the rule still holds at the issue cycle.
+
+Window and budget
+-----------------
+
+The window counter runs free from reset. An issue counts in the window that holds its issue cycle, so an
+issue in position 1,023 counts in the ending window and an issue in position 0 in the new one. Stage 1
+decides for an issue two cycles later, so it counts budget use as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Position of stage 1
+     - Issue lands in
+     - Use counted against the budget
+   * - 0 to 1,021
+     - the same window
+     - issues so far + ``issue_o`` + the grant of this cycle
+   * - 1,022
+     - position 0 of the next window
+     - none
+   * - 1,023
+     - position 1 of the next window
+     - the grant of this cycle
+
+A partition is in budget when this use is below its budget. ``budget``, ``level`` and ``slack_en`` are
+sampled from ``part_cfg_i`` at position 1,021, because the stage-1 decision of position 1,022 is already
+for the next window. The budget and level of the running window are copied from that sample at the start of
+position 0. In the first cycle after reset all of them are loaded from ``part_cfg_i`` directly.
+
+In-budget partitions are served first. A partition past its budget issues only when it has ``slack_en`` and
+no in-budget partition has a candidate in stage 2 in that cycle. Such an issue has ``reclaimed`` = 1.
+
+``issued_o`` and ``reclaimed_o`` hold the counts of the last complete window and change at the start of
+position 0.
+
+Partition rank
+--------------
+
+``rank_o`` is registered. It is computed in every cycle from the window's level, the issue count so far and
+the pace accumulator, and ``rank_o.in_budget[p]`` is the issue count below the window's budget.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Rule
+   * - 1
+     - higher ``level`` first
+   * - 2
+     - behind pace first: issues so far x 1,024 < budget x elapsed cycles, where the accumulator adds the
+       budget once per cycle and is cleared at position 0
+   * - 3
+     - rotating pointer: the partition after the last granted one first, then in increasing order
+
+``rank_o.pos[p]`` is the number of partitions ahead of *p*. Because the rank is computed one cycle ahead,
+``rank_o`` in position 0 still reflects the previous window, and a new level is seen from position 1.
+
+Watchdogs
+---------
+
+Both watchdogs count per partition and are off when their limit in ``part_cfg_i`` is zero. Each pulses its
+output for one cycle when its count reaches the limit, and then holds until it is cleared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Watchdog
+     - Counts a cycle when
+     - Cleared when
+   * - starvation (``starve_wd_o``)
+     - the partition is in budget, has a stage-2 candidate and is not granted
+     - the partition is granted
+   * - progress (``progress_wd_o``)
+     - a warp of the partition has ``warp_ready_i`` and no ``retire_i`` lane retires for the partition
+     - the partition retires, or it has no ready warp
+
+A warp is taken as resident while ``warp_ready_i`` is high, so a warp that has exited or trapped does not
+hold the progress watchdog.
+
+Assertions
+----------
+
+The module asserts that at most one warp is granted per cycle, that the grant was eligible in stage 1, that
+an issued warp was ready with a valid head and no hazard two cycles before its issue, that no warp issues
+while its control instruction is pending or twice within three cycles, that no issue without ``reclaimed``
+exceeds the window's budget, that a reclaimed grant happens only when no in-budget partition has a
+candidate, that a unit is free at every issue, that the pending count never oversubscribes the collector
+and that the rank positions are distinct.
+
+Testbench
+---------
+
+``make -f dv/unit/sched/sched.mk test-sched`` runs ``tb_ksc_scheduler``. Its environment models the
+instruction buffers, the scoreboard with a chosen write-back latency, the collector units with a chosen
+hold time and the control completions, all from the contract. It checks every issue against that model
+(the head of the warp, its sequence number, no pending source or destination, no pending control
+instruction, a free unit and the collector rule, budget and reclaim rules), compares ``rank_o`` with a
+model of the rank in every cycle and compares ``issued_o`` and ``reclaimed_o`` at every window end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - dependent chains
+     - four warps of two partitions with dependent instructions and control instructions, latencies 1 and
+       6, and one warp alone, issue each instruction once and in order
+   * - budget boundary
+     - with a budget of 16 and four ready warps, the start cycle is swept so that the budget runs out on
+       every position from 1,019 to 1,023 and later; issues are back to back until the budget is spent, the
+       next window issues from position 0, and a partition still in budget issues through position 1,023
+   * - budget change
+     - a budget written in mid-window applies from the next window only
+   * - slack reclaim
+     - partition 0 (budget 8, slack on) takes all 1,008 slots that partition 1 (budget 8) leaves
+   * - collector limits
+     - with units held 30 cycles, every partition reaches its minimum and no issue breaks the rule
+   * - rank order
+     - a level-3 partition takes the first 100 issues, and equal levels share half a window by budget
+       within six issues
+   * - watchdogs
+     - a starved partition and a partition without retires each pulse once at their limit; regular retires
+       keep the progress watchdog quiet
+
+Limits
+------
+
+A single warp issues at most once every three cycles. The rank and the budget sample follow the window by
+one and two cycles as described above. The scheduler does not yet take part in a top-level test.

@@ -1,0 +1,771 @@
+// Divergence unit testbench
+
+module tb_ksc_divergence;
+  import ksc_pkg::*;
+  import ksc_isa_pkg::*;
+
+  localparam int unsigned MaxProg = 4096;
+  localparam logic [PcW-1:0] CodeBase = 32'h0000_4000;
+
+  logic                        clk;
+  logic                        rst_n;
+
+  warp_init_t                  warp_init;
+  slot_info_t   [NumSlots-1:0] slot_info;
+  ctrl_in_t                    ctrl_in;
+  ctrl_done_t                  ctrl_done;
+  retire_t                     retire;
+  mask_t        [NumSlots-1:0] active_mask;
+  logic         [NumSlots-1:0] warp_exited;
+  bar_arrive_t                 bar_arrive;
+  logic         [NumSlots-1:0] bar_release;
+  mask_inject_t                mask_inject;
+  logic         [NumParts-1:0] part_flush;
+  fault_evt_t                  fault;
+
+  ksc_divergence dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .warp_init_i  (warp_init),
+    .slot_info_i  (slot_info),
+    .ctrl_in_i    (ctrl_in),
+    .ctrl_done_o  (ctrl_done),
+    .retire_o     (retire),
+    .active_mask_o(active_mask),
+    .warp_exited_o(warp_exited),
+    .bar_arrive_o (bar_arrive),
+    .bar_release_i(bar_release),
+    .mask_inject_i(mask_inject),
+    .part_flush_i (part_flush),
+    .fault_o      (fault)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int errors;
+  int cyc;
+
+  task automatic check(bit cond, string msg);
+    if (!cond) begin
+      $error("%s", msg);
+      errors++;
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Programs: control instructions with a per-lane guard
+  // ------------------------------------------------------------------
+
+  typedef struct {
+    opcode_e op;
+    int      target;
+    mask_t   guard;
+  } prog_op_t;
+
+  prog_op_t prog[NumSlots][MaxProg];
+  int prog_len[NumSlots];
+
+  function automatic int emit(int s, opcode_e op, mask_t guard, int target = 0);
+    prog[s][prog_len[s]].op = op;
+    prog[s][prog_len[s]].guard = guard;
+    prog[s][prog_len[s]].target = target;
+    prog_len[s]++;
+    return prog_len[s] - 1;
+  endfunction
+
+  // Nested if/else on both sides; lane k takes the not-taken side at level k
+  function automatic void gen_nested(int s, int level, int levels, bit random_guard);
+    int ssy;
+    int bra;
+    mask_t guard;
+    if (level == levels) begin
+      void'(emit(
+        s, (random_guard && $urandom_range(1, 0) == 1) ? OP_EXIT : OP_NOP, mask_t'($urandom())
+      ));
+      return;
+    end
+    guard = random_guard ? mask_t'($urandom()) : ~(mask_t'(1) << level);
+    ssy   = emit(s, OP_SSY, '1);
+    bra   = emit(s, OP_BRA, guard);
+    gen_nested(s, level + 1, levels, random_guard);
+    void'(emit(s, OP_SYNC, '1));
+    prog[s][bra].target = prog_len[s];
+    gen_nested(s, level + 1, levels, random_guard);
+    void'(emit(s, OP_SYNC, '1));
+    prog[s][ssy].target = prog_len[s];
+  endfunction
+
+  // Binary tree where every leaf is one thread that exits
+  function automatic void gen_exit_tree(int s, int level);
+    int ssy;
+    int bra;
+    if (level == LaneW) begin
+      void'(emit(s, OP_EXIT, '1));
+      return;
+    end
+    ssy = emit(s, OP_SSY, '1);
+    bra = emit(s, OP_BRA, lane_bit_mask(LaneW - 1 - level));
+    gen_exit_tree(s, level + 1);
+    void'(emit(s, OP_SYNC, '1));
+    prog[s][bra].target = prog_len[s];
+    gen_exit_tree(s, level + 1);
+    void'(emit(s, OP_SYNC, '1));
+    prog[s][ssy].target = prog_len[s];
+  endfunction
+
+  // Lanes whose number has bit b set
+  function automatic mask_t lane_bit_mask(int b);
+    mask_t m;
+    for (int l = 0; l < WarpSize; l++) m[l] = (l >> b) & 1;
+    return m;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Reference model of one warp, written from the instruction set
+  // ------------------------------------------------------------------
+
+  mask_t m_active [NumSlots];
+  mask_t m_launch [NumSlots];
+  mask_t m_exited [NumSlots];
+  int    m_depth [NumSlots];
+  int    m_max_depth [NumSlots];
+  bit    m_single_at_top [NumSlots];
+  bit    m_kind_div [NumSlots][StackDepth];
+  int    m_pc [NumSlots][StackDepth];
+  mask_t m_mask [NumSlots][StackDepth];
+  int    m_seq [NumSlots];
+
+  typedef struct {
+    trap_cause_e cause;
+    bit          redirect;
+    int          pc;
+  } outcome_t;
+
+  // Pop until a non-empty entry; trap with underflow and restore when the stack runs out
+  function automatic outcome_t model_pop(int s, mask_t exited_new);
+    outcome_t o;
+    int depth;
+    depth = m_depth[s];
+    while (depth > 0) begin
+      depth--;
+      if ((m_mask[s][depth] & ~exited_new) != '0) begin
+        m_depth[s] = depth;
+        m_active[s] = m_mask[s][depth] & ~exited_new;
+        m_exited[s] = exited_new;
+        o.cause = TRAP_NONE;
+        o.redirect = 1'b1;
+        o.pc = m_pc[s][depth];
+        return o;
+      end
+    end
+    o.cause = TRAP_STACK_UNF;
+    o.redirect = 1'b0;
+    o.pc = 0;
+    return o;
+  endfunction
+
+  function automatic void model_push(int s, bit div, int pc, mask_t mask);
+    m_kind_div[s][m_depth[s]] = div;
+    m_pc[s][m_depth[s]] = pc;
+    m_mask[s][m_depth[s]] = mask;
+    m_depth[s]++;
+    if (m_depth[s] > m_max_depth[s]) m_max_depth[s] = m_depth[s];
+  endfunction
+
+  function automatic outcome_t model_exec(int s, opcode_e op, int pc, int target, mask_t exec);
+    outcome_t o;
+    mask_t a;
+    a = m_active[s];
+    o.cause = TRAP_NONE;
+    o.redirect = 1'b1;
+    o.pc = pc + 8;
+    case (op)
+      OP_SSY: begin
+        if (m_depth[s] == StackDepth) begin
+          o.cause = TRAP_STACK_OVF;
+          o.redirect = 1'b0;
+        end else begin
+          model_push(s, 1'b0, target, a);
+        end
+      end
+      OP_BRA: begin
+        if (exec == a) begin
+          o.pc = target;
+        end else if (exec == '0) begin
+          o.pc = pc + 8;
+        end else if (m_depth[s] == StackDepth) begin
+          o.cause = TRAP_STACK_OVF;
+          o.redirect = 1'b0;
+        end else begin
+          model_push(s, 1'b1, pc + 8, a & ~exec);
+          m_active[s] = exec;
+          o.pc = target;
+        end
+      end
+      OP_SYNC: o = model_pop(s, m_exited[s]);
+      OP_EXIT: begin
+        if (exec != '0) begin
+          if ((a & ~exec) != '0) begin
+            m_active[s] = a & ~exec;
+            m_exited[s] = m_exited[s] | exec;
+          end else if ((m_exited[s] | exec) == m_launch[s]) begin
+            m_active[s] = '0;
+            m_exited[s] = m_launch[s];
+            o.redirect  = 1'b0;
+          end else begin
+            o = model_pop(s, m_exited[s] | exec);
+          end
+        end
+      end
+      default: o.redirect = 1'b0;
+    endcase
+    return o;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Port driver and monitor
+  // ------------------------------------------------------------------
+
+  ctrl_in_t send_q[$];
+  ctrl_done_t done_seen[NumSlots][$];
+  retire_t retire_seen[NumSlots][$];
+  mask_t active_at_done[NumSlots][$];
+  bit exited_at_done[NumSlots][$];
+  mask_t last_active[NumSlots];
+  bit last_exited[NumSlots];
+  fault_evt_t faults_seen[$];
+  int fault_cycle[$];
+  bar_arrive_t arrivals[$];
+
+  // Send one queued control instruction per cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_in <= '0;
+    end else if (send_q.size() > 0) begin
+      ctrl_in <= send_q.pop_front();
+    end else begin
+      ctrl_in <= '0;
+    end
+  end
+
+  // Record every output event with the state seen alongside it
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cyc <= cyc + 1;
+      if (ctrl_done.valid) begin
+        done_seen[ctrl_done.slot].push_back(ctrl_done);
+        active_at_done[ctrl_done.slot].push_back(active_mask[ctrl_done.slot]);
+        exited_at_done[ctrl_done.slot].push_back(warp_exited[ctrl_done.slot]);
+      end
+      if (retire.valid) retire_seen[retire.slot].push_back(retire);
+      if (fault.valid) begin
+        faults_seen.push_back(fault);
+        fault_cycle.push_back(cyc);
+      end
+      if (bar_arrive.valid) arrivals.push_back(bar_arrive);
+    end
+  end
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    warp_init = '0;
+    bar_release = '0;
+    mask_inject = '0;
+    part_flush = '0;
+    send_q.delete();
+    faults_seen.delete();
+    fault_cycle.delete();
+    arrivals.delete();
+    for (int s = 0; s < NumSlots; s++) begin
+      done_seen[s].delete();
+      retire_seen[s].delete();
+      active_at_done[s].delete();
+      exited_at_done[s].delete();
+      prog_len[s] = 0;
+      slot_info[s] = '0;
+      slot_info[s].launch_id = LaunchIdW'(16'h100 + s);
+      slot_info[s].part = part_t'(s % NumParts);
+    end
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // Launch a warp into a slot, one per call
+  task automatic launch(int s, mask_t mask);
+    warp_init.valid = 1'b1;
+    warp_init.slot = slot_t'(s);
+    warp_init.part = slot_info[s].part;
+    warp_init.pc = CodeBase;
+    warp_init.mask = mask;
+    @(negedge clk);
+    warp_init = '0;
+    m_active[s] = mask;
+    m_launch[s] = mask;
+    m_exited[s] = '0;
+    m_depth[s] = 0;
+    m_max_depth[s] = 0;
+    m_single_at_top[s] = 1'b0;
+    m_seq[s] = 0;
+    @(negedge clk);
+    check(active_mask[s] == mask && !warp_exited[s], $sformatf("slot %0d: launch state wrong", s));
+  endtask
+
+  // Send one control instruction and return its done and retire
+  task automatic send_ctrl(int s, opcode_e op, int pc, int target, mask_t exec, trap_cause_e trap,
+                           output ctrl_done_t done, output retire_t ret,
+                           input bit expect_done = 1'b1);
+    ctrl_in_t c;
+    int wait_cycles;
+    c = '0;
+    c.valid = 1'b1;
+    c.meta.slot = slot_t'(s);
+    c.meta.part = slot_info[s].part;
+    c.meta.seq = SeqW'(m_seq[s]);
+    c.meta.pc = PcW'(pc);
+    c.meta.reclaimed = m_seq[s][0];
+    c.meta.trap = trap;
+    c.opcode = op;
+    c.imm = ImmW'(target);
+    c.exec = exec;
+    c.active = m_active[s];
+    m_seq[s]++;
+    send_q.push_back(c);
+    wait_cycles = 0;
+    while (retire_seen[s].size() == 0 || (expect_done && done_seen[s].size() == 0)) begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > 200) begin
+        $error("slot %0d: no completion for pc %h", s, pc);
+        errors++;
+        done = '0;
+        ret  = '0;
+        return;
+      end
+    end
+    ret  = retire_seen[s].pop_front();
+    done = '0;
+    if (expect_done) begin
+      done = done_seen[s].pop_front();
+      last_active[s] = active_at_done[s].pop_front();
+      last_exited[s] = exited_at_done[s].pop_front();
+    end
+
+    // Check the retire fields that travel with the instruction
+    check(
+      ret.part == c.meta.part && ret.seq == c.meta.seq && ret.pc == c.meta.pc &&
+          ret.reclaimed == c.meta.reclaimed && ret.launch_id == slot_info[s].launch_id &&
+          ret.sig == '0,
+      $sformatf("slot %0d pc %h: retire fields wrong", s, pc));
+  endtask
+
+  // Run a program on one warp with the model alongside; returns the final cause
+  task automatic run_prog(int s, output trap_cause_e final_cause, output int final_pc);
+    int idx;
+    int steps;
+    idx = 0;
+    steps = 0;
+    final_cause = TRAP_NONE;
+    final_pc = -1;
+    while (idx < prog_len[s] && steps < 20000) begin
+      prog_op_t p;
+      int pc;
+      int target_pc;
+      mask_t exec;
+      outcome_t exp;
+      ctrl_done_t done;
+      retire_t ret;
+      mask_t act_seen;
+      bit exited_seen;
+      p = prog[s][idx];
+      pc = int'(CodeBase) + idx * 8;
+      target_pc = int'(CodeBase) + p.target * 8;
+      steps++;
+      if (p.op == OP_NOP) begin
+        idx++;
+        continue;
+      end
+      exec = m_active[s] & p.guard;
+      exp  = model_exec(s, p.op, pc, target_pc, exec);
+      send_ctrl(s, p.op, pc, target_pc, exec, TRAP_NONE, done, ret);
+      act_seen = last_active[s];
+      exited_seen = last_exited[s];
+      if (ret.cause != exp.cause || done.redirect != exp.redirect ||
+          (exp.redirect && int'(done.pc) != exp.pc)) begin
+        $error("slot %0d pc %h %s: got cause %0d redirect %0d pc %h, expected %0d %0d %h", s, pc,
+               p.op.name(), ret.cause, done.redirect, done.pc, exp.cause, exp.redirect, exp.pc);
+        errors++;
+        return;
+      end
+      if (act_seen != m_active[s] || exited_seen != (m_exited[s] == m_launch[s])) begin
+        $error("slot %0d pc %h: active %h exited %0d, expected %h %0d", s, pc, act_seen,
+               exited_seen, m_active[s], m_exited[s] == m_launch[s]);
+        errors++;
+        return;
+      end
+      if (m_depth[s] == StackDepth && $countones(
+          m_active[s]
+        ) == 1 && $countones(
+          m_mask[s][StackDepth-1]
+        ) == 1) begin
+        m_single_at_top[s] = 1'b1;
+      end
+      if (!exp.redirect) begin
+        final_cause = exp.cause;
+        final_pc = pc;
+        return;
+      end
+      idx = (exp.pc - int'(CodeBase)) / 8;
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Tests
+  // ------------------------------------------------------------------
+
+  // Nested if/else on both sides 16 deep, several warps at once
+  task automatic test_nested();
+    mask_t masks[4] = '{32'hFFFF_FFFF, 32'h0000_01FF, 32'h8000_0001, 32'h00F0_0F0F};
+    $display("[div] nested if/else, 16 deep, four warps in parallel");
+    do_reset();
+    for (int i = 0; i < 4; i++) begin
+      int s;
+      s = 3 + 7 * i;
+      gen_nested(s, 0, 8, i == 3);
+      void'(emit(s, OP_EXIT, '1));
+      launch(s, masks[i]);
+    end
+    for (int i = 0; i < 4; i++) begin
+      fork
+        automatic int s = 3 + 7 * i;
+        begin
+          trap_cause_e cause;
+          int pc;
+          run_prog(s, cause, pc);
+          check(cause == TRAP_NONE && m_exited[s] == m_launch[s], $sformatf(
+                "slot %0d: nested program ended with cause %0d", s, cause));
+          check(warp_exited[s], $sformatf("slot %0d: warp_exited low at the end", s));
+          $display("[div]   slot %0d: launch %h, max depth %0d", s, m_launch[s], m_max_depth[s]);
+        end
+      join_none
+    end
+    wait fork;
+    check(m_max_depth[3] == StackDepth && m_max_depth[10] == StackDepth,
+          "nested program did not reach depth 16");
+    check(m_single_at_top[10], "no single-thread masks on both sides at depth 16");
+    check(faults_seen.size() == 0, $sformatf(
+          "%0d faults raised by healthy nesting", faults_seen.size()));
+  endtask
+
+  // Random guards and exits on eight warps at once
+  task automatic test_random();
+    $display("[div] random branch and exit programs, eight warps in parallel");
+    do_reset();
+    for (int i = 0; i < 8; i++) begin
+      int s;
+      s = 4 * i + 1;
+      gen_nested(s, 0, 4 + i % 5, 1'b1);
+      void'(emit(s, OP_EXIT, '1));
+      launch(s, (i == 0) ? '1 : mask_t'($urandom()) | 32'h1);
+    end
+    for (int i = 0; i < 8; i++) begin
+      fork
+        automatic int s = 4 * i + 1;
+        begin
+          trap_cause_e cause;
+          int pc;
+          run_prog(s, cause, pc);
+          check(cause == TRAP_NONE && m_exited[s] == m_launch[s] && warp_exited[s], $sformatf(
+                "slot %0d: random program ended with cause %0d", s, cause));
+        end
+      join_none
+    end
+    wait fork;
+    check(faults_seen.size() == 0, "random programs raised a fault");
+  endtask
+
+  // Overflow at depth 16 by SSY and by a divergent BRA
+  task automatic test_overflow();
+    ctrl_done_t done;
+    retire_t ret;
+    trap_cause_e cause;
+    int pc;
+    $display("[div] stack overflow");
+    do_reset();
+    for (int i = 0; i < StackDepth; i++) void'(emit(5, OP_SSY, '1, 100));
+    void'(emit(5, OP_SSY, '1, 100));
+    launch(5, '1);
+    run_prog(5, cause, pc);
+    check(cause == TRAP_STACK_OVF && pc == int'(CodeBase) + StackDepth * 8, $sformatf(
+          "SSY at depth 16 gave cause %0d at %h", cause, pc));
+
+    // Check a divergent BRA at depth 16 traps too and leaves the stack intact
+    send_ctrl(5, OP_BRA, 32'h9000, 32'hA000, 32'h1, TRAP_NONE, done, ret);
+    check(ret.cause == TRAP_STACK_OVF && !done.redirect, "BRA at depth 16 did not overflow");
+    send_ctrl(5, OP_SYNC, 32'h9008, 0, '1, TRAP_NONE, done, ret);
+    check(ret.cause == TRAP_NONE && done.redirect && done.pc == PcW'(int'(CodeBase) + 100 * 8),
+          "SYNC after overflow did not pop the top entry");
+    check(faults_seen.size() == 0, "overflow raised a fault");
+  endtask
+
+  // Underflow by SYNC on an empty stack and by EXIT with threads parked nowhere
+  task automatic test_underflow();
+    trap_cause_e cause;
+    int pc;
+    int bra;
+    $display("[div] stack underflow");
+    do_reset();
+    void'(emit(6, OP_SYNC, '1));
+    launch(6, '1);
+    run_prog(6, cause, pc);
+    check(cause == TRAP_STACK_UNF, $sformatf("SYNC on empty stack gave cause %0d", cause));
+    check(active_mask[6] == '1, "underflow changed the active mask");
+
+    // Branch lane 0 away, then SYNC drops it without a reconvergence entry below
+    bra = emit(7, OP_BRA, 32'h1);
+    void'(emit(7, OP_EXIT, '1));
+    prog[7][bra].target = emit(7, OP_SYNC, '1);
+    launch(7, '1);
+    run_prog(7, cause, pc);
+    check(cause == TRAP_STACK_UNF && pc == int'(CodeBase) + 8, $sformatf(
+          "EXIT of the last active threads gave cause %0d at %h", cause, pc));
+    check(faults_seen.size() == 0, "underflow raised a fault");
+  endtask
+
+  // 32 threads exit on 32 different paths
+  task automatic test_exit_paths();
+    trap_cause_e cause;
+    int pc;
+    $display("[div] 32 threads exiting on 32 paths, two warps");
+    do_reset();
+    gen_exit_tree(8, 0);
+    gen_exit_tree(9, 0);
+    launch(8, '1);
+    launch(9, 32'hA5A5_5A5A);
+    fork
+      begin
+        trap_cause_e c8;
+        int p8;
+        run_prog(8, c8, p8);
+        check(c8 == TRAP_NONE && warp_exited[8] && m_exited[8] == '1, $sformatf(
+              "slot 8 ended with cause %0d", c8));
+      end
+      begin
+        run_prog(9, cause, pc);
+        check(cause == TRAP_NONE && warp_exited[9], "slot 9 did not finish");
+      end
+    join
+    check(faults_seen.size() == 0, "exits raised a fault");
+    $display("[div]   both warps finished, max depth %0d", m_max_depth[8]);
+  endtask
+
+  // Planted parity and subset faults
+  task automatic test_faults();
+    ctrl_done_t done;
+    retire_t ret;
+    int inject_cycle;
+    $display("[div] planted mask faults");
+    do_reset();
+    slot_info[12].part = 2'd2;
+    launch(12, '1);
+    launch(13, '1);
+
+    // Flip the active-mask parity bit of warp 12
+    @(negedge clk);
+    mask_inject = '0;
+    mask_inject.valid = 1'b1;
+    mask_inject.slot = 5'd12;
+    inject_cycle = cyc;
+    @(negedge clk);
+    mask_inject = '0;
+    repeat (4) @(negedge clk);
+    check(
+      faults_seen.size() == 1 && faults_seen[0].fault == FAULT_MASK_PARITY &&
+          faults_seen[0].part == 2'd2 && fault_cycle[0] - inject_cycle <= 3,
+      "active-mask parity error not reported once within 3 cycles");
+
+    // Flip the parity of stack entry 1 of warp 13 and pop it
+    faults_seen.delete();
+    send_ctrl(13, OP_SSY, 32'h100, 32'h800, '1, TRAP_NONE, done, ret);
+    send_ctrl(13, OP_SSY, 32'h108, 32'h900, '1, TRAP_NONE, done, ret);
+    mask_inject = '0;
+    mask_inject.valid = 1'b1;
+    mask_inject.slot = 5'd13;
+    mask_inject.on_stack = 1'b1;
+    mask_inject.entry = 4'd1;
+    @(negedge clk);
+    mask_inject = '0;
+    send_ctrl(13, OP_SYNC, 32'h110, 0, '1, TRAP_NONE, done, ret);
+    repeat (2) @(negedge clk);
+    check(ret.cause == TRAP_FAULT && !done.redirect, "pop of a bad entry did not trap");
+    check(
+      faults_seen.size() == 1 && faults_seen[0].fault == FAULT_MASK_PARITY &&
+          faults_seen[0].part == slot_info[13].part,
+      "stack parity error not reported");
+
+    // Flip an entry that a later push rewrites: no fault
+    faults_seen.delete();
+    mask_inject.valid = 1'b1;
+    mask_inject.slot = 5'd13;
+    mask_inject.on_stack = 1'b1;
+    mask_inject.entry = 4'd2;
+    @(negedge clk);
+    mask_inject = '0;
+    send_ctrl(13, OP_SSY, 32'h118, 32'hA00, '1, TRAP_NONE, done, ret);
+    send_ctrl(13, OP_SYNC, 32'h120, 0, '1, TRAP_NONE, done, ret);
+    check(ret.cause == TRAP_NONE && done.pc == 32'hA00 && faults_seen.size() == 0,
+          "rewritten entry still carried the injected flip");
+
+    // A branch mask outside the active mask is a subset fault
+    faults_seen.delete();
+    send_ctrl(13, OP_BRA, 32'h128, 32'hB00, 32'hFFFF_FFFF, TRAP_NONE, done, ret);
+    repeat (2) @(negedge clk);
+    check(ret.cause == TRAP_NONE, "uniform branch trapped");
+    check(faults_seen.size() == 0, "uniform branch raised a fault");
+    launch(14, 32'h0000_00FF);
+    send_ctrl(14, OP_BRA, 32'h130, 32'hB00, 32'h0000_0F00, TRAP_NONE, done, ret);
+    repeat (2) @(negedge clk);
+    check(
+      ret.cause == TRAP_FAULT && faults_seen.size() == 1 && faults_seen[0].fault == FAULT_SUBSET,
+      "branch outside the active mask not caught");
+    check(active_mask[14] == 32'h0000_00FF, "faulting branch changed the active mask");
+  endtask
+
+  // Overwrite one stack entry through the RAM write port, with good parity
+  logic [63:0] plant_word;
+  logic [ 8:0] plant_addr;
+
+  task automatic plant_entry(int s, int idx, bit div, int pc, mask_t mask);
+    plant_word = {div, ^mask, 30'(PcW'(pc) >> 2), mask};
+    plant_addr = 9'(s * StackDepth + idx);
+    force dut.u_stack.wr_en_i = 1'b1;
+    force dut.u_stack.wr_addr_i = plant_addr;
+    force dut.u_stack.wr_data_i = plant_word;
+    @(negedge clk);
+    release dut.u_stack.wr_en_i;
+    release dut.u_stack.wr_addr_i;
+    release dut.u_stack.wr_data_i;
+  endtask
+
+  // Corrupt stack masks with good parity are caught by the subset checks
+  task automatic test_planted_subset();
+    ctrl_done_t done;
+    retire_t ret;
+    $display("[div] planted corrupt stack masks");
+    do_reset();
+    launch(15, 32'hFF);
+    launch(16, 32'hFF);
+    launch(17, 32'h0F);
+
+    // Divergence entry overlapping the arriving threads
+    send_ctrl(15, OP_BRA, 32'h100, 32'h200, 32'h0F, TRAP_NONE, done, ret);
+    plant_entry(15, 0, 1'b1, 32'h108, 32'h3F);
+    send_ctrl(15, OP_SYNC, 32'h200, 0, '1, TRAP_NONE, done, ret);
+    repeat (2) @(negedge clk);
+    check(
+      ret.cause == TRAP_FAULT && faults_seen.size() == 1 &&
+          faults_seen[0].fault == FAULT_SUBSET && faults_seen[0].part == slot_info[15].part,
+      "overlapping divergence entry not caught");
+    check(active_mask[15] == 32'h0F, "faulting pop changed the active mask");
+
+    // Reconvergence entry that does not cover the arriving threads
+    faults_seen.delete();
+    send_ctrl(16, OP_SSY, 32'h100, 32'h300, '1, TRAP_NONE, done, ret);
+    send_ctrl(16, OP_BRA, 32'h108, 32'h200, 32'h0F, TRAP_NONE, done, ret);
+    send_ctrl(16, OP_SYNC, 32'h200, 0, '1, TRAP_NONE, done, ret);
+    check(ret.cause == TRAP_NONE && last_active[16] == 32'hF0, "sibling pop failed");
+    plant_entry(16, 0, 1'b0, 32'h300, 32'h70);
+    send_ctrl(16, OP_SYNC, 32'h110, 0, '1, TRAP_NONE, done, ret);
+    repeat (2) @(negedge clk);
+    check(
+      ret.cause == TRAP_FAULT && faults_seen.size() == 1 && faults_seen[0].fault == FAULT_SUBSET,
+      "narrow reconvergence entry not caught");
+
+    // Restored mask outside the launch mask
+    faults_seen.delete();
+    send_ctrl(17, OP_SSY, 32'h100, 32'h300, '1, TRAP_NONE, done, ret);
+    plant_entry(17, 0, 1'b0, 32'h300, 32'h1F);
+    send_ctrl(17, OP_SYNC, 32'h108, 0, '1, TRAP_NONE, done, ret);
+    repeat (2) @(negedge clk);
+    check(
+      ret.cause == TRAP_FAULT && faults_seen.size() == 1 && faults_seen[0].fault == FAULT_SUBSET,
+      "entry outside the launch mask not caught");
+  endtask
+
+  // Trapped instructions, barrier and partition flush
+  task automatic test_misc();
+    ctrl_done_t done;
+    retire_t ret;
+    $display("[div] traps, barrier and flush");
+    do_reset();
+    launch(20, '1);
+    launch(21, '1);
+
+    // Check an arriving trap retires as that trap and changes nothing
+    send_ctrl(20, OP_SSY, 32'h200, 32'h400, '1, TRAP_ILLEGAL, done, ret);
+    check(ret.cause == TRAP_ILLEGAL && !done.redirect, "trap not passed through");
+    send_ctrl(20, OP_SYNC, 32'h208, 0, '1, TRAP_NONE, done, ret);
+    check(ret.cause == TRAP_STACK_UNF, "trapped SSY pushed an entry");
+
+    // Check a barrier arrives, retires and completes only at release
+    send_ctrl(21, OP_BAR, 32'h300, 0, '1, TRAP_NONE, done, ret, 1'b0);
+    check(ret.cause == TRAP_NONE && arrivals.size() == 1 && arrivals[0].slot == 5'd21,
+          "barrier did not arrive");
+    repeat (5) @(negedge clk);
+    check(done_seen[21].size() == 0, "barrier completed before release");
+    bar_release[21] = 1'b1;
+    @(negedge clk);
+    bar_release = '0;
+    repeat (3) @(negedge clk);
+    check(done_seen[21].size() == 1 && !done_seen[21][0].redirect, "barrier release not seen");
+    void'(done_seen[21].pop_front());
+    void'(active_at_done[21].pop_front());
+    void'(exited_at_done[21].pop_front());
+
+    // Check instructions of a flushed partition retire killed
+    part_flush[slot_info[21].part] = 1'b1;
+    send_ctrl(21, OP_SSY, 32'h308, 32'h500, '1, TRAP_NONE, done, ret);
+    check(ret.cause == TRAP_KILLED && !done.redirect, "flushed instruction not killed");
+    part_flush = '0;
+    send_ctrl(21, OP_SYNC, 32'h310, 0, '1, TRAP_NONE, done, ret);
+    check(ret.cause == TRAP_STACK_UNF, "killed SSY pushed an entry");
+
+    // Check a flush completes a warp waiting at the barrier
+    send_ctrl(20, OP_BAR, 32'h318, 0, '1, TRAP_NONE, done, ret, 1'b0);
+    repeat (3) @(negedge clk);
+    check(done_seen[20].size() == 0, "barrier completed before flush");
+    part_flush[slot_info[20].part] = 1'b1;
+    repeat (3) @(negedge clk);
+    part_flush = '0;
+    check(done_seen[20].size() == 1 && !done_seen[20][0].redirect,
+          "flush did not complete the barrier waiter");
+  endtask
+
+  // Watch for a hang
+  initial begin
+    #5_000_000;
+    $fatal(1, "[div] cycle watchdog expired");
+  end
+
+  initial begin
+    errors = 0;
+    cyc = 0;
+    ctrl_in = '0;
+    do_reset();
+    test_nested();
+    test_random();
+    test_overflow();
+    test_underflow();
+    test_exit_paths();
+    test_faults();
+    test_planted_subset();
+    test_misc();
+    if (errors != 0) begin
+      $fatal(1, "[div] FAILED with %0d errors", errors);
+    end
+    $display("[div] PASSED");
+    $finish;
+  end
+
+endmodule

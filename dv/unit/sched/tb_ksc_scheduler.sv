@@ -1,0 +1,715 @@
+// Scheduler unit testbench
+
+module tb_ksc_scheduler;
+  import ksc_pkg::*;
+  import ksc_isa_pkg::*;
+
+  localparam int unsigned ProgLen = 4096;
+
+  logic                                     clk;
+  logic                                     rst_n;
+
+  part_cfg_t  [ NumParts-1:0]               part_cfg;
+  slot_info_t [ NumSlots-1:0]               slot_info;
+  warp_init_t                               warp_init;
+  logic       [ NumSlots-1:0]               warp_ready;
+  logic       [ NumSlots-1:0]               head_valid;
+  dec_t       [ NumSlots-1:0]               head;
+  logic       [ NumSlots-1:0]               hazard_free;
+  logic       [ NumSlots-1:0]               trk_avail;
+  logic       [    NumCu-1:0]               cu_busy;
+  part_t      [    NumCu-1:0]               cu_part;
+  ctrl_done_t                               ctrl_done;
+  mask_t      [ NumSlots-1:0]               active_mask;
+  retire_t    [NumRetire-1:0]               retire;
+  issue_t                                   issue;
+  rank_t                                    rank;
+  logic       [ NumSlots-1:0][NumSlots-1:0] age_older;
+  logic       [ NumParts-1:0]               starve_wd;
+  logic       [ NumParts-1:0]               progress_wd;
+  logic       [ NumParts-1:0][ BudgetW-1:0] issued;
+  logic       [ NumParts-1:0][ BudgetW-1:0] reclaimed;
+
+  ksc_scheduler dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .part_cfg_i   (part_cfg),
+    .slot_info_i  (slot_info),
+    .warp_init_i  (warp_init),
+    .warp_ready_i (warp_ready),
+    .head_valid_i (head_valid),
+    .head_i       (head),
+    .hazard_free_i(hazard_free),
+    .trk_avail_i  (trk_avail),
+    .cu_busy_i    (cu_busy),
+    .cu_part_i    (cu_part),
+    .ctrl_done_i  (ctrl_done),
+    .active_mask_i(active_mask),
+    .retire_i     (retire),
+    .issue_o      (issue),
+    .rank_o       (rank),
+    .age_older_o  (age_older),
+    .starve_wd_o  (starve_wd),
+    .progress_wd_o(progress_wd),
+    .issued_o     (issued),
+    .reclaimed_o  (reclaimed)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ------------------------------------------------------------------
+  // Environment settings of one trial
+  // ------------------------------------------------------------------
+
+  int errors;
+  bit env_on;  // model state advances
+  bit warp_used[NumSlots];
+  bit launched[NumSlots];
+  bit warp_dep[NumSlots];  // each instruction reads the previous destination
+  int warp_ctrl_every[NumSlots];  // every n-th instruction is a control one, 0 = none
+  int ready_at[NumSlots];  // cycle at which warp_ready rises
+  int sb_latency;
+  int cu_hold;
+  int ctrl_delay;
+  int retire_every;  // retire a partition-0 event every n cycles, 0 = never
+
+  // Model state
+  int cyc;
+  int ptr[NumSlots];
+  int seq_model[NumSlots];
+  int pend_exp[NumSlots][MaxRegs];
+  bit ctrl_out[NumSlots];
+  int ctrl_done_at[NumSlots];
+  int cu_free_at[NumCu];
+  int win_count[NumParts];
+  int win_inb[NumParts];
+  int win_rcl[NumParts];
+  int last_count[NumParts];
+  int last_rcl[NumParts];
+  int windows_done;
+  int total_issues;
+  int issues_per_part[NumParts];
+  int max_held[NumParts];
+  int rot_ptr_model;
+  rank_t rank_exp;
+  bit rank_exp_valid;
+  int budget_now[NumParts];  // budget of the running window per the contract
+  int budget_next[NumParts];
+  int level_win[NumParts];
+  int last_issue_pos[NumParts];
+  int first_issue_cycle;
+  int starve_pulses[NumParts];
+  int progress_pulses[NumParts];
+  int starve_pulse_cycle[NumParts];
+  int progress_pulse_cycle[NumParts];
+  int issue_cycles[$];
+  int issue_parts[$];
+
+  // Build instruction i of warp w
+  function automatic dec_t inst_of(int w, int i);
+    dec_t d;
+    d = '0;
+    d.pc = 32'h1000_0000 + 32'(w) * 32'h0001_0000 + 32'(i) * 8;
+    d.opcode = OP_IADD;
+    d.pipe = PIPE_INT;
+    if (warp_ctrl_every[w] != 0 && (i % warp_ctrl_every[w]) == warp_ctrl_every[w] - 1) begin
+      d.opcode = OP_BRA;
+      d.pipe = PIPE_CTRL;
+      d.wr_kind = WR_NONE;
+    end else if (warp_dep[w]) begin
+      d.wr_kind = WR_REG;
+      d.rd = RegIdxW'((i % 60) + 1);
+      d.ra = RegIdxW'(((i + 59) % 60) + 1);
+      d.reads_a = (i > 0);
+    end else begin
+      d.wr_kind = WR_NONE;
+    end
+    return d;
+  endfunction
+
+  // Drive head, readiness and hazards from model state
+  always_comb begin
+    for (int w = 0; w < NumSlots; w++) begin
+      warp_ready[w] = env_on && launched[w] && (cyc >= ready_at[w]);
+      head_valid[w] = env_on && warp_used[w] && (ptr[w] < ProgLen);
+      head[w] = inst_of(w, ptr[w]);
+      hazard_free[w] = 1'b1;
+      if (head[w].reads_a && cyc < pend_exp[w][head[w].ra]) hazard_free[w] = 1'b0;
+      if (head[w].wr_kind == WR_REG && cyc < pend_exp[w][head[w].rd]) hazard_free[w] = 1'b0;
+      active_mask[w] = 32'hFFFF_0000 | 32'(w);
+    end
+    for (int u = 0; u < NumCu; u++) begin
+      cu_busy[u] = env_on && (cyc < cu_free_at[u]);
+    end
+  end
+
+  assign trk_avail = '1;
+
+  // Rank expected from the contract: level, behind pace, rotating pointer
+  function automatic rank_t rank_model();
+    rank_t r;
+    int key[NumParts];
+    int pos_in_win;
+    pos_in_win = cyc % WindowCycles;
+    for (int p = 0; p < NumParts; p++) begin
+      int behind;
+      int rot;
+      behind = (win_count[p] * WindowCycles < budget_now[p] * pos_in_win) ? 1 : 0;
+      rot = (NumParts - 1) - ((p - rot_ptr_model + NumParts) % NumParts);
+      key[p] = level_win[p] * 8 + behind * 4 + rot;
+      r.in_budget[p] = (win_count[p] < budget_now[p]);
+    end
+    for (int p = 0; p < NumParts; p++) begin
+      int n;
+      n = 0;
+      for (int q = 0; q < NumParts; q++) if (q != p && key[q] > key[p]) n++;
+      r.pos[p] = PartW'(n);
+    end
+    return r;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Checks and model update at every clock
+  // ------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n && env_on) begin
+      int pos_in_win;
+      rank_t rank_next;
+      pos_in_win = cyc % WindowCycles;
+
+      // Model the rank registered this cycle from counts before this cycle's issue
+      if (issue.valid) rot_ptr_model = (int'(issue.part) + 1) % NumParts;
+      rank_next = rank_model();
+
+      // Compare the registered rank with the model of the previous cycle
+      if (rank_exp_valid && rank !== rank_exp) begin
+        $error("cycle %0d: rank %h expected %h", cyc, rank, rank_exp);
+        errors++;
+      end
+
+      if (issue.valid) begin
+        int w;
+        int p;
+        int free_units;
+        int held[NumParts];
+        int unmet[NumParts];
+        int unmet_sum;
+        dec_t exp_inst;
+        w = int'(issue.slot);
+        p = int'(issue.part);
+        exp_inst = inst_of(w, ptr[w]);
+        issue_cycles.push_back(cyc);
+        issue_parts.push_back(p);
+
+        // Check the issued instruction is the warp's head, once
+        if (!warp_used[w] || issue.inst !== exp_inst || int'(issue.seq) != seq_model[w]) begin
+          $error("cycle %0d: warp %0d issued pc %h seq %0d, expected pc %h seq %0d", cyc, w,
+                 issue.inst.pc, issue.seq, exp_inst.pc, seq_model[w]);
+          errors++;
+        end
+        if (p != int'(slot_info[w].part) || issue.active !== active_mask[w]) begin
+          $error("cycle %0d: warp %0d issued with wrong partition or mask", cyc, w);
+          errors++;
+        end
+        if (cyc < ready_at[w]) begin
+          $error("cycle %0d: warp %0d issued before warp_ready", cyc, w);
+          errors++;
+        end
+
+        // Check no source or destination was pending
+        if ((exp_inst.reads_a && cyc < pend_exp[w][exp_inst.ra]) ||
+            (exp_inst.wr_kind == WR_REG && cyc < pend_exp[w][exp_inst.rd])) begin
+          $error("cycle %0d: warp %0d issued pc %h over a pending register", cyc, w, exp_inst.pc);
+          errors++;
+        end
+        if (ctrl_out[w]) begin
+          $error("cycle %0d: warp %0d issued with a control instruction pending", cyc, w);
+          errors++;
+        end
+
+        // Check the collector rule on the state the units show now
+        free_units = 0;
+        unmet_sum  = 0;
+        for (int q = 0; q < NumParts; q++) held[q] = 0;
+        for (int u = 0; u < NumCu; u++) begin
+          if (cu_busy[u]) held[cu_part[u]]++;
+          else free_units++;
+        end
+        for (int q = 0; q < NumParts; q++) begin
+          unmet[q] = (held[q] < part_cfg[q].cu_min) ? int'(part_cfg[q].cu_min) - held[q] : 0;
+          unmet_sum += unmet[q];
+        end
+        if (free_units == 0) begin
+          $error("cycle %0d: issue with no free collector unit", cyc);
+          errors++;
+        end else if (!(held[p] < part_cfg[p].cu_min) && !(free_units > unmet_sum - unmet[p])) begin
+          $error("cycle %0d: partition %0d took a unit reserved for others (held %0d free %0d)",
+                 cyc, p, held[p], free_units);
+          errors++;
+        end
+
+        // Check budget and reclaim rules
+        if (issue.reclaimed) begin
+          if (!part_cfg[p].slack_en) begin
+            $error("cycle %0d: reclaimed issue of partition %0d without slack_en", cyc, p);
+            errors++;
+          end
+          if (win_inb[p] < budget_now[p]) begin
+            $error("cycle %0d: partition %0d reclaimed while in budget", cyc, p);
+            errors++;
+          end
+        end else if (win_inb[p] >= budget_now[p]) begin
+          $error("cycle %0d: partition %0d exceeded budget %0d", cyc, p, budget_now[p]);
+          errors++;
+        end
+
+        // Update the model: pop, scoreboard, unit, control
+        ptr[w] <= ptr[w] + 1;
+        seq_model[w] <= seq_model[w] + 1;
+        if (exp_inst.wr_kind == WR_REG) pend_exp[w][exp_inst.rd] <= cyc + 1 + sb_latency;
+        if (exp_inst.pipe == PIPE_CTRL) begin
+          ctrl_out[w] <= 1'b1;
+          ctrl_done_at[w] <= cyc + ctrl_delay;
+        end
+        for (int u = 0; u < NumCu; u++) begin
+          if (!cu_busy[u]) begin
+            cu_free_at[u] <= cyc + 1 + cu_hold;
+            cu_part[u] <= part_t'(p);
+            held[p]++;
+            if (held[p] > max_held[p]) max_held[p] = held[p];
+            break;
+          end
+        end
+        win_count[p]++;
+        if (issue.reclaimed) win_rcl[p]++;
+        else win_inb[p]++;
+        last_issue_pos[p] = pos_in_win;
+        total_issues++;
+        issues_per_part[p]++;
+        if (first_issue_cycle < 0) first_issue_cycle = cyc;
+      end
+
+      // Release control instructions
+      ctrl_done <= '0;
+      for (int w = 0; w < NumSlots; w++) begin
+        if (ctrl_out[w] && cyc + 1 == ctrl_done_at[w]) begin
+          ctrl_done.valid <= 1'b1;
+          ctrl_done.slot <= slot_t'(w);
+          ctrl_done.redirect <= 1'b0;
+        end
+        if (ctrl_out[w] && cyc == ctrl_done_at[w]) ctrl_out[w] <= 1'b0;
+      end
+
+      // Retire a partition-0 event now and then
+      retire <= '0;
+      if (retire_every != 0 && (cyc % retire_every) == 0) begin
+        retire[RetireInt].valid <= 1'b1;
+        retire[RetireInt].part  <= '0;
+      end
+
+      // Watch the watchdog pulses
+      for (int p = 0; p < NumParts; p++) begin
+        if (starve_wd[p]) begin
+          starve_pulses[p]++;
+          starve_pulse_cycle[p] = cyc;
+        end
+        if (progress_wd[p]) begin
+          progress_pulses[p]++;
+          progress_pulse_cycle[p] = cyc;
+        end
+      end
+
+      // Close a window and compare the last-window counts
+      if (pos_in_win == WindowCycles - 1) begin
+        for (int p = 0; p < NumParts; p++) begin
+          last_count[p] = win_count[p];
+          last_rcl[p] = win_rcl[p];
+          win_count[p] = 0;
+          win_inb[p] = 0;
+          win_rcl[p] = 0;
+          budget_now[p] = budget_next[p];
+          level_win[p] = int'(part_cfg[p].level);
+        end
+        windows_done++;
+      end
+      if (pos_in_win == 0 && windows_done > 0) begin
+        for (int p = 0; p < NumParts; p++) begin
+          if (int'(issued[p]) != last_count[p] || int'(reclaimed[p]) != last_rcl[p]) begin
+            $error("cycle %0d: partition %0d issued_o %0d reclaimed_o %0d, expected %0d %0d", cyc,
+                   p, issued[p], reclaimed[p], last_count[p], last_rcl[p]);
+            errors++;
+          end
+        end
+      end
+
+      // Latch the next window's budget where the contract samples it
+      if (pos_in_win == WindowCycles - 3) begin
+        for (int p = 0; p < NumParts; p++) budget_next[p] = int'(part_cfg[p].budget);
+      end
+
+      rank_exp = rank_next;
+      rank_exp_valid = 1'b1;
+      cyc <= cyc + 1;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Trial control
+  // ------------------------------------------------------------------
+
+  task automatic clear_setup();
+    for (int w = 0; w < NumSlots; w++) begin
+      warp_used[w] = 1'b0;
+      warp_dep[w] = 1'b0;
+      warp_ctrl_every[w] = 0;
+      ready_at[w] = 0;
+      slot_info[w] = '0;
+    end
+    for (int p = 0; p < NumParts; p++) begin
+      part_cfg[p] = '0;
+      part_cfg[p].state = PART_RUNNING;
+      part_cfg[p].budget = 256;
+      part_cfg[p].cu_min = 0;
+    end
+    sb_latency = 1;
+    cu_hold = 2;
+    ctrl_delay = 4;
+    retire_every = 0;
+  endtask
+
+  // Reset, launch the used warps in slot order and run a number of cycles
+  task automatic run_trial(int cycles);
+    env_on = 1'b0;
+    rst_n = 1'b0;
+    warp_init = '0;
+    ctrl_done = '0;
+    retire = '0;
+    cyc = 0;
+    rank_exp_valid = 1'b0;
+    windows_done = 0;
+    total_issues = 0;
+    first_issue_cycle = -1;
+    rot_ptr_model = 0;
+    issue_cycles.delete();
+    issue_parts.delete();
+    for (int w = 0; w < NumSlots; w++) begin
+      ptr[w] = 0;
+      launched[w] = 1'b0;
+      seq_model[w] = 0;
+      ctrl_out[w] = 1'b0;
+      ctrl_done_at[w] = 0;
+      for (int r = 0; r < MaxRegs; r++) pend_exp[w][r] = 0;
+    end
+    for (int u = 0; u < NumCu; u++) begin
+      cu_free_at[u] = 0;
+      cu_part[u] = '0;
+    end
+    for (int p = 0; p < NumParts; p++) begin
+      win_count[p] = 0;
+      win_inb[p] = 0;
+      win_rcl[p] = 0;
+      last_count[p] = 0;
+      last_rcl[p] = 0;
+      issues_per_part[p] = 0;
+      max_held[p] = 0;
+      budget_now[p] = 0;
+      budget_next[p] = int'(part_cfg[p].budget);
+      level_win[p] = 0;
+      last_issue_pos[p] = -1;
+      starve_pulses[p] = 0;
+      progress_pulses[p] = 0;
+      starve_pulse_cycle[p] = -1;
+      progress_pulse_cycle[p] = -1;
+    end
+    repeat (3) @(negedge clk);
+    rst_n  = 1'b1;
+
+    // Cycle 0 holds reset values of the window latch, cycle 1 on the configuration
+    env_on = 1'b1;
+    @(negedge clk);
+    for (int p = 0; p < NumParts; p++) begin
+      budget_now[p] = int'(part_cfg[p].budget);
+      level_win[p]  = int'(part_cfg[p].level);
+    end
+
+    // Launch warps in slot order so slot order is age order
+    for (int w = 0; w < NumSlots; w++) begin
+      if (warp_used[w]) begin
+        warp_init.valid = 1'b1;
+        warp_init.slot  = slot_t'(w);
+        warp_init.part  = slot_info[w].part;
+        @(negedge clk);
+        launched[w] = 1'b1;
+      end
+    end
+    warp_init = '0;
+    repeat (cycles) @(negedge clk);
+    env_on = 1'b0;
+  endtask
+
+  task automatic check(bit cond, string msg);
+    if (!cond) begin
+      $error("%s", msg);
+      errors++;
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Tests
+  // ------------------------------------------------------------------
+
+  // Dependent chains never issue twice or over a pending source
+  task automatic test_dependent();
+    int ok_runs;
+    $display("[sched] dependent chains and control instructions");
+    for (int lat = 1; lat <= 6; lat += 5) begin
+      clear_setup();
+      for (int w = 0; w < 4; w++) begin
+        warp_used[w] = 1'b1;
+        warp_dep[w] = 1'b1;
+        warp_ctrl_every[w] = (w == 0) ? 0 : 5 + w;
+        slot_info[w].part = part_t'(w % 2);
+      end
+      sb_latency = lat;
+      run_trial(600);
+      ok_runs = 0;
+      for (int w = 0; w < 4; w++) if (ptr[w] > 20) ok_runs++;
+      check(ok_runs == 4, $sformatf("dependent chains stalled at latency %0d", lat));
+      $display("[sched]   latency %0d: %0d issues, warp 0 issued %0d", lat, total_issues, ptr[0]);
+    end
+
+    // One warp alone issues a dependent chain once per sb_latency + 2 cycles at best
+    clear_setup();
+    warp_used[5] = 1'b1;
+    warp_dep[5]  = 1'b1;
+    sb_latency   = 1;
+    run_trial(300);
+    check(ptr[5] > 50, "single dependent warp made too little progress");
+    $display("[sched]   single warp: %0d issues in 300 cycles", ptr[5]);
+  endtask
+
+  // Budget running out on every position at the end of the window
+  task automatic test_budget_edge();
+    bit hit_last;
+    bit hit_before;
+    int budget;
+    $display("[sched] budget boundary sweep");
+    budget = 16;
+    hit_last = 1'b0;
+    hit_before = 1'b0;
+    for (int start = WindowCycles - budget - 10; start <= WindowCycles - budget + 4; start++) begin
+      int in_w0;
+      int last_pos;
+      int first_w1;
+      clear_setup();
+      part_cfg[0].budget = BudgetW'(budget);
+      for (int w = 0; w < 4; w++) begin
+        warp_used[w] = 1'b1;
+        ready_at[w]  = start;
+      end
+      run_trial(WindowCycles + 64 - 5);
+      in_w0 = 0;
+      last_pos = -1;
+      first_w1 = -1;
+      foreach (issue_cycles[i]) begin
+        if (issue_cycles[i] < WindowCycles) begin
+          in_w0++;
+          last_pos = issue_cycles[i];
+        end else if (first_w1 < 0) begin
+          first_w1 = issue_cycles[i] - WindowCycles;
+        end
+      end
+
+      // Check issues came back to back from the first one
+      foreach (issue_cycles[i]) begin
+        if (i > 0 && issue_cycles[i] != issue_cycles[i-1] + 1 &&
+            !(issue_cycles[i-1] < WindowCycles && issue_cycles[i] >= WindowCycles)) begin
+          if (issue_cycles[i] < WindowCycles || i - in_w0 < budget) begin
+            $error("start %0d: gap between issues at %0d and %0d", start, issue_cycles[i-1],
+                   issue_cycles[i]);
+            errors++;
+          end
+        end
+      end
+      check(in_w0 <= budget, $sformatf("start %0d: %0d issues in window 0", start, in_w0));
+      if (in_w0 == budget) begin
+        check(first_w1 == 0, $sformatf(
+              "start %0d: budget spent at %0d, next window starts at %0d", start, last_pos, first_w1
+              ));
+        if (last_pos == WindowCycles - 1) hit_last = 1'b1;
+        if (last_pos == WindowCycles - 2) hit_before = 1'b1;
+      end else begin
+        check(last_pos == WindowCycles - 1, $sformatf(
+              "start %0d: in budget but idle at the window end", start));
+      end
+      check(windows_done >= 1 && last_count[0] == in_w0, "window count mismatch");
+    end
+    check(hit_last, "no trial spent the budget on the window's last cycle");
+    check(hit_before, "no trial spent the budget one cycle before the window's end");
+    $display("[sched]   budget spent on cycle 1023: %0d, on cycle 1022: %0d", hit_last, hit_before);
+
+    // A budget change takes effect only in the next window
+    $display("[sched] budget change mid-window");
+    clear_setup();
+    part_cfg[0].budget = 300;
+    for (int w = 0; w < 4; w++) warp_used[w] = 1'b1;
+    fork
+      run_trial(2 * WindowCycles + 40);
+      begin
+        repeat (500) @(negedge clk);
+        part_cfg[0].budget = 10;
+      end
+    join
+    check(issued[0] == 10, $sformatf("window 1 issued %0d, expected 10", issued[0]));
+    $display("[sched]   window 1 issued %0d (budget 300 then 10)", issued[0]);
+  endtask
+
+  // Slack reclaim takes only what in-budget partitions leave
+  task automatic test_reclaim();
+    $display("[sched] slack reclaim");
+    clear_setup();
+    part_cfg[0].budget   = 8;
+    part_cfg[0].slack_en = 1'b1;
+    part_cfg[1].budget   = 8;
+    for (int w = 0; w < 8; w++) begin
+      warp_used[w] = 1'b1;
+      slot_info[w].part = part_t'(w / 4);
+    end
+    run_trial(2 * WindowCycles + 10);
+    check(issued[1] == 8 && reclaimed[1] == 0, $sformatf("partition 1 issued %0d", issued[1]));
+    check(issued[0] == WindowCycles - 8 && reclaimed[0] == WindowCycles - 16, $sformatf(
+          "partition 0 issued %0d reclaimed %0d", issued[0], reclaimed[0]));
+    $display("[sched]   window 1: p0 issued %0d reclaimed %0d, p1 issued %0d", issued[0],
+             reclaimed[0], issued[1]);
+  endtask
+
+  // Collector minimums with long-held units
+  task automatic test_collector();
+    $display("[sched] collector unit limits");
+    clear_setup();
+    cu_hold = 30;
+    part_cfg[0].cu_min = 3;
+    part_cfg[1].cu_min = 1;
+    part_cfg[2].cu_min = 1;
+    part_cfg[3].cu_min = 0;
+    part_cfg[3].level = 3;
+    for (int w = 0; w < 16; w++) begin
+      warp_used[w] = 1'b1;
+      slot_info[w].part = part_t'(w % 4);
+    end
+    run_trial(1500);
+    for (int p = 0; p < NumParts; p++) begin
+      check(max_held[p] >= int'(part_cfg[p].cu_min), $sformatf(
+            "partition %0d never reached its minimum", p));
+      check(issues_per_part[p] > 0, $sformatf("partition %0d never issued", p));
+    end
+    $display("[sched]   issues %0d %0d %0d %0d, max held %0d %0d %0d %0d", issues_per_part[0],
+             issues_per_part[1], issues_per_part[2], issues_per_part[3], max_held[0], max_held[1],
+             max_held[2], max_held[3]);
+  endtask
+
+  // Rank order: level first, then pace and rotation
+  task automatic test_rank();
+    int share[NumParts];
+    $display("[sched] rank order");
+    clear_setup();
+    part_cfg[2].level  = 3;
+    part_cfg[2].budget = 100;
+    for (int w = 0; w < 16; w++) begin
+      warp_used[w] = 1'b1;
+      ready_at[w] = 20;
+      slot_info[w].part = part_t'(w % 4);
+    end
+    run_trial(WindowCycles);
+
+    // Partition 2 ranks first, so it takes its budget from the start of the window
+    for (int p = 0; p < NumParts; p++) share[p] = 0;
+    for (int i = 0; i < issue_parts.size() && i < 100; i++) share[issue_parts[i]]++;
+    check(share[2] == 100, $sformatf(
+          "top-level partition took %0d of the first 100 issues", share[2]));
+
+    // Equal levels share by budget through pace and rotation
+    clear_setup();
+    part_cfg[0].budget = 512;
+    part_cfg[1].budget = 256;
+    part_cfg[2].budget = 128;
+    part_cfg[3].budget = 128;
+    for (int w = 0; w < 16; w++) begin
+      warp_used[w] = 1'b1;
+      slot_info[w].part = part_t'(w % 4);
+    end
+    run_trial(2 * WindowCycles + 4);
+    for (int p = 0; p < NumParts; p++) share[p] = 0;
+    foreach (issue_cycles[i]) begin
+      if (issue_cycles[i] >= WindowCycles && issue_cycles[i] < WindowCycles + 512) begin
+        share[issue_parts[i]]++;
+      end
+    end
+    check(share[0] >= 250 && share[0] <= 262 && share[1] >= 122 && share[1] <= 134, $sformatf(
+          "half-window shares %0d %0d %0d %0d", share[0], share[1], share[2], share[3]));
+    $display("[sched]   half-window shares %0d %0d %0d %0d", share[0], share[1], share[2],
+             share[3]);
+  endtask
+
+  // Starvation and progress watchdogs
+  task automatic test_watchdogs();
+    $display("[sched] watchdogs");
+    clear_setup();
+    part_cfg[0].level = 3;
+    part_cfg[0].budget = 1000;
+    part_cfg[1].budget = 20;
+    part_cfg[1].starve_limit = 50;
+    part_cfg[0].progress_limit = 100;
+    part_cfg[1].progress_limit = 0;
+    for (int w = 0; w < 5; w++) begin
+      warp_used[w] = 1'b1;
+      slot_info[w].part = (w == 4) ? 2'd1 : 2'd0;
+    end
+    ready_at[4] = 200;
+    run_trial(400);
+    check(starve_pulses[1] == 1 && starve_pulse_cycle[1] >= 250 && starve_pulse_cycle[1] <= 256,
+          $sformatf("starve pulses %0d at %0d", starve_pulses[1], starve_pulse_cycle[1]));
+    check(
+      progress_pulses[0] == 1 && progress_pulse_cycle[0] >= 100 && progress_pulse_cycle[0] <= 106,
+      $sformatf("progress pulses %0d at %0d", progress_pulses[0], progress_pulse_cycle[0]));
+    check(starve_pulses[0] == 0 && progress_pulses[1] == 0, "unexpected watchdog pulse");
+    $display("[sched]   starve pulse at %0d, progress pulse at %0d", starve_pulse_cycle[1],
+             progress_pulse_cycle[0]);
+
+    // Regular retires keep the progress watchdog quiet
+    clear_setup();
+    part_cfg[0].progress_limit = 100;
+    warp_used[0] = 1'b1;
+    retire_every = 50;
+    run_trial(400);
+    check(progress_pulses[0] == 0, "progress watchdog fired despite retires");
+    $display("[sched]   no progress pulse with a retire every 50 cycles");
+  endtask
+
+  // Watch for a hang
+  initial begin
+    #50_000_000;
+    $fatal(1, "[sched] cycle watchdog expired");
+  end
+
+  initial begin
+    errors = 0;
+    env_on = 1'b0;
+    rst_n  = 1'b0;
+    clear_setup();
+    test_dependent();
+    test_budget_edge();
+    test_reclaim();
+    test_collector();
+    test_rank();
+    test_watchdogs();
+    if (errors != 0) begin
+      $fatal(1, "[sched] FAILED with %0d errors", errors);
+    end
+    $display("[sched] PASSED");
+    $finish;
+  end
+
+endmodule

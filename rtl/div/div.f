@@ -1,0 +1,1 @@
+rtl/div/ksc_divergence.sv

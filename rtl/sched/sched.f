@@ -1,0 +1,1 @@
+rtl/sched/ksc_scheduler.sv

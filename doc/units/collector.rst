@@ -1,0 +1,189 @@
+Operand collector
+=================
+
+The operand collector (``ksc_collector``) holds every issued instruction from its issue cycle until it
+leaves for the INT pipe, the FMA pipe, the memory pipe or the divergence unit. It contains eight collector
+units of three operand slots of 1,024 bits each, one bank read arbiter per register bank, and a two-entry
+staging queue with half-warp dispatch for each of the INT and FMA pipes (``ksc_cu_staging``). The file list
+is ``rtl/cu/cu.f``, and the collector also needs ``ksc_age_matrix`` from the common blocks.
+
+Pipeline
+--------
+
+An instruction issued in cycle *t* moves through the collector as the table shows. The cycles are the
+earliest possible and are reached when no bank is busy and the staging queue has room.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - *t*
+     - allocate the lowest free unit, translate ``ra``, ``rb``, ``rc`` and ``rd`` to bank and row, check the
+       rows against the partition's region, read the warp's predicates and form the execution mask
+   * - *t* + 1
+     - bank read request on ``rf_rd_req_o`` (a read-less instruction hands off here)
+   * - *t* + 2
+     - RAM read in the register file
+   * - *t* + 3
+     - read data returns on ``rf_rd_rsp_i`` and is written into the operand slot
+   * - *t* + 4
+     - hand-off to the staging queue, to ``mem_in_o`` or to ``ctrl_in_o``. The unit is freed and
+       ``cu_busy_o`` falls in *t* + 5.
+   * - *t* + 5
+     - half 0 (lanes 0 to 15) on ``int_req_o`` or ``fma_req_o``
+   * - *t* + 6
+     - half 1 (lanes 16 to 31)
+
+Register ``r`` of warp slot ``s`` is read from bank ``r[1:0] + s[1:0]`` (a 2-bit add) and row
+``{block_table[s][r[5:3]], r[2]}``. Two operands that name the same bank and row share one read.
+
+Allocation
+----------
+
+The scheduler issues only when a unit is free, and the collector asserts this. The execution mask is the
+active mask ANDed with the guard, which is ``P[guard_pred] ^ guard_neg`` when ``guard_en`` is set and all
+ones otherwise. Operand slots that the instruction does not read are filled at allocation as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operand
+     - Fill when not read from a register
+   * - a, c
+     - zero
+   * - b
+     - the S2R special register for ``S2R``, otherwise ``imm`` in every lane
+   * - predicates
+     - ``P[inst.pa]`` and ``P[inst.pb]`` of every lane, carried to the pipe in ``pa`` and ``pb``
+
+The S2R values are the lane number, the warp slot, and ``cta``, ``arg``, ``part`` and ``launch_id`` of
+``slot_info_i`` for the slot, each zero-extended. Predicates are passed raw, so the INT pipe applies
+``func[2]`` for ``SEL`` and ``neg_a`` and ``neg_c`` for ``PSETP``. The decoder must put ``func[1:0]`` in
+``pa`` for ``SEL``.
+
+Bank reads
+----------
+
+Every bank grants one read a cycle, and never in a cycle in which ``rf_rd_blocked_i`` is set for it. A unit
+requests in a bank when it has an unrequested operand there, taking its lowest-numbered operand first.
+Among the requesting units, the one with the larger ``rank_key(rank_i, part, reclaimed)`` wins, and between
+equal keys the older unit wins (the age matrix records allocation order). A unit requests nothing while an
+older unit of the same warp still has a read that is unrequested or in flight, so the reads of one warp
+are made in issue order.
+
+Each granted read is followed for two cycles by a tag that holds the unit, its allocation number and the
+operands it fills. A return is written only when the unit is still held with the same allocation number.
+Because a unit is never freed with a read in flight, the comparison is a second guard and does not fire
+in normal operation.
+
+Hand-off
+--------
+
+A unit hands off when all its operands are in and no older unit of its warp still has a read outstanding.
+So a younger instruction that writes a source register of an older one, even one that reads nothing, can
+never reach a pipe before the older one has read its operands. Each route takes one unit a cycle, chosen by
+rank key and then age.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``inst.pipe``
+     - Route and condition
+   * - ``PIPE_INT``, ``PIPE_FMA``
+     - staging queue of the pipe, when it has a free entry or the entry that sends half 1 in this cycle
+   * - ``PIPE_MEM``
+     - ``mem_in_o`` when ``mem_ctx_ready_i[part]`` is set and no older memory instruction of the same
+       partition is still in a unit, so memory instructions leave in issue order per partition
+   * - ``PIPE_CTRL``
+     - ``ctrl_in_o``, always accepted. Trapping instructions from the decoder take this route.
+
+``mem_in_o`` carries operand a as the address and operand b as the store data. ``ctrl_in_o`` carries the
+execution and active masks.
+
+Staging and dispatch
+--------------------
+
+Each staging queue holds two instructions with their three operands, masks and ``meta_t``. An entry is sent
+as half 0 and half 1 on consecutive cycles, and only while the pipe's pool credit is above zero. The credit
+starts at 4, drops by one when half 0 is sent and rises by one for each pulse on ``int_pool_credit_i`` or
+``fma_pool_credit_i``. A pipe therefore takes one instruction every two cycles.
+
+When both entries wait, the entry with the larger rank key is sent first, and the one that entered first
+wins between equal keys. A low-ranked entry can therefore never hold a better-ranked one behind it for more
+than the one instruction already being sent. This is the choice made for the isolation of a high-ranked
+partition, in place of lending the waiting entry a higher rank.
+
+Traps
+-----
+
+``meta.trap`` is set as follows, the first matching row deciding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - ``meta.trap``
+   * - partition flushed (``part_flush_i``) while the instruction is in the collector
+     - ``TRAP_KILLED``
+   * - decoded trap (``inst.trap``)
+     - ``inst.trap``
+   * - a source or destination row outside ``[2*reg_base, 2*reg_limit)``, or ``pred_rd_err_i`` at issue
+     - ``TRAP_FAULT``
+   * - a read returned with ``err_double``
+     - ``TRAP_FAULT``
+
+A region violation also pulses ``region_fault_o`` (class ``FAULT_REGION``) for the partition in the cycle
+after issue, and the instruction then makes no bank read. A trapped instruction leaves with an empty
+execution mask so that no lane or memory access acts on it.
+
+Partition flush
+---------------
+
+While ``part_flush_i[p]`` is set, units of partition *p* request no further reads. A unit is released only
+once every read it was granted has returned, and the returned data is dropped. Every instruction of *p*
+still leaves exactly once by its normal route, carrying ``TRAP_KILLED``, so the pipes, the memory pipe and
+the divergence unit retire it as a killed trap. Staging entries of *p* are sent the same way. An issue of
+*p* in a cycle in which its flush is already set is allocated and leaves killed.
+
+``part_busy_o[p]`` is set while a unit or a staging entry holds an instruction of *p*, and for the
+``IntStages`` or ``FmaStages`` cycles that a sent half spends in the pipe before it reaches the result pool.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Timing
+   * - ``cu_busy_o``, ``cu_part_o``, ``region_fault_o``
+     - registered
+   * - ``pred_rd_slot_o``
+     - ``issue_i.slot``, same cycle
+   * - ``rf_rd_req_o``, ``int_req_o``, ``fma_req_o``, ``mem_in_o``, ``ctrl_in_o``, ``part_busy_o``
+     - combinational from registered state, with ``rf_rd_blocked_i``, ``mem_ctx_ready_i`` and
+       ``part_flush_i``
+
+Verification
+------------
+
+The testbench ``dv/unit/cu/tb_ksc_collector.sv`` (``make test-cu``) drives random issue streams of 16 warps
+in four partitions against a register-file model with two-cycle reads, 25% random blocked cycles, poisoned
+rows and a writeback model that writes each destination a few cycles after dispatch. It checks every
+operand, mask, predicate and ``meta_t`` field against values worked out from the register model at issue,
+that each instruction leaves exactly once on its route, that no instruction requests a read while an
+older one of its warp still has a read to request,
+that memory instructions of a partition leave in issue order, pool credits, region fault events and a
+flush of one partition in mid-traffic, lifted only once ``part_busy_o`` has fallen. Three directed cases
+cover a read-less younger writer behind a blocked bank, a better-ranked staging entry passing a
+worse-ranked one, and a flush of a partition that holds staging entries, units waiting on a bank and
+pool credits held back.
+
+Limitations
+-----------
+
+- The order in which bank reads are granted between units of different partitions is not checked by the
+  testbench beyond the directed staging case.
+- The hand-off selection, the 8-to-1 operand multiplexer into the staging queue and the combinational
+  ``mem_in_o`` are the longest paths of the collector. Their timing has not been measured in synthesis.

@@ -1,0 +1,86 @@
+INT32 pipe
+==========
+
+The INT32 pipe (``ksc_int_pipe``) executes every integer and predicate instruction of the instruction set
+on one half-warp of 16 lanes per cycle. It has four stages and never stalls. A request on ``req_i`` in
+cycle *d* gives its response on ``rsp_o`` in cycle *d* + 4, with ``half``, ``mask`` and ``meta`` passed
+through unchanged. Each lane is one ``ksc_int_lane``, and the file list is ``rtl/int/int.f``.
+
+Stages
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - register the operands, predicates and opcode
+   * - 2
+     - four 16x16 partial products of ``a`` and ``b``, the sign correction of a signed high product, and
+       every single-cycle operation (add, subtract, logic, shifts, min, max, select, move, compares,
+       predicate logic)
+   * - 3
+     - sum of the partial products: the low 32 bits with the ``IMAD`` addend, and the high 32 bits without
+       the carry from the low half
+   * - 4
+     - add the low-half carry into the high word, select the result, clear masked lanes
+
+The 32x32 product is ``pp_hh * 2^32 + (pp_hl + pp_lh) * 2^16 + pp_ll``. The low sum is kept 34 bits wide,
+and its two top bits are the carry into the high word. For a signed ``IMULHI`` the unsigned high word is
+corrected by subtracting ``b`` when ``a`` is negative and ``a`` when ``b`` is negative.
+
+Operations
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Result
+     - ``pred``
+   * - ``IADD``, ``ISUB``
+     - ``a + b``, ``a - b``
+     - 0
+   * - ``IMUL``, ``IMAD``
+     - low word of ``a * b``, of ``a * b + c``
+     - 0
+   * - ``IMULHI``
+     - high word of ``a * b``, signed for ``func[0]`` = 0
+     - 0
+   * - ``LOP``
+     - AND, OR, XOR or AND-NOT by ``func``
+     - 0
+   * - ``SHL``, ``SHR``
+     - shift by ``b[4:0]``, ``SHR`` arithmetic for ``func[0]`` = 1
+     - 0
+   * - ``IMIN``, ``IMAX``
+     - smaller or larger, unsigned for ``func[0]`` = 1
+     - 0
+   * - ``SEL``
+     - ``(pa ^ func[2]) ? a : b``
+     - 0
+   * - ``MOV``, ``S2R``
+     - ``b``
+     - 0
+   * - ``ISETP``, ``ISETPU``
+     - 0
+     - ``a cmp b`` with condition ``func``, signed or unsigned
+   * - ``PSETP``
+     - 0
+     - ``(pa ^ neg_a) op (pb ^ neg_c)`` with ``op`` AND, OR or XOR by ``func``
+   * - ``NOP`` and any other opcode
+     - 0
+     - 0
+
+The collector supplies ``pa`` and ``pb`` as the raw predicate bits of each lane, the immediate in ``b``
+when ``b_imm`` applies, and the special register in ``b`` for ``S2R``. A lane whose mask bit is 0, and
+every lane of a request without ``valid``, gives result 0 and predicate 0. ``rm`` is ignored.
+
+Verification
+------------
+
+The testbench ``dv/unit/int/tb_ksc_int_pipe.sv`` (make target ``test-int``) sends 4,000 random half-warps
+with random gaps, legal function codes, random masks and corner operand values (0, -1, the signed limits
+and halves of ones). Each lane is compared with a reference function written from the instruction set
+that uses 64-bit arithmetic, together with the four-cycle latency, ``half``, ``mask`` and ``meta``.

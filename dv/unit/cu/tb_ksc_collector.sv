@@ -1,0 +1,1087 @@
+// Operand collector testbench
+
+module tb_ksc_collector;
+
+  import ksc_pkg::*;
+  import ksc_isa_pkg::*;
+
+  localparam int unsigned RandomIssues = 3000;
+  localparam int unsigned WarpsPerPart = 4;
+  localparam int unsigned WarpRegs = 16;
+  localparam int unsigned Watchdog = 200000;
+  localparam int unsigned FlushStart = 1500;
+  localparam int unsigned FlushCycles = 80;
+  localparam int unsigned FlushLimit = 1000;
+  localparam int unsigned FlushPart = 3;
+  localparam int unsigned StallCycles = 60;
+  localparam int unsigned MaxUnitsPerPart = 4;
+
+  logic clk, rst_n;
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  // DUT ports
+  issue_t issue;
+  block_table_t [NumSlots-1:0] block_table;
+  slot_info_t [NumSlots-1:0] slot_info;
+  part_cfg_t [NumParts-1:0] part_cfg;
+  rank_t rank;
+  slot_t pred_rd_slot;
+  mask_t [NumPreds-1:0] pred_rd_data;
+  logic pred_rd_err;
+  rf_rd_req_t [NumBanks-1:0] rf_rd_req;
+  rf_rd_rsp_t [NumBanks-1:0] rf_rd_rsp;
+  logic [NumBanks-1:0] rf_rd_blocked;
+  logic [NumCu-1:0] cu_busy;
+  part_t [NumCu-1:0] cu_part;
+  pipe_req_t int_req, fma_req;
+  logic int_pool_credit, fma_pool_credit;
+  mem_in_t mem_in;
+  logic [NumParts-1:0] mem_ctx_ready;
+  ctrl_in_t ctrl_in;
+  logic [NumParts-1:0] part_flush;
+  logic [NumParts-1:0] part_busy;
+  fault_evt_t region_fault;
+
+  ksc_collector u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .issue_i          (issue),
+      .block_table_i    (block_table),
+      .slot_info_i      (slot_info),
+      .part_cfg_i       (part_cfg),
+      .rank_i           (rank),
+      .pred_rd_slot_o   (pred_rd_slot),
+      .pred_rd_data_i   (pred_rd_data),
+      .pred_rd_err_i    (pred_rd_err),
+      .rf_rd_req_o      (rf_rd_req),
+      .rf_rd_rsp_i      (rf_rd_rsp),
+      .rf_rd_blocked_i  (rf_rd_blocked),
+      .cu_busy_o        (cu_busy),
+      .cu_part_o        (cu_part),
+      .int_req_o        (int_req),
+      .fma_req_o        (fma_req),
+      .int_pool_credit_i(int_pool_credit),
+      .fma_pool_credit_i(fma_pool_credit),
+      .mem_in_o         (mem_in),
+      .mem_ctx_ready_i  (mem_ctx_ready),
+      .ctrl_in_o        (ctrl_in),
+      .part_flush_i     (part_flush),
+      .part_busy_o      (part_busy),
+      .region_fault_o   (region_fault)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ------------------------------------------------------------------
+  // Register file and predicate model
+  // ------------------------------------------------------------------
+
+  logic [DataW-1:0] regs[NumBanks][BankRows][WarpSize];
+  bit poison[NumBanks][BankRows];
+  mask_t preds[NumSlots][NumPreds];
+  int unsigned block_percent = 25;
+  bit block_hold[NumBanks];
+
+  typedef struct {
+    bit              valid;
+    logic [RowW-1:0] row;
+  } rd_stage_t;
+
+  rd_stage_t rd1[NumBanks];
+  rd_stage_t rd2[NumBanks];
+  warp_data_t rd2_data[NumBanks];
+
+  // Pending register writes of the writeback model
+  typedef struct {
+    int unsigned      due;
+    int unsigned      slot;
+    int unsigned      reg_idx;
+    logic [BankW-1:0] bank;
+    logic [RowW-1:0]  row;
+    mask_t            mask;
+    logic [DataW-1:0] base;
+    int unsigned      pipe;
+  } write_t;
+
+  write_t writes[$];
+  bit hold_credits = 0;
+  int first_dispatch_part = 0;
+  bit pending[NumSlots][MaxRegs];
+  int unsigned int_credits_due = 0;
+  int unsigned fma_credits_due = 0;
+
+  // Serve reads two cycles after the request, then apply due writes
+  // A read and a write of one row in one cycle return the old data.
+  always @(posedge clk) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      if (rst_n && rf_rd_req[b].valid && rf_rd_blocked[b]) begin
+        $error("cycle %0d: read of blocked bank %0d", cycle, b);
+        errors++;
+      end
+      rd2[b] <= rd1[b];
+      if (rd1[b].valid) begin
+        for (int l = 0; l < WarpSize; l++) begin
+          rd2_data[b][l] <= regs[b][rd1[b].row][l];
+        end
+      end
+      rd1[b] <= '{valid: rst_n && rf_rd_req[b].valid, row: rf_rd_req[b].row};
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      rf_rd_rsp[b] = '0;
+      rf_rd_rsp[b].valid = rd2[b].valid;
+      rf_rd_rsp[b].data = rd2_data[b];
+      rf_rd_rsp[b].err_double = rd2[b].valid && poison[b][rd2[b].row];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPreds; p++) begin
+      pred_rd_data[p] = preds[pred_rd_slot][p];
+    end
+  end
+
+  // Block a bank at random, or hold it blocked for a directed case
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      rf_rd_blocked[b] <= block_hold[b] || ($urandom_range(0, 99) < block_percent);
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Expected instructions
+  // ------------------------------------------------------------------
+
+  typedef struct {
+    pipe_e            pipe;
+    meta_t            meta;
+    opcode_e          opcode;
+    logic [2:0]       func;
+    logic [31:0]      imm;
+    mask_t            exec;
+    mask_t            active;
+    mask_t            pa;
+    mask_t            pb;
+    bit [2:0]         check;
+    warp_data_t       op[3];
+    int unsigned      issued;
+    int unsigned      order;
+    bit               region_bad;
+    bit [2:0]         need;
+    logic [BankW-1:0] need_bank[3];
+    logic [RowW-1:0]  need_row[3];
+  } expect_t;
+
+  expect_t outstanding[int];
+  int unsigned issued_count = 0;
+  int unsigned retired_count = 0;
+  int unsigned killed_count = 0;
+  int unsigned fault_count = 0;
+  int unsigned last_mem_global[NumParts];
+  int unsigned flush_seen_cycle[NumParts];
+  logic [SeqW-1:0] next_seq[NumSlots];
+  bit flushing[NumParts];
+
+  function automatic int key_of(input slot_t slot, input logic [SeqW-1:0] seq);
+    return int'(slot) * 65536 + int'(seq);
+  endfunction
+
+  function automatic logic [BankW-1:0] bank_of(input int unsigned slot, input int unsigned r);
+    return BankW'((r % 4 + slot % 4) % 4);
+  endfunction
+
+  function automatic logic [RowW-1:0] row_of(input int unsigned slot, input int unsigned r);
+    return RowW'(2 * int'(block_table[slot][r/8]) + (r / 4) % 2);
+  endfunction
+
+  function automatic bit in_region(input int unsigned part, input logic [RowW-1:0] row);
+    return (int'(row) >= 2 * int'(part_cfg[part].reg_base)) &&
+           (int'(row) < 2 * int'(part_cfg[part].reg_limit));
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Output checks
+  // ------------------------------------------------------------------
+
+  // Compare one handed-off instruction with its expectation
+  task automatic check_out(input string route, input pipe_e pipe, input meta_t meta,
+                           input opcode_e opcode, input mask_t mask, input warp_data_t a,
+                           input warp_data_t b, input warp_data_t c, input mask_t pa,
+                           input mask_t pb, input bit has_preds, input bit flush_at_send);
+    int key;
+    expect_t item;
+    trap_cause_e want_trap;
+    bit killed;
+    key = key_of(meta.slot, meta.seq);
+    if (!outstanding.exists(key)) begin
+      $error("cycle %0d %s: slot %0d seq %0d not outstanding", cycle, route, meta.slot, meta.seq);
+      errors++;
+      return;
+    end
+    item = outstanding[key];
+    outstanding.delete(key);
+    retired_count++;
+    killed = (meta.trap == TRAP_KILLED);
+    if (killed) begin
+      killed_count++;
+      if (!flushing[item.meta.part] && flush_seen_cycle[item.meta.part] < item.issued) begin
+        $error("cycle %0d %s: slot %0d seq %0d killed without a flush", cycle, route, meta.slot,
+               meta.seq);
+        errors++;
+      end
+    end else if (flush_at_send) begin
+      $error("cycle %0d %s: slot %0d seq %0d left during a flush without KILLED", cycle, route,
+             meta.slot, meta.seq);
+      errors++;
+    end
+    if (item.pipe != pipe) begin
+      $error("cycle %0d: slot %0d seq %0d on %s, expected pipe %0d", cycle, meta.slot, meta.seq,
+             route, item.pipe);
+      errors++;
+    end
+    want_trap = killed ? TRAP_KILLED : item.meta.trap;
+    if (meta.slot !== item.meta.slot || meta.part !== item.meta.part ||
+        meta.pc !== item.meta.pc || meta.reclaimed !== item.meta.reclaimed ||
+        meta.wr_kind !== item.meta.wr_kind || meta.rd !== item.meta.rd ||
+        meta.dst_bank !== item.meta.dst_bank || meta.dst_row !== item.meta.dst_row ||
+        meta.trap !== want_trap || opcode !== item.opcode) begin
+      $error("cycle %0d %s: slot %0d seq %0d meta %p, expected %p trap %0d", cycle, route,
+             meta.slot, meta.seq, meta, item.meta, want_trap);
+      errors++;
+    end
+    if (want_trap != TRAP_NONE) begin
+      fault_count += (want_trap == TRAP_FAULT);
+      if (mask !== '0) begin
+        $error("cycle %0d %s: trapped slot %0d seq %0d with mask %h", cycle, route, meta.slot,
+               meta.seq, mask);
+        errors++;
+      end
+    end else begin
+      if (mask !== item.exec) begin
+        $error("cycle %0d %s: slot %0d seq %0d mask %h, expected %h", cycle, route, meta.slot,
+               meta.seq, mask, item.exec);
+        errors++;
+      end
+      for (int l = 0; l < WarpSize; l++) begin
+        if ((item.check[0] && a[l] !== item.op[0][l]) || (item.check[1] && b[l] !== item.op[1][l]) ||
+            (item.check[2] && c[l] !== item.op[2][l])) begin
+          $error("cycle %0d %s: slot %0d seq %0d lane %0d operands %h %h %h, expected %h %h %h",
+                 cycle, route, meta.slot, meta.seq, l, a[l], b[l], c[l], item.op[0][l],
+                 item.op[1][l], item.op[2][l]);
+          errors++;
+          break;
+        end
+      end
+      if (has_preds && (pa !== item.pa || pb !== item.pb)) begin
+        $error("cycle %0d %s: slot %0d seq %0d predicates wrong", cycle, route, meta.slot,
+               meta.seq);
+        errors++;
+      end
+    end
+
+    // Schedule the write of the destination, or release it now
+    if (want_trap == TRAP_NONE && item.meta.wr_kind == WR_REG && opcode != OP_STG) begin
+      write_t w;
+      w.due = cycle + ((pipe == PIPE_MEM) ? $urandom_range(2, 30) : $urandom_range(5, 9));
+      w.slot = meta.slot;
+      w.reg_idx = meta.rd;
+      w.bank = meta.dst_bank;
+      w.row = meta.dst_row;
+      w.mask = mask;
+      w.base = $urandom();
+      w.pipe = int'(pipe);
+      writes.push_back(w);
+    end else begin
+      if (item.meta.wr_kind == WR_REG) begin
+        pending[meta.slot][meta.rd] = 1'b0;
+      end
+      if (pipe == PIPE_INT) int_credits_due++;
+      if (pipe == PIPE_FMA) fma_credits_due++;
+    end
+  endtask
+
+  // Assemble both halves of a pipe request
+  typedef struct {
+    bit          open;
+    pipe_req_t   first;
+    int unsigned dispatches;
+    bit          flush_at_send;
+  } half_state_t;
+
+  half_state_t halves  [2];
+  int unsigned inflight[2] = '{0, 0};
+
+  task automatic collect(input string route, input pipe_e pipe, input pipe_req_t req);
+    if (!req.valid) begin
+      if (halves[pipe].open) begin
+        $error("cycle %0d %s: half 1 missing", cycle, route);
+        errors++;
+        halves[pipe].open = 0;
+      end
+    end else if (!halves[pipe].open) begin
+      if (req.half != 1'b0) begin
+        $error("cycle %0d %s: half 1 without half 0", cycle, route);
+        errors++;
+      end else begin
+        inflight[pipe]++;
+        if (inflight[pipe] > PoolEntries) begin
+          $error("cycle %0d %s: dispatch without pool credit", cycle, route);
+          errors++;
+        end
+        halves[pipe].first = req;
+        halves[pipe].flush_at_send = flushing[req.meta.part];
+        halves[pipe].open = 1;
+      end
+    end else begin
+      finish_pair(route, pipe, req);
+    end
+  endtask
+
+  // Join half 1 to the stored half 0 and check the instruction
+  task automatic finish_pair(input string route, input pipe_e pipe, input pipe_req_t req);
+    warp_data_t a, b, c;
+    mask_t mask, pa, pb;
+    halves[pipe].open = 0;
+    if (req.half != 1'b1 || req.meta !== halves[pipe].first.meta || req.opcode !== halves[pipe].first.opcode) begin
+      $error("cycle %0d %s: halves differ", cycle, route);
+      errors++;
+    end
+    for (int l = 0; l < HalfLanes; l++) begin
+      a[l] = halves[pipe].first.a[l];
+      a[l+HalfLanes] = req.a[l];
+      b[l] = halves[pipe].first.b[l];
+      b[l+HalfLanes] = req.b[l];
+      c[l] = halves[pipe].first.c[l];
+      c[l+HalfLanes] = req.c[l];
+      mask[l] = halves[pipe].first.mask[l];
+      mask[l+HalfLanes] = req.mask[l];
+      pa[l] = halves[pipe].first.pa[l];
+      pa[l+HalfLanes] = req.pa[l];
+      pb[l] = halves[pipe].first.pb[l];
+      pb[l+HalfLanes] = req.pb[l];
+    end
+    halves[pipe].dispatches++;
+    check_out(route, pipe, req.meta, req.opcode, mask, a, b, c, pa, pb, 1'b1,
+              halves[pipe].flush_at_send);
+  endtask
+
+  // Remember the order of memory hand-offs of each partition
+  task automatic check_mem_order(input meta_t meta);
+    int key;
+    key = key_of(meta.slot, meta.seq);
+    if (outstanding.exists(key)) begin
+      if (outstanding[key].order < last_mem_global[meta.part]) begin
+        $error("cycle %0d: memory instruction of partition %0d out of issue order", cycle,
+               meta.part);
+        errors++;
+      end
+      last_mem_global[meta.part] = outstanding[key].order;
+    end
+  endtask
+
+  // Check a bank read belongs to the oldest instruction of its warp that still reads
+  // Every warp owns its rows, so the row names the warp.
+  task automatic check_read(input int unsigned bank, input logic [RowW-1:0] row, input part_t part);
+    int oldest;
+    int unsigned oldest_seq;
+    bit found;
+    oldest = -1;
+    oldest_seq = 0;
+    foreach (outstanding[key]) begin
+      if (outstanding[key].need != '0 && outstanding[key].meta.part == part) begin
+        for (int k = 0; k < 3; k++) begin
+          if (outstanding[key].need[k] && outstanding[key].need_bank[k] == BankW'(bank) &&
+              outstanding[key].need_row[k] == row &&
+              (oldest < 0 || (key / 65536 == oldest / 65536 && key % 65536 < oldest_seq))) begin
+            oldest = key;
+            oldest_seq = key % 65536;
+          end
+        end
+      end
+    end
+    if (oldest < 0) begin
+      $error("cycle %0d: read of bank %0d row %0d that no instruction of partition %0d needs",
+             cycle, bank, row, part);
+      errors++;
+      return;
+    end
+    foreach (outstanding[key]) begin
+      if (key / 65536 == oldest / 65536 && key % 65536 < oldest_seq &&
+          outstanding[key].need != '0) begin
+        $error("cycle %0d: slot %0d seq %0d reads ahead of seq %0d of its warp", cycle,
+               oldest / 65536, oldest_seq, key % 65536);
+        errors++;
+      end
+    end
+    for (int k = 0; k < 3; k++) begin
+      if (outstanding[oldest].need_bank[k] == BankW'(bank) &&
+          outstanding[oldest].need_row[k] == row) begin
+        outstanding[oldest].need[k] = 0;
+      end
+    end
+  endtask
+
+  // Sample outputs and run the writeback model
+  int unsigned region_expect[$];
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (flushing[0] || flushing[1] || flushing[2] || flushing[3]) begin
+        for (int p = 0; p < NumParts; p++) begin
+          if (flushing[p]) flush_seen_cycle[p] = cycle;
+        end
+      end
+      for (int p = 0; p < NumParts; p++) begin
+        if (part_flush[p]) begin
+          foreach (outstanding[key]) begin
+            if (outstanding[key].meta.part == part_t'(p)) outstanding[key].need = '0;
+          end
+        end
+      end
+      for (int b = 0; b < NumBanks; b++) begin
+        if (rf_rd_req[b].valid) check_read(b, rf_rd_req[b].row, rf_rd_req[b].part);
+      end
+      collect("int", PIPE_INT, int_req);
+      collect("fma", PIPE_FMA, fma_req);
+      if (mem_in.valid) begin
+        if (!mem_ctx_ready[mem_in.meta.part]) begin
+          $error("cycle %0d: mem_in without a ready context", cycle);
+          errors++;
+        end
+        check_mem_order(mem_in.meta);
+        check_out("mem", PIPE_MEM, mem_in.meta, mem_in.opcode, mem_in.mask, mem_in.addr,
+                  mem_in.data, '0, '0, '0, 1'b0, flushing[mem_in.meta.part]);
+      end
+      if (ctrl_in.valid) begin
+        check_out("ctrl", PIPE_CTRL, ctrl_in.meta, ctrl_in.opcode, ctrl_in.exec, '0, '0, '0, '0, '0,
+                  1'b0, flushing[ctrl_in.meta.part]);
+      end
+      if (region_fault.valid) begin
+        if (region_expect.size() == 0 || region_expect[0] != cycle - 1) begin
+          $error("cycle %0d: unexpected region fault", cycle);
+          errors++;
+        end else begin
+          void'(region_expect.pop_front());
+        end
+      end else if (region_expect.size() != 0 && region_expect[0] < cycle - 1) begin
+        $error("cycle %0d: region fault missing", cycle);
+        errors++;
+        void'(region_expect.pop_front());
+      end
+    end
+  end
+
+  // Apply due writes and return pool credits
+  always @(posedge clk) begin
+    int_pool_credit <= 1'b0;
+    fma_pool_credit <= 1'b0;
+    if (rst_n) begin
+      for (int i = writes.size() - 1; i >= 0; i--) begin
+        if (writes[i].due <= cycle) begin
+          for (int l = 0; l < WarpSize; l++) begin
+            if (writes[i].mask[l]) begin
+              regs[writes[i].bank][writes[i].row][l] <= writes[i].base ^ l;
+            end
+          end
+          pending[writes[i].slot][writes[i].reg_idx] = 1'b0;
+          if (writes[i].pipe == int'(PIPE_INT)) int_credits_due++;
+          if (writes[i].pipe == int'(PIPE_FMA)) fma_credits_due++;
+          writes.delete(i);
+        end
+      end
+      if (int_credits_due != 0 && !hold_credits && $urandom_range(0, 3) != 0) begin
+        int_pool_credit <= 1'b1;
+        int_credits_due--;
+        inflight[PIPE_INT]--;
+      end
+      if (fma_credits_due != 0 && !hold_credits && $urandom_range(0, 3) != 0) begin
+        fma_pool_credit <= 1'b1;
+        fma_credits_due--;
+        inflight[PIPE_FMA]--;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // ------------------------------------------------------------------
+  // Issue
+  // ------------------------------------------------------------------
+
+  // Build one instruction of the chosen kind for a warp
+  typedef enum int {
+    K_IADD,
+    K_IADDI,
+    K_IMAD,
+    K_MOVI,
+    K_S2R,
+    K_SEL,
+    K_ISETP,
+    K_PSETP,
+    K_FFMA,
+    K_FADD,
+    K_LDG,
+    K_STG,
+    K_BRA,
+    K_ILLEGAL,
+    K_NOP
+  } kind_e;
+
+  function automatic dec_t make_inst(input kind_e kind, input int unsigned rd,
+                                     input int unsigned ra, input int unsigned rb,
+                                     input int unsigned rc);
+    dec_t d;
+    d = '0;
+    d.pipe = PIPE_INT;
+    d.rd = RegIdxW'(rd);
+    d.ra = RegIdxW'(ra);
+    d.rb = RegIdxW'(rb);
+    d.rc = RegIdxW'(rc);
+    d.imm = $urandom();
+    d.func = 3'($urandom_range(0, 5));
+    d.guard_en = ($urandom_range(0, 3) == 0);
+    d.guard_neg = 1'($urandom());
+    d.guard_pred = 2'($urandom());
+    d.pa = 2'($urandom());
+    d.pb = 2'($urandom());
+    d.wr_kind = WR_REG;
+    d.trap = TRAP_NONE;
+    case (kind)
+      K_IADD: begin
+        d.opcode  = OP_IADD;
+        d.reads_a = 1;
+        d.reads_b = 1;
+      end
+      K_IADDI: begin
+        d.opcode  = OP_IADD;
+        d.reads_a = 1;
+        d.b_imm   = 1;
+      end
+      K_IMAD: begin
+        d.opcode  = OP_IMAD;
+        d.reads_a = 1;
+        d.reads_b = 1;
+        d.reads_c = 1;
+      end
+      K_MOVI: begin
+        d.opcode = OP_MOV;
+        d.b_imm  = 1;
+      end
+      K_S2R: d.opcode = OP_S2R;
+      K_SEL: begin
+        d.opcode = OP_SEL;
+        d.reads_a = 1;
+        d.reads_b = 1;
+        d.reads_pa = 1;
+        d.pa = d.func[1:0];
+      end
+      K_ISETP: begin
+        d.opcode  = OP_ISETP;
+        d.reads_a = 1;
+        d.b_imm   = 1;
+        d.wr_kind = WR_PRED;
+      end
+      K_PSETP: begin
+        d.opcode   = OP_PSETP;
+        d.reads_pa = 1;
+        d.reads_pb = 1;
+        d.wr_kind  = WR_PRED;
+      end
+      K_FFMA: begin
+        d.opcode = OP_FFMA;
+        d.pipe = PIPE_FMA;
+        d.reads_a = 1;
+        d.reads_b = 1;
+        d.reads_c = 1;
+      end
+      K_FADD: begin
+        d.opcode = OP_FADD;
+        d.pipe = PIPE_FMA;
+        d.reads_a = 1;
+        d.reads_b = 1;
+      end
+      K_LDG: begin
+        d.opcode = OP_LDG;
+        d.pipe = PIPE_MEM;
+        d.reads_a = 1;
+      end
+      K_STG: begin
+        d.opcode = OP_STG;
+        d.pipe = PIPE_MEM;
+        d.reads_a = 1;
+        d.reads_b = 1;
+        d.wr_kind = WR_NONE;
+      end
+      K_BRA: begin
+        d.opcode = OP_BRA;
+        d.pipe = PIPE_CTRL;
+        d.wr_kind = WR_NONE;
+      end
+      K_ILLEGAL: begin
+        d.opcode = opcode_e'(6'h3F);
+        d.pipe = PIPE_CTRL;
+        d.wr_kind = WR_NONE;
+        d.trap = TRAP_ILLEGAL;
+      end
+      default: begin
+        d.opcode  = OP_NOP;
+        d.wr_kind = WR_NONE;
+      end
+    endcase
+    return d;
+  endfunction
+
+  // Check the warp's registers that an instruction touches are free
+  function automatic bit hazard_free(input int unsigned slot, input dec_t d);
+    if (d.reads_a && pending[slot][d.ra]) return 0;
+    if (d.reads_b && pending[slot][d.rb]) return 0;
+    if (d.reads_c && pending[slot][d.rc]) return 0;
+    if (d.wr_kind == WR_REG && pending[slot][d.rd]) return 0;
+    return 1;
+  endfunction
+
+  // Drive one issue for the next cycle and record what must come out
+  task automatic do_issue(input int unsigned slot, input dec_t d, input bit reclaimed,
+                          input bit pred_err);
+    expect_t item;
+    int unsigned part;
+    int unsigned reg_of[3];
+    bit reads[3];
+    mask_t guard;
+    logic [DataW-1:0] special;
+    part = slot % NumParts;
+    d.pc = 32'(slot * 4096 + int'(next_seq[slot]) * 8);
+    issue = '0;
+    issue.valid = 1'b1;
+    issue.slot = slot_t'(slot);
+    issue.part = part_t'(part);
+    issue.seq = next_seq[slot];
+    issue.reclaimed = reclaimed;
+    issue.active = ($urandom_range(0, 2) == 0) ? mask_t'($urandom()) : '1;
+    issue.inst = d;
+    pred_rd_err = pred_err;
+
+    item.pipe = d.pipe;
+    item.opcode = d.opcode;
+    item.func = d.func;
+    item.imm = d.imm;
+    item.meta = '0;
+    item.meta.slot = slot_t'(slot);
+    item.meta.part = part_t'(part);
+    item.meta.seq = next_seq[slot];
+    item.meta.pc = d.pc;
+    item.meta.reclaimed = reclaimed;
+    item.meta.wr_kind = d.wr_kind;
+    item.meta.rd = d.rd;
+    item.meta.dst_bank = bank_of(slot, d.rd);
+    item.meta.dst_row = row_of(slot, d.rd);
+    guard = d.guard_en ? (preds[slot][d.guard_pred] ^ {WarpSize{d.guard_neg}}) : '1;
+    item.exec = issue.active & guard;
+    item.active = issue.active;
+    item.pa = preds[slot][d.pa];
+    item.pb = preds[slot][d.pb];
+    item.issued = cycle;
+    item.order = issued_count;
+
+    // Work out the operands from the register model
+    reg_of = '{d.ra, d.rb, d.rc};
+    reads = '{d.reads_a, d.reads_b, d.reads_c};
+    item.region_bad = 0;
+    item.check = '0;
+    for (int k = 0; k < 3; k++) begin
+      if (reads[k]) begin
+        logic [BankW-1:0] bank;
+        logic [ RowW-1:0] row;
+        bank = bank_of(slot, reg_of[k]);
+        row  = row_of(slot, reg_of[k]);
+        if (!in_region(part, row)) item.region_bad = 1;
+        if (poison[bank][row]) item.meta.trap = TRAP_FAULT;
+        item.check[k] = 1;
+        for (int l = 0; l < WarpSize; l++) item.op[k][l] = regs[bank][row][l];
+      end
+    end
+    if (d.wr_kind == WR_REG && !in_region(part, item.meta.dst_row)) item.region_bad = 1;
+    if (d.trap == TRAP_NONE && (item.region_bad || pred_err)) item.meta.trap = TRAP_FAULT;
+    if (d.trap != TRAP_NONE) item.meta.trap = d.trap;
+    if (d.trap != TRAP_NONE) item.region_bad = 0;
+    if (!d.reads_b && d.pipe == PIPE_INT) begin
+      item.check[1] = 1;
+      case (d.func)
+        3'd1: special = 32'(slot);
+        3'd2: special = 32'(slot_info[slot].cta);
+        3'd3: special = slot_info[slot].arg;
+        3'd4: special = 32'(slot_info[slot].part);
+        3'd5: special = 32'(slot_info[slot].launch_id);
+        default: special = '0;
+      endcase
+      for (int l = 0; l < WarpSize; l++) begin
+        if (d.opcode == OP_S2R) begin
+          item.op[1][l] = (d.func == 3'd0) ? 32'(l) : special;
+        end else begin
+          item.op[1][l] = d.imm;
+        end
+      end
+    end
+    item.need = '0;
+    if (item.meta.trap == TRAP_NONE || item.meta.trap == TRAP_FAULT && !item.region_bad && !pred_err) begin
+      for (int k = 0; k < 3; k++) begin
+        if (reads[k]) begin
+          item.need[k] = 1;
+          item.need_bank[k] = bank_of(slot, reg_of[k]);
+          item.need_row[k] = row_of(slot, reg_of[k]);
+        end
+      end
+    end
+    if (part_flush[part]) item.need = '0;
+    if (item.region_bad) region_expect.push_back(cycle);
+    if (d.wr_kind == WR_REG) pending[slot][d.rd] = 1'b1;
+    outstanding[key_of(slot_t'(slot), next_seq[slot])] = item;
+    next_seq[slot]++;
+    issued_count++;
+  endtask
+
+  // Issue at the next edge only when a unit is free, as the scheduler does
+  task automatic issue_one(input int unsigned slot, input dec_t d, input bit reclaimed,
+                           input bit pred_err);
+    while (cu_busy == '1) begin
+      @(posedge clk);
+      #1;
+      issue = '0;
+      pred_rd_err = 1'b0;
+    end
+    do_issue(slot, d, reclaimed, pred_err);
+    @(posedge clk);
+    #1;
+    issue = '0;
+    pred_rd_err = 1'b0;
+  endtask
+
+  // Count the units a partition holds, as the scheduler's reservation does
+  function automatic int unsigned units_held(input int unsigned part);
+    int unsigned count;
+    count = 0;
+    for (int u = 0; u < NumCu; u++) begin
+      if (cu_busy[u] && cu_part[u] == part_t'(part)) count++;
+    end
+    return count;
+  endfunction
+
+  // Pick a random instruction for a random warp that is hazard free
+  task automatic random_issue();
+    int unsigned slot;
+    dec_t d;
+    kind_e kind;
+    int unsigned regs_pick[4];
+    int unsigned tries;
+    tries = 0;
+    do begin
+      slot = $urandom_range(0, WarpsPerPart * NumParts - 1);
+      kind = kind_e'($urandom_range(0, int'(K_NOP)));
+      for (int i = 0; i < 4; i++) begin
+        regs_pick[i] = $urandom_range(0, WarpRegs - 1);
+        if ($urandom_range(0, 199) == 0) regs_pick[i] = 56 + $urandom_range(0, 7);
+      end
+      d = make_inst(kind, regs_pick[0], regs_pick[1], regs_pick[2], regs_pick[3]);
+      tries++;
+    end while ((!hazard_free(
+        slot, d
+    ) || flushing[slot%NumParts] || units_held(
+        slot % NumParts
+    ) >= MaxUnitsPerPart) && tries < 50);
+    if (tries >= 50) begin
+      @(posedge clk);
+      #1;
+      return;
+    end
+    issue_one(slot, d, 1'($urandom_range(0, 9) == 0), $urandom_range(0, 199) == 0);
+  endtask
+
+  // Wait until every issued instruction has left
+  task automatic drain(input int unsigned limit);
+    int unsigned start;
+    start = cycle;
+    while ((outstanding.size() != 0 || writes.size() != 0) && cycle - start < limit) begin
+      @(posedge clk);
+      #1;
+    end
+    if (outstanding.size() != 0) begin
+      $error("cycle %0d: %0d instructions never left", cycle, outstanding.size());
+      foreach (outstanding[k]) $display("  left: slot %0d seq %0d", k / 65536, k % 65536);
+      errors++;
+      outstanding.delete();
+    end
+  endtask
+
+  // Randomize the partition rank
+  task automatic shuffle_rank();
+    int unsigned order[NumParts];
+    order = '{0, 1, 2, 3};
+    order.shuffle();
+    for (int p = 0; p < NumParts; p++) begin
+      rank.pos[order[p]] = PartW'(p);
+      rank.in_budget[p]  = 1'($urandom_range(0, 3) != 0);
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Directed cases
+  // ------------------------------------------------------------------
+
+  // Younger read-less writer of a source register of an older instruction (DR-02)
+  task automatic directed_war();
+    dec_t older, younger;
+    int unsigned slot, release_cycle, mov_key;
+    bit seen_mov;
+    int unsigned mov_cycle;
+    $display("tb_ksc_collector: directed case, read-less younger writer behind a busy bank");
+    slot = 1;
+    block_percent = 0;
+    older = make_inst(K_FFMA, 1, 6, 10, 2);
+    older.guard_en = 0;
+    younger = make_inst(K_MOVI, 2, 0, 0, 0);
+    younger.guard_en = 0;
+    block_hold[bank_of(slot, 2)] = 1;
+    repeat (2) @(posedge clk);
+    #1;
+    issue_one(slot, older, 0, 0);
+    mov_key = key_of(slot_t'(slot), next_seq[slot]);
+    issue_one(slot, younger, 0, 0);
+    seen_mov = 0;
+    repeat (30) begin
+      @(posedge clk);
+      #1;
+      if (!outstanding.exists(mov_key)) seen_mov = 1;
+    end
+    if (seen_mov) begin
+      $error("DR-02: the younger MOV left while the older FFMA still waited on its bank");
+      errors++;
+    end
+    release_cycle = cycle;
+    block_hold[bank_of(slot, 2)] = 0;
+    drain(500);
+    block_percent = 25;
+  endtask
+
+  // Better-ranked staging entry passes a worse-ranked one
+  task automatic directed_rank_pass();
+    dec_t low, high;
+    int unsigned first_part;
+    $display("tb_ksc_collector: directed case, ranked dispatch from the staging queue");
+    block_percent = 0;
+    rank.pos = '{2'd3, 2'd2, 2'd1, 2'd0};
+    rank.in_budget = '1;
+    // Start with every pool credit back in the collector
+    while (int_credits_due != 0 || inflight[PIPE_INT] != 0) begin
+      @(posedge clk);
+      #1;
+    end
+    hold_credits = 1;
+    low = make_inst(K_MOVI, 3, 0, 0, 0);
+    high = make_inst(K_MOVI, 4, 0, 0, 0);
+    // Use up the pool credits with partition 1 work
+    for (int i = 0; i < PoolEntries; i++) begin
+      low.rd = RegIdxW'(3 + i);
+      issue_one(1 + 4 * (i % 2), low, 0, 0);
+    end
+    repeat (20) @(posedge clk);
+    #1;
+    // Queue one more of partition 1, then one of partition 0
+    low.rd = 7;
+    issue_one(5, low, 0, 0);
+    repeat (4) @(posedge clk);
+    #1;
+    issue_one(0, high, 0, 0);
+    repeat (10) @(posedge clk);
+    #1;
+    first_dispatch_part = -1;
+    hold_credits = 0;
+    while (first_dispatch_part < 0) begin
+      @(posedge clk);
+      #1;
+    end
+    if (first_dispatch_part != 0) begin
+      $error("staging: partition %0d dispatched ahead of partition 0", first_dispatch_part);
+      errors++;
+    end
+    drain(500);
+    block_percent = 25;
+    shuffle_rank();
+  endtask
+
+  // Flush a partition that holds staging entries, units and reads in flight
+  task automatic directed_flush();
+    dec_t d;
+    int unsigned slot, killed_before, wait_cycles;
+    $display("tb_ksc_collector: directed case, flush with staging entries and reads in flight");
+    slot = 2;
+    block_percent = 0;
+    hold_credits = 1;
+    killed_before = killed_count;
+    // Fill the INT pool and staging queue, then two units behind them
+    for (int i = 0; i < PoolEntries + 4; i++) begin
+      d = make_inst(K_MOVI, i, 0, 0, 0);
+      issue_one((i % 2) ? slot : slot + 4, d, 0, 0);
+    end
+    // Leave one FFMA waiting on a held bank and one with its reads just granted
+    block_hold[bank_of(slot, 9)] = 1;
+    d = make_inst(K_FFMA, 12, 9, 9, 9);
+    issue_one(slot, d, 0, 0);
+    d = make_inst(K_FADD, 13, 10, 11, 0);
+    issue_one(slot + 8, d, 0, 0);
+    part_flush[2] = 1'b1;
+    flushing[2]   = 1;
+    repeat (8) @(posedge clk);
+    #1;
+    hold_credits = 0;
+    block_hold[bank_of(slot, 9)] = 0;
+    wait_cycles = 0;
+    while (part_busy[2] && wait_cycles < 200) begin
+      @(posedge clk);
+      #1;
+      wait_cycles++;
+    end
+    if (part_busy[2]) begin
+      $error("flush: partition 2 still busy 200 cycles after credits returned");
+      errors++;
+    end
+    part_flush[2] = 1'b0;
+    flushing[2]   = 0;
+    drain(500);
+    if (killed_count - killed_before < 6) begin
+      $error("flush: only %0d instructions left killed", killed_count - killed_before);
+      errors++;
+    end
+    block_percent = 25;
+  endtask
+
+  // Note the first dispatch after credits are released
+  always @(negedge clk) begin
+    if (first_dispatch_part < 0 && int_req.valid && !int_req.half) begin
+      first_dispatch_part = int'(int_req.meta.part);
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Main sequence
+  // ------------------------------------------------------------------
+
+  initial begin
+    issue = '0;
+    pred_rd_err = 1'b0;
+    part_flush = '0;
+    mem_ctx_ready = '1;
+    rank = '0;
+    for (int p = 0; p < NumParts; p++) begin
+      part_cfg[p] = '0;
+      part_cfg[p].state = PART_RUNNING;
+      part_cfg[p].reg_base = 7'(16 * p);
+      part_cfg[p].reg_limit = 7'(16 * p + 16);
+      last_mem_global[p] = 0;
+      flush_seen_cycle[p] = 0;
+      flushing[p] = 0;
+    end
+    for (int s = 0; s < NumSlots; s++) begin
+      int unsigned part;
+      part = s % NumParts;
+      next_seq[s] = '0;
+      slot_info[s] = '{
+          part: part_t'(part),
+          launch_id: 16'($urandom()),
+          cta: 3'($urandom()),
+          arg: $urandom(),
+          reg_count: 7'(WarpRegs)
+      };
+      // Two private blocks per warp, the last entry outside the region
+      for (int e = 0; e < BlocksPerWarp; e++) begin
+        block_table[s][e] = BlockW'(16 * part + 2 * (s / NumParts) + (e % 2));
+      end
+      block_table[s][BlocksPerWarp-1] = BlockW'((16 * part + 20) % NumBlocks);
+      for (int p = 0; p < NumPreds; p++) preds[s][p] = $urandom();
+      for (int r = 0; r < MaxRegs; r++) pending[s][r] = 1'b0;
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      block_hold[b] = 0;
+      for (int r = 0; r < BankRows; r++) begin
+        poison[b][r] = ($urandom_range(0, 99) == 0);
+        for (int l = 0; l < WarpSize; l++) regs[b][r][l] = $urandom();
+      end
+    end
+    shuffle_rank();
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+
+    directed_war();
+    directed_rank_pass();
+    directed_flush();
+
+    $display("tb_ksc_collector: %0d random issues over %0d warps", RandomIssues,
+             WarpsPerPart * NumParts);
+    for (int i = 0; i < RandomIssues; i++) begin
+      if (i % 16 == 0) shuffle_rank();
+      mem_ctx_ready = NumParts'($urandom()) | NumParts'($urandom());
+      // Let memory work of the flushed partition pile up killed_before the flush
+      if (i >= FlushStart - StallCycles && i < FlushStart) begin
+        mem_ctx_ready[FlushPart] = 1'b0;
+      end
+      if (i == FlushStart) begin
+        $display("tb_ksc_collector: flushing partition %0d", FlushPart);
+        part_flush[FlushPart] = 1'b1;
+        flushing[FlushPart]   = 1;
+        // Issue into the flushed partition in the first cycle of the flush
+        issue_one(FlushPart, make_inst(K_NOP, 0, 0, 0, 0), 0, 0);
+      end
+      // Lift the flush once the partition has emptied, other partitions running on
+      if (flushing[FlushPart] && i >= FlushStart + FlushCycles) begin
+        if (!part_busy[FlushPart]) begin
+          $display("tb_ksc_collector: partition %0d empty %0d issues after its flush began",
+                   FlushPart, i - FlushStart);
+          part_flush[FlushPart] = 1'b0;
+          flushing[FlushPart]   = 0;
+        end else if (i == FlushStart + FlushLimit) begin
+          $error("partition %0d still busy %0d issues after its flush began", FlushPart,
+                 FlushLimit);
+          errors++;
+        end
+      end
+      random_issue();
+      if (i % 500 == 499) begin
+        $display("tb_ksc_collector: %0d issued, %0d left, %0d killed, %0d faulted, %0d errors",
+                 issued_count, retired_count, killed_count, fault_count, errors);
+      end
+    end
+    mem_ctx_ready = '1;
+    drain(5000);
+    repeat (10) @(posedge clk);
+    #1;
+    if (part_busy != '0 || cu_busy != '0) begin
+      $error("busy after drain: part_busy %b cu_busy %b", part_busy, cu_busy);
+      errors++;
+    end
+    if (issued_count != retired_count) begin
+      $error("issued %0d, left %0d", issued_count, retired_count);
+      errors++;
+    end
+    if (errors != 0) begin
+      $fatal(1, "tb_ksc_collector: FAIL, %0d errors", errors);
+    end
+    $display("tb_ksc_collector: PASS, %0d instructions, %0d killed, %0d faulted", issued_count,
+             killed_count, fault_count);
+    $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    #(Watchdog * 10);
+    $fatal(1, "tb_ksc_collector: watchdog expired at cycle %0d", cycle);
+  end
+
+endmodule

@@ -1,0 +1,11 @@
+# INT32 pipe unit test
+
+
+INT_TB_FILES := rtl/pkg/ksc_isa_pkg.sv rtl/pkg/ksc_pkg.sv $(shell cat rtl/int/int.f) \
+                dv/unit/int/tb_ksc_int_pipe.sv
+
+.PHONY: test-int
+test-int:
+	mkdir -p build/int
+	cd build/int && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	  $(addprefix $(CURDIR)/,$(INT_TB_FILES)) --top tb_ksc_int_pipe --seed 1

@@ -1,0 +1,247 @@
+// Collector staging queue and half-warp dispatch
+
+`include "ksc_assert.svh"
+
+module ksc_cu_staging
+  import ksc_pkg::*;
+  import ksc_isa_pkg::*;
+#(
+    parameter int unsigned Stages = IntStages
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  rank_t                     rank_i,
+    input  logic       [NumParts-1:0] part_flush_i,
+    // Hand-off from a collector unit
+    input  logic                      push_valid_i,
+    output logic                      push_ready_o,
+    input  meta_t                     push_meta_i,
+    input  opcode_e                   push_opcode_i,
+    input  logic       [   FuncW-1:0] push_func_i,
+    input  logic       [     RmW-1:0] push_rm_i,
+    input  logic                      push_neg_a_i,
+    input  logic                      push_neg_c_i,
+    input  mask_t                     push_exec_i,
+    input  mask_t                     push_pa_i,
+    input  mask_t                     push_pb_i,
+    input  warp_data_t                push_a_i,
+    input  warp_data_t                push_b_i,
+    input  warp_data_t                push_c_i,
+    // Pipe side
+    output pipe_req_t                 req_o,
+    input  logic                      pool_credit_i,
+    output logic       [NumParts-1:0] part_busy_o
+);
+
+  localparam int unsigned Depth = 2;
+  localparam int unsigned CreditW = $clog2(PoolEntries + 1);
+
+  typedef struct packed {
+    meta_t            meta;
+    opcode_e          opcode;
+    logic [FuncW-1:0] func;
+    logic [RmW-1:0]   rm;
+    logic             neg_a;
+    logic             neg_c;
+    mask_t            exec;
+    mask_t            pa;
+    mask_t            pb;
+    warp_data_t       a;
+    warp_data_t       b;
+    warp_data_t       c;
+  } entry_t;
+
+  typedef struct packed {
+    logic  valid;
+    part_t part;
+  } flight_t;
+
+  logic [Depth-1:0] valid_q, valid_d;
+  entry_t [Depth-1:0] entry_q;
+  logic older_q, older_d;
+  logic second_q, second_d;
+  logic index_q, index_d;
+  trap_cause_e trap_q, trap_d;
+  logic [CreditW-1:0] credit_q, credit_d;
+  flight_t [Stages-1:0] flight_q;
+
+  // Find the entry that takes a push
+  logic push;
+  logic push_index;
+
+  assign push_ready_o = !valid_q[0] || !valid_q[1] || second_q;
+  assign push = push_valid_i && push_ready_o;
+  assign push_index = !valid_q[0] ? 1'b0 : !valid_q[1] ? 1'b1 : index_q;
+
+  // Pick the better-ranked entry, then the older one
+  // The queue is a pool of two so that a worse-ranked entry never holds a better-ranked one back.
+  logic [Depth-1:0][PartW:0] key;
+  logic pick;
+  logic start;
+
+  for (genvar e = 0; e < Depth; e++) begin : g_key
+    assign key[e] = rank_key(rank_i, entry_q[e].meta.part, entry_q[e].meta.reclaimed);
+  end
+
+  always_comb begin
+    if (valid_q[0] && valid_q[1]) begin
+      if (key[0] != key[1]) begin
+        pick = (key[1] > key[0]);
+      end else begin
+        pick = older_q;
+      end
+    end else begin
+      pick = valid_q[1];
+    end
+  end
+
+  assign start = !second_q && (valid_q != '0) && (credit_q != '0);
+
+  // Sequence the two halves
+  entry_t sent;
+  logic sent_index;
+  trap_cause_e sent_trap;
+
+  always_comb begin
+    sent_index = second_q ? index_q : pick;
+    sent = entry_q[sent_index];
+    if (second_q) begin
+      sent_trap = trap_q;
+    end else if (part_flush_i[sent.meta.part]) begin
+      sent_trap = TRAP_KILLED;
+    end else begin
+      sent_trap = sent.meta.trap;
+    end
+  end
+
+  always_comb begin
+    second_d = start;
+    index_d  = second_q ? index_q : pick;
+    trap_d   = start ? sent_trap : trap_q;
+  end
+
+  // Track entries and their order
+  always_comb begin
+    valid_d = valid_q;
+    if (second_q) begin
+      valid_d[index_q] = 1'b0;
+    end
+    if (push) begin
+      valid_d[push_index] = 1'b1;
+    end
+    older_d = older_q;
+    if (valid_d[0] && !valid_d[1]) begin
+      older_d = 1'b0;
+    end else if (valid_d[1] && !valid_d[0]) begin
+      older_d = 1'b1;
+    end else if (push) begin
+      older_d = !push_index;
+    end
+  end
+
+  // Count free result-pool entries
+  always_comb begin
+    credit_d = credit_q;
+    if (start && !pool_credit_i) begin
+      credit_d = credit_q - 1'b1;
+    end else if (!start && pool_credit_i) begin
+      credit_d = credit_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      older_q  <= 1'b0;
+      second_q <= 1'b0;
+      index_q  <= 1'b0;
+      trap_q   <= TRAP_NONE;
+      credit_q <= CreditW'(PoolEntries);
+      flight_q <= '0;
+    end else begin
+      valid_q  <= valid_d;
+      older_q  <= older_d;
+      second_q <= second_d;
+      index_q  <= index_d;
+      trap_q   <= trap_d;
+      credit_q <= credit_d;
+      flight_q <= {flight_q[Stages-2:0], flight_t'{valid: req_o.valid, part: req_o.meta.part}};
+    end
+  end
+
+  // Store entries and mark those of a flushed partition
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < Depth; e++) begin
+      if (push && (push_index == 1'(e))) begin
+        entry_q[e] <= '{
+            meta: push_meta_i,
+            opcode: push_opcode_i,
+            func: push_func_i,
+            rm: push_rm_i,
+            neg_a: push_neg_a_i,
+            neg_c: push_neg_c_i,
+            exec: push_exec_i,
+            pa: push_pa_i,
+            pb: push_pb_i,
+            a: push_a_i,
+            b: push_b_i,
+            c: push_c_i
+        };
+      end else if (valid_q[e] && part_flush_i[entry_q[e].meta.part]) begin
+        entry_q[e].meta.trap <= TRAP_KILLED;
+      end
+    end
+  end
+
+  // Drive one half-warp
+  // A trapped instruction leaves with an empty mask so no lane computes for it.
+  logic half;
+
+  assign half = second_q;
+
+  always_comb begin
+    req_o = '0;
+    req_o.valid = start || second_q;
+    req_o.half = half;
+    req_o.meta = sent.meta;
+    req_o.meta.trap = sent_trap;
+    req_o.opcode = sent.opcode;
+    req_o.func = sent.func;
+    req_o.rm = sent.rm;
+    req_o.neg_a = sent.neg_a;
+    req_o.neg_c = sent.neg_c;
+    for (int l = 0; l < HalfLanes; l++) begin
+      req_o.mask[l] = (sent_trap == TRAP_NONE) && sent.exec[{half, 4'(l)}];
+      req_o.pa[l] = sent.pa[{half, 4'(l)}];
+      req_o.pb[l] = sent.pb[{half, 4'(l)}];
+      req_o.a[l] = sent.a[{half, 4'(l)}];
+      req_o.b[l] = sent.b[{half, 4'(l)}];
+      req_o.c[l] = sent.c[{half, 4'(l)}];
+    end
+  end
+
+  // Report partitions that still hold an entry or a half in the pipe
+  always_comb begin
+    part_busy_o = '0;
+    for (int e = 0; e < Depth; e++) begin
+      if (valid_q[e]) begin
+        part_busy_o[entry_q[e].meta.part] = 1'b1;
+      end
+    end
+    for (int s = 0; s < int'(Stages); s++) begin
+      if (flight_q[s].valid) begin
+        part_busy_o[flight_q[s].part] = 1'b1;
+      end
+    end
+  end
+
+  `KSC_ASSERT(CreditInRange_A, credit_q <= CreditW'(PoolEntries))
+  `KSC_ASSERT(CreditNoOverflow_A, pool_credit_i && !start |-> credit_q < CreditW'(PoolEntries))
+  `KSC_ASSERT(SecondHalfValid_A, second_q |-> valid_q[index_q])
+  `KSC_ASSERT(HalvesBackToBack_A, start |=> second_q && req_o.valid && req_o.half)
+  `KSC_ASSERT_IF(PushKnown_A, push, !$isunknown({push_meta_i, push_opcode_i, push_exec_i}))
+  `KSC_ASSERT_KNOWN(ReqValidKnown_A, req_o.valid)
+  `KSC_COVER(BothEntriesHeld_C, valid_q == '1)
+  `KSC_COVER(YoungerPasses_C, start && valid_q == '1 && pick != older_q)
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/int/ksc_int_lane.sv
+rtl/int/ksc_int_pipe.sv

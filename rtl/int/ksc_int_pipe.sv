@@ -1,0 +1,88 @@
+// INT32 pipe
+
+`include "ksc_assert.svh"
+
+module ksc_int_pipe
+  import ksc_pkg::*;
+(
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  pipe_req_t req_i,
+    output pipe_rsp_t rsp_o
+);
+
+  // Facts that pass the pipe unchanged
+  typedef struct packed {
+    logic       half;
+    meta_t      meta;
+    half_mask_t mask;
+  } envelope_t;
+
+  logic [IntStages-1:0] valid_q;
+  envelope_t [IntStages-1:0] envelope_q;
+
+  // Delay valid
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[IntStages-2:0], req_i.valid};
+    end
+  end
+
+  // Delay the envelope
+  always_ff @(posedge clk_i) begin
+    envelope_q[0] <= '{half: req_i.half, meta: req_i.meta, mask: req_i.mask};
+    for (int unsigned s = 1; s < IntStages; s++) begin
+      envelope_q[s] <= envelope_q[s-1];
+    end
+  end
+
+  // Lanes
+  half_mask_t lane_live;
+  half_mask_t lane_pred;
+  half_data_t lane_result;
+
+  for (genvar l = 0; l < HalfLanes; l++) begin : g_lane
+    ksc_int_lane u_lane (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .live_i  (req_i.valid & req_i.mask[l]),
+        .opcode_i(req_i.opcode),
+        .func_i  (req_i.func),
+        .neg_a_i (req_i.neg_a),
+        .neg_c_i (req_i.neg_c),
+        .a_i     (req_i.a[l]),
+        .b_i     (req_i.b[l]),
+        .c_i     (req_i.c[l]),
+        .pa_i    (req_i.pa[l]),
+        .pb_i    (req_i.pb[l]),
+        .live_o  (lane_live[l]),
+        .result_o(lane_result[l]),
+        .pred_o  (lane_pred[l])
+    );
+  end
+
+  // Drive the response
+  always_comb begin
+    rsp_o        = '0;
+    rsp_o.valid  = valid_q[IntStages-1];
+    rsp_o.half   = envelope_q[IntStages-1].half;
+    rsp_o.meta   = envelope_q[IntStages-1].meta;
+    rsp_o.mask   = envelope_q[IntStages-1].mask;
+    rsp_o.result = lane_result;
+    rsp_o.pred   = lane_pred;
+  end
+
+  // Rounding mode has no meaning for integer operations
+  logic unused_rm;
+  assign unused_rm = ^req_i.rm;
+
+  `KSC_ASSERT_KNOWN(ValidKnown_A, valid_q)
+  `KSC_ASSERT_IF(ReqKnown_A, req_i.valid, !$isunknown({req_i.opcode, req_i.func, req_i.mask,
+                                                       req_i.half}))
+  `KSC_ASSERT_IF(RspKnown_A, rsp_o.valid, !$isunknown({rsp_o.half, rsp_o.mask, rsp_o.result,
+                                                       rsp_o.pred}))
+  `KSC_ASSERT(LiveInsideValid_A, (lane_live & ~(rsp_o.mask &{HalfLanes{rsp_o.valid}})) == '0)
+
+endmodule

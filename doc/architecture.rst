@@ -1,0 +1,217 @@
+Architecture
+============
+
+Kapok-SC is one SIMT shader sub-core. Warps of 32 threads are launched into 32 warp slots, which belong to
+four isolation partitions. At most one warp instruction issues per cycle. Its operands are read from a
+four-bank register file by one of eight operand collector units, and it executes as two half-warps of 16
+lanes in the INT32 pipe or the FP32 FMA pipe, or goes to the memory pipe or the divergence unit. Results
+return through the writeback arbiter. Every structure that two partitions could contend for is either split
+per partition or arbitrated by one rule that bounds what a partition can take from another.
+
+The core runs on one clock at 400 MHz (2.5 ns) and has one asynchronous reset, synchronized inside the top.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Unit
+     - Module
+     - Contents
+   * - Slot manager
+     - ``ksc_slot_manager``
+     - launch queues, slot owner map, register block allocator and block table, launch clears, CTA
+       barriers, in-flight counters, completion queue, drain and kill sequencing
+   * - Fetch
+     - ``ksc_fetch``, ``ksc_decode``
+     - fetch arbiter, I-cache port with 64 tags, two-entry instruction buffer per warp, fetch epochs,
+       decode at buffer fill
+   * - Scoreboard
+     - ``ksc_scoreboard``
+     - pending bits for 64 registers and 4 predicates per warp
+   * - Scheduler
+     - ``ksc_scheduler``
+     - 1,024-cycle window, budgets, pace, partition rank, oldest-first select, slack reclaim, watchdogs
+   * - Register file
+     - ``ksc_regfile``
+     - four SECDED banks, init sweep, scrubber, error injection, predicate file with parity
+   * - Operand collector
+     - ``ksc_collector``
+     - eight units of three operand slots, bank read arbitration, staging queues, half-warp dispatch
+   * - Divergence unit
+     - ``ksc_divergence``
+     - active, launch and exited masks with parity, reconvergence stacks, control instructions
+   * - INT32 pipe
+     - ``ksc_int_pipe``
+     - 16 lanes, four stages
+   * - FP32 FMA pipe
+     - ``ksc_fma_pipe``
+     - 16 lanes, five stages, IEEE 754 binary32 with five rounding modes and subnormals
+   * - Memory pipe
+     - ``ksc_mem_pipe``
+     - memory trackers, one coalescing context per partition, 64-entry outstanding table, response unpacking
+   * - Writeback arbiter
+     - ``ksc_writeback``
+     - result pools, per-bank write arbitration, scoreboard release, retire trace
+   * - Safety manager
+     - ``ksc_safety``
+     - APB4 registers, partition state machines, fault aggregation, status and interrupts
+
+Shared types live in ``ksc_pkg`` and the instruction encoding in ``ksc_isa_pkg``. The common blocks are a
+FIFO, a round-robin arbiter, an age matrix, the SECDED encoder and decoder, the RAM wrappers
+``ksc_ram_1r1w`` and ``ksc_ram_1rw`` and the reset synchronizer. Each unit is described in its own chapter
+under ``doc/units``.
+
+Main path
+---------
+
+A launch waits in its partition's two-entry queue until the partition has a free slot of its own and enough
+free register blocks inside its region. The slot manager then writes the warp's block table, clears the
+warp's register rows to zero through the bank write ports, and starts the warp in the divergence unit and in
+fetch. The fetch arbiter picks one warp per cycle whose instruction buffer is empty, by partition rank and
+then by age, and sends a 16-byte request with a free tag. The response is decoded into the buffer. A response
+whose warp epoch has moved on, because of a redirect or a relaunch, is dropped.
+
+The scheduler has two stages. Stage 1 computes from registered state which warps can issue and registers the
+result. Stage 2 takes the oldest eligible warp of each partition and then one partition by rank, and
+registers the issue packet. The issue cycle t is the cycle in which the packet is visible to the other units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - t-2
+     - stage 1 computes eligibility (the grant of t-1 and the packet of t-2 are masked out)
+   * - t-1
+     - stage 2 grants one warp
+   * - t
+     - the packet reaches the collector, scoreboard, fetch, memory pipe and slot manager. The collector
+       allocates a unit, translates registers to bank and row, checks the region and reads the predicates
+   * - t+1
+     - bank read arbitration
+   * - t+2
+     - RAM read
+   * - t+3
+     - ECC decode and correction, operand slot fill
+   * - t+4
+     - hand-off to the staging queue of the pipe at the earliest, unit freed
+   * - t+5, t+6
+     - dispatch of half-warps 0 and 1
+   * - t+9 to t+11
+     - INT results (four stages) or FMA results (five stages) enter the result pool
+   * - after
+     - one masked row write per instruction, scoreboard release and retire
+
+A warp register r of slot s is kept in bank ``(r + s) mod 4``, row ``2b + r[2]``, where b is entry
+``r / 8`` of the warp's block table. Block b therefore owns rows 2b and 2b+1 of every bank, and a partition's
+region of blocks ``[base, limit)`` owns rows ``[2 base, 2 limit)``.
+
+Operand reads of one warp are made in issue order, and no unit hands off while an older unit of the same warp
+still has reads outstanding. A later instruction, even one that reads no register, can therefore never
+overwrite a register before an earlier instruction has read it.
+
+Partition rank and isolation
+----------------------------
+
+The scheduler computes one partition rank per cycle and registers it. Partitions are ordered by priority
+level, then a partition behind its pace (issues in this window below budget times elapsed cycles over 1,024)
+ahead of one that is not, and remaining ties are broken by a rotating pointer. Every shared arbiter ranks its
+requests by in-budget before reclaimed, then by this rank, then by age within a partition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Shared resource
+     - Rule
+   * - Launch port
+     - a launch queue and a ready bit per partition
+   * - Warp slots
+     - owner map. A partition launches only into its own slots
+   * - Register space
+     - blocks only inside the partition's region. Every collector read and write row is checked against it
+   * - I-cache request port
+     - partition rank, then oldest warp
+   * - Issue slot
+     - budget per 1,024-cycle window. A partition past its budget issues only with slack reclaim and only
+       when no in-budget partition can issue
+   * - Collector units
+     - a partition takes a free unit while it holds fewer than its minimum, or while more units are free than
+       the other partitions' unmet minimums need
+   * - Bank read ports
+     - the common rule. Scrub and injection take the reserved slot
+   * - Staging queues and dispatch
+     - the common rule. Memory instructions of one partition hand off in issue order
+   * - Memory coalescer
+     - one context per partition, served by the common rule, skipping a partition with no free tag
+   * - Outstanding table
+     - a partition holds at most its quota of the 64 tags
+   * - Result pools and bank write ports
+     - a dispatch needs a free pool entry. Per bank the common rule, with reserved slots for launch clears
+       and scrub corrections
+   * - Completion port
+     - slots and launch-queue entries are held until their completion is accepted
+
+Register file and ECC
+---------------------
+
+Each bank is one ``ksc_ram_1r1w`` of 128 rows by 1,248 bits (32 words of 39 bits) with a per-lane write mask,
+built from 20 ``fakeregfile_128x64`` macros. Words are encoded with a (39,32) SECDED code on the way in and
+checked on every read. A single-bit error is corrected in the data passed on and counted for the partition
+that owns the row. A double-bit error in a collector read makes the instruction retire with cause fault and
+halts the partition that made the read.
+
+One cycle in 16 of each port is reserved for the scrubber and launch clears, and goes to ordinary traffic
+when they have nothing to do. The scrubber reads one row of every bank each ``SCRUB_INTERVAL`` cycles (256
+after reset, so a full pass takes 32,768 cycles). A corrected single-bit error is written back unless a write
+reached the row after the scrub read. Error injection starts at once, holds the bank from its read to its
+write-back and, with verify, re-reads the row so that the error is reported within 16 cycles of the APB
+write.
+
+Divergence
+----------
+
+The divergence unit keeps each warp's active, launch and exited masks, each with a parity bit checked every
+cycle, and a 16-entry reconvergence stack per warp in one 512-entry RAM. The rules of ``SSY``, ``BRA``,
+``SYNC`` and ``EXIT`` are those of the instruction set. Each child mask is checked against its parent: at a
+divergent branch both new masks lie within the active mask, at a reconvergence pop the arriving mask lies
+within the restored one, at a divergence pop the two are disjoint, and every restored mask lies within the
+launch mask. A failed check or a parity error is a fatal mask fault for the partition. A warp issues nothing
+else while one of its control instructions is unresolved.
+
+Memory pipe
+-----------
+
+A memory instruction hands its addresses and store data to its partition's coalescing context. Address
+generation adds the immediate in 16 adders per cycle and checks word alignment. The coalescer takes the
+lowest remaining active lane, gathers every active lane in the same 128-byte line, takes a tag from the
+partition's quota and presents one line request per cycle, held until accepted. Lane offsets of a load stay
+with its tag in a 64-entry RAM. A response frees its tag, and its load data is written with a lane mask. The
+instruction retires when coalescing has finished and all its lines have returned.
+
+Faults and partition states
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Action
+   * - illegal instruction, register range, stack overflow or underflow, misaligned address, memory or
+       fetch error response
+     - the instruction traps and the warp completes with status TRAP. The partition runs on
+   * - single-bit ECC error
+     - corrected and counted for the partition owning the row
+   * - double-bit ECC error, mask or predicate parity error, subset-check failure, region violation
+     - fatal for the partition, which halts
+   * - watchdog limit, unowned memory response, double-bit error in a row of no region
+     - reported only
+
+A partition is DISABLED, RUNNING, DRAINING, KILLING, HALTING or HALTED. Kill and a fatal fault both stop
+issue at once, retire every in-flight instruction of the partition as a killed trap, clear its contexts,
+trackers, scoreboard bits, barriers and launch queue, and complete its warps as KILLED or FAULTED. A fault is
+visible in the status register and on ``irq_o`` within 16 cycles of the read or check that found it.

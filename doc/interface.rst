@@ -1,0 +1,284 @@
+Interface
+=========
+
+This chapter gives everything that you see at the ports of ``ksc_core``: the signals, their handshakes, what
+a reset does, the register map and the outcome wherever two requests meet on one address or resource. The
+struct and enum types named here are defined in ``rtl/pkg/ksc_pkg.sv``.
+
+Clock and reset
+---------------
+
+The whole core runs on ``clk_i`` at 400 MHz, the APB4 port included. There is no other clock domain.
+
+``rst_ni`` is an active-low asynchronous reset. It is applied at once and released inside the core through a
+two-stage reset synchronizer, so the core leaves reset on the second rising edge of ``clk_i`` after ``rst_ni``
+rises. A reset returns every partition to DISABLED, every register to its reset value and drops all work in
+flight: no completion is given for a warp that was resident. The register file then runs its init sweep,
+which writes zero code words into all 128 rows of the four banks in 128 cycles. ``STATUS.init_done`` rises at
+its end.
+
+While the core is in reset, no port accepts a transfer: ``launch_ready_o``, ``icache_rsp_ready_o`` and
+``mem_rsp_ready_o`` are low and no request is valid. During the init sweep ``launch_ready_o`` stays low, and
+the APB port already works. After a reset the core sends no I-cache request until it has seen
+``icache_idle_i`` high, and no memory request until it has seen ``mem_idle_i`` high. Until then it accepts
+and drops every response, so a response to a request made before the reset is never taken as the answer to
+a new one. A model that resets with the core may tie both idle inputs high.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 12 60
+
+   * - Signal
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - core clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``launch_valid_i``
+     - in
+     - 1
+     - a warp launch is offered
+   * - ``launch_i``
+     - in
+     - ``launch_t``
+     - partition, launch ID, start PC, thread mask, register count (1 to 64), CTA index (0 to 7), warps in
+       the CTA, one 32-bit argument
+   * - ``launch_ready_o``
+     - out
+     - 4
+     - bit p: partition p takes a launch now
+   * - ``done_valid_o``
+     - out
+     - 1
+     - a warp completion is offered
+   * - ``done_o``
+     - out
+     - ``done_t``
+     - launch ID, partition, warp slot, status, trap cause, PC of the trapping instruction
+   * - ``done_ready_i``
+     - in
+     - 1
+     - the distributor takes the completion
+   * - ``icache_req_valid_o``
+     - out
+     - 1
+     - instruction fetch request
+   * - ``icache_req_o``
+     - out
+     - ``icache_req_t``
+     - 16-byte aligned address and 6-bit tag
+   * - ``icache_req_ready_i``
+     - in
+     - 1
+     - the I-cache takes the request
+   * - ``icache_rsp_valid_i``
+     - in
+     - 1
+     - fetch response
+   * - ``icache_rsp_i``
+     - in
+     - ``icache_rsp_t``
+     - tag, 128 data bits (the instruction at the lower address in bits 63:0), error
+   * - ``icache_rsp_ready_o``
+     - out
+     - 1
+     - the core takes the response
+   * - ``icache_idle_i``
+     - in
+     - 1
+     - the I-cache holds no request of this core
+   * - ``mem_req_valid_o``
+     - out
+     - 1
+     - memory line request
+   * - ``mem_req_o``
+     - out
+     - ``mem_req_t``
+     - line address (address bits 31:7), space (1 shared, 0 global), write, 128 byte enables, 1,024 data
+       bits (byte i in bits 8i+7:8i), 6-bit tag, partition
+   * - ``mem_req_ready_i``
+     - in
+     - 1
+     - the memory takes the request
+   * - ``mem_rsp_valid_i``
+     - in
+     - 1
+     - memory response
+   * - ``mem_rsp_i``
+     - in
+     - ``mem_rsp_t``
+     - tag, 1,024 data bits, error
+   * - ``mem_rsp_ready_o``
+     - out
+     - 1
+     - the core takes the response
+   * - ``mem_idle_i``
+     - in
+     - 1
+     - the memory holds no request of this core
+   * - ``psel_i`` ... ``pslverr_o``
+     - 
+     - APB4
+     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i[11:0]``, ``pwdata_i[31:0]``, ``pstrb_i[3:0]``,
+       ``pprot_i[2:0]``, ``prdata_o[31:0]``, ``pready_o``, ``pslverr_o``
+   * - ``fault_status_o``
+     - out
+     - 4 x ``part_status_t``
+     - per partition: state, halted, class of the first fatal fault
+   * - ``irq_o``
+     - out
+     - 4
+     - level interrupt per partition
+   * - ``retire_o``
+     - out
+     - 4 x ``retire_t``
+     - retire trace, one lane each for INT, FMA, memory, control and traps
+
+Handshakes
+----------
+
+Every valid/ready pair transfers in a cycle in which both are high. A valid output of the core stays high
+with a stable payload until it is accepted. A launch transfers when ``launch_valid_i`` and
+``launch_ready_o[launch_i.part]`` are both high. The core samples ``launch_i`` only then.
+
+Launch and completion
+~~~~~~~~~~~~~~~~~~~~~
+
+``launch_ready_o[p]`` is high when partition p is RUNNING or DRAINING, its two-entry launch queue has room
+and the init sweep has finished. A launch is checked when it leaves the queue. It is completed at once with
+status REJECTED, without taking a slot, when its register count is 0 or above 64, its thread mask is empty,
+its CTA warp count is 0, or it needs more register blocks (register count divided by 8, rounded up) than the
+partition's region holds. While a partition drains, a launch is REJECTED unless its CTA already has a
+launched warp in the partition.
+
+Every accepted launch gets exactly one completion:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Code
+     - Meaning
+   * - OK
+     - 0
+     - every thread of the warp executed ``EXIT``
+   * - TRAP
+     - 1
+     - an instruction trapped. ``done_o.cause`` and ``done_o.pc`` give the cause and the PC
+   * - KILLED
+     - 2
+     - the partition was killed while the warp was queued or resident
+   * - FAULTED
+     - 3
+     - the partition halted on a fatal fault while the warp was queued or resident
+   * - REJECTED
+     - 4
+     - the launch failed its checks, or came while the partition drained
+
+A warp slot and a launch-queue entry stay taken until their completion has been accepted, so completions
+wait in the core for as long as ``done_ready_i`` is low and are never lost. Completions leave in the order
+in which the warps finished. The order between partitions is free.
+
+Instruction fetch
+~~~~~~~~~~~~~~~~~
+
+The core fetches 16-byte lines. A tag is not reused until its response has arrived, so the 64 tags can be
+outstanding at once and responses may return in any order. A response with ``err`` set makes the first
+instruction of the line trap with cause fetch error when it issues. The core raises ``icache_rsp_ready_o``
+whenever it is out of reset.
+
+Memory
+~~~~~~
+
+The memory pipe sends one request per 128-byte line that a warp instruction touches. A load request carries
+``write`` = 0 and byte enables for the words that the warp reads. A store request carries ``write`` = 1, byte
+enables for the words written and their data. Every request, load or store, must get exactly one response,
+and responses may return in any order. A response with ``err`` set makes the instruction trap with cause
+memory error, and the load data of that response is not written. A response whose tag is not outstanding is
+accepted, dropped and reported in ``UNOWNED``.
+
+The memory must perform requests to the same address in the order in which it accepted them. Requests of one
+partition leave in the order of issue of their instructions, and the lines of one instruction in ascending
+order of their lowest lane. There is no ordering between partitions. A partition holds at most its
+``TAG_QUOTA`` of the 64 tags.
+
+Retire trace
+~~~~~~~~~~~~
+
+Every issued instruction appears exactly once on one of the four ``retire_o`` lanes, whether it completed or
+trapped. The trace has no handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``valid``
+     - an instruction retires this cycle on this lane
+   * - ``part``, ``slot``, ``launch_id``
+     - the warp
+   * - ``seq``
+     - the warp's issue sequence number, 0 for its first instruction
+   * - ``pc``
+     - the instruction's PC
+   * - ``reclaimed``
+     - the instruction issued by slack reclaim
+   * - ``cause``
+     - 0 when the instruction completed, or its trap cause (see the instruction set)
+   * - ``sig``
+     - XOR over the threads l of the execution mask of the value written rotated left by l bits; a predicate
+       result counts as the value 0 or 1; 0 for an instruction that writes nothing or traps
+
+Lane 0 carries INT pipe results, lane 1 FMA pipe results, lane 2 loads and stores, and lane 3 control
+instructions and the traps that decode raises (illegal instruction, register range, fetch error). Instructions
+of one warp may retire out of order across lanes. Use ``seq`` to put them back in order.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Two threads of one store write one word
+     - the higher-numbered thread's value is stored
+   * - Two partitions access one global line
+     - the order is free. Each request is answered on its own tag
+   * - A load and a store of one warp to one word
+     - program order: the store's request leaves before the later load's request
+   * - A scrub write-back and an instruction write to one row
+     - the instruction's write stands. A scrub write-back is dropped if any write reached the row after the
+       scrub read
+   * - An error injection and an instruction write to one bank
+     - the injection holds off other accesses to the bank from its read to its write-back (and verify read),
+       so no write is undone
+   * - A read and a write of one row in one cycle
+     - the read returns the old data. The scoreboard keeps instructions from depending on this
+   * - A kill and an in-flight memory response
+     - the response frees its tag and its data is dropped. The instruction retires with cause killed
+   * - A kill while a request is presented and not accepted
+     - the request stays presented until accepted, then its tag is orphaned and freed by its response
+   * - A budget running out on the last cycle of a window
+     - an issue in the last cycle of a window counts in that window, and one in the first cycle of the next
+       counts in the new window
+   * - A launch and a completion of one slot
+     - a slot is relaunched only after its completion has been accepted and no fetch of its old warp is
+       outstanding
+   * - Completions of two partitions
+     - leave in the order the warps finished. The order between partitions is free
+
+Registers
+---------
+
+.. include:: registers.rst

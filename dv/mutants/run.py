@@ -1,0 +1,99 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its catching test."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+# A kill is a failure reported by the running testbench, never a build error or a time-out
+KILL_MARKERS = re.compile(r"^ERROR: |TEST FAILED|WATCHDOG", re.M)
+BUILD_ERROR = re.compile(r": error: |%Error", re.M)
+COPY_ITEMS = ["Makefile", "rtl", "dv", "tools"]
+
+
+def prepare(root, work, row):
+    """Copy the tree and apply one mutant. Returns an error text or None."""
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    os.makedirs(work)
+    for item in COPY_ITEMS:
+        source = os.path.join(root, item)
+        target = os.path.join(work, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, target, ignore=shutil.ignore_patterns("build", "*.pyc"))
+        else:
+            shutil.copy2(source, target)
+    path = os.path.join(work, row["file"])
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.writelines(lines)
+    return None
+
+
+def run_one(root, build, row, timeout):
+    work = os.path.join(build, row["id"])
+    problem = prepare(root, work, row)
+    if problem:
+        return row["id"], "error", problem
+    try:
+        result = subprocess.run(["make", "--no-print-directory", "-C", work, row["test"]],
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row["id"], "survived", f"wall-clock time-out after {timeout} s (not a kill)"
+    log = result.stdout + result.stderr
+    with open(os.path.join(work, "mutant.log"), "w", encoding="utf-8") as handle:
+        handle.write(log)
+    if result.returncode != 0 and KILL_MARKERS.search(log):
+        return row["id"], "killed", ""
+    if result.returncode != 0 and BUILD_ERROR.search(log):
+        return row["id"], "error", "does not build"
+    if result.returncode != 0:
+        return row["id"], "error", "test failed without a testbench report"
+    return row["id"], "survived", "test passed"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--units", nargs="*", default=[], help="units whose rows run")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--waived", default="", help="comma-separated ids waived in the table's notes")
+    args = parser.parse_args()
+
+    root = os.getcwd()
+    with open(args.table, encoding="utf-8") as handle:
+        rows = [row for row in csv.DictReader(handle) if row["unit"] in args.units]
+    if not rows:
+        print("no mutant rows selected")
+        return 1
+    print(f"running {len(rows)} mutants of units {' '.join(args.units)}")
+    os.makedirs(args.build, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_one(root, os.path.abspath(args.build), row,
+                                                    args.timeout), rows))
+    waived = set(filter(None, args.waived.split(",")))
+    failed = 0
+    for ident, outcome, note in results:
+        print(f"{ident} {outcome} {note}".rstrip())
+        if outcome != "killed" and ident not in waived:
+            failed += 1
+    killed = sum(1 for _, outcome, _ in results if outcome == "killed")
+    print(f"mutants: {killed} of {len(results)} killed, {failed} not killed and not waived")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

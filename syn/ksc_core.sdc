@@ -1,0 +1,22 @@
+# Timing constraints of ksc_core (ASAP7 units: picoseconds)
+
+set clock_period 2500
+set input_max [expr {0.40 * $clock_period}]
+set input_min 20
+set output_max [expr {0.40 * $clock_period}]
+set output_min 20
+
+create_clock -name core_clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks core_clk]
+
+# Ports other than the clock and the asynchronous reset
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
+
+set_input_delay -max $input_max -clock core_clk $data_inputs
+set_input_delay -min $input_min -clock core_clk $data_inputs
+set_output_delay -max $output_max -clock core_clk [all_outputs]
+set_output_delay -min $output_min -clock core_clk [all_outputs]
+
+# The reset is released through the synchronizer inside the top, so its input path is not timed
+set_false_path -from [get_ports rst_ni]

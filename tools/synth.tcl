@@ -1,0 +1,128 @@
+# Synthesis and timing at the slow corner
+#
+# Settings come from the environment, so syn/syn.mk stays free of tool options:
+#   SYN_TOP, SYN_SOURCES, SYN_INCDIRS, SYN_LIBS, SYN_DONT_USE, SYN_SDC, SYN_OUT, SYN_THREADS,
+#   SYN_RESET, SYN_MACROS, SYN_PATHS.
+
+proc setting {name {default ""}} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    return $::env($name)
+  }
+  if {$default ne ""} {
+    return $default
+  }
+  error "synthesis: $name is not set"
+}
+
+set top [setting SYN_TOP]
+set out [setting SYN_OUT]
+set threads [setting SYN_THREADS 4]
+set reset [setting SYN_RESET rst_ni]
+set path_count [setting SYN_PATHS 10]
+set macros [setting SYN_MACROS none]
+file mkdir $out
+
+puts "== synthesis of $top into $out ($threads threads)"
+set_thread_count $threads
+
+# Read the standard cells first, because the first library sets the time unit
+foreach lib [setting SYN_LIBS] {
+  puts "-- library $lib"
+  read_liberty $lib
+}
+foreach pattern [setting SYN_DONT_USE] {
+  set_dont_use -quiet $pattern
+}
+
+# Read the RTL without assertions
+set include_args {}
+foreach dir [setting SYN_INCDIRS] {
+  lappend include_args -include $dir
+}
+read_rtl -top $top -ignore_assertions {*}$include_args {*}[setting SYN_SOURCES]
+
+# Keep register polarity for the equivalence check
+set_design_rules -same_polarity
+set_reset_inputs $reset
+
+read_sdc [setting SYN_SDC]
+
+puts "-- synthesizing"
+synthesize
+
+# Netlist
+write_netlist $out/$top.v
+
+# Reports
+report_results > $out/results.rpt
+report_cell_usage > $out/cells.rpt
+report_design_area > $out/area.rpt
+report_worst_slack -max > $out/slack.rpt
+report_tns -max > $out/tns.rpt
+report_checks -path_count $path_count -format end > $out/endpoints.rpt
+report_checks -path_count $path_count > $out/paths.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
+report_memories > $out/memories.rpt
+
+# Count library macros, which must stay instances of their cells
+set macro_count 0
+if {$macros ne "none"} {
+  foreach cell [get_cells *] {
+    if {[lsearch -exact $macros [get_property $cell ref_name]] >= 0} {
+      incr macro_count
+    }
+  }
+}
+
+# Summarize from the reports just written
+proc read_text {path} {
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  return $text
+}
+
+set results [read_text $out/results.rpt]
+regexp -line {^cells ([0-9]+)} $results -> cells
+regexp -line {^registers ([0-9]+)} $results -> registers
+regexp -line {^area ([0-9.]+)} $results -> area
+set slack [worst_slack -max]
+set tns [total_negative_slack -max]
+
+# Take the worst endpoint and its startpoint
+set start none
+set end none
+regexp -line {^Endpoint (\S+), slack \S+, from (\S+)} [read_text $out/endpoints.rpt] -> end start
+
+# Take the worst slack of the layout estimate, which adds wires, clock tree and port buffers
+set estimate_slack none
+set estimate_start none
+set estimate_end none
+set estimate_pattern {^Path from (\S+) to (\S+): .* slack (-?[0-9.]+)$}
+foreach {match from to value} [regexp -all -inline -line $estimate_pattern [read_text $out/estimate.rpt]] {
+  if {$estimate_slack eq "none" || $value < $estimate_slack} {
+    set estimate_slack $value
+    set estimate_start $from
+    set estimate_end $to
+  }
+}
+if {$estimate_slack ne "none"} {
+  set estimate_slack [format %.1f $estimate_slack]
+}
+
+set summary [open $out/summary.txt w]
+puts $summary "top $top"
+puts $summary "cells $cells"
+puts $summary "registers $registers"
+puts $summary "area_um2 $area"
+puts $summary "worst_setup_slack_ps [format %.1f $slack]"
+puts $summary "total_negative_slack_ps [format %.1f $tns]"
+puts $summary "estimate_setup_slack_ps $estimate_slack"
+puts $summary "estimate_path_from $estimate_start"
+puts $summary "estimate_path_to $estimate_end"
+puts $summary "worst_path_from $start"
+puts $summary "worst_path_to $end"
+puts $summary "macros $macro_count"
+close $summary
+
+puts "== $top: $cells cells, area $area um2, worst setup slack [format %.1f $slack] ps ($start -> $end), $macro_count macros"

@@ -43,3 +43,5 @@ include dv/unit/sched/sched.mk
 include dv/unit/div/div.mk
 include dv/unit/cu/cu.mk
 include dv/unit/int/int.mk
+include dv/unit/slot/slot.mk
+include dv/unit/safety/safety.mk

@@ -176,10 +176,11 @@ Every accepted launch gets exactly one completion:
      - an instruction trapped. ``done_o.cause`` and ``done_o.pc`` give the cause and the PC
    * - KILLED
      - 2
-     - the partition was killed while the warp was queued or resident
+     - the partition was killed while the warp was resident, or was killed or halted while the launch was
+       still queued
    * - FAULTED
      - 3
-     - the partition halted on a fatal fault while the warp was queued or resident
+     - the partition halted on a fatal fault while the warp was resident
    * - REJECTED
      - 4
      - the launch failed its checks, or came while the partition drained

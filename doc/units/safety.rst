@@ -1,0 +1,78 @@
+Safety manager
+==============
+
+The safety manager (``ksc_safety``) is the APB4 slave of the core. It holds the register map, runs the
+state machine of each partition, collects fault events into per-partition flags and drives
+``fault_status_o`` and ``irq_o``. Every configuration output is a register, so the rest of the core sees a
+new value in the cycle after the APB access phase that wrote it. The registers, their refusal rules and the
+state machine are specified in the interface document, section Registers. The file list is
+``rtl/safety/safety.f``.
+
+APB access
+----------
+
+The slave never inserts wait states. In the access phase (``psel_i`` and ``penable_i`` high) the address is
+decoded, the read data is selected, and for a write the strobed bytes are merged with the current register
+value into a candidate value. All refusal checks are combinational over that candidate: the budget,
+collector-minimum and tag-quota sums are four-input additions, the region check compares the candidate
+against the three other regions, and the slot-owner check compares the candidate with the current owners
+slot by slot. ``prdata_o`` and ``pslverr_o`` are therefore combinational outputs in the access phase. An
+accepted write updates its register at the end of the access phase.
+
+Cycle timing
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - t
+     - APB access phase of a write, or a pulse on ``fault_evt_i``, ``starve_wd_i``, ``progress_wd_i`` or
+       ``ecc_corrected_i``
+   * - t + 1
+     - register, ``FAULT`` flag and state updated. ``part_cfg_o``, ``core_cfg_o``, ``fault_status_o`` and
+       ``irq_o`` show it. ``rf_inject_o`` or ``mask_inject_o`` pulses for an accepted injection write.
+
+A fault is thus visible one cycle after its event, against a limit of 16 (``make test-safety`` measures
+it). A state change caused by ``part_resident_i`` or ``part_busy_i`` falling in cycle t is seen in cycle
+t + 1 as well.
+
+Partition state machine
+-----------------------
+
+The state of each partition is a register in ``part_cfg_o[p].state``. The transitions are those of the
+state table in the interface document. Within one cycle the safety manager applies, in order: the
+register write, counter updates, new fault flags (which win over a write-one-to-clear of the same flag),
+the first fatal class, and then the state step, in which a fatal event wins over a command. HALTED moves to
+DISABLED at the end of the access phase of the write that clears the last fatal flag.
+
+``fault_status_o[p]`` is a register loaded with the next state, ``halted`` (next state HALTING or HALTED)
+and the next recorded class, so it always equals the ``STATE`` register. ``irq_o[p]`` is a register loaded
+with the next ``CTRL.irq_en`` AND any next ``FAULT`` flag.
+
+Other state
+-----------
+
+``WINDOW`` is a free-running 10-bit counter of the safety manager. It starts at 0 when reset ends, as the
+scheduler's window counter does, so the two agree. ``STATUS.init_done``, ``ISSUED``, ``RECLAIMED`` and
+``TAGS`` read their input ports directly.
+
+Checks
+------
+
+The module carries assertions on the budget sum, region order and range, a legal state encoding, halting on
+a fatal event, fault flags set one cycle after their event, the status and interrupt outputs matching the
+registers, and no update by an unprivileged write.
+
+``make test-safety`` runs ``dv/unit/safety/tb_ksc_safety.sv``, which reads every reset value, checks
+unmapped, read-only and unprivileged accesses, byte strobes, every refusal rule on both sides of its limit,
+every state transition and refused command, fatal and report-only fault reporting with the interrupt
+latency, the watchdog and unowned flags, the corrected-error counter and both injection pulses.
+
+Not built
+---------
+
+Nothing of the register map is left out. The register map does not say what a fatal event for a DISABLED
+partition does. The safety manager records its flag and class and leaves the partition DISABLED, and
+``CMD.enable`` is not refused while fatal flags are set.

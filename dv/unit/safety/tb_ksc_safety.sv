@@ -1,0 +1,578 @@
+// Safety manager testbench
+
+module tb_ksc_safety;
+
+  import ksc_pkg::*;
+
+  localparam time ClkPeriod = 10ns;
+  localparam time InputDelay = 1ns;
+
+  // Register offsets
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegStatus = 12'h004;
+  localparam logic [11:0] RegScrub = 12'h008;
+  localparam logic [11:0] RegOwner0 = 12'h00C;
+  localparam logic [11:0] RegOwner1 = 12'h010;
+  localparam logic [11:0] RegInjectRf = 12'h014;
+  localparam logic [11:0] RegInjectMask = 12'h018;
+  localparam logic [11:0] RegUnowned = 12'h01C;
+  localparam logic [11:0] RegWindow = 12'h020;
+  localparam logic [11:0] RegCtrl = 12'h00;
+  localparam logic [11:0] RegCmd = 12'h04;
+  localparam logic [11:0] RegState = 12'h08;
+  localparam logic [11:0] RegFault = 12'h0C;
+  localparam logic [11:0] RegBudget = 12'h10;
+  localparam logic [11:0] RegCuMin = 12'h14;
+  localparam logic [11:0] RegTagQuota = 12'h18;
+  localparam logic [11:0] RegRegion = 12'h1C;
+  localparam logic [11:0] RegWdStarve = 12'h20;
+  localparam logic [11:0] RegWdProgress = 12'h24;
+  localparam logic [11:0] RegEcc = 12'h28;
+  localparam logic [11:0] RegIssued = 12'h2C;
+  localparam logic [11:0] RegReclaimed = 12'h30;
+  localparam logic [11:0] RegTags = 12'h34;
+
+  localparam int unsigned StDisabled = 0;
+  localparam int unsigned StRunning = 1;
+  localparam int unsigned StDraining = 2;
+  localparam int unsigned StKilling = 3;
+  localparam int unsigned StHalting = 4;
+  localparam int unsigned StHalted = 5;
+
+  // Fault reporting goal in cycles and the specification's limit
+  localparam int unsigned ReportGoal = 2;
+  localparam int unsigned ReportLimit = 16;
+
+  logic clk;
+  logic rst_n;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [ApbAddrW-1:0] paddr;
+  logic [ApbDataW-1:0] pwdata;
+  logic [ApbStrbW-1:0] pstrb;
+  logic [2:0] pprot;
+  logic [ApbDataW-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  part_cfg_t [NumParts-1:0] part_cfg;
+  core_cfg_t core_cfg;
+  rf_inject_t rf_inject;
+  mask_inject_t mask_inject;
+  logic rf_init_done;
+  logic [NumParts-1:0] part_resident;
+  logic [NumParts-1:0] part_busy;
+  fault_evt_t [NumFaultSrc-1:0] fault_evt;
+  logic [NumParts-1:0] ecc_corrected;
+  logic [NumParts-1:0] starve_wd;
+  logic [NumParts-1:0] progress_wd;
+  logic [NumParts-1:0][BudgetW-1:0] issued;
+  logic [NumParts-1:0][BudgetW-1:0] reclaimed;
+  logic [NumParts-1:0][TagCountW-1:0] tags_held;
+  part_status_t [NumParts-1:0] fault_status;
+  logic [NumParts-1:0] irq;
+
+  int errors = 0;
+  int checks = 0;
+
+  ksc_safety dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .paddr_i        (paddr),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (pstrb),
+      .pprot_i        (pprot),
+      .prdata_o       (prdata),
+      .pready_o       (pready),
+      .pslverr_o      (pslverr),
+      .part_cfg_o     (part_cfg),
+      .core_cfg_o     (core_cfg),
+      .rf_inject_o    (rf_inject),
+      .mask_inject_o  (mask_inject),
+      .rf_init_done_i (rf_init_done),
+      .part_resident_i(part_resident),
+      .part_busy_i    (part_busy),
+      .fault_evt_i    (fault_evt),
+      .ecc_corrected_i(ecc_corrected),
+      .starve_wd_i    (starve_wd),
+      .progress_wd_i  (progress_wd),
+      .issued_i       (issued),
+      .reclaimed_i    (reclaimed),
+      .tags_held_i    (tags_held),
+      .fault_status_o (fault_status),
+      .irq_o          (irq)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClkPeriod / 2) clk = ~clk;
+  end
+
+  // Compare one value
+  task automatic check(string what, logic [31:0] got, logic [31:0] want);
+    checks++;
+    if (got !== want) begin
+      errors++;
+      $error("%s: got %08h, expected %08h", what, got, want);
+    end
+  endtask
+
+  function automatic logic [11:0] part_reg(int p, logic [11:0] offset);
+    return 12'h100 + 12'(p * 'h40) + offset;
+  endfunction
+
+  // One APB transfer, returning read data and the error flag
+  task automatic apb(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, input logic [2:0] prot, output logic [31:0] rdata,
+                     output logic err);
+    @(posedge clk);
+    #InputDelay;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = strb;
+    pprot = prot;
+    @(posedge clk);
+    #InputDelay;
+    penable = 1'b1;
+    #InputDelay;
+    if (pready !== 1'b1) begin
+      errors++;
+      $error("PREADY low at %03h", addr);
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(posedge clk);
+    #InputDelay;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic wr(logic [11:0] addr, logic [31:0] data, logic want_err = 1'b0,
+                    logic [3:0] strb = 4'hF, logic [2:0] prot = 3'b001);
+    logic [31:0] rdata;
+    logic err;
+    apb(1'b1, addr, data, strb, prot, rdata, err);
+    check($sformatf("PSLVERR of write %03h", addr), 32'(err), 32'(want_err));
+  endtask
+
+  task automatic rd(logic [11:0] addr, logic [31:0] want, logic want_err = 1'b0);
+    logic [31:0] rdata;
+    logic err;
+    apb(1'b0, addr, '0, 4'h0, 3'b000, rdata, err);
+    check($sformatf("PSLVERR of read %03h", addr), 32'(err), 32'(want_err));
+    if (!want_err) begin
+      check($sformatf("read %03h", addr), rdata, want);
+    end
+  endtask
+
+  task automatic rd_value(logic [11:0] addr, output logic [31:0] value);
+    logic err;
+    apb(1'b0, addr, '0, 4'h0, 3'b000, value, err);
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(posedge clk);
+    #InputDelay;
+  endtask
+
+  // Raise one fault event for a cycle
+  task automatic pulse_fault(int src, int part, logic unowned, fault_class_e fault);
+    @(posedge clk);
+    #InputDelay;
+    fault_evt[src].valid = 1'b1;
+    fault_evt[src].part = part_t'(part);
+    fault_evt[src].unowned = unowned;
+    fault_evt[src].fault = fault;
+    @(posedge clk);
+    #InputDelay;
+    fault_evt = '0;
+  endtask
+
+  // Reset values of the register map
+  task automatic test_reset_values();
+    $display("[%0t] reset values", $time);
+    rd(RegId, 32'h4B53_4301);
+    rd(RegStatus, 32'h0);
+    rf_init_done = 1'b1;
+    rd(RegStatus, 32'h1);
+    rd(RegScrub, 32'd256);
+    rd(RegOwner0, 32'h5555_0000);
+    rd(RegOwner1, 32'hFFFF_AAAA);
+    rd(RegUnowned, 32'h0);
+    for (int p = 0; p < NumParts; p++) begin
+      rd(part_reg(p, RegCtrl), 32'h0);
+      rd(part_reg(p, RegCmd), 32'h0);
+      rd(part_reg(p, RegState), 32'h0);
+      rd(part_reg(p, RegFault), 32'h0);
+      rd(part_reg(p, RegBudget), 32'd256);
+      rd(part_reg(p, RegCuMin), 32'd2);
+      rd(part_reg(p, RegTagQuota), 32'd16);
+      rd(part_reg(p, RegRegion), {9'b0, 7'(16 * p + 16), 9'b0, 7'(16 * p)});
+      rd(part_reg(p, RegWdStarve), 32'h0);
+      rd(part_reg(p, RegWdProgress), 32'h0);
+      rd(part_reg(p, RegEcc), 32'h0);
+      check("cfg state", 32'(part_cfg[p].state), StDisabled);
+    end
+    rd(RegInjectRf, 32'h0);
+    rd(RegInjectMask, 32'h0);
+    check("slot 9 owner", 32'(core_cfg.slot_owner[9]), 1);
+    check("slot 20 owner", 32'(core_cfg.slot_owner[20]), 2);
+    check("slot 31 owner", 32'(core_cfg.slot_owner[31]), 3);
+    check("scrub interval", 32'(core_cfg.scrub_interval), 256);
+  endtask
+
+  // Address decode, privilege and strobes
+  task automatic test_access_rules();
+    logic [31:0] first;
+    logic [31:0] second;
+    $display("[%0t] access rules", $time);
+    rd(12'h024, 0, 1'b1);
+    rd(12'h0FC, 0, 1'b1);
+    rd(part_reg(1, 12'h38), 0, 1'b1);
+    rd(12'h200, 0, 1'b1);
+    wr(12'h200, 32'h1, 1'b1);
+    wr(RegId, 32'h0, 1'b1);
+    wr(RegWindow, 32'h0, 1'b1);
+    wr(part_reg(0, RegState), 32'h1, 1'b1);
+    wr(part_reg(0, RegIssued), 32'h1, 1'b1);
+    rd(RegId, 32'h4B53_4301);
+    wr(RegScrub, 32'd77, 1'b1, 4'hF, 3'b000);
+    rd(RegScrub, 32'd256);
+    wr(RegScrub, 32'hFFFF_FF12, 1'b0, 4'b0001);
+    rd(RegScrub, 32'h0112);
+    wr(RegScrub, 32'hFFFF_34FF, 1'b0, 4'b0010);
+    rd(RegScrub, 32'h3412);
+    check("scrub interval out", 32'(core_cfg.scrub_interval), 32'h3412);
+    wr(RegScrub, 32'd256);
+    wr(part_reg(2, RegCtrl), 32'h0000_0113);
+    rd(part_reg(2, RegCtrl), 32'h0000_0113);
+    check("level", 32'(part_cfg[2].level), 3);
+    check("slack", 32'(part_cfg[2].slack_en), 1);
+    wr(part_reg(2, RegCtrl), 32'h0000_0000, 1'b0, 4'b0001);
+    rd(part_reg(2, RegCtrl), 32'h0000_0100);
+    wr(part_reg(2, RegCtrl), 32'h0);
+    wr(part_reg(3, RegWdStarve), 32'hABCD_1234);
+    rd(part_reg(3, RegWdStarve), 32'h1234);
+    check("starve limit", 32'(part_cfg[3].starve_limit), 32'h1234);
+    wr(part_reg(3, RegWdProgress), 32'h0000_0321);
+    check("progress limit", 32'(part_cfg[3].progress_limit), 32'h0321);
+    issued[1] = 11'd300;
+    reclaimed[1] = 11'd12;
+    tags_held[2] = 7'd9;
+    rd(part_reg(1, RegIssued), 32'd300);
+    rd(part_reg(1, RegReclaimed), 32'd12);
+    rd(part_reg(2, RegTags), 32'd9);
+    rd_value(RegWindow, first);
+    idle(10);
+    rd_value(RegWindow, second);
+    check("window advance", (second - first) & 32'h3FF, 13);
+  endtask
+
+  // Sum and overlap rules
+  task automatic test_refusals();
+    $display("[%0t] refusal rules", $time);
+    wr(part_reg(0, RegBudget), 32'd257, 1'b1);
+    rd(part_reg(0, RegBudget), 32'd256);
+    wr(part_reg(0, RegBudget), 32'd255);
+    wr(part_reg(1, RegBudget), 32'd257);
+    wr(part_reg(2, RegBudget), 32'd257, 1'b1);
+    wr(part_reg(1, RegBudget), 32'd0, 1'b0, 4'b0010);
+    rd(part_reg(1, RegBudget), 32'd1);
+    check("budget out", 32'(part_cfg[1].budget), 1);
+    wr(part_reg(0, RegBudget), 32'd256);
+    wr(part_reg(1, RegBudget), 32'd256);
+    wr(part_reg(0, RegCuMin), 32'd3, 1'b1);
+    wr(part_reg(0, RegCuMin), 32'd1);
+    wr(part_reg(1, RegCuMin), 32'd3);
+    check("cu_min out", 32'(part_cfg[1].cu_min), 3);
+    wr(part_reg(0, RegCuMin), 32'd2, 1'b1);
+    wr(part_reg(1, RegCuMin), 32'd2);
+    wr(part_reg(0, RegCuMin), 32'd2);
+    wr(part_reg(3, RegTagQuota), 32'd17, 1'b1);
+    wr(part_reg(3, RegTagQuota), 32'd10);
+    wr(part_reg(2, RegTagQuota), 32'd22);
+    check("quota out", 32'(part_cfg[2].tag_quota), 22);
+    wr(part_reg(2, RegTagQuota), 32'd16);
+    wr(part_reg(3, RegTagQuota), 32'd16);
+    wr(part_reg(0, RegRegion), {16'd17, 16'd0}, 1'b1);
+    wr(part_reg(0, RegRegion), {16'd4, 16'd5}, 1'b1);
+    wr(part_reg(3, RegRegion), {16'd65, 16'd48}, 1'b1);
+    wr(part_reg(1, RegRegion), {16'd32, 16'd32});
+    wr(part_reg(0, RegRegion), {16'd20, 16'd0});
+    check("base out", 32'(part_cfg[0].reg_base), 0);
+    check("limit out", 32'(part_cfg[0].reg_limit), 20);
+    wr(part_reg(1, RegRegion), {16'd32, 16'd16}, 1'b1);
+    wr(part_reg(1, RegRegion), {16'd32, 16'd20});
+    wr(part_reg(3, RegRegion), {16'd64, 16'd48});
+    rd(part_reg(1, RegRegion), {16'd32, 16'd20});
+    wr(part_reg(0, RegRegion), {16'd16, 16'd0});
+    wr(part_reg(1, RegRegion), {16'd32, 16'd16});
+    wr(RegInjectRf, 32'd39 << 14, 1'b1);
+    check("refused injection", 32'(rf_inject.valid), 0);
+    wr(RegInjectRf, (32'd38 << 14) | (32'd40 << 20), 1'b0);
+    wr(RegInjectRf, (32'd1 << 26) | (32'd40 << 20), 1'b1);
+  endtask
+
+  // State machine and slot owners
+  task automatic test_states();
+    $display("[%0t] partition states", $time);
+    wr(part_reg(0, RegCmd), 32'h2, 1'b1);
+    wr(part_reg(0, RegCmd), 32'h4, 1'b1);
+    wr(part_reg(0, RegCmd), 32'h3, 1'b1);
+    wr(part_reg(0, RegCmd), 32'h0);
+    rd(part_reg(0, RegState), StDisabled);
+    wr(RegOwner0, 32'h5555_0001);
+    check("slot 0 owner", 32'(core_cfg.slot_owner[0]), 1);
+    wr(part_reg(0, RegCmd), 32'h1);
+    rd(part_reg(0, RegState), StRunning);
+    check("cfg running", 32'(part_cfg[0].state), StRunning);
+    check("status running", 32'(fault_status[0].state), StRunning);
+    wr(part_reg(0, RegCmd), 32'h1, 1'b1);
+    wr(RegOwner0, 32'h5555_0000, 1'b1);
+    wr(RegOwner0, 32'h5555_0002);
+    wr(RegOwner0, 32'h5555_000A, 1'b1);
+    rd(RegOwner0, 32'h5555_0002);
+    wr(part_reg(0, RegCuMin), 32'd1, 1'b1);
+    wr(part_reg(0, RegTagQuota), 32'd1, 1'b1);
+    wr(part_reg(0, RegRegion), {16'd15, 16'd0}, 1'b1);
+    wr(part_reg(0, RegBudget), 32'd100);
+    part_resident[0] = 1'b1;
+    wr(part_reg(0, RegCmd), 32'h2);
+    idle(3);
+    rd(part_reg(0, RegState), StDraining);
+    part_resident[0] = 1'b0;
+    idle(1);
+    rd(part_reg(0, RegState), StDisabled);
+    wr(RegOwner0, 32'h5555_0000);
+    wr(part_reg(0, RegBudget), 32'd256);
+    part_resident[2] = 1'b1;
+    part_busy[2] = 1'b1;
+    wr(part_reg(2, RegCmd), 32'h1);
+    wr(part_reg(2, RegCmd), 32'h2);
+    wr(part_reg(2, RegCmd), 32'h4);
+    part_resident[2] = 1'b0;
+    idle(3);
+    rd(part_reg(2, RegState), StKilling);
+    part_busy[2] = 1'b0;
+    idle(1);
+    rd(part_reg(2, RegState), StDisabled);
+  endtask
+
+  // Fatal fault: status and interrupt within the goal, halt, clear
+  task automatic test_fatal();
+    int latency;
+    $display("[%0t] fatal fault report", $time);
+    wr(part_reg(1, RegCtrl), 32'h100);
+    wr(part_reg(1, RegCmd), 32'h1);
+    part_resident[1] = 1'b1;
+    @(posedge clk);
+    #InputDelay;
+    fault_evt[FaultSrcRfRead] = '{
+        valid: 1'b1,
+        part: 2'd1,
+        unowned: 1'b0,
+        fault: FAULT_ECC_DOUBLE
+    };
+    fault_evt[FaultSrcDiv] = '{valid: 1'b1, part: 2'd1, unowned: 1'b0, fault: FAULT_SUBSET};
+    latency = 0;
+    @(posedge clk);
+    #InputDelay;
+    fault_evt = '0;
+    latency   = 1;
+    while (!irq[1] && latency < ReportLimit) begin
+      @(posedge clk);
+      #InputDelay;
+      latency++;
+    end
+    $display("[%0t] fatal fault seen on irq_o after %0d cycles", $time, latency);
+    check("irq latency within goal", 32'(latency <= ReportGoal), 1);
+    check("halting status", 32'(fault_status[1].state), StHalting);
+    check("halted flag", 32'(fault_status[1].halted), 1);
+    check("first class", 32'(fault_status[1].fault), FAULT_ECC_DOUBLE);
+    check("other partition untouched", 32'(fault_status[0].state), StDisabled);
+    check("no other irq", 32'(irq & 4'b1101), 0);
+    rd(part_reg(1, RegState), {25'b0, 3'(FAULT_ECC_DOUBLE), 1'b1, 3'(StHalting)});
+    rd(part_reg(1, RegFault), 32'h0000_0009);
+    wr(part_reg(1, RegCmd), 32'h4, 1'b1);
+    part_resident[1] = 1'b0;
+    idle(1);
+    rd(part_reg(1, RegState), {25'b0, 3'(FAULT_ECC_DOUBLE), 1'b1, 3'(StHalted)});
+    wr(part_reg(1, RegCmd), 32'h1, 1'b1);
+    wr(part_reg(1, RegFault), 32'h1);
+    rd(part_reg(1, RegState), {25'b0, 3'(FAULT_ECC_DOUBLE), 1'b1, 3'(StHalted)});
+    check("irq held", 32'(irq[1]), 1);
+    wr(part_reg(1, RegFault), 32'h8);
+    idle(1);
+    rd(part_reg(1, RegState), StDisabled);
+    check("irq cleared", 32'(irq[1]), 0);
+    check("class cleared", 32'(fault_status[1].fault), FAULT_NONE);
+
+    // Fatal fault during kill
+    wr(part_reg(3, RegCmd), 32'h1);
+    part_resident[3] = 1'b1;
+    wr(part_reg(3, RegCmd), 32'h4);
+    rd(part_reg(3, RegState), StKilling);
+    pulse_fault(FaultSrcRegion, 3, 1'b0, FAULT_REGION);
+    rd(part_reg(3, RegState), {25'b0, 3'(FAULT_REGION), 1'b1, 3'(StHalting)});
+    check("irq masked", 32'(irq[3]), 0);
+    part_resident[3] = 1'b0;
+    idle(1);
+    wr(part_reg(3, RegFault), 32'h10);
+    idle(1);
+    rd(part_reg(3, RegState), StDisabled);
+  endtask
+
+  // Report-only events and counters
+  task automatic test_report_only();
+    $display("[%0t] report-only events", $time);
+    wr(part_reg(2, RegCtrl), 32'h100);
+    wr(part_reg(2, RegCmd), 32'h1);
+    pulse_fault(FaultSrcMem, 2, 1'b1, FAULT_NONE);
+    pulse_fault(FaultSrcRfScrub, 0, 1'b1, FAULT_ECC_DOUBLE);
+    rd(RegUnowned, 32'h3);
+    check("unowned no state change", 32'(fault_status[2].state), StRunning);
+    check("unowned no irq", 32'(irq[2]), 0);
+    wr(RegUnowned, 32'h1);
+    rd(RegUnowned, 32'h2);
+    wr(RegUnowned, 32'h2);
+    rd(RegUnowned, 32'h0);
+    @(posedge clk);
+    #InputDelay;
+    starve_wd[2] = 1'b1;
+    @(posedge clk);
+    #InputDelay;
+    starve_wd[2]   = 1'b0;
+    progress_wd[2] = 1'b1;
+    @(posedge clk);
+    #InputDelay;
+    progress_wd[2] = 1'b0;
+    @(posedge clk);
+    #InputDelay;
+    check("watchdog irq", 32'(irq[2]), 1);
+    rd(part_reg(2, RegFault), 32'h300);
+    rd(part_reg(2, RegState), StRunning);
+    wr(part_reg(2, RegFault), 32'h300);
+    idle(1);
+    check("watchdog irq cleared", 32'(irq[2]), 0);
+    wr(part_reg(2, RegCmd), 32'h4);
+    idle(2);
+    rd(part_reg(2, RegState), StDisabled);
+    @(posedge clk);
+    #InputDelay;
+    ecc_corrected = 4'b0101;
+    repeat (3) @(posedge clk);
+    #InputDelay;
+    ecc_corrected = '0;
+    rd(part_reg(0, RegEcc), 32'd3);
+    rd(part_reg(2, RegEcc), 32'd3);
+    rd(part_reg(1, RegEcc), 32'd0);
+    wr(part_reg(0, RegEcc), 32'h0);
+    rd(part_reg(0, RegEcc), 32'd0);
+  endtask
+
+  // Injection pulses
+  task automatic test_injection();
+    logic [31:0] value;
+    bit seen_rf;
+    bit seen_mask;
+    $display("[%0t] injection pulses", $time);
+    value = 32'd2 | (32'd77 << 2) | (32'd19 << 9) | (32'd33 << 14) | (32'd5 << 20) |
+            (32'd1 << 26) | (32'd1 << 27);
+    seen_rf = 1'b0;
+    fork
+      wr(RegInjectRf, value);
+      begin
+        repeat (4) begin
+          @(posedge clk);
+          #InputDelay;
+          if (rf_inject.valid) begin
+            seen_rf = 1'b1;
+            check("inject bank", 32'(rf_inject.bank), 2);
+            check("inject row", 32'(rf_inject.row), 77);
+            check("inject word", 32'(rf_inject.word), 19);
+            check("inject bit0", 32'(rf_inject.bit0), 33);
+            check("inject bit1", 32'(rf_inject.bit1), 5);
+            check("inject two", 32'(rf_inject.two_bits), 1);
+            check("inject verify", 32'(rf_inject.verify), 1);
+            @(posedge clk);
+            #InputDelay;
+            check("inject one cycle", 32'(rf_inject.valid), 0);
+            break;
+          end
+        end
+      end
+    join
+    check("inject seen", 32'(seen_rf), 1);
+    seen_mask = 1'b0;
+    fork
+      wr(RegInjectMask, 32'd17 | (32'd1 << 5) | (32'd11 << 6));
+      begin
+        repeat (4) begin
+          @(posedge clk);
+          #InputDelay;
+          if (mask_inject.valid) begin
+            seen_mask = 1'b1;
+            check("mask slot", 32'(mask_inject.slot), 17);
+            check("mask stack", 32'(mask_inject.on_stack), 1);
+            check("mask entry", 32'(mask_inject.entry), 11);
+            break;
+          end
+        end
+      end
+    join
+    check("mask inject seen", 32'(seen_mask), 1);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    rf_init_done = 1'b0;
+    part_resident = '0;
+    part_busy = '0;
+    fault_evt = '0;
+    ecc_corrected = '0;
+    starve_wd = '0;
+    progress_wd = '0;
+    issued = '0;
+    reclaimed = '0;
+    tags_held = '0;
+    repeat (3) @(posedge clk);
+    #InputDelay;
+    rst_n = 1'b1;
+
+    test_reset_values();
+    test_access_rules();
+    test_refusals();
+    test_states();
+    test_fatal();
+    test_report_only();
+    test_injection();
+
+    $display("[%0t] %0d checks, %0d errors", $time, checks, errors);
+    if (errors != 0) begin
+      $fatal(1, "tb_ksc_safety FAILED");
+    end
+    $display("tb_ksc_safety PASSED");
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (20000) @(posedge clk);
+    $fatal(1, "tb_ksc_safety timed out");
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/safety/ksc_safety.sv

@@ -45,3 +45,4 @@ include dv/unit/cu/cu.mk
 include dv/unit/int/int.mk
 include dv/unit/slot/slot.mk
 include dv/unit/safety/safety.mk
+include dv/unit/rf/rf.mk

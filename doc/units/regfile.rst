@@ -1,0 +1,285 @@
+Register file
+=============
+
+The register file (``ksc_regfile``) holds the warp registers of all 32 warp slots in four banks and the
+warp predicates in flops. Each bank (``ksc_rf_bank``) is one ``ksc_ram_1r1w`` of 128 rows by 1,248 bits,
+which the wrapper builds from 20 ``fakeregfile_128x64`` macros, so the register file uses 80 macros. A
+row holds one 32-bit word for each of the 32 lanes, and each word is stored as a 39-bit code word of a
+(39,32) SECDED code. Lane ``l`` of a row occupies bits ``[39l+38:39l]`` with the data in the low 32 bits
+and the check bits above them. Every bank serves one read and one write per cycle. The file list is
+``rtl/rf/rf.f``, and the unit also needs the common blocks of ``rtl/common/common.f``.
+
+Error-correcting code
+---------------------
+
+The encoder (``ksc_secded_enc``) and the decoder (``ksc_secded_dec``) implement a Hsiao-style code. Data
+bit ``j`` is covered by the check bits that are set in the ``j``-th seven-bit value of weight three,
+counting the values of weight three in increasing order (data bit 0 by ``0000111``, data bit 1 by
+``0001011``, and so on up to data bit 31). Check bit ``i`` is the XOR of the data bits whose pattern has
+bit ``i`` set, so an all-zero word encodes to an all-zero code word. The decoder recomputes the check bits
+and forms the syndrome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Syndrome
+     - Outcome
+   * - zero
+     - no error
+   * - equal to the pattern of data bit ``j``
+     - data bit ``j`` is flipped back, ``err_single`` is set
+   * - exactly one bit set
+     - a check bit was flipped, the data is passed unchanged, ``err_single`` is set
+   * - any other value
+     - ``err_double`` is set and the data is passed uncorrected
+
+Note that the last row also catches odd-weight syndromes that match no column, which three or more
+flipped bits can give, and reports them as uncorrectable.
+
+Read and write pipeline
+-----------------------
+
+A read requested on ``rd_req_i[b]`` in cycle *c* returns on ``rd_rsp_o[b]`` in cycle *c* + 2. The
+response is not registered. It is decoded from the macro outputs in its own cycle, so the collector
+captures it at the end of *c* + 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Read
+     - Write
+   * - *c*
+     - request on ``rd_req_i[b]``, registered with its row and partition
+     - request on ``wr_i[b]``, registered with its row, lane mask and data
+   * - *c* + 1
+     - macro read address presented, data leaves the macro at the clock edge that ends the cycle
+     - 32 encoders form the code words, macro write at the clock edge that ends the cycle
+   * - *c* + 2
+     - 32 decoders correct the row, ``rd_rsp_o[b]`` is valid with the corrected data, ``err_single``
+       (any lane corrected) and ``err_double`` (any lane uncorrectable)
+     -
+
+A write with lane mask bit ``l`` set replaces lane ``l`` only, through the 39 macro mask bits of that
+lane, so a partial write costs no read. Because reads and writes take the same number of cycles to the
+macro, a read and a write of one row requested in the same cycle return the old data, and a write
+requested in cycle *c* is seen by a read requested in cycle *c* + 1 or later.
+
+Port sharing
+------------
+
+The scrubber, error injection and the reset sweep take a bank's ports away from the collector and the
+writeback arbiter through ``rd_blocked_o[b]`` and ``wr_blocked_o[b]``. Both are formed from flops only, and
+you must not present a request on a port in a cycle in which it is blocked (assertions check this). A
+blocked signal is high only in a cycle in which maintenance uses that port, and is low otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - User
+     - Read port of bank ``b``
+     - Write port of bank ``b``
+   * - reset sweep
+     - every bank, until ``init_done_o`` rises
+     - every bank, until ``init_done_o`` rises
+   * - scrub read
+     - the cycle in which the free-running 4-bit slot counter equals 4\ ``b``, when a scrub row is due
+     -
+   * - scrub write-back
+     -
+     - three cycles after the scrub read, only when a correction is written
+   * - error injection
+     - from the cycle after ``inject_i.valid`` until the write-back, or until the verify read
+     - same cycles as the read port
+
+The slot counter starts at zero when reset is released. Each bank has its own reserved read slot, four
+cycles apart from the next bank's, so a single write-back buffer serves all four banks and at most one
+maintenance read is decoded in any cycle. Launch clears are ordinary writes on ``wr_i`` and are arbitrated
+by the writeback arbiter.
+
+Reset sweep
+-----------
+
+After reset every bank writes an all-zero code word to one row per cycle, rows 0 to 127, and
+``init_done_o`` rises 128 cycles after reset is released. Both ports of every bank are blocked until then,
+so no row is ever read before it holds a valid code word. The first read or write can be requested in the
+cycle in which ``init_done_o`` is first high. A reset in mid-operation drops every request in flight and
+repeats the sweep.
+
+Scrubber
+--------
+
+A cycle counter raises a scrub request every ``core_cfg_i.scrub_interval`` cycles (reset value 256). A
+value of zero stops the scrubber. Each request marks one row as due in every bank, and each bank reads its
+row in its next reserved read slot and then moves its own row counter on by one, wrapping after row 127.
+At the reset value a full pass takes 128 x 256 = 32,768 cycles. Because a bank has one slot in 16 cycles,
+an interval below 16 scrubs no faster than one row per 16 cycles. A scrub read is skipped for one slot
+while an injection is in progress, and stays due for the next slot.
+
+The scrub read is decoded in *c* + 2 like a collector read, but nothing is returned on ``rd_rsp_o``.
+
+- A row with corrected lanes is written back with the corrected data on exactly those lanes, through the
+  write-back buffer, in cycle *c* + 3. The write-back is dropped when any write reached that row of the
+  bank in cycles *c* to *c* + 2, or when an injection holds the bank in *c* + 3. The row is corrected on the
+  next pass instead.
+- A row with an uncorrectable lane raises a ``scrub_fault_o`` event of class ``FAULT_ECC_DOUBLE`` for the
+  partition whose register region holds the row, or with ``unowned`` set when no region holds it.
+
+A partition's region is blocks [``reg_base``, ``reg_limit``) of ``part_cfg_i``, which is rows
+[2 x ``reg_base``, 2 x ``reg_limit``) of every bank. The owner is taken from the configuration at the
+time of the read, whatever the partition's state, so a row of a partition that was just killed is still
+reported against it.
+
+Error injection
+---------------
+
+An injection starts at once when ``inject_i.valid`` pulses, without waiting for a reserved slot. It reads
+the chosen row, flips ``bit0`` (and ``bit1`` when ``two_bits`` is set) of the chosen lane's 39-bit code
+word, and writes that one lane back as a raw code word that bypasses the encoder. Bits 32 to 38 are check
+bits. With ``verify`` set the row is read once more and the result is reported through the scrub path.
+Both ports of the bank are held from the first read until the write-back, or until the verify read, so no
+other access can meet the injection on that bank. A write accepted in the pulse cycle reaches the macro
+before the injection read, so an injection never undoes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - *k*
+     - ``inject_i.valid`` pulses
+   * - *k* + 1
+     - injection read of the row, both ports of the bank blocked from here
+   * - *k* + 3
+     - the code word is flipped and the write-back is requested
+   * - *k* + 4
+     - verify read (with ``verify`` only), the last blocked cycle
+   * - *k* + 6
+     - verify read decoded
+   * - *k* + 7
+     - ``scrub_fault_o`` event for an uncorrectable error, or an ``ecc_corrected_o`` pulse for a corrected one
+
+A verified injection is therefore reported seven cycles after ``inject_i.valid``. The verify read reports
+but does not correct, so an injected single-bit error stays in the row until a collector read or the
+scrubber finds it. An injection that arrives while another is in progress, or before ``init_done_o``, waits
+in a two-entry queue. A further injection that finds the queue full is dropped, and the report latency
+above holds only for an injection that finds the engine idle.
+
+Faults and corrections
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Event
+     - Partition
+   * - ``rd_fault_o``
+     - collector read with ``err_double``, class ``FAULT_ECC_DOUBLE``
+     - the partition of the read request (``rd_req_i[b].part``)
+   * - ``scrub_fault_o``
+     - scrub or verify read with an uncorrectable lane, class ``FAULT_ECC_DOUBLE``
+     - owner of the row by region, or ``unowned`` set
+   * - ``pred_fault_o``
+     - predicate parity error on the slot presented on ``pred_rd_slot_i``, class ``FAULT_PRED_PARITY``
+     - ``core_cfg_i.slot_owner`` of that slot
+   * - ``ecc_corrected_o[p]``
+     - one pulse for each collector, scrub or verify read with a corrected lane
+     - owner of the row by region (reads of unowned rows are not counted)
+
+All fault events are registered and pulse for one cycle. Double errors of collector reads are collected
+per partition and sent one partition per cycle in round-robin order, so ``rd_fault_o`` pulses in the cycle
+after the response, or up to three cycles later when all partitions fault together. Two double errors of
+one partition that wait at the same time are sent as one event. Corrections wait in a saturating count of
+15 per partition and leave as one pulse per cycle, the first in the cycle after the response.
+
+Predicate file
+--------------
+
+The predicate file (``ksc_rf_pred``) holds four 32-lane predicates for each of the 32 warp slots in flops,
+with one parity bit per predicate. ``pred_rd_data_o`` returns the four predicates of ``pred_rd_slot_i`` in
+the same cycle, and ``pred_rd_err_o`` is high when any of the four fails its parity check. The two write
+ports of ``pred_wr_i`` replace the lanes whose mask bit is set, and the two ports must never write the same
+slot and predicate in one cycle. The parity bit is updated by the lanes that change, so a bit that has
+already been upset stays detectable after a partial write. ``warp_init_i`` clears all four predicates of
+its slot and their parity, and wins over a write to the same slot. A read in the cycle of a write returns
+the old value.
+
+Note that ``pred_fault_o`` follows ``pred_rd_err_o`` whether or not an instruction issues, because the
+register file does not see the issue. The collector presents the issuing slot, and a parity error in any
+slot it presents is a real fault of that slot's owner.
+
+RAM wrappers
+------------
+
+Every RAM of the design sits behind ``ksc_ram_1r1w`` or ``ksc_ram_1rw``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of ``ksc_ram_1r1w``
+     - Direction
+     - Meaning
+   * - ``clk_i``
+     - in
+     - clock
+   * - ``rd_en_i``, ``rd_addr_i``
+     - in
+     - read request
+   * - ``rd_data_o``
+     - out
+     - data of ``rd_addr_i`` one cycle after ``rd_en_i``, held until the next read
+   * - ``wr_en_i``, ``wr_addr_i``, ``wr_data_i``
+     - in
+     - write request
+   * - ``wr_mask_i``
+     - in
+     - per-bit write enable, 1 writes the bit
+
+A read and a write of one address in the same cycle return the old data. The parameters are ``Width`` and
+``Depth``. An array of more than 4,096 bits whose ``Depth`` is a multiple of 128 is tiled from
+``fakeregfile_128x64`` macros, ``ceil(Width / 64)`` columns by ``Depth / 128`` groups, with the read group
+registered to select the output. The last column is padded with masked-off bits. Every other array is
+built from flops, and you should keep flop arrays at or below 4,096 bits. ``ksc_ram_1rw`` has one port
+(``en_i``, ``we_i``, ``addr_i``, ``wdata_i``, ``wmask_i``, ``rdata_o``) and maps onto ``ksc_ram_1r1w``,
+reading when ``we_i`` is low.
+
+The simulation model of the macro (``rtl/macros/fakeregfile_128x64.sv``) follows the pins of the platform's
+Liberty view: ``rclk``, ``ren_in``, ``raddr_in`` and ``rdata_out`` on the read side, and ``wclk``,
+``wen_in``, ``waddr_in``, ``wdata_in`` and ``wmask_in`` on the write side, with active-high enables and
+mask. Read data is registered on the read clock and held while ``ren_in`` is low. Synthesis must take the
+macro from its Liberty view and leave the model out.
+
+Verification
+------------
+
+``make test-rf`` (from ``dv/unit/rf/rf.mk``) runs three self-checking testbenches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Checks
+   * - ``tb_ksc_secded``
+     - the encoder against the code defined above, written again in the testbench, and the decoder on every
+       single-bit flip and eight random double-bit flips of 2,000 words
+   * - ``tb_ksc_ram_1r1w``
+     - random masked reads and writes, same-address read and write included, against a reference array
+       for a two-group macro tiling, the 128 x 1,248 bank and a flop array
+   * - ``tb_ksc_regfile``
+     - reset sweep length and blocking, first access after the sweep, random masked traffic with
+       same-row read and write against a code-word model, reserved-slot position and scrub rate, injection
+       report latency (limit 8 cycles from ``inject_i.valid``), a live write in the injection pulse cycle,
+       owned, unowned and region-boundary rows, collector double errors on all four banks in one cycle,
+       scrub correction, the write-back dropped after a write 0, 1 or 2 cycles after the scrub read,
+       predicate parity, and a reset in mid-traffic
+
+The register-file testbench runs once from reset values and once from a random initial state.
+
+Limits of this build
+--------------------
+
+- A scrub read uses only its reserved slot and does not take an idle read cycle before it.
+- The injection queue holds two requests, and a third waiting request is dropped without a report.
+- A verify read reports a single-bit error but does not write the correction back.
+- Corrections are counted per read of a row, not per corrected lane.

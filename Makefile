@@ -46,3 +46,5 @@ include dv/unit/int/int.mk
 include dv/unit/slot/slot.mk
 include dv/unit/safety/safety.mk
 include dv/unit/rf/rf.mk
+include dv/unit/fetch/fetch.mk
+include dv/unit/scoreboard/scoreboard.mk

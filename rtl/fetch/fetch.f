@@ -1,0 +1,3 @@
+rtl/fetch/ksc_decode.sv
+rtl/fetch/ksc_fetch.sv
+rtl/sched/ksc_scoreboard.sv

@@ -63,6 +63,14 @@ module ksc_core
     .rst_no (rst_n)
   );
 
+  // Port handshakes before the reset gate
+  logic [NumParts-1:0] launch_ready;
+  logic                done_valid;
+  logic                icache_req_valid;
+  logic                icache_rsp_ready;
+  logic                mem_req_valid;
+  logic                mem_rsp_ready;
+
   // Configuration and partition control
   part_cfg_t    [NumParts-1:0]              part_cfg;
   core_cfg_t                                core_cfg;
@@ -183,8 +191,8 @@ module ksc_core
     .rst_ni          (rst_n),
     .launch_valid_i  (launch_valid_i),
     .launch_i        (launch_i),
-    .launch_ready_o  (launch_ready_o),
-    .done_valid_o    (done_valid_o),
+    .launch_ready_o  (launch_ready),
+    .done_valid_o    (done_valid),
     .done_o          (done_o),
     .done_ready_i    (done_ready_i),
     .part_cfg_i      (part_cfg),
@@ -210,12 +218,12 @@ module ksc_core
   ksc_fetch u_fetch (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
-    .icache_req_valid_o (icache_req_valid_o),
+    .icache_req_valid_o (icache_req_valid),
     .icache_req_o       (icache_req_o),
     .icache_req_ready_i (icache_req_ready_i),
     .icache_rsp_valid_i (icache_rsp_valid_i),
     .icache_rsp_i       (icache_rsp_i),
-    .icache_rsp_ready_o (icache_rsp_ready_o),
+    .icache_rsp_ready_o (icache_rsp_ready),
     .icache_idle_i      (icache_idle_i),
     .warp_init_i        (warp_init),
     .slot_info_i        (slot_info),
@@ -359,12 +367,12 @@ module ksc_core
   ksc_mem_pipe u_mem_pipe (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
-    .mem_req_valid_o (mem_req_valid_o),
+    .mem_req_valid_o (mem_req_valid),
     .mem_req_o       (mem_req_o),
     .mem_req_ready_i (mem_req_ready_i),
     .mem_rsp_valid_i (mem_rsp_valid_i),
     .mem_rsp_i       (mem_rsp_i),
-    .mem_rsp_ready_o (mem_rsp_ready_o),
+    .mem_rsp_ready_o (mem_rsp_ready),
     .mem_idle_i      (mem_idle_i),
     .part_cfg_i      (part_cfg),
     .rank_i          (rank),
@@ -408,6 +416,14 @@ module ksc_core
     .part_flush_i      (part_flush),
     .part_busy_o       (wb_part_busy)
   );
+
+  // Hold every port idle while the core is in reset
+  assign launch_ready_o = launch_ready & {NumParts{rst_n}};
+  assign done_valid_o = done_valid & rst_n;
+  assign icache_req_valid_o = icache_req_valid & rst_n;
+  assign icache_rsp_ready_o = icache_rsp_ready & rst_n;
+  assign mem_req_valid_o = mem_req_valid & rst_n;
+  assign mem_rsp_ready_o = mem_rsp_ready & rst_n;
 
   assign retire_o = retire;
 

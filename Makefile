@@ -48,3 +48,6 @@ include dv/unit/safety/safety.mk
 include dv/unit/rf/rf.mk
 include dv/unit/fetch/fetch.mk
 include dv/unit/scoreboard/scoreboard.mk
+include dv/unit/wb/wb.mk
+include dv/unit/mem/mem.mk
+include dv/top.mk

@@ -509,6 +509,7 @@ package ksc_pkg;
     logic [RowW-1:0] row;
     mask_t           mask;
     warp_data_t      data;
+    // Partition and reclaimed bit whose rank the write takes, lent by waiting tags
     part_t           part;
     logic            reclaimed;
   } ld_wr_t;

@@ -1,0 +1,240 @@
+Memory pipe
+===========
+
+The memory pipe (``ksc_mem_pipe``) executes ``LDG``, ``STG``, ``LDS`` and ``STS``. It keeps a tracker of
+four entries per warp, one coalescing context per partition, and a 64-entry table of outstanding line
+requests with a tag quota per partition. It unpacks load data to the lanes that asked for it and retires
+each memory instruction on the memory retire lane. It has three parts: the trackers and retire logic in
+``ksc_mem_pipe``, address generation and coalescing in ``ksc_mem_coalescer``, and the outstanding table
+and response path in ``ksc_mem_table``. The file list is ``rtl/mem/mem.f``.
+
+Trackers
+--------
+
+A tracker entry is allocated in the issue cycle of every memory instruction (``issue_i`` with
+``inst.pipe`` = ``PIPE_MEM``), the lowest free entry of the warp. It keeps what the retire reports
+(sequence number, PC, reclaimed bit, ``wr_kind``, ``rd``), a count of lines in flight, an error flag and
+the load signature. ``trk_avail_o[w]`` is a register that is high while warp *w* has a free entry, and it
+already counts an allocation made in the cycle before. The operands of a warp's memory instructions arrive
+in issue order, so each warp keeps its allocated entries in a small queue and ``mem_in_i`` takes the
+oldest. ``store_pending_o[w]`` is a register that is high while warp *w* holds a store entry.
+
+An entry is finished when coalescing is over and its line count is zero. Finished entries retire one per
+cycle, the lowest entry first and entries of flushed partitions last. An entry is noted as finished or
+killed in a register, picked in the next cycle and retired in the one after. Because the note is one
+cycle old when the entry is picked, an entry that finished just before a flush can still retire normally
+in the first cycle of the flush. The retire and the scoreboard release (``WR_REG``, ``rd``, for every
+load, killed ones included) leave together on ``retire_o`` and ``sb_clr_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - ``cause``
+     - ``sig``
+   * - every line answered without error
+     - ``TRAP_NONE``
+     - loads: XOR over the execution mask of each loaded word rotated left by its lane. Stores: 0
+   * - ``meta.trap`` from the collector
+     - that cause
+     - 0
+   * - an active lane not word aligned
+     - ``TRAP_MISALIGNED`` (no request sent)
+     - 0
+   * - any response with ``err`` = 1
+     - ``TRAP_MEM_ERR``
+     - 0
+   * - partition flushed
+     - ``TRAP_KILLED``
+     - 0
+
+An instruction with an empty execution mask sends nothing and retires with ``TRAP_NONE`` and signature 0.
+Load data of a line that returned with ``err`` = 1 is not written. Lines of the same load that returned
+without error are written.
+
+Pipeline
+--------
+
+A context takes a new instruction only when it was idle in the cycle before, no line of its partition
+is in stage B, and the shared adders are free. ``ctx_ready_o`` is a register. The 16 adders serve one
+context for two cycles, so the pipe takes at most one instruction every two cycles, and a partition
+starts its next instruction only after the previous one has sent its last line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - *m*
+     - ``mem_in_i`` written into the context of ``meta.part``, lanes 0 to 15 into the adder registers
+   * - *m* + 1
+     - lanes 0 to 15: address plus ``imm``, alignment check
+   * - *m* + 2
+     - lanes 16 to 31: address plus ``imm``, alignment check. A trap, a misaligned lane or an empty mask
+       ends the instruction here
+   * - *m* + 3
+     - stage A: pick a context, take its lowest remaining lane and every remaining lane in the same
+       128-byte line, queue the line in stage B
+   * - *m* + 4
+     - stage B, head of a two-line queue: route lanes to line words, take the lowest free tag, write the
+       outstanding table and the lane offsets RAM
+   * - *m* + 5
+     - the request is presented on ``mem_req_o`` and held, unchanged, until ``mem_req_ready_i``
+
+Stage A works only from registered state. It queues a line while the stage B queue has a free
+entry at the start of the cycle, so ``mem_req_ready_i`` reaches only stage B and the request register.
+The tracker counts a line, and notes the last one, one cycle after stage A. Stage A picks, among
+contexts with lines left, the one with the largest ``rank_key(rank_i, part,
+reclaimed)``, then the oldest. A context is skipped while its partition holds its whole
+``tag_quota``, counting the lines in stage B. Each cycle one line can move into the request register, so
+a stream of accepted requests leaves at one line per cycle. Lines of one partition leave in issue order.
+
+For a store, ``be`` has four bytes set for every word that an active lane of the line writes. When two
+lanes write the same word, the higher lane's data is sent. For a load, ``be`` marks the words read and
+``data`` is zero. The line address is ``addr[31:7]`` and word *w* of the line is ``data[32w+31:32w]``.
+
+Tags
+----
+
+A tag is taken in stage B, in the cycle the line moves into the request register, so a tag is never held
+by a line that is not presented. ``tags_held_o[p]`` counts the tags of partition *p* that are presented or
+outstanding. A tag becomes outstanding when the request is accepted and is freed by its response.
+
+Responses
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - *r*
+     - response accepted, tag looked up, lane offsets RAM read by tag
+   * - *r* + 1
+     - tag freed. A store or error line is counted done. Load data is unpacked to its lanes
+   * - *r* + 2
+     - ``ld_wr_o`` presented until ``ld_wr_ready_i``. The line is counted done and its lanes signed in the
+       cycle it is written
+   * - done + 1
+     - the count is zero and the entry is noted as finished
+   * - done + 2
+     - the entry is picked
+   * - done + 3
+     - ``retire_o`` and ``sb_clr_o``
+
+``mem_rsp_ready_o`` is low while a response is in the register of cycle *r* + 1 or its load data waits at
+``ld_wr_o``. So the response port accepts one load line every three cycles at most, and one store or error
+line every two. A response whose tag is not outstanding, including a tag that is presented but not yet
+accepted, is accepted, dropped and reported on ``unowned_o`` two cycles later (``unowned`` = 1, ``fault``
+= ``FAULT_NONE``, ``part`` = 0).
+
+Load data that waits for a bank holds the response port, and with it the responses of every partition.
+``ld_wr_o.part`` and ``ld_wr_o.reclaimed`` therefore carry a lent rank: the largest ``rank_key`` among the
+owner of the data and every partition that holds an outstanding tag, whose response may be queued behind
+it. Tags of reclaimed instructions lend the reclaimed key. The lent partition and reclaimed bit are
+registered, so they follow ``rank_i`` and the outstanding tags one or two cycles late.
+
+Reset and kill
+--------------
+
+After reset the pipe sends no request and accepts and drops every response until it has seen
+``mem_idle_i`` high once. Trackers and contexts work as usual in that time, and the first request waits.
+
+While ``part_flush_i[p]`` is high:
+
+* ``ctx_ready_o[p]`` is high and a ``mem_in_i`` of *p* is dropped;
+* the context of *p* and a line of *p* in stage B are dropped;
+* a presented request of *p* stays presented until accepted, and its tag is then orphaned;
+* every outstanding tag of *p* is orphaned, and is freed by its response, whose data is dropped;
+* load data of *p* waiting at ``ld_wr_o`` is dropped;
+* every tracker entry of *p*, with or without its operands, retires once as ``TRAP_KILLED``.
+
+``part_busy_o[p]`` is high while *p* holds a tag, a tracker entry, a context, a line in stage B or the
+request register, or load data at ``ld_wr_o``.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - a tag is taken only when free
+     - ``TakeOnlyFree``, ``TakeFreeTag``
+   * - a tag is accepted only when presented, and freed only when outstanding
+     - ``AcceptOnlyPresented``, ``FreeNotRetaken``, ``HeldMatchesTags``
+   * - the presented request is stable until accepted
+     - ``RequestStable``
+   * - no partition holds more tags than its quota
+     - ``QuotaKept``
+   * - no request before ``mem_idle_i``
+     - ``NoRequestBeforeIdle``
+   * - load data is stable until written, and the port is held meanwhile
+     - ``LoadWriteStable``, ``RspHeldWhileLoadWaits``
+   * - operands meet the entry issued for them
+     - ``InHasEntry``, ``InMatchesEntry``
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``mem_req_valid_o``, ``mem_req_o``, ``mem_req_ready_i``
+     - out, out, in
+     - line requests, registered
+   * - ``mem_rsp_valid_i``, ``mem_rsp_i``, ``mem_rsp_ready_o``
+     - in, in, out
+     - line responses in any order
+   * - ``mem_idle_i``
+     - in
+     - no response of an earlier run is left
+   * - ``part_cfg_i``, ``rank_i``, ``slot_info_i``
+     - in
+     - tag quotas, partition rank, launch ID for the retire
+   * - ``issue_i``, ``trk_avail_o``, ``store_pending_o``
+     - in, out, out
+     - tracker allocation and state per warp
+   * - ``mem_in_i``, ``ctx_ready_o``
+     - in, out
+     - operands from the collector
+   * - ``ld_wr_o``, ``ld_wr_ready_i``
+     - out, in
+     - load data toward the writeback
+   * - ``sb_clr_o``, ``retire_o``
+     - out
+     - scoreboard release and memory retire lane
+   * - ``part_flush_i``, ``part_busy_o``, ``tags_held_o``
+     - in, out, out
+     - kill and fault flush, partition state
+   * - ``unowned_o``
+     - out
+     - response with a tag that is not outstanding
+
+Testbench
+---------
+
+``make test-mem`` runs ``dv/unit/mem/tb_ksc_mem_pipe.sv`` against a memory model that performs each request
+when it accepts it and answers after 1 to 400 cycles, out of order. Every instruction uses its own 4 KB
+region, so each request maps back to one instruction. Expected lines, byte enables, store data, load data
+and signatures are computed from the lane addresses and the model's memory. The test covers stale responses
+before ``mem_idle_i``, coalesced, scattered, three-line and same-word patterns, a line rate of one request
+per cycle, misaligned, trapped and empty instructions, random traffic with backpressure on both ports, error
+responses and quotas of 2 to 32, unknown tags, a kill while a request is presented with ``mem_req_ready_i``
+low, a kill in mid-traffic, the rank lent to held load data by in-budget and by reclaimed tags, and a reset
+in mid-traffic followed by the stale responses of the run before it.
+
+Limits
+---------
+
+The trackers hold their retire fields in flops, about 13,000 bits. The orphan marks on tags and on the
+presented request are only needed if a flush ends while the partition still holds a tag, which the partition
+state machine does not allow. The unit test cannot tell them apart from the flush gating.
+
+A store of a killed partition whose request was presented before the kill is still performed by the
+memory, because the request stays presented until accepted. The top-level tests with the memory pipe in
+the core have not been run.

@@ -1,0 +1,12 @@
+# Memory pipe unit test
+
+
+MEM_TB_FILES := rtl/pkg/ksc_isa_pkg.sv rtl/pkg/ksc_pkg.sv rtl/common/ksc_age_matrix.sv \
+                rtl/common/ksc_ram_1r1w.sv rtl/macros/fakeregfile_128x64.sv \
+                $(shell cat rtl/mem/mem.f) dv/unit/mem/tb_ksc_mem_pipe.sv
+
+.PHONY: test-mem
+test-mem:
+	mkdir -p build/mem
+	cd build/mem && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	  $(addprefix $(CURDIR)/,$(MEM_TB_FILES)) --top tb_ksc_mem_pipe --seed 1

@@ -1,0 +1,529 @@
+// Writeback arbiter unit test
+
+`timescale 1ns / 1ps
+
+module tb_ksc_writeback;
+  import ksc_isa_pkg::*;
+  import ksc_pkg::*;
+
+  localparam int unsigned NumPools = 2;
+  localparam time Period = 2.5ns;
+
+  logic clk;
+  logic rst_n;
+  pipe_rsp_t [NumPools-1:0] rsp;
+  logic [NumPools-1:0] credit;
+  ld_wr_t ld_wr;
+  logic ld_wr_ready;
+  clr_req_t [NumBanks-1:0] clr_req;
+  logic [NumBanks-1:0] clr_ready;
+  logic [NumBanks-1:0] wr_blocked;
+  rank_t rank;
+  slot_info_t [NumSlots-1:0] slot_info;
+  rf_wr_t [NumBanks-1:0] rf_wr;
+  pred_wr_t [NumPredWr-1:0] pred_wr;
+  sb_clr_t [NumPools-1:0] sb_clr;
+  retire_t [NumPools-1:0] retire;
+  logic [NumParts-1:0] part_flush;
+  logic [NumParts-1:0] part_busy;
+
+  ksc_writeback u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .int_rsp_i        (rsp[0]),
+      .fma_rsp_i        (rsp[1]),
+      .int_pool_credit_o(credit[0]),
+      .fma_pool_credit_o(credit[1]),
+      .ld_wr_i          (ld_wr),
+      .ld_wr_ready_o    (ld_wr_ready),
+      .clr_req_i        (clr_req),
+      .clr_ready_o      (clr_ready),
+      .wr_blocked_i     (wr_blocked),
+      .rank_i           (rank),
+      .slot_info_i      (slot_info),
+      .rf_wr_o          (rf_wr),
+      .pred_wr_o        (pred_wr),
+      .int_sb_clr_o     (sb_clr[0]),
+      .fma_sb_clr_o     (sb_clr[1]),
+      .int_retire_o     (retire[0]),
+      .fma_retire_o     (retire[1]),
+      .part_flush_i     (part_flush),
+      .part_busy_o      (part_busy)
+  );
+
+  initial clk = 1'b0;
+  always #(Period / 2) clk = ~clk;
+
+  // One instruction result as the testbench expects it
+  typedef struct {
+    meta_t      meta;
+    mask_t      mask;
+    warp_data_t data;
+    mask_t      pred;
+    int         pool;
+    int         sent_cycle;
+  } inst_t;
+
+  int errors = 0;
+  int cycle = 0;
+  int retired[NumPools];
+  int writes_checked = 0;
+  int loads_written = 0;
+  int clears_written = 0;
+  int credits[NumPools];
+  logic [SeqW-1:0] next_seq[NumSlots];
+  inst_t expect_q[string];
+  inst_t pending[NumPools][$];
+  inst_t second_half[NumPools][$];
+  int retire_cycle[string];
+
+  function automatic string key_of(int pool, slot_t slot, logic [SeqW-1:0] seq);
+    return $sformatf("%0d/%0d/%0d", pool, slot, seq);
+  endfunction
+
+  function automatic logic [DataW-1:0] rotl(logic [DataW-1:0] value, int amount);
+    if (amount == 0) return value;
+    return (value << amount) | (value >> (DataW - amount));
+  endfunction
+
+  // Expected signature of a result, from the retire trace rule
+  function automatic logic [DataW-1:0] sig_of(inst_t inst, logic killed);
+    logic [DataW-1:0] sig;
+    sig = '0;
+    if (killed || inst.meta.trap != TRAP_NONE) return '0;
+    for (int l = 0; l < WarpSize; l++) begin
+      if (inst.mask[l]) begin
+        if (inst.meta.wr_kind == WR_REG) sig ^= rotl(inst.data[l], l);
+        else if (inst.meta.wr_kind == WR_PRED) sig ^= rotl(32'(inst.pred[l]), l);
+      end
+    end
+    return sig;
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  // Build a random instruction result
+  function automatic inst_t make_inst(int pool, part_t part, wr_kind_e kind, logic [BankW-1:0] bank,
+                                      trap_cause_e trap);
+    inst_t inst;
+    slot_t slot;
+    slot = slot_t'({$urandom_range(0, 7), part});
+    inst.meta = '0;
+    inst.meta.slot = slot;
+    inst.meta.part = part;
+    inst.meta.seq = next_seq[slot];
+    next_seq[slot]++;
+    inst.meta.pc = $urandom() & ~32'h7;
+    inst.meta.reclaimed = ($urandom_range(0, 7) == 0);
+    inst.meta.wr_kind = kind;
+    inst.meta.rd = 6'($urandom());
+    inst.meta.dst_bank = bank;
+    inst.meta.dst_row = 7'($urandom());
+    inst.meta.trap = trap;
+    inst.mask = ($urandom_range(0, 3) == 0) ? '1 : $urandom();
+    for (int l = 0; l < WarpSize; l++) begin
+      inst.data[l] = inst.mask[l] ? $urandom() : '0;
+      inst.pred[l] = inst.mask[l] ? 1'($urandom()) : 1'b0;
+    end
+    inst.pool = pool;
+    return inst;
+  endfunction
+
+  function automatic inst_t random_inst(int pool, int bank_spread);
+    int pick;
+    wr_kind_e kind;
+    trap_cause_e trap;
+    pick = $urandom_range(0, 19);
+    kind = (pick < 14) ? WR_REG : (pick < 17) ? WR_PRED : WR_NONE;
+    trap = ($urandom_range(0, 24) == 0) ? TRAP_FAULT : TRAP_NONE;
+    return make_inst(
+        pool, part_t'($urandom()), kind, BankW'($urandom_range(0, bank_spread - 1)), trap
+    );
+  endfunction
+
+  // Queue an instruction for dispatch into its pool
+  task automatic send(inst_t inst);
+    pending[inst.pool].push_back(inst);
+  endtask
+
+  // Drive pipe outputs, half 0 then half 1, only with a credit
+  task automatic drive_pipes();
+    for (int k = 0; k < NumPools; k++) begin
+      rsp[k] = '0;
+      if (second_half[k].size() != 0) begin
+        inst_t inst;
+        inst = second_half[k].pop_front();
+        rsp[k].valid = 1'b1;
+        rsp[k].half = 1'b1;
+        rsp[k].meta = inst.meta;
+        for (int l = 0; l < HalfLanes; l++) begin
+          rsp[k].mask[l]   = inst.mask[l+HalfLanes];
+          rsp[k].result[l] = inst.data[l+HalfLanes];
+          rsp[k].pred[l]   = inst.pred[l+HalfLanes];
+        end
+      end else if (pending[k].size() != 0 && credits[k] > 0) begin
+        inst_t inst;
+        inst = pending[k].pop_front();
+        inst.sent_cycle = cycle;
+        credits[k]--;
+        rsp[k].valid = 1'b1;
+        rsp[k].half  = 1'b0;
+        rsp[k].meta  = inst.meta;
+        for (int l = 0; l < HalfLanes; l++) begin
+          rsp[k].mask[l]   = inst.mask[l];
+          rsp[k].result[l] = inst.data[l];
+          rsp[k].pred[l]   = inst.pred[l];
+        end
+        expect_q[key_of(k, inst.meta.slot, inst.meta.seq)] = inst;
+        second_half[k].push_back(inst);
+      end
+    end
+  endtask
+
+  // Check the outputs of one cycle against the expectations
+  int phase;
+  int clr_phase[NumBanks];
+  logic [NumPools-1:0] credit_seen;
+  logic ld_taken;
+  logic [NumBanks-1:0] clr_taken;
+
+  task automatic check_cycle();
+    int pool_writes[NumBanks];
+    credit_seen = credit;
+    ld_taken = ld_wr_ready;
+    clr_taken = clr_ready;
+    for (int b = 0; b < NumBanks; b++) begin
+      pool_writes[b] = 0;
+      if (rf_wr[b].valid && wr_blocked[b]) fail($sformatf("write to blocked bank %0d", b));
+      if (phase == 0 && clr_req[b].valid && !wr_blocked[b] && !clr_ready[b]) begin
+        fail($sformatf("clear of bank %0d not served in the reserved cycle", b));
+      end
+      if (clr_ready[b]) begin
+        if (!clr_req[b].valid) fail("clear ready without request");
+        if (!(rf_wr[b].valid && rf_wr[b].row == clr_req[b].row && rf_wr[b].mask == '1 &&
+              rf_wr[b].data == '0))
+          fail($sformatf("clear write wrong on bank %0d", b));
+        if (phase != 0 && ld_wr.valid && ld_wr.bank == b) begin
+          fail("clear took a non-reserved cycle from a waiting load write");
+        end
+        clr_phase[b] = phase;
+        clears_written++;
+      end
+    end
+    if (ld_wr_ready) begin
+      if (!ld_wr.valid) fail("load ready without valid");
+      else if (!(rf_wr[ld_wr.bank].valid && rf_wr[ld_wr.bank].row == ld_wr.row &&
+                 rf_wr[ld_wr.bank].mask == ld_wr.mask && rf_wr[ld_wr.bank].data == ld_wr.data)) begin
+        fail("load write wrong");
+      end
+      if (clr_ready[ld_wr.bank]) fail("load and clear on one bank");
+      loads_written++;
+    end
+    for (int k = 0; k < NumPools; k++) begin
+      if (retire[k].valid) begin
+        string key;
+        inst_t inst;
+        logic  killed;
+        key = key_of(k, retire[k].slot, retire[k].seq);
+        if (!expect_q.exists(key)) begin
+          fail($sformatf("unexpected or repeated retire %s", key));
+          continue;
+        end
+        inst = expect_q[key];
+        expect_q.delete(key);
+        retire_cycle[key] = cycle;
+        retired[k]++;
+        killed = part_flush[inst.meta.part];
+        if (retire[k].part != inst.meta.part || retire[k].pc != inst.meta.pc ||
+            retire[k].reclaimed != inst.meta.reclaimed ||
+            retire[k].launch_id != slot_info[inst.meta.slot].launch_id) begin
+          fail($sformatf("retire fields wrong for %s", key));
+        end
+        if (retire[k].cause != (killed ? TRAP_KILLED : inst.meta.trap)) begin
+          fail($sformatf("retire cause %s for %s", retire[k].cause.name(), key));
+        end
+        if (retire[k].sig != sig_of(inst, killed)) begin
+          fail($sformatf(
+               "signature %h, expected %h for %s", retire[k].sig, sig_of(inst, killed), key));
+        end
+        if (!credit[k]) fail("retire without pool credit");
+        if (inst.meta.wr_kind == WR_NONE) begin
+          if (sb_clr[k].valid) fail("scoreboard release for WR_NONE");
+        end else if (!(sb_clr[k].valid && sb_clr[k].slot == inst.meta.slot &&
+                       sb_clr[k].kind == inst.meta.wr_kind && sb_clr[k].idx == inst.meta.rd)) begin
+          fail($sformatf("scoreboard release wrong for %s", key));
+        end
+        if (!killed && inst.meta.trap == TRAP_NONE && inst.meta.wr_kind == WR_REG) begin
+          logic [BankW-1:0] b;
+          b = inst.meta.dst_bank;
+          if (!(rf_wr[b].valid && rf_wr[b].row == inst.meta.dst_row && rf_wr[b].mask == inst.mask &&
+                rf_wr[b].data == inst.data) || clr_ready[b] ||
+              (ld_wr_ready && ld_wr.bank == b)) begin
+            fail($sformatf("register write wrong for %s", key));
+          end
+          pool_writes[b]++;
+          writes_checked++;
+        end
+        if (!killed && inst.meta.trap == TRAP_NONE && inst.meta.wr_kind == WR_PRED) begin
+          if (!(pred_wr[k].valid && pred_wr[k].slot == inst.meta.slot &&
+                pred_wr[k].idx == inst.meta.rd[1:0] && pred_wr[k].mask == inst.mask &&
+                pred_wr[k].value == inst.pred)) begin
+            fail($sformatf("predicate write wrong for %s", key));
+          end
+        end else if (pred_wr[k].valid) begin
+          fail("unexpected predicate write");
+        end
+      end else begin
+        if (credit[k]) fail("credit without retire");
+        if (sb_clr[k].valid || pred_wr[k].valid) fail("release or predicate write without retire");
+      end
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      if (rf_wr[b].valid && !clr_ready[b] && !(ld_wr_ready && ld_wr.bank == b) &&
+          pool_writes[b] != 1) begin
+        fail($sformatf("bank %0d written by no retiring result", b));
+      end
+    end
+  endtask
+
+  // Run one clock: inputs were set after the last edge, check before the next
+  task automatic step();
+    drive_pipes();
+    @(negedge clk);
+    check_cycle();
+    @(posedge clk);
+    #0.1;
+    cycle++;
+    phase = (phase + 1) % ReservedPeriod;
+    for (int k = 0; k < NumPools; k++) begin
+      if (credit_seen[k]) credits[k]++;
+    end
+    if (ld_taken) begin
+      ld_wr.valid = 1'b0;
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      if (clr_taken[b]) clr_req[b].valid = 1'b0;
+    end
+  endtask
+
+  function automatic logic clears_waiting();
+    for (int b = 0; b < NumBanks; b++) begin
+      if (clr_req[b].valid) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic drain(int limit);
+    int start;
+    start = cycle;
+    while ((expect_q.size() != 0 || pending[0].size() != 0 || pending[1].size() != 0 ||
+            ld_wr.valid) && cycle - start < limit) begin
+      step();
+    end
+    if (expect_q.size() != 0 || pending[0].size() != 0 || pending[1].size() != 0) begin
+      fail($sformatf("%0d results not retired after %0d cycles", expect_q.size(), limit));
+    end
+  endtask
+
+  task automatic start_load(part_t part, logic [BankW-1:0] bank);
+    ld_wr = '0;
+    ld_wr.valid = 1'b1;
+    ld_wr.bank = bank;
+    ld_wr.row = 7'($urandom());
+    ld_wr.mask = $urandom();
+    for (int l = 0; l < WarpSize; l++) ld_wr.data[l] = $urandom();
+    ld_wr.part = part;
+  endtask
+
+  task automatic set_rank(part_t first, part_t second, part_t third, part_t fourth);
+    rank = '0;
+    rank.pos[first] = 2'd0;
+    rank.pos[second] = 2'd1;
+    rank.pos[third] = 2'd2;
+    rank.pos[fourth] = 2'd3;
+    rank.in_budget = '1;
+  endtask
+
+  initial begin
+    rsp = '0;
+    ld_wr = '0;
+    clr_req = '0;
+    wr_blocked = '0;
+    part_flush = '0;
+    set_rank(0, 1, 2, 3);
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_info[s] = '0;
+      slot_info[s].launch_id = 16'($urandom());
+      slot_info[s].part = part_t'(s);
+      next_seq[s] = '0;
+    end
+    for (int k = 0; k < NumPools; k++) begin
+      credits[k] = PoolEntries;
+      retired[k] = 0;
+    end
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    phase = 0;
+
+    // Assemble halves and retire a mix of writes, predicates and traps
+    $display("[wb] pool assembly and signatures");
+    for (int i = 0; i < 200; i++) send(random_inst(i % NumPools, NumBanks));
+    drain(2000);
+    $display("[wb]   retired INT %0d FMA %0d, register writes checked %0d", retired[0], retired[1],
+             writes_checked);
+
+    // Drain out of order past a blocked bank
+    $display("[wb] out-of-order drain past a blocked bank");
+    begin
+      inst_t first;
+      inst_t second;
+      string first_key;
+      string second_key;
+      first = make_inst(0, 2'd1, WR_REG, 2'd0, TRAP_NONE);
+      second = make_inst(0, 2'd1, WR_REG, 2'd1, TRAP_NONE);
+      first_key = key_of(0, first.meta.slot, first.meta.seq);
+      second_key = key_of(0, second.meta.slot, second.meta.seq);
+      wr_blocked[0] = 1'b1;
+      send(first);
+      send(second);
+      repeat (12) step();
+      if (!retire_cycle.exists(second_key)) fail("younger result for a free bank did not drain");
+      if (retire_cycle.exists(first_key)) fail("result written to a blocked bank");
+      wr_blocked[0] = 1'b0;
+      drain(100);
+      if (retire_cycle.exists(
+              first_key
+          ) && retire_cycle.exists(
+              second_key
+          ) && retire_cycle[second_key] >= retire_cycle[first_key]) begin
+        fail("results did not drain out of order");
+      end
+    end
+
+    // Contend for one bank from both pools, load data, clears and blocked cycles
+    $display("[wb] bank conflicts with loads, clears and blocked cycles");
+    for (int i = 0; i < 300; i++) begin
+      if (i % 2 == 0) send(random_inst(0, 2));
+      if (i % 2 == 1) send(random_inst(1, 2));
+      if (!ld_wr.valid && $urandom_range(0, 2) == 0)
+        start_load(part_t'($urandom()), 2'($urandom()));
+      for (int b = 0; b < NumBanks; b++) begin
+        if (!clr_req[b].valid && $urandom_range(0, 9) == 0) begin
+          clr_req[b].valid = 1'b1;
+          clr_req[b].row   = 7'($urandom());
+        end
+      end
+      wr_blocked = ($urandom_range(0, 7) == 0) ? 4'($urandom()) : '0;
+      set_rank(part_t'($urandom()), part_t'($urandom()), part_t'($urandom()), part_t'($urandom()));
+      step();
+    end
+    wr_blocked = '0;
+    set_rank(0, 1, 2, 3);
+    drain(3000);
+    for (int i = 0; i < 40 && clears_waiting(); i++) step();
+    if (clears_waiting()) fail("clears not served");
+    $display("[wb]   loads written %0d, clears written %0d", loads_written, clears_written);
+
+    // A clear waits for the reserved cycle while the bank is busy
+    $display("[wb] clear in the reserved cycle under full load");
+    begin
+      int served;
+      served = -1;
+      clr_req[3].valid = 1'b1;
+      clr_req[3].row = 7'd5;
+      for (int i = 0; i < 40 && served < 0; i++) begin
+        if (!ld_wr.valid) start_load(2'd0, 2'd3);
+        clr_phase[3] = -1;
+        step();
+        if (clr_phase[3] >= 0) served = clr_phase[3];
+      end
+      if (served != 0) fail($sformatf("clear under load served in phase %0d", served));
+      ld_wr.valid = 1'b0;
+      drain(100);
+    end
+
+    // Kill a partition with results in both pools
+    $display("[wb] flushed partition retires as killed");
+    begin
+      for (int i = 0; i < 8; i++) send(make_inst(i % 2, 2'd2, WR_REG, 2'($urandom()), TRAP_NONE));
+      for (int i = 0; i < 8; i++) send(make_inst(i % 2, 2'd3, WR_REG, 2'($urandom()), TRAP_NONE));
+      wr_blocked = '1;
+      repeat (12) step();
+      if (!part_busy[2] || part_busy[3]) begin
+        fail($sformatf(
+             "part_busy %b low with results held, credits %0d %0d pending %0d %0d",
+             part_busy,
+             credits[0],
+             credits[1],
+             pending[0].size(),
+             pending[1].size()
+             ));
+      end
+      part_flush[2] = 1'b1;
+      repeat (40) step();
+      foreach (expect_q[key]) begin
+        if (expect_q[key].meta.part == 2'd2) fail($sformatf("flushed result %s not retired", key));
+      end
+      foreach (pending[k, i]) begin
+        if (pending[k][i].meta.part == 2'd2) fail("flushed result not dispatched");
+      end
+      if (part_busy[2]) fail("part_busy high for a flushed partition with nothing left");
+      wr_blocked = '0;
+      drain(200);
+      part_flush[2] = 1'b0;
+      repeat (2) step();
+      if (part_busy != '0) fail("part_busy high with empty pools");
+    end
+
+    // Low-ranked results fill the INT pool while higher ranks hold the bank
+    $display("[wb] rank inheritance: partition 0 behind a full pool");
+    begin
+      inst_t p0;
+      string p0_key;
+      int queued;
+      set_rank(0, 2, 3, 1);
+      for (int i = 0; i < PoolEntries; i++) send(make_inst(0, 2'd1, WR_REG, 2'd0, TRAP_NONE));
+      p0 = make_inst(0, 2'd0, WR_REG, 2'd0, TRAP_NONE);
+      p0.meta.reclaimed = 1'b0;
+      p0_key = key_of(0, p0.meta.slot, p0.meta.seq);
+      for (int i = 0; i < 200; i++) begin
+        if (pending[1].size() < 2) send(make_inst(1, 2'd2, WR_REG, 2'd0, TRAP_NONE));
+        if (!ld_wr.valid) start_load(2'd3, 2'd0);
+        if (i == 0) begin
+          send(p0);
+          queued = cycle;
+        end
+        step();
+        if (retire_cycle.exists(p0_key)) break;
+      end
+      if (!retire_cycle.exists(p0_key)) begin
+        fail("partition 0 result stuck behind a full pool of low-ranked results");
+      end else begin
+        $display("[wb]   partition 0 result retired %0d cycles after it was queued",
+                 retire_cycle[p0_key] - queued);
+        if (retire_cycle[p0_key] - queued > 24) fail("partition 0 result delayed past 24 cycles");
+      end
+      ld_wr.valid = 1'b0;
+      drain(400);
+      set_rank(0, 1, 2, 3);
+    end
+
+    repeat (4) step();
+    if (errors == 0)
+      $display("[wb] PASS: %0d INT and %0d FMA results retired", retired[0], retired[1]);
+    else $fatal(1, "[wb] FAIL: %0d errors", errors);
+    $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    #(200000 * Period);
+    $fatal(1, "[wb] watchdog: test did not finish");
+  end
+
+endmodule

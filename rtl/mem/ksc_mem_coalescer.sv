@@ -1,0 +1,525 @@
+// Memory address generation and coalescing
+
+`include "ksc_assert.svh"
+
+module ksc_mem_coalescer
+  import ksc_pkg::*;
+(
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  mem_in_t                                     mem_in_i,
+    input  logic        [      TrkW-1:0]                mem_in_entry_i,
+    input  rank_t                                       rank_i,
+    input  part_cfg_t   [  NumParts-1:0]                part_cfg_i,
+    input  logic        [  NumParts-1:0]                part_flush_i,
+    input  logic        [  NumParts-1:0][TagCountW-1:0] held_i,
+    input  logic        [NumMemTags-1:0]                tag_free_i,
+    input  logic                                        req_enable_i,
+    output logic                                        mem_req_valid_o,
+    output mem_req_t                                    mem_req_o,
+    input  logic                                        mem_req_ready_i,
+    output logic        [  NumParts-1:0]                ctx_ready_o,
+    output logic                                        done_valid_o,
+    output slot_t                                       done_slot_o,
+    output logic        [      TrkW-1:0]                done_entry_o,
+    output trap_cause_e                                 done_cause_o,
+    output logic                                        line_valid_o,
+    output slot_t                                       line_slot_o,
+    output logic        [      TrkW-1:0]                line_entry_o,
+    output logic                                        line_last_o,
+    output logic                                        take_valid_o,
+    output logic        [   MemTagW-1:0]                take_tag_o,
+    output part_t                                       take_part_o,
+    output slot_t                                       take_slot_o,
+    output logic        [      TrkW-1:0]                take_entry_o,
+    output logic                                        take_load_o,
+    output logic        [     BankW-1:0]                take_bank_o,
+    output logic        [      RowW-1:0]                take_row_o,
+    output logic                                        take_reclaimed_o,
+    output mask_t                                       take_lanes_o,
+    output logic        [  WarpSize-1:0][    LaneW-1:0] take_offsets_o,
+    output logic                                        accept_valid_o,
+    output logic        [   MemTagW-1:0]                accept_tag_o,
+    output logic                                        accept_orphan_o,
+    output logic        [  NumParts-1:0]                part_busy_o
+);
+
+  import ksc_isa_pkg::*;
+
+  localparam int unsigned LineOffW = $clog2(LineBytes);
+  localparam int unsigned WordOffW = $clog2(LineWords);
+  localparam int unsigned ByteOffW = LineOffW - WordOffW;
+  localparam int unsigned WordBytes = DataW / 8;
+
+  // Context states
+  typedef enum logic [1:0] {
+    CTX_IDLE,
+    CTX_GEN_LO,
+    CTX_GEN_HI,
+    CTX_COAL
+  } ctx_state_e;
+
+  // One memory instruction being coalesced
+  typedef struct packed {
+    slot_t            slot;
+    logic [TrkW-1:0]  entry;
+    logic             reclaimed;
+    logic [BankW-1:0] dst_bank;
+    logic [RowW-1:0]  dst_row;
+    logic             store;
+    logic             shared;
+    trap_cause_e      trap;
+    logic [ImmW-1:0]  imm;
+    mask_t            mask;
+  } ctx_info_t;
+
+  ctx_state_e [NumParts-1:0] state_q, state_d;
+  ctx_info_t [NumParts-1:0] info_q;
+  mask_t [NumParts-1:0] remaining_q, remaining_d;
+  logic [NumParts-1:0] misaligned_q, misaligned_d;
+  warp_data_t [NumParts-1:0] addr_q;
+  warp_data_t [NumParts-1:0] data_q;
+
+  // One gathered line waiting for a tag
+  typedef struct packed {
+    part_t                ctx;
+    mask_t                lanes;
+    logic [LineAddrW-1:0] line;
+  } line_t;
+
+  // Stage B queue of two lines, the head at index 0
+  localparam int unsigned BDepth = 2;
+  line_t [BDepth-1:0] bq_q, bq_d;
+  logic [BDepth-1:0] bq_valid_q, bq_valid_d;
+  logic b_head;
+  part_t b_ctx;
+  mask_t b_lanes;
+  logic [LineAddrW-1:0] b_line;
+
+  assign b_head  = bq_valid_q[0];
+  assign b_ctx   = bq_q[0].ctx;
+  assign b_lanes = bq_q[0].lanes;
+  assign b_line  = bq_q[0].line;
+
+  // Presented request
+  logic req_valid_q;
+  logic req_orphan_q;
+  mem_req_t req_q;
+
+  // Feed the adders from their own registers, one half-warp per cycle
+  logic agu_valid_q;
+  logic agu_hi_q;
+  part_t agu_ctx_q;
+  logic [ImmW-1:0] agu_imm_q;
+  half_data_t agu_addr_q;
+  half_mask_t agu_mask_q;
+  logic gen_lo_any;
+  logic gen_hi_any;
+  part_t gen_ctx;
+
+  assign gen_lo_any = agu_valid_q && !agu_hi_q;
+  assign gen_hi_any = agu_valid_q && agu_hi_q;
+  assign gen_ctx = agu_ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agu_valid_q <= 1'b0;
+      agu_hi_q <= 1'b0;
+      agu_ctx_q <= '0;
+    end else begin
+      if (mem_in_i.valid) begin
+        agu_valid_q <= 1'b1;
+        agu_hi_q <= 1'b0;
+        agu_ctx_q <= mem_in_i.meta.part;
+      end else if (gen_lo_any && !part_flush_i[agu_ctx_q]) begin
+        agu_hi_q <= 1'b1;
+      end else begin
+        agu_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mem_in_i.valid) begin
+      agu_imm_q  <= mem_in_i.imm;
+      agu_addr_q <= mem_in_i.addr[HalfLanes-1:0];
+      agu_mask_q <= mem_in_i.mask[HalfLanes-1:0];
+    end else if (gen_lo_any) begin
+      agu_addr_q <= addr_q[agu_ctx_q][WarpSize-1:HalfLanes];
+      agu_mask_q <= info_q[agu_ctx_q].mask[WarpSize-1:HalfLanes];
+    end
+  end
+
+  // Add the offset and check word alignment
+  half_data_t gen_sum;
+  half_mask_t gen_misaligned;
+
+  always_comb begin
+    for (int l = 0; l < HalfLanes; l++) begin
+      gen_sum[l] = agu_addr_q[l] + agu_imm_q;
+      gen_misaligned[l] = agu_mask_q[l] && (gen_sum[l][ByteOffW-1:0] != '0);
+    end
+  end
+
+  // Pick one context for the next line, by rank then age
+  logic [NumParts-1:0][NumParts-1:0] ctx_older;
+  logic [NumParts-1:0] eligible;
+  logic [NumParts-1:0][PartW:0] ctx_key;
+  logic pick_valid;
+  part_t pick;
+  logic b_advance;
+  logic [BDepth-1:0] b_drop;
+  logic req_free;
+  logic tag_any;
+  logic [MemTagW-1:0] tag_pick;
+
+  always_comb begin
+    tag_any  = 1'b0;
+    tag_pick = '0;
+    for (int t = NumMemTags - 1; t >= 0; t--) begin
+      if (tag_free_i[t]) begin
+        tag_any  = 1'b1;
+        tag_pick = MemTagW'(t);
+      end
+    end
+  end
+
+  assign req_free = !req_valid_q || mem_req_ready_i;
+
+  // Drop queued lines of a flushed partition
+  always_comb begin
+    for (int i = 0; i < BDepth; i++) begin
+      b_drop[i] = bq_valid_q[i] && part_flush_i[bq_q[i].ctx];
+    end
+  end
+
+  assign b_advance = b_head && !b_drop[0] && req_free && tag_any && req_enable_i;
+
+  // Hold the quotas in flops, because they change only while a partition is disabled
+  logic [NumParts-1:0][TagCountW-1:0] quota_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quota_q <= '0;
+    end else begin
+      for (int p = 0; p < NumParts; p++) begin
+        quota_q[p] <= part_cfg_i[p].tag_quota;
+      end
+    end
+  end
+
+  // Keep the pick independent of the memory handshake: a line is queued only while the
+  // queue has room at the start of the cycle. Two entries still give one line per cycle.
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      logic [TagCountW:0] claimed;
+      claimed = {1'b0, held_i[p]};
+      for (int i = 0; i < BDepth; i++) begin
+        claimed += (TagCountW + 1)'(bq_valid_q[i] && (bq_q[i].ctx == PartW'(p)));
+      end
+      eligible[p] = (state_q[p] == CTX_COAL) && (remaining_q[p] != '0) && !part_flush_i[p] &&
+                    (claimed < {1'b0, quota_q[p]}) && !bq_valid_q[BDepth-1];
+      ctx_key[p] = rank_key(rank_i, PartW'(p), info_q[p].reclaimed);
+    end
+  end
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick = '0;
+    for (int p = 0; p < NumParts; p++) begin
+      logic wins;
+      wins = eligible[p];
+      for (int q = 0; q < NumParts; q++) begin
+        if (q != p && eligible[q] &&
+            ((ctx_key[q] > ctx_key[p]) || ((ctx_key[q] == ctx_key[p]) && ctx_older[q][p]))) begin
+          wins = 1'b0;
+        end
+      end
+      if (wins) begin
+        pick_valid = 1'b1;
+        pick = PartW'(p);
+      end
+    end
+  end
+
+  ksc_age_matrix #(
+      .N(NumParts)
+  ) u_ctx_age (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(mem_in_i.valid),
+      .alloc_idx_i  (mem_in_i.meta.part),
+      .older_o      (ctx_older)
+  );
+
+  // Gather every remaining lane in the line of the lowest one
+  logic [LaneW-1:0] lead;
+  logic [LineAddrW-1:0] lead_line;
+  mask_t pick_lanes;
+
+  always_comb begin
+    lead = '0;
+    for (int l = WarpSize - 1; l >= 0; l--) begin
+      if (remaining_q[pick][l]) begin
+        lead = LaneW'(l);
+      end
+    end
+    lead_line = addr_q[pick][lead][DataW-1:LineOffW];
+    for (int l = 0; l < WarpSize; l++) begin
+      pick_lanes[l] = remaining_q[pick][l] && (addr_q[pick][l][DataW-1:LineOffW] == lead_line);
+    end
+  end
+
+  // Advance context state
+  always_comb begin
+    state_d = state_q;
+    remaining_d = remaining_q;
+    misaligned_d = misaligned_q;
+    done_valid_o = 1'b0;
+    done_slot_o = info_q[gen_ctx].slot;
+    done_entry_o = info_q[gen_ctx].entry;
+    done_cause_o = TRAP_NONE;
+
+    if (gen_lo_any) begin
+      state_d[gen_ctx] = CTX_GEN_HI;
+      misaligned_d[gen_ctx] = |gen_misaligned;
+    end
+
+    // Finish without a request on a trap, a misaligned lane or an empty mask
+    if (gen_hi_any) begin
+      if ((info_q[gen_ctx].trap != TRAP_NONE) || misaligned_q[gen_ctx] || (|gen_misaligned) ||
+          (info_q[gen_ctx].mask == '0)) begin
+        state_d[gen_ctx] = CTX_IDLE;
+        done_valid_o = 1'b1;
+        if (info_q[gen_ctx].trap != TRAP_NONE) begin
+          done_cause_o = info_q[gen_ctx].trap;
+        end else if (misaligned_q[gen_ctx] || (|gen_misaligned)) begin
+          done_cause_o = TRAP_MISALIGNED;
+        end
+      end else begin
+        state_d[gen_ctx] = CTX_COAL;
+        remaining_d[gen_ctx] = info_q[gen_ctx].mask;
+      end
+    end
+
+    if (pick_valid) begin
+      remaining_d[pick] = remaining_q[pick] & ~pick_lanes;
+      if ((remaining_q[pick] & ~pick_lanes) == '0) begin
+        state_d[pick] = CTX_IDLE;
+      end
+    end
+
+    if (mem_in_i.valid) begin
+      state_d[mem_in_i.meta.part] = CTX_GEN_LO;
+      misaligned_d[mem_in_i.meta.part] = 1'b0;
+    end
+
+    // Drop the work of a flushed partition
+    for (int p = 0; p < NumParts; p++) begin
+      if (part_flush_i[p]) begin
+        state_d[p] = CTX_IDLE;
+      end
+    end
+    if (gen_hi_any && part_flush_i[gen_ctx]) begin
+      done_valid_o = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '{default: CTX_IDLE};
+      remaining_q <= '0;
+      misaligned_q <= '0;
+    end else begin
+      state_q <= state_d;
+      remaining_q <= remaining_d;
+      misaligned_q <= misaligned_d;
+    end
+  end
+
+  // Load a context and write the summed addresses back in place
+  always_ff @(posedge clk_i) begin
+    if (gen_lo_any) begin
+      addr_q[gen_ctx][HalfLanes-1:0] <= gen_sum;
+    end
+    if (gen_hi_any) begin
+      addr_q[gen_ctx][WarpSize-1:HalfLanes] <= gen_sum;
+    end
+    if (mem_in_i.valid) begin
+      info_q[mem_in_i.meta.part] <= '{
+          slot: mem_in_i.meta.slot,
+          entry: mem_in_entry_i,
+          reclaimed: mem_in_i.meta.reclaimed,
+          dst_bank: mem_in_i.meta.dst_bank,
+          dst_row: mem_in_i.meta.dst_row,
+          store: (mem_in_i.opcode == OP_STG) || (mem_in_i.opcode == OP_STS),
+          shared: (mem_in_i.opcode == OP_LDS) || (mem_in_i.opcode == OP_STS),
+          trap: mem_in_i.meta.trap,
+          imm: mem_in_i.imm,
+          mask: mem_in_i.mask
+      };
+      addr_q[mem_in_i.meta.part] <= mem_in_i.addr;
+      data_q[mem_in_i.meta.part] <= mem_in_i.data;
+    end
+  end
+
+  assign line_valid_o = pick_valid;
+  assign line_slot_o  = info_q[pick].slot;
+  assign line_entry_o = info_q[pick].entry;
+  assign line_last_o  = ((remaining_q[pick] & ~pick_lanes) == '0);
+
+  // Drop, advance and append stage B lines
+  always_comb begin
+    logic [BDepth-1:0] keep;
+    int fill;
+    keep = bq_valid_q & ~b_drop;
+    keep[0] = keep[0] && !b_advance;
+    bq_d = bq_q;
+    bq_valid_d = '0;
+    fill = 0;
+    for (int i = 0; i < BDepth; i++) begin
+      if (keep[i]) begin
+        bq_d[fill] = bq_q[i];
+        bq_valid_d[fill] = 1'b1;
+        fill++;
+      end
+    end
+    if (pick_valid) begin
+      bq_d[fill] = '{ctx: pick, lanes: pick_lanes, line: lead_line};
+      bq_valid_d[fill] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bq_q <= '0;
+      bq_valid_q <= '0;
+    end else begin
+      bq_q <= bq_d;
+      bq_valid_q <= bq_valid_d;
+    end
+  end
+
+  // Route lanes to line words, the highest lane winning a shared word
+  logic [WarpSize-1:0][LaneW-1:0] b_offsets;
+  logic [LineBytes-1:0] b_be;
+  logic [LineWords-1:0][DataW-1:0] b_data;
+
+  always_comb begin
+    for (int l = 0; l < WarpSize; l++) begin
+      b_offsets[l] = addr_q[b_ctx][l][LineOffW-1:ByteOffW];
+    end
+    for (int w = 0; w < LineWords; w++) begin
+      logic hit;
+      hit = 1'b0;
+      b_data[w] = '0;
+      for (int l = 0; l < WarpSize; l++) begin
+        if (b_lanes[l] && (b_offsets[l] == WordOffW'(w))) begin
+          hit = 1'b1;
+          b_data[w] = data_q[b_ctx][l];
+        end
+      end
+      b_be[w*WordBytes+:WordBytes] = {WordBytes{hit}};
+      if (!info_q[b_ctx].store) begin
+        b_data[w] = '0;
+      end
+    end
+  end
+
+  // Present the request until it is accepted
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_orphan_q <= 1'b0;
+      req_q <= '0;
+    end else begin
+      if (b_advance) begin
+        req_valid_q <= 1'b1;
+        req_orphan_q <= 1'b0;
+        req_q <= '{
+            line: b_line,
+            shared: info_q[b_ctx].shared,
+            write: info_q[b_ctx].store,
+            be: b_be,
+            data: b_data,
+            tag: tag_pick,
+            part: b_ctx
+        };
+      end else begin
+        if (mem_req_ready_i) begin
+          req_valid_q <= 1'b0;
+        end
+        if (req_valid_q && part_flush_i[req_q.part]) begin
+          req_orphan_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign mem_req_valid_o = req_valid_q;
+  assign mem_req_o = req_q;
+
+  // Record the tag as the line enters the request register
+  assign take_valid_o = b_advance;
+  assign take_tag_o = tag_pick;
+  assign take_part_o = b_ctx;
+  assign take_slot_o = info_q[b_ctx].slot;
+  assign take_entry_o = info_q[b_ctx].entry;
+  assign take_load_o = !info_q[b_ctx].store;
+  assign take_bank_o = info_q[b_ctx].dst_bank;
+  assign take_row_o = info_q[b_ctx].dst_row;
+  assign take_reclaimed_o = info_q[b_ctx].reclaimed;
+  assign take_lanes_o = b_lanes;
+  assign take_offsets_o = b_offsets;
+
+  assign accept_valid_o = req_valid_q && mem_req_ready_i;
+  assign accept_tag_o = req_q.tag;
+  assign accept_orphan_o = req_orphan_q || part_flush_i[req_q.part];
+
+  // Open a context only when it, its queued lines and the adders are free. A context that
+  // finishes this cycle opens one cycle later, which keeps the pick off this path.
+  logic [NumParts-1:0] ready_q;
+  logic [NumParts-1:0] busy_d;
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      busy_d[p] = (state_q[p] != CTX_IDLE) || mem_in_i.valid;
+      for (int i = 0; i < BDepth; i++) begin
+        busy_d[p] |= bq_valid_q[i] && (bq_q[i].ctx == PartW'(p));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= part_flush_i | ~busy_d;
+    end
+  end
+
+  assign ctx_ready_o = ready_q;
+
+  // Report partitions with coalescing work or a presented request
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      part_busy_o[p] = (state_q[p] != CTX_IDLE) || (req_valid_q && (req_q.part == PartW'(p)));
+      for (int i = 0; i < BDepth; i++) begin
+        part_busy_o[p] |= bq_valid_q[i] && (bq_q[i].ctx == PartW'(p));
+      end
+    end
+  end
+
+  // Check the context protocol
+  `KSC_ASSERT_IF(InOnlyWhenReady, mem_in_i.valid, ready_q[mem_in_i.meta.part])
+  `KSC_ASSERT_IF(InToIdleContext, mem_in_i.valid, state_q[mem_in_i.meta.part] == CTX_IDLE)
+  `KSC_ASSERT_IF(AdderLowMatchesState, gen_lo_any, state_q[gen_ctx] == CTX_GEN_LO)
+  `KSC_ASSERT_IF(AdderHighMatchesState, gen_hi_any && !part_flush_i[gen_ctx],
+                 state_q[gen_ctx] == CTX_GEN_HI)
+  `KSC_ASSERT_IF(InWhileAddersFree, mem_in_i.valid, !gen_lo_any)
+  `KSC_ASSERT_HANDSHAKE(RequestStable, mem_req_valid_o, mem_req_ready_i, mem_req_o)
+  `KSC_ASSERT_IF(RequestHasLanes, b_advance, b_lanes != '0)
+  `KSC_ASSERT_IF(TakeFreeTag, b_advance, tag_free_i[tag_pick])
+  `KSC_ASSERT_IF(NoRequestBeforeIdle, mem_req_valid_o, req_enable_i)
+
+endmodule

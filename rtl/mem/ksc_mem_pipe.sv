@@ -1,0 +1,491 @@
+// Memory pipe
+
+`include "ksc_assert.svh"
+
+module ksc_mem_pipe
+  import ksc_pkg::*;
+(
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    output logic                                     mem_req_valid_o,
+    output mem_req_t                                 mem_req_o,
+    input  logic                                     mem_req_ready_i,
+    input  logic                                     mem_rsp_valid_i,
+    input  mem_rsp_t                                 mem_rsp_i,
+    output logic                                     mem_rsp_ready_o,
+    input  logic                                     mem_idle_i,
+    input  part_cfg_t  [NumParts-1:0]                part_cfg_i,
+    input  rank_t                                    rank_i,
+    input  slot_info_t [NumSlots-1:0]                slot_info_i,
+    // The active mask of an issue is not needed here, because the execution mask arrives
+    // with the operands.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  issue_t                                   issue_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic       [NumSlots-1:0]                trk_avail_o,
+    output logic       [NumSlots-1:0]                store_pending_o,
+    input  mem_in_t                                  mem_in_i,
+    output logic       [NumParts-1:0]                ctx_ready_o,
+    output ld_wr_t                                   ld_wr_o,
+    input  logic                                     ld_wr_ready_i,
+    output sb_clr_t                                  sb_clr_o,
+    output retire_t                                  retire_o,
+    input  logic       [NumParts-1:0]                part_flush_i,
+    output logic       [NumParts-1:0]                part_busy_o,
+    output logic       [NumParts-1:0][TagCountW-1:0] tags_held_o,
+    output fault_evt_t                               unowned_o
+);
+
+  import ksc_isa_pkg::*;
+
+  localparam int unsigned NumTrk = NumSlots * TrkPerWarp;
+  localparam int unsigned TrkIdW = SlotW + TrkW;
+  localparam int unsigned LineCountW = $clog2(WarpSize + 1);
+  localparam int unsigned PendCountW = $clog2(TrkPerWarp + 1);
+
+  // Wait for the memory side to drain after reset
+  logic idle_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_seen_q <= 1'b0;
+    end else if (mem_idle_i) begin
+      idle_seen_q <= 1'b1;
+    end
+  end
+
+  // Tracker entries, indexed by {slot, entry}
+  logic [NumTrk-1:0] trk_valid_q, trk_valid_d;
+  logic [NumTrk-1:0] trk_coal_done_q, trk_coal_done_d;
+  logic [NumTrk-1:0] trk_err_q, trk_err_d;
+  logic [NumTrk-1:0][LineCountW-1:0] trk_count_q, trk_count_d;
+  logic [NumTrk-1:0][DataW-1:0] trk_sig_q, trk_sig_d;
+  trap_cause_e [NumTrk-1:0] trk_cause_q, trk_cause_d;
+  logic [NumTrk-1:0] trk_store_q;
+  part_t [NumTrk-1:0] trk_part_q;
+  logic [NumTrk-1:0][SeqW-1:0] trk_seq_q;
+  logic [NumTrk-1:0][PcW-1:0] trk_pc_q;
+  logic [NumTrk-1:0] trk_reclaimed_q;
+  wr_kind_e [NumTrk-1:0] trk_wr_kind_q;
+  logic [NumTrk-1:0][RegIdxW-1:0] trk_rd_q;
+
+  // Entries waiting for their operands, oldest first
+  logic [NumSlots-1:0][TrkPerWarp-1:0][TrkW-1:0] pend_q, pend_d;
+  logic [NumSlots-1:0][PendCountW-1:0] pend_count_q, pend_count_d;
+  part_t [NumSlots-1:0] warp_part_q;
+
+  // Allocate the lowest free entry of the issuing warp
+  logic alloc;
+  logic [TrkW-1:0] alloc_entry;
+  logic alloc_any;
+
+  assign alloc = issue_i.valid && (issue_i.inst.pipe == PIPE_MEM);
+
+  always_comb begin
+    alloc_entry = '0;
+    alloc_any   = 1'b0;
+    for (int e = TrkPerWarp - 1; e >= 0; e--) begin
+      if (!trk_valid_q[{issue_i.slot, TrkW'(e)}]) begin
+        alloc_entry = TrkW'(e);
+        alloc_any   = 1'b1;
+      end
+    end
+  end
+
+  // Match operands to the oldest waiting entry of the warp
+  mem_in_t mem_in;
+  logic [TrkW-1:0] mem_in_entry;
+
+  always_comb begin
+    mem_in = mem_in_i;
+    mem_in.valid = mem_in_i.valid && !part_flush_i[mem_in_i.meta.part];
+    mem_in_entry = pend_q[mem_in_i.meta.slot][0];
+  end
+
+  always_comb begin
+    pend_d = pend_q;
+    pend_count_d = pend_count_q;
+    if (mem_in.valid) begin
+      for (int i = 0; i < TrkPerWarp - 1; i++) begin
+        pend_d[mem_in.meta.slot][i] = pend_q[mem_in.meta.slot][i+1];
+      end
+      pend_count_d[mem_in.meta.slot] = pend_count_q[mem_in.meta.slot] - 1'b1;
+    end
+    if (alloc) begin
+      pend_d[issue_i.slot][pend_count_d[issue_i.slot][TrkW-1:0]] = alloc_entry;
+      pend_count_d[issue_i.slot] = pend_count_d[issue_i.slot] + 1'b1;
+    end
+    for (int w = 0; w < NumSlots; w++) begin
+      if (part_flush_i[warp_part_q[w]]) begin
+        pend_count_d[w] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q <= '0;
+      pend_count_q <= '0;
+      warp_part_q <= '0;
+    end else begin
+      pend_q <= pend_d;
+      pend_count_q <= pend_count_d;
+      if (alloc) begin
+        warp_part_q[issue_i.slot] <= issue_i.part;
+      end
+    end
+  end
+
+  // Coalescer
+  logic done_valid;
+  slot_t done_slot;
+  logic [TrkW-1:0] done_entry;
+  trap_cause_e done_cause;
+  logic line_valid;
+  slot_t line_slot;
+  logic [TrkW-1:0] line_entry;
+  logic line_last;
+  logic take_valid;
+  logic [MemTagW-1:0] take_tag;
+  part_t take_part;
+  slot_t take_slot;
+  logic [TrkW-1:0] take_entry;
+  logic take_load;
+  logic [BankW-1:0] take_bank;
+  logic [RowW-1:0] take_row;
+  logic take_reclaimed;
+  mask_t take_lanes;
+  logic [WarpSize-1:0][LaneW-1:0] take_offsets;
+  logic accept_valid;
+  logic [MemTagW-1:0] accept_tag;
+  logic accept_orphan;
+  logic [NumMemTags-1:0] tag_free;
+  logic [NumParts-1:0][TagCountW-1:0] held;
+  logic [NumParts-1:0] coal_busy;
+  logic [NumParts-1:0] table_busy;
+
+  ksc_mem_coalescer u_coalescer (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .mem_in_i        (mem_in),
+      .mem_in_entry_i  (mem_in_entry),
+      .rank_i          (rank_i),
+      .part_cfg_i      (part_cfg_i),
+      .part_flush_i    (part_flush_i),
+      .held_i          (held),
+      .tag_free_i      (tag_free),
+      .req_enable_i    (idle_seen_q),
+      .mem_req_valid_o (mem_req_valid_o),
+      .mem_req_o       (mem_req_o),
+      .mem_req_ready_i (mem_req_ready_i),
+      .ctx_ready_o     (ctx_ready_o),
+      .done_valid_o    (done_valid),
+      .done_slot_o     (done_slot),
+      .done_entry_o    (done_entry),
+      .done_cause_o    (done_cause),
+      .line_valid_o    (line_valid),
+      .line_slot_o     (line_slot),
+      .line_entry_o    (line_entry),
+      .line_last_o     (line_last),
+      .take_valid_o    (take_valid),
+      .take_tag_o      (take_tag),
+      .take_part_o     (take_part),
+      .take_slot_o     (take_slot),
+      .take_entry_o    (take_entry),
+      .take_load_o     (take_load),
+      .take_bank_o     (take_bank),
+      .take_row_o      (take_row),
+      .take_reclaimed_o(take_reclaimed),
+      .take_lanes_o    (take_lanes),
+      .take_offsets_o  (take_offsets),
+      .accept_valid_o  (accept_valid),
+      .accept_tag_o    (accept_tag),
+      .accept_orphan_o (accept_orphan),
+      .part_busy_o     (coal_busy)
+  );
+
+  // Outstanding table and responses
+  logic line_done_valid;
+  slot_t line_done_slot;
+  logic [TrkW-1:0] line_done_entry;
+  logic line_done_err;
+  logic [DataW-1:0] line_done_sig;
+
+  ksc_mem_table u_table (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .take_valid_i     (take_valid),
+      .take_tag_i       (take_tag),
+      .take_part_i      (take_part),
+      .take_slot_i      (take_slot),
+      .take_entry_i     (take_entry),
+      .take_load_i      (take_load),
+      .take_bank_i      (take_bank),
+      .take_row_i       (take_row),
+      .take_reclaimed_i (take_reclaimed),
+      .take_lanes_i     (take_lanes),
+      .take_offsets_i   (take_offsets),
+      .accept_valid_i   (accept_valid),
+      .accept_tag_i     (accept_tag),
+      .accept_orphan_i  (accept_orphan),
+      .mem_rsp_valid_i  (mem_rsp_valid_i),
+      .mem_rsp_i        (mem_rsp_i),
+      .mem_rsp_ready_o  (mem_rsp_ready_o),
+      .rsp_enable_i     (idle_seen_q),
+      .rank_i           (rank_i),
+      .part_cfg_i       (part_cfg_i),
+      .part_flush_i     (part_flush_i),
+      .ld_wr_o          (ld_wr_o),
+      .ld_wr_ready_i    (ld_wr_ready_i),
+      .line_done_valid_o(line_done_valid),
+      .line_done_slot_o (line_done_slot),
+      .line_done_entry_o(line_done_entry),
+      .line_done_err_o  (line_done_err),
+      .line_done_sig_o  (line_done_sig),
+      .tag_free_o       (tag_free),
+      .held_o           (held),
+      .part_busy_o      (table_busy),
+      .unowned_o        (unowned_o)
+  );
+
+  assign tags_held_o = held;
+
+  // Note finished and killed entries a cycle ahead of the pick. An entry picked in the cycle
+  // before is masked by its cleared valid bit, and an entry that finished before a flush may
+  // still retire normally in the first cycle of the flush.
+  logic [NumTrk-1:0] finished_q;
+  logic [NumTrk-1:0] killed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finished_q <= '0;
+      killed_q   <= '0;
+    end else begin
+      for (int i = 0; i < NumTrk; i++) begin
+        killed_q[i] <= trk_valid_q[i] && part_flush_i[trk_part_q[i]];
+        finished_q[i] <= trk_valid_q[i] && trk_coal_done_q[i] && (trk_count_q[i] == '0) &&
+                         !part_flush_i[trk_part_q[i]];
+      end
+    end
+  end
+
+  // Pick one entry to retire, finished ones before killed ones
+  logic [NumTrk-1:0] killed;
+  logic pick_valid;
+  logic [TrkIdW-1:0] pick;
+
+  always_comb begin
+    logic [NumTrk-1:0] finished;
+    logic [TrkIdW-1:0] pick_finished;
+    logic [TrkIdW-1:0] pick_killed;
+    finished = finished_q & trk_valid_q;
+    killed = killed_q & trk_valid_q;
+    pick_finished = '0;
+    pick_killed = '0;
+    for (int i = NumTrk - 1; i >= 0; i--) begin
+      if (finished[i]) begin
+        pick_finished = TrkIdW'(i);
+      end
+      if (killed[i]) begin
+        pick_killed = TrkIdW'(i);
+      end
+    end
+    pick_valid = (finished != '0) || (killed != '0);
+    pick = (finished != '0) ? pick_finished : pick_killed;
+  end
+
+  // Update tracker entries
+  logic [TrkIdW-1:0] alloc_id;
+  logic [TrkIdW-1:0] done_id;
+  logic [TrkIdW-1:0] line_id;
+  logic [TrkIdW-1:0] line_done_id;
+
+  assign alloc_id = {issue_i.slot, alloc_entry};
+  // Apply coalescer events one cycle late to keep the line pick off the tracker path. No
+  // response can meet a line this early, and an entry finishes only on its last line event.
+  logic done_valid_q;
+  trap_cause_e done_cause_q;
+  logic line_valid_q;
+  logic line_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_id <= '0;
+      done_cause_q <= TRAP_NONE;
+      line_valid_q <= 1'b0;
+      line_id <= '0;
+      line_last_q <= 1'b0;
+    end else begin
+      done_valid_q <= done_valid;
+      done_id <= {done_slot, done_entry};
+      done_cause_q <= done_cause;
+      line_valid_q <= line_valid;
+      line_id <= {line_slot, line_entry};
+      line_last_q <= line_last;
+    end
+  end
+
+  assign line_done_id = {line_done_slot, line_done_entry};
+
+  always_comb begin
+    trk_valid_d = trk_valid_q;
+    trk_coal_done_d = trk_coal_done_q;
+    trk_err_d = trk_err_q;
+    trk_count_d = trk_count_q;
+    trk_sig_d = trk_sig_q;
+    trk_cause_d = trk_cause_q;
+    for (int i = 0; i < NumTrk; i++) begin
+      if (done_valid_q && (done_id == TrkIdW'(i))) begin
+        trk_coal_done_d[i] = 1'b1;
+        trk_cause_d[i] = done_cause_q;
+      end
+      if (line_valid_q && (line_id == TrkIdW'(i))) begin
+        trk_count_d[i] = trk_count_d[i] + 1'b1;
+        trk_coal_done_d[i] = trk_coal_done_d[i] || line_last_q;
+      end
+      if (line_done_valid && (line_done_id == TrkIdW'(i))) begin
+        trk_count_d[i] = trk_count_d[i] - 1'b1;
+        trk_err_d[i]   = trk_err_d[i] || line_done_err;
+        trk_sig_d[i]   = trk_sig_d[i] ^ line_done_sig;
+      end
+      if (pick_valid && (pick == TrkIdW'(i))) begin
+        trk_valid_d[i] = 1'b0;
+      end
+      if (alloc && (alloc_id == TrkIdW'(i))) begin
+        trk_valid_d[i] = 1'b1;
+        trk_coal_done_d[i] = 1'b0;
+        trk_err_d[i] = 1'b0;
+        trk_count_d[i] = '0;
+        trk_sig_d[i] = '0;
+        trk_cause_d[i] = TRAP_NONE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_valid_q <= '0;
+      trk_coal_done_q <= '0;
+      trk_err_q <= '0;
+      trk_count_q <= '0;
+      trk_sig_q <= '0;
+      trk_cause_q <= '{default: TRAP_NONE};
+      trk_part_q <= '0;
+      trk_store_q <= '0;
+    end else begin
+      trk_valid_q <= trk_valid_d;
+      trk_coal_done_q <= trk_coal_done_d;
+      trk_err_q <= trk_err_d;
+      trk_count_q <= trk_count_d;
+      trk_sig_q <= trk_sig_d;
+      trk_cause_q <= trk_cause_d;
+      if (alloc) begin
+        trk_part_q[alloc_id] <= issue_i.part;
+        trk_store_q[alloc_id] <= (issue_i.inst.opcode == OP_STG) || (issue_i.inst.opcode == OP_STS);
+      end
+    end
+  end
+
+  // Keep what the retire reports
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      trk_seq_q[alloc_id] <= issue_i.seq;
+      trk_pc_q[alloc_id] <= issue_i.inst.pc;
+      trk_reclaimed_q[alloc_id] <= issue_i.reclaimed;
+      trk_wr_kind_q[alloc_id] <= issue_i.inst.wr_kind;
+      trk_rd_q[alloc_id] <= issue_i.inst.rd;
+    end
+  end
+
+  // Retire and release the destination one cycle after the pick
+  retire_t retire_q;
+  sb_clr_t sb_clr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_q <= '0;
+      sb_clr_q <= '0;
+    end else begin
+      trap_cause_e cause;
+      slot_t slot;
+      slot = pick[TrkIdW-1:TrkW];
+      if (killed[pick]) begin
+        cause = TRAP_KILLED;
+      end else if (trk_cause_q[pick] != TRAP_NONE) begin
+        cause = trk_cause_q[pick];
+      end else if (trk_err_q[pick]) begin
+        cause = TRAP_MEM_ERR;
+      end else begin
+        cause = TRAP_NONE;
+      end
+
+      retire_q.valid <= pick_valid;
+      retire_q.part <= trk_part_q[pick];
+      retire_q.slot <= slot;
+      retire_q.launch_id <= slot_info_i[slot].launch_id;
+      retire_q.seq <= trk_seq_q[pick];
+      retire_q.pc <= trk_pc_q[pick];
+      retire_q.reclaimed <= trk_reclaimed_q[pick];
+      retire_q.cause <= cause;
+      retire_q.sig <= (cause == TRAP_NONE) ? trk_sig_q[pick] : '0;
+
+      sb_clr_q.valid <= pick_valid && (trk_wr_kind_q[pick] != WR_NONE);
+      sb_clr_q.slot <= slot;
+      sb_clr_q.kind <= trk_wr_kind_q[pick];
+      sb_clr_q.idx <= trk_rd_q[pick];
+    end
+  end
+
+  assign retire_o = retire_q;
+  assign sb_clr_o = sb_clr_q;
+
+  // Report free entries and stores per warp
+  logic [NumSlots-1:0] trk_avail_q;
+  logic [NumSlots-1:0] store_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_avail_q <= '0;
+      store_pending_q <= '0;
+    end else begin
+      for (int w = 0; w < NumSlots; w++) begin
+        logic [TrkPerWarp-1:0] valid_next;
+        logic [TrkPerWarp-1:0] store_next;
+        valid_next = trk_valid_d[w*TrkPerWarp+:TrkPerWarp];
+        store_next = trk_store_q[w*TrkPerWarp+:TrkPerWarp];
+        if (alloc && (issue_i.slot == SlotW'(w))) begin
+          store_next[alloc_entry] = (issue_i.inst.opcode == OP_STG) ||
+                                    (issue_i.inst.opcode == OP_STS);
+        end
+        trk_avail_q[w] <= !(&valid_next);
+        store_pending_q[w] <= |(valid_next & store_next);
+      end
+    end
+  end
+
+  assign trk_avail_o = trk_avail_q;
+  assign store_pending_o = store_pending_q;
+
+  // Report partitions holding tags, entries or work in flight
+  always_comb begin
+    part_busy_o = coal_busy | table_busy;
+    for (int i = 0; i < NumTrk; i++) begin
+      if (trk_valid_q[i]) begin
+        part_busy_o[trk_part_q[i]] = 1'b1;
+      end
+    end
+  end
+
+  // Check tracker bookkeeping
+  `KSC_ASSERT_IF(AllocHasEntry, alloc, alloc_any)
+  `KSC_ASSERT_IF(InHasEntry, mem_in.valid, pend_count_q[mem_in_i.meta.slot] != '0)
+  `KSC_ASSERT_IF(InMatchesEntry, mem_in.valid,
+                 trk_seq_q[{mem_in_i.meta.slot, mem_in_entry}] == mem_in_i.meta.seq)
+  `KSC_ASSERT_IF(LineToLiveEntry, line_valid_q, trk_valid_q[line_id] && !trk_coal_done_q[line_id])
+  `KSC_ASSERT_IF(LineDoneToLiveEntry, line_done_valid,
+                 trk_valid_q[line_done_id] && (trk_count_q[line_done_id] != '0))
+  `KSC_ASSERT_IF(DoneToLiveEntry, done_valid_q, trk_valid_q[done_id] && !trk_coal_done_q[done_id])
+  `KSC_ASSERT_IF(RetireOncePerPick, pick_valid, trk_valid_q[pick])
+
+endmodule

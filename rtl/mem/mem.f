@@ -1,0 +1,3 @@
+rtl/mem/ksc_mem_coalescer.sv
+rtl/mem/ksc_mem_table.sv
+rtl/mem/ksc_mem_pipe.sv

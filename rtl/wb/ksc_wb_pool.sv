@@ -1,0 +1,223 @@
+// Writeback result pool
+
+`include "ksc_assert.svh"
+
+module ksc_wb_pool
+  import ksc_pkg::*;
+(
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  pipe_rsp_t                                             rsp_i,
+    input  rank_t                                                 rank_i,
+    input  logic       [           NumParts-1:0]                  part_flush_i,
+    input  logic       [           NumBanks-1:0]                  wr_blocked_i,
+    input  logic       [        PoolEntries-1:0][PoolEntries-1:0] older_i,
+    input  logic                                                  drain_i,
+    output logic                                                  alloc_valid_o,
+    output logic       [$clog2(PoolEntries)-1:0]                  alloc_idx_o,
+    output logic                                                  pick_valid_o,
+    output logic       [$clog2(PoolEntries)-1:0]                  pick_idx_o,
+    output logic       [                PartW:0]                  pick_key_o,
+    output logic                                                  pick_bank_o,
+    output logic                                                  pick_killed_o,
+    output meta_t                                                 pick_meta_o,
+    output mask_t                                                 pick_mask_o,
+    output warp_data_t                                            pick_data_o,
+    output mask_t                                                 pick_pred_o,
+    output logic       [              DataW-1:0]                  pick_sig_o,
+    output logic       [           NumParts-1:0]                  part_busy_o
+);
+
+  localparam int unsigned IdxW = $clog2(PoolEntries);
+  localparam logic [PartW:0] TopKey = '1;
+
+  // Assembled result of one instruction
+  typedef struct packed {
+    meta_t            meta;
+    mask_t            mask;
+    warp_data_t       data;
+    mask_t            pred;
+    logic [DataW-1:0] sig;
+  } entry_t;
+
+  logic [PoolEntries-1:0] used_q, used_d;
+  logic [PoolEntries-1:0] full_q, full_d;
+  entry_t [PoolEntries-1:0] entry_q;
+  logic [IdxW-1:0] fill_idx_q;
+  logic fill_open_q;
+
+  function automatic logic [DataW-1:0] rotate_left(input logic [DataW-1:0] value,
+                                                   input logic [LaneW-1:0] amount);
+    return DataW'({value, value} >> (DataW - int'(amount)));
+  endfunction
+
+  // Sign the arriving half
+  logic [DataW-1:0] half_reg_sig;
+  logic [DataW-1:0] half_pred_sig;
+  logic [DataW-1:0] half_sig;
+
+  always_comb begin
+    half_reg_sig  = '0;
+    half_pred_sig = '0;
+    for (int unsigned l = 0; l < HalfLanes; l++) begin
+      logic [LaneW-1:0] lane;
+      lane = LaneW'(l) | (rsp_i.half ? LaneW'(HalfLanes) : LaneW'(0));
+      if (rsp_i.mask[l]) begin
+        half_reg_sig ^= rotate_left(rsp_i.result[l], lane);
+        half_pred_sig[lane] = rsp_i.pred[l];
+      end
+    end
+    unique case (rsp_i.meta.wr_kind)
+      WR_REG:  half_sig = half_reg_sig;
+      WR_PRED: half_sig = half_pred_sig;
+      default: half_sig = '0;
+    endcase
+  end
+
+  // Choose the lowest free entry for half 0
+  logic [IdxW-1:0] free_idx;
+  logic free_any;
+
+  always_comb begin
+    free_idx = '0;
+    free_any = 1'b0;
+    for (int i = PoolEntries - 1; i >= 0; i--) begin
+      if (!used_q[i]) begin
+        free_idx = IdxW'(i);
+        free_any = 1'b1;
+      end
+    end
+  end
+
+  assign alloc_valid_o = rsp_i.valid && !rsp_i.half;
+  assign alloc_idx_o   = free_idx;
+
+  // Classify entries
+  logic [PoolEntries-1:0] killed;
+  logic [PoolEntries-1:0] needs_bank;
+  logic [PoolEntries-1:0] eligible;
+  logic [PoolEntries-1:0][PartW:0] own_key;
+
+  always_comb begin
+    for (int i = 0; i < PoolEntries; i++) begin
+      killed[i] = part_flush_i[entry_q[i].meta.part];
+      needs_bank[i] = !killed[i] && (entry_q[i].meta.trap == TRAP_NONE) &&
+                      (entry_q[i].meta.wr_kind == WR_REG);
+      eligible[i] = full_q[i] && !(needs_bank[i] && wr_blocked_i[entry_q[i].meta.dst_bank]);
+      own_key[i] = rank_key(rank_i, entry_q[i].meta.part, entry_q[i].meta.reclaimed);
+    end
+  end
+
+  // Pick the highest key, then the oldest
+  always_comb begin
+    pick_valid_o = 1'b0;
+    pick_idx_o   = '0;
+    for (int i = 0; i < PoolEntries; i++) begin
+      logic wins;
+      wins = eligible[i];
+      for (int j = 0; j < PoolEntries; j++) begin
+        if (j != i && eligible[j]) begin
+          if ((own_key[j] > own_key[i]) || ((own_key[j] == own_key[i]) && older_i[j][i])) begin
+            wins = 1'b0;
+          end
+        end
+      end
+      if (wins) begin
+        pick_valid_o = 1'b1;
+        pick_idx_o   = IdxW'(i);
+      end
+    end
+  end
+
+  // Lend the pick the rank of every result waiting behind it. A full pool may hide a
+  // dispatch of any partition in the staging queue, so it takes the top key.
+  always_comb begin
+    pick_key_o = '0;
+    for (int i = 0; i < PoolEntries; i++) begin
+      if (used_q[i] && (own_key[i] > pick_key_o)) begin
+        pick_key_o = own_key[i];
+      end
+    end
+    if (&used_q) begin
+      pick_key_o = TopKey;
+    end
+  end
+
+  assign pick_bank_o = needs_bank[pick_idx_o];
+  assign pick_killed_o = killed[pick_idx_o];
+  assign pick_meta_o = entry_q[pick_idx_o].meta;
+  assign pick_mask_o = entry_q[pick_idx_o].mask;
+  assign pick_data_o = entry_q[pick_idx_o].data;
+  assign pick_pred_o = entry_q[pick_idx_o].pred;
+  assign pick_sig_o = entry_q[pick_idx_o].sig;
+
+  // Track entry state
+  always_comb begin
+    used_d = used_q;
+    full_d = full_q;
+    if (drain_i && pick_valid_o) begin
+      used_d[pick_idx_o] = 1'b0;
+      full_d[pick_idx_o] = 1'b0;
+    end
+    if (rsp_i.valid && !rsp_i.half) begin
+      used_d[free_idx] = 1'b1;
+    end
+    if (rsp_i.valid && rsp_i.half) begin
+      full_d[fill_idx_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+      full_q <= '0;
+      fill_idx_q <= '0;
+      fill_open_q <= 1'b0;
+    end else begin
+      used_q <= used_d;
+      full_q <= full_d;
+      if (rsp_i.valid) begin
+        fill_open_q <= !rsp_i.half;
+        if (!rsp_i.half) begin
+          fill_idx_q <= free_idx;
+        end
+      end
+    end
+  end
+
+  // Store each half in its lanes
+  always_ff @(posedge clk_i) begin
+    if (rsp_i.valid && !rsp_i.half) begin
+      entry_q[free_idx].meta <= rsp_i.meta;
+      entry_q[free_idx].mask[HalfLanes-1:0] <= rsp_i.mask;
+      entry_q[free_idx].data[HalfLanes-1:0] <= rsp_i.result;
+      entry_q[free_idx].pred[HalfLanes-1:0] <= rsp_i.pred;
+      entry_q[free_idx].sig <= half_sig;
+    end
+    if (rsp_i.valid && rsp_i.half) begin
+      entry_q[fill_idx_q].mask[WarpSize-1:HalfLanes] <= rsp_i.mask;
+      entry_q[fill_idx_q].data[WarpSize-1:HalfLanes] <= rsp_i.result;
+      entry_q[fill_idx_q].pred[WarpSize-1:HalfLanes] <= rsp_i.pred;
+      entry_q[fill_idx_q].sig <= entry_q[fill_idx_q].sig ^ half_sig;
+    end
+  end
+
+  // Report partitions with results in the pool
+  always_comb begin
+    part_busy_o = '0;
+    for (int i = 0; i < PoolEntries; i++) begin
+      if (used_q[i]) begin
+        part_busy_o[entry_q[i].meta.part] = 1'b1;
+      end
+    end
+  end
+
+  `KSC_ASSERT_IF(AllocHasRoom, rsp_i.valid && !rsp_i.half, free_any)
+  `KSC_ASSERT_IF(HalfZeroFirst, rsp_i.valid && !rsp_i.half, !fill_open_q)
+  `KSC_ASSERT_IF(HalfOneFollows, rsp_i.valid && rsp_i.half, fill_open_q)
+  `KSC_ASSERT_IF(HalfOneSameInst, rsp_i.valid && rsp_i.half, rsp_i.meta == entry_q[fill_idx_q].meta)
+  `KSC_ASSERT(HalfOneNextCycle, fill_open_q |-> rsp_i.valid && rsp_i.half)
+  `KSC_ASSERT(FullIsUsed, (full_q & ~used_q) == '0)
+  `KSC_ASSERT_IF(DrainPicked, drain_i, pick_valid_o)
+
+endmodule

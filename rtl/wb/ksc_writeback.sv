@@ -1,0 +1,306 @@
+// Writeback arbiter
+
+`include "ksc_assert.svh"
+
+module ksc_writeback
+  import ksc_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  pipe_rsp_t                  int_rsp_i,
+    input  pipe_rsp_t                  fma_rsp_i,
+    output logic                       int_pool_credit_o,
+    output logic                       fma_pool_credit_o,
+    input  ld_wr_t                     ld_wr_i,
+    output logic                       ld_wr_ready_o,
+    input  clr_req_t   [ NumBanks-1:0] clr_req_i,
+    output logic       [ NumBanks-1:0] clr_ready_o,
+    input  logic       [ NumBanks-1:0] wr_blocked_i,
+    input  rank_t                      rank_i,
+    input  slot_info_t [ NumSlots-1:0] slot_info_i,
+    output rf_wr_t     [ NumBanks-1:0] rf_wr_o,
+    output pred_wr_t   [NumPredWr-1:0] pred_wr_o,
+    output sb_clr_t                    int_sb_clr_o,
+    output sb_clr_t                    fma_sb_clr_o,
+    output retire_t                    int_retire_o,
+    output retire_t                    fma_retire_o,
+    input  logic       [ NumParts-1:0] part_flush_i,
+    output logic       [ NumParts-1:0] part_busy_o
+);
+
+  import ksc_isa_pkg::*;
+
+  localparam int unsigned NumPools = 2;
+  localparam int unsigned PoolInt = 0;
+  localparam int unsigned PoolFma = 1;
+  localparam int unsigned IdxW = $clog2(PoolEntries);
+  // Age matrix rows: INT entries, FMA entries, then the load write
+  localparam int unsigned NumAged = NumPools * PoolEntries + 1;
+  localparam int unsigned AgedLoad = NumPools * PoolEntries;
+
+  // Pools
+  pipe_rsp_t [NumPools-1:0] pool_rsp;
+  logic [NumPools-1:0] pool_drain;
+  logic [NumPools-1:0] pool_alloc;
+  logic [NumPools-1:0][IdxW-1:0] pool_alloc_idx;
+  logic [NumPools-1:0] pick_valid;
+  logic [NumPools-1:0][IdxW-1:0] pick_idx;
+  logic [NumPools-1:0][PartW:0] pick_key;
+  logic [NumPools-1:0] pick_bank;
+  logic [NumPools-1:0] pick_killed;
+  meta_t [NumPools-1:0] pick_meta;
+  mask_t [NumPools-1:0] pick_mask;
+  warp_data_t [NumPools-1:0] pick_data;
+  mask_t [NumPools-1:0] pick_pred;
+  logic [NumPools-1:0][DataW-1:0] pick_sig;
+  logic [NumPools-1:0][NumParts-1:0] pool_busy;
+  logic [NumAged-1:0][NumAged-1:0] older_q, older_d;
+
+  assign pool_rsp[PoolInt] = int_rsp_i;
+  assign pool_rsp[PoolFma] = fma_rsp_i;
+
+  for (genvar k = 0; k < NumPools; k++) begin : g_pool
+    logic [PoolEntries-1:0][PoolEntries-1:0] pool_older;
+
+    for (genvar i = 0; i < PoolEntries; i++) begin : g_row
+      for (genvar j = 0; j < PoolEntries; j++) begin : g_col
+        assign pool_older[i][j] = older_q[k*PoolEntries+i][k*PoolEntries+j];
+      end
+    end
+
+    ksc_wb_pool u_pool (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .rsp_i        (pool_rsp[k]),
+        .rank_i       (rank_i),
+        .part_flush_i (part_flush_i),
+        .wr_blocked_i (wr_blocked_i),
+        .older_i      (pool_older),
+        .drain_i      (pool_drain[k]),
+        .alloc_valid_o(pool_alloc[k]),
+        .alloc_idx_o  (pool_alloc_idx[k]),
+        .pick_valid_o (pick_valid[k]),
+        .pick_idx_o   (pick_idx[k]),
+        .pick_key_o   (pick_key[k]),
+        .pick_bank_o  (pick_bank[k]),
+        .pick_killed_o(pick_killed[k]),
+        .pick_meta_o  (pick_meta[k]),
+        .pick_mask_o  (pick_mask[k]),
+        .pick_data_o  (pick_data[k]),
+        .pick_pred_o  (pick_pred[k]),
+        .pick_sig_o   (pick_sig[k]),
+        .part_busy_o  (pool_busy[k])
+    );
+  end
+
+  // Count the reserved cycle of each period
+  logic [ReservedPeriodW-1:0] phase_q;
+  logic reserved;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= phase_q + 1'b1;
+    end
+  end
+
+  assign reserved = (phase_q == '0);
+
+  // Notice a new load write so it ages from its first cycle
+  logic load_waiting_q;
+  logic load_new;
+
+  assign load_new = ld_wr_i.valid && !load_waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_waiting_q <= 1'b0;
+    end else begin
+      load_waiting_q <= ld_wr_i.valid && !ld_wr_ready_o;
+    end
+  end
+
+  // Compare the load write with a pool pick by age
+  logic [NumPools-1:0] pool_older_than_load;
+
+  always_comb begin
+    for (int k = 0; k < NumPools; k++) begin
+      pool_older_than_load[k] = load_new || older_q[k*PoolEntries+int'(pick_idx[k])][AgedLoad];
+    end
+  end
+
+  // Arbitrate each bank write port
+  logic [PartW:0] load_key;
+  logic [NumBanks-1:0][NumPools-1:0] grant_pool;
+  logic [NumBanks-1:0] grant_load;
+  logic [NumBanks-1:0] grant_clear;
+
+  assign load_key = rank_key(rank_i, ld_wr_i.part, ld_wr_i.reclaimed);
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      logic [NumPools-1:0] want_pool;
+      logic want_load;
+      logic want_clear;
+      logic [NumPools-1:0] pool_wins;
+      logic load_wins;
+
+      want_load  = ld_wr_i.valid && (ld_wr_i.bank == BankW'(b)) && !wr_blocked_i[b];
+      want_clear = clr_req_i[b].valid && !wr_blocked_i[b];
+      for (int k = 0; k < NumPools; k++) begin
+        want_pool[k] = pick_valid[k] && pick_bank[k] && (pick_meta[k].dst_bank == BankW'(b));
+      end
+
+      // Pool against pool, then against the load write
+      pool_wins[PoolInt] = want_pool[PoolInt] &&
+        (!want_pool[PoolFma] || (pick_key[PoolInt] > pick_key[PoolFma]) ||
+         ((pick_key[PoolInt] == pick_key[PoolFma]) &&
+          older_q[PoolInt*PoolEntries+int'(pick_idx[PoolInt])]
+                 [PoolFma*PoolEntries+int'(pick_idx[PoolFma])]));
+      pool_wins[PoolFma] = want_pool[PoolFma] && !pool_wins[PoolInt];
+      for (int k = 0; k < NumPools; k++) begin
+        if (pool_wins[k] && want_load &&
+            ((load_key > pick_key[k]) ||
+             ((load_key == pick_key[k]) && !pool_older_than_load[k]))) begin
+          pool_wins[k] = 1'b0;
+        end
+      end
+      load_wins = want_load && (pool_wins == '0);
+
+      // Give clears the reserved cycle and any idle cycle
+      if (want_clear && (reserved || (want_pool == '0 && !want_load))) begin
+        grant_pool[b]  = '0;
+        grant_load[b]  = 1'b0;
+        grant_clear[b] = 1'b1;
+      end else begin
+        grant_pool[b]  = pool_wins;
+        grant_load[b]  = load_wins;
+        grant_clear[b] = 1'b0;
+      end
+    end
+  end
+
+  // Drain a pick that needs no bank or won its bank
+  always_comb begin
+    for (int k = 0; k < NumPools; k++) begin
+      logic granted;
+      granted = 1'b0;
+      for (int b = 0; b < NumBanks; b++) begin
+        granted |= grant_pool[b][k];
+      end
+      pool_drain[k] = pick_valid[k] && (!pick_bank[k] || granted);
+    end
+  end
+
+  assign ld_wr_ready_o = |grant_load;
+  assign clr_ready_o = grant_clear;
+  assign int_pool_credit_o = pool_drain[PoolInt];
+  assign fma_pool_credit_o = pool_drain[PoolFma];
+
+  // Drive the bank write ports
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      rf_wr_o[b] = '0;
+      if (grant_clear[b]) begin
+        rf_wr_o[b].valid = 1'b1;
+        rf_wr_o[b].row   = clr_req_i[b].row;
+        rf_wr_o[b].mask  = '1;
+      end else if (grant_load[b]) begin
+        rf_wr_o[b].valid = 1'b1;
+        rf_wr_o[b].row   = ld_wr_i.row;
+        rf_wr_o[b].mask  = ld_wr_i.mask;
+        rf_wr_o[b].data  = ld_wr_i.data;
+      end else begin
+        for (int k = 0; k < NumPools; k++) begin
+          if (grant_pool[b][k]) begin
+            rf_wr_o[b].valid = 1'b1;
+            rf_wr_o[b].row   = pick_meta[k].dst_row;
+            rf_wr_o[b].mask  = pick_mask[k];
+            rf_wr_o[b].data  = pick_data[k];
+          end
+        end
+      end
+    end
+  end
+
+  // Write predicates, release the scoreboard and retire
+  sb_clr_t [NumPools-1:0] sb_clr;
+  retire_t [NumPools-1:0] retire;
+
+  always_comb begin
+    for (int k = 0; k < NumPools; k++) begin
+      logic clean;
+      clean = !pick_killed[k] && (pick_meta[k].trap == TRAP_NONE);
+
+      pred_wr_o[k] = '0;
+      pred_wr_o[k].valid = pool_drain[k] && clean && (pick_meta[k].wr_kind == WR_PRED);
+      pred_wr_o[k].slot = pick_meta[k].slot;
+      pred_wr_o[k].idx = pick_meta[k].rd[PredIdxW-1:0];
+      pred_wr_o[k].mask = pick_mask[k];
+      pred_wr_o[k].value = pick_pred[k];
+
+      sb_clr[k] = '0;
+      sb_clr[k].valid = pool_drain[k] && (pick_meta[k].wr_kind != WR_NONE);
+      sb_clr[k].slot = pick_meta[k].slot;
+      sb_clr[k].kind = pick_meta[k].wr_kind;
+      sb_clr[k].idx = pick_meta[k].rd;
+
+      retire[k] = '0;
+      retire[k].valid = pool_drain[k];
+      retire[k].part = pick_meta[k].part;
+      retire[k].slot = pick_meta[k].slot;
+      retire[k].launch_id = slot_info_i[pick_meta[k].slot].launch_id;
+      retire[k].seq = pick_meta[k].seq;
+      retire[k].pc = pick_meta[k].pc;
+      retire[k].reclaimed = pick_meta[k].reclaimed;
+      retire[k].cause = pick_killed[k] ? TRAP_KILLED : pick_meta[k].trap;
+      retire[k].sig = clean ? pick_sig[k] : '0;
+    end
+  end
+
+  assign int_sb_clr_o = sb_clr[PoolInt];
+  assign fma_sb_clr_o = sb_clr[PoolFma];
+  assign int_retire_o = retire[PoolInt];
+  assign fma_retire_o = retire[PoolFma];
+
+  // Age pool entries from half 0 and the load write from its first cycle
+  always_comb begin
+    older_d = older_q;
+    for (int n = 0; n < NumAged; n++) begin
+      logic fresh;
+      if (n == AgedLoad) begin
+        fresh = load_new;
+      end else begin
+        fresh = pool_alloc[n/PoolEntries] &&
+                (pool_alloc_idx[n/PoolEntries] == IdxW'(n % PoolEntries));
+      end
+      if (fresh) begin
+        for (int m = 0; m < NumAged; m++) begin
+          older_d[n][m] = 1'b0;
+          older_d[m][n] = (m != n);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else begin
+      older_q <= older_d;
+    end
+  end
+
+  assign part_busy_o = pool_busy[PoolInt] | pool_busy[PoolFma];
+
+  // Check the write ports
+  for (genvar b = 0; b < NumBanks; b++) begin : g_check
+    `KSC_ASSERT(NoWriteWhenBlocked, !(rf_wr_o[b].valid && wr_blocked_i[b]))
+    `KSC_ASSERT(OneSourcePerBank, $onehot0({grant_pool[b], grant_load[b], grant_clear[b]}))
+    `KSC_ASSERT(ClearWinsReserved,
+                reserved && clr_req_i[b].valid && !wr_blocked_i[b] |-> clr_ready_o[b])
+  end
+  `KSC_ASSERT_IF(LoadReadyOnlyWhenValid, ld_wr_ready_o, ld_wr_i.valid)
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/wb/ksc_wb_pool.sv
+rtl/wb/ksc_writeback.sv

@@ -33,6 +33,8 @@ CONTROL_WORDS = re.compile(
     r"valid|ready|state|busy|count|ptr|grant|gnt|pending|full|empty|flush|done|credit|"
     r"hazard|elig|alloc|free|stall|kill|halt|quota|budget|window|pop|push|epoch|tag_|_en\b")
 
+RESET_TEST = re.compile(r"rst_ni?\b")
+
 SKIP = re.compile(r"^\s*(//|`|assert|cover|import|localparam|parameter|typedef|input|output|"
                   r"logic|module|endmodule|function|endfunction|end\b|begin\b|else\s*begin|"
                   r"case|endcase|default|for\s*\(|generate|endgenerate|always|initial|\$)")
@@ -41,19 +43,21 @@ SKIP = re.compile(r"^\s*(//|`|assert|cover|import|localparam|parameter|typedef|i
 def candidate_lines(path):
     """Return (line number, text, kind) of lines an operator can change."""
     rows = []
-    in_assert = False
+    depth = 0
     with open(path, encoding="utf-8") as handle:
         for number, text in enumerate(handle, start=1):
             stripped = text.strip()
-            if "KSC_ASSERT" in stripped or "assert property" in stripped:
-                in_assert = True
-            if in_assert:
-                if stripped.endswith(")") or stripped.endswith(";"):
-                    in_assert = False
-                continue
-            if not stripped or SKIP.match(stripped):
-                continue
             code = stripped.split("//")[0]
+
+            # Skip assertions and covers to the end of their parentheses
+            if depth == 0 and re.search(r"`KSC_|assert\s+property|cover\s+property", code):
+                depth = max(code.count("(") - code.count(")"), 0)
+                continue
+            if depth > 0:
+                depth = max(depth + code.count("(") - code.count(")"), 0)
+                continue
+            if not stripped or SKIP.match(stripped) or RESET_TEST.search(code):
+                continue
             if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                 continue
             kind = "control" if CONTROL_WORDS.search(code) else "data"

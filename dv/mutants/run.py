@@ -31,9 +31,12 @@ def prepare(root, work, row):
     path = os.path.join(work, row["file"])
     with open(path, encoding="utf-8") as handle:
         lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    # Find the drawn line by its text, nearest to where it was drawn
+    recorded = int(row["line"]) - 1
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return "line gone"
+    index = min(matches, key=lambda number: abs(number - recorded))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w", encoding="utf-8") as handle:

@@ -15,9 +15,18 @@ PYTHON ?= python3
 #  SYNCASYNCNET  assertion disable-iff conditions read the asynchronous reset synchronously
 VERILATOR_WAIVERS := -Wno-SYNCASYNCNET
 
-.PHONY: all lint lint-verilator lint-slang elab test clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-units mutants clean
+
+UNIT_TESTS := test-fma test-int test-cu test-sched test-scoreboard test-div test-fetch test-slot \
+              test-safety test-rf test-wb test-mem
+
+# Units whose mutant rows run in CI: every unit whose own tests pass
+MUTANT_UNITS := fma int cu sched scoreboard div fetch slot safety rf wb mem
 
 all: lint elab test
+
+# What CI runs
+ci: lint elab test mutants
 
 lint: lint-verilator lint-slang
 
@@ -33,6 +42,17 @@ elab:
 	@echo "== elab: $(TOP) read whole for latches, loops and undriven or multiply driven nets"
 	@mkdir -p $(BUILD)/elab
 	$(ELAB_RUN) --top $(TOP) $(ELAB_FLAGS) -f $(CORE_F)
+
+test-units: $(UNIT_TESTS)
+
+test:
+	@$(MAKE) --no-print-directory test-units
+	@$(MAKE) --no-print-directory test-top
+
+mutants:
+	@echo "== mutants (deliberate test bugs, each on a copy of the tree)"
+	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv --units $(MUTANT_UNITS) \
+	  --build $(BUILD)/mutants --jobs 2 --timeout 300
 
 clean:
 	rm -rf $(BUILD)

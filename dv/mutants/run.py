@@ -11,7 +11,7 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 
 # A kill is a failure reported by the running testbench, never a build error or a time-out
-KILL_MARKERS = re.compile(r"^ERROR: |TEST FAILED|WATCHDOG", re.M)
+KILL_MARKERS = re.compile(r"^ERROR: |^FATAL: |TEST FAILED|WATCHDOG", re.M)
 BUILD_ERROR = re.compile(r": error: |%Error", re.M)
 COPY_ITEMS = ["Makefile", "rtl", "dv", "tools"]
 

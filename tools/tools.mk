@@ -4,6 +4,7 @@
 SIM_RUN := poppy sim
 SIM_FLAGS := --threads 1
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
+SIM_DPI_LIB := -sv_lib
 
 # Design elaboration check (latches, loops, undriven and multiply driven nets)
 ELAB_RUN := gatesyn lint

@@ -447,10 +447,14 @@ mask with an empty stack while threads remain unexited) traps with cause stack u
 Traps
 -----
 
-A trapping instruction changes no register, predicate or memory word. The warp issues nothing after it once
+A trapping instruction changes no register, predicate or memory word, with one exception: a load or store
+that traps with cause memory error has taken effect on the lines that answered without error (their
+store data is in memory and their load data in the destination lanes). The warp issues nothing after it once
 the trap is known. Instructions of the same warp that issued before the trap became known and do not depend on
 the trapping instruction complete normally, in program order of issue. The warp then completes with status
-TRAP, the cause and the PC of the trapping instruction.
+TRAP, the cause and the PC of the trapping instruction. When more than one instruction of a warp traps,
+which can happen because a memory error is known only when its response returns, the warp completes with
+the cause and PC of the oldest of them in issue order.
 
 .. list-table::
    :header-rows: 1

@@ -79,6 +79,7 @@ module ksc_slot_manager
   logic [NumSlots-1:0] trapped_q, trapped_d;
   trap_cause_e [NumSlots-1:0] cause_q, cause_d;
   logic [NumSlots-1:0][PcW-1:0] trap_pc_q, trap_pc_d;
+  logic [NumSlots-1:0][SeqW-1:0] trap_seq_q, trap_seq_d;
   done_status_e [NumSlots-1:0] status_q, status_d;
   logic [NumSlots-1:0] ready_q, ready_d;
   logic [NumBlocks-1:0] free_q, free_d;
@@ -244,12 +245,20 @@ module ksc_slot_manager
     end
   end
 
+  // Order two issue sequence numbers of one warp, which may wrap
+  function automatic logic seq_older(input logic [SeqW-1:0] a, input logic [SeqW-1:0] b);
+    logic [SeqW-1:0] diff;
+    diff = a - b;
+    return diff[SeqW-1];
+  endfunction
+
   // Retire events per slot
   logic [NumSlots-1:0] issue_hit;
   logic [NumSlots-1:0][RetireCountW-1:0] retire_count;
   logic [NumSlots-1:0] trap_hit;
   trap_cause_e [NumSlots-1:0] trap_cause;
   logic [NumSlots-1:0][PcW-1:0] trap_pc;
+  logic [NumSlots-1:0][SeqW-1:0] trap_seq;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
@@ -258,13 +267,18 @@ module ksc_slot_manager
       trap_hit[s] = 1'b0;
       trap_cause[s] = TRAP_NONE;
       trap_pc[s] = '0;
+      trap_seq[s] = '0;
       for (int r = NumRetire - 1; r >= 0; r--) begin
         if (retire_i[r].valid && (retire_i[r].slot == SlotW'(s))) begin
           retire_count[s] += RetireCountW'(1);
-          if (retire_i[r].cause != TRAP_NONE) begin
+
+          // Keep the oldest of the traps retiring together
+          if ((retire_i[r].cause != TRAP_NONE) &&
+              (!trap_hit[s] || seq_older(retire_i[r].seq, trap_seq[s]))) begin
             trap_hit[s] = 1'b1;
             trap_cause[s] = retire_i[r].cause;
             trap_pc[s] = retire_i[r].pc;
+            trap_seq[s] = retire_i[r].seq;
           end
         end
       end
@@ -428,6 +442,7 @@ module ksc_slot_manager
     trapped_d = trapped_q;
     cause_d = cause_q;
     trap_pc_d = trap_pc_q;
+    trap_seq_d = trap_seq_q;
     status_d = status_q;
     completes = '0;
 
@@ -435,11 +450,12 @@ module ksc_slot_manager
       // Count instructions in flight
       inflight_d[s] = inflight_q[s] + InflightW'(issue_hit[s]) - InflightW'(retire_count[s]);
 
-      // Record the first trap
-      if (trap_hit[s] && !trapped_q[s]) begin
+      // Record the oldest trap, which may retire after a younger one
+      if (trap_hit[s] && (!trapped_q[s] || seq_older(trap_seq[s], trap_seq_q[s]))) begin
         trapped_d[s] = 1'b1;
         cause_d[s]   = trap_cause[s];
         trap_pc_d[s] = trap_pc[s];
+        trap_seq_d[s] = trap_seq[s];
       end
 
       if (state_q[s] == SlotRun) begin
@@ -521,6 +537,7 @@ module ksc_slot_manager
       trapped_q <= '0;
       cause_q <= '{default: TRAP_NONE};
       trap_pc_q <= '0;
+      trap_seq_q <= '0;
       status_q <= '{default: DONE_OK};
       ready_q <= '0;
       free_q <= '1;
@@ -536,6 +553,7 @@ module ksc_slot_manager
       trapped_q <= trapped_d;
       cause_q <= cause_d;
       trap_pc_q <= trap_pc_d;
+      trap_seq_q <= trap_seq_d;
       status_q <= status_d;
       ready_q <= ready_d;
       free_q <= free_d;

@@ -17,9 +17,10 @@ flight: no completion is given for a warp that was resident. The register file t
 which writes zero code words into all 128 rows of the four banks in 128 cycles. ``STATUS.init_done`` rises at
 its end.
 
-While the core is in reset, no port accepts a transfer: ``launch_ready_o``, ``icache_rsp_ready_o`` and
-``mem_rsp_ready_o`` are low and no request is valid. During the init sweep ``launch_ready_o`` stays low, and
-the APB port already works. After a reset the core sends no I-cache request until it has seen
+While the core is in reset, no port accepts a transfer: ``launch_ready_o``, ``icache_rsp_ready_o``,
+``mem_rsp_ready_o`` and ``pready_o`` are low and no request or completion is valid. An APB access that is
+started during reset waits and completes after the core leaves reset. During the init sweep
+``launch_ready_o`` stays low, and the APB port already works. After a reset the core sends no I-cache request until it has seen
 ``icache_idle_i`` high, and no memory request until it has seen ``mem_idle_i`` high. Until then it accepts
 and drops every response, so a response to a request made before the reset is never taken as the answer to
 a new one. A model that resets with the core may tie both idle inputs high.

@@ -1,8 +1,8 @@
 The configuration port is an AMBA APB4 slave with 32-bit data and a 12-bit byte address. Accesses are
-word aligned and ``paddr[1:0]`` is ignored. ``pready_o`` is always high, so every transfer completes in
-its access phase, and ``prdata_o`` and ``pslverr_o`` are valid in that phase. The port runs on the core
-clock. APB accesses complete while the core is in reset or the register init sweep runs, because the sweep
-holds off launches only.
+word aligned and ``paddr[1:0]`` is ignored. Out of reset ``pready_o`` is always high, so every transfer
+completes in its access phase, and ``prdata_o`` and ``pslverr_o`` are valid in that phase. The port runs on
+the core clock. While the core is in reset ``pready_o`` is low, so an access waits until reset ends. APB
+accesses complete while the register init sweep runs, because the sweep holds off launches only.
 
 The C header ``include/ksc_regs.h`` gives every offset, field mask and field shift below.
 

@@ -70,6 +70,7 @@ module ksc_core
   logic                icache_rsp_ready;
   logic                mem_req_valid;
   logic                mem_rsp_ready;
+  logic                pready;
 
   // Configuration and partition control
   part_cfg_t    [NumParts-1:0]              part_cfg;
@@ -165,7 +166,7 @@ module ksc_core
     .pstrb_i         (pstrb_i),
     .pprot_i         (pprot_i),
     .prdata_o        (prdata_o),
-    .pready_o        (pready_o),
+    .pready_o        (pready),
     .pslverr_o       (pslverr_o),
     .part_cfg_o      (part_cfg),
     .core_cfg_o      (core_cfg),
@@ -424,6 +425,7 @@ module ksc_core
   assign icache_rsp_ready_o = icache_rsp_ready & rst_n;
   assign mem_req_valid_o = mem_req_valid & rst_n;
   assign mem_rsp_ready_o = mem_rsp_ready & rst_n;
+  assign pready_o = pready & rst_n;
 
   assign retire_o = retire;
 

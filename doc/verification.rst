@@ -1,0 +1,281 @@
+Verification
+============
+
+The top-level testbench runs ``ksc_core`` with models of everything around it and checks each retired
+instruction against a warp-level reference model. The model is written from the instruction set, the
+interface chapter and the register map, never from the RTL. Every test is self-checking and runs from a
+fixed seed, so a failure repeats exactly.
+
+Testbench
+---------
+
+The testbench is plain SystemVerilog classes joined by mailboxes, with one test object chosen by
+``+TEST=<name>``. It runs on a 10 ns clock, samples the core's outputs at each rising edge and drives its
+inputs with nonblocking assignments just after the edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Component
+     - File
+     - Role
+   * - Launch driver
+     - ``dv/tb/ksc_agents.svh``
+     - work distributor: holds ``launch_valid_i`` and the launch until ``launch_ready_o`` of its partition
+       is high, with random gaps
+   * - I-cache model
+     - ``dv/tb/ksc_agents.svh``
+     - tagged, out of order, latency and backpressure knobs, error lines, drives ``icache_idle_i``; checks
+       alignment and that no busy tag is reused
+   * - Memory model
+     - ``dv/tb/ksc_agents.svh``
+     - global and per-partition shared space, tagged, out of order, latency 1 to 400 cycles, request
+       backpressure, error lines, drives ``mem_idle_i``; checks that no outstanding tag is reused
+   * - APB driver
+     - ``dv/tb/ksc_agents.svh``
+     - APB4 reads and writes with strobes and ``pprot``; checks ``pslverr_o`` on every access
+   * - Core monitor
+     - ``dv/tb/ksc_agents.svh``
+     - passes retires and accepted completions to the scoreboard, retires first within a cycle, and drives
+       ``done_ready_i`` with random stalls
+   * - Scoreboard
+     - ``dv/tb/ksc_scoreboard.svh``
+     - orders each warp's retires by ``seq``, steps the model once per retire and compares; checks every
+       completion and the final memory
+   * - Kernel generator and assembler
+     - ``dv/tb/ksc_kernel.svh``, ``dv/tb/ksc_asm.svh``
+     - random kernels from the seed, and one encoder function per instruction form
+   * - Interface checks
+     - ``dv/tb/ksc_core_if.sv``
+     - concurrent assertions on the handshakes and on reset behaviour
+   * - Tests
+     - ``dv/tests/ksc_top_tests.svh``
+     - one class per test
+
+The memory model performs an access when it accepts the request and answers later, in random order. Two
+requests to one address are therefore performed in acceptance order, as the interface requires. A store's
+response carries random data. The memory holds a seeded value in every word that has not been written, so
+loads of untouched memory are checked too.
+
+Reference model
+---------------
+
+``dv/model/ksc_model_pkg.sv`` holds one class per warp with its registers, predicates, PC, active,
+launch and exited masks and its reconvergence stack. ``step()`` executes one instruction and returns its
+``seq``, PC, trap cause, retire lane and signature. The model covers the whole instruction set, the
+divergence rules, CTA barriers (as seen by one warp), global and shared memory and every trap cause that
+an instruction can raise on its own (1 to 7). FP32 arithmetic comes from ``dv/model/ksc_fp32.c`` through
+DPI-C. It works on exact integer significands and rounds once in each of the five modes, so RMM needs no
+special case. The C file is compiled with ``-O2``.
+
+The scoreboard creates a warp's model at its first retire, because the model needs the warp slot that the
+core chose. It then steps the model only when the retire with the next ``seq`` has arrived. On a trap the
+model goes on as if the trapping instruction did nothing, so that the younger instructions that the core
+still retires are checked. Any prefix of them is accepted, and a retired instruction that reads the
+trapping instruction's destination is an error. Because memory writes are applied as retires are stepped,
+the expected memory holds exactly the stores that the core completed.
+
+At a completion the scoreboard checks status, cause, PC (for TRAP), partition and slot against the model,
+and that no retire of the warp is missing or comes later. Launches that break a launch rule are predicted
+REJECTED. After the last completion the testbench waits until both idle inputs are high and then compares
+every word that either memory holds.
+
+Random kernels
+--------------
+
+Each kernel starts with a prologue that reads the launch ID, lane and argument and builds two per-thread
+pointers into a 64 KB slice of memory owned by the launch (argument plus launch ID times 64 KB): a linear
+one (lane times 4) and a strided one (lane times 260, one line per thread). The body mixes integer, FP32,
+predicate and memory instructions, FP constants that reach the corners (zeros, infinities, NaNs,
+subnormals, halves and exact ties), and guards on a share of instructions. The kernel ends by storing every
+register to a dump area of its slice, so the final register state is checked through memory, and then
+exits. Because every warp works in its own slice, the expected memory does not depend on how warps
+interleave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Plusarg
+     - Default
+     - Effect
+   * - ``WARPS``
+     - 12
+     - random warps launched
+   * - ``BODY``
+     - 40
+     - body instructions per kernel
+   * - ``W_INT``, ``W_FP``, ``W_MEM``, ``W_CONST``
+     - 40, 30, 20, 10
+     - weights of integer, FP32, memory and FP-constant instructions
+   * - ``DIVERGE``
+     - 0
+     - depth of if/else nests (``SSY``, guarded ``BRA``, ``SYNC``) split by lane number
+   * - ``PARTS``
+     - 1
+     - partitions enabled, with warps spread over them
+   * - ``LAT_MIN``, ``LAT_MAX``
+     - 1, 40
+     - memory latency in cycles
+   * - ``MEM_STALL``, ``IC_STALL``, ``DONE_STALL``
+     - 10, 10, 10
+     - percent of cycles with ``mem_req_ready_i``, ``icache_req_ready_i`` or ``done_ready_i`` low
+   * - ``IC_LAT_MAX``
+     - 12
+     - longest I-cache latency
+   * - ``REJECTS``
+     - 0
+     - extra launches that break a launch rule
+   * - ``REGION_BLOCKS``
+     - 16
+     - register region size of each partition in use
+   * - ``WATCHDOG``
+     - 200000
+     - cycles after which the test fails as hung
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Test
+     - Seed
+     - What it does
+   * - ``test-fp-model``
+     - \-
+     - the FP32 C model against the host C library: 3,000,000 operand sets with many zeros, subnormals,
+       infinities and NaNs through ``FFMA`` (plain and negated), ``FADD``, ``FMUL``, ``I2F`` and ``F2I`` in
+       the four directed modes, and ``FMUL`` and ``F2I`` in RMM from the exact double product and
+       ``round()``
+   * - ``test-model``
+     - 1
+     - model self-test: directed kernels whose results were worked out by hand (integer corners, FP
+       rounding in all modes, NaN and zero signs, conversions, if/else reconvergence, partial exit, stack
+       overflow and underflow, memory, misaligned, error lines, decode traps, launch masks)
+   * - ``smoke``
+     - 1
+     - one warp, twelve instructions through every pipe
+   * - ``random_1`` to ``random_3``
+     - 1 to 3
+     - random straight-line kernels on partition 0
+   * - ``random_fp``
+     - 4
+     - FP-heavy kernels, so rounding ties occur
+   * - ``random_mem``
+     - 5
+     - memory-heavy kernels, latency up to 400 cycles, 40% request and 60% completion backpressure, a
+       6-block region and rejected launches of every kind
+   * - ``random_diverge``
+     - 6
+     - kernels with if/else nests three deep
+   * - ``traps``
+     - 7
+     - one trap of each kind in random kernels (misaligned load and store, memory error on a global load,
+       store and shared load, fetch error, illegal opcode, rounding mode and function, ``IMAD`` with an
+       immediate, register range on a read and a write, stack overflow and underflow, and a store to an
+       error line followed at once by an illegal instruction) beside clean warps
+   * - ``barrier``
+     - 10
+     - CTAs of four warps that store, wait at ``BAR`` and read a neighbour's store, in global and shared
+       space, and a CTA in which one warp traps before the barrier
+   * - ``apb``
+     - 11
+     - register reset values, unmapped, read-only and unprivileged accesses, strobes, every refusal rule,
+       commands and state changes, then a few warps
+   * - ``reset``
+     - 8
+     - reset asserted asynchronously with completions held back and requests outstanding; the I-cache and
+       memory models keep answering through the reset. Then a launch held valid from the release and an
+       enable in the first cycle after the core leaves reset; ``launch_ready_o`` must stay low for the
+       128-cycle sweep
+   * - ``random_init_a``, ``random_init_b``
+     - 7, 9
+     - random straight-line test from a random two-state start of ``ksc_core``
+   * - ``throughput``
+     - 1
+     - 24 warps of 16 registers on partition 0 (budget 1,024, slots 0 to 23, the whole register file),
+       non-divergent ALU and FMA mix with equal INT and FP shares and 480 body instructions per kernel.
+       It counts retires per cycle from the cycle in which the last launch is accepted to the first
+       completion, prints ``THROUGHPUT ipc=<x>``, and fails below 0.8. It also prints the rate from the
+       cycle in which every warp has retired an instruction (``running_ipc``)
+
+Running the tests
+-----------------
+
+You run every test with ``make test-top`` and one test with ``make test-top-<name>`` (for example
+``make test-top-traps``). ``make test-top`` also runs ``test-fp-model`` and ``test-model``. The tests read
+the core's file list ``rtl/ksc_core.f`` and fall back to every source under ``rtl/`` while that list is
+missing. Logs go to ``build/tb/<name>.log``. A test passes only if the simulator exits 0 and the log holds
+its ``TEST <name> PASSED`` line. ``make test-top`` runs two tests at a time and prints a pass or fail line
+per test and the ``THROUGHPUT`` line. The whole set takes about half a minute of wall time and two minutes
+of processor time.
+
+For line and branch coverage you build the same testbench in Verilator with ``make tb-verilator`` (add
+the coverage options through ``VERILATOR_TB_FLAGS``) and run ``build/tb/verilator/Vksc_tb +TEST=<name>``.
+Verilator stops at the first ``$error`` unless you raise its error limit. The build takes about eight
+minutes on two cores.
+
+To repeat a failure by hand, take the command from the make fragment and add ``+VERBOSE`` for a line per
+warp launch and completion. A failing compare prints the warp's launch and the listing of its kernel.
+
+Readings of the specification
+-----------------------------
+
+Where the documents leave a choice, the testbench takes the reading below.
+
+* A register-range trap is raised by the register numbers that the instruction reads or writes, whatever
+  its execution mask. Illegal encodings take precedence over register range.
+* A PC that is not a multiple of 8 is treated as an illegal instruction. No test branches to one.
+* For a TRAP completion the PC is checked. For OK and REJECTED it is not, and the cause must be 0 for OK.
+* Decode traps (illegal, register range, fetch error) retire on lane 3. Every other trap retires on the
+  lane of its pipe.
+* When a memory instruction touches several lines and one of them answers with an error, the other lines
+  have taken effect (see the instruction set, Traps). Tests put error lines where only single-line accesses
+  reach them, so that the final memory state does not depend on response order.
+* An APB access started before the core leaves reset (the second rising edge after ``rst_ni`` rises)
+  waits with ``pready_o`` low and completes after reset ends. The reset test starts its first access in
+  the first cycle after the core leaves reset.
+* Younger instructions retired after a trap are checked as if the trapping instruction had done nothing.
+* When a younger instruction that issued before an older trap was known traps as well (a store to an error
+  line followed by an illegal instruction), the completion must report the older one, which is first in
+  program order.
+* A warp counts as resident for the throughput target once its launch has been accepted, so the steady
+  state starts with the last launch. With 240-instruction kernels that window is short and the figure
+  moves with the launch ramp, which is why the kernels are 480 instructions long.
+
+Cover points
+------------
+
+The coverage run must show each of these reached in the top-level tests:
+
+* every opcode retired with its execution mask full, partial and empty, and every ``func`` and rounding
+  mode of the opcodes that take one;
+* FP32 results that are NaN, infinite, subnormal, zero of each sign, and rounded on an exact tie;
+* ``F2I`` saturation in both directions, signed and unsigned;
+* every trap cause from 1 to 7 on the lane the interface names, and at least one younger instruction
+  retired after a memory trap;
+* a divergent ``BRA``, a uniform taken and a uniform not-taken ``BRA``, and a ``SYNC`` that pops a
+  divergence and a reconvergence entry;
+* a warp passing ``BAR`` with warps of its CTA still running, and a CTA whose other warp trapped;
+* memory requests with 1, several and 32 lines per instruction, with all 64 tags of the core outstanding,
+  with ``mem_req_ready_i`` low while a request is presented, and responses returned out of order;
+* an I-cache response returned out of order and an I-cache error;
+* a completion held by ``done_ready_i`` low for more than 100 cycles;
+* each launch rejection rule;
+* reset asserted with a completion offered, and with requests outstanding in both models;
+* every APB refusal rule and every ``pslverr_o`` case.
+
+Known limitations
+-----------------
+
+* Kill, drain under traffic, halting faults, error injection, watchdogs and slack reclaim are not driven
+  by these tests, and the completion statuses KILLED and FAULTED are never expected.
+* Warps in random tests share no memory, so ordering between warps is checked only by the barrier test.
+  Its neighbour values are checked directly, because the model, stepped in retire order, would follow a
+  core that did not wait at the barrier.
+* Kernels never exit on divergent paths and never nest deeper than the ``DIVERGE`` knob allows (16-deep
+  nesting with single-thread masks is not reached).
+* Predicates are not dumped at the end of a kernel. They are checked through compare signatures and guards.

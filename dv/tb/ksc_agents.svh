@@ -1,0 +1,426 @@
+// Port models and drivers
+
+typedef virtual ksc_core_if ksc_vif_t;
+
+// Event seen at the core's outputs
+typedef enum {
+  EVENT_RETIRE,
+  EVENT_DONE
+} event_kind_e;
+
+class ksc_event;
+  event_kind_e kind;
+  longint      cycle;
+  int          lane;
+  retire_t     retire;
+  done_t       done;
+endclass
+
+// Cycle counter shared by every agent
+class ksc_clock;
+  static longint cycle;
+endclass
+
+// Instruction-cache model
+class ksc_icache_model;
+  ksc_vif_t      vif;
+  ksc_code_image code;
+  int unsigned   latency_min = 1;
+  int unsigned   latency_max = 12;
+  int unsigned   stall_percent = 10;
+  int unsigned   requests;
+  int unsigned   errors_sent;
+  int unsigned   busy_tags[int];
+  int unsigned   errors;
+
+  typedef struct {
+    icache_rsp_t rsp;
+    longint      due;
+  } pending_t;
+
+  pending_t pending[$];
+  bit       presenting;
+  int       presented;
+  bit       keep_over_reset;
+  bit       idle_seen;
+
+  function new(ksc_vif_t vif, ksc_code_image code);
+    this.vif = vif;
+    this.code = code;
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    $error("%s", text);
+  endfunction
+
+  function void clear();
+    pending.delete();
+    busy_tags.delete();
+    presenting = 0;
+  endfunction
+
+  task run();
+    vif.icache_req_ready <= 0;
+    vif.icache_rsp_valid <= 0;
+    vif.icache_rsp <= '0;
+    vif.icache_idle <= 1;
+    forever begin
+      @(posedge vif.clk);
+      // Reset with the core, or keep answering so stale responses meet the core after reset
+      if (!vif.rst_n && !keep_over_reset) begin
+        clear();
+        vif.icache_req_ready <= 0;
+        vif.icache_rsp_valid <= 0;
+        vif.icache_idle <= 1;
+        continue;
+      end
+
+      // Check no request comes before the core has seen the cache idle since reset
+      if (!vif.rst_n) idle_seen = 0;
+      else if (vif.icache_idle) idle_seen = 1;
+      if (vif.rst_n && vif.icache_req_valid && !idle_seen)
+        fail("icache request before icache_idle_i was high after reset");
+
+      // Take a request
+      if (vif.rst_n && vif.icache_req_valid && vif.icache_req_ready) begin
+        icache_req_t req = vif.icache_req;
+        pending_t entry;
+        requests++;
+        if (req.addr[3:0] != 0) fail($sformatf("icache request address %08h is not 16-byte aligned", req.addr));
+        if (busy_tags.exists(req.tag)) fail($sformatf("icache tag %0d reused while busy", req.tag));
+        busy_tags[req.tag] = 1;
+        entry.rsp.tag = req.tag;
+        entry.rsp.err = code.is_bad(req.addr);
+        entry.rsp.data = entry.rsp.err ? {4{$urandom()}} : code.line(req.addr);
+        if (entry.rsp.err) errors_sent++;
+        entry.due = ksc_clock::cycle + $urandom_range(latency_min, latency_max);
+        pending.push_back(entry);
+      end
+
+      // Retire a taken response
+      if (presenting && vif.rst_n && vif.icache_rsp_ready) begin
+        busy_tags.delete(pending[presented].rsp.tag);
+        pending.delete(presented);
+        presenting = 0;
+      end
+
+      // Present a due response, in any order
+      if (!presenting) begin
+        int due[$];
+        foreach (pending[i]) if (pending[i].due <= ksc_clock::cycle) due.push_back(i);
+        if (due.size() > 0) begin
+          presented = due[$urandom_range(0, due.size() - 1)];
+          presenting = 1;
+        end
+      end
+      vif.icache_rsp_valid <= presenting;
+      vif.icache_rsp <= presenting ? pending[presented].rsp : '0;
+      vif.icache_req_ready <= $urandom_range(0, 99) >= stall_percent;
+      vif.icache_idle <= pending.size() == 0;
+    end
+  endtask
+endclass
+
+// Global and shared memory model
+class ksc_mem_model;
+  ksc_vif_t    vif;
+  ksc_memory   mem;
+  int unsigned latency_min = 1;
+  int unsigned latency_max = 40;
+  int unsigned stall_percent = 10;
+  int unsigned rsp_stall_percent = 0;
+  int unsigned loads;
+  int unsigned stores;
+  int unsigned errors_sent;
+  int unsigned max_outstanding;
+  bit          busy_tags[int];
+  int unsigned errors;
+
+  typedef struct {
+    mem_rsp_t rsp;
+    longint   due;
+  } pending_t;
+
+  pending_t pending[$];
+  bit       presenting;
+  int       presented;
+  bit       keep_over_reset;
+  bit       idle_seen;
+
+  function new(ksc_vif_t vif, ksc_memory mem);
+    this.vif = vif;
+    this.mem = mem;
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    $error("%s", text);
+  endfunction
+
+  function void clear();
+    pending.delete();
+    busy_tags.delete();
+    presenting = 0;
+  endfunction
+
+  // Perform the access when it is accepted, so one address sees acceptance order
+  function mem_rsp_t perform(mem_req_t req);
+    mem_rsp_t rsp;
+    word_t    base = {req.line, 7'h0};
+    rsp.tag = req.tag;
+    rsp.data = '0;
+    rsp.err = mem.is_bad(req.shared, req.part, base);
+    if (rsp.err) begin
+      errors_sent++;
+      return rsp;
+    end
+    for (int w = 0; w < LineWords; w++) begin
+      word_t addr = base + 4 * w;
+      word_t old = mem.read(req.shared, req.part, addr);
+      if (req.write) begin
+        word_t value = old;
+        for (int b = 0; b < 4; b++)
+          if (req.be[4 * w + b]) value[8 * b +: 8] = req.data[32 * w + 8 * b +: 8];
+        if (req.be[4 * w +: 4] != 0) mem.write(req.shared, req.part, addr, value);
+        rsp.data[32 * w +: 32] = $urandom();
+      end else begin
+        rsp.data[32 * w +: 32] = old;
+      end
+    end
+    return rsp;
+  endfunction
+
+  task run();
+    vif.mem_req_ready <= 0;
+    vif.mem_rsp_valid <= 0;
+    vif.mem_rsp <= '0;
+    vif.mem_idle <= 1;
+    forever begin
+      @(posedge vif.clk);
+      // Reset with the core, or keep answering so stale responses meet the core after reset
+      if (!vif.rst_n && !keep_over_reset) begin
+        clear();
+        vif.mem_req_ready <= 0;
+        vif.mem_rsp_valid <= 0;
+        vif.mem_idle <= 1;
+        continue;
+      end
+
+      // Check no request comes before the core has seen the memory idle since reset
+      if (!vif.rst_n) idle_seen = 0;
+      else if (vif.mem_idle) idle_seen = 1;
+      if (vif.rst_n && vif.mem_req_valid && !idle_seen)
+        fail("memory request before mem_idle_i was high after reset");
+
+      // Take a request
+      if (vif.rst_n && vif.mem_req_valid && vif.mem_req_ready) begin
+        mem_req_t req = vif.mem_req;
+        pending_t entry;
+        if (busy_tags.exists(req.tag)) fail($sformatf("memory tag %0d reused while outstanding", req.tag));
+        if (req.be == '0 && req.write) fail($sformatf("memory store with no byte enabled, tag %0d", req.tag));
+        busy_tags[req.tag] = 1;
+        if (req.write) stores++;
+        else loads++;
+        entry.rsp = perform(req);
+        entry.due = ksc_clock::cycle + $urandom_range(latency_min, latency_max);
+        pending.push_back(entry);
+        if (pending.size() > max_outstanding) max_outstanding = pending.size();
+      end
+
+      // Retire a taken response
+      if (presenting && vif.rst_n && vif.mem_rsp_ready) begin
+        busy_tags.delete(pending[presented].rsp.tag);
+        pending.delete(presented);
+        presenting = 0;
+      end
+
+      // Present a due response, in any order
+      if (!presenting && $urandom_range(0, 99) >= rsp_stall_percent) begin
+        int due[$];
+        foreach (pending[i]) if (pending[i].due <= ksc_clock::cycle) due.push_back(i);
+        if (due.size() > 0) begin
+          presented = due[$urandom_range(0, due.size() - 1)];
+          presenting = 1;
+        end
+      end
+      vif.mem_rsp_valid <= presenting;
+      vif.mem_rsp <= presenting ? pending[presented].rsp : '0;
+      vif.mem_req_ready <= $urandom_range(0, 99) >= stall_percent;
+      vif.mem_idle <= pending.size() == 0;
+    end
+  endtask
+endclass
+
+// Work-distributor model
+class ksc_launch_driver;
+  ksc_vif_t                  vif;
+  mailbox #(ksc_launch_item) todo;
+  mailbox #(ksc_launch_item) accepted;
+  int unsigned               gap_max = 4;
+  bit                        busy;
+  bit                        verbose;
+  int unsigned               accepted_count;
+
+  function new(ksc_vif_t vif);
+    this.vif = vif;
+    todo = new();
+    accepted = new();
+  endfunction
+
+  task run();
+    ksc_launch_item item;
+    vif.launch_valid <= 0;
+    vif.launch <= '0;
+    forever begin
+      todo.get(item);
+      busy = 1;
+      repeat ($urandom_range(0, gap_max)) @(posedge vif.clk);
+      vif.launch <= item.launch;
+      vif.launch_valid <= 1;
+      // Drop the launch if a reset cuts the handshake
+      do begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) break;
+      end while (!vif.launch_ready[item.launch.part]);
+      vif.launch_valid <= 0;
+      if (vif.rst_n) begin
+        accepted.put(item);
+        accepted_count++;
+        if (verbose) $display("[launch] cycle %0d: launch %0d accepted", ksc_clock::cycle,
+                              item.launch.launch_id);
+      end
+      busy = 0;
+    end
+  endtask
+endclass
+
+// APB4 requester
+class ksc_apb_driver;
+  ksc_vif_t    vif;
+  int unsigned errors;
+
+  function new(ksc_vif_t vif);
+    this.vif = vif;
+  endfunction
+
+  function void idle();
+    vif.psel <= 0;
+    vif.penable <= 0;
+    vif.pwrite <= 0;
+    vif.paddr <= '0;
+    vif.pwdata <= '0;
+    vif.pstrb <= '0;
+    vif.pprot <= 3'b001;
+  endfunction
+
+  // Run one transfer starting at the next clock edge
+  task access(bit write, bit [11:0] addr, word_t wdata, bit [3:0] strb, bit [2:0] prot,
+              output word_t rdata, output bit slverr);
+    vif.psel <= 1;
+    vif.penable <= 0;
+    vif.pwrite <= write;
+    vif.paddr <= addr;
+    vif.pwdata <= write ? wdata : '0;
+    vif.pstrb <= write ? strb : '0;
+    vif.pprot <= prot;
+    @(posedge vif.clk);
+    vif.penable <= 1;
+    do @(posedge vif.clk); while (!vif.pready);
+    rdata = vif.prdata;
+    slverr = vif.pslverr;
+    idle();
+  endtask
+
+  task write(bit [11:0] addr, word_t data, bit expect_error = 0, bit [3:0] strb = 4'hF,
+             bit [2:0] prot = 3'b001);
+    word_t rdata;
+    bit    slverr;
+    access(1, addr, data, strb, prot, rdata, slverr);
+    if (slverr !== expect_error) begin
+      errors++;
+      $error("APB write %03h = %08h: pslverr %b, expected %b", addr, data, slverr, expect_error);
+    end
+  endtask
+
+  task read(bit [11:0] addr, output word_t data, input bit expect_error = 0);
+    bit slverr;
+    access(0, addr, '0, '0, 3'b001, data, slverr);
+    if (slverr !== expect_error) begin
+      errors++;
+      $error("APB read %03h: pslverr %b, expected %b", addr, slverr, expect_error);
+    end
+  endtask
+
+  task check(bit [11:0] addr, word_t expected, word_t mask = '1);
+    word_t data;
+    read(addr, data);
+    if ((data & mask) !== (expected & mask)) begin
+      errors++;
+      $error("APB read %03h = %08h, expected %08h under mask %08h", addr, data, expected, mask);
+    end
+  endtask
+endclass
+
+// Retire and completion monitor, which also drives done_ready_i
+class ksc_core_monitor;
+  ksc_vif_t            vif;
+  mailbox #(ksc_event) events;
+  int unsigned         done_stall_percent = 10;
+  longint              retires;
+  longint              lane_retires[NumRetire];
+  longint              completions;
+  int unsigned         errors;
+  bit                  fault_reported[NumParts];
+
+  function new(ksc_vif_t vif);
+    this.vif = vif;
+    events = new();
+  endfunction
+
+  task run();
+    ksc_event item;
+    vif.done_ready <= 0;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        vif.done_ready <= 0;
+        continue;
+      end
+
+      // Pass on retires ahead of completions of the same cycle
+      for (int l = 0; l < NumRetire; l++)
+        if (vif.retire[l].valid === 1'b1) begin
+          item = new();
+          item.kind = EVENT_RETIRE;
+          item.cycle = ksc_clock::cycle;
+          item.lane = l;
+          item.retire = vif.retire[l];
+          events.put(item);
+          retires++;
+          lane_retires[l]++;
+        end
+      if (vif.done_valid === 1'b1 && vif.done_ready === 1'b1) begin
+        item = new();
+        item.kind = EVENT_DONE;
+        item.cycle = ksc_clock::cycle;
+        item.done = vif.done;
+        events.put(item);
+        completions++;
+      end
+      vif.done_ready <= $urandom_range(0, 99) >= done_stall_percent;
+
+      // Check that no partition reports a fault, since no test provokes one
+      for (int p = 0; p < NumParts; p++)
+        if (!fault_reported[p] && (vif.fault_status[p].halted !== 1'b0 ||
+                                   vif.fault_status[p].fault !== FAULT_NONE ||
+                                   vif.irq[p] !== 1'b0)) begin
+          fault_reported[p] = 1;
+          errors++;
+          $error("partition %0d reports a fault: state %0d halted %b class %0d irq %b", p,
+                 vif.fault_status[p].state, vif.fault_status[p].halted, vif.fault_status[p].fault,
+                 vif.irq[p]);
+        end
+    end
+  endtask
+endclass

@@ -1,0 +1,305 @@
+// Kernels, launches and the random kernel generator
+
+class ksc_kernel;
+  string      name;
+  word_t      base;
+  inst_word_t words[$];
+  int         labels[string];
+
+  function new(string name, word_t base);
+    this.name = name;
+    this.base = base;
+  endfunction
+
+  function word_t here();
+    return base + 8 * words.size();
+  endfunction
+
+  function int add(inst_word_t word);
+    words.push_back(word);
+    return words.size() - 1;
+  endfunction
+
+  // Point the immediate of an earlier branch at the current position
+  function void patch(int index, word_t target);
+    words[index][31:0] = target;
+  endfunction
+
+  // Insert a word and move every branch target behind it
+  function void insert(int index, inst_word_t word);
+    word_t at = base + 8 * index;
+    foreach (words[i])
+      if (words[i][63:58] inside {OP_BRA, OP_SSY} && words[i][31:0] >= at &&
+          words[i][31:0] < here())
+        words[i][31:0] += 8;
+    words.insert(index, word);
+  endfunction
+
+  function void place(ksc_code_image code);
+    foreach (words[i]) code.put(base + 8 * i, words[i]);
+  endfunction
+
+  function string listing();
+    string text = "";
+    foreach (words[i])
+      text = {text, $sformatf("    %08h: %016h  %s\n", base + 8 * i, words[i], disasm(words[i]))};
+    return text;
+  endfunction
+endclass
+
+// One warp launch and what the test expects of it
+class ksc_launch_item;
+  launch_t    launch;
+  ksc_kernel  kernel;
+  bit         expect_reject;
+
+  function string describe();
+    return $sformatf("launch %0d part %0d pc %08h mask %08h regs %0d cta %0d/%0d arg %08h",
+                     launch.launch_id, launch.part, launch.pc, launch.mask, launch.reg_count,
+                     launch.cta, launch.cta_warps, launch.arg);
+  endfunction
+endclass
+
+// Random kernel generator
+class ksc_kernel_gen;
+  // Mix and shape knobs
+  int unsigned body_length = 40;
+  int unsigned weight_int = 40;
+  int unsigned weight_fp = 30;
+  int unsigned weight_mem = 20;
+  int unsigned weight_const = 10;
+  int unsigned guard_percent = 15;
+  int unsigned divergence_depth = 0;
+  int unsigned branch_percent = 10;
+  bit          use_shared = 1;
+  bit          dump_registers = 1;
+
+  // Registers the prologue sets up and the body never overwrites
+  localparam int RegLaunch = 1;
+  localparam int RegLane = 2;
+  localparam int RegLinear = 3;
+  localparam int RegArg = 4;
+  localparam int RegStrided = 5;
+  localparam int FirstFree = 6;
+
+  // Warp memory layout, relative to arg + launch ID * 64 KB
+  localparam int RegionShift = 16;
+  localparam word_t LinearSpan = 32'h3F00;
+  localparam word_t StridedBase = 32'h4000;
+  localparam word_t StridedStep = 32'h104;
+  localparam word_t DumpBase = 32'hC000;
+
+  int         reg_count;
+  int         last_written[$];
+  bit         pred_reserved;
+
+  // Pick FP values that reach the corners
+  function word_t fp_constant();
+    word_t specials[$] = '{32'h0000_0000, 32'h8000_0000, 32'h7F80_0000, 32'hFF80_0000,
+                           32'h7FC0_0000, 32'h7F80_0001, 32'hFFC1_2345, 32'h0000_0001,
+                           32'h807F_FFFF, 32'h0080_0000, 32'h7F7F_FFFF, 32'hFF7F_FFFF,
+                           32'h3F80_0000, 32'hBF80_0000, 32'h3F00_0000, 32'h4F00_0000,
+                           32'hCF00_0000, 32'h4F80_0000, 32'h3FC0_0000, 32'h4B00_0001,
+                           32'h3380_0000, 32'h4B80_0001, 32'h4020_0000, 32'hC060_0000};
+    int pick = $urandom_range(0, 11);
+    word_t value;
+    if (pick < 3) return specials[$urandom_range(0, specials.size() - 1)];
+
+    // Give halves and short mantissas, which round on exact ties
+    if (pick >= 10) begin
+      value = ksc_fp_i2f($urandom_range(0, 64) - 32, 0, 0);
+      return ksc_fp_mul(value, pick == 10 ? 32'h3F00_0000 : 32'h3380_0000, 0, 0);
+    end
+    value = $urandom();
+    if (pick < 6) value[30:23] = 8'd120 + 8'($urandom_range(0, 16));
+    else if (pick < 7) value[30:23] = 8'($urandom_range(0, 2));
+    return value;
+  endfunction
+
+  function int pick_dest();
+    int r;
+    if (reg_count <= FirstFree || $urandom_range(0, 15) == 0) r = 0;
+    else r = $urandom_range(FirstFree, reg_count - 1);
+    last_written.push_back(r);
+    if (last_written.size() > 6) void'(last_written.pop_front());
+    return r;
+  endfunction
+
+  // Prefer recent results so dependent chains occur
+  function int pick_source();
+    if (last_written.size() > 0 && $urandom_range(0, 2) == 0)
+      return last_written[$urandom_range(0, last_written.size() - 1)];
+    return $urandom_range(0, reg_count - 1);
+  endfunction
+
+  function int pick_pred_dest();
+    return pred_reserved ? $urandom_range(0, 2) : $urandom_range(0, 3);
+  endfunction
+
+  function rm_e pick_rm();
+    return rm_e'($urandom_range(0, 4));
+  endfunction
+
+  function inst_word_t int_op();
+    int kind = $urandom_range(0, 16);
+    int rd = pick_dest();
+    int ra = pick_source();
+    int rb = pick_source();
+    bit use_imm = $urandom_range(0, 2) == 0;
+    word_t imm = $urandom_range(0, 3) == 0 ? $urandom() : $urandom_range(0, 40);
+    opcode_e op;
+    int func = 0;
+    case (kind)
+      0: op = OP_IADD;
+      1: op = OP_ISUB;
+      2: op = OP_IMUL;
+      3: begin
+        op = OP_IMULHI;
+        func = $urandom_range(0, 1);
+      end
+      4: return ksc_asm::imad(rd, ra, rb, pick_source());
+      5: begin
+        op = OP_LOP;
+        func = $urandom_range(0, 3);
+      end
+      6: op = OP_SHL;
+      7: begin
+        op = OP_SHR;
+        func = $urandom_range(0, 1);
+      end
+      8: begin
+        op = OP_IMIN;
+        func = $urandom_range(0, 1);
+      end
+      9: begin
+        op = OP_IMAX;
+        func = $urandom_range(0, 1);
+      end
+      10: begin
+        op = OP_SEL;
+        func = $urandom_range(0, 7);
+      end
+      11: return use_imm ? ksc_asm::mov(rd, imm) : ksc_asm::movr(rd, rb);
+      12: begin
+        op = $urandom_range(0, 1) ? OP_ISETP : OP_ISETPU;
+        func = $urandom_range(0, 5);
+        void'(last_written.pop_back());
+        rd = pick_pred_dest();
+      end
+      13: return ksc_asm::s2r(rd, sreg_e'($urandom_range(0, 5)));
+      14: begin
+        void'(last_written.pop_back());
+        return ksc_asm::psetp(pick_pred_dest(), $urandom_range(0, 3), $urandom_range(0, 3),
+                              plop_e'($urandom_range(0, 2)), $urandom_range(0, 1),
+                              $urandom_range(0, 1));
+      end
+      15: begin
+        void'(last_written.pop_back());
+        return ksc_asm::nop();
+      end
+      default: op = OP_IADD;
+    endcase
+    return use_imm ? ksc_asm::ri(op, rd, ra, imm, func) : ksc_asm::rr(op, rd, ra, rb, func);
+  endfunction
+
+  function inst_word_t fp_op();
+    int kind = $urandom_range(0, 8);
+    int rd = pick_dest();
+    int ra = pick_source();
+    int rb = pick_source();
+    case (kind)
+      0, 1: return ksc_asm::fadd(rd, ra, rb, pick_rm(), $urandom_range(0, 1), $urandom_range(0, 1));
+      2: return ksc_asm::fmul(rd, ra, rb, pick_rm(), $urandom_range(0, 1));
+      3, 4:
+        return ksc_asm::ffma(rd, ra, rb, pick_source(), pick_rm(), $urandom_range(0, 1),
+                             $urandom_range(0, 1));
+      5: return ksc_asm::fminmax($urandom_range(0, 1), rd, ra, rb);
+      6: begin
+        void'(last_written.pop_back());
+        return ksc_asm::fsetp(pick_pred_dest(), ra, rb, cmp_e'($urandom_range(0, 7)));
+      end
+      7: return ksc_asm::f2i(rd, ra, $urandom_range(0, 1), pick_rm());
+      default: return ksc_asm::i2f(rd, ra, $urandom_range(0, 1), pick_rm());
+    endcase
+  endfunction
+
+  function inst_word_t mem_op();
+    bit shared = use_shared && $urandom_range(0, 3) == 0;
+    bit strided = $urandom_range(0, 2) == 0;
+    int base_reg = strided ? RegStrided : RegLinear;
+    word_t offset = strided ? 4 * $urandom_range(0, 63) :
+                              4 * $urandom_range(0, LinearSpan / 4 - 1);
+    if ($urandom_range(0, 1)) begin
+      int rd = pick_dest();
+      return shared ? ksc_asm::lds(rd, base_reg, offset) : ksc_asm::ldg(rd, base_reg, offset);
+    end
+    return shared ? ksc_asm::sts(base_reg, offset, pick_source()) :
+                    ksc_asm::stg(base_reg, offset, pick_source());
+  endfunction
+
+  function inst_word_t body_op();
+    int total = weight_int + weight_fp + weight_mem + weight_const;
+    int roll = $urandom_range(0, total - 1);
+    inst_word_t word;
+    if (roll < weight_int) word = int_op();
+    else if (roll < weight_int + weight_fp) word = fp_op();
+    else if (roll < weight_int + weight_fp + weight_mem) word = mem_op();
+    else word = ksc_asm::mov(pick_dest(), fp_constant());
+    if ($urandom_range(0, 99) < guard_percent)
+      word = ksc_asm::guard(word, $urandom_range(0, 3), $urandom_range(0, 1));
+    return word;
+  endfunction
+
+  // Emit a straight run, or an if/else nest while depth remains
+  function void emit_block(ksc_kernel kernel, int length, int depth);
+    int split;
+    int branch;
+    int join_ssy;
+    for (int n = 0; n < length; n++) begin
+      if (depth > 0 && $urandom_range(0, 99) < branch_percent && length - n > 4) begin
+        split = $urandom_range(1, 31);
+        join_ssy = kernel.add(ksc_asm::ssy(0));
+        void'(kernel.add(ksc_asm::isetpi(3, RegLane, 4 * split, CMP_LT, 1)));
+        branch = kernel.add(ksc_asm::guard(ksc_asm::bra(0), 3, 1));
+        emit_block(kernel, $urandom_range(1, 8), depth - 1);
+        void'(kernel.add(ksc_asm::sync()));
+        kernel.patch(branch, kernel.here());
+        emit_block(kernel, $urandom_range(1, 8), depth - 1);
+        void'(kernel.add(ksc_asm::sync()));
+        kernel.patch(join_ssy, kernel.here());
+        n += 6;
+      end else begin
+        void'(kernel.add(body_op()));
+      end
+    end
+  endfunction
+
+  // Build a kernel that works only in its own slice of memory
+  function ksc_kernel generate_kernel(string name, word_t base, int regs);
+    ksc_kernel kernel = new(name, base);
+    reg_count = regs;
+    last_written.delete();
+    pred_reserved = divergence_depth > 0;
+
+    // Set up per-thread pointers
+    void'(kernel.add(ksc_asm::s2r(RegLaunch, SR_LAUNCH_ID)));
+    void'(kernel.add(ksc_asm::s2r(RegLane, SR_LANE)));
+    void'(kernel.add(ksc_asm::shli(RegLane, RegLane, 2)));
+    void'(kernel.add(ksc_asm::shli(RegLinear, RegLaunch, RegionShift)));
+    void'(kernel.add(ksc_asm::s2r(RegArg, SR_ARG)));
+    void'(kernel.add(ksc_asm::iadd(RegLinear, RegLinear, RegArg)));
+    void'(kernel.add(ksc_asm::ri(OP_IMUL, RegStrided, RegLane, StridedStep / 4)));
+    void'(kernel.add(ksc_asm::iadd(RegStrided, RegStrided, RegLinear)));
+    void'(kernel.add(ksc_asm::iaddi(RegStrided, RegStrided, StridedBase)));
+    void'(kernel.add(ksc_asm::iadd(RegLinear, RegLinear, RegLane)));
+
+    emit_block(kernel, body_length, divergence_depth);
+
+    // Store every register so the final state is checked in memory
+    if (dump_registers)
+      for (int r = 0; r < reg_count; r++)
+        void'(kernel.add(ksc_asm::stg(RegLinear, DumpBase + 128 * r, r)));
+    void'(kernel.add(ksc_asm::exit_warp()));
+    return kernel;
+  endfunction
+endclass

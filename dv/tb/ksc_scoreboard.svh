@@ -1,0 +1,280 @@
+// Scoreboard against the warp model
+
+class ksc_warp_record;
+  ksc_launch_item item;
+  ksc_warp_model  model;
+  retire_t        buffered[int];
+  int             buffered_lane[int];
+  int unsigned    next_seq;
+  int unsigned    retired;
+  bit             done;
+  bit             listed;
+  longint         first_retire_cycle;
+endclass
+
+class ksc_scoreboard;
+  ksc_code_image  code;
+  ksc_memory      model_mem;
+  ksc_warp_record records[int];
+  int unsigned    region_blocks[NumParts];
+  bit [1:0]       slot_owner[NumSlots];
+  int unsigned    errors;
+  int unsigned    max_errors = 30;
+  int unsigned    completed;
+  int unsigned    expected;
+  int unsigned    checked_retires;
+  int unsigned    status_count[done_status_e];
+  int unsigned    resident;
+  bit             expect_no_reclaim = 1;
+  bit             verbose;
+  int unsigned    lane_count[NumRetire];
+  int unsigned    cause_count[trap_cause_e];
+  int unsigned    after_trap_retires;
+  int unsigned    divergent_branches;
+  int unsigned    guarded_off;
+
+  function new(ksc_code_image code, ksc_memory model_mem);
+    this.code = code;
+    this.model_mem = model_mem;
+    for (int p = 0; p < NumParts; p++) region_blocks[p] = 16;
+    for (int s = 0; s < NumSlots; s++) slot_owner[s] = s / 8;
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    $error("%s", text);
+    if (errors >= max_errors) $fatal(1, "scoreboard: %0d errors, stopping", errors);
+  endfunction
+
+  // Give the kernel listing once per warp that fails
+  function void list_kernel(ksc_warp_record rec);
+    if (rec.listed || rec.item.kernel == null) return;
+    rec.listed = 1;
+    $display("  %s\n  kernel %s:\n%s", rec.item.describe(), rec.item.kernel.name,
+             rec.item.kernel.listing());
+  endfunction
+
+  function bit predicts_reject(launch_t launch);
+    int blocks = (launch.reg_count + BlockRegs - 1) / BlockRegs;
+    return launch.reg_count == 0 || launch.reg_count > MaxRegs || launch.mask == '0 ||
+           launch.cta_warps == 0 || blocks > region_blocks[launch.part];
+  endfunction
+
+  function void expect_launch(ksc_launch_item item);
+    ksc_warp_record rec = new();
+    int id = item.launch.launch_id;
+    if (records.exists(id)) fail($sformatf("test reused launch ID %0d", id));
+    item.expect_reject = predicts_reject(item.launch);
+    rec.item = item;
+    records[id] = rec;
+    expected++;
+  endfunction
+
+  // Drop every warp that a reset abandoned
+  function void abandon_all();
+    records.delete();
+    resident = 0;
+    expected = 0;
+    completed = 0;
+  endfunction
+
+  function void handle(ksc_event ev);
+    if (ev.kind == EVENT_RETIRE) check_retire(ev.retire, ev.lane, ev.cycle);
+    else check_done(ev.done, ev.cycle);
+  endfunction
+
+  function void check_retire(retire_t r, int lane, longint cycle);
+    ksc_warp_record rec;
+    int id = r.launch_id;
+    if (!records.exists(id)) begin
+      fail($sformatf("retire for unknown launch ID %0d (slot %0d seq %0d pc %08h)", id, r.slot,
+                     r.seq, r.pc));
+      return;
+    end
+    rec = records[id];
+    if (rec.done) begin
+      fail($sformatf("launch %0d: retire of seq %0d after its completion", id, r.seq));
+      return;
+    end
+    if (rec.item.expect_reject) begin
+      fail($sformatf("launch %0d: retire of seq %0d from a launch that must be rejected", id,
+                     r.seq));
+      return;
+    end
+    if (rec.model == null) begin
+      // Copy the fields to locals first, which one simulator needs to pass them intact
+      launch_t l = rec.item.launch;
+      bit [4:0] slot = r.slot;
+      bit [1:0] part = l.part;
+      bit [15:0] launch_id = l.launch_id;
+      word_t pc = l.pc;
+      lanes_t mask = l.mask;
+      int reg_count = l.reg_count;
+      bit [2:0] cta = l.cta;
+      word_t arg = l.arg;
+      rec.model = new(code, model_mem, part, slot, launch_id, pc, mask, reg_count, cta, arg);
+      rec.first_retire_cycle = cycle;
+      resident++;
+      if (verbose) $display("[scoreboard] cycle %0d: launch %0d first retire in slot %0d, %0d resident",
+                            cycle, id, r.slot, resident);
+      if (slot_owner[r.slot] != l.part)
+        fail($sformatf("launch %0d of partition %0d runs in slot %0d owned by partition %0d", id,
+                       l.part, r.slot, slot_owner[r.slot]));
+    end
+    if (r.part != rec.item.launch.part || r.slot != rec.model.slot) begin
+      fail($sformatf("launch %0d seq %0d: retire shows part %0d slot %0d, expected %0d/%0d", id,
+                     r.seq, r.part, r.slot, rec.item.launch.part, rec.model.slot));
+    end
+    if (expect_no_reclaim && r.reclaimed)
+      fail($sformatf("launch %0d seq %0d: reclaimed set with slack reclaim off", id, r.seq));
+    if (rec.buffered.exists(r.seq)) begin
+      fail($sformatf("launch %0d: seq %0d retired twice", id, r.seq));
+      return;
+    end
+    rec.buffered[r.seq] = r;
+    rec.buffered_lane[r.seq] = lane;
+
+    // Step the model through every retire that is now in order
+    while (rec.buffered.exists(rec.next_seq[SeqW-1:0])) begin
+      int seq = rec.next_seq[SeqW-1:0];
+      compare(rec, rec.buffered[seq], rec.buffered_lane[seq]);
+      rec.buffered.delete(seq);
+      rec.buffered_lane.delete(seq);
+      rec.next_seq++;
+      rec.retired++;
+    end
+  endfunction
+
+  // Put decode traps on the control lane and everything else on its pipe's lane
+  function int expected_lane(step_t s);
+    if (s.cause inside {TRAP_ILLEGAL, TRAP_REG_RANGE, TRAP_FETCH_ERR}) return RetireCtrl;
+    return s.lane;
+  endfunction
+
+  function void compare(ksc_warp_record rec, retire_t r, int lane);
+    step_t s = rec.model.step();
+    string what = "";
+    checked_retires++;
+    lane_count[lane]++;
+    if (s.cause != TRAP_NONE) cause_count[s.cause]++;
+    if (s.after_trap) after_trap_retires++;
+    while (rec.model.errors.size() > 0) what = {what, " ", rec.model.errors.pop_front()};
+    if (r.pc != s.pc) what = {what, $sformatf(" pc %08h expected %08h;", r.pc, s.pc)};
+    if (r.cause != s.cause)
+      what = {what, $sformatf(" cause %s expected %s;", r.cause.name(), s.cause.name())};
+    if (r.sig != s.sig) what = {what, $sformatf(" sig %08h expected %08h;", r.sig, s.sig)};
+    if (lane != expected_lane(s))
+      what = {what, $sformatf(" retired on lane %0d, expected %0d;", lane, expected_lane(s))};
+    if (what != "") begin
+      fail($sformatf("launch %0d seq %0d [%08h %s]:%s", r.launch_id, r.seq, s.pc,
+                     disasm(s.inst), what));
+      list_kernel(rec);
+    end
+  endfunction
+
+  function void check_done(done_t d, longint cycle);
+    ksc_warp_record rec;
+    ksc_warp_model  m;
+    int id = d.launch_id;
+    string what = "";
+    if (!records.exists(id)) begin
+      fail($sformatf("completion for unknown launch ID %0d", id));
+      return;
+    end
+    rec = records[id];
+    if (rec.done) begin
+      fail($sformatf("launch %0d completed twice", id));
+      return;
+    end
+    rec.done = 1;
+    completed++;
+    if (verbose) $display("[scoreboard] cycle %0d: launch %0d done %s slot %0d", cycle, id,
+                          d.status.name(), d.slot);
+    status_count[d.status]++;
+    if (d.part != rec.item.launch.part)
+      what = {what, $sformatf(" part %0d expected %0d;", d.part, rec.item.launch.part)};
+
+    // Check a rejected launch
+    if (rec.item.expect_reject) begin
+      if (d.status != DONE_REJECTED)
+        what = {what, $sformatf(" status %s expected DONE_REJECTED;", d.status.name())};
+      if (what != "") fail($sformatf("launch %0d completion:%s (%s)", id, what,
+                                     rec.item.describe()));
+      return;
+    end
+
+    // Check an executed launch against the model
+    m = rec.model;
+    if (m != null) divergent_branches += m.divergent_branches;
+    if (m != null) resident--;
+    if (rec.buffered.size() > 0)
+      what = {what, $sformatf(" %0d retires wait behind missing seq %0d;", rec.buffered.size(),
+                              rec.next_seq)};
+    if (m == null) begin
+      what = {what, $sformatf(" status %s with no instruction retired;", d.status.name())};
+    end else begin
+      if (d.slot != m.slot) what = {what, $sformatf(" slot %0d expected %0d;", d.slot, m.slot)};
+      if (m.trapped) begin
+        if (d.status != DONE_TRAP)
+          what = {what, $sformatf(" status %s expected DONE_TRAP;", d.status.name())};
+        if (d.cause != m.trap_cause)
+          what = {what, $sformatf(" cause %s expected %s;", d.cause.name(),
+                                  m.trap_cause.name())};
+        if (d.pc != m.trap_pc)
+          what = {what, $sformatf(" pc %08h expected %08h;", d.pc, m.trap_pc)};
+      end else if (!m.finished) begin
+        what = {what, $sformatf(" status %s after %0d retires, warp not finished at pc %08h;",
+                                d.status.name(), rec.retired, m.pc)};
+      end else begin
+        if (d.status != DONE_OK)
+          what = {what, $sformatf(" status %s expected DONE_OK;", d.status.name())};
+        if (d.cause != TRAP_NONE)
+          what = {what, $sformatf(" cause %s expected TRAP_NONE;", d.cause.name())};
+      end
+    end
+    if (what != "") begin
+      fail($sformatf("launch %0d completion:%s", id, what));
+      list_kernel(rec);
+    end
+  endfunction
+
+  // Compare every word either memory holds
+  function void check_memory(ksc_memory actual);
+    int unsigned compared;
+    int unsigned mismatches;
+    bit [33:0] k;
+    bit seen[bit [33:0]];
+    foreach (actual.words[key]) seen[key] = 1;
+    foreach (model_mem.words[key]) seen[key] = 1;
+    foreach (seen[key]) begin
+      word_t got = actual.read_key(key);
+      word_t want = model_mem.read_key(key);
+      compared++;
+      if (got != want) begin
+        mismatches++;
+        if (mismatches <= 10)
+          fail($sformatf("memory %s part %0d word %08h = %08h, expected %08h",
+                         key[32] ? "shared" : "global", key[31:30], {key[29:0], 2'b00}, got,
+                         want));
+      end
+    end
+    if (mismatches > 10) fail($sformatf("memory: %0d mismatching words in all", mismatches));
+    $display("[scoreboard] memory: %0d words compared, %0d mismatches", compared, mismatches);
+  endfunction
+
+  // Count warps that have retired at least one instruction
+  function int unsigned started();
+    int unsigned count = 0;
+    foreach (records[id]) if (records[id].model != null) count++;
+    return count;
+  endfunction
+
+  function void check_all_done();
+    foreach (records[id])
+      if (!records[id].done) begin
+        fail($sformatf("launch %0d never completed (%0d retires checked)", id,
+                       records[id].retired));
+        list_kernel(records[id]);
+      end
+  endfunction
+endclass

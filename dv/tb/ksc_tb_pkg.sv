@@ -1,0 +1,17 @@
+// Testbench classes
+
+package ksc_tb_pkg;
+
+  import ksc_pkg::*;
+  import ksc_isa_pkg::*;
+  import ksc_model_pkg::*;
+
+  `include "ksc_asm.svh"
+  `include "ksc_kernel.svh"
+  `include "ksc_agents.svh"
+  `include "ksc_scoreboard.svh"
+  `include "ksc_env.svh"
+  `include "ksc_top_tests.svh"
+  `include "ksc_review_tests.svh"
+
+endpackage

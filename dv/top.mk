@@ -1,0 +1,103 @@
+# Top-level tests of ksc_core
+
+ifndef SIM_RUN
+include tools/tools.mk
+endif
+
+CORE_F ?= rtl/ksc_core.f
+TB_BUILD ?= build/tb
+TB_F := dv/tb/tb.f
+MODEL_F := dv/tests/model_selftest.f
+FP_SOURCE := dv/model/ksc_fp32.c
+FP_LIB := $(TB_BUILD)/ksc_fp32
+TB_CORE_F := $(TB_BUILD)/core.f
+CC ?= gcc
+FP_CFLAGS := -O2 -fPIC -shared
+
+# Test name, then seed and plusargs
+TOP_TESTS := smoke random_1 random_2 random_3 random_fp random_mem random_diverge traps barrier apb reset \
+             random_init_a random_init_b throughput
+ARGS_smoke := --seed 1 +TEST=smoke
+ARGS_random_1 := --seed 1 +TEST=random
+ARGS_random_2 := --seed 2 +TEST=random +WARPS=16
+ARGS_random_3 := --seed 3 +TEST=random +BODY=80
+ARGS_random_fp := --seed 4 +TEST=random +W_INT=10 +W_FP=50 +W_MEM=10 +W_CONST=30 +BODY=60
+ARGS_random_mem := --seed 5 +TEST=random +LAT_MIN=1 +LAT_MAX=400 +MEM_STALL=40 +W_MEM=40 \
+                   +REJECTS=5 +REGION_BLOCKS=6 +DONE_STALL=60
+ARGS_random_diverge := --seed 6 +TEST=random +DIVERGE=3
+ARGS_traps := --seed 7 +TEST=traps
+ARGS_barrier := --seed 10 +TEST=barrier
+ARGS_apb := --seed 11 +TEST=apb
+ARGS_reset := --seed 8 +TEST=reset
+ARGS_random_init_a := --seed 7 $(call SIM_RANDOM_STATE,7,ksc_core) +TEST=random
+ARGS_random_init_b := --seed 9 $(call SIM_RANDOM_STATE,9,ksc_core) +TEST=random
+ARGS_throughput := --seed 1 +TEST=throughput
+
+TOP_JOBS ?= 2
+
+# Known issues, reported on every run without failing it:
+#  traps  a store to an error line followed by an illegal instruction completes with the younger
+#         instruction's cause and PC (ILLEGAL) where the testbench expects the older one (memory error)
+TOP_KNOWN_ISSUES ?=
+
+.PHONY: test-top test-model test-fp-model tb-verilator $(addprefix test-top-,$(TOP_TESTS)) FORCE
+
+# Run every test, then pass only if each exited 0 and printed its pass line
+test-top:
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(TOP_JOBS) test-fp-model test-model \
+	  $(addprefix test-top-,$(TOP_TESTS))
+	@echo "== top-level results"
+	@fail=0; for t in test-fp-model test-model $(TOP_TESTS); do \
+	  known=0; for k in $(TOP_KNOWN_ISSUES); do [ "$$k" = "$$t" ] && known=1; done; \
+	  if [ "$$(cat $(TB_BUILD)/$$t.rc 2>/dev/null)" = 0 ] && grep -q "^TEST .* PASSED" $(TB_BUILD)/$$t.log; then \
+	    if [ $$known = 1 ]; then echo "  PASS $$t (listed as a known issue, which no longer shows)"; \
+	    else echo "  PASS $$t"; fi; \
+	  elif [ $$known = 1 ]; then echo "  FAIL $$t (known issue, see $(TB_BUILD)/$$t.log)"; \
+	  else echo "  FAIL $$t (see $(TB_BUILD)/$$t.log)"; fail=1; fi; \
+	done; \
+	grep -h "^THROUGHPUT" $(TB_BUILD)/throughput.log 2>/dev/null || echo "  THROUGHPUT not measured"; \
+	exit $$fail
+
+$(FP_LIB).so: $(FP_SOURCE)
+	@mkdir -p $(TB_BUILD)
+	$(CC) $(FP_CFLAGS) -o $@ $<
+
+# Use the core file list, or every RTL source until it exists
+$(TB_CORE_F): FORCE
+	@mkdir -p $(TB_BUILD)
+	@if [ -f $(CORE_F) ]; then cp $(CORE_F) $@.new; else \
+	  { echo "+incdir+rtl/include"; echo rtl/pkg/ksc_isa_pkg.sv; echo rtl/pkg/ksc_pkg.sv; \
+	    ls rtl/*/*.sv | grep -v '^rtl/pkg/'; } > $@.new; fi
+	@cmp -s $@.new $@ || mv $@.new $@; rm -f $@.new
+
+# Check the FP32 model against the C library in the four directed modes, and RMM on products
+test-fp-model:
+	@echo "== FP32 model check"
+	@mkdir -p $(TB_BUILD)
+	@$(CC) -O2 -frounding-math -o $(TB_BUILD)/ksc_fp32_check dv/model/ksc_fp32_check.c $(FP_SOURCE) -lm
+	@$(TB_BUILD)/ksc_fp32_check > $(TB_BUILD)/test-fp-model.log 2>&1; rc=$$?; echo $$rc > $(TB_BUILD)/test-fp-model.rc; \
+	  if [ $$rc -eq 0 ]; then echo "TEST fp_model PASSED" >> $(TB_BUILD)/test-fp-model.log; fi; \
+	  tail -1 $(TB_BUILD)/test-fp-model.log; exit $$rc
+
+test-model: $(FP_LIB).so
+	@echo "== model self-test"
+	@$(SIM_RUN) $(SIM_FLAGS) -f $(MODEL_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_model_selftest --seed 1 \
+	  > $(TB_BUILD)/test-model.log 2>&1; rc=$$?; echo $$rc > $(TB_BUILD)/test-model.rc; \
+	  tail -1 $(TB_BUILD)/test-model.log; exit $$rc
+
+$(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(FP_LIB).so $(TB_CORE_F)
+	@echo "== top-level test $*"
+	@$(SIM_RUN) $(SIM_FLAGS) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
+	  $(ARGS_$*) > $(TB_BUILD)/$*.log 2>&1; rc=$$?; echo $$rc > $(TB_BUILD)/$*.rc; \
+	  grep -h "^TEST \|^THROUGHPUT" $(TB_BUILD)/$*.log; exit $$rc
+
+# Build the same testbench in Verilator, for line and branch coverage runs
+VERILATOR_TB_FLAGS ?=
+VERILATOR_TB_DIR := $(TB_BUILD)/verilator
+
+tb-verilator: $(TB_CORE_F)
+	@echo "== Verilator build of the top-level testbench"
+	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --top-module ksc_tb \
+	  -Mdir $(VERILATOR_TB_DIR) -f $(TB_CORE_F) -f $(TB_F) $(FP_SOURCE) -CFLAGS -O2 \
+	  $(VERILATOR_TB_FLAGS) -j 2 > $(TB_BUILD)/tb-verilator.log 2>&1
+	@echo "   run: $(VERILATOR_TB_DIR)/Vksc_tb +TEST=<name> +verilator+seed+<n>"

@@ -75,7 +75,9 @@ then by age, and sends a 16-byte request with a free tag. The response is decode
 whose warp epoch has moved on, because of a redirect or a relaunch, is dropped.
 
 The scheduler has two stages. Stage 1 computes from registered state which warps can issue and registers the
-result. Stage 2 takes the oldest eligible warp of each partition and then one partition by rank, and
+result. A warp whose INT or FMA pipe already has eight instructions in flight is eligible only when no other
+warp of its partition is, so that the collector units are not all held by instructions queued for one pipe
+while the other pipe idles. Stage 2 takes the oldest eligible warp of each partition and then one partition by rank, and
 registers the issue packet. The issue cycle t is the cycle in which the packet is visible to the other units.
 
 .. list-table::
@@ -140,7 +142,8 @@ requests by in-budget before reclaimed, then by this rank, then by age within a 
        when no in-budget partition can issue
    * - Collector units
      - a partition takes a free unit while it holds fewer than its minimum, or while more units are free than
-       the other partitions' unmet minimums need
+       the unmet minimums of the other partitions that are RUNNING or DRAINING need. A disabled partition
+       reserves nothing
    * - Bank read ports
      - the common rule. Scrub and injection take the reserved slot
    * - Staging queues and dispatch

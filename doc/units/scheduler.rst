@@ -48,7 +48,8 @@ Warp *w* of partition *p* is eligible in stage 1 when all of these hold:
 - *w* is neither the grant of this cycle nor the warp of ``issue_o``;
 - the state of *p* is RUNNING or DRAINING;
 - *p* may take a collector unit;
-- *p* is in budget, or it has ``slack_en``.
+- *p* is in budget, or it has ``slack_en``;
+- the head's pipe has room, or no warp of *p* can issue to a pipe with room (see pipe occupancy).
 
 The control-pending bit of a warp is set in the cycle after ``issue_o`` carries a ``PIPE_CTRL`` instruction
 of the warp (trapping instructions included) and is cleared in the cycle after ``ctrl_done_i`` for the warp.
@@ -75,11 +76,37 @@ the two pending issues.
    * - free
      - 8 less busy units less pending issues
    * - unmet(*q*)
-     - ``cu_min``\ (*q*) - held(*q*) when positive, else 0
+     - ``cu_min``\ (*q*) - held(*q*) when positive and *q* is RUNNING or DRAINING, else 0
    * - may take
      - free > 0, and held(*p*) < ``cu_min``\ (*p*) or free > sum of unmet(*q*) over *q* != *p*
 
 Units freed after the decision only add room, so the rule still holds at the issue cycle.
+
+A partition that is DISABLED, KILLING, HALTING or HALTED cannot issue, so its minimum reserves nothing.
+Without this a partition running alone with the reset minimums (2 each) could hold only 2 of the 8 units,
+which limits issue to about 0.3 per cycle. The reservation returns in the first stage-1 decision after the
+partition enters RUNNING. If the other partitions hold every unit at that moment, the partition gets its
+first unit when one of them hands off. For a memory instruction that waits for its coalescing context this
+can take as long as the memory latency of that partition. The region clear after the enable (at least five
+cycles) and the first launch normally cover the shorter holds.
+
+Pipe occupancy
+--------------
+
+The scheduler counts the INT and FMA instructions between ``issue_o`` and their retire on
+``retire_i[RetireInt]`` or ``retire_i[RetireFma]``. A pipe has room while its count, with ``issue_o`` of
+the current cycle, is below ``FlightCap`` (8). At full rate a pipe holds about six instructions between
+issue and retire, and the two more cover its staging queue. The grant of the current cycle is not counted,
+so a pipe can reach nine.
+
+A warp whose head goes to a pipe without room is eligible only when no other warp of its partition is
+eligible with a head for a pipe with room (the other pipe, memory or control). When one pipe is saturated,
+this keeps collector units from filling with instructions that wait for it while the other pipe runs dry.
+A younger warp can therefore issue ahead of an older warp of its partition whose pipe is full. The rule
+never removes a partition's last candidate, so it only reorders a partition's own warps.
+
+On the throughput mix (``make test-top-throughput``, seed 1) the two rules together raise the measured
+rate from 0.30 to 0.89 warp instructions per cycle, and to 0.95 once all 24 warps are running.
 
 Window and budget
 -----------------
@@ -166,15 +193,17 @@ The module asserts that at most one warp is granted per cycle, that the grant wa
 an issued warp was ready with a valid head and no hazard two cycles before its issue, that no warp issues
 while its control instruction is pending or twice within three cycles, that no issue without ``reclaimed``
 exceeds the window's budget, that a reclaimed grant happens only when no in-budget partition has a
-candidate, that a unit is free at every issue, that the pending count never oversubscribes the collector
-and that the rank positions are distinct.
+candidate, that a unit is free at every issue, that the pending count never oversubscribes the collector,
+that the rank positions are distinct, and that no INT or FMA retire arrives with nothing of its pipe in
+flight and no pipe count overflows.
 
 Testbench
 ---------
 
 ``make -f dv/unit/sched/sched.mk test-sched`` runs ``tb_ksc_scheduler``. Its environment models the
 instruction buffers, the scoreboard with a chosen write-back latency, the collector units with a chosen
-hold time and the control completions, all from the contract. It checks every issue against that model
+hold time, the INT and FMA retires a chosen time after the unit is released, and the control completions,
+all from the contract. It checks every issue against that model
 (the head of the warp, its sequence number, no pending source or destination, no pending control
 instruction, a free unit and the collector rule, budget and reclaim rules), compares ``rank_o`` with a
 model of the rank in every cycle and compares ``issued_o`` and ``reclaimed_o`` at every window end.
@@ -196,16 +225,21 @@ model of the rank in every cycle and compares ``issued_o`` and ``reclaimed_o`` a
    * - slack reclaim
      - partition 0 (budget 8, slack on) takes all 1,008 slots that partition 1 (budget 8) leaves
    * - collector limits
-     - with units held 30 cycles, every partition reaches its minimum and no issue breaks the rule
+     - with units held 30 cycles, every partition reaches its minimum and no issue breaks the rule; with
+       partitions 1 to 3 disabled, partition 0 takes all eight units
+   * - pipe occupancy
+     - six older INT warps beside four FMA warps keep at most nine INT instructions in flight while both
+       pipes issue; with INT warps only, the partition keeps issuing past the limit
    * - rank order
      - a level-3 partition takes the first 100 issues, and equal levels share half a window by budget
        within six issues
    * - watchdogs
-     - a starved partition and a partition without retires each pulse once at their limit; regular retires
-       keep the progress watchdog quiet
+     - a starved partition and a partition without retires (memory instructions, so nothing retires) each
+       pulse once at their limit; regular retires keep the progress watchdog quiet
 
 Limits
 ------
 
 A single warp issues at most once every three cycles. The rank and the budget sample follow the window by
-one and two cycles as described above. The scheduler does not yet take part in a top-level test.
+one and two cycles as described above. ``FlightCap`` is fixed for the pipe depths, staging depth and pool
+size of this build.

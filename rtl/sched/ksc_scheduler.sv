@@ -39,6 +39,11 @@ module ksc_scheduler
   localparam int unsigned KeyW = LevelW + 1 + PartW;
   localparam int unsigned CuSumW = CuCountW + 2;
 
+  // A pipe at full rate holds about six instructions between issue and retire (one every two
+  // cycles over the collector, the pipe and the result pool). Two more cover staging.
+  localparam int unsigned FlightCap = 8;
+  localparam int unsigned FlightW = 5;
+
   // Window positions with a fixed role
   localparam logic [WindowW-1:0] LastPos = WindowW'(WindowCycles - 1);
   localparam logic [WindowW-1:0] NextWinPos0 = WindowW'(WindowCycles - 2);
@@ -275,9 +280,13 @@ module ksc_scheduler
     end
     cu_free   = (cu_taken >= CuCountW'(NumCu)) ? '0 : CuCountW'(NumCu) - cu_taken;
     unmet_sum = '0;
+    // Reserve units only for partitions that can issue
     for (int p = 0; p < NumParts; p++) begin
       cu_unmet[p] = (cu_held[p] < part_cfg_i[p].cu_min) ? part_cfg_i[p].cu_min - cu_held[p] : '0;
-      unmet_sum   = unmet_sum + CuSumW'(cu_unmet[p]);
+      if ((part_cfg_i[p].state != PART_RUNNING) && (part_cfg_i[p].state != PART_DRAINING)) begin
+        cu_unmet[p] = '0;
+      end
+      unmet_sum = unmet_sum + CuSumW'(cu_unmet[p]);
     end
   end
 
@@ -295,7 +304,48 @@ module ksc_scheduler
     end
   end
 
+  // Count INT and FMA instructions from issue to retire
+  // The grant of this cycle is left out to keep stage 2 off this path, so a pipe can reach one
+  // more than FlightCap.
+  logic [NumSlots-1:0] head_int, head_fma;
+  logic issue_int, issue_fma;
+  logic [FlightW-1:0] int_flight_q, fma_flight_q;
+  logic [FlightW-1:0] int_base, fma_base;
+  logic int_room, fma_room;
+  logic [NumSlots-1:0] pipe_ok;
+
+  always_comb begin
+    for (int w = 0; w < NumSlots; w++) begin
+      head_int[w] = (head_i[w].pipe == PIPE_INT);
+      head_fma[w] = (head_i[w].pipe == PIPE_FMA);
+    end
+    issue_int = issue_q.valid && (issue_q.inst.pipe == PIPE_INT);
+    issue_fma = issue_q.valid && (issue_q.inst.pipe == PIPE_FMA);
+    int_base  = int_flight_q + FlightW'(issue_int);
+    fma_base  = fma_flight_q + FlightW'(issue_fma);
+    int_room  = (int_base < FlightW'(FlightCap));
+    fma_room  = (fma_base < FlightW'(FlightCap));
+    for (int w = 0; w < NumSlots; w++) begin
+      pipe_ok[w] = (!head_int[w] || int_room) && (!head_fma[w] || fma_room);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      int_flight_q <= '0;
+      fma_flight_q <= '0;
+    end else begin
+      int_flight_q <= int_base - FlightW'(retire_i[RetireInt].valid);
+      fma_flight_q <= fma_base - FlightW'(retire_i[RetireFma].valid);
+    end
+  end
+
   // Combine per-warp readiness
+  // A warp whose pipe has FlightCap instructions in flight waits while its partition has another
+  // warp that can issue. Units queued for a saturated pipe then leave room for the other pipe, and
+  // a partition never loses its last candidate to this rule.
+  logic [NumParts-1:0] has_free_pipe;
+
   always_comb begin
     for (int w = 0; w < NumSlots; w++) begin
       warp_ok[w] = warp_ready_i[w] && head_valid_i[w] && hazard_free_i[w] && !ctrl_pending_q[w] &&
@@ -303,8 +353,13 @@ module ksc_scheduler
                    !(issue_q.valid && (issue_q.slot == slot_t'(w)));
     end
     for (int p = 0; p < NumParts; p++) begin
+      has_free_pipe[p] = 1'b0;
       for (int w = 0; w < NumSlots; w++) begin
-        elig_d[p][w] = warp_ok[w] && (slot_info_i[w].part == part_t'(p)) && may_issue[p];
+        has_free_pipe[p] |= warp_ok[w] && pipe_ok[w] && (slot_info_i[w].part == part_t'(p));
+      end
+      for (int w = 0; w < NumSlots; w++) begin
+        elig_d[p][w] = warp_ok[w] && (slot_info_i[w].part == part_t'(p)) && may_issue[p] &&
+                       (pipe_ok[w] || !has_free_pipe[p]);
       end
     end
   end
@@ -533,6 +588,9 @@ module ksc_scheduler
   `KSC_ASSERT_IF(ReclaimOnlyWhenNoneInBudget, grant_valid && !in_budget_q[grant_part],
                  !(|(has_cand & in_budget_q)))
   `KSC_ASSERT(CollectorNotOversubscribed, cu_taken <= CuCountW'(NumCu))
+  `KSC_ASSERT_IF(IntRetireWasIssued, retire_i[RetireInt].valid, int_base != '0)
+  `KSC_ASSERT_IF(FmaRetireWasIssued, retire_i[RetireFma].valid, fma_base != '0)
+  `KSC_ASSERT(FlightNoOverflow, (int_base != '1) && (fma_base != '1))
   `KSC_ASSERT_KNOWN(IssueValidKnown, issue_q.valid)
 
   for (genvar p = 0; p < NumParts; p++) begin : g_rank_check

@@ -5,6 +5,7 @@ module tb_ksc_scheduler;
   import ksc_isa_pkg::*;
 
   localparam int unsigned ProgLen = 4096;
+  localparam int unsigned FlightCap = 8;
 
   logic                                     clk;
   logic                                     rst_n;
@@ -73,6 +74,8 @@ module tb_ksc_scheduler;
   int cu_hold;
   int ctrl_delay;
   int retire_every;  // retire a partition-0 event every n cycles, 0 = never
+  pipe_e warp_pipe[NumSlots];  // pipe of every non-control instruction of the warp
+  int retire_lag;  // cycles from a unit's release to the retire of its INT or FMA instruction
 
   // Model state
   int cyc;
@@ -82,6 +85,13 @@ module tb_ksc_scheduler;
   bit ctrl_out[NumSlots];
   int ctrl_done_at[NumSlots];
   int cu_free_at[NumCu];
+  pipe_e cu_pipe[NumCu];
+  part_t cu_owner[NumCu];
+  int retire_due[2][$];
+  part_t retire_part[2][$];
+  int in_flight[2];
+  int max_in_flight[2];
+  int pipe_issues[2];
   int win_count[NumParts];
   int win_inb[NumParts];
   int win_rcl[NumParts];
@@ -111,8 +121,8 @@ module tb_ksc_scheduler;
     dec_t d;
     d = '0;
     d.pc = 32'h1000_0000 + 32'(w) * 32'h0001_0000 + 32'(i) * 8;
-    d.opcode = OP_IADD;
-    d.pipe = PIPE_INT;
+    d.opcode = (warp_pipe[w] == PIPE_FMA) ? OP_FADD : (warp_pipe[w] == PIPE_MEM) ? OP_LDG : OP_IADD;
+    d.pipe = warp_pipe[w];
     if (warp_ctrl_every[w] != 0 && (i % warp_ctrl_every[w]) == warp_ctrl_every[w] - 1) begin
       d.opcode = OP_BRA;
       d.pipe = PIPE_CTRL;
@@ -239,6 +249,7 @@ module tb_ksc_scheduler;
         end
         for (int q = 0; q < NumParts; q++) begin
           unmet[q] = (held[q] < part_cfg[q].cu_min) ? int'(part_cfg[q].cu_min) - held[q] : 0;
+          if (!(part_cfg[q].state inside {PART_RUNNING, PART_DRAINING})) unmet[q] = 0;
           unmet_sum += unmet[q];
         end
         if (free_units == 0) begin
@@ -277,10 +288,19 @@ module tb_ksc_scheduler;
           if (!cu_busy[u]) begin
             cu_free_at[u] <= cyc + 1 + cu_hold;
             cu_part[u] <= part_t'(p);
+            cu_pipe[u] <= exp_inst.pipe;
+            cu_owner[u] <= part_t'(p);
             held[p]++;
             if (held[p] > max_held[p]) max_held[p] = held[p];
             break;
           end
+        end
+        if (exp_inst.pipe inside {PIPE_INT, PIPE_FMA}) begin
+          int k;
+          k = (exp_inst.pipe == PIPE_FMA) ? 1 : 0;
+          in_flight[k]++;
+          pipe_issues[k]++;
+          if (in_flight[k] > max_in_flight[k]) max_in_flight[k] = in_flight[k];
         end
         win_count[p]++;
         if (issue.reclaimed) win_rcl[p]++;
@@ -302,11 +322,31 @@ module tb_ksc_scheduler;
         if (ctrl_out[w] && cyc == ctrl_done_at[w]) ctrl_out[w] <= 1'b0;
       end
 
-      // Retire a partition-0 event now and then
+      // Retire INT and FMA instructions a while after their unit is released, one per lane and
+      // cycle, so the scheduler's pipe counts see what the write-back would report
+      for (int u = 0; u < NumCu; u++) begin
+        if (cu_busy[u] && cyc + 1 == cu_free_at[u] && cu_pipe[u] inside {PIPE_INT, PIPE_FMA}) begin
+          int k;
+          k = (cu_pipe[u] == PIPE_FMA) ? 1 : 0;
+          retire_due[k].push_back(cyc + 1 + retire_lag);
+          retire_part[k].push_back(cu_owner[u]);
+        end
+      end
       retire <= '0;
+      for (int k = 0; k < 2; k++) begin
+        if (retire_due[k].size() > 0 && retire_due[k][0] <= cyc) begin
+          retire[k == 1 ? RetireFma : RetireInt].valid <= 1'b1;
+          retire[k == 1 ? RetireFma : RetireInt].part <= retire_part[k][0];
+          void'(retire_due[k].pop_front());
+          void'(retire_part[k].pop_front());
+          in_flight[k]--;
+        end
+      end
+
+      // Retire a partition-0 control event now and then
       if (retire_every != 0 && (cyc % retire_every) == 0) begin
-        retire[RetireInt].valid <= 1'b1;
-        retire[RetireInt].part  <= '0;
+        retire[RetireCtrl].valid <= 1'b1;
+        retire[RetireCtrl].part  <= '0;
       end
 
       // Watch the watchdog pulses
@@ -366,6 +406,7 @@ module tb_ksc_scheduler;
       warp_ctrl_every[w] = 0;
       ready_at[w] = 0;
       slot_info[w] = '0;
+      warp_pipe[w] = PIPE_INT;
     end
     for (int p = 0; p < NumParts; p++) begin
       part_cfg[p] = '0;
@@ -377,6 +418,7 @@ module tb_ksc_scheduler;
     cu_hold = 2;
     ctrl_delay = 4;
     retire_every = 0;
+    retire_lag = 0;
   endtask
 
   // Reset, launch the used warps in slot order and run a number of cycles
@@ -405,6 +447,15 @@ module tb_ksc_scheduler;
     for (int u = 0; u < NumCu; u++) begin
       cu_free_at[u] = 0;
       cu_part[u] = '0;
+      cu_pipe[u] = PIPE_INT;
+      cu_owner[u] = '0;
+    end
+    for (int k = 0; k < 2; k++) begin
+      retire_due[k].delete();
+      retire_part[k].delete();
+      in_flight[k] = 0;
+      max_in_flight[k] = 0;
+      pipe_issues[k] = 0;
     end
     for (int p = 0; p < NumParts; p++) begin
       win_count[p] = 0;
@@ -608,6 +659,44 @@ module tb_ksc_scheduler;
     $display("[sched]   issues %0d %0d %0d %0d, max held %0d %0d %0d %0d", issues_per_part[0],
              issues_per_part[1], issues_per_part[2], issues_per_part[3], max_held[0], max_held[1],
              max_held[2], max_held[3]);
+
+    // Minimums of disabled partitions reserve nothing
+    clear_setup();
+    cu_hold = 30;
+    for (int p = 0; p < NumParts; p++) part_cfg[p].cu_min = 2;
+    for (int p = 1; p < NumParts; p++) part_cfg[p].state = PART_DISABLED;
+    for (int w = 0; w < 12; w++) warp_used[w] = 1'b1;
+    run_trial(300);
+    check(max_held[0] == NumCu, $sformatf(
+          "partition 0 alone held at most %0d units with the others disabled", max_held[0]));
+    $display("[sched]   partition 0 alone holds %0d units", max_held[0]);
+  endtask
+
+  // A pipe with FlightCap instructions in flight waits while the partition has other work
+  task automatic test_pipe_flight();
+    $display("[sched] pipe occupancy");
+    clear_setup();
+    cu_hold = 6;
+    retire_lag = 4;
+    for (int w = 0; w < 10; w++) begin
+      warp_used[w] = 1'b1;
+      warp_pipe[w] = (w < 6) ? PIPE_INT : PIPE_FMA;
+    end
+    run_trial(600);
+    check(max_in_flight[0] <= FlightCap + 1, $sformatf(
+          "%0d INT instructions in flight beside ready FMA warps", max_in_flight[0]));
+    check(pipe_issues[0] > 50 && pipe_issues[1] > 50, $sformatf(
+          "INT issues %0d, FMA issues %0d", pipe_issues[0], pipe_issues[1]));
+    $display("[sched]   mixed: INT %0d issues, at most %0d in flight; FMA %0d issues", pipe_issues[0],
+             max_in_flight[0], pipe_issues[1]);
+
+    // Without other work the partition keeps issuing to the busy pipe
+    for (int w = 6; w < 10; w++) warp_pipe[w] = PIPE_INT;
+    run_trial(600);
+    check(max_in_flight[0] > FlightCap + 1, $sformatf(
+          "INT-only warps held to %0d in flight", max_in_flight[0]));
+    $display("[sched]   INT only: %0d issues, at most %0d in flight", pipe_issues[0],
+             max_in_flight[0]);
   endtask
 
   // Rank order: level first, then pace and rotation
@@ -666,6 +755,7 @@ module tb_ksc_scheduler;
     for (int w = 0; w < 5; w++) begin
       warp_used[w] = 1'b1;
       slot_info[w].part = (w == 4) ? 2'd1 : 2'd0;
+      warp_pipe[w] = PIPE_MEM;
     end
     ready_at[4] = 200;
     run_trial(400);
@@ -688,6 +778,62 @@ module tb_ksc_scheduler;
     $display("[sched]   no progress pulse with a retire every 50 cycles");
   endtask
 
+  // Starvation count restarts from zero at every reset and grant
+  task automatic test_starve_reset();
+    int first_p1_issue;
+    int last_p1_issue;
+    $display("[sched] starvation watchdog across a reset and after a grant");
+    clear_setup();
+    part_cfg[0].level = 3;
+    part_cfg[0].budget = 1000;
+    part_cfg[1].budget = 20;
+    part_cfg[1].starve_limit = 50;
+    for (int w = 0; w < 5; w++) begin
+      warp_used[w] = 1'b1;
+      slot_info[w].part = (w == 4) ? 2'd1 : 2'd0;
+      warp_pipe[w] = PIPE_MEM;
+    end
+
+    // Starve partition 1 for 30 cycles, then reset with the limit held
+    run_trial(30);
+    check(starve_pulses[1] == 0, $sformatf("starve pulse at %0d before the limit",
+                                           starve_pulse_cycle[1]));
+    run_trial(150);
+
+    // Expect one pulse a limit after the starvation began, counted from zero
+    first_p1_issue = -1;
+    foreach (issue_cycles[i]) begin
+      if (issue_parts[i] == 1 && first_p1_issue < 0) first_p1_issue = issue_cycles[i];
+    end
+    check(first_p1_issue < 0 || first_p1_issue > 60, $sformatf(
+          "partition 1 issued at %0d, the test needs it starved", first_p1_issue));
+    check(starve_pulses[1] == 1 && starve_pulse_cycle[1] >= 50 && starve_pulse_cycle[1] <= 60,
+          $sformatf("starve pulses %0d at %0d after reset, expected one at 50 to 60",
+                    starve_pulses[1], starve_pulse_cycle[1]));
+    $display("[sched]   starve pulse at %0d after reset, partition 1 first issued at %0d",
+             starve_pulse_cycle[1], first_p1_issue);
+
+    // Let partition 1 issue alone until cycle 100, then starve it behind partition 0
+    part_cfg[1].budget = 200;
+    for (int w = 0; w < 4; w++) ready_at[w] = 100;
+    run_trial(200);
+    last_p1_issue = -1;
+    foreach (issue_cycles[i]) begin
+      if (issue_parts[i] == 1) last_p1_issue = issue_cycles[i];
+    end
+    check(last_p1_issue >= 90 && last_p1_issue <= 110, $sformatf(
+          "partition 1 last issued at %0d, the test needs it granted until cycle 100",
+          last_p1_issue));
+
+    // Expect the count cleared by the last grant and one pulse a limit later
+    check(starve_pulses[1] == 1 && starve_pulse_cycle[1] >= last_p1_issue + 50 &&
+          starve_pulse_cycle[1] <= last_p1_issue + 56, $sformatf(
+          "starve pulses %0d at %0d, last grant at %0d, limit 50", starve_pulses[1],
+          starve_pulse_cycle[1], last_p1_issue));
+    $display("[sched]   last grant at %0d, starve pulse at %0d", last_p1_issue,
+             starve_pulse_cycle[1]);
+  endtask
+
   // Watch for a hang
   initial begin
     #50_000_000;
@@ -703,8 +849,10 @@ module tb_ksc_scheduler;
     test_budget_edge();
     test_reclaim();
     test_collector();
+    test_pipe_flight();
     test_rank();
     test_watchdogs();
+    test_starve_reset();
     if (errors != 0) begin
       $fatal(1, "[sched] FAILED with %0d errors", errors);
     end

@@ -1,5 +1,6 @@
 rtl/common/ksc_age_matrix.sv
 rtl/common/ksc_fifo.sv
+rtl/common/ksc_pipe_envelope.sv
 rtl/common/ksc_ram_1r1w.sv
 rtl/common/ksc_ram_1rw.sv
 rtl/common/ksc_reset_sync.sv

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/pkg/ksc_isa_pkg.sv
 rtl/pkg/ksc_pkg.sv
+rtl/common/ksc_pipe_envelope.sv
 rtl/fma/ksc_fma_lane.sv
 rtl/fma/ksc_fma_pipe.sv

@@ -17,32 +17,17 @@ module ksc_fma_pipe
 
   import ksc_isa_pkg::*;
 
-  // Facts that pass the pipe unchanged
-  typedef struct packed {
-    logic       half;
-    meta_t      meta;
-    half_mask_t mask;
-  } envelope_t;
+  // Valid, half, meta and mask beside the lanes
+  pipe_rsp_t envelope;
 
-  logic [FmaStages-1:0] valid_q;
-  envelope_t [FmaStages-1:0] envelope_q;
-
-  // Delay valid
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[FmaStages-2:0], req_i.valid};
-    end
-  end
-
-  // Delay the envelope
-  always_ff @(posedge clk_i) begin
-    envelope_q[0] <= '{half: req_i.half, meta: req_i.meta, mask: req_i.mask};
-    for (int unsigned s = 1; s < FmaStages; s++) begin
-      envelope_q[s] <= envelope_q[s-1];
-    end
-  end
+  ksc_pipe_envelope #(
+    .Stages(FmaStages)
+  ) u_envelope (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .req_i  (req_i),
+    .env_o  (envelope)
+  );
 
   // Lanes
   half_mask_t lane_live;
@@ -70,11 +55,7 @@ module ksc_fma_pipe
 
   // Drive the response
   always_comb begin
-    rsp_o        = '0;
-    rsp_o.valid  = valid_q[FmaStages-1];
-    rsp_o.half   = envelope_q[FmaStages-1].half;
-    rsp_o.meta   = envelope_q[FmaStages-1].meta;
-    rsp_o.mask   = envelope_q[FmaStages-1].mask;
+    rsp_o        = envelope;
     rsp_o.result = lane_result;
     rsp_o.pred   = lane_pred;
   end
@@ -84,7 +65,6 @@ module ksc_fma_pipe
   assign unused_pred = ^{req_i.pa, req_i.pb};
 
   // Assertions
-  `KSC_ASSERT_KNOWN(ValidKnown_A, valid_q)
   `KSC_ASSERT_IF(ReqKnown_A, req_i.valid, !$isunknown({req_i.opcode, req_i.rm, req_i.mask,
                                                        req_i.half}))
   `KSC_ASSERT_IF(RmLegal_A, req_i.valid, req_i.rm <= RM_RMM)

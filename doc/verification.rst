@@ -271,11 +271,114 @@ The coverage run must show each of these reached in the top-level tests:
 Known limitations
 -----------------
 
-* Kill, drain under traffic, halting faults, error injection, watchdogs and slack reclaim are not driven
-  by these tests, and the completion statuses KILLED and FAULTED are never expected.
+* The random tests drive no kill, drain, halting fault or injection. Those are driven only by the
+  directed review-case tests below. Watchdogs and slack reclaim are checked by the scheduler's unit
+  testbench only, not at the top level.
 * Warps in random tests share no memory, so ordering between warps is checked only by the barrier test.
   Its neighbour values are checked directly, because the model, stepped in retire order, would follow a
   core that did not wait at the barrier.
 * Kernels never exit on divergent paths and never nest deeper than the ``DIVERGE`` knob allows (16-deep
   nesting with single-thread masks is not reached).
 * Predicates are not dumped at the end of a kernel. They are checked through compare signatures and guards.
+
+Review-case tests
+-----------------
+
+These tests work through the failing cases of the design review and the isolation target at the top
+level. They reuse the testbench above with a scoreboard that also takes warps that may be killed or
+halted: such a warp may retire instructions with cause killed or fault (signature 0, each ``seq`` once),
+and must complete exactly once with KILLED, FAULTED, or OK or TRAP as the model predicts. Kernels that can
+be killed never store, so the final memory compare stays exact. Every other warp is checked against the
+model as usual. All of them run from seed 21 and are part of ``make test-top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it does
+   * - ``isolation``
+     - partition 0 at level 3 with eight warps of 760-instruction ALU and FMA kernels, budget 256 for
+       every partition, ``CU_MIN`` 3, 1, 1, 1, slack reclaim off, memory latency 400 cycles. Four windows
+       run partition 0 alone, then partition 1 runs divergent kernels that load 32 lines per
+       instruction, partition 2 divergent kernels with three-operand same-bank reads, and partition 3
+       straight-line same-bank kernels. ``ISSUED`` of partition 0 is read over APB once in every window
+       and eight loaded windows are compared with the mean of the solo windows
+   * - ``isolation_equal``, ``_fma``, ``_samebank``
+     - all levels 0 (figure reported, not checked), an FMA-only partition 0 against FMA-heavy
+       interference, and a partition 0 whose FFMA and IMAD read three registers of one bank
+   * - ``isolation_onebank``
+     - partition p owns the slots with slot mod 4 equal to p - 1 (partition 0 the rest), so partitions
+       1 to 3 aim every result and load at bank 0
+   * - ``isolation_case1``
+     - levels 3, 2, 2, 0. Partitions 1 and 2 load 32 lines per instruction from shared memory into bank-0
+       registers with a 30-cycle memory, and partition 3 writes integer results into bank 0
+   * - ``isolation_saturate``, ``_saturate_equal``
+     - partitions 1 to 3 run ALU kernels that can use their whole budgets, with partition 0 at level 3
+       and with all levels equal (figure reported)
+   * - ``stale_reset``
+     - the core alone is reset 50 cycles after a load is accepted while the memory keeps the request
+       and answers 400 cycles after acceptance, then a new warp loads other data on tag 0. The same with
+       a fetch held by the I-cache
+   * - ``latent_error``
+     - a verified double-bit injection into row 63 of partition 1, which its two warps do not use. The
+       partition must halt with FAULTED warps and ``irq_o[1]``, and after the fault is cleared and the
+       partition enabled, it must run a kernel through more than one scrub pass (``SCRUB_INTERVAL`` 16)
+       without halting again
+   * - ``done_stall``
+     - ``done_ready_i`` low for 4,000 cycles while eight warps of partition 0 finish and 24 launches of
+       64 registers are offered to a one-block partition 3. At most two launches may be taken while
+       held, and every launch completes exactly once after release
+   * - ``drain_cta``
+     - drain of partition 2 with two warps of a four-warp CTA waiting at ``BAR``. The other two warps of
+       the CTA are launched during the drain and complete, launches of other CTAs complete REJECTED, and
+       the partition ends DISABLED
+   * - ``inject``
+     - cycles from the access phase of a verified ``INJECT_RF`` write to ``irq_o`` and
+       ``fault_status_o``, then 80 single-bit injections (one bit position, so never a double error)
+       into rows 0 and 1 while the only warp of a one-block partition 0 writes them
+   * - ``war_readless``
+     - ``FFMA R1 <- R6, R10, R2`` followed by ``MOV R2 <- 0`` 40 times per warp, with every bank
+       flooded by same-bank kernels of partition 1 at level 3 and of partition 0
+   * - ``kill_collector``
+     - eight kills of partition 1 running same-bank and load kernels while partitions 0 and 2 issue.
+       Every second round first leaves double-bit errors in rows of partition 1
+   * - ``kill_memory``
+     - kill, then a verified double-bit injection, of partition 1 while ``mem_req_ready_i`` is held low
+       for 200 cycles with a request of partition 1 presented. The request must stay presented and
+       unchanged, and the state must stay KILLING or HALTING until it is taken
+   * - ``kill_fetch``
+     - first eight short warps of partition 3, which owns only slot 31, exit and relaunch there one after
+       another with I-cache latency 1 to 200. Then a kill of partition 1 with I-cache latency 300 to 400
+       and its first fetches outstanding. It must still be KILLING 100 cycles later and end DISABLED, and
+       new warps in the same slots must run their own code
+   * - ``dead_row``
+     - a verified double-bit injection and a scrub-found one (``SCRUB_INTERVAL`` 16) in rows of a just
+       killed partition 1, then ``INJECT_MASK`` on the active mask of a warp of partition 2 (latency
+       measured) and on the bottom stack entry of a warp that pops it later
+   * - ``barrier_trap``
+     - a CTA of four warps in which warp 2 traps on a misaligned store before ``BAR``. The other three
+       must pass the barrier and complete OK
+
+Every partition that reaches DISABLED or HALTED in these tests must show ``TAGS`` equal to 0. A fault
+latency is the number of clock edges from the one that samples the APB access phase to the first one
+at which both ``irq_o`` and the fault class on ``fault_status_o`` show the fault, and the limit is 16.
+
+These tests read the specification as follows where it leaves a choice:
+
+* A double-bit error in a row of a DISABLED partition sets that partition's ``FAULT.ecc_double`` and
+  leaves it DISABLED. It is not reported as unowned.
+* An ECC error in a read that a kill discards may or may not be reported, so a killed partition may end
+  in DISABLED or HALTED. Other partitions must not see it.
+* ``INJECT_MASK.entry`` counts from the bottom of the warp's stack, and a stack-entry error has no
+  latency bound from the write because it is found when the entry is popped.
+* A warp resident at a kill may still complete OK if its last instruction retired before the kill took
+  effect.
+* The isolation target is met when every loaded window has at least 250 issues and the smallest is at
+  least 98% of the mean solo window. With all levels equal the figure is printed and not checked.
+
+Measured with ``make test-top-isolation*``, partition 0 issued 256 in every loaded window in every
+variant except ``isolation_saturate_equal``, whose worst window was 254 (ratio 0.992). In the required
+scenario partitions 1, 2 and 3 retired about 10, 130 and 110 instructions per window. Partition 1 is
+held by its memory, because each of its loads needs 32 lines and it has 16 tags on a 400-cycle memory.
+The whole ``make test-top`` takes about three minutes of wall time with two jobs.

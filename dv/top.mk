@@ -17,6 +17,11 @@ FP_CFLAGS := -O2 -fPIC -shared
 # Test name, then seed and plusargs
 TOP_TESTS := smoke random_1 random_2 random_3 random_fp random_mem random_diverge traps barrier apb reset \
              random_init_a random_init_b throughput
+REVIEW_TESTS := isolation isolation_equal isolation_fma isolation_samebank isolation_onebank \
+                isolation_case1 isolation_saturate isolation_saturate_equal stale_reset latent_error \
+                done_stall drain_cta inject war_readless kill_collector kill_memory kill_fetch dead_row \
+                barrier_trap
+TOP_TESTS += $(REVIEW_TESTS)
 ARGS_smoke := --seed 1 +TEST=smoke
 ARGS_random_1 := --seed 1 +TEST=random
 ARGS_random_2 := --seed 2 +TEST=random +WARPS=16
@@ -32,6 +37,9 @@ ARGS_reset := --seed 8 +TEST=reset
 ARGS_random_init_a := --seed 7 $(call SIM_RANDOM_STATE,7,ksc_core) +TEST=random
 ARGS_random_init_b := --seed 9 $(call SIM_RANDOM_STATE,9,ksc_core) +TEST=random
 ARGS_throughput := --seed 1 +TEST=throughput
+
+# Design-review cases
+$(foreach t,$(REVIEW_TESTS),$(eval ARGS_$(t) := --seed 21 +TEST=$(t)))
 
 TOP_JOBS ?= 2
 
@@ -56,6 +64,7 @@ test-top:
 	  else echo "  FAIL $$t (see $(TB_BUILD)/$$t.log)"; fail=1; fi; \
 	done; \
 	grep -h "^THROUGHPUT" $(TB_BUILD)/throughput.log 2>/dev/null || echo "  THROUGHPUT not measured"; \
+	grep -h "^ISOLATION" $(TB_BUILD)/isolation*.log 2>/dev/null || echo "  ISOLATION not measured"; \
 	exit $$fail
 
 $(FP_LIB).so: $(FP_SOURCE)
@@ -89,7 +98,7 @@ $(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(FP_LIB).so $(TB_CORE_F)
 	@echo "== top-level test $*"
 	@$(SIM_RUN) $(SIM_FLAGS) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
 	  $(ARGS_$*) > $(TB_BUILD)/$*.log 2>&1; rc=$$?; echo $$rc > $(TB_BUILD)/$*.rc; \
-	  grep -h "^TEST \|^THROUGHPUT" $(TB_BUILD)/$*.log; exit $$rc
+	  grep -h "^TEST \|^THROUGHPUT\|^ISOLATION" $(TB_BUILD)/$*.log; exit $$rc
 
 # Build the same testbench in Verilator, for line and branch coverage runs
 VERILATOR_TB_FLAGS ?=

@@ -78,7 +78,7 @@ class ksc_scoreboard;
     completed = 0;
   endfunction
 
-  function void handle(ksc_event ev);
+  virtual function void handle(ksc_event ev);
     if (ev.kind == EVENT_RETIRE) check_retire(ev.retire, ev.lane, ev.cycle);
     else check_done(ev.done, ev.cycle);
   endfunction

@@ -1,0 +1,163 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. They
+worked concrete cases through it and reported only faults that they could show with a failing case. A second
+review of the plan added six more cases. This table keeps each finding, its severity, the fix taken in the
+design, and the tests that cover it. Every case has a top-level test except DR-01 at full depth, which the
+divergence unit's testbench covers.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - The pop subset check compared the arriving mask with the entry below, which can be a sibling path.
+       A nested ``SSY`` on the taken side of a divergent branch then halted a healthy partition.
+     - high
+     - Each child mask is checked against its parent: both branch masks within the active mask, the
+       arriving mask within the restored one at a reconvergence pop, the two disjoint at a divergence pop,
+       every restored mask within the launch mask.
+     - ``make test-div`` (nested if/else on both sides 16 deep with single-thread masks raises no fault;
+       corrupt stack masks are caught), ``make test-top-random_diverge``
+   * - DR-02
+     - A read-less younger instruction (``MOV R2, #0``) of the same warp could hand off before an older
+       ``FFMA`` that reads R2 and waits on a busy bank, and overwrite R2 first.
+     - high
+     - No collector unit hands off while an older unit of the same warp still has reads outstanding.
+     - ``make test-cu`` (directed case with a held bank), ``make test-top-war_readless`` (160 pairs under
+       bank flooding, results against the model)
+   * - DR-03
+     - Plain round robin at the pipes and banks gave partition 0 a quarter of a pipe whatever its budget.
+     - high
+     - One partition rank (level, then behind pace, then rotating) used by every shared arbiter, in-budget
+       requests before reclaimed ones.
+     - ``make test-sched`` (rank checked against a model every cycle), ``make test-top-isolation``,
+       ``test-top-isolation_fma``, ``test-top-isolation_samebank``, ``test-top-isolation_equal``
+   * - DR-04
+     - The two-stage scheduler works from state one cycle old, so a warp could issue twice, skip a hazard,
+       overrun its budget by one or take one free collector unit twice.
+     - high
+     - The grant of a cycle and the issue packet in flight are masked out of stage 1, and grants not yet
+       visible are counted against budgets and free units.
+     - ``make test-sched`` (dependent chains, budget running out on cycles 1,022 and 1,023, collector
+       limits) and the scheduler's assertions
+   * - DR-05
+     - Eight collector units could not sustain 0.8 instructions per cycle when pipe queueing held units.
+     - medium
+     - A two-entry staging queue per pipe frees a unit at hand-off.
+     - ``make test-top-throughput`` (0.889 instructions per cycle)
+   * - DR-06
+     - A killed partition's collector unit was freed with a bank read in flight, so another partition
+       could receive its data or its double-bit error.
+     - high
+     - A killed unit is kept until every granted read has returned, and read returns carry the unit's
+       allocation number.
+     - ``make test-cu`` (flush with reads in flight), ``make test-top-kill_collector`` (eight kills while
+       two other partitions run bit-exact)
+   * - DR-07
+     - A tag taken before the request handshake was orphaned with no request in flight, so a kill never
+       ended.
+     - high
+     - A tag is outstanding from acceptance, a presented request stays valid until accepted, and a tag
+       never presented returns to the quota.
+     - ``make test-mem`` (kill while a request is presented and ``mem_req_ready_i`` is low),
+       ``make test-top-kill_memory``
+   * - DR-08
+     - A late fetch response for a finished warp was decoded as the code of the next warp in its slot.
+     - high
+     - A busy bit per fetch tag, per-warp epochs, and no relaunch while the slot has a busy fetch tag.
+     - ``make test-fetch`` (exit and relaunch with a slow response outstanding), ``make test-slot``,
+       ``make test-top-kill_fetch``
+   * - DR-09
+     - With ``done_ready_i`` low and short kernels, reused slots could overflow the completion queue.
+     - medium
+     - A slot is reused only after its completion has been accepted.
+     - ``make test-slot`` (3,000-cycle completion stall with 60 launches), ``make test-top-done_stall``
+   * - DR-10
+     - A warp that trapped never arrived at its barrier, so the rest of its CTA waited forever.
+     - medium
+     - A trapped or killed warp counts as finished for its barrier.
+     - ``make test-div`` (barrier completed by a flush), ``make test-top-barrier_trap``
+   * - DR-11
+     - A collector minimum of 2 left partition 0 no slack, and a missed turn was lost.
+     - high
+     - Rank-based arbitration with pace recovery, and partition 0's minimum sized to its issue rate.
+     - ``make test-top-isolation`` (partition 0 at level 3 with a minimum of 3: 256 issues in every
+       window)
+   * - DR-12
+     - Fault latency was counted from detection, injection waited for a later write, and mask parity
+       could not be injected.
+     - high
+     - Immediate injection through the scrub path with an optional verify read, and mask-parity injection
+       on an active mask or a stack entry.
+     - ``make test-top-inject`` (verified double-bit injection reported 9 cycles after the APB write),
+       ``make test-top-dead_row`` (scrub double error on a just-killed partition; mask parity reported in
+       4 cycles), ``make test-rf``, ``make test-div``
+   * - DR-13
+     - With FIFO result queues, results aimed at one busy bank stopped every dispatch, partition 0's too.
+     - medium
+     - Result pools that drain in any order, one masked row write per instruction, the common rank at
+       each bank write port.
+     - ``make test-wb``, ``make test-top-isolation_onebank``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - Low-ranked results could fill a shared result pool and stop partition 0 behind them, although it
+       ranks highest.
+     - high
+     - A pool entry, and load data holding the response port, take the rank of the highest-ranked
+       partition waiting behind them. A full pool competes at the top rank. A better-ranked staging entry
+       may pass a worse-ranked one.
+     - ``make test-top-isolation_case1`` (256 issues in every window), ``make test-wb``, ``make test-cu``
+   * - SR-2
+     - A response to a request made before a reset of the core alone was taken as the answer to a new
+       request with the same tag.
+     - high
+     - New inputs ``icache_idle_i`` and ``mem_idle_i``. After reset no request is sent and every response
+       is accepted and dropped until the idle input has been seen high.
+     - ``make test-top-stale_reset``, ``make test-fetch``, ``make test-mem``
+   * - SR-3
+     - A double-bit error in an unused row halted its partition again after every recovery.
+     - medium
+     - Every enable clears all rows of the partition's region before launches are taken.
+     - ``make test-top-latent_error`` (no second halt over more than a scrub pass), ``make test-slot``
+   * - SR-4
+     - REJECTED and KILLED launches freed their queue entries at once, so they could overflow the
+       completion queue and lose another partition's completion.
+     - high
+     - A launch-queue entry is held until its completion has been accepted.
+     - ``make test-top-done_stall``, ``make test-slot`` (no-overwrite assertion)
+   * - SR-5
+     - A drain never ended when a CTA was only partly launched, because its barrier could not open.
+     - medium
+     - While draining, launches of CTAs that already have a launched warp are still taken, and all
+       others complete as REJECTED.
+     - ``make test-top-drain_cta``, ``make test-slot``
+   * - SR-6
+     - Error injection waited for a reserved slot and missed its 16-cycle limit, and its write-back could
+       undo a live write.
+     - high
+     - Injection starts at once and holds off all other accesses to its bank until its write-back and
+       verify read.
+     - ``make test-top-inject`` (9 cycles; 80 single-bit injections into rows being written leave the
+       results bit-exact), ``make test-rf``

@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and the plan. They
 worked concrete cases through it and reported only faults that they could show with a failing case. A second
 review of the plan added six more cases. This table keeps each finding, its severity, the fix taken in the
-design, and the tests that cover it. Every case has a top-level test except DR-01 at full depth, which the
-divergence unit's testbench covers.
+design, and the tests that cover it. Where only a unit testbench is named, no top-level test aims at the
+case yet.
 
 First review
 ------------

@@ -213,10 +213,9 @@ its ``TEST <name> PASSED`` line. ``make test-top`` runs two tests at a time and 
 per test and the ``THROUGHPUT`` line. The whole set takes about half a minute of wall time and two minutes
 of processor time.
 
-For line and branch coverage you build the same testbench in Verilator with ``make tb-verilator`` (add
-the coverage options through ``VERILATOR_TB_FLAGS``) and run ``build/tb/verilator/Vksc_tb +TEST=<name>``.
-Verilator stops at the first ``$error`` unless you raise its error limit. The build takes about eight
-minutes on two cores.
+For line, branch and cover-point coverage you run ``make coverage``. It builds the same testbench once in
+Verilator, runs every top-level test and three unit testbenches from that build, merges the data and checks
+the figures and the cover points, as ``dv/coverage/README.rst`` describes.
 
 To repeat a failure by hand, take the command from the make fragment and add ``+VERBOSE`` for a line per
 warp launch and completion. A failing compare prints the warp's launch and the listing of its kernel.

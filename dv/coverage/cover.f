@@ -1,0 +1,8 @@
+dv/coverage/ksc_cover_core.sv
+dv/coverage/ksc_cover_fma.sv
+dv/coverage/ksc_cover_divergence.sv
+dv/coverage/ksc_cover_barrier.sv
+dv/coverage/ksc_cover_launch.sv
+dv/coverage/ksc_cover_apb.sv
+dv/coverage/ksc_cover_coalescer.sv
+dv/coverage/ksc_cover_bind.sv

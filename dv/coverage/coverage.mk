@@ -1,0 +1,112 @@
+# Line, branch and cover-point coverage of the top-level tests
+
+CORE_F ?= rtl/ksc_core.f
+COV_BUILD ?= build/coverage
+COV_OBJ := $(COV_BUILD)/obj
+COV_BIN := $(COV_OBJ)/Vksc_tb
+COV_JOBS ?= 2
+COV_LINE_MIN ?= 90
+COV_BRANCH_MIN ?= 90
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+
+# Known issues, reported on every run without failing it: a test name, line, branch or cover:<name>
+COV_KNOWN_ISSUES ?= cover:core.mem_all_tags_outstanding cover:core.BRA_full cover:core.BAR_partial \
+  cover:core.EXIT_empty cover:divergence.sync_pops_divergence_then_reconvergence
+
+# Optimize only the code that runs every cycle, which runs the tests four times faster than -O0
+# and keeps the build short
+COV_VERILATOR_FLAGS := --binary --timing --coverage-line --coverage-user --x-assign fast \
+  --x-initial unique -Wno-fatal -Wno-lint -Wno-style --top-module ksc_tb -j $(COV_JOBS) \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# Verilator seed and plusargs of each top-level test, random_init_* from a random start, then the
+# design-review cases of the top-level fragment
+COV_TESTS = smoke random_1 random_2 random_3 random_fp random_mem random_diverge traps barrier apb \
+             reset random_init_a random_init_b throughput $(REVIEW_TESTS)
+COV_ARGS_smoke := +verilator+seed+1 +TEST=smoke
+COV_ARGS_random_1 := +verilator+seed+1 +TEST=random
+COV_ARGS_random_2 := +verilator+seed+2 +TEST=random +WARPS=16
+COV_ARGS_random_3 := +verilator+seed+3 +TEST=random +BODY=80
+COV_ARGS_random_fp := +verilator+seed+4 +TEST=random +W_INT=10 +W_FP=50 +W_MEM=10 +W_CONST=30 +BODY=60
+COV_ARGS_random_mem := +verilator+seed+5 +TEST=random +LAT_MIN=1 +LAT_MAX=400 +MEM_STALL=40 +W_MEM=40 \
+                       +REJECTS=5 +REGION_BLOCKS=6 +DONE_STALL=60
+COV_ARGS_random_diverge := +verilator+seed+6 +TEST=random +DIVERGE=3
+COV_ARGS_traps := +verilator+seed+7 +TEST=traps
+COV_ARGS_barrier := +verilator+seed+10 +TEST=barrier
+COV_ARGS_apb := +verilator+seed+11 +TEST=apb
+COV_ARGS_reset := +verilator+seed+8 +TEST=reset
+COV_ARGS_random_init_a := +verilator+seed+7 +verilator+rand+reset+2 +TEST=random
+COV_ARGS_random_init_b := +verilator+seed+9 +verilator+rand+reset+2 +TEST=random
+COV_ARGS_throughput := +verilator+seed+1 +TEST=throughput
+
+# Unit testbenches that add coverage for a short build (the register-file testbench does not)
+COV_UNITS ?= div safety sched
+COV_UNIT_TOP_div := tb_ksc_divergence
+COV_UNIT_FILES_div = $(DIV_TB_FILES)
+COV_UNIT_TOP_safety := tb_ksc_safety
+COV_UNIT_FILES_safety = -f dv/unit/safety/tb_safety.f
+COV_UNIT_TOP_sched := tb_ksc_scheduler
+COV_UNIT_FILES_sched = $(SCHED_TB_FILES)
+COV_UNIT_FLAGS := --binary --timing --coverage-line --x-assign fast -Wno-fatal -Wno-lint -Wno-style \
+  +incdir+rtl/include -j $(COV_JOBS) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# Design-review cases
+COV_REVIEW_ARGS = +verilator+seed+21 +TEST=$(1)
+COV_ARGS_OF = $(or $(COV_ARGS_$(1)),$(if $(filter $(1),$(REVIEW_TESTS)),$(call COV_REVIEW_ARGS,$(1))))
+
+.PHONY: coverage coverage-build coverage-build-units coverage-run coverage-report
+
+coverage:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-build
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-build-units
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(COV_JOBS) coverage-run
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report
+
+# Build the testbench once with the cover points bound in
+coverage-build:
+	@echo "== coverage: Verilator build of the top-level testbench, log in $(COV_BUILD)/build.log"
+	@mkdir -p $(COV_BUILD)
+	@for test in $(TOP_TESTS); do \
+	  case " $(COV_TESTS) " in *" $$test "*) ;; *) echo "no coverage run for top-level test $$test"; exit 1;; esac; \
+	done
+	@start=$$(date +%s); \
+	verilator $(COV_VERILATOR_FLAGS) -Mdir $(COV_OBJ) -f $(CORE_F) -f dv/tb/tb.f -f dv/coverage/cover.f \
+	  dv/coverage/coverage.vlt dv/model/ksc_fp32.c > $(COV_BUILD)/build.log 2>&1 \
+	  || { tail -20 $(COV_BUILD)/build.log; exit 1; }; \
+	echo "   built in $$(( $$(date +%s) - start )) s"
+
+# Build each unit testbench without the cover points, which count only at the top level
+coverage-build-units:
+	@mkdir -p $(COV_BUILD)
+	@$(foreach unit,$(COV_UNITS), \
+	  echo "== coverage: Verilator build of the $(unit) unit testbench"; \
+	  start=$$(date +%s); \
+	  verilator $(COV_UNIT_FLAGS) --top-module $(COV_UNIT_TOP_$(unit)) -Mdir $(COV_BUILD)/unit-$(unit) \
+	    dv/coverage/coverage.vlt $(COV_UNIT_FILES_$(unit)) > $(COV_BUILD)/unit-$(unit).build.log 2>&1 \
+	    || { tail -20 $(COV_BUILD)/unit-$(unit).build.log; exit 1; }; \
+	  echo "   built in $$(( $$(date +%s) - start )) s";)
+
+coverage-run: $(addprefix coverage-run-,$(COV_TESTS) $(addprefix unit-,$(COV_UNITS)))
+
+# Run one unit testbench
+coverage-run-unit-%:
+	@rm -f $(COV_BUILD)/unit-$*.dat $(COV_BUILD)/unit-$*.rc
+	@start=$$(date +%s); \
+	$(COV_BUILD)/unit-$*/V$(COV_UNIT_TOP_$*) +verilator+seed+1 +verilator+coverage+file+$(COV_BUILD)/unit-$*.dat \
+	  > $(COV_BUILD)/unit-$*.log 2>&1; rc=$$?; echo $$rc > $(COV_BUILD)/unit-$*.rc; \
+	echo "== coverage run unit-$*: exit $$rc, $$(( $$(date +%s) - start )) s, $$(grep -h ' PASSED$$' $(COV_BUILD)/unit-$*.log)"
+
+# Run one test, keeping its exit code and coverage data
+coverage-run-%:
+	@rm -f $(COV_BUILD)/$*.dat $(COV_BUILD)/$*.rc
+	@if [ -z "$(call COV_ARGS_OF,$*)" ]; then echo "no coverage arguments for $*"; echo 1 > $(COV_BUILD)/$*.rc; exit 1; fi
+	@start=$$(date +%s); \
+	$(COV_BIN) $(call COV_ARGS_OF,$*) +verilator+error+limit+1000 +verilator+coverage+file+$(COV_BUILD)/$*.dat \
+	  > $(COV_BUILD)/$*.log 2>&1; rc=$$?; echo $$rc > $(COV_BUILD)/$*.rc; \
+	echo "== coverage run $*: exit $$rc, $$(( $$(date +%s) - start )) s, $$(grep -h '^TEST ' $(COV_BUILD)/$*.log)"
+
+# Merge, annotate and check against the targets
+coverage-report:
+	@python3 dv/coverage/report.py --build $(COV_BUILD) --tests "$(COV_TESTS) $(addprefix unit-,$(COV_UNITS))" \
+	  --exclusions $(COV_EXCLUSIONS) --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN) \
+	  --known "$(COV_KNOWN_ISSUES)"

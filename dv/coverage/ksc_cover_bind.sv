@@ -1,0 +1,129 @@
+// Binding of the test-plan cover points
+
+bind ksc_core ksc_cover_core u_cover (
+  .clk_i              (clk_i),
+  .rst_ni             (rst_ni),
+  .issue_i            (issue),
+  .exec_i             (u_collector.exec),
+  .retire_i           (retire),
+  .done_valid_i       (done_valid_o),
+  .done_ready_i       (done_ready_i),
+  .icache_req_valid_i (icache_req_valid_o),
+  .icache_req_ready_i (icache_req_ready_i),
+  .icache_req_i       (icache_req_o),
+  .icache_rsp_valid_i (icache_rsp_valid_i),
+  .icache_rsp_ready_i (icache_rsp_ready_o),
+  .icache_rsp_i       (icache_rsp_i),
+  .mem_req_valid_i    (mem_req_valid_o),
+  .mem_req_ready_i    (mem_req_ready_i),
+  .mem_req_i          (mem_req_o),
+  .mem_rsp_valid_i    (mem_rsp_valid_i),
+  .mem_rsp_ready_i    (mem_rsp_ready_o),
+  .mem_rsp_i          (mem_rsp_i)
+);
+
+bind ksc_fma_lane ksc_cover_fma #(
+  .Stages(Stages)
+) u_cover (
+  .clk_i               (clk_i),
+  .rst_ni              (rst_ni),
+  .live_i              (live_i),
+  .opcode_i            (opcode_i),
+  .live_o              (live_o),
+  .result_o            (result_o),
+  .tie_i               (live_q[Stages-2] && stage4_q.src == SRC_FMA && stage4_q.guard &&
+                        !stage4_q.sticky && !stage4_q.zero && !stage4_q.overflow),
+  .f2i_signed_high_i   ((live_i && is_f2i && !func_i[0] && f2i_is_special && !op_a.is_nan &&
+                         !op_a.sign) ||
+                        (live_q[2] && stage3_q.src == SRC_F2I && !stage3_q.is_unsigned &&
+                         !stage3_q.sign && stage3_q.int_mag > IntMax)),
+  .f2i_signed_low_i    ((live_i && is_f2i && !func_i[0] && f2i_is_special && !op_a.is_nan &&
+                         op_a.sign) ||
+                        (live_q[2] && stage3_q.src == SRC_F2I && !stage3_q.is_unsigned &&
+                         stage3_q.sign && stage3_q.int_mag > IntMin)),
+  .f2i_unsigned_high_i (live_i && is_f2i && func_i[0] && f2i_is_special && !op_a.is_nan &&
+                        !op_a.sign),
+  .f2i_unsigned_low_i  ((live_i && is_f2i && func_i[0] && f2i_is_special && !op_a.is_nan &&
+                         op_a.sign) ||
+                        (live_q[2] && stage3_q.src == SRC_F2I && stage3_q.is_unsigned &&
+                         stage3_q.sign && stage3_q.int_mag != '0))
+);
+
+bind ksc_divergence ksc_cover_divergence u_cover (
+  .clk_i            (clk_i),
+  .rst_ni           (rst_ni),
+  .bra_i            (state_q == ST_IDLE && !(|release_q) && queue_valid &&
+                     !part_flush_i[queue_cmd.part] && queue_cmd.trap == TRAP_NONE &&
+                     queue_cmd.opcode == ksc_isa_pkg::OP_BRA),
+  .active_i         (active_q[queue_cmd.slot]),
+  .exec_i           (queue_cmd.exec),
+  .pop_i            (state_q == ST_POP && !part_flush_i[cur_q.part]),
+  .pop_sync_i       (cur_q.opcode == ksc_isa_pkg::OP_SYNC),
+  .pop_first_i      (first_q),
+  .pop_divergence_i (ram_rd_data.kind == ENTRY_DIV)
+);
+
+bind ksc_slot_barrier ksc_cover_barrier u_cover (
+  .clk_i           (clk_i),
+  .rst_ni          (rst_ni),
+  .release_i       (release_d),
+  .slot_live_i     (slot_live_i),
+  .slot_finished_i (slot_finished_i),
+  .slot_key_i      (slot_key_i),
+  .freed_i         (freed_q)
+);
+
+bind ksc_slot_launch ksc_cover_launch u_cover (
+  .clk_i                (clk_i),
+  .rst_ni               (rst_ni),
+  .decide_i             (state_q == EngIdle && head_valid && live),
+  .no_registers_i       (head.reg_count == '0),
+  .too_many_registers_i (head.reg_count > RegCountW'(MaxRegs)),
+  .empty_mask_i         (head.mask == '0),
+  .empty_cta_i          (head.cta_warps == '0),
+  .region_too_small_i   (BlockCountW'(need) > region_size),
+  .orphan_i             (head_orphan)
+);
+
+bind ksc_safety ksc_cover_apb u_cover (
+  .clk_i                       (clk_i),
+  .rst_ni                      (rst_ni),
+  .write_i                     (access && pwrite_i),
+  .read_i                      (access && !pwrite_i),
+  .privileged_i                (pprot_i[0]),
+  .mapped_i                    (mapped),
+  .read_only_i                 (read_only),
+  .enable_not_disabled_i       (part_space && part_off == OffCmd && cmd == 3'b001 &&
+                                sel_state != PART_DISABLED),
+  .drain_not_running_i         (part_space && part_off == OffCmd && cmd == 3'b010 &&
+                                sel_state != PART_RUNNING),
+  .kill_not_live_i             (part_space && part_off == OffCmd && cmd == 3'b100 &&
+                                sel_state != PART_RUNNING && sel_state != PART_DRAINING),
+  .command_not_one_hot_i       (part_space && part_off == OffCmd && cmd != 3'b000 &&
+                                cmd != 3'b001 && cmd != 3'b010 && cmd != 3'b100),
+  .budget_over_total_i         (part_space && part_off == OffBudget &&
+                                budget_sum > BudgetSumW'(BudgetTotal)),
+  .cu_min_not_disabled_i       (part_space && part_off == OffCuMin && !sel_disabled),
+  .cu_min_over_total_i         (part_space && part_off == OffCuMin && cu_sum > BudgetSumW'(CuTotal)),
+  .tag_quota_not_disabled_i    (part_space && part_off == OffTagQuota && !sel_disabled),
+  .tag_quota_over_total_i      (part_space && part_off == OffTagQuota &&
+                                tag_sum > BudgetSumW'(TagTotal)),
+  .region_not_disabled_i       (part_space && part_off == OffRegion && !sel_disabled),
+  .region_base_above_limit_i   (part_space && part_off == OffRegion && base_cand > limit_cand),
+  .region_limit_too_high_i     (part_space && part_off == OffRegion &&
+                                limit_cand > BlockCountW'(NumBlocks)),
+  .region_overlap_i            (part_space && part_off == OffRegion && region_overlap),
+  .owner_change_not_disabled_i (!part_space && (addr == OffOwner0 || addr == OffOwner1) &&
+                                owner_refused),
+  .inject_bit_out_of_range_i   (!part_space && addr == OffInjectRf && inject_refused)
+);
+
+bind ksc_mem_coalescer ksc_cover_coalescer u_cover (
+  .clk_i       (clk_i),
+  .rst_ni      (rst_ni),
+  .start_i     (mem_in_i.valid),
+  .start_ctx_i (mem_in_i.meta.part),
+  .line_i      (pick_valid),
+  .line_ctx_i  (pick),
+  .last_line_i ((remaining_q[pick] & ~pick_lanes) == '0)
+);

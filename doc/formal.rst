@@ -1,0 +1,178 @@
+Formal proofs
+=============
+
+``make formal`` proves, with SymbiYosys, a few properties of the blocks where random simulation is most
+likely to miss a fault: ordering, exclusive ownership of units and tags, and nothing lost or duplicated.
+Each proof has its own folder in ``formal/`` with a ``.sby`` file, a wrapper that instantiates the block with
+free inputs, and a property module. Every property also exists as a concurrent assertion, and ``make formal``
+runs those in the simulator before it starts the proofs. The outputs go to ``build/formal/``.
+
+Yosys takes only immediate assertions and clocked assertions of one expression, so each property module
+holds two forms of the same check. The ``FORMAL`` form is read by Yosys (``read_slang -DFORMAL``), and the
+other form, with ``disable iff`` and implications, runs in the simulator. Both forms share the same
+reference logic, such as a shadow counter or a tag state table.
+
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 16 48
+
+   * - Proof
+     - Block and size
+     - Mode and depth
+     - Properties
+   * - ``fifo``
+     - ``ksc_fifo``, ``Width`` 2, ``Depth`` 1, 3 and 4
+     - prove, ABC PDR (unbounded)
+     - ``count_o`` equals pushes less pops since the last flush; ``push_ready_o`` and ``pop_valid_o`` follow
+       that count; an entry chosen freely at its push leaves at exactly the pop predicted by the entries
+       ahead of it, with its data. Together these give nothing lost, nothing duplicated and order kept
+   * - ``age_matrix``
+     - ``ksc_age_matrix``, ``N`` = 4
+     - prove, ABC PDR (unbounded)
+     - the relation is irreflexive and antisymmetric, and on allocated entries total and transitive; an
+       allocated entry becomes younger than every other; no other pair changes
+   * - ``collector``
+     - ``ksc_collector``, full size (8 units)
+     - prove, k-induction, k = 4
+     - a unit is allocated only while free; each issue makes exactly one unit busy, owned by the issuing
+       partition; no unit becomes busy without an issue; a unit is released only while busy
+   * - ``scheduler``
+     - ``ksc_scheduler``, full size (32 slots, 1,024-cycle window)
+     - prove, k-induction, k = 3
+     - at most one warp is granted per cycle; in every window, issues without ``reclaimed`` never exceed the
+       window's budget, and every such issue leaves fewer than ``budget`` issues of its partition before it
+   * - ``mem_tags``
+     - ``ksc_mem_pipe`` (coalescer and table), full size (64 tags, 4 partitions)
+     - ownership: prove, k-induction, k = 2. Counts and quota: BMC, 16 cycles
+     - a tag is taken only when free; a request is accepted only with a presented tag; ``tag_free_o``
+       follows each tag's life, so a tag is freed exactly once, by the response that arrives while it is
+       outstanding; ``tags_held_o`` equals the number of presented or outstanding tags of the partition and
+       never exceeds ``tag_quota``
+
+The parameters of ``ksc_mem_pipe``, ``ksc_scheduler`` and ``ksc_collector`` come from ``ksc_pkg`` and cannot be
+reduced, so these blocks are proved at full size. Logic that does not reach a property (operand data, load
+data, trackers, watchdogs) is removed by Yosys before the proof.
+
+The memory tag proof has three tasks. ``mem_tags:owner`` proves the ownership properties (taken only when
+free, accepted only while presented, freed once by its response) by k-induction with k = 2, so they hold in
+every reachable state. ``mem_tags:bmc`` checks every property, the held counts and the quota included, from
+reset to a depth of 16 cycles. A tag is first taken about seven cycles after reset, so this bounded run
+covers roughly the first ten takes and quotas of that size. ``mem_tags:counts`` takes the ownership
+properties as proved and tries to prove the held counts and the quota by k-induction. It is not part of
+``make formal``, because it does not finish: with Yices the last induction step ran for ten minutes without
+an answer, and ABC PDR reached frame 9 in six minutes without a result. The counts and the quota are
+therefore checked to a depth of 16 cycles only.
+
+Environment
+-----------
+
+Every wrapper holds reset low in the first cycle and high after it. The other assumptions are the
+contracts of the neighbouring units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Assumption
+   * - ``collector``
+     - ``issue_i.valid`` only while some unit is free, as the scheduler guarantees
+   * - ``mem_tags``
+     - ``tag_quota`` of every partition is constant after reset, because quotas change only while a
+       partition is disabled
+   * - ``mem_tags``
+     - ``mem_in_i.valid`` only while ``ctx_ready_o`` of its partition is high
+   * - all others
+     - none; every input is free in every cycle
+
+Memory responses in ``mem_tags`` carry any tag at any time, and partition flushes are free, so stale,
+unknown and duplicate responses are all covered.
+
+Two abstractions are used, and both can only add behaviour, so a proof holds for the real design. In
+``mem_tags``, the lanes gathered into a line (``pick_lanes``) and the alignment result (``gen_misaligned``)
+of the coalescer are cut and driven with free values in every cycle. In ``mem_tags:counts``, the
+ownership invariants are assumed, and they are proved separately by ``mem_tags:owner``.
+
+The property modules also assert supporting invariants that make induction succeed, such as the window position
+equal to the cycle count since reset, the latched budget equal to the guide's rule, and the table's tag
+states equal to the shadow states. These are proved with the properties and run in the simulator too.
+
+Simulator runs
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Simulator run
+     - Concurrent assertions
+   * - ``fifo``
+     - ``formal/fifo/tb_ksc_fifo_formal.sv``, 20,000 random cycles at depths 3 and 4
+     - ``CountMatches``, ``ReadyWhenNotFull``, ``ValidWhenNotEmpty``, ``TrackedInside``,
+       ``TrackedLeavesInOrder``
+   * - ``age_matrix``
+     - ``formal/age_matrix/tb_ksc_age_matrix_formal.sv``, 20,000 random cycles
+     - ``OrderIrreflexive``, ``OrderAntisymmetric``, ``OrderTotal``, ``OrderTransitive``, ``NewestYoungest``,
+       ``OthersUnchanged``; in the RTL, ``Antisymmetric`` of ``ksc_age_matrix``
+   * - ``collector``
+     - bound into ``tb_ksc_collector``
+     - ``AllocOnlyFree``, ``OneUnitPerIssue``, ``NoUnitWithoutIssue``; in the RTL, ``ReleaseOnlyBusy_A``
+   * - ``scheduler``
+     - bound into ``tb_ksc_scheduler``
+     - ``BudgetPerWindow``, ``InBudgetIssueUnderBudget``, ``OneIssuePerCycle``, ``WindowFromReset``,
+       ``WindowCountsMatch``, ``WindowBudgetLatched``, ``InBudgetFlagSound``; in the RTL,
+       ``OneGrantPerCycle`` and ``BudgetNotExceeded``
+   * - ``mem_tags``
+     - bound into ``tb_ksc_mem_pipe``
+     - ``NoTagTakenTwice``, ``AcceptedTagPresented``, ``FreedOnceByResponse``, ``HeldCountsTags``,
+       ``QuotaNeverExceeded``, ``NoTagBeforeIdle``, ``OnePresentedTag``; in the RTL, ``TakeOnlyFree``,
+       ``TakeFreeTag``, ``QuotaKept`` and ``HeldMatchesTags``
+
+The three bound runs use the unit testbenches unchanged, with a ``bind`` file added to the file list, so
+their stimulus keeps to every unit contract.
+
+Running
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Action
+   * - ``make formal``
+     - runs every simulator run, then every proof, and prints a table of proof, mode, depth, result and
+       time; it fails when a run fails or a proof fails, times out or ends undecided
+   * - ``make formal-sim``
+     - runs the simulator runs only
+   * - ``make formal-proofs``
+     - runs the proofs only; ``FORMAL_TIMEOUT`` sets the limit per proof in seconds (600) and
+       ``FORMAL_JOBS`` the number of proofs run at once (2)
+
+On two cores ``make formal`` takes about three and a half minutes, most of it in ``mem_tags:bmc``. You can
+run ``mem_tags:counts`` by hand with ``python3 formal/run.py --build build/formal mem_tags:counts``.
+
+Each proof writes its log to ``build/formal/<proof>/<task>.log`` and its SymbiYosys folder beside it. A
+counterexample is in ``engine_0/trace.vcd`` of that folder. An induction failure (``UNKNOWN``) is not a
+pass: the trace in ``engine_0/trace_induct.vcd`` starts from a state that may be unreachable, and it shows
+which invariant is missing. The ``bmc`` tasks of ``collector`` and ``scheduler`` then look for a real
+counterexample from reset (``python3 formal/run.py --build build/formal scheduler:bmc``).
+
+Limits
+------
+
+* The RTL's own assertions are not part of the proofs, because Yosys does not take their implications.
+  The proofs read the RTL with ``SYNTHESIS`` defined, which removes them.
+* No progress or liveness property is proved: not that a FIFO entry or a tag is eventually freed, nor that
+  a partition is eventually granted.
+* The FIFO is proved at a data width of 2 only and the age matrix at ``N`` = 4 only. The scheduler's
+  32-entry age matrix is proved antisymmetric as a supporting invariant, which is what the single grant needs.
+* The collector proof covers unit allocation and release only, not operand reads, hand-off order or the
+  region check. The scheduler proof covers the budget and single grant only, not eligibility, the
+  collector rule, the rank or the watchdogs.
+* In the memory proof the held counts and the quota are bounded to 16 cycles from reset. It does not
+  cover a quota that changes while tags are held, the data path or request contents, and the orphan marks
+  are covered only as far as they free tags.
+* The FIFO shadow treats a push in a flush cycle as dropped with the rest, as ``ksc_fifo`` does, although
+  ``push_ready_o`` may be high in that cycle.

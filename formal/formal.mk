@@ -1,0 +1,73 @@
+# Formal proofs and the simulator runs of their properties
+
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 600
+FORMAL_JOBS ?= 2
+# Longest first, so that the short proofs fill the other job
+FORMAL_PROOFS := mem_tags:bmc mem_tags:owner scheduler:prove collector:prove age_matrix:prove \
+                 fifo:depth1 fifo:depth3 fifo:depth4
+
+FORMAL_PKG := rtl/pkg/ksc_isa_pkg.sv rtl/pkg/ksc_pkg.sv
+FORMAL_SIM_FIFO := rtl/common/ksc_fifo.sv formal/fifo/ksc_fifo_formal.sv \
+                   formal/fifo/tb_ksc_fifo_formal.sv
+FORMAL_SIM_AGE := rtl/common/ksc_age_matrix.sv formal/age_matrix/ksc_age_matrix_formal.sv \
+                  formal/age_matrix/tb_ksc_age_matrix_formal.sv
+FORMAL_SIM_CU := $(FORMAL_PKG) rtl/common/ksc_age_matrix.sv $(shell cat rtl/cu/cu.f) \
+                 formal/collector/ksc_collector_props.sv formal/collector/ksc_collector_bind.sv \
+                 dv/unit/cu/tb_ksc_collector.sv
+FORMAL_SIM_SCHED := $(FORMAL_PKG) $(shell cat rtl/common/common.f) $(shell cat rtl/sched/sched.f) \
+                    formal/scheduler/ksc_scheduler_props.sv formal/scheduler/ksc_scheduler_bind.sv \
+                    dv/unit/sched/tb_ksc_scheduler.sv
+FORMAL_SIM_MEM := $(FORMAL_PKG) rtl/common/ksc_age_matrix.sv rtl/common/ksc_ram_1r1w.sv \
+                  rtl/macros/fakeregfile_128x64.sv $(shell cat rtl/mem/mem.f) \
+                  formal/mem_tags/ksc_mem_tags_props.sv formal/mem_tags/ksc_mem_tags_bind.sv \
+                  dv/unit/mem/tb_ksc_mem_pipe.sv
+
+.PHONY: formal formal-proofs formal-sim formal-sim-fifo formal-sim-age formal-sim-cu \
+        formal-sim-sched formal-sim-mem
+
+FORMAL_RUN = $(PYTHON) formal/run.py --build $(FORMAL_BUILD) --timeout $(FORMAL_TIMEOUT) \
+             --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
+
+# Run every property in the simulator first, then every proof with its summary table
+formal: formal-sim
+	@echo "== formal: proofs"
+	@mkdir -p $(FORMAL_BUILD)
+	$(FORMAL_RUN)
+
+formal-proofs:
+	@echo "== formal: proofs"
+	@mkdir -p $(FORMAL_BUILD)
+	$(FORMAL_RUN)
+
+formal-sim: formal-sim-fifo formal-sim-age formal-sim-cu formal-sim-sched formal-sim-mem
+
+formal-sim-fifo:
+	@echo "== formal-sim: FIFO properties, random stimulus"
+	@mkdir -p $(FORMAL_BUILD)/sim/fifo
+	cd $(FORMAL_BUILD)/sim/fifo && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_FIFO)) --top tb_ksc_fifo_formal --seed 1
+
+formal-sim-age:
+	@echo "== formal-sim: age matrix properties, random stimulus"
+	@mkdir -p $(FORMAL_BUILD)/sim/age_matrix
+	cd $(FORMAL_BUILD)/sim/age_matrix && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_AGE)) --top tb_ksc_age_matrix_formal --seed 1
+
+formal-sim-cu:
+	@echo "== formal-sim: collector ownership properties bound into the collector testbench"
+	@mkdir -p $(FORMAL_BUILD)/sim/collector
+	cd $(FORMAL_BUILD)/sim/collector && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_CU)) --top tb_ksc_collector --seed 3
+
+formal-sim-sched:
+	@echo "== formal-sim: scheduler budget properties bound into the scheduler testbench"
+	@mkdir -p $(FORMAL_BUILD)/sim/scheduler
+	cd $(FORMAL_BUILD)/sim/scheduler && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_SCHED)) --top tb_ksc_scheduler --seed 3
+
+formal-sim-mem:
+	@echo "== formal-sim: memory tag properties bound into the memory pipe testbench"
+	@mkdir -p $(FORMAL_BUILD)/sim/mem_tags
+	cd $(FORMAL_BUILD)/sim/mem_tags && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_MEM)) --top tb_ksc_mem_pipe --seed 3

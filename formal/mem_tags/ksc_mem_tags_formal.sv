@@ -1,0 +1,85 @@
+// Memory tag proof
+
+module ksc_mem_tags_formal
+  import ksc_pkg::*;
+(
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      mem_req_ready_i,
+    input logic                      mem_rsp_valid_i,
+    input mem_rsp_t                  mem_rsp_i,
+    input logic                      mem_idle_i,
+    input part_cfg_t  [NumParts-1:0] part_cfg_i,
+    input rank_t                     rank_i,
+    input slot_info_t [NumSlots-1:0] slot_info_i,
+    input issue_t                    issue_i,
+    input mem_in_t                   mem_in_i,
+    input logic                      ld_wr_ready_i,
+    input logic       [NumParts-1:0] part_flush_i
+);
+
+  logic mem_req_valid;
+  mem_req_t mem_req;
+  logic mem_rsp_ready;
+  logic [NumSlots-1:0] trk_avail, store_pending;
+  logic [NumParts-1:0] ctx_ready;
+  ld_wr_t ld_wr;
+  sb_clr_t sb_clr;
+  retire_t retire;
+  logic [NumParts-1:0] part_busy;
+  logic [NumParts-1:0][TagCountW-1:0] tags_held;
+  fault_evt_t unowned;
+
+  ksc_mem_pipe u_mem (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .mem_req_valid_o(mem_req_valid),
+      .mem_req_o      (mem_req),
+      .mem_req_ready_i(mem_req_ready_i),
+      .mem_rsp_valid_i(mem_rsp_valid_i),
+      .mem_rsp_i      (mem_rsp_i),
+      .mem_rsp_ready_o(mem_rsp_ready),
+      .mem_idle_i     (mem_idle_i),
+      .part_cfg_i     (part_cfg_i),
+      .rank_i         (rank_i),
+      .slot_info_i    (slot_info_i),
+      .issue_i        (issue_i),
+      .trk_avail_o    (trk_avail),
+      .store_pending_o(store_pending),
+      .mem_in_i       (mem_in_i),
+      .ctx_ready_o    (ctx_ready),
+      .ld_wr_o        (ld_wr),
+      .ld_wr_ready_i  (ld_wr_ready_i),
+      .sb_clr_o       (sb_clr),
+      .retire_o       (retire),
+      .part_flush_i   (part_flush_i),
+      .part_busy_o    (part_busy),
+      .tags_held_o    (tags_held),
+      .unowned_o      (unowned)
+  );
+
+  // Hold reset in the first cycle only
+  logic init_q = 1'b1;
+  logic [NumParts-1:0][TagCountW-1:0] quota_q;
+
+  always @(posedge clk_i) begin
+    init_q <= 1'b0;
+    for (int p = 0; p < NumParts; p++) begin
+      quota_q[p] <= part_cfg_i[p].tag_quota;
+    end
+  end
+
+  // Keep quotas fixed and send operands only to a ready context
+  always_comb begin
+    if (init_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
+    if (!init_q) begin
+      for (int p = 0; p < NumParts; p++) begin
+        assume (part_cfg_i[p].tag_quota == quota_q[p]);
+      end
+    end
+    if (mem_in_i.valid) assume (ctx_ready[mem_in_i.meta.part]);
+  end
+
+endmodule

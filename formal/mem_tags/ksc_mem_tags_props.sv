@@ -1,0 +1,188 @@
+// Memory tag ownership and quota properties
+
+module ksc_mem_tags_props
+  import ksc_pkg::*;
+#(
+    parameter int unsigned InfoW = 20,
+    parameter int unsigned LineW = 59
+) (
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input part_cfg_t [  NumParts-1:0]                part_cfg_i,
+    input logic                                      take_valid_i,
+    input logic      [   MemTagW-1:0]                take_tag_i,
+    input part_t                                     take_part_i,
+    input logic                                      req_valid_i,
+    input logic                                      req_ready_i,
+    input logic      [   MemTagW-1:0]                req_tag_i,
+    input logic                                      rsp_valid_i,
+    input logic                                      rsp_ready_i,
+    input logic      [   MemTagW-1:0]                rsp_tag_i,
+    input logic      [NumMemTags-1:0]                tag_free_i,
+    input logic      [  NumParts-1:0][TagCountW-1:0] held_i,
+    // Internal state, for the invariants that make the proof inductive
+    input logic                                      idle_seen_i,
+    input logic      [NumMemTags-1:0][          1:0] table_state_i,
+    input logic      [NumMemTags-1:0][    InfoW-1:0] table_info_i,
+    input logic                                      r_valid_i,
+    input logic      [   MemTagW-1:0]                r_tag_i,
+    input logic                                      r_owned_i,
+    input logic      [     InfoW-1:0]                r_info_i,
+    input logic      [           1:0]                b_valid_i,
+    input logic      [           1:0][    LineW-1:0] b_line_i,
+    input logic      [  NumParts-1:0][TagCountW-1:0] quota_i
+);
+
+  // Tag life as the memory pipe guide states it
+  typedef enum logic [1:0] {
+    SH_FREE,
+    SH_PRESENTED,
+    SH_OUTSTANDING,
+    SH_RETURNED
+  } shadow_e;
+
+  localparam logic [1:0] TableFree = 2'd0;
+  localparam logic [1:0] TablePresented = 2'd1;
+  localparam logic [1:0] TableOutstanding = 2'd2;
+
+  // Note the first cycle out of reset, in which the quota copy is loaded
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  shadow_e [NumMemTags-1:0] shadow_q;
+  part_t   [NumMemTags-1:0] owner_q;
+  logic accept, answer;
+
+  assign accept = req_valid_i && req_ready_i;
+  assign answer = rsp_valid_i && rsp_ready_i && (shadow_q[rsp_tag_i] == SH_OUTSTANDING);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q <= '{default: SH_FREE};
+      owner_q  <= '0;
+    end else begin
+      for (int t = 0; t < NumMemTags; t++) begin
+        if (shadow_q[t] == SH_RETURNED) begin
+          shadow_q[t] <= SH_FREE;
+        end
+      end
+      if (take_valid_i) begin
+        shadow_q[take_tag_i] <= SH_PRESENTED;
+        owner_q[take_tag_i]  <= take_part_i;
+      end
+      if (accept) begin
+        shadow_q[req_tag_i] <= SH_OUTSTANDING;
+      end
+      if (answer) begin
+        shadow_q[rsp_tag_i] <= SH_RETURNED;
+      end
+    end
+  end
+
+  // Count the tags each partition holds
+  logic [NumParts-1:0][TagCountW-1:0] shadow_held;
+  logic [NumParts-1:0][  TagCountW:0] claimed;
+  logic [NumParts-1:0] quota_kept, held_match, claim_kept;
+  logic [NumMemTags-1:0] free_match, table_match;
+  logic [MemTagW:0] presented;
+  logic r_match;
+  logic all_free;
+
+  always_comb begin
+    shadow_held = '0;
+    presented = '0;
+    all_free = 1'b1;
+    for (int t = 0; t < NumMemTags; t++) begin
+      for (int p = 0; p < NumParts; p++) begin
+        shadow_held[p] += TagCountW'((shadow_q[t] != SH_FREE) && (owner_q[t] == part_t'(p)));
+      end
+      presented = presented + (MemTagW + 1)'(shadow_q[t] == SH_PRESENTED);
+      all_free &= (shadow_q[t] == SH_FREE);
+      free_match[t] = tag_free_i[t] == (shadow_q[t] == SH_FREE);
+      case (shadow_q[t])
+        SH_FREE:      table_match[t] = (table_state_i[t] == TableFree);
+        SH_PRESENTED: table_match[t] = (table_state_i[t] == TablePresented);
+        default:      table_match[t] = (table_state_i[t] == TableOutstanding);
+      endcase
+      if ((shadow_q[t] != SH_FREE) && (table_info_i[t][InfoW-1-:PartW] != owner_q[t])) begin
+        table_match[t] = 1'b0;
+      end
+    end
+    for (int p = 0; p < NumParts; p++) begin
+      claimed[p] = {1'b0, held_i[p]};
+      for (int i = 0; i < 2; i++) begin
+        claimed[p] += (TagCountW + 1)'(b_valid_i[i] && (b_line_i[i][LineW-1-:PartW] == part_t'(p)));
+      end
+      quota_kept[p] = held_i[p] <= part_cfg_i[p].tag_quota;
+      held_match[p] = held_i[p] == shadow_held[p];
+      // The quota copy is zero in the first cycle out of reset, then follows the setting
+      claim_kept[p] = (claimed[p] <= {1'b0, quota_i[p]}) &&
+                      (run_q ? (quota_i[p] == part_cfg_i[p].tag_quota) : (quota_i[p] == '0));
+    end
+    r_match = 1'b1;
+    for (int t = 0; t < NumMemTags; t++) begin
+      if ((shadow_q[t] == SH_RETURNED) != (r_valid_i && r_owned_i && (r_tag_i == MemTagW'(t)))) begin
+        r_match = 1'b0;
+      end
+    end
+    if (r_valid_i && r_owned_i &&
+        (r_info_i[InfoW-1-:PartW] != owner_q[r_tag_i] || table_state_i[r_tag_i] != TableOutstanding)) begin
+      r_match = 1'b0;
+    end
+  end
+
+`ifdef FORMAL
+  // Check tag ownership, and the invariants that make it inductive. The count proof takes
+  // these as proved and checks the counts on top of them.
+`ifdef KSC_FORMAL_COUNTS
+  `define KSC_OWNERSHIP_CHECK assume
+`else
+  `define KSC_OWNERSHIP_CHECK assert
+`endif
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      `KSC_OWNERSHIP_CHECK(!take_valid_i || (shadow_q[take_tag_i] == SH_FREE));
+      `KSC_OWNERSHIP_CHECK(!accept || (shadow_q[req_tag_i] == SH_PRESENTED));
+      `KSC_OWNERSHIP_CHECK(&free_match);
+      `KSC_OWNERSHIP_CHECK(&table_match);
+      `KSC_OWNERSHIP_CHECK(r_match);
+      `KSC_OWNERSHIP_CHECK(presented == (MemTagW + 1)'(req_valid_i));
+      `KSC_OWNERSHIP_CHECK(!req_valid_i || (shadow_q[req_tag_i] == SH_PRESENTED));
+      `KSC_OWNERSHIP_CHECK(idle_seen_i || all_free);
+`ifndef KSC_FORMAL_OWNERSHIP
+      assert (&held_match);
+      assert (&quota_kept);
+      assert (&claim_kept);
+`endif
+    end
+  end
+
+  `undef KSC_OWNERSHIP_CHECK
+`else
+  NoTagTakenTwice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_valid_i |-> shadow_q[take_tag_i] == SH_FREE);
+  AcceptedTagPresented :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept |-> shadow_q[req_tag_i] == SH_PRESENTED);
+  FreedOnceByResponse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &free_match);
+  HeldCountsTags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &held_match);
+  QuotaNeverExceeded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &quota_kept);
+  NoTagBeforeIdle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_seen_i || all_free);
+  OnePresentedTag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) presented == (MemTagW + 1)'(req_valid_i));
+`endif
+
+endmodule

@@ -1,0 +1,37 @@
+[tasks]
+owner
+counts
+bmc
+
+[options]
+owner: mode prove
+owner: depth 2
+counts: mode prove
+counts: depth 2
+bmc: mode bmc
+bmc: depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+owner: read_slang -DFORMAL -DKSC_FORMAL_OWNERSHIP -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_pipe.sv ksc_mem_tags_props.sv ksc_mem_tags_bind.sv ksc_mem_tags_formal.sv
+bmc: read_slang -DFORMAL -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_pipe.sv ksc_mem_tags_props.sv ksc_mem_tags_bind.sv ksc_mem_tags_formal.sv
+counts: read_slang -DFORMAL -DKSC_FORMAL_COUNTS -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_pipe.sv ksc_mem_tags_props.sv ksc_mem_tags_bind.sv ksc_mem_tags_formal.sv
+prep -top ksc_mem_tags_formal
+flatten
+cutpoint w:u_mem.u_coalescer.pick_lanes w:u_mem.u_coalescer.gen_misaligned
+
+[files]
+include/ksc_assert.svh ../../rtl/include/ksc_assert.svh
+../../rtl/pkg/ksc_isa_pkg.sv
+../../rtl/pkg/ksc_pkg.sv
+../../rtl/common/ksc_age_matrix.sv
+../../rtl/common/ksc_ram_1r1w.sv
+../../rtl/macros/fakeregfile_128x64.sv
+../../rtl/mem/ksc_mem_coalescer.sv
+../../rtl/mem/ksc_mem_table.sv
+../../rtl/mem/ksc_mem_pipe.sv
+ksc_mem_tags_props.sv
+ksc_mem_tags_bind.sv
+ksc_mem_tags_formal.sv

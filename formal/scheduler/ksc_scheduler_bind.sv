@@ -1,0 +1,16 @@
+// Scheduler property binding
+
+bind ksc_scheduler ksc_scheduler_props u_budget_props (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .part_cfg_i  (part_cfg_i),
+    .issue_i     (issue_q),
+    .grant_vec_i (grant_vec),
+    .older_i     (older),
+    .win_i       (win_q),
+    .first_i     (first_q),
+    .count_i     (count_q),
+    .budget_s1_i (budget_s1_q),
+    .budget_win_i(budget_win_q),
+    .in_budget_i (in_budget_q)
+);

@@ -1,0 +1,67 @@
+// Scheduler budget proof
+
+module ksc_scheduler_formal
+  import ksc_pkg::*;
+(
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input part_cfg_t  [ NumParts-1:0] part_cfg_i,
+    input slot_info_t [ NumSlots-1:0] slot_info_i,
+    input warp_init_t                 warp_init_i,
+    input logic       [ NumSlots-1:0] warp_ready_i,
+    input logic       [ NumSlots-1:0] head_valid_i,
+    input dec_t       [ NumSlots-1:0] head_i,
+    input logic       [ NumSlots-1:0] hazard_free_i,
+    input logic       [ NumSlots-1:0] trk_avail_i,
+    input logic       [    NumCu-1:0] cu_busy_i,
+    input part_t      [    NumCu-1:0] cu_part_i,
+    input ctrl_done_t                 ctrl_done_i,
+    input mask_t      [ NumSlots-1:0] active_mask_i,
+    input retire_t    [NumRetire-1:0] retire_i
+);
+
+  issue_t issue;
+  rank_t rank;
+  logic [NumSlots-1:0][NumSlots-1:0] age_older;
+  logic [NumParts-1:0] starve_wd, progress_wd;
+  logic [NumParts-1:0][BudgetW-1:0] issued, reclaimed;
+
+  ksc_scheduler u_sched (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .part_cfg_i   (part_cfg_i),
+      .slot_info_i  (slot_info_i),
+      .warp_init_i  (warp_init_i),
+      .warp_ready_i (warp_ready_i),
+      .head_valid_i (head_valid_i),
+      .head_i       (head_i),
+      .hazard_free_i(hazard_free_i),
+      .trk_avail_i  (trk_avail_i),
+      .cu_busy_i    (cu_busy_i),
+      .cu_part_i    (cu_part_i),
+      .ctrl_done_i  (ctrl_done_i),
+      .active_mask_i(active_mask_i),
+      .retire_i     (retire_i),
+      .issue_o      (issue),
+      .rank_o       (rank),
+      .age_older_o  (age_older),
+      .starve_wd_o  (starve_wd),
+      .progress_wd_o(progress_wd),
+      .issued_o     (issued),
+      .reclaimed_o  (reclaimed)
+  );
+
+  // Hold reset in the first cycle only
+  logic init_q = 1'b1;
+
+  always @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
+  end
+
+endmodule

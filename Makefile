@@ -15,7 +15,7 @@ PYTHON ?= python3
 #  SYNCASYNCNET  assertion disable-iff conditions read the asynchronous reset synchronously
 VERILATOR_WAIVERS := -Wno-SYNCASYNCNET
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-units mutants clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-units mutants coverage formal clean
 
 UNIT_TESTS := test-fma test-int test-cu test-sched test-scoreboard test-div test-fetch test-slot \
               test-safety test-rf test-wb test-mem
@@ -26,7 +26,7 @@ MUTANT_UNITS := fma int cu sched scoreboard div fetch slot safety rf wb mem
 all: lint elab test
 
 # What CI runs
-ci: lint elab test mutants
+ci: lint elab test mutants coverage formal
 
 lint: lint-verilator lint-slang
 
@@ -71,3 +71,5 @@ include dv/unit/scoreboard/scoreboard.mk
 include dv/unit/wb/wb.mk
 include dv/unit/mem/mem.mk
 include dv/top.mk
+include dv/coverage/coverage.mk
+include formal/formal.mk

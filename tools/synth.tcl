@@ -1,9 +1,6 @@
 # Synthesis and timing at the slow corner
-#
-# Settings come from the environment, so syn/syn.mk stays free of tool options:
-#   SYN_TOP, SYN_SOURCES, SYN_INCDIRS, SYN_LIBS, SYN_DONT_USE, SYN_SDC, SYN_OUT, SYN_THREADS,
-#   SYN_RESET, SYN_MACROS, SYN_PATHS.
 
+# Read one SYN_* setting of the environment, which syn/syn.mk sets
 proc setting {name {default ""}} {
   if {[info exists ::env($name)] && $::env($name) ne ""} {
     return $::env($name)
@@ -21,6 +18,9 @@ set reset [setting SYN_RESET rst_ni]
 set path_count [setting SYN_PATHS 10]
 set macros [setting SYN_MACROS none]
 file mkdir $out
+
+# Remove the results of an earlier run, so a failed run leaves none behind
+file delete -force $out/$top.v $out/summary.txt
 
 puts "== synthesis of $top into $out ($threads threads)"
 set_thread_count $threads
@@ -40,6 +40,13 @@ foreach dir [setting SYN_INCDIRS] {
   lappend include_args -include $dir
 }
 read_rtl -top $top -ignore_assertions {*}$include_args {*}[setting SYN_SOURCES]
+
+# Raise the limit on memories built from registers for a trial only, because larger arrays belong in macros
+set memory_limit [setting SYN_MEMORY_MAX_BITS 4096]
+if {$memory_limit != 4096} {
+  puts "-- trial run: memories of up to $memory_limit bits are built from registers"
+}
+set_memory_limit $memory_limit
 
 # Keep register polarity for the equivalence check
 set_design_rules -same_polarity
@@ -62,6 +69,12 @@ report_tns -max > $out/tns.rpt
 report_checks -path_count $path_count -format end > $out/endpoints.rpt
 report_checks -path_count $path_count > $out/paths.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
+
+# Paths between registers alone, apart from the port budgets of the constraints
+set register_starts [all_registers -clock_pins]
+set register_ends [all_registers -data_pins]
+report_checks -from $register_starts -to $register_ends -path_count $path_count -format end > $out/internal_endpoints.rpt
+report_checks -from $register_starts -to $register_ends > $out/internal_path.rpt
 report_memories > $out/memories.rpt
 
 # Count library macros, which must stay instances of their cells
@@ -94,6 +107,15 @@ set start none
 set end none
 regexp -line {^Endpoint (\S+), slack \S+, from (\S+)} [read_text $out/endpoints.rpt] -> end start
 
+# Take the worst path between registers
+set internal_slack none
+set internal_start none
+set internal_end none
+regexp -line {^Endpoint (\S+), slack (\S+), from (\S+)} [read_text $out/internal_endpoints.rpt] -> internal_end internal_slack internal_start
+if {$internal_slack ne "none"} {
+  set internal_slack [format %.1f $internal_slack]
+}
+
 # Take the worst slack of the layout estimate, which adds wires, clock tree and port buffers
 set estimate_slack none
 set estimate_start none
@@ -117,12 +139,16 @@ puts $summary "registers $registers"
 puts $summary "area_um2 $area"
 puts $summary "worst_setup_slack_ps [format %.1f $slack]"
 puts $summary "total_negative_slack_ps [format %.1f $tns]"
+puts $summary "internal_setup_slack_ps $internal_slack"
+puts $summary "internal_path_from $internal_start"
+puts $summary "internal_path_to $internal_end"
 puts $summary "estimate_setup_slack_ps $estimate_slack"
 puts $summary "estimate_path_from $estimate_start"
 puts $summary "estimate_path_to $estimate_end"
 puts $summary "worst_path_from $start"
 puts $summary "worst_path_to $end"
 puts $summary "macros $macro_count"
+puts $summary "memory_limit_bits $memory_limit"
 close $summary
 
 puts "== $top: $cells cells, area $area um2, worst setup slack [format %.1f $slack] ps ($start -> $end), $macro_count macros"

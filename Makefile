@@ -8,6 +8,7 @@ TOP := ksc_core
 CORE_F := rtl/ksc_core.f
 
 include tools/tools.mk
+include syn/syn.mk
 
 PYTHON ?= python3
 

@@ -6,17 +6,32 @@ set input_min 20
 set output_max [expr {0.40 * $clock_period}]
 set output_min 20
 
+# Expected insertion delay of the clock tree at the slow corner. Layout of a single unit sets
+# KSC_CLOCK_INSERTION to its own, shorter tree.
+set clock_insertion 700
+if {[info exists ::env(KSC_CLOCK_INSERTION)]} {
+  set clock_insertion $::env(KSC_CLOCK_INSERTION)
+}
+
 create_clock -name core_clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks core_clk]
+
+# Ports are timed against a virtual clock whose source latency matches the tree inside the core, because
+# the registers outside are clocked by a tree of the same depth. Before the tree is built, the core clock
+# carries the same latency as an ideal network latency, which layout replaces by the real one.
+create_clock -name core_clk_io -period $clock_period
+set_clock_uncertainty 50 [get_clocks core_clk_io]
+set_clock_latency -source $clock_insertion [get_clocks core_clk_io]
+set_clock_latency $clock_insertion [get_clocks core_clk]
 
 # Ports other than the clock and the asynchronous reset
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
 
-set_input_delay -max $input_max -clock core_clk $data_inputs
-set_input_delay -min $input_min -clock core_clk $data_inputs
-set_output_delay -max $output_max -clock core_clk [all_outputs]
-set_output_delay -min $output_min -clock core_clk [all_outputs]
+set_input_delay -max $input_max -clock core_clk_io $data_inputs
+set_input_delay -min $input_min -clock core_clk_io $data_inputs
+set_output_delay -max $output_max -clock core_clk_io [all_outputs]
+set_output_delay -min $output_min -clock core_clk_io [all_outputs]
 
 # The reset is released through the synchronizer inside the top, so its input path is not timed
 set_false_path -from [get_ports rst_ni]

@@ -10,6 +10,9 @@ SYN_THREADS ?= 4
 SYN_SDC := syn/ksc_core.sdc
 SYN_MACROS := fakeregfile_128x64
 
+# Arrays above this many bits must be macros; a larger value is for trial runs only
+SYN_MEMORY_MAX_BITS ?= 4096
+
 # Slow corner RVT cells, the macro last because the first library sets the time unit
 SYN_SLOW_LIBS := \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -51,6 +54,7 @@ syn_cmd = mkdir -p $(3) && set -o pipefail && \
   SYN_SDC=$(SYN_SDC) \
   SYN_MACROS="$(SYN_MACROS)" \
   SYN_THREADS=$(SYN_THREADS) \
+  SYN_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) \
   SYN_OUT=$(3) \
   $(SYNTH_CMD) 2>&1 | tee $(3)/synth.log
 
@@ -61,13 +65,13 @@ synth: $(SYN_BUILD)/$(TOP)/$(TOP).v
 
 $(SYN_BUILD)/$(TOP)/$(TOP).v: $(SYN_CORE_FILES) $(SYN_SCRIPT_DEPS)
 	@echo "== synth: $(TOP) at the slow corner, outputs in $(SYN_BUILD)/$(TOP)"
-	$(call syn_cmd,$(TOP),$(SYN_CORE_FILES),$(SYN_BUILD)/$(TOP))
+	@$(call syn_cmd,$(TOP),$(SYN_CORE_FILES),$(SYN_BUILD)/$(TOP))
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=<module>"; exit 1; }
 	@test -n "$(call syn_unit_file,$(UNIT))" || { echo "synth-unit: no file rtl/*/$(UNIT).sv"; exit 1; }
 	@echo "== synth: $(UNIT) alone at the slow corner, outputs in $(SYN_BUILD)/$(UNIT)"
-	$(call syn_cmd,$(UNIT),$(call syn_unit_files,$(UNIT)),$(SYN_BUILD)/$(UNIT))
+	@$(call syn_cmd,$(UNIT),$(call syn_unit_files,$(UNIT)),$(SYN_BUILD)/$(UNIT))
 	@cat $(SYN_BUILD)/$(UNIT)/summary.txt
 
 # Synthesize every unit alone and collect one line each; a unit that fails is listed and fails the target
@@ -77,16 +81,17 @@ synth-units:
 	$(foreach unit,$(SYN_UNITS),echo "== synth: $(unit)"; rm -f $(SYN_BUILD)/$(unit)/summary.txt; \
 	  ( $(call syn_cmd,$(unit),$(call syn_unit_files,$(unit)),$(SYN_BUILD)/$(unit)) ) > /dev/null 2>&1 \
 	  || failed="$$failed $(unit)";) \
-	printf "%-18s %8s %10s %9s %9s  %s\n" unit cells area_um2 slack_ps est_ps "worst path" > $(SYN_BUILD)/units.txt; \
+	printf "%-18s %7s %9s %8s %8s %8s  %s\n" unit cells area_um2 slack_ps reg_ps est_ps "worst path" \
+	  > $(SYN_BUILD)/units.txt; \
 	for unit in $(SYN_UNITS); do \
 	  summary=$(SYN_BUILD)/$$unit/summary.txt; \
 	  if [ ! -f $$summary ]; then \
 	    printf "%-18s failed, see %s\n" $$unit $(SYN_BUILD)/$$unit/synth.log >> $(SYN_BUILD)/units.txt; \
 	    continue; \
 	  fi; \
-	  awk -v unit=$$unit '{v[$$1] = $$2} END {printf "%-18s %8s %10s %9s %9s  %s -> %s\n", unit, v["cells"], \
-	    v["area_um2"], v["worst_setup_slack_ps"], v["estimate_setup_slack_ps"], v["worst_path_from"], \
-	    v["worst_path_to"]}' $$summary >> $(SYN_BUILD)/units.txt; \
+	  awk -v unit=$$unit '{v[$$1] = $$2} END {printf "%-18s %7s %9s %8s %8s %8s  %s -> %s\n", unit, v["cells"], \
+	    v["area_um2"], v["worst_setup_slack_ps"], v["internal_setup_slack_ps"], v["estimate_setup_slack_ps"], \
+	    v["worst_path_from"], v["worst_path_to"]}' $$summary >> $(SYN_BUILD)/units.txt; \
 	done; \
 	cat $(SYN_BUILD)/units.txt; \
 	test -z "$$failed" || { echo "synthesis failed for:$$failed"; exit 1; }
@@ -95,12 +100,15 @@ synth-units:
 PNR_DESIGN ?= $(TOP)
 PNR_NETLIST := $(SYN_BUILD)/$(PNR_DESIGN)/$(PNR_DESIGN).v
 
+# Clock tree insertion delay that the port constraints assume, in ps (see syn/ksc_core.sdc)
+PNR_CLOCK_INSERTION ?= $(if $(filter $(TOP),$(PNR_DESIGN)),700,250)
+
 pnr:
 	@command -v $(PNR_RUN) > /dev/null || { echo "pnr: the router is not installed"; exit 1; }
 	@test -f $(PNR_NETLIST) || { echo "pnr: no netlist $(PNR_NETLIST), run synthesis first"; exit 1; }
 	@mkdir -p $(PNR_BUILD)
 	@echo "== pnr: $(PNR_DESIGN) through the stock flow, outputs in $(PNR_BUILD)"
-	$(PNR_FLOW) \
+	KSC_CLOCK_INSERTION=$(PNR_CLOCK_INSERTION) $(PNR_FLOW) \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  DESIGN_NAME=$(PNR_DESIGN) \
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \

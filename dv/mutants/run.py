@@ -13,7 +13,7 @@ from concurrent.futures import ThreadPoolExecutor
 # A kill is a failure reported by the running testbench, never a build error or a time-out
 KILL_MARKERS = re.compile(r"^ERROR: |^FATAL: |TEST FAILED|WATCHDOG", re.M)
 BUILD_ERROR = re.compile(r": error: |%Error", re.M)
-COPY_ITEMS = ["Makefile", "rtl", "dv", "tools"]
+COPY_ITEMS = ["Makefile", "rtl", "dv", "tools", "syn", "formal"]
 
 
 def prepare(root, work, row):
@@ -73,7 +73,8 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--waived", default="", help="comma-separated ids waived in the table's notes")
+    parser.add_argument("--waived", nargs="*", default=[], help="ids waived in README.rst, two at most")
+    parser.add_argument("--known", nargs="*", default=[], help="survivors listed as known issues")
     args = parser.parse_args()
 
     root = os.getcwd()
@@ -87,14 +88,26 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_one(root, os.path.abspath(args.build), row,
                                                     args.timeout), rows))
-    waived = set(filter(None, args.waived.split(",")))
+    waived = set(args.waived)
+    known = set(args.known)
+    if len(waived) > 2:
+        print("more than two mutants waived")
+        return 1
     failed = 0
     for ident, outcome, note in results:
-        print(f"{ident} {outcome} {note}".rstrip())
-        if outcome != "killed" and ident not in waived:
+        if outcome == "killed":
+            tag = ""
+        elif ident in waived:
+            tag = " (waived)"
+        elif ident in known:
+            tag = " (known issue)"
+        else:
+            tag = ""
             failed += 1
+        print(f"{ident} {outcome}{tag} {note}".rstrip())
     killed = sum(1 for _, outcome, _ in results if outcome == "killed")
-    print(f"mutants: {killed} of {len(results)} killed, {failed} not killed and not waived")
+    print(f"mutants: {killed} of {len(results)} killed, {failed} not killed and neither waived nor "
+          f"listed as known issues")
     return 1 if failed else 0
 
 

@@ -276,8 +276,8 @@ Known limitations
 * Warps in random tests share no memory, so ordering between warps is checked only by the barrier test.
   Its neighbour values are checked directly, because the model, stepped in retire order, would follow a
   core that did not wait at the barrier.
-* Kernels never exit on divergent paths and never nest deeper than the ``DIVERGE`` knob allows (16-deep
-  nesting with single-thread masks is not reached).
+* Random kernels never exit on divergent paths and never nest deeper than the ``DIVERGE`` knob allows.
+  The corner tests below reach 16-deep nesting with single-thread masks and exits on 32 paths.
 * Predicates are not dumped at the end of a kernel. They are checked through compare signatures and guards.
 
 Review-case tests
@@ -381,3 +381,101 @@ variant except ``isolation_saturate_equal``, whose worst window was 254 (ratio 0
 scenario partitions 1, 2 and 3 retired about 10, 130 and 110 instructions per window. Partition 1 is
 held by its memory, because each of its loads needs 32 lines and it has 16 tags on a 400-cycle memory.
 The whole ``make test-top`` takes about three minutes of wall time with two jobs.
+
+Target tests
+------------
+
+These tests in ``dv/tests/ksc_target_tests.svh`` measure the scrubbing target. They are part of
+``make test-top`` and print a ``SCRUB`` line each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it does
+   * - ``scrub_loss``
+     - the throughput scenario (24 warps of 16 registers on partition 0, budget 1,024) with 960-instruction
+       kernels, run first with ``SCRUB_INTERVAL`` 0 and then, after a reset of the core, with the same
+       kernels and the reset interval of 256. Retires are counted over whole windows, from the first
+       window boundary after the last launch to the last boundary before the first completion, so the
+       window-0 budget of 256 does not count. The loss is (ipc_off - ipc_on) / ipc_off and must not
+       exceed 2%
+   * - ``scrub_visit``
+     - the four partitions get the regions [16p, 16p + 16) and are enabled without warps. After their
+       region clears, 71 single-bit errors are injected without verify, one APB write after the other,
+       into rows 8k + b of every bank b and into rows 0 and 127 of every bank. 65,536 cycles after the
+       first write, ``ECC_CORRECTED`` of each partition must equal the number of errors in its rows, and
+       no ``FAULT`` or ``UNOWNED`` flag may be set
+   * - ``scrub_visit_spaced``
+     - as ``scrub_visit`` with 16 idle cycles after each injection write
+
+The tests read the specification as follows:
+
+* A row belongs to the partition whose region holds its block (row / 2), whatever the partition's state.
+  The partitions are enabled only so that their region clears end before the injections.
+  Counting in a DISABLED partition is not tested.
+* ``ECC_CORRECTED`` counts one per corrected word, and a corrected error is written back, so it is
+  counted once. The test puts one error in each row it uses.
+* An accepted ``INJECT_RF`` write injects its error also while an earlier injection to the same bank is
+  in progress, because no refusal rule covers it. The outcome of two injections that meet on one bank
+  is not stated under "Where requests meet".
+* The 65,536 cycles run from the first injection write, and the last read ends at that limit, so rows
+  injected later get slightly less time.
+* The window boundary is found by reading ``WINDOW``, to within one cycle.
+
+The two runs of ``scrub_loss`` share kernels and seed, but the port models draw different random
+numbers in the second run. With the scrubber off in both runs (``+SCRUB_SECOND=0``) the two rates
+differ by 0.2%, which bounds the noise of the figure. With a scrub read every cycle
+(``+SCRUB_SECOND=1``) the loss is 1.0%.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Result
+   * - ``make test-top-scrub_loss``
+     - loss -0.09% (ipc 0.9409 off, 0.9418 on, ten windows), met
+   * - ``make test-top-scrub_visit``
+     - 37 of 71 errors counted, missed (known issue)
+   * - ``make test-top-scrub_visit_spaced``
+     - all 71 errors counted by cycle 33,486, but partition 0 counted 20 for 19 errors, missed (known
+       issue)
+
+In ``scrub_visit`` every second injection of a burst is lost after the first few, so the scrubber never
+finds those errors. With 1 idle cycle between writes 55 errors are counted, and with 2, 4 or 8 all 71 are
+counted exactly once in 32,756 to 32,918 cycles. In ``scrub_visit_spaced`` one error of rows 1 to 3 is
+counted on both scrub passes. This shows with 12 and 16 idle cycles between writes (``+INJECT_GAP``) and
+not with 6, 10, 14, 18, 20, 24 or 32.
+
+Corner tests
+------------
+
+These directed tests reach the corner cases that the requirements name. Every retire, every completion and
+the final memory are checked against the model. All of them run from seed 41 and are part of
+``make test-top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it does
+   * - ``nest16``
+     - if/else trees split by lane bits, then single-thread levels, down to one thread running at depth
+       16 with both sides of every branch taken; one more push at depth 16 (by ``SSY`` and by a divergent
+       ``BRA``) traps with stack overflow at the PC the model predicts
+   * - ``exit32``
+     - 32 threads exiting on 32 different paths: a tree of 32 ``EXIT`` instructions, a chain that peels
+       one lane per level, and loops in which lane l exits at step l or 31-l, with full and partial masks
+   * - ``budget_rollover``
+     - a burst of issues started at a chosen ``WINDOW`` position, moved cycle by cycle until the last
+       in-budget issue lands on cycle 1,023 of a window; ``ISSUED`` never exceeds the budget and the next
+       window issues the rest
+   * - ``kill_holding``
+     - three kills of a partition holding memory tags (up to its quota of 16) and likely collector units,
+       against a 400-cycle memory, while partition 0 runs bit-exact; each kill ends in DISABLED with
+       ``TAGS`` at 0 and every warp completes KILLED once
+   * - ``cover_corners``
+     - an unguarded ``BRA`` with 32 active lanes, ``BAR`` with partial masks, an ``EXIT`` whose guard is
+       false for every thread, and all 64 memory tags outstanding at once from four partitions

@@ -21,7 +21,9 @@ REVIEW_TESTS := isolation isolation_equal isolation_fma isolation_samebank isola
                 isolation_case1 isolation_saturate isolation_saturate_equal stale_reset latent_error \
                 done_stall drain_cta inject war_readless kill_collector kill_memory kill_fetch dead_row \
                 barrier_trap
-TOP_TESTS += $(REVIEW_TESTS)
+TARGET_TESTS := scrub_loss scrub_visit scrub_visit_spaced
+CORNER_TESTS := nest16 exit32 budget_rollover kill_holding cover_corners
+TOP_TESTS += $(REVIEW_TESTS) $(TARGET_TESTS) $(CORNER_TESTS)
 ARGS_smoke := --seed 1 +TEST=smoke
 ARGS_random_1 := --seed 1 +TEST=random
 ARGS_random_2 := --seed 2 +TEST=random +WARPS=16
@@ -41,12 +43,22 @@ ARGS_throughput := --seed 1 +TEST=throughput
 # Design-review cases
 $(foreach t,$(REVIEW_TESTS),$(eval ARGS_$(t) := --seed 21 +TEST=$(t)))
 
+# Corner cases of the requirements
+$(foreach t,$(CORNER_TESTS),$(eval ARGS_$(t) := --seed 41 +TEST=$(t)))
+
+# Target measurements
+ARGS_scrub_loss := --seed 1 +TEST=scrub_loss
+ARGS_scrub_visit := --seed 31 +TEST=scrub_visit
+ARGS_scrub_visit_spaced := --seed 31 +TEST=scrub_visit_spaced +INJECT_GAP=16
+
 TOP_JOBS ?= 2
 
 # Known issues, reported on every run without failing it:
-#  traps  a store to an error line followed by an illegal instruction completes with the younger
-#         instruction's cause and PC (ILLEGAL) where the testbench expects the older one (memory error)
-TOP_KNOWN_ISSUES ?=
+#  scrub_visit  back-to-back INJECT_RF writes (one every two cycles) lose about half of their
+#               injections, so only 37 of 71 latent errors are ever counted
+#  scrub_visit_spaced  with writes 18 cycles apart partition 0 counts 20 corrections for 19 errors,
+#               so one error is counted on two scrub passes
+TOP_KNOWN_ISSUES ?= scrub_visit scrub_visit_spaced
 
 .PHONY: test-top test-model test-fp-model tb-verilator $(addprefix test-top-,$(TOP_TESTS)) FORCE
 
@@ -65,6 +77,7 @@ test-top:
 	done; \
 	grep -h "^THROUGHPUT" $(TB_BUILD)/throughput.log 2>/dev/null || echo "  THROUGHPUT not measured"; \
 	grep -h "^ISOLATION" $(TB_BUILD)/isolation*.log 2>/dev/null || echo "  ISOLATION not measured"; \
+	grep -h "^SCRUB" $(TB_BUILD)/scrub_*.log 2>/dev/null || echo "  SCRUB not measured"; \
 	exit $$fail
 
 $(FP_LIB).so: $(FP_SOURCE)
@@ -98,7 +111,7 @@ $(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(FP_LIB).so $(TB_CORE_F)
 	@echo "== top-level test $*"
 	@$(SIM_RUN) $(SIM_FLAGS) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
 	  $(ARGS_$*) > $(TB_BUILD)/$*.log 2>&1; rc=$$?; echo $$rc > $(TB_BUILD)/$*.rc; \
-	  grep -h "^TEST \|^THROUGHPUT\|^ISOLATION" $(TB_BUILD)/$*.log; exit $$rc
+	  grep -h "^TEST \|^THROUGHPUT\|^ISOLATION\|^SCRUB" $(TB_BUILD)/$*.log; exit $$rc
 
 # Build the same testbench in Verilator, for line and branch coverage runs
 VERILATOR_TB_FLAGS ?=

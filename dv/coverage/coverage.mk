@@ -10,8 +10,7 @@ COV_BRANCH_MIN ?= 90
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 
 # Known issues, reported on every run without failing it: a test name, line, branch or cover:<name>
-COV_KNOWN_ISSUES ?= cover:core.mem_all_tags_outstanding cover:core.BRA_full cover:core.BAR_partial \
-  cover:core.EXIT_empty cover:divergence.sync_pops_divergence_then_reconvergence
+COV_KNOWN_ISSUES ?= scrub_visit scrub_visit_spaced
 
 # Optimize only the code that runs every cycle, which runs the tests four times faster than -O0
 # and keeps the build short
@@ -22,7 +21,8 @@ COV_VERILATOR_FLAGS := --binary --timing --coverage-line --coverage-user --x-ass
 # Verilator seed and plusargs of each top-level test, random_init_* from a random start, then the
 # design-review cases of the top-level fragment
 COV_TESTS = smoke random_1 random_2 random_3 random_fp random_mem random_diverge traps barrier apb \
-             reset random_init_a random_init_b throughput $(REVIEW_TESTS)
+             reset random_init_a random_init_b throughput $(REVIEW_TESTS) $(CORNER_TESTS) \
+             $(TARGET_TESTS)
 COV_ARGS_smoke := +verilator+seed+1 +TEST=smoke
 COV_ARGS_random_1 := +verilator+seed+1 +TEST=random
 COV_ARGS_random_2 := +verilator+seed+2 +TEST=random +WARPS=16
@@ -38,6 +38,9 @@ COV_ARGS_reset := +verilator+seed+8 +TEST=reset
 COV_ARGS_random_init_a := +verilator+seed+7 +verilator+rand+reset+2 +TEST=random
 COV_ARGS_random_init_b := +verilator+seed+9 +verilator+rand+reset+2 +TEST=random
 COV_ARGS_throughput := +verilator+seed+1 +TEST=throughput
+COV_ARGS_scrub_loss := +verilator+seed+1 +TEST=scrub_loss
+COV_ARGS_scrub_visit := +verilator+seed+31 +TEST=scrub_visit
+COV_ARGS_scrub_visit_spaced := +verilator+seed+31 +TEST=scrub_visit_spaced +INJECT_GAP=16
 
 # Unit testbenches that add coverage for a short build (the register-file testbench does not)
 COV_UNITS ?= div safety sched
@@ -52,7 +55,8 @@ COV_UNIT_FLAGS := --binary --timing --coverage-line --x-assign fast -Wno-fatal -
 
 # Design-review cases
 COV_REVIEW_ARGS = +verilator+seed+21 +TEST=$(1)
-COV_ARGS_OF = $(or $(COV_ARGS_$(1)),$(if $(filter $(1),$(REVIEW_TESTS)),$(call COV_REVIEW_ARGS,$(1))))
+COV_ARGS_OF = $(or $(COV_ARGS_$(1)),$(if $(filter $(1),$(REVIEW_TESTS)),$(call COV_REVIEW_ARGS,$(1))),$(if \
+  $(filter $(1),$(CORNER_TESTS)),+verilator+seed+41 +TEST=$(1)))
 
 .PHONY: coverage coverage-build coverage-build-units coverage-run coverage-report
 

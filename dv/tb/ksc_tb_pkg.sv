@@ -13,5 +13,7 @@ package ksc_tb_pkg;
   `include "ksc_env.svh"
   `include "ksc_top_tests.svh"
   `include "ksc_review_tests.svh"
+  `include "ksc_target_tests.svh"
+  `include "ksc_corner_tests.svh"
 
 endpackage

@@ -1349,6 +1349,9 @@ function automatic ksc_test review_test(string name, ksc_env env);
       automatic ksc_dead_row_test t = new(env);
       return t;
     end
+    "scrub_loss", "scrub_visit", "scrub_visit_spaced": return target_test(name, env);
+    "nest16", "exit32", "budget_rollover", "kill_holding", "cover_corners":
+      return corner_test(name, env);
     default: return null;
   endcase
 endfunction

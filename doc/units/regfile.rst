@@ -87,7 +87,8 @@ blocked signal is high only in a cycle in which maintenance uses that port, and 
      -
    * - scrub write-back
      -
-     - three cycles after the scrub read, only when a correction is written
+     - three cycles after the scrub read, or the first cycle after an injection releases the bank, only
+       when a correction is written
    * - error injection
      - from the cycle after ``inject_i.valid`` until the write-back, or until the verify read
      - same cycles as the read port
@@ -119,9 +120,16 @@ while an injection is in progress, and stays due for the next slot.
 The scrub read is decoded in *c* + 2 like a collector read, but nothing is returned on ``rd_rsp_o``.
 
 - A row with corrected lanes is written back with the corrected data on exactly those lanes, through the
-  write-back buffer, in cycle *c* + 3. The write-back is dropped when any write reached that row of the
-  bank in cycles *c* to *c* + 2, or when an injection holds the bank in *c* + 3. The row is corrected on the
-  next pass instead.
+  write-back buffer, in cycle *c* + 3. The write-back is dropped only when a write reached that row of the
+  bank after the scrub read, and the row is then corrected on the next pass. Writes in cycles *c* to
+  *c* + 2 are seen in the decode cycle. From *c* + 3 the write port stays blocked until the write-back is
+  done.
+- When an injection holds the bank in *c* + 3, the write-back waits in the buffer and is done in the first
+  cycle in which the bank is free, which is the cycle after the injection's last held cycle. The only
+  write that can reach the row meanwhile is the injection's own. When the injection writes the buffered
+  row, the write-back is dropped, because the buffered data would undo the injected flip. Because a scrub
+  read needs an idle injection engine, the buffer is always empty again before the next scrub read is
+  decoded.
 - A row with an uncorrectable lane raises a ``scrub_fault_o`` event of class ``FAULT_ECC_DOUBLE`` for the
   partition whose register region holds the row, or with ``unowned`` set when no region holds it.
 
@@ -159,11 +167,35 @@ before the injection read, so an injection never undoes it.
    * - *k* + 7
      - ``scrub_fault_o`` event for an uncorrectable error, or an ``ecc_corrected_o`` pulse for a corrected one
 
-A verified injection is therefore reported seven cycles after ``inject_i.valid``. The verify read reports
-but does not correct, so an injected single-bit error stays in the row until a collector read or the
-scrubber finds it. An injection that arrives while another is in progress, or before ``init_done_o``, waits
-in a two-entry queue. A further injection that finds the queue full is dropped, and the report latency
-above holds only for an injection that finds the engine idle.
+A verified injection that finds the engine idle is reported seven cycles after ``inject_i.valid``. The
+verify read reports but does not correct, so an injected single-bit error stays in the row until a
+collector read or the scrubber finds it. An injection that arrives while another is in progress, or before
+``init_done_o``, waits in a two-entry queue and starts in the cycle in which the engine returns to idle.
+One injection takes four cycles of the engine, or five with ``verify``.
+
+``inject_busy_o`` tells the safety manager that the next injection could not be taken. It is high
+while one or more injections wait in the queue, and it is formed from the queue's count register alone.
+The safety manager samples it in the access phase of an APB write to ``INJECT_RF`` and refuses the write
+with PSLVERR when it is high. An accepted write pulses ``inject_i.valid`` in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - *a*
+     - access phase of the APB write, ``inject_busy_o`` low
+   * - *a* + 1
+     - ``inject_i.valid`` pulses, the injection starts or enters the queue
+   * - *a* + 2
+     - ``inject_busy_o`` is high if the injection was queued
+
+Because the flag is registered, the pulse of the write accepted in cycle *a* is not yet counted in *a* + 1,
+so one queue entry is kept free for it. An injection is therefore never dropped when ``inject_busy_o``
+was low in the access phase of its write, even for writes in consecutive cycles, and an assertion checks
+that no ``inject_i.valid`` pulse is dropped. An accepted injection waits for at most two others, so a
+verified one is reported at most 16 cycles after the access phase of its write. With APB writes, which are
+at least two cycles apart, the bound is 11 cycles.
 
 Faults and corrections
 ----------------------
@@ -271,8 +303,11 @@ Verification
        same-row read and write against a code-word model, reserved-slot position and scrub rate, injection
        report latency (limit 8 cycles from ``inject_i.valid``), a live write in the injection pulse cycle,
        owned, unowned and region-boundary rows, collector double errors on all four banks in one cycle,
-       scrub correction, the write-back dropped after a write 0, 1 or 2 cycles after the scrub read,
-       predicate parity, and a reset in mid-traffic
+       24 verified injections offered once every cycle and once every two cycles with ``inject_busy_o``
+       honoured (every accepted one reported within 16 cycles of its access phase, at least one write
+       refused), scrub correction, the write-back dropped after a write 0, 1 or 2 cycles after the scrub
+       read, the write-back held behind an injection of another row and then done, the held write-back
+       dropped when the injection writes the scrubbed row, predicate parity, and a reset in mid-traffic
 
 The register-file testbench runs once from reset values and once from a random initial state.
 
@@ -280,6 +315,6 @@ Limits of this build
 --------------------
 
 - A scrub read uses only its reserved slot and does not take an idle read cycle before it.
-- The injection queue holds two requests, and a third waiting request is dropped without a report.
+- The injection engine leaves one idle cycle between two injections.
 - A verify read reports a single-bit error but does not write the correction back.
 - Corrections are counted per read of a row, not per corrected lane.

@@ -21,6 +21,7 @@ module ksc_regfile
   input  part_cfg_t  [ NumParts-1:0] part_cfg_i,
   input  core_cfg_t                  core_cfg_i,
   input  rf_inject_t                 inject_i,
+  output logic                       inject_busy_o,
   output logic                       init_done_o,
   output fault_evt_t                 rd_fault_o,
   output fault_evt_t                 scrub_fault_o,
@@ -73,7 +74,9 @@ module ksc_regfile
   logic [NumBanks-1:0][RowW-1:0] scrub_row_q;
 
   // Scrub write-back buffer
-  logic wb_valid_q, wb_load;
+  logic wb_valid_q, wb_valid_d, wb_load;
+  logic wb_issue;
+  logic wb_overwritten;
   logic [BankW-1:0] wb_bank_q;
   logic [RowW-1:0] wb_row_q;
   mask_t wb_mask_q;
@@ -87,6 +90,7 @@ module ksc_regfile
   // verilator lint_on UNUSEDSIGNAL
   rf_inject_t inj_src;
   logic inj_start;
+  logic inj_drop;
   logic inj_fifo_valid;
   rf_inject_t inj_fifo_head;
   logic inj_fifo_ready;
@@ -94,7 +98,6 @@ module ksc_regfile
   logic [NumBanks-1:0] inj_hold;
   logic [EccW-1:0] inj_code;
   logic [EccW-1:0] inj_flip;
-  logic [BankW-1:0] inj_bank_next;
 
   // Maintenance read pipeline
   maint_t maint_req, maint_addr_q, maint_dec_q;
@@ -218,8 +221,13 @@ module ksc_regfile
     .count_o     (inj_fifo_count)
   );
 
-  assign inj_src   = inj_fifo_valid ? inj_fifo_head : inject_i;
+  assign inj_src = inj_fifo_valid ? inj_fifo_head : inject_i;
   assign inj_start = (inj_state_q == INJ_IDLE) && init_done && (inj_fifo_valid || inject_i.valid);
+  assign inj_drop = inject_i.valid && !(inj_start && !inj_fifo_valid) && !inj_fifo_ready;
+
+  // Refuse the next write while one more pulse could fill the queue. A pulse of the previous
+  // write may still be on its way, so one entry is kept free for it.
+  assign inject_busy_o = (32'(inj_fifo_count) >= InjectDepth - 1);
 
   // Step read, wait, write-back and the optional verify read
   always_comb begin
@@ -233,8 +241,6 @@ module ksc_regfile
       default:    inj_state_d = INJ_IDLE;
     endcase
   end
-
-  assign inj_bank_next = inj_start ? inj_src.bank : inj_q.bank;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -313,7 +319,7 @@ module ksc_regfile
         bank_wr_row[b]   = inj_q.row;
         bank_wr_mask[b]  = mask_t'(1) << inj_q.word;
         bank_wr_raw[b]   = 1'b1;
-      end else if (wb_valid_q && (wb_bank_q == BankW'(b))) begin
+      end else if (wb_issue && (wb_bank_q == BankW'(b))) begin
         bank_wr_valid[b] = 1'b1;
         bank_wr_row[b]   = wb_row_q;
         bank_wr_mask[b]  = wb_mask_q;
@@ -386,17 +392,21 @@ module ksc_regfile
 
   assign maint_report = maint_dec_q.valid && (maint_dec_q.kind != MAINT_INJECT);
 
-  // Keep a scrub correction unless the row was written since the read or an injection
-  // takes the bank next cycle, because either would make the buffered data stale
+  // Keep a scrub correction unless the row was written since the read
   assign wb_load = maint_dec_q.valid && (maint_dec_q.kind == MAINT_SCRUB) &&
-                   (|rsp_single[maint_dec_q.bank]) && !rsp_dirty[maint_dec_q.bank] &&
-                   !((inj_state_d != INJ_IDLE) && (inj_bank_next == maint_dec_q.bank));
+                   (|rsp_single[maint_dec_q.bank]) && !rsp_dirty[maint_dec_q.bank];
+
+  // Hold the write-back while an injection owns the bank, and drop it when any write reaches
+  // the row first (only the injection's own write can, because the port stays blocked)
+  assign wb_issue = wb_valid_q && !inj_hold[wb_bank_q];
+  assign wb_overwritten = bank_wr_valid[wb_bank_q] && (bank_wr_row[wb_bank_q] == wb_row_q);
+  assign wb_valid_d = wb_load || (wb_valid_q && !wb_issue && !wb_overwritten);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q <= 1'b0;
     end else begin
-      wb_valid_q <= wb_load;
+      wb_valid_q <= wb_valid_d;
     end
   end
 
@@ -530,13 +540,18 @@ module ksc_regfile
   `KSC_ASSERT(OneScrubRead, $onehot0(scrub_rd_q))
   `KSC_ASSERT(ScrubNotDuringInjection,
               !((|scrub_rd_q) && ((inj_state_q == INJ_READ) || (inj_state_q == INJ_VERIFY))))
-  `KSC_ASSERT(WriteBackNotDuringInjection, !(wb_valid_q && inj_hold[wb_bank_q]))
+  `KSC_ASSERT(WriteBackNotDuringInjection, !(wb_issue && inj_hold[wb_bank_q]))
+  `KSC_ASSERT(WriteBackNotOverwritten, !(wb_load && wb_valid_q && !wb_issue))
+  `KSC_ASSERT(InjectNeverDropped, !inj_drop)
   `KSC_ASSERT_IF(InjectBitsInRange, inject_i.valid,
                  (inject_i.bit0 <= MaxBit) && (!inject_i.two_bits || (inject_i.bit1 <= MaxBit)))
   `KSC_ASSERT(InitDoneStays, init_done |=> init_done)
   `KSC_ASSERT(InjectQueueBounded, 32'(inj_fifo_count) <= InjectDepth)
-  `KSC_COVER(InjectDropped, inject_i.valid && !inj_start && !inj_fifo_ready)
-  `KSC_COVER(ScrubWriteBack, wb_valid_q)
+  `KSC_COVER(InjectBusy, inject_busy_o)
+  `KSC_COVER(InjectQueueFull, 32'(inj_fifo_count) == InjectDepth)
+  `KSC_COVER(ScrubWriteBack, wb_issue)
+  `KSC_COVER(ScrubWriteBackHeld, wb_valid_q && !wb_issue)
+  `KSC_COVER(ScrubWriteBackOverwritten, wb_valid_q && !wb_issue && wb_overwritten)
   `KSC_COVER(
     ScrubWriteBackDropped,
     maint_dec_q.valid && (maint_dec_q.kind == MAINT_SCRUB) && (|rsp_single[maint_dec_q.bank]) && !wb_load)

@@ -7,6 +7,7 @@ module tb_ksc_regfile;
   localparam int unsigned RandomCycles = 3000;
   localparam int unsigned InjectReportMax = 8;
   localparam int unsigned RsvPeriod = 16;
+  localparam int unsigned InjectApbLimit = 16;
 
   typedef struct {
     logic       valid;
@@ -31,6 +32,7 @@ module tb_ksc_regfile;
   part_cfg_t [NumParts-1:0] part_cfg;
   core_cfg_t core_cfg;
   rf_inject_t inject;
+  logic inject_busy;
   logic init_done;
   fault_evt_t rd_fault;
   fault_evt_t scrub_fault;
@@ -53,6 +55,7 @@ module tb_ksc_regfile;
     .part_cfg_i     (part_cfg),
     .core_cfg_i     (core_cfg),
     .inject_i       (inject),
+    .inject_busy_o  (inject_busy),
     .init_done_o    (init_done),
     .rd_fault_o     (rd_fault),
     .scrub_fault_o  (scrub_fault),
@@ -128,7 +131,10 @@ module tb_ksc_regfile;
   int wr_blocked_cycles[NumBanks];
   int scrub_phase[NumBanks];
   int scrub_reads[NumBanks];
-  int inj_until[NumBanks];
+  int hold_bank[$];
+  int hold_from[$];
+  int hold_until[$];
+  int inj_engine_free;
   int reset_cyc;
   logic check_phase;
 
@@ -203,9 +209,24 @@ module tb_ksc_regfile;
     if (inject.valid) begin
       model[inject.bank][inject.row][inject.word][inject.bit0] ^= 1'b1;
       if (inject.two_bits) model[inject.bank][inject.row][inject.word][inject.bit1] ^= 1'b1;
-      inj_until[inject.bank] = cyc + (inject.verify ? 4 : 3);
+      begin
+        int start;
+        start = (cyc > inj_engine_free) ? cyc : inj_engine_free;
+        hold_bank.push_back(inject.bank);
+        hold_from.push_back(start + 1);
+        hold_until.push_back(start + (inject.verify ? 4 : 3));
+        inj_engine_free = start + (inject.verify ? 5 : 4);
+      end
     end
   endtask
+
+  // Injections start in order, each when the engine is idle, and hold the bank meanwhile
+  function automatic logic inject_holds(input int b, input int c);
+    foreach (hold_bank[i]) begin
+      if (hold_bank[i] == b && c >= hold_from[i] && c <= hold_until[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   task automatic check_outputs();
     for (int b = 0; b < NumBanks; b++) begin
@@ -229,7 +250,7 @@ module tb_ksc_regfile;
     // Track port use by maintenance
     for (int b = 0; b < NumBanks; b++) begin
       if (init_done) begin
-        if (cyc <= inj_until[b]) begin
+        if (inject_holds(b, cyc)) begin
           if (!rd_blocked[b] || !wr_blocked[b]) begin
             $error("cycle %0d bank %0d: not held during injection", cyc, b);
             errors++;
@@ -377,8 +398,11 @@ module tb_ksc_regfile;
       for (int k = 0; k < 4; k++) expect_q[b][k].valid = 1'b0;
       scrub_phase[b] = -1;
       scrub_reads[b] = 0;
-      inj_until[b]   = -1;
     end
+    hold_bank.delete();
+    hold_from.delete();
+    hold_until.delete();
+    inj_engine_free = 0;
     for (int s = 0; s < NumSlots; s++) begin
       for (int i = 0; i < NumPreds; i++) pred_model[s][i] = '0;
     end
@@ -644,6 +668,98 @@ module tb_ksc_regfile;
     $display("inject: live writes kept, owned, unowned and latent cases checked");
   endtask
 
+  // Offer verified double flips on distinct rows as fast as writes can come, honouring the
+  // busy flag in each write's access phase, and check every accepted one is reported in time
+  task automatic test_inject_back_to_back(input int period, input int count);
+    int access_cyc[$];
+    int used_bank[$];
+    int used_row[$];
+    int accepted;
+    int refused;
+    int reported;
+    int worst;
+    logic pulse_next;
+    int phase;
+    int start;
+    idle(20);
+    reset_counters();
+    accepted = 0;
+    refused = 0;
+    reported = 0;
+    worst = 0;
+    pulse_next = 1'b0;
+    phase = 0;
+    start = cyc;
+    while (accepted < count || pulse_next || reported < accepted) begin
+      // Pulse the injection of the write accepted in the previous access phase
+      if (pulse_next) begin
+        start_inject(used_bank[$], used_row[$], accepted % WarpSize, accepted % EccW,
+                     (accepted + 7) % EccW, 1'b1, 1'b1);
+        pulse_next = 1'b0;
+      end
+
+      // Access phase of the next write, one in every period cycles
+      phase = (phase + 1) % period;
+      if (accepted < count && phase == 0) begin
+        if (inject_busy) begin
+          refused++;
+        end else begin
+          used_bank.push_back(accepted % NumBanks);
+          used_row.push_back(100 + accepted / NumBanks);
+          access_cyc.push_back(cyc);
+          accepted++;
+          pulse_next = 1'b1;
+        end
+      end
+
+      // Match reports to writes in order
+      if (scrub_fault_seen > reported) begin
+        int latency;
+        latency = last_scrub_fault_cyc - access_cyc[reported];
+        if (latency > worst) worst = latency;
+        if (latency > InjectApbLimit) begin
+          $error("injection %0d reported %0d cycles after its write, limit %0d", reported, latency,
+                 InjectApbLimit);
+          errors++;
+        end
+        reported = scrub_fault_seen;
+      end
+      cycle();
+      if (cyc - start > 50 * count) begin
+        $error("back-to-back injections: %0d of %0d accepted reported", reported, accepted);
+        errors++;
+        break;
+      end
+    end
+    idle(10);
+    expect_count("reports of back-to-back injections", scrub_fault_seen, count);
+    for (int b = 0; b < NumBanks; b++) begin
+      expect_count($sformatf("bank %0d blocked cycles outside injections", b),
+                   rd_blocked_cycles[b] + wr_blocked_cycles[b], 0);
+    end
+    if (refused == 0) begin
+      $error("busy flag never refused a write at one write per %0d cycles", period);
+      errors++;
+    end
+    $display("inject: %0d injections at one write per %0d cycles, %0d refused as busy", count,
+             period, refused);
+    $display("inject: worst report %0d cycles after the access phase", worst);
+
+    // Clean the rows for the tests that follow
+    foreach (used_row[i]) write_row(used_bank[i], used_row[i], random_row());
+  endtask
+
+  // Step to the cycle of the scrub read of the row, outside any injection
+  task automatic wait_scrub_read(input int b, input int row);
+    logic found;
+    found = 1'b0;
+    while (!found) begin
+      found = rd_blocked[b] && !inject_holds(b, cyc);
+      found &= (scrub_reads[b] % BankRows == (row + 1) % BankRows);
+      if (!found) cycle();
+    end
+  endtask
+
   // The scrubber corrects a single error, and drops the write-back after an intervening write
   task automatic test_scrubber();
     warp_data_t data, late;
@@ -702,6 +818,74 @@ module tb_ksc_regfile;
       read_row(b, row, 2'd0);
     end
     $display("scrub: write-back dropped after writes 0, 1 and 2 cycles after the scrub read");
+
+    // Start an injection on another row of the bank 0, 1 or 2 cycles after the scrub read, so
+    // that it holds the bank when the write-back is due: the write-back waits and is done
+    for (int delay = 0; delay < 4; delay++) begin
+      logic verify;
+      int other;
+      int other_owner;
+      int expected[NumParts];
+      verify = (delay == 3);
+      row = (scrub_reads[b] + 3) % BankRows;
+      other = (row + 64) % BankRows;
+      owner = owner_of(row, owned);
+      other_owner = owner_of(other, owned);
+      write_row(b, row, random_row());
+      write_row(b, other, random_row());
+      idle(2);
+      start_inject(b, row, 11, 7, 0, 1'b0, 1'b0);
+      cycle();
+      idle(6);
+      reset_counters();
+      core_cfg.scrub_interval = 16'd16;
+      wait_scrub_read(b, row);
+      core_cfg.scrub_interval = '0;
+      idle(delay % 3);
+      start_inject(b, other, 2, 30, 0, 1'b0, verify);
+      cycle();
+      idle(RsvPeriod);
+      expect_count($sformatf("write-backs held by an injection %0d cycles late", delay % 3),
+                   wr_blocked_cycles[b], 1);
+      foreach (expected[p]) expected[p] = 0;
+      expected[owner]++;
+      if (verify) expected[other_owner]++;
+      foreach (expected[p]) begin
+        expect_count($sformatf("corrections for partition %0d with a held write-back", p),
+                     corr_seen[p], expected[p]);
+      end
+
+      // The row now reads clean, so a read counts no further correction
+      read_row(b, row, part_t'(owner));
+      idle(4);
+      expect_count("corrections after reading the row", corr_seen[owner], expected[owner]);
+      write_row(b, other, random_row());
+    end
+    $display("scrub: write-back held behind an injection on another row and then done");
+
+    // An injection that writes the scrubbed row itself drops the held write-back
+    for (int delay = 0; delay < 2; delay++) begin
+      reset_counters();
+      row = (scrub_reads[b] + 3) % BankRows;
+      write_row(b, row, random_row());
+      idle(2);
+      start_inject(b, row, 11, 7, 0, 1'b0, 1'b0);
+      cycle();
+      idle(6);
+      reset_counters();
+      core_cfg.scrub_interval = 16'd16;
+      wait_scrub_read(b, row);
+      core_cfg.scrub_interval = '0;
+      idle(delay);
+      start_inject(b, row, 3, 30, 0, 1'b0, 1'b0);
+      cycle();
+      idle(RsvPeriod);
+      expect_count($sformatf("write-backs after an injection of the row %0d cycles late", delay),
+                   wr_blocked_cycles[b], 0);
+      read_row(b, row, 2'd0);
+      write_row(b, row, random_row());
+    end
+    $display("scrub: held write-back dropped when the injection writes the scrubbed row");
   endtask
 
   // Parity covers each predicate and survives partial writes
@@ -795,6 +979,8 @@ module tb_ksc_regfile;
     test_init_and_first_access();
     test_random_traffic();
     test_injection();
+    test_inject_back_to_back(2, 24);
+    test_inject_back_to_back(1, 24);
     test_scrubber();
     test_pred_parity();
     test_reset_mid_traffic();

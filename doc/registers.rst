@@ -1,6 +1,8 @@
 The configuration port is an AMBA APB4 slave with 32-bit data and a 12-bit byte address. Accesses are
 word aligned and ``paddr[1:0]`` is ignored. Out of reset ``pready_o`` is always high, so every transfer
-completes in its access phase, and ``prdata_o`` and ``pslverr_o`` are valid in that phase. The port runs on
+completes in its access phase, and ``prdata_o`` and ``pslverr_o`` are valid in that phase. The address,
+``pwrite``, ``pwdata``, ``pstrb`` and ``pprot`` must be valid from the setup phase on, as APB4 requires,
+because the slave decodes and checks them there. The port runs on
 the core clock. While the core is in reset ``pready_o`` is low, so an access waits until reset ends. APB
 accesses complete while the register init sweep runs, because the sweep holds off launches only.
 
@@ -199,7 +201,9 @@ current value.
    * - ``SLOT_OWNER0``, ``SLOT_OWNER1``
      - for some slot whose owner changes, the old or the new owner partition is not DISABLED
    * - ``INJECT_RF``
-     - ``bit0`` is above 38, or ``two_bits`` is set and ``bit1`` is above 38
+     - ``bit0`` is above 38, or ``two_bits`` is set and ``bit1`` is above 38, or the register file is still
+       busy with earlier injections and cannot take another one. Software retries a write refused for this
+       reason. An accepted injection is never dropped.
    * - ``CMD``
      - more than one command bit is set, or the command is not allowed in the current state (see the state
        table). A write with no command bit set is accepted and does nothing.

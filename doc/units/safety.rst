@@ -11,13 +11,25 @@ state machine are specified in the interface document, section Registers. The fi
 APB access
 ----------
 
-The slave never inserts wait states. In the access phase (``psel_i`` and ``penable_i`` high) the address is
-decoded, the read data is selected, and for a write the strobed bytes are merged with the current register
-value into a candidate value. All refusal checks are combinational over that candidate: the budget,
-collector-minimum and tag-quota sums are four-input additions, the region check compares the candidate
-against the three other regions, and the slot-owner check compares the candidate with the current owners
-slot by slot. ``prdata_o`` and ``pslverr_o`` are therefore combinational outputs in the access phase. An
-accepted write updates its register at the end of the access phase.
+The slave never inserts wait states, and it splits the work of a transfer over its two phases. In the
+setup phase (``psel_i`` high, ``penable_i`` low) the address is decoded, and for a write the strobed bytes
+are merged with the current register value into a candidate value. The refusal checks that depend only on
+configuration registers are made then and registered: the budget, collector-minimum and tag-quota sums,
+the region order, range and overlap checks, the injection bit range and ``pprot_i[0]``. The slave also
+registers the address, ``pwrite_i``, the candidate, the command bits and the set of partitions that a
+slot-owner write moves slots between.
+
+In the access phase ``pslverr_o`` is an AND-OR of these registers with the partition states of that
+cycle. The rules that name a state (command legality, DISABLED for the collector minimum, tag quota and
+region, DISABLED for both partitions of an owner change) are applied there. ``prdata_o`` is selected from
+the held address over the register values of the access phase. An accepted write updates its register at
+the end of the access phase.
+
+The outcome of every transfer is the same as if the whole check ran in the access phase. Configuration
+registers change only by APB writes, and the write of a transfer is in place before the setup phase of the
+next one, so a back-to-back transfer sees it. A fault event or a change of residency between the two phases
+moves only the state, which is read in the access phase. The setup registers have no reset, because the
+core's reset ends a few cycles after that of the port and a setup phase may fall in between.
 
 Cycle timing
 ------------

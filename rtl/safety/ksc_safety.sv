@@ -20,6 +20,7 @@ module ksc_safety
     output rf_inject_t                                    rf_inject_o,
     output mask_inject_t                                  mask_inject_o,
     input  logic                                          rf_init_done_i,
+    input  logic                                          inject_busy_i,
     input  logic         [   NumParts-1:0]                part_resident_i,
     input  logic         [   NumParts-1:0]                part_busy_i,
     input  fault_evt_t   [NumFaultSrc-1:0]                fault_evt_i,
@@ -122,9 +123,8 @@ module ksc_safety
   part_status_t [NumParts-1:0] status_q, status_d;
   logic [NumParts-1:0] irq_q, irq_d;
 
-  // Access decode
-  logic access;
-  logic write;
+  // Setup phase decode
+  logic setup;
   logic [ApbAddrW-1:0] addr;
   logic part_space;
   logic [PartW-1:0] part_sel;
@@ -132,12 +132,26 @@ module ksc_safety
   logic [ApbDataW-1:0] byte_mask;
   logic [ApbDataW-1:0] wdata_masked;
 
-  assign access = psel_i && penable_i;
-  assign write = access && pwrite_i;
+  assign setup = psel_i && !penable_i;
   assign addr = {paddr_i[ApbAddrW-1:2], 2'b00};
   assign part_space = (addr[ApbAddrW-1:8] == PartBase[ApbAddrW-1:8]);
   assign part_sel = addr[7:6];
   assign part_off = addr[PartStrideW-1:0];
+
+  // Access phase decode from the address held since the setup phase
+  logic access;
+  logic write;
+  logic pwrite_q;
+  logic [ApbAddrW-1:0] addr_q;
+  logic acc_space;
+  logic [PartW-1:0] acc_sel;
+  logic [PartStrideW-1:0] acc_off;
+
+  assign access = psel_i && penable_i;
+  assign write = access && pwrite_q;
+  assign acc_space = (addr_q[ApbAddrW-1:8] == PartBase[ApbAddrW-1:8]);
+  assign acc_sel = addr_q[7:6];
+  assign acc_off = addr_q[PartStrideW-1:0];
 
   // Expand byte strobes
   always_comb begin
@@ -233,31 +247,40 @@ module ksc_safety
     end
   end
 
-  // Slot owner change rule
-  logic owner_refused;
+  // Partitions on either side of a slot owner change
+  logic [NumParts-1:0] owner_parts;
 
   always_comb begin
-    owner_refused = 1'b0;
+    owner_parts = '0;
     for (int s = 0; s < NumSlots; s++) begin
       if (owner_cand[2*s+:PartW] != owner_q[2*s+:PartW]) begin
-        if ((part_q[owner_q[2*s+:PartW]].state != PART_DISABLED) ||
-            (part_q[owner_cand[2*s+:PartW]].state != PART_DISABLED)) begin
-          owner_refused = 1'b1;
-        end
+        owner_parts[owner_q[2*s+:PartW]] = 1'b1;
+        owner_parts[owner_cand[2*s+:PartW]] = 1'b1;
       end
     end
   end
 
-  // Command check
+  // Apply the state rules at the access phase, because the state can move after the setup phase
+  logic [NumParts-1:0] part_disabled;
+  logic [NumParts-1:0] owner_parts_q;
+  logic owner_refused;
   logic [2:0] cmd;
+  logic [2:0] cmd_q;
   logic cmd_refused;
   part_state_e sel_state;
 
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      part_disabled[p] = (part_q[p].state == PART_DISABLED);
+    end
+  end
+
+  assign owner_refused = |(owner_parts_q & ~part_disabled);
   assign cmd = wdata_masked[2:0];
-  assign sel_state = part_q[part_sel].state;
+  assign sel_state = part_q[acc_sel].state;
 
   always_comb begin
-    unique case (cmd)
+    unique case (cmd_q)
       3'b000:  cmd_refused = 1'b0;
       3'b001:  cmd_refused = (sel_state != PART_DISABLED);
       3'b010:  cmd_refused = (sel_state != PART_RUNNING);
@@ -275,111 +298,193 @@ module ksc_safety
   // Read data and register kind
   logic mapped;
   logic read_only;
-  logic refused;
+  logic [ApbDataW-1:0] acc_rdata;
   logic sel_disabled;
 
   assign sel_disabled = (sel_state == PART_DISABLED);
 
+  // Read both the setup address, for the write candidate, and the held access address
+  logic [1:0][ApbAddrW-1:0] mux_addr;
+  logic [1:0] mux_space;
+  logic [1:0][PartW-1:0] mux_sel;
+  logic [1:0][PartStrideW-1:0] mux_off;
+  logic [1:0][ApbDataW-1:0] mux_rdata;
+  logic [1:0] mux_mapped;
+  logic [1:0] mux_read_only;
+
+  assign mux_addr  = {addr_q, addr};
+  assign mux_space = {acc_space, part_space};
+  assign mux_sel   = {acc_sel, part_sel};
+  assign mux_off   = {acc_off, part_off};
+
   always_comb begin
-    mapped = 1'b1;
-    read_only = 1'b0;
-    rdata = '0;
+    for (int k = 0; k < 2; k++) begin
+      mux_mapped[k] = 1'b1;
+      mux_read_only[k] = 1'b0;
+      mux_rdata[k] = '0;
+      if (mux_space[k]) begin
+        unique case (mux_off[k])
+          OffCtrl: mux_rdata[k] = ctrl_view[mux_sel[k]];
+          OffCmd: mux_rdata[k] = '0;
+          OffState: begin
+            mux_rdata[k] = state_view[mux_sel[k]];
+            mux_read_only[k] = 1'b1;
+          end
+          OffFault: mux_rdata[k] = ApbDataW'(part_q[mux_sel[k]].fault);
+          OffBudget: mux_rdata[k] = ApbDataW'(part_q[mux_sel[k]].budget);
+          OffCuMin: mux_rdata[k] = ApbDataW'(part_q[mux_sel[k]].cu_min);
+          OffTagQuota: mux_rdata[k] = ApbDataW'(part_q[mux_sel[k]].tag_quota);
+          OffRegion: mux_rdata[k] = region_view[mux_sel[k]];
+          OffWdStarve: mux_rdata[k] = ApbDataW'(part_q[mux_sel[k]].starve_limit);
+          OffWdProgress: mux_rdata[k] = ApbDataW'(part_q[mux_sel[k]].progress_limit);
+          OffEccCorrected: mux_rdata[k] = ApbDataW'(part_q[mux_sel[k]].ecc_count);
+          OffIssued: begin
+            mux_rdata[k] = ApbDataW'(issued_i[mux_sel[k]]);
+            mux_read_only[k] = 1'b1;
+          end
+          OffReclaimed: begin
+            mux_rdata[k] = ApbDataW'(reclaimed_i[mux_sel[k]]);
+            mux_read_only[k] = 1'b1;
+          end
+          OffTags: begin
+            mux_rdata[k] = ApbDataW'(tags_held_i[mux_sel[k]]);
+            mux_read_only[k] = 1'b1;
+          end
+          default: mux_mapped[k] = 1'b0;
+        endcase
+      end else begin
+        unique case (mux_addr[k])
+          OffId: begin
+            mux_rdata[k] = IdValue;
+            mux_read_only[k] = 1'b1;
+          end
+          OffStatus: begin
+            mux_rdata[k] = ApbDataW'(rf_init_done_i);
+            mux_read_only[k] = 1'b1;
+          end
+          OffScrub: mux_rdata[k] = ApbDataW'(scrub_q);
+          OffOwner0: mux_rdata[k] = owner_q[ApbDataW-1:0];
+          OffOwner1: mux_rdata[k] = owner_q[2*ApbDataW-1:ApbDataW];
+          OffInjectRf: mux_rdata[k] = '0;
+          OffInjectMask: mux_rdata[k] = '0;
+          OffUnowned: mux_rdata[k] = ApbDataW'(unowned_q);
+          OffWindow: begin
+            mux_rdata[k] = ApbDataW'(window_q);
+            mux_read_only[k] = 1'b1;
+          end
+          default: mux_mapped[k] = 1'b0;
+        endcase
+      end
+    end
+  end
+
+  assign rdata = mux_rdata[0];
+  assign mapped = mux_mapped[0];
+  assign read_only = mux_read_only[0];
+  assign acc_rdata = mux_rdata[1];
+
+  // Refusal rules that hold from the setup phase to the access phase
+  logic refused;
+  logic need_disabled;
+  logic check_cmd;
+  logic check_owner;
+
+  always_comb begin
+    refused = 1'b0;
+    need_disabled = 1'b0;
+    check_cmd = 1'b0;
+    check_owner = 1'b0;
     if (part_space) begin
       unique case (part_off)
-        OffCtrl: rdata = ctrl_view[part_sel];
-        OffCmd: rdata = '0;
-        OffState: begin
-          rdata = state_view[part_sel];
-          read_only = 1'b1;
+        OffCmd: check_cmd = 1'b1;
+        OffBudget: refused = (budget_sum > BudgetSumW'(BudgetTotal));
+        OffCuMin: begin
+          need_disabled = 1'b1;
+          refused = (cu_sum > BudgetSumW'(CuTotal));
         end
-        OffFault: rdata = ApbDataW'(part_q[part_sel].fault);
-        OffBudget: rdata = ApbDataW'(part_q[part_sel].budget);
-        OffCuMin: rdata = ApbDataW'(part_q[part_sel].cu_min);
-        OffTagQuota: rdata = ApbDataW'(part_q[part_sel].tag_quota);
-        OffRegion: rdata = region_view[part_sel];
-        OffWdStarve: rdata = ApbDataW'(part_q[part_sel].starve_limit);
-        OffWdProgress: rdata = ApbDataW'(part_q[part_sel].progress_limit);
-        OffEccCorrected: rdata = ApbDataW'(part_q[part_sel].ecc_count);
-        OffIssued: begin
-          rdata = ApbDataW'(issued_i[part_sel]);
-          read_only = 1'b1;
+        OffTagQuota: begin
+          need_disabled = 1'b1;
+          refused = (tag_sum > BudgetSumW'(TagTotal));
         end
-        OffReclaimed: begin
-          rdata = ApbDataW'(reclaimed_i[part_sel]);
-          read_only = 1'b1;
+        OffRegion: begin
+          need_disabled = 1'b1;
+          refused = (base_cand > limit_cand) || (limit_cand > BlockCountW'(NumBlocks)) ||
+                    region_overlap;
         end
-        OffTags: begin
-          rdata = ApbDataW'(tags_held_i[part_sel]);
-          read_only = 1'b1;
-        end
-        default: mapped = 1'b0;
+        default: ;
       endcase
     end else begin
       unique case (addr)
-        OffId: begin
-          rdata = IdValue;
-          read_only = 1'b1;
-        end
-        OffStatus: begin
-          rdata = ApbDataW'(rf_init_done_i);
-          read_only = 1'b1;
-        end
-        OffScrub: rdata = ApbDataW'(scrub_q);
-        OffOwner0: rdata = owner_q[ApbDataW-1:0];
-        OffOwner1: rdata = owner_q[2*ApbDataW-1:ApbDataW];
-        OffInjectRf: rdata = '0;
-        OffInjectMask: rdata = '0;
-        OffUnowned: rdata = ApbDataW'(unowned_q);
-        OffWindow: begin
-          rdata = ApbDataW'(window_q);
-          read_only = 1'b1;
-        end
-        default: mapped = 1'b0;
+        OffOwner0, OffOwner1: check_owner = 1'b1;
+        OffInjectRf: refused = inject_refused;
+        default: ;
       endcase
     end
   end
 
-  // Refusal rules of the addressed register
-  always_comb begin
-    refused = 1'b0;
-    if (part_space) begin
-      unique case (part_off)
-        OffCmd: refused = cmd_refused;
-        OffBudget: refused = (budget_sum > BudgetSumW'(BudgetTotal));
-        OffCuMin: refused = !sel_disabled || (cu_sum > BudgetSumW'(CuTotal));
-        OffTagQuota: refused = !sel_disabled || (tag_sum > BudgetSumW'(TagTotal));
-        OffRegion: begin
-          refused = !sel_disabled || (base_cand > limit_cand) ||
-                    (limit_cand > BlockCountW'(NumBlocks)) || region_overlap;
-        end
-        default: refused = 1'b0;
-      endcase
-    end else begin
-      unique case (addr)
-        OffOwner0, OffOwner1: refused = owner_refused;
-        OffInjectRf: refused = inject_refused;
-        default: refused = 1'b0;
-      endcase
+  // Hold the decode and the checks for the access phase
+  logic static_error_q;
+  logic mapped_q;
+  logic need_disabled_q;
+  logic check_cmd_q;
+  logic check_owner_q;
+  logic check_inject_q;
+  logic [ApbDataW-1:0] cand_q;
+
+  // Capture without reset, because the core's reset ends a few cycles after the port's and a
+  // transfer may start in between. Every access phase follows a setup phase that loads them.
+  always_ff @(posedge clk_i) begin
+    if (setup) begin
+      pwrite_q <= pwrite_i;
+      addr_q <= addr;
+      static_error_q <= !pprot_i[0] || !mapped || read_only || refused;
+      mapped_q <= mapped;
+      need_disabled_q <= need_disabled;
+      check_cmd_q <= check_cmd;
+      check_owner_q <= check_owner;
+      check_inject_q <= (addr == OffInjectRf);
+      owner_parts_q <= owner_parts;
+      cmd_q <= cmd;
+      cand_q <= cand;
     end
   end
 
   // Accepted write and its error
   logic write_error;
   logic write_ok;
+  logic [BlockCountW-1:0] base_new;
+  logic [BlockCountW-1:0] limit_new;
+  logic [2*NumSlots-1:0] owner_new;
 
-  assign write_error = !pprot_i[0] || !mapped || read_only || refused;
+  assign write_error = static_error_q || (need_disabled_q && !sel_disabled) ||
+                       (check_cmd_q && cmd_refused) || (check_owner_q && owner_refused) ||
+                       (check_inject_q && inject_busy_i);
   assign write_ok = write && !write_error;
 
   assign pready_o = 1'b1;
-  assign prdata_o = (access && !pwrite_i && mapped) ? rdata : '0;
-  assign pslverr_o = access && (pwrite_i ? write_error : !mapped);
+  assign prdata_o = (access && !pwrite_q && mapped_q) ? acc_rdata : '0;
+  assign pslverr_o = access && (pwrite_q ? write_error : !mapped_q);
+
+  // Written values, stable since the setup phase
+  assign base_new = cand_q[BlockCountW-1:0];
+  assign limit_new = cand_q[16+:BlockCountW];
+
+  always_comb begin
+    owner_new = owner_q;
+    if (addr_q == OffOwner0) begin
+      owner_new[ApbDataW-1:0] = cand_q;
+    end
+    if (addr_q == OffOwner1) begin
+      owner_new[2*ApbDataW-1:ApbDataW] = cand_q;
+    end
+  end
 
   // Write strobes per register
   logic [NumParts-1:0] wr_part;
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
-      wr_part[p] = write_ok && part_space && (part_sel == PartW'(p));
+      wr_part[p] = write_ok && acc_space && (acc_sel == PartW'(p));
     end
   end
 
@@ -422,10 +527,10 @@ module ksc_safety
     unowned_d = unowned_q;
     rf_inject_d = '0;
     mask_inject_d = '0;
-    if (write_ok && !part_space) begin
-      unique case (addr)
-        OffScrub: scrub_d = cand[15:0];
-        OffOwner0, OffOwner1: owner_d = owner_cand;
+    if (write_ok && !acc_space) begin
+      unique case (addr_q)
+        OffScrub: scrub_d = cand_q[15:0];
+        OffOwner0, OffOwner1: owner_d = owner_new;
         OffInjectRf: begin
           rf_inject_d.valid = 1'b1;
           rf_inject_d.bank = wdata_masked[1:0];
@@ -455,29 +560,29 @@ module ksc_safety
     for (int p = 0; p < NumParts; p++) begin
       // Apply the register write
       if (wr_part[p]) begin
-        unique case (part_off)
+        unique case (acc_off)
           OffCtrl: begin
-            part_d[p].level = cand[LevelW-1:0];
-            part_d[p].slack_en = cand[4];
-            part_d[p].irq_en = cand[8];
+            part_d[p].level = cand_q[LevelW-1:0];
+            part_d[p].slack_en = cand_q[4];
+            part_d[p].irq_en = cand_q[8];
           end
           OffFault: part_d[p].fault = part_q[p].fault & ~(wdata_masked[FaultW-1:0] & FaultMask);
-          OffBudget: part_d[p].budget = cand[BudgetW-1:0];
-          OffCuMin: part_d[p].cu_min = cand[CuCountW-1:0];
-          OffTagQuota: part_d[p].tag_quota = cand[TagCountW-1:0];
+          OffBudget: part_d[p].budget = cand_q[BudgetW-1:0];
+          OffCuMin: part_d[p].cu_min = cand_q[CuCountW-1:0];
+          OffTagQuota: part_d[p].tag_quota = cand_q[TagCountW-1:0];
           OffRegion: begin
-            part_d[p].reg_base  = base_cand;
-            part_d[p].reg_limit = limit_cand;
+            part_d[p].reg_base  = base_new;
+            part_d[p].reg_limit = limit_new;
           end
-          OffWdStarve: part_d[p].starve_limit = cand[WatchdogW-1:0];
-          OffWdProgress: part_d[p].progress_limit = cand[WatchdogW-1:0];
+          OffWdStarve: part_d[p].starve_limit = cand_q[WatchdogW-1:0];
+          OffWdProgress: part_d[p].progress_limit = cand_q[WatchdogW-1:0];
           OffEccCorrected: part_d[p].ecc_count = '0;
           default: ;
         endcase
       end
 
       // Count corrected errors, saturating
-      if (ecc_corrected_i[p] && !(wr_part[p] && (part_off == OffEccCorrected)) &&
+      if (ecc_corrected_i[p] && !(wr_part[p] && (acc_off == OffEccCorrected)) &&
           (part_q[p].ecc_count != '1)) begin
         part_d[p].ecc_count = part_q[p].ecc_count + 1'b1;
       end
@@ -493,23 +598,23 @@ module ksc_safety
       // Step the partition state
       unique case (part_q[p].state)
         PART_DISABLED: begin
-          if (wr_part[p] && (part_off == OffCmd) && cmd[CmdEnable]) begin
+          if (wr_part[p] && (acc_off == OffCmd) && cmd_q[CmdEnable]) begin
             part_d[p].state = PART_RUNNING;
           end
         end
         PART_RUNNING: begin
           if (fatal_evt[p]) begin
             part_d[p].state = PART_HALTING;
-          end else if (wr_part[p] && (part_off == OffCmd) && cmd[CmdKill]) begin
+          end else if (wr_part[p] && (acc_off == OffCmd) && cmd_q[CmdKill]) begin
             part_d[p].state = PART_KILLING;
-          end else if (wr_part[p] && (part_off == OffCmd) && cmd[CmdDrain]) begin
+          end else if (wr_part[p] && (acc_off == OffCmd) && cmd_q[CmdDrain]) begin
             part_d[p].state = PART_DRAINING;
           end
         end
         PART_DRAINING: begin
           if (fatal_evt[p]) begin
             part_d[p].state = PART_HALTING;
-          end else if (wr_part[p] && (part_off == OffCmd) && cmd[CmdKill]) begin
+          end else if (wr_part[p] && (acc_off == OffCmd) && cmd_q[CmdKill]) begin
             part_d[p].state = PART_KILLING;
           end else if (!part_resident_i[p]) begin
             part_d[p].state = PART_DISABLED;
@@ -614,9 +719,11 @@ module ksc_safety
   assign fault_status_o = status_q;
   assign irq_o = irq_q;
 
-  // Word-aligned access ignores the low address bits, and only PPROT[0] is checked
+  // Word-aligned access ignores the low address bits, and only PPROT[0] is checked. The
+  // register kind of the held address is already in the registered checks.
   logic unused_inputs;
-  assign unused_inputs = ^{paddr_i[1:0], pprot_i[2:1], wdata_masked[ApbDataW-1:28]};
+  assign unused_inputs = ^{paddr_i[1:0], pprot_i[2:1], wdata_masked[ApbDataW-1:28],
+                           mux_mapped[1], mux_read_only[1]};
 
   // Budgets held now
   logic [BudgetSumW-1:0] budget_held;
@@ -631,8 +738,9 @@ module ksc_safety
   // Invariants of the register map
   `KSC_ASSERT(BudgetSumInRange, budget_held <= BudgetSumW'(BudgetTotal))
   `KSC_ASSERT(InjectFollowsWrite, rf_inject_q.valid == $past
-              (write_ok && !part_space && (addr == OffInjectRf)))
+              (write_ok && !acc_space && (addr_q == OffInjectRf)))
   `KSC_ASSERT(NoWriteWhileUnprivileged, write && !pprot_i[0] |-> !write_ok)
+  `KSC_ASSERT(AccessHeldAddress, access |-> (addr_q == addr) && (pwrite_q == pwrite_i))
   `KSC_ASSERT_KNOWN(PslverrKnown, pslverr_o)
 
   for (genvar p = 0; p < NumParts; p++) begin : g_part_check

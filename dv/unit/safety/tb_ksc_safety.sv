@@ -60,6 +60,7 @@ module tb_ksc_safety;
   rf_inject_t rf_inject;
   mask_inject_t mask_inject;
   logic rf_init_done;
+  logic inject_busy;
   logic [NumParts-1:0] part_resident;
   logic [NumParts-1:0] part_busy;
   fault_evt_t [NumFaultSrc-1:0] fault_evt;
@@ -93,6 +94,7 @@ module tb_ksc_safety;
       .rf_inject_o    (rf_inject),
       .mask_inject_o  (mask_inject),
       .rf_init_done_i (rf_init_done),
+      .inject_busy_i  (inject_busy),
       .part_resident_i(part_resident),
       .part_busy_i    (part_busy),
       .fault_evt_i    (fault_evt),
@@ -201,6 +203,7 @@ module tb_ksc_safety;
     rd(RegId, 32'h4B53_4301);
     rd(RegStatus, 32'h0);
     rf_init_done = 1'b1;
+    inject_busy = 1'b0;
     rd(RegStatus, 32'h1);
     rd(RegScrub, 32'd256);
     rd(RegOwner0, 32'h5555_0000);
@@ -318,6 +321,120 @@ module tb_ksc_safety;
     check("refused injection", 32'(rf_inject.valid), 0);
     wr(RegInjectRf, (32'd38 << 14) | (32'd40 << 20), 1'b0);
     wr(RegInjectRf, (32'd1 << 26) | (32'd40 << 20), 1'b1);
+
+    // Refuse an injection while the register file cannot take one
+    inject_busy = 1'b1;
+    wr(RegInjectRf, 32'd5 << 14, 1'b1);
+    check("injection refused while busy", 32'(rf_inject.valid), 0);
+    inject_busy = 1'b0;
+  endtask
+
+  // Two transfers back to back, with an optional fatal fault or residency drop in the
+  // setup phase of the second one
+  task automatic apb_pair(input logic write0, input logic [11:0] addr0, input logic [31:0] data0,
+                          input logic err0, input logic write1, input logic [11:0] addr1,
+                          input logic [31:0] data1, input logic err1, input logic [31:0] want1,
+                          input int fault_part = -1, input int leave_part = -1);
+    @(posedge clk);
+    #InputDelay;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write0;
+    paddr = addr0;
+    pwdata = data0;
+    pstrb = 4'hF;
+    pprot = 3'b001;
+    @(posedge clk);
+    #InputDelay;
+    penable = 1'b1;
+    #InputDelay;
+    check($sformatf("PSLVERR of first %03h", addr0), 32'(pslverr), 32'(err0));
+    @(posedge clk);
+    #InputDelay;
+    penable = 1'b0;
+    pwrite = write1;
+    paddr = addr1;
+    pwdata = data1;
+    if (fault_part >= 0) begin
+      fault_evt[FaultSrcDiv] = '{
+          valid: 1'b1,
+          part: part_t'(fault_part),
+          unowned: 1'b0,
+          fault: FAULT_SUBSET
+      };
+    end
+    if (leave_part >= 0) begin
+      part_resident[leave_part] = 1'b0;
+    end
+    @(posedge clk);
+    #InputDelay;
+    fault_evt = '0;
+    penable = 1'b1;
+    #InputDelay;
+    check($sformatf("PSLVERR of second %03h", addr1), 32'(pslverr), 32'(err1));
+    if (!write1 && !err1) begin
+      check($sformatf("back-to-back read %03h", addr1), prdata, want1);
+    end
+    @(posedge clk);
+    #InputDelay;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  // Checks of a transfer that follow a write or a state change one cycle earlier
+  task automatic test_back_to_back();
+    $display("[%0t] back-to-back transfers", $time);
+
+    // Sums see the write just before
+    apb_pair(1'b1, part_reg(0, RegBudget), 32'd200, 1'b0, 1'b1, part_reg(1, RegBudget), 32'd313,
+             1'b1, '0);
+    apb_pair(1'b1, part_reg(1, RegBudget), 32'd312, 1'b0, 1'b0, part_reg(1, RegBudget), '0, 1'b0,
+             32'd312);
+    apb_pair(1'b1, part_reg(0, RegBudget), 32'd256, 1'b1, 1'b1, part_reg(1, RegBudget), 32'd256,
+             1'b0, '0);
+    apb_pair(1'b1, part_reg(0, RegBudget), 32'd256, 1'b0, 1'b0, part_reg(0, RegBudget), '0, 1'b0,
+             32'd256);
+
+    // Overlap sees the region written just before
+    apb_pair(1'b1, part_reg(0, RegRegion), {16'd12, 16'd0}, 1'b0, 1'b1, part_reg(1, RegRegion),
+             {16'd32, 16'd12}, 1'b0, '0);
+    apb_pair(1'b1, part_reg(1, RegRegion), {16'd32, 16'd16}, 1'b0, 1'b1, part_reg(0, RegRegion),
+             {16'd17, 16'd0}, 1'b1, '0);
+    apb_pair(1'b1, part_reg(0, RegRegion), {16'd16, 16'd0}, 1'b0, 1'b0, part_reg(0, RegRegion), '0,
+             1'b0, {16'd16, 16'd0});
+
+    // State rules see the command just before
+    apb_pair(1'b1, part_reg(0, RegCmd), 32'h1, 1'b0, 1'b1, RegOwner0, 32'h5555_0001, 1'b1, '0);
+    apb_pair(1'b1, part_reg(0, RegCmd), 32'h1, 1'b1, 1'b0, part_reg(0, RegState), '0, 1'b0,
+             StRunning);
+
+    // A kill that ends between setup and access lets the next write through
+    apb_pair(1'b1, part_reg(0, RegCmd), 32'h4, 1'b0, 1'b1, RegOwner0, 32'h5555_0001, 1'b0, '0);
+    apb_pair(1'b1, part_reg(0, RegCmd), 32'h1, 1'b0, 1'b1, part_reg(0, RegCmd), 32'h4, 1'b0, '0);
+    apb_pair(1'b1, RegOwner0, 32'h5555_0000, 1'b0, 1'b0, RegOwner0, '0, 1'b0, 32'h5555_0000);
+    apb_pair(1'b1, RegScrub, 32'd256, 1'b0, 1'b1, part_reg(0, RegCmd), 32'h1, 1'b0, '0);
+    apb_pair(1'b1, part_reg(0, RegCmd), 32'h4, 1'b0, 1'b1, part_reg(0, RegCuMin), 32'd2, 1'b0, '0);
+    check("killed partition left", 32'(part_cfg[0].state), StDisabled);
+    apb_pair(1'b1, RegScrub, 32'd256, 1'b0, 1'b1, part_reg(0, RegCmd), 32'h1, 1'b0, '0);
+    check("enabled after kill", 32'(part_cfg[0].state), StRunning);
+
+    // A fatal fault between setup and access refuses the drain
+    apb_pair(1'b0, part_reg(0, RegState), '0, 1'b0, 1'b1, part_reg(0, RegCmd), 32'h2, 1'b1, '0, 0);
+    check("halted after fault", 32'(part_cfg[0].state), StHalted);
+    rd(part_reg(0, RegState), StHalted | 32'h8 | (32'(FAULT_SUBSET) << 4));
+    wr(part_reg(0, RegFault), 32'h3FF);
+    rd(part_reg(0, RegState), StDisabled);
+
+    // A drain that ends between setup and access lets the owner change through
+    part_resident[2] = 1'b1;
+    wr(part_reg(2, RegCmd), 32'h1);
+    wr(part_reg(2, RegCmd), 32'h2);
+    apb_pair(1'b0, part_reg(2, RegState), '0, 1'b0, 1'b1, RegOwner1, 32'hFFFF_AAAB, 1'b0, '0, -1,
+             2);
+    rd(RegOwner1, 32'hFFFF_AAAB);
+    apb_pair(1'b1, RegOwner1, 32'hFFFF_AAAA, 1'b0, 1'b0, RegOwner1, '0, 1'b0, 32'hFFFF_AAAA);
+    rd(part_reg(2, RegState), StDisabled);
   endtask
 
   // State machine and slot owners
@@ -556,6 +673,7 @@ module tb_ksc_safety;
     test_reset_values();
     test_access_rules();
     test_refusals();
+    test_back_to_back();
     test_states();
     test_fatal();
     test_report_only();

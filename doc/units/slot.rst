@@ -104,6 +104,11 @@ The cause and PC of the first trap are kept. When several lanes trap the slot in
 wins. ``warp_exited_i`` is ignored in the cycle of ``warp_init_o`` for the slot, because it still shows the
 previous warp there.
 
+The trapping retire lanes are held in a register for one cycle before they are ordered and recorded,
+because the writeback retires in the cycle of its pick. The stop still follows the retire in the same
+cycle. The completion status and the finished count of the barrier look at the held lanes too, so neither
+shows the extra cycle, and the record is read only after the held lanes are in it.
+
 A stopped warp completes in the first cycle in which all of these hold: four cycles have passed since
 ``warp_ready_o`` fell, its in-flight count is 0, no issue for it arrives, and ``fetch_busy_i`` for its slot
 is low. The four cycles cover a latency of up to five cycles from ``warp_ready_o`` to ``issue_i`` or to

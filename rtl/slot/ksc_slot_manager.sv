@@ -255,33 +255,106 @@ module ksc_slot_manager
   // Retire events per slot
   logic [NumSlots-1:0] issue_hit;
   logic [NumSlots-1:0][RetireCountW-1:0] retire_count;
+  logic [NumSlots-1:0] trap_now;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      issue_hit[s] = issue_i.valid && (issue_i.slot == SlotW'(s));
+      retire_count[s] = '0;
+      trap_now[s] = 1'b0;
+      for (int r = 0; r < NumRetire; r++) begin
+        if (retire_i[r].valid && (retire_i[r].slot == SlotW'(s))) begin
+          retire_count[s] += RetireCountW'(1);
+          if (retire_i[r].cause != TRAP_NONE) begin
+            trap_now[s] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Hold the retiring traps for a cycle before they are ordered and recorded. The writeback
+  // retires in the cycle of its pick, so this register keeps the pick and the partition flush
+  // behind it off the trap record. Every reader of the record also looks at the held traps.
+  typedef struct packed {
+    logic            valid;
+    slot_t           slot;
+    logic [SeqW-1:0] seq;
+    logic [PcW-1:0]  pc;
+    trap_cause_e     cause;
+  } held_trap_t;
+
+  held_trap_t [NumRetire-1:0] held_q, held_d;
+
+  always_comb begin
+    for (int r = 0; r < NumRetire; r++) begin
+      held_d[r].valid = retire_i[r].valid && (retire_i[r].cause != TRAP_NONE);
+      held_d[r].slot  = retire_i[r].slot;
+      held_d[r].seq   = retire_i[r].seq;
+      held_d[r].pc    = retire_i[r].pc;
+      held_d[r].cause = retire_i[r].cause;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_d;
+    end
+  end
+
+  // Order the held lanes pairwise, in parallel, to keep the selection shallow
+  logic [NumRetire-1:0][NumRetire-1:0] lane_older;
+
+  always_comb begin
+    for (int r = 0; r < NumRetire; r++) begin
+      for (int j = 0; j < NumRetire; j++) begin
+        lane_older[r][j] = seq_older(held_q[r].seq, held_q[j].seq);
+      end
+    end
+  end
+
+  // Oldest held trap per slot, the highest lane among equals, and whether it is older than
+  // the trap already recorded
   logic [NumSlots-1:0] trap_hit;
+  logic [NumSlots-1:0] trap_take;
   trap_cause_e [NumSlots-1:0] trap_cause;
   logic [NumSlots-1:0][PcW-1:0] trap_pc;
   logic [NumSlots-1:0][SeqW-1:0] trap_seq;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      issue_hit[s] = issue_i.valid && (issue_i.slot == SlotW'(s));
-      retire_count[s] = '0;
-      trap_hit[s] = 1'b0;
+      logic [NumRetire-1:0] lane_hit;
+      logic [NumRetire-1:0] lane_win;
+      logic [NumRetire-1:0] lane_beats;
+
+      for (int r = 0; r < NumRetire; r++) begin
+        lane_hit[r]   = held_q[r].valid && (held_q[r].slot == SlotW'(s));
+        lane_beats[r] = !trapped_q[s] || seq_older(held_q[r].seq, trap_seq_q[s]);
+      end
+
+      trap_hit[s] = |lane_hit;
       trap_cause[s] = TRAP_NONE;
       trap_pc[s] = '0;
       trap_seq[s] = '0;
-      for (int r = NumRetire - 1; r >= 0; r--) begin
-        if (retire_i[r].valid && (retire_i[r].slot == SlotW'(s))) begin
-          retire_count[s] += RetireCountW'(1);
-
-          // Keep the oldest of the traps retiring together
-          if ((retire_i[r].cause != TRAP_NONE) &&
-              (!trap_hit[s] || seq_older(retire_i[r].seq, trap_seq[s]))) begin
-            trap_hit[s] = 1'b1;
-            trap_cause[s] = retire_i[r].cause;
-            trap_pc[s] = retire_i[r].pc;
-            trap_seq[s] = retire_i[r].seq;
+      for (int r = 0; r < NumRetire; r++) begin
+        lane_win[r] = lane_hit[r];
+        for (int j = 0; j < NumRetire; j++) begin
+          if ((j > r) && lane_hit[j] && !lane_older[r][j]) begin
+            lane_win[r] = 1'b0;
+          end
+          if ((j < r) && lane_hit[j] && lane_older[j][r]) begin
+            lane_win[r] = 1'b0;
           end
         end
+        if (lane_win[r]) begin
+          trap_cause[s] = held_q[r].cause;
+          trap_pc[s] = held_q[r].pc;
+          trap_seq[s] = held_q[r].seq;
+        end
       end
+      trap_take[s] = |(lane_win & lane_beats);
     end
   end
 
@@ -451,7 +524,7 @@ module ksc_slot_manager
       inflight_d[s] = inflight_q[s] + InflightW'(issue_hit[s]) - InflightW'(retire_count[s]);
 
       // Record the oldest trap, which may retire after a younger one
-      if (trap_hit[s] && (!trapped_q[s] || seq_older(trap_seq[s], trap_seq_q[s]))) begin
+      if (trap_take[s]) begin
         trapped_d[s] = 1'b1;
         cause_d[s]   = trap_cause[s];
         trap_pc_d[s] = trap_pc[s];
@@ -460,7 +533,7 @@ module ksc_slot_manager
 
       if (state_q[s] == SlotRun) begin
         // Stop on trap, exit or flush
-        if (trap_hit[s] || exited[s] || part_flush[info_q[s].part]) begin
+        if (trap_now[s] || exited[s] || part_flush[info_q[s].part]) begin
           stop_d[s] = 1'b1;
         end
         if (stop_q[s] && (settle_q[s] != SettleW'(SettleCycles))) begin
@@ -474,7 +547,7 @@ module ksc_slot_manager
           state_d[s]   = SlotDone;
           if (part_flush[info_q[s].part]) begin
             status_d[s] = part_halting[info_q[s].part] ? DONE_FAULTED : DONE_KILLED;
-          end else if (trapped_q[s]) begin
+          end else if (trapped_q[s] || trap_hit[s]) begin
             status_d[s] = DONE_TRAP;
           end else begin
             status_d[s] = DONE_OK;
@@ -577,7 +650,7 @@ module ksc_slot_manager
       slot_live[s] = (state_q[s] != SlotFree);
       slot_key[s] = {info_q[s].part, info_q[s].cta};
       slot_finished[s] = (state_q[s] == SlotDone) ||
-                         ((state_q[s] == SlotRun) && (trapped_q[s] || exited[s]));
+                         ((state_q[s] == SlotRun) && (trapped_q[s] || trap_hit[s] || exited[s]));
     end
     for (int p = 0; p < NumParts; p++) begin
       claim_cta[p]   = claim_launch[p].cta;

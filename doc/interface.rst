@@ -265,6 +265,9 @@ Where requests meet
    * - An error injection and an instruction write to one bank
      - the injection holds off other accesses to the bank from its read to its write-back (and verify read),
        so no write is undone
+   * - Two injections on the register file
+     - an ``INJECT_RF`` write that arrives while the register file is busy with earlier injections is
+       refused with ``pslverr_o``. Every accepted injection takes effect, in the order of the writes
    * - A read and a write of one row in one cycle
      - the read returns the old data. The scoreboard keeps instructions from depending on this
    * - A kill and an in-flight memory response

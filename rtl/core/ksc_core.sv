@@ -129,6 +129,7 @@ module ksc_core
   clr_req_t     [NumBanks-1:0]              clr_req;
   logic         [NumBanks-1:0]              clr_ready;
   logic                                     rf_init_done;
+  logic                                     rf_inject_busy;
 
   // Execution
   pipe_req_t                                int_req;
@@ -173,6 +174,7 @@ module ksc_core
     .rf_inject_o     (rf_inject),
     .mask_inject_o   (mask_inject),
     .rf_init_done_i  (rf_init_done),
+    .inject_busy_i   (rf_inject_busy),
     .part_resident_i (part_resident),
     .part_busy_i     (part_busy),
     .fault_evt_i     (fault_evt),
@@ -294,6 +296,7 @@ module ksc_core
     .part_cfg_i      (part_cfg),
     .core_cfg_i      (core_cfg),
     .inject_i        (rf_inject),
+    .inject_busy_o   (rf_inject_busy),
     .init_done_o     (rf_init_done),
     .rd_fault_o      (fault_evt[FaultSrcRfRead]),
     .scrub_fault_o   (fault_evt[FaultSrcRfScrub]),

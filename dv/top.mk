@@ -53,12 +53,8 @@ ARGS_scrub_visit_spaced := --seed 31 +TEST=scrub_visit_spaced +INJECT_GAP=16
 
 TOP_JOBS ?= 2
 
-# Known issues, reported on every run without failing it:
-#  scrub_visit  back-to-back INJECT_RF writes (one every two cycles) lose about half of their
-#               injections, so only 37 of 71 latent errors are ever counted
-#  scrub_visit_spaced  with writes 18 cycles apart partition 0 counts 20 corrections for 19 errors,
-#               so one error is counted on two scrub passes
-TOP_KNOWN_ISSUES ?= scrub_visit scrub_visit_spaced
+# Known issues, reported on every run without failing it
+TOP_KNOWN_ISSUES ?=
 
 .PHONY: test-top test-model test-fp-model tb-verilator $(addprefix test-top-,$(TOP_TESTS)) FORCE
 

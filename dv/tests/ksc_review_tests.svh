@@ -389,6 +389,15 @@ class ksc_review_test extends ksc_test;
     return value;
   endfunction
 
+  // Write an injection, retrying while the register file refuses it as busy
+  task write_inject(word_t value);
+    word_t unused_data;
+    bit refused;
+    do begin
+      env.apb.access(1, RegInjectRf, value, 4'hF, 3'b001, unused_data, refused);
+    end while (refused);
+  endtask
+
   // Fail on any fault shown by a partition whose watch bit is set
   task watch_faults();
     forever begin
@@ -934,8 +943,8 @@ class ksc_inject_test extends ksc_review_test;
     launch_shape(0, SHAPE_ALU, 8, 500, 1);
     while (rsb.started_in(0) < 1) wait_cycles(2);
     for (int n = 0; n < 80; n++) begin
-      env.apb.write(RegInjectRf, inject_rf($urandom_range(0, 3), $urandom_range(0, 1),
-                                           $urandom_range(0, 31), 5, 0, 0, n % 2));
+      write_inject(inject_rf($urandom_range(0, 3), $urandom_range(0, 1), $urandom_range(0, 31), 5, 0,
+                             0, n % 2));
       wait_cycles($urandom_range(0, 12));
     end
     env.apb.read(part_reg(0, PartEccCorrected), corrected);
@@ -1072,8 +1081,8 @@ class ksc_kill_test extends ksc_review_test;
       // Leave double-bit errors in its rows in odd rounds, so reads cut by the kill meet them
       if (round % 2 == 1)
         for (int n = 0; n < 4; n++)
-          env.apb.write(RegInjectRf, inject_rf($urandom_range(0, 3), $urandom_range(32, 63),
-                                               $urandom_range(0, 31), 3, 19, 1, 0));
+          write_inject(inject_rf($urandom_range(0, 3), $urandom_range(32, 63), $urandom_range(0, 31),
+                                 3, 19, 1, 0));
       $display("[test] %s: round %0d, kill partition 1 at cycle %0d", name, round, ksc_clock::cycle);
       env.apb.access(1, part_reg(1, PartCmd), CmdKill, 4'hF, 3'b001, data, refused);
       if (refused) begin
@@ -1233,7 +1242,7 @@ class ksc_dead_row_test extends ksc_review_test;
     // Leave a latent error for the scrubber
     env.apb.write(RegScrubInterval, 16);
     start = ksc_clock::cycle;
-    env.apb.write(RegInjectRf, inject_rf(2, 40, 20, 11, 12, 1, 0));
+    write_inject(inject_rf(2, 40, 20, 11, 12, 1, 0));
     while (env.vif.irq[1] !== 1'b1 && ksc_clock::cycle - start < 3000) @(posedge env.vif.clk);
     found_after = ksc_clock::cycle - start;
     $display("[test] %s: scrubber reported the latent error after %0d cycles (pass 2,048)", name,

@@ -154,6 +154,9 @@ class ksc_scrub_visit_test extends ksc_review_test;
   localparam int ReadCycles = 2 * NumParts;
   int unsigned poll_cycles = 256;
   int unsigned inject_gap = 0;
+  int unsigned refusals = 0;
+  bit refused_now;
+  word_t read_back;
 
   typedef struct {
     int bank;
@@ -226,11 +229,17 @@ class ksc_scrub_visit_test extends ksc_review_test;
       int bit_index = (sites[i].row + 5 * sites[i].bank) % 39;
       expected[sites[i].row / 32]++;
       if (first_write < 0) first_write = ksc_clock::cycle;
-      env.apb.write(RegInjectRf, inject_rf(sites[i].bank, sites[i].row, word, bit_index, 0, 0, 0));
+      // Retry a write that the register file refuses while it cannot take another injection
+      refused_now = 1;
+      while (refused_now) begin
+        env.apb.access(1, RegInjectRf, inject_rf(sites[i].bank, sites[i].row, word, bit_index, 0, 0, 0),
+                       4'hF, 3'b001, read_back, refused_now);
+        if (refused_now) refusals++;
+      end
       repeat (inject_gap) @(posedge env.vif.clk);
     end
-    $display("[test] %s: %0d errors injected in %0d cycles, per partition %0d %0d %0d %0d",
-             name, sites.size(), ksc_clock::cycle - first_write, expected[0], expected[1],
+    $display("[test] %s: %0d errors injected in %0d cycles, %0d writes refused as busy, per partition %0d %0d %0d %0d",
+             name, sites.size(), ksc_clock::cycle - first_write, refusals, expected[0], expected[1],
              expected[2], expected[3]);
 
     // Poll the counts, and time the last read to end at the limit

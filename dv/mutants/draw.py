@@ -124,7 +124,7 @@ def main():
           f"{len(pool['data'])} data candidates")
 
     rows = existing[:]
-    next_id = len(existing) + 1
+    next_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
     for key in picks:
         unit, test, path, number, text = facts[key]
         operator, new = mutate(text)

@@ -25,7 +25,7 @@ UNIT_TESTS := test-fma test-int test-cu test-sched test-scoreboard test-div test
 MUTANT_UNITS := fma int cu sched scoreboard div fetch slot safety rf wb mem
 # Waived with their reasons in dv/mutants/README.rst, and survivors in the README's known issues
 MUTANT_WAIVED := M01 M07
-MUTANT_KNOWN := M08 M16 M31
+MUTANT_KNOWN := M08 M16
 
 all: lint elab test
 

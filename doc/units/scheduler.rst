@@ -230,6 +230,10 @@ model of the rank in every cycle and compares ``issued_o`` and ``reclaimed_o`` a
    * - pipe occupancy
      - six older INT warps beside four FMA warps keep at most nine INT instructions in flight while both
        pipes issue; with INT warps only, the partition keeps issuing past the limit
+   * - pipe occupancy order
+     - with eight FMA (or INT) instructions in flight and retires held, a younger warp for the other pipe
+       and a younger memory warp issue ahead of an older warp for the full pipe; with seven, the warps
+       issue in age order
    * - rank order
      - a level-3 partition takes the first 100 issues, and equal levels share half a window by budget
        within six issues

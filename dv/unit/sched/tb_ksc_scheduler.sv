@@ -75,6 +75,7 @@ module tb_ksc_scheduler;
   int ctrl_delay;
   int retire_every;  // retire a partition-0 event every n cycles, 0 = never
   pipe_e warp_pipe[NumSlots];  // pipe of every non-control instruction of the warp
+  int warp_len[NumSlots];  // instructions in the warp's program
   int retire_lag;  // cycles from a unit's release to the retire of its INT or FMA instruction
 
   // Model state
@@ -115,6 +116,7 @@ module tb_ksc_scheduler;
   int progress_pulse_cycle[NumParts];
   int issue_cycles[$];
   int issue_parts[$];
+  int issue_slots[$];
 
   // Build instruction i of warp w
   function automatic dec_t inst_of(int w, int i);
@@ -142,7 +144,7 @@ module tb_ksc_scheduler;
   always_comb begin
     for (int w = 0; w < NumSlots; w++) begin
       warp_ready[w] = env_on && launched[w] && (cyc >= ready_at[w]);
-      head_valid[w] = env_on && warp_used[w] && (ptr[w] < ProgLen);
+      head_valid[w] = env_on && warp_used[w] && (ptr[w] < warp_len[w]);
       head[w] = inst_of(w, ptr[w]);
       hazard_free[w] = 1'b1;
       if (head[w].reads_a && cyc < pend_exp[w][head[w].ra]) hazard_free[w] = 1'b0;
@@ -212,6 +214,7 @@ module tb_ksc_scheduler;
         exp_inst = inst_of(w, ptr[w]);
         issue_cycles.push_back(cyc);
         issue_parts.push_back(p);
+        issue_slots.push_back(w);
 
         // Check the issued instruction is the warp's head, once
         if (!warp_used[w] || issue.inst !== exp_inst || int'(issue.seq) != seq_model[w]) begin
@@ -407,6 +410,7 @@ module tb_ksc_scheduler;
       ready_at[w] = 0;
       slot_info[w] = '0;
       warp_pipe[w] = PIPE_INT;
+      warp_len[w] = ProgLen;
     end
     for (int p = 0; p < NumParts; p++) begin
       part_cfg[p] = '0;
@@ -436,6 +440,7 @@ module tb_ksc_scheduler;
     rot_ptr_model = 0;
     issue_cycles.delete();
     issue_parts.delete();
+    issue_slots.delete();
     for (int w = 0; w < NumSlots; w++) begin
       ptr[w] = 0;
       launched[w] = 1'b0;
@@ -699,6 +704,76 @@ module tb_ksc_scheduler;
              max_in_flight[0]);
   endtask
 
+  // Fill one pipe from partition 1, then offer partition 0 a warp per pipe, oldest for the full one
+  task automatic run_pipe_order(pipe_e full_pipe, int fill, output int first_issue[3]);
+    pipe_e other_pipe;
+    int fill_issues;
+    other_pipe = (full_pipe == PIPE_FMA) ? PIPE_INT : PIPE_FMA;
+    clear_setup();
+
+    // Hold every retire past the end of the trial
+    retire_lag = 10_000;
+
+    // Spread the fill over four partition-1 warps
+    for (int w = 4; w < 8; w++) begin
+      warp_used[w] = 1'b1;
+      slot_info[w].part = 2'd1;
+      warp_pipe[w] = full_pipe;
+      warp_len[w] = fill / 4 + ((w - 4 < fill % 4) ? 1 : 0);
+    end
+
+    // Offer one instruction per warp once the fill has issued
+    for (int w = 0; w < 3; w++) begin
+      warp_used[w] = 1'b1;
+      warp_len[w]  = 1;
+      ready_at[w]  = 60;
+    end
+    warp_pipe[0] = full_pipe;
+    warp_pipe[1] = other_pipe;
+    warp_pipe[2] = PIPE_MEM;
+    run_trial(100);
+
+    // Check the fill issued before the offer and nothing retired
+    fill_issues = 0;
+    foreach (issue_cycles[i]) if (issue_parts[i] == 1 && issue_cycles[i] < 60) fill_issues++;
+    check(fill_issues == fill && total_issues == fill + 3, $sformatf(
+          "%s fill: %0d of %0d issued before the offer, %0d issues in all", full_pipe.name(),
+          fill_issues, fill, total_issues));
+    check(in_flight[0] + in_flight[1] == total_issues - 1, $sformatf(
+          "%s fill: retires not held", full_pipe.name()));
+
+    for (int w = 0; w < 3; w++) first_issue[w] = -1;
+    foreach (issue_cycles[i]) if (issue_slots[i] < 3) first_issue[issue_slots[i]] = issue_cycles[i];
+  endtask
+
+  // A younger warp for a pipe with room or memory issues ahead of an older warp for a full pipe
+  task automatic test_pipe_order();
+    int first_issue[3];
+    $display("[sched] pipe occupancy order");
+    for (int k = 0; k < 2; k++) begin
+      pipe_e full_pipe;
+      full_pipe = (k == 0) ? PIPE_FMA : PIPE_INT;
+
+      // Expect the younger warps first with FlightCap in flight
+      run_pipe_order(full_pipe, FlightCap, first_issue);
+      check(first_issue[0] > 0 && first_issue[1] > 0 && first_issue[2] > 0 &&
+            first_issue[1] < first_issue[2] && first_issue[2] < first_issue[0], $sformatf(
+            "%s pipe full: older warp at %0d, other pipe at %0d, memory at %0d",
+            full_pipe.name(), first_issue[0], first_issue[1], first_issue[2]));
+      $display("[sched]   %s at %0d in flight: other pipe at %0d, memory at %0d, older warp at %0d",
+               full_pipe.name(), FlightCap, first_issue[1], first_issue[2], first_issue[0]);
+
+      // Expect age order one below FlightCap
+      run_pipe_order(full_pipe, FlightCap - 1, first_issue);
+      check(first_issue[0] > 0 && first_issue[0] < first_issue[1] &&
+            first_issue[1] < first_issue[2], $sformatf(
+            "%s pipe with room: older warp at %0d, other pipe at %0d, memory at %0d",
+            full_pipe.name(), first_issue[0], first_issue[1], first_issue[2]));
+      $display("[sched]   %s at %0d in flight: older warp at %0d, other pipe at %0d, memory at %0d",
+               full_pipe.name(), FlightCap - 1, first_issue[0], first_issue[1], first_issue[2]);
+    end
+  endtask
+
   // Rank order: level first, then pace and rotation
   task automatic test_rank();
     int share[NumParts];
@@ -850,6 +925,7 @@ module tb_ksc_scheduler;
     test_reclaim();
     test_collector();
     test_pipe_flight();
+    test_pipe_order();
     test_rank();
     test_watchdogs();
     test_starve_reset();

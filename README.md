@@ -89,8 +89,8 @@ targets are the requirements' figures.
 | Register file visited by the scrubber | every 65,536 cycles | 71 of 71 latent errors spread over all banks found and corrected once within 32,752 cycles | `make test-top-scrub_visit` |
 | Verified double-bit injection to status and `irq_o` | 16 cycles | 9 cycles | `make test-top-inject` |
 | Mask-parity injection to status and `irq_o` | 16 cycles | 4 cycles | `make test-top-dead_row` |
-| Line and branch coverage of the RTL | 90% each | 99.5% lines, 98.6% branches | `make coverage` |
-| Test-plan cover points | all | COVER_POINTS | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 99.4% lines, 99.0% branches | `make coverage` |
+| Test-plan cover points | all | 238 of 238, with 4 more excluded as unreachable, each with its reason | `make coverage` |
 | Mutants killed | 30, two waived at most | 26 killed, 2 waived (M01, M07), 2 survivors listed below | `make mutants` |
 | Formal proofs | all decided | 8 of 8 proved, one bounded at 16 cycles | `make formal` |
 | Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | -385 ps (-67 ps in the synthesis tool's layout estimate) | `make synth` |

@@ -60,7 +60,8 @@ def main():
         folder = root / name
         sby_file = folder / f"{name}.sby"
         mode, depth, engine = task_options(sby_file, task)
-        prefix = build / name / name
+        # A folder per task, because tasks of one file share a status database inside the prefix
+        prefix = build / name / task / name
         workdir = pathlib.Path(f"{prefix}_{task}")
         prefix.parent.mkdir(parents=True, exist_ok=True)
         print(f"formal: {name} {task} ({mode}, {engine}) started", flush=True)

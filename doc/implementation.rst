@@ -191,12 +191,12 @@ an output of a unit has 450 ps, and its slack says little about that path inside
      - -274
      - 20
    * - ``ksc_int_pipe``
-     - 55,075
-     - 8,291
+     - 69,380
+     - 9,738
      - 0
-     - -273
-     - -273
-     - 38
+     - 58
+     - 58
+     - 103
    * - ``ksc_collector``
      - 206,066
      - 31,068

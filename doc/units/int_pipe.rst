@@ -15,20 +15,24 @@ Stages
    * - Stage
      - Work
    * - 1
-     - register the operands, predicates and opcode
+     - compare ``a`` with ``b`` for the compares, minimum and maximum, evaluate the predicate logic and
+       the operand that ``SEL`` picks, and register the operands with the predicate and that choice
    * - 2
-     - four 16x16 partial products of ``a`` and ``b``, the sign correction of a signed high product, and
-       every single-cycle operation (add, subtract, logic, shifts, min, max, select, move, compares,
-       predicate logic)
+     - form the 32 rows of ``a * b`` with the ``IMAD`` addend and the sign weights of a signed high
+       product, and reduce them to a sum word and a carry word of 64 bits with eight levels of 3:2
+       counters. Compute logic, shifts, minimum, maximum, select and move, and prepare the operands of
+       add and subtract
    * - 3
-     - sum of the partial products: the low 32 bits with the ``IMAD`` addend, and the high 32 bits without
-       the carry from the low half
+     - add the low halves of the two product words (keeping the carry), add the high halves, and add or
+       subtract ``a`` and ``b``
    * - 4
      - add the low-half carry into the high word, select the result, clear masked lanes
 
-The 32x32 product is ``pp_hh * 2^32 + (pp_hl + pp_lh) * 2^16 + pp_ll``. The low sum is kept 34 bits wide,
-and its two top bits are the carry into the high word. For a signed ``IMULHI`` the unsigned high word is
-corrected by subtracting ``b`` when ``a`` is negative and ``a`` when ``b`` is negative.
+The product rows are written out as gates and reduced by 3:2 counters, so stage 2 has no carry
+propagation. A signed ``IMULHI`` subtracts ``b`` from the unsigned high word when ``a`` is negative and
+``a`` when ``b`` is negative. Each weight ``w`` enters the rows as ``~w`` at bit 32 plus a constant 1 there,
+so an unsigned product adds two all-ones rows and the constant, which wrap to zero. A subtraction enters
+stage 3 as ``a + ~b + 1``.
 
 Operations
 ----------

@@ -23,25 +23,78 @@ module ksc_int_lane
     output logic                pred_o
 );
 
-  localparam int unsigned HalfW = DataW / 2;
-  localparam int unsigned ProdW = 2 * HalfW;
-  localparam int unsigned LowSumW = DataW + 2;
   localparam int unsigned ShiftW = 5;
 
-  // Multiplier result selection
+  // Result source at the last stage
   typedef enum logic [1:0] {
-    MUL_NONE = 2'd0,
-    MUL_LOW  = 2'd1,
-    MUL_HIGH = 2'd2
-  } mul_sel_e;
+    RES_OTHER = 2'd0,
+    RES_SUM   = 2'd1,
+    RES_LOW   = 2'd2,
+    RES_HIGH  = 2'd3
+  } res_sel_e;
 
-  // Stage 1: operands
+  // ------------------------------------------------------------------
+  // Stage 1: compares, predicate logic and operand choice
+  // ------------------------------------------------------------------
+
+  logic [DataW:0] diff;
+  logic less_signed, less_unsigned, less, equal, cmp;
+  logic pa_in, pb_in, plop;
+  logic pred;
+  logic pick_b;
+
+  // Compare through one subtraction
+  assign diff = {1'b0, a_i} - {1'b0, b_i};
+  assign equal = (a_i == b_i);
+  assign less_unsigned = diff[DataW];
+  assign less_signed = (a_i[DataW-1] != b_i[DataW-1]) ? a_i[DataW-1] : diff[DataW];
+  assign less = (opcode_i == OP_ISETPU) ? less_unsigned : less_signed;
+
+  always_comb begin
+    unique case (func_i)
+      CMP_EQ:  cmp = equal;
+      CMP_NE:  cmp = !equal;
+      CMP_LT:  cmp = less;
+      CMP_LE:  cmp = less || equal;
+      CMP_GT:  cmp = !less && !equal;
+      CMP_GE:  cmp = !less;
+      default: cmp = 1'b0;
+    endcase
+  end
+
+  // Combine predicates
+  assign pa_in = pa_i ^ neg_a_i;
+  assign pb_in = pb_i ^ neg_c_i;
+
+  always_comb begin
+    unique case (func_i)
+      PLOP_AND: plop = pa_in & pb_in;
+      PLOP_OR:  plop = pa_in | pb_in;
+      PLOP_XOR: plop = pa_in ^ pb_in;
+      default:  plop = 1'b0;
+    endcase
+  end
+
+  // Decide the predicate and which operand a choice takes
+  always_comb begin
+    pred   = 1'b0;
+    pick_b = 1'b0;
+    unique case (opcode_i)
+      OP_IMIN: pick_b = !((func_i[0] ? less_unsigned : less_signed) || equal);
+      OP_IMAX: pick_b = (func_i[0] ? less_unsigned : less_signed) || equal;
+      OP_SEL: pick_b = !(pa_i ^ func_i[2]);
+      OP_MOV, OP_S2R: pick_b = 1'b1;
+      OP_ISETP, OP_ISETPU: pred = cmp;
+      OP_PSETP: pred = plop;
+      default: pick_b = 1'b0;
+    endcase
+  end
+
   logic live1_q;
   opcode_e opcode1_q;
   logic [FuncW-1:0] func1_q;
-  logic neg_a1_q, neg_c1_q;
   logic [DataW-1:0] a1_q, b1_q, c1_q;
-  logic pa1_q, pb1_q;
+  logic pick_b1_q, pred1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -54,113 +107,133 @@ module ksc_int_lane
   always_ff @(posedge clk_i) begin
     opcode1_q <= opcode_i;
     func1_q   <= func_i;
-    neg_a1_q  <= neg_a_i;
-    neg_c1_q  <= neg_c_i;
     a1_q      <= a_i;
     b1_q      <= b_i;
     c1_q      <= c_i;
-    pa1_q     <= pa_i;
-    pb1_q     <= pb_i;
+    pick_b1_q <= pick_b;
+    pred1_q   <= pred;
   end
 
-  // Stage 2: partial products and the one-cycle operations
-  logic [HalfW-1:0] a_lo, a_hi, b_lo, b_hi;
-  logic [ProdW-1:0] pp_ll, pp_lh, pp_hl, pp_hh;
-  logic signed_hi;
-  logic [DataW-1:0] sign_fix;
-  logic [DataW:0] diff;
-  logic less_signed, less_unsigned, less, equal, cmp;
-  logic pa_in, pb_in, plop;
-  logic [DataW-1:0] alu;
-  logic alu_pred;
-  mul_sel_e mul_sel;
+  // ------------------------------------------------------------------
+  // Stage 2: product rows reduced to two words, logic, shifts and choices
+  // ------------------------------------------------------------------
 
-  assign {a_hi, a_lo} = a1_q;
-  assign {b_hi, b_lo} = b1_q;
-  assign pp_ll = a_lo * b_lo;
-  assign pp_lh = a_lo * b_hi;
-  assign pp_hl = a_hi * b_lo;
-  assign pp_hh = a_hi * b_hi;
+  // Rows: one per bit of b, the IMAD addend, the two sign weights and their constant
+  localparam int unsigned ProdW = 2 * DataW;
+  localparam int unsigned Rows = DataW + 4;
+
+  // Count the rows left after some levels of 3:2 counters
+  function automatic int unsigned rows_at(input int unsigned level);
+    int unsigned count;
+    count = Rows;
+    for (int unsigned l = 0; l < level; l++) begin
+      count = (count / 3) * 2 + count % 3;
+    end
+    return count;
+  endfunction
+
+  // Count the levels that leave two rows
+  function automatic int unsigned levels_to_two();
+    int unsigned level;
+    level = 0;
+    while (rows_at(level) > 2) begin
+      level++;
+    end
+    return level;
+  endfunction
+
+  localparam int unsigned Levels = levels_to_two();
+
+  logic signed_hi;
+  logic [DataW-1:0] fix_a, fix_b, addend;
+  res_sel_e res_sel;
+  logic [DataW-1:0] other;
+  logic subtract;
 
   // Subtract the sign weights from the unsigned high word for a signed product
+  // A weight w enters as ~w + 1 at bit 32, so an unsigned product adds two full rows that wrap to zero.
   assign signed_hi = (opcode1_q == OP_IMULHI) && (func1_q[0] == 1'b0);
-  assign sign_fix = ((signed_hi && a1_q[DataW-1]) ? b1_q : '0) +
-                    ((signed_hi && b1_q[DataW-1]) ? a1_q : '0);
+  assign fix_a = (signed_hi && a1_q[DataW-1]) ? b1_q : '0;
+  assign fix_b = (signed_hi && b1_q[DataW-1]) ? a1_q : '0;
+  assign addend = (opcode1_q == OP_IMAD) ? c1_q : '0;
 
-  // Compare through one subtraction
-  assign diff = {1'b0, a1_q} - {1'b0, b1_q};
-  assign equal = (a1_q == b1_q);
-  assign less_unsigned = diff[DataW];
-  assign less_signed = (a1_q[DataW-1] != b1_q[DataW-1]) ? a1_q[DataW-1] : diff[DataW];
-  assign less = (opcode1_q == OP_ISETPU) ? less_unsigned : less_signed;
+  // Form the rows, then reduce three rows to two at each level
+  for (genvar l = 0; l <= Levels; l++) begin : g_level
+    logic [ProdW-1:0] rows[Rows];
 
-  always_comb begin
-    unique case (func1_q)
-      CMP_EQ:  cmp = equal;
-      CMP_NE:  cmp = !equal;
-      CMP_LT:  cmp = less;
-      CMP_LE:  cmp = less || equal;
-      CMP_GT:  cmp = !less && !equal;
-      CMP_GE:  cmp = !less;
-      default: cmp = 1'b0;
-    endcase
+    if (l == 0) begin : g_form
+      for (genvar r = 0; r < DataW; r++) begin : g_row
+        assign rows[r] = ProdW'(a1_q & {DataW{b1_q[r]}}) << r;
+      end
+      assign rows[DataW]   = ProdW'(addend);
+      assign rows[DataW+1] = {~fix_a, DataW'(0)};
+      assign rows[DataW+2] = {~fix_b, DataW'(0)};
+      assign rows[DataW+3] = ProdW'(2) << DataW;
+    end else begin : g_reduce
+      localparam int unsigned In = rows_at(l - 1);
+      localparam int unsigned Groups = In / 3;
+
+      for (genvar g = 0; g < Groups; g++) begin : g_count
+        logic [ProdW-1:0] x, y, z;
+        assign x = g_level[l-1].rows[3*g];
+        assign y = g_level[l-1].rows[3*g+1];
+        assign z = g_level[l-1].rows[3*g+2];
+        assign rows[2*g]   = x ^ y ^ z;
+        assign rows[2*g+1] = ((x & y) | (x & z) | (y & z)) << 1;
+      end
+      for (genvar r = 3 * Groups; r < In; r++) begin : g_pass
+        assign rows[r-Groups] = g_level[l-1].rows[r];
+      end
+      for (genvar r = rows_at(l); r < Rows; r++) begin : g_idle
+        assign rows[r] = '0;
+      end
+    end
   end
 
-  // Combine predicates
-  assign pa_in = pa1_q ^ neg_a1_q;
-  assign pb_in = pb1_q ^ neg_c1_q;
-
+  // Decode the result source
   always_comb begin
-    unique case (func1_q)
-      PLOP_AND: plop = pa_in & pb_in;
-      PLOP_OR:  plop = pa_in | pb_in;
-      PLOP_XOR: plop = pa_in ^ pb_in;
-      default:  plop = 1'b0;
-    endcase
-  end
-
-  // Select the one-cycle result
-  always_comb begin
-    alu = '0;
-    alu_pred = 1'b0;
-    mul_sel = MUL_NONE;
     unique case (opcode1_q)
-      OP_IADD: alu = a1_q + b1_q;
-      OP_ISUB: alu = diff[DataW-1:0];
-      OP_IMUL, OP_IMAD: mul_sel = MUL_LOW;
-      OP_IMULHI: mul_sel = MUL_HIGH;
+      OP_IADD, OP_ISUB: res_sel = RES_SUM;
+      OP_IMUL, OP_IMAD: res_sel = RES_LOW;
+      OP_IMULHI: res_sel = RES_HIGH;
+      default: res_sel = RES_OTHER;
+    endcase
+  end
+
+  // Logic, shifts and choices
+  always_comb begin
+    other = '0;
+    unique case (opcode1_q)
       OP_LOP: begin
         unique case (func1_q)
-          LOP_AND:  alu = a1_q & b1_q;
-          LOP_OR:   alu = a1_q | b1_q;
-          LOP_XOR:  alu = a1_q ^ b1_q;
-          LOP_ANDN: alu = a1_q & ~b1_q;
-          default:  alu = '0;
+          LOP_AND:  other = a1_q & b1_q;
+          LOP_OR:   other = a1_q | b1_q;
+          LOP_XOR:  other = a1_q ^ b1_q;
+          LOP_ANDN: other = a1_q & ~b1_q;
+          default:  other = '0;
         endcase
       end
-      OP_SHL: alu = a1_q << b1_q[ShiftW-1:0];
+      OP_SHL: other = a1_q << b1_q[ShiftW-1:0];
       OP_SHR: begin
         if (func1_q[0]) begin
-          alu = DataW'($signed(a1_q) >>> b1_q[ShiftW-1:0]);
+          other = DataW'($signed(a1_q) >>> b1_q[ShiftW-1:0]);
         end else begin
-          alu = a1_q >> b1_q[ShiftW-1:0];
+          other = a1_q >> b1_q[ShiftW-1:0];
         end
       end
-      OP_IMIN: alu = ((func1_q[0] ? less_unsigned : less_signed) || equal) ? a1_q : b1_q;
-      OP_IMAX: alu = ((func1_q[0] ? less_unsigned : less_signed) || equal) ? b1_q : a1_q;
-      OP_SEL: alu = (pa1_q ^ func1_q[2]) ? a1_q : b1_q;
-      OP_MOV, OP_S2R: alu = b1_q;
-      OP_ISETP, OP_ISETPU: alu_pred = cmp;
-      OP_PSETP: alu_pred = plop;
-      default: alu = '0;
+      OP_IMIN, OP_IMAX, OP_SEL, OP_MOV, OP_S2R: other = pick_b1_q ? b1_q : a1_q;
+      default: other = '0;
     endcase
   end
 
+  // Turn a subtraction into an addition of the complement
+  assign subtract = opcode1_q == OP_ISUB;
+
   logic live2_q;
-  mul_sel_e mul_sel2_q;
-  logic [ProdW-1:0] pp_ll2_q, pp_lh2_q, pp_hl2_q, pp_hh2_q;
-  logic [DataW-1:0] sign_fix2_q, addend2_q, alu2_q;
-  logic pred2_q;
+  res_sel_e res_sel2_q;
+  logic [ProdW-1:0] prod_sum2_q, prod_carry2_q;
+  logic [DataW-1:0] add_a2_q, add_b2_q, other2_q;
+  logic add_carry2_q, pred2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,31 +244,32 @@ module ksc_int_lane
   end
 
   always_ff @(posedge clk_i) begin
-    mul_sel2_q  <= mul_sel;
-    pp_ll2_q    <= pp_ll;
-    pp_lh2_q    <= pp_lh;
-    pp_hl2_q    <= pp_hl;
-    pp_hh2_q    <= pp_hh;
-    sign_fix2_q <= sign_fix;
-    addend2_q   <= (opcode1_q == OP_IMAD) ? c1_q : '0;
-    alu2_q      <= alu;
-    pred2_q     <= alu_pred;
+    res_sel2_q    <= res_sel;
+    prod_sum2_q   <= g_level[Levels].rows[0];
+    prod_carry2_q <= g_level[Levels].rows[1];
+    add_a2_q      <= a1_q;
+    add_b2_q      <= subtract ? ~b1_q : b1_q;
+    add_carry2_q  <= subtract;
+    other2_q      <= other;
+    pred2_q       <= pred1_q;
   end
 
-  // Stage 3: sum the partial products
-  // The low sum keeps two carry bits for the high word, and its addend is zero unless IMAD.
-  logic [LowSumW-1:0] low_sum;
-  logic [  DataW-1:0] high_part;
+  // ------------------------------------------------------------------
+  // Stage 3: the adds
+  // ------------------------------------------------------------------
 
-  assign low_sum = LowSumW'(pp_ll2_q) + LowSumW'({pp_lh2_q[HalfW-1:0], {HalfW{1'b0}}}) +
-                   LowSumW'({pp_hl2_q[HalfW-1:0], {HalfW{1'b0}}}) + LowSumW'(addend2_q);
-  assign high_part = pp_hh2_q + DataW'(pp_lh2_q[ProdW-1:HalfW]) +
-                     DataW'(pp_hl2_q[ProdW-1:HalfW]) - sign_fix2_q;
+  // The low half of the product keeps its carry for the high word.
+  logic [DataW:0] low_sum;
+  logic [DataW-1:0] high_part, sum;
+
+  assign low_sum = {1'b0, prod_sum2_q[DataW-1:0]} + {1'b0, prod_carry2_q[DataW-1:0]};
+  assign high_part = prod_sum2_q[ProdW-1:DataW] + prod_carry2_q[ProdW-1:DataW];
+  assign sum = add_a2_q + add_b2_q + DataW'(add_carry2_q);
 
   logic live3_q;
-  mul_sel_e mul_sel3_q;
-  logic [LowSumW-1:0] low_sum3_q;
-  logic [DataW-1:0] high_part3_q, alu3_q;
+  res_sel_e res_sel3_q;
+  logic [DataW:0] low_sum3_q;
+  logic [DataW-1:0] high_part3_q, sum3_q, other3_q;
   logic pred3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -207,21 +281,26 @@ module ksc_int_lane
   end
 
   always_ff @(posedge clk_i) begin
-    mul_sel3_q   <= mul_sel2_q;
+    res_sel3_q   <= res_sel2_q;
     low_sum3_q   <= low_sum;
     high_part3_q <= high_part;
-    alu3_q       <= alu2_q;
+    sum3_q       <= sum;
+    other3_q     <= other2_q;
     pred3_q      <= pred2_q;
   end
 
+  // ------------------------------------------------------------------
   // Stage 4: carry into the high word and final select
+  // ------------------------------------------------------------------
+
   logic [DataW-1:0] result;
 
   always_comb begin
-    unique case (mul_sel3_q)
-      MUL_LOW:  result = low_sum3_q[DataW-1:0];
-      MUL_HIGH: result = high_part3_q + DataW'(low_sum3_q[LowSumW-1:DataW]);
-      default:  result = alu3_q;
+    unique case (res_sel3_q)
+      RES_SUM:  result = sum3_q;
+      RES_LOW:  result = low_sum3_q[DataW-1:0];
+      RES_HIGH: result = high_part3_q + DataW'(low_sum3_q[DataW]);
+      default:  result = other3_q;
     endcase
   end
 

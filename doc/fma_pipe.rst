@@ -51,19 +51,24 @@ Stages
      - Work
    * - 1
      - Decode, unpack a, b and c, detect NaN, infinity and zero operands and resolve their results. Compute
-       minimum, maximum and the compare predicate. Form two 24x12 partial products of the significands.
-       Compute the product exponent, the addend shift and the exponent of the sum field.
+       minimum, maximum and the compare predicate. Register the significands of the product. Compute the
+       addend placement (shift and which exponent tops the field) for an add, a fused multiply-add and a
+       multiply side by side from the raw exponents.
    * - 2
-     - Add the partial products into the 48-bit product. Shift the addend (or, for a conversion to
-       integer, the source significand) right across a 101-bit field and collect the bits that fall out
-       into a sticky bit.
+     - Pick the placement of the operation. Form the 24 rows of the product and the row of an integer
+       source in the sum field and reduce them with 3:2 counters. Shift the addend (or, for a conversion
+       to integer, the source significand) right across a 101-bit field, fold the bits that fall out into
+       the lowest bit, complement it for a subtraction, and reduce it with the product to a sum word and a
+       carry word. Form the half sums, the carry generates, and the generate and propagate of each six-bit
+       group.
    * - 3
-     - Add or subtract product and addend in a 77-bit field, taking the magnitude and sign of the result.
-       Round the integer part of a conversion to integer.
+     - Carry across the 13 groups and within them to get the sum and the sum plus one, and take the
+       magnitude and sign of the result. Start the leading-zero count with a zero flag and a count for
+       each group of eight bits. Round the integer part of a conversion to integer.
    * - 4
-     - Count leading zeros, normalize with the shift limited at the minimum exponent so that subnormal
-       results come out directly, and extract guard and sticky bits. Detect overflow and exact zeros.
-       Saturate and sign the conversion to integer.
+     - Finish the leading-zero count, normalize with the shift limited at the minimum exponent so that
+       subnormal results come out directly, extract the guard bit and the sticky bits in groups of four.
+       Detect overflow and exact zeros. Saturate and sign the conversion to integer.
    * - 5
      - Round the significand (the carry ripples into the exponent, so subnormal-to-normal and overflow to
        infinity need no extra step), select overflow, zero or special results, and register the output.
@@ -73,6 +78,15 @@ When the addend is so much larger that it would sit above the field, it is kept 
 stays below the gap bits, where it can only change the rounding through guard and sticky. When the addend
 is much smaller, its bits below the field are folded into the lowest bit. A zero product always takes the
 addend's exponent, so the addend is never shifted out because of a large product exponent.
+
+A subtraction adds the complemented addend. When the sum carries out of the field, the product was larger
+and the magnitude is the sum plus one. Otherwise the magnitude is the inverted sum, which is the addend
+minus the product, and the result takes the addend's sign.
+
+Synthesis builds a written sum or a leading-zero count only as fast as its estimate of the finished layout
+needs, and a netlist timed before layout buffers its wide nets then misses the clock. The product rows, the
+carry groups and the split leading-zero count are therefore written out and cut by registers, so each stage
+holds at most a short carry chain.
 
 Operations
 ----------

@@ -184,12 +184,12 @@ an output of a unit has 450 ps, and its slack says little about that path inside
      - Between registers
      - Layout estimate
    * - ``ksc_fma_pipe``
-     - 72,787
-     - 9,767
+     - 86,773
+     - 11,554
      - 0
-     - -274
-     - -274
-     - 20
+     - 84
+     - 571
+     - 84
    * - ``ksc_int_pipe``
      - 69,380
      - 9,738

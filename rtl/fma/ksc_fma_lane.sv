@@ -6,20 +6,20 @@ module ksc_fma_lane
   import ksc_pkg::*;
   import ksc_isa_pkg::*;
 (
-  input  logic                clk_i,
-  input  logic                rst_ni,
-  input  logic                live_i,
-  input  opcode_e             opcode_i,
-  input  logic    [FuncW-1:0] func_i,
-  input  logic    [  RmW-1:0] rm_i,
-  input  logic                neg_a_i,
-  input  logic                neg_c_i,
-  input  logic    [DataW-1:0] a_i,
-  input  logic    [DataW-1:0] b_i,
-  input  logic    [DataW-1:0] c_i,
-  output logic                live_o,
-  output logic    [DataW-1:0] result_o,
-  output logic                pred_o
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                live_i,
+    input  opcode_e             opcode_i,
+    input  logic    [FuncW-1:0] func_i,
+    input  logic    [  RmW-1:0] rm_i,
+    input  logic                neg_a_i,
+    input  logic                neg_c_i,
+    input  logic    [DataW-1:0] a_i,
+    input  logic    [DataW-1:0] b_i,
+    input  logic    [DataW-1:0] c_i,
+    output logic                live_o,
+    output logic    [DataW-1:0] result_o,
+    output logic                pred_o
 );
 
   // Register stages
@@ -34,9 +34,7 @@ module ksc_fma_lane
   localparam logic [ExpW-1:0] ExpMaxFinite = ExpMax - 1'b1;
   localparam logic [DataW-1:0] FloatOne = 32'h3F80_0000;
 
-  // Product partial products, split at the low half of the multiplier
-  localparam int unsigned MulSplit = 12;
-  localparam int unsigned PartialW = SigW + MulSplit;
+  // Product width
   localparam int unsigned ProdW = 2 * SigW;
 
   // Sum field: addend on top, two gap bits, product, three low bits
@@ -46,6 +44,27 @@ module ksc_fma_lane
   localparam int unsigned AlignW = SumW + SigW;
   localparam int unsigned ShiftW = 7;
   localparam int unsigned MaxAlignShift = SumW;
+
+  // Sum field with one bit above it, which holds the carry out of a subtraction
+  localparam int unsigned WideW = SumW + 1;
+
+  // Carry groups of the stage 3 adder
+  localparam int unsigned GroupW = 6;
+  localparam int unsigned Groups = WideW / GroupW;
+
+  // Leading-zero groups of the magnitude, padded at the bottom to whole groups
+  localparam int unsigned ZeroGroupW = 8;
+  localparam int unsigned ZeroGroupCountW = 3;
+  localparam int unsigned ZeroGroups = (SumW + ZeroGroupW - 1) / ZeroGroupW;
+  localparam int unsigned PaddedW = ZeroGroups * ZeroGroupW;
+  localparam int unsigned ZeroGroupIdxW = ShiftW - ZeroGroupCountW;
+
+  // Sticky bits below the guard, kept in groups from stage 4 to stage 5
+  localparam int unsigned StickyGroupW = 4;
+  localparam int unsigned StickyGroups = (AddendLsb - 1) / StickyGroupW;
+
+  // Product rows: one per significand bit of b and the integer source of a conversion
+  localparam int unsigned Rows = SigW + 1;
 
   // Exponent arithmetic, signed and wide enough for every intermediate
   localparam int unsigned ExpCalcW = 10;
@@ -74,6 +93,19 @@ module ksc_fma_lane
     SRC_F2I   = 2'd2
   } src_e;
 
+  // Placement of the addend against the product
+  typedef enum logic [1:0] {
+    PLACE_FIXED = 2'd0,
+    PLACE_ADD   = 2'd1,
+    PLACE_FMA   = 2'd2,
+    PLACE_MUL   = 2'd3
+  } place_e;
+
+  typedef struct packed {
+    logic              addend_top;
+    logic [ShiftW-1:0] shift;
+  } placement_t;
+
   // Unpacked binary32 operand
   typedef struct packed {
     logic            sign;
@@ -85,59 +117,73 @@ module ksc_fma_lane
   } unpacked_t;
 
   typedef struct packed {
-    src_e                src;
-    logic [RmW-1:0]      rm;
-    logic [DataW-1:0]    early;
-    logic                pred;
-    logic                is_unsigned;
-    logic [PartialW-1:0] part_lo;
-    logic [PartialW-1:0] part_hi;
-    logic [SigW-1:0]     shift_sig;
-    logic [ShiftW-1:0]   shift_amount;
-    exp_calc_t           exp_top;
-    logic                sign_prod;
-    logic                sign_add;
+    src_e             src;
+    logic [RmW-1:0]   rm;
+    logic [DataW-1:0] early;
+    logic             pred;
+    logic             is_unsigned;
+    logic [SigW-1:0]  sig_a;
+    logic [SigW-1:0]  sig_b;
+    logic [SigW-1:0]  shift_sig;
+    place_e           place_sel;
+    placement_t       place_add;
+    placement_t       place_fma;
+    placement_t       place_mul;
+    placement_t       place_fixed;
+    exp_calc_t        exp_prod_add;
+    exp_calc_t        exp_prod_mul;
+    exp_calc_t        exp_b;
+    exp_calc_t        exp_c;
+    exp_calc_t        exp_fixed;
+    logic             sign_prod;
+    logic             sign_add;
+    logic             sub;
   } stage1_t;
 
   typedef struct packed {
-    src_e             src;
-    logic [RmW-1:0]   rm;
-    logic [DataW-1:0] early;
-    logic             pred;
-    logic             is_unsigned;
-    logic [ProdW-1:0] prod;
-    logic [SumW-1:0]  addend;
-    logic             addend_sticky;
-    exp_calc_t        exp_top;
-    logic             sign_prod;
-    logic             sign_add;
+    src_e              src;
+    logic [RmW-1:0]    rm;
+    logic [DataW-1:0]  early;
+    logic              pred;
+    logic              is_unsigned;
+    logic [WideW-1:0]  half_sum;
+    logic [WideW-1:0]  carry_gen;
+    logic [Groups-1:0] group_gen;
+    logic [Groups-1:0] group_prop;
+    exp_calc_t         exp_top;
+    logic              sign_prod;
+    logic              sign_add;
+    logic              sub;
   } stage2_t;
 
   typedef struct packed {
-    src_e             src;
-    logic [RmW-1:0]   rm;
-    logic [DataW-1:0] early;
-    logic             pred;
-    logic [SumW-1:0]  mag;
-    logic             sign;
-    logic             sub;
-    exp_calc_t        exp_top;
-    logic             is_unsigned;
-    logic [DataW-1:0] int_mag;
+    src_e                                       src;
+    logic [RmW-1:0]                             rm;
+    logic [DataW-1:0]                           early;
+    logic                                       pred;
+    logic [SumW-1:0]                            mag;
+    logic [ZeroGroups-1:0]                      group_nonzero;
+    logic [ZeroGroups-1:0][ZeroGroupCountW-1:0] group_zeros;
+    logic                                       sign;
+    logic                                       sub;
+    exp_calc_t                                  exp_top;
+    logic [ShiftW-1:0]                          shift_limit;
+    logic                                       is_unsigned;
+    logic [DataW-1:0]                           int_mag;
   } stage3_t;
 
   typedef struct packed {
-    src_e             src;
-    logic [RmW-1:0]   rm;
-    logic [DataW-1:0] early;
-    logic             pred;
-    logic [SigW-1:0]  sig;
-    logic             guard;
-    logic             sticky;
-    logic [ExpW-1:0]  exp;
-    logic             overflow;
-    logic             zero;
-    logic             sign;
+    src_e                    src;
+    logic [RmW-1:0]          rm;
+    logic [DataW-1:0]        early;
+    logic                    pred;
+    logic [SigW-1:0]         sig;
+    logic                    guard;
+    logic [StickyGroups-1:0] sticky;
+    logic [ExpW-1:0]         exp;
+    logic                    overflow;
+    logic                    zero;
+    logic                    sign;
   } stage4_t;
 
   // Split a binary32 word
@@ -166,20 +212,46 @@ module ksc_fma_lane
     return up;
   endfunction
 
-  // Count leading zeros of the sum field
-  function automatic logic [ShiftW-1:0] count_lz(input logic [SumW-1:0] value);
-    logic [ShiftW-1:0] count;
-    count = ShiftW'(SumW);
-    for (int unsigned i = 0; i < SumW; i++) begin
+  // Place the addend against the product
+  // A zero product never pushes the addend out of the field.
+  function automatic placement_t place(input exp_calc_t exp_prod, input exp_calc_t exp_add,
+                                       input logic prod_zero);
+    placement_t placement;
+    exp_calc_t  diff;
+    diff = exp_prod - exp_add;
+    if (diff <= 0 || prod_zero) begin
+      placement.addend_top = 1'b1;
+      placement.shift      = '0;
+    end else if (diff >= exp_calc_t'(MaxAlignShift)) begin
+      placement.addend_top = 1'b0;
+      placement.shift      = ShiftW'(MaxAlignShift);
+    end else begin
+      placement.addend_top = 1'b0;
+      placement.shift      = diff[ShiftW-1:0];
+    end
+    return placement;
+  endfunction
+
+  // Pad the magnitude to whole leading-zero groups
+  function automatic logic [PaddedW-1:0] padded_mag(input logic [SumW-1:0] value);
+    return {value, (PaddedW - SumW)'(0)};
+  endfunction
+
+  // Count leading zeros of a group
+  function automatic logic [ZeroGroupCountW-1:0] count_group_zeros(
+      input logic [ZeroGroupW-1:0] value);
+    logic [ZeroGroupCountW-1:0] count;
+    count = '0;
+    for (int unsigned i = 0; i < ZeroGroupW; i++) begin
       if (value[i]) begin
-        count = ShiftW'(SumW - 1 - i);
+        count = ZeroGroupCountW'(ZeroGroupW - 1 - i);
       end
     end
     return count;
   endfunction
 
   // ------------------------------------------------------------------
-  // Stage 1: decode, specials, compares, partial products, exponents
+  // Stage 1: decode, specials, compares, significands, placements
   // ------------------------------------------------------------------
 
   stage1_t stage1_d, stage1_q;
@@ -207,9 +279,9 @@ module ksc_fma_lane
   assign op_c = unpack(add_c);
   assign cmp_b = unpack(b_i);
 
-  // Compares read only the class and sign of b
+  // Exponents come from the raw operands, and compares read only the class and sign of b
   logic unused_fields;
-  assign unused_fields = ^{op_c.is_zero, cmp_b.exp, cmp_b.sig, cmp_b.is_inf};
+  assign unused_fields = ^{op_b.exp, op_c.is_zero, op_c.exp, cmp_b.sig, cmp_b.is_inf};
 
   // Compare a and b
   logic unordered, both_zero, mag_lt, mag_gt, order_lt, order_gt, cmp_eq, cmp_lt, cmp_gt;
@@ -329,35 +401,25 @@ module ksc_fma_lane
     end
   end
 
-  // Place the addend against the product
-  exp_calc_t exp_prod, exp_add, align_diff, exp_top;
-  logic [ShiftW-1:0] align_shift;
+  // Place the addend against the product for each kind of operation
+  // Every kind forms its own placement from the raw exponents and stage 2 picks one by the registered
+  // kind. Picking in stage 1 would put the opcode decode, which fans out to every lane, ahead of the
+  // exponent arithmetic.
+  exp_calc_t exp_a, exp_b, exp_c, exp_prod_mul, exp_prod_add;
+  placement_t place_add, place_fma, place_mul;
 
-  assign exp_prod   = exp_calc_t'(op_a.exp) + exp_calc_t'(op_b.exp) - ProdTopOffset;
-  assign exp_add    = use_add ? exp_calc_t'(op_c.exp) : exp_calc_t'(1);
-  assign align_diff = exp_prod - exp_add;
+  assign exp_a        = exp_calc_t'(op_a.exp);
+  assign exp_b        = exp_calc_t'(cmp_b.exp);
+  assign exp_c        = exp_calc_t'(unpack(c_i).exp);
+  assign exp_prod_mul = exp_a + exp_b - ProdTopOffset;
+  assign exp_prod_add = exp_a + exp_calc_t'(FloatOne[MagW-1-:ExpW]) - ProdTopOffset;
 
-  // Keep a zero product from pushing the addend out of the field
-  always_comb begin
-    if (align_diff <= 0 || op_a.is_zero || op_b.is_zero) begin
-      exp_top     = exp_add;
-      align_shift = '0;
-    end else if (align_diff >= exp_calc_t'(MaxAlignShift)) begin
-      exp_top     = exp_prod;
-      align_shift = ShiftW'(MaxAlignShift);
-    end else begin
-      exp_top     = exp_prod;
-      align_shift = align_diff[ShiftW-1:0];
-    end
-  end
-
-  // Form the partial products
-  logic [PartialW-1:0] part_lo, part_hi;
-
-  assign part_lo = op_a.sig * op_b.sig[MulSplit-1:0];
-  assign part_hi = op_a.sig * op_b.sig[SigW-1:MulSplit];
+  assign place_add    = place(exp_prod_add, exp_b, op_a.is_zero);
+  assign place_fma    = place(exp_prod_mul, exp_c, op_a.is_zero || cmp_b.is_zero);
+  assign place_mul    = place(exp_prod_mul, exp_calc_t'(1), op_a.is_zero || cmp_b.is_zero);
 
   // Assemble stage 1
+  // A conversion from integer carries its magnitude in early, which joins the product rows.
   always_comb begin
     stage1_d              = '0;
     stage1_d.rm           = rm_i;
@@ -365,59 +427,184 @@ module ksc_fma_lane
     stage1_d.pred         = is_fsetp & cmp_pred;
     stage1_d.sign_prod    = sign_prod;
     stage1_d.sign_add     = use_add ? op_c.sign ^ neg_c_i : sign_prod;
-    stage1_d.part_lo      = part_lo;
-    stage1_d.part_hi      = part_hi;
+    stage1_d.sig_a        = '0;
+    stage1_d.sig_b        = op_b.sig;
     stage1_d.shift_sig    = use_add ? op_c.sig : '0;
-    stage1_d.shift_amount = align_shift;
-    stage1_d.exp_top      = exp_top;
+    stage1_d.place_sel    = PLACE_FIXED;
+    stage1_d.place_add    = place_add;
+    stage1_d.place_fma    = place_fma;
+    stage1_d.place_mul    = place_mul;
+    stage1_d.place_fixed  = '0;
+    stage1_d.exp_prod_add = exp_prod_add;
+    stage1_d.exp_prod_mul = exp_prod_mul;
+    stage1_d.exp_b        = exp_b;
+    stage1_d.exp_c        = exp_c;
+    stage1_d.exp_fixed    = '0;
     stage1_d.src          = SRC_EARLY;
     stage1_d.early        = '0;
 
     if (is_fadd || is_fmul || is_ffma) begin
-      stage1_d.src   = fma_is_special ? SRC_EARLY : SRC_FMA;
-      stage1_d.early = fma_special;
+      stage1_d.src       = fma_is_special ? SRC_EARLY : SRC_FMA;
+      stage1_d.early     = fma_special;
+      stage1_d.sig_a     = op_a.sig;
+      stage1_d.place_sel = is_fadd ? PLACE_ADD : (is_ffma ? PLACE_FMA : PLACE_MUL);
     end else if (is_fmin || is_fmax) begin
       stage1_d.early = minmax;
     end else if (is_i2f) begin
       stage1_d.src       = SRC_FMA;
+      stage1_d.early     = i2f_mag;
       stage1_d.sign_prod = i2f_sign;
       stage1_d.sign_add  = i2f_sign;
-      stage1_d.part_lo   = PartialW'(i2f_mag);
-      stage1_d.part_hi   = '0;
       stage1_d.shift_sig = '0;
-      stage1_d.exp_top   = IntTopExp;
+      stage1_d.exp_fixed = IntTopExp;
     end else if (is_f2i) begin
-      stage1_d.src          = f2i_is_special ? SRC_EARLY : SRC_F2I;
-      stage1_d.early        = f2i_special;
-      stage1_d.sign_prod    = op_a.sign;
-      stage1_d.shift_sig    = op_a.sig;
-      stage1_d.shift_amount = f2i_shift[ShiftW-1:0];
+      stage1_d.src               = f2i_is_special ? SRC_EARLY : SRC_F2I;
+      stage1_d.early             = f2i_special;
+      stage1_d.sign_prod         = op_a.sign;
+      stage1_d.sign_add          = op_a.sign;
+      stage1_d.shift_sig         = op_a.sig;
+      stage1_d.place_fixed.shift = f2i_shift[ShiftW-1:0];
     end
+
+    stage1_d.sub = stage1_d.sign_prod ^ stage1_d.sign_add;
   end
 
   // ------------------------------------------------------------------
-  // Stage 2: sum the partial products, align the addend
+  // Stage 2: product rows and aligned addend reduced to two words
   // ------------------------------------------------------------------
+
+  // Count the rows left after some levels of 3:2 counters
+  function automatic int unsigned rows_at(input int unsigned level);
+    int unsigned count;
+    count = Rows;
+    for (int unsigned l = 0; l < level; l++) begin
+      count = (count / 3) * 2 + count % 3;
+    end
+    return count;
+  endfunction
+
+  // Count the levels that leave two rows
+  function automatic int unsigned levels_to_two();
+    int unsigned level, count;
+    level = 0;
+    count = Rows;
+    while (count > 2) begin
+      count = (count / 3) * 2 + count % 3;
+      level++;
+    end
+    return level;
+  endfunction
+
+  localparam int unsigned Levels = levels_to_two();
 
   stage2_t stage2_d, stage2_q;
   logic [AlignW-1:0] aligned;
+  logic [  SumW-1:0] add_field;
+  logic [WideW-1:0] add_word, prod_sum, prod_carry;
 
-  // Shift the addend or the converted significand right
-  assign aligned = {stage1_q.shift_sig, SumW'(0)} >> stage1_q.shift_amount;
+  // Form the product rows in the sum field, then reduce three rows to two at each level
+  for (genvar l = 0; l <= Levels; l++) begin : g_level
+    logic [WideW-1:0] rows[Rows];
+
+    if (l == 0) begin : g_form
+      for (genvar r = 0; r < SigW; r++) begin : g_row
+        assign rows[r] = WideW'(stage1_q.sig_a & {SigW{stage1_q.sig_b[r]}}) << (r + ProdLsb);
+      end
+      assign rows[SigW] = (stage1_q.src == SRC_FMA) ? WideW'(stage1_q.early) << ProdLsb : '0;
+    end else begin : g_reduce
+      localparam int unsigned In = rows_at(l - 1);
+      localparam int unsigned Triples = In / 3;
+
+      for (genvar g = 0; g < Triples; g++) begin : g_count
+        logic [WideW-1:0] x, y, z;
+        assign x = g_level[l-1].rows[3*g];
+        assign y = g_level[l-1].rows[3*g+1];
+        assign z = g_level[l-1].rows[3*g+2];
+        assign rows[2*g] = x ^ y ^ z;
+        assign rows[2*g+1] = ((x & y) | (x & z) | (y & z)) << 1;
+      end
+      for (genvar r = 3 * Triples; r < In; r++) begin : g_pass
+        assign rows[r-Triples] = g_level[l-1].rows[r];
+      end
+      for (genvar r = rows_at(l); r < Rows; r++) begin : g_idle
+        assign rows[r] = '0;
+      end
+    end
+  end
+
+  assign prod_sum   = g_level[Levels].rows[0];
+  assign prod_carry = g_level[Levels].rows[1];
+
+  // Pick the placement of the operation and the exponent of the top of the field
+  placement_t placement;
+  exp_calc_t  exp_top;
 
   always_comb begin
-    stage2_d               = '0;
-    stage2_d.src           = stage1_q.src;
-    stage2_d.rm            = stage1_q.rm;
-    stage2_d.early         = stage1_q.early;
-    stage2_d.pred          = stage1_q.pred;
-    stage2_d.is_unsigned   = stage1_q.is_unsigned;
-    stage2_d.prod          = ProdW'(stage1_q.part_lo) + (ProdW'(stage1_q.part_hi) << MulSplit);
-    stage2_d.addend        = aligned[AlignW-1-:SumW];
-    stage2_d.addend_sticky = |aligned[SigW-1:0];
-    stage2_d.exp_top       = stage1_q.exp_top;
-    stage2_d.sign_prod     = stage1_q.sign_prod;
-    stage2_d.sign_add      = stage1_q.sign_add;
+    unique case (stage1_q.place_sel)
+      PLACE_ADD: begin
+        placement = stage1_q.place_add;
+        exp_top   = placement.addend_top ? stage1_q.exp_b : stage1_q.exp_prod_add;
+      end
+      PLACE_FMA: begin
+        placement = stage1_q.place_fma;
+        exp_top   = placement.addend_top ? stage1_q.exp_c : stage1_q.exp_prod_mul;
+      end
+      PLACE_MUL: begin
+        placement = stage1_q.place_mul;
+        exp_top   = placement.addend_top ? exp_calc_t'(1) : stage1_q.exp_prod_mul;
+      end
+      default: begin
+        placement = stage1_q.place_fixed;
+        exp_top   = stage1_q.exp_fixed;
+      end
+    endcase
+  end
+
+  // Shift the addend or the converted significand right
+  assign aligned   = {stage1_q.shift_sig, SumW'(0)} >> placement.shift;
+
+  // Fold the dropped addend bits into the lowest bit
+  assign add_field = {aligned[AlignW-1-:SumW-1], aligned[SigW] | (|aligned[SigW-1:0])};
+
+  // Complement the addend of a subtraction, whose missing one stage 3 adds back
+  assign add_word  = stage1_q.sub ? {1'b0, ~add_field} : {1'b0, add_field};
+
+  // Reduce product and addend to two words
+  logic [WideW-1:0] sum_word, carry_word;
+
+  assign sum_word = prod_sum ^ prod_carry ^ add_word;
+  assign carry_word = ((prod_sum & prod_carry) | (prod_sum & add_word) | (prod_carry & add_word)) << 1;
+
+  // Form the carry generate and propagate of each group
+  // Stage 3 then carries across 13 groups instead of 78 bits.
+  logic [Groups-1:0] group_gen, group_prop;
+
+  always_comb begin
+    for (int unsigned k = 0; k < Groups; k++) begin
+      group_gen[k]  = 1'b0;
+      group_prop[k] = 1'b1;
+      for (int unsigned j = k * GroupW; j < (k + 1) * GroupW; j++) begin
+        group_gen[k]  = (sum_word[j] & carry_word[j]) | ((sum_word[j] ^ carry_word[j]) & group_gen[k]);
+        group_prop[k] = group_prop[k] & (sum_word[j] ^ carry_word[j]);
+      end
+    end
+  end
+
+  always_comb begin
+    stage2_d             = '0;
+    stage2_d.src         = stage1_q.src;
+    stage2_d.rm          = stage1_q.rm;
+    stage2_d.early       = stage1_q.early;
+    stage2_d.pred        = stage1_q.pred;
+    stage2_d.is_unsigned = stage1_q.is_unsigned;
+    stage2_d.half_sum    = sum_word ^ carry_word;
+    stage2_d.carry_gen   = sum_word & carry_word;
+    stage2_d.group_gen   = group_gen;
+    stage2_d.group_prop  = group_prop;
+    stage2_d.exp_top     = exp_top;
+    stage2_d.sign_prod   = stage1_q.sign_prod;
+    stage2_d.sign_add    = stage1_q.sign_add;
+    stage2_d.sub         = stage1_q.sub;
   end
 
   // ------------------------------------------------------------------
@@ -426,28 +613,66 @@ module ksc_fma_lane
 
   stage3_t stage3_d, stage3_q;
 
-  logic [SumW-1:0] prod_field, add_field, sum, diff, rdiff;
-  logic sub, borrow, sum_carry;
+  logic [WideW-1:0] total, total_inc;
+  logic [Groups-1:0] group_carry, group_carry_inc;
+  logic prod_larger;
 
-  // Fold the dropped addend bits into the lowest bit
-  assign prod_field = {(SumW - ProdW - ProdLsb)'(0), stage2_q.prod, ProdLsb'(0)};
-  assign add_field = {stage2_q.addend[SumW-1:1], stage2_q.addend[0] | stage2_q.addend_sticky};
-  assign sub = stage2_q.sign_prod ^ stage2_q.sign_add;
+  // Add the two words, and the same plus the one that completes a subtraction
+  // With the addend complemented, the carry out says the product is larger. Otherwise the inverted sum
+  // is already the addend minus the product.
+  always_comb begin
+    logic carry, carry_inc;
+    carry     = 1'b0;
+    carry_inc = 1'b1;
+    for (int unsigned k = 0; k < Groups; k++) begin
+      group_carry[k]     = carry;
+      group_carry_inc[k] = carry_inc;
+      carry              = stage2_q.group_gen[k] | (stage2_q.group_prop[k] & carry);
+      carry_inc          = stage2_q.group_gen[k] | (stage2_q.group_prop[k] & carry_inc);
+    end
+  end
 
-  assign {sum_carry, sum} = {1'b0, prod_field} + {1'b0, add_field};
-  assign {borrow, diff} = {1'b0, prod_field} - {1'b0, add_field};
-  assign rdiff = add_field - prod_field;
+  // Carry within each group
+  always_comb begin
+    for (int unsigned k = 0; k < Groups; k++) begin
+      logic carry, carry_inc;
+      carry     = group_carry[k];
+      carry_inc = group_carry_inc[k];
+      for (int unsigned j = k * GroupW; j < (k + 1) * GroupW; j++) begin
+        total[j]     = stage2_q.half_sum[j] ^ carry;
+        total_inc[j] = stage2_q.half_sum[j] ^ carry_inc;
+        carry        = stage2_q.carry_gen[j] | (stage2_q.half_sum[j] & carry);
+        carry_inc    = stage2_q.carry_gen[j] | (stage2_q.half_sum[j] & carry_inc);
+      end
+    end
+  end
 
-  // Round the integer part of the conversion
+  assign prod_larger = total[SumW];
+
+  // The sum never leaves the wide field, and the incremented one is read below it only
+  logic unused_total;
+  assign unused_total = total_inc[SumW];
+
+  // Round the integer part of the conversion, which passes the reduction unchanged
   logic [DataW-1:0] int_part;
   logic int_guard, int_sticky, int_inc;
 
-  assign int_part   = stage2_q.addend[SumW-1-:DataW];
-  assign int_guard  = stage2_q.addend[IntLsb-SigW-1];
-  assign int_sticky = (|stage2_q.addend[IntLsb-SigW-2:0]) | stage2_q.addend_sticky;
+  assign int_part   = stage2_q.half_sum[SumW-1-:DataW];
+  assign int_guard  = stage2_q.half_sum[IntLsb-SigW-1];
+  assign int_sticky = |stage2_q.half_sum[IntLsb-SigW-2:0];
 
   always_comb begin
     int_inc = round_up(stage2_q.rm, stage2_q.sign_prod, int_part[0], int_guard, int_sticky);
+  end
+
+  // Limit the normalizing shift at the minimum exponent
+  exp_calc_t shift_limit;
+
+  always_comb begin
+    shift_limit = stage2_q.exp_top - exp_calc_t'(1);
+    if (shift_limit > exp_calc_t'(MaxAlignShift)) begin
+      shift_limit = exp_calc_t'(MaxAlignShift);
+    end
   end
 
   always_comb begin
@@ -456,25 +681,29 @@ module ksc_fma_lane
     stage3_d.rm          = stage2_q.rm;
     stage3_d.early       = stage2_q.early;
     stage3_d.pred        = stage2_q.pred;
-    stage3_d.sub         = sub;
+    stage3_d.sub         = stage2_q.sub;
     stage3_d.exp_top     = stage2_q.exp_top;
+    stage3_d.shift_limit = shift_limit[ShiftW-1:0];
     stage3_d.is_unsigned = stage2_q.is_unsigned;
     stage3_d.int_mag     = int_part + DataW'(int_inc);
 
-    if (!sub) begin
-      stage3_d.mag  = sum;
+    if (!stage2_q.sub) begin
+      stage3_d.mag  = total[SumW-1:0];
       stage3_d.sign = stage2_q.sign_prod;
-    end else if (borrow) begin
-      stage3_d.mag  = rdiff;
-      stage3_d.sign = stage2_q.sign_add;
+    end else if (prod_larger) begin
+      stage3_d.mag  = total_inc[SumW-1:0];
+      stage3_d.sign = stage2_q.sign_prod;
     end else begin
-      stage3_d.mag  = diff;
-      stage3_d.sign = stage2_q.sign_prod;
+      stage3_d.mag  = ~total[SumW-1:0];
+      stage3_d.sign = stage2_q.sign_add;
     end
 
-    // Keep the sign of the converted value
-    if (stage2_q.src == SRC_F2I) begin
-      stage3_d.sign = stage2_q.sign_prod;
+    // Start the leading-zero count in groups of eight
+    for (int unsigned k = 0; k < ZeroGroups; k++) begin
+      logic [ZeroGroupW-1:0] group;
+      group = padded_mag(stage3_d.mag) [PaddedW-1-k*ZeroGroupW-:ZeroGroupW];
+      stage3_d.group_nonzero[k] = |group;
+      stage3_d.group_zeros[k] = count_group_zeros(group);
     end
   end
 
@@ -489,12 +718,21 @@ module ksc_fma_lane
   logic norm_full;
   exp_calc_t exp_norm;
 
-  assign lead_zeros = count_lz(stage3_q.mag);
+  // Finish the leading-zero count at the first group that holds a one
+  always_comb begin
+    lead_zeros = ShiftW'(SumW);
+    for (int k = ZeroGroups - 1; k >= 0; k--) begin
+      if (stage3_q.group_nonzero[k]) begin
+        lead_zeros = {ZeroGroupIdxW'(k), stage3_q.group_zeros[k]};
+      end
+    end
+  end
+
   assign exp_norm   = stage3_q.exp_top - exp_calc_t'(lead_zeros);
 
   // Stop the shift at the minimum exponent for subnormal results
-  assign norm_full  = exp_norm >= 1;
-  assign norm_shift = norm_full ? lead_zeros : ShiftW'(stage3_q.exp_top - 1);
+  assign norm_full  = lead_zeros <= stage3_q.shift_limit;
+  assign norm_shift = norm_full ? lead_zeros : stage3_q.shift_limit;
   assign normalized = stage3_q.mag << norm_shift;
 
   // Saturate and sign the integer conversion
@@ -512,21 +750,23 @@ module ksc_fma_lane
   end
 
   always_comb begin
-    stage4_d          = '0;
-    stage4_d.src      = stage3_q.src;
-    stage4_d.rm       = stage3_q.rm;
-    stage4_d.early    = stage3_q.src == SRC_F2I ? int_result : stage3_q.early;
-    stage4_d.pred     = stage3_q.pred;
-    stage4_d.sig      = normalized[SumW-1-:SigW];
-    stage4_d.guard    = normalized[AddendLsb-1];
-    stage4_d.sticky   = |normalized[AddendLsb-2:0];
+    stage4_d       = '0;
+    stage4_d.src   = stage3_q.src;
+    stage4_d.rm    = stage3_q.rm;
+    stage4_d.early = stage3_q.src == SRC_F2I ? int_result : stage3_q.early;
+    stage4_d.pred  = stage3_q.pred;
+    stage4_d.sig   = normalized[SumW-1-:SigW];
+    stage4_d.guard = normalized[AddendLsb-1];
+    for (int unsigned k = 0; k < StickyGroups; k++) begin
+      stage4_d.sticky[k] = |normalized[k*StickyGroupW+:StickyGroupW];
+    end
     stage4_d.exp      = norm_full ? exp_norm[ExpW-1:0] : '0;
     stage4_d.overflow = exp_norm > exp_calc_t'(ExpMaxFinite);
-    stage4_d.zero     = stage3_q.mag == '0;
+    stage4_d.zero     = stage3_q.group_nonzero == '0;
     stage4_d.sign     = stage3_q.sign;
 
     // Give an exact zero sum its sign
-    if (stage3_q.mag == '0 && stage3_q.sub) begin
+    if (stage4_d.zero && stage3_q.sub) begin
       stage4_d.sign = stage3_q.rm == RM_RDN;
     end
   end
@@ -541,7 +781,7 @@ module ksc_fma_lane
 
   always_comb begin
     rnd_inc =
-        round_up(stage4_q.rm, stage4_q.sign, stage4_q.sig[0], stage4_q.guard, stage4_q.sticky);
+        round_up(stage4_q.rm, stage4_q.sign, stage4_q.sig[0], stage4_q.guard, |stage4_q.sticky);
   end
   assign rounded = {stage4_q.exp, stage4_q.sig[FracW-1:0]} + MagW'(rnd_inc);
 
@@ -608,6 +848,6 @@ module ksc_fma_lane
   `KSC_ASSERT_IF(ResultKnown_A, live_o, !$isunknown({result_o, pred_o}))
   `KSC_ASSERT_IF(PredOnlyCompare_A, live_i && opcode_i != OP_FSETP, ##Stages !pred_o)
   `KSC_ASSERT_IF(ExpTopPositive_A, live_q[2] && stage3_q.src == SRC_FMA, stage3_q.exp_top >= 1)
-  `KSC_ASSERT_IF(NoSumCarry_A, live_q[1] && stage2_q.src == SRC_FMA && !sub, !sum_carry)
+  `KSC_ASSERT_IF(NoSumCarry_A, live_q[1] && stage2_q.src == SRC_FMA && !stage2_q.sub, !total[SumW])
 
 endmodule

@@ -134,9 +134,11 @@ module ksc_int_lane
 
   // Count the levels that leave two rows
   function automatic int unsigned levels_to_two();
-    int unsigned level;
+    int unsigned level, count;
     level = 0;
-    while (rows_at(level) > 2) begin
+    count = Rows;
+    while (count > 2) begin
+      count = (count / 3) * 2 + count % 3;
       level++;
     end
     return level;
@@ -178,7 +180,7 @@ module ksc_int_lane
         assign x = g_level[l-1].rows[3*g];
         assign y = g_level[l-1].rows[3*g+1];
         assign z = g_level[l-1].rows[3*g+2];
-        assign rows[2*g]   = x ^ y ^ z;
+        assign rows[2*g] = x ^ y ^ z;
         assign rows[2*g+1] = ((x & y) | (x & z) | (y & z)) << 1;
       end
       for (genvar r = 3 * Groups; r < In; r++) begin : g_pass

@@ -261,12 +261,12 @@ an output of a unit has 450 ps, and its slack says little about that path inside
      - 2129
      - -8
    * - ``ksc_slot_manager``
-     - 83,821
-     - 11,180
+     - 76,372
+     - 10,537
      - 0
-     - -224
-     - 220
-     - 14
+     - 8
+     - 8
+     - 9
    * - ``ksc_writeback``
      - 45,521
      - 6,527

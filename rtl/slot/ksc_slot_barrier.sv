@@ -46,9 +46,15 @@ module ksc_slot_barrier
   logic [NumEntries-1:0] entry_waits;
   logic [NumEntries-1:0] entry_open;
 
+  // Compare the count of resident warps with what the freed ones leave to count
+  // Subtracting the freed warps from registered state keeps them out of the late sum of the counted
+  // warps, which store_pending_i and the exits feed.
+  logic [NumEntries-1:0][SumW-1:0] entry_need;
+
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
-      entry_sum[e]   = SumW'(freed_q[e]);
+      entry_need[e]  = (freed_q[e] >= warps_q[e]) ? '0 : SumW'(warps_q[e] - freed_q[e]);
+      entry_sum[e]   = '0;
       entry_waits[e] = 1'b0;
       for (int s = 0; s < NumSlots; s++) begin
         if (slot_key_i[s] == EntryW'(e)) begin
@@ -56,7 +62,7 @@ module ksc_slot_barrier
           entry_waits[e] |= arrived[s];
         end
       end
-      entry_open[e] = active_q[e] && entry_waits[e] && (entry_sum[e] >= SumW'(warps_q[e]));
+      entry_open[e] = active_q[e] && entry_waits[e] && (entry_sum[e] >= entry_need[e]);
     end
   end
 

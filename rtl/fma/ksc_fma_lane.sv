@@ -63,9 +63,6 @@ module ksc_fma_lane
   localparam int unsigned StickyGroupW = 4;
   localparam int unsigned StickyGroups = (AddendLsb - 1) / StickyGroupW;
 
-  // Product rows: one per significand bit of b and the integer source of a conversion
-  localparam int unsigned Rows = SigW + 1;
-
   // Exponent arithmetic, signed and wide enough for every intermediate
   localparam int unsigned ExpCalcW = 10;
   typedef logic signed [ExpCalcW-1:0] exp_calc_t;
@@ -473,67 +470,7 @@ module ksc_fma_lane
   // Stage 2: product rows and aligned addend reduced to two words
   // ------------------------------------------------------------------
 
-  // Count the rows left after some levels of 3:2 counters
-  function automatic int unsigned rows_at(input int unsigned level);
-    int unsigned count;
-    count = Rows;
-    for (int unsigned l = 0; l < level; l++) begin
-      count = (count / 3) * 2 + count % 3;
-    end
-    return count;
-  endfunction
-
-  // Count the levels that leave two rows
-  function automatic int unsigned levels_to_two();
-    int unsigned level, count;
-    level = 0;
-    count = Rows;
-    while (count > 2) begin
-      count = (count / 3) * 2 + count % 3;
-      level++;
-    end
-    return level;
-  endfunction
-
-  localparam int unsigned Levels = levels_to_two();
-
   stage2_t stage2_d, stage2_q;
-  logic [AlignW-1:0] aligned;
-  logic [  SumW-1:0] add_field;
-  logic [WideW-1:0] add_word, prod_sum, prod_carry;
-
-  // Form the product rows in the sum field, then reduce three rows to two at each level
-  for (genvar l = 0; l <= Levels; l++) begin : g_level
-    logic [WideW-1:0] rows[Rows];
-
-    if (l == 0) begin : g_form
-      for (genvar r = 0; r < SigW; r++) begin : g_row
-        assign rows[r] = WideW'(stage1_q.sig_a & {SigW{stage1_q.sig_b[r]}}) << (r + ProdLsb);
-      end
-      assign rows[SigW] = (stage1_q.src == SRC_FMA) ? WideW'(stage1_q.early) << ProdLsb : '0;
-    end else begin : g_reduce
-      localparam int unsigned In = rows_at(l - 1);
-      localparam int unsigned Triples = In / 3;
-
-      for (genvar g = 0; g < Triples; g++) begin : g_count
-        logic [WideW-1:0] x, y, z;
-        assign x = g_level[l-1].rows[3*g];
-        assign y = g_level[l-1].rows[3*g+1];
-        assign z = g_level[l-1].rows[3*g+2];
-        assign rows[2*g] = x ^ y ^ z;
-        assign rows[2*g+1] = ((x & y) | (x & z) | (y & z)) << 1;
-      end
-      for (genvar r = 3 * Triples; r < In; r++) begin : g_pass
-        assign rows[r-Triples] = g_level[l-1].rows[r];
-      end
-      for (genvar r = rows_at(l); r < Rows; r++) begin : g_idle
-        assign rows[r] = '0;
-      end
-    end
-  end
-
-  assign prod_sum   = g_level[Levels].rows[0];
-  assign prod_carry = g_level[Levels].rows[1];
 
   // Pick the placement of the operation and the exponent of the top of the field
   placement_t placement;
@@ -560,35 +497,30 @@ module ksc_fma_lane
     endcase
   end
 
-  // Shift the addend or the converted significand right
-  assign aligned   = {stage1_q.shift_sig, SumW'(0)} >> placement.shift;
-
-  // Fold the dropped addend bits into the lowest bit
-  assign add_field = {aligned[AlignW-1-:SumW-1], aligned[SigW] | (|aligned[SigW-1:0])};
-
-  // Complement the addend of a subtraction, whose missing one stage 3 adds back
-  assign add_word  = stage1_q.sub ? {1'b0, ~add_field} : {1'b0, add_field};
-
-  // Reduce product and addend to two words
-  logic [WideW-1:0] sum_word, carry_word;
-
-  assign sum_word = prod_sum ^ prod_carry ^ add_word;
-  assign carry_word = ((prod_sum & prod_carry) | (prod_sum & add_word) | (prod_carry & add_word)) << 1;
-
-  // Form the carry generate and propagate of each group
-  // Stage 3 then carries across 13 groups instead of 78 bits.
+  // Reduce product rows and aligned addend to two words and carry groups
+  // A conversion from integer enters its magnitude as one more product row.
+  logic [WideW-1:0] half_sum, carry_gen;
   logic [Groups-1:0] group_gen, group_prop;
 
-  always_comb begin
-    for (int unsigned k = 0; k < Groups; k++) begin
-      group_gen[k]  = 1'b0;
-      group_prop[k] = 1'b1;
-      for (int unsigned j = k * GroupW; j < (k + 1) * GroupW; j++) begin
-        group_gen[k]  = (sum_word[j] & carry_word[j]) | ((sum_word[j] ^ carry_word[j]) & group_gen[k]);
-        group_prop[k] = group_prop[k] & (sum_word[j] ^ carry_word[j]);
-      end
-    end
-  end
+  ksc_fma_sum #(
+      .SigW   (SigW),
+      .IntW   (DataW),
+      .ProdLsb(ProdLsb),
+      .SumW   (SumW),
+      .ShiftW (ShiftW),
+      .GroupW (GroupW)
+  ) u_sum (
+      .sig_a_i     (stage1_q.sig_a),
+      .sig_b_i     (stage1_q.sig_b),
+      .int_i       ((stage1_q.src == SRC_FMA) ? stage1_q.early : '0),
+      .shift_sig_i (stage1_q.shift_sig),
+      .shift_i     (placement.shift),
+      .sub_i       (stage1_q.sub),
+      .half_sum_o  (half_sum),
+      .carry_gen_o (carry_gen),
+      .group_gen_o (group_gen),
+      .group_prop_o(group_prop)
+  );
 
   always_comb begin
     stage2_d             = '0;
@@ -597,8 +529,8 @@ module ksc_fma_lane
     stage2_d.early       = stage1_q.early;
     stage2_d.pred        = stage1_q.pred;
     stage2_d.is_unsigned = stage1_q.is_unsigned;
-    stage2_d.half_sum    = sum_word ^ carry_word;
-    stage2_d.carry_gen   = sum_word & carry_word;
+    stage2_d.half_sum    = half_sum;
+    stage2_d.carry_gen   = carry_gen;
     stage2_d.group_gen   = group_gen;
     stage2_d.group_prop  = group_prop;
     stage2_d.exp_top     = exp_top;

@@ -18,10 +18,10 @@ Stages
      - compare ``a`` with ``b`` for the compares, minimum and maximum, evaluate the predicate logic and
        the operand that ``SEL`` picks, and register the operands with the predicate and that choice
    * - 2
-     - form the 32 rows of ``a * b`` with the ``IMAD`` addend and the sign weights of a signed high
-       product, and reduce them to a sum word and a carry word of 64 bits with eight levels of 3:2
-       counters. Compute logic, shifts, minimum, maximum, select and move, and prepare the operands of
-       add and subtract
+     - form the 32 rows of ``a * b`` and four more for the ``IMAD`` addend and the sign weights of a
+       signed high product, and reduce the 36 rows to a sum word and a carry word of 64 bits with eight
+       levels of 3:2 counters. Compute logic, shifts, minimum, maximum, select and move, and prepare the
+       operands of add and subtract
    * - 3
      - add the low halves of the two product words (keeping the carry), add the high halves, and add or
        subtract ``a`` and ``b``

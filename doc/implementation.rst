@@ -294,8 +294,8 @@ Layout
      - Outcome
    * - ``ksc_fma_pipe``
      - ``make synth-unit UNIT=ksc_fma_pipe``, then ``make pnr PNR_DESIGN=ksc_fma_pipe``
-     - Routed with no router violation. Worst setup slack 97 ps over both corners. Five endpoints miss hold,
-       the worst (output ``rsp_o``, fast corner) by 1 ps.
+     - Routed with no router violation. Worst setup slack 185 ps over both corners. 68 endpoints miss
+       hold, the worst (output ``rsp_o``, fast corner) by 6 ps.
    * - ``ksc_rf_bank``
      - ``make synth-unit UNIT=ksc_rf_bank``, then ``make pnr PNR_DESIGN=ksc_rf_bank``
      - After global routing, worst setup slack 34 ps and no hold violation. Detailed routing ends with

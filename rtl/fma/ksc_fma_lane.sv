@@ -502,14 +502,7 @@ module ksc_fma_lane
   logic [WideW-1:0] half_sum, carry_gen;
   logic [Groups-1:0] group_gen, group_prop;
 
-  ksc_fma_sum #(
-      .SigW   (SigW),
-      .IntW   (DataW),
-      .ProdLsb(ProdLsb),
-      .SumW   (SumW),
-      .ShiftW (ShiftW),
-      .GroupW (GroupW)
-  ) u_sum (
+  ksc_fma_sum u_sum (
       .sig_a_i     (stage1_q.sig_a),
       .sig_b_i     (stage1_q.sig_b),
       .int_i       ((stage1_q.src == SRC_FMA) ? stage1_q.early : '0),

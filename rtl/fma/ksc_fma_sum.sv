@@ -1,18 +1,20 @@
 // FMA product and addend reduction
 
-module ksc_fma_sum #(
-    parameter int unsigned SigW = 24,
-    parameter int unsigned IntW = 32,
-    parameter int unsigned ProdLsb = 3,
-    parameter int unsigned SumW = 77,
-    parameter int unsigned ShiftW = 7,
-    parameter int unsigned GroupW = 6,
+module ksc_fma_sum
+  import ksc_pkg::DataW;
+#(
+    // Binary32 significand, the sum field of the lane and its carry groups
+    localparam int unsigned SigW = 24,
+    localparam int unsigned ProdLsb = 3,
+    localparam int unsigned SumW = 77,
+    localparam int unsigned ShiftW = 7,
+    localparam int unsigned GroupW = 6,
     localparam int unsigned WideW = SumW + 1,
     localparam int unsigned Groups = WideW / GroupW
 ) (
     input  logic [  SigW-1:0] sig_a_i,
     input  logic [  SigW-1:0] sig_b_i,
-    input  logic [  IntW-1:0] int_i,
+    input  logic [ DataW-1:0] int_i,
     input  logic [  SigW-1:0] shift_sig_i,
     input  logic [ShiftW-1:0] shift_i,
     input  logic              sub_i,
@@ -27,29 +29,10 @@ module ksc_fma_sum #(
   // Product rows: one per significand bit of b and the integer source of a conversion
   localparam int unsigned Rows = SigW + 1;
 
-  // Count the rows left after some levels of 3:2 counters
-  function automatic int unsigned rows_at(input int unsigned level);
-    int unsigned count;
-    count = Rows;
-    for (int unsigned l = 0; l < level; l++) begin
-      count = (count / 3) * 2 + count % 3;
-    end
-    return count;
-  endfunction
-
-  // Count the levels that leave two rows
-  function automatic int unsigned levels_to_two();
-    int unsigned level, count;
-    level = 0;
-    count = Rows;
-    while (count > 2) begin
-      count = (count / 3) * 2 + count % 3;
-      level++;
-    end
-    return level;
-  endfunction
-
-  localparam int unsigned Levels = levels_to_two();
+  // Rows left after each level of 3:2 counters, down to the two words
+  // Each level turns every three rows into two and passes the rest on.
+  localparam int unsigned Levels = 7;
+  localparam int unsigned RowsAt[Levels+1] = '{25, 17, 12, 8, 6, 4, 3, 2};
 
   logic [WideW-1:0] prod_sum, prod_carry;
 
@@ -63,7 +46,7 @@ module ksc_fma_sum #(
       end
       assign rows[SigW] = WideW'(int_i) << ProdLsb;
     end else begin : g_reduce
-      localparam int unsigned In = rows_at(l - 1);
+      localparam int unsigned In = RowsAt[l-1];
       localparam int unsigned Triples = In / 3;
 
       for (genvar g = 0; g < Triples; g++) begin : g_count
@@ -77,7 +60,7 @@ module ksc_fma_sum #(
       for (genvar r = 3 * Triples; r < In; r++) begin : g_pass
         assign rows[r-Triples] = g_level[l-1].rows[r];
       end
-      for (genvar r = rows_at(l); r < Rows; r++) begin : g_idle
+      for (genvar r = RowsAt[l]; r < Rows; r++) begin : g_idle
         assign rows[r] = '0;
       end
     end

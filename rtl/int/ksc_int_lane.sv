@@ -122,29 +122,10 @@ module ksc_int_lane
   localparam int unsigned ProdW = 2 * DataW;
   localparam int unsigned Rows = DataW + 4;
 
-  // Count the rows left after some levels of 3:2 counters
-  function automatic int unsigned rows_at(input int unsigned level);
-    int unsigned count;
-    count = Rows;
-    for (int unsigned l = 0; l < level; l++) begin
-      count = (count / 3) * 2 + count % 3;
-    end
-    return count;
-  endfunction
-
-  // Count the levels that leave two rows
-  function automatic int unsigned levels_to_two();
-    int unsigned level, count;
-    level = 0;
-    count = Rows;
-    while (count > 2) begin
-      count = (count / 3) * 2 + count % 3;
-      level++;
-    end
-    return level;
-  endfunction
-
-  localparam int unsigned Levels = levels_to_two();
+  // Rows left after each level of 3:2 counters, down to the two words
+  // Each level turns every three rows into two and passes the rest on.
+  localparam int unsigned Levels = 8;
+  localparam int unsigned RowsAt[Levels+1] = '{36, 24, 16, 11, 8, 6, 4, 3, 2};
 
   logic signed_hi;
   logic [DataW-1:0] fix_a, fix_b, addend;
@@ -172,7 +153,7 @@ module ksc_int_lane
       assign rows[DataW+2] = {~fix_b, DataW'(0)};
       assign rows[DataW+3] = ProdW'(2) << DataW;
     end else begin : g_reduce
-      localparam int unsigned In = rows_at(l - 1);
+      localparam int unsigned In = RowsAt[l-1];
       localparam int unsigned Groups = In / 3;
 
       for (genvar g = 0; g < Groups; g++) begin : g_count
@@ -186,7 +167,7 @@ module ksc_int_lane
       for (genvar r = 3 * Groups; r < In; r++) begin : g_pass
         assign rows[r-Groups] = g_level[l-1].rows[r];
       end
-      for (genvar r = rows_at(l); r < Rows; r++) begin : g_idle
+      for (genvar r = RowsAt[l]; r < Rows; r++) begin : g_idle
         assign rows[r] = '0;
       end
     end

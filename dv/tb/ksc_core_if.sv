@@ -113,15 +113,16 @@ interface ksc_core_if
     end
   end
 
-  // Count edges until the core's two-stage reset release is seen at a sampling edge
+  // Count edges until the core's reset release (two synchronizer stages and one unit stage) is seen
+  // at a sampling edge
   int unsigned release_edges;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) release_edges <= 0;
-    else if (release_edges < 3) release_edges <= release_edges + 1;
+    else if (release_edges < 4) release_edges <= release_edges + 1;
   end
 
   // Answer every APB access at once once the core is out of reset
-  apb_no_wait: assert property (@(posedge clk) disable iff (!rst_n || release_edges < 3)
+  apb_no_wait: assert property (@(posedge clk) disable iff (!rst_n || release_edges < 4)
     psel && penable |-> pready)
     else begin
       assert_failures++;

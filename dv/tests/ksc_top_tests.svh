@@ -194,8 +194,41 @@ class ksc_reset_test extends ksc_test;
     released = ksc_clock::cycle + 1;
     env.launch(first);
 
-    // Enable in the first cycle after the core leaves reset, two edges after release
-    repeat (2) @(posedge env.vif.clk);
+    // Check every port stays closed until the units leave reset on the third edge after release,
+    // and that the response ports and the APB port open in the cycles that the interface gives
+    for (int edges = 0; edges <= 3; edges++) begin
+      @(negedge env.vif.clk);
+      if (edges < 3 && (env.vif.pready || env.vif.launch_ready != '0 || env.vif.icache_rsp_ready ||
+                        env.vif.mem_rsp_ready || env.vif.icache_req_valid ||
+                        env.vif.mem_req_valid || env.vif.done_valid)) begin
+        env.sb.fail($sformatf("a port is open %0d edges after release: pready %b launch_ready %b icache_rsp_ready %b mem_rsp_ready %b",
+                              edges, env.vif.pready, env.vif.launch_ready,
+                              env.vif.icache_rsp_ready, env.vif.mem_rsp_ready));
+      end
+      if (edges == 3) begin
+        $display("[test] reset: first cycle out of reset, pready %b mem_rsp_ready %b icache_rsp_ready %b launch_ready %b",
+                 env.vif.pready, env.vif.mem_rsp_ready, env.vif.icache_rsp_ready, env.vif.launch_ready);
+        if (!env.vif.pready || !env.vif.mem_rsp_ready) begin
+          env.sb.fail("the APB or memory response port is still closed in the first cycle out of reset");
+        end
+
+        // Expect the registered I-cache response ready one cycle later
+        fork
+          begin
+            @(negedge env.vif.clk);
+            $display("[test] reset: second cycle out of reset, icache_rsp_ready %b",
+                     env.vif.icache_rsp_ready);
+            if (!env.vif.icache_rsp_ready) begin
+              env.sb.fail("icache_rsp_ready_o still low in the second cycle out of reset");
+            end
+          end
+        join_none
+      end else begin
+        @(posedge env.vif.clk);
+      end
+    end
+
+    // Enable in the first cycle after the units leave reset, three edges after release
     $display("[test] reset: released at cycle %0d, APB enable starts at cycle %0d", released,
              ksc_clock::cycle + 1);
     env.apb.write(part_reg(0, PartCmd), CmdEnable);

@@ -55,13 +55,37 @@ module ksc_core
 );
 
   // Reset release
-  logic rst_n;
+  localparam int unsigned NumResets = 12;
+  localparam int unsigned RstSafety = 0;
+  localparam int unsigned RstSlot = 1;
+  localparam int unsigned RstFetch = 2;
+  localparam int unsigned RstScoreboard = 3;
+  localparam int unsigned RstScheduler = 4;
+  localparam int unsigned RstRegfile = 5;
+  localparam int unsigned RstCollector = 6;
+  localparam int unsigned RstDivergence = 7;
+  localparam int unsigned RstInt = 8;
+  localparam int unsigned RstFma = 9;
+  localparam int unsigned RstMem = 10;
+  localparam int unsigned RstWriteback = 11;
+
+  logic                 rst_sync_n;
+  logic [NumResets-1:0] rst_unit_n;
 
   ksc_reset_sync u_reset_sync (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .rst_no (rst_n)
+    .rst_no (rst_sync_n)
   );
+
+  // Release every unit through its own stage, so each reset net stays within one unit
+  for (genvar r = 0; r < NumResets; r++) begin : g_reset
+    ksc_reset_stage u_stage (
+      .clk_i  (clk_i),
+      .rst_ni (rst_sync_n),
+      .rst_no (rst_unit_n[r])
+    );
+  end
 
   // Port handshakes before the reset gate
   logic [NumParts-1:0] launch_ready;
@@ -146,19 +170,12 @@ module ksc_core
   sb_clr_t      [NumSbClr-1:0]              sb_clr;
   retire_t      [NumRetire-1:0]             retire;
 
-  // Partitions being flushed by a kill or a fatal fault
-  always_comb begin
-    for (int p = 0; p < NumParts; p++) begin
-      part_flush[p] = (part_cfg[p].state == PART_KILLING) || (part_cfg[p].state == PART_HALTING);
-    end
-  end
-
   assign part_busy = fetch_part_busy | cu_part_busy | wb_part_busy | mem_part_busy;
 
   // Safety manager
   ksc_safety u_safety (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (rst_unit_n[RstSafety]),
     .psel_i          (psel_i),
     .penable_i       (penable_i),
     .pwrite_i        (pwrite_i),
@@ -170,6 +187,7 @@ module ksc_core
     .pready_o        (pready),
     .pslverr_o       (pslverr_o),
     .part_cfg_o      (part_cfg),
+    .part_flush_o    (part_flush),
     .core_cfg_o      (core_cfg),
     .rf_inject_o     (rf_inject),
     .mask_inject_o   (mask_inject),
@@ -191,7 +209,7 @@ module ksc_core
   // Slot manager
   ksc_slot_manager u_slot_manager (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (rst_unit_n[RstSlot]),
     .launch_valid_i  (launch_valid_i),
     .launch_i        (launch_i),
     .launch_ready_o  (launch_ready),
@@ -220,7 +238,7 @@ module ksc_core
   // Fetch and instruction buffer
   ksc_fetch u_fetch (
     .clk_i              (clk_i),
-    .rst_ni             (rst_n),
+    .rst_ni             (rst_unit_n[RstFetch]),
     .icache_req_valid_o (icache_req_valid),
     .icache_req_o       (icache_req_o),
     .icache_req_ready_i (icache_req_ready_i),
@@ -245,7 +263,7 @@ module ksc_core
   // Scoreboard
   ksc_scoreboard u_scoreboard (
     .clk_i         (clk_i),
-    .rst_ni        (rst_n),
+    .rst_ni        (rst_unit_n[RstScoreboard]),
     .issue_i       (issue),
     .clr_i         (sb_clr),
     .warp_init_i   (warp_init),
@@ -256,7 +274,7 @@ module ksc_core
   // Scheduler
   ksc_scheduler u_scheduler (
     .clk_i         (clk_i),
-    .rst_ni        (rst_n),
+    .rst_ni        (rst_unit_n[RstScheduler]),
     .part_cfg_i    (part_cfg),
     .slot_info_i   (slot_info),
     .warp_init_i   (warp_init),
@@ -282,7 +300,7 @@ module ksc_core
   // Register file
   ksc_regfile u_regfile (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (rst_unit_n[RstRegfile]),
     .rd_req_i        (rf_rd_req),
     .rd_rsp_o        (rf_rd_rsp),
     .wr_i            (rf_wr),
@@ -307,7 +325,7 @@ module ksc_core
   // Operand collector
   ksc_collector u_collector (
     .clk_i             (clk_i),
-    .rst_ni            (rst_n),
+    .rst_ni            (rst_unit_n[RstCollector]),
     .issue_i           (issue),
     .block_table_i     (block_table),
     .slot_info_i       (slot_info),
@@ -336,7 +354,7 @@ module ksc_core
   // Divergence unit
   ksc_divergence u_divergence (
     .clk_i         (clk_i),
-    .rst_ni        (rst_n),
+    .rst_ni        (rst_unit_n[RstDivergence]),
     .warp_init_i   (warp_init),
     .slot_info_i   (slot_info),
     .ctrl_in_i     (ctrl_in),
@@ -354,7 +372,7 @@ module ksc_core
   // INT32 pipe
   ksc_int_pipe u_int_pipe (
     .clk_i  (clk_i),
-    .rst_ni (rst_n),
+    .rst_ni (rst_unit_n[RstInt]),
     .req_i  (int_req),
     .rsp_o  (int_rsp)
   );
@@ -362,7 +380,7 @@ module ksc_core
   // FP32 FMA pipe
   ksc_fma_pipe u_fma_pipe (
     .clk_i  (clk_i),
-    .rst_ni (rst_n),
+    .rst_ni (rst_unit_n[RstFma]),
     .req_i  (fma_req),
     .rsp_o  (fma_rsp)
   );
@@ -370,7 +388,7 @@ module ksc_core
   // Memory pipe
   ksc_mem_pipe u_mem_pipe (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (rst_unit_n[RstMem]),
     .mem_req_valid_o (mem_req_valid),
     .mem_req_o       (mem_req_o),
     .mem_req_ready_i (mem_req_ready_i),
@@ -399,7 +417,7 @@ module ksc_core
   // Writeback arbiter
   ksc_writeback u_writeback (
     .clk_i             (clk_i),
-    .rst_ni            (rst_n),
+    .rst_ni            (rst_unit_n[RstWriteback]),
     .int_rsp_i         (int_rsp),
     .fma_rsp_i         (fma_rsp),
     .int_pool_credit_o (int_pool_credit),
@@ -421,14 +439,14 @@ module ksc_core
     .part_busy_o       (wb_part_busy)
   );
 
-  // Hold every port idle while the core is in reset
-  assign launch_ready_o = launch_ready & {NumParts{rst_n}};
-  assign done_valid_o = done_valid & rst_n;
-  assign icache_req_valid_o = icache_req_valid & rst_n;
-  assign icache_rsp_ready_o = icache_rsp_ready & rst_n;
-  assign mem_req_valid_o = mem_req_valid & rst_n;
-  assign mem_rsp_ready_o = mem_rsp_ready & rst_n;
-  assign pready_o = pready & rst_n;
+  // Hold every port idle while the unit behind it is in reset
+  assign launch_ready_o = launch_ready & {NumParts{rst_unit_n[RstSlot]}};
+  assign done_valid_o = done_valid & rst_unit_n[RstSlot];
+  assign icache_req_valid_o = icache_req_valid & rst_unit_n[RstFetch];
+  assign icache_rsp_ready_o = icache_rsp_ready & rst_unit_n[RstFetch];
+  assign mem_req_valid_o = mem_req_valid & rst_unit_n[RstMem];
+  assign mem_rsp_ready_o = mem_rsp_ready & rst_unit_n[RstMem];
+  assign pready_o = pready & rst_unit_n[RstSafety];
 
   assign retire_o = retire;
 

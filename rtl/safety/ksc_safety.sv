@@ -16,6 +16,7 @@ module ksc_safety
     output logic                                          pready_o,
     output logic                                          pslverr_o,
     output part_cfg_t    [   NumParts-1:0]                part_cfg_o,
+    output logic         [   NumParts-1:0]                part_flush_o,
     output core_cfg_t                                     core_cfg_o,
     output rf_inject_t                                    rf_inject_o,
     output mask_inject_t                                  mask_inject_o,
@@ -122,6 +123,27 @@ module ksc_safety
   mask_inject_t mask_inject_q, mask_inject_d;
   part_status_t [NumParts-1:0] status_q, status_d;
   logic [NumParts-1:0] irq_q, irq_d;
+  logic [NumParts-1:0] flush_q, flush_d;
+
+  // Register the counters and status that the map only reads, so no input reaches prdata_o
+  logic [NumParts-1:0][BudgetW-1:0] issued_q;
+  logic [NumParts-1:0][BudgetW-1:0] reclaimed_q;
+  logic [NumParts-1:0][TagCountW-1:0] tags_held_q;
+  logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+      reclaimed_q <= '0;
+      tags_held_q <= '0;
+      init_done_q <= 1'b0;
+    end else begin
+      issued_q <= issued_i;
+      reclaimed_q <= reclaimed_i;
+      tags_held_q <= tags_held_i;
+      init_done_q <= rf_init_done_i;
+    end
+  end
 
   // Setup phase decode
   logic setup;
@@ -339,15 +361,15 @@ module ksc_safety
           OffWdProgress: mux_rdata[k] = ApbDataW'(part_q[mux_sel[k]].progress_limit);
           OffEccCorrected: mux_rdata[k] = ApbDataW'(part_q[mux_sel[k]].ecc_count);
           OffIssued: begin
-            mux_rdata[k] = ApbDataW'(issued_i[mux_sel[k]]);
+            mux_rdata[k] = ApbDataW'(issued_q[mux_sel[k]]);
             mux_read_only[k] = 1'b1;
           end
           OffReclaimed: begin
-            mux_rdata[k] = ApbDataW'(reclaimed_i[mux_sel[k]]);
+            mux_rdata[k] = ApbDataW'(reclaimed_q[mux_sel[k]]);
             mux_read_only[k] = 1'b1;
           end
           OffTags: begin
-            mux_rdata[k] = ApbDataW'(tags_held_i[mux_sel[k]]);
+            mux_rdata[k] = ApbDataW'(tags_held_q[mux_sel[k]]);
             mux_read_only[k] = 1'b1;
           end
           default: mux_mapped[k] = 1'b0;
@@ -359,7 +381,7 @@ module ksc_safety
             mux_read_only[k] = 1'b1;
           end
           OffStatus: begin
-            mux_rdata[k] = ApbDataW'(rf_init_done_i);
+            mux_rdata[k] = ApbDataW'(init_done_q);
             mux_read_only[k] = 1'b1;
           end
           OffScrub: mux_rdata[k] = ApbDataW'(scrub_q);
@@ -649,6 +671,7 @@ module ksc_safety
       status_d[p].halted = (part_d[p].state == PART_HALTING) || (part_d[p].state == PART_HALTED);
       status_d[p].fault = part_d[p].fault_class;
       irq_d[p] = part_d[p].irq_en && (part_d[p].fault != '0);
+      flush_d[p] = (part_d[p].state == PART_KILLING) || (part_d[p].state == PART_HALTING);
     end
   end
 
@@ -681,6 +704,7 @@ module ksc_safety
       mask_inject_q <= '0;
       status_q <= '0;
       irq_q <= '0;
+      flush_q <= '0;
     end else begin
       part_q <= part_d;
       scrub_q <= scrub_d;
@@ -691,6 +715,7 @@ module ksc_safety
       mask_inject_q <= mask_inject_d;
       status_q <= status_d;
       irq_q <= irq_d;
+      flush_q <= flush_d;
     end
   end
 
@@ -716,6 +741,7 @@ module ksc_safety
 
   assign rf_inject_o = rf_inject_q;
   assign mask_inject_o = mask_inject_q;
+  assign part_flush_o = flush_q;
   assign fault_status_o = status_q;
   assign irq_o = irq_q;
 
@@ -757,6 +783,8 @@ module ksc_safety
         fault_set[p] != '0 |=> (part_q[p].fault & $past(fault_set[p])) == $past(fault_set[p]))
     `KSC_ASSERT(StatusMatchesState, status_q[p].state == part_q[p].state)
     `KSC_ASSERT(IrqFollowsFlags, irq_q[p] == (part_q[p].irq_en && (part_q[p].fault != '0)))
+    `KSC_ASSERT(FlushFollowsState,
+                flush_q[p] == (part_q[p].state inside {PART_KILLING, PART_HALTING}))
   end
 
 endmodule

@@ -108,26 +108,52 @@ module ksc_wb_pool
     end
   end
 
-  // Pick the highest key, then the oldest
+  // Pick the highest key, then the oldest, for the next cycle. The pick is registered to keep the
+  // partition state and rank off the path into the write ports. An entry that drains now is left
+  // out, and a held pick that its bank refuses waits while the next pick goes on.
+  logic [PoolEntries-1:0] candidate;
+  logic next_valid;
+  logic [IdxW-1:0] next_idx;
+  logic pick_valid_q;
+  logic [IdxW-1:0] pick_idx_q;
+
   always_comb begin
-    pick_valid_o = 1'b0;
-    pick_idx_o   = '0;
+    candidate = eligible;
+    if (drain_i && pick_valid_o) begin
+      candidate[pick_idx_q] = 1'b0;
+    end
+    next_valid = 1'b0;
+    next_idx   = '0;
     for (int i = 0; i < PoolEntries; i++) begin
       logic wins;
-      wins = eligible[i];
+      wins = candidate[i];
       for (int j = 0; j < PoolEntries; j++) begin
-        if (j != i && eligible[j]) begin
+        if (j != i && candidate[j]) begin
           if ((own_key[j] > own_key[i]) || ((own_key[j] == own_key[i]) && older_i[j][i])) begin
             wins = 1'b0;
           end
         end
       end
       if (wins) begin
-        pick_valid_o = 1'b1;
-        pick_idx_o   = IdxW'(i);
+        next_valid = 1'b1;
+        next_idx   = IdxW'(i);
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_idx_q   <= '0;
+    end else begin
+      pick_valid_q <= next_valid;
+      pick_idx_q   <= next_idx;
+    end
+  end
+
+  // Offer the held pick while it is still full and its bank takes writes
+  assign pick_valid_o = pick_valid_q && eligible[pick_idx_q];
+  assign pick_idx_o   = pick_idx_q;
 
   // Lend the pick the rank of every result waiting behind it. A full pool may hide a
   // dispatch of any partition in the staging queue, so it takes the top key.

@@ -56,6 +56,7 @@ module tb_ksc_safety;
   logic pready;
   logic pslverr;
   part_cfg_t [NumParts-1:0] part_cfg;
+  logic [NumParts-1:0] part_flush;
   core_cfg_t core_cfg;
   rf_inject_t rf_inject;
   mask_inject_t mask_inject;
@@ -90,6 +91,7 @@ module tb_ksc_safety;
       .pready_o       (pready),
       .pslverr_o      (pslverr),
       .part_cfg_o     (part_cfg),
+      .part_flush_o   (part_flush),
       .core_cfg_o     (core_cfg),
       .rf_inject_o    (rf_inject),
       .mask_inject_o  (mask_inject),
@@ -111,6 +113,22 @@ module tb_ksc_safety;
   initial begin
     clk = 1'b0;
     forever #(ClkPeriod / 2) clk = ~clk;
+  end
+
+  // Check the registered flush against the state on every edge
+  int flush_errors = 0;
+  int flush_cycles = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NumParts; p++) begin
+        if (part_flush[p] === 1'b1) flush_cycles++;
+        if (part_flush[p] !== (part_cfg[p].state inside {PART_KILLING, PART_HALTING})) begin
+          flush_errors++;
+          $error("partition %0d flush %b in state %0d", p, part_flush[p], part_cfg[p].state);
+        end
+      end
+    end
   end
 
   // Compare one value
@@ -679,6 +697,13 @@ module tb_ksc_safety;
     test_report_only();
     test_injection();
 
+    $display("[%0t] flush checked on every edge, high for %0d partition-cycles, %0d mismatches", $time,
+             flush_cycles, flush_errors);
+    errors += flush_errors;
+    if (flush_cycles == 0) begin
+      errors++;
+      $error("no partition was ever flushed, so the flush check saw nothing");
+    end
     $display("[%0t] %0d checks, %0d errors", $time, checks, errors);
     if (errors != 0) begin
       $fatal(1, "tb_ksc_safety FAILED");

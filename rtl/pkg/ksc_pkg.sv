@@ -44,7 +44,7 @@ package ksc_pkg;
   localparam int unsigned CuW = 3;
   localparam int unsigned CuCountW = 4;
   localparam int unsigned NumOperands = 3;
-  localparam int unsigned PoolEntries = 4;
+  localparam int unsigned PoolEntries = 5;
   localparam int unsigned IntStages = 4;
   localparam int unsigned FmaStages = 5;
 

@@ -204,7 +204,7 @@ module ksc_regfile
   // Injection engine
   // ------------------------------------------------------------------
 
-  // Queue an injection that arrives while another is in progress
+  // Queue every injection
   ksc_fifo #(
     .Depth (InjectDepth),
     .data_t(rf_inject_t)
@@ -212,18 +212,19 @@ module ksc_regfile
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush_i     (1'b0),
-    .push_valid_i(inject_i.valid && !(inj_start && !inj_fifo_valid)),
+    .push_valid_i(inject_i.valid),
     .push_ready_o(inj_fifo_ready),
     .push_data_i (inject_i),
     .pop_valid_o (inj_fifo_valid),
-    .pop_ready_i (inj_start && inj_fifo_valid),
+    .pop_ready_i (inj_start),
     .pop_data_o  (inj_fifo_head),
     .count_o     (inj_fifo_count)
   );
 
-  assign inj_src = inj_fifo_valid ? inj_fifo_head : inject_i;
-  assign inj_start = (inj_state_q == INJ_IDLE) && init_done && (inj_fifo_valid || inject_i.valid);
-  assign inj_drop = inject_i.valid && !(inj_start && !inj_fifo_valid) && !inj_fifo_ready;
+  // Start only from the queue, so the write ports' blocked flags are known a cycle ahead
+  assign inj_src = inj_fifo_head;
+  assign inj_start = (inj_state_q == INJ_IDLE) && init_done && inj_fifo_valid;
+  assign inj_drop = inject_i.valid && !inj_fifo_ready;
 
   // Refuse the next write while one more pulse could fill the queue. A pulse of the previous
   // write may still be on its way, so one entry is kept free for it.
@@ -269,10 +270,22 @@ module ksc_regfile
   // Port sharing
   // ------------------------------------------------------------------
 
+  // A write port's blocked flag covers the next cycle, because the writeback arbiter registers its
+  // writes. It holds the bank for the sweep and the injection of the next cycle and for a scrub
+  // write-back that is already waiting. A write-back loaded this cycle is not known ahead, so it
+  // gives way to a write that arrives in its first cycle and takes the port in the next.
+  logic [NumBanks-1:0] inj_hold_next;
+  logic init_done_next;
+
+  assign init_done_next = init_done || (init_row_q[RowW-1:0] == '1);
+
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
+      inj_hold_next[b] = (inj_state_d != INJ_IDLE) &&
+                         ((inj_start ? inj_src.bank : inj_q.bank) == BankW'(b));
       rd_blocked_o[b] = !init_done || scrub_rd_q[b] || inj_hold[b];
-      wr_blocked_o[b] = !init_done || (wb_valid_q && (wb_bank_q == BankW'(b))) || inj_hold[b];
+      wr_blocked_o[b] = !init_done_next || (wb_valid_q && (wb_bank_q == BankW'(b))) ||
+                        inj_hold_next[b];
     end
   end
 
@@ -304,7 +317,7 @@ module ksc_regfile
       bank_rd_row[b]   = bank_rd_maint[b] ? maint_row : rd_req_i[b].row;
       bank_rd_part[b]  = bank_rd_maint[b] ? '0 : rd_req_i[b].part;
 
-      bank_wr_valid[b] = wr_i[b].valid && !wr_blocked_o[b];
+      bank_wr_valid[b] = wr_i[b].valid && init_done && !inj_hold[b];
       bank_wr_row[b]   = wr_i[b].row;
       bank_wr_mask[b]  = wr_i[b].mask;
       bank_wr_data[b]  = wr_i[b].data;
@@ -396,10 +409,12 @@ module ksc_regfile
   assign wb_load = maint_dec_q.valid && (maint_dec_q.kind == MAINT_SCRUB) &&
                    (|rsp_single[maint_dec_q.bank]) && !rsp_dirty[maint_dec_q.bank];
 
-  // Hold the write-back while an injection owns the bank, and drop it when any write reaches
-  // the row first (only the injection's own write can, because the port stays blocked)
-  assign wb_issue = wb_valid_q && !inj_hold[wb_bank_q];
-  assign wb_overwritten = bank_wr_valid[wb_bank_q] && (bank_wr_row[wb_bank_q] == wb_row_q);
+  // Hold the write-back while an injection owns the bank or is about to, or while a write takes the
+  // port, and drop it when any write reaches the row first
+  assign wb_issue = wb_valid_q && !inj_hold[wb_bank_q] && !inj_hold_next[wb_bank_q] &&
+                    !wr_i[wb_bank_q].valid;
+  assign wb_overwritten = !wb_issue && bank_wr_valid[wb_bank_q] &&
+                          (bank_wr_row[wb_bank_q] == wb_row_q);
   assign wb_valid_d = wb_load || (wb_valid_q && !wb_issue && !wb_overwritten);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -534,7 +549,8 @@ module ksc_regfile
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_assert
     `KSC_ASSERT(ReadNotBlocked, !(rd_req_i[b].valid && rd_blocked_o[b]))
-    `KSC_ASSERT(WriteNotBlocked, !(wr_i[b].valid && wr_blocked_o[b]))
+    `KSC_ASSERT(WriteNotBlocked, wr_i[b].valid |-> !$past(wr_blocked_o[b]))
+    `KSC_ASSERT(WriteNotHeld, wr_i[b].valid |-> init_done && !inj_hold[b])
   end
 
   `KSC_ASSERT(OneScrubRead, $onehot0(scrub_rd_q))

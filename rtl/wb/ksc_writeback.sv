@@ -59,6 +59,17 @@ module ksc_writeback
   assign pool_rsp[PoolInt] = int_rsp_i;
   assign pool_rsp[PoolFma] = fma_rsp_i;
 
+  // Take the rank one cycle late, so the scheduler's register does not reach the write ports
+  rank_t rank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_q <= '0;
+    end else begin
+      rank_q <= rank_i;
+    end
+  end
+
   for (genvar k = 0; k < NumPools; k++) begin : g_pool
     logic [PoolEntries-1:0][PoolEntries-1:0] pool_older;
 
@@ -72,7 +83,7 @@ module ksc_writeback
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .rsp_i        (pool_rsp[k]),
-        .rank_i       (rank_i),
+        .rank_i       (rank_q),
         .part_flush_i (part_flush_i),
         .wr_blocked_i (wr_blocked_i),
         .older_i      (pool_older),
@@ -136,7 +147,7 @@ module ksc_writeback
   logic [NumBanks-1:0] grant_load;
   logic [NumBanks-1:0] grant_clear;
 
-  assign load_key = rank_key(rank_i, ld_wr_i.part, ld_wr_i.reclaimed);
+  assign load_key = rank_key(rank_q, ld_wr_i.part, ld_wr_i.reclaimed);
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
@@ -195,74 +206,129 @@ module ksc_writeback
 
   assign ld_wr_ready_o = |grant_load;
   assign clr_ready_o = grant_clear;
-  assign int_pool_credit_o = pool_drain[PoolInt];
-  assign fma_pool_credit_o = pool_drain[PoolFma];
 
-  // Drive the bank write ports
+  // Form the bank writes of this cycle
+  rf_wr_t [NumBanks-1:0] rf_wr_d;
+
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      rf_wr_o[b] = '0;
+      rf_wr_d[b] = '0;
       if (grant_clear[b]) begin
-        rf_wr_o[b].valid = 1'b1;
-        rf_wr_o[b].row   = clr_req_i[b].row;
-        rf_wr_o[b].mask  = '1;
+        rf_wr_d[b].valid = 1'b1;
+        rf_wr_d[b].row   = clr_req_i[b].row;
+        rf_wr_d[b].mask  = '1;
       end else if (grant_load[b]) begin
-        rf_wr_o[b].valid = 1'b1;
-        rf_wr_o[b].row   = ld_wr_i.row;
-        rf_wr_o[b].mask  = ld_wr_i.mask;
-        rf_wr_o[b].data  = ld_wr_i.data;
+        rf_wr_d[b].valid = 1'b1;
+        rf_wr_d[b].row   = ld_wr_i.row;
+        rf_wr_d[b].mask  = ld_wr_i.mask;
+        rf_wr_d[b].data  = ld_wr_i.data;
       end else begin
         for (int k = 0; k < NumPools; k++) begin
           if (grant_pool[b][k]) begin
-            rf_wr_o[b].valid = 1'b1;
-            rf_wr_o[b].row   = pick_meta[k].dst_row;
-            rf_wr_o[b].mask  = pick_mask[k];
-            rf_wr_o[b].data  = pick_data[k];
+            rf_wr_d[b].valid = 1'b1;
+            rf_wr_d[b].row   = pick_meta[k].dst_row;
+            rf_wr_d[b].mask  = pick_mask[k];
+            rf_wr_d[b].data  = pick_data[k];
           end
         end
       end
     end
   end
 
-  // Write predicates, release the scoreboard and retire
-  sb_clr_t [NumPools-1:0] sb_clr;
-  retire_t [NumPools-1:0] retire;
+  // Form predicate writes, scoreboard releases and retires
+  pred_wr_t [NumPools-1:0] pred_wr_d;
+  sb_clr_t [NumPools-1:0] sb_clr_d;
+  retire_t [NumPools-1:0] retire_d;
 
   always_comb begin
     for (int k = 0; k < NumPools; k++) begin
       logic clean;
       clean = !pick_killed[k] && (pick_meta[k].trap == TRAP_NONE);
 
-      pred_wr_o[k] = '0;
-      pred_wr_o[k].valid = pool_drain[k] && clean && (pick_meta[k].wr_kind == WR_PRED);
-      pred_wr_o[k].slot = pick_meta[k].slot;
-      pred_wr_o[k].idx = pick_meta[k].rd[PredIdxW-1:0];
-      pred_wr_o[k].mask = pick_mask[k];
-      pred_wr_o[k].value = pick_pred[k];
+      pred_wr_d[k] = '0;
+      pred_wr_d[k].valid = pool_drain[k] && clean && (pick_meta[k].wr_kind == WR_PRED);
+      pred_wr_d[k].slot = pick_meta[k].slot;
+      pred_wr_d[k].idx = pick_meta[k].rd[PredIdxW-1:0];
+      pred_wr_d[k].mask = pick_mask[k];
+      pred_wr_d[k].value = pick_pred[k];
 
-      sb_clr[k] = '0;
-      sb_clr[k].valid = pool_drain[k] && (pick_meta[k].wr_kind != WR_NONE);
-      sb_clr[k].slot = pick_meta[k].slot;
-      sb_clr[k].kind = pick_meta[k].wr_kind;
-      sb_clr[k].idx = pick_meta[k].rd;
+      sb_clr_d[k] = '0;
+      sb_clr_d[k].valid = pool_drain[k] && (pick_meta[k].wr_kind != WR_NONE);
+      sb_clr_d[k].slot = pick_meta[k].slot;
+      sb_clr_d[k].kind = pick_meta[k].wr_kind;
+      sb_clr_d[k].idx = pick_meta[k].rd;
 
-      retire[k] = '0;
-      retire[k].valid = pool_drain[k];
-      retire[k].part = pick_meta[k].part;
-      retire[k].slot = pick_meta[k].slot;
-      retire[k].launch_id = slot_info_i[pick_meta[k].slot].launch_id;
-      retire[k].seq = pick_meta[k].seq;
-      retire[k].pc = pick_meta[k].pc;
-      retire[k].reclaimed = pick_meta[k].reclaimed;
-      retire[k].cause = pick_killed[k] ? TRAP_KILLED : pick_meta[k].trap;
-      retire[k].sig = clean ? pick_sig[k] : '0;
+      retire_d[k] = '0;
+      retire_d[k].valid = pool_drain[k];
+      retire_d[k].part = pick_meta[k].part;
+      retire_d[k].slot = pick_meta[k].slot;
+      retire_d[k].launch_id = slot_info_i[pick_meta[k].slot].launch_id;
+      retire_d[k].seq = pick_meta[k].seq;
+      retire_d[k].pc = pick_meta[k].pc;
+      retire_d[k].reclaimed = pick_meta[k].reclaimed;
+      retire_d[k].cause = pick_killed[k] ? TRAP_KILLED : pick_meta[k].trap;
+      retire_d[k].sig = clean ? pick_sig[k] : '0;
     end
   end
 
-  assign int_sb_clr_o = sb_clr[PoolInt];
-  assign fma_sb_clr_o = sb_clr[PoolFma];
-  assign int_retire_o = retire[PoolInt];
-  assign fma_retire_o = retire[PoolFma];
+  // Register every output toward the register file, the scoreboard and retirement. A write
+  // granted in one cycle reaches its bank in the next, which the bank's blocked flag allows for.
+  logic [NumBanks-1:0] wr_valid_q;
+  logic [NumBanks-1:0][RowW-1:0] wr_row_q;
+  mask_t [NumBanks-1:0] wr_mask_q;
+  warp_data_t [NumBanks-1:0] wr_data_q;
+  pred_wr_t [NumPools-1:0] pred_wr_q;
+  sb_clr_t [NumPools-1:0] sb_clr_q;
+  retire_t [NumPools-1:0] retire_q;
+  logic [NumPools-1:0] credit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q <= '0;
+      wr_row_q   <= '0;
+      wr_mask_q  <= '0;
+      pred_wr_q  <= '0;
+      sb_clr_q   <= '0;
+      retire_q   <= '0;
+      credit_q   <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        wr_valid_q[b] <= rf_wr_d[b].valid;
+        wr_row_q[b]   <= rf_wr_d[b].row;
+        wr_mask_q[b]  <= rf_wr_d[b].mask;
+      end
+      pred_wr_q <= pred_wr_d;
+      sb_clr_q  <= sb_clr_d;
+      retire_q  <= retire_d;
+      credit_q  <= pool_drain;
+    end
+  end
+
+  // Write data needs no reset
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      if (rf_wr_d[b].valid) begin
+        wr_data_q[b] <= rf_wr_d[b].data;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      rf_wr_o[b].valid = wr_valid_q[b];
+      rf_wr_o[b].row   = wr_row_q[b];
+      rf_wr_o[b].mask  = wr_mask_q[b];
+      rf_wr_o[b].data  = wr_data_q[b];
+    end
+  end
+
+  assign pred_wr_o = pred_wr_q;
+  assign int_sb_clr_o = sb_clr_q[PoolInt];
+  assign fma_sb_clr_o = sb_clr_q[PoolFma];
+  assign int_retire_o = retire_q[PoolInt];
+  assign fma_retire_o = retire_q[PoolFma];
+  assign int_pool_credit_o = credit_q[PoolInt];
+  assign fma_pool_credit_o = credit_q[PoolFma];
 
   // Age pool entries from half 0 and the load write from its first cycle
   always_comb begin
@@ -296,7 +362,7 @@ module ksc_writeback
 
   // Check the write ports
   for (genvar b = 0; b < NumBanks; b++) begin : g_check
-    `KSC_ASSERT(NoWriteWhenBlocked, !(rf_wr_o[b].valid && wr_blocked_i[b]))
+    `KSC_ASSERT(NoGrantWhenBlocked, !(rf_wr_d[b].valid && wr_blocked_i[b]))
     `KSC_ASSERT(OneSourcePerBank, $onehot0({grant_pool[b], grant_load[b], grant_clear[b]}))
     `KSC_ASSERT(ClearWinsReserved,
                 reserved && clr_req_i[b].valid && !wr_blocked_i[b] |-> clr_ready_o[b])

@@ -24,6 +24,9 @@ module tb_ksc_regfile;
   rf_wr_t [NumBanks-1:0] wr;
   logic [NumBanks-1:0] rd_blocked;
   logic [NumBanks-1:0] wr_blocked;
+  logic [NumBanks-1:0] wr_blocked_prev;
+  logic [NumBanks-1:0] scrub_wb_now;
+  logic [NumBanks-1:0] scrub_wb_last;
   slot_t pred_rd_slot;
   mask_t [NumPreds-1:0] pred_rd_data;
   logic pred_rd_err;
@@ -211,7 +214,8 @@ module tb_ksc_regfile;
       if (inject.two_bits) model[inject.bank][inject.row][inject.word][inject.bit1] ^= 1'b1;
       begin
         int start;
-        start = (cyc > inj_engine_free) ? cyc : inj_engine_free;
+        // Every injection passes the queue, so it starts a cycle after its pulse at the earliest
+        start = (cyc + 1 > inj_engine_free) ? cyc + 1 : inj_engine_free;
         hold_bank.push_back(inject.bank);
         hold_from.push_back(start + 1);
         hold_until.push_back(start + (inject.verify ? 4 : 3));
@@ -250,14 +254,16 @@ module tb_ksc_regfile;
     // Track port use by maintenance
     for (int b = 0; b < NumBanks; b++) begin
       if (init_done) begin
-        if (inject_holds(b, cyc)) begin
-          if (!rd_blocked[b] || !wr_blocked[b]) begin
-            $error("cycle %0d bank %0d: not held during injection", cyc, b);
-            errors++;
-          end
-        end else begin
-          rd_blocked_cycles[b] += rd_blocked[b];
-          wr_blocked_cycles[b] += wr_blocked[b];
+        // The write port's blocked flag covers the next cycle
+        if (inject_holds(b, cyc + 1) && !wr_blocked[b]) begin
+          $error("cycle %0d bank %0d: write port not held ahead of injection", cyc, b);
+          errors++;
+        end
+        // Count each run of blocked cycles outside an injection as one scrub write-back, which
+        // may wait a cycle behind a write or an injection
+        scrub_wb_now[b] = wr_blocked[b] && !inject_holds(b, cyc) && !inject_holds(b, cyc + 1);
+        if (!inject_holds(b, cyc) && !inject_holds(b, cyc + 1)) begin
+          wr_blocked_cycles[b] += scrub_wb_now[b] && !scrub_wb_last[b];
           // A scrub write-back rewrites the corrected words of the last row scrubbed
           if (wr_blocked[b]) begin
             int row;
@@ -269,6 +275,14 @@ module tb_ksc_regfile;
               if (s) model[b][row][l] = encode(d);
             end
           end
+        end
+        if (inject_holds(b, cyc)) begin
+          if (!rd_blocked[b]) begin
+            $error("cycle %0d bank %0d: not held during injection", cyc, b);
+            errors++;
+          end
+        end else begin
+          rd_blocked_cycles[b] += rd_blocked[b];
           if (rd_blocked[b]) begin
             scrub_reads[b]++;
             if (scrub_phase[b] < 0) scrub_phase[b] = cyc % RsvPeriod;
@@ -280,6 +294,8 @@ module tb_ksc_regfile;
         end
       end
     end
+
+    scrub_wb_last = scrub_wb_now;
 
     // Count reported events
     for (int p = 0; p < NumParts; p++) begin
@@ -317,6 +333,7 @@ module tb_ksc_regfile;
 
   task automatic cycle();
     commit();
+    wr_blocked_prev = wr_blocked;
     @(negedge clk);
     cyc++;
     clear_inputs();
@@ -358,7 +375,7 @@ module tb_ksc_regfile;
 
   // Write a full row in one cycle, then let it settle
   task automatic write_row(input int b, input int row, input warp_data_t data);
-    while (wr_blocked[b]) cycle();
+    while (wr_blocked_prev[b]) cycle();
     wr[b].valid = 1'b1;
     wr[b].row   = RowW'(row);
     wr[b].mask  = '1;
@@ -413,7 +430,8 @@ module tb_ksc_regfile;
   // Count cycles until init_done, holding every port blocked meanwhile
   task automatic check_init_sweep(input int start);
     while (!init_done) begin
-      if (rd_blocked !== '1 || wr_blocked !== '1) begin
+      // The write port's flag covers the next cycle, so it opens in the last cycle of the sweep
+      if (rd_blocked !== '1 || (wr_blocked !== '1 && cyc - start < BankRows - 1)) begin
         $error("cycle %0d: port not blocked during the init sweep", cyc);
         errors++;
       end
@@ -476,7 +494,7 @@ module tb_ksc_regfile;
           rd_req[b].row   = RowW'($urandom_range(0, 15));
           rd_req[b].part  = part_t'($urandom_range(0, 3));
         end
-        if (!wr_blocked[b] && ($urandom_range(0, 2) == 0)) begin
+        if (!wr_blocked_prev[b] && ($urandom_range(0, 2) == 0)) begin
           wr[b].valid = 1'b1;
           wr[b].row = ($urandom_range(0, 3) == 0 && rd_req[b].valid) ? rd_req[b].row :
             RowW'($urandom_range(0, 15));
@@ -947,7 +965,7 @@ module tb_ksc_regfile;
           rd_req[b].valid = 1'b1;
           rd_req[b].row   = RowW'($urandom_range(0, 127));
         end
-        if (!wr_blocked[b]) begin
+        if (!wr_blocked_prev[b]) begin
           wr[b].valid = 1'b1;
           wr[b].row   = RowW'($urandom_range(0, 127));
           wr[b].mask  = $urandom();

@@ -183,12 +183,18 @@ module tb_ksc_writeback;
     end
   endtask
 
-  // Check the outputs of one cycle against the expectations
+  // Check the outputs of one cycle against the expectations. Handshakes answer in the cycle of the
+  // request, and the writes, releases and retires that they grant leave one cycle later.
   int phase;
   int clr_phase[NumBanks];
   logic [NumPools-1:0] credit_seen;
   logic ld_taken;
   logic [NumBanks-1:0] clr_taken;
+  ld_wr_t ld_granted;
+  logic ld_granted_valid = 1'b0;
+  clr_req_t [NumBanks-1:0] clr_granted = '0;
+  logic [NumBanks-1:0] blocked_granted = '0;
+  logic [NumParts-1:0] flush_granted = '0;
 
   task automatic check_cycle();
     int pool_writes[NumBanks];
@@ -197,29 +203,34 @@ module tb_ksc_writeback;
     clr_taken = clr_ready;
     for (int b = 0; b < NumBanks; b++) begin
       pool_writes[b] = 0;
-      if (rf_wr[b].valid && wr_blocked[b]) fail($sformatf("write to blocked bank %0d", b));
+      if (rf_wr[b].valid && blocked_granted[b]) fail($sformatf("write to blocked bank %0d", b));
       if (phase == 0 && clr_req[b].valid && !wr_blocked[b] && !clr_ready[b]) begin
         fail($sformatf("clear of bank %0d not served in the reserved cycle", b));
       end
       if (clr_ready[b]) begin
         if (!clr_req[b].valid) fail("clear ready without request");
-        if (!(rf_wr[b].valid && rf_wr[b].row == clr_req[b].row && rf_wr[b].mask == '1 &&
-              rf_wr[b].data == '0))
-          fail($sformatf("clear write wrong on bank %0d", b));
         if (phase != 0 && ld_wr.valid && ld_wr.bank == b) begin
           fail("clear took a non-reserved cycle from a waiting load write");
         end
         clr_phase[b] = phase;
+      end
+      if (clr_granted[b].valid) begin
+        if (!(rf_wr[b].valid && rf_wr[b].row == clr_granted[b].row && rf_wr[b].mask == '1 &&
+              rf_wr[b].data == '0))
+          fail($sformatf("clear write wrong on bank %0d", b));
         clears_written++;
       end
     end
     if (ld_wr_ready) begin
       if (!ld_wr.valid) fail("load ready without valid");
-      else if (!(rf_wr[ld_wr.bank].valid && rf_wr[ld_wr.bank].row == ld_wr.row &&
-                 rf_wr[ld_wr.bank].mask == ld_wr.mask && rf_wr[ld_wr.bank].data == ld_wr.data)) begin
+      if (clr_ready[ld_wr.bank]) fail("load and clear on one bank");
+    end
+    if (ld_granted_valid) begin
+      if (!(rf_wr[ld_granted.bank].valid && rf_wr[ld_granted.bank].row == ld_granted.row &&
+            rf_wr[ld_granted.bank].mask == ld_granted.mask &&
+            rf_wr[ld_granted.bank].data == ld_granted.data)) begin
         fail("load write wrong");
       end
-      if (clr_ready[ld_wr.bank]) fail("load and clear on one bank");
       loads_written++;
     end
     for (int k = 0; k < NumPools; k++) begin
@@ -236,7 +247,7 @@ module tb_ksc_writeback;
         expect_q.delete(key);
         retire_cycle[key] = cycle;
         retired[k]++;
-        killed = part_flush[inst.meta.part];
+        killed = flush_granted[inst.meta.part];
         if (retire[k].part != inst.meta.part || retire[k].pc != inst.meta.pc ||
             retire[k].reclaimed != inst.meta.reclaimed ||
             retire[k].launch_id != slot_info[inst.meta.slot].launch_id) begin
@@ -260,8 +271,8 @@ module tb_ksc_writeback;
           logic [BankW-1:0] b;
           b = inst.meta.dst_bank;
           if (!(rf_wr[b].valid && rf_wr[b].row == inst.meta.dst_row && rf_wr[b].mask == inst.mask &&
-                rf_wr[b].data == inst.data) || clr_ready[b] ||
-              (ld_wr_ready && ld_wr.bank == b)) begin
+                rf_wr[b].data == inst.data) || clr_granted[b].valid ||
+              (ld_granted_valid && ld_granted.bank == b)) begin
             fail($sformatf("register write wrong for %s", key));
           end
           pool_writes[b]++;
@@ -282,11 +293,21 @@ module tb_ksc_writeback;
       end
     end
     for (int b = 0; b < NumBanks; b++) begin
-      if (rf_wr[b].valid && !clr_ready[b] && !(ld_wr_ready && ld_wr.bank == b) &&
+      if (rf_wr[b].valid && !clr_granted[b].valid && !(ld_granted_valid && ld_granted.bank == b) &&
           pool_writes[b] != 1) begin
         fail($sformatf("bank %0d written by no retiring result", b));
       end
     end
+
+    // Keep what this cycle granted for the outputs of the next
+    ld_granted = ld_wr;
+    ld_granted_valid = ld_wr_ready;
+    for (int b = 0; b < NumBanks; b++) begin
+      clr_granted[b] = clr_req[b];
+      clr_granted[b].valid = clr_ready[b];
+    end
+    blocked_granted = wr_blocked;
+    flush_granted = part_flush;
   endtask
 
   // Run one clock: inputs were set after the last edge, check before the next
@@ -450,7 +471,9 @@ module tb_ksc_writeback;
     // Kill a partition with results in both pools
     $display("[wb] flushed partition retires as killed");
     begin
-      for (int i = 0; i < 8; i++) send(make_inst(i % 2, 2'd2, WR_REG, 2'($urandom()), TRAP_NONE));
+      for (int i = 0; i < NumPools * PoolEntries; i++) begin
+        send(make_inst(i % 2, 2'd2, WR_REG, 2'($urandom()), TRAP_NONE));
+      end
       for (int i = 0; i < 8; i++) send(make_inst(i % 2, 2'd3, WR_REG, 2'($urandom()), TRAP_NONE));
       wr_blocked = '1;
       repeat (12) step();

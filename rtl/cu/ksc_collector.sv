@@ -83,6 +83,21 @@ module ksc_collector
   logic [NumCu-1:0][NumOperands-1:0][RowW-1:0] row_q;
   warp_data_t [NumCu-1:0][NumOperands-1:0] data_q;
 
+  // Take the rank and the partition flush one cycle late, so that no path from the scheduler or
+  // the safety manager runs through the collector into another unit
+  rank_t rank_q;
+  logic [NumParts-1:0] flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_q  <= '0;
+      flush_q <= '0;
+    end else begin
+      rank_q  <= rank_i;
+      flush_q <= part_flush_i;
+    end
+  end
+
   // ------------------------------------------------------------------
   // Allocation at issue
   // ------------------------------------------------------------------
@@ -175,14 +190,39 @@ module ksc_collector
   always_comb begin
     if (inst.trap != TRAP_NONE) begin
       alloc_trap = inst.trap;
-    end else if (region_bad || pred_rd_err_i) begin
+    end else if (region_bad) begin
       alloc_trap = TRAP_FAULT;
     end else begin
       alloc_trap = TRAP_NONE;
     end
   end
 
-  assign alloc_killed = part_flush_i[issue_i.part];
+  // Apply the predicate parity check of the issue slot in the next cycle, because the register
+  // file registers it. The unit still reads its operands and then leaves with a fault.
+  logic alloc_q;
+  logic [CuW-1:0] alloc_unit_q;
+  logic [NumCu-1:0] late_fault;
+  trap_cause_e [NumCu-1:0] trap_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= 1'b0;
+      alloc_unit_q <= '0;
+    end else begin
+      alloc_q <= alloc;
+      alloc_unit_q <= alloc_unit;
+    end
+  end
+
+  always_comb begin
+    for (int u = 0; u < NumCu; u++) begin
+      late_fault[u] = alloc_q && (alloc_unit_q == CuW'(u)) && pred_rd_err_i &&
+                      (trap_q[u] == TRAP_NONE);
+      trap_now[u] = late_fault[u] ? TRAP_FAULT : trap_q[u];
+    end
+  end
+
+  assign alloc_killed = flush_q[issue_i.part];
 
   // Fill operand B with the immediate or the special register
   logic [DataW-1:0] special;
@@ -277,7 +317,7 @@ module ksc_collector
   // Rank units by partition rank, then age
   always_comb begin
     for (int u = 0; u < NumCu; u++) begin
-      key[u] = rank_key(rank_i, info_q[u].part, info_q[u].reclaimed);
+      key[u] = rank_key(rank_q, info_q[u].part, info_q[u].reclaimed);
     end
     for (int u = 0; u < NumCu; u++) begin
       for (int v = 0; v < NumCu; v++) begin
@@ -322,7 +362,7 @@ module ksc_collector
         bank_operands[b][u] = '0;
         for (int k = NumOperands - 1; k >= 0; k--) begin
           if (need_q[u][k] && (bank_q[u][k] == BankW'(b))) begin
-            bank_req[b][u] = busy_q[u] && !killed_q[u] && !part_flush_i[info_q[u].part] &&
+            bank_req[b][u] = busy_q[u] && !killed_q[u] && !flush_q[info_q[u].part] &&
                              !behind[u] && !rf_rd_blocked_i[b];
             bank_row[b][u] = row_q[u][k];
           end
@@ -445,7 +485,7 @@ module ksc_collector
       unit_meta[u].rd = info_q[u].rd;
       unit_meta[u].dst_bank = info_q[u].dst_bank;
       unit_meta[u].dst_row = info_q[u].dst_row;
-      unit_meta[u].trap = (killed_q[u] || part_flush_i[info_q[u].part]) ? TRAP_KILLED : trap_q[u];
+      unit_meta[u].trap = (killed_q[u] || flush_q[info_q[u].part]) ? TRAP_KILLED : trap_now[u];
     end
   end
 
@@ -466,8 +506,8 @@ module ksc_collector
   ) u_int_staging (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .rank_i       (rank_i),
-      .part_flush_i (part_flush_i),
+      .rank_i       (rank_q),
+      .part_flush_i (flush_q),
       .push_valid_i (int_req != '0),
       .push_ready_o (int_ready),
       .push_meta_i  (unit_meta[int_unit]),
@@ -492,8 +532,8 @@ module ksc_collector
   ) u_fma_staging (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .rank_i       (rank_i),
-      .part_flush_i (part_flush_i),
+      .rank_i       (rank_q),
+      .part_flush_i (flush_q),
       .push_valid_i (fma_req != '0),
       .push_ready_o (fma_ready),
       .push_meta_i  (unit_meta[fma_unit]),
@@ -545,7 +585,7 @@ module ksc_collector
     busy_d = busy_q;
     killed_d = killed_q;
     gen_d = gen_q;
-    trap_d = trap_q;
+    trap_d = trap_now;
     need_d = need_q;
     wait_d = wait_q;
 
@@ -554,7 +594,7 @@ module ksc_collector
 
     // Mark units of a flushed partition and drop their unrequested reads
     for (int u = 0; u < NumCu; u++) begin
-      if (busy_q[u] && part_flush_i[info_q[u].part]) begin
+      if (busy_q[u] && flush_q[info_q[u].part]) begin
         killed_d[u] = 1'b1;
         need_d[u]   = '0;
       end

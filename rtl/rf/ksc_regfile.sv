@@ -128,6 +128,8 @@ module ksc_regfile
   logic [NumParts-1:0][BlockCountW-1:0] region_limit;
 
   // Fault and correction reporting
+  logic pred_err;
+  logic pred_err_q;
   logic maint_report;
   logic [NumParts-1:0] rd_fault_new;
   logic [NumParts-1:0] rd_fault_pend_q, rd_fault_pend_d;
@@ -509,10 +511,10 @@ module ksc_regfile
       rd_fault_q.unowned <= 1'b0;
       rd_fault_q.fault <= rd_fault_any ? FAULT_ECC_DOUBLE : FAULT_NONE;
       scrub_fault_q <= scrub_fault_d;
-      pred_fault_q.valid <= pred_rd_err_o;
+      pred_fault_q.valid <= pred_err;
       pred_fault_q.part <= core_cfg_i.slot_owner[pred_rd_slot_i];
       pred_fault_q.unowned <= 1'b0;
-      pred_fault_q.fault <= pred_rd_err_o ? FAULT_PRED_PARITY : FAULT_NONE;
+      pred_fault_q.fault <= pred_err ? FAULT_PRED_PARITY : FAULT_NONE;
       corr_pend_q <= corr_pend_d;
     end
   end
@@ -537,11 +539,22 @@ module ksc_regfile
     .rst_ni      (rst_ni),
     .rd_slot_i   (pred_rd_slot_i),
     .rd_data_o   (pred_rd_data_o),
-    .rd_err_o    (pred_rd_err_o),
+    .rd_err_o    (pred_err),
     .wr_i        (pred_wr_i),
     .init_valid_i(warp_init_i.valid),
     .init_slot_i (warp_init_i.slot)
   );
+
+  // Report the parity check of a read in the next cycle, to keep it off the collector's issue path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pred_err_q <= 1'b0;
+    end else begin
+      pred_err_q <= pred_err;
+    end
+  end
+
+  assign pred_rd_err_o = pred_err_q;
 
   // ------------------------------------------------------------------
   // Assertions

@@ -186,6 +186,16 @@ module tb_ksc_collector;
   logic [SeqW-1:0] next_seq[NumSlots];
   bit flushing[NumParts];
 
+  // The collector takes the flush one cycle late, and the register file reports the predicate
+  // parity check of an issue in the next cycle
+  logic [NumParts-1:0] flush_seen = '0;
+  bit issue_pred_err = 1'b0;
+
+  always @(posedge clk) begin
+    flush_seen <= part_flush;
+    pred_rd_err <= issue.valid && issue_pred_err;
+  end
+
   function automatic int key_of(input slot_t slot, input logic [SeqW-1:0] seq);
     return int'(slot) * 65536 + int'(seq);
   endfunction
@@ -228,7 +238,7 @@ module tb_ksc_collector;
     killed = (meta.trap == TRAP_KILLED);
     if (killed) begin
       killed_count++;
-      if (!flushing[item.meta.part] && flush_seen_cycle[item.meta.part] < item.issued) begin
+      if (!flush_seen[item.meta.part] && flush_seen_cycle[item.meta.part] < item.issued) begin
         $error("cycle %0d %s: slot %0d seq %0d killed without a flush", cycle, route, meta.slot,
                meta.seq);
         errors++;
@@ -333,7 +343,7 @@ module tb_ksc_collector;
           errors++;
         end
         halves[pipe].first = req;
-        halves[pipe].flush_at_send = flushing[req.meta.part];
+        halves[pipe].flush_at_send = flush_seen[req.meta.part];
         halves[pipe].open = 1;
       end
     end else begin
@@ -430,13 +440,11 @@ module tb_ksc_collector;
 
   always @(negedge clk) begin
     if (rst_n) begin
-      if (flushing[0] || flushing[1] || flushing[2] || flushing[3]) begin
-        for (int p = 0; p < NumParts; p++) begin
-          if (flushing[p]) flush_seen_cycle[p] = cycle;
-        end
+      for (int p = 0; p < NumParts; p++) begin
+        if (flush_seen[p]) flush_seen_cycle[p] = cycle;
       end
       for (int p = 0; p < NumParts; p++) begin
-        if (part_flush[p]) begin
+        if (flush_seen[p]) begin
           foreach (outstanding[key]) begin
             if (outstanding[key].meta.part == part_t'(p)) outstanding[key].need = '0;
           end
@@ -454,11 +462,11 @@ module tb_ksc_collector;
         end
         check_mem_order(mem_in.meta);
         check_out("mem", PIPE_MEM, mem_in.meta, mem_in.opcode, mem_in.mask, mem_in.addr,
-                  mem_in.data, '0, '0, '0, 1'b0, flushing[mem_in.meta.part]);
+                  mem_in.data, '0, '0, '0, 1'b0, flush_seen[mem_in.meta.part]);
       end
       if (ctrl_in.valid) begin
         check_out("ctrl", PIPE_CTRL, ctrl_in.meta, ctrl_in.opcode, ctrl_in.exec, '0, '0, '0, '0, '0,
-                  1'b0, flushing[ctrl_in.meta.part]);
+                  1'b0, flush_seen[ctrl_in.meta.part]);
       end
       if (region_fault.valid) begin
         if (region_expect.size() == 0 || region_expect[0] != cycle - 1) begin
@@ -665,7 +673,7 @@ module tb_ksc_collector;
     issue.reclaimed = reclaimed;
     issue.active = ($urandom_range(0, 2) == 0) ? mask_t'($urandom()) : '1;
     issue.inst = d;
-    pred_rd_err = pred_err;
+    issue_pred_err = pred_err;
 
     item.pipe = d.pipe;
     item.opcode = d.opcode;
@@ -729,7 +737,7 @@ module tb_ksc_collector;
       end
     end
     item.need = '0;
-    if (item.meta.trap == TRAP_NONE || item.meta.trap == TRAP_FAULT && !item.region_bad && !pred_err) begin
+    if (item.meta.trap == TRAP_NONE || item.meta.trap == TRAP_FAULT && !item.region_bad) begin
       for (int k = 0; k < 3; k++) begin
         if (reads[k]) begin
           item.need[k] = 1;
@@ -738,7 +746,7 @@ module tb_ksc_collector;
         end
       end
     end
-    if (part_flush[part]) item.need = '0;
+    if (flush_seen[part]) item.need = '0;
     if (item.region_bad) region_expect.push_back(cycle);
     if (d.wr_kind == WR_REG) pending[slot][d.rd] = 1'b1;
     outstanding[key_of(slot_t'(slot), next_seq[slot])] = item;
@@ -753,13 +761,13 @@ module tb_ksc_collector;
       @(posedge clk);
       #1;
       issue = '0;
-      pred_rd_err = 1'b0;
+      issue_pred_err = 1'b0;
     end
     do_issue(slot, d, reclaimed, pred_err);
     @(posedge clk);
     #1;
     issue = '0;
-    pred_rd_err = 1'b0;
+    issue_pred_err = 1'b0;
   endtask
 
   // Count the units a partition holds, as the scheduler's reservation does

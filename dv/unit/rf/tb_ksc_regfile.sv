@@ -919,7 +919,8 @@ module tb_ksc_regfile;
     cycle();
     dut.u_pred.pred_q[slot][2][9] = ~dut.u_pred.pred_q[slot][2][9];
     pred_rd_slot = slot;
-    #1;
+    // The parity check of a read is reported in the next cycle
+    cycle();
     if (!pred_rd_err) begin
       $error("corrupted predicate not detected");
       errors++;
@@ -946,7 +947,7 @@ module tb_ksc_regfile;
     warp_init.slot  = slot;
     cycle();
     pred_rd_slot = slot;
-    #1;
+    cycle();
     if (pred_rd_err) begin
       $error("warp init did not clear the predicate parity error");
       errors++;

@@ -8,7 +8,8 @@ lanes in the INT32 pipe or the FP32 FMA pipe, or goes to the memory pipe or the 
 return through the writeback arbiter. Every structure that two partitions could contend for is either split
 per partition or arbitrated by one rule that bounds what a partition can take from another.
 
-The core runs on one clock at 400 MHz (2.5 ns) and has one asynchronous reset, synchronized inside the top.
+The core runs on one clock at 400 MHz (2.5 ns) and has one asynchronous reset, synchronized inside the top
+and released to each unit through a register of its own (see Reset).
 
 Units
 -----
@@ -61,7 +62,7 @@ Units
 
 Shared types live in ``ksc_pkg`` and the instruction encoding in ``ksc_isa_pkg``. The common blocks are a
 FIFO, a round-robin arbiter, an age matrix, the SECDED encoder and decoder, the RAM wrappers
-``ksc_ram_1r1w`` and ``ksc_ram_1rw`` and the reset synchronizer. Each unit is described in its own chapter
+``ksc_ram_1r1w`` and ``ksc_ram_1rw``, the reset synchronizer and the reset release stage. Each unit is described in its own chapter
 under ``doc/units``.
 
 Main path
@@ -105,7 +106,8 @@ registers the issue packet. The issue cycle t is the cycle in which the packet i
    * - t+9 to t+11
      - INT results (four stages) or FMA results (five stages) enter the result pool
    * - after
-     - one masked row write per instruction, scoreboard release and retire
+     - the pool picks the complete entry (registered), the entry wins its bank write port, and in the next
+       cycle the masked row write, scoreboard release and retire leave from registers
 
 A warp register r of slot s is kept in bank ``(r + s) mod 4``, row ``2b + r[2]``, where b is entry
 ``r / 8`` of the warp's block table. Block b therefore owns rows 2b and 2b+1 of every bank, and a partition's
@@ -218,3 +220,54 @@ A partition is DISABLED, RUNNING, DRAINING, KILLING, HALTING or HALTED. Kill and
 issue at once, retire every in-flight instruction of the partition as a killed trap, clear its contexts,
 trackers, scoreboard bits, barriers and launch queue, and complete its warps as KILLED or FAULTED. A fault is
 visible in the status register and on ``irq_o`` within 16 cycles of the read or check that found it.
+
+Unit boundaries
+---------------
+
+Every unit is placed as one region of the die, so a wire between two units can be as long as the core.
+To keep such wires within one cycle, a combinational path must never cross more than one unit boundary.
+A path may leave a register of one unit and end in a register of the unit it enters, but it must not pass
+through a unit from an input to an output. You satisfy the rule in one of two ways at each port: the unit
+registers what it receives before any logic drives an output from it, or the unit drives the port from a
+register. The gates in ``ksc_core`` that hold the ports closed in reset and that combine the busy flags
+count as wiring.
+
+The signals that fan out to most units follow the rule as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - How the rule is met
+   * - partition flush
+     - registered in the safety manager from the next partition state, and taken one cycle late by the
+       collector
+   * - partition rank
+     - registered in the scheduler, and taken one cycle late by the collector and the writeback arbiter
+   * - partition configuration
+     - driven from the safety manager's registers, and used only in paths that end in registers
+   * - result pool pick
+     - registered in each pool, and every output of the writeback arbiter leaves from a register
+   * - bank write blocked flag
+     - formed one cycle ahead by the register file, so the registered writes of the writeback arbiter meet
+       it
+   * - predicate parity check
+     - registered in the register file and applied by the collector one cycle after the issue
+
+The paths that still cross two boundaries are listed as known issues in the README, each with the unit
+that owns it.
+
+Reset
+-----
+
+``rst_ni`` is synchronized by ``ksc_reset_sync`` (two stages) and then released to every unit by its own
+``ksc_reset_stage``, a single register. Assertion stays asynchronous through both. Each release stage drives
+the reset pins of one unit only, so its net stays within that unit's region and recovery and removal are
+timed against one clock edge after the clock tree is built. Only control state is reset. Operand slots,
+pool and staging data, write data and other datapath registers have no reset.
+
+Every unit leaves reset on the same edge, the third rising edge of ``clk_i`` after ``rst_ni`` rises, and
+works from the cycle after it. The number of registers behind each release stage is given in
+``doc/implementation.rst``. The register file then runs its init sweep of 128 cycles, and every port opens
+in the cycle given in the reset section of ``doc/interface.rst``.

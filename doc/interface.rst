@@ -11,19 +11,39 @@ Clock and reset
 The whole core runs on ``clk_i`` at 400 MHz, the APB4 port included. There is no other clock domain.
 
 ``rst_ni`` is an active-low asynchronous reset. It is applied at once and released inside the core through a
-two-stage reset synchronizer, so the core leaves reset on the second rising edge of ``clk_i`` after ``rst_ni``
-rises. A reset returns every partition to DISABLED, every register to its reset value and drops all work in
-flight: no completion is given for a warp that was resident. The register file then runs its init sweep,
-which writes zero code words into all 128 rows of the four banks in 128 cycles. ``STATUS.init_done`` rises at
-its end.
+two-stage reset synchronizer and one release register per unit, so every unit leaves reset on the third
+rising edge of ``clk_i`` after ``rst_ni`` rises. A reset returns every partition to DISABLED, every register
+to its reset value and drops all work in flight: no completion is given for a warp that was resident. The
+register file then runs its init sweep, which writes zero code words into all 128 rows of the four banks in
+128 cycles. ``STATUS.init_done`` rises at its end.
 
-While the core is in reset, no port accepts a transfer: ``launch_ready_o``, ``icache_rsp_ready_o``,
-``mem_rsp_ready_o`` and ``pready_o`` are low and no request or completion is valid. An APB access that is
-started during reset waits and completes after the core leaves reset. During the init sweep
-``launch_ready_o`` stays low, and the APB port already works. After a reset the core sends no I-cache request until it has seen
-``icache_idle_i`` high, and no memory request until it has seen ``mem_idle_i`` high. Until then it accepts
-and drops every response, so a response to a request made before the reset is never taken as the answer to
-a new one. A model that resets with the core may tie both idle inputs high.
+While the unit behind a port is in reset, the port accepts no transfer and offers none. Every port then
+opens in the cycle given below, counted from the third rising edge after ``rst_ni`` rises.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Port
+     - First cycle in which it can take or offer a transfer
+   * - APB (``pready_o``)
+     - the first cycle after the edge. An access started during reset waits, and its access phase can
+       complete in this cycle
+   * - memory response (``mem_rsp_ready_o``)
+     - the first cycle after the edge
+   * - I-cache response (``icache_rsp_ready_o``)
+     - the second cycle after the edge, because the fetch unit registers the ready
+   * - launch (``launch_ready_o``)
+     - after the init sweep, when the partition is RUNNING and has room
+   * - I-cache and memory requests
+     - after ``icache_idle_i`` and ``mem_idle_i`` have been seen high
+   * - completion (``done_valid_o``)
+     - when a warp completes
+
+After a reset the core sends no I-cache request until it has seen ``icache_idle_i`` high, and no memory
+request until it has seen ``mem_idle_i`` high. Until then it accepts and drops every response, so a
+response to a request made before the reset is never taken as the answer to a new one. A model that resets
+with the core may tie both idle inputs high.
 
 Ports
 -----

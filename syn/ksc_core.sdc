@@ -33,5 +33,6 @@ set_input_delay -min $input_min -clock core_clk_io $data_inputs
 set_output_delay -max $output_max -clock core_clk_io [all_outputs]
 set_output_delay -min $output_min -clock core_clk_io [all_outputs]
 
-# The reset is released through the synchronizer inside the top, so its input path is not timed
+# The reset input asserts asynchronously and is released through the synchronizer and the release
+# stages inside the top, whose data inputs are still low when it rises, so its paths are not timed
 set_false_path -from [get_ports rst_ni]

@@ -69,9 +69,11 @@ Port sharing
 ------------
 
 The scrubber, error injection and the reset sweep take a bank's ports away from the collector and the
-writeback arbiter through ``rd_blocked_o[b]`` and ``wr_blocked_o[b]``. Both are formed from flops only, and
-you must not present a request on a port in a cycle in which it is blocked (assertions check this). A
-blocked signal is high only in a cycle in which maintenance uses that port, and is low otherwise.
+writeback arbiter through ``rd_blocked_o[b]`` and ``wr_blocked_o[b]``. Both are formed from registers of
+the register file only. ``rd_blocked_o[b]`` covers its own cycle, so you must not present a read in a cycle
+in which it is high. ``wr_blocked_o[b]`` covers the next cycle, because the writeback arbiter registers its
+writes, so you must not present a write in cycle *c* when it was high in *c* - 1. Assertions check both
+rules.
 
 .. list-table::
    :header-rows: 1
@@ -81,17 +83,16 @@ blocked signal is high only in a cycle in which maintenance uses that port, and 
      - Write port of bank ``b``
    * - reset sweep
      - every bank, until ``init_done_o`` rises
-     - every bank, until ``init_done_o`` rises
+     - every bank, high until the last cycle of the sweep
    * - scrub read
      - the cycle in which the free-running 4-bit slot counter equals 4\ ``b``, when a scrub row is due
      -
    * - scrub write-back
      -
-     - three cycles after the scrub read, or the first cycle after an injection releases the bank, only
-       when a correction is written
+     - every cycle in which a correction waits in the write-back buffer
    * - error injection
-     - from the cycle after ``inject_i.valid`` until the write-back, or until the verify read
-     - same cycles as the read port
+     - from the second cycle after ``inject_i.valid`` until the write-back, or until the verify read
+     - one cycle ahead of the read port
 
 The slot counter starts at zero when reset is released. Each bank has its own reserved read slot, four
 cycles apart from the next bank's, so a single write-back buffer serves all four banks and at most one
@@ -122,14 +123,14 @@ The scrub read is decoded in *c* + 2 like a collector read, but nothing is retur
 - A row with corrected lanes is written back with the corrected data on exactly those lanes, through the
   write-back buffer, in cycle *c* + 3. The write-back is dropped only when a write reached that row of the
   bank after the scrub read, and the row is then corrected on the next pass. Writes in cycles *c* to
-  *c* + 2 are seen in the decode cycle. From *c* + 3 the write port stays blocked until the write-back is
-  done.
-- When an injection holds the bank in *c* + 3, the write-back waits in the buffer and is done in the first
-  cycle in which the bank is free, which is the cycle after the injection's last held cycle. The only
-  write that can reach the row meanwhile is the injection's own. When the injection writes the buffered
-  row, the write-back is dropped, because the buffered data would undo the injected flip. Because a scrub
-  read needs an idle injection engine, the buffer is always empty again before the next scrub read is
-  decoded.
+  *c* + 2 are seen in the decode cycle. A write presented in *c* + 3 was granted before the write-back
+  was known, so it takes the port and the write-back is done in *c* + 4. From *c* + 3 ``wr_blocked_o``
+  stays high until the write-back is done.
+- When an injection holds the bank in *c* + 3, or starts in that cycle, the write-back waits in the buffer
+  and is done in the first cycle after the injection's last held cycle. The only write that can reach the
+  row meanwhile is the injection's own. When the injection writes the buffered row, the write-back is
+  dropped, because the buffered data would undo the injected flip. Because a scrub read needs an idle
+  injection engine, the buffer is always empty again before the next scrub read is decoded.
 - A row with an uncorrectable lane raises a ``scrub_fault_o`` event of class ``FAULT_ECC_DOUBLE`` for the
   partition whose register region holds the row, or with ``unowned`` set when no region holds it.
 
@@ -141,13 +142,14 @@ reported against it.
 Error injection
 ---------------
 
-An injection starts at once when ``inject_i.valid`` pulses, without waiting for a reserved slot. It reads
-the chosen row, flips ``bit0`` (and ``bit1`` when ``two_bits`` is set) of the chosen lane's 39-bit code
+An injection enters the two-entry queue when ``inject_i.valid`` pulses and starts in the next cycle when
+the engine is idle, without waiting for a reserved slot. Every injection passes the queue, so the write
+ports know a cycle ahead which bank it will hold. It reads the chosen row, flips ``bit0`` (and ``bit1`` when ``two_bits`` is set) of the chosen lane's 39-bit code
 word, and writes that one lane back as a raw code word that bypasses the encoder. Bits 32 to 38 are check
 bits. With ``verify`` set the row is read once more and the result is reported through the scrub path.
 Both ports of the bank are held from the first read until the write-back, or until the verify read, so no
-other access can meet the injection on that bank. A write accepted in the pulse cycle reaches the macro
-before the injection read, so an injection never undoes it.
+other access can meet the injection on that bank. A write presented up to the cycle before the injection
+read reaches the macro first, so an injection never undoes it.
 
 .. list-table::
    :header-rows: 1
@@ -157,20 +159,22 @@ before the injection read, so an injection never undoes it.
    * - *k*
      - ``inject_i.valid`` pulses
    * - *k* + 1
+     - the injection leaves the queue, ``wr_blocked_o`` of the bank rises
+   * - *k* + 2
      - injection read of the row, both ports of the bank blocked from here
-   * - *k* + 3
-     - the code word is flipped and the write-back is requested
    * - *k* + 4
+     - the code word is flipped and the write-back is requested
+   * - *k* + 5
      - verify read (with ``verify`` only), the last blocked cycle
-   * - *k* + 6
-     - verify read decoded
    * - *k* + 7
+     - verify read decoded
+   * - *k* + 8
      - ``scrub_fault_o`` event for an uncorrectable error, or an ``ecc_corrected_o`` pulse for a corrected one
 
-A verified injection that finds the engine idle is reported seven cycles after ``inject_i.valid``. The
+A verified injection that finds the engine idle is reported eight cycles after ``inject_i.valid``. The
 verify read reports but does not correct, so an injected single-bit error stays in the row until a
 collector read or the scrubber finds it. An injection that arrives while another is in progress, or before
-``init_done_o``, waits in a two-entry queue and starts in the cycle in which the engine returns to idle.
+``init_done_o``, waits in the queue and starts in the cycle in which the engine returns to idle.
 One injection takes four cycles of the engine, or five with ``verify``.
 
 ``inject_busy_o`` tells the safety manager that the next injection could not be taken. It is high
@@ -186,16 +190,16 @@ with PSLVERR when it is high. An accepted write pulses ``inject_i.valid`` in the
    * - *a*
      - access phase of the APB write, ``inject_busy_o`` low
    * - *a* + 1
-     - ``inject_i.valid`` pulses, the injection starts or enters the queue
+     - ``inject_i.valid`` pulses, the injection enters the queue
    * - *a* + 2
-     - ``inject_busy_o`` is high if the injection was queued
+     - ``inject_busy_o`` is high while the injection waits in the queue
 
 Because the flag is registered, the pulse of the write accepted in cycle *a* is not yet counted in *a* + 1,
 so one queue entry is kept free for it. An injection is therefore never dropped when ``inject_busy_o``
 was low in the access phase of its write, even for writes in consecutive cycles, and an assertion checks
-that no ``inject_i.valid`` pulse is dropped. An accepted injection waits for at most two others, so a
-verified one is reported at most 16 cycles after the access phase of its write. With APB writes, which are
-at least two cycles apart, the bound is 11 cycles.
+that no ``inject_i.valid`` pulse is dropped. With APB writes, which are at least two cycles apart, an
+accepted injection waits for at most the one in the engine, so a verified one is reported at most 11
+cycles after the access phase of its write.
 
 Faults and corrections
 ----------------------
@@ -230,14 +234,15 @@ Predicate file
 
 The predicate file (``ksc_rf_pred``) holds four 32-lane predicates for each of the 32 warp slots in flops,
 with one parity bit per predicate. ``pred_rd_data_o`` returns the four predicates of ``pred_rd_slot_i`` in
-the same cycle, and ``pred_rd_err_o`` is high when any of the four fails its parity check. The two write
+the same cycle. ``pred_rd_err_o`` is high in the next cycle when any of the four failed its parity check,
+because the check is registered to keep it off the collector's issue path. The two write
 ports of ``pred_wr_i`` replace the lanes whose mask bit is set, and the two ports must never write the same
 slot and predicate in one cycle. The parity bit is updated by the lanes that change, so a bit that has
 already been upset stays detectable after a partial write. ``warp_init_i`` clears all four predicates of
 its slot and their parity, and wins over a write to the same slot. A read in the cycle of a write returns
 the old value.
 
-Note that ``pred_fault_o`` follows ``pred_rd_err_o`` whether or not an instruction issues, because the
+Note that ``pred_fault_o`` follows the parity check whether or not an instruction issues, because the
 register file does not see the issue. The collector presents the issuing slot, and a parity error in any
 slot it presents is a real fault of that slot's owner.
 

@@ -4,7 +4,12 @@ Writeback arbiter
 The writeback arbiter (``ksc_writeback``) takes the results of the INT32 and FMA pipes into two result
 pools, writes them to the register banks and the predicate file, and retires them. It also owns the bank
 write ports for load data from the memory pipe and for the launch clears of the slot manager. Each pool is
-one ``ksc_wb_pool`` of four entries (``PoolEntries``), and the file list is ``rtl/wb/wb.f``.
+one ``ksc_wb_pool`` of five entries (``PoolEntries``), and the file list is ``rtl/wb/wb.f``.
+
+Every output toward the register file, the scoreboard, the collector and retirement leaves from a
+register, and the rank is taken one cycle late. No path from another unit's register therefore runs
+through the writeback into a third unit, except the two ready signals of the load write and the launch
+clear (see Bank write arbitration).
 
 Pools
 -----
@@ -25,13 +30,18 @@ arrive, so nothing is computed over 32 lanes when an entry drains.
    * - *h* + 1
      - half 1 fills the entry
    * - *h* + 2
-     - earliest drain: bank write or predicate write, scoreboard release, retire and credit, all in this
-       cycle
+     - the entry is complete and can be picked
+   * - *h* + 3
+     - earliest drain: the picked entry is offered and wins its bank or needs none
+   * - *h* + 4
+     - bank write or predicate write, scoreboard release, retire and credit, all in this cycle
 
-Entries drain in any order. In each cycle a pool offers one complete entry, chosen by
-``rank_key(rank_i, part, reclaimed)`` and then age. An entry whose bank has ``wr_blocked_i`` high is not
-offered, so a result for a busy bank never holds back one for a free bank. Because a pool drains at most
-one entry per cycle, it retires at most one instruction per cycle on its retire lane.
+Entries drain in any order. In each cycle a pool picks one complete entry for the next cycle, chosen by
+``rank_key`` with the registered rank and then age, and leaves out the entry that drains in the same cycle.
+The pick is registered, so the partition state and the rank never reach the write ports in the cycle they
+change. The picked entry is offered only while its bank has ``wr_blocked_i`` low, and a new pick is made
+every cycle, so a result for a busy bank never holds back one for a free bank. Because a pool drains at
+most one entry per cycle, it retires at most one instruction per cycle on its retire lane.
 
 What an entry does when it drains:
 
@@ -64,7 +74,8 @@ What an entry does when it drains:
      - by ``wr_kind``
      - ``TRAP_KILLED``, 0
 
-The credit pulse (``int_pool_credit_o``, ``fma_pool_credit_o``) goes out in the cycle the entry drains.
+The credit pulse (``int_pool_credit_o``, ``fma_pool_credit_o``) goes out in the cycle after the entry
+drains, with the retire.
 ``part_busy_o[p]`` is high while any entry of either pool belongs to partition *p*, including an entry
 still waiting for its half 1.
 
@@ -72,8 +83,9 @@ Bank write arbitration
 ----------------------
 
 Every bank has one write port, and each cycle it is given to one of: the INT pool's offer, the FMA pool's
-offer, the load write (``ld_wr_i``) or the launch clear (``clr_req_i[b]``). A bank with ``wr_blocked_i``
-high is written by nobody.
+offer, the load write (``ld_wr_i``) or the launch clear (``clr_req_i[b]``). The grant is registered and
+the write leaves on ``rf_wr_o[b]`` in the next cycle. The register file raises ``wr_blocked_i[b]`` one
+cycle ahead, so a bank with ``wr_blocked_i`` high is granted to nobody.
 
 1. In the reserved cycle a waiting clear wins. The reserved cycle is the cycle in which a free-running
    four-bit counter, reset to 0, reads 0, which is the first cycle after reset and then every 16th cycle.
@@ -81,9 +93,10 @@ high is written by nobody.
    goes to the older request. A load write ages from the first cycle it is presented.
 3. A clear also wins any cycle in which no pool offer and no load write want the bank.
 
-``ld_wr_ready_o`` and ``clr_ready_o[b]`` are high in the cycle the write is made. A pool offer that loses
-its bank stays in the pool and competes again next cycle. The pool does not offer another entry in its
-place in that cycle.
+``ld_wr_ready_o`` and ``clr_ready_o[b]`` are high in the cycle the write is granted, and the write
+reaches the bank one cycle later. These two ready signals are the only outputs formed from inputs of the
+same cycle. A pool offer that loses its bank stays in the pool and competes again next cycle. The pool does
+not offer another entry in its place in that cycle.
 
 Rank lending
 ------------
@@ -93,7 +106,7 @@ partition that needs a pool credit. To bound this, the offer of a pool competes 
 its own:
 
 * the largest key among all occupied entries of the pool, complete or still assembling;
-* the top key (in budget, position 0) when all four entries are occupied.
+* the top key (in budget, position 0) when all five entries are occupied.
 
 The writeback sees only its own pools, not the staging queues or collector units that wait for a credit.
 A full pool is therefore taken to hide a dispatch of the highest-ranked partition. Without this rule,
@@ -123,16 +136,16 @@ Ports
      - one pulse per drained entry
    * - ``ld_wr_i``, ``ld_wr_ready_o``
      - in, out
-     - load data, written in the cycle ready is high
+     - load data, granted in the cycle ready is high
    * - ``clr_req_i``, ``clr_ready_o``
      - in, out
      - launch clear of one row per bank, all 32 lanes to zero
    * - ``wr_blocked_i``
      - in
-     - bank write port taken by the register file this cycle
+     - bank write port taken by the register file in the next cycle
    * - ``rank_i``
      - in
-     - partition rank for ``rank_key``
+     - partition rank for ``rank_key``, used one cycle late
    * - ``slot_info_i``
      - in
      - launch ID of the retiring warp

@@ -3,17 +3,21 @@
 module ksc_reset_stage (
   input  logic clk_i,
   input  logic rst_ni,
+  input  logic release_i,
   output logic rst_no
 );
 
-  logic release_q;
+  // Keep every stage, because synthesis would otherwise merge the equal stages of several units
+  // into one register and one reset net
+  (* keep *) logic release_q;
 
-  // Assert at once, release one edge after the synchronized reset
+  // Assert at once from the reset input, release one edge after the synchronized release. The
+  // release input is still low when the reset input rises, so that edge cannot upset the stage.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_q <= 1'b0;
     end else begin
-      release_q <= 1'b1;
+      release_q <= release_i;
     end
   end
 

@@ -81,9 +81,10 @@ module ksc_core
   // Release every unit through its own stage, so each reset net stays within one unit
   for (genvar r = 0; r < NumResets; r++) begin : g_reset
     ksc_reset_stage u_stage (
-      .clk_i  (clk_i),
-      .rst_ni (rst_sync_n),
-      .rst_no (rst_unit_n[r])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .release_i (rst_sync_n),
+      .rst_no    (rst_unit_n[r])
     );
   end
 
@@ -146,6 +147,7 @@ module ksc_core
   rf_wr_t       [NumBanks-1:0]              rf_wr;
   logic         [NumBanks-1:0]              rf_rd_blocked;
   logic         [NumBanks-1:0]              rf_wr_blocked;
+  logic                                     pred_rd_valid;
   slot_t                                    pred_rd_slot;
   mask_t        [NumPreds-1:0]              pred_rd_data;
   logic                                     pred_rd_err;
@@ -306,6 +308,7 @@ module ksc_core
     .wr_i            (rf_wr),
     .rd_blocked_o    (rf_rd_blocked),
     .wr_blocked_o    (rf_wr_blocked),
+    .pred_rd_valid_i (pred_rd_valid),
     .pred_rd_slot_i  (pred_rd_slot),
     .pred_rd_data_o  (pred_rd_data),
     .pred_rd_err_o   (pred_rd_err),
@@ -331,6 +334,7 @@ module ksc_core
     .slot_info_i       (slot_info),
     .part_cfg_i        (part_cfg),
     .rank_i            (rank),
+    .pred_rd_valid_o   (pred_rd_valid),
     .pred_rd_slot_o    (pred_rd_slot),
     .pred_rd_data_i    (pred_rd_data),
     .pred_rd_err_i     (pred_rd_err),

@@ -13,6 +13,7 @@ module ksc_collector
     input  slot_info_t   [NumSlots-1:0] slot_info_i,
     input  part_cfg_t    [NumParts-1:0] part_cfg_i,
     input  rank_t                       rank_i,
+    output logic                        pred_rd_valid_o,
     output slot_t                       pred_rd_slot_o,
     input  mask_t        [NumPreds-1:0] pred_rd_data_i,
     input  logic                        pred_rd_err_i,
@@ -119,6 +120,7 @@ module ksc_collector
   end
 
   assign alloc = issue_i.valid;
+  assign pred_rd_valid_o = issue_i.valid;
   assign pred_rd_slot_o = issue_i.slot;
 
   // Translate registers through the block table

@@ -10,6 +10,7 @@ module ksc_regfile
   input  rf_wr_t     [ NumBanks-1:0] wr_i,
   output logic       [ NumBanks-1:0] rd_blocked_o,
   output logic       [ NumBanks-1:0] wr_blocked_o,
+  input  logic                       pred_rd_valid_i,
   input  slot_t                      pred_rd_slot_i,
   output mask_t      [ NumPreds-1:0] pred_rd_data_o,
   output logic                       pred_rd_err_o,
@@ -537,6 +538,7 @@ module ksc_regfile
   ksc_rf_pred u_pred (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .rd_valid_i  (pred_rd_valid_i),
     .rd_slot_i   (pred_rd_slot_i),
     .rd_data_o   (pred_rd_data_o),
     .rd_err_o    (pred_err),

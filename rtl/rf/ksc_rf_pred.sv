@@ -5,6 +5,7 @@ module ksc_rf_pred
 (
   input  logic                     clk_i,
   input  logic                     rst_ni,
+  input  logic                     rd_valid_i,
   input  slot_t                    rd_slot_i,
   output mask_t    [ NumPreds-1:0] rd_data_o,
   output logic                     rd_err_o,
@@ -43,14 +44,10 @@ module ksc_rf_pred
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pred_q   <= '0;
-      parity_q <= '0;
-    end else begin
-      pred_q   <= pred_d;
-      parity_q <= parity_d;
-    end
+  // Leave the file without reset, because a warp launch clears its slot before any read of it
+  always_ff @(posedge clk_i) begin
+    pred_q   <= pred_d;
+    parity_q <= parity_d;
   end
 
   // Read the slot and check every predicate
@@ -61,11 +58,11 @@ module ksc_rf_pred
     end
   end
 
-  assign rd_err_o = |check;
+  assign rd_err_o = rd_valid_i && (|check);
 
   `KSC_ASSERT(
     WritePortsDistinct,
     !(wr_i[0].valid && wr_i[1].valid && (wr_i[0].slot == wr_i[1].slot) && (wr_i[0].idx == wr_i[1].idx)))
-  `KSC_ASSERT_KNOWN(WriteValidKnown, {wr_i[0].valid, wr_i[1].valid, init_valid_i})
+  `KSC_ASSERT_KNOWN(WriteValidKnown, {wr_i[0].valid, wr_i[1].valid, init_valid_i, rd_valid_i})
 
 endmodule

@@ -28,6 +28,7 @@ module tb_ksc_regfile;
   logic [NumBanks-1:0] scrub_wb_now;
   logic [NumBanks-1:0] scrub_wb_last;
   slot_t pred_rd_slot;
+  logic pred_rd_valid;
   mask_t [NumPreds-1:0] pred_rd_data;
   logic pred_rd_err;
   pred_wr_t [NumPredWr-1:0] pred_wr;
@@ -50,6 +51,7 @@ module tb_ksc_regfile;
     .wr_i           (wr),
     .rd_blocked_o   (rd_blocked),
     .wr_blocked_o   (wr_blocked),
+    .pred_rd_valid_i(pred_rd_valid),
     .pred_rd_slot_i (pred_rd_slot),
     .pred_rd_data_o (pred_rd_data),
     .pred_rd_err_o  (pred_rd_err),
@@ -141,6 +143,12 @@ module tb_ksc_regfile;
   int reset_cyc;
   logic check_phase;
 
+  // The predicate file has no reset, so a slot is known once a warp init has cleared it, and only
+  // known slots are read, as the collector reads only the slots of launched warps
+  bit pred_known[NumSlots];
+
+  assign pred_rd_valid = pred_known[pred_rd_slot];
+
   function automatic expect_t read_model(input int b, input int row);
     expect_t e;
     e.valid  = 1'b1;
@@ -208,6 +216,7 @@ module tb_ksc_regfile;
     end
     if (warp_init.valid) begin
       for (int i = 0; i < NumPreds; i++) pred_model[warp_init.slot][i] = '0;
+      pred_known[warp_init.slot] = 1'b1;
     end
     if (inject.valid) begin
       model[inject.bank][inject.row][inject.word][inject.bit0] ^= 1'b1;
@@ -316,7 +325,7 @@ module tb_ksc_regfile;
     end
 
     // Check the predicate read port
-    if (rst_n && check_phase) begin
+    if (rst_n && check_phase && pred_known[pred_rd_slot]) begin
       for (int i = 0; i < NumPreds; i++) begin
         if (pred_rd_data[i] !== pred_model[pred_rd_slot][i]) begin
           $error("cycle %0d: predicate %0d of slot %0d is %h, expected %h", cyc, i, pred_rd_slot,
@@ -422,6 +431,7 @@ module tb_ksc_regfile;
     inj_engine_free = 0;
     for (int s = 0; s < NumSlots; s++) begin
       for (int i = 0; i < NumPreds; i++) pred_model[s][i] = '0;
+      pred_known[s] = 1'b0;
     end
     rst_n = 1'b1;
     reset_cyc = cyc;
@@ -430,6 +440,11 @@ module tb_ksc_regfile;
   // Count cycles until init_done, holding every port blocked meanwhile
   task automatic check_init_sweep(input int start);
     while (!init_done) begin
+      // Launch-clear every predicate slot while the banks are swept
+      if (cyc - start < NumSlots) begin
+        warp_init.valid = 1'b1;
+        warp_init.slot  = slot_t'(cyc - start);
+      end
       // The write port's flag covers the next cycle, so it opens in the last cycle of the sweep
       if (rd_blocked !== '1 || (wr_blocked !== '1 && cyc - start < BankRows - 1)) begin
         $error("cycle %0d: port not blocked during the init sweep", cyc);

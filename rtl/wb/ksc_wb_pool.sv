@@ -16,7 +16,7 @@ module ksc_wb_pool
     output logic                                                  alloc_valid_o,
     output logic       [$clog2(PoolEntries)-1:0]                  alloc_idx_o,
     output logic                                                  pick_valid_o,
-    output logic       [$clog2(PoolEntries)-1:0]                  pick_idx_o,
+    output logic       [        PoolEntries-1:0]                  pick_sel_o,
     output logic       [                PartW:0]                  pick_key_o,
     output logic                                                  pick_bank_o,
     output logic                                                  pick_killed_o,
@@ -112,18 +112,15 @@ module ksc_wb_pool
   // partition state and rank off the path into the write ports. An entry that drains now is left
   // out, and a held pick that its bank refuses waits while the next pick goes on.
   logic [PoolEntries-1:0] candidate;
-  logic next_valid;
-  logic [IdxW-1:0] next_idx;
-  logic pick_valid_q;
-  logic [IdxW-1:0] pick_idx_q;
+  logic [PoolEntries-1:0] next_sel;
+  logic [PoolEntries-1:0] pick_sel_q;
 
   always_comb begin
     candidate = eligible;
     if (drain_i && pick_valid_o) begin
-      candidate[pick_idx_q] = 1'b0;
+      candidate &= ~pick_sel_q;
     end
-    next_valid = 1'b0;
-    next_idx   = '0;
+    next_sel = '0;
     for (int i = 0; i < PoolEntries; i++) begin
       logic wins;
       wins = candidate[i];
@@ -134,26 +131,21 @@ module ksc_wb_pool
           end
         end
       end
-      if (wins) begin
-        next_valid = 1'b1;
-        next_idx   = IdxW'(i);
-      end
+      next_sel[i] = wins;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_valid_q <= 1'b0;
-      pick_idx_q   <= '0;
+      pick_sel_q <= '0;
     end else begin
-      pick_valid_q <= next_valid;
-      pick_idx_q   <= next_idx;
+      pick_sel_q <= next_sel;
     end
   end
 
   // Offer the held pick while it is still full and its bank takes writes
-  assign pick_valid_o = pick_valid_q && eligible[pick_idx_q];
-  assign pick_idx_o   = pick_idx_q;
+  assign pick_valid_o = (pick_sel_q & eligible) != '0;
+  assign pick_sel_o   = pick_sel_q;
 
   // Lend the pick the rank of every result waiting behind it. A full pool may hide a
   // dispatch of any partition in the staging queue, so it takes the top key.
@@ -169,21 +161,35 @@ module ksc_wb_pool
     end
   end
 
-  assign pick_bank_o = needs_bank[pick_idx_o];
-  assign pick_killed_o = killed[pick_idx_o];
-  assign pick_meta_o = entry_q[pick_idx_o].meta;
-  assign pick_mask_o = entry_q[pick_idx_o].mask;
-  assign pick_data_o = entry_q[pick_idx_o].data;
-  assign pick_pred_o = entry_q[pick_idx_o].pred;
-  assign pick_sig_o = entry_q[pick_idx_o].sig;
+  // Read the picked entry through its one-hot select
+  entry_t picked;
+
+  always_comb begin
+    picked = '0;
+    pick_bank_o = 1'b0;
+    pick_killed_o = 1'b0;
+    for (int i = 0; i < PoolEntries; i++) begin
+      if (pick_sel_q[i]) begin
+        picked |= entry_q[i];
+        pick_bank_o |= needs_bank[i];
+        pick_killed_o |= killed[i];
+      end
+    end
+  end
+
+  assign pick_meta_o = picked.meta;
+  assign pick_mask_o = picked.mask;
+  assign pick_data_o = picked.data;
+  assign pick_pred_o = picked.pred;
+  assign pick_sig_o = picked.sig;
 
   // Track entry state
   always_comb begin
     used_d = used_q;
     full_d = full_q;
     if (drain_i && pick_valid_o) begin
-      used_d[pick_idx_o] = 1'b0;
-      full_d[pick_idx_o] = 1'b0;
+      used_d &= ~pick_sel_q;
+      full_d &= ~pick_sel_q;
     end
     if (rsp_i.valid && !rsp_i.half) begin
       used_d[free_idx] = 1'b1;
@@ -211,6 +217,18 @@ module ksc_wb_pool
     end
   end
 
+  // Read the signature of the entry being filled
+  logic [DataW-1:0] fill_sig;
+
+  always_comb begin
+    fill_sig = '0;
+    for (int i = 0; i < PoolEntries; i++) begin
+      if (fill_idx_q == IdxW'(i)) begin
+        fill_sig = entry_q[i].sig;
+      end
+    end
+  end
+
   // Store each half in its lanes
   always_ff @(posedge clk_i) begin
     if (rsp_i.valid && !rsp_i.half) begin
@@ -224,7 +242,7 @@ module ksc_wb_pool
       entry_q[fill_idx_q].mask[WarpSize-1:HalfLanes] <= rsp_i.mask;
       entry_q[fill_idx_q].data[WarpSize-1:HalfLanes] <= rsp_i.result;
       entry_q[fill_idx_q].pred[WarpSize-1:HalfLanes] <= rsp_i.pred;
-      entry_q[fill_idx_q].sig <= entry_q[fill_idx_q].sig ^ half_sig;
+      entry_q[fill_idx_q].sig <= fill_sig ^ half_sig;
     end
   end
 
@@ -245,5 +263,6 @@ module ksc_wb_pool
   `KSC_ASSERT(HalfOneNextCycle, fill_open_q |-> rsp_i.valid && rsp_i.half)
   `KSC_ASSERT(FullIsUsed, (full_q & ~used_q) == '0)
   `KSC_ASSERT_IF(DrainPicked, drain_i, pick_valid_o)
+  `KSC_ASSERT(PickOneHot, $onehot0(pick_sel_q))
 
 endmodule

@@ -44,7 +44,7 @@ module ksc_writeback
   logic [NumPools-1:0] pool_alloc;
   logic [NumPools-1:0][IdxW-1:0] pool_alloc_idx;
   logic [NumPools-1:0] pick_valid;
-  logic [NumPools-1:0][IdxW-1:0] pick_idx;
+  logic [NumPools-1:0][PoolEntries-1:0] pick_sel;
   logic [NumPools-1:0][PartW:0] pick_key;
   logic [NumPools-1:0] pick_bank;
   logic [NumPools-1:0] pick_killed;
@@ -91,7 +91,7 @@ module ksc_writeback
         .alloc_valid_o(pool_alloc[k]),
         .alloc_idx_o  (pool_alloc_idx[k]),
         .pick_valid_o (pick_valid[k]),
-        .pick_idx_o   (pick_idx[k]),
+        .pick_sel_o   (pick_sel[k]),
         .pick_key_o   (pick_key[k]),
         .pick_bank_o  (pick_bank[k]),
         .pick_killed_o(pick_killed[k]),
@@ -132,12 +132,28 @@ module ksc_writeback
     end
   end
 
+  // Compare the two pool picks by age
+  logic int_older_than_fma;
+
+  always_comb begin
+    int_older_than_fma = 1'b0;
+    for (int i = 0; i < PoolEntries; i++) begin
+      for (int j = 0; j < PoolEntries; j++) begin
+        int_older_than_fma |= pick_sel[PoolInt][i] && pick_sel[PoolFma][j] &&
+                              older_q[PoolInt*PoolEntries+i][PoolFma*PoolEntries+j];
+      end
+    end
+  end
+
   // Compare the load write with a pool pick by age
   logic [NumPools-1:0] pool_older_than_load;
 
   always_comb begin
     for (int k = 0; k < NumPools; k++) begin
-      pool_older_than_load[k] = load_new || older_q[k*PoolEntries+int'(pick_idx[k])][AgedLoad];
+      pool_older_than_load[k] = load_new;
+      for (int i = 0; i < PoolEntries; i++) begin
+        pool_older_than_load[k] |= pick_sel[k][i] && older_q[k*PoolEntries+i][AgedLoad];
+      end
     end
   end
 
@@ -166,9 +182,7 @@ module ksc_writeback
       // Pool against pool, then against the load write
       pool_wins[PoolInt] = want_pool[PoolInt] &&
         (!want_pool[PoolFma] || (pick_key[PoolInt] > pick_key[PoolFma]) ||
-         ((pick_key[PoolInt] == pick_key[PoolFma]) &&
-          older_q[PoolInt*PoolEntries+int'(pick_idx[PoolInt])]
-                 [PoolFma*PoolEntries+int'(pick_idx[PoolFma])]));
+         ((pick_key[PoolInt] == pick_key[PoolFma]) && int_older_than_fma));
       pool_wins[PoolFma] = want_pool[PoolFma] && !pool_wins[PoolInt];
       for (int k = 0; k < NumPools; k++) begin
         if (pool_wins[k] && want_load &&

@@ -99,9 +99,10 @@ trial runs of ``make pnr`` built (the core's about 760 ps at its deepest registe
 275 ps), so you must revise them when the tree changes.
 
 The false path from ``rst_ni`` is the only timing exception. The reset is asserted asynchronously and
-released through ``ksc_reset_sync`` inside the top, so the path from the port has no clock relation. The
-synchronized reset that leaves the synchronizer is timed like any other register output, as a recovery and
-removal check at every register it resets.
+released through ``ksc_reset_sync`` and the release stages (``ksc_reset_stage``, one per unit) inside the
+top, so the path from the port has no clock relation. The data input of every stage is still low when the
+port's reset rises, so that edge cannot upset a stage. The reset that leaves each stage is timed like any
+other register output, as a recovery and removal check at every register of its unit.
 
 Libraries and macros
 --------------------

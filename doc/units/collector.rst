@@ -67,7 +67,7 @@ Bank reads
 
 Every bank grants one read a cycle, and never in a cycle in which ``rf_rd_blocked_i`` is set for it. A unit
 requests in a bank when it has an unrequested operand there, taking its lowest-numbered operand first.
-Among the requesting units, the one with the larger ``rank_key(rank_i, part, reclaimed)`` wins, and between
+Among the requesting units, the one with the larger ``rank_key(rank, part, reclaimed)`` wins, and between
 equal keys the older unit wins (the age matrix records allocation order). A unit requests nothing while an
 older unit of the same warp still has a read that is unrequested or in flight, so the reads of one warp
 are made in issue order.
@@ -128,19 +128,26 @@ Traps
      - ``TRAP_KILLED``
    * - decoded trap (``inst.trap``)
      - ``inst.trap``
-   * - a source or destination row outside ``[2*reg_base, 2*reg_limit)``, or ``pred_rd_err_i`` at issue
+   * - a source or destination row outside ``[2*reg_base, 2*reg_limit)``, or ``pred_rd_err_i`` in the
+       cycle after issue
      - ``TRAP_FAULT``
    * - a read returned with ``err_double``
      - ``TRAP_FAULT``
 
 A region violation also pulses ``region_fault_o`` (class ``FAULT_REGION``) for the partition in the cycle
-after issue, and the instruction then makes no bank read. A trapped instruction leaves with an empty
+after issue, and the instruction then makes no bank read. The register file reports the predicate parity
+check of the issue slot one cycle after the read, so an instruction with a parity error reads its operands
+like any other and leaves with ``TRAP_FAULT``. A trapped instruction leaves with an empty
 execution mask so that no lane or memory access acts on it.
 
 Partition flush
 ---------------
 
-While ``part_flush_i[p]`` is set, units of partition *p* request no further reads. A unit is released only
+The collector registers ``part_flush_i`` and ``rank_i`` where they enter and uses them one cycle late, so
+that no path from the safety manager or the scheduler runs through it into a pipe. Below, a flush is set
+from the cycle after ``part_flush_i[p]`` rises until the cycle after it falls.
+
+While the flush of partition *p* is set, units of *p* request no further reads. A unit is released only
 once every read it was granted has returned, and the returned data is dropped. Every instruction of *p*
 still leaves exactly once by its normal route, carrying ``TRAP_KILLED``, so the pipes, the memory pipe and
 the divergence unit retire it as a killed trap. Staging entries of *p* are sent the same way. An issue of
@@ -159,11 +166,13 @@ Ports
      - Timing
    * - ``cu_busy_o``, ``cu_part_o``, ``region_fault_o``
      - registered
-   * - ``pred_rd_slot_o``
-     - ``issue_i.slot``, same cycle
-   * - ``rf_rd_req_o``, ``int_req_o``, ``fma_req_o``, ``mem_in_o``, ``ctrl_in_o``, ``part_busy_o``
-     - combinational from registered state, with ``rf_rd_blocked_i``, ``mem_ctx_ready_i`` and
-       ``part_flush_i``
+   * - ``pred_rd_valid_o``, ``pred_rd_slot_o``
+     - ``issue_i.valid`` and ``issue_i.slot``, same cycle
+   * - ``int_req_o``, ``fma_req_o``, ``ctrl_in_o``, ``part_busy_o``
+     - combinational from registered state only
+   * - ``rf_rd_req_o``, ``mem_in_o``
+     - combinational from registered state, with ``rf_rd_blocked_i`` and ``mem_ctx_ready_i`` of the same
+       cycle
 
 Verification
 ------------

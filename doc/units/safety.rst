@@ -61,14 +61,17 @@ DISABLED at the end of the access phase of the write that clears the last fatal 
 
 ``fault_status_o[p]`` is a register loaded with the next state, ``halted`` (next state HALTING or HALTED)
 and the next recorded class, so it always equals the ``STATE`` register. ``irq_o[p]`` is a register loaded
-with the next ``CTRL.irq_en`` AND any next ``FAULT`` flag.
+with the next ``CTRL.irq_en`` AND any next ``FAULT`` flag. ``part_flush_o[p]`` is a register loaded with
+next state KILLING or HALTING, so it is high exactly while the state is KILLING or HALTING and the units
+that receive it see no decode of the state.
 
 Other state
 -----------
 
 ``WINDOW`` is a free-running 10-bit counter of the safety manager. It starts at 0 when reset ends, as the
 scheduler's window counter does, so the two agree. ``STATUS.init_done``, ``ISSUED``, ``RECLAIMED`` and
-``TAGS`` read their input ports directly.
+``TAGS`` read registered copies of their input ports, so a read shows the value of the cycle before the
+access phase and no input reaches ``prdata_o`` in the same cycle.
 
 Checks
 ------

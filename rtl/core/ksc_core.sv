@@ -339,6 +339,7 @@ module ksc_core
     .rst_ni        (rst_n),
     .warp_init_i   (warp_init),
     .slot_info_i   (slot_info),
+    .rank_i        (rank),
     .ctrl_in_i     (ctrl_in),
     .ctrl_done_o   (ctrl_done),
     .retire_o      (retire[RetireCtrl]),

@@ -6,14 +6,10 @@ module ksc_divergence
 (
   input  logic                        clk_i,
   input  logic                        rst_ni,
-  // The PC of warp_init and the active mask of ctrl_in are not needed, the unit keeps its own mask
-  /* verilator lint_off UNUSEDSIGNAL */
   input  warp_init_t                  warp_init_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   input  slot_info_t   [NumSlots-1:0] slot_info_i,
-  /* verilator lint_off UNUSEDSIGNAL */
+  input  rank_t                       rank_i,
   input  ctrl_in_t                    ctrl_in_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   output ctrl_done_t                  ctrl_done_o,
   output retire_t                     retire_o,
   output mask_t        [NumSlots-1:0] active_mask_o,
@@ -27,7 +23,7 @@ module ksc_divergence
 
   `include "ksc_assert.svh"
 
-  localparam int unsigned EntryIdxW = 4;
+  localparam int unsigned EntryIdxW = $clog2(StackDepth);
   localparam int unsigned StackAddrW = SlotW + EntryIdxW;
   localparam int unsigned StackEntries = NumSlots * StackDepth;
   localparam int unsigned EntryW = 64;
@@ -48,63 +44,66 @@ module ksc_divergence
     mask_t               mask;
   } entry_t;
 
-  // Control instruction waiting in the queue
+  // Instruction between the decide and the resolve stage
   typedef struct packed {
-    slot_t           slot;
-    part_t           part;
-    logic [SeqW-1:0] seq;
-    logic [PcW-1:0]  pc;
-    logic            reclaimed;
-    trap_cause_e     trap;
-    opcode_e         opcode;
-    logic [ImmW-1:0] imm;
-    mask_t           exec;
-  } cmd_t;
+    logic                 valid;
+    logic                 bar_done;
+    slot_t                slot;
+    part_t                part;
+    logic [SeqW-1:0]      seq;
+    logic [PcW-1:0]       pc;
+    logic                 reclaimed;
+    trap_cause_e          cause;
+    logic                 send_done;
+    logic                 redirect;
+    logic [PcW-1:0]       target;
+    logic                 update;
+    mask_t                active;
+    mask_t                exited;
+    logic [StackPtrW-1:0] depth;
+    logic                 subset_fault;
+    logic                 arrive;
+    logic                 pop;
+    logic                 first;
+    logic [EntryIdxW-1:0] ptr;
+    mask_t                arriving;
+  } stage_t;
 
-  typedef enum logic {
-    ST_IDLE = 1'b0,
-    ST_POP  = 1'b1
-  } state_e;
+  // Outcome of an instruction as it leaves the pipeline
+  typedef struct packed {
+    trap_cause_e          cause;
+    logic                 send_done;
+    logic                 redirect;
+    logic [PcW-1:0]       target;
+    logic                 update;
+    mask_t                active;
+    mask_t                exited;
+    logic [StackPtrW-1:0] depth;
+    logic                 arrive;
+  } outcome_t;
 
-  // ------------------------------------------------------------------
-  // Declarations
-  // ------------------------------------------------------------------
+  // Per-warp state
+  mask_t [NumSlots-1:0] active;
+  mask_t [NumSlots-1:0] launch;
+  mask_t [NumSlots-1:0] exited;
+  logic [NumSlots-1:0][StackPtrW-1:0] depth;
+  logic [NumSlots-1:0][StackDepth-1:0] flip;
+  logic [NumSlots-1:0] bar_done;
+  logic [NumSlots-1:0] exited_all;
+  logic [NumSlots-1:0] walking_q;
+  logic [NumSlots-1:0][EntryIdxW-1:0] walk_ptr_q;
 
-  // Per-warp masks, each with its parity bit
-  mask_t [NumSlots-1:0] active_q, active_d;
-  mask_t [NumSlots-1:0] launch_q, launch_d;
-  mask_t [NumSlots-1:0] exited_q, exited_d;
-  logic [NumSlots-1:0] active_par_q, active_par_d;
-  logic [NumSlots-1:0] launch_par_q, launch_par_d;
-  logic [NumSlots-1:0] exited_par_q, exited_par_d;
-  logic [NumSlots-1:0][StackPtrW-1:0] depth_q, depth_d;
-  part_t [NumSlots-1:0] part_q, part_d;
-  logic [NumSlots-1:0] launched_q, launched_d;
-  logic [NumSlots-1:0] reported_q, reported_d;
-  logic [NumSlots-1:0] bar_wait_q, bar_wait_d;
-  logic [NumSlots-1:0] release_q, release_d;
-  logic [NumSlots-1:0][StackDepth-1:0] flip_q, flip_d;
-  logic [NumSlots-1:0] exited_all_q;
-
-  state_e state_q, state_d;
-  cmd_t cur_q, cur_d;
-  logic [EntryIdxW-1:0] ptr_q, ptr_d;
-  logic first_q, first_d;
-  mask_t arrive_q, arrive_d;
-  mask_t new_exited_q, new_exited_d;
-
-  ctrl_done_t done_q, done_d;
-  retire_t retire_q, retire_d;
-  bar_arrive_t bar_arrive_q, bar_arrive_d;
-  fault_evt_t fault_q, fault_d;
-
-  // Queue
-  logic queue_ready;
-  logic queue_valid;
-  logic queue_pop;
-  cmd_t queue_cmd;
-  cmd_t in_cmd;
-  logic [SlotW:0] queue_count;
+  // Pipeline
+  div_pick_t pick;
+  div_cmd_t cmd;
+  stage_t stage_d, stage_q;
+  outcome_t result;
+  logic bar_take;
+  slot_t bar_take_slot;
+  logic walk_valid;
+  logic finish;
+  div_update_t update;
+  fault_evt_t exec_fault;
 
   // Stack RAM ports
   logic ram_rd_en;
@@ -114,47 +113,58 @@ module ksc_divergence
   logic [StackAddrW-1:0] ram_wr_addr;
   entry_t ram_wr_data;
 
-  // Update requests from the execution step
-  logic upd_en;
-  slot_t upd_slot;
-  mask_t upd_active;
-  mask_t upd_exited;
-  logic [StackPtrW-1:0] upd_depth;
-  logic fsm_fault;
-  fault_class_e fsm_fault_class;
-  part_t fsm_fault_part;
+  // Outputs
+  ctrl_done_t done_d, done_q;
+  retire_t retire_d, retire_q;
+  bar_arrive_t bar_arrive_d, bar_arrive_q;
 
   // ------------------------------------------------------------------
-  // Command queue
+  // Intake and pick
   // ------------------------------------------------------------------
 
-  // Hold one control instruction per warp at most, so a queue of one entry per slot never fills
-  always_comb begin
-    in_cmd.slot = ctrl_in_i.meta.slot;
-    in_cmd.part = ctrl_in_i.meta.part;
-    in_cmd.seq = ctrl_in_i.meta.seq;
-    in_cmd.pc = ctrl_in_i.meta.pc;
-    in_cmd.reclaimed = ctrl_in_i.meta.reclaimed;
-    in_cmd.trap = ctrl_in_i.meta.trap;
-    in_cmd.opcode = ctrl_in_i.opcode;
-    in_cmd.imm = ctrl_in_i.imm;
-    in_cmd.exec = ctrl_in_i.exec;
-  end
+  ksc_div_intake u_intake (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .ctrl_in_i       (ctrl_in_i),
+    .rank_i          (rank_i),
+    .walk_valid_i    (walk_valid),
+    .walk_slot_i     (stage_q.slot),
+    .walk_part_i     (stage_q.part),
+    .walk_reclaimed_i(stage_q.reclaimed),
+    .bar_done_i      (bar_done),
+    .bar_take_o      (bar_take),
+    .bar_take_slot_o (bar_take_slot),
+    .pick_o          (pick),
+    .cmd_o           (cmd)
+  );
 
-  ksc_fifo #(
-    .Depth (NumSlots),
-    .data_t(cmd_t)
-  ) u_queue (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .push_valid_i(ctrl_in_i.valid),
-    .push_ready_o(queue_ready),
-    .push_data_i (in_cmd),
-    .pop_valid_o (queue_valid),
-    .pop_ready_i (queue_pop),
-    .pop_data_o  (queue_cmd),
-    .count_o     (queue_count)
+  // ------------------------------------------------------------------
+  // Per-warp state
+  // ------------------------------------------------------------------
+
+  ksc_div_warps u_warps (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .warp_init_i    (warp_init_i),
+    .update_i       (update),
+    .push_valid_i   (ram_wr_en),
+    .push_slot_i    (ram_wr_addr[StackAddrW-1:EntryIdxW]),
+    .push_entry_i   (ram_wr_addr[EntryIdxW-1:0]),
+    .bar_arrive_i   (bar_arrive_d),
+    .bar_release_i  (bar_release_i),
+    .bar_take_i     (bar_take),
+    .bar_take_slot_i(bar_take_slot),
+    .mask_inject_i  (mask_inject_i),
+    .part_flush_i   (part_flush_i),
+    .exec_fault_i   (exec_fault),
+    .active_o       (active),
+    .launch_o       (launch),
+    .exited_o       (exited),
+    .depth_o        (depth),
+    .flip_o         (flip),
+    .bar_done_o     (bar_done),
+    .exited_all_o   (exited_all),
+    .fault_o        (fault_o)
   );
 
   // ------------------------------------------------------------------
@@ -176,468 +186,332 @@ module ksc_divergence
   );
 
   // ------------------------------------------------------------------
-  // Execution
+  // Decide: per-warp state, stack push, pop read
   // ------------------------------------------------------------------
 
-  // Outcome of one control instruction
-  typedef struct packed {
-    logic           valid;
-    trap_cause_e    cause;
-    logic           send_done;
-    logic           redirect;
-    logic [PcW-1:0] pc;
-  } outcome_t;
-
-  function automatic outcome_t finish(input trap_cause_e cause, input logic send_done,
-                                      input logic redirect, input logic [PcW-1:0] pc);
-    outcome_t outcome;
-    outcome.valid = 1'b1;
-    outcome.cause = cause;
-    outcome.send_done = send_done;
-    outcome.redirect = redirect;
-    outcome.pc = pc;
-    return outcome;
-  endfunction
-
   always_comb begin
-    cmd_t cmd;
     mask_t act;
-    mask_t launch;
-    mask_t exited;
+    mask_t gone;
     mask_t exec;
     mask_t rest;
-    logic [StackPtrW-1:0] depth;
+    logic [StackPtrW-1:0] top;
     logic [PcW-1:0] next_pc;
-    logic [PcW-1:0] entry_pc;
-    logic entry_par_bad;
-    logic subset_bad;
-    mask_t remain;
-    outcome_t outcome;
 
-    state_d = state_q;
-    cur_d = cur_q;
-    ptr_d = ptr_q;
-    first_d = first_q;
-    arrive_d = arrive_q;
-    new_exited_d = new_exited_q;
-    done_d = '0;
-    retire_d = '0;
-    bar_arrive_d = '0;
-    queue_pop = 1'b0;
+    act = active[pick.slot];
+    gone = exited[pick.slot];
+    top = depth[pick.slot];
+    exec = cmd.exec;
+    rest = act & ~exec;
+    next_pc = cmd.pc + InstStep;
+
     ram_rd_en = 1'b0;
     ram_rd_addr = '0;
     ram_wr_en = 1'b0;
     ram_wr_addr = '0;
     ram_wr_data = '0;
-    upd_en = 1'b0;
-    upd_slot = '0;
-    upd_active = '0;
-    upd_exited = '0;
-    upd_depth = '0;
-    fsm_fault = 1'b0;
-    fsm_fault_class = FAULT_NONE;
-    fsm_fault_part = '0;
-    release_d = release_q;
 
-    cmd = (state_q == ST_POP) ? cur_q : queue_cmd;
-    act = active_q[cmd.slot];
-    launch = launch_q[cmd.slot];
-    exited = exited_q[cmd.slot];
-    depth = depth_q[cmd.slot];
-    exec = cmd.exec;
-    rest = act & ~exec;
-    next_pc = cmd.pc + InstStep;
-    entry_pc = {ram_rd_data.pc, 2'b00};
-    entry_par_bad = 1'b0;
-    subset_bad = 1'b0;
-    remain = '0;
-    outcome = '0;
+    stage_d = '0;
+    stage_d.valid = pick.valid;
+    stage_d.bar_done = pick.bar_done;
+    stage_d.slot = pick.slot;
+    stage_d.part = cmd.part;
+    stage_d.seq = cmd.seq;
+    stage_d.pc = cmd.pc;
+    stage_d.reclaimed = cmd.reclaimed;
+    stage_d.cause = TRAP_NONE;
+    stage_d.send_done = 1'b1;
+    stage_d.redirect = 1'b1;
+    stage_d.target = next_pc;
+    stage_d.active = act;
+    stage_d.exited = gone;
+    stage_d.depth = top;
+    stage_d.first = !walking_q[pick.slot];
+    stage_d.ptr = walking_q[pick.slot] ? walk_ptr_q[pick.slot] : EntryIdxW'(top - 1'b1);
 
-    unique case (state_q)
-      ST_IDLE: begin
-        if (|release_q) begin
-          // Release one barrier waiter, lowest slot first
-          for (int s = NumSlots - 1; s >= 0; s--) begin
-            if (release_q[s]) begin
-              done_d.slot = slot_t'(s);
+    if (pick.valid && !pick.bar_done) begin
+      if (part_flush_i[cmd.part]) begin
+        stage_d.cause = TRAP_KILLED;
+        stage_d.redirect = 1'b0;
+      end else if (cmd.trap != TRAP_NONE) begin
+        stage_d.cause = cmd.trap;
+        stage_d.redirect = 1'b0;
+      end else begin
+        unique case (cmd.opcode)
+          OP_SSY: begin
+            if (top == StackPtrW'(StackDepth)) begin
+              stage_d.cause = TRAP_STACK_OVF;
+              stage_d.redirect = 1'b0;
+            end else begin
+              ram_wr_en = 1'b1;
+              ram_wr_addr = {pick.slot, top[EntryIdxW-1:0]};
+              ram_wr_data = {ENTRY_RECONV, ^act, cmd.imm[PcW-1:2], act};
+              stage_d.update = 1'b1;
+              stage_d.depth = top + 1'b1;
             end
           end
-          done_d.valid = 1'b1;
-          done_d.redirect = 1'b0;
-          release_d[done_d.slot] = 1'b0;
-        end else if (queue_valid) begin
-          queue_pop  = 1'b1;
-          upd_slot   = cmd.slot;
-          upd_active = act;
-          upd_exited = exited;
-          upd_depth  = depth;
-          if (part_flush_i[cmd.part]) begin
-            outcome = finish(TRAP_KILLED, 1'b1, 1'b0, next_pc);
-          end else if (cmd.trap != TRAP_NONE) begin
-            outcome = finish(cmd.trap, 1'b1, 1'b0, next_pc);
-          end else begin
-            unique case (cmd.opcode)
-              OP_SSY: begin
-                if (depth == StackPtrW'(StackDepth)) begin
-                  outcome = finish(TRAP_STACK_OVF, 1'b1, 1'b0, next_pc);
-                end else begin
-                  ram_wr_en = 1'b1;
-                  ram_wr_addr = {cmd.slot, depth[EntryIdxW-1:0]};
-                  ram_wr_data = {ENTRY_RECONV, ^act, cmd.imm[PcW-1:2], act};
-                  upd_en = 1'b1;
-                  upd_depth = depth + 1'b1;
-                  outcome = finish(TRAP_NONE, 1'b1, 1'b1, next_pc);
-                end
-              end
-              OP_BRA: begin
-                if ((exec & ~act) != '0) begin
-                  fsm_fault = 1'b1;
-                  fsm_fault_class = FAULT_SUBSET;
-                  outcome = finish(TRAP_FAULT, 1'b1, 1'b0, next_pc);
-                end else if (exec == act) begin
-                  outcome = finish(TRAP_NONE, 1'b1, 1'b1, cmd.imm);
-                end else if (exec == '0) begin
-                  outcome = finish(TRAP_NONE, 1'b1, 1'b1, next_pc);
-                end else if (depth == StackPtrW'(StackDepth)) begin
-                  outcome = finish(TRAP_STACK_OVF, 1'b1, 1'b0, next_pc);
-                end else begin
-                  ram_wr_en = 1'b1;
-                  ram_wr_addr = {cmd.slot, depth[EntryIdxW-1:0]};
-                  ram_wr_data = {ENTRY_DIV, ^rest, next_pc[PcW-1:2], rest};
-                  upd_en = 1'b1;
-                  upd_active = exec;
-                  upd_depth = depth + 1'b1;
-                  outcome = finish(TRAP_NONE, 1'b1, 1'b1, cmd.imm);
-                end
-              end
-              OP_EXIT: begin
-                if ((exec & ~act) != '0) begin
-                  fsm_fault = 1'b1;
-                  fsm_fault_class = FAULT_SUBSET;
-                  outcome = finish(TRAP_FAULT, 1'b1, 1'b0, next_pc);
-                end else if (exec == '0) begin
-                  outcome = finish(TRAP_NONE, 1'b1, 1'b1, next_pc);
-                end else if (rest != '0) begin
-                  upd_en = 1'b1;
-                  upd_active = rest;
-                  upd_exited = exited | exec;
-                  outcome = finish(TRAP_NONE, 1'b1, 1'b1, next_pc);
-                end else if ((exited | exec) == launch) begin
-                  upd_en = 1'b1;
-                  upd_active = '0;
-                  upd_exited = exited | exec;
-                  outcome = finish(TRAP_NONE, 1'b1, 1'b0, next_pc);
-                end else if (depth == '0) begin
-                  outcome = finish(TRAP_STACK_UNF, 1'b1, 1'b0, next_pc);
-                end else begin
-                  // Pop as SYNC does, with nothing arriving
-                  ram_rd_en = 1'b1;
-                  ram_rd_addr = {cmd.slot, EntryIdxW'(depth - 1'b1)};
-                  state_d = ST_POP;
-                  cur_d = cmd;
-                  ptr_d = EntryIdxW'(depth - 1'b1);
-                  first_d = 1'b1;
-                  arrive_d = '0;
-                  new_exited_d = exited | exec;
-                end
-              end
-              OP_SYNC: begin
-                if (depth == '0) begin
-                  outcome = finish(TRAP_STACK_UNF, 1'b1, 1'b0, next_pc);
-                end else begin
-                  ram_rd_en = 1'b1;
-                  ram_rd_addr = {cmd.slot, EntryIdxW'(depth - 1'b1)};
-                  state_d = ST_POP;
-                  cur_d = cmd;
-                  ptr_d = EntryIdxW'(depth - 1'b1);
-                  first_d = 1'b1;
-                  arrive_d = act;
-                  new_exited_d = exited;
-                end
-              end
-              OP_BAR: begin
-                bar_arrive_d.valid = 1'b1;
-                bar_arrive_d.slot = cmd.slot;
-                outcome = finish(TRAP_NONE, 1'b0, 1'b0, next_pc);
-              end
-              default: begin
-                outcome = finish(TRAP_NONE, 1'b1, 1'b0, next_pc);
-              end
-            endcase
-          end
-          fsm_fault_part = cmd.part;
-        end
-      end
-
-      ST_POP: begin
-        // Read the entry below while this one is checked
-        ram_rd_en = (ptr_q != '0);
-        ram_rd_addr = {cmd.slot, ptr_q - 1'b1};
-        upd_slot = cmd.slot;
-        upd_active = act;
-        upd_exited = exited;
-        upd_depth = depth;
-        fsm_fault_part = cmd.part;
-        entry_par_bad = ((^ram_rd_data.mask) != (ram_rd_data.parity ^ flip_q[cmd.slot][ptr_q]));
-        remain = ram_rd_data.mask & ~new_exited_q;
-
-        // Check the restored mask against the arriving one and the launch mask
-        subset_bad = (ram_rd_data.mask & ~launch) != '0;
-        if (first_q && ram_rd_data.kind == ENTRY_RECONV) begin
-          subset_bad |= (arrive_q & ~ram_rd_data.mask) != '0;
-        end
-        if (first_q && ram_rd_data.kind == ENTRY_DIV) begin
-          subset_bad |= (arrive_q & ram_rd_data.mask) != '0;
-        end
-
-        if (part_flush_i[cmd.part]) begin
-          state_d = ST_IDLE;
-          outcome = finish(TRAP_KILLED, 1'b1, 1'b0, next_pc);
-        end else if (entry_par_bad || subset_bad) begin
-          state_d = ST_IDLE;
-          fsm_fault = 1'b1;
-          fsm_fault_class = entry_par_bad ? FAULT_MASK_PARITY : FAULT_SUBSET;
-          outcome = finish(TRAP_FAULT, 1'b1, 1'b0, next_pc);
-        end else if (remain != '0) begin
-          state_d = ST_IDLE;
-          upd_en = 1'b1;
-          upd_active = remain;
-          upd_exited = new_exited_q;
-          upd_depth = StackPtrW'(ptr_q);
-          outcome = finish(TRAP_NONE, 1'b1, 1'b1, entry_pc);
-        end else if (ptr_q == '0) begin
-          state_d = ST_IDLE;
-          outcome = finish(TRAP_STACK_UNF, 1'b1, 1'b0, next_pc);
-        end else begin
-          ptr_d   = ptr_q - 1'b1;
-          first_d = 1'b0;
-        end
-      end
-
-      default: begin
-        state_d = ST_IDLE;
-      end
-    endcase
-
-    // Retire on the control lane and, unless held for a barrier, send ctrl_done
-    if (outcome.valid) begin
-      retire_d.valid = 1'b1;
-      retire_d.part = cmd.part;
-      retire_d.slot = cmd.slot;
-      retire_d.launch_id = slot_info_i[cmd.slot].launch_id;
-      retire_d.seq = cmd.seq;
-      retire_d.pc = cmd.pc;
-      retire_d.reclaimed = cmd.reclaimed;
-      retire_d.cause = outcome.cause;
-      done_d.valid = outcome.send_done;
-      done_d.slot = cmd.slot;
-      done_d.redirect = outcome.redirect;
-      done_d.pc = outcome.pc;
-    end
-
-    // Turn barrier releases and flushed waiters into pending completions
-    for (int s = 0; s < NumSlots; s++) begin
-      if (bar_wait_q[s] && (bar_release_i[s] || part_flush_i[part_q[s]])) begin
-        release_d[s] = 1'b1;
-      end
-    end
-  end
-
-  // ------------------------------------------------------------------
-  // Per-warp state update
-  // ------------------------------------------------------------------
-
-  always_comb begin
-    active_d = active_q;
-    launch_d = launch_q;
-    exited_d = exited_q;
-    active_par_d = active_par_q;
-    launch_par_d = launch_par_q;
-    exited_par_d = exited_par_q;
-    depth_d = depth_q;
-    part_d = part_q;
-    launched_d = launched_q;
-    reported_d = reported_q;
-    flip_d = flip_q;
-    bar_wait_d = bar_wait_q;
-
-    // Leave the barrier on release or flush
-    for (int s = 0; s < NumSlots; s++) begin
-      if (bar_wait_q[s] && (bar_release_i[s] || part_flush_i[part_q[s]])) begin
-        bar_wait_d[s] = 1'b0;
-      end
-    end
-    if (bar_arrive_d.valid) begin
-      bar_wait_d[bar_arrive_d.slot] = 1'b1;
-    end
-
-    // Apply the result of a control instruction
-    if (upd_en) begin
-      active_d[upd_slot] = upd_active;
-      active_par_d[upd_slot] = ^upd_active;
-      exited_d[upd_slot] = upd_exited;
-      exited_par_d[upd_slot] = ^upd_exited;
-      depth_d[upd_slot] = upd_depth;
-    end
-
-    // Clear the injected flip of a stack entry that a push rewrites
-    if (ram_wr_en) begin
-      flip_d[ram_wr_addr[StackAddrW-1:EntryIdxW]][ram_wr_addr[EntryIdxW-1:0]] = 1'b0;
-    end
-
-    // Start a launched warp
-    if (warp_init_i.valid) begin
-      active_d[warp_init_i.slot] = warp_init_i.mask;
-      launch_d[warp_init_i.slot] = warp_init_i.mask;
-      exited_d[warp_init_i.slot] = '0;
-      active_par_d[warp_init_i.slot] = ^warp_init_i.mask;
-      launch_par_d[warp_init_i.slot] = ^warp_init_i.mask;
-      exited_par_d[warp_init_i.slot] = 1'b0;
-      depth_d[warp_init_i.slot] = '0;
-      part_d[warp_init_i.slot] = warp_init_i.part;
-      launched_d[warp_init_i.slot] = 1'b1;
-      reported_d[warp_init_i.slot] = 1'b0;
-      flip_d[warp_init_i.slot] = '0;
-      bar_wait_d[warp_init_i.slot] = 1'b0;
-    end
-
-    // Flip a stored parity bit on request, after every other update
-    for (int s = 0; s < NumSlots; s++) begin
-      if (mask_inject_i.valid && mask_inject_i.slot == slot_t'(s) && launched_q[s]) begin
-        if (mask_inject_i.on_stack) begin
-          for (int e = 0; e < StackDepth; e++) begin
-            if (mask_inject_i.entry == EntryIdxW'(e)) begin
-              flip_d[s][e] = !flip_d[s][e];
+          OP_BRA: begin
+            if ((exec & ~act) != '0) begin
+              stage_d.cause = TRAP_FAULT;
+              stage_d.redirect = 1'b0;
+              stage_d.subset_fault = 1'b1;
+            end else if (exec == act) begin
+              stage_d.target = cmd.imm;
+            end else if (exec == '0) begin
+              stage_d.target = next_pc;
+            end else if (top == StackPtrW'(StackDepth)) begin
+              stage_d.cause = TRAP_STACK_OVF;
+              stage_d.redirect = 1'b0;
+            end else begin
+              ram_wr_en = 1'b1;
+              ram_wr_addr = {pick.slot, top[EntryIdxW-1:0]};
+              ram_wr_data = {ENTRY_DIV, ^rest, next_pc[PcW-1:2], rest};
+              stage_d.update = 1'b1;
+              stage_d.active = exec;
+              stage_d.depth = top + 1'b1;
+              stage_d.target = cmd.imm;
             end
           end
-        end else begin
-          active_par_d[s] = !active_par_d[s];
-        end
+          OP_EXIT: begin
+            if ((exec & ~act) != '0) begin
+              stage_d.cause = TRAP_FAULT;
+              stage_d.redirect = 1'b0;
+              stage_d.subset_fault = 1'b1;
+            end else if (exec == '0) begin
+              stage_d.target = next_pc;
+            end else if (rest != '0) begin
+              stage_d.update = 1'b1;
+              stage_d.active = rest;
+              stage_d.exited = gone | exec;
+            end else if ((gone | exec) == launch[pick.slot]) begin
+              stage_d.update   = 1'b1;
+              stage_d.active   = '0;
+              stage_d.exited   = gone | exec;
+              stage_d.redirect = 1'b0;
+            end else if (top == '0) begin
+              stage_d.cause = TRAP_STACK_UNF;
+              stage_d.redirect = 1'b0;
+            end else begin
+              // Pop as SYNC does, with nothing arriving
+              ram_rd_en = 1'b1;
+              ram_rd_addr = {pick.slot, stage_d.ptr};
+              stage_d.pop = 1'b1;
+              stage_d.exited = gone | exec;
+              stage_d.arriving = '0;
+            end
+          end
+          OP_SYNC: begin
+            if (top == '0) begin
+              stage_d.cause = TRAP_STACK_UNF;
+              stage_d.redirect = 1'b0;
+            end else begin
+              ram_rd_en = 1'b1;
+              ram_rd_addr = {pick.slot, stage_d.ptr};
+              stage_d.pop = 1'b1;
+              stage_d.arriving = act;
+            end
+          end
+          OP_BAR: begin
+            stage_d.send_done = 1'b0;
+            stage_d.redirect = 1'b0;
+            stage_d.arrive = 1'b1;
+          end
+          default: begin
+            stage_d.redirect = 1'b0;
+          end
+        endcase
       end
     end
   end
 
-  // ------------------------------------------------------------------
-  // Fault events
-  // ------------------------------------------------------------------
-
-  // Find warps with a new mask parity error
-  logic [NumSlots-1:0] parity_bad;
-  logic [NumSlots-1:0] report_now;
-
-  always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      parity_bad[s] = launched_q[s] && !reported_q[s] &&
-                      (((^active_q[s]) != active_par_q[s]) ||
-                       ((^launch_q[s]) != launch_par_q[s]) ||
-                       ((^exited_q[s]) != exited_par_q[s]));
-    end
-  end
-
-  // Report an execution fault first, else the lowest warp with a new parity error
-  always_comb begin
-    fault_d = '0;
-    report_now = '0;
-    if (fsm_fault) begin
-      fault_d.valid = 1'b1;
-      fault_d.part  = fsm_fault_part;
-      fault_d.fault = fsm_fault_class;
+  // Keep the next pointer of a walk until the warp comes round again
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walking_q  <= '0;
+      walk_ptr_q <= '0;
     end else begin
-      for (int s = NumSlots - 1; s >= 0; s--) begin
-        if (parity_bad[s]) begin
-          fault_d.valid = 1'b1;
-          fault_d.part = part_q[s];
-          fault_d.fault = FAULT_MASK_PARITY;
-          report_now = '0;
-          report_now[s] = 1'b1;
-        end
+      if (pick.valid && !pick.bar_done) begin
+        walking_q[pick.slot] <= 1'b0;
+      end
+      if (walk_valid) begin
+        walking_q[stage_q.slot]  <= 1'b1;
+        walk_ptr_q[stage_q.slot] <= stage_q.ptr - 1'b1;
+      end
+      if (warp_init_i.valid) begin
+        walking_q[warp_init_i.slot] <= 1'b0;
       end
     end
   end
-
-  // ------------------------------------------------------------------
-  // Registers
-  // ------------------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= '0;
-      launch_q <= '0;
-      exited_q <= '0;
-      active_par_q <= '0;
-      launch_par_q <= '0;
-      exited_par_q <= '0;
-      depth_q <= '0;
-      part_q <= '0;
-      launched_q <= '0;
-      reported_q <= '0;
-      bar_wait_q <= '0;
-      release_q <= '0;
-      flip_q <= '0;
-      exited_all_q <= '0;
-      state_q <= ST_IDLE;
-      cur_q <= '0;
-      ptr_q <= '0;
-      first_q <= 1'b0;
-      arrive_q <= '0;
-      new_exited_q <= '0;
+      stage_q <= '0;
+    end else begin
+      stage_q <= stage_d;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Resolve: check the popped entry, finish or send the walk round
+  // ------------------------------------------------------------------
+
+  logic  entry_par_bad;
+  logic  subset_bad;
+  mask_t remain;
+
+  always_comb begin
+    entry_par_bad = (^ram_rd_data.mask) != (ram_rd_data.parity ^ flip[stage_q.slot][stage_q.ptr]);
+    remain = ram_rd_data.mask & ~stage_q.exited;
+
+    // Check the restored mask against the arriving one and the launch mask
+    subset_bad = (ram_rd_data.mask & ~launch[stage_q.slot]) != '0;
+    if (stage_q.first && ram_rd_data.kind == ENTRY_RECONV) begin
+      subset_bad |= (stage_q.arriving & ~ram_rd_data.mask) != '0;
+    end
+    if (stage_q.first && ram_rd_data.kind == ENTRY_DIV) begin
+      subset_bad |= (stage_q.arriving & ram_rd_data.mask) != '0;
+    end
+  end
+
+  always_comb begin
+    result.cause = stage_q.cause;
+    result.send_done = stage_q.send_done;
+    result.redirect = stage_q.redirect;
+    result.target = stage_q.target;
+    result.update = stage_q.update;
+    result.active = stage_q.active;
+    result.exited = stage_q.exited;
+    result.depth = stage_q.depth;
+    result.arrive = stage_q.arrive;
+    walk_valid = 1'b0;
+    exec_fault = '0;
+    exec_fault.part = stage_q.part;
+
+    if (stage_q.valid && !stage_q.bar_done) begin
+      if (part_flush_i[stage_q.part]) begin
+        result.cause = TRAP_KILLED;
+        result.send_done = 1'b1;
+        result.redirect = 1'b0;
+        result.update = 1'b0;
+        result.arrive = 1'b0;
+      end else if (stage_q.pop) begin
+        if (entry_par_bad || subset_bad) begin
+          result.cause = TRAP_FAULT;
+          result.redirect = 1'b0;
+          exec_fault.valid = 1'b1;
+          exec_fault.fault = entry_par_bad ? FAULT_MASK_PARITY : FAULT_SUBSET;
+        end else if (remain != '0) begin
+          result.update = 1'b1;
+          result.active = remain;
+          result.depth  = StackPtrW'(stage_q.ptr);
+          result.target = {ram_rd_data.pc, 2'b00};
+        end else if (stage_q.ptr == '0) begin
+          result.cause = TRAP_STACK_UNF;
+          result.redirect = 1'b0;
+        end else begin
+          walk_valid = 1'b1;
+        end
+      end else if (stage_q.subset_fault) begin
+        exec_fault.valid = 1'b1;
+        exec_fault.fault = FAULT_SUBSET;
+      end
+    end
+  end
+
+  assign finish = stage_q.valid && !stage_q.bar_done && !walk_valid;
+
+  always_comb begin
+    update.valid  = finish && result.update;
+    update.slot   = stage_q.slot;
+    update.active = result.active;
+    update.exited = result.exited;
+    update.depth  = result.depth;
+  end
+
+  // Retire, complete and arrive
+  always_comb begin
+    done_d = '0;
+    retire_d = '0;
+    bar_arrive_d = '0;
+    if (stage_q.valid && stage_q.bar_done) begin
+      done_d.valid = 1'b1;
+      done_d.slot  = stage_q.slot;
+    end
+    if (finish) begin
+      retire_d.valid = 1'b1;
+      retire_d.part = stage_q.part;
+      retire_d.slot = stage_q.slot;
+      retire_d.launch_id = slot_info_i[stage_q.slot].launch_id;
+      retire_d.seq = stage_q.seq;
+      retire_d.pc = stage_q.pc;
+      retire_d.reclaimed = stage_q.reclaimed;
+      retire_d.cause = result.cause;
+      done_d.valid = result.send_done;
+      done_d.slot = stage_q.slot;
+      done_d.redirect = result.redirect;
+      done_d.pc = result.target;
+      bar_arrive_d.valid = result.arrive;
+      bar_arrive_d.slot = stage_q.slot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       done_q <= '0;
       retire_q <= '0;
       bar_arrive_q <= '0;
-      fault_q <= '0;
     end else begin
-      active_q <= active_d;
-      launch_q <= launch_d;
-      exited_q <= exited_d;
-      active_par_q <= active_par_d;
-      launch_par_q <= launch_par_d;
-      exited_par_q <= exited_par_d;
-      depth_q <= depth_d;
-      part_q <= part_d;
-      launched_q <= launched_d;
-      reported_q <= reported_d | report_now;
-      bar_wait_q <= bar_wait_d;
-      release_q <= warp_init_i.valid ? (release_d & ~(NumSlots'(1) << warp_init_i.slot)) :
-                                       release_d;
-      flip_q <= flip_d;
-      for (int s = 0; s < NumSlots; s++) begin
-        exited_all_q[s] <= launched_d[s] && (exited_d[s] == launch_d[s]);
-      end
-      state_q <= state_d;
-      cur_q <= cur_d;
-      ptr_q <= ptr_d;
-      first_q <= first_d;
-      arrive_q <= arrive_d;
-      new_exited_q <= new_exited_d;
       done_q <= done_d;
       retire_q <= retire_d;
       bar_arrive_q <= bar_arrive_d;
-      fault_q <= fault_d;
     end
   end
 
   assign ctrl_done_o = done_q;
   assign retire_o = retire_q;
-  assign active_mask_o = active_q;
-  assign warp_exited_o = exited_all_q;
+  assign active_mask_o = active;
+  assign warp_exited_o = exited_all;
   assign bar_arrive_o = bar_arrive_q;
-  assign fault_o = fault_q;
 
   // ------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------
 
-  `KSC_ASSERT_IF(QueueNeverFull, ctrl_in_i.valid, queue_ready)
-  `KSC_ASSERT(QueueCountInRange, queue_count <= (SlotW + 1)'(NumSlots))
+  // Track each warp from its control instruction to its completion
+  logic [NumSlots-1:0] busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      if (done_d.valid) begin
+        busy_q[done_d.slot] <= 1'b0;
+      end
+      if (ctrl_in_i.valid) begin
+        busy_q[ctrl_in_i.meta.slot] <= 1'b1;
+      end
+    end
+  end
+
+  `KSC_ASSERT_IF(OneControlPerWarp, ctrl_in_i.valid, !busy_q[ctrl_in_i.meta.slot])
+  `KSC_ASSERT_IF(DoneForBusyWarp, done_d.valid, busy_q[done_d.slot])
+  `KSC_ASSERT_IF(PickedWarpBusy, pick.valid, busy_q[pick.slot])
+  `KSC_ASSERT_IF(StagesDifferentWarps, pick.valid && stage_q.valid, pick.slot != stage_q.slot)
   `KSC_ASSERT_IF(PushWithinDepth, ram_wr_en,
-                 depth_q[ram_wr_addr[StackAddrW-1:EntryIdxW]] < StackPtrW'(StackDepth))
-  `KSC_ASSERT(DepthInRange, depth_q[cur_q.slot] <= StackPtrW'(StackDepth))
+                 depth[ram_wr_addr[StackAddrW-1:EntryIdxW]] < StackPtrW'(StackDepth))
+  `KSC_ASSERT_IF(PopWithinDepth, stage_q.valid && stage_q.pop,
+                 32'(stage_q.ptr) < 32'(depth[stage_q.slot]))
+  `KSC_ASSERT_IF(WalkBelowTop, stage_q.valid && stage_q.pop && !stage_q.first,
+                 32'(stage_q.ptr) + 1 < 32'(depth[stage_q.slot]))
   `KSC_ASSERT_IF(DoneAndRetireTogether, retire_q.valid && retire_q.cause != TRAP_NONE,
                  done_q.valid && !done_q.redirect)
-  `KSC_ASSERT_IF(ActiveWithinLaunch, upd_en, (upd_active & ~launch_q[upd_slot]) == '0)
-  `KSC_ASSERT_IF(ActiveNotExited, upd_en, (upd_active & upd_exited) == '0)
+  `KSC_ASSERT_IF(UpdateWithinLaunch, update.valid, (update.active & ~launch[update.slot]) == '0)
+  `KSC_ASSERT_IF(UpdateNotExited, update.valid, (update.active & update.exited) == '0)
   `KSC_ASSERT_IF(NoReadWriteClash, ram_rd_en && ram_wr_en, ram_rd_addr != ram_wr_addr)
+  `KSC_ASSERT_IF(ReconvergedMask, update.valid && stage_q.pop && ram_rd_data.kind == ENTRY_RECONV,
+                 update.active == (ram_rd_data.mask & ~update.exited))
   `KSC_ASSERT_KNOWN(DoneValidKnown, done_q.valid)
   `KSC_ASSERT_KNOWN(RetireValidKnown, retire_q.valid)
+  `KSC_COVER(WalkTaken, walk_valid)
+  `KSC_COVER(WalkBesideOther, walk_valid && pick.valid && !pick.bar_done)
 
 endmodule

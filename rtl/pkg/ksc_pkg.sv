@@ -524,6 +524,40 @@ package ksc_pkg;
     mask_t            active;
   } ctrl_in_t;
 
+  // Control instruction held by the divergence unit while it waits for its turn
+  typedef struct packed {
+    part_t           part;
+    logic [SeqW-1:0] seq;
+    logic [PcW-1:0]  pc;
+    logic            reclaimed;
+    trap_cause_e     trap;
+    opcode_e         opcode;
+    logic [ImmW-1:0] imm;
+    mask_t           exec;
+  } div_cmd_t;
+
+  // Entry of a divergence partition queue
+  typedef struct packed {
+    slot_t slot;
+    logic  reclaimed;
+  } div_ticket_t;
+
+  // Warp picked by the divergence intake, either a queued instruction or a barrier completion
+  typedef struct packed {
+    logic  valid;
+    logic  bar_done;
+    slot_t slot;
+  } div_pick_t;
+
+  // Per-warp mask update at the end of the divergence pipeline
+  typedef struct packed {
+    logic                 valid;
+    slot_t                slot;
+    mask_t                active;
+    mask_t                exited;
+    logic [StackPtrW-1:0] depth;
+  } div_update_t;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

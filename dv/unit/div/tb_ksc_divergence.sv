@@ -12,6 +12,7 @@ module tb_ksc_divergence;
 
   warp_init_t                  warp_init;
   slot_info_t   [NumSlots-1:0] slot_info;
+  rank_t                       rank;
   ctrl_in_t                    ctrl_in;
   ctrl_done_t                  ctrl_done;
   retire_t                     retire;
@@ -28,6 +29,7 @@ module tb_ksc_divergence;
     .rst_ni       (rst_n),
     .warp_init_i  (warp_init),
     .slot_info_i  (slot_info),
+    .rank_i       (rank),
     .ctrl_in_i    (ctrl_in),
     .ctrl_done_o  (ctrl_done),
     .retire_o     (retire),
@@ -273,6 +275,8 @@ module tb_ksc_divergence;
     bar_release = '0;
     mask_inject = '0;
     part_flush = '0;
+    for (int p = 0; p < NumParts; p++) rank.pos[p] = PartW'(p);
+    rank.in_budget = '1;
     send_q.delete();
     faults_seen.delete();
     fault_cycle.delete();
@@ -717,7 +721,7 @@ module tb_ksc_divergence;
     bar_release[21] = 1'b1;
     @(negedge clk);
     bar_release = '0;
-    repeat (3) @(negedge clk);
+    repeat (6) @(negedge clk);
     check(done_seen[21].size() == 1 && !done_seen[21][0].redirect, "barrier release not seen");
     void'(done_seen[21].pop_front());
     void'(active_at_done[21].pop_front());
@@ -736,7 +740,7 @@ module tb_ksc_divergence;
     repeat (3) @(negedge clk);
     check(done_seen[20].size() == 0, "barrier completed before flush");
     part_flush[slot_info[20].part] = 1'b1;
-    repeat (3) @(negedge clk);
+    repeat (6) @(negedge clk);
     part_flush = '0;
     check(done_seen[20].size() == 1 && !done_seen[20][0].redirect,
           "flush did not complete the barrier waiter");

@@ -1,0 +1,184 @@
+// Divergence intake and rank pick
+
+module ksc_div_intake
+  import ksc_pkg::*;
+  import ksc_isa_pkg::*;
+(
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  // The active mask of ctrl_in is not needed, the unit keeps its own
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  ctrl_in_t                 ctrl_in_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  rank_t                    rank_i,
+  input  logic                     walk_valid_i,
+  input  slot_t                    walk_slot_i,
+  input  part_t                    walk_part_i,
+  input  logic                     walk_reclaimed_i,
+  input  logic      [NumSlots-1:0] bar_done_i,
+  output logic                     bar_take_o,
+  output slot_t                    bar_take_slot_o,
+  output div_pick_t                pick_o,
+  output div_cmd_t                 cmd_o
+);
+
+  `include "ksc_assert.svh"
+
+  localparam int unsigned CmdW = $bits(div_cmd_t);
+  localparam int unsigned CountW = $clog2(NumSlots + 1);
+
+  // Command store
+  div_cmd_t in_cmd;
+  div_cmd_t store_data;
+  logic store_rd_en;
+  slot_t store_rd_slot;
+
+  always_comb begin
+    in_cmd.part = ctrl_in_i.meta.part;
+    in_cmd.seq = ctrl_in_i.meta.seq;
+    in_cmd.pc = ctrl_in_i.meta.pc;
+    in_cmd.reclaimed = ctrl_in_i.meta.reclaimed;
+    in_cmd.trap = ctrl_in_i.meta.trap;
+    in_cmd.opcode = ctrl_in_i.opcode;
+    in_cmd.imm = ctrl_in_i.imm;
+    in_cmd.exec = ctrl_in_i.exec;
+  end
+
+  // Hold each warp's one control instruction at the warp's own address
+  ksc_ram_1r1w #(
+    .Width(CmdW),
+    .Depth(NumSlots)
+  ) u_store (
+    .clk_i    (clk_i),
+    .rd_en_i  (store_rd_en),
+    .rd_addr_i(store_rd_slot),
+    .rd_data_o(store_data),
+    .wr_en_i  (ctrl_in_i.valid),
+    .wr_addr_i(ctrl_in_i.meta.slot),
+    .wr_data_i(in_cmd),
+    .wr_mask_i('1)
+  );
+
+  assign cmd_o = store_data;
+
+  // Partition queues
+  logic [NumParts-1:0] head_valid;
+  div_ticket_t [NumParts-1:0] head;
+  logic [NumParts-1:0] pop;
+  logic [NumParts-1:0][CountW-1:0] count;
+
+  for (genvar p = 0; p < NumParts; p++) begin : g_part
+    div_ticket_t walk_ticket;
+    div_ticket_t in_ticket;
+
+    assign walk_ticket.slot = walk_slot_i;
+    assign walk_ticket.reclaimed = walk_reclaimed_i;
+    assign in_ticket.slot = ctrl_in_i.meta.slot;
+    assign in_ticket.reclaimed = ctrl_in_i.meta.reclaimed;
+
+    ksc_div_queue #(
+      .Depth(NumSlots)
+    ) u_queue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .older_valid_i(walk_valid_i && (walk_part_i == PartW'(p))),
+      .older_i      (walk_ticket),
+      .newer_valid_i(ctrl_in_i.valid && (ctrl_in_i.meta.part == PartW'(p))),
+      .newer_i      (in_ticket),
+      .head_valid_o (head_valid[p]),
+      .head_o       (head[p]),
+      .pop_i        (pop[p]),
+      .count_o      (count[p])
+    );
+  end
+
+  // Rank the queue heads, in-budget first, then by partition rank
+  logic [NumParts-1:0][PartW:0] key;
+  logic [NumParts-1:0] win;
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      key[p] = rank_key(rank_i, PartW'(p), head[p].reclaimed);
+    end
+    for (int p = 0; p < NumParts; p++) begin
+      win[p] = head_valid[p];
+      for (int q = 0; q < NumParts; q++) begin
+        if (q != p && head_valid[q] && ((key[q] > key[p]) || ((key[q] == key[p]) && (q < p)))) begin
+          win[p] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Find the lowest warp with a barrier completion due
+  logic  bar_any;
+  slot_t bar_slot;
+
+  always_comb begin
+    bar_any  = 1'b0;
+    bar_slot = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (bar_done_i[s]) begin
+        bar_any  = 1'b1;
+        bar_slot = slot_t'(s);
+      end
+    end
+  end
+
+  // Give a barrier completion the cycle, else pop the winning queue
+  div_pick_t pick_d;
+  div_pick_t pick_q;
+
+  always_comb begin
+    pick_d = '0;
+    pop = '0;
+    store_rd_en = 1'b0;
+    store_rd_slot = '0;
+    if (bar_any) begin
+      pick_d.valid = 1'b1;
+      pick_d.bar_done = 1'b1;
+      pick_d.slot = bar_slot;
+    end else begin
+      for (int p = 0; p < NumParts; p++) begin
+        if (win[p]) begin
+          pick_d.valid = 1'b1;
+          pick_d.slot = head[p].slot;
+          pop[p] = 1'b1;
+        end
+      end
+      store_rd_en   = pick_d.valid;
+      store_rd_slot = pick_d.slot;
+    end
+  end
+
+  assign bar_take_o = bar_any;
+  assign bar_take_slot_o = bar_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q <= '0;
+    end else begin
+      pick_q <= pick_d;
+    end
+  end
+
+  assign pick_o = pick_q;
+
+  // Check the queues never hold more than one ticket per warp
+  logic [CountW+1:0] queued;
+
+  always_comb begin
+    queued = '0;
+    for (int p = 0; p < NumParts; p++) begin
+      queued += (CountW + 2)'(count[p]);
+    end
+  end
+
+  `KSC_ASSERT(QueuedWithinSlots, queued <= (CountW + 2)'(NumSlots))
+  `KSC_ASSERT(OneWinner, $onehot0(win))
+  `KSC_ASSERT_IF(WinnerWhenWaiting, head_valid != '0, win != '0)
+  `KSC_ASSERT(OnePop, $onehot0(pop))
+  `KSC_ASSERT_IF(WalkNotWithArrival, walk_valid_i && ctrl_in_i.valid,
+                 walk_slot_i != ctrl_in_i.meta.slot)
+
+endmodule

@@ -189,6 +189,19 @@ module ksc_divergence
   // Decide: per-warp state, stack push, pop read
   // ------------------------------------------------------------------
 
+  // Register the partition flush, which arrives late in the cycle and would otherwise reach
+  // every per-warp mask through the resolve stage. A flush holds for the whole drain, so the
+  // extra cycle only moves the first killed instruction.
+  logic [NumParts-1:0] flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= '0;
+    end else begin
+      flush_q <= part_flush_i;
+    end
+  end
+
   always_comb begin
     mask_t act;
     mask_t gone;
@@ -229,7 +242,7 @@ module ksc_divergence
     stage_d.ptr = walking_q[pick.slot] ? walk_ptr_q[pick.slot] : EntryIdxW'(top - 1'b1);
 
     if (pick.valid && !pick.bar_done) begin
-      if (part_flush_i[cmd.part]) begin
+      if (flush_q[cmd.part]) begin
         stage_d.cause = TRAP_KILLED;
         stage_d.redirect = 1'b0;
       end else if (cmd.trap != TRAP_NONE) begin
@@ -387,7 +400,7 @@ module ksc_divergence
     exec_fault.part = stage_q.part;
 
     if (stage_q.valid && !stage_q.bar_done) begin
-      if (part_flush_i[stage_q.part]) begin
+      if (flush_q[stage_q.part]) begin
         result.cause = TRAP_KILLED;
         result.send_done = 1'b1;
         result.redirect = 1'b0;

@@ -6,6 +6,7 @@ module tb_ksc_divergence;
 
   localparam int unsigned MaxProg = 4096;
   localparam logic [PcW-1:0] CodeBase = 32'h0000_4000;
+  localparam real MinRate = 0.9;
 
   logic                        clk;
   logic                        rst_n;
@@ -76,24 +77,30 @@ module tb_ksc_divergence;
     return prog_len[s] - 1;
   endfunction
 
+  // Pick the leaf of a nested program: nothing, an exit or a barrier
+  function automatic opcode_e leaf_op(bit exits, int bar_rate);
+    if (exits && $urandom_range(1, 0) == 1) return OP_EXIT;
+    if (bar_rate != 0 && $urandom_range(bar_rate - 1, 0) == 0) return OP_BAR;
+    return OP_NOP;
+  endfunction
+
   // Nested if/else on both sides; lane k takes the not-taken side at level k
-  function automatic void gen_nested(int s, int level, int levels, bit random_guard);
+  function automatic void gen_nested(int s, int level, int levels, bit random_guard,
+                                     bit exits = random_guard, int bar_rate = 0);
     int ssy;
     int bra;
     mask_t guard;
     if (level == levels) begin
-      void'(emit(
-        s, (random_guard && $urandom_range(1, 0) == 1) ? OP_EXIT : OP_NOP, mask_t'($urandom())
-      ));
+      void'(emit(s, leaf_op(exits, bar_rate), mask_t'($urandom())));
       return;
     end
     guard = random_guard ? mask_t'($urandom()) : ~(mask_t'(1) << level);
     ssy   = emit(s, OP_SSY, '1);
     bra   = emit(s, OP_BRA, guard);
-    gen_nested(s, level + 1, levels, random_guard);
+    gen_nested(s, level + 1, levels, random_guard, exits, bar_rate);
     void'(emit(s, OP_SYNC, '1));
     prog[s][bra].target = prog_len[s];
-    gen_nested(s, level + 1, levels, random_guard);
+    gen_nested(s, level + 1, levels, random_guard, exits, bar_rate);
     void'(emit(s, OP_SYNC, '1));
     prog[s][ssy].target = prog_len[s];
   endfunction
@@ -136,7 +143,20 @@ module tb_ksc_divergence;
   bit    m_kind_div [NumSlots][StackDepth];
   int    m_pc [NumSlots][StackDepth];
   mask_t m_mask [NumSlots][StackDepth];
+  bit    m_flip [NumSlots][StackDepth];
+  bit    m_reported [NumSlots];
+  bit    m_stack_injected [NumSlots];
   int    m_seq [NumSlots];
+
+  // Model statistics
+  int    pops_single;
+  int    pops_multi;
+  int    parity_expected [NumParts];
+
+  // Saved warp state, restored when the unit kills an instruction
+  mask_t save_active [NumSlots];
+  mask_t save_exited [NumSlots];
+  int    save_depth [NumSlots];
 
   typedef struct {
     trap_cause_e cause;
@@ -144,13 +164,24 @@ module tb_ksc_divergence;
     int          pc;
   } outcome_t;
 
-  // Pop until a non-empty entry; trap with underflow and restore when the stack runs out
+  // Pop until a non-empty entry; trap with underflow when the stack runs out and with a fault at
+  // an entry whose parity was flipped
   function automatic outcome_t model_pop(int s, mask_t exited_new);
     outcome_t o;
     int depth;
-    depth = m_depth[s];
+    int visited;
+    depth   = m_depth[s];
+    visited = 0;
     while (depth > 0) begin
       depth--;
+      visited++;
+      if (m_flip[s][depth]) begin
+        o.cause = TRAP_FAULT;
+        o.redirect = 1'b0;
+        o.pc = 0;
+        parity_expected[slot_info[s].part]++;
+        return o;
+      end
       if ((m_mask[s][depth] & ~exited_new) != '0) begin
         m_depth[s] = depth;
         m_active[s] = m_mask[s][depth] & ~exited_new;
@@ -158,6 +189,8 @@ module tb_ksc_divergence;
         o.cause = TRAP_NONE;
         o.redirect = 1'b1;
         o.pc = m_pc[s][depth];
+        if (visited == 1) pops_single++;
+        else pops_multi++;
         return o;
       end
     end
@@ -171,6 +204,7 @@ module tb_ksc_divergence;
     m_kind_div[s][m_depth[s]] = div;
     m_pc[s][m_depth[s]] = pc;
     m_mask[s][m_depth[s]] = mask;
+    m_flip[s][m_depth[s]] = 1'b0;
     m_depth[s]++;
     if (m_depth[s] > m_max_depth[s]) m_max_depth[s] = m_depth[s];
   endfunction
@@ -232,20 +266,36 @@ module tb_ksc_divergence;
   ctrl_in_t send_q[$];
   ctrl_done_t done_seen[NumSlots][$];
   retire_t retire_seen[NumSlots][$];
+  int retire_cycle[NumSlots][$];
   mask_t active_at_done[NumSlots][$];
   bit exited_at_done[NumSlots][$];
   mask_t last_active[NumSlots];
   bit last_exited[NumSlots];
+  int sent_cycle[NumSlots];
+  int last_retire_cycle[NumSlots];
   fault_evt_t faults_seen[$];
   int fault_cycle[$];
   bar_arrive_t arrivals[$];
+  slot_t retire_order[$];
+  logic [NumParts-1:0] flush_log[int];
+  int retire_count;
+  int sent_count;
+  bit auto_release;
+  int release_due[NumSlots];
+  int inject_rate;
+  bit inject_busy;
+  bit rank_rotate;
 
   // Send one queued control instruction per cycle
   always @(posedge clk) begin
     if (!rst_n) begin
       ctrl_in <= '0;
     end else if (send_q.size() > 0) begin
-      ctrl_in <= send_q.pop_front();
+      ctrl_in_t c;
+      c = send_q.pop_front();
+      sent_cycle[c.meta.slot] = cyc;
+      sent_count++;
+      ctrl_in <= c;
     end else begin
       ctrl_in <= '0;
     end
@@ -255,17 +305,47 @@ module tb_ksc_divergence;
   always @(posedge clk) begin
     if (rst_n) begin
       cyc <= cyc + 1;
+      flush_log[cyc] = part_flush;
       if (ctrl_done.valid) begin
         done_seen[ctrl_done.slot].push_back(ctrl_done);
         active_at_done[ctrl_done.slot].push_back(active_mask[ctrl_done.slot]);
         exited_at_done[ctrl_done.slot].push_back(warp_exited[ctrl_done.slot]);
       end
-      if (retire.valid) retire_seen[retire.slot].push_back(retire);
+      if (retire.valid) begin
+        retire_seen[retire.slot].push_back(retire);
+        retire_cycle[retire.slot].push_back(cyc);
+        retire_order.push_back(retire.slot);
+        retire_count++;
+      end
       if (fault.valid) begin
         faults_seen.push_back(fault);
         fault_cycle.push_back(cyc);
       end
-      if (bar_arrive.valid) arrivals.push_back(bar_arrive);
+      if (bar_arrive.valid) begin
+        arrivals.push_back(bar_arrive);
+        if (auto_release) release_due[bar_arrive.slot] = cyc + $urandom_range(6, 1);
+      end
+    end
+  end
+
+  // Rotate the partition rank every 32 cycles, as the scheduler rotates partitions of equal
+  // priority
+  always @(negedge clk) begin
+    if (rank_rotate && (cyc % 32) == 0) begin
+      for (int p = 0; p < NumParts; p++) rank.pos[p] = rank.pos[p] + 1'b1;
+    end
+  end
+
+  // Release each barrier waiter a few cycles after it arrives
+  always @(negedge clk) begin
+    if (auto_release) begin
+      bar_release = '0;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (release_due[s] >= 0 && release_due[s] <= cyc) begin
+          bar_release[s] = 1'b1;
+          release_due[s] = -1;
+        end
+      end
     end
   end
 
@@ -275,18 +355,31 @@ module tb_ksc_divergence;
     bar_release = '0;
     mask_inject = '0;
     part_flush = '0;
-    for (int p = 0; p < NumParts; p++) rank.pos[p] = PartW'(p);
+    auto_release = 1'b0;
+    inject_rate = 0;
+    inject_busy = 1'b0;
+    rank_rotate = 1'b0;
+    for (int p = 0; p < NumParts; p++) begin
+      rank.pos[p] = PartW'(p);
+      parity_expected[p] = 0;
+    end
     rank.in_budget = '1;
     send_q.delete();
     faults_seen.delete();
     fault_cycle.delete();
     arrivals.delete();
+    retire_order.delete();
+    flush_log.delete();
+    pops_single = 0;
+    pops_multi = 0;
     for (int s = 0; s < NumSlots; s++) begin
       done_seen[s].delete();
       retire_seen[s].delete();
+      retire_cycle[s].delete();
       active_at_done[s].delete();
       exited_at_done[s].delete();
       prog_len[s] = 0;
+      release_due[s] = -1;
       slot_info[s] = '0;
       slot_info[s].launch_id = LaunchIdW'(16'h100 + s);
       slot_info[s].part = part_t'(s % NumParts);
@@ -311,6 +404,9 @@ module tb_ksc_divergence;
     m_depth[s] = 0;
     m_max_depth[s] = 0;
     m_single_at_top[s] = 1'b0;
+    m_reported[s] = 1'b0;
+    m_stack_injected[s] = 1'b0;
+    for (int e = 0; e < StackDepth; e++) m_flip[s][e] = 1'b0;
     m_seq[s] = 0;
     @(negedge clk);
     check(active_mask[s] == mask && !warp_exited[s], $sformatf("slot %0d: launch state wrong", s));
@@ -340,7 +436,7 @@ module tb_ksc_divergence;
     while (retire_seen[s].size() == 0 || (expect_done && done_seen[s].size() == 0)) begin
       @(negedge clk);
       wait_cycles++;
-      if (wait_cycles > 200) begin
+      if (wait_cycles > 2000) begin
         $error("slot %0d: no completion for pc %h", s, pc);
         errors++;
         done = '0;
@@ -349,6 +445,7 @@ module tb_ksc_divergence;
       end
     end
     ret  = retire_seen[s].pop_front();
+    last_retire_cycle[s] = retire_cycle[s].pop_front();
     done = '0;
     if (expect_done) begin
       done = done_seen[s].pop_front();
@@ -362,6 +459,43 @@ module tb_ksc_divergence;
           ret.reclaimed == c.meta.reclaimed && ret.launch_id == slot_info[s].launch_id &&
           ret.sig == '0,
       $sformatf("slot %0d pc %h: retire fields wrong", s, pc));
+  endtask
+
+  // Flush of a partition over a span of cycles: 0 never high, 1 high in part, 2 high throughout
+  function automatic int flush_over(part_t part, int first, int last);
+    int high;
+    high = 0;
+    for (int k = first; k <= last; k++) begin
+      if (flush_log.exists(k) && flush_log[k][part]) high++;
+    end
+    if (high == 0) return 0;
+    return (high == last - first + 1) ? 2 : 1;
+  endfunction
+
+  // Flip the active-mask parity or a stack entry's parity of an idle warp
+  task automatic inject_random(int s);
+    while (inject_busy) @(negedge clk);
+    inject_busy = 1'b1;
+    mask_inject = '0;
+    mask_inject.valid = 1'b1;
+    mask_inject.slot = slot_t'(s);
+    if ($urandom_range(1, 0) == 1) begin
+      if (!m_reported[s]) begin
+        m_reported[s] = 1'b1;
+        parity_expected[slot_info[s].part]++;
+      end
+    end else begin
+      mask_inject.on_stack = 1'b1;
+      mask_inject.entry = 4'($urandom_range(StackDepth - 1, 0));
+      m_stack_injected[s] = 1'b1;
+      m_flip[s][mask_inject.entry] = !m_flip[s][mask_inject.entry];
+    end
+    @(negedge clk);
+    mask_inject = '0;
+    inject_busy = 1'b0;
+
+    // Let the report go out before the warp's next update rewrites the parity
+    repeat (4) @(negedge clk);
   endtask
 
   // Run a program on one warp with the model alongside; returns the final cause
@@ -382,6 +516,7 @@ module tb_ksc_divergence;
       retire_t ret;
       mask_t act_seen;
       bit exited_seen;
+      int flushed;
       p = prog[s][idx];
       pc = int'(CodeBase) + idx * 8;
       target_pc = int'(CodeBase) + p.target * 8;
@@ -390,11 +525,32 @@ module tb_ksc_divergence;
         idx++;
         continue;
       end
+      if (inject_rate != 0 && $urandom_range(inject_rate - 1, 0) == 0) inject_random(s);
       exec = m_active[s] & p.guard;
-      exp  = model_exec(s, p.op, pc, target_pc, exec);
+      save_active[s] = m_active[s];
+      save_exited[s] = m_exited[s];
+      save_depth[s] = m_depth[s];
+      exp = model_exec(s, p.op, pc, target_pc, exec);
       send_ctrl(s, p.op, pc, target_pc, exec, TRAP_NONE, done, ret);
       act_seen = last_active[s];
       exited_seen = last_exited[s];
+      flushed = flush_over(slot_info[s].part, sent_cycle[s], last_retire_cycle[s]);
+
+      // Check a kill against the flush seen while the instruction was in the unit
+      if (ret.cause == TRAP_KILLED) begin
+        check(flushed != 0, $sformatf("slot %0d pc %h: killed without a flush", s, pc));
+        check(!done.redirect, $sformatf("slot %0d pc %h: killed instruction redirects", s, pc));
+        m_active[s] = save_active[s];
+        m_exited[s] = save_exited[s];
+        m_depth[s] = save_depth[s];
+        if (exp.cause == TRAP_FAULT) parity_expected[slot_info[s].part]--;
+        check(act_seen == m_active[s], $sformatf("slot %0d pc %h: kill changed the mask", s, pc));
+        final_cause = TRAP_KILLED;
+        final_pc = pc;
+        return;
+      end
+      check(flushed != 2, $sformatf("slot %0d pc %h: not killed under a flush", s, pc));
+
       if (ret.cause != exp.cause || done.redirect != exp.redirect ||
           (exp.redirect && int'(done.pc) != exp.pc)) begin
         $error("slot %0d pc %h %s: got cause %0d redirect %0d pc %h, expected %0d %0d %h", s, pc,
@@ -416,6 +572,10 @@ module tb_ksc_divergence;
         m_single_at_top[s] = 1'b1;
       end
       if (!exp.redirect) begin
+        if (p.op == OP_BAR && exp.cause == TRAP_NONE) begin
+          idx++;
+          continue;
+        end
         final_cause = exp.cause;
         final_pc = pc;
         return;
@@ -746,15 +906,252 @@ module tb_ksc_divergence;
           "flush did not complete the barrier waiter");
   endtask
 
+  // ------------------------------------------------------------------
+  // Streams across all 32 warps
+  // ------------------------------------------------------------------
+
+  trap_cause_e final_cause[NumSlots];
+  int stream_start_cycle;
+  int stream_start_retires;
+  int first_finish_cycle;
+  int first_finish_retires;
+  bit flushed_part[NumParts];
+
+  // Run every warp's program at once
+  task automatic run_all_warps();
+    first_finish_cycle = -1;
+    stream_start_cycle = cyc;
+    stream_start_retires = retire_count;
+    for (int i = 0; i < NumSlots; i++) begin
+      fork
+        automatic int s = i;
+        begin
+          int pc;
+          run_prog(s, final_cause[s], pc);
+          if (first_finish_cycle < 0) begin
+            first_finish_cycle   = cyc;
+            first_finish_retires = retire_count;
+          end
+        end
+      join_none
+    end
+    wait fork;
+  endtask
+
+  // Report the rate while all warps run and over the whole stream
+  task automatic report_rate(output real steady, output real overall);
+    int total;
+    total = cyc - stream_start_cycle;
+    steady = real'(first_finish_retires - stream_start_retires) /
+        real'(first_finish_cycle - stream_start_cycle);
+    overall = real'(retire_count - stream_start_retires) / real'(total);
+    $display("[div]   %0d control instructions in %0d cycles, %0d single-entry and %0d multi-entry pops, %0d barriers",
+             retire_count - stream_start_retires, total, pops_single, pops_multi, arrivals.size());
+    $display("[div]   control instructions per cycle: %.3f while all 32 warps run (%0d cycles), %.3f over the whole stream",
+             steady, first_finish_cycle - stream_start_cycle, overall);
+  endtask
+
+  // Check every warp finished cleanly
+  task automatic check_all_finished(string name);
+    for (int s = 0; s < NumSlots; s++) begin
+      check(final_cause[s] == TRAP_NONE && m_exited[s] == m_launch[s] && warp_exited[s],
+            $sformatf("%s: slot %0d ended with cause %0d", name, s, final_cause[s]));
+    end
+    check(faults_seen.size() == 0, $sformatf("%s: %0d faults raised", name, faults_seen.size()));
+  endtask
+
+  // Single-pop streams: nested if/else without exits, barriers at some leaves
+  task automatic test_rate();
+    real steady;
+    real overall;
+    $display("[div] single-pop streams on 32 warps, back to back");
+    do_reset();
+    auto_release = 1'b1;
+    rank_rotate = 1'b1;
+    for (int s = 0; s < NumSlots; s++) begin
+      gen_nested(s, 0, $urandom_range(6, 4), 1'b1, 1'b0, 16);
+      void'(emit(s, OP_EXIT, '1));
+      launch(s, mask_t'($urandom()) | 32'h1);
+    end
+    run_all_warps();
+    report_rate(steady, overall);
+    check(pops_single > 0 && pops_multi == 0, "single-pop stream popped several entries");
+    check(arrivals.size() > 0, "single-pop stream had no barrier");
+    check(steady >= MinRate, $sformatf("rate %.3f below %.2f", steady, MinRate));
+    check_all_finished("single-pop streams");
+  endtask
+
+  // Walks beside single-pop streams: exit trees on even warps, random nesting on odd ones
+  task automatic test_walk_mix();
+    real steady;
+    real overall;
+    $display("[div] multi-entry pops beside single-pop streams on 32 warps");
+    do_reset();
+    auto_release = 1'b1;
+    rank_rotate = 1'b1;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (s % 2 == 0) begin
+        gen_exit_tree(s, 0);
+        launch(s, mask_t'($urandom()) | 32'h1);
+      end else begin
+        gen_nested(s, 0, $urandom_range(6, 4), 1'b1, 1'b1, 16);
+        void'(emit(s, OP_EXIT, '1));
+        launch(s, mask_t'($urandom()) | 32'h1);
+      end
+    end
+    run_all_warps();
+    report_rate(steady, overall);
+    check(pops_multi > 0, "no multi-entry pop in the walk mix");
+    check_all_finished("walk mix");
+  endtask
+
+  // Flush a random partition for a few cycles in mid-stream
+  task automatic flush_in_stream(int p);
+    repeat ($urandom_range(200, 40)) @(negedge clk);
+    $display("[div]   flushing partition %0d at cycle %0d", p, cyc);
+    flushed_part[p] = 1'b1;
+    part_flush[p] = 1'b1;
+    repeat ($urandom_range(12, 2)) @(negedge clk);
+    part_flush = '0;
+  endtask
+
+  // Random streams with exits, barriers, a flush and parity injections in mid-stream
+  task automatic test_streams(int round);
+    int killed;
+    int trapped;
+    int parity_seen[NumParts];
+    $display("[div] random streams on 32 warps with a flush and injections, round %0d", round);
+    do_reset();
+    auto_release = 1'b1;
+    rank_rotate = 1'b1;
+    inject_rate = 48;
+    for (int p = 0; p < NumParts; p++) flushed_part[p] = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      gen_nested(s, 0, $urandom_range(6, 3), 1'b1, 1'b1, 12);
+      void'(emit(s, OP_EXIT, '1));
+      launch(s, mask_t'($urandom()) | 32'h1);
+    end
+    fork
+      flush_in_stream(round % NumParts);
+      run_all_warps();
+    join
+    repeat (8) @(negedge clk);
+
+    // Check each warp ended by finishing, by a kill of its partition or at a flipped entry
+    killed  = 0;
+    trapped = 0;
+    for (int s = 0; s < NumSlots; s++) begin
+      case (final_cause[s])
+        TRAP_NONE:
+        check(m_exited[s] == m_launch[s] && warp_exited[s], $sformatf(
+              "round %0d: slot %0d did not finish", round, s));
+        TRAP_KILLED: begin
+          killed++;
+          check(flushed_part[slot_info[s].part], $sformatf(
+                "round %0d: slot %0d killed outside the flushed partition", round, s));
+        end
+        TRAP_FAULT: begin
+          trapped++;
+          check(m_stack_injected[s], $sformatf(
+                "round %0d: slot %0d faulted without an injection", round, s));
+        end
+        default:
+        check(1'b0, $sformatf("round %0d: slot %0d ended with cause %0d", round, s, final_cause[s]));
+      endcase
+    end
+
+    // Check one parity report per expected error and no subset fault
+    for (int p = 0; p < NumParts; p++) parity_seen[p] = 0;
+    foreach (faults_seen[i]) begin
+      check(faults_seen[i].fault == FAULT_MASK_PARITY, $sformatf(
+            "round %0d: unexpected fault class %0d", round, faults_seen[i].fault));
+      parity_seen[faults_seen[i].part]++;
+    end
+    for (int p = 0; p < NumParts; p++) begin
+      check(parity_seen[p] == parity_expected[p], $sformatf(
+            "round %0d: partition %0d raised %0d parity faults, expected %0d", round, p,
+            parity_seen[p], parity_expected[p]));
+    end
+    $display("[div]   %0d warps killed, %0d trapped at a flipped entry, %0d parity reports, %0d multi-entry pops",
+             killed, trapped, faults_seen.size(), pops_multi);
+  endtask
+
+  // Queued instructions leave by rank once a burst of barrier completions has passed
+  task automatic test_rank();
+    ctrl_done_t done;
+    retire_t ret;
+    slot_t expected[$];
+    int order[$];
+    int cycles[$];
+    $display("[div] rank order behind a burst of barrier completions");
+    do_reset();
+    rank.pos[0] = 2'd2;
+    rank.pos[1] = 2'd0;
+    rank.pos[2] = 2'd3;
+    rank.pos[3] = 2'd1;
+    for (int s = 0; s < 24; s++) launch(s, '1);
+
+    // Park 16 warps at a barrier
+    for (int s = 0; s < 16; s++) begin
+      send_ctrl(s, OP_BAR, 32'h100, 0, '1, TRAP_NONE, done, ret, 1'b0);
+    end
+
+    // Release them at once and queue two instructions per partition behind the completions;
+    // partition 3 runs on reclaimed slack
+    retire_order.delete();
+    bar_release = 32'h0000_FFFF;
+    for (int s = 16; s < 24; s++) begin
+      ctrl_in_t c;
+      c = '0;
+      c.valid = 1'b1;
+      c.meta.slot = slot_t'(s);
+      c.meta.part = slot_info[s].part;
+      c.meta.pc = 32'h200;
+      c.meta.reclaimed = (slot_info[s].part == 2'd3);
+      c.opcode = OP_SSY;
+      c.imm = 32'h400;
+      c.exec = '1;
+      c.active = '1;
+      send_q.push_back(c);
+    end
+    @(negedge clk);
+    bar_release = '0;
+    repeat (40) @(negedge clk);
+
+    // In-budget partitions by rank (1, 0, 2), then reclaimed partition 3
+    expected = '{5'd17, 5'd21, 5'd16, 5'd20, 5'd18, 5'd22, 5'd19, 5'd23};
+    foreach (retire_order[i]) order.push_back(int'(retire_order[i]));
+    for (int s = 16; s < 24; s++) begin
+      check(retire_seen[s].size() == 1 && retire_seen[s][0].cause == TRAP_NONE,
+            $sformatf("slot %0d: queued SSY did not retire", s));
+      if (retire_cycle[s].size() == 1) cycles.push_back(retire_cycle[s][0]);
+    end
+    check(order.size() == 8, $sformatf("%0d retires after the release, expected 8", order.size()));
+    for (int i = 0; i < 8 && i < order.size(); i++) begin
+      check(order[i] == int'(expected[i]), $sformatf(
+            "rank order: retire %0d was slot %0d, expected %0d", i, order[i], expected[i]));
+    end
+    cycles.sort();
+    check(cycles.size() == 8 && cycles[7] - cycles[0] == 7,
+          "queued instructions did not retire on consecutive cycles");
+    for (int s = 0; s < 16; s++) begin
+      check(done_seen[s].size() == 1 && !done_seen[s][0].redirect, $sformatf(
+            "slot %0d: barrier completion missing", s));
+    end
+    $display("[div]   retire order %p", order);
+  endtask
+
   // Watch for a hang
   initial begin
-    #5_000_000;
+    #20_000_000;
     $fatal(1, "[div] cycle watchdog expired");
   end
 
   initial begin
     errors = 0;
     cyc = 0;
+    retire_count = 0;
+    sent_count = 0;
     ctrl_in = '0;
     do_reset();
     test_nested();
@@ -765,6 +1162,10 @@ module tb_ksc_divergence;
     test_faults();
     test_planted_subset();
     test_misc();
+    test_rank();
+    test_rate();
+    test_walk_mix();
+    for (int round = 0; round < NumParts; round++) test_streams(round);
     if (errors != 0) begin
       $fatal(1, "[div] FAILED with %0d errors", errors);
     end

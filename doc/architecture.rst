@@ -149,7 +149,8 @@ requests by in-budget before reclaimed, then by this rank, then by age within a 
    * - Staging queues and dispatch
      - the common rule. Memory instructions of one partition hand off in issue order
    * - Memory coalescer
-     - one context per partition, served by the common rule, skipping a partition with no free tag
+     - one context per partition, served by the common rule, skipping a partition with no free tag. A
+       memory instruction issues only while its partition's memory credit is free
    * - Outstanding table
      - a partition holds at most its quota of the 64 tags
    * - Result pools and bank write ports
@@ -192,8 +193,20 @@ A memory instruction hands its addresses and store data to its partition's coale
 generation adds the immediate in 16 adders per cycle and checks word alignment. The coalescer takes the
 lowest remaining active lane, gathers every active lane in the same 128-byte line, takes a tag from the
 partition's quota and presents one line request per cycle, held until accepted. Lane offsets of a load stay
-with its tag in a 64-entry RAM. A response frees its tag, and its load data is written with a lane mask. The
-instruction retires when coalescing has finished and all its lines have returned.
+with its tag in a 64-entry RAM. The instruction retires when coalescing has finished and all its lines have
+returned.
+
+Each partition has one memory credit, which stands for its coalescing context. The scheduler issues a memory
+instruction only while its partition's credit is free, counting the grant and the issue that the credit does
+not show yet, and the credit is returned when the context has sent its last line or when the partition is
+flushed. A memory instruction that holds a collector unit can therefore always hand off, and the compute
+warps of a partition keep issuing while its memory warps wait.
+
+The response path takes one response per cycle. The tag lookup and the lane-offset read take one cycle, the
+unpacking and the tag release the next, and load data then waits for its bank in a four-entry write queue.
+Responses to stores and error responses are counted at once, beside the queued load writes. The port is held
+only while the write queue and the load in flight fill all four places, and the write at the head of the
+queue carries the highest rank of the loads and outstanding tags waiting behind it.
 
 Faults and partition states
 ---------------------------

@@ -213,6 +213,13 @@ partition leave in the order of issue of their instructions, and the lines of on
 order of their lowest lane. There is no ordering between partitions. A partition holds at most its
 ``TAG_QUOTA`` of the 64 tags.
 
+The core accepts one response per cycle. ``mem_rsp_ready_o`` is a function of registers only, and does not
+depend on ``mem_rsp_valid_i`` or on the tag. It goes low only while four accepted load responses have not
+been written to the register file, which happens when bank conflicts hold up their writes, and it rises again
+in the cycle after one of them has been written. Responses to stores and error responses are taken in the same way but never wait for a
+bank. Load data is written in the order in which the responses were accepted. A store or error response
+may complete its instruction before a load response accepted earlier.
+
 Retire trace
 ~~~~~~~~~~~~
 

@@ -4,7 +4,7 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 2
 # Longest first, so that the short proofs fill the other job
-FORMAL_PROOFS := mem_tags:bmc mem_tags:owner scheduler:prove collector:prove age_matrix:prove \
+FORMAL_PROOFS := mem_tags:bmc mem_tags:owner mem_tags:credit scheduler:prove collector:prove age_matrix:prove \
                  fifo:depth1 fifo:depth3 fifo:depth4
 
 FORMAL_PKG := rtl/pkg/ksc_isa_pkg.sv rtl/pkg/ksc_pkg.sv
@@ -21,6 +21,7 @@ FORMAL_SIM_SCHED := $(FORMAL_PKG) $(shell cat rtl/common/common.f) $(shell cat r
 FORMAL_SIM_MEM := $(FORMAL_PKG) rtl/common/ksc_age_matrix.sv rtl/common/ksc_ram_1r1w.sv \
                   rtl/macros/fakeregfile_128x64.sv $(shell cat rtl/mem/mem.f) \
                   formal/mem_tags/ksc_mem_tags_props.sv formal/mem_tags/ksc_mem_tags_bind.sv \
+                  formal/mem_tags/ksc_mem_credit_props.sv formal/mem_tags/ksc_mem_credit_bind.sv \
                   dv/unit/mem/tb_ksc_mem_pipe.sv
 
 .PHONY: formal formal-proofs formal-sim formal-sim-fifo formal-sim-age formal-sim-cu \

@@ -26,6 +26,24 @@ cycle old when the entry is picked, an entry that finished just before a flush c
 in the first cycle of the flush. The retire and the scoreboard release (``WR_REG``, ``rd``, for every
 load, killed ones included) leave together on ``retire_o`` and ``sb_clr_o``.
 
+Memory credits
+--------------
+
+Each partition has ``MemCredits`` places in the pipe (one, its coalescing context). ``mem_credit_o[p]`` is a
+register that gives the free places of partition *p*, and the scheduler issues a memory instruction of *p*
+only while the credit exceeds the memory instructions of *p* that it has granted or issued and the credit
+does not show yet. A place is taken in the issue cycle and stays taken while the collector reads the
+operands and while the context coalesces. It is returned in the cycle in which the context is idle with no
+line of the partition left in stage B, and it is visible on ``mem_credit_o`` one cycle later. A flush of *p*
+returns every place of *p* at once. A collector unit therefore never holds a memory instruction that its
+context cannot take, and a partition that mixes memory and compute warps keeps issuing its compute warps
+while its context is busy.
+
+The credit is returned when the context has finished, not at the hand-off, because the context is the only
+place. The next instruction of the partition therefore issues only after the context has finished, and
+its operand read does not overlap the coalescing of the one before. Partitions coalesce in parallel, so
+this limits one partition's memory rate only, never the line rate of the pipe.
+
 .. list-table::
    :header-rows: 1
 
@@ -103,6 +121,9 @@ outstanding. A tag becomes outstanding when the request is accepted and is freed
 Responses
 ---------
 
+The response path is pipelined and takes one response per cycle. Load data waits for its bank in a write
+queue of four entries, so a bank conflict holds the port only once that queue is full.
+
 .. list-table::
    :header-rows: 1
 
@@ -111,10 +132,11 @@ Responses
    * - *r*
      - response accepted, tag looked up, lane offsets RAM read by tag
    * - *r* + 1
-     - tag freed. A store or error line is counted done. Load data is unpacked to its lanes
+     - tag freed. A store or error line is counted done. Load data is unpacked to its lanes and written
+       into the write queue
    * - *r* + 2
-     - ``ld_wr_o`` presented until ``ld_wr_ready_i``. The line is counted done and its lanes signed in the
-       cycle it is written
+     - the oldest queued load is presented on ``ld_wr_o`` until ``ld_wr_ready_i``. The line is counted
+       done and its lanes signed in the cycle it is written
    * - done + 1
      - the count is zero and the entry is noted as finished
    * - done + 2
@@ -122,17 +144,24 @@ Responses
    * - done + 3
      - ``retire_o`` and ``sb_clr_o``
 
-``mem_rsp_ready_o`` is low while a response is in the register of cycle *r* + 1 or its load data waits at
-``ld_wr_o``. So the response port accepts one load line every three cycles at most, and one store or error
-line every two. A response whose tag is not outstanding, including a tag that is presented but not yet
-accepted, is accepted, dropped and reported on ``unowned_o`` two cycles later (``unowned`` = 1, ``fault``
-= ``FAULT_NONE``, ``part`` = 0).
+A load response takes a place in the write queue when it is accepted, so ``mem_rsp_ready_o`` is computed
+from registers only. It is low while the queued loads and the load in the register of cycle *r* + 1 fill
+all four places, and high otherwise. It does not depend on ``ld_wr_ready_i`` or on the tag of the response.
+With ``ld_wr_ready_i`` high, a load occupies at most two places, so the port takes a response in every
+cycle (``make test-mem`` measures 1.000 responses per cycle over 2,048 cycles).
 
-Load data that waits for a bank holds the response port, and with it the responses of every partition.
-``ld_wr_o.part`` and ``ld_wr_o.reclaimed`` therefore carry a lent rank: the largest ``rank_key`` among the
-owner of the data and every partition that holds an outstanding tag, whose response may be queued behind
-it. Tags of reclaimed instructions lend the reclaimed key. The lent partition and reclaimed bit are
-registered, so they follow ``rank_i`` and the outstanding tags one or two cycles late.
+Load writes leave in the order their responses were accepted. A store or error line is counted done in
+cycle *r* + 1, on its own port into the trackers, so it never waits behind queued load writes and may
+finish before loads accepted earlier. A response whose tag is not outstanding, including a tag that is
+presented but not yet accepted, is accepted, dropped and reported on ``unowned_o`` two cycles later
+(``unowned`` = 1, ``fault`` = ``FAULT_NONE``, ``part`` = 0).
+
+A load write that waits for a bank holds every write behind it and, once the queue is full, the responses
+of every partition. ``ld_wr_o.part`` and ``ld_wr_o.reclaimed`` therefore carry a lent rank: the largest
+``rank_key`` among the owners of the queued loads and of the load in the response register, and every
+partition that holds an outstanding tag. Tags and loads of reclaimed instructions lend the reclaimed key.
+The lent partition and reclaimed bit are registered, so they follow ``rank_i``, the queue and the
+outstanding tags one or two cycles late.
 
 Reset and kill
 --------------
@@ -146,11 +175,13 @@ While ``part_flush_i[p]`` is high:
 * the context of *p* and a line of *p* in stage B are dropped;
 * a presented request of *p* stays presented until accepted, and its tag is then orphaned;
 * every outstanding tag of *p* is orphaned, and is freed by its response, whose data is dropped;
-* load data of *p* waiting at ``ld_wr_o`` is dropped;
+* load writes of *p* in the write queue are dropped. One at the head leaves at once, one behind another
+  partition's write leaves when it reaches the head, one per cycle, and is never presented;
+* every memory credit of *p* is returned;
 * every tracker entry of *p*, with or without its operands, retires once as ``TRAP_KILLED``.
 
 ``part_busy_o[p]`` is high while *p* holds a tag, a tracker entry, a context, a line in stage B or the
-request register, or load data at ``ld_wr_o``.
+request register, or an entry of the write queue.
 
 Assertions
 ----------
@@ -170,10 +201,14 @@ Assertions
      - ``QuotaKept``
    * - no request before ``mem_idle_i``
      - ``NoRequestBeforeIdle``
-   * - load data is stable until written, and the port is held meanwhile
-     - ``LoadWriteStable``, ``RspHeldWhileLoadWaits``
+   * - load data is stable until written
+     - ``LoadWriteStable``
+   * - a load is queued only with a free place, and the port is held only when no place is left
+     - ``PushHasRoom``, ``RspHeldOnlyWhenFull``
    * - operands meet the entry issued for them
      - ``InHasEntry``, ``InMatchesEntry``
+   * - every credit is free, waiting for operands or coalescing, never lost or counted twice
+     - ``CreditConserved``, ``IssueHasCredit``, ``HandOffToFreeContext``
 
 Ports
 -----
@@ -202,6 +237,9 @@ Ports
    * - ``mem_in_i``, ``ctx_ready_o``
      - in, out
      - operands from the collector
+   * - ``mem_credit_o``
+     - out
+     - free places per partition, toward the scheduler
    * - ``ld_wr_o``, ``ld_wr_ready_i``
      - out, in
      - load data toward the writeback
@@ -228,13 +266,24 @@ responses and quotas of 2 to 32, unknown tags, a kill while a request is present
 low, a kill in mid-traffic, the rank lent to held load data by in-budget and by reclaimed tags, and a reset
 in mid-traffic followed by the stale responses of the run before it.
 
+The testbench issues a memory instruction only while its partition has a credit. The response rate section
+issues 96 scattered loads of 32 lines each over the four partitions and answers every request in 1 to 4
+cycles, so responses arrive back to back. It runs once with ``ld_wr_ready_i`` high in half of the cycles,
+checking every load write, and once with ``ld_wr_ready_i`` always high. The second run must accept at least
+0.9 responses per cycle over 2,048 cycles and must never hold the port. Both figures are printed.
+
 Limits
----------
+------
 
 The trackers hold their retire fields in flops, about 13,000 bits. The orphan marks on tags and on the
 presented request are only needed if a flush ends while the partition still holds a tag, which the partition
 state machine does not allow. The unit test cannot tell them apart from the flush gating.
 
 A store of a killed partition whose request was presented before the kill is still performed by the
-memory, because the request stays presented until accepted. The top-level tests with the memory pipe in
-the core have not been run.
+memory, because the request stays presented until accepted.
+
+A killed load write behind another partition's write waits until it reaches the head of the write queue,
+so the end of a kill can wait for the writes of other partitions queued ahead of it.
+
+The context orders partitions by the rank of the cycle before, because ``rank_i`` arrives late in the
+cycle.

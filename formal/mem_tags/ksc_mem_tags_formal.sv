@@ -23,6 +23,7 @@ module ksc_mem_tags_formal
   logic mem_rsp_ready;
   logic [NumSlots-1:0] trk_avail, store_pending;
   logic [NumParts-1:0] ctx_ready;
+  logic [NumParts-1:0][MemCreditW-1:0] mem_credit;
   ld_wr_t ld_wr;
   sb_clr_t sb_clr;
   retire_t retire;
@@ -48,6 +49,7 @@ module ksc_mem_tags_formal
       .store_pending_o(store_pending),
       .mem_in_i       (mem_in_i),
       .ctx_ready_o    (ctx_ready),
+      .mem_credit_o   (mem_credit),
       .ld_wr_o        (ld_wr),
       .ld_wr_ready_i  (ld_wr_ready_i),
       .sb_clr_o       (sb_clr),
@@ -80,6 +82,19 @@ module ksc_mem_tags_formal
       end
     end
     if (mem_in_i.valid) assume (ctx_ready[mem_in_i.meta.part]);
+`ifdef KSC_FORMAL_CREDIT
+    // Issue within the credit, and keep a warp in its partition while it waits for operands
+    if (issue_i.valid && (issue_i.inst.pipe == PIPE_MEM)) begin
+      assume (mem_credit[issue_i.part] != '0);
+      assume ((issue_i.part == u_mem.warp_part_q[issue_i.slot]) ||
+              (u_mem.pend_count_q[issue_i.slot] == '0));
+    end
+    // Send operands only for an instruction issued before
+    if (mem_in_i.valid) begin
+      assume (u_mem.pend_count_q[mem_in_i.meta.slot] != '0);
+      assume (mem_in_i.meta.part == u_mem.warp_part_q[mem_in_i.meta.slot]);
+    end
+`endif
   end
 
 endmodule

@@ -86,24 +86,49 @@ module ksc_mem_tags_props
     end
   end
 
+  // Count held tags per partition as the table should: up at a take, and down two cycles after
+  // the answering response, when the shadow tag is free again
+  logic answer_q;
+  part_t answer_part_q;
+  logic [NumParts-1:0][TagCountW-1:0] ghost_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_q <= 1'b0;
+      answer_part_q <= '0;
+      ghost_q <= '0;
+    end else begin
+      answer_q <= answer;
+      answer_part_q <= owner_q[rsp_tag_i];
+      for (int p = 0; p < NumParts; p++) begin
+        ghost_q[p] <= ghost_q[p] + TagCountW'(take_valid_i && (take_part_i == part_t'(p))) -
+                      TagCountW'(answer_q && (answer_part_q == part_t'(p)));
+      end
+    end
+  end
+
   // Count the tags each partition holds
   logic [NumParts-1:0][TagCountW-1:0] shadow_held;
   logic [NumParts-1:0][  TagCountW:0] claimed;
-  logic [NumParts-1:0] quota_kept, held_match, claim_kept;
+  logic [NumParts-1:0] quota_kept, held_match, claim_kept, ghost_match, tally_match;
+  logic [NumMemTags-1:0] returned_match;
   logic [NumMemTags-1:0] free_match, table_match;
   logic [MemTagW:0] presented;
+  logic [MemTagW:0] returned;
   logic r_match;
   logic all_free;
 
   always_comb begin
     shadow_held = '0;
     presented = '0;
+    returned = '0;
     all_free = 1'b1;
     for (int t = 0; t < NumMemTags; t++) begin
       for (int p = 0; p < NumParts; p++) begin
         shadow_held[p] += TagCountW'((shadow_q[t] != SH_FREE) && (owner_q[t] == part_t'(p)));
       end
       presented = presented + (MemTagW + 1)'(shadow_q[t] == SH_PRESENTED);
+      returned = returned + (MemTagW + 1)'(shadow_q[t] == SH_RETURNED);
       all_free &= (shadow_q[t] == SH_FREE);
       free_match[t] = tag_free_i[t] == (shadow_q[t] == SH_FREE);
       case (shadow_q[t])
@@ -122,9 +147,14 @@ module ksc_mem_tags_props
       end
       quota_kept[p] = held_i[p] <= part_cfg_i[p].tag_quota;
       held_match[p] = held_i[p] == shadow_held[p];
+      ghost_match[p] = held_i[p] == ghost_q[p];
+      tally_match[p] = ghost_q[p] == shadow_held[p];
       // The quota copy is zero in the first cycle out of reset, then follows the setting
       claim_kept[p] = (claimed[p] <= {1'b0, quota_i[p]}) &&
                       (run_q ? (quota_i[p] == part_cfg_i[p].tag_quota) : (quota_i[p] == '0));
+    end
+    for (int t = 0; t < NumMemTags; t++) begin
+      returned_match[t] = (shadow_q[t] != SH_RETURNED) || (answer_q && (answer_part_q == owner_q[t]));
     end
     r_match = 1'b1;
     for (int t = 0; t < NumMemTags; t++) begin
@@ -147,6 +177,19 @@ module ksc_mem_tags_props
   `define KSC_OWNERSHIP_CHECK assert
 `endif
 
+`ifdef KSC_FORMAL_TALLY
+  // Check the shadow tally alone. The inputs of this module are cut free, and only the order
+  // of a tag's life is assumed, which the ownership proof shows for the design.
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      assume (!take_valid_i || (shadow_q[take_tag_i] == SH_FREE));
+      assume (!accept || (shadow_q[req_tag_i] == SH_PRESENTED));
+      assert (&tally_match);
+      assert (&returned_match);
+      assert (returned == (MemTagW + 1)'(answer_q));
+    end
+  end
+`else
   always @(posedge clk_i) begin
     if (rst_ni) begin
       `KSC_OWNERSHIP_CHECK(!take_valid_i || (shadow_q[take_tag_i] == SH_FREE));
@@ -158,12 +201,17 @@ module ksc_mem_tags_props
       `KSC_OWNERSHIP_CHECK(!req_valid_i || (shadow_q[req_tag_i] == SH_PRESENTED));
       `KSC_OWNERSHIP_CHECK(idle_seen_i || all_free);
 `ifndef KSC_FORMAL_OWNERSHIP
-      assert (&held_match);
+      assert (&ghost_match);
       assert (&quota_kept);
       assert (&claim_kept);
+`ifndef KSC_FORMAL_COUNTS
+      assert (&held_match);
+      assert (&tally_match);
+`endif
 `endif
     end
   end
+`endif
 
   `undef KSC_OWNERSHIP_CHECK
 `else
@@ -177,6 +225,10 @@ module ksc_mem_tags_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) &free_match);
   HeldCountsTags :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &held_match);
+  HeldFollowsTakesAndFrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &ghost_match);
+  TallyCountsTags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &tally_match);
   QuotaNeverExceeded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &quota_kept);
   NoTagBeforeIdle :

@@ -1,7 +1,9 @@
 [tasks]
-owner
-counts
-bmc
+owner pipe
+counts pipe
+bmc pipe
+credit pipe
+tally
 
 [options]
 owner: mode prove
@@ -10,6 +12,10 @@ counts: mode prove
 counts: depth 2
 bmc: mode bmc
 bmc: depth 16
+credit: mode prove
+credit: depth 2
+tally: mode prove
+tally: depth 2
 
 [engines]
 smtbmc yices
@@ -17,10 +23,13 @@ smtbmc yices
 [script]
 owner: read_slang -DFORMAL -DKSC_FORMAL_OWNERSHIP -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_pipe.sv ksc_mem_tags_props.sv ksc_mem_tags_bind.sv ksc_mem_tags_formal.sv
 bmc: read_slang -DFORMAL -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_pipe.sv ksc_mem_tags_props.sv ksc_mem_tags_bind.sv ksc_mem_tags_formal.sv
+credit: read_slang -DFORMAL -DKSC_FORMAL_CREDIT -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_pipe.sv ksc_mem_credit_props.sv ksc_mem_credit_bind.sv ksc_mem_tags_formal.sv
+tally: read_slang -DFORMAL -DKSC_FORMAL_TALLY -DSYNTHESIS -I include --top ksc_mem_tally_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_mem_tags_props.sv ksc_mem_tally_formal.sv
 counts: read_slang -DFORMAL -DKSC_FORMAL_COUNTS -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_pipe.sv ksc_mem_tags_props.sv ksc_mem_tags_bind.sv ksc_mem_tags_formal.sv
-prep -top ksc_mem_tags_formal
-flatten
-cutpoint w:u_mem.u_coalescer.pick_lanes w:u_mem.u_coalescer.gen_misaligned
+pipe: prep -top ksc_mem_tags_formal
+pipe: flatten
+pipe: cutpoint w:u_mem.u_coalescer.ctx_lanes w:u_mem.u_coalescer.gen_misaligned
+tally: prep -top ksc_mem_tally_formal
 
 [files]
 include/ksc_assert.svh ../../rtl/include/ksc_assert.svh
@@ -34,4 +43,7 @@ include/ksc_assert.svh ../../rtl/include/ksc_assert.svh
 ../../rtl/mem/ksc_mem_pipe.sv
 ksc_mem_tags_props.sv
 ksc_mem_tags_bind.sv
+ksc_mem_credit_props.sv
+ksc_mem_credit_bind.sv
+ksc_mem_tally_formal.sv
 ksc_mem_tags_formal.sv

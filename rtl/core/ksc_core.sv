@@ -101,6 +101,7 @@ module ksc_core
   logic         [NumSlots-1:0]              fetch_busy;
   logic         [NumSlots-1:0]              store_pending;
   logic         [NumSlots-1:0]              trk_avail;
+  logic         [NumParts-1:0][MemCreditW-1:0] mem_credit;
   mask_t        [NumSlots-1:0]              active_mask;
   bar_arrive_t                              bar_arrive;
   logic         [NumSlots-1:0]              bar_release;
@@ -265,6 +266,7 @@ module ksc_core
     .head_i        (head),
     .hazard_free_i (hazard_free),
     .trk_avail_i   (trk_avail),
+    .mem_credit_i  (mem_credit),
     .cu_busy_i     (cu_busy),
     .cu_part_i     (cu_part),
     .ctrl_done_i   (ctrl_done),
@@ -386,6 +388,7 @@ module ksc_core
     .store_pending_o (store_pending),
     .mem_in_i        (mem_in),
     .ctx_ready_o     (mem_ctx_ready),
+    .mem_credit_o    (mem_credit),
     .ld_wr_o         (ld_wr),
     .ld_wr_ready_i   (ld_wr_ready),
     .sb_clr_o        (sb_clr[SbClrMem]),

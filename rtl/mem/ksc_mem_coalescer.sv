@@ -41,6 +41,7 @@ module ksc_mem_coalescer
     output logic                                        accept_valid_o,
     output logic        [   MemTagW-1:0]                accept_tag_o,
     output logic                                        accept_orphan_o,
+    output logic        [  NumParts-1:0]                ctx_idle_o,
     output logic        [  NumParts-1:0]                part_busy_o
 );
 
@@ -151,12 +152,22 @@ module ksc_mem_coalescer
   end
 
   // Add the offset and check word alignment
+  // Each sum is built from two half-width adders with the upper half computed for both carries,
+  // because a full-width ripple adder was mapped too slow.
+  localparam int unsigned SumHalfW = DataW / 2;
+
   half_data_t gen_sum;
   half_mask_t gen_misaligned;
 
   always_comb begin
     for (int l = 0; l < HalfLanes; l++) begin
-      gen_sum[l] = agu_addr_q[l] + agu_imm_q;
+      logic [  SumHalfW:0] low;
+      logic [SumHalfW-1:0] high_plain;
+      logic [SumHalfW-1:0] high_carry;
+      low = {1'b0, agu_addr_q[l][SumHalfW-1:0]} + {1'b0, agu_imm_q[SumHalfW-1:0]};
+      high_plain = agu_addr_q[l][DataW-1:SumHalfW] + agu_imm_q[ImmW-1:SumHalfW];
+      high_carry = agu_addr_q[l][DataW-1:SumHalfW] + agu_imm_q[ImmW-1:SumHalfW] + 1'b1;
+      gen_sum[l] = {low[SumHalfW] ? high_carry : high_plain, low[SumHalfW-1:0]};
       gen_misaligned[l] = agu_mask_q[l] && (gen_sum[l][ByteOffW-1:0] != '0);
     end
   end
@@ -208,8 +219,22 @@ module ksc_mem_coalescer
     end
   end
 
+  // Order contexts by the rank of the cycle before. The rank arrives late from the scheduler,
+  // and a one-cycle lag only delays a change of line order.
+  rank_t rank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_q <= '0;
+    end else begin
+      rank_q <= rank_i;
+    end
+  end
+
   // Keep the pick independent of the memory handshake: a line is queued only while the
   // queue has room at the start of the cycle. Two entries still give one line per cycle.
+  // The pick also ignores part_flush_i, which arrives late. A flushed context is idle from
+  // the next cycle, and a line picked in the first cycle of a flush is dropped at the end.
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
       logic [TagCountW:0] claimed;
@@ -217,9 +242,9 @@ module ksc_mem_coalescer
       for (int i = 0; i < BDepth; i++) begin
         claimed += (TagCountW + 1)'(bq_valid_q[i] && (bq_q[i].ctx == PartW'(p)));
       end
-      eligible[p] = (state_q[p] == CTX_COAL) && (remaining_q[p] != '0) && !part_flush_i[p] &&
+      eligible[p] = (state_q[p] == CTX_COAL) && (remaining_q[p] != '0) &&
                     (claimed < {1'b0, quota_q[p]}) && !bq_valid_q[BDepth-1];
-      ctx_key[p] = rank_key(rank_i, PartW'(p), info_q[p].reclaimed);
+      ctx_key[p] = rank_key(rank_q, PartW'(p), info_q[p].reclaimed);
     end
   end
 
@@ -252,23 +277,45 @@ module ksc_mem_coalescer
       .older_o      (ctx_older)
   );
 
-  // Gather every remaining lane in the line of the lowest one
-  logic [LaneW-1:0] lead;
+  // Gather every remaining lane in the line of the lowest one, for every context at once, so
+  // that the pick only selects among finished results
+  logic [NumParts-1:0][LineAddrW-1:0] ctx_line;
+  mask_t [NumParts-1:0] ctx_lanes;
+  logic [NumParts-1:0] ctx_last;
   logic [LineAddrW-1:0] lead_line;
   mask_t pick_lanes;
 
+  // Find the line of the lowest remaining lane in a balanced tree, which is faster than a
+  // priority chain over the lanes
   always_comb begin
-    lead = '0;
-    for (int l = WarpSize - 1; l >= 0; l--) begin
-      if (remaining_q[pick][l]) begin
-        lead = LaneW'(l);
+    for (int p = 0; p < NumParts; p++) begin
+      logic [WarpSize-1:0] any;
+      logic [WarpSize-1:0][LineAddrW-1:0] line;
+      any = remaining_q[p];
+      for (int l = 0; l < WarpSize; l++) begin
+        line[l] = addr_q[p][l][DataW-1:LineOffW];
       end
-    end
-    lead_line = addr_q[pick][lead][DataW-1:LineOffW];
-    for (int l = 0; l < WarpSize; l++) begin
-      pick_lanes[l] = remaining_q[pick][l] && (addr_q[pick][l][DataW-1:LineOffW] == lead_line);
+      for (int level = 0; level < LaneW; level++) begin
+        for (int i = 0; i < (WarpSize >> (level + 1)); i++) begin
+          line[i] = any[2*i] ? line[2*i] : line[2*i+1];
+          any[i]  = any[2*i] || any[2*i+1];
+        end
+      end
+      ctx_line[p] = line[0];
     end
   end
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      for (int l = 0; l < WarpSize; l++) begin
+        ctx_lanes[p][l] = remaining_q[p][l] && (addr_q[p][l][DataW-1:LineOffW] == ctx_line[p]);
+      end
+      ctx_last[p] = ((remaining_q[p] & ~ctx_lanes[p]) == '0);
+    end
+  end
+
+  assign lead_line  = ctx_line[pick];
+  assign pick_lanes = ctx_lanes[pick];
 
   // Advance context state
   always_comb begin
@@ -302,10 +349,12 @@ module ksc_mem_coalescer
       end
     end
 
-    if (pick_valid) begin
-      remaining_d[pick] = remaining_q[pick] & ~pick_lanes;
-      if ((remaining_q[pick] & ~pick_lanes) == '0) begin
-        state_d[pick] = CTX_IDLE;
+    for (int p = 0; p < NumParts; p++) begin
+      if (pick_valid && (pick == PartW'(p))) begin
+        remaining_d[p] = remaining_q[p] & ~ctx_lanes[p];
+        if (ctx_last[p]) begin
+          state_d[p] = CTX_IDLE;
+        end
       end
     end
 
@@ -363,10 +412,10 @@ module ksc_mem_coalescer
     end
   end
 
-  assign line_valid_o = pick_valid;
+  assign line_valid_o = pick_valid && !part_flush_i[pick];
   assign line_slot_o  = info_q[pick].slot;
   assign line_entry_o = info_q[pick].entry;
-  assign line_last_o  = ((remaining_q[pick] & ~pick_lanes) == '0);
+  assign line_last_o  = ctx_last[pick];
 
   // Drop, advance and append stage B lines
   always_comb begin
@@ -386,7 +435,7 @@ module ksc_mem_coalescer
     end
     if (pick_valid) begin
       bq_d[fill] = '{ctx: pick, lanes: pick_lanes, line: lead_line};
-      bq_valid_d[fill] = 1'b1;
+      bq_valid_d[fill] = !part_flush_i[pick];
     end
   end
 
@@ -499,6 +548,16 @@ module ksc_mem_coalescer
   end
 
   assign ctx_ready_o = ready_q;
+
+  // Report contexts with no instruction and no queued line
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      ctx_idle_o[p] = (state_q[p] == CTX_IDLE);
+      for (int i = 0; i < BDepth; i++) begin
+        ctx_idle_o[p] &= !(bq_valid_q[i] && (bq_q[i].ctx == PartW'(p)));
+      end
+    end
+  end
 
   // Report partitions with coalescing work or a presented request
   always_comb begin

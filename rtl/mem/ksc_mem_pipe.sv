@@ -5,35 +5,36 @@
 module ksc_mem_pipe
   import ksc_pkg::*;
 (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    output logic                                     mem_req_valid_o,
-    output mem_req_t                                 mem_req_o,
-    input  logic                                     mem_req_ready_i,
-    input  logic                                     mem_rsp_valid_i,
-    input  mem_rsp_t                                 mem_rsp_i,
-    output logic                                     mem_rsp_ready_o,
-    input  logic                                     mem_idle_i,
-    input  part_cfg_t  [NumParts-1:0]                part_cfg_i,
-    input  rank_t                                    rank_i,
-    input  slot_info_t [NumSlots-1:0]                slot_info_i,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    output logic                                      mem_req_valid_o,
+    output mem_req_t                                  mem_req_o,
+    input  logic                                      mem_req_ready_i,
+    input  logic                                      mem_rsp_valid_i,
+    input  mem_rsp_t                                  mem_rsp_i,
+    output logic                                      mem_rsp_ready_o,
+    input  logic                                      mem_idle_i,
+    input  part_cfg_t  [NumParts-1:0]                 part_cfg_i,
+    input  rank_t                                     rank_i,
+    input  slot_info_t [NumSlots-1:0]                 slot_info_i,
     // The active mask of an issue is not needed here, because the execution mask arrives
     // with the operands.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  issue_t                                   issue_i,
+    input  issue_t                                    issue_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       [NumSlots-1:0]                trk_avail_o,
-    output logic       [NumSlots-1:0]                store_pending_o,
-    input  mem_in_t                                  mem_in_i,
-    output logic       [NumParts-1:0]                ctx_ready_o,
-    output ld_wr_t                                   ld_wr_o,
-    input  logic                                     ld_wr_ready_i,
-    output sb_clr_t                                  sb_clr_o,
-    output retire_t                                  retire_o,
-    input  logic       [NumParts-1:0]                part_flush_i,
-    output logic       [NumParts-1:0]                part_busy_o,
-    output logic       [NumParts-1:0][TagCountW-1:0] tags_held_o,
-    output fault_evt_t                               unowned_o
+    output logic       [NumSlots-1:0]                 trk_avail_o,
+    output logic       [NumSlots-1:0]                 store_pending_o,
+    input  mem_in_t                                   mem_in_i,
+    output logic       [NumParts-1:0]                 ctx_ready_o,
+    output logic       [NumParts-1:0][MemCreditW-1:0] mem_credit_o,
+    output ld_wr_t                                    ld_wr_o,
+    input  logic                                      ld_wr_ready_i,
+    output sb_clr_t                                   sb_clr_o,
+    output retire_t                                   retire_o,
+    input  logic       [NumParts-1:0]                 part_flush_i,
+    output logic       [NumParts-1:0]                 part_busy_o,
+    output logic       [NumParts-1:0][ TagCountW-1:0] tags_held_o,
+    output fault_evt_t                                unowned_o
 );
 
   import ksc_isa_pkg::*;
@@ -42,6 +43,7 @@ module ksc_mem_pipe
   localparam int unsigned TrkIdW = SlotW + TrkW;
   localparam int unsigned LineCountW = $clog2(WarpSize + 1);
   localparam int unsigned PendCountW = $clog2(TrkPerWarp + 1);
+  localparam int unsigned MemCountW = $clog2(NumSlots * TrkPerWarp + MemCredits + 2);
 
   // Wait for the memory side to drain after reset
   logic idle_seen_q;
@@ -72,7 +74,7 @@ module ksc_mem_pipe
   // Entries waiting for their operands, oldest first
   logic [NumSlots-1:0][TrkPerWarp-1:0][TrkW-1:0] pend_q, pend_d;
   logic [NumSlots-1:0][PendCountW-1:0] pend_count_q, pend_count_d;
-  part_t [NumSlots-1:0] warp_part_q;
+  part_t [NumSlots-1:0] warp_part_q, warp_part_d;
 
   // Allocate the lowest free entry of the issuing warp
   logic alloc;
@@ -116,9 +118,16 @@ module ksc_mem_pipe
       pend_count_d[issue_i.slot] = pend_count_d[issue_i.slot] + 1'b1;
     end
     for (int w = 0; w < NumSlots; w++) begin
-      if (part_flush_i[warp_part_q[w]]) begin
+      if (part_flush_i[warp_part_d[w]]) begin
         pend_count_d[w] = '0;
       end
+    end
+  end
+
+  always_comb begin
+    warp_part_d = warp_part_q;
+    if (alloc) begin
+      warp_part_d[issue_i.slot] = issue_i.part;
     end
   end
 
@@ -130,9 +139,7 @@ module ksc_mem_pipe
     end else begin
       pend_q <= pend_d;
       pend_count_q <= pend_count_d;
-      if (alloc) begin
-        warp_part_q[issue_i.slot] <= issue_i.part;
-      end
+      warp_part_q <= warp_part_d;
     end
   end
 
@@ -162,6 +169,7 @@ module ksc_mem_pipe
   logic [NumMemTags-1:0] tag_free;
   logic [NumParts-1:0][TagCountW-1:0] held;
   logic [NumParts-1:0] coal_busy;
+  logic [NumParts-1:0] ctx_idle;
   logic [NumParts-1:0] table_busy;
 
   ksc_mem_coalescer u_coalescer (
@@ -201,51 +209,94 @@ module ksc_mem_pipe
       .accept_valid_o  (accept_valid),
       .accept_tag_o    (accept_tag),
       .accept_orphan_o (accept_orphan),
+      .ctx_idle_o      (ctx_idle),
       .part_busy_o     (coal_busy)
   );
 
+  // Count memory credits. A partition's place is taken at issue and stays taken while the
+  // operands are collected and while its context coalesces, so a collector unit never holds a
+  // memory instruction that the context cannot take. The place is returned when the context
+  // is idle with no line left in stage B, and a flush returns it at once.
+  logic [NumParts-1:0][MemCreditW-1:0] credit_q, credit_d;
+  logic [NumParts-1:0] hold_q, hold_d;
+  logic [NumParts-1:0] credit_take;
+  logic [NumParts-1:0] credit_return;
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      logic in_now;
+      in_now = mem_in.valid && (mem_in_i.meta.part == PartW'(p));
+      credit_take[p] = alloc && (issue_i.part == PartW'(p));
+      credit_return[p] = hold_q[p] && ctx_idle[p] && !in_now;
+      hold_d[p] = in_now || (hold_q[p] && !ctx_idle[p]);
+      credit_d[p] = credit_q[p] - MemCreditW'(credit_take[p]) + MemCreditW'(credit_return[p]);
+      if (part_flush_i[p]) begin
+        hold_d[p]   = 1'b0;
+        credit_d[p] = MemCreditW'(MemCredits);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '{default: MemCreditW'(MemCredits)};
+      hold_q   <= '0;
+    end else begin
+      credit_q <= credit_d;
+      hold_q   <= hold_d;
+    end
+  end
+
+  assign mem_credit_o = credit_q;
+
   // Outstanding table and responses
-  logic line_done_valid;
-  slot_t line_done_slot;
-  logic [TrkW-1:0] line_done_entry;
-  logic line_done_err;
-  logic [DataW-1:0] line_done_sig;
+  logic wr_done_valid;
+  slot_t wr_done_slot;
+  logic [TrkW-1:0] wr_done_entry;
+  logic [DataW-1:0] wr_done_sig;
+  logic rsp_done_valid;
+  slot_t rsp_done_slot;
+  logic [TrkW-1:0] rsp_done_entry;
+  logic rsp_done_err;
 
   ksc_mem_table u_table (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .take_valid_i     (take_valid),
-      .take_tag_i       (take_tag),
-      .take_part_i      (take_part),
-      .take_slot_i      (take_slot),
-      .take_entry_i     (take_entry),
-      .take_load_i      (take_load),
-      .take_bank_i      (take_bank),
-      .take_row_i       (take_row),
-      .take_reclaimed_i (take_reclaimed),
-      .take_lanes_i     (take_lanes),
-      .take_offsets_i   (take_offsets),
-      .accept_valid_i   (accept_valid),
-      .accept_tag_i     (accept_tag),
-      .accept_orphan_i  (accept_orphan),
-      .mem_rsp_valid_i  (mem_rsp_valid_i),
-      .mem_rsp_i        (mem_rsp_i),
-      .mem_rsp_ready_o  (mem_rsp_ready_o),
-      .rsp_enable_i     (idle_seen_q),
-      .rank_i           (rank_i),
-      .part_cfg_i       (part_cfg_i),
-      .part_flush_i     (part_flush_i),
-      .ld_wr_o          (ld_wr_o),
-      .ld_wr_ready_i    (ld_wr_ready_i),
-      .line_done_valid_o(line_done_valid),
-      .line_done_slot_o (line_done_slot),
-      .line_done_entry_o(line_done_entry),
-      .line_done_err_o  (line_done_err),
-      .line_done_sig_o  (line_done_sig),
-      .tag_free_o       (tag_free),
-      .held_o           (held),
-      .part_busy_o      (table_busy),
-      .unowned_o        (unowned_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .take_valid_i    (take_valid),
+      .take_tag_i      (take_tag),
+      .take_part_i     (take_part),
+      .take_slot_i     (take_slot),
+      .take_entry_i    (take_entry),
+      .take_load_i     (take_load),
+      .take_bank_i     (take_bank),
+      .take_row_i      (take_row),
+      .take_reclaimed_i(take_reclaimed),
+      .take_lanes_i    (take_lanes),
+      .take_offsets_i  (take_offsets),
+      .accept_valid_i  (accept_valid),
+      .accept_tag_i    (accept_tag),
+      .accept_orphan_i (accept_orphan),
+      .mem_rsp_valid_i (mem_rsp_valid_i),
+      .mem_rsp_i       (mem_rsp_i),
+      .mem_rsp_ready_o (mem_rsp_ready_o),
+      .rsp_enable_i    (idle_seen_q),
+      .rank_i          (rank_i),
+      .part_cfg_i      (part_cfg_i),
+      .part_flush_i    (part_flush_i),
+      .ld_wr_o         (ld_wr_o),
+      .ld_wr_ready_i   (ld_wr_ready_i),
+      .wr_done_valid_o (wr_done_valid),
+      .wr_done_slot_o  (wr_done_slot),
+      .wr_done_entry_o (wr_done_entry),
+      .wr_done_sig_o   (wr_done_sig),
+      .rsp_done_valid_o(rsp_done_valid),
+      .rsp_done_slot_o (rsp_done_slot),
+      .rsp_done_entry_o(rsp_done_entry),
+      .rsp_done_err_o  (rsp_done_err),
+      .tag_free_o      (tag_free),
+      .held_o          (held),
+      .part_busy_o     (table_busy),
+      .unowned_o       (unowned_o)
   );
 
   assign tags_held_o = held;
@@ -269,6 +320,24 @@ module ksc_mem_pipe
     end
   end
 
+  // Find the lowest set bit in a balanced tree, because a priority chain over every entry is
+  // too slow for the retire pick
+  function automatic logic [TrkIdW:0] lowest_entry(input logic [NumTrk-1:0] bits);
+    logic [NumTrk-1:0] any;
+    logic [NumTrk-1:0][TrkIdW-1:0] index;
+    any = bits;
+    for (int i = 0; i < NumTrk; i++) begin
+      index[i] = TrkIdW'(i);
+    end
+    for (int level = 0; level < TrkIdW; level++) begin
+      for (int i = 0; i < (NumTrk >> (level + 1)); i++) begin
+        index[i] = any[2*i] ? index[2*i] : index[2*i+1];
+        any[i]   = any[2*i] || any[2*i+1];
+      end
+    end
+    return {any[0], index[0]};
+  endfunction
+
   // Pick one entry to retire, finished ones before killed ones
   logic [NumTrk-1:0] killed;
   logic pick_valid;
@@ -276,29 +345,22 @@ module ksc_mem_pipe
 
   always_comb begin
     logic [NumTrk-1:0] finished;
-    logic [TrkIdW-1:0] pick_finished;
-    logic [TrkIdW-1:0] pick_killed;
+    logic [  TrkIdW:0] pick_finished;
+    logic [  TrkIdW:0] pick_killed;
     finished = finished_q & trk_valid_q;
     killed = killed_q & trk_valid_q;
-    pick_finished = '0;
-    pick_killed = '0;
-    for (int i = NumTrk - 1; i >= 0; i--) begin
-      if (finished[i]) begin
-        pick_finished = TrkIdW'(i);
-      end
-      if (killed[i]) begin
-        pick_killed = TrkIdW'(i);
-      end
-    end
-    pick_valid = (finished != '0) || (killed != '0);
-    pick = (finished != '0) ? pick_finished : pick_killed;
+    pick_finished = lowest_entry(finished);
+    pick_killed = lowest_entry(killed);
+    pick_valid = pick_finished[TrkIdW] || pick_killed[TrkIdW];
+    pick = pick_finished[TrkIdW] ? pick_finished[TrkIdW-1:0] : pick_killed[TrkIdW-1:0];
   end
 
   // Update tracker entries
   logic [TrkIdW-1:0] alloc_id;
   logic [TrkIdW-1:0] done_id;
   logic [TrkIdW-1:0] line_id;
-  logic [TrkIdW-1:0] line_done_id;
+  logic [TrkIdW-1:0] wr_done_id;
+  logic [TrkIdW-1:0] rsp_done_id;
 
   assign alloc_id = {issue_i.slot, alloc_entry};
   // Apply coalescer events one cycle late to keep the line pick off the tracker path. No
@@ -326,7 +388,8 @@ module ksc_mem_pipe
     end
   end
 
-  assign line_done_id = {line_done_slot, line_done_entry};
+  assign wr_done_id  = {wr_done_slot, wr_done_entry};
+  assign rsp_done_id = {rsp_done_slot, rsp_done_entry};
 
   always_comb begin
     trk_valid_d = trk_valid_q;
@@ -344,10 +407,13 @@ module ksc_mem_pipe
         trk_count_d[i] = trk_count_d[i] + 1'b1;
         trk_coal_done_d[i] = trk_coal_done_d[i] || line_last_q;
       end
-      if (line_done_valid && (line_done_id == TrkIdW'(i))) begin
+      if (wr_done_valid && (wr_done_id == TrkIdW'(i))) begin
         trk_count_d[i] = trk_count_d[i] - 1'b1;
-        trk_err_d[i]   = trk_err_d[i] || line_done_err;
-        trk_sig_d[i]   = trk_sig_d[i] ^ line_done_sig;
+        trk_sig_d[i]   = trk_sig_d[i] ^ wr_done_sig;
+      end
+      if (rsp_done_valid && (rsp_done_id == TrkIdW'(i))) begin
+        trk_count_d[i] = trk_count_d[i] - 1'b1;
+        trk_err_d[i]   = trk_err_d[i] || rsp_done_err;
       end
       if (pick_valid && (pick == TrkIdW'(i))) begin
         trk_valid_d[i] = 1'b0;
@@ -483,9 +549,36 @@ module ksc_mem_pipe
   `KSC_ASSERT_IF(InMatchesEntry, mem_in.valid,
                  trk_seq_q[{mem_in_i.meta.slot, mem_in_entry}] == mem_in_i.meta.seq)
   `KSC_ASSERT_IF(LineToLiveEntry, line_valid_q, trk_valid_q[line_id] && !trk_coal_done_q[line_id])
-  `KSC_ASSERT_IF(LineDoneToLiveEntry, line_done_valid,
-                 trk_valid_q[line_done_id] && (trk_count_q[line_done_id] != '0))
+  `KSC_ASSERT_IF(WriteDoneToLiveEntry, wr_done_valid,
+                 trk_valid_q[wr_done_id] && (trk_count_q[wr_done_id] != '0))
+  `KSC_ASSERT_IF(RspDoneToLiveEntry, rsp_done_valid,
+                 trk_valid_q[rsp_done_id] && (trk_count_q[rsp_done_id] != '0))
+  `KSC_ASSERT_IF(BothDoneCounted, wr_done_valid && rsp_done_valid && (wr_done_id == rsp_done_id),
+                 trk_count_q[wr_done_id] >= LineCountW'(2))
   `KSC_ASSERT_IF(DoneToLiveEntry, done_valid_q, trk_valid_q[done_id] && !trk_coal_done_q[done_id])
   `KSC_ASSERT_IF(RetireOncePerPick, pick_valid, trk_valid_q[pick])
+
+  // Check the memory credits: every place is free, waiting for operands or coalescing
+  logic [NumParts-1:0][MemCountW-1:0] places_held;
+
+  always_comb begin
+    places_held = '0;
+    for (int p = 0; p < NumParts; p++) begin
+      places_held[p] = MemCountW'(credit_q[p]) + MemCountW'(hold_q[p]);
+      for (int w = 0; w < NumSlots; w++) begin
+        if (warp_part_q[w] == PartW'(p)) begin
+          places_held[p] = places_held[p] + MemCountW'(pend_count_q[w]);
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumParts; p++) begin : g_credit
+    `KSC_ASSERT(CreditConserved, places_held[p] == MemCountW'(MemCredits))
+    `KSC_ASSERT_IF(IssueHasCredit, alloc && (issue_i.part == PartW'(p)) && !part_flush_i[p],
+                   credit_q[p] != '0)
+    `KSC_ASSERT_IF(HandOffToFreeContext, mem_in.valid && (mem_in_i.meta.part == PartW'(p)),
+                   !hold_q[p] && ctx_idle[p])
+  end
 
 endmodule

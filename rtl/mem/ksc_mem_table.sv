@@ -30,11 +30,14 @@ module ksc_mem_table
     input  logic       [  NumParts-1:0]                part_flush_i,
     output ld_wr_t                                     ld_wr_o,
     input  logic                                       ld_wr_ready_i,
-    output logic                                       line_done_valid_o,
-    output slot_t                                      line_done_slot_o,
-    output logic       [      TrkW-1:0]                line_done_entry_o,
-    output logic                                       line_done_err_o,
-    output logic       [     DataW-1:0]                line_done_sig_o,
+    output logic                                       wr_done_valid_o,
+    output slot_t                                      wr_done_slot_o,
+    output logic       [      TrkW-1:0]                wr_done_entry_o,
+    output logic       [     DataW-1:0]                wr_done_sig_o,
+    output logic                                       rsp_done_valid_o,
+    output slot_t                                      rsp_done_slot_o,
+    output logic       [      TrkW-1:0]                rsp_done_entry_o,
+    output logic                                       rsp_done_err_o,
     output logic       [NumMemTags-1:0]                tag_free_o,
     output logic       [  NumParts-1:0][TagCountW-1:0] held_o,
     output logic       [  NumParts-1:0]                part_busy_o,
@@ -46,6 +49,12 @@ module ksc_mem_table
   // use its lower half.
   localparam int unsigned OffsetsDepth = 2 * NumMemTags;
   localparam int unsigned OffsetsAddrW = $clog2(OffsetsDepth);
+
+  // Load writes that may wait for a bank. Two cover the write in flight and the one presented,
+  // and two more ride out a short bank conflict without holding the port.
+  localparam int unsigned WqDepth = 4;
+  localparam int unsigned WqPtrW = $clog2(WqDepth);
+  localparam int unsigned WqCountW = $clog2(WqDepth + 1);
 
   // Tag states
   typedef enum logic [1:0] {
@@ -84,25 +93,35 @@ module ksc_mem_table
   logic r_owned;
   logic r_orphan;
   logic r_live;
-  logic l_load;
+  logic r_slot;
 
-  // Load write waiting for its bank
-  logic l_valid_q;
-  part_t l_owner_q;
-  slot_t l_slot_q;
-  logic [TrkW-1:0] l_entry_q;
-  logic l_reclaimed_q;
-  logic [BankW-1:0] l_bank_q;
-  logic [RowW-1:0] l_row_q;
-  mask_t l_mask_q;
-  warp_data_t l_data_q;
-  logic l_live;
+  // Load writes waiting for their bank, in response order
+  logic [WqDepth-1:0] wq_dead_q;
+  part_t [WqDepth-1:0] wq_owner_q;
+  slot_t [WqDepth-1:0] wq_slot_q;
+  logic [WqDepth-1:0][TrkW-1:0] wq_entry_q;
+  logic [WqDepth-1:0] wq_reclaimed_q;
+  logic [WqDepth-1:0][BankW-1:0] wq_bank_q;
+  logic [WqDepth-1:0][RowW-1:0] wq_row_q;
+  mask_t [WqDepth-1:0] wq_mask_q;
+  warp_data_t [WqDepth-1:0] wq_data_q;
+  logic [WqPtrW-1:0] wq_rd_q, wq_wr_q;
+  logic [WqCountW-1:0] wq_count_q;
+  logic [WqDepth-1:0] wq_valid;
+  logic wq_push;
+  logic wq_pop;
+  logic head_valid;
+  logic head_live;
 
-  // Take one response while nothing of the last one is left
+  // Take a response while the write queue keeps a place for it. A load in the response
+  // register holds its place from the cycle it was taken, so ready never waits on the write port.
   logic rsp_take;
+  logic rsp_room;
 
-  assign mem_rsp_ready_o = !rsp_enable_i || (!r_valid_q && !l_valid_q);
-  assign rsp_take = mem_rsp_valid_i && rsp_enable_i && !r_valid_q && !l_valid_q;
+  assign r_slot = r_valid_q && r_owned && !r_orphan && r_info.load && !r_err_q;
+  assign rsp_room = ({1'b0, wq_count_q} + (WqCountW + 1)'(r_slot)) < (WqCountW + 1)'(WqDepth);
+  assign mem_rsp_ready_o = !rsp_enable_i || rsp_room;
+  assign rsp_take = mem_rsp_valid_i && rsp_enable_i && rsp_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,8 +174,8 @@ module ksc_mem_table
 
   // Look the response up as it is taken, because an outstanding tag changes only by its own
   // response. A flush that starts meanwhile is caught by the flush check here.
-  assign r_live = r_valid_q && r_owned && !r_orphan && !part_flush_i[r_info.part];
-  assign l_load = r_live && r_info.load && !r_err_q;
+  assign r_live  = r_valid_q && r_owned && !r_orphan && !part_flush_i[r_info.part];
+  assign wq_push = r_live && r_info.load && !r_err_q;
 
   // Unpack the line to the lanes it serves
   mask_t unpack_mask;
@@ -171,39 +190,57 @@ module ksc_mem_table
     end
   end
 
+  // Present the oldest load write and drop writes of flushed partitions at the head
+  always_comb begin
+    for (int i = 0; i < WqDepth; i++) begin
+      wq_valid[i] = (WqPtrW'(i) - wq_rd_q) < WqPtrW'(wq_count_q);
+    end
+    if (wq_count_q == WqCountW'(WqDepth)) begin
+      wq_valid = '1;
+    end
+  end
+
+  assign head_valid = (wq_count_q != '0);
+  assign head_live = head_valid && !wq_dead_q[wq_rd_q] && !part_flush_i[wq_owner_q[wq_rd_q]];
+  assign wq_pop = head_valid && (!head_live || ld_wr_ready_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      l_valid_q <= 1'b0;
-      l_owner_q <= '0;
-      l_slot_q <= '0;
-      l_entry_q <= '0;
-      l_reclaimed_q <= 1'b0;
-      l_bank_q <= '0;
-      l_row_q <= '0;
-      l_mask_q <= '0;
+      wq_rd_q <= '0;
+      wq_wr_q <= '0;
+      wq_count_q <= '0;
+      wq_dead_q <= '0;
+      wq_owner_q <= '0;
     end else begin
-      if (l_load) begin
-        l_valid_q <= 1'b1;
-        l_owner_q <= r_info.part;
-        l_slot_q <= r_info.slot;
-        l_entry_q <= r_info.entry;
-        l_reclaimed_q <= r_info.reclaimed;
-        l_bank_q <= r_info.bank;
-        l_row_q <= r_info.row;
-        l_mask_q <= unpack_mask;
-      end else if (!l_live || ld_wr_ready_i) begin
-        l_valid_q <= 1'b0;
+      if (wq_pop) begin
+        wq_rd_q <= wq_rd_q + 1'b1;
+      end
+      if (wq_push) begin
+        wq_wr_q <= wq_wr_q + 1'b1;
+        wq_owner_q[wq_wr_q] <= r_info.part;
+      end
+      wq_count_q <= wq_count_q + WqCountW'(wq_push) - WqCountW'(wq_pop);
+      for (int i = 0; i < WqDepth; i++) begin
+        if (wq_push && (wq_wr_q == WqPtrW'(i))) begin
+          wq_dead_q[i] <= 1'b0;
+        end else if (part_flush_i[wq_owner_q[i]]) begin
+          wq_dead_q[i] <= 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (l_load) begin
-      l_data_q <= unpack_data;
+    if (wq_push) begin
+      wq_slot_q[wq_wr_q] <= r_info.slot;
+      wq_entry_q[wq_wr_q] <= r_info.entry;
+      wq_reclaimed_q[wq_wr_q] <= r_info.reclaimed;
+      wq_bank_q[wq_wr_q] <= r_info.bank;
+      wq_row_q[wq_wr_q] <= r_info.row;
+      wq_mask_q[wq_wr_q] <= unpack_mask;
+      wq_data_q[wq_wr_q] <= unpack_data;
     end
   end
-
-  assign l_live = l_valid_q && !part_flush_i[l_owner_q];
 
   // Note which partitions hold tags whose responses may wait behind the port
   logic [NumParts-1:0] wait_budget_q, wait_budget_d;
@@ -233,31 +270,46 @@ module ksc_mem_table
     end
   end
 
-  // Lend the load write the highest rank among responses that may wait behind it. The lent
-  // rank is registered, so the writeback sees it one cycle late.
-  part_t lend_owner;
-  logic  lend_owner_reclaimed;
+  // Lend the head write the highest rank among the queued writes, the load in the response
+  // register and the partitions with outstanding tags. The lent rank is registered, so the
+  // writeback sees it one cycle late, and the load in the response register is counted so
+  // that a write entering an empty queue already carries its own rank.
   part_t lend_part, lend_part_q;
   logic lend_reclaimed, lend_reclaimed_q;
 
-  assign lend_owner = l_load ? r_info.part : l_owner_q;
-  assign lend_owner_reclaimed = l_load ? r_info.reclaimed : l_reclaimed_q;
-
   always_comb begin
+    logic [NumParts-1:0] want_budget;
+    logic [NumParts-1:0] want_reclaimed;
     logic [PartW:0] best;
-    lend_part = lend_owner;
-    lend_reclaimed = lend_owner_reclaimed;
-    best = rank_key(rank_i, lend_owner, lend_owner_reclaimed);
+    logic found;
+    want_budget = wait_budget_q;
+    want_reclaimed = wait_reclaimed_q;
+    for (int i = 0; i < WqDepth; i++) begin
+      if (wq_valid[i]) begin
+        want_budget[wq_owner_q[i]] |= !wq_reclaimed_q[i];
+        want_reclaimed[wq_owner_q[i]] |= wq_reclaimed_q[i];
+      end
+    end
+    if (r_valid_q && r_owned && r_info.load) begin
+      want_budget[r_info.part] |= !r_info.reclaimed;
+      want_reclaimed[r_info.part] |= r_info.reclaimed;
+    end
+    lend_part = '0;
+    lend_reclaimed = 1'b0;
+    best = '0;
+    found = 1'b0;
     for (int p = 0; p < NumParts; p++) begin
-      if (wait_reclaimed_q[p] && (rank_key(rank_i, PartW'(p), 1'b1) > best)) begin
+      if (want_reclaimed[p] && (!found || (rank_key(rank_i, PartW'(p), 1'b1) > best))) begin
         best = rank_key(rank_i, PartW'(p), 1'b1);
         lend_part = PartW'(p);
         lend_reclaimed = 1'b1;
+        found = 1'b1;
       end
-      if (wait_budget_q[p] && (rank_key(rank_i, PartW'(p), 1'b0) > best)) begin
+      if (want_budget[p] && (!found || (rank_key(rank_i, PartW'(p), 1'b0) > best))) begin
         best = rank_key(rank_i, PartW'(p), 1'b0);
         lend_part = PartW'(p);
         lend_reclaimed = 1'b0;
+        found = 1'b1;
       end
     end
   end
@@ -274,44 +326,38 @@ module ksc_mem_table
 
   always_comb begin
     ld_wr_o = '0;
-    ld_wr_o.valid = l_live;
-    ld_wr_o.bank = l_bank_q;
-    ld_wr_o.row = l_row_q;
-    ld_wr_o.mask = l_mask_q;
-    ld_wr_o.data = l_data_q;
+    ld_wr_o.valid = head_live;
+    ld_wr_o.bank = wq_bank_q[wq_rd_q];
+    ld_wr_o.row = wq_row_q[wq_rd_q];
+    ld_wr_o.mask = wq_mask_q[wq_rd_q];
+    ld_wr_o.data = wq_data_q[wq_rd_q];
     ld_wr_o.part = lend_part_q;
     ld_wr_o.reclaimed = lend_reclaimed_q;
   end
 
   // Sign the lanes of a written line
-  logic [DataW-1:0] l_sig;
+  logic [DataW-1:0] head_sig;
 
   always_comb begin
-    l_sig = '0;
+    head_sig = '0;
     for (int l = 0; l < WarpSize; l++) begin
-      if (l_mask_q[l]) begin
-        l_sig ^= rotate_left(l_data_q[l], LaneW'(l));
+      if (wq_mask_q[wq_rd_q][l]) begin
+        head_sig ^= rotate_left(wq_data_q[wq_rd_q][l], LaneW'(l));
       end
     end
   end
 
-  // Count a line done when its data is written, or at once for stores and errors
-  always_comb begin
-    line_done_valid_o = 1'b0;
-    line_done_slot_o  = l_slot_q;
-    line_done_entry_o = l_entry_q;
-    line_done_err_o   = 1'b0;
-    line_done_sig_o   = l_sig;
-    if (l_live && ld_wr_ready_i) begin
-      line_done_valid_o = 1'b1;
-    end else if (r_live && (!r_info.load || r_err_q)) begin
-      line_done_valid_o = 1'b1;
-      line_done_slot_o  = r_info.slot;
-      line_done_entry_o = r_info.entry;
-      line_done_err_o   = r_err_q;
-      line_done_sig_o   = '0;
-    end
-  end
+  // Count a load line done when its data is written
+  assign wr_done_valid_o = head_live && ld_wr_ready_i;
+  assign wr_done_slot_o = wq_slot_q[wq_rd_q];
+  assign wr_done_entry_o = wq_entry_q[wq_rd_q];
+  assign wr_done_sig_o = head_sig;
+
+  // Count store and error lines done at once, beside the load writes
+  assign rsp_done_valid_o = r_live && (!r_info.load || r_err_q);
+  assign rsp_done_slot_o = r_info.slot;
+  assign rsp_done_entry_o = r_info.entry;
+  assign rsp_done_err_o = r_err_q;
 
   // Move tags through taken, accepted and freed
   always_comb begin
@@ -387,7 +433,10 @@ module ksc_mem_table
   always_comb begin
     part_busy_o = '0;
     for (int p = 0; p < NumParts; p++) begin
-      part_busy_o[p] = (held_q[p] != '0) || (l_valid_q && (l_owner_q == PartW'(p)));
+      part_busy_o[p] = (held_q[p] != '0);
+      for (int i = 0; i < WqDepth; i++) begin
+        part_busy_o[p] |= wq_valid[i] && (wq_owner_q[i] == PartW'(p));
+      end
     end
   end
 
@@ -410,10 +459,11 @@ module ksc_mem_table
   `KSC_ASSERT_IF(AcceptOnlyPresented, accept_valid_i, state_q[accept_tag_i] == TAG_PRESENTED)
   `KSC_ASSERT_IF(TakeAcceptDiffer, take_valid_i && accept_valid_i, take_tag_i != accept_tag_i)
   `KSC_ASSERT_IF(FreeNotRetaken, r_valid_q && r_owned && take_valid_i, take_tag_i != r_tag_q)
-  `KSC_ASSERT(LoadWriteStable, l_live && !ld_wr_ready_i |=> l_valid_q && $stable
-                               ({ld_wr_o.bank, ld_wr_o.row, ld_wr_o.mask, ld_wr_o.data}))
-  `KSC_ASSERT(OneLineDone, !(l_live && ld_wr_ready_i && r_live && (!r_info.load || r_err_q)))
-  `KSC_ASSERT_IF(RspHeldWhileLoadWaits, l_valid_q, !mem_rsp_ready_o || !rsp_enable_i)
+  `KSC_ASSERT(LoadWriteStable, head_live && !ld_wr_ready_i |=> head_valid && $stable
+                               ({wq_rd_q, ld_wr_o.bank, ld_wr_o.row, ld_wr_o.mask, ld_wr_o.data}))
+  `KSC_ASSERT_IF(PushHasRoom, wq_push, wq_count_q < WqCountW'(WqDepth))
+  `KSC_ASSERT_IF(RspHeldOnlyWhenFull, rsp_enable_i && !mem_rsp_ready_o,
+                 ({1'b0, wq_count_q} + (WqCountW + 1)'(r_slot)) == (WqCountW + 1)'(WqDepth))
   for (genvar p = 0; p < NumParts; p++) begin : g_check
     `KSC_ASSERT(QuotaKept, held_q[p] <= part_cfg_i[p].tag_quota)
     `KSC_ASSERT(HeldMatchesTags, held_q[p] == tags_of(state_q, info_q, PartW'(p)))

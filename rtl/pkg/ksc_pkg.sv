@@ -65,6 +65,9 @@ package ksc_pkg;
   localparam int unsigned LineDataW = 1024;
   localparam int unsigned TrkPerWarp = 4;
   localparam int unsigned TrkW = 2;
+  // Memory instructions of one partition between issue and the end of their coalescing
+  localparam int unsigned MemCredits = 1;
+  localparam int unsigned MemCreditW = 1;
 
   // Divergence
   localparam int unsigned StackDepth = 16;

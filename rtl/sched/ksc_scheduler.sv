@@ -16,6 +16,7 @@ module ksc_scheduler
   input  dec_t       [ NumSlots-1:0]               head_i,
   input  logic       [ NumSlots-1:0]               hazard_free_i,
   input  logic       [ NumSlots-1:0]               trk_avail_i,
+  input  logic       [ NumParts-1:0][MemCreditW-1:0] mem_credit_i,
   input  logic       [    NumCu-1:0]               cu_busy_i,
   input  part_t      [    NumCu-1:0]               cu_part_i,
   /* verilator lint_off UNUSEDSIGNAL */
@@ -340,6 +341,27 @@ module ksc_scheduler
     end
   end
 
+  // Count memory places taken by the issue and the grant in flight, which the credit does not
+  // show yet
+  logic [NumSlots-1:0] head_mem;
+  logic [NumParts-1:0] mem_room;
+
+  always_comb begin
+    logic grant_mem;
+    logic issue_mem;
+    for (int w = 0; w < NumSlots; w++) begin
+      head_mem[w] = (head_i[w].pipe == PIPE_MEM);
+    end
+    grant_mem = |(grant_vec & head_mem);
+    issue_mem = issue_q.valid && (issue_q.inst.pipe == PIPE_MEM);
+    for (int p = 0; p < NumParts; p++) begin
+      logic [MemCreditW:0] mem_used;
+      mem_used = (MemCreditW + 1)'(issue_mem && pend_issue[p]) +
+                 (MemCreditW + 1)'(grant_mem && pend_grant[p]);
+      mem_room[p] = ({1'b0, mem_credit_i[p]} > mem_used);
+    end
+  end
+
   // Combine per-warp readiness
   // A warp whose pipe has FlightCap instructions in flight waits while its partition has another
   // warp that can issue. Units queued for a saturated pipe then leave room for the other pipe, and
@@ -349,7 +371,8 @@ module ksc_scheduler
   always_comb begin
     for (int w = 0; w < NumSlots; w++) begin
       warp_ok[w] = warp_ready_i[w] && head_valid_i[w] && hazard_free_i[w] && !ctrl_pending_q[w] &&
-                   ((head_i[w].pipe != PIPE_MEM) || trk_avail_i[w]) && !grant_vec[w] &&
+                   (!head_mem[w] || (trk_avail_i[w] && mem_room[slot_info_i[w].part])) &&
+                   !grant_vec[w] &&
                    !(issue_q.valid && (issue_q.slot == slot_t'(w)));
     end
     for (int p = 0; p < NumParts; p++) begin

@@ -27,6 +27,7 @@ module tb_ksc_mem_pipe;
   logic [NumSlots-1:0] store_pending;
   mem_in_t mem_in;
   logic [NumParts-1:0] ctx_ready;
+  logic [NumParts-1:0][MemCreditW-1:0] mem_credit;
   ld_wr_t ld_wr;
   logic ld_wr_ready;
   sb_clr_t sb_clr;
@@ -54,6 +55,7 @@ module tb_ksc_mem_pipe;
       .store_pending_o(store_pending),
       .mem_in_i       (mem_in),
       .ctx_ready_o    (ctx_ready),
+      .mem_credit_o   (mem_credit),
       .ld_wr_o        (ld_wr),
       .ld_wr_ready_i  (ld_wr_ready),
       .sb_clr_o       (sb_clr),
@@ -133,6 +135,7 @@ module tb_ksc_mem_pipe;
   int ld_ready_pct = 80;
   int err_pct = 0;
   logic model_on = 1'b1;
+  logic full_mask = 1'b0;
   logic hold_ld = 1'b0;
   logic rsp_consumed = 1'b0;
   int causes[trap_cause_e];
@@ -197,7 +200,9 @@ module tb_ksc_mem_pipe;
         dst_key
     ));
     if (!store) by_dst[dst_key] = inst.id;
-    inst.mask = empty_mask ? '0 : (($urandom_range(0, 2) == 0) ? mask_t'($urandom()) : '1);
+    if (empty_mask) inst.mask = '0;
+    else if (full_mask || $urandom_range(0, 2) != 0) inst.mask = '1;
+    else inst.mask = mask_t'($urandom());
     inst.imm = $urandom_range(0, 3) == 0 ? 32'($urandom_range(0, 255)) * 4 : 0;
     base = 32'(inst.id) << RegionShift;
     for (int l = 0; l < WarpSize; l++) begin
@@ -260,11 +265,25 @@ module tb_ksc_mem_pipe;
   task automatic drive_inputs();
     issue  = '0;
     mem_in = '0;
-    if (issue_q.size() != 0) begin
+    // Issue the oldest waiting instruction of a partition that has a credit
+    begin
       minst_t inst;
-      inst = insts[issue_q[0]];
-      if (trk_avail[inst.slot] && int'(inst.slot) != last_issue_slot && !part_flush[inst.part]) begin
-        void'(issue_q.pop_front());
+      int pick;
+      bit [NumParts-1:0] seen;
+      pick = -1;
+      seen = '0;
+      foreach (issue_q[i]) begin
+        inst = insts[issue_q[i]];
+        if (!seen[inst.part] && trk_avail[inst.slot] && mem_credit[inst.part] != '0 &&
+            int'(inst.slot) != last_issue_slot && !part_flush[inst.part]) begin
+          pick = i;
+          break;
+        end
+        seen[inst.part] = 1'b1;
+      end
+      if (pick >= 0) begin
+        inst = insts[issue_q[pick]];
+        issue_q.delete(pick);
         issue.valid = 1'b1;
         issue.slot = inst.slot;
         issue.part = inst.part;
@@ -287,8 +306,6 @@ module tb_ksc_mem_pipe;
       end else begin
         last_issue_slot = -1;
       end
-    end else begin
-      last_issue_slot = -1;
     end
     begin
       int first;
@@ -718,6 +735,49 @@ module tb_ksc_mem_pipe;
       set_quota(16, 16, 16, 16);
       req_ready_pct = 80;
     end
+
+    // Scattered loads of every partition answered in 1 to 4 cycles, so responses arrive back to
+    // back. The first pass stalls the write port at random, the second never does and measures.
+    $display("[mem] response rate");
+    for (int pass = 0; pass < 2; pass++) begin
+      int  start;
+      int  taken_before;
+      int  held_cycles;
+      int  window;
+      real rate;
+      set_quota(16, 16, 16, 16);
+      min_latency = 1;
+      max_latency = 4;
+      req_ready_pct = 100;
+      ld_ready_pct = (pass == 0) ? 50 : 100;
+      full_mask = 1'b1;
+      for (int i = 0; i < 96; i++) begin
+        void'(make_inst(part_t'(i % 4), 1'b0, PAT_SCATTERED, 1'b0, 1'b0, TRAP_NONE));
+      end
+      full_mask = 1'b0;
+      repeat (200) step();
+      window = 2048;
+      start = cycle;
+      taken_before = responses;
+      held_cycles = 0;
+      while (cycle - start < window) begin
+        step();
+        if (mem_rsp_valid && !rsp_consumed) held_cycles++;
+      end
+      rate = real'(responses - taken_before) / real'(window);
+      $display(
+          "[mem]   write port ready %0d%%: %0d responses in %0d cycles (%.3f per cycle), port held %0d cycles",
+          ld_ready_pct, responses - taken_before, window, rate, held_cycles);
+      if (pass == 1 && rate < 0.9) begin
+        fail($sformatf("%.3f responses accepted per cycle, at least 0.9 required", rate));
+      end
+      if (pass == 1 && held_cycles != 0) begin
+        fail($sformatf("port held %0d cycles with the write port always ready", held_cycles));
+      end
+      drain(20000);
+    end
+    ld_ready_pct  = 80;
+    req_ready_pct = 80;
 
     // Misaligned lanes, collector traps and empty masks
     $display("[mem] misaligned, trapped and empty instructions");

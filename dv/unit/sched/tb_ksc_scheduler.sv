@@ -18,6 +18,7 @@ module tb_ksc_scheduler;
   dec_t       [ NumSlots-1:0]               head;
   logic       [ NumSlots-1:0]               hazard_free;
   logic       [ NumSlots-1:0]               trk_avail;
+  logic       [ NumParts-1:0][MemCreditW-1:0] mem_credit;
   logic       [    NumCu-1:0]               cu_busy;
   part_t      [    NumCu-1:0]               cu_part;
   ctrl_done_t                               ctrl_done;
@@ -42,6 +43,7 @@ module tb_ksc_scheduler;
     .head_i       (head),
     .hazard_free_i(hazard_free),
     .trk_avail_i  (trk_avail),
+    .mem_credit_i (mem_credit),
     .cu_busy_i    (cu_busy),
     .cu_part_i    (cu_part),
     .ctrl_done_i  (ctrl_done),
@@ -77,6 +79,7 @@ module tb_ksc_scheduler;
   pipe_e warp_pipe[NumSlots];  // pipe of every non-control instruction of the warp
   int warp_len[NumSlots];  // instructions in the warp's program
   int retire_lag;  // cycles from a unit's release to the retire of its INT or FMA instruction
+  int mem_hold_max;  // a memory place stays taken 0 to this many cycles after the issue
 
   // Model state
   int cyc;
@@ -117,6 +120,10 @@ module tb_ksc_scheduler;
   int issue_cycles[$];
   int issue_parts[$];
   int issue_slots[$];
+  int mem_out[NumParts];  // memory places taken, as the memory pipe counts them
+  int mem_return_at[NumParts][$];
+  int mem_issues[NumParts];
+  int mem_violations;
 
   // Build instruction i of warp w
   function automatic dec_t inst_of(int w, int i);
@@ -157,6 +164,13 @@ module tb_ksc_scheduler;
   end
 
   assign trk_avail = '1;
+
+  // Give the credits the memory pipe would show
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      mem_credit[p] = MemCreditW'(MemCredits - mem_out[p]);
+    end
+  end
 
   // Rank expected from the contract: level, behind pace, rotating pointer
   function automatic rank_t rank_model();
@@ -314,6 +328,27 @@ module tb_ksc_scheduler;
         if (first_issue_cycle < 0) first_issue_cycle = cyc;
       end
 
+      // Take a memory place at the issue and return it after the hold
+      for (int p = 0; p < NumParts; p++) begin
+        int taken;
+        taken = mem_out[p];
+        if (mem_return_at[p].size() > 0 && mem_return_at[p][0] <= cyc) begin
+          void'(mem_return_at[p].pop_front());
+          taken--;
+        end
+        if (issue.valid && int'(issue.part) == p && issue.inst.pipe == PIPE_MEM) begin
+          if (mem_out[p] >= MemCredits) begin
+            $error("cycle %0d: memory issue of partition %0d without a credit", cyc, p);
+            errors++;
+            mem_violations++;
+          end
+          mem_issues[p]++;
+          mem_return_at[p].push_back(cyc + 1 + $urandom_range(0, mem_hold_max));
+          taken++;
+        end
+        mem_out[p] <= taken;
+      end
+
       // Release control instructions
       ctrl_done <= '0;
       for (int w = 0; w < NumSlots; w++) begin
@@ -423,6 +458,7 @@ module tb_ksc_scheduler;
     ctrl_delay = 4;
     retire_every = 0;
     retire_lag = 0;
+    mem_hold_max = 0;
   endtask
 
   // Reset, launch the used warps in slot order and run a number of cycles
@@ -463,6 +499,9 @@ module tb_ksc_scheduler;
       pipe_issues[k] = 0;
     end
     for (int p = 0; p < NumParts; p++) begin
+      mem_out[p] = 0;
+      mem_return_at[p].delete();
+      mem_issues[p] = 0;
       win_count[p] = 0;
       win_inb[p] = 0;
       win_rcl[p] = 0;
@@ -820,13 +859,33 @@ module tb_ksc_scheduler;
   // Starvation and progress watchdogs
   task automatic test_watchdogs();
     $display("[sched] watchdogs");
+    // Starve partition 1 behind an INT flood of partition 0. Memory instructions can't flood,
+    // because each waits for its partition's credit.
     clear_setup();
     part_cfg[0].level = 3;
     part_cfg[0].budget = 1000;
     part_cfg[1].budget = 20;
     part_cfg[1].starve_limit = 50;
+    for (int w = 0; w < 5; w++) begin
+      warp_used[w] = 1'b1;
+      slot_info[w].part = (w == 4) ? 2'd1 : 2'd0;
+      warp_pipe[w] = PIPE_INT;
+    end
+    ready_at[4] = 200;
+    run_trial(400);
+    check(starve_pulses[1] == 1 && starve_pulse_cycle[1] >= 250 && starve_pulse_cycle[1] <= 256,
+          $sformatf("starve pulses %0d at %0d", starve_pulses[1], starve_pulse_cycle[1]));
+    check(starve_pulses[0] == 0 && progress_pulses[0] == 0 && progress_pulses[1] == 0,
+          "unexpected watchdog pulse");
+    $display("[sched]   starve pulse at %0d", starve_pulse_cycle[1]);
+
+    // Let partition 0 issue memory instructions, which retire nowhere in this testbench
+    clear_setup();
+    part_cfg[0].level = 3;
+    part_cfg[0].budget = 1000;
     part_cfg[0].progress_limit = 100;
     part_cfg[1].progress_limit = 0;
+    mem_hold_max = 10;
     for (int w = 0; w < 5; w++) begin
       warp_used[w] = 1'b1;
       slot_info[w].part = (w == 4) ? 2'd1 : 2'd0;
@@ -834,14 +893,11 @@ module tb_ksc_scheduler;
     end
     ready_at[4] = 200;
     run_trial(400);
-    check(starve_pulses[1] == 1 && starve_pulse_cycle[1] >= 250 && starve_pulse_cycle[1] <= 256,
-          $sformatf("starve pulses %0d at %0d", starve_pulses[1], starve_pulse_cycle[1]));
     check(
       progress_pulses[0] == 1 && progress_pulse_cycle[0] >= 100 && progress_pulse_cycle[0] <= 106,
       $sformatf("progress pulses %0d at %0d", progress_pulses[0], progress_pulse_cycle[0]));
-    check(starve_pulses[0] == 0 && progress_pulses[1] == 0, "unexpected watchdog pulse");
-    $display("[sched]   starve pulse at %0d, progress pulse at %0d", starve_pulse_cycle[1],
-             progress_pulse_cycle[0]);
+    check(starve_pulses == '{default: 0} && progress_pulses[1] == 0, "unexpected watchdog pulse");
+    $display("[sched]   progress pulse at %0d", progress_pulse_cycle[0]);
 
     // Regular retires keep the progress watchdog quiet
     clear_setup();
@@ -866,7 +922,7 @@ module tb_ksc_scheduler;
     for (int w = 0; w < 5; w++) begin
       warp_used[w] = 1'b1;
       slot_info[w].part = (w == 4) ? 2'd1 : 2'd0;
-      warp_pipe[w] = PIPE_MEM;
+      warp_pipe[w] = PIPE_INT;
     end
 
     // Starve partition 1 for 30 cycles, then reset with the limit held
@@ -909,6 +965,30 @@ module tb_ksc_scheduler;
              starve_pulse_cycle[1]);
   endtask
 
+  // Memory instructions issue only within the partition's credit, the grant in flight included,
+  // and compute warps of the same partition fill the cycles between them
+  task automatic test_mem_credit();
+    $display("[sched] memory credits");
+    for (int hold = 0; hold < 2; hold++) begin
+      clear_setup();
+      mem_hold_max = (hold == 0) ? 0 : 20;
+      part_cfg[0].level = 3;
+      for (int w = 0; w < 24; w++) begin
+        warp_used[w] = 1'b1;
+        slot_info[w].part = (w < 8) ? 2'd0 : part_t'(1 + w % 3);
+        warp_pipe[w] = (w < 4) ? PIPE_MEM : PIPE_INT;
+      end
+      mem_violations = 0;
+      run_trial(3 * WindowCycles);
+      check(mem_issues[0] > 0, "partition 0 issued no memory instruction");
+      check(int'(issued[0]) >= 250, $sformatf(
+            "partition 0 issued %0d in its last window with memory holds up to %0d", issued[0],
+            mem_hold_max));
+      $display("[sched]   holds up to %0d cycles: %0d memory issues, %0d issues in the last window, %0d without a credit",
+               mem_hold_max, mem_issues[0], issued[0], mem_violations);
+    end
+  endtask
+
   // Watch for a hang
   initial begin
     #50_000_000;
@@ -929,6 +1009,7 @@ module tb_ksc_scheduler;
     test_rank();
     test_watchdogs();
     test_starve_reset();
+    test_mem_credit();
     if (errors != 0) begin
       $fatal(1, "[sched] FAILED with %0d errors", errors);
     end

@@ -193,36 +193,68 @@ module ksc_cu_staging
     end
   end
 
-  // Drive one half-warp
+  // Form one half-warp
   // A trapped instruction leaves with an empty mask so no lane computes for it.
   logic half;
+  pipe_req_t req_d;
 
   assign half = second_q;
 
   always_comb begin
-    req_o = '0;
-    req_o.valid = start || second_q;
-    req_o.half = half;
-    req_o.meta = sent.meta;
-    req_o.meta.trap = sent_trap;
-    req_o.opcode = sent.opcode;
-    req_o.func = sent.func;
-    req_o.rm = sent.rm;
-    req_o.neg_a = sent.neg_a;
-    req_o.neg_c = sent.neg_c;
+    req_d = '0;
+    req_d.valid = start || second_q;
+    req_d.half = half;
+    req_d.meta = sent.meta;
+    req_d.meta.trap = sent_trap;
+    req_d.opcode = sent.opcode;
+    req_d.func = sent.func;
+    req_d.rm = sent.rm;
+    req_d.neg_a = sent.neg_a;
+    req_d.neg_c = sent.neg_c;
     for (int l = 0; l < HalfLanes; l++) begin
-      req_o.mask[l] = (sent_trap == TRAP_NONE) && sent.exec[{half, 4'(l)}];
-      req_o.pa[l] = sent.pa[{half, 4'(l)}];
-      req_o.pb[l] = sent.pb[{half, 4'(l)}];
-      req_o.a[l] = sent.a[{half, 4'(l)}];
-      req_o.b[l] = sent.b[{half, 4'(l)}];
-      req_o.c[l] = sent.c[{half, 4'(l)}];
+      req_d.mask[l] = (sent_trap == TRAP_NONE) && sent.exec[{half, 4'(l)}];
+      req_d.pa[l] = sent.pa[{half, 4'(l)}];
+      req_d.pb[l] = sent.pb[{half, 4'(l)}];
+      req_d.a[l] = sent.a[{half, 4'(l)}];
+      req_d.b[l] = sent.b[{half, 4'(l)}];
+      req_d.c[l] = sent.c[{half, 4'(l)}];
     end
   end
 
-  // Report partitions that still hold an entry or a half in the pipe
+  // Drive the pipe from a register, so the choice between entries and the pipe's first stage do
+  // not share a cycle. Only the valid bit and the partition are reset.
+  logic req_valid_q;
+  part_t req_part_q;
+  pipe_req_t req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_part_q  <= '0;
+    end else begin
+      req_valid_q <= req_d.valid;
+      req_part_q  <= req_d.meta.part;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_d.valid) begin
+      req_q <= req_d;
+    end
+  end
+
+  always_comb begin
+    req_o = req_q;
+    req_o.valid = req_valid_q;
+    req_o.meta.part = req_part_q;
+  end
+
+  // Report partitions that still hold an entry, a half in the output register or a half in the pipe
   always_comb begin
     part_busy_o = '0;
+    if (req_valid_q) begin
+      part_busy_o[req_part_q] = 1'b1;
+    end
     for (int e = 0; e < Depth; e++) begin
       if (valid_q[e]) begin
         part_busy_o[entry_q[e].meta.part] = 1'b1;
@@ -238,7 +270,7 @@ module ksc_cu_staging
   `KSC_ASSERT(CreditInRange_A, credit_q <= CreditW'(PoolEntries))
   `KSC_ASSERT(CreditNoOverflow_A, pool_credit_i && !start |-> credit_q < CreditW'(PoolEntries))
   `KSC_ASSERT(SecondHalfValid_A, second_q |-> valid_q[index_q])
-  `KSC_ASSERT(HalvesBackToBack_A, start |=> second_q && req_o.valid && req_o.half)
+  `KSC_ASSERT(HalvesBackToBack_A, start |=> second_q && req_d.valid && req_d.half)
   `KSC_ASSERT_IF(PushKnown_A, push, !$isunknown({push_meta_i, push_opcode_i, push_exec_i}))
   `KSC_ASSERT_KNOWN(ReqValidKnown_A, req_o.valid)
   `KSC_COVER(BothEntriesHeld_C, valid_q == '1)

@@ -189,10 +189,13 @@ module tb_ksc_collector;
   // The collector takes the flush one cycle late, and the register file reports the predicate
   // parity check of an issue in the next cycle
   logic [NumParts-1:0] flush_seen = '0;
+  logic [NumParts-1:0] flush_at_dispatch = '0;
   bit issue_pred_err = 1'b0;
 
+  // A half on int_req_o or fma_req_o was formed one cycle before it is seen, with the flush of then
   always @(posedge clk) begin
     flush_seen <= part_flush;
+    flush_at_dispatch <= flush_seen;
     pred_rd_err <= issue.valid && issue_pred_err;
   end
 
@@ -343,7 +346,7 @@ module tb_ksc_collector;
           errors++;
         end
         halves[pipe].first = req;
-        halves[pipe].flush_at_send = flush_seen[req.meta.part];
+        halves[pipe].flush_at_send = flush_at_dispatch[req.meta.part];
         halves[pipe].open = 1;
       end
     end else begin

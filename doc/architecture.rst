@@ -259,9 +259,12 @@ The signals that fan out to most units follow the rule as follows.
    * - partition rank
      - registered in the scheduler, and taken one cycle late by the collector and the writeback arbiter
    * - partition configuration
-     - driven from the safety manager's registers, and used only in paths that end in registers
+     - driven from the safety manager's registers
    * - result pool pick
-     - registered in each pool, and every output of the writeback arbiter leaves from a register
+     - registered in each pool, and every output of the writeback arbiter but the two ready signals of the
+       load write and the launch clear leaves from a register
+   * - dispatch to the INT and FMA pipes
+     - driven from a register of each staging queue
    * - bank write blocked flag
      - formed one cycle ahead by the register file, so the registered writes of the writeback arbiter meet
        it
@@ -278,7 +281,8 @@ Reset
 ``ksc_reset_stage``, a single register. Assertion stays asynchronous through both. Each release stage drives
 the reset pins of one unit only, so its net stays within that unit's region and recovery and removal are
 timed against one clock edge after the clock tree is built. Only control state is reset. Operand slots,
-pool and staging data, write data and other datapath registers have no reset.
+pool and staging data, write data, the predicate file (cleared by each warp launch) and other datapath
+registers have no reset.
 
 Every unit leaves reset on the same edge, the third rising edge of ``clk_i`` after ``rst_ni`` rises, and
 works from the cycle after it. The number of registers behind each release stage is given in

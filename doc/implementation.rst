@@ -22,6 +22,8 @@ folder, the packages and the common blocks::
 
 ``make synth-units`` does the same for every unit top in turn and writes one line per unit to
 ``build/synth/units.txt``. A unit that does not synthesize is listed as failed, and the target fails.
+``make synth-resets`` counts, in the netlist of the last ``make synth``, the registers behind each reset
+release stage.
 
 .. list-table::
    :header-rows: 1
@@ -282,6 +284,106 @@ an output of a unit has 450 ps, and its slack says little about that path inside
      - -607
      - -607
      - -429
+
+Worst paths of the whole core
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ten worst endpoints of ``make synth`` (``endpoints.rpt``), slack in picoseconds. All of them end in the
+memory pipe. The first family runs through the load-write arbitration of the writeback arbiter and
+``ld_wr_ready_o``, the second through the collector's memory hand-off ``mem_in_o``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 44 12
+
+   * - Start point
+     - End point
+     - Slack
+   * - ``u_writeback.g_pool[1].u_pool.entry_q[2388]``
+     - ``u_mem_pipe.trk_count_q[52]``
+     - -241.5
+   * - ``u_collector.info_q[1736]``
+     - ``u_mem_pipe.pend_q[64]``
+     - -215.2
+   * - ``u_collector.info_q[1736]``
+     - ``u_mem_pipe.pend_q[65]``
+     - -205.4
+   * - ``u_writeback.g_pool[1].u_pool.entry_q[2388]``
+     - ``u_mem_pipe.trk_count_q[53]``
+     - -204.8
+   * - ``u_writeback.g_pool[1].u_pool.entry_q[2388]``
+     - ``u_mem_pipe.trk_count_q[51]``
+     - -203.6
+   * - ``u_collector.info_q[1736]``
+     - ``u_mem_pipe.pend_q[110]``
+     - -200.2
+   * - ``u_collector.info_q[1736]``
+     - ``u_mem_pipe.pend_q[158]``
+     - -199.2
+   * - ``u_collector.info_q[1736]``
+     - ``u_mem_pipe.pend_q[246]``
+     - -199.2
+   * - ``u_collector.info_q[1736]``
+     - ``u_mem_pipe.pend_count_q[4]``
+     - -196.9
+   * - ``u_collector.info_q[1736]``
+     - ``u_mem_pipe.pend_count_q[1]``
+     - -196.9
+
+The total negative slack of the same run is -33,964 ps. The worst path of the layout estimate has 69.6 ps,
+from ``u_slot_manager.warp_init_q[70]`` to ``u_slot_manager.u_barrier.wait_q[10]``.
+
+Reset release
+~~~~~~~~~~~~~
+
+Registers with an asynchronous reset behind each release stage, counted in the netlist of ``make synth``
+by ``make synth-resets``, which follows each reset pin back through buffers and inverters to its register
+or port. The two synchronizer registers and the twelve stages themselves
+are reset from ``rst_ni``. Before the release stages, one synchronized reset net drove 42,720 registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Unit
+     - Stage
+     - Registers
+   * - ``ksc_fetch``
+     - ``g_reset[2]``
+     - 10,854
+   * - ``ksc_slot_manager``
+     - ``g_reset[1]``
+     - 8,722
+   * - ``ksc_mem_pipe``
+     - ``g_reset[10]``
+     - 8,665
+   * - ``ksc_divergence``
+     - ``g_reset[7]``
+     - 4,621
+   * - ``ksc_scheduler``
+     - ``g_reset[4]``
+     - 2,366
+   * - ``ksc_scoreboard``
+     - ``g_reset[3]``
+     - 2,176
+   * - ``ksc_safety``
+     - ``g_reset[0]``
+     - 669
+   * - ``ksc_writeback``
+     - ``g_reset[11]``
+     - 644
+   * - ``ksc_collector``
+     - ``g_reset[6]``
+     - 333
+   * - ``ksc_regfile``
+     - ``g_reset[5]``
+     - 256
+   * - ``ksc_fma_pipe``
+     - ``g_reset[9]``
+     - 85
+   * - ``ksc_int_pipe``
+     - ``g_reset[8]``
+     - 52
 
 Layout
 ~~~~~~

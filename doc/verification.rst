@@ -188,9 +188,10 @@ Tests
    * - ``reset``
      - 8
      - reset asserted asynchronously with completions held back and requests outstanding; the I-cache and
-       memory models keep answering through the reset. Then a launch held valid from the release and an
-       enable in the first cycle after the core leaves reset; ``launch_ready_o`` must stay low for the
-       128-cycle sweep
+       memory models keep answering through the reset. Every port must stay closed until the units leave
+       reset, the APB and memory response ports must open in the first cycle after it and the I-cache
+       response port in the second. Then a launch held valid from the release and an enable in the first
+       cycle after the units leave reset; ``launch_ready_o`` must stay low for the 128-cycle sweep
    * - ``random_init_a``, ``random_init_b``
      - 7, 9
      - random straight-line test from a random two-state start of ``ksc_core``
@@ -234,9 +235,9 @@ Where the documents leave a choice, the testbench takes the reading below.
 * When a memory instruction touches several lines and one of them answers with an error, the other lines
   have taken effect (see the instruction set, Traps). Tests put error lines where only single-line accesses
   reach them, so that the final memory state does not depend on response order.
-* An APB access started before the core leaves reset (the second rising edge after ``rst_ni`` rises)
+* An APB access started before the units leave reset (the third rising edge after ``rst_ni`` rises)
   waits with ``pready_o`` low and completes after reset ends. The reset test starts its first access in
-  the first cycle after the core leaves reset.
+  the first cycle after the units leave reset.
 * Younger instructions retired after a trap are checked as if the trapping instruction had done nothing.
 * When a younger instruction that issued before an older trap was known traps as well (a store to an error
   line followed by an illegal instruction), the completion must report the older one, which is first in

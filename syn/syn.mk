@@ -58,7 +58,7 @@ syn_cmd = mkdir -p $(3) && set -o pipefail && \
   SYN_OUT=$(3) \
   $(SYNTH_CMD) 2>&1 | tee $(3)/synth.log
 
-.PHONY: synth synth-unit synth-units pnr
+.PHONY: synth synth-unit synth-units synth-resets pnr
 
 synth: $(SYN_BUILD)/$(TOP)/$(TOP).v
 	@cat $(SYN_BUILD)/$(TOP)/summary.txt
@@ -95,6 +95,11 @@ synth-units:
 	done; \
 	cat $(SYN_BUILD)/units.txt; \
 	test -z "$$failed" || { echo "synthesis failed for:$$failed"; exit 1; }
+
+# Registers behind each reset driver in the netlist of the last whole-core synthesis
+synth-resets:
+	@test -f $(SYN_BUILD)/$(TOP)/$(TOP).v || { echo "synth-resets: no netlist, run make synth first"; exit 1; }
+	@$(PYTHON) syn/reset_fanout.py $(SYN_BUILD)/$(TOP)/$(TOP).v
 
 # Layout of one design (PNR_DESIGN, ksc_core by default) from its own synthesized netlist
 PNR_DESIGN ?= $(TOP)

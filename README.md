@@ -84,30 +84,41 @@ targets are the requirements' figures.
 |---|---|---|---|
 | Partition 0 issues per 1,024-cycle window while partitions 1 to 3 flood the core | at least 250 in every window, within 2% of its solo run | 256 in every window, 100% of solo | `make test-top-isolation` |
 | The same with all priority levels equal | reported | 256 (254 with partitions 1 to 3 using their whole budgets) | `make test-top-isolation_equal`, `make test-top-isolation_saturate_equal` |
-| Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.889 (0.963 once all 24 warps run) | `make test-top-throughput` |
-| Scrub loss on that mix | at most 2% | -0.09% (0.9409 without scrubbing, 0.9418 with it; run-to-run noise of the port models is about 0.2%) | `make test-top-scrub_loss` |
+| Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.858 (0.903 once all 24 warps run) | `make test-top-throughput` |
+| Scrub loss on that mix | at most 2% | 0.27% (0.8807 without scrubbing, 0.8783 with it; run-to-run noise of the port models is about 0.2%) | `make test-top-scrub_loss` |
 | Register file visited by the scrubber | every 65,536 cycles | 71 of 71 latent errors spread over all banks found and corrected once within 32,752 cycles | `make test-top-scrub_visit` |
-| Verified double-bit injection to status and `irq_o` | 16 cycles | 9 cycles | `make test-top-inject` |
+| Verified double-bit injection to status and `irq_o` | 16 cycles | 10 cycles | `make test-top-inject` |
 | Mask-parity injection to status and `irq_o` | 16 cycles | 4 cycles | `make test-top-dead_row` |
 | Line and branch coverage of the RTL | 90% each | 99.4% lines, 99.0% branches | `make coverage` |
 | Test-plan cover points | all | 238 of 238, with 4 more excluded as unreachable, each with its reason | `make coverage` |
 | Mutants killed | 30, two waived at most | 26 killed, 2 waived (M01, M07), 2 survivors listed below | `make mutants` |
 | Formal proofs | all decided | 8 of 8 proved, one bounded at 16 cycles | `make formal` |
-| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | -385 ps (-67 ps in the synthesis tool's layout estimate) | `make synth` |
+| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | -242 ps in the netlist, 70 ps in the synthesis tool's layout estimate | `make synth` |
+| Registers behind one reset release stage | bounded per unit | at most 10,854 (fetch), 39,443 in all over 12 stages | `make synth`, then `make synth-resets` |
 
-Synthesis of the whole core gave 828,715 cells, 138,800 registers, 144,171 um2 of cells and 87 macros
-(`make synth`). Layout of
-the whole core has not been completed, see the known issues and `doc/implementation.rst`.
+Synthesis of the whole core gave 887,549 cells, 155,601 registers, 153,307 um2 of cells and 87 macros
+(`make synth`). Layout of the whole core has not been completed, see the known issues and
+`doc/implementation.rst`.
 
 ## Known issues
 
 This is the project's one list of known issues. Each line gives the issue and its reason.
 
-- Timing: the whole core misses 2.5 ns at the slow corner after synthesis by 385 ps (`make synth`). The
-  worst path runs from the partition state in the safety manager through the writeback's combinational
-  pool pick into the predicate file's parity bits.
-- Reset fan-out: the synchronized reset drives about 138,000 registers from one flop. A trial layout showed
-  a recovery violation of 168 ps after clock-tree synthesis. A registered reset per unit is not built yet.
+- Timing: the whole core misses 2.5 ns at the slow corner in the synthesized netlist by 242 ps, and meets
+  it with 70 ps in the layout estimate (`make synth`). The ten worst endpoints are all in the memory pipe,
+  on two paths that enter it from other units. From the writeback's pool entries through the load-write
+  arbitration and `ld_wr_ready_o` into the memory pipe's tracker counts (best figure -242 ps), and from the
+  collector's unit state through the memory hand-off `mem_in_o` into the memory pipe's pending counts (best
+  figure -215 ps). `doc/implementation.rst` lists them.
+- Unit boundaries: the following paths still cross two unit boundaries, against the rule of
+  `doc/architecture.rst`. In the writeback arbiter, `ld_wr_ready_o` and `clr_ready_o` follow the request,
+  the blocked flags and the flush of the same cycle. In the collector, `rf_rd_req_o` follows
+  `rf_rd_blocked_i` and `mem_in_o` follows `mem_ctx_ready_i`, and the issue slot passes through to the
+  predicate read, whose data returns in the same cycle. In the safety manager, `pslverr_o` follows
+  `inject_busy_i`. The other units have not been checked against the rule.
+- Reset: every unit is released by its own stage, which drives at most 10,854 registers (the fetch unit),
+  where one synchronized reset net drove 42,720 before. Recovery and removal after the clock tree have
+  not been measured, because the layout of the core has not been run.
 - Layout: `make pnr` has not produced a clean layout of the core. Global placement of the whole core was
   stopped by the host running out of memory, and on the register-file bank alone the router left 1,056
   violations at the macro pins. Equivalence of a netlist with the RTL and gate-level simulation from

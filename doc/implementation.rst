@@ -173,7 +173,10 @@ Synthesis
 The units were measured by ``make synth-unit UNIT=<module>`` (all of them in one run of ``make
 synth-units``), ``ksc_rf_bank`` by ``make synth-unit UNIT=ksc_rf_bank`` and the whole core by ``make synth``.
 Slacks are in picoseconds. A unit's port paths carry the core's port budgets, so a path from an input to
-an output of a unit has 450 ps, and its slack says little about that path inside the core.
+an output of a unit has 450 ps, and its slack says little about that path inside the core. Every unit
+meets 2.5 ns between registers. The negative worst slacks of the collector, the register file and the
+writeback arbiter are port paths that the README lists under unit boundaries. The row of ``ksc_rf_bank``
+is from an earlier run, because the bank has not changed since.
 
 .. list-table::
    :header-rows: 1
@@ -201,19 +204,19 @@ an output of a unit has 450 ps, and its slack says little about that path inside
      - 58
      - 103
    * - ``ksc_collector``
-     - 206,066
-     - 31,068
+     - 212,860
+     - 32,441
      - 0
-     - -462
-     - 174
-     - -442
+     - -234
+     - 219
+     - -210
    * - ``ksc_divergence``
-     - 36,699
-     - 6,933
+     - 40,711
+     - 7,589
      - 4
-     - 136
-     - 136
-     - 4
+     - 109
+     - 115
+     - 15
    * - ``ksc_fetch``
      - 46,000
      - 7,487
@@ -222,19 +225,19 @@ an output of a unit has 450 ps, and its slack says little about that path inside
      - 194
      - 17
    * - ``ksc_mem_pipe``
-     - 160,951
-     - 23,743
+     - 174,406
+     - 25,972
      - 3
-     - -188
-     - 56
-     - 26
+     - 46
+     - 175
+     - 19
    * - ``ksc_regfile``
-     - 77,828
-     - 33,701
+     - 77,654
+     - 33,310
      - 80
-     - -374
-     - 18
-     - -318
+     - -43
+     - 36
+     - -32
    * - ``ksc_rf_bank``
      - 11,638
      - 7,099
@@ -243,19 +246,19 @@ an output of a unit has 450 ps, and its slack says little about that path inside
      - 674
      - 26
    * - ``ksc_safety``
-     - 3,752
-     - 535
+     - 4,235
+     - 625
      - 0
-     - -249
-     - 891
-     - -323
+     - 86
+     - 937
+     - 12
    * - ``ksc_scheduler``
-     - 15,884
-     - 2,303
+     - 15,782
+     - 2,312
      - 0
-     - 55
-     - 870
-     - 14
+     - 70
+     - 706
+     - 19
    * - ``ksc_scoreboard``
      - 18,873
      - 2,647
@@ -264,26 +267,26 @@ an output of a unit has 450 ps, and its slack says little about that path inside
      - 2129
      - -8
    * - ``ksc_slot_manager``
-     - 83,821
-     - 11,180
+     - 80,580
+     - 10,890
      - 0
-     - -224
-     - 220
-     - 14
+     - -25
+     - 106
+     - 30
    * - ``ksc_writeback``
-     - 45,521
-     - 6,527
+     - 66,024
+     - 9,585
      - 0
-     - -477
-     - 1276
-     - -370
+     - -108
+     - 160
+     - -96
    * - ``ksc_core``
-     - 811,805
-     - 143,388
+     - 887,549
+     - 153,307
      - 87
-     - -607
-     - -607
-     - -429
+     - -242
+     - -242
+     - 70
 
 Worst paths of the whole core
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

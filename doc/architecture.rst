@@ -102,8 +102,10 @@ registers the issue packet. The issue cycle t is the cycle in which the packet i
    * - t+4
      - hand-off to the staging queue of the pipe at the earliest, unit freed
    * - t+5, t+6
-     - dispatch of half-warps 0 and 1
-   * - t+9 to t+11
+     - half-warps 0 and 1 chosen and registered in the staging queue
+   * - t+6, t+7
+     - dispatch of half-warps 0 and 1 to the pipe
+   * - t+10 to t+12
      - INT results (four stages) or FMA results (five stages) enter the result pool
    * - after
      - the pool picks the complete entry (registered), the entry wins its bank write port, and in the next

@@ -106,8 +106,10 @@ Staging and dispatch
 
 Each staging queue holds two instructions with their three operands, masks and ``meta_t``. An entry is sent
 as half 0 and half 1 on consecutive cycles, and only while the pipe's pool credit is above zero. The credit
-starts at 4, drops by one when half 0 is sent and rises by one for each pulse on ``int_pool_credit_i`` or
-``fma_pool_credit_i``. A pipe therefore takes one instruction every two cycles.
+starts at ``PoolEntries`` (5), drops by one when half 0 is sent and rises by one for each pulse on
+``int_pool_credit_i`` or ``fma_pool_credit_i``. A pipe therefore takes one instruction every two cycles.
+Each half is registered before it leaves on ``int_req_o`` or ``fma_req_o``, one cycle after it is chosen,
+so the choice between the entries and the first stage of the pipe do not share a cycle.
 
 When both entries wait, the entry with the larger rank key is sent first, and the one that entered first
 wins between equal keys. A low-ranked entry can therefore never hold a better-ranked one behind it for more

@@ -36,7 +36,10 @@ Hazard check
 ------------
 
 ``hazard_free_o[w]`` is combinational from the pending flops and ``head_i[w]``, which fetch registers. It is
-low when any bit named in the table is pending for warp *w*.
+low when any bit named in the table is pending for warp *w*. The path from the head registers of fetch through
+this check into the scheduler crosses two unit boundaries, against the rule of ``doc/architecture.rst`` (Unit
+boundaries). Synthesized alone (``make synth-unit UNIT=ksc_scoreboard``), it misses the 450 ps that a unit's
+path from input to output gets in the layout estimate by 8 ps.
 
 .. list-table::
    :header-rows: 1

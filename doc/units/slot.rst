@@ -26,8 +26,11 @@ Launch
 ------
 
 ``launch_ready_o[p]`` is high when partition p is RUNNING or DRAINING, its region clear after enable has
-finished, its launch queue has room and ``rf_init_done_i`` is high. It depends on registers only. The
-launch source may withdraw or change a launch whose ready bit is low.
+finished, its launch queue has room and ``rf_init_done_i`` is high. It depends on registers only, but those of
+the safety manager and the register file reach it through ``part_cfg_i`` and ``rf_init_done_i`` in the same
+cycle. ``part_resident_o`` also follows ``launch_valid_i`` and ``launch_i`` in the same cycle. These paths
+cross two unit boundaries, against the rule of ``doc/architecture.rst`` (Unit boundaries). The launch source
+may withdraw or change a launch whose ready bit is low.
 
 Each partition has its own launch sequencer, so a partition that waits for a slot, for blocks or for the
 clear port never holds back another partition's launches. The sequencer looks at the head of its queue and

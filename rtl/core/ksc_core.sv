@@ -134,6 +134,8 @@ module ksc_core
   // Issue path
   logic         [NumSlots-1:0]              head_valid;
   dec_t         [NumSlots-1:0]              head;
+  dec_t         [NumSlots-1:0]              head_next;
+  dec_t         [NumSlots-1:0]              head_after_pop;
   logic         [NumSlots-1:0]              hazard_free;
   logic         [NumSlots-1:0][NumSlots-1:0] age_older;
   issue_t                                   issue;
@@ -259,6 +261,8 @@ module ksc_core
     .part_flush_i       (part_flush),
     .head_valid_o       (head_valid),
     .head_o             (head),
+    .head_next_o        (head_next),
+    .head_after_pop_o   (head_after_pop),
     .fetch_busy_o       (fetch_busy),
     .part_busy_o        (fetch_part_busy)
   );
@@ -267,11 +271,12 @@ module ksc_core
   ksc_scoreboard u_scoreboard (
     .clk_i         (clk_i),
     .rst_ni        (rst_unit_n[RstScoreboard]),
-    .issue_i       (issue),
-    .clr_i         (sb_clr),
-    .warp_init_i   (warp_init),
-    .head_i        (head),
-    .hazard_free_o (hazard_free)
+    .issue_i          (issue),
+    .clr_i            (sb_clr),
+    .warp_init_i      (warp_init),
+    .head_next_i      (head_next),
+    .head_after_pop_i (head_after_pop),
+    .hazard_free_o    (hazard_free)
   );
 
   // Scheduler

@@ -22,6 +22,8 @@ module ksc_fetch
     input  logic        [NumParts-1:0]               part_flush_i,
     output logic        [NumSlots-1:0]               head_valid_o,
     output dec_t        [NumSlots-1:0]               head_o,
+    output dec_t        [NumSlots-1:0]               head_next_o,
+    output dec_t        [NumSlots-1:0]               head_after_pop_o,
     output logic        [NumSlots-1:0]               fetch_busy_o,
     output logic        [NumParts-1:0]               part_busy_o
 );
@@ -447,9 +449,13 @@ module ksc_fetch
   // Outputs
   // ------------------------------------------------------------------
 
+  // Give the next head ahead of the edge, apart from the issue, so the scoreboard can register its check.
+  // A fill and a pop never meet in one warp, so the entry behind the head is the next head after a pop.
   for (genvar w = 0; w < NumSlots; w++) begin : g_head
-    assign head_valid_o[w] = buf_valid_q[w][0];
-    assign head_o[w]       = buf_q[w][0];
+    assign head_valid_o[w]     = buf_valid_q[w][0];
+    assign head_o[w]           = buf_q[w][0];
+    assign head_next_o[w]      = (rsp_take && (rsp_rec_q.slot == slot_t'(w))) ? fill_entry[0] : buf_q[w][0];
+    assign head_after_pop_o[w] = buf_q[w][1];
   end
 
   assign fetch_busy_o = pending_q;
@@ -498,6 +504,7 @@ module ksc_fetch
   `KSC_ASSERT_KNOWN(FetchBusyKnown, fetch_busy_o)
   `KSC_ASSERT_IF(PopHasHead, issue_i.valid, buf_valid_q[issue_i.slot][0])
   `KSC_ASSERT_IF(FillIntoEmpty, rsp_take, !buf_valid_q[rsp_rec_q.slot][0])
+  `KSC_ASSERT_IF(NoPopAtFill, issue_i.valid && rsp_take, issue_i.slot != rsp_rec_q.slot)
 
 `ifdef KSC_ASSERTIONS_ON
   for (genvar w = 0; w < NumSlots; w++) begin : g_warp_check

@@ -8,7 +8,8 @@ module ksc_scoreboard
     input  issue_t                    issue_i,
     input  sb_clr_t    [NumSbClr-1:0] clr_i,
     input  warp_init_t                warp_init_i,
-    input  dec_t       [NumSlots-1:0] head_i,
+    input  dec_t       [NumSlots-1:0] head_next_i,
+    input  dec_t       [NumSlots-1:0] head_after_pop_i,
     output logic       [NumSlots-1:0] hazard_free_o
 );
 
@@ -79,27 +80,30 @@ module ksc_scoreboard
     end
   end
 
-  // Check the head instruction of every warp
+  // Check the head of the next cycle against the next pending bits
+  logic [NumSlots-1:0] hazard_free_d;
+  logic [NumSlots-1:0] hazard_free_q;
+
   for (genvar w = 0; w < NumSlots; w++) begin : g_warp
     dec_t head;
     logic src_busy;
     logic pred_busy;
     logic dst_busy;
 
-    assign head = head_i[w];
+    assign head = (issue_i.valid && (issue_i.slot == slot_t'(w))) ? head_after_pop_i[w] : head_next_i[w];
 
-    assign src_busy = (head.reads_a && reg_pend_q[w][head.ra])
-                   || (head.reads_b && reg_pend_q[w][head.rb])
-                   || (head.reads_c && reg_pend_q[w][head.rc]);
+    assign src_busy = (head.reads_a && reg_pend_d[w][head.ra])
+                   || (head.reads_b && reg_pend_d[w][head.rb])
+                   || (head.reads_c && reg_pend_d[w][head.rc]);
 
-    assign pred_busy = (head.guard_en && pred_pend_q[w][head.guard_pred])
-                    || (head.reads_pa && pred_pend_q[w][head.pa])
-                    || (head.reads_pb && pred_pend_q[w][head.pb]);
+    assign pred_busy = (head.guard_en && pred_pend_d[w][head.guard_pred])
+                    || (head.reads_pa && pred_pend_d[w][head.pa])
+                    || (head.reads_pb && pred_pend_d[w][head.pb]);
 
-    assign dst_busy = ((head.wr_kind == WR_REG) && reg_pend_q[w][head.rd])
-                   || ((head.wr_kind == WR_PRED) && pred_pend_q[w][head.rd[PredIdxW-1:0]]);
+    assign dst_busy = ((head.wr_kind == WR_REG) && reg_pend_d[w][head.rd])
+                   || ((head.wr_kind == WR_PRED) && pred_pend_d[w][head.rd[PredIdxW-1:0]]);
 
-    assign hazard_free_o[w] = !(src_busy || pred_busy || dst_busy);
+    assign hazard_free_d[w] = !(src_busy || pred_busy || dst_busy);
 
     // Ignore the fields that name no register
     logic unused_head;
@@ -116,6 +120,16 @@ module ksc_scoreboard
                            head.trap,
                            head.pc};
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hazard_free_q <= '1;
+    end else begin
+      hazard_free_q <= hazard_free_d;
+    end
+  end
+
+  assign hazard_free_o = hazard_free_q;
 
   // Ignore the issue fields that carry no destination
   logic unused_issue;

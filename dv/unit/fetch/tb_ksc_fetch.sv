@@ -35,6 +35,8 @@ module tb_ksc_fetch;
   logic        [NumParts-1:0]               part_flush;
   logic        [NumSlots-1:0]               head_valid;
   dec_t        [NumSlots-1:0]               head;
+  dec_t        [NumSlots-1:0]               head_next;
+  dec_t        [NumSlots-1:0]               head_after_pop;
   logic        [NumSlots-1:0]               fetch_busy;
   logic        [NumParts-1:0]               part_busy;
 
@@ -58,6 +60,8 @@ module tb_ksc_fetch;
       .part_flush_i      (part_flush),
       .head_valid_o      (head_valid),
       .head_o            (head),
+      .head_next_o       (head_next),
+      .head_after_pop_o  (head_after_pop),
       .fetch_busy_o      (fetch_busy),
       .part_busy_o       (part_busy)
   );
@@ -75,6 +79,36 @@ module tb_ksc_fetch;
     errors++;
     if (errors <= 20) $error("cycle %0d: %s", cycle, msg);
   endtask
+
+  // Check every valid head against the next head given a cycle before
+  dec_t        [NumSlots-1:0] head_expect;
+  logic        [NumSlots-1:0] head_popped;
+  logic                       head_expect_on;
+  int unsigned                next_checks;
+  int unsigned                pop_checks;
+
+  always @(posedge clk) begin
+    for (int w = 0; w < NumSlots; w++) begin
+      head_popped[w] <= issue.valid && (issue.slot == slot_t'(w));
+      head_expect[w] <= (issue.valid && (issue.slot == slot_t'(w))) ? head_after_pop[w] : head_next[w];
+    end
+    head_expect_on <= rst_n;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && head_expect_on) begin
+      for (int w = 0; w < NumSlots; w++) begin
+        if (head_valid[w]) begin
+          next_checks++;
+          if (head_popped[w]) pop_checks++;
+          if (head[w] !== head_expect[w]) begin
+            fail($sformatf("slot %0d head pc %h differs from the next head given before (pc %h, pop %b)",
+                           w, head[w].pc, head_expect[w].pc, head_popped[w]));
+          end
+        end
+      end
+    end
+  end
 
   // ------------------------------------------------------------------
   // Program image
@@ -955,6 +989,8 @@ module tb_ksc_fetch;
         || kept_count == 0) begin
       fail("a control or trap case was never exercised");
     end
+    $display("tb_ksc_fetch: %0d next-head checks, %0d after a pop", next_checks, pop_checks);
+    if (pop_checks == 0) fail("no next head after a pop was checked");
     if (errors != 0) $fatal(1, "tb_ksc_fetch: FAIL, %0d errors", errors);
     $display("tb_ksc_fetch: PASS");
     $finish;

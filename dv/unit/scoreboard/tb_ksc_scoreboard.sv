@@ -12,8 +12,12 @@ module tb_ksc_scoreboard;
   issue_t                                   issue;
   sb_clr_t     [NumSbClr-1:0]               clr;
   warp_init_t                               warp_init;
-  dec_t        [NumSlots-1:0]               head;
+  dec_t        [NumSlots-1:0]               head_next;
+  dec_t        [NumSlots-1:0]               head_after_pop;
   logic        [NumSlots-1:0]               hazard_free;
+
+  // Head that each warp shows in this cycle, as the scoreboard must have taken it
+  dec_t        [NumSlots-1:0]               head;
 
   // Reference pending bits
   bit          [NumSlots-1:0][ MaxRegs-1:0] ref_reg;
@@ -31,8 +35,9 @@ module tb_ksc_scoreboard;
       .issue_i      (issue),
       .clr_i        (clr),
       .warp_init_i  (warp_init),
-      .head_i       (head),
-      .hazard_free_o(hazard_free)
+      .head_next_i     (head_next),
+      .head_after_pop_i(head_after_pop),
+      .hazard_free_o   (hazard_free)
   );
 
   initial clk = 1'b0;
@@ -104,6 +109,9 @@ module tb_ksc_scoreboard;
   // Apply the inputs of this cycle to the reference at the clock edge
   task automatic step();
     @(posedge clk);
+    for (int w = 0; w < NumSlots; w++) begin
+      head[w] = (issue.valid && issue.slot == slot_t'(w)) ? head_after_pop[w] : head_next[w];
+    end
     for (int k = 0; k < NumSbClr; k++) begin
       if (clr[k].valid && clr[k].kind == WR_REG) ref_reg[clr[k].slot][clr[k].idx] = 0;
       if (clr[k].valid && clr[k].kind == WR_PRED) ref_pred[clr[k].slot][clr[k].idx[1:0]] = 0;
@@ -115,6 +123,14 @@ module tb_ksc_scoreboard;
       ref_pred[warp_init.slot] = '0;
     end
     @(negedge clk);
+  endtask
+
+  // Show a new head in one warp from the next cycle on, with nothing else going on
+  task automatic show(input int w, input dec_t h);
+    idle_inputs();
+    head_next[w]      = h;
+    head_after_pop[w] = h;
+    step();
   endtask
 
   // Directed check of one warp's hazard by hand
@@ -140,11 +156,15 @@ module tb_ksc_scoreboard;
     ref_reg = '0;
     ref_pred = '0;
     head = '0;
+    head_next = '0;
+    head_after_pop = '0;
     idle_inputs();
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
+    #1;
+    check_all("after reset");
 
     // Directed: a register destination blocks its readers and writers
     $display("tb_ksc_scoreboard: directed register and predicate hazards");
@@ -153,18 +173,20 @@ module tb_ksc_scoreboard;
     issue.slot = 5'd3;
     issue.inst.wr_kind = WR_REG;
     issue.inst.rd = 6'd17;
+    h = '0;
+    h.reads_c = 1'b1;
+    h.rc = 6'd17;
+    head_after_pop[3] = h;
     step();
-    idle_inputs();
-    head[3] = '0;
-    head[3].reads_c = 1'b1;
-    head[3].rc = 6'd17;
-    expect_w(3, 0, "reads rc=R17 pending");
-    head[3].rc = 6'd16;
+    expect_w(3, 0, "reads rc=R17 pending, head after the issue");
+    h.rc = 6'd16;
+    show(3, h);
     expect_w(3, 1, "reads rc=R16 free");
-    head[3].wr_kind = WR_REG;
-    head[3].rd = 6'd17;
+    h.wr_kind = WR_REG;
+    h.rd = 6'd17;
+    show(3, h);
     expect_w(3, 0, "writes R17 pending");
-    head[4] = head[3];
+    show(4, h);
     expect_w(4, 1, "other warp unaffected");
 
     // Directed: a predicate destination blocks guard and predicate sources
@@ -173,16 +195,18 @@ module tb_ksc_scoreboard;
     issue.inst = '0;
     issue.inst.wr_kind = WR_PRED;
     issue.inst.rd = 6'd6;
+    h = '0;
+    h.guard_en = 1'b1;
+    h.guard_pred = 2'd2;
+    head_after_pop[3] = h;
     step();
-    idle_inputs();
-    head[3] = '0;
-    head[3].guard_en = 1'b1;
-    head[3].guard_pred = 2'd2;
     expect_w(3, 0, "guard P2 pending");
-    head[3].guard_en = 1'b0;
+    h.guard_en = 1'b0;
+    show(3, h);
     expect_w(3, 1, "guard off");
-    head[3].reads_pb = 1'b1;
-    head[3].pb = 2'd2;
+    h.reads_pb = 1'b1;
+    h.pb = 2'd2;
+    show(3, h);
     expect_w(3, 0, "pb P2 pending");
 
     // Directed: a release on any port frees the bit
@@ -193,9 +217,10 @@ module tb_ksc_scoreboard;
     step();
     idle_inputs();
     expect_w(3, 1, "P2 released");
-    head[3] = '0;
-    head[3].reads_a = 1'b1;
-    head[3].ra = 6'd17;
+    h = '0;
+    h.reads_a = 1'b1;
+    h.ra = 6'd17;
+    show(3, h);
     expect_w(3, 0, "R17 still pending");
     warp_init.valid = 1'b1;
     warp_init.slot  = 5'd3;
@@ -208,10 +233,13 @@ module tb_ksc_scoreboard;
     // Random issue, release and launch traffic
     $display("tb_ksc_scoreboard: %0d random cycles", RandomCycles);
     for (int c = 0; c < RandomCycles; c++) begin
-      for (int w = 0; w < NumSlots; w++) head[w] = random_head();
-      idle_inputs();
       #1;
       check_all("random");
+      idle_inputs();
+      for (int w = 0; w < NumSlots; w++) begin
+        head_next[w]      = random_head();
+        head_after_pop[w] = random_head();
+      end
 
       // Issue a destination that is not pending
       if ($urandom_range(0, 1) == 0) begin

@@ -15,7 +15,9 @@ The slave never inserts wait states, and it splits the work of a transfer over i
 setup phase (``psel_i`` high, ``penable_i`` low) the address is decoded, and for a write the strobed bytes
 are merged with the current register value into a candidate value. The refusal checks that depend only on
 configuration registers are made then and registered: the budget, collector-minimum and tag-quota sums,
-the region order, range and overlap checks, the injection bit range and ``pprot_i[0]``. The slave also
+the region order, range and overlap checks, the injection bit range and ``pprot_i[0]``. A write to
+``INJECT_RF`` also registers ``inject_busy_i`` of the register file, so that flag never reaches
+``pslverr_o`` in the cycle it changes. The slave also
 registers the address, ``pwrite_i``, the candidate, the command bits and the set of partitions that a
 slot-owner write moves slots between.
 
@@ -25,10 +27,15 @@ region, DISABLED for both partitions of an owner change) are applied there. ``pr
 the held address over the register values of the access phase. An accepted write updates its register at
 the end of the access phase.
 
-The outcome of every transfer is the same as if the whole check ran in the access phase. Configuration
+The outcome of every transfer is the same as if the whole check ran in the access phase, except for the
+injection busy flag. Configuration
 registers change only by APB writes, and the write of a transfer is in place before the setup phase of the
 next one, so a back-to-back transfer sees it. A fault event or a change of residency between the two phases
-moves only the state, which is read in the access phase. The setup registers have no reset, because the
+moves only the state, which is read in the access phase. The busy flag of the setup phase can miss the
+pulse of an injection accepted in the cycle before, which is still on its way to the register file's queue.
+The register file keeps one queue entry free for exactly that pulse (``inject_busy_o`` is high from one free
+entry), so an injection accepted on the older flag always finds room. A busy flag that falls between the
+two phases still refuses the write, as it would have one cycle earlier. The setup registers have no reset, because the
 core's reset ends a few cycles after that of the port and a setup phase may fall in between.
 
 Cycle timing

@@ -450,11 +450,13 @@ module ksc_safety
   logic need_disabled_q;
   logic check_cmd_q;
   logic check_owner_q;
-  logic check_inject_q;
+  logic inject_busy_q;
   logic [ApbDataW-1:0] cand_q;
 
   // Capture without reset, because the core's reset ends a few cycles after the port's and a
   // transfer may start in between. Every access phase follows a setup phase that loads them.
+  // The register file's busy flag is taken in the setup phase too, so it never reaches pslverr_o in
+  // the same cycle. Its spare queue entry covers the pulse of a write accepted one cycle before.
   always_ff @(posedge clk_i) begin
     if (setup) begin
       pwrite_q <= pwrite_i;
@@ -464,7 +466,7 @@ module ksc_safety
       need_disabled_q <= need_disabled;
       check_cmd_q <= check_cmd;
       check_owner_q <= check_owner;
-      check_inject_q <= (addr == OffInjectRf);
+      inject_busy_q <= (addr == OffInjectRf) && inject_busy_i;
       owner_parts_q <= owner_parts;
       cmd_q <= cmd;
       cand_q <= cand;
@@ -480,7 +482,7 @@ module ksc_safety
 
   assign write_error = static_error_q || (need_disabled_q && !sel_disabled) ||
                        (check_cmd_q && cmd_refused) || (check_owner_q && owner_refused) ||
-                       (check_inject_q && inject_busy_i);
+                       inject_busy_q;
   assign write_ok = write && !write_error;
 
   assign pready_o = 1'b1;

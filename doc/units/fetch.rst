@@ -41,6 +41,26 @@ cycle the previous one is accepted, so one request per cycle leaves when the I-c
 ``icache_req_ready_i`` high. An issue in cycle *t* pops the head, and the next entry is at the head in
 *t* + 1. ``head_o`` and ``head_valid_o`` are flop outputs.
 
+The scoreboard registers its hazard check, so it needs the head of the next cycle before the clock edge.
+Fetch gives it as two values per warp, because the issue that would choose between them belongs to the
+scheduler and must not pass through fetch to reach the scoreboard.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value
+     - Head in the next cycle when
+   * - ``head_next_o[w]``
+     - the decoded response entry when a response fills the buffer of *w*, the head otherwise
+     - *w* does not issue
+   * - ``head_after_pop_o[w]``
+     - the second buffer entry
+     - *w* issues
+
+Both are meaningless when the next head is not valid. A response and an issue never meet in one warp,
+because a response fills only an empty buffer and an issue pops only a valid head.
+
 Fetch arbiter
 -------------
 
@@ -184,7 +204,8 @@ Assertions
 The unit checks that a presented request stays stable until accepted and is sent only after the idle
 level was seen, that the arbiter grants exactly one warp whenever one wants a fetch, that a loaded tag is
 free, that every issue pops a valid head, that a response fills only an empty buffer, that a warp owns
-one busy tag at most and that ``fetch_busy_o`` matches the tag table.
+one busy tag at most, that ``fetch_busy_o`` matches the tag table and that no issue meets a response of the
+same warp.
 
 Tests
 -----
@@ -199,7 +220,9 @@ words with causes stated by hand, among them illegal opcodes, out-of-range ``fun
 request backpressure and fetch errors, and acts as scheduler, divergence unit and slot manager. It checks
 the PC, immediate, opcode and trap of every issued head against the program image, the buffer after every
 control resolution, one fetch in flight per warp, tag reuse, ``fetch_busy_o`` and ``part_busy_o`` against
-the requests really in flight, and that no request leaves before the I-cache was idle. Directed cases come
+the requests really in flight, that no request leaves before the I-cache was idle, and in every cycle
+that each valid head equals ``head_next_o`` or, after an issue, ``head_after_pop_o`` of the cycle before.
+Directed cases come
 first:
 
 - a request is held in the I-cache across a reset, the warp is relaunched in the first cycle after reset,

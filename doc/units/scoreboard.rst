@@ -35,16 +35,17 @@ destination is pending. A release with ``kind`` = ``WR_NONE`` changes nothing.
 Hazard check
 ------------
 
-``hazard_free_o[w]`` is combinational from the pending flops and ``head_i[w]``, which fetch registers. It is
-low when any bit named in the table is pending for warp *w*. The path from the head registers of fetch through
-this check into the scheduler crosses two unit boundaries, against the rule of ``doc/architecture.rst`` (Unit
-boundaries). Synthesized alone (``make synth-unit UNIT=ksc_scoreboard``), it misses the 450 ps that a unit's
-path from input to output gets in the layout estimate by 8 ps.
+``hazard_free_o[w]`` leaves a register. In each cycle the scoreboard takes the head that warp *w* will show
+in the next cycle, ``head_after_pop_i[w]`` when ``issue_i`` pops *w* and ``head_next_i[w]`` otherwise (both
+given by fetch), checks it against the next pending bits and registers the result. The scheduler therefore
+sees in cycle *t* the check of the head of cycle *t* against the pending bits of cycle *t*, exactly as when
+the check was made from ``head_o`` in the same cycle. The output is low when any bit named in the table is
+pending for warp *w*.
 
 .. list-table::
    :header-rows: 1
 
-   * - Condition in ``head_i[w]``
+   * - Condition in the head
      - Bit checked
    * - ``reads_a``, ``reads_b``, ``reads_c``
      - register ``ra``, ``rb``, ``rc``
@@ -59,17 +60,16 @@ path from input to output gets in the layout estimate by 8 ps.
 
 The value is meaningless while ``head_valid`` of the warp is low. An issue in cycle *t* changes both the
 pending bits and the head in *t* + 1, so the scheduler sees a consistent pair from then on and masks the
-issued warp itself before that.
+issued warp itself before that. A dependent instruction behind the issued one is therefore checked against
+the new destination from *t* + 1, as before. After reset every output is high, because no bit is pending.
 
 Timing
 ------
 
-Synthesized alone at the slow corner with the core's constraints (``make -f Makefile -f syn/syn.mk
-synth-unit UNIT=ksc_scoreboard``), the scoreboard meets 2.5 ns with 83 ps of setup slack in
-2,648 um\ :sup:`2`. The tightest path runs from ``head_i`` to ``hazard_free_o``, which the constraints
-time as a path from port to port with 40% of the period outside the unit at each end. In the core both ends
-are registered in the neighbouring units, and the scheduler adds its stage-1 logic after
-``hazard_free_o``.
+Every path through the scoreboard starts at a register of a neighbouring unit (the issue packet, the
+releases, the launch and the next head of fetch) and ends in the scoreboard's own registers, and the output
+leaves a register. Synthesized alone (``make synth-unit UNIT=ksc_scoreboard``), the unit's figures are in
+``doc/implementation.rst``.
 
 Assertions
 ----------
@@ -83,8 +83,10 @@ Tests
 
 ``make test-scoreboard`` runs ``dv/unit/scoreboard/tb_ksc_scoreboard.sv``. Directed steps check a pending
 register against a reader and a writer of it and against another warp, a pending predicate against the
-guard and ``pb``, a release on port 2 and a launch that clears a warp. A random phase of 4,000 cycles then
-issues destinations that are not pending, releases up to three distinct pending bits per cycle and
-launches now and then, with new random heads for all 32 warps every cycle. It compares all 32 hazard
-outputs in every cycle with a reference model of the pending bits and fails unless every kind of hazard
-in the table was hit. The target runs once from reset values and once from a random initial state.
+guard and ``pb``, a release on port 2 and a launch that clears a warp. The first steps show the dependent
+head through ``head_after_pop_i`` in the cycle of the issue, so the check must see the new destination in
+the next cycle. A random phase of 4,000 cycles then issues destinations that are not pending, releases up
+to three distinct pending bits per cycle and launches now and then, with new random values of both next
+heads for all 32 warps every cycle. It keeps the head that each warp shows, compares all 32 hazard outputs
+in every cycle with a reference model of the pending bits and fails unless every kind of hazard in the
+table was hit. The target runs once from reset values and once from a random initial state.

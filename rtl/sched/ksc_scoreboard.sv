@@ -14,6 +14,7 @@ module ksc_scoreboard
 );
 
   import ksc_isa_pkg::PredIdxW;
+  import ksc_isa_pkg::RegIdxW;
 
   `include "ksc_assert.svh"
 
@@ -36,27 +37,70 @@ module ksc_scoreboard
   assign issue_reg_bit  = reg_bits_t'(1) << issue_i.inst.rd;
   assign issue_pred_bit = pred_bits_t'(1) << issue_i.inst.rd[PredIdxW-1:0];
 
+  // Any bit that a head reads or writes is set
+  function automatic logic head_busy(reg_bits_t regs, pred_bits_t preds, dec_t head);
+    logic src_busy;
+    logic pred_busy;
+    logic dst_busy;
+    logic unused_fields;
+
+    unused_fields = ^{head.opcode, head.pipe, head.func, head.rm, head.neg_a, head.neg_c, head.b_imm,
+                      head.imm, head.guard_neg, head.trap, head.pc};
+
+    src_busy = (head.reads_a && regs[head.ra])
+            || (head.reads_b && regs[head.rb])
+            || (head.reads_c && regs[head.rc]);
+
+    pred_busy = (head.guard_en && preds[head.guard_pred])
+             || (head.reads_pa && preds[head.pa])
+             || (head.reads_pb && preds[head.pb]);
+
+    dst_busy = ((head.wr_kind == WR_REG) && regs[head.rd])
+            || ((head.wr_kind == WR_PRED) && preds[head.rd[PredIdxW-1:0]]);
+
+    return src_busy || pred_busy || dst_busy;
+  endfunction
+
+  // The head reads or writes the issued destination
+  function automatic logic head_names(logic is_reg, logic is_pred, logic [RegIdxW-1:0] dst,
+                                       dec_t head);
+    logic [PredIdxW-1:0] pred;
+    logic                unused_fields;
+
+    unused_fields = ^{head.opcode, head.pipe, head.func, head.rm, head.neg_a, head.neg_c, head.b_imm,
+                      head.imm, head.guard_neg, head.trap, head.pc};
+    pred = dst[PredIdxW-1:0];
+    return (is_reg && ((head.reads_a && (head.ra == dst))
+                    || (head.reads_b && (head.rb == dst))
+                    || (head.reads_c && (head.rc == dst))
+                    || ((head.wr_kind == WR_REG) && (head.rd == dst))))
+        || (is_pred && ((head.guard_en && (head.guard_pred == pred))
+                     || (head.reads_pa && (head.pa == pred))
+                     || (head.reads_pb && (head.pb == pred))
+                     || ((head.wr_kind == WR_PRED) && (head.rd[PredIdxW-1:0] == pred))));
+  endfunction
+
   // Gather the releases and the issue of each warp, so no port waits for another
+  reg_bits_t  [NumSlots-1:0] reg_clr;
+  pred_bits_t [NumSlots-1:0] pred_clr;
+
   always_comb begin
     for (int w = 0; w < NumSlots; w++) begin
-      reg_bits_t  reg_clr;
-      pred_bits_t pred_clr;
-
-      reg_clr  = '0;
-      pred_clr = '0;
+      reg_clr[w]  = '0;
+      pred_clr[w] = '0;
       for (int k = 0; k < NumSbClr; k++) begin
         if (clr_i[k].valid && (clr_i[k].slot == slot_t'(w))) begin
           if (clr_i[k].kind == WR_REG) begin
-            reg_clr[clr_i[k].idx] = 1'b1;
+            reg_clr[w][clr_i[k].idx] = 1'b1;
           end
           if (clr_i[k].kind == WR_PRED) begin
-            pred_clr[clr_i[k].idx[PredIdxW-1:0]] = 1'b1;
+            pred_clr[w][clr_i[k].idx[PredIdxW-1:0]] = 1'b1;
           end
         end
       end
 
-      reg_pend_d[w]  = reg_pend_q[w] & ~reg_clr;
-      pred_pend_d[w] = pred_pend_q[w] & ~pred_clr;
+      reg_pend_d[w]  = reg_pend_q[w] & ~reg_clr[w];
+      pred_pend_d[w] = pred_pend_q[w] & ~pred_clr[w];
       if (issue_reg && (issue_i.slot == slot_t'(w))) begin
         reg_pend_d[w] = reg_pend_d[w] | issue_reg_bit;
       end
@@ -80,45 +124,34 @@ module ksc_scoreboard
     end
   end
 
-  // Check the head of the next cycle against the next pending bits
+  // Check the head of the next cycle against the next pending bits. Both possible heads are checked
+  // against the bits after this cycle's releases, and the issue picks one and adds its own destination
+  // last, to keep the issue off the wide lookups.
   logic [NumSlots-1:0] hazard_free_d;
   logic [NumSlots-1:0] hazard_free_q;
 
   for (genvar w = 0; w < NumSlots; w++) begin : g_warp
-    dec_t head;
-    logic src_busy;
-    logic pred_busy;
-    logic dst_busy;
+    reg_bits_t  reg_left;
+    pred_bits_t pred_left;
+    logic       stay_busy;
+    logic       pop_busy;
+    logic       pop;
+    logic       issue_busy;
+    logic       init;
 
-    assign head = (issue_i.valid && (issue_i.slot == slot_t'(w))) ? head_after_pop_i[w] : head_next_i[w];
+    assign reg_left  = reg_pend_q[w] & ~reg_clr[w];
+    assign pred_left = pred_pend_q[w] & ~pred_clr[w];
 
-    assign src_busy = (head.reads_a && reg_pend_d[w][head.ra])
-                   || (head.reads_b && reg_pend_d[w][head.rb])
-                   || (head.reads_c && reg_pend_d[w][head.rc]);
+    assign stay_busy = head_busy(reg_left, pred_left, head_next_i[w]);
+    assign pop_busy  = head_busy(reg_left, pred_left, head_after_pop_i[w]);
 
-    assign pred_busy = (head.guard_en && pred_pend_d[w][head.guard_pred])
-                    || (head.reads_pa && pred_pend_d[w][head.pa])
-                    || (head.reads_pb && pred_pend_d[w][head.pb]);
+    assign pop  = issue_i.valid && (issue_i.slot == slot_t'(w));
+    assign init = warp_init_i.valid && (warp_init_i.slot == slot_t'(w));
 
-    assign dst_busy = ((head.wr_kind == WR_REG) && reg_pend_d[w][head.rd])
-                   || ((head.wr_kind == WR_PRED) && pred_pend_d[w][head.rd[PredIdxW-1:0]]);
+    assign issue_busy = head_names(issue_reg, issue_pred, issue_i.inst.rd, head_after_pop_i[w]);
 
-    assign hazard_free_d[w] = !(src_busy || pred_busy || dst_busy);
+    assign hazard_free_d[w] = init || (pop ? !(pop_busy || issue_busy) : !stay_busy);
 
-    // Ignore the fields that name no register
-    logic unused_head;
-
-    assign unused_head = ^{head.opcode,
-                           head.pipe,
-                           head.func,
-                           head.rm,
-                           head.neg_a,
-                           head.neg_c,
-                           head.b_imm,
-                           head.imm,
-                           head.guard_neg,
-                           head.trap,
-                           head.pc};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -34,7 +34,7 @@ opens in the cycle given below, counted from the third rising edge after ``rst_n
    * - I-cache response (``icache_rsp_ready_o``)
      - the second cycle after the edge, because the fetch unit registers the ready
    * - launch (``launch_ready_o``)
-     - after the init sweep, when the partition is RUNNING and has room
+     - the cycle after the init sweep has finished, when the partition is RUNNING and has room
    * - I-cache and memory requests
      - after ``icache_idle_i`` and ``mem_idle_i`` have been seen high
    * - completion (``done_valid_o``)
@@ -76,7 +76,7 @@ Ports
    * - ``launch_ready_o``
      - out
      - 4
-     - bit p: partition p takes a launch now
+     - bit p: partition p takes a launch now. Registered
    * - ``done_valid_o``
      - out
      - 1
@@ -174,8 +174,11 @@ with a stable payload until it is accepted. A launch transfers when ``launch_val
 Launch and completion
 ~~~~~~~~~~~~~~~~~~~~~
 
-``launch_ready_o[p]`` is high when partition p is RUNNING or DRAINING, its two-entry launch queue has room
-and the init sweep has finished. A launch is checked when it leaves the queue. It is completed at once with
+``launch_ready_o[p]`` is high when partition p was RUNNING or DRAINING in the cycle before, its two-entry
+launch queue has room and the init sweep has finished. It leaves a register, so it rises and falls one cycle
+after the partition state and the end of the init sweep. A launch taken in the first cycle of a kill or halt
+is completed KILLED. A draining partition that holds no warp and no launch takes no launch, because each
+would be REJECTED. A launch is checked when it leaves the queue. It is completed at once with
 status REJECTED, without taking a slot, when its register count is 0 or above 64, its thread mask is empty,
 its CTA warp count is 0, or it needs more register blocks (register count divided by 8, rounded up) than the
 partition's region holds. While a partition drains, a launch is REJECTED unless its CTA already has a

@@ -25,12 +25,17 @@ safety manager which partitions still hold anything. The file list is ``rtl/slot
 Launch
 ------
 
-``launch_ready_o[p]`` is high when partition p is RUNNING or DRAINING, its region clear after enable has
-finished, its launch queue has room and ``rf_init_done_i`` is high. It depends on registers only, but those of
-the safety manager and the register file reach it through ``part_cfg_i`` and ``rf_init_done_i`` in the same
-cycle. ``part_resident_o`` also follows ``launch_valid_i`` and ``launch_i`` in the same cycle. These paths
-cross two unit boundaries, against the rule of ``doc/architecture.rst`` (Unit boundaries). The launch source
-may withdraw or change a launch whose ready bit is low.
+``launch_ready_o[p]`` is a register. It is set for the next cycle when partition p is RUNNING, or DRAINING
+while it still holds anything (see ``part_resident_o`` below), its region clear after enable has finished,
+its launch queue will have room after this cycle's push and pop, and ``rf_init_done_i`` is high. The
+partition state and ``rf_init_done_i`` therefore reach the port one cycle late, and no input passes through
+the slot manager to the port or to the safety manager in the same cycle. The launch source may withdraw or
+change a launch whose ready bit is low.
+
+Because of the extra cycle, a launch can be taken in the first cycle of KILLING or HALTING. It is then
+completed KILLED like any queued launch. A draining partition that holds nothing closes its port, because
+each of its launches would be REJECTED and the safety manager disables it at the next edge. The port
+never takes a launch for a DISABLED or HALTED partition, which the unit asserts.
 
 Each partition has its own launch sequencer, so a partition that waits for a slot, for blocks or for the
 clear port never holds back another partition's launches. The sequencer looks at the head of its queue and
@@ -167,8 +172,10 @@ is busy. A launch that was claimed before the kill finishes its block allocation
 never announced on ``warp_init_o``, and completes with the partition's status.
 
 ``part_resident_o[p]`` is high while partition p has a slot that is not FREE, a queued launch, a sequencer
-at work (launch, region clear or a queue-head record) or a launch handshake in the current cycle. The last
-term keeps a draining partition from being disabled in the cycle a launch enters its queue.
+at work (launch, region clear or a queue-head record), or ``launch_ready_o[p]`` high. The last term keeps a
+draining partition from being disabled in the cycle a launch enters its queue, without a path from
+``launch_valid_i``. A drain therefore ends one cycle after the last warp or launch has left, where it
+ended in the same cycle when the handshake itself was counted.
 
 CTA barriers
 ------------

@@ -12,7 +12,7 @@ module ksc_slot_launch
     // Launch queue
     input  logic    push_valid_i,
     input  launch_t launch_i,
-    output logic    launch_ready_o,
+    output logic    ready_next_o,
 
     // Partition configuration
     input part_state_e                   part_state_i,
@@ -120,7 +120,11 @@ module ksc_slot_launch
   assign draining = (part_state_i == PART_DRAINING);
   assign live = running || draining;
 
-  assign launch_ready_o = live && enabled_q && push_ready && init_done_i;
+  // Open the queue for the next cycle from the state after this edge
+  logic [QueueCountW-1:0] queue_next;
+
+  assign queue_next = queue_count + QueueCountW'(push_valid_i) - QueueCountW'(pop);
+  assign ready_next_o = live && enabled_d && (queue_next != QueueCountW'(QueueDepth)) && init_done_i;
 
   // Region mask, stable while the partition runs
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -375,7 +379,7 @@ module ksc_slot_launch
   // Checks
   `KSC_ASSERT(AllocFromFreeRegion, alloc_valid_o |-> region_free[alloc_block_o])
   `KSC_ASSERT(ClaimHasSlot, claim_o |-> slot_avail_i[slot_first])
-  `KSC_ASSERT(PushOnlyWhenReady, push_valid_i |-> launch_ready_o)
+  `KSC_ASSERT(PushOnlyWhenRoom, push_valid_i |-> push_ready)
   `KSC_ASSERT(PushedToThisPartition, push_valid_i |-> launch_i.part == PartW'(Part))
   `KSC_ASSERT(GrantOnlyInInit, init_grant_i |-> state_q == EngInit)
   `KSC_ASSERT(AckOnlyForHead, head_ack_i |-> state_q == EngHeadDone)

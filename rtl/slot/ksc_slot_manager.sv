@@ -116,10 +116,14 @@ module ksc_slot_manager
   logic [NumParts-1:0][LaunchIdW-1:0] head_launch_id;
   logic [NumParts-1:0] head_ack;
   logic [NumParts-1:0] launch_busy;
+  logic [NumParts-1:0] ready_next;
+  logic [NumParts-1:0] launch_ready_q;
+  logic [NumParts-1:0] launch_ready_d;
+  logic [NumParts-1:0] part_held;
   logic [NumParts-1:0][NumCtas-1:0] cta_active;
 
   for (genvar p = 0; p < NumParts; p++) begin : g_launch
-    assign push[p] = launch_valid_i && (launch_i.part == PartW'(p)) && launch_ready_o[p];
+    assign push[p] = launch_valid_i && (launch_i.part == PartW'(p)) && launch_ready_q[p];
 
     ksc_slot_launch #(
         .Part(p)
@@ -128,7 +132,7 @@ module ksc_slot_manager
         .rst_ni          (rst_ni),
         .push_valid_i    (push[p]),
         .launch_i        (launch_i),
-        .launch_ready_o  (launch_ready_o[p]),
+        .ready_next_o    (ready_next[p]),
         .part_state_i    (part_cfg_i[p].state),
         .reg_base_i      (part_cfg_i[p].reg_base),
         .reg_limit_i     (part_cfg_i[p].reg_limit),
@@ -679,13 +683,34 @@ module ksc_slot_manager
 
   // Partitions holding anything
   always_comb begin
-    part_resident_o = launch_busy | push;
+    part_held = launch_busy;
     for (int s = 0; s < NumSlots; s++) begin
       if (state_q[s] != SlotFree) begin
-        part_resident_o[info_q[s].part] = 1'b1;
+        part_held[info_q[s].part] = 1'b1;
       end
     end
   end
+
+  // Register the launch ready bits, so no input reaches the launch port or the safety manager in the
+  // same cycle. A draining partition that holds nothing closes its port, because its launches would all
+  // be rejected and the safety manager may disable it at the next edge. A ready bit counts as resident,
+  // so a launch taken in its cycle keeps the partition from leaving the draining state.
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      launch_ready_d[p] = ready_next[p] && ((part_cfg_i[p].state == PART_RUNNING) || part_held[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      launch_ready_q <= '0;
+    end else begin
+      launch_ready_q <= launch_ready_d;
+    end
+  end
+
+  assign launch_ready_o  = launch_ready_q;
+  assign part_resident_o = part_held | launch_ready_q;
 
   // Records waiting at the completion port
   logic [SourceW:0] completion_count;
@@ -706,8 +731,10 @@ module ksc_slot_manager
   `KSC_ASSERT_HANDSHAKE(DoneHandshake, done_valid_o, done_ready_i, done_o)
   `KSC_ASSERT_KNOWN(LaunchValidKnown, launch_valid_i)
   `KSC_ASSERT(
-      LaunchOnlyLive,
-      launch_valid_i && launch_ready_o[launch_i.part] |-> part_live[launch_i.part] && rf_init_done_i)
+      LaunchNeverDisabled,
+      launch_valid_i && launch_ready_o[launch_i.part] |->
+      (part_cfg_i[launch_i.part].state != PART_DISABLED) && (part_cfg_i[launch_i.part].state != PART_HALTED)
+      && rf_init_done_i)
   `KSC_ASSERT(CompletionQueueBound, completion_count <= (SourceW + 1)'(CompletionBound))
   `KSC_ASSERT(
       DoneHoldsRecord,

@@ -176,7 +176,8 @@ Launch and completion
 
 ``launch_ready_o[p]`` is high when partition p was RUNNING or DRAINING in the cycle before, its two-entry
 launch queue has room and the init sweep has finished. It leaves a register, so it rises and falls one cycle
-after the partition state and the end of the init sweep. A launch taken in the first cycle of a kill or halt
+after the partition state and the end of the init sweep, and a queue place is offered one cycle after it
+is freed. A launch taken in the first cycle of a kill or halt
 is completed KILLED. A draining partition that holds no warp and no launch takes no launch, because each
 would be REJECTED. A launch is checked when it leaves the queue. It is completed at once with
 status REJECTED, without taking a slot, when its register count is 0 or above 64, its thread mask is empty,

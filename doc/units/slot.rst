@@ -27,9 +27,10 @@ Launch
 
 ``launch_ready_o[p]`` is a register. It is set for the next cycle when partition p is RUNNING, or DRAINING
 while it still holds anything (see ``part_resident_o`` below), its region clear after enable has finished,
-its launch queue will have room after this cycle's push and pop, and ``rf_init_done_i`` is high. The
-partition state and ``rf_init_done_i`` therefore reach the port one cycle late, and no input passes through
-the slot manager to the port or to the safety manager in the same cycle. The launch source may withdraw or
+its launch queue still has room after this cycle's push, and ``rf_init_done_i`` is high. The partition
+state, the end of the region clear and ``rf_init_done_i`` therefore reach the port one cycle late, and no
+input passes through the slot manager to the port or to the safety manager in the same cycle. A pop of the
+queue opens it one cycle late too, because the launch checks that decide the pop are left off this path. The launch source may withdraw or
 change a launch whose ready bit is low.
 
 Because of the extra cycle, a launch can be taken in the first cycle of KILLING or HALTING. It is then
@@ -94,8 +95,9 @@ Enable
 
 When partition p enters RUNNING from DISABLED, its sequencer clears every row of the region, blocks
 ``reg_base`` to ``reg_limit`` - 1 with rows 2b and 2b + 1 in all four banks, through the same clear
-requests. ``launch_ready_o[p]`` stays low until the last of these writes has been made, which takes
-2 x (``reg_limit`` - ``reg_base``) + 3 cycles without contention. The clear waits for ``rf_init_done_i``.
+requests. ``launch_ready_o[p]`` stays low until the cycle after the last of these writes has been made,
+which is 2 x (``reg_limit`` - ``reg_base``) + 4 cycles after the enable without contention (checked by
+``make test-slot``). The clear waits for ``rf_init_done_i``.
 This removes any latent double-bit error that an earlier fault left in an unused row, so it cannot halt the
 partition again after recovery.
 

@@ -120,11 +120,12 @@ module ksc_slot_launch
   assign draining = (part_state_i == PART_DRAINING);
   assign live = running || draining;
 
-  // Open the queue for the next cycle from the state after this edge
+  // Open the queue for the next cycle. A pop of this cycle and an enable at this edge are left out,
+  // to keep the launch checks off the path, so each opens the queue one cycle later.
   logic [QueueCountW-1:0] queue_next;
 
-  assign queue_next = queue_count + QueueCountW'(push_valid_i) - QueueCountW'(pop);
-  assign ready_next_o = live && enabled_d && (queue_next != QueueCountW'(QueueDepth)) && init_done_i;
+  assign queue_next = queue_count + QueueCountW'(push_valid_i);
+  assign ready_next_o = live && enabled_q && (queue_next != QueueCountW'(QueueDepth)) && init_done_i;
 
   // Region mask, stable while the partition runs
   always_ff @(posedge clk_i or negedge rst_ni) begin

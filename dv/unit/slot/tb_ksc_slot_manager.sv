@@ -581,7 +581,7 @@ module tb_ksc_slot_manager;
     end
     if (clr_ready_pct == 100) begin
       check($sformatf("region clear cycles of partition %0d", part), cycle - start,
-            2 * (limit - base) + 3);
+            2 * (limit - base) + 4);
     end
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int row = 2 * base; row < 2 * limit; row++) begin

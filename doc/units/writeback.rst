@@ -95,7 +95,13 @@ cycle ahead, so a bank with ``wr_blocked_i`` high is granted to nobody.
 
 ``ld_wr_ready_o`` and ``clr_ready_o[b]`` are high in the cycle the write is granted, and the write
 reaches the bank one cycle later. These two ready signals are the only outputs formed from inputs of the
-same cycle. A pool offer that loses its bank stays in the pool and competes again next cycle. The pool does
+same cycle. ``clr_ready_o[b]`` follows ``clr_req_i[b]`` and ``wr_blocked_i[b]``, and through the rule for
+idle cycles also ``ld_wr_i``, so the paths from the clear request register of the slot manager, the
+register file and the memory pipe pass through the arbiter to the slot manager's clear registers. They
+cross two unit boundaries, against the rule of ``doc/architecture.rst`` (Unit boundaries). A registered
+ready would have to know the pool offers, the load write and the blocked flag of the cycle ahead, and a
+ready given only in the reserved cycle would slow every launch clear about sixteen times, so the path is
+left as it is for now. Its slack inside the whole core has not been reported separately. A pool offer that loses its bank stays in the pool and competes again next cycle. The pool does
 not offer another entry in its place in that cycle.
 
 Rank lending

@@ -110,12 +110,13 @@ This is the project's one list of known issues. Each line gives the issue and it
   arbitration and `ld_wr_ready_o` into the memory pipe's tracker counts (best figure -242 ps), and from the
   collector's unit state through the memory hand-off `mem_in_o` into the memory pipe's pending counts (best
   figure -215 ps). `doc/implementation.rst` lists them.
-- Unit boundaries: the following paths still cross two unit boundaries, against the rule of
+- Unit boundaries: the following paths still cross more than one unit boundary, against the rule of
   `doc/architecture.rst`. In the writeback arbiter, `ld_wr_ready_o` and `clr_ready_o` follow the request,
-  the blocked flags and the flush of the same cycle. In the collector, `rf_rd_req_o` follows
-  `rf_rd_blocked_i` and `mem_in_o` follows `mem_ctx_ready_i`, and the issue slot passes through to the
-  predicate read, whose data returns in the same cycle. In the safety manager, `pslverr_o` follows
-  `inject_busy_i`. The other units have not been checked against the rule.
+  the blocked flags and the load write of the same cycle. In the collector, `mem_in_o` follows
+  `mem_ctx_ready_i`, and the issue slot passes through to the predicate read of the register file, whose
+  data returns in the same cycle. No registered form of these paths has been made yet, and their slack in
+  the whole core has not been reported on its own. The divergence unit, the memory pipe, the scheduler and
+  the register file have not been checked against the rule.
 - Reset: every unit is released by its own stage, which drives at most 10,854 registers (the fetch unit),
   where one synchronized reset net drove 42,720 before. Recovery and removal after the clock tree have
   not been measured, because the layout of the core has not been run.

@@ -36,6 +36,7 @@ class ksc_env;
   ksc_apb_driver     apb;
   ksc_core_monitor   monitor;
   ksc_scoreboard     sb;
+  ksc_window_checker window;
   longint            watchdog_cycles = 200_000;
   bit [15:0]         next_launch_id = 1;
 
@@ -50,6 +51,7 @@ class ksc_env;
     apb = new(vif);
     monitor = new(vif);
     sb = new(code, model_mem);
+    window = new(vif, code, memory);
     sb.verbose = $test$plusargs("VERBOSE");
     launcher.verbose = sb.verbose;
   endfunction
@@ -66,6 +68,7 @@ class ksc_env;
       memory.run();
       launcher.run();
       monitor.run();
+      window.run();
       score();
     join_none
   endtask
@@ -181,6 +184,8 @@ class ksc_env;
   function void final_checks();
     sb.check_all_done();
     sb.check_memory(mem);
+    window.evaluate();
+    if (window.errors > 0) sb.fail($sformatf("window checker: %0d errors", window.errors));
   endfunction
 
   function void summary(string name);

@@ -10,6 +10,7 @@ package ksc_tb_pkg;
   `include "ksc_kernel.svh"
   `include "ksc_agents.svh"
   `include "ksc_scoreboard.svh"
+  `include "ksc_window_checker.svh"
   `include "ksc_env.svh"
   `include "ksc_top_tests.svh"
   `include "ksc_review_tests.svh"

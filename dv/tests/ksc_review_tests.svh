@@ -537,38 +537,35 @@ class ksc_isolation_test extends ksc_review_test;
              name, level[0], level[1], level[2], level[3], env.memory.latency_min);
   endtask
 
-  // Read ISSUED of partition 0 once for each complete window
-  task measure(int windows, string phase, output int counts[$]);
+  // Read ISSUED of partition 0 once for each complete window, and note the window it reports
+  task measure(int windows, string phase, output int counts[$], output int own[$]);
     word_t position;
     word_t issued;
     counts.delete();
+    own.delete();
     for (int w = 0; w < windows; w++) begin
       env.apb.read(RegWindow, position);
       wait_cycles(1024 - position[9:0] + 16);
       env.apb.read(part_reg(0, PartIssued), issued);
       counts.push_back(issued[10:0]);
+      own.push_back(env.window.current_window() - 1);
       $display("[test] %s: %s window %0d, partition 0 issued %0d, retires by partition %0d %0d %0d %0d",
-               name, phase, w, issued[10:0], rsb.part_retires[0], rsb.part_retires[1],
+               name, phase, own[w], issued[10:0], rsb.part_retires[0], rsb.part_retires[1],
                rsb.part_retires[2], rsb.part_retires[3]);
     end
   endtask
 
-  virtual task stimulus();
-    int solo[$];
-    int busy[$];
-    int min_window = 1 << 30;
-    real solo_mean = 0;
-    real ratio;
-    bit met;
-    string verdict;
+  int solo_windows_seen[$];
+  int busy_windows_seen[$];
+  int solo_issued[$];
+  int busy_issued[$];
 
+  virtual task stimulus();
     // Run partition 0 alone
     launch_shape(0, p0_shape, 16, p0_length, p0_warps);
     while (rsb.started_in(0) < p0_warps) wait_cycles(8);
     wait_cycles(1024);
-    measure(solo_windows, "solo", solo);
-    foreach (solo[i]) solo_mean += solo[i];
-    solo_mean /= solo.size();
+    measure(solo_windows, "solo", solo_issued, solo_windows_seen);
 
     // Add the interference and let the memory fill up
     for (int p = 1; p < NumParts; p++) env.enable(p);
@@ -589,23 +586,21 @@ class ksc_isolation_test extends ksc_review_test;
       join_none
     end
     wait_cycles(2048);
-    measure(busy_windows, "loaded", busy);
+    measure(busy_windows, "loaded", busy_issued, busy_windows_seen);
     stop_feed = 1;
     if (rsb.done_by_part[0] > 0)
       env.sb.fail($sformatf("%0d partition 0 warps finished before the measurement ended, so it lacked a ready warp",
                             rsb.done_by_part[0]));
-    foreach (busy[i]) if (busy[i] < min_window) min_window = busy[i];
-    ratio = solo_mean > 0 ? min_window / solo_mean : 0.0;
-    met = min_window >= 250 && ratio >= 0.98;
     $display("[test] %s: interference retires by partition 1 %0d, 2 %0d, 3 %0d; memory up to %0d outstanding",
              name, rsb.part_retires[1], rsb.part_retires[2], rsb.part_retires[3],
              env.memory.max_outstanding);
-    verdict = met ? "MET" : "MISSED";
-    $display("ISOLATION min_window=%0d solo=%0d ratio=%0.3f result=%s variant=%s", min_window,
-             $rtoi(solo_mean + 0.5), ratio, verdict, variant == "" ? "required" : variant);
-    if (enforce && !met)
-      env.sb.fail($sformatf("isolation target missed: worst window %0d, solo %0.1f, ratio %0.3f",
-                            min_window, solo_mean, ratio));
+  endtask
+
+  // Judge the target on the own count, once every instruction of the measured windows has retired
+  virtual task run();
+    super.run();
+    void'(env.window.isolation_figure(0, solo_windows_seen, busy_windows_seen,
+                                      variant == "" ? "required" : variant, env.sb, enforce));
   endtask
 endclass
 

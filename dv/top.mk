@@ -51,6 +51,13 @@ ARGS_scrub_loss := --seed 1 +TEST=scrub_loss
 ARGS_scrub_visit := --seed 31 +TEST=scrub_visit
 ARGS_scrub_visit_spaced := --seed 31 +TEST=scrub_visit_spaced +INJECT_GAP=16
 
+# Scheduler window, isolation, reclaim, watchdog and memory-rate tests
+SCHED_TESTS := isolation_control isolation_control_equal isolation_mixed reclaim watchdog_starve \
+               watchdog_progress mem_rate
+TOP_TESTS += $(SCHED_TESTS)
+$(foreach t,$(SCHED_TESTS),$(eval ARGS_$(t) := --seed 51 +TEST=$(t)))
+TOP_KNOWN_ISSUES += isolation_mixed mem_rate
+
 TOP_JOBS ?= 2
 
 # Known issues, reported on every run without failing it
@@ -74,6 +81,7 @@ test-top:
 	grep -h "^THROUGHPUT" $(TB_BUILD)/throughput.log 2>/dev/null || echo "  THROUGHPUT not measured"; \
 	grep -h "^ISOLATION" $(TB_BUILD)/isolation*.log 2>/dev/null || echo "  ISOLATION not measured"; \
 	grep -h "^SCRUB" $(TB_BUILD)/scrub_*.log 2>/dev/null || echo "  SCRUB not measured"; \
+	grep -h "^MEM_RATE\|^RECLAIM" $(TB_BUILD)/mem_rate.log $(TB_BUILD)/reclaim.log 2>/dev/null || echo "  MEM_RATE not measured"; \
 	exit $$fail
 
 $(FP_LIB).so: $(FP_SOURCE)
@@ -107,7 +115,7 @@ $(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(FP_LIB).so $(TB_CORE_F)
 	@echo "== top-level test $*"
 	@$(SIM_RUN) $(SIM_FLAGS) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
 	  $(ARGS_$*) > $(TB_BUILD)/$*.log 2>&1; rc=$$?; echo $$rc > $(TB_BUILD)/$*.rc; \
-	  grep -h "^TEST \|^THROUGHPUT\|^ISOLATION\|^SCRUB" $(TB_BUILD)/$*.log; exit $$rc
+	  grep -h "^TEST \|^THROUGHPUT\|^ISOLATION\|^SCRUB\|^MEM_RATE\|^RECLAIM" $(TB_BUILD)/$*.log; exit $$rc
 
 # Build the same testbench in Verilator, for line and branch coverage runs
 VERILATOR_TB_FLAGS ?=

@@ -324,7 +324,7 @@ class ksc_window_checker;
         epoch.paired[p].push_back(0);
         epoch.paired_plain[p].push_back(0);
       end
-      foreach (epoch.flat[p][i]) begin
+      for (int i = 0; i < epoch.flat[p].size(); i++) begin
         ksc_issue_t issue = epoch.flat[p][i];
         int first = window_of(epoch, issue.lo < epoch.origin ? epoch.origin : issue.lo);
         int final_window = window_of(epoch, issue.hi < epoch.origin ? epoch.origin : issue.hi);
@@ -366,7 +366,7 @@ class ksc_window_checker;
       count += plain_only ? epoch.single_plain[part][k] : epoch.single[part][k];
       if (k < last) count += plain_only ? epoch.paired_plain[part][k] : epoch.paired[part][k];
     end
-    foreach (epoch.wide[part][i])
+    for (int i = 0; i < epoch.wide[part].size(); i++)
       if (epoch.wide[part][i].lo >= first && epoch.wide[part][i].hi <= last &&
           !(plain_only && epoch.wide[part][i].reclaimed))
         count++;
@@ -441,7 +441,7 @@ class ksc_window_checker;
 
     // A reclaimed issue needs slack reclaim in every window it can belong to
     for (int p = 0; p < NumParts; p++)
-      foreach (epoch.flat[p][i]) begin
+      for (int i = 0; i < epoch.flat[p].size(); i++) begin
         ksc_issue_t issue = epoch.flat[p][i];
         bit allowed = 0;
         bit known = 1;
@@ -532,7 +532,7 @@ class ksc_window_checker;
         int issues = 0;
         int spread = 0;
         int widest = 0;
-        foreach (epoch.counts[p][k]) begin
+        for (int k = 0; k < epoch.counts[p].size(); k++) begin
           issues += epoch.counts[p][k].estimate;
           spread += epoch.counts[p][k].possible - epoch.counts[p][k].certain;
           if (epoch.counts[p][k].possible - epoch.counts[p][k].certain > widest)
@@ -565,6 +565,7 @@ class ksc_window_checker;
                                 bit enforce, int target = 250, real solo_share = 0.98);
     int   worst = 1 << 30;
     int   worst_certain = 1 << 30;
+    int   worst_possible = 1 << 30;
     real  solo_mean = 0;
     real  solo_high = 0;
     real  ratio;
@@ -582,13 +583,18 @@ class ksc_window_checker;
       ksc_window_count_t c = count(part, busy[i]);
       if (c.estimate < worst) worst = c.estimate;
       if (c.certain < worst_certain) worst_certain = c.certain;
+      if (c.possible < worst_possible) worst_possible = c.possible;
     end
     if (busy.size() == 0 || busy[$] >= now.windows) worst = 0;
     ratio = solo_mean > 0 ? worst / solo_mean : 0.0;
-    met = worst >= target && ratio >= solo_share;
-    $display("ISOLATION min_window=%0d solo=%0d ratio=%0.3f result=%s variant=%s certain_min=%0d solo_possible=%0.1f",
-             worst, $rtoi(solo_mean + 0.5), ratio, met ? "MET" : "MISSED", variant, worst_certain,
-             solo_high);
+    met = worst >= target && (solo.size() == 0 || ratio >= solo_share);
+    if (solo.size() > 0)
+      $display("ISOLATION min_window=%0d solo=%0d ratio=%0.3f result=%s variant=%s certain_min=%0d solo_possible=%0.1f",
+               worst, $rtoi(solo_mean + 0.5), ratio, met ? "MET" : "MISSED", variant, worst_certain,
+               solo_high);
+    else
+      $display("ISOLATION min_window=%0d result=%s variant=%s certain_min=%0d possible_min=%0d", worst,
+               met ? "MET" : "MISSED", variant, worst_certain, worst_possible);
     if (enforce && !met)
       sb.fail($sformatf("isolation target missed: worst window %0d, solo %0.1f, ratio %0.3f", worst,
                         solo_mean, ratio));

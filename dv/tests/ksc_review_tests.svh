@@ -1356,6 +1356,6 @@ function automatic ksc_test review_test(string name, ksc_env env);
     "scrub_loss", "scrub_visit", "scrub_visit_spaced": return target_test(name, env);
     "nest16", "exit32", "budget_rollover", "kill_holding", "cover_corners":
       return corner_test(name, env);
-    default: return null;
+    default: return sched_test(name, env);
   endcase
 endfunction

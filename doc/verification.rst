@@ -49,6 +49,10 @@ inputs with nonblocking assignments just after the edge.
    * - Interface checks
      - ``dv/tb/ksc_core_if.sv``
      - concurrent assertions on the handshakes and on reset behaviour
+   * - Window checker
+     - ``dv/tb/ksc_window_checker.svh``
+     - counts each partition's issues per scheduler window from the retire trace and checks budgets, slack
+       reclaim and the ``ISSUED``, ``RECLAIMED`` and ``WINDOW`` registers (see below)
    * - Tests
      - ``dv/tests/ksc_top_tests.svh``
      - one class per test
@@ -271,8 +275,8 @@ Known limitations
 -----------------
 
 * The random tests drive no kill, drain, halting fault or injection. Those are driven only by the
-  directed review-case tests below. Watchdogs and slack reclaim are checked by the scheduler's unit
-  testbench only, not at the top level.
+  directed review-case tests below. Watchdogs and slack reclaim are driven only by the scheduler tests
+  below.
 * Warps in random tests share no memory, so ordering between warps is checked only by the barrier test.
   Its neighbour values are checked directly, because the model, stepped in retire order, would follow a
   core that did not wait at the barrier.
@@ -301,8 +305,9 @@ model as usual. All of them run from seed 21 and are part of ``make test-top``.
        every partition, ``CU_MIN`` 3, 1, 1, 1, slack reclaim off, memory latency 400 cycles. Four windows
        run partition 0 alone, then partition 1 runs divergent kernels that load 32 lines per
        instruction, partition 2 divergent kernels with three-operand same-bank reads, and partition 3
-       straight-line same-bank kernels. ``ISSUED`` of partition 0 is read over APB once in every window
-       and eight loaded windows are compared with the mean of the solo windows
+       straight-line same-bank kernels. Eight loaded windows of partition 0 are compared with the mean of
+       the solo windows, counted by the window checker. ``ISSUED`` of partition 0 is read over APB once
+       in every window and held to the checker's count
    * - ``isolation_equal``, ``_fma``, ``_samebank``
      - all levels 0 (figure reported, not checked), an FMA-only partition 0 against FMA-heavy
        interference, and a partition 0 whose FFMA and IMAD read three registers of one bank
@@ -377,7 +382,9 @@ These tests read the specification as follows where it leaves a choice:
   least 98% of the mean solo window. With all levels equal the figure is printed and not checked.
 
 Measured with ``make test-top-isolation*``, partition 0 issued 256 in every loaded window in every
-variant except ``isolation_saturate_equal``, whose worst window was 254 (ratio 0.992). In the required
+variant except ``isolation_saturate_equal``, whose worst window was 254 (ratio 0.992). These figures were
+read from ``ISSUED``. The tests now judge the window checker's estimate, which gives 256 in every loaded
+window of ``make test-top-isolation``, with every window at least 229 and at most 283 by its bounds. In the required
 scenario partitions 1, 2 and 3 retired about 10, 130 and 110 instructions per window. Partition 1 is
 held by its memory, because each of its loads needs 32 lines and it has 16 tags on a 400-cycle memory.
 The whole ``make test-top`` takes about three minutes of wall time with two jobs.
@@ -479,3 +486,234 @@ the final memory are checked against the model. All of them run from seed 41 and
    * - ``cover_corners``
      - an unguarded ``BRA`` with 32 active lanes, ``BAR`` with partial masks, an ``EXIT`` whose guard is
        false for every thread, and all 64 memory tags outstanding at once from four partitions
+
+Window checker
+--------------
+
+The window checker in ``dv/tb/ksc_window_checker.svh`` counts every partition's issues in every 1,024-cycle
+window of every test that runs the final checks, and checks the scheduler's budget rules against that
+count. It samples the retire lanes, the launch handshake, the APB port and ``rst_ni`` in its own process
+and never reads a register of its own accord.
+
+Window count
+~~~~~~~~~~~~
+
+The checker keeps its own window count. Position 0 is the core's first cycle out of reset, which is two
+clock edges after the first edge that samples ``rst_ni`` high. Every ``WINDOW`` read that a test makes is
+compared with this count and must match exactly. A reset closes the count, and the next release starts a
+new one, so no window spans a reset.
+
+Issue cycle of a retire
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The core has no issue port, so the checker bounds each instruction's issue cycle from the trace. The
+bounds come from the timing tables of the units. Every instruction of a warp is found by its ``seq``, and
+its PC gives the instruction word from the testbench's code image.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Bound
+     - Rule
+   * - latest issue
+     - the retire cycle less the lane's minimum latency, and three cycles before the warp's next issue
+   * - earliest issue
+     - three cycles after the warp's previous issue, one cycle after the launch handshake, and one cycle
+       after the retire of every earlier instruction of the warp that writes a register or predicate
+       that this instruction reads or writes, or that is a control instruction
+   * - estimate
+     - the retire cycle less the minimum latency, less the memory model's shortest answer for a memory
+       instruction, kept within the two bounds
+
+The minimum latencies follow from the collector's pipeline, the pipe depths and the pool drain of the
+writeback, the divergence unit's two cycles and the memory pipe's hand-off:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Without register reads
+     - With register reads
+   * - INT
+     - 8
+     - 11
+   * - FMA
+     - 9
+     - 12
+   * - memory
+     - 5
+     - 5
+   * - control, and any trapped instruction
+     - 3
+     - 3
+
+The scoreboard releases a destination in the cycle of its retire, and a dependent instruction can issue
+three cycles later. The earliest bound takes one cycle, so the trace may lag the release by up to two
+cycles. The checker fails a test when an instruction's earliest bound falls after its latest, because
+then one of these rules does not hold.
+
+Each issue then belongs for certain to one window, or possibly to two or more. For each partition and
+window the checker keeps the certain count, the possible count and the estimate, each also for
+reclaimed issues only. The certain and possible counts are hard bounds on the true count. The estimate
+is exact for an issue whose latency is below its minimum latency plus its distance from the next window
+start, so it is exact for a partition that is idle at the end of each window, as partition 0 is in the
+isolation tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Certain to possible, partition 0
+     - Estimate equal to the register
+   * - ``make test-top-isolation``
+     - 229 to 283 around 256
+     - 12 of 12 reads
+   * - ``make test-top-isolation_control``
+     - 235 to 273 around 256
+     - 12 of 12 reads
+   * - ``make test-top-reclaim``
+     - 352 to 466 around 409 (reclaim on, issuing to the end of the window)
+     - 38 of 42 reads
+   * - ``make test-top-isolation_mixed``
+     - 0 to 47 (memory instructions queue long after issue)
+     - 1 of 8 reads
+
+Configuration
+~~~~~~~~~~~~~
+
+The checker replays the accepted writes to ``CTRL`` and ``BUDGET`` of every partition. Window 0 after a
+reset uses the reset values. Window k uses the values written before position 1,021 of window k - 1. A
+write within three cycles of that position makes window k unsure, and the budget checks skip that
+partition's window (the number of unsure windows is printed).
+
+Checks
+~~~~~~
+
+A budget check fails only when the certain count proves a violation, so it cannot fail on the
+uncertainty of the count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Fails when
+   * - budget
+     - the certain count of issues without ``reclaimed`` exceeds the budget, or the certain count of all
+       issues exceeds it while slack reclaim is off
+   * - budget over a run of windows
+     - the issues that lie wholly inside 2 to 16 consecutive windows, or inside a whole run of windows with
+       one slack setting, exceed the sum of the budgets. Only the outer edges of the run are uncertain,
+       so this catches a small excess that repeats
+   * - reclaim after the budget
+     - a window has certain reclaimed issues while the possible count without reclaim is below the budget
+   * - reclaim of idle slots only
+     - a partition's certain issues above its budget exceed the slots that the others left unused
+       (1,024 less its budget less the others' certain issues)
+   * - reclaim with slack off
+     - an issue with ``reclaimed`` set can only belong to windows in which its partition has slack
+       reclaim off
+   * - ``ISSUED``, ``RECLAIMED``
+     - a read lies outside the certain and possible counts of the window it reports (the window before
+       the read, or either of the two before it within two cycles of position 0)
+   * - ``WINDOW``
+     - a read differs from the own window count
+   * - bounds
+     - an instruction's earliest issue lies after its latest
+
+The checker was shown to fail in scratch copies of the testbench, which are not part of the repository.
+With the reset budget taken as 250 instead of 256, ``isolation`` failed with 189 errors from the runs of
+windows. With the window origin one cycle late, every ``WINDOW`` read failed. With an INT minimum latency
+of 14, bounds crossed for a retire that came 13 cycles after its earliest issue.
+
+Limitations: a budget excess of a few issues in one window, not repeated, is missed when it lies within
+the uncertainty at the window edges. The isolation figures are judged on the estimate. Their certain
+minimum is printed beside it but is below 250 even when the register shows 256.
+
+Scheduler tests
+---------------
+
+These tests in ``dv/tests/ksc_isolation_tests.svh`` drive the scheduler's isolation, slack reclaim and
+watchdogs at the top level and measure the memory response rate. Their kernels are built with the
+assembler, every retire, completion and the final memory are checked against the model, and all of them
+run from seed 51 and are part of ``make test-top``. Every warp has 16 registers, so eight warps fill a
+partition's region.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it does
+   * - ``isolation_control``
+     - partition 0 at level 3, budget 256, ``CU_MIN`` 3, runs eight warps that loop four times over a
+       four-deep if/else nest on lane bits with INT and FMA work, coalesced loads and stores in the first
+       nodes, and then exit on four paths. New warps replace finished ones. Four solo windows are
+       followed by eight loaded windows, in which partition 1 runs loads of 32 lines each, 16-deep nests
+       with single-thread masks and lane-peeling nests, partition 2 the two nests, 32-path exits and
+       same-bank code, and partition 3 same-bank code and 32-path exits, with a 400-cycle memory.
+       Partition 0 also has ``WD_STARVE`` 8 and ``WD_PROGRESS`` 4,096 with its interrupt enabled, and
+       neither may trip. The target is at least 250 issues in every loaded window and at least 98% of the
+       solo mean
+   * - ``isolation_control_equal``
+     - the same with all levels 0 and no starvation limit on partition 0 (figure reported)
+   * - ``isolation_mixed``
+     - every partition runs four warps that load 32 lines per instruction and four warps of independent
+       INT and FMA work, with partition 0 at level 3 and budget 256 and a 400-cycle memory. The target
+       is at least 250 issues of partition 0 in each of eight windows
+   * - ``reclaim``
+     - partition 0 with slack reclaim, budget 128, partition 1 with budget 256 and partition 2 with budget
+       128, both without reclaim, all at level 0 with eight always-ready warps. For four windows
+       partition 0 must reclaim slots only after its 128 issues, and partitions 1 and 2 must get exactly
+       their budgets. Then reclaim is turned off for partition 0, and for three windows it must stay
+       within 128 with ``RECLAIMED`` 0. ``ISSUED`` and ``RECLAIMED`` of partitions 0 to 2 are read in
+       every window
+   * - ``watchdog_starve``
+     - partition 1 at level 0 with ``WD_STARVE`` 4 runs four INT and FMA warps against partitions 0, 2 and
+       3 at levels 3, 2 and 1, whose warps mix INT, FMA and stores with an empty mask so they can fill
+       every issue cycle. ``FAULT.starve`` and ``irq_o[1]`` must rise with partition 1 still RUNNING, no
+       other partition may show a flag, and after the flag is cleared every warp of partition 1 completes
+       OK
+   * - ``watchdog_progress``
+     - the memory holds every response to partition 1 while its two warps wait on their loads, with
+       ``WD_PROGRESS`` 2,000. ``irq_o[1]`` must rise 2,000 to 2,016 cycles after the last retire of
+       partition 1, with ``FAULT.progress`` set and the state RUNNING, while partitions 0, 2 and 3 run
+       loads and INT and FMA work bit-exact and silent. Then the memory answers and partition 1 completes
+       OK
+   * - ``mem_rate``
+     - two warps in each partition load 32 lines per instruction, four loads in flight per warp, from a
+       memory that answers in 1 to 4 cycles and never stalls a request. Responses taken are counted over
+       4,096 cycles from 1,000 cycles after the launches, and the target is 0.9 per cycle
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Result
+   * - ``make test-top-isolation_control``
+     - 256 in every loaded window, 256 solo, ratio 1.000, met
+   * - ``make test-top-isolation_control_equal``
+     - 256 in every loaded window, ratio 1.000 (reported)
+   * - ``make test-top-isolation_mixed``
+     - ``ISSUED`` 1 to 15 per window, at most 47 by the checker's bounds, missed (known issue)
+   * - ``make test-top-reclaim``
+     - partition 0 reclaimed 273 to 281 slots per window after its 128, partitions 1 and 2 got 256 and 128,
+       and 128 with no reclaim once it was off, met
+   * - ``make test-top-watchdog_starve``
+     - tripped in cycle 573, met
+   * - ``make test-top-watchdog_progress``
+     - tripped 2,002 cycles after the last retire, met
+   * - ``make test-top-mem_rate``
+     - 1,365 responses in 4,096 cycles, 0.333 per cycle, missed (known issue)
+
+The tests read the specification as follows:
+
+* A starvation limit of 16 never tripped in 16,000 cycles of ``watchdog_starve``. Partition 1 retired at
+  least once every 34 cycles, and the trace cannot show whether it had a stage-2 candidate through every
+  cycle of a longer gap, so this is not counted as a failure. The test uses a limit of 4.
+* A partition at the highest level that is in budget and has a candidate is always granted, so its
+  starvation watchdog never trips at any limit. With all levels equal it can be passed over, so
+  ``isolation_control_equal`` arms no starvation limit.
+* The progress watchdog trips one limit after the partition's last retire, and ``irq_o`` follows within the
+  16-cycle fault latency.

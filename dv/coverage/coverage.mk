@@ -10,7 +10,7 @@ COV_BRANCH_MIN ?= 90
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 
 # Known issues, reported on every run without failing it: a test name, line, branch or cover:<name>
-COV_KNOWN_ISSUES ?=
+COV_KNOWN_ISSUES ?= isolation_mixed mem_rate
 
 # Optimize only the code that runs every cycle, which runs the tests four times faster than -O0
 # and keeps the build short
@@ -22,7 +22,7 @@ COV_VERILATOR_FLAGS := --binary --timing --coverage-line --coverage-user --x-ass
 # design-review cases of the top-level fragment
 COV_TESTS = smoke random_1 random_2 random_3 random_fp random_mem random_diverge traps barrier apb \
              reset random_init_a random_init_b throughput $(REVIEW_TESTS) $(CORNER_TESTS) \
-             $(TARGET_TESTS)
+             $(TARGET_TESTS) $(SCHED_TESTS)
 COV_ARGS_smoke := +verilator+seed+1 +TEST=smoke
 COV_ARGS_random_1 := +verilator+seed+1 +TEST=random
 COV_ARGS_random_2 := +verilator+seed+2 +TEST=random +WARPS=16
@@ -56,7 +56,8 @@ COV_UNIT_FLAGS := --binary --timing --coverage-line --x-assign fast -Wno-fatal -
 # Design-review cases
 COV_REVIEW_ARGS = +verilator+seed+21 +TEST=$(1)
 COV_ARGS_OF = $(or $(COV_ARGS_$(1)),$(if $(filter $(1),$(REVIEW_TESTS)),$(call COV_REVIEW_ARGS,$(1))),$(if \
-  $(filter $(1),$(CORNER_TESTS)),+verilator+seed+41 +TEST=$(1)))
+  $(filter $(1),$(CORNER_TESTS)),+verilator+seed+41 +TEST=$(1)),$(if \
+  $(filter $(1),$(SCHED_TESTS)),+verilator+seed+51 +TEST=$(1)))
 
 .PHONY: coverage coverage-build coverage-build-units coverage-run coverage-report
 

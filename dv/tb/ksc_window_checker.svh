@@ -250,9 +250,10 @@ class ksc_window_checker;
       ksc_issue_t issue = warp.issues[seqs[i]];
       ksc_inst    inst = new(code.get(issue.pc));
       longint hi = issue.retired - (issue.trapped ? min_trap_latency : min_latency[issue.lane]);
+      longint typical;
       if (!issue.trapped && issue.lane inside {RetireInt, RetireFma} && inst.reads() != 0)
         hi -= read_delay;
-      longint typical = hi;
+      typical = hi;
       if (later_hi >= 0 && hi > later_hi - 3 * (seqs[i+1] - seqs[i])) hi = later_hi - 3 * (seqs[i+1] - seqs[i]);
       issue.hi = hi;
       later_hi = hi;

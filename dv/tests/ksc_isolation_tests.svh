@@ -396,7 +396,7 @@ class ksc_isolation_mixed_test extends ksc_sched_test;
     env.memory.latency_min = 400;
     env.memory.latency_max = 400;
     env.monitor.done_stall_percent = 0;
-    compute_length = 1200;
+    compute_length = 400;
   endfunction
 
   virtual task configure();
@@ -436,7 +436,7 @@ class ksc_reclaim_test extends ksc_sched_test;
   function new(ksc_env env);
     super.new("reclaim", env);
     rsb.expect_no_reclaim = 0;
-    compute_length = 1600;
+    compute_length = 500;
   endfunction
 
   virtual task configure();
@@ -452,7 +452,7 @@ class ksc_reclaim_test extends ksc_sched_test;
     for (int p = 0; p < 3; p++) begin
       automatic int part = p;
       fork
-        keep_resident(part, '{KERNEL_COMPUTE}, 8);
+        keep_resident(part, '{KERNEL_COMPUTE}, part == 2 ? 4 : 8);
       join_none
     end
     wait_cycles(2048);

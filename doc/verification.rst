@@ -382,9 +382,9 @@ These tests read the specification as follows where it leaves a choice:
   least 98% of the mean solo window. With all levels equal the figure is printed and not checked.
 
 Measured with ``make test-top-isolation*``, partition 0 issued 256 in every loaded window in every
-variant except ``isolation_saturate_equal``, whose worst window was 254 (ratio 0.992). These figures were
-read from ``ISSUED``. The tests now judge the window checker's estimate, which gives 256 in every loaded
-window of ``make test-top-isolation``, with every window at least 229 and at most 283 by its bounds. In the required
+variant, judged on the window checker's estimate, except ``isolation_saturate_equal``, whose worst window
+was 255 (ratio 0.996) while ``ISSUED`` showed 256. In ``make test-top-isolation`` every window holds at
+least 229 and at most 283 issues of partition 0 by the checker's bounds. In the required
 scenario partitions 1, 2 and 3 retired about 10, 130 and 110 instructions per window. Partition 1 is
 held by its memory, because each of its loads needs 32 lines and it has 16 tags on a 400-cycle memory.
 The whole ``make test-top`` takes about three minutes of wall time with two jobs.
@@ -572,8 +572,11 @@ isolation tests.
    * - ``make test-top-isolation_control``
      - 235 to 273 around 256
      - 12 of 12 reads
+   * - ``make test-top-isolation_saturate_equal``
+     - 228 to 287 around 255 to 257 (equal levels, issuing to the end of the window)
+     - 7 of 12 reads
    * - ``make test-top-reclaim``
-     - 352 to 466 around 409 (reclaim on, issuing to the end of the window)
+     - 352 to 466 around 404 to 410 (reclaim on, issuing to the end of the window)
      - 38 of 42 reads
    * - ``make test-top-isolation_mixed``
      - 0 to 47 (memory instructions queue long after issue)
@@ -698,7 +701,7 @@ partition's region.
    * - ``make test-top-isolation_mixed``
      - ``ISSUED`` 1 to 15 per window, at most 47 by the checker's bounds, missed (known issue)
    * - ``make test-top-reclaim``
-     - partition 0 reclaimed 273 to 281 slots per window after its 128, partitions 1 and 2 got 256 and 128,
+     - partition 0 reclaimed 276 to 282 slots per window after its 128, partitions 1 and 2 got 256 and 128,
        and 128 with no reclaim once it was off, met
    * - ``make test-top-watchdog_starve``
      - tripped in cycle 573, met

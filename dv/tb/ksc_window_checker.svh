@@ -42,7 +42,6 @@ typedef struct {
 typedef struct {
   int budget;
   bit slack;
-  int level;
   bit unsure;
 } ksc_window_cfg_t;
 
@@ -100,7 +99,6 @@ class ksc_window_checker;
   int unsigned       register_reports;
   int unsigned       unsure_windows;
   bit                evaluated;
-  bit                quiet;
 
   function new(ksc_vif_t vif, ksc_code_image code, ksc_mem_model memory);
     this.vif = vif;
@@ -306,7 +304,6 @@ class ksc_window_checker;
       for (int p = 0; p < NumParts; p++) begin
         cfg[p].budget = k == 0 ? 256 : budget[p];
         cfg[p].slack = k == 0 ? 0 : ctrl[p][4];
-        cfg[p].level = k == 0 ? 0 : ctrl[p][1:0];
         epoch.cfg[p].push_back(cfg[p]);
         if (cfg[p].unsure) unsure_windows++;
       end
@@ -522,10 +519,6 @@ class ksc_window_checker;
     return now.counts[part][window];
   endfunction
 
-  function ksc_window_cfg_t config_of(int part, int window);
-    return now.cfg[part][window];
-  endfunction
-
   function void report();
     foreach (epochs[e]) begin
       ksc_trace_epoch epoch = epochs[e];
@@ -539,7 +532,7 @@ class ksc_window_checker;
           if (epoch.counts[p][k].possible - epoch.counts[p][k].certain > widest)
             widest = epoch.counts[p][k].possible - epoch.counts[p][k].certain;
         end
-        if (issues > 0 && !quiet)
+        if (issues > 0)
           $display("[window] epoch %0d partition %0d: %0d issues in %0d windows, up to %0d per window of uncertain window",
                    e, p, issues, epoch.windows, widest);
       end

@@ -29,7 +29,6 @@ class ksc_sched_test extends ksc_corner_test;
   int            stream_loops = 16;
   int            compute_length = 600;
   int            launched_kind[sched_kernel_e];
-  bit            stop_parts[NumParts];
   int            issued_read[int][int];
   int            reclaimed_read[int][int];
 
@@ -273,12 +272,12 @@ class ksc_sched_test extends ksc_corner_test;
     endcase
   endtask
 
-  // Keep a partition supplied with warps of each kind in the list until its stop bit is set
+  // Keep a partition supplied with warps of each kind in the list until stop_feed is set
   task keep_resident(int part, sched_kernel_e kinds[$], int per_kind);
     int ids[int][$];
     ksc_launch_item item;
     foreach (kinds[i]) ids[i] = {};
-    while (!stop_feed && !stop_parts[part]) begin
+    while (!stop_feed) begin
       bit launched = 0;
       foreach (kinds[i]) begin
         for (int j = ids[i].size() - 1; j >= 0; j--)
@@ -317,10 +316,6 @@ class ksc_sched_test extends ksc_corner_test;
       end
       $display("%s", line);
     end
-  endtask
-
-  task set_levels(int level[NumParts]);
-    for (int p = 0; p < NumParts; p++) env.apb.write(part_reg(p, PartCtrl), level[p]);
   endtask
 endclass
 

@@ -387,7 +387,7 @@ was 255 (ratio 0.996) while ``ISSUED`` showed 256. In ``make test-top-isolation`
 least 229 and at most 283 issues of partition 0 by the checker's bounds. In the required
 scenario partitions 1, 2 and 3 retired about 10, 130 and 110 instructions per window. Partition 1 is
 held by its memory, because each of its loads needs 32 lines and it has 16 tags on a 400-cycle memory.
-The whole ``make test-top`` takes about three minutes of wall time with two jobs.
+The whole ``make test-top`` takes about seven minutes of wall time with two jobs.
 
 Target tests
 ------------
@@ -664,7 +664,9 @@ partition's region.
    * - ``isolation_mixed``
      - every partition runs four warps that load 32 lines per instruction and four warps of independent
        INT and FMA work, with partition 0 at level 3 and budget 256 and a 400-cycle memory. The target
-       is at least 250 issues of partition 0 in each of eight windows
+       is at least 250 issues of partition 0 in each of eight windows. The ``+MIXED_ROLES`` option of
+       ``isolation`` gives partitions 1 to 3 such a mix but measures partition 0, which runs ALU kernels
+       only, so this test puts the mix into the measured partition
    * - ``reclaim``
      - partition 0 with slack reclaim, budget 128, partition 1 with budget 256 and partition 2 with budget
        128, both without reclaim, all at level 0 with eight always-ready warps. For four windows

@@ -89,7 +89,8 @@ class ksc_window_checker;
   // Register reads delay the collector hand-off from the cycle after issue to the fourth
   int                read_delay = 3;
 
-  // A scoreboard or control release seen on the trace lets the next issue follow one cycle later
+  // Let a waiting issue follow its producer's retire by one cycle, which allows the trace to lag the
+  // scoreboard or control release by up to two cycles
   int                release_gap = 1;
 
   int unsigned       errors;
@@ -225,12 +226,18 @@ class ksc_window_checker;
       bit [3:0]   preds = inst.reads_preds();
       longint     lo = previous_lo + 3 * (i == 0 ? 1 : seqs[i] - seqs[i-1]);
       if (previous_ctrl >= 0 && lo < previous_ctrl + release_gap) lo = previous_ctrl + release_gap;
+
+      // Skip the operands of a trapped instruction, since decode may have dropped them
+      if (issue.trapped) begin
+        reads = '0;
+        preds = '0;
+      end
       for (int r = 0; r < 64; r++)
-        if ((reads[r] || (inst.writes_reg() && inst.rd == r)) && release_reg[r] >= 0 &&
+        if ((reads[r] || (inst.writes_reg() && inst.rd == r && !issue.trapped)) && release_reg[r] >= 0 &&
             lo < release_reg[r] + release_gap)
           lo = release_reg[r] + release_gap;
-      if (inst.guard_en) preds[inst.guard_pred] = 1;
-      if (inst.writes_pred()) preds[inst.rd[1:0]] = 1;
+      if (inst.guard_en && !issue.trapped) preds[inst.guard_pred] = 1;
+      if (inst.writes_pred() && !issue.trapped) preds[inst.rd[1:0]] = 1;
       for (int p = 0; p < 4; p++)
         if (preds[p] && release_pred[p] >= 0 && lo < release_pred[p] + release_gap)
           lo = release_pred[p] + release_gap;
@@ -533,7 +540,7 @@ class ksc_window_checker;
             widest = epoch.counts[p][k].possible - epoch.counts[p][k].certain;
         end
         if (issues > 0)
-          $display("[window] epoch %0d partition %0d: %0d issues in %0d windows, up to %0d per window of uncertain window",
+          $display("[window] epoch %0d partition %0d: %0d issues in %0d windows, up to %0d per window not certain",
                    e, p, issues, epoch.windows, widest);
       end
     end

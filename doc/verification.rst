@@ -498,8 +498,8 @@ and never reads a register of its own accord.
 Window count
 ~~~~~~~~~~~~
 
-The checker keeps its own window count. Position 0 is the core's first cycle out of reset, which is two
-clock edges after the first edge that samples ``rst_ni`` high. Every ``WINDOW`` read that a test makes is
+The checker keeps its own window count. Position 0 is the first cycle in which the units are out of
+reset, which is three clock edges after the first edge that samples ``rst_ni`` high. Every ``WINDOW`` read that a test makes is
 compared with this count and must match exactly. A reset closes the count, and the next release starts a
 new one, so no window spans a reset.
 
@@ -627,7 +627,8 @@ uncertainty of the count.
 
 The checker was shown to fail in scratch copies of the testbench, which are not part of the repository.
 With the reset budget taken as 250 instead of 256, ``isolation`` failed with 189 errors from the runs of
-windows. With the window origin one cycle late, every ``WINDOW`` read failed. With an INT minimum latency
+windows. With the window origin one cycle off, every ``WINDOW`` read failed (this also happened for real
+when the core's reset release moved from the second to the third edge). With an INT minimum latency
 of 14, bounds crossed for a retire that came 13 cycles after its earliest issue.
 
 Limitations: a budget excess of a few issues in one window, not repeated, is missed when it lies within

@@ -56,7 +56,6 @@ SCHED_TESTS := isolation_control isolation_control_equal isolation_mixed reclaim
                watchdog_progress mem_rate
 TOP_TESTS += $(SCHED_TESTS)
 $(foreach t,$(SCHED_TESTS),$(eval ARGS_$(t) := --seed 51 +TEST=$(t)))
-TOP_KNOWN_ISSUES += isolation_mixed mem_rate
 
 TOP_JOBS ?= 2
 

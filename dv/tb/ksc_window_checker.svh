@@ -79,8 +79,8 @@ class ksc_window_checker;
   longint            edge_count;
   longint            launch_seen[int];
 
-  // The core leaves reset on the second edge after rst_ni rises, and WINDOW is 0 in its first cycle
-  int                origin_delay = 2;
+  // The units leave reset on the third edge after rst_ni rises, and WINDOW is 0 in their first cycle
+  int                origin_delay = 3;
 
   // Fewest cycles from issue to retire on each lane without register reads, and after a trap
   int                min_latency[NumRetire] = '{8, 9, 5, 3};

@@ -391,7 +391,10 @@ class ksc_isolation_mixed_test extends ksc_sched_test;
     env.memory.latency_min = 400;
     env.memory.latency_max = 400;
     env.monitor.done_stall_percent = 0;
-    compute_length = 400;
+
+    // Keep the compute warps in their body past the last measured window, since their final stores
+    // queue behind the flood for the partition's memory context
+    compute_length = 1000;
   endfunction
 
   virtual task configure();

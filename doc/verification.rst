@@ -383,11 +383,11 @@ These tests read the specification as follows where it leaves a choice:
 
 Measured with ``make test-top-isolation*``, partition 0 issued 256 in every loaded window in every
 variant, judged on the window checker's estimate, except ``isolation_saturate_equal``, whose worst window
-was 255 (ratio 0.996) while ``ISSUED`` showed 256. In ``make test-top-isolation`` every window holds at
-least 229 and at most 283 issues of partition 0 by the checker's bounds. In the required
+was 253 (ratio 0.988) while ``ISSUED`` showed 255. In ``make test-top-isolation`` every window holds at
+least 228 and at most 284 issues of partition 0 by the checker's bounds. In the required
 scenario partitions 1, 2 and 3 retired about 10, 130 and 110 instructions per window. Partition 1 is
 held by its memory, because each of its loads needs 32 lines and it has 16 tags on a 400-cycle memory.
-The whole ``make test-top`` takes about seven minutes of wall time with two jobs.
+The whole ``make test-top`` takes about eight and a half minutes of wall time with two jobs.
 
 Target tests
 ------------
@@ -567,20 +567,20 @@ isolation tests.
      - Certain to possible, partition 0
      - Estimate equal to the register
    * - ``make test-top-isolation``
-     - 229 to 283 around 256
+     - 228 to 284 around 256
      - 12 of 12 reads
    * - ``make test-top-isolation_control``
-     - 235 to 273 around 256
+     - 239 to 273 around 256
      - 12 of 12 reads
    * - ``make test-top-isolation_saturate_equal``
-     - 228 to 287 around 255 to 257 (equal levels, issuing to the end of the window)
-     - 7 of 12 reads
-   * - ``make test-top-reclaim``
-     - 352 to 466 around 404 to 410 (reclaim on, issuing to the end of the window)
-     - 38 of 42 reads
+     - 224 to 296 around 253 to 258 (equal levels, issuing to the end of the window)
+     - 10 of 12 reads
    * - ``make test-top-isolation_mixed``
-     - 0 to 47 (memory instructions queue long after issue)
-     - 1 of 8 reads
+     - 217 to 309 around 255 to 257 (memory instructions retire long after issue)
+     - 6 of 8 reads
+   * - ``make test-top-reclaim``
+     - 347 to 464 around 404 to 410 (reclaim on, issuing to the end of the window)
+     - 36 of 42 reads
 
 Configuration
 ~~~~~~~~~~~~~
@@ -702,22 +702,27 @@ partition's region.
    * - ``make test-top-isolation_control_equal``
      - 256 in every loaded window, ratio 1.000 (reported)
    * - ``make test-top-isolation_mixed``
-     - ``ISSUED`` 1 to 15 per window, at most 47 by the checker's bounds, missed (known issue)
+     - 255 at least by the estimate, ``ISSUED`` 256 in every window, met
    * - ``make test-top-reclaim``
-     - partition 0 reclaimed 276 to 282 slots per window after its 128, partitions 1 and 2 got 256 and 128,
+     - partition 0 reclaimed 277 to 281 slots per window after its 128, partitions 1 and 2 got 256 and 128,
        and 128 with no reclaim once it was off, met
    * - ``make test-top-watchdog_starve``
-     - tripped in cycle 573, met
+     - tripped in cycle 547, met
    * - ``make test-top-watchdog_progress``
      - tripped 2,002 cycles after the last retire, met
    * - ``make test-top-mem_rate``
-     - 1,365 responses in 4,096 cycles, 0.333 per cycle, missed (known issue)
+     - 4,096 responses in 4,096 cycles, 1.000 per cycle, met
+
+Before the pipelined memory response path and the memory credit were merged, ``mem_rate`` measured 0.333
+responses per cycle and ``isolation_mixed`` 1 to 15 issues per window (at most 47 by the checker's
+bounds).
 
 The tests read the specification as follows:
 
-* A starvation limit of 16 never tripped in 16,000 cycles of ``watchdog_starve``. Partition 1 retired at
-  least once every 34 cycles, and the trace cannot show whether it had a stage-2 candidate through every
-  cycle of a longer gap, so this is not counted as a failure. The test uses a limit of 4.
+* A starvation limit of 16 never tripped in 16,000 cycles of ``watchdog_starve``, and a limit of 8
+  tripped once, in cycle 8,558. Partition 1 went at most 47 cycles without a retire, and the trace cannot
+  show whether it had a stage-2 candidate through every cycle of such a gap, so this is not counted as a
+  failure. The test uses a limit of 4.
 * A partition at the highest level that is in budget and has a candidate is always granted, so its
   starvation watchdog never trips at any limit. With all levels equal it can be passed over, so
   ``isolation_control_equal`` arms no starvation limit.

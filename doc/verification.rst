@@ -626,7 +626,7 @@ uncertainty of the count.
      - an instruction's earliest issue lies after its latest
 
 The checker was shown to fail in scratch copies of the testbench, which are not part of the repository.
-With the reset budget taken as 250 instead of 256, ``isolation`` failed with 189 errors from the runs of
+With the reset budget taken as 250 instead of 256, ``isolation`` failed with 201 errors from the runs of
 windows. With the window origin one cycle off, every ``WINDOW`` read failed (this also happened for real
 when the core's reset release moved from the second to the third edge). With an INT minimum latency
 of 14, bounds crossed for a retire that came 13 cycles after its earliest issue.

@@ -499,8 +499,8 @@ Window count
 ~~~~~~~~~~~~
 
 The checker keeps its own window count. Position 0 is the first cycle in which the units are out of
-reset, which is three clock edges after the first edge that samples ``rst_ni`` high. Every ``WINDOW`` read that a test makes is
-compared with this count and must match exactly. A reset closes the count, and the next release starts a
+reset, which is three clock edges after the first edge that samples ``rst_ni`` high. Every ``WINDOW``
+read that a test makes is compared with this count and must match exactly. A reset closes the count, and the next release starts a
 new one, so no window spans a reset.
 
 Issue cycle of a retire
@@ -548,9 +548,9 @@ writeback, the divergence unit's two cycles and the memory pipe's hand-off:
      - 3
      - 3
 
-The scoreboard releases a destination in the cycle of its retire, and a dependent instruction can issue
-three cycles later. The earliest bound takes one cycle, so the trace may lag the release by up to two
-cycles. The checker fails a test when an instruction's earliest bound falls after its latest, because
+The writeback releases a destination in the scoreboard one cycle before its retire, and the memory pipe
+in the cycle of its retire. A dependent instruction can issue three cycles after the release. The
+earliest bound takes one cycle after the retire, so the trace may lag the release by up to two cycles. The checker fails a test when an instruction's earliest bound falls after its latest, because
 then one of these rules does not hold.
 
 Each issue then belongs for certain to one window, or possibly to two or more. For each partition and

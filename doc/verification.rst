@@ -526,8 +526,8 @@ its PC gives the instruction word from the testbench's code image.
      - the retire cycle less the minimum latency, less the memory model's shortest answer for a memory
        instruction, kept within the two bounds
 
-The minimum latencies follow from the collector's pipeline, the pipe depths and the pool drain of the
-writeback, the divergence unit's two cycles and the memory pipe's hand-off:
+The minimum latencies follow from the collector's pipeline, the pipe depths, the writeback's drain four
+cycles after half 0, the divergence unit's two cycles and the memory pipe's hand-off:
 
 .. list-table::
    :header-rows: 1
@@ -536,11 +536,11 @@ writeback, the divergence unit's two cycles and the memory pipe's hand-off:
      - Without register reads
      - With register reads
    * - INT
-     - 8
-     - 11
+     - 10
+     - 13
    * - FMA
-     - 9
-     - 12
+     - 11
+     - 14
    * - memory
      - 5
      - 5
@@ -548,8 +548,7 @@ writeback, the divergence unit's two cycles and the memory pipe's hand-off:
      - 3
      - 3
 
-The writeback releases a destination in the scoreboard one cycle before its retire, and the memory pipe
-in the cycle of its retire. A dependent instruction can issue three cycles after the release. The
+The writeback and the memory pipe release a destination in the scoreboard in the cycle of its retire. A dependent instruction can issue three cycles after the release. The
 earliest bound takes one cycle after the retire, so the trace may lag the release by up to two cycles. The checker fails a test when an instruction's earliest bound falls after its latest, because
 then one of these rules does not hold.
 

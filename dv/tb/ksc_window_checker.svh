@@ -83,7 +83,7 @@ class ksc_window_checker;
   int                origin_delay = 3;
 
   // Fewest cycles from issue to retire on each lane without register reads, and after a trap
-  int                min_latency[NumRetire] = '{8, 9, 5, 3};
+  int                min_latency[NumRetire] = '{10, 11, 5, 3};
   int                min_trap_latency = 3;
 
   // Register reads delay the collector hand-off from the cycle after issue to the fourth

@@ -22,6 +22,8 @@ folder, the packages and the common blocks::
 
 ``make synth-units`` does the same for every unit top in turn and writes one line per unit to
 ``build/synth/units.txt``. A unit that does not synthesize is listed as failed, and the target fails.
+``make synth-resets`` counts, in the netlist of the last ``make synth``, the registers behind each reset
+release stage.
 
 .. list-table::
    :header-rows: 1
@@ -99,9 +101,10 @@ trial runs of ``make pnr`` built (the core's about 760 ps at its deepest registe
 275 ps), so you must revise them when the tree changes.
 
 The false path from ``rst_ni`` is the only timing exception. The reset is asserted asynchronously and
-released through ``ksc_reset_sync`` inside the top, so the path from the port has no clock relation. The
-synchronized reset that leaves the synchronizer is timed like any other register output, as a recovery and
-removal check at every register it resets.
+released through ``ksc_reset_sync`` and the release stages (``ksc_reset_stage``, one per unit) inside the
+top, so the path from the port has no clock relation. The data input of every stage is still low when the
+port's reset rises, so that edge cannot upset a stage. The reset that leaves each stage is timed like any
+other register output, as a recovery and removal check at every register of its unit.
 
 Libraries and macros
 --------------------
@@ -170,7 +173,10 @@ Synthesis
 The units were measured by ``make synth-unit UNIT=<module>`` (all of them in one run of ``make
 synth-units``), ``ksc_rf_bank`` by ``make synth-unit UNIT=ksc_rf_bank`` and the whole core by ``make synth``.
 Slacks are in picoseconds. A unit's port paths carry the core's port budgets, so a path from an input to
-an output of a unit has 450 ps, and its slack says little about that path inside the core.
+an output of a unit has 450 ps, and its slack says little about that path inside the core. Every unit
+meets 2.5 ns between registers. The negative worst slacks of the collector, the register file and the
+writeback arbiter are port paths that the README lists under unit boundaries. The row of ``ksc_rf_bank``
+is from an earlier run, because the bank has not changed since.
 
 .. list-table::
    :header-rows: 1
@@ -198,19 +204,19 @@ an output of a unit has 450 ps, and its slack says little about that path inside
      - 58
      - 103
    * - ``ksc_collector``
-     - 206,066
-     - 31,068
+     - 212,860
+     - 32,441
      - 0
-     - -462
-     - 174
-     - -442
+     - -234
+     - 219
+     - -210
    * - ``ksc_divergence``
-     - 36,699
-     - 6,933
+     - 40,711
+     - 7,589
      - 4
-     - 136
-     - 136
-     - 4
+     - 109
+     - 115
+     - 15
    * - ``ksc_fetch``
      - 46,000
      - 7,487
@@ -219,19 +225,19 @@ an output of a unit has 450 ps, and its slack says little about that path inside
      - 194
      - 17
    * - ``ksc_mem_pipe``
-     - 160,951
-     - 23,743
+     - 174,406
+     - 25,972
      - 3
-     - -188
-     - 56
-     - 26
+     - 46
+     - 175
+     - 19
    * - ``ksc_regfile``
-     - 77,828
-     - 33,701
+     - 77,654
+     - 33,310
      - 80
-     - -374
-     - 18
-     - -318
+     - -43
+     - 36
+     - -32
    * - ``ksc_rf_bank``
      - 11,638
      - 7,099
@@ -240,19 +246,19 @@ an output of a unit has 450 ps, and its slack says little about that path inside
      - 674
      - 26
    * - ``ksc_safety``
-     - 3,752
-     - 535
+     - 4,235
+     - 625
      - 0
-     - -249
-     - 891
-     - -323
+     - 86
+     - 937
+     - 12
    * - ``ksc_scheduler``
-     - 15,884
-     - 2,303
+     - 15,782
+     - 2,312
      - 0
-     - 55
-     - 870
-     - 14
+     - 70
+     - 706
+     - 19
    * - ``ksc_scoreboard``
      - 18,873
      - 2,647
@@ -261,26 +267,126 @@ an output of a unit has 450 ps, and its slack says little about that path inside
      - 2129
      - -8
    * - ``ksc_slot_manager``
-     - 83,821
-     - 11,180
+     - 80,580
+     - 10,890
      - 0
-     - -224
-     - 220
-     - 14
+     - -25
+     - 106
+     - 30
    * - ``ksc_writeback``
-     - 45,521
-     - 6,527
+     - 66,024
+     - 9,585
      - 0
-     - -477
-     - 1276
-     - -370
+     - -108
+     - 160
+     - -96
    * - ``ksc_core``
-     - 811,805
-     - 143,388
+     - 887,549
+     - 153,307
      - 87
-     - -607
-     - -607
-     - -429
+     - -242
+     - -242
+     - 70
+
+Worst paths of the whole core
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ten worst endpoints of ``make synth`` (``endpoints.rpt``), slack in picoseconds. All of them end in the
+memory pipe. The first family runs through the load-write arbitration of the writeback arbiter and
+``ld_wr_ready_o``, the second through the collector's memory hand-off ``mem_in_o``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 44 12
+
+   * - Start point
+     - End point
+     - Slack
+   * - ``u_writeback.g_pool[1].u_pool.entry_q[2388]``
+     - ``u_mem_pipe.trk_count_q[52]``
+     - -241.5
+   * - ``u_collector.info_q[1736]``
+     - ``u_mem_pipe.pend_q[64]``
+     - -215.2
+   * - ``u_collector.info_q[1736]``
+     - ``u_mem_pipe.pend_q[65]``
+     - -205.4
+   * - ``u_writeback.g_pool[1].u_pool.entry_q[2388]``
+     - ``u_mem_pipe.trk_count_q[53]``
+     - -204.8
+   * - ``u_writeback.g_pool[1].u_pool.entry_q[2388]``
+     - ``u_mem_pipe.trk_count_q[51]``
+     - -203.6
+   * - ``u_collector.info_q[1736]``
+     - ``u_mem_pipe.pend_q[110]``
+     - -200.2
+   * - ``u_collector.info_q[1736]``
+     - ``u_mem_pipe.pend_q[158]``
+     - -199.2
+   * - ``u_collector.info_q[1736]``
+     - ``u_mem_pipe.pend_q[246]``
+     - -199.2
+   * - ``u_collector.info_q[1736]``
+     - ``u_mem_pipe.pend_count_q[4]``
+     - -196.9
+   * - ``u_collector.info_q[1736]``
+     - ``u_mem_pipe.pend_count_q[1]``
+     - -196.9
+
+The total negative slack of the same run is -33,964 ps. The worst path of the layout estimate has 69.6 ps,
+from ``u_slot_manager.warp_init_q[70]`` to ``u_slot_manager.u_barrier.wait_q[10]``.
+
+Reset release
+~~~~~~~~~~~~~
+
+Registers with an asynchronous reset behind each release stage, counted in the netlist of ``make synth``
+by ``make synth-resets``, which follows each reset pin back through buffers and inverters to its register
+or port. The two synchronizer registers and the twelve stages themselves
+are reset from ``rst_ni``. Before the release stages, one synchronized reset net drove 42,720 registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Unit
+     - Stage
+     - Registers
+   * - ``ksc_fetch``
+     - ``g_reset[2]``
+     - 10,854
+   * - ``ksc_slot_manager``
+     - ``g_reset[1]``
+     - 8,722
+   * - ``ksc_mem_pipe``
+     - ``g_reset[10]``
+     - 8,665
+   * - ``ksc_divergence``
+     - ``g_reset[7]``
+     - 4,621
+   * - ``ksc_scheduler``
+     - ``g_reset[4]``
+     - 2,366
+   * - ``ksc_scoreboard``
+     - ``g_reset[3]``
+     - 2,176
+   * - ``ksc_safety``
+     - ``g_reset[0]``
+     - 669
+   * - ``ksc_writeback``
+     - ``g_reset[11]``
+     - 644
+   * - ``ksc_collector``
+     - ``g_reset[6]``
+     - 333
+   * - ``ksc_regfile``
+     - ``g_reset[5]``
+     - 256
+   * - ``ksc_fma_pipe``
+     - ``g_reset[9]``
+     - 85
+   * - ``ksc_int_pipe``
+     - ``g_reset[8]``
+     - 52
 
 Layout
 ~~~~~~

@@ -384,11 +384,11 @@ These tests read the specification as follows where it leaves a choice:
 
 Measured with ``make test-top-isolation*``, partition 0 issued 256 in every loaded window in every
 variant, judged on the window checker's estimate, except ``isolation_saturate_equal``, whose worst window
-was 253 (ratio 0.988) while ``ISSUED`` showed 255. In ``make test-top-isolation`` every window holds at
-least 228 and at most 284 issues of partition 0 by the checker's bounds. In the required
+was 255 (ratio 0.996) while ``ISSUED`` showed 256. In ``make test-top-isolation`` every window holds at
+least 230 and at most 282 issues of partition 0 by the checker's bounds. In the required
 scenario partitions 1, 2 and 3 retired about 10, 130 and 110 instructions per window. Partition 1 is
 held by its memory, because each of its loads needs 32 lines and it has 16 tags on a 400-cycle memory.
-The whole ``make test-top`` takes about eight and a half minutes of wall time with two jobs.
+The whole ``make test-top`` takes about six minutes of wall time with two jobs.
 
 Target tests
 ------------
@@ -567,20 +567,20 @@ isolation tests.
      - Certain to possible, partition 0
      - Estimate equal to the register
    * - ``make test-top-isolation``
-     - 228 to 284 around 256
+     - 230 to 282 around 256
      - 12 of 12 reads
    * - ``make test-top-isolation_control``
-     - 239 to 273 around 256
+     - 238 to 274 around 256
      - 12 of 12 reads
    * - ``make test-top-isolation_saturate_equal``
-     - 224 to 296 around 253 to 258 (equal levels, issuing to the end of the window)
-     - 10 of 12 reads
+     - 226 to 283 around 253 to 259 (equal levels, issuing to the end of the window)
+     - 7 of 12 reads
    * - ``make test-top-isolation_mixed``
      - 217 to 309 around 255 to 257 (memory instructions retire long after issue)
      - 6 of 8 reads
    * - ``make test-top-reclaim``
-     - 347 to 464 around 404 to 410 (reclaim on, issuing to the end of the window)
-     - 36 of 42 reads
+     - 334 to 449 around 388 to 400 (reclaim on, issuing to the end of the window)
+     - 38 of 42 reads
 
 Configuration
 ~~~~~~~~~~~~~
@@ -704,14 +704,14 @@ partition's region.
    * - ``make test-top-isolation_mixed``
      - 255 at least by the estimate, ``ISSUED`` 256 in every window, met
    * - ``make test-top-reclaim``
-     - partition 0 reclaimed 277 to 281 slots per window after its 128, partitions 1 and 2 got 256 and 128,
+     - partition 0 reclaimed 261 to 263 slots per window after its 128, partitions 1 and 2 got 256 and 128,
        and 128 with no reclaim once it was off, met
    * - ``make test-top-watchdog_starve``
-     - tripped in cycle 547, met
+     - tripped in cycle 587, met
    * - ``make test-top-watchdog_progress``
      - tripped 2,002 cycles after the last retire, met
    * - ``make test-top-mem_rate``
-     - 4,096 responses in 4,096 cycles, 1.000 per cycle, met
+     - 4,093 responses in 4,096 cycles, 0.999 per cycle, met
 
 Before the pipelined memory response path and the memory credit were merged, ``mem_rate`` measured 0.333
 responses per cycle and ``isolation_mixed`` 1 to 15 issues per window (at most 47 by the checker's
@@ -720,7 +720,7 @@ bounds).
 The tests read the specification as follows:
 
 * A starvation limit of 16 never tripped in 16,000 cycles of ``watchdog_starve``, and a limit of 8
-  tripped once, in cycle 8,558. Partition 1 went at most 47 cycles without a retire, and the trace cannot
+  tripped in cycle 1,275. Partition 1 went up to 60 cycles without a retire, and the trace cannot
   show whether it had a stage-2 candidate through every cycle of such a gap, so this is not counted as a
   failure. The test uses a limit of 4.
 * A partition at the highest level that is in budget and has a candidate is always granted, so its

@@ -83,12 +83,12 @@ targets are the requirements' figures.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Partition 0 issues per 1,024-cycle window while partitions 1 to 3 flood the core | at least 250 in every window, within 2% of its solo run | 256 in every window, 100% of solo | `make test-top-isolation` |
-| The same with all priority levels equal | reported | 256 (253 with partitions 1 to 3 using their whole budgets, where `ISSUED` shows 255) | `make test-top-isolation_equal`, `make test-top-isolation_saturate_equal` |
+| The same with all priority levels equal | reported | 256 (255 with partitions 1 to 3 using their whole budgets, where `ISSUED` shows 256) | `make test-top-isolation_equal`, `make test-top-isolation_saturate_equal` |
 | Partition 0 issues per window with divergent nests, loops, exits, loads and stores, against nests, exits, bank conflicts and memory floods | at least 250 in every window, within 2% of its solo run | 256 in every window, 100% of solo | `make test-top-isolation_control` |
 | The same with all priority levels equal | reported | 256 in every window, 100% of solo | `make test-top-isolation_control_equal` |
 | Issues per window of a partition with four memory-flooding and four compute warps, budget 256, while the others flood | at least 250 in every window | 255 (`ISSUED` 256 in every window) | `make test-top-isolation_mixed` |
-| Memory responses taken per cycle, memory answering in 1 to 4 cycles, loads of 32 lines | at least 0.9 over 4,096 cycles | 1.000 | `make test-top-mem_rate` |
-| Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 277 to 281 slots per window, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
+| Memory responses taken per cycle, memory answering in 1 to 4 cycles, loads of 32 lines | at least 0.9 over 4,096 cycles | 0.999 | `make test-top-mem_rate` |
+| Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 261 to 263 slots per window, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
 | Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.858 (0.903 once all 24 warps run) | `make test-top-throughput` |
 | Scrub loss on that mix | at most 2% | 0.27% (0.8807 without scrubbing, 0.8783 with it; run-to-run noise of the port models is about 0.2%) | `make test-top-scrub_loss` |
 | Register file visited by the scrubber | every 65,536 cycles | 71 of 71 latent errors spread over all banks found and corrected once within 32,752 cycles | `make test-top-scrub_visit` |
@@ -132,14 +132,14 @@ This is the project's one list of known issues. Each line gives the issue and it
   tests and have no finished equivalence proof (`dv/mutants/README.rst`).
 - Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset,
   because the unbounded proof did not finish (`make formal`, `doc/formal.rst`).
-- The starvation watchdog did not trip at a limit of 16 cycles, and tripped only once in 16,000 cycles at
-  a limit of 8, for a level-0 partition beside three higher partitions that keep the issue port busy, so
-  `make test-top-watchdog_starve` uses a limit of 4. The retire trace cannot show whether the partition
+- The starvation watchdog did not trip in 16,000 cycles at a limit of 16 cycles for a level-0 partition
+  beside three higher partitions that keep the issue port busy, so `make test-top-watchdog_starve` uses a
+  limit of 4 (8 trips too, after 1,275 cycles). The retire trace cannot show whether the partition
   had a stage-2 candidate through its longer gaps, so this is not counted as a design failure.
 - The window checker bounds each issue cycle from the retire trace, so a budget excess of a few issues in
   a single window is missed when it lies within the uncertainty at the window edges (about 25 issues at
   each edge for partition 0 in the isolation tests). The isolation figures use its estimate, which agreed
   with `ISSUED` in every read of those tests except `isolation_saturate_equal` and `isolation_mixed`, where
-  it is off by up to two in 2 of 12 and 2 of 8 windows (`doc/verification.rst`).
+  it is off by up to three in 5 of 12 and by one in 2 of 8 windows (`doc/verification.rst`).
 - The divergence unit resolves one control instruction at a time for all warps, so divergent code of many
   warps queues there.

@@ -24,11 +24,34 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION ?= 40
-export CORE_ASPECT_RATIO ?= 1
-export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Pins go on two layers of each edge, so that units with thousands of port bits fit a small die
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+
+# Die size from the synthesized cell area and the port bits. The core is a square at 40 % utilization,
+# and the die grows where its edges cannot hold every pin at 0.08 um each. Four pin places per 0.22 um
+# of edge exist on two layers at two tracks apart, so 0.08 um leaves a third of them free for the corners
+# and for access.
+PNR_UTILIZATION ?= 40
+PNR_MARGIN ?= 2
+PNR_PIN_EDGE ?= 0.08
+PNR_SUMMARY = $(dir $(SYNTH_NETLIST_FILES))summary.txt
+PNR_CELL_AREA := $(shell awk '$$1 == "area_um2" {print $$2}' $(PNR_SUMMARY) 2>/dev/null)
+PNR_PORT_BITS := $(shell awk -v top=$(DESIGN_NAME) -f $(SYN_CONFIG_DIR)port_bits.awk $(SYNTH_NETLIST_FILES) 2>/dev/null)
+ifeq ($(PNR_CELL_AREA)$(PNR_PORT_BITS),)
+  $(error layout: no cell area in $(PNR_SUMMARY) or no ports in $(SYNTH_NETLIST_FILES))
+endif
+PNR_DIE_SIDE := $(shell awk -v area=$(PNR_CELL_AREA) -v bits=$(PNR_PORT_BITS) -v util=$(PNR_UTILIZATION) \
+  -v margin=$(PNR_MARGIN) -v pin=$(PNR_PIN_EDGE) 'BEGIN { \
+    side = sqrt(area * 100 / util) + 2 * margin; \
+    if (bits * pin / 4 > side) side = bits * pin / 4; \
+    printf "%.3f", int(side / 0.27 + 1) * 0.27 }')
+export DIE_AREA = 0 0 $(PNR_DIE_SIDE) $(PNR_DIE_SIDE)
+export CORE_AREA = $(PNR_MARGIN) $(PNR_MARGIN) \
+  $(shell awk -v side=$(PNR_DIE_SIDE) -v margin=$(PNR_MARGIN) 'BEGIN { printf "%.3f %.3f", side - margin, side - margin }')
 
 # Hold is repaired at the fast corner with some margin
 export HOLD_SLACK_MARGIN ?= 20

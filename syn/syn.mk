@@ -98,20 +98,86 @@ synth-units:
 
 # Layout of one design (PNR_DESIGN, ksc_core by default) from its own synthesized netlist
 PNR_DESIGN ?= $(TOP)
-PNR_NETLIST := $(SYN_BUILD)/$(PNR_DESIGN)/$(PNR_DESIGN).v
+PNR_NETLIST = $(SYN_BUILD)/$(PNR_DESIGN)/$(PNR_DESIGN).v
+PNR_CORES ?= 2
+
+# Units laid out one by one. The register file is laid out as one of its four banks.
+PNR_UNITS ?= ksc_scoreboard ksc_scheduler ksc_rf_bank ksc_fma_pipe ksc_int_pipe ksc_collector \
+  ksc_divergence ksc_fetch ksc_mem_pipe ksc_safety ksc_slot_manager ksc_writeback
 
 # Clock tree insertion delay that the port constraints assume, in ps (see syn/ksc_core.sdc)
 PNR_CLOCK_INSERTION ?= $(if $(filter $(TOP),$(PNR_DESIGN)),700,250)
 
+PNR_RESULTS = $(abspath $(PNR_BUILD))/results/asap7/$(PNR_DESIGN)/base
+PNR_REPORTS = $(abspath $(PNR_BUILD))/reports/asap7/$(PNR_DESIGN)/base
+PNR_LOGS = $(abspath $(PNR_BUILD))/logs/asap7/$(PNR_DESIGN)/base
+PNR_OBJECTS = $(abspath $(PNR_BUILD))/objects/asap7/$(PNR_DESIGN)/base
+
+# Detailed routing of designs with macros is done by OpenROAD's router (see tools/README.rst)
+PNR_MACRO_ROUTER ?= $(shell command -v openroad)
+pnr_has_macros = $(shell grep -qE '^ *($(subst $(space),|,$(SYN_MACROS))) ' $(PNR_NETLIST) 2>/dev/null && echo yes)
+space := $(subst ,, )
+
+pnr_flow = KSC_CLOCK_INSERTION=$(PNR_CLOCK_INSERTION) TMPDIR=/tmp $(PNR_FLOW) \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  DESIGN_NAME=$(PNR_DESIGN) \
+  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
+  SDC_FILE=$(abspath $(SYN_SDC)) \
+  WORK_HOME=$(abspath $(PNR_BUILD)) \
+  NUM_CORES=$(PNR_CORES) \
+  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+.PHONY: pnr-unit pnr-units pnr-route-macros pnr-report pnr-checks
+
 pnr:
 	@command -v $(PNR_RUN) > /dev/null || { echo "pnr: the router is not installed"; exit 1; }
 	@test -f $(PNR_NETLIST) || { echo "pnr: no netlist $(PNR_NETLIST), run synthesis first"; exit 1; }
-	@mkdir -p $(PNR_BUILD)
+	@mkdir -p $(PNR_RESULTS) $(PNR_LOGS) $(PNR_REPORTS)
+	@cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	@cp $(SYN_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	@echo "== pnr: $(PNR_DESIGN) through the stock flow, outputs in $(PNR_BUILD)"
-	KSC_CLOCK_INSERTION=$(PNR_CLOCK_INSERTION) $(PNR_FLOW) \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  DESIGN_NAME=$(PNR_DESIGN) \
-	  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
-	  SDC_FILE=$(abspath $(SYN_SDC)) \
-	  WORK_HOME=$(abspath $(PNR_BUILD)) \
-	  NUM_CORES=$(SYN_THREADS)
+	@if [ "$(pnr_has_macros)" = yes ]; then \
+	  echo "-- $(PNR_DESIGN) has macros: global routing, then detailed routing by OpenROAD"; \
+	  $(pnr_flow) grt && $(MAKE) --no-print-directory pnr-route-macros PNR_DESIGN=$(PNR_DESIGN) && \
+	  $(pnr_flow) finish; \
+	else \
+	  $(pnr_flow) finish; \
+	fi
+	@$(MAKE) --no-print-directory pnr-checks PNR_DESIGN=$(PNR_DESIGN)
+
+# Hand the global routing to OpenROAD's detailed router as DEF and read its result back
+pnr-route-macros:
+	@test -x "$(PNR_MACRO_ROUTER)" || { echo "pnr: OpenROAD is not installed"; exit 1; }
+	@echo "-- $(PNR_DESIGN): global routing to DEF"
+	@$(pnr_flow) 5_1_grt.odb.def
+	@echo "-- $(PNR_DESIGN): detailed routing by OpenROAD, log in $(PNR_LOGS)/5_2_route.log"
+	@$(pnr_flow) run OPENROAD_EXE=$(PNR_MACRO_ROUTER) RUN_SCRIPT=$(CURDIR)/syn/detail_route.tcl \
+	  RUN_LOG_NAME_STEM=5_2_route > /dev/null
+	@echo "-- $(PNR_DESIGN): routed DEF back to the database"
+	@$(pnr_flow) run RUN_SCRIPT=$(CURDIR)/syn/read_route.tcl RUN_LOG_NAME_STEM=5_2_read_route > /dev/null
+	@test -f $(PNR_RESULTS)/5_2_route.odb || { echo "pnr: detailed routing left no 5_2_route.odb"; exit 1; }
+
+# Per-corner timing, router DRC and unrouted nets of the finished layout
+pnr-checks:
+	@echo "-- $(PNR_DESIGN): checks of the final layout"
+	@$(pnr_flow) run RUN_SCRIPT=$(CURDIR)/syn/layout_checks.tcl RUN_LOG_NAME_STEM=7_checks > /dev/null
+	@$(PYTHON) syn/pnr_report.py --work $(PNR_BUILD) $(PNR_DESIGN)
+
+# Synthesize and lay out one unit
+pnr-unit:
+	@test -n "$(filter-out $(TOP),$(PNR_DESIGN))" || { echo "pnr-unit: give PNR_DESIGN=<module>"; exit 1; }
+	@$(MAKE) --no-print-directory synth-unit UNIT=$(PNR_DESIGN) > /dev/null
+	@rm -rf $(PNR_RESULTS) $(PNR_REPORTS) $(PNR_LOGS) $(PNR_OBJECTS)
+	@$(MAKE) --no-print-directory pnr PNR_DESIGN=$(PNR_DESIGN)
+
+# Every unit in turn, one at a time, then one line each
+pnr-units:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_DESIGN=$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report; \
+	test -z "$$failed" || { echo "pnr-units: failed for$$failed"; exit 1; }
+
+pnr-report:
+	@$(PYTHON) syn/pnr_report.py --work $(PNR_BUILD) $(PNR_UNITS)

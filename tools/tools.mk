@@ -15,9 +15,11 @@ SYNTH_RUN := gatesyn
 SYNTH_SCRIPT := tools/synth.tcl
 SYNTH_CMD = $(SYNTH_RUN) $(SYNTH_SCRIPT)
 
-# Place and route under OpenROAD-flow-scripts, with the router in place of openroad
+# Place and route under OpenROAD-flow-scripts, with the router in place of openroad. The virtual clock
+# of the port delays follows the clock tree at each corner (align_virtual_clocks -follow), so a unit's
+# ports are timed against neighbours with a tree like its own at the fast corner too.
 PNR_RUN := laypnr
-PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$$(command -v $(PNR_RUN))
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$$(command -v $(PNR_RUN)) PNR_ALIGN_VIRTUAL_CLOCKS=1
 
 # Fail early on a machine without the tools
 .PHONY: tools-check
@@ -26,3 +28,32 @@ tools-check:
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	  echo "found $$tool"; \
 	done
+
+# Gate-level simulation: cell models without their timing, from unknown values
+GL_SIM_FLAGS := -nospecify --threads 2
+
+# Equivalence of a netlist with its RTL. The checker refuses paths through links and inputs in its own
+# folder, so it runs in the real work folder with the reference and the netlist one folder below.
+# Arguments: top, RTL sources, netlist, work folder, Liberty files, clock
+EQ_WALL_S ?= 3600
+eq_cmd = rm -rf $(4) && mkdir -p $(4)/in && \
+  gatesyn ref --top $(1) -I rtl/include --ignore-assertions $(addprefix --lib ,$(5)) \
+    --findings $(4)/in/findings.txt -o $(4)/in/ref.v $(2) > $(4)/ref.log 2>&1 && \
+  cp $(3) $(4)/in/net.v && \
+  { echo "input_paths:"; \
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+    echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+    echo "verilog_design1_top: '$(1)'"; \
+    echo "verilog_design2_top: '$(1)'"; \
+    echo "liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(5),'$(abspath $(lib))'))]"; \
+    echo "mode: replace"; \
+    echo "golden_x: free"; \
+    echo "coarse_cells: true"; \
+    echo "clock: ['$(6)']"; \
+    echo "report_json: 'report.json'"; \
+    echo "budget_wall_s: $(EQ_WALL_S)"; \
+    echo "threads: 2"; } > $(4)/job.yaml && \
+  cd $$(realpath $(4)) && eqcheck --config job.yaml > eq.log 2>&1; \
+  rc=$$?; tail -1 $(4)/eq.log 2>/dev/null; exit $$rc
+comma := ,
+space := $(subst ,, )

@@ -113,10 +113,12 @@ PNR_REPORTS = $(abspath $(PNR_BUILD))/reports/asap7/$(PNR_DESIGN)/base
 PNR_LOGS = $(abspath $(PNR_BUILD))/logs/asap7/$(PNR_DESIGN)/base
 PNR_OBJECTS = $(abspath $(PNR_BUILD))/objects/asap7/$(PNR_DESIGN)/base
 
-# Detailed routing of designs with macros is done by OpenROAD's router (see tools/README.rst)
+# Detailed routing of designs with macros is done by OpenROAD's router (see tools/README.rst).
+# PNR_MACRO_STANDIN=0 routes them like any other design.
 PNR_MACRO_ROUTER ?= $(shell command -v openroad)
-pnr_has_macros = $(shell grep -qE '^ *($(subst $(space),|,$(SYN_MACROS))) ' $(PNR_NETLIST) 2>/dev/null && echo yes)
-space := $(subst ,, )
+PNR_MACRO_STANDIN ?= 1
+pnr_has_macros = $(if $(filter 1,$(PNR_MACRO_STANDIN)),$(shell grep -qE '^ *($(subst $(space),|,$(SYN_MACROS))) ' \
+  $(PNR_NETLIST) 2>/dev/null && echo yes))
 
 pnr_flow = KSC_CLOCK_INSERTION=$(PNR_CLOCK_INSERTION) TMPDIR=/tmp $(PNR_FLOW) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -181,3 +183,48 @@ pnr-units:
 
 pnr-report:
 	@$(PYTHON) syn/pnr_report.py --work $(PNR_BUILD) $(PNR_UNITS)
+
+# Equivalence of a routed unit netlist with its RTL
+EQ_BUILD := $(BUILD)/eq
+EQ_DESIGN ?= $(PNR_DESIGN)
+
+.PHONY: eq-unit gl-smoke gl-reset-x
+
+eq-unit:
+	@test -n "$(filter-out $(TOP),$(EQ_DESIGN))" || { echo "eq-unit: give PNR_DESIGN=<module>"; exit 1; }
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "eq-unit: no routed netlist $(PNR_RESULTS)/6_final.v"; exit 1; }
+	@echo "== eq: routed $(EQ_DESIGN) against its RTL, outputs in $(EQ_BUILD)/$(EQ_DESIGN)"
+	@$(call eq_cmd,$(EQ_DESIGN),$(abspath $(call syn_unit_files,$(EQ_DESIGN))),$(PNR_RESULTS)/6_final.v,$(abspath $(EQ_BUILD)/$(EQ_DESIGN)),$(SYN_SLOW_LIBS),clk_i)
+
+# Gate-level runs of the synthesized core with the PDK's cell models and the macro model
+GL_BUILD := $(BUILD)/gl
+GL_NETLIST := $(SYN_BUILD)/$(TOP)/$(TOP).v
+GL_CELLS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+GL_RTL := +incdir+rtl/include $(SYN_PKG_FILES) $(addprefix rtl/macros/,$(addsuffix .sv,$(SYN_MACROS)))
+GL_TIMEOUT ?= 7200
+
+gl_check = @test -f $(GL_NETLIST) || { echo "$@: no netlist $(GL_NETLIST), run make synth first"; exit 1; }
+
+# Top-level smoke test on the netlist
+gl-smoke: $(FP_LIB).so
+	$(gl_check)
+	@mkdir -p $(GL_BUILD)
+	@echo "== gate-level smoke test of $(GL_NETLIST), log in $(GL_BUILD)/smoke.log"
+	@start=$$(date +%s); \
+	timeout $(GL_TIMEOUT) $(SIM_RUN) $(GL_SIM_FLAGS) $(GL_RTL) $(GL_NETLIST) $(GL_CELLS) -f $(TB_F) \
+	  $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb $(ARGS_smoke) > $(GL_BUILD)/smoke.log 2>&1; rc=$$?; \
+	echo "   exit $$rc after $$(( $$(date +%s) - start )) s"; \
+	grep -h "^TEST " $(GL_BUILD)/smoke.log; \
+	test $$rc = 0 && grep -q "^TEST .* PASSED" $(GL_BUILD)/smoke.log
+
+# Leave reset from unknown values with every control output known
+gl-reset-x:
+	$(gl_check)
+	@mkdir -p $(GL_BUILD)
+	@echo "== gate-level reset from unknown values, log in $(GL_BUILD)/reset_x.log"
+	@start=$$(date +%s); \
+	timeout $(GL_TIMEOUT) $(SIM_RUN) $(GL_SIM_FLAGS) $(GL_RTL) $(GL_NETLIST) $(GL_CELLS) dv/gl/ksc_reset_x_tb.sv \
+	  --top ksc_reset_x_tb > $(GL_BUILD)/reset_x.log 2>&1; rc=$$?; \
+	echo "   exit $$rc after $$(( $$(date +%s) - start )) s"; \
+	grep -h "^TEST " $(GL_BUILD)/reset_x.log; \
+	test $$rc = 0 && grep -q "^TEST .* PASSED" $(GL_BUILD)/reset_x.log

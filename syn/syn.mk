@@ -205,17 +205,20 @@ GL_TIMEOUT ?= 7200
 
 gl_check = @test -f $(GL_NETLIST) || { echo "$@: no netlist $(GL_NETLIST), run make synth first"; exit 1; }
 
-# Top-level smoke test on the netlist
-gl-smoke: $(FP_LIB).so
+# Top-level test on the netlist, smoke unless GL_TEST names another of the top-level tests
+GL_TEST ?= smoke
+
+gl-smoke:
 	$(gl_check)
+	@$(MAKE) --no-print-directory $(FP_LIB).so
 	@mkdir -p $(GL_BUILD)
-	@echo "== gate-level smoke test of $(GL_NETLIST), log in $(GL_BUILD)/smoke.log"
+	@echo "== gate-level test $(GL_TEST) of $(GL_NETLIST), log in $(GL_BUILD)/$(GL_TEST).log"
 	@start=$$(date +%s); \
 	timeout $(GL_TIMEOUT) $(SIM_RUN) $(GL_SIM_FLAGS) $(GL_RTL) $(GL_NETLIST) $(GL_CELLS) -f $(TB_F) \
-	  $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb $(ARGS_smoke) > $(GL_BUILD)/smoke.log 2>&1; rc=$$?; \
+	  $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb $(ARGS_$(GL_TEST)) > $(GL_BUILD)/$(GL_TEST).log 2>&1; rc=$$?; \
 	echo "   exit $$rc after $$(( $$(date +%s) - start )) s"; \
-	grep -h "^TEST " $(GL_BUILD)/smoke.log; \
-	test $$rc = 0 && grep -q "^TEST .* PASSED" $(GL_BUILD)/smoke.log
+	grep -h "^TEST " $(GL_BUILD)/$(GL_TEST).log; \
+	test $$rc = 0 && grep -q "^TEST .* PASSED" $(GL_BUILD)/$(GL_TEST).log
 
 # Leave reset from unknown values with every control output known
 gl-reset-x:

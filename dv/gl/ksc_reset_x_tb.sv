@@ -94,7 +94,7 @@ module ksc_reset_x_tb;
   task automatic check(string name, logic [1023:0] value, int unsigned cycle);
     if ($isunknown(value)) begin
       errors++;
-      if (errors <= 20) $display("[reset_x] cycle %0d after reset: %s is %b", cycle, name, value);
+      if (errors <= 20) $display("[reset_x] cycle %0d after reset: %s is %0b", cycle, name, value);
     end
   endtask
 

@@ -16,10 +16,10 @@ SYNTH_SCRIPT := tools/synth.tcl
 SYNTH_CMD = $(SYNTH_RUN) $(SYNTH_SCRIPT)
 
 # Place and route under OpenROAD-flow-scripts, with the router in place of openroad. The virtual clock
-# of the port delays follows the clock tree at each corner (align_virtual_clocks -follow), so a unit's
-# ports are timed against neighbours with a tree like its own at the fast corner too.
+# of the port delays follows the clock tree at each corner from the floorplan on (align_port_clock.tcl).
 PNR_RUN := laypnr
-PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$$(command -v $(PNR_RUN)) PNR_ALIGN_VIRTUAL_CLOCKS=1
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$$(command -v $(PNR_RUN)) \
+  POST_FLOORPLAN_TCL=$(CURDIR)/tools/align_port_clock.tcl
 
 # Fail early on a machine without the tools
 .PHONY: tools-check

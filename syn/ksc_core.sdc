@@ -33,5 +33,10 @@ set_input_delay -min $input_min -clock core_clk_io $data_inputs
 set_output_delay -max $output_max -clock core_clk_io [all_outputs]
 set_output_delay -min $output_min -clock core_clk_io [all_outputs]
 
-# The reset is released through the synchronizer inside the top, so its input path is not timed
-set_false_path -from [get_ports rst_ni]
+# Reset input. The core's reset is released through the synchronizer inside the top, so its path from the
+# port is not timed. A unit's reset comes from that synchronizer, so there it is timed like a data input.
+set_input_delay -max $input_max -clock core_clk_io [get_ports rst_ni]
+set_input_delay -min $input_min -clock core_clk_io [get_ports rst_ni]
+if {[llength [get_cells -quiet u_reset_sync*]] > 0} {
+  set_false_path -from [get_ports rst_ni]
+}

@@ -35,7 +35,9 @@ foreach corner $::env(CORNERS) {
       error "layout checks: no $name path at corner $corner"
     }
     set slack [get_property $path slack]
-    puts $report [format "%s_slack_ps %s %.1f %s" $name $corner $slack [get_full_name [get_property $path endpoint]]]
+    set from [get_full_name [get_property $path startpoint]]
+    set to [get_full_name [get_property $path endpoint]]
+    puts $report [format "%s_slack_ps %s %.1f %s %s" $name $corner $slack $from $to]
   }
 }
 

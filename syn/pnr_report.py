@@ -11,8 +11,8 @@ LINE_PATTERNS = {
     "cells": re.compile(r"^cells (\d+)$"),
     "area_um2": re.compile(r"^area_um2 ([0-9.]+)$"),
     "die_um": re.compile(r"^die_um ([0-9.]+) ([0-9.]+)$"),
-    "setup_slack_ps": re.compile(r"^setup_slack_ps (\w+) (-?[0-9.]+) (\S+)$"),
-    "hold_slack_ps": re.compile(r"^hold_slack_ps (\w+) (-?[0-9.]+) (\S+)$"),
+    "setup_slack_ps": re.compile(r"^setup_slack_ps (\w+) (-?[0-9.]+) (\S+) (\S+)$"),
+    "hold_slack_ps": re.compile(r"^hold_slack_ps (\w+) (-?[0-9.]+) (\S+) (\S+)$"),
     "unrouted_nets": re.compile(r"^unrouted_nets (\d+)$"),
     "drc_violations": re.compile(r"^drc_violations (\d+)$"),
 }

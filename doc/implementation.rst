@@ -81,13 +81,13 @@ runs use the same file, so a unit's ports get the budgets of the core's ports.
      - source latency of ``core_clk_io``, ideal latency of ``core_clk``
    * - Input delay, maximum and minimum
      - 1000 ps, 20 ps
-     - every input but ``clk_i`` and ``rst_ni``
+     - every input but ``clk_i``
    * - Output delay, maximum and minimum
      - 1000 ps, 20 ps
      - every output
    * - Reset input
      - false path
-     - from ``rst_ni``
+     - from ``rst_ni``, where the design holds ``u_reset_sync`` (the core)
 
 The ports are timed against a virtual clock that arrives as late as the clock tree inside the core,
 because the registers that drive and receive the ports are clocked by a tree of the same depth. Without it,
@@ -96,12 +96,19 @@ much setup time. Before the tree exists, ``core_clk`` carries the same delay as 
 synthesis sees both clocks aligned. The value is set by ``KSC_CLOCK_INSERTION``, which ``make pnr`` gives
 as 700 ps for the whole core and 250 ps for a unit (``PNR_CLOCK_INSERTION``). Both come from the trees that
 trial runs of ``make pnr`` built (the core's about 760 ps at its deepest register, ``ksc_rf_bank``'s about
-275 ps), so you must revise them when the tree changes.
+275 ps). Layout then replaces the fixed latency of the virtual clock by the arrival of the unit's own tree,
+from the floorplan on (``tools/README.rst``). With the fixed 250 ps alone, the tree of ``ksc_scheduler``
+arrived sooner at the fast corner, hold repair found 3,073 endpoints that missed hold there and stopped at
+its buffer limit, and the output ``issue_o`` was left 15.5 ps short. The virtual clock has one latency for
+both corners, the soonest and the latest arrival over both, so port paths read worse than they are, never
+better (see the layout results).
 
-The false path from ``rst_ni`` is the only timing exception. The reset is asserted asynchronously and
-released through ``ksc_reset_sync`` inside the top, so the path from the port has no clock relation. The
-synchronized reset that leaves the synchronizer is timed like any other register output, as a recovery and
-removal check at every register it resets.
+The false path from ``rst_ni`` is the only timing exception. The core's reset is asserted asynchronously
+and released through ``ksc_reset_sync`` inside the top, so the path from the port has no clock relation.
+The synchronized reset that leaves the synchronizer is timed like any other register output, as a recovery
+and removal check at every register it resets. A unit has no synchronizer, and its ``rst_ni`` stands for
+the synchronized reset, so in a unit run the exception is left out and the reset is timed from the port
+like a data input.
 
 Libraries and macros
 --------------------
@@ -121,15 +128,18 @@ raises that limit for a trial run only, and ``summary.txt`` records the limit th
 Layout
 ------
 
-You run layout with::
+The core has about 830,000 cells, so it is laid out unit by unit, as the requirements allow past 40,000
+cells. Every unit is taken from the same ``syn/config.mk`` and ``syn/ksc_core.sdc``. You lay out one unit,
+from its own synthesis to the checks of the routed result, with::
 
-    make synth
-    make pnr
+    make pnr-unit PNR_DESIGN=ksc_scoreboard
 
-``make pnr`` takes the netlist of ``build/synth/ksc_core/`` through the stock flow, from floorplan to
-routed layout, and writes its results, reports and logs under ``build/pnr/`` (``results/asap7/ksc_core/base``
-and so on). ``PNR_DESIGN=<module>`` lays out one unit instead, from the netlist of ``make synth-unit``.
-Layout is run for a release and is not part of the per-landing checks.
+``make pnr-units`` does the same for every unit in ``PNR_UNITS``, one at a time, and then prints one line
+per unit. The register file is laid out as one of its four banks (``ksc_rf_bank``), which holds its 20
+macros. ``make pnr`` lays out a netlist that synthesis has already written, ``ksc_core`` by default.
+Layout is run for a release and is not part of the per-landing checks. It runs on two threads
+(``PNR_CORES``), and its results, reports and logs go under ``build/pnr/`` (``results/asap7/<unit>/base``
+and so on).
 
 ``syn/config.mk`` holds the settings, in the flow's own variables.
 
@@ -149,14 +159,108 @@ Layout is run for a release and is not part of the per-landing checks.
      - ``WC`` for repair, ``WC BC`` for timing
    * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
      - the platform's cells of that corner and the macro library, which has one corner only
-   * - ``CORE_UTILIZATION``, ``CORE_ASPECT_RATIO``, ``CORE_MARGIN``, ``PLACE_DENSITY``
-     - 40 %, 1, 2 um, 0.60
+   * - ``DIE_AREA``, ``CORE_AREA``
+     - a square computed from the cell area and the port bits (below), with a 2 um margin
+   * - ``IO_PLACER_H``, ``IO_PLACER_V``
+     - ``M4 M6`` and ``M5 M7``, two pin layers on each edge
+   * - ``PLACE_DENSITY``
+     - 0.60
    * - ``MACRO_PLACE_HALO``
      - 2 um by 2 um
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``, because the macros have no layout of their own
    * - ``HOLD_SLACK_MARGIN``
      - 20 ps
+
+Die size
+~~~~~~~~
+
+The config reads the cell area from the unit's ``summary.txt`` and counts the port bits of its netlist
+(``syn/port_bits.awk``). The core is a square at 40 % utilization (``PNR_UTILIZATION``). Where the edges of
+that die cannot hold every pin at 0.08 um of edge each (``PNR_PIN_EDGE``), the die grows until they can.
+Two layers at two tracks apart give about 0.055 um per pin, so a third of the places stay free for the
+corners and for access. The side is rounded up to a whole number of rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 15 15 30
+
+   * - Unit
+     - Port bits
+     - Cell area (um2)
+     - Die side (um)
+     - Set by
+   * - ``ksc_scoreboard``
+     - 4,297
+     - 2,647
+     - 86.1
+     - port bits
+   * - ``ksc_scheduler``
+     - 9,222
+     - 2,303
+     - 184.7
+     - port bits
+   * - ``ksc_rf_bank``
+     - 3,529
+     - 7,099
+     - 137.2
+     - cell area
+
+Routing at the macros
+~~~~~~~~~~~~~~~~~~~~~
+
+The flow's own detailed router does not close on the pins of ``fakeregfile_128x64`` (``tools/README.rst``
+records the failure). For a netlist that contains a macro, ``make pnr`` therefore stops the flow after
+global routing, writes the global routing as DEF, routes it with OpenROAD's ``detailed_route`` and its
+guides (``syn/detail_route.tcl``), reads the routed DEF back (``syn/read_route.tcl``) and lets the flow go
+on from there. Only detailed routing changes hands. ``PNR_MACRO_STANDIN=0`` routes such a unit like any
+other, to check the flow's own router again.
+
+Checks of the layout
+~~~~~~~~~~~~~~~~~~~~
+
+After the flow, ``syn/layout_checks.tcl`` reloads the final database with the extracted parasitics and
+writes ``reports/asap7/<unit>/base/7_checks.rpt``. It holds the cells and their area (fill and tap cells
+left out), the die, the worst setup and hold slack at each corner with its endpoint, the signal nets of two
+or more pins that have no wire, and the number of design-rule violations found by checking the final
+database again (``7_drc.rpt``). ``syn/pnr_report.py`` reads these reports and prints one line per unit::
+
+    make pnr-report
+
+A unit passes when no slack is negative and it has no violation and no unrouted net. The script fails on a
+missing report, a line that it cannot parse, a missing figure or a unit that does not pass, and prints the
+reason on the unit's line.
+
+Equivalence
+-----------
+
+You prove a routed unit netlist equal to its RTL with::
+
+    make eq-unit PNR_DESIGN=ksc_scoreboard
+
+It writes a flat reference of the unit from the same sources that synthesis reads, copies the routed
+netlist ``6_final.v`` beside it, and runs the equivalence check in ``build/eq/<unit>/``. The register-file
+macros are compared at their pins. Registers may be merged, copied or moved (mode ``replace``), and an
+unknown value of the reference may take any value. Only a proof passes. A difference, an undecided proof and
+a run that ends on its time limit (``EQ_WALL_S``, one hour) all fail the target.
+
+Gate-level simulation
+---------------------
+
+The synthesized netlist of the whole core runs in the simulator with the PDK's cell models, their timing
+left out, and the simulation model of the register-file macro::
+
+    make synth
+    make gl-smoke
+    make gl-reset-x
+
+``make gl-smoke`` runs the top-level smoke test on the netlist, and ``GL_TEST=<test>`` runs another of the
+top-level tests. ``make gl-reset-x`` runs ``dv/gl/ksc_reset_x_tb.sv``, which starts the netlist with every
+register unknown, holds the reset for 16 cycles with all inputs idle and then checks every valid, ready,
+interrupt and status output for unknown bits in each of the 200 cycles after the reset ends. The outputs
+checked are ``launch_ready_o``, ``done_valid_o``, ``icache_req_valid_o``, ``icache_rsp_ready_o``,
+``mem_req_valid_o``, ``mem_rsp_ready_o``, ``pready_o``, ``pslverr_o``, ``fault_status_o``, ``irq_o`` and the
+``valid`` bit of each ``retire_o`` entry. The logs go to ``build/gl/``.
 
 Results
 -------
@@ -274,52 +378,145 @@ an output of a unit has 450 ps, and its slack says little about that path inside
      - -477
      - 1276
      - -370
-   * - ``ksc_core``
-     - 811,805
-     - 143,388
+   * - ``ksc_core`` (RTL of commit 0c40944)
+     - 828,715
+     - 144,171
      - 87
-     - -607
-     - -607
-     - -429
+     - -385
+     - -385
+     - -67
 
 Layout
 ~~~~~~
 
+The units below were laid out by ``make pnr-unit PNR_DESIGN=<unit>`` and checked by ``make eq-unit
+PNR_DESIGN=<unit>``, on the RTL of commit 0c40944. The line of each unit is printed by ``make
+pnr-report``. Slacks are in
+picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the core's port budgets
+(``syn/ksc_core.sdc``).
+
 .. list-table::
    :header-rows: 1
-   :widths: 20 40 40
+   :widths: 16 8 8 8 8 8 8 8 6 6 16
 
-   * - Design
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Die (um)
+     - DRC
+     - Unrouted
+     - Equivalence
+   * - ``ksc_scoreboard``
+     - 24,486
+     - 3,130
+     - 2.7
+     - 33.7
+     - 191.1
+     - -7.5
+     - 86
+     - 0
+     - 0
+     - proved
+   * - ``ksc_scheduler``
+     - 38,019
+     - 4,076
+     - 37.9
+     - -24.3
+     - 637.3
+     - 0.0
+     - 185
+     - 0
+     - 0
+     - proved
+   * - ``ksc_rf_bank``
+     - 25,172
+     - 8,416
+     - 21.9
+     - -0.1
+     - 166.9
+     - -89.5
+     - 137
+     - 7
+     - 0
+     - proved, 20 macros at their pins
+
+None of the three units meets every target yet. Every net is routed, each routed netlist is proved equal
+to its RTL, and each negative slack lies on a path that starts or ends at a port:
+
+- ``ksc_scoreboard`` misses hold at the fast corner by 7.5 ps from ``head_i`` to ``hazard_free_o``, a path
+  through the unit within one cycle, and leaves 2.7 ps of setup on the same output at the slow corner.
+- ``ksc_scheduler`` misses hold at the slow corner by 24.3 ps from ``head_i`` into ``issue_q`` (three
+  endpoints in the flow's own count).
+- ``ksc_rf_bank`` misses hold at the fast corner by 89.5 ps at ``rsp_valid_o`` and by 0.1 ps at the slow
+  corner at ``rsp_dirty_o`` (21 endpoints). Hold repair stopped at its buffer limit.
+
+These misses come from the port model. The virtual clock follows the unit's own tree, but it has one
+latency for both corners, from the soonest arrival at the fast corner (about 90 ps for ``ksc_rf_bank``) to
+the latest at the slow one (about 240 ps). A hold check at a port therefore compares a fast-corner path
+with a slow-corner neighbour, or the reverse, and asks for up to the difference of the two trees in added
+delay. With the latency fixed at 250 ps instead, ``ksc_scoreboard`` met every target (setup 20.1 ps, hold
+10.8 ps, RTL of commit 0c40944, flow of commit 70e73db, reset not timed), and ``ksc_scheduler`` missed hold
+at the fast corner by 15.5 ps at ``issue_o``. A timing mode for each corner, which gives each corner its
+own latency, is the intended fix and has not been tried.
+
+``ksc_rf_bank`` was routed at the macros by the stand-in router, which reported no violation. The check of
+the final database finds seven Min Area violations on M4, each a short stub between a macro data pin
+(``wdata_in``) and its via. The stub ends on the pin, so the check seems to judge it without the pin
+shape, but no third checker has been run to settle it. The same
+unit routed by the flow's own router (``PNR_MACRO_STANDIN=0``) was left with 4,305 violations, 4,252 of
+them within 0.5 um of a macro, and extraction refused it.
+
+The figures of ``ksc_scoreboard`` and ``ksc_scheduler`` are from the flow of commit f726c63, which times a
+unit's reset input like a data input. ``ksc_rf_bank`` was laid out with the flow of commit 9b5b454, before
+that change, so its reset input is not timed. Its detailed routing took 52 minutes on two threads on a
+loaded host, and the rest of its flow under two minutes. ``ksc_scoreboard`` took about 2 minutes in all
+and ``ksc_scheduler`` about 3. Each equivalence proof took one to two minutes.
+
+The die of ``ksc_scheduler`` is set by its 9,222 port bits, of which ``head_i`` (32 instruction-buffer
+heads of 124 bits) holds 3,968. The scoreboard reads the same heads. The die is then 185 um square for
+4,076 um2 of cells (12 % utilization).
+
+Gate level
+~~~~~~~~~~
+
+The whole core was synthesized by ``make synth`` on the RTL of commit 0c40944 (828,715 cells, 138,800
+registers, 87 macros) and simulated at gate level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Run
      - Target
      - Outcome
-   * - ``ksc_fma_pipe``
-     - ``make synth-unit UNIT=ksc_fma_pipe``, then ``make pnr PNR_DESIGN=ksc_fma_pipe``
-     - Routed with no router violation. Worst setup slack 97 ps over both corners. Five endpoints miss hold,
-       the worst (output ``rsp_o``, fast corner) by 1 ps.
-   * - ``ksc_rf_bank``
-     - ``make synth-unit UNIT=ksc_rf_bank``, then ``make pnr PNR_DESIGN=ksc_rf_bank``
-     - After global routing, worst setup slack 34 ps and no hold violation. Detailed routing ends with
-       1,056 violations, all within half a micron of a ``fakeregfile_128x64`` and most on M4 at its pins, and the final report stops
-       because extraction refuses the faulty layout. OpenROAD's detailed router, run by hand on the same
-       global routing, finished with no violation, so the fault lies with the router and not with the
-       floorplan or the macro.
-   * - ``ksc_scheduler``
-     - ``make synth-unit UNIT=ksc_scheduler``, then ``make pnr PNR_DESIGN=ksc_scheduler``
-     - Stops at pin placement, because its 9,222 port bits need more edge than a die at 40 % utilization
-       has. The other units with thousands of port bits have the same limit, so layout unit by unit is
-       not possible at this utilization.
-   * - ``ksc_core``
-     - ``make synth``, then ``make pnr``
-     - Not completed. The floorplan (604 um square, 87 macros) and pin placement finish, but global
-       placement was stopped twice by the host running out of memory, at a peak of 7.4 GB.
+   * - Smoke test
+     - ``make gl-smoke``
+     - Passed: one launch, 12 retires checked, 405 cycles, 13 s of wall time.
+   * - Random test ``random_1``
+     - ``make gl-smoke GL_TEST=random_1``
+     - Passed: 12 launches, 923 retires checked, 4,508 cycles, 61 s of wall time.
+   * - Reset from unknown values
+     - ``make gl-reset-x``
+     - Passed: no control output held an unknown bit in the 200 cycles after reset (8 s of wall time).
+
+As a probe of the reset check, the same testbench with the reset never asserted was run once on a copy.
+It failed with 2,200 unknown samples (``irq_o`` and the ``retire_o`` valid bits among them), so the check
+sees an output that reset does not set. Gate-level simulation of the whole core takes seconds to a minute
+per test, so it is not the limit on how many tests can run.
 
 Not run
 ~~~~~~~
 
-The following steps of a release are not run yet:
+The following steps of a release have not been run on the present flow:
 
-- layout of the whole core to a routed, clean result, and timing after routing at both corners;
-- detailed routing around the macros by a router that closes on their pins;
-- the proof that each routed netlist equals its RTL;
-- the top-level test on the synthesized netlist, and the start from unknown values through reset;
+- layout of the units that are still changing (``ksc_fma_pipe``, ``ksc_int_pipe``, ``ksc_slot_manager``,
+  ``ksc_fetch``, ``ksc_collector``, ``ksc_writeback``, ``ksc_safety``, ``ksc_divergence``,
+  ``ksc_mem_pipe`` and the register file around its banks), and so their equivalence after routing;
+- layout of the whole core, whose global placement ran out of memory on this host in an earlier trial
+  (604 um square floorplan, 87 macros, stopped at a peak of 7.4 GB);
+- the other top-level tests at gate level, and gate-level runs of the routed unit netlists;
 - hold timing before layout, which synthesis does not check.

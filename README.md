@@ -73,7 +73,9 @@ which `.ci/run` installs.
 | `make formal` | the formal proofs of `formal/` |
 | `make ci` | all of the above; this is the test command that CI runs |
 | `make synth` | synthesis of the full core at 2.5 ns (not run in CI) |
-| `make pnr` | place and route of the core (not run in CI) |
+| `make pnr-unit PNR_DESIGN=<unit>`, `make pnr-units` | place and route unit by unit, one line per unit (not run in CI) |
+| `make eq-unit PNR_DESIGN=<unit>` | equivalence of a routed unit with its RTL (not run in CI) |
+| `make gl-smoke`, `make gl-reset-x` | the smoke test and a reset from unknown values on the synthesized core (not run in CI) |
 
 ## Measured results
 
@@ -94,10 +96,13 @@ targets are the requirements' figures.
 | Mutants killed | 30, two waived at most | 26 killed, 2 waived (M01, M07), 2 survivors listed below | `make mutants` |
 | Formal proofs | all decided | 8 of 8 proved, one bounded at 16 cycles | `make formal` |
 | Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | -385 ps (-67 ps in the synthesis tool's layout estimate) | `make synth` |
+| Layout of `ksc_scoreboard`, `ksc_scheduler`, `ksc_rf_bank`: nets routed, router violations, worst slack at both corners | all routed, no violation, no negative slack | all routed; 0, 0 and 7 violations; worst hold -7.5, -24.3 and -89.5 ps, all at ports | `make pnr-unit`, `make pnr-report` |
+| Routed unit netlists proved equal to their RTL | every unit | 3 of 3 laid out | `make eq-unit` |
+| Synthesized core at gate level: smoke test, and control outputs known after reset from unknown values | pass | both pass | `make gl-smoke`, `make gl-reset-x` |
 
 Synthesis of the whole core gave 828,715 cells, 138,800 registers, 144,171 um2 of cells and 87 macros
-(`make synth`). Layout of
-the whole core has not been completed, see the known issues and `doc/implementation.rst`.
+(`make synth`). The core is laid out unit by unit, and only the three units above have been laid out so
+far, see the known issues and `doc/implementation.rst`.
 
 ## Known issues
 
@@ -108,10 +113,11 @@ This is the project's one list of known issues. Each line gives the issue and it
   pool pick into the predicate file's parity bits.
 - Reset fan-out: the synchronized reset drives about 138,000 registers from one flop. A trial layout showed
   a recovery violation of 168 ps after clock-tree synthesis. A registered reset per unit is not built yet.
-- Layout: `make pnr` has not produced a clean layout of the core. Global placement of the whole core was
-  stopped by the host running out of memory, and on the register-file bank alone the router left 1,056
-  violations at the macro pins. Equivalence of a netlist with the RTL and gate-level simulation from
-  unknown values have not been run.
+- Layout: no unit meets every layout target yet (`make pnr-unit`). `ksc_scoreboard`, `ksc_scheduler` and
+  `ksc_rf_bank` are routed, but miss hold on port paths by 7.5, 24.3 and 89.5 ps, because the port clock
+  has one latency for both corners. The check of the final `ksc_rf_bank` finds 7 Min Area violations at
+  macro pins, where the router found none. The other units and the whole core have not been laid out with
+  the present flow (`doc/implementation.rst`).
 - Mutants M08 and M16 (reset values of a fetch flush flag and of a launch slot register) survive their
   tests and have no finished equivalence proof (`dv/mutants/README.rst`).
 - Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset,

@@ -476,6 +476,12 @@ that change, so its reset input is not timed. Its detailed routing took 52 minut
 loaded host, and the rest of its flow under two minutes. ``ksc_scoreboard`` took about 2 minutes in all
 and ``ksc_scheduler`` about 3. Each equivalence proof took one to two minutes.
 
+As a trial of ``make pnr-units`` itself, ``make pnr-units PNR_UNITS=ksc_safety`` was run on the same RTL
+with the flow of commit 2530f32. ``ksc_safety`` met every target (5,911 cells, 725 um2 on a 42 um die,
+setup 74.6 ps and hold 44.4 ps at WC, setup 246.4 ps and hold 18.4 ps at BC, no violation, no unrouted
+net) in 84 s, and ``make eq-unit PNR_DESIGN=ksc_safety`` proved it equal to its RTL. The safety manager's
+RTL is still changing, so this figure holds only for that commit.
+
 The die of ``ksc_scheduler`` is set by its 9,222 port bits, of which ``head_i`` (32 instruction-buffer
 heads of 124 bits) holds 3,968. The scoreboard reads the same heads. The die is then 185 um square for
 4,076 um2 of cells (12 % utilization).

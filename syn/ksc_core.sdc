@@ -33,8 +33,9 @@ set_input_delay -min $input_min -clock core_clk_io $data_inputs
 set_output_delay -max $output_max -clock core_clk_io [all_outputs]
 set_output_delay -min $output_min -clock core_clk_io [all_outputs]
 
-# Reset input. The core's reset is released through the synchronizer inside the top, so its path from the
-# port is not timed. A unit's reset comes from that synchronizer, so there it is timed like a data input.
+# Reset input. The core's reset asserts asynchronously and is released through the synchronizer and the
+# release stages inside the top, whose data inputs are still low when it rises, so its paths from the port
+# are not timed. A unit's reset comes from its release stage, so there it is timed like a data input.
 set_input_delay -max $input_max -clock core_clk_io [get_ports rst_ni]
 set_input_delay -min $input_min -clock core_clk_io [get_ports rst_ni]
 if {[llength [get_cells -quiet u_reset_sync*]] > 0} {

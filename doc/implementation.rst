@@ -199,8 +199,8 @@ corners and for access. The side is rounded up to a whole number of rows.
      - 86.1
      - port bits
    * - ``ksc_scheduler``
-     - 9,222
-     - 2,303
+     - 9,226
+     - 2,312
      - 184.7
      - port bits
    * - ``ksc_rf_bank``
@@ -496,8 +496,9 @@ Layout
 ~~~~~~
 
 The units below were laid out by ``make pnr-unit PNR_DESIGN=<unit>`` and checked by ``make eq-unit
-PNR_DESIGN=<unit>``, on the RTL of commit 0c40944. The line of each unit is printed by ``make
-pnr-report``. Slacks are in
+PNR_DESIGN=<unit>``. ``ksc_rf_bank`` was run on the RTL of commit 0c40944, and ``ksc_scoreboard`` and
+``ksc_scheduler`` on that of commit 1065692 (the scoreboard gave the same layout on both). The line of
+each unit is printed by ``make pnr-report``. Slacks are in
 picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the core's port budgets
 (``syn/ksc_core.sdc``).
 
@@ -528,12 +529,12 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - 0
      - proved
    * - ``ksc_scheduler``
-     - 38,019
-     - 4,076
-     - 37.9
-     - -24.3
-     - 637.3
-     - 0.0
+     - 37,514
+     - 4,114
+     - 29.0
+     - 6.0
+     - 624.1
+     - -57.8
      - 185
      - 0
      - 0
@@ -555,8 +556,9 @@ to its RTL, and each negative slack lies on a path that starts or ends at a port
 
 - ``ksc_scoreboard`` misses hold at the fast corner by 7.5 ps from ``head_i`` to ``hazard_free_o``, a path
   through the unit within one cycle, and leaves 2.7 ps of setup on the same output at the slow corner.
-- ``ksc_scheduler`` misses hold at the slow corner by 24.3 ps from ``head_i`` into ``issue_q`` (three
-  endpoints in the flow's own count).
+- ``ksc_scheduler`` misses hold at the fast corner by 57.8 ps from ``issue_q`` to the output ``issue_o``
+  (504 endpoints in the flow's own count). On the RTL of commit 0c40944 it missed hold at the slow corner
+  instead, by 24.3 ps from ``head_i`` into ``issue_q`` on three endpoints.
 - ``ksc_rf_bank`` misses hold at the fast corner by 89.5 ps at ``rsp_valid_o`` and by 0.1 ps at the slow
   corner at ``rsp_dirty_o`` (21 endpoints). Hold repair stopped at its buffer limit.
 
@@ -576,7 +578,7 @@ shape, but no third checker has been run to settle it. The same
 unit routed by the flow's own router (``PNR_MACRO_STANDIN=0``) was left with 4,305 violations, 4,252 of
 them within 0.5 um of a macro, and extraction refused it.
 
-The figures of ``ksc_scoreboard`` and ``ksc_scheduler`` are from the flow of commit f726c63, which times a
+The figures of ``ksc_scoreboard`` and ``ksc_scheduler`` are from the flow of commit 1065692, which times a
 unit's reset input like a data input. ``ksc_rf_bank`` was laid out with the flow of commit 9b5b454, before
 that change, so its reset input is not timed. Its detailed routing took 52 minutes on two threads on a
 loaded host, and the rest of its flow under two minutes. ``ksc_scoreboard`` took about 2 minutes in all
@@ -592,9 +594,9 @@ setup 74.6 ps and hold 44.4 ps at WC, setup 246.4 ps and hold 18.4 ps at BC, no 
 net) in 84 s, and ``make eq-unit PNR_DESIGN=ksc_safety`` proved it equal to its RTL. The safety manager's
 RTL is still changing, so this figure holds only for that commit.
 
-The die of ``ksc_scheduler`` is set by its 9,222 port bits, of which ``head_i`` (32 instruction-buffer
+The die of ``ksc_scheduler`` is set by its 9,226 port bits, of which ``head_i`` (32 instruction-buffer
 heads of 124 bits) holds 3,968. The scoreboard reads the same heads. The die is then 185 um square for
-4,076 um2 of cells (12 % utilization).
+4,114 um2 of cells (12 % utilization).
 
 Gate level
 ~~~~~~~~~~

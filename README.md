@@ -97,14 +97,15 @@ targets are the requirements' figures.
 | Formal proofs | all decided | 8 of 8 proved, one bounded at 16 cycles | `make formal` |
 | Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | -242 ps in the netlist, 70 ps in the synthesis tool's layout estimate | `make synth` |
 | Registers behind one reset release stage | bounded per unit | at most 10,854 (fetch), 39,443 in all over 12 stages | `make synth`, then `make synth-resets` |
-| Layout of `ksc_scoreboard`, `ksc_scheduler`, `ksc_rf_bank`: nets routed, router violations, worst slack at both corners | all routed, no violation, no negative slack | all routed; 0, 0 and 7 violations; worst hold -7.5, -24.3 and -89.5 ps, all at ports | `make pnr-unit`, `make pnr-report` |
+| Layout of `ksc_scoreboard`, `ksc_scheduler`, `ksc_rf_bank`: nets routed, router violations, worst slack at both corners | all routed, no violation, no negative slack | all routed; 0, 0 and 7 violations; worst hold -7.5, -57.8 and -89.5 ps, all at ports | `make pnr-unit`, `make pnr-report` |
 | Routed unit netlists proved equal to their RTL | every unit | 3 of 3 laid out | `make eq-unit` |
 | Synthesized core at gate level: smoke test, and control outputs known after reset from unknown values | pass | both pass | `make gl-smoke`, `make gl-reset-x` |
 
 Synthesis of the whole core gave 887,549 cells, 155,601 registers, 153,307 um2 of cells and 87 macros
 (`make synth`). The core is laid out unit by unit. The layout, equivalence and gate-level figures above
-were measured on the RTL of commit 0c40944, before the reset release stages, and only the three units
-named have been laid out so far (`doc/implementation.rst`).
+were measured on the RTL of commit 0c40944, before the reset release stages (the scoreboard and scheduler
+also on commit 1065692), and only the three units named have been laid out so far
+(`doc/implementation.rst`).
 
 ## Known issues
 
@@ -126,7 +127,7 @@ This is the project's one list of known issues. Each line gives the issue and it
   where one synchronized reset net drove 42,720 before. Recovery and removal after the clock tree have
   not been measured, because the layout of the core has not been run.
 - Layout: no unit meets every layout target yet (`make pnr-unit`). `ksc_scoreboard`, `ksc_scheduler` and
-  `ksc_rf_bank` are routed, but miss hold on port paths by 7.5, 24.3 and 89.5 ps, because the port clock
+  `ksc_rf_bank` are routed, but miss hold on port paths by 7.5, 57.8 and 89.5 ps, because the port clock
   has one latency for both corners. The check of the final `ksc_rf_bank` finds 7 Min Area violations at
   macro pins, where the router found none. The other units and the whole core have not been laid out with
   the present flow (`doc/implementation.rst`).

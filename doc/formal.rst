@@ -51,6 +51,13 @@ Proofs
        follows each tag's life, so a tag is freed exactly once, by the response that arrives while it is
        outstanding; ``tags_held_o`` equals the number of presented or outstanding tags of the partition and
        never exceeds ``tag_quota``
+   * - ``divergence``
+     - ``ksc_divergence`` with ``Slots`` = 2 (stack and command storage of two warps), two warps of four
+       lanes
+     - BMC, 14 cycles, and a cover run of the same depth
+     - after a pop that lands on a reconvergence entry, the active mask equals the active mask at the
+       ``SSY`` that pushed the entry, less the exited threads; the cover run reaches such a landing, once
+       directly and once after passing an empty entry
 
 The parameters of ``ksc_mem_pipe``, ``ksc_scheduler`` and ``ksc_collector`` come from ``ksc_pkg`` and cannot be
 reduced, so these blocks are proved at full size. Logic that does not reach a property (operand data, load
@@ -65,6 +72,17 @@ properties as proved and tries to prove the held counts and the quota by k-induc
 ``make formal``, because it does not finish: with Yices the last induction step ran for ten minutes without
 an answer, and ABC PDR reached frame 9 in six minutes without a result. The counts and the quota are
 therefore checked to a depth of 16 cycles only.
+
+The divergence proof runs the unit with its ``Slots`` parameter at 2, which sizes the stack RAM and the
+command store for two warps (32 stack entries, so the RAM is built from flops), and drives two warps whose
+launch masks use four lanes. The per-warp state of the other 30 warps is constant and removed by Yosys. The
+intake's pick and command outputs are cut and driven freely, so any of the two warps can be picked with any
+control instruction in any cycle, as long as the warp is not in the resolve stage. A warp can therefore run
+an instruction every two cycles. ``divergence:reach`` shows that a pop lands on a reconvergence entry at
+cycle 6 and that a pop which passes an empty entry first lands on one at cycle 12, so the bounded run
+covers both. ``divergence:bmc`` stops at 14 cycles because each further step roughly doubles the solver
+time (step 13 alone took about two minutes). The same property runs in the simulator over the whole unit
+testbench at full size.
 
 Environment
 -----------
@@ -84,16 +102,24 @@ contracts of the neighbouring units.
        partition is disabled
    * - ``mem_tags``
      - ``mem_in_i.valid`` only while ``ctx_ready_o`` of its partition is high
+   * - ``divergence``
+     - a picked warp is one of the two warps and is neither in the resolve stage nor being launched, as the
+       intake guarantees by holding one control instruction per warp; a launch does not hit the warp in the
+       resolve stage
+   * - ``divergence``
+     - picked instructions are ``SSY``, ``BRA``, ``SYNC``, ``EXIT`` or ``BAR`` without an arriving trap, because
+       the others and traps retire without touching a mask
    * - all others
      - none; every input is free in every cycle
 
 Memory responses in ``mem_tags`` carry any tag at any time, and partition flushes are free, so stale,
 unknown and duplicate responses are all covered.
 
-Two abstractions are used, and both can only add behaviour, so a proof holds for the real design. In
+Three abstractions are used, and all can only add behaviour, so a proof holds for the real design. In
 ``mem_tags``, the lanes gathered into a line (``pick_lanes``) and the alignment result (``gen_misaligned``)
 of the coalescer are cut and driven with free values in every cycle. In ``mem_tags:counts``, the
-ownership invariants are assumed, and they are proved separately by ``mem_tags:owner``.
+ownership invariants are assumed, and they are proved separately by ``mem_tags:owner``. In ``divergence``,
+the pick and command of the intake are cut as described above.
 
 The property modules also assert supporting invariants that make induction succeed, such as the window position
 equal to the cycle count since reset, the latched budget equal to the guide's rule, and the table's tag
@@ -130,7 +156,12 @@ Simulator runs
        ``QuotaNeverExceeded``, ``NoTagBeforeIdle``, ``OnePresentedTag``; in the RTL, ``TakeOnlyFree``,
        ``TakeFreeTag``, ``QuotaKept`` and ``HeldMatchesTags``
 
-The three bound runs use the unit testbenches unchanged, with a ``bind`` file added to the file list, so
+   * - ``divergence``
+     - bound into ``tb_ksc_divergence`` at full size (``make formal-sim-div``)
+     - ``ReconvergenceMask``; in the RTL, ``ReconvergedMask``, ``OneControlPerWarp`` and
+       ``StagesDifferentWarps``
+
+The four bound runs use the unit testbenches unchanged, with a ``bind`` file added to the file list, so
 their stimulus keeps to every unit contract.
 
 Running
@@ -174,5 +205,9 @@ Limits
 * In the memory proof the held counts and the quota are bounded to 16 cycles from reset. It does not
   cover a quota that changes while tags are held, the data path or request contents, and the orphan marks
   are covered only as far as they free tags.
+* The divergence proof is bounded to 14 cycles from reset, with two warps of four lanes, and covers the
+  reconvergence property only. The rank pick, the queues and the command store are not part of it, and the
+  assumption that a picked warp is not in the resolve stage is checked only by the RTL assertion
+  ``StagesDifferentWarps`` in simulation.
 * The FIFO shadow treats a push in a flush cycle as dropped with the rest, as ``ksc_fifo`` does, although
   ``push_ready_o`` may be high in that cycle.

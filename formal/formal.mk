@@ -4,8 +4,8 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 2
 # Longest first, so that the short proofs fill the other job
-FORMAL_PROOFS := mem_tags:bmc mem_tags:owner scheduler:prove collector:prove age_matrix:prove \
-                 fifo:depth1 fifo:depth3 fifo:depth4
+FORMAL_PROOFS := mem_tags:bmc mem_tags:owner divergence:bmc scheduler:prove collector:prove \
+                 age_matrix:prove divergence:reach fifo:depth1 fifo:depth3 fifo:depth4
 
 FORMAL_PKG := rtl/pkg/ksc_isa_pkg.sv rtl/pkg/ksc_pkg.sv
 FORMAL_SIM_FIFO := rtl/common/ksc_fifo.sv formal/fifo/ksc_fifo_formal.sv \
@@ -18,13 +18,16 @@ FORMAL_SIM_CU := $(FORMAL_PKG) rtl/common/ksc_age_matrix.sv $(shell cat rtl/cu/c
 FORMAL_SIM_SCHED := $(FORMAL_PKG) $(shell cat rtl/common/common.f) $(shell cat rtl/sched/sched.f) \
                     formal/scheduler/ksc_scheduler_props.sv formal/scheduler/ksc_scheduler_bind.sv \
                     dv/unit/sched/tb_ksc_scheduler.sv
+FORMAL_SIM_DIV := $(FORMAL_PKG) $(shell cat rtl/common/common.f) $(shell cat rtl/div/div.f) \
+                  formal/divergence/ksc_divergence_props.sv formal/divergence/ksc_divergence_bind.sv \
+                  dv/unit/div/tb_ksc_divergence.sv
 FORMAL_SIM_MEM := $(FORMAL_PKG) rtl/common/ksc_age_matrix.sv rtl/common/ksc_ram_1r1w.sv \
                   rtl/macros/fakeregfile_128x64.sv $(shell cat rtl/mem/mem.f) \
                   formal/mem_tags/ksc_mem_tags_props.sv formal/mem_tags/ksc_mem_tags_bind.sv \
                   dv/unit/mem/tb_ksc_mem_pipe.sv
 
 .PHONY: formal formal-proofs formal-sim formal-sim-fifo formal-sim-age formal-sim-cu \
-        formal-sim-sched formal-sim-mem
+        formal-sim-sched formal-sim-mem formal-sim-div
 
 FORMAL_RUN = $(PYTHON) formal/run.py --build $(FORMAL_BUILD) --timeout $(FORMAL_TIMEOUT) \
              --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
@@ -40,7 +43,7 @@ formal-proofs:
 	@mkdir -p $(FORMAL_BUILD)
 	$(FORMAL_RUN)
 
-formal-sim: formal-sim-fifo formal-sim-age formal-sim-cu formal-sim-sched formal-sim-mem
+formal-sim: formal-sim-fifo formal-sim-age formal-sim-cu formal-sim-sched formal-sim-mem formal-sim-div
 
 formal-sim-fifo:
 	@echo "== formal-sim: FIFO properties, random stimulus"
@@ -71,3 +74,9 @@ formal-sim-mem:
 	@mkdir -p $(FORMAL_BUILD)/sim/mem_tags
 	cd $(FORMAL_BUILD)/sim/mem_tags && $(SIM_RUN) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_MEM)) --top tb_ksc_mem_pipe --seed 3
+
+formal-sim-div:
+	@echo "== formal-sim: divergence reconvergence property bound into the divergence testbench"
+	@mkdir -p $(FORMAL_BUILD)/sim/divergence
+	cd $(FORMAL_BUILD)/sim/divergence && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_DIV)) --top tb_ksc_divergence --seed 1

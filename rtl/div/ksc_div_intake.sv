@@ -3,7 +3,9 @@
 module ksc_div_intake
   import ksc_pkg::*;
   import ksc_isa_pkg::*;
-(
+#(
+    parameter int unsigned Slots = NumSlots
+) (
   input  logic                     clk_i,
   input  logic                     rst_ni,
   // The active mask of ctrl_in is not needed, the unit keeps its own
@@ -25,7 +27,8 @@ module ksc_div_intake
   `include "ksc_assert.svh"
 
   localparam int unsigned CmdW = $bits(div_cmd_t);
-  localparam int unsigned CountW = $clog2(NumSlots + 1);
+  localparam int unsigned SlotAddrW = (Slots > 1) ? $clog2(Slots) : 1;
+  localparam int unsigned CountW = $clog2(Slots + 1);
 
   // Command store
   div_cmd_t in_cmd;
@@ -47,14 +50,14 @@ module ksc_div_intake
   // Hold each warp's one control instruction at the warp's own address
   ksc_ram_1r1w #(
     .Width(CmdW),
-    .Depth(NumSlots)
+    .Depth(Slots)
   ) u_store (
     .clk_i    (clk_i),
     .rd_en_i  (store_rd_en),
-    .rd_addr_i(store_rd_slot),
+    .rd_addr_i(store_rd_slot[SlotAddrW-1:0]),
     .rd_data_o(store_data),
     .wr_en_i  (ctrl_in_i.valid),
-    .wr_addr_i(ctrl_in_i.meta.slot),
+    .wr_addr_i(ctrl_in_i.meta.slot[SlotAddrW-1:0]),
     .wr_data_i(in_cmd),
     .wr_mask_i('1)
   );
@@ -77,7 +80,7 @@ module ksc_div_intake
     assign in_ticket.reclaimed = ctrl_in_i.meta.reclaimed;
 
     ksc_div_queue #(
-      .Depth(NumSlots)
+      .Depth(Slots)
     ) u_queue (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -174,7 +177,7 @@ module ksc_div_intake
     end
   end
 
-  `KSC_ASSERT(QueuedWithinSlots, queued <= (CountW + 2)'(NumSlots))
+  `KSC_ASSERT(QueuedWithinSlots, queued <= (CountW + 2)'(Slots))
   `KSC_ASSERT(OneWinner, $onehot0(win))
   `KSC_ASSERT_IF(WinnerWhenWaiting, head_valid != '0, win != '0)
   `KSC_ASSERT(OnePop, $onehot0(pop))

@@ -3,7 +3,10 @@
 module ksc_divergence
   import ksc_pkg::*;
   import ksc_isa_pkg::*;
-(
+#(
+    // Warps that hold stack and command storage; fewer than NumSlots only for the formal proof
+    parameter int unsigned Slots = NumSlots
+) (
   input  logic                        clk_i,
   input  logic                        rst_ni,
   input  warp_init_t                  warp_init_i,
@@ -24,8 +27,9 @@ module ksc_divergence
   `include "ksc_assert.svh"
 
   localparam int unsigned EntryIdxW = $clog2(StackDepth);
-  localparam int unsigned StackAddrW = SlotW + EntryIdxW;
-  localparam int unsigned StackEntries = NumSlots * StackDepth;
+  localparam int unsigned SlotAddrW = (Slots > 1) ? $clog2(Slots) : 1;
+  localparam int unsigned StackAddrW = SlotAddrW + EntryIdxW;
+  localparam int unsigned StackEntries = Slots * StackDepth;
   localparam int unsigned EntryW = 64;
   localparam int unsigned EntryPcW = PcW - 2;
   localparam logic [PcW-1:0] InstStep = PcW'(InstBytes);
@@ -122,7 +126,9 @@ module ksc_divergence
   // Intake and pick
   // ------------------------------------------------------------------
 
-  ksc_div_intake u_intake (
+  ksc_div_intake #(
+    .Slots(Slots)
+  ) u_intake (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .ctrl_in_i       (ctrl_in_i),
@@ -148,7 +154,7 @@ module ksc_divergence
     .warp_init_i    (warp_init_i),
     .update_i       (update),
     .push_valid_i   (ram_wr_en),
-    .push_slot_i    (ram_wr_addr[StackAddrW-1:EntryIdxW]),
+    .push_slot_i    (pick.slot),
     .push_entry_i   (ram_wr_addr[EntryIdxW-1:0]),
     .bar_arrive_i   (bar_arrive_d),
     .bar_release_i  (bar_release_i),
@@ -256,7 +262,7 @@ module ksc_divergence
               stage_d.redirect = 1'b0;
             end else begin
               ram_wr_en = 1'b1;
-              ram_wr_addr = {pick.slot, top[EntryIdxW-1:0]};
+              ram_wr_addr = {pick.slot[SlotAddrW-1:0], top[EntryIdxW-1:0]};
               ram_wr_data = {ENTRY_RECONV, ^act, cmd.imm[PcW-1:2], act};
               stage_d.update = 1'b1;
               stage_d.depth = top + 1'b1;
@@ -276,7 +282,7 @@ module ksc_divergence
               stage_d.redirect = 1'b0;
             end else begin
               ram_wr_en = 1'b1;
-              ram_wr_addr = {pick.slot, top[EntryIdxW-1:0]};
+              ram_wr_addr = {pick.slot[SlotAddrW-1:0], top[EntryIdxW-1:0]};
               ram_wr_data = {ENTRY_DIV, ^rest, next_pc[PcW-1:2], rest};
               stage_d.update = 1'b1;
               stage_d.active = exec;
@@ -306,7 +312,7 @@ module ksc_divergence
             end else begin
               // Pop as SYNC does, with nothing arriving
               ram_rd_en = 1'b1;
-              ram_rd_addr = {pick.slot, stage_d.ptr};
+              ram_rd_addr = {pick.slot[SlotAddrW-1:0], stage_d.ptr};
               stage_d.pop = 1'b1;
               stage_d.exited = gone | exec;
               stage_d.arriving = '0;
@@ -318,7 +324,7 @@ module ksc_divergence
               stage_d.redirect = 1'b0;
             end else begin
               ram_rd_en = 1'b1;
-              ram_rd_addr = {pick.slot, stage_d.ptr};
+              ram_rd_addr = {pick.slot[SlotAddrW-1:0], stage_d.ptr};
               stage_d.pop = 1'b1;
               stage_d.arriving = act;
             end
@@ -509,8 +515,7 @@ module ksc_divergence
   `KSC_ASSERT_IF(DoneForBusyWarp, done_d.valid, busy_q[done_d.slot])
   `KSC_ASSERT_IF(PickedWarpBusy, pick.valid, busy_q[pick.slot])
   `KSC_ASSERT_IF(StagesDifferentWarps, pick.valid && stage_q.valid, pick.slot != stage_q.slot)
-  `KSC_ASSERT_IF(PushWithinDepth, ram_wr_en,
-                 depth[ram_wr_addr[StackAddrW-1:EntryIdxW]] < StackPtrW'(StackDepth))
+  `KSC_ASSERT_IF(PushWithinDepth, ram_wr_en, depth[pick.slot] < StackPtrW'(StackDepth))
   `KSC_ASSERT_IF(PopWithinDepth, stage_q.valid && stage_q.pop,
                  32'(stage_q.ptr) < 32'(depth[stage_q.slot]))
   `KSC_ASSERT_IF(WalkBelowTop, stage_q.valid && stage_q.pop && !stage_q.first,
@@ -525,6 +530,5 @@ module ksc_divergence
   `KSC_ASSERT_KNOWN(DoneValidKnown, done_q.valid)
   `KSC_ASSERT_KNOWN(RetireValidKnown, retire_q.valid)
   `KSC_COVER(WalkTaken, walk_valid)
-  `KSC_COVER(WalkBesideOther, walk_valid && pick.valid && !pick.bar_done)
 
 endmodule

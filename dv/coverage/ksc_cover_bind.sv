@@ -52,14 +52,13 @@ bind ksc_fma_lane ksc_cover_fma #(
 bind ksc_divergence ksc_cover_divergence u_cover (
   .clk_i            (clk_i),
   .rst_ni           (rst_ni),
-  .bra_i            (state_q == ST_IDLE && !(|release_q) && queue_valid &&
-                     !part_flush_i[queue_cmd.part] && queue_cmd.trap == TRAP_NONE &&
-                     queue_cmd.opcode == ksc_isa_pkg::OP_BRA),
-  .active_i         (active_q[queue_cmd.slot]),
-  .exec_i           (queue_cmd.exec),
-  .pop_i            (state_q == ST_POP && !part_flush_i[cur_q.part]),
-  .pop_sync_i       (cur_q.opcode == ksc_isa_pkg::OP_SYNC),
-  .pop_first_i      (first_q),
+  .bra_i            (pick.valid && !pick.bar_done && !flush_q[cmd.part] &&
+                     cmd.trap == TRAP_NONE && cmd.opcode == ksc_isa_pkg::OP_BRA),
+  .active_i         (active[pick.slot]),
+  .exec_i           (cmd.exec),
+  .pop_i            (stage_q.valid && stage_q.pop && !flush_q[stage_q.part]),
+  .pop_sync_i       (stage_q.arriving != '0),
+  .pop_first_i      (stage_q.first),
   .pop_divergence_i (ram_rd_data.kind == ENTRY_DIV)
 );
 

@@ -872,6 +872,15 @@ module tb_ksc_divergence;
     send_ctrl(20, OP_SYNC, 32'h208, 0, '1, TRAP_NONE, done, ret);
     check(ret.cause == TRAP_STACK_UNF, "trapped SSY pushed an entry");
 
+    // Check the latency on an idle unit: sent at one clock edge, the instruction is sampled at the
+    // next and completes four cycles later
+    send_ctrl(20, OP_SSY, 32'h210, 32'h400, '1, TRAP_NONE, done, ret);
+    check(ret.cause == TRAP_NONE && last_retire_cycle[20] - sent_cycle[20] == 5, $sformatf(
+          "SSY took %0d cycles from send to completion", last_retire_cycle[20] - sent_cycle[20]));
+    send_ctrl(20, OP_SYNC, 32'h218, 0, '1, TRAP_NONE, done, ret);
+    check(ret.cause == TRAP_NONE && last_retire_cycle[20] - sent_cycle[20] == 5 &&
+              done.pc == 32'h400, "one-entry SYNC did not complete in the same time");
+
     // Check a barrier arrives, retires and completes only at release
     send_ctrl(21, OP_BAR, 32'h300, 0, '1, TRAP_NONE, done, ret, 1'b0);
     check(ret.cause == TRAP_NONE && arrivals.size() == 1 && arrivals[0].slot == 5'd21,

@@ -155,6 +155,8 @@ requests by in-budget before reclaimed, then by this rank, then by age within a 
    * - Result pools and bank write ports
      - a dispatch needs a free pool entry. Per bank the common rule, with reserved slots for launch clears
        and scrub corrections
+   * - Divergence unit
+     - one queue per partition, served by the common rule. Barrier completions go first
    * - Completion port
      - slots and launch-queue entries are held until their completion is accepted
 
@@ -184,6 +186,14 @@ divergent branch both new masks lie within the active mask, at a reconvergence p
 within the restored one, at a divergence pop the two are disjoint, and every restored mask lies within the
 launch mask. A failed check or a parity error is a fatal mask fault for the partition. A warp issues nothing
 else while one of its control instructions is unresolved.
+
+Control instructions wait in one queue per partition and are picked by the common rule, one per cycle, into
+a pipeline of pick, decide and resolve stages, so a control instruction completes four cycles after it
+arrives when nothing is queued. Pushes write the stack in the decide stage and pops read it there. Because a
+warp has at most one control instruction in flight, no result is forwarded between instructions. A pop that
+finds only exited threads in its entry sends the warp back into its partition queue with the next entry as
+its pointer, so a walk through several entries takes one pipeline slot per entry and never holds other
+warps. Barrier completions go ahead of the queues.
 
 Memory pipe
 -----------

@@ -4,7 +4,23 @@ Divergence unit
 The divergence unit (``ksc_divergence``) executes the control instructions ``SSY``, ``BRA``, ``SYNC``,
 ``EXIT`` and ``BAR``, and retires every instruction that reaches it through ``ctrl_in_i``, trapping ones
 included, on the control retire lane. It owns the active, launch and exited masks of every warp and the
-reconvergence stacks, and checks both with parity and subset rules. The file list is ``rtl/div/div.f``.
+reconvergence stacks, and checks both with parity and subset rules. Control instructions wait in one queue
+per partition, are picked by partition rank and run through a pipeline that takes one instruction per
+cycle. The file list is ``rtl/div/div.f``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``ksc_divergence.sv``
+     - the decide and resolve stages, the stack RAM and the outputs
+   * - ``ksc_div_intake.sv``
+     - the command store, the partition queues and the rank pick
+   * - ``ksc_div_queue.sv``
+     - one partition queue of warp numbers, with two writes per cycle
+   * - ``ksc_div_warps.sv``
+     - the per-warp masks, depths, parity flips, barrier state and the fault report
 
 Warp state
 ----------
@@ -30,6 +46,9 @@ Warp state
    * - partition
      - 2
      - ``warp_init_i``
+   * - walk flag and next pointer
+     - 1 + 4
+     - a pop that found its entry empty
 
 Every parity bit is even parity over its mask and is rewritten with every write of the mask. The warp's PC
 is not stored, because every control instruction carries its own PC in ``meta.pc``.
@@ -51,21 +70,74 @@ address 16\ *s* + *i*.
    * - 31:0
      - thread mask
 
-Operation
----------
+Pipeline
+--------
 
-Every ``ctrl_in_i`` pulse is written into a queue of 32 entries. The scheduler lets a warp have one control
-instruction in flight, so the queue never fills. The unit executes one instruction at a time from the head
-of the queue. An instruction that needs no stack read is done in one cycle, so with ``ctrl_in_i`` in cycle
-*t*, ``ctrl_done_o`` and ``retire_o`` are valid in cycle *t* + 2. A pop reads the top entry in the cycle the
-instruction starts and checks it one cycle later. Each entry that is empty once the exited threads are
-removed costs one more cycle, because the entry below is read while the current one is checked. A ``SYNC``
-that pops one entry completes in cycle *t* + 3 and a chain of *n* entries in *t* + 2 + *n*. Instructions of
-other warps wait in the queue meanwhile.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
 
-The active mask, exited mask and depth change in the same clock edge that raises ``ctrl_done_o``, so
-``active_mask_o`` is current when the scheduler sees the completion. ``warp_exited_o[s]`` is registered and
-is high from that edge on when the exited mask equals the launch mask of a launched warp.
+   * - Stage
+     - Work
+   * - intake
+     - ``ctrl_in_i`` is written into the command store at the warp's own address, and the warp number with
+       its reclaimed bit is written into the queue of ``meta.part``
+   * - pick
+     - one queue head is picked by rank and popped, and the command store is read at its warp number
+   * - decide
+     - the warp's masks and depth are read. An instruction that needs no stack read gets its outcome here,
+       and a push writes the stack RAM. A pop reads the stack RAM at the top entry, or at the walk's next
+       pointer
+   * - resolve
+     - a popped entry is checked and either ends the pop or sends the warp round again. The masks and depth
+       are written, and ``ctrl_done_o``, ``retire_o``, ``bar_arrive_o`` and ``fault_o`` are registered
+
+With ``ctrl_in_i`` in cycle *t* and its queue empty, ``ctrl_done_o`` and ``retire_o`` are valid in cycle
+*t* + 4, whether the instruction pops or not. The active mask, exited mask and depth change in the clock
+edge that raises ``ctrl_done_o``, so ``active_mask_o`` is current when the scheduler sees the completion.
+``warp_exited_o[s]`` is registered and is high from that edge on when the exited mask equals the launch mask
+of a launched warp.
+
+The command store is a flop ``ksc_ram_1r1w`` of 32 entries of 125 bits. It holds one instruction per warp,
+so it and the four queues of 32 entries each can never overflow.
+
+Rank intake
+-----------
+
+The pick follows the rule of every shared arbiter. The head of each partition queue is ranked by
+``rank_key``: an instruction without ``meta.reclaimed`` goes ahead of a reclaimed one, and among those the
+partition with the lower ``rank_i.pos`` goes first. The scheduler keeps the positions distinct, so two heads
+never tie. Within a partition, instructions leave in arrival order.
+
+A barrier completion takes precedence over every queue. Completions due from ``bar_release_i`` or from a
+flush of a waiting warp's partition are sent lowest warp first, one per cycle, through the pick, decide and
+resolve stages, where they take no stack access and raise ``ctrl_done_o`` only.
+
+Read after write
+----------------
+
+No value is forwarded between instructions. The unit relies on the rule that a warp has at most one control
+instruction in flight: the scheduler issues nothing for a warp between its control instruction and the
+``ctrl_done_o`` that resolves it. A warp therefore sits in exactly one place in the unit (its queue, a
+stage, or the barrier wait), and the state, stack entries and walk pointer that an instruction writes are
+read again only by that instruction's own walk rounds or by a later instruction that arrives after its
+completion. The assertions ``OneControlPerWarp``, ``PickedWarpBusy`` and ``StagesDifferentWarps`` check the
+rule.
+
+Multi-entry pops
+----------------
+
+A pop removes the exited threads from the popped entry. If nothing remains and an entry lies below, the
+resolve stage does not wait for a second read. It writes the entry below as the warp's next pointer, sets
+its walk flag and writes the warp number back into its partition queue, behind the instructions queued
+there. When the warp is picked again, the decide stage reads the next pointer instead of the top of the
+stack and evaluates the instruction again from the unchanged masks. Each round takes one pipeline slot, and
+instructions of other warps take the slots in between, so a walk holds only its own warp. A walk has at most
+16 rounds, one per entry, and each takes at least 3 cycles. A walk back into a queue and a new arrival of
+the same partition are written in the same cycle, the walk first.
+
+Instructions
+------------
 
 In the table, A is the active mask, T the execution mask from ``ctrl_in_i.exec``, X the exited mask and
 *pc* the instruction's PC. ``ctrl_done_o.redirect`` = 0 means fetch continues sequentially.
@@ -129,7 +201,7 @@ cases above.
 Traps
 -----
 
-A trap changes no mask and no stack entry, retires with its cause and gives ``ctrl_done_o`` with redirect =
+A trap changes no mask and no stack depth, retires with its cause and gives ``ctrl_done_o`` with redirect =
 0 in the same cycle.
 
 .. list-table::
@@ -140,7 +212,8 @@ A trap changes no mask and no stack entry, retires with its cause and gives ``ct
    * - the arriving ``meta.trap``
      - the instruction arrives with ``meta.trap`` other than ``TRAP_NONE``
    * - ``TRAP_KILLED``
-     - ``part_flush_i`` of the instruction's partition is high when it starts or completes
+     - ``part_flush_i`` of the instruction's partition, registered once in the unit, is high in its decide
+       or resolve stage
    * - ``TRAP_STACK_OVF``
      - ``SSY`` or a divergent ``BRA`` at depth 16
    * - ``TRAP_STACK_UNF``
@@ -148,8 +221,12 @@ A trap changes no mask and no stack entry, retires with its cause and gives ``ct
    * - ``TRAP_FAULT``
      - a subset check fails or a popped entry has bad parity
 
-A warp waiting at a barrier whose partition is flushed gets its ``ctrl_done_o`` (redirect = 0) without a
-release, so one completion follows every control instruction.
+``part_flush_i`` is registered because it arrives late in the cycle and would otherwise reach every
+per-warp mask in the resolve stage. A flush holds until the partition has drained, so instructions still
+queued when it rises retire killed as they pass. A push killed in the resolve stage has already written its
+entry, one above the top, where the next push overwrites it. A warp waiting at a barrier whose partition is
+flushed gets its ``ctrl_done_o`` (redirect = 0) without a release, so one completion follows every control
+instruction.
 
 Mask checks
 -----------
@@ -171,13 +248,13 @@ instruction's partition. None of the checks needs a second stack read.
    * - every popped entry
      - the entry mask within the launch mask
 
-The arriving mask is A for ``SYNC`` and empty for a pop after ``EXIT``. The entries that a chain skips have
+The arriving mask is A for ``SYNC`` and empty for a pop after ``EXIT``. The entries that a walk passes have
 no arriving threads.
 
 The parity of the active, launch and exited masks of every launched warp is checked in every cycle. A new
 error raises ``fault_o`` with ``FAULT_MASK_PARITY`` for the warp's partition in the second cycle after the
-bit was flipped, and once per warp until its next ``warp_init_i``. The parity of a stack entry is checked
-when it is popped, and a bad entry makes the instruction retire with ``TRAP_FAULT`` and raises
+bit was flipped, and once per warp until its next ``warp_init_i``. The parity of a stack entry is checked in
+every walk round that reads it, and a bad entry makes the instruction retire with ``TRAP_FAULT`` and raises
 ``FAULT_MASK_PARITY``. When an execution fault and a parity error fall in one cycle, the execution fault is
 reported first and the parity error in a following cycle.
 
@@ -193,10 +270,11 @@ never been launched since reset is ignored.
 Testbench
 ---------
 
-``make -f dv/unit/div/div.mk test-div`` runs ``tb_ksc_divergence``. It contains a warp-level model of the
-instruction set's divergence rules and runs small programs on it and on the unit side by side. For every
-control instruction it compares the retire cause and fields, ``ctrl_done_o`` and the active mask and
-``warp_exited_o`` seen with the completion.
+``make test-div`` runs ``tb_ksc_divergence``. It contains a warp-level model of the instruction set's
+divergence rules, written from the instruction set and not from the RTL, and runs programs on it and on the
+unit side by side. For every control instruction it compares the retire cause and fields, ``ctrl_done_o``
+and the active mask and ``warp_exited_o`` seen with the completion. Barrier waiters are released a random 1
+to 6 cycles after they arrive, and the partition rank rotates every 32 cycles as the scheduler's does.
 
 .. list-table::
    :header-rows: 1
@@ -222,13 +300,38 @@ control instruction it compares the retire cause and fields, ``ctrl_done_o`` and
      - stack entries with good parity but an overlapping sibling mask, a narrow reconvergence mask or a
        mask outside the launch mask, written into the RAM by the testbench, are caught as subset faults
    * - traps, barrier, flush
-     - an arriving trap changes nothing, a barrier arrives and completes at its release or at a flush, and
-       a flushed instruction retires killed
+     - an arriving trap changes nothing, an ``SSY`` and a one-entry ``SYNC`` on an idle unit complete in
+       cycle *t* + 4, a barrier arrives and completes at its release or at a flush, and a flushed
+       instruction retires killed
+   * - rank order
+     - 16 barrier completions go out first, then eight instructions queued behind them leave on consecutive
+       cycles in rank order (in-budget partitions by position, then the reclaimed partition)
+   * - single-pop streams
+     - all 32 warps run random nested if/else with barriers and no exits, back to back; no pop passes an
+       empty entry, and the rate must be at least 0.9 control instructions per cycle
+   * - walk mix
+     - 16 warps run exit trees, whose pops pass empty entries, beside 16 warps of random nesting with exits
+   * - random streams
+     - four rounds of all 32 warps with exits and barriers, a flush of a different partition in each round
+       and parity injections at random into idle warps; a killed instruction must have met the flush and
+       changes nothing, a warp ends only by finishing, by a kill of its partition or at a flipped entry,
+       and each partition reports exactly the parity errors the model expects
+
+The rate is the number of retired control instructions over the cycles from the first instruction sent
+until the first warp finishes its program, while all 32 warps still have work. ``make test-div`` measured
+0.989 on single-pop streams (0.953 over the whole stream, with its ramp-down), and 0.865 on the walk mix,
+where walk rounds take slots without retiring.
+
+The property that a reconvergence pop restores the mask pushed by its ``SSY`` less the exited threads is
+also checked formally (``formal/divergence``, see the formal proofs document) and, bound into this
+testbench, in the simulator by ``make formal-sim-div``.
 
 Limits
 ------
 
-The unit executes one control instruction at a time, so a pop chain of *n* entries holds the other warps'
-control instructions for *n* + 1 cycles. Barrier completions go ahead of the queue, one per cycle, so a
-barrier that releases many warps at once delays the queue by one cycle per warp. The queue is built from flops (32 entries of 130 bits). The active
-mask in ``ctrl_in_i`` is not used, because the unit keeps its own.
+A walk round goes to the back of its partition's queue, so a walk of *n* rounds in a partition with a long
+queue waits behind that queue *n* times. Barrier completions go ahead of every queue, one per cycle, so a
+barrier that releases many warps at once delays the queued instructions by one cycle per warp. The pick
+ranks partitions strictly, so under an offered load above one instruction per cycle, which only walk rounds
+and barrier completions can add, a low-ranked partition waits until the rank turns. The active mask in
+``ctrl_in_i`` is not used, because the unit keeps its own.

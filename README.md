@@ -84,6 +84,7 @@ targets are the requirements' figures.
 |---|---|---|---|
 | Partition 0 issues per 1,024-cycle window while partitions 1 to 3 flood the core | at least 250 in every window, within 2% of its solo run | 256 in every window, 100% of solo | `make test-top-isolation` |
 | The same with all priority levels equal | reported | 256 (254 with partitions 1 to 3 using their whole budgets) | `make test-top-isolation_equal`, `make test-top-isolation_saturate_equal` |
+| Control instructions per cycle through the divergence unit, single-pop streams on 32 warps | at least 0.9 | 0.989 while all 32 warps run (0.953 over the whole stream) | `make test-div` |
 | Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.889 (0.963 once all 24 warps run) | `make test-top-throughput` |
 | Scrub loss on that mix | at most 2% | -0.09% (0.9409 without scrubbing, 0.9418 with it; run-to-run noise of the port models is about 0.2%) | `make test-top-scrub_loss` |
 | Register file visited by the scrubber | every 65,536 cycles | 71 of 71 latent errors spread over all banks found and corrected once within 32,752 cycles | `make test-top-scrub_visit` |
@@ -121,6 +122,7 @@ This is the project's one list of known issues. Each line gives the issue and it
 - A partition whose own memory-flooding warps share it with compute warps falls to about 25 issues per
   window, because collector units stay held by loads waiting for the partition's coalescing context. Other
   partitions are not affected (measured with the isolation test's `+MIXED_ROLES` option).
-- The divergence unit resolves one control instruction at a time for all warps, so divergent code of many
-  warps queues there.
+- Formal: the divergence unit's reconvergence property is proved only to a depth of 14 cycles from reset,
+  with two warps of four lanes and the intake's pick driven freely, because each further step roughly
+  doubles the solver time (`make formal`, `doc/formal.rst`).
 - Watchdogs and slack reclaim are checked by the scheduler's testbench only, not at the top level.

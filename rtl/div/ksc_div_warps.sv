@@ -125,6 +125,16 @@ module ksc_div_warps
     end
   end
 
+  // Compare the exited mask without the launch, which arrives late and only clears it
+  mask_t [NumSlots-1:0] exited_kept;
+
+  always_comb begin
+    exited_kept = exited_q;
+    if (update_i.valid) begin
+      exited_kept[update_i.slot] = update_i.exited;
+    end
+  end
+
   // Find warps with a new mask parity error
   logic [NumSlots-1:0] parity_bad;
   logic [NumSlots-1:0] report_now;
@@ -195,7 +205,11 @@ module ksc_div_warps
       bar_done_q <= bar_done_d;
       flip_q <= flip_d;
       for (int s = 0; s < NumSlots; s++) begin
-        exited_all_q[s] <= launched_d[s] && (exited_d[s] == launch_d[s]);
+        if (warp_init_i.valid && warp_init_i.slot == slot_t'(s)) begin
+          exited_all_q[s] <= (warp_init_i.mask == '0);
+        end else begin
+          exited_all_q[s] <= launched_q[s] && (exited_kept[s] == launch_q[s]);
+        end
       end
       fault_q <= fault_d;
     end

@@ -70,6 +70,7 @@ module ksc_divergence
     logic                 pop;
     logic                 first;
     logic [EntryIdxW-1:0] ptr;
+    logic                 flip;
     mask_t                arriving;
   } stage_t;
 
@@ -247,6 +248,13 @@ module ksc_divergence
     stage_d.first = !walking_q[pick.slot];
     stage_d.ptr = walking_q[pick.slot] ? walk_ptr_q[pick.slot] : EntryIdxW'(top - 1'b1);
 
+    // Take the parity flip of the entry to be popped here, with an injection that lands in this
+    // cycle, to keep the 512-way select out of the resolve stage. No push can clear it meanwhile,
+    // because only this warp pushes to its own stack.
+    stage_d.flip = flip[pick.slot][stage_d.ptr] ^
+                   (mask_inject_i.valid && mask_inject_i.on_stack &&
+                    (mask_inject_i.slot == pick.slot) && (mask_inject_i.entry == stage_d.ptr));
+
     if (pick.valid && !pick.bar_done) begin
       if (flush_q[cmd.part]) begin
         stage_d.cause = TRAP_KILLED;
@@ -378,7 +386,7 @@ module ksc_divergence
   mask_t remain;
 
   always_comb begin
-    entry_par_bad = (^ram_rd_data.mask) != (ram_rd_data.parity ^ flip[stage_q.slot][stage_q.ptr]);
+    entry_par_bad = (^ram_rd_data.mask) != (ram_rd_data.parity ^ stage_q.flip);
     remain = ram_rd_data.mask & ~stage_q.exited;
 
     // Check the restored mask against the arriving one and the launch mask
@@ -524,6 +532,8 @@ module ksc_divergence
                  done_q.valid && !done_q.redirect)
   `KSC_ASSERT_IF(UpdateWithinLaunch, update.valid, (update.active & ~launch[update.slot]) == '0)
   `KSC_ASSERT_IF(UpdateNotExited, update.valid, (update.active & update.exited) == '0)
+  `KSC_ASSERT_IF(FlipTaken, stage_q.valid && stage_q.pop,
+                 stage_q.flip == flip[stage_q.slot][stage_q.ptr])
   `KSC_ASSERT_IF(NoReadWriteClash, ram_rd_en && ram_wr_en, ram_rd_addr != ram_wr_addr)
   `KSC_ASSERT_IF(ReconvergedMask, update.valid && stage_q.pop && ram_rd_data.kind == ENTRY_RECONV,
                  update.active == (ram_rd_data.mask & ~update.exited))

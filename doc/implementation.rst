@@ -205,12 +205,12 @@ an output of a unit has 450 ps, and its slack says little about that path inside
      - 174
      - -442
    * - ``ksc_divergence``
-     - 36,699
-     - 6,933
+     - 41,108
+     - 7,627
      - 4
-     - 136
-     - 136
-     - 4
+     - 198
+     - 198
+     - 18
    * - ``ksc_fetch``
      - 46,000
      - 7,487

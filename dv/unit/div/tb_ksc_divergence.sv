@@ -279,7 +279,6 @@ module tb_ksc_divergence;
   slot_t retire_order[$];
   logic [NumParts-1:0] flush_log[int];
   int retire_count;
-  int sent_count;
   bit auto_release;
   int release_due[NumSlots];
   int inject_rate;
@@ -294,7 +293,6 @@ module tb_ksc_divergence;
       ctrl_in_t c;
       c = send_q.pop_front();
       sent_cycle[c.meta.slot] = cyc;
-      sent_count++;
       ctrl_in <= c;
     end else begin
       ctrl_in <= '0;
@@ -371,7 +369,7 @@ module tb_ksc_divergence;
     retire_order.delete();
     flush_log.delete();
     pops_single = 0;
-    pops_multi = 0;
+    pops_multi  = 0;
     for (int s = 0; s < NumSlots; s++) begin
       done_seen[s].delete();
       retire_seen[s].delete();
@@ -444,7 +442,7 @@ module tb_ksc_divergence;
         return;
       end
     end
-    ret  = retire_seen[s].pop_front();
+    ret = retire_seen[s].pop_front();
     last_retire_cycle[s] = retire_cycle[s].pop_front();
     done = '0;
     if (expect_done) begin
@@ -455,10 +453,10 @@ module tb_ksc_divergence;
 
     // Check the retire fields that travel with the instruction
     check(
-      ret.part == c.meta.part && ret.seq == c.meta.seq && ret.pc == c.meta.pc &&
+        ret.part == c.meta.part && ret.seq == c.meta.seq && ret.pc == c.meta.pc &&
           ret.reclaimed == c.meta.reclaimed && ret.launch_id == slot_info[s].launch_id &&
           ret.sig == '0,
-      $sformatf("slot %0d pc %h: retire fields wrong", s, pc));
+        $sformatf("slot %0d pc %h: retire fields wrong", s, pc));
   endtask
 
   // Flush of a partition over a span of cycles: 0 never high, 1 high in part, 2 high throughout
@@ -542,7 +540,7 @@ module tb_ksc_divergence;
         check(!done.redirect, $sformatf("slot %0d pc %h: killed instruction redirects", s, pc));
         m_active[s] = save_active[s];
         m_exited[s] = save_exited[s];
-        m_depth[s] = save_depth[s];
+        m_depth[s]  = save_depth[s];
         if (exp.cause == TRAP_FAULT) parity_expected[slot_info[s].part]--;
         check(act_seen == m_active[s], $sformatf("slot %0d pc %h: kill changed the mask", s, pc));
         final_cause = TRAP_KILLED;
@@ -565,10 +563,10 @@ module tb_ksc_divergence;
         return;
       end
       if (m_depth[s] == StackDepth && $countones(
-          m_active[s]
-        ) == 1 && $countones(
-          m_mask[s][StackDepth-1]
-        ) == 1) begin
+              m_active[s]
+          ) == 1 && $countones(
+              m_mask[s][StackDepth-1]
+          ) == 1) begin
         m_single_at_top[s] = 1'b1;
       end
       if (!exp.redirect) begin
@@ -745,9 +743,9 @@ module tb_ksc_divergence;
     mask_inject = '0;
     repeat (4) @(negedge clk);
     check(
-      faults_seen.size() == 1 && faults_seen[0].fault == FAULT_MASK_PARITY &&
+        faults_seen.size() == 1 && faults_seen[0].fault == FAULT_MASK_PARITY &&
           faults_seen[0].part == 2'd2 && fault_cycle[0] - inject_cycle <= 3,
-      "active-mask parity error not reported once within 3 cycles");
+        "active-mask parity error not reported once within 3 cycles");
 
     // Flip the parity of stack entry 1 of warp 13 and pop it
     faults_seen.delete();
@@ -764,9 +762,9 @@ module tb_ksc_divergence;
     repeat (2) @(negedge clk);
     check(ret.cause == TRAP_FAULT && !done.redirect, "pop of a bad entry did not trap");
     check(
-      faults_seen.size() == 1 && faults_seen[0].fault == FAULT_MASK_PARITY &&
+        faults_seen.size() == 1 && faults_seen[0].fault == FAULT_MASK_PARITY &&
           faults_seen[0].part == slot_info[13].part,
-      "stack parity error not reported");
+        "stack parity error not reported");
 
     // Flip an entry that a later push rewrites: no fault
     faults_seen.delete();
@@ -791,8 +789,8 @@ module tb_ksc_divergence;
     send_ctrl(14, OP_BRA, 32'h130, 32'hB00, 32'h0000_0F00, TRAP_NONE, done, ret);
     repeat (2) @(negedge clk);
     check(
-      ret.cause == TRAP_FAULT && faults_seen.size() == 1 && faults_seen[0].fault == FAULT_SUBSET,
-      "branch outside the active mask not caught");
+        ret.cause == TRAP_FAULT && faults_seen.size() == 1 && faults_seen[0].fault == FAULT_SUBSET,
+        "branch outside the active mask not caught");
     check(active_mask[14] == 32'h0000_00FF, "faulting branch changed the active mask");
   endtask
 
@@ -828,9 +826,9 @@ module tb_ksc_divergence;
     send_ctrl(15, OP_SYNC, 32'h200, 0, '1, TRAP_NONE, done, ret);
     repeat (2) @(negedge clk);
     check(
-      ret.cause == TRAP_FAULT && faults_seen.size() == 1 &&
+        ret.cause == TRAP_FAULT && faults_seen.size() == 1 &&
           faults_seen[0].fault == FAULT_SUBSET && faults_seen[0].part == slot_info[15].part,
-      "overlapping divergence entry not caught");
+        "overlapping divergence entry not caught");
     check(active_mask[15] == 32'h0F, "faulting pop changed the active mask");
 
     // Reconvergence entry that does not cover the arriving threads
@@ -843,8 +841,8 @@ module tb_ksc_divergence;
     send_ctrl(16, OP_SYNC, 32'h110, 0, '1, TRAP_NONE, done, ret);
     repeat (2) @(negedge clk);
     check(
-      ret.cause == TRAP_FAULT && faults_seen.size() == 1 && faults_seen[0].fault == FAULT_SUBSET,
-      "narrow reconvergence entry not caught");
+        ret.cause == TRAP_FAULT && faults_seen.size() == 1 && faults_seen[0].fault == FAULT_SUBSET,
+        "narrow reconvergence entry not caught");
 
     // Restored mask outside the launch mask
     faults_seen.delete();
@@ -853,8 +851,8 @@ module tb_ksc_divergence;
     send_ctrl(17, OP_SYNC, 32'h108, 0, '1, TRAP_NONE, done, ret);
     repeat (2) @(negedge clk);
     check(
-      ret.cause == TRAP_FAULT && faults_seen.size() == 1 && faults_seen[0].fault == FAULT_SUBSET,
-      "entry outside the launch mask not caught");
+        ret.cause == TRAP_FAULT && faults_seen.size() == 1 && faults_seen[0].fault == FAULT_SUBSET,
+        "entry outside the launch mask not caught");
   endtask
 
   // Trapped instructions, barrier and partition flush
@@ -878,8 +876,9 @@ module tb_ksc_divergence;
     check(ret.cause == TRAP_NONE && last_retire_cycle[20] - sent_cycle[20] == 5, $sformatf(
           "SSY took %0d cycles from send to completion", last_retire_cycle[20] - sent_cycle[20]));
     send_ctrl(20, OP_SYNC, 32'h218, 0, '1, TRAP_NONE, done, ret);
-    check(ret.cause == TRAP_NONE && last_retire_cycle[20] - sent_cycle[20] == 5 &&
-              done.pc == 32'h400, "one-entry SYNC did not complete in the same time");
+    check(
+        ret.cause == TRAP_NONE && last_retire_cycle[20] - sent_cycle[20] == 5 && done.pc == 32'h400,
+        "one-entry SYNC did not complete in the same time");
 
     // Check a barrier arrives, retires and completes only at release
     send_ctrl(21, OP_BAR, 32'h300, 0, '1, TRAP_NONE, done, ret, 1'b0);
@@ -928,8 +927,8 @@ module tb_ksc_divergence;
 
   // Run every warp's program at once
   task automatic run_all_warps();
-    first_finish_cycle = -1;
-    stream_start_cycle = cyc;
+    first_finish_cycle   = -1;
+    stream_start_cycle   = cyc;
     stream_start_retires = retire_count;
     for (int i = 0; i < NumSlots; i++) begin
       fork
@@ -954,17 +953,19 @@ module tb_ksc_divergence;
     steady = real'(first_finish_retires - stream_start_retires) /
         real'(first_finish_cycle - stream_start_cycle);
     overall = real'(retire_count - stream_start_retires) / real'(total);
-    $display("[div]   %0d control instructions in %0d cycles, %0d single-entry and %0d multi-entry pops, %0d barriers",
-             retire_count - stream_start_retires, total, pops_single, pops_multi, arrivals.size());
-    $display("[div]   control instructions per cycle: %.3f while all 32 warps run (%0d cycles), %.3f over the whole stream",
-             steady, first_finish_cycle - stream_start_cycle, overall);
+    $display(
+        "[div]   %0d control instructions in %0d cycles, %0d single-entry and %0d multi-entry pops, %0d barriers",
+        retire_count - stream_start_retires, total, pops_single, pops_multi, arrivals.size());
+    $display(
+        "[div]   control instructions per cycle: %.3f while all 32 warps run (%0d cycles), %.3f over the whole stream",
+        steady, first_finish_cycle - stream_start_cycle, overall);
   endtask
 
   // Check every warp finished cleanly
   task automatic check_all_finished(string name);
     for (int s = 0; s < NumSlots; s++) begin
-      check(final_cause[s] == TRAP_NONE && m_exited[s] == m_launch[s] && warp_exited[s],
-            $sformatf("%s: slot %0d ended with cause %0d", name, s, final_cause[s]));
+      check(final_cause[s] == TRAP_NONE && m_exited[s] == m_launch[s] && warp_exited[s], $sformatf(
+            "%s: slot %0d ended with cause %0d", name, s, final_cause[s]));
     end
     check(faults_seen.size() == 0, $sformatf("%s: %0d faults raised", name, faults_seen.size()));
   endtask
@@ -976,7 +977,7 @@ module tb_ksc_divergence;
     $display("[div] single-pop streams on 32 warps, back to back");
     do_reset();
     auto_release = 1'b1;
-    rank_rotate = 1'b1;
+    rank_rotate  = 1'b1;
     for (int s = 0; s < NumSlots; s++) begin
       gen_nested(s, 0, $urandom_range(6, 4), 1'b1, 1'b0, 16);
       void'(emit(s, OP_EXIT, '1));
@@ -997,7 +998,7 @@ module tb_ksc_divergence;
     $display("[div] multi-entry pops beside single-pop streams on 32 warps");
     do_reset();
     auto_release = 1'b1;
-    rank_rotate = 1'b1;
+    rank_rotate  = 1'b1;
     for (int s = 0; s < NumSlots; s++) begin
       if (s % 2 == 0) begin
         gen_exit_tree(s, 0);
@@ -1019,7 +1020,7 @@ module tb_ksc_divergence;
     repeat ($urandom_range(200, 40)) @(negedge clk);
     $display("[div]   flushing partition %0d at cycle %0d", p, cyc);
     flushed_part[p] = 1'b1;
-    part_flush[p] = 1'b1;
+    part_flush[p]   = 1'b1;
     repeat ($urandom_range(12, 2)) @(negedge clk);
     part_flush = '0;
   endtask
@@ -1032,8 +1033,8 @@ module tb_ksc_divergence;
     $display("[div] random streams on 32 warps with a flush and injections, round %0d", round);
     do_reset();
     auto_release = 1'b1;
-    rank_rotate = 1'b1;
-    inject_rate = 48;
+    rank_rotate  = 1'b1;
+    inject_rate  = 48;
     for (int p = 0; p < NumParts; p++) flushed_part[p] = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
       gen_nested(s, 0, $urandom_range(6, 3), 1'b1, 1'b1, 12);
@@ -1065,7 +1066,8 @@ module tb_ksc_divergence;
                 "round %0d: slot %0d faulted without an injection", round, s));
         end
         default:
-        check(1'b0, $sformatf("round %0d: slot %0d ended with cause %0d", round, s, final_cause[s]));
+        check(1'b0, $sformatf("round %0d: slot %0d ended with cause %0d", round, s, final_cause[s]
+              ));
       endcase
     end
 
@@ -1078,11 +1080,16 @@ module tb_ksc_divergence;
     end
     for (int p = 0; p < NumParts; p++) begin
       check(parity_seen[p] == parity_expected[p], $sformatf(
-            "round %0d: partition %0d raised %0d parity faults, expected %0d", round, p,
-            parity_seen[p], parity_expected[p]));
+            "round %0d: partition %0d raised %0d parity faults, expected %0d",
+            round,
+            p,
+            parity_seen[p],
+            parity_expected[p]
+            ));
     end
-    $display("[div]   %0d warps killed, %0d trapped at a flipped entry, %0d parity reports, %0d multi-entry pops",
-             killed, trapped, faults_seen.size(), pops_multi);
+    $display(
+        "[div]   %0d warps killed, %0d trapped at a flipped entry, %0d parity reports, %0d multi-entry pops",
+        killed, trapped, faults_seen.size(), pops_multi);
   endtask
 
   // Queued instructions leave by rank once a burst of barrier completions has passed
@@ -1131,8 +1138,8 @@ module tb_ksc_divergence;
     expected = '{5'd17, 5'd21, 5'd16, 5'd20, 5'd18, 5'd22, 5'd19, 5'd23};
     foreach (retire_order[i]) order.push_back(int'(retire_order[i]));
     for (int s = 16; s < 24; s++) begin
-      check(retire_seen[s].size() == 1 && retire_seen[s][0].cause == TRAP_NONE,
-            $sformatf("slot %0d: queued SSY did not retire", s));
+      check(retire_seen[s].size() == 1 && retire_seen[s][0].cause == TRAP_NONE, $sformatf(
+            "slot %0d: queued SSY did not retire", s));
       if (retire_cycle[s].size() == 1) cycles.push_back(retire_cycle[s][0]);
     end
     check(order.size() == 8, $sformatf("%0d retires after the release, expected 8", order.size()));
@@ -1160,7 +1167,6 @@ module tb_ksc_divergence;
     errors = 0;
     cyc = 0;
     retire_count = 0;
-    sent_count = 0;
     ctrl_in = '0;
     do_reset();
     test_nested();

@@ -184,19 +184,19 @@ an output of a unit has 450 ps, and its slack says little about that path inside
      - Between registers
      - Layout estimate
    * - ``ksc_fma_pipe``
-     - 72,787
-     - 9,767
+     - 86,773
+     - 11,554
      - 0
-     - -274
-     - -274
-     - 20
+     - 84
+     - 571
+     - 84
    * - ``ksc_int_pipe``
-     - 55,075
-     - 8,291
+     - 69,380
+     - 9,738
      - 0
-     - -273
-     - -273
-     - 38
+     - 58
+     - 58
+     - 103
    * - ``ksc_collector``
      - 206,066
      - 31,068

@@ -125,4 +125,8 @@ This is the project's one list of known issues. Each line gives the issue and it
 - Formal: the divergence unit's reconvergence property is proved only to a depth of 14 cycles from reset,
   with two warps of four lanes and the intake's pick driven freely, because each further step roughly
   doubles the solver time (`make formal`, `doc/formal.rst`).
+- The divergence unit ranks partition queues strictly and sends a walk through empty stack entries to the
+  back of its queue for each entry. Only walk rounds and barrier completions can push its load above one
+  instruction per cycle, and while they do, a low-ranked partition's control instructions wait until the
+  rank turns (`doc/units/divergence.rst`).
 - Watchdogs and slack reclaim are checked by the scheduler's testbench only, not at the top level.

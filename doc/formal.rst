@@ -181,8 +181,9 @@ Running
      - runs the proofs only; ``FORMAL_TIMEOUT`` sets the limit per proof in seconds (600) and
        ``FORMAL_JOBS`` the number of proofs run at once (2)
 
-On two cores ``make formal`` takes about three and a half minutes, most of it in ``mem_tags:bmc``. You can
-run ``mem_tags:counts`` by hand with ``python3 formal/run.py --build build/formal mem_tags:counts``.
+On two cores ``make formal`` takes about six minutes, most of it in ``divergence:bmc`` and the memory tag
+proofs. You can run ``mem_tags:counts`` by hand with
+``python3 formal/run.py --build build/formal mem_tags:counts``.
 
 Each proof writes its log to ``build/formal/<proof>/<task>.log`` and its SymbiYosys folder beside it. A
 counterexample is in ``engine_0/trace.vcd`` of that folder. An induction failure (``UNKNOWN``) is not a

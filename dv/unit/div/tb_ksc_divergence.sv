@@ -692,6 +692,16 @@ module tb_ksc_divergence;
     run_prog(7, cause, pc);
     check(cause == TRAP_STACK_UNF && pc == int'(CodeBase) + 8, $sformatf(
           "EXIT of the last active threads gave cause %0d at %h", cause, pc));
+
+    // Lane 0 is now parked nowhere; a pop whose only entry holds exited threads runs out
+    prog_len[7] = 0;
+    void'(emit(7, OP_SSY, '1, 8));
+    void'(emit(7, OP_EXIT, '1));
+    run_prog(7, cause, pc);
+    check(cause == TRAP_STACK_UNF && pc == int'(CodeBase) + 8, $sformatf(
+          "pop of an exited entry gave cause %0d at %h", cause, pc));
+    check(m_depth[7] == 1 && active_mask[7] == 32'hFFFF_FFFE,
+          "underflow after a pop changed the warp");
     check(faults_seen.size() == 0, "underflow raised a fault");
   endtask
 
@@ -792,6 +802,16 @@ module tb_ksc_divergence;
         ret.cause == TRAP_FAULT && faults_seen.size() == 1 && faults_seen[0].fault == FAULT_SUBSET,
         "branch outside the active mask not caught");
     check(active_mask[14] == 32'h0000_00FF, "faulting branch changed the active mask");
+
+    // An exit mask outside the active mask is a subset fault too
+    faults_seen.delete();
+    send_ctrl(14, OP_EXIT, 32'h138, 0, 32'h0000_0101, TRAP_NONE, done, ret);
+    repeat (2) @(negedge clk);
+    check(
+        ret.cause == TRAP_FAULT && !done.redirect && faults_seen.size() == 1 &&
+            faults_seen[0].fault == FAULT_SUBSET,
+        "exit outside the active mask not caught");
+    check(active_mask[14] == 32'h0000_00FF && !warp_exited[14], "faulting exit changed the masks");
   endtask
 
   // Overwrite one stack entry through the RAM write port, with good parity

@@ -315,12 +315,12 @@ is from an earlier run, because the bank has not changed since.
      - 219
      - -210
    * - ``ksc_divergence``
-     - 40,711
-     - 7,589
+     - 41,108
+     - 7,627
      - 4
-     - 109
-     - 115
-     - 15
+     - 198
+     - 198
+     - 18
    * - ``ksc_fetch``
      - 46,000
      - 7,487

@@ -90,6 +90,7 @@ targets are the requirements' figures.
 | The same with all priority levels equal | reported | 256 in every window, 100% of solo | `make test-top-isolation_control_equal` |
 | Issues per window of a partition with four memory-flooding and four compute warps, budget 256, while the others flood | at least 250 in every window | 255 (`ISSUED` 256 in every window) | `make test-top-isolation_mixed` |
 | Memory responses taken per cycle, memory answering in 1 to 4 cycles, loads of 32 lines | at least 0.9 over 4,096 cycles | 0.999 | `make test-top-mem_rate` |
+| Control instructions per cycle through the divergence unit, single-pop streams on 32 warps | at least 0.9 | 0.989 while all 32 warps run (0.953 over the whole stream) | `make test-div` |
 | Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 261 to 263 slots per window, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
 | Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.858 (0.903 once all 24 warps run) | `make test-top-throughput` |
 | Scrub loss on that mix | at most 2% | 0.27% (0.8807 without scrubbing, 0.8783 with it; run-to-run noise of the port models is about 0.2%) | `make test-top-scrub_loss` |
@@ -149,5 +150,10 @@ This is the project's one list of known issues. Each line gives the issue and it
   each edge for partition 0 in the isolation tests). The isolation figures use its estimate, which agreed
   with `ISSUED` in every read of those tests except `isolation_saturate_equal` and `isolation_mixed`, where
   it is off by up to three in 5 of 12 and by one in 2 of 8 windows (`doc/verification.rst`).
-- The divergence unit resolves one control instruction at a time for all warps, so divergent code of many
-  warps queues there.
+- Formal: the divergence unit's reconvergence property is proved only to a depth of 14 cycles from reset,
+  with two warps of four lanes and the intake's pick driven freely, because each further step roughly
+  doubles the solver time (`make formal`, `doc/formal.rst`).
+- The divergence unit ranks partition queues strictly and sends a walk through empty stack entries to the
+  back of its queue for each entry. Only walk rounds and barrier completions can push its load above one
+  instruction per cycle, and while they do, a low-ranked partition's control instructions wait until the
+  rank turns (`doc/units/divergence.rst`).

@@ -65,10 +65,7 @@ The S2R values are the lane number, the warp slot, and ``cta``, ``arg``, ``part`
 Bank reads
 ----------
 
-Every bank grants one read a cycle, and never in a cycle in which the register file blocks it. The
-register file gives the blocked flags one cycle ahead on ``rf_rd_blocked_next_i``, and the collector
-registers them (all banks blocked from reset), so a flag never passes through the arbitration to
-``rf_rd_req_o`` in the cycle it is formed. A unit
+Every bank grants one read a cycle, and never in a cycle in which ``rf_rd_blocked_i`` is set for it. A unit
 requests in a bank when it has an unrequested operand there, taking its lowest-numbered operand first.
 Among the requesting units, the one with the larger ``rank_key(rank, part, reclaimed)`` wins, and between
 equal keys the older unit wins (the age matrix records allocation order). A unit requests nothing while an
@@ -172,19 +169,12 @@ Ports
    * - ``cu_busy_o``, ``cu_part_o``, ``region_fault_o``
      - registered
    * - ``pred_rd_valid_o``, ``pred_rd_slot_o``
-     - ``issue_i.valid`` and ``issue_i.slot``, same cycle (see below)
+     - ``issue_i.valid`` and ``issue_i.slot``, same cycle
    * - ``int_req_o``, ``fma_req_o``, ``ctrl_in_o``, ``part_busy_o``
      - combinational from registered state only
-   * - ``rf_rd_req_o``
-     - combinational from registered state only
-   * - ``mem_in_o``
-     - combinational from registered state, with ``mem_ctx_ready_i`` of the same cycle
-
-The predicate read still breaks the rule of ``doc/architecture.rst`` (Unit boundaries). The issue slot
-passes through the collector to the register file, whose predicate data returns in the same cycle and is
-registered by the collector, so the path from the scheduler's issue register crosses three unit boundaries.
-Registering the read in the register file would move the execution mask one cycle later in the collector,
-which has not been done. Its slack inside the whole core has not been reported separately.
+   * - ``rf_rd_req_o``, ``mem_in_o``
+     - combinational from registered state, with ``rf_rd_blocked_i`` and ``mem_ctx_ready_i`` of the same
+       cycle
 
 Verification
 ------------

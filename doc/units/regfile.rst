@@ -69,12 +69,11 @@ Port sharing
 ------------
 
 The scrubber, error injection and the reset sweep take a bank's ports away from the collector and the
-writeback arbiter through ``rd_blocked_next_o[b]`` and ``wr_blocked_o[b]``. Both are formed from registers
-of the register file only, and both cover the next cycle. You must not present a read in cycle *c* when
-``rd_blocked_next_o[b]`` was high in *c* - 1, so the collector registers the flag before its arbitration.
-You must not present a write in cycle *c* when ``wr_blocked_o[b]`` was high in *c* - 1, because the
-writeback arbiter registers its writes. Assertions check both rules, and ``make test-rf`` checks in every
-cycle that the registered read flags equal those that the register file applies.
+writeback arbiter through ``rd_blocked_o[b]`` and ``wr_blocked_o[b]``. Both are formed from registers of
+the register file only. ``rd_blocked_o[b]`` covers its own cycle, so you must not present a read in a cycle
+in which it is high. ``wr_blocked_o[b]`` covers the next cycle, because the writeback arbiter registers its
+writes, so you must not present a write in cycle *c* when it was high in *c* - 1. Assertions check both
+rules.
 
 .. list-table::
    :header-rows: 1

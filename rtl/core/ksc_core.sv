@@ -148,7 +148,7 @@ module ksc_core
   rf_rd_req_t   [NumBanks-1:0]              rf_rd_req;
   rf_rd_rsp_t   [NumBanks-1:0]              rf_rd_rsp;
   rf_wr_t       [NumBanks-1:0]              rf_wr;
-  logic         [NumBanks-1:0]              rf_rd_blocked_next;
+  logic         [NumBanks-1:0]              rf_rd_blocked;
   logic         [NumBanks-1:0]              rf_wr_blocked;
   logic                                     pred_rd_valid;
   slot_t                                    pred_rd_slot;
@@ -313,7 +313,7 @@ module ksc_core
     .rd_req_i        (rf_rd_req),
     .rd_rsp_o        (rf_rd_rsp),
     .wr_i            (rf_wr),
-    .rd_blocked_next_o (rf_rd_blocked_next),
+    .rd_blocked_o    (rf_rd_blocked),
     .wr_blocked_o    (rf_wr_blocked),
     .pred_rd_valid_i (pred_rd_valid),
     .pred_rd_slot_i  (pred_rd_slot),
@@ -347,7 +347,7 @@ module ksc_core
     .pred_rd_err_i     (pred_rd_err),
     .rf_rd_req_o       (rf_rd_req),
     .rf_rd_rsp_i       (rf_rd_rsp),
-    .rf_rd_blocked_next_i (rf_rd_blocked_next),
+    .rf_rd_blocked_i   (rf_rd_blocked),
     .cu_busy_o         (cu_busy),
     .cu_part_o         (cu_part),
     .int_req_o         (int_req),

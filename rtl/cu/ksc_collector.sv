@@ -19,7 +19,7 @@ module ksc_collector
     input  logic                        pred_rd_err_i,
     output rf_rd_req_t   [NumBanks-1:0] rf_rd_req_o,
     input  rf_rd_rsp_t   [NumBanks-1:0] rf_rd_rsp_i,
-    input  logic         [NumBanks-1:0] rf_rd_blocked_next_i,
+    input  logic         [NumBanks-1:0] rf_rd_blocked_i,
     output logic         [   NumCu-1:0] cu_busy_o,
     output part_t        [   NumCu-1:0] cu_part_o,
     output pipe_req_t                   int_req_o,
@@ -354,18 +354,6 @@ module ksc_collector
   read_tag_t [NumBanks-1:0] granted;
   read_tag_t [NumBanks-1:0] read1_q, read2_q;
 
-  // Take the register file's blocked flags for the next cycle, so that no flag passes through the
-  // arbitration to the bank requests in one cycle. The banks are blocked until the init sweep ends.
-  logic [NumBanks-1:0] rd_blocked_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_blocked_q <= '1;
-    end else begin
-      rd_blocked_q <= rf_rd_blocked_next_i;
-    end
-  end
-
   // Pick the first pending operand of each unit in each bank
   // Operands naming the same row ride on one read.
   always_comb begin
@@ -377,7 +365,7 @@ module ksc_collector
         for (int k = NumOperands - 1; k >= 0; k--) begin
           if (need_q[u][k] && (bank_q[u][k] == BankW'(b))) begin
             bank_req[b][u] = busy_q[u] && !killed_q[u] && !flush_q[info_q[u].part] &&
-                             !behind[u] && !rd_blocked_q[b];
+                             !behind[u] && !rf_rd_blocked_i[b];
             bank_row[b][u] = row_q[u][k];
           end
         end
@@ -772,7 +760,7 @@ module ksc_collector
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_check
     `KSC_ASSERT(OneGrantPerBank_A, $onehot0(bank_grant[b]))
-    `KSC_ASSERT(NoReadOnBlockedBank_A, rd_blocked_q[b] |-> !rf_rd_req_o[b].valid)
+    `KSC_ASSERT(NoReadOnBlockedBank_A, rf_rd_blocked_i[b] |-> !rf_rd_req_o[b].valid)
     `KSC_ASSERT(ReturnMatchesRead_A, rf_rd_rsp_i[b].valid == read2_q[b].valid)
     `KSC_ASSERT_IF(ReturnToHeldUnit_A, read2_q[b].valid, read_hit[b])
   end

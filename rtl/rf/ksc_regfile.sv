@@ -8,7 +8,7 @@ module ksc_regfile
   input  rf_rd_req_t [ NumBanks-1:0] rd_req_i,
   output rf_rd_rsp_t [ NumBanks-1:0] rd_rsp_o,
   input  rf_wr_t     [ NumBanks-1:0] wr_i,
-  output logic       [ NumBanks-1:0] rd_blocked_next_o,
+  output logic       [ NumBanks-1:0] rd_blocked_o,
   output logic       [ NumBanks-1:0] wr_blocked_o,
   input  logic                       pred_rd_valid_i,
   input  slot_t                      pred_rd_slot_i,
@@ -278,7 +278,6 @@ module ksc_regfile
   // write-back that is already waiting. A write-back loaded this cycle is not known ahead, so it
   // gives way to a write that arrives in its first cycle and takes the port in the next.
   logic [NumBanks-1:0] inj_hold_next;
-  logic [NumBanks-1:0] rd_blocked;
   logic init_done_next;
 
   assign init_done_next = init_done || (init_row_q[RowW-1:0] == '1);
@@ -287,8 +286,7 @@ module ksc_regfile
     for (int b = 0; b < NumBanks; b++) begin
       inj_hold_next[b] = (inj_state_d != INJ_IDLE) &&
                          ((inj_start ? inj_src.bank : inj_q.bank) == BankW'(b));
-      rd_blocked[b] = !init_done || scrub_rd_q[b] || inj_hold[b];
-      rd_blocked_next_o[b] = !init_done_next || scrub_rd_d[b] || inj_hold_next[b];
+      rd_blocked_o[b] = !init_done || scrub_rd_q[b] || inj_hold[b];
       wr_blocked_o[b] = !init_done_next || (wb_valid_q && (wb_bank_q == BankW'(b))) ||
                         inj_hold_next[b];
     end
@@ -318,7 +316,7 @@ module ksc_regfile
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       bank_rd_maint[b] = maint_req.valid && (maint_req.bank == BankW'(b));
-      bank_rd_valid[b] = bank_rd_maint[b] || (rd_req_i[b].valid && !rd_blocked[b]);
+      bank_rd_valid[b] = bank_rd_maint[b] || (rd_req_i[b].valid && !rd_blocked_o[b]);
       bank_rd_row[b]   = bank_rd_maint[b] ? maint_row : rd_req_i[b].row;
       bank_rd_part[b]  = bank_rd_maint[b] ? '0 : rd_req_i[b].part;
 
@@ -565,7 +563,7 @@ module ksc_regfile
   // ------------------------------------------------------------------
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_assert
-    `KSC_ASSERT(ReadNotBlocked, !(rd_req_i[b].valid && rd_blocked[b]))
+    `KSC_ASSERT(ReadNotBlocked, !(rd_req_i[b].valid && rd_blocked_o[b]))
     `KSC_ASSERT(WriteNotBlocked, wr_i[b].valid |-> !$past(wr_blocked_o[b]))
     `KSC_ASSERT(WriteNotHeld, wr_i[b].valid |-> init_done && !inj_hold[b])
   end

@@ -32,7 +32,6 @@ module tb_ksc_collector;
   rf_rd_req_t [NumBanks-1:0] rf_rd_req;
   rf_rd_rsp_t [NumBanks-1:0] rf_rd_rsp;
   logic [NumBanks-1:0] rf_rd_blocked;
-  logic [NumBanks-1:0] rf_rd_blocked_next;
   logic [NumCu-1:0] cu_busy;
   part_t [NumCu-1:0] cu_part;
   pipe_req_t int_req, fma_req;
@@ -57,7 +56,7 @@ module tb_ksc_collector;
       .pred_rd_err_i    (pred_rd_err),
       .rf_rd_req_o      (rf_rd_req),
       .rf_rd_rsp_i      (rf_rd_rsp),
-      .rf_rd_blocked_next_i(rf_rd_blocked_next),
+      .rf_rd_blocked_i  (rf_rd_blocked),
       .cu_busy_o        (cu_busy),
       .cu_part_o        (cu_part),
       .int_req_o        (int_req),
@@ -146,16 +145,11 @@ module tb_ksc_collector;
     end
   end
 
-  // Block a bank at random, or hold it blocked for a directed case. The flag of the next cycle is
-  // drawn in the middle of this one and given to the collector, as the register file does.
-  always @(negedge clk) begin
-    for (int b = 0; b < NumBanks; b++) begin
-      rf_rd_blocked_next[b] = block_hold[b] || ($urandom_range(0, 99) < block_percent);
-    end
-  end
-
+  // Block a bank at random, or hold it blocked for a directed case
   always_ff @(posedge clk) begin
-    rf_rd_blocked <= rf_rd_blocked_next;
+    for (int b = 0; b < NumBanks; b++) begin
+      rf_rd_blocked[b] <= block_hold[b] || ($urandom_range(0, 99) < block_percent);
+    end
   end
 
   // ------------------------------------------------------------------

@@ -23,7 +23,6 @@ module tb_ksc_regfile;
   rf_rd_rsp_t [NumBanks-1:0] rd_rsp;
   rf_wr_t [NumBanks-1:0] wr;
   logic [NumBanks-1:0] rd_blocked;
-  logic [NumBanks-1:0] rd_blocked_next;
   logic [NumBanks-1:0] wr_blocked;
   logic [NumBanks-1:0] wr_blocked_prev;
   logic [NumBanks-1:0] scrub_wb_now;
@@ -50,7 +49,7 @@ module tb_ksc_regfile;
     .rd_req_i       (rd_req),
     .rd_rsp_o       (rd_rsp),
     .wr_i           (wr),
-    .rd_blocked_next_o(rd_blocked_next),
+    .rd_blocked_o   (rd_blocked),
     .wr_blocked_o   (wr_blocked),
     .pred_rd_valid_i(pred_rd_valid),
     .pred_rd_slot_i (pred_rd_slot),
@@ -189,28 +188,6 @@ module tb_ksc_regfile;
     warp_init = '0;
     inject = '0;
   endtask
-
-  // Keep the read blocked flags as a reader of the register file does, from the flags given a cycle
-  // ahead, and check them against the flags the register file applies itself
-  int unsigned blocked_checks;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_blocked <= '1;
-    end else begin
-      rd_blocked <= rd_blocked_next;
-    end
-  end
-
-  always @(negedge clk) begin
-    if (rst_n) begin
-      blocked_checks++;
-      if (rd_blocked !== dut.rd_blocked) begin
-        $error("read blocked flags %b, the register file applies %b", rd_blocked, dut.rd_blocked);
-        errors++;
-      end
-    end
-  end
 
   task automatic commit();
     for (int b = 0; b < NumBanks; b++) begin
@@ -1043,11 +1020,6 @@ module tb_ksc_regfile;
     test_reset_mid_traffic();
 
     if (errors != 0) $fatal(1, "tb_ksc_regfile: %0d errors", errors);
-    $display("tb_ksc_regfile: %0d cycles of read blocked flags checked", blocked_checks);
-    if (blocked_checks == 0) begin
-      $error("no read blocked flag was checked");
-      errors++;
-    end
     $display("tb_ksc_regfile: PASS (%0d cycles)", cyc);
     $finish;
   end

@@ -54,6 +54,9 @@ set_reset_inputs $reset
 
 read_sdc [setting SYN_SDC]
 
+# Aim at 88% of the period, because gatesyn's full aim left register paths of the core up to 394 ps short
+set_layout_estimate -figures {aim 0.88}
+
 puts "-- synthesizing"
 synthesize
 

@@ -280,7 +280,16 @@ Slacks are in picoseconds. A unit's port paths carry the core's port budgets, so
 an output of a unit has 450 ps, and its slack says little about that path inside the core. Every unit
 meets 2.5 ns between registers. The negative worst slacks of the collector, the register file and the
 writeback arbiter are port paths that the README lists under unit boundaries. The row of ``ksc_rf_bank``
-is from an earlier run, because the bank has not changed since.
+is from an earlier run, because the bank has not changed since. The rows of ``ksc_fetch``,
+``ksc_safety``, ``ksc_scoreboard`` and ``ksc_slot_manager`` were measured alone after their port paths were
+registered, with the constraints as they stood before the reset input of a unit was timed as a data input,
+and before synthesis aimed at 88% of the period (``tools/README.rst``). The row of ``ksc_core`` is from
+``make synth`` with that aim, on the RTL of commit 47563e6, where the default aim gave -332 ps (layout
+estimate 5 ps, 153,994 um2).
+The scoreboard grew by a third, because it checks both possible next heads of every warp. The slot manager
+misses its worst slack by 60 ps on a path from ``store_pending_i`` through the barrier counts to
+``u_barrier.wait_q``, which its change did not touch. The same module before the change met with 7.6 ps,
+so the figure moves by that much from one netlist to the next, and the unit does not meet the target now.
 
 .. list-table::
    :header-rows: 1
@@ -322,12 +331,12 @@ is from an earlier run, because the bank has not changed since.
      - 198
      - 18
    * - ``ksc_fetch``
-     - 46,000
-     - 7,487
+     - 51,657
+     - 8,032
      - 0
-     - 130
-     - 194
-     - 17
+     - 112
+     - 611
+     - 30
    * - ``ksc_mem_pipe``
      - 174,406
      - 25,972
@@ -350,11 +359,11 @@ is from an earlier run, because the bank has not changed since.
      - 674
      - 26
    * - ``ksc_safety``
-     - 4,235
-     - 625
+     - 4,202
+     - 623
      - 0
-     - 86
-     - 937
+     - 129
+     - 755
      - 12
    * - ``ksc_scheduler``
      - 15,782
@@ -364,19 +373,19 @@ is from an earlier run, because the bank has not changed since.
      - 706
      - 19
    * - ``ksc_scoreboard``
-     - 18,873
-     - 2,647
+     - 27,604
+     - 3,571
      - 0
-     - 84
-     - 2129
-     - -8
+     - 385
+     - 1789
+     - 247
    * - ``ksc_slot_manager``
-     - 76,372
-     - 10,537
+     - 76,379
+     - 10,544
      - 0
-     - 8
-     - 8
-     - 9
+     - -60
+     - 103
+     - 3
    * - ``ksc_writeback``
      - 66,024
      - 9,585
@@ -385,19 +394,20 @@ is from an earlier run, because the bank has not changed since.
      - 160
      - -96
    * - ``ksc_core``
-     - 887,549
-     - 153,307
+     - 900,499
+     - 154,411
      - 87
-     - -242
-     - -242
-     - 70
+     - -33
+     - -33
+     - 53
 
 Worst paths of the whole core
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ten worst endpoints of ``make synth`` (``endpoints.rpt``), slack in picoseconds. All of them end in the
-memory pipe. The first family runs through the load-write arbitration of the writeback arbiter and
-``ld_wr_ready_o``, the second through the collector's memory hand-off ``mem_in_o``.
+The ten worst endpoints of ``make synth`` (``endpoints.rpt``), slack in picoseconds. Four miss 2.5 ns. Three
+lie inside the divergence unit, from its stage register to the exited flags of ``u_warps``, and one in the
+family that runs from the writeback's pool entries through the load-write arbitration and ``ld_wr_ready_o``
+into the memory pipe's tracker counts.
 
 .. list-table::
    :header-rows: 1
@@ -406,39 +416,43 @@ memory pipe. The first family runs through the load-write arbitration of the wri
    * - Start point
      - End point
      - Slack
-   * - ``u_writeback.g_pool[1].u_pool.entry_q[2388]``
-     - ``u_mem_pipe.trk_count_q[52]``
-     - -241.5
-   * - ``u_collector.info_q[1736]``
-     - ``u_mem_pipe.pend_q[64]``
-     - -215.2
-   * - ``u_collector.info_q[1736]``
-     - ``u_mem_pipe.pend_q[65]``
-     - -205.4
-   * - ``u_writeback.g_pool[1].u_pool.entry_q[2388]``
-     - ``u_mem_pipe.trk_count_q[53]``
-     - -204.8
-   * - ``u_writeback.g_pool[1].u_pool.entry_q[2388]``
-     - ``u_mem_pipe.trk_count_q[51]``
-     - -203.6
-   * - ``u_collector.info_q[1736]``
-     - ``u_mem_pipe.pend_q[110]``
-     - -200.2
-   * - ``u_collector.info_q[1736]``
-     - ``u_mem_pipe.pend_q[158]``
-     - -199.2
-   * - ``u_collector.info_q[1736]``
-     - ``u_mem_pipe.pend_q[246]``
-     - -199.2
-   * - ``u_collector.info_q[1736]``
-     - ``u_mem_pipe.pend_count_q[4]``
-     - -196.9
-   * - ``u_collector.info_q[1736]``
-     - ``u_mem_pipe.pend_count_q[1]``
-     - -196.9
+   * - ``u_divergence.stage_q[202]``
+     - ``u_divergence.u_warps.exited_all_q[23]``
+     - -33.1
+   * - ``u_divergence.stage_q[202]``
+     - ``u_divergence.u_warps.exited_all_q[1]``
+     - -32.3
+   * - ``u_divergence.stage_q[202]``
+     - ``u_divergence.u_warps.exited_all_q[27]``
+     - -30.5
+   * - ``u_writeback.g_pool[1].u_pool.entry_q[2387]``
+     - ``u_mem_pipe.trk_count_q[47]``
+     - -20.1
+   * - ``u_writeback.g_pool[1].u_pool.entry_q[2387]``
+     - ``u_mem_pipe.trk_count_q[89]``
+     - 0.0
+   * - ``u_writeback.g_pool[1].u_pool.entry_q[2387]``
+     - ``u_mem_pipe.trk_count_q[86]``
+     - 24.3
+   * - ``u_divergence.stage_q[202]``
+     - ``u_divergence.u_warps.exited_all_q[10]``
+     - 28.8
+   * - ``u_divergence.stage_q[202]``
+     - ``u_divergence.u_warps.exited_all_q[31]``
+     - 29.3
+   * - ``u_writeback.g_pool[1].u_pool.entry_q[2387]``
+     - ``u_mem_pipe.trk_count_q[46]``
+     - 33.4
+   * - ``u_divergence.stage_q[202]``
+     - ``u_divergence.u_warps.exited_all_q[6]``
+     - 33.5
 
-The total negative slack of the same run is -33,964 ps. The worst path of the layout estimate has 69.6 ps,
-from ``u_slot_manager.warp_init_q[70]`` to ``u_slot_manager.u_barrier.wait_q[10]``.
+The total negative slack of the same run is -116 ps. The worst path of the layout estimate has 53.1 ps,
+from the port ``paddr_i[6]`` to ``u_safety.static_error_q``. With the default aim, the same RTL missed by
+332 ps, first from ``u_collector.info_q`` through the bank read arbitration to ``u_collector.wait_q`` and
+then from ``u_safety.status_q`` to ``u_scheduler.elig_q``. A run on the RTL of commit 86aff34 missed by 394
+ps from ``u_regfile.inj_state_q`` through the write blocked flags and the load-write arbitration to
+``u_mem_pipe.trk_count_q``, so the worst path of a run with the default aim moves between these families.
 
 Reset release
 ~~~~~~~~~~~~~
@@ -460,19 +474,19 @@ are reset from ``rst_ni``. Before the release stages, one synchronized reset net
      - 10,854
    * - ``ksc_slot_manager``
      - ``g_reset[1]``
-     - 8,722
+     - 8,726
    * - ``ksc_mem_pipe``
      - ``g_reset[10]``
      - 8,665
    * - ``ksc_divergence``
      - ``g_reset[7]``
-     - 4,621
+     - 4,622
    * - ``ksc_scheduler``
      - ``g_reset[4]``
      - 2,366
    * - ``ksc_scoreboard``
      - ``g_reset[3]``
-     - 2,176
+     - 2,208
    * - ``ksc_safety``
      - ``g_reset[0]``
      - 669

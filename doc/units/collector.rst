@@ -169,12 +169,25 @@ Ports
    * - ``cu_busy_o``, ``cu_part_o``, ``region_fault_o``
      - registered
    * - ``pred_rd_valid_o``, ``pred_rd_slot_o``
-     - ``issue_i.valid`` and ``issue_i.slot``, same cycle
+     - ``issue_i.valid`` and ``issue_i.slot``, same cycle (see below)
    * - ``int_req_o``, ``fma_req_o``, ``ctrl_in_o``, ``part_busy_o``
      - combinational from registered state only
    * - ``rf_rd_req_o``, ``mem_in_o``
      - combinational from registered state, with ``rf_rd_blocked_i`` and ``mem_ctx_ready_i`` of the same
        cycle
+
+Two paths still break the rule of ``doc/architecture.rst`` (Unit boundaries). The issue slot passes
+through the collector to the register file, whose predicate data returns in the same cycle and is
+registered by the collector, so the path from the scheduler's issue register crosses three unit boundaries.
+Registering the read in the register file would move the execution mask one cycle later in the collector,
+which has not been done. ``rf_rd_blocked_i`` passes through the bank arbitration to ``rf_rd_req_o``. A
+version that registered the flags from a copy formed a cycle ahead by the register file was built and
+passed ``make test-cu`` and ``make test-rf``, but synthesized alone (``make synth-unit UNIT=ksc_collector``)
+the collector then missed 2.5 ns between registers by 430 to 447 ps, from ``info_q`` through the bank
+arbitration to ``wait_q``, where the unit had met with 219 ps before. It was therefore taken out again. The
+cause is not settled, because the whole core without the change later missed by 332 ps on the same path
+family with synthesis aimed at the full period, and the change has not been tried again with the 88% aim
+of ``tools/README.rst``. The slack of these paths inside the whole core has not been reported separately.
 
 Verification
 ------------

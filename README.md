@@ -101,8 +101,8 @@ targets are the requirements' figures.
 | Test-plan cover points | all | 238 of 238, with 4 more excluded as unreachable, each with its reason | `make coverage` |
 | Mutants killed | 30, two waived at most | 26 killed, 2 waived (M01, M07), 2 survivors listed below | `make mutants` |
 | Formal proofs | all decided | 8 of 8 proved, one bounded at 16 cycles | `make formal` |
-| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | -242 ps in the netlist, 70 ps in the synthesis tool's layout estimate | `make synth` |
-| Registers behind one reset release stage | bounded per unit | at most 10,854 (fetch), 39,443 in all over 12 stages | `make synth`, then `make synth-resets` |
+| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | -33 ps in the netlist, 53 ps in the synthesis tool's layout estimate | `make synth` |
+| Registers behind one reset release stage | bounded per unit | at most 10,854 (fetch), 39,494 in all over 12 stages | `make synth`, then `make synth-resets` |
 | Layout of `ksc_scoreboard`, `ksc_scheduler`, `ksc_rf_bank`: nets routed, router violations, worst slack at both corners | all routed, no violation, no negative slack | all routed; 0, 0 and 7 violations; worst hold -7.5, -57.8 and -89.5 ps, all at ports | `make pnr-unit`, `make pnr-report` |
 | Routed unit netlists proved equal to their RTL | every unit | 3 of 3 laid out | `make eq-unit` |
 | Synthesized core at gate level: smoke test, and control outputs known after reset from unknown values | pass | both pass | `make gl-smoke`, `make gl-reset-x` |
@@ -117,19 +117,22 @@ also on commit 1065692), and only the three units named have been laid out so fa
 
 This is the project's one list of known issues. Each line gives the issue and its reason.
 
-- Timing: the whole core misses 2.5 ns at the slow corner in the synthesized netlist by 242 ps, and meets
-  it with 70 ps in the layout estimate (`make synth`). The ten worst endpoints are all in the memory pipe,
-  on two paths that enter it from other units. From the writeback's pool entries through the load-write
-  arbitration and `ld_wr_ready_o` into the memory pipe's tracker counts (best figure -242 ps), and from the
-  collector's unit state through the memory hand-off `mem_in_o` into the memory pipe's pending counts (best
-  figure -215 ps). `doc/implementation.rst` lists them.
+- Timing: the whole core misses 2.5 ns at the slow corner in the synthesized netlist by 33 ps (total
+  negative slack -116 ps), and meets it with 53 ps in the layout estimate (`make synth`). Three of the four
+  failing endpoints lie inside the divergence unit, from its stage register to the exited flags, and one
+  runs from the writeback's pool entries through the load-write arbitration and `ld_wr_ready_o` into the
+  memory pipe's tracker counts (-20 ps). `doc/implementation.rst` lists them. Synthesis aims at 88% of the
+  period (`tools/README.rst`), without which the same RTL missed by 332 ps. The unit figures in
+  `doc/implementation.rst` were taken before that aim, and `ksc_slot_manager` misses by 60 ps there, on a
+  path from `store_pending_i` through its barrier counts.
 - Unit boundaries: the following paths still cross more than one unit boundary, against the rule of
   `doc/architecture.rst`. In the writeback arbiter, `ld_wr_ready_o` and `clr_ready_o` follow the request,
-  the blocked flags and the load write of the same cycle. In the collector, `mem_in_o` follows
-  `mem_ctx_ready_i`, and the issue slot passes through to the predicate read of the register file, whose
-  data returns in the same cycle. No registered form of these paths has been made yet, and their slack in
-  the whole core has not been reported on its own. The divergence unit, the memory pipe, the scheduler and
-  the register file have not been checked against the rule.
+  the blocked flags and the load write of the same cycle. In the collector, `rf_rd_req_o` follows
+  `rf_rd_blocked_i` and `mem_in_o` follows `mem_ctx_ready_i`, and the issue slot passes through to the
+  predicate read of the register file, whose data returns in the same cycle. No registered form of these
+  paths is in place (one for `rf_rd_req_o` was tried and taken out, `doc/units/collector.rst`), and their
+  slack in the whole core has not been reported on its own. The divergence unit, the memory pipe, the
+  scheduler and the register file have not been checked against the rule.
 - Reset: every unit is released by its own stage, which drives at most 10,854 registers (the fetch unit),
   where one synchronized reset net drove 42,720 before. Recovery and removal after the clock tree have
   not been measured, because the layout of the core has not been run.

@@ -558,6 +558,7 @@ module ksc_mem_pipe
   `KSC_ASSERT_IF(DoneToLiveEntry, done_valid_q, trk_valid_q[done_id] && !trk_coal_done_q[done_id])
   `KSC_ASSERT_IF(RetireOncePerPick, pick_valid, trk_valid_q[pick])
 
+`ifdef KSC_ASSERTIONS_ON
   // Check the memory credits: every place is free, waiting for operands or coalescing
   logic [NumParts-1:0][MemCountW-1:0] places_held;
 
@@ -575,10 +576,10 @@ module ksc_mem_pipe
 
   for (genvar p = 0; p < NumParts; p++) begin : g_credit
     `KSC_ASSERT(CreditConserved, places_held[p] == MemCountW'(MemCredits))
-    `KSC_ASSERT_IF(IssueHasCredit, alloc && (issue_i.part == PartW'(p)) && !part_flush_i[p],
-                   credit_q[p] != '0)
+    `KSC_ASSERT_IF(IssueHasCredit, alloc && (issue_i.part == PartW'(p)), credit_q[p] != '0)
     `KSC_ASSERT_IF(HandOffToFreeContext, mem_in.valid && (mem_in_i.meta.part == PartW'(p)),
                    !hold_q[p] && ctx_idle[p])
   end
+`endif
 
 endmodule

@@ -93,7 +93,7 @@ module ksc_mem_table
   logic r_owned;
   logic r_orphan;
   logic r_live;
-  logic r_slot;
+  logic r_place;
 
   // Load writes waiting for their bank, in response order
   logic [WqDepth-1:0] wq_dead_q;
@@ -118,8 +118,14 @@ module ksc_mem_table
   logic rsp_take;
   logic rsp_room;
 
-  assign r_slot = r_valid_q && r_owned && !r_orphan && r_info.load && !r_err_q;
-  assign rsp_room = ({1'b0, wq_count_q} + (WqCountW + 1)'(r_slot)) < (WqCountW + 1)'(WqDepth);
+  assign r_place = r_valid_q && r_owned && !r_orphan && r_info.load && !r_err_q;
+
+  // A tag freed by the response in the register still reads as outstanding in this cycle, so a
+  // second response with the same tag right behind it is caught here and reported as unowned.
+  logic r_frees_tag;
+
+  assign r_frees_tag = r_valid_q && r_owned && (r_tag_q == mem_rsp_i.tag);
+  assign rsp_room = ({1'b0, wq_count_q} + (WqCountW + 1)'(r_place)) < (WqCountW + 1)'(WqDepth);
   assign mem_rsp_ready_o = !rsp_enable_i || rsp_room;
   assign rsp_take = mem_rsp_valid_i && rsp_enable_i && rsp_room;
 
@@ -135,7 +141,7 @@ module ksc_mem_table
       if (rsp_take) begin
         r_tag_q  <= mem_rsp_i.tag;
         r_err_q  <= mem_rsp_i.err;
-        r_owned  <= (state_q[mem_rsp_i.tag] == TAG_OUTSTANDING);
+        r_owned  <= (state_q[mem_rsp_i.tag] == TAG_OUTSTANDING) && !r_frees_tag;
         r_orphan <= orphan_q[mem_rsp_i.tag];
       end
     end
@@ -190,7 +196,7 @@ module ksc_mem_table
     end
   end
 
-  // Present the oldest load write and drop writes of flushed partitions at the head
+  // Mark the queue entries in use
   always_comb begin
     for (int i = 0; i < WqDepth; i++) begin
       wq_valid[i] = (WqPtrW'(i) - wq_rd_q) < WqPtrW'(wq_count_q);
@@ -200,6 +206,7 @@ module ksc_mem_table
     end
   end
 
+  // Present the oldest load write, and drop a write of a flushed partition at the head
   assign head_valid = (wq_count_q != '0);
   assign head_live = head_valid && !wq_dead_q[wq_rd_q] && !part_flush_i[wq_owner_q[wq_rd_q]];
   assign wq_pop = head_valid && (!head_live || ld_wr_ready_i);
@@ -463,7 +470,7 @@ module ksc_mem_table
                                ({wq_rd_q, ld_wr_o.bank, ld_wr_o.row, ld_wr_o.mask, ld_wr_o.data}))
   `KSC_ASSERT_IF(PushHasRoom, wq_push, wq_count_q < WqCountW'(WqDepth))
   `KSC_ASSERT_IF(RspHeldOnlyWhenFull, rsp_enable_i && !mem_rsp_ready_o,
-                 ({1'b0, wq_count_q} + (WqCountW + 1)'(r_slot)) == (WqCountW + 1)'(WqDepth))
+                 ({1'b0, wq_count_q} + (WqCountW + 1)'(r_place)) == (WqCountW + 1)'(WqDepth))
   for (genvar p = 0; p < NumParts; p++) begin : g_check
     `KSC_ASSERT(QuotaKept, held_q[p] <= part_cfg_i[p].tag_quota)
     `KSC_ASSERT(HeldMatchesTags, held_q[p] == tags_of(state_q, info_q, PartW'(p)))

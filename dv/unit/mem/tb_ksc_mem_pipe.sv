@@ -827,6 +827,40 @@ module tb_ksc_mem_pipe;
         fail($sformatf("%0d unowned events for %0d unknown tags", unowned_seen, sent));
     end
 
+    // A second response with the tag of the one just taken is unowned
+    $display("[mem] duplicate response right behind the first");
+    begin
+      int id;
+      int seen_before;
+      pend_rsp_t first;
+      min_latency = 1;
+      max_latency = 1;
+      req_ready_pct = 100;
+      model_on = 1'b0;
+      mem_rsp_valid = 1'b0;
+      id = make_inst(2'd2, 1'b0, PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE);
+      while (rsp_q.size() == 0) step();
+      first = rsp_q[0];
+      seen_before = unowned_seen;
+      mem_rsp_valid = 1'b1;
+      mem_rsp.tag = first.tag;
+      mem_rsp.data = first.data;
+      mem_rsp.err = first.err;
+      do step(); while (!rsp_consumed);
+      step();
+      if (!rsp_consumed) fail("duplicate response not taken in the next cycle");
+      mem_rsp_valid = 1'b0;
+      model_on = 1'b1;
+      repeat (4) step();
+      unowned_sent++;
+      if (unowned_seen != seen_before + 1) begin
+        fail($sformatf("%0d unowned events for one duplicate response", unowned_seen - seen_before
+             ));
+      end
+      drain(2000);
+      req_ready_pct = 80;
+    end
+
     // A request presented across a kill is held, accepted and orphaned
     $display("[mem] kill with a request presented under backpressure");
     begin

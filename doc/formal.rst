@@ -51,20 +51,41 @@ Proofs
        follows each tag's life, so a tag is freed exactly once, by the response that arrives while it is
        outstanding; ``tags_held_o`` equals the number of presented or outstanding tags of the partition and
        never exceeds ``tag_quota``
+   * - ``mem_tags:credit``
+     - ``ksc_mem_pipe``, full size (32 slots, 4 partitions)
+     - prove, k-induction, k = 2
+     - for every partition, the free credit, the issued instructions still waiting for their operands and the
+       instruction in the coalescing context add up to ``MemCredits``, so a credit is never lost or counted
+       twice, through issues, hand-offs, returns and flushes
 
 The parameters of ``ksc_mem_pipe``, ``ksc_scheduler`` and ``ksc_collector`` come from ``ksc_pkg`` and cannot be
 reduced, so these blocks are proved at full size. Logic that does not reach a property (operand data, load
 data, trackers, watchdogs) is removed by Yosys before the proof.
 
-The memory tag proof has three tasks. ``mem_tags:owner`` proves the ownership properties (taken only when
-free, accepted only while presented, freed once by its response) by k-induction with k = 2, so they hold in
-every reachable state. ``mem_tags:bmc`` checks every property, the held counts and the quota included, from
-reset to a depth of 16 cycles. A tag is first taken about seven cycles after reset, so this bounded run
-covers roughly the first ten takes and quotas of that size. ``mem_tags:counts`` takes the ownership
-properties as proved and tries to prove the held counts and the quota by k-induction. It is not part of
-``make formal``, because it does not finish: with Yices the last induction step ran for ten minutes without
-an answer, and ABC PDR reached frame 9 in six minutes without a result. The counts and the quota are
-therefore checked to a depth of 16 cycles only.
+The memory tag proof has five tasks, and ``make formal`` runs three of them. ``mem_tags:owner`` proves the
+ownership properties (taken only when free, accepted only while presented, freed once by its response) by
+k-induction with k = 2, so they hold in every reachable state. ``mem_tags:bmc`` checks every property, the
+held counts and the quota included, from reset to a depth of 16 cycles. A tag is first taken about seven
+cycles after reset, so this bounded run covers roughly the first ten takes and quotas of that size.
+``mem_tags:credit`` proves the memory credits. The held counts and the quota are proved to a depth of 16
+cycles only, as explained next.
+
+An unbounded proof of the counts is split in two, because a single sum over all 64 tags did not finish in
+any solver. The property module keeps a ghost count per partition, raised at a take and lowered two cycles
+after the answering response, and the same count per group of eight tags.
+
+* ``mem_tags:counts`` takes the ownership properties and the tally below as given, and proves that
+  ``tags_held_o`` equals the ghost count and that the quota holds, by k-induction with k = 2. It passes in
+  about a minute.
+* ``mem_tags:tally`` proves, on the property module alone with its inputs free except for the order of a
+  tag's life, that the ghost count of each group equals the group's held tags and that the groups add up to
+  the ghost count. It does not finish. With groups of eight tags the induction step gave no answer within
+  400 seconds with Yices or Boolector, nor within two minutes with Bitwuzla, and ABC PDR did not converge
+  within 400 seconds. Yices gave no answer within 400 seconds with groups of two either.
+
+Neither task is part of ``make formal``, because ``mem_tags:counts`` is only as strong as the tally it
+assumes. You can run them with ``python3 formal/run.py --build build/formal mem_tags:counts
+mem_tags:tally``.
 
 Environment
 -----------
@@ -84,6 +105,10 @@ contracts of the neighbouring units.
        partition is disabled
    * - ``mem_tags``
      - ``mem_in_i.valid`` only while ``ctx_ready_o`` of its partition is high
+   * - ``mem_tags:credit``
+     - a memory issue only while ``mem_credit_o`` of its partition is not zero, and only for a warp with no
+       waiting operands or of the same partition; ``mem_in_i`` only for a warp with an issued instruction
+       waiting, of the warp's partition
    * - all others
      - none; every input is free in every cycle
 
@@ -91,8 +116,8 @@ Memory responses in ``mem_tags`` carry any tag at any time, and partition flushe
 unknown and duplicate responses are all covered.
 
 Two abstractions are used, and both can only add behaviour, so a proof holds for the real design. In
-``mem_tags``, the lanes gathered into a line (``pick_lanes``) and the alignment result (``gen_misaligned``)
-of the coalescer are cut and driven with free values in every cycle. In ``mem_tags:counts``, the
+``mem_tags``, the lanes gathered into a line by each context (``ctx_lanes``) and the alignment result
+(``gen_misaligned``) of the coalescer are cut and driven with free values in every cycle. In ``mem_tags:counts``, the
 ownership invariants are assumed, and they are proved separately by ``mem_tags:owner``.
 
 The property modules also assert supporting invariants that make induction succeed, such as the window position
@@ -127,8 +152,13 @@ Simulator runs
    * - ``mem_tags``
      - bound into ``tb_ksc_mem_pipe``
      - ``NoTagTakenTwice``, ``AcceptedTagPresented``, ``FreedOnceByResponse``, ``HeldCountsTags``,
-       ``QuotaNeverExceeded``, ``NoTagBeforeIdle``, ``OnePresentedTag``; in the RTL, ``TakeOnlyFree``,
-       ``TakeFreeTag``, ``QuotaKept`` and ``HeldMatchesTags``
+       ``QuotaNeverExceeded``, ``NoTagBeforeIdle``, ``OnePresentedTag``, ``AnswerInResponseStage``,
+       ``HeldFollowsTakesAndFrees``, ``TallyCountsTags``; in the RTL, ``TakeOnlyFree``, ``TakeFreeTag``,
+       ``QuotaKept`` and ``HeldMatchesTags``
+   * - ``mem_tags:credit``
+     - bound into ``tb_ksc_mem_pipe``
+     - ``CreditsNeverLost``, ``MemIssueWithinCredit``, ``FlushReturnsCredit``; in the RTL,
+       ``CreditConserved``, ``IssueHasCredit`` and ``HandOffToFreeContext``
 
 The three bound runs use the unit testbenches unchanged, with a ``bind`` file added to the file list, so
 their stimulus keeps to every unit contract.
@@ -150,8 +180,7 @@ Running
      - runs the proofs only; ``FORMAL_TIMEOUT`` sets the limit per proof in seconds (600) and
        ``FORMAL_JOBS`` the number of proofs run at once (2)
 
-On two cores ``make formal`` takes about three and a half minutes, most of it in ``mem_tags:bmc``. You can
-run ``mem_tags:counts`` by hand with ``python3 formal/run.py --build build/formal mem_tags:counts``.
+On two cores ``make formal`` takes about three and a half minutes, most of it in ``mem_tags:bmc``.
 
 Each proof writes its log to ``build/formal/<proof>/<task>.log`` and its SymbiYosys folder beside it. A
 counterexample is in ``engine_0/trace.vcd`` of that folder. An induction failure (``UNKNOWN``) is not a
@@ -174,5 +203,8 @@ Limits
 * In the memory proof the held counts and the quota are bounded to 16 cycles from reset. It does not
   cover a quota that changes while tags are held, the data path or request contents, and the orphan marks
   are covered only as far as they free tags.
+* The credit proof assumes that the scheduler issues a memory instruction only with a credit, that a warp
+  keeps its partition while it waits for operands, and that operands arrive only for an issued instruction.
+  The scheduler's side is checked by its testbench (``make test-sched``), not proved.
 * The FIFO shadow treats a push in a flush cycle as dropped with the rest, as ``ksc_fifo`` does, although
   ``push_ready_o`` may be high in that cycle.

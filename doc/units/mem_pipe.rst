@@ -153,8 +153,9 @@ cycle (``make test-mem`` measures 1.000 responses per cycle over 2,048 cycles).
 Load writes leave in the order their responses were accepted. A store or error line is counted done in
 cycle *r* + 1, on its own port into the trackers, so it never waits behind queued load writes and may
 finish before loads accepted earlier. A response whose tag is not outstanding, including a tag that is
-presented but not yet accepted, is accepted, dropped and reported on ``unowned_o`` two cycles later
-(``unowned`` = 1, ``fault`` = ``FAULT_NONE``, ``part`` = 0).
+presented but not yet accepted and a tag that the response accepted in the cycle before frees, is accepted,
+dropped and reported on ``unowned_o`` two cycles later (``unowned`` = 1, ``fault`` = ``FAULT_NONE``,
+``part`` = 0).
 
 A load write that waits for a bank holds every write behind it and, once the queue is full, the responses
 of every partition. ``ld_wr_o.part`` and ``ld_wr_o.reclaimed`` therefore carry a lent rank: the largest
@@ -262,7 +263,8 @@ region, so each request maps back to one instruction. Expected lines, byte enabl
 and signatures are computed from the lane addresses and the model's memory. The test covers stale responses
 before ``mem_idle_i``, coalesced, scattered, three-line and same-word patterns, a line rate of one request
 per cycle, misaligned, trapped and empty instructions, random traffic with backpressure on both ports, error
-responses and quotas of 2 to 32, unknown tags, a kill while a request is presented with ``mem_req_ready_i``
+responses and quotas of 2 to 32, unknown tags, a duplicate response in the cycle right after the one that
+frees its tag, a kill while a request is presented with ``mem_req_ready_i``
 low, a kill in mid-traffic, the rank lent to held load data by in-budget and by reclaimed tags, and a reset
 in mid-traffic followed by the stale responses of the run before it.
 

@@ -88,21 +88,42 @@ module ksc_mem_tags_props
 
   // Count held tags per partition as the table should: up at a take, and down two cycles after
   // the answering response, when the shadow tag is free again
+  // Keep the same count per group of eight tags too. The tally proof checks each group against its
+  // tags and the partition count against the groups, because one sum over all 64 tags was too
+  // hard for the solvers.
+  localparam int unsigned GroupTags = 8;
+  localparam int unsigned NumGroups = NumMemTags / GroupTags;
+  localparam int unsigned GroupW = $clog2(NumGroups);
+  localparam int unsigned GroupCountW = $clog2(GroupTags + 1);
+
   logic answer_q;
   part_t answer_part_q;
+  logic [MemTagW-1:0] answer_tag_q;
   logic [NumParts-1:0][TagCountW-1:0] ghost_q;
+  logic [NumGroups-1:0][NumParts-1:0][GroupCountW-1:0] group_ghost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       answer_q <= 1'b0;
       answer_part_q <= '0;
+      answer_tag_q <= '0;
       ghost_q <= '0;
+      group_ghost_q <= '0;
     end else begin
       answer_q <= answer;
       answer_part_q <= owner_q[rsp_tag_i];
+      answer_tag_q <= rsp_tag_i;
       for (int p = 0; p < NumParts; p++) begin
-        ghost_q[p] <= ghost_q[p] + TagCountW'(take_valid_i && (take_part_i == part_t'(p))) -
-                      TagCountW'(answer_q && (answer_part_q == part_t'(p)));
+        logic take_here;
+        logic free_here;
+        take_here = take_valid_i && (take_part_i == part_t'(p));
+        free_here = answer_q && (answer_part_q == part_t'(p));
+        ghost_q[p] <= ghost_q[p] + TagCountW'(take_here) - TagCountW'(free_here);
+        for (int g = 0; g < NumGroups; g++) begin
+          group_ghost_q[g][p] <= group_ghost_q[g][p] +
+              GroupCountW'(take_here && (take_tag_i[MemTagW-1-:GroupW] == GroupW'(g))) -
+              GroupCountW'(free_here && (answer_tag_q[MemTagW-1-:GroupW] == GroupW'(g)));
+        end
       end
     end
   end
@@ -110,25 +131,24 @@ module ksc_mem_tags_props
   // Count the tags each partition holds
   logic [NumParts-1:0][TagCountW-1:0] shadow_held;
   logic [NumParts-1:0][  TagCountW:0] claimed;
-  logic [NumParts-1:0] quota_kept, held_match, claim_kept, ghost_match, tally_match;
+  logic [NumParts-1:0] quota_kept, held_match, claim_kept, ghost_match, tally_match, sum_match;
   logic [NumMemTags-1:0] returned_match;
+  logic [NumGroups-1:0][NumParts-1:0] group_match;
   logic [NumMemTags-1:0] free_match, table_match;
   logic [MemTagW:0] presented;
-  logic [MemTagW:0] returned;
   logic r_match;
+  logic answer_match;
   logic all_free;
 
   always_comb begin
     shadow_held = '0;
     presented = '0;
-    returned = '0;
     all_free = 1'b1;
     for (int t = 0; t < NumMemTags; t++) begin
       for (int p = 0; p < NumParts; p++) begin
         shadow_held[p] += TagCountW'((shadow_q[t] != SH_FREE) && (owner_q[t] == part_t'(p)));
       end
       presented = presented + (MemTagW + 1)'(shadow_q[t] == SH_PRESENTED);
-      returned = returned + (MemTagW + 1)'(shadow_q[t] == SH_RETURNED);
       all_free &= (shadow_q[t] == SH_FREE);
       free_match[t] = tag_free_i[t] == (shadow_q[t] == SH_FREE);
       case (shadow_q[t])
@@ -154,8 +174,28 @@ module ksc_mem_tags_props
                       (run_q ? (quota_i[p] == part_cfg_i[p].tag_quota) : (quota_i[p] == '0));
     end
     for (int t = 0; t < NumMemTags; t++) begin
-      returned_match[t] = (shadow_q[t] != SH_RETURNED) || (answer_q && (answer_part_q == owner_q[t]));
+      returned_match[t] = (shadow_q[t] != SH_RETURNED) ||
+                          (answer_q && (answer_part_q == owner_q[t]) &&
+                           (answer_tag_q == MemTagW'(t)));
     end
+    for (int p = 0; p < NumParts; p++) begin
+      logic [TagCountW-1:0] group_sum;
+      group_sum = '0;
+      for (int g = 0; g < NumGroups; g++) begin
+        logic [GroupCountW-1:0] group_held;
+        group_held = '0;
+        for (int i = 0; i < GroupTags; i++) begin
+          group_held += GroupCountW'((shadow_q[g*GroupTags+i] != SH_FREE) &&
+                                     (owner_q[g*GroupTags+i] == part_t'(p)));
+        end
+        group_match[g][p] = (group_held == group_ghost_q[g][p]);
+        group_sum += TagCountW'(group_ghost_q[g][p]);
+      end
+      sum_match[p] = (group_sum == ghost_q[p]);
+    end
+    answer_match = (answer_q == (r_valid_i && r_owned_i)) &&
+                   (!answer_q || ((answer_part_q == r_info_i[InfoW-1-:PartW]) &&
+                                  (answer_tag_q == r_tag_i)));
     r_match = 1'b1;
     for (int t = 0; t < NumMemTags; t++) begin
       if ((shadow_q[t] == SH_RETURNED) != (r_valid_i && r_owned_i && (r_tag_i == MemTagW'(t)))) begin
@@ -184,9 +224,10 @@ module ksc_mem_tags_props
     if (rst_ni) begin
       assume (!take_valid_i || (shadow_q[take_tag_i] == SH_FREE));
       assume (!accept || (shadow_q[req_tag_i] == SH_PRESENTED));
-      assert (&tally_match);
+      assert (&group_match);
+      assert (&sum_match);
       assert (&returned_match);
-      assert (returned == (MemTagW + 1)'(answer_q));
+      assert (!answer_q || (shadow_q[answer_tag_q] == SH_RETURNED));
     end
   end
 `else
@@ -200,7 +241,15 @@ module ksc_mem_tags_props
       `KSC_OWNERSHIP_CHECK(presented == (MemTagW + 1)'(req_valid_i));
       `KSC_OWNERSHIP_CHECK(!req_valid_i || (shadow_q[req_tag_i] == SH_PRESENTED));
       `KSC_OWNERSHIP_CHECK(idle_seen_i || all_free);
+`ifdef KSC_FORMAL_COUNTS
+      // Take the tally, which the tally proof shows, as given
+      assume (&group_match);
+      assume (&sum_match);
+      assume (&returned_match);
+      assume (!answer_q || (shadow_q[answer_tag_q] == SH_RETURNED));
+`endif
 `ifndef KSC_FORMAL_OWNERSHIP
+      assert (answer_match);
       assert (&ghost_match);
       assert (&quota_kept);
       assert (&claim_kept);
@@ -225,6 +274,8 @@ module ksc_mem_tags_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) &free_match);
   HeldCountsTags :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &held_match);
+  AnswerInResponseStage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_match);
   HeldFollowsTakesAndFrees :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &ghost_match);
   TallyCountsTags :

@@ -92,7 +92,8 @@ targets are the requirements' figures.
 | Line and branch coverage of the RTL | 90% each | 99.4% lines, 99.0% branches | `make coverage` |
 | Test-plan cover points | all | 238 of 238, with 4 more excluded as unreachable, each with its reason | `make coverage` |
 | Mutants killed | 30, two waived at most | 26 killed, 2 waived (M01, M07), 2 survivors listed below | `make mutants` |
-| Formal proofs | all decided | 8 of 8 proved, one bounded at 16 cycles | `make formal` |
+| Memory responses accepted per cycle, loads of 32 lines answered in 1 to 4 cycles | at least 0.9 | 1.000 over 2,048 cycles in the memory pipe's unit testbench; not yet measured at the top level | `make test-mem` |
+| Formal proofs | all decided | 9 of 9 proved, one bounded at 16 cycles | `make formal` |
 | Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | -385 ps (-67 ps in the synthesis tool's layout estimate) | `make synth` |
 
 Synthesis of the whole core gave 828,715 cells, 138,800 registers, 144,171 um2 of cells and 87 macros
@@ -114,13 +115,20 @@ This is the project's one list of known issues. Each line gives the issue and it
   unknown values have not been run.
 - Mutants M08 and M16 (reset values of a fetch flush flag and of a launch slot register) survive their
   tests and have no finished equivalence proof (`dv/mutants/README.rst`).
-- Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset,
-  because the unbounded proof did not finish (`make formal`, `doc/formal.rst`).
-- Memory response port: a response waits in a one-entry buffer until its load data is written, so the port
-  takes at most one load line every three cycles.
-- A partition whose own memory-flooding warps share it with compute warps falls to about 25 issues per
-  window, because collector units stay held by loads waiting for the partition's coalescing context. Other
-  partitions are not affected (measured with the isolation test's `+MIXED_ROLES` option).
+- Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset.
+  The unbounded proof is split into the counts, which pass by k-induction once the tally of held tags is
+  assumed, and the tally, which did not finish with any solver (`make formal`, `doc/formal.rst`).
+- Memory response port: the rate of one response per cycle is measured only in the memory pipe's unit
+  testbench (`make test-mem`, 1.000 responses per cycle over 2,048 cycles with the write port always ready).
+  No top-level test measures it yet.
+- A partition that mixes memory-flooding and compute warps keeps issuing its compute warps while its memory
+  warps wait for the partition's memory credit, but no test in the suite yet measures its issues per window
+  against the target of 250. The isolation test's `+MIXED_ROLES` option measures partition 0, which runs
+  compute warps only (256 in every window, `make test-top-isolation ARGS_isolation="--seed 21 +TEST=isolation
+  +MIXED_ROLES"`).
+- A partition issues its next memory instruction only after its coalescing context has sent the last line
+  of the one before, so the operand read of a memory instruction no longer overlaps the coalescing of the
+  previous one of the same partition.
 - The divergence unit resolves one control instruction at a time for all warps, so divergent code of many
   warps queues there.
 - Watchdogs and slack reclaim are checked by the scheduler's testbench only, not at the top level.

@@ -126,6 +126,10 @@ This is the project's one list of known issues. Each line gives the issue and it
   against the target of 250. The isolation test's `+MIXED_ROLES` option measures partition 0, which runs
   compute warps only (256 in every window, `make test-top-isolation ARGS_isolation="--seed 21 +TEST=isolation
   +MIXED_ROLES"`).
+- Memory pipe, unit boundaries: `ld_wr_o.valid` is gated by the partition flush in the same cycle, so the
+  path from the safety manager's flush register through the memory pipe into the writeback arbiter crosses
+  two unit boundaries. The gate keeps a killed partition's load data from being written in the first cycle
+  of the kill.
 - A partition issues its next memory instruction only after its coalescing context has sent the last line
   of the one before, so the operand read of a memory instruction no longer overlaps the coalescing of the
   previous one of the same partition.

@@ -76,7 +76,7 @@ after the answering response, and the same count per group of eight tags.
 
 * ``mem_tags:counts`` takes the ownership properties and the tally below as given, and proves that
   ``tags_held_o`` equals the ghost count and that the quota holds, by k-induction with k = 2. It passes in
-  about a minute.
+  one to six minutes.
 * ``mem_tags:tally`` proves, on the property module alone with its inputs free except for the order of a
   tag's life, that the ghost count of each group equals the group's held tags and that the groups add up to
   the ghost count. It does not finish. With groups of eight tags the induction step gave no answer within

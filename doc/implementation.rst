@@ -219,12 +219,12 @@ an output of a unit has 450 ps, and its slack says little about that path inside
      - 194
      - 17
    * - ``ksc_mem_pipe``
-     - 160,951
-     - 23,743
+     - 176,973
+     - 26,062
      - 3
-     - -188
-     - 56
-     - 26
+     - 36
+     - 36
+     - 5
    * - ``ksc_regfile``
      - 77,828
      - 33,701

@@ -225,12 +225,12 @@ is from an earlier run, because the bank has not changed since.
      - 194
      - 17
    * - ``ksc_mem_pipe``
-     - 176,973
-     - 26,062
+     - 169,339
+     - 25,751
      - 3
-     - 36
-     - 36
-     - 5
+     - 51
+     - 116
+     - 13
    * - ``ksc_regfile``
      - 77,654
      - 33,310

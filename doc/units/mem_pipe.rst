@@ -136,7 +136,7 @@ queue of four entries, so a bank conflict holds the port only once that queue is
        into the write queue
    * - *r* + 2
      - the oldest queued load is presented on ``ld_wr_o`` until ``ld_wr_ready_i``. The line is counted
-       done and its lanes signed in the cycle it is written
+       done and its lanes signed in the cycle after it is written, because ``ld_wr_ready_i`` arrives late
    * - done + 1
      - the count is zero and the entry is noted as finished
    * - done + 2

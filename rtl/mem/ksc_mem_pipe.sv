@@ -104,20 +104,25 @@ module ksc_mem_pipe
     mem_in_entry = pend_q[mem_in_i.meta.slot][0];
   end
 
+  // Pop and push each warp's queue on its own, so the hand-off decides only the last mux
   always_comb begin
-    pend_d = pend_q;
-    pend_count_d = pend_count_q;
-    if (mem_in.valid) begin
-      for (int i = 0; i < TrkPerWarp - 1; i++) begin
-        pend_d[mem_in.meta.slot][i] = pend_q[mem_in.meta.slot][i+1];
-      end
-      pend_count_d[mem_in.meta.slot] = pend_count_q[mem_in.meta.slot] - 1'b1;
-    end
-    if (alloc) begin
-      pend_d[issue_i.slot][pend_count_d[issue_i.slot][TrkW-1:0]] = alloc_entry;
-      pend_count_d[issue_i.slot] = pend_count_d[issue_i.slot] + 1'b1;
-    end
     for (int w = 0; w < NumSlots; w++) begin
+      logic pop;
+      logic push;
+      logic [PendCountW-1:0] kept;
+      pop = mem_in.valid && (mem_in_i.meta.slot == SlotW'(w));
+      push = alloc && (issue_i.slot == SlotW'(w));
+      pend_d[w] = pend_q[w];
+      if (pop) begin
+        for (int i = 0; i < TrkPerWarp - 1; i++) begin
+          pend_d[w][i] = pend_q[w][i+1];
+        end
+      end
+      kept = pend_count_q[w] - PendCountW'(pop);
+      if (push) begin
+        pend_d[w][kept[TrkW-1:0]] = alloc_entry;
+      end
+      pend_count_d[w] = kept + PendCountW'(push);
       if (part_flush_i[warp_part_d[w]]) begin
         pend_count_d[w] = '0;
       end
@@ -388,7 +393,25 @@ module ksc_mem_pipe
     end
   end
 
-  assign wr_done_id  = {wr_done_slot, wr_done_entry};
+  // Apply a load write to its entry one cycle late, because the write's handshake arrives late
+  // from the writeback arbiter. The entry cannot finish before this count, so nothing else waits.
+  logic wr_done_valid_q;
+  logic [DataW-1:0] wr_done_sig_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_done_valid_q <= 1'b0;
+      wr_done_id <= '0;
+    end else begin
+      wr_done_valid_q <= wr_done_valid;
+      wr_done_id <= {wr_done_slot, wr_done_entry};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wr_done_sig_q <= wr_done_sig;
+  end
+
   assign rsp_done_id = {rsp_done_slot, rsp_done_entry};
 
   always_comb begin
@@ -407,9 +430,9 @@ module ksc_mem_pipe
         trk_count_d[i] = trk_count_d[i] + 1'b1;
         trk_coal_done_d[i] = trk_coal_done_d[i] || line_last_q;
       end
-      if (wr_done_valid && (wr_done_id == TrkIdW'(i))) begin
+      if (wr_done_valid_q && (wr_done_id == TrkIdW'(i))) begin
         trk_count_d[i] = trk_count_d[i] - 1'b1;
-        trk_sig_d[i]   = trk_sig_d[i] ^ wr_done_sig;
+        trk_sig_d[i]   = trk_sig_d[i] ^ wr_done_sig_q;
       end
       if (rsp_done_valid && (rsp_done_id == TrkIdW'(i))) begin
         trk_count_d[i] = trk_count_d[i] - 1'b1;
@@ -549,11 +572,11 @@ module ksc_mem_pipe
   `KSC_ASSERT_IF(InMatchesEntry, mem_in.valid,
                  trk_seq_q[{mem_in_i.meta.slot, mem_in_entry}] == mem_in_i.meta.seq)
   `KSC_ASSERT_IF(LineToLiveEntry, line_valid_q, trk_valid_q[line_id] && !trk_coal_done_q[line_id])
-  `KSC_ASSERT_IF(WriteDoneToLiveEntry, wr_done_valid,
+  `KSC_ASSERT_IF(WriteDoneToLiveEntry, wr_done_valid_q,
                  trk_valid_q[wr_done_id] && (trk_count_q[wr_done_id] != '0))
   `KSC_ASSERT_IF(RspDoneToLiveEntry, rsp_done_valid,
                  trk_valid_q[rsp_done_id] && (trk_count_q[rsp_done_id] != '0))
-  `KSC_ASSERT_IF(BothDoneCounted, wr_done_valid && rsp_done_valid && (wr_done_id == rsp_done_id),
+  `KSC_ASSERT_IF(BothDoneCounted, wr_done_valid_q && rsp_done_valid && (wr_done_id == rsp_done_id),
                  trk_count_q[wr_done_id] >= LineCountW'(2))
   `KSC_ASSERT_IF(DoneToLiveEntry, done_valid_q, trk_valid_q[done_id] && !trk_coal_done_q[done_id])
   `KSC_ASSERT_IF(RetireOncePerPick, pick_valid, trk_valid_q[pick])

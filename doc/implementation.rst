@@ -329,12 +329,12 @@ is from an earlier run, because the bank has not changed since.
      - 194
      - 17
    * - ``ksc_mem_pipe``
-     - 174,406
-     - 25,972
+     - 169,339
+     - 25,751
      - 3
-     - 46
-     - 175
-     - 19
+     - 51
+     - 116
+     - 13
    * - ``ksc_regfile``
      - 77,654
      - 33,310

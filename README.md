@@ -100,7 +100,7 @@ targets are the requirements' figures.
 | Line and branch coverage of the RTL | 90% each | 99.4% lines, 99.0% branches | `make coverage` |
 | Test-plan cover points | all | 238 of 238, with 4 more excluded as unreachable, each with its reason | `make coverage` |
 | Mutants killed | 30, two waived at most | 26 killed, 2 waived (M01, M07), 2 survivors listed below | `make mutants` |
-| Formal proofs | all decided | 8 of 8 proved, one bounded at 16 cycles | `make formal` |
+| Formal proofs | all decided | 9 of 9 proved, one bounded at 16 cycles | `make formal` |
 | Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | -242 ps in the netlist, 70 ps in the synthesis tool's layout estimate | `make synth` |
 | Registers behind one reset release stage | bounded per unit | at most 10,854 (fetch), 39,443 in all over 12 stages | `make synth`, then `make synth-resets` |
 | Layout of `ksc_scoreboard`, `ksc_scheduler`, `ksc_rf_bank`: nets routed, router violations, worst slack at both corners | all routed, no violation, no negative slack | all routed; 0, 0 and 7 violations; worst hold -7.5, -57.8 and -89.5 ps, all at ports | `make pnr-unit`, `make pnr-report` |
@@ -139,8 +139,16 @@ This is the project's one list of known issues. Each line gives the issue and it
   the present flow (`doc/implementation.rst`).
 - Mutants M08 and M16 (reset values of a fetch flush flag and of a launch slot register) survive their
   tests and have no finished equivalence proof (`dv/mutants/README.rst`).
-- Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset,
-  because the unbounded proof did not finish (`make formal`, `doc/formal.rst`).
+- Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset.
+  The unbounded proof is split into the counts, which pass by k-induction once the tally of held tags is
+  assumed, and the tally, which did not finish with any solver (`make formal`, `doc/formal.rst`).
+- Memory pipe, unit boundaries: `ld_wr_o.valid` is gated by the partition flush in the same cycle, so the
+  path from the safety manager's flush register through the memory pipe into the writeback arbiter crosses
+  two unit boundaries. The gate keeps a killed partition's load data from being written in the first cycle
+  of the kill.
+- A partition issues its next memory instruction only after its coalescing context has sent the last line
+  of the one before, so the operand read of a memory instruction no longer overlaps the coalescing of the
+  previous one of the same partition.
 - The starvation watchdog did not trip in 16,000 cycles at a limit of 16 cycles for a level-0 partition
   beside three higher partitions that keep the issue port busy, so `make test-top-watchdog_starve` uses a
   limit of 4 (8 trips too, after 1,275 cycles). The retire trace cannot show whether the partition

@@ -17,9 +17,12 @@ export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(
 export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Slow corner for repair, both corners for reports. The macro Liberty has one corner, so it joins both.
+# The flow reads the slow corner's libraries alone, and every step that times the design then gives each
+# corner of PNR_CORNERS a timing mode of its own (corner_modes.tcl), so that the port clock follows that
+# corner's tree. The macro Liberty has one corner, so it joins both.
 export CORNER = WC
-export CORNERS = WC BC
+export CORNERS =
+export PNR_CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 

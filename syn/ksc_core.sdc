@@ -18,7 +18,8 @@ set_clock_uncertainty 50 [get_clocks core_clk]
 
 # Ports are timed against a virtual clock whose source latency matches the tree inside the core, because
 # the registers outside are clocked by a tree of the same depth. Before the tree is built, the core clock
-# carries the same latency as an ideal network latency, which layout replaces by the real one.
+# carries the same latency as an ideal network latency, which layout replaces by the real one. Layout
+# reads these constraints once per corner, so the latency follows the tree of the corner being timed.
 create_clock -name core_clk_io -period $clock_period
 set_clock_uncertainty 50 [get_clocks core_clk_io]
 set_clock_latency -source $clock_insertion [get_clocks core_clk_io]

@@ -2,7 +2,21 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
-set_propagated_clock [all_clocks]
+source_step_tcl PRE FINAL_REPORT
+
+# Stop if the corners were not split into their own scenes
+foreach corner $::env(PNR_CORNERS) {
+  if {[catch {get_scenes $corner} scene] || [llength $scene] != 1} {
+    error "layout checks: no timing scene for corner $corner"
+  }
+}
+
+# Propagate the clock in the mode of every corner
+foreach corner $::env(PNR_CORNERS) {
+  set_mode [string tolower $corner]
+  set_propagated_clock [all_clocks]
+}
+set_mode [string tolower [lindex $::env(PNR_CORNERS) 0]]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set report_file $::env(REPORTS_DIR)/7_checks.rpt
@@ -28,9 +42,9 @@ puts $report [format "die_um %.2f %.2f" \
   [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
 
 # Worst setup and hold slack at each corner, in ps
-foreach corner $::env(CORNERS) {
+foreach corner $::env(PNR_CORNERS) {
   foreach {delay name} {max setup min hold} {
-    set path [lindex [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack] 0]
+    set path [lindex [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack] 0]
     if {$path eq ""} {
       error "layout checks: no $name path at corner $corner"
     }
@@ -57,17 +71,19 @@ puts $report "unrouted_nets $unrouted"
 
 # Design rules of the routed layout, checked again from the final database
 set drc_file $::env(REPORTS_DIR)/7_drc.rpt
+file delete -force $drc_file
 drt::check_drc -output_file $drc_file
-set violations 0
-if {[file exists $drc_file]} {
-  set channel [open $drc_file r]
-  foreach line [split [read $channel] "\n"] {
-    if {[string match "violation type:*" [string trim $line]]} {
-      incr violations
-    }
-  }
-  close $channel
+if {![file exists $drc_file]} {
+  error "no report $drc_file from the design rule check"
 }
+set violations 0
+set channel [open $drc_file r]
+foreach line [split [read $channel] "\n"] {
+  if {[string match "violation type:*" [string trim $line]]} {
+    incr violations
+  }
+}
+close $channel
 puts $report "drc_violations $violations"
 close $report
 puts "wrote $report_file"

@@ -134,7 +134,7 @@ pnr_flow = KSC_CLOCK_INSERTION=$(PNR_CLOCK_INSERTION) TMPDIR=/tmp $(PNR_FLOW) \
   NUM_CORES=$(PNR_CORES) \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-.PHONY: pnr-unit pnr-units pnr-route-macros pnr-report pnr-checks
+.PHONY: pnr-unit pnr-units pnr-route-macros pnr-report pnr-checks pnr-drc
 
 pnr:
 	@command -v $(PNR_RUN) > /dev/null || { echo "pnr: the router is not installed"; exit 1; }
@@ -169,6 +169,24 @@ pnr-checks:
 	@echo "-- $(PNR_DESIGN): checks of the final layout"
 	@$(pnr_flow) run RUN_SCRIPT=$(CURDIR)/syn/layout_checks.tcl RUN_LOG_NAME_STEM=7_checks > /dev/null
 	@$(PYTHON) syn/pnr_report.py --work $(PNR_BUILD) $(PNR_DESIGN)
+
+# Design rules of a finished layout by two more checkers: OpenROAD's on the final DEF and the platform's
+# KLayout deck on the final GDS
+PNR_KLAYOUT_DRC := $(ASAP7_DIR)/drc/asap7.lydrc
+
+pnr-drc:
+	@test -f $(PNR_RESULTS)/6_final.def || { echo "pnr-drc: no final layout $(PNR_RESULTS)/6_final.def"; exit 1; }
+	@test -x "$(PNR_MACRO_ROUTER)" || { echo "pnr-drc: OpenROAD is not installed"; exit 1; }
+	@echo "-- $(PNR_DESIGN): design rules by OpenROAD, report in $(PNR_REPORTS)/7_drc_openroad.rpt"
+	@$(pnr_flow) run OPENROAD_EXE=$(PNR_MACRO_ROUTER) RUN_SCRIPT=$(CURDIR)/syn/final_drc.tcl \
+	  RUN_LOG_NAME_STEM=7_drc_openroad > /dev/null
+	@grep -h "^drc_violations" $(PNR_LOGS)/7_drc_openroad.log
+	@echo "-- $(PNR_DESIGN): design rules by KLayout, report in $(PNR_REPORTS)/7_drc_klayout.lyrdb"
+	@rm -f $(PNR_REPORTS)/7_drc_klayout.lyrdb
+	@klayout -zz -rd in_gds=$(PNR_RESULTS)/6_final.gds -rd report_file=$(PNR_REPORTS)/7_drc_klayout.lyrdb \
+	  -r $(PNR_KLAYOUT_DRC) > $(PNR_LOGS)/7_drc_klayout.log 2>&1
+	@test -f $(PNR_REPORTS)/7_drc_klayout.lyrdb || { echo "pnr-drc: KLayout wrote no report"; exit 1; }
+	@echo "drc_violations_klayout $$(grep -c '<item>' $(PNR_REPORTS)/7_drc_klayout.lyrdb)"
 
 # Synthesize and lay out one unit
 pnr-unit:

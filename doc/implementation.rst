@@ -98,12 +98,14 @@ much setup time. Before the tree exists, ``core_clk`` carries the same delay as 
 synthesis sees both clocks aligned. The value is set by ``KSC_CLOCK_INSERTION``, which ``make pnr`` gives
 as 700 ps for the whole core and 250 ps for a unit (``PNR_CLOCK_INSERTION``). Both come from the trees that
 trial runs of ``make pnr`` built (the core's about 760 ps at its deepest register, ``ksc_rf_bank``'s about
-275 ps). Layout then replaces the fixed latency of the virtual clock by the arrival of the unit's own tree,
-from the floorplan on (``tools/README.rst``). With the fixed 250 ps alone, the tree of ``ksc_scheduler``
-arrived sooner at the fast corner, hold repair found 3,073 endpoints that missed hold there and stopped at
-its buffer limit, and the output ``issue_o`` was left 15.5 ps short. The virtual clock has one latency for
-both corners, the soonest and the latest arrival over both, so port paths read worse than they are, never
-better (see the layout results).
+275 ps).
+
+Layout times each corner in a timing mode of its own, which holds its own copy of these constraints, and
+from the floorplan on the virtual clock of each mode takes the arrival of the unit's tree at that corner
+(``syn/corner_modes.tcl``, ``tools/README.rst``). A neighbour at the fast corner is clocked by a fast tree
+too, so a port path is compared with a neighbour at its own corner. The latency keeps the spread between
+the soonest and the latest register of the unit, which is pessimistic for a path from an input to an
+output.
 
 The false path from ``rst_ni`` is the only timing exception. The reset is asserted asynchronously and
 released through ``ksc_reset_sync`` and the release stages (``ksc_reset_stage``, one per unit) inside the
@@ -159,7 +161,9 @@ and so on).
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
      - ``fakeregfile_128x64`` from the platform
    * - ``CORNER``, ``CORNERS``
-     - ``WC`` for repair, ``WC BC`` for timing
+     - ``WC``, the libraries that the flow reads, and no corner list of the flow's own
+   * - ``PNR_CORNERS``
+     - ``WC BC``, one timing mode and scene each, set up by every step that times the design
    * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
      - the platform's cells of that corner and the macro library, which has one corner only
    * - ``DIE_AREA``, ``CORE_AREA``
@@ -222,8 +226,9 @@ other, to check the flow's own router again.
 Checks of the layout
 ~~~~~~~~~~~~~~~~~~~~
 
-After the flow, ``syn/layout_checks.tcl`` reloads the final database with the extracted parasitics and
-writes ``reports/asap7/<unit>/base/7_checks.rpt``. It holds the cells and their area (fill and tap cells
+After the flow, ``syn/layout_checks.tcl`` reloads the final database with the extracted parasitics, splits
+the timing into the modes of the corners as the flow does, and writes
+``reports/asap7/<unit>/base/7_checks.rpt``. It stops with an error when a corner has no scene of its own. It holds the cells and their area (fill and tap cells
 left out), the die, the worst setup and hold slack at each corner with its endpoint, the signal nets of two
 or more pins that have no wire, and the number of design-rule violations found by checking the final
 database again (``7_drc.rpt``). ``syn/pnr_report.py`` reads these reports and prints one line per unit::
@@ -233,6 +238,16 @@ database again (``7_drc.rpt``). ``syn/pnr_report.py`` reads these reports and pr
 A unit passes when no slack is negative and it has no violation and no unrouted net. The script fails on a
 missing report, a line that it cannot parse, a missing figure or a unit that does not pass, and prints the
 reason on the unit's line.
+
+Two more checkers judge the design rules of a finished unit::
+
+    make pnr-drc PNR_DESIGN=ksc_rf_bank
+
+OpenROAD's ``drt::check_drc`` reads the final layout as DEF (``syn/final_drc.tcl``, report
+``7_drc_openroad.rpt``), and KLayout runs the platform's deck ``asap7.lydrc`` on the final GDS (report
+``7_drc_klayout.lyrdb``). Each prints its count of violations. The GDS holds no layout of the
+register-file macros, so KLayout sees their pins only where the routing draws them. The target fails when
+either checker leaves no report, and is not part of ``make pnr-report``.
 
 Equivalence
 -----------
@@ -495,12 +510,14 @@ are reset from ``rst_ni``. Before the release stages, one synchronized reset net
 Layout
 ~~~~~~
 
-The units below were laid out by ``make pnr-unit PNR_DESIGN=<unit>`` and checked by ``make eq-unit
-PNR_DESIGN=<unit>``. ``ksc_rf_bank`` was run on the RTL of commit 0c40944, and ``ksc_scoreboard`` and
-``ksc_scheduler`` on that of commit 1065692 (the scoreboard gave the same layout on both). The line of
-each unit is printed by ``make pnr-report``. Slacks are in
-picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the core's port budgets
-(``syn/ksc_core.sdc``).
+The units below were laid out by ``make pnr-unit PNR_DESIGN=<unit>`` with the flow of commit 7b12d4a,
+which times each corner in its own mode, and checked by ``make eq-unit PNR_DESIGN=<unit>``.
+``ksc_scoreboard`` and ``ksc_scheduler`` were run on the RTL of commit 43989f5. ``ksc_rf_bank`` keeps the
+layout of the RTL of commit 0c40944 and the flow of commit 9b5b454, which had one port latency for both
+corners, and its row was timed again on that layout by ``make pnr-checks PNR_DESIGN=ksc_rf_bank`` with the
+modes of commit 7b12d4a. Its hold repair therefore never saw the modes. The line of each unit is
+printed by ``make pnr-report``. Slacks are in picoseconds, WC is the slow corner and BC the fast one. A
+unit's ports carry the core's port budgets (``syn/ksc_core.sdc``).
 
 .. list-table::
    :header-rows: 1
@@ -518,23 +535,23 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - Unrouted
      - Equivalence
    * - ``ksc_scoreboard``
-     - 24,486
-     - 3,130
-     - 2.7
-     - 33.7
-     - 191.1
-     - -7.5
+     - 21,929
+     - 2,909
+     - 23.8
+     - 65.8
+     - 239.5
+     - 20.4
      - 86
      - 0
      - 0
      - proved
    * - ``ksc_scheduler``
-     - 37,514
-     - 4,114
-     - 29.0
-     - 6.0
-     - 624.1
-     - -57.8
+     - 29,734
+     - 3,448
+     - 50.0
+     - 63.2
+     - 732.5
+     - 17.9
      - 185
      - 0
      - 0
@@ -542,47 +559,90 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
    * - ``ksc_rf_bank``
      - 25,172
      - 8,416
-     - 21.9
-     - -0.1
-     - 166.9
-     - -89.5
+     - 91.3
+     - 35.7
+     - 261.9
+     - -11.0
      - 137
      - 7
      - 0
      - proved, 20 macros at their pins
 
-None of the three units meets every target yet. Every net is routed, each routed netlist is proved equal
-to its RTL, and each negative slack lies on a path that starts or ends at a port:
+``ksc_scoreboard`` and ``ksc_scheduler`` meet every layout target. Their worst paths are:
 
-- ``ksc_scoreboard`` misses hold at the fast corner by 7.5 ps from ``head_i`` to ``hazard_free_o``, a path
-  through the unit within one cycle, and leaves 2.7 ps of setup on the same output at the slow corner.
-- ``ksc_scheduler`` misses hold at the fast corner by 57.8 ps from ``issue_q`` to the output ``issue_o``
-  (504 endpoints in the flow's own count). On the RTL of commit 0c40944 it missed hold at the slow corner
-  instead, by 24.3 ps from ``head_i`` into ``issue_q`` on three endpoints.
-- ``ksc_rf_bank`` misses hold at the fast corner by 89.5 ps at ``rsp_valid_o`` and by 0.1 ps at the slow
-  corner at ``rsp_dirty_o`` (21 endpoints). Hold repair stopped at its buffer limit.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 32 32
 
-These misses come from the port model. The virtual clock follows the unit's own tree, but it has one
-latency for both corners, from the soonest arrival at the fast corner (about 90 ps for ``ksc_rf_bank``) to
-the latest at the slow one (about 240 ps). A hold check at a port therefore compares a fast-corner path
-with a slow-corner neighbour, or the reverse, and asks for up to the difference of the two trees in added
-delay. With the latency fixed at 250 ps instead, ``ksc_scoreboard`` met every target (setup 20.1 ps, hold
-10.8 ps, RTL of commit 0c40944, flow of commit 70e73db, reset not timed), and ``ksc_scheduler`` missed hold
-at the fast corner by 15.5 ps at ``issue_o``. A timing mode for each corner, which gives each corner its
-own latency, is the intended fix and has not been tried.
+   * - Unit
+     - Check
+     - Start point
+     - End point
+   * - ``ksc_scoreboard``
+     - setup WC
+     - ``head_i[428]``
+     - ``hazard_free_o[3]``
+   * - ``ksc_scoreboard``
+     - hold BC
+     - ``pred_pend_q[42]``
+     - ``pred_pend_q[42]``
+   * - ``ksc_scheduler``
+     - setup WC
+     - ``part_cfg_i[220]``
+     - ``issue_q[0]``
+   * - ``ksc_scheduler``
+     - hold BC
+     - ``reclaimed_q[10]``
+     - ``reclaimed_o[10]``
 
-``ksc_rf_bank`` was routed at the macros by the stand-in router, which reported no violation. The check of
-the final database finds seven Min Area violations on M4, each a short stub between a macro data pin
-(``wdata_in``) and its via. The stub ends on the pin, so the check seems to judge it without the pin
-shape, but no third checker has been run to settle it. The same
-unit routed by the flow's own router (``PNR_MACRO_STANDIN=0``) was left with 4,305 violations, 4,252 of
-them within 0.5 um of a macro, and extraction refused it.
+In each mode the virtual clock follows the tree of that corner. Before, one latency spanned both corners (about 90 to 240 ps for ``ksc_rf_bank``), so a hold check at a
+port compared a fast-corner path with a slow-corner neighbour, and hold repair stopped at its buffer limit.
+With the modes, hold repair of ``ksc_scheduler`` found 2,150 endpoints after the clock tree and 467 after
+global routing, and closed them within its limit. Both units came out smaller than with one latency
+(24,486 and 37,514 cells before), because they needed fewer hold buffers.
 
-The figures of ``ksc_scoreboard`` and ``ksc_scheduler`` are from the flow of commit 1065692, which times a
-unit's reset input like a data input. ``ksc_rf_bank`` was laid out with the flow of commit 9b5b454, before
-that change, so its reset input is not timed. Its detailed routing took 52 minutes on two threads on a
-loaded host, and the rest of its flow under two minutes. ``ksc_scoreboard`` took about 2 minutes in all
-and ``ksc_scheduler`` about 3. Each equivalence proof took one to two minutes.
+``ksc_rf_bank`` has not been laid out again with the modes, because its detailed routing alone takes about
+50 minutes. Timed with the modes, its old layout has no port path that misses hold, and its worst hold
+path at the fast corner is a path between registers (``addr_q[11]`` to ``dec_q[11]``, -11.0 ps), which was
+hidden behind the port misses of -89.5 ps before. Whether hold repair closes it in a new layout has not
+been tried.
+
+``ksc_rf_bank`` was routed at the macros by the stand-in router, which reported no violation. The
+checkers disagree on the result:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Checker
+     - Violations
+     - Kinds
+   * - The router's own count at the end of detailed routing
+     - 0
+     -
+   * - Check of the final database (``make pnr-checks``)
+     - 7
+     - Min Area on M4, each a short stub between a macro data pin (``wdata_in``) and its via
+   * - OpenROAD's ``drt::check_drc`` on ``6_final.def`` (``make pnr-drc``)
+     - 123
+     - 76 end-of-line keep-out, 19 metal spacing, 16 corner spacing, 10 end-of-line spacing, 2 minimum
+       width, 81 of them on M3 and 30 on M4, and no Min Area
+   * - KLayout with the platform's deck on ``6_final.gds`` (``make pnr-drc``)
+     - not known
+     - stopped unfinished after 13 minutes, still in the rules of the layers below metal
+
+OpenROAD's check finds the same 123 on ``5_2_route.def``, the router's own output, so they are not made
+by the steps after routing, and the router and the check of the same OpenROAD do not agree on its own
+layout. The platform's KLayout deck has no minimum-area rule for any metal layer, so even a finished run
+cannot judge the seven Min Area stubs. None of the counts has been traced to its cause, so the routing of
+``ksc_rf_bank`` at its macros is not yet shown to be clean. The same unit routed by the flow's own router
+(``PNR_MACRO_STANDIN=0``) was left with 4,305 violations, 4,252 of them within 0.5 um of a macro, and
+extraction refused it.
+
+``ksc_scoreboard`` took 79 s and ``ksc_scheduler`` 122 s of flow on two threads. ``ksc_rf_bank``'s
+detailed routing took 52 minutes on two threads on a loaded host, and the rest of its flow under two
+minutes. Each equivalence proof took one to two minutes. The reset input of a unit is timed like a data
+input, except in the row of ``ksc_rf_bank``, whose layout predates that change.
 
 ``ksc_fma_pipe`` was laid out by ``make pnr PNR_DESIGN=ksc_fma_pipe`` with the earlier settings (a die at
 40 % utilization and a fixed port clock). It was routed with no router violation and 185 ps of setup slack
@@ -596,7 +656,7 @@ RTL is still changing, so this figure holds only for that commit.
 
 The die of ``ksc_scheduler`` is set by its 9,226 port bits, of which ``head_i`` (32 instruction-buffer
 heads of 124 bits) holds 3,968. The scoreboard reads the same heads. The die is then 185 um square for
-4,114 um2 of cells (12 % utilization).
+3,448 um2 of cells (10 % utilization).
 
 Gate level
 ~~~~~~~~~~

@@ -102,14 +102,14 @@ targets are the requirements' figures.
 | Formal proofs | all decided | 8 of 8 proved, one bounded at 16 cycles | `make formal` |
 | Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | -242 ps in the netlist, 70 ps in the synthesis tool's layout estimate | `make synth` |
 | Registers behind one reset release stage | bounded per unit | at most 10,854 (fetch), 39,443 in all over 12 stages | `make synth`, then `make synth-resets` |
-| Layout of `ksc_scoreboard`, `ksc_scheduler`, `ksc_rf_bank`: nets routed, router violations, worst slack at both corners | all routed, no violation, no negative slack | all routed; 0, 0 and 7 violations; worst hold -7.5, -57.8 and -89.5 ps, all at ports | `make pnr-unit`, `make pnr-report` |
+| Layout of `ksc_scoreboard`, `ksc_scheduler`, `ksc_rf_bank`: nets routed, router violations, worst slack at both corners | all routed, no violation, no negative slack | all routed; 0, 0 and 7 violations; worst hold 20.4, 17.9 and -11.0 ps (`ksc_rf_bank` timed again on its older layout) | `make pnr-unit`, `make pnr-report` |
 | Routed unit netlists proved equal to their RTL | every unit | 3 of 3 laid out | `make eq-unit` |
 | Synthesized core at gate level: smoke test, and control outputs known after reset from unknown values | pass | both pass | `make gl-smoke`, `make gl-reset-x` |
 
 Synthesis of the whole core gave 887,549 cells, 155,601 registers, 153,307 um2 of cells and 87 macros
 (`make synth`). The core is laid out unit by unit. The layout, equivalence and gate-level figures above
-were measured on the RTL of commit 0c40944, before the reset release stages (the scoreboard and scheduler
-also on commit 1065692), and only the three units named have been laid out so far
+were measured on the RTL of commit 0c40944, before the reset release stages (the layout of the scoreboard
+and scheduler on commit 43989f5), and only the three units named have been laid out so far
 (`doc/implementation.rst`).
 
 ## Known issues
@@ -131,11 +131,11 @@ This is the project's one list of known issues. Each line gives the issue and it
 - Reset: every unit is released by its own stage, which drives at most 10,854 registers (the fetch unit),
   where one synchronized reset net drove 42,720 before. Recovery and removal after the clock tree have
   not been measured, because the layout of the core has not been run.
-- Layout: no unit meets every layout target yet (`make pnr-unit`). `ksc_scoreboard`, `ksc_scheduler` and
-  `ksc_rf_bank` are routed, but miss hold on port paths by 7.5, 57.8 and 89.5 ps, because the port clock
-  has one latency for both corners. The check of the final `ksc_rf_bank` finds 7 Min Area violations at
-  macro pins, where the router found none. The other units and the whole core have not been laid out with
-  the present flow (`doc/implementation.rst`).
+- Layout: `ksc_scoreboard` and `ksc_scheduler` meet every layout target (worst hold 20.4 and 17.9 ps at the
+  fast corner), but `ksc_rf_bank` has not been laid out again with a timing mode per corner, and its older
+  layout misses hold by 11.0 ps between registers and has 7 violations by the final check, 123 by OpenROAD's
+  and none by the router. The other units and the whole core have not been laid out with the present flow
+  (`make pnr-unit`, `make pnr-drc`, `doc/implementation.rst`).
 - Mutants M08 and M16 (reset values of a fetch flush flag and of a launch slot register) survive their
   tests and have no finished equivalence proof (`dv/mutants/README.rst`).
 - Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset,

@@ -51,6 +51,40 @@ ARGS_scrub_loss := --seed 1 +TEST=scrub_loss
 ARGS_scrub_visit := --seed 31 +TEST=scrub_visit
 ARGS_scrub_visit_spaced := --seed 31 +TEST=scrub_visit_spaced +INJECT_GAP=16
 
+# Deep random tests: the CI seeds, and more seeds outside CI with `make regress SEEDS=N` (or SEED_LIST)
+RANDOM_CI_SEEDS ?= $(shell seq 1 40)
+RANDOM_RETIRES ?= 100000
+RANDOM_ARGS = --seed $(1) +TEST=deep_random +RETIRES=$(RANDOM_RETIRES) \
+              +EVENTS=$(if $(filter 0,$(shell echo $$(($(1) % 5)))),0,1) +CORE_RESET=$(shell echo $$(($(1) % 2)))
+RANDOM_TESTS := $(addprefix deep_random_,$(RANDOM_CI_SEEDS))
+TOP_TESTS += $(RANDOM_TESTS)
+$(foreach s,$(RANDOM_CI_SEEDS),$(eval ARGS_deep_random_$(s) = $(call RANDOM_ARGS,$(s))))
+
+SEEDS ?= 100
+SEED_LIST ?= $(shell seq 1 $(SEEDS))
+REGRESS_JOBS ?= 2
+REGRESS_BUILD := build/regress
+
+.PHONY: regress
+regress: $(FP_LIB).so $(TB_CORE_F)
+	@mkdir -p $(REGRESS_BUILD)
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(REGRESS_JOBS) \
+	  $(addprefix regress-seed-,$(SEED_LIST))
+	@echo "== regression results"
+	@fail=0; for s in $(SEED_LIST); do \
+	  log=$(REGRESS_BUILD)/deep_random_$$s.log; \
+	  if [ "$$(cat $(REGRESS_BUILD)/deep_random_$$s.rc 2>/dev/null)" = 0 ] && grep -q "^TEST .* PASSED" $$log; then \
+	    echo "  PASS seed $$s"; else echo "  FAIL seed $$s (see $$log)"; fail=1; fi; \
+	done; \
+	grep -h "^RANDOM" $(REGRESS_BUILD)/deep_random_*.log | sort -t= -k2 -n > $(REGRESS_BUILD)/totals.txt; \
+	echo "  totals per seed in $(REGRESS_BUILD)/totals.txt"; exit $$fail
+
+regress-seed-%: $(FP_LIB).so $(TB_CORE_F)
+	@$(SIM_RUN) $(SIM_FLAGS) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
+	  $(call RANDOM_ARGS,$*) > $(REGRESS_BUILD)/deep_random_$*.log 2>&1; rc=$$?; \
+	  echo $$rc > $(REGRESS_BUILD)/deep_random_$*.rc; echo "== seed $*: exit $$rc"; \
+	  grep -h "^TEST \|^RANDOM" $(REGRESS_BUILD)/deep_random_$*.log
+
 TOP_JOBS ?= 2
 
 # Known issues, reported on every run without failing it
@@ -119,3 +153,4 @@ tb-verilator: $(TB_CORE_F)
 	  -Mdir $(VERILATOR_TB_DIR) -f $(TB_CORE_F) -f $(TB_F) $(FP_SOURCE) -CFLAGS -O2 \
 	  $(VERILATOR_TB_FLAGS) -j 2 > $(TB_BUILD)/tb-verilator.log 2>&1
 	@echo "   run: $(VERILATOR_TB_DIR)/Vksc_tb +TEST=<name> +verilator+seed+<n>"
+

@@ -5,4 +5,5 @@ dv/coverage/ksc_cover_barrier.sv
 dv/coverage/ksc_cover_launch.sv
 dv/coverage/ksc_cover_apb.sv
 dv/coverage/ksc_cover_coalescer.sv
+dv/coverage/ksc_cover_random.sv
 dv/coverage/ksc_cover_bind.sv

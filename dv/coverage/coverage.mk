@@ -42,6 +42,13 @@ COV_ARGS_scrub_loss := +verilator+seed+1 +TEST=scrub_loss
 COV_ARGS_scrub_visit := +verilator+seed+31 +TEST=scrub_visit
 COV_ARGS_scrub_visit_spaced := +verilator+seed+31 +TEST=scrub_visit_spaced +INJECT_GAP=16
 
+# The deep random seeds of CI run in the simulator only. Coverage runs two seeds of the same test with
+# fewer retires, to keep the coverage run short
+COV_RANDOM_TESTS := deep_random_cov1 deep_random_cov2
+COV_TESTS += $(COV_RANDOM_TESTS)
+COV_ARGS_deep_random_cov1 := +verilator+seed+1 +TEST=deep_random +RETIRES=40000 +EVENTS=1 +CORE_RESET=1
+COV_ARGS_deep_random_cov2 := +verilator+seed+2 +TEST=deep_random +RETIRES=40000 +EVENTS=1 +CORE_RESET=0
+
 # Unit testbenches that add coverage for a short build (the register-file testbench does not)
 COV_UNITS ?= div safety sched
 COV_UNIT_TOP_div := tb_ksc_divergence
@@ -70,7 +77,7 @@ coverage:
 coverage-build:
 	@echo "== coverage: Verilator build of the top-level testbench, log in $(COV_BUILD)/build.log"
 	@mkdir -p $(COV_BUILD)
-	@for test in $(TOP_TESTS); do \
+	@for test in $(filter-out $(RANDOM_TESTS),$(TOP_TESTS)); do \
 	  case " $(COV_TESTS) " in *" $$test "*) ;; *) echo "no coverage run for top-level test $$test"; exit 1;; esac; \
 	done
 	@start=$$(date +%s); \

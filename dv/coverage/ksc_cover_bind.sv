@@ -127,3 +127,31 @@ bind ksc_mem_coalescer ksc_cover_coalescer u_cover (
   .line_ctx_i  (pick),
   .last_line_i ((remaining_q[pick] & ~pick_lanes) == '0)
 );
+
+bind ksc_tb ksc_cover_random u_cover (
+  .clk_i              (clk),
+  .rst_ni             (bus.rst_n),
+  .mem_req_valid_i    (bus.mem_req_valid),
+  .mem_req_ready_i    (bus.mem_req_ready),
+  .mem_req_i          (bus.mem_req),
+  .mem_rsp_valid_i    (bus.mem_rsp_valid),
+  .mem_rsp_ready_i    (bus.mem_rsp_ready),
+  .mem_rsp_i          (bus.mem_rsp),
+  .icache_req_valid_i (bus.icache_req_valid),
+  .icache_req_ready_i (bus.icache_req_ready),
+  .done_valid_i       (bus.done_valid),
+  .done_ready_i       (bus.done_ready),
+  .launch_ready_i     (bus.launch_ready),
+  .quota_i            (bus.stat_quota),
+  .depth_i            (bus.stat_depth),
+  .resident_i         (bus.stat_resident),
+  .lines_one_i        (bus.stat_lines_one),
+  .lines_warp_i       (bus.stat_lines_warp),
+  .kills_i            (bus.stat_kills),
+  .drains_i           (bus.stat_drains),
+  .single_i           (bus.stat_single),
+  .double_i           (bus.stat_double),
+  .mask_i             (bus.stat_mask),
+  .resets_i           (bus.stat_resets),
+  .icache_gaps_i      (bus.stat_icache_gaps)
+);

@@ -28,10 +28,16 @@ class ksc_icache_model;
   int unsigned   latency_min = 1;
   int unsigned   latency_max = 12;
   int unsigned   stall_percent = 10;
+  int unsigned   rsp_stall_percent = 0;
+  int unsigned   hold_cycles;
   int unsigned   requests;
   int unsigned   errors_sent;
   int unsigned   busy_tags[int];
   int unsigned   errors;
+  longint        req_stalled;
+  longint        rsp_stalled;
+  longint        rsp_gaps;
+  longint        out_of_reset;
 
   typedef struct {
     icache_rsp_t rsp;
@@ -82,6 +88,17 @@ class ksc_icache_model;
       if (vif.rst_n && vif.icache_req_valid && !idle_seen)
         fail("icache request before icache_idle_i was high after reset");
 
+      // Count stalls, and check the core takes every response once it is out of reset
+      if (!vif.rst_n) out_of_reset = 0;
+      else out_of_reset++;
+      if (vif.rst_n && vif.icache_req_valid && !vif.icache_req_ready) req_stalled++;
+      if (vif.rst_n && vif.icache_rsp_valid && !vif.icache_rsp_ready) begin
+        rsp_stalled++;
+        if (out_of_reset >= 4)
+          fail($sformatf("icache_rsp_ready_o low with a response offered at cycle %0d, %0d edges after rst_ni rose",
+                         ksc_clock::cycle, out_of_reset));
+      end
+
       // Take a request
       if (vif.rst_n && vif.icache_req_valid && vif.icache_req_ready) begin
         icache_req_t req = vif.icache_req;
@@ -109,14 +126,17 @@ class ksc_icache_model;
       if (!presenting) begin
         int due[$];
         foreach (pending[i]) if (pending[i].due <= ksc_clock::cycle) due.push_back(i);
-        if (due.size() > 0) begin
+        if (due.size() > 0 && rsp_stall_percent > 0 && $urandom_range(0, 99) < rsp_stall_percent)
+          rsp_gaps++;
+        else if (due.size() > 0) begin
           presented = due[$urandom_range(0, due.size() - 1)];
           presenting = 1;
         end
       end
       vif.icache_rsp_valid <= presenting;
       vif.icache_rsp <= presenting ? pending[presented].rsp : '0;
-      vif.icache_req_ready <= $urandom_range(0, 99) >= stall_percent;
+      if (hold_cycles > 0) hold_cycles--;
+      vif.icache_req_ready <= hold_cycles == 0 && $urandom_range(0, 99) >= stall_percent;
       vif.icache_idle <= pending.size() == 0;
     end
   endtask
@@ -136,10 +156,22 @@ class ksc_mem_model;
   int unsigned max_outstanding;
   bit          busy_tags[int];
   int unsigned errors;
+  int unsigned hold_cycles;
+  int unsigned part_outstanding[NumParts];
+  int unsigned max_part_outstanding[NumParts];
+  int unsigned tag_part[int];
+  longint      req_stalled;
+  longint      rsp_stalled;
+  longint      rsp_gaps;
+  longint      full_cycles;
+  longint      out_of_order;
+  longint      accepted_order;
+  int unsigned lines_seen;
 
   typedef struct {
     mem_rsp_t rsp;
     longint   due;
+    longint   order;
   } pending_t;
 
   pending_t pending[$];
@@ -161,6 +193,8 @@ class ksc_mem_model;
   function void clear();
     pending.delete();
     busy_tags.delete();
+    tag_part.delete();
+    part_outstanding = '{default: 0};
     presenting = 0;
   endfunction
 
@@ -224,29 +258,51 @@ class ksc_mem_model;
         else loads++;
         entry.rsp = perform(req);
         entry.due = ksc_clock::cycle + $urandom_range(latency_min, latency_max);
+        entry.order = accepted_order++;
         pending.push_back(entry);
         if (pending.size() > max_outstanding) max_outstanding = pending.size();
+        tag_part[req.tag] = req.part;
+        part_outstanding[req.part]++;
+        if (part_outstanding[req.part] > max_part_outstanding[req.part])
+          max_part_outstanding[req.part] = part_outstanding[req.part];
       end
+
+      // Count cycles of backpressure in both directions and of a full tag space
+      if (vif.rst_n && vif.mem_req_valid && !vif.mem_req_ready) req_stalled++;
+      if (vif.rst_n && presenting && !vif.mem_rsp_ready) rsp_stalled++;
+      if (pending.size() >= NumMemTags) full_cycles++;
 
       // Retire a taken response
       if (presenting && vif.rst_n && vif.mem_rsp_ready) begin
-        busy_tags.delete(pending[presented].rsp.tag);
+        int tag = pending[presented].rsp.tag;
+        foreach (pending[i]) if (pending[i].order < pending[presented].order) begin
+          out_of_order++;
+          break;
+        end
+        busy_tags.delete(tag);
+        if (tag_part.exists(tag)) begin
+          part_outstanding[tag_part[tag]]--;
+          tag_part.delete(tag);
+        end
         pending.delete(presented);
         presenting = 0;
       end
 
       // Present a due response, in any order
-      if (!presenting && $urandom_range(0, 99) >= rsp_stall_percent) begin
+      if (!presenting) begin
         int due[$];
+        bit gap = $urandom_range(0, 99) < rsp_stall_percent;
         foreach (pending[i]) if (pending[i].due <= ksc_clock::cycle) due.push_back(i);
-        if (due.size() > 0) begin
+        if (due.size() > 0 && gap) rsp_gaps++;
+        else if (due.size() > 0) begin
           presented = due[$urandom_range(0, due.size() - 1)];
           presenting = 1;
         end
       end
       vif.mem_rsp_valid <= presenting;
       vif.mem_rsp <= presenting ? pending[presented].rsp : '0;
-      vif.mem_req_ready <= $urandom_range(0, 99) >= stall_percent;
+      if (hold_cycles > 0) hold_cycles--;
+      vif.mem_req_ready <= hold_cycles == 0 && $urandom_range(0, 99) >= stall_percent;
       vif.mem_idle <= pending.size() == 0;
     end
   endtask
@@ -262,13 +318,41 @@ class ksc_launch_driver;
   bit                        verbose;
   int unsigned               accepted_count;
 
+  // Per-partition queues, offered to whichever partition is ready
+  bit                        spread;
+  ksc_launch_item            queue[NumParts][$];
+  bit                        paused[NumParts];
+  int unsigned               accepted_in[NumParts];
+  longint                    offered_cycles;
+  longint                    refused_cycles;
+  int                        last_group[NumParts] = '{default: -1};
+
   function new(ksc_vif_t vif);
     this.vif = vif;
     todo = new();
     accepted = new();
   endfunction
 
+  function int unsigned queued(int part);
+    return queue[part].size();
+  endfunction
+
+  // Take queued launches of a partition back, keeping the rest of a group already partly taken
+  function void withdraw(int part, bit keep_started, ref ksc_launch_item removed[$]);
+    for (int i = queue[part].size() - 1; i >= 0; i--) begin
+      ksc_launch_item item = queue[part][i];
+      if (keep_started && item.group >= 0 && item.group == last_group[part]) continue;
+      removed.push_front(item);
+      queue[part].delete(i);
+    end
+  endfunction
+
   task run();
+    if (spread) run_spread();
+    else run_serial();
+  endtask
+
+  task run_serial();
     ksc_launch_item item;
     vif.launch_valid <= 0;
     vif.launch <= '0;
@@ -291,6 +375,50 @@ class ksc_launch_driver;
                               item.launch.launch_id);
       end
       busy = 0;
+    end
+  endtask
+
+  // Offer one launch a cycle from a ready partition, switching offers while none is taken
+  task run_spread();
+    ksc_launch_item item;
+    int offer = -1;
+    int gap = 0;
+    vif.launch_valid <= 0;
+    vif.launch <= '0;
+    forever begin
+      @(posedge vif.clk);
+      while (todo.try_get(item) != 0) queue[item.launch.part].push_back(item);
+
+      // Take the offer that the core accepted at this edge
+      if (offer >= 0 && vif.rst_n && vif.launch_ready[offer]) begin
+        item = queue[offer].pop_front();
+        item.accepted = 1;
+        item.accept_cycle = ksc_clock::cycle;
+        last_group[offer] = item.group;
+        accepted.put(item);
+        accepted_count++;
+        accepted_in[offer]++;
+        gap = $urandom_range(0, gap_max);
+        if (verbose) $display("[launch] cycle %0d: launch %0d accepted", ksc_clock::cycle,
+                              item.launch.launch_id);
+      end else if (offer >= 0) begin
+        refused_cycles++;
+      end
+
+      // Pick a partition that shows ready and has work
+      offer = -1;
+      if (gap > 0) gap--;
+      else if (vif.rst_n) begin
+        int ready[$];
+        for (int p = 0; p < NumParts; p++)
+          if (!paused[p] && queue[p].size() > 0 && vif.launch_ready[p]) ready.push_back(p);
+        if (ready.size() > 0) offer = ready[$urandom_range(0, ready.size() - 1)];
+      end
+      if (offer >= 0) offered_cycles++;
+      vif.launch_valid <= offer >= 0;
+      vif.launch <= offer >= 0 ? queue[offer][0].launch : '0;
+      busy = 0;
+      for (int p = 0; p < NumParts; p++) if (queue[p].size() > 0) busy = 1;
     end
   endtask
 endclass
@@ -367,6 +495,11 @@ class ksc_core_monitor;
   ksc_vif_t            vif;
   mailbox #(ksc_event) events;
   int unsigned         done_stall_percent = 10;
+  int unsigned         hold_cycles;
+  int unsigned         hold_on_offer;
+  longint              done_stalled;
+  longint              longest_done_stall;
+  longint              done_stall_run;
   longint              retires;
   longint              lane_retires[NumRetire];
   longint              completions;
@@ -408,7 +541,23 @@ class ksc_core_monitor;
         events.put(item);
         completions++;
       end
-      vif.done_ready <= $urandom_range(0, 99) >= done_stall_percent;
+      if (vif.done_valid === 1'b1 && vif.done_ready !== 1'b1) begin
+        done_stalled++;
+        done_stall_run++;
+        if (done_stall_run > longest_done_stall) longest_done_stall = done_stall_run;
+      end else begin
+        done_stall_run = 0;
+      end
+      if (hold_on_offer > 0 && vif.done_valid === 1'b1 && hold_cycles == 0) begin
+        hold_cycles = hold_on_offer;
+        hold_on_offer = 0;
+      end
+      if (hold_cycles > 0) begin
+        hold_cycles--;
+        vif.done_ready <= 0;
+      end else begin
+        vif.done_ready <= $urandom_range(0, 99) >= done_stall_percent;
+      end
 
       // Check that no partition reports a fault, since no test provokes one
       for (int p = 0; p < NumParts; p++)

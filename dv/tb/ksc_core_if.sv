@@ -54,6 +54,20 @@ interface ksc_core_if
   logic         [NumParts-1:0]     irq;
   retire_t      [NumRetire-1:0]    retire;
 
+  // Totals that the random tests publish for their cover points
+  int unsigned                     stat_quota[NumParts];
+  int unsigned                     stat_depth;
+  int unsigned                     stat_resident;
+  int unsigned                     stat_lines_one;
+  int unsigned                     stat_lines_warp;
+  int unsigned                     stat_kills;
+  int unsigned                     stat_drains;
+  int unsigned                     stat_single;
+  int unsigned                     stat_double;
+  int unsigned                     stat_mask;
+  int unsigned                     stat_resets;
+  int unsigned                     stat_icache_gaps;
+
   // Hold every output request until it is taken
   done_held: assert property (@(posedge clk) disable iff (!rst_n)
     done_valid && !done_ready |=> done_valid && $stable(done))

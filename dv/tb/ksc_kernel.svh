@@ -52,6 +52,9 @@ class ksc_launch_item;
   launch_t    launch;
   ksc_kernel  kernel;
   bit         expect_reject;
+  bit         accepted;
+  longint     accept_cycle;
+  int         group = -1;
 
   function string describe();
     return $sformatf("launch %0d part %0d pc %08h mask %08h regs %0d cta %0d/%0d arg %08h",
@@ -90,6 +93,7 @@ class ksc_kernel_gen;
   localparam word_t DumpBase = 32'hC000;
 
   int         reg_count;
+  int         first_free = FirstFree;
   int         last_written[$];
   bit         pred_reserved;
 
@@ -118,8 +122,8 @@ class ksc_kernel_gen;
 
   function int pick_dest();
     int r;
-    if (reg_count <= FirstFree || $urandom_range(0, 15) == 0) r = 0;
-    else r = $urandom_range(FirstFree, reg_count - 1);
+    if (reg_count <= first_free || $urandom_range(0, 15) == 0) r = 0;
+    else r = $urandom_range(first_free, reg_count - 1);
     last_written.push_back(r);
     if (last_written.size() > 6) void'(last_written.pop_front());
     return r;
@@ -296,6 +300,228 @@ class ksc_kernel_gen;
     emit_block(kernel, body_length, divergence_depth);
 
     // Store every register so the final state is checked in memory
+    if (dump_registers)
+      for (int r = 0; r < reg_count; r++)
+        void'(kernel.add(ksc_asm::stg(RegLinear, DumpBase + 128 * r, r)));
+    void'(kernel.add(ksc_asm::exit_warp()));
+    return kernel;
+  endfunction
+endclass
+
+// Random kernels with data-dependent divergence, per-thread loops, exits, barriers and wide accesses
+class ksc_deep_kernel_gen extends ksc_kernel_gen;
+  // Construct weights, in percent of body positions
+  int unsigned if_percent = 6;
+  int unsigned loop_percent = 3;
+  int unsigned exit_percent = 2;
+  int unsigned bar_percent = 2;
+  int unsigned nest_percent = 50;
+  int unsigned uniform_percent = 15;
+  int unsigned spread_step = 1;
+  int unsigned wide_percent = 20;
+  bit          barriers = 1;
+
+  // Pointers and loop counters beside the base prologue
+  localparam int RegSpread = 6;
+  localparam int RegCounter = 7;
+  localparam int Counters = 3;
+  localparam int DeepFirstFree = RegCounter + Counters;
+  localparam word_t SpreadBase = 32'h7000;
+
+  // Counted while emitting, so a kernel can be checked for what it holds
+  int unsigned ifs;
+  int unsigned loops;
+  int unsigned exits;
+  int unsigned bars;
+  int unsigned nests;
+  int          nest_at;
+
+  function new();
+    first_free = DeepFirstFree;
+    pred_reserved = 1;
+  endfunction
+
+  // Put a data-dependent or lane-hash condition in P3, true for about `share` eighths of the threads
+  function void emit_condition(ksc_kernel kernel, int share, bit hash_only = 0);
+    int roll = hash_only ? 30 : $urandom_range(0, 99);
+    int shift = $urandom_range(0, 28);
+    if (roll < uniform_percent) begin
+      void'(kernel.add(ksc_asm::isetpi(3, RegLaunch, $urandom_range(0, 1) ? 32'h0 : 32'hFFFF_FFFF,
+                                       $urandom_range(0, 1) ? CMP_NE : CMP_EQ, 1)));
+      return;
+    end
+    if (roll < 55) begin
+      // Hash the lane with an odd constant, so the mask is not a contiguous range
+      void'(kernel.add(ksc_asm::ri(OP_IMUL, 0, RegLane, $urandom() | 32'h1)));
+      shift = $urandom_range(8, 28);
+    end else begin
+      void'(kernel.add(ksc_asm::movr(0, $urandom_range(0, reg_count - 1))));
+    end
+    void'(kernel.add(ksc_asm::ri(OP_SHR, 0, 0, shift)));
+    void'(kernel.add(ksc_asm::ri(OP_LOP, 0, 0, 7, LOP_AND)));
+    void'(kernel.add(ksc_asm::isetpi(3, 0, 8 - share, CMP_GE, 1)));
+  endfunction
+
+  function inst_word_t deep_mem_op();
+    bit shared = use_shared && $urandom_range(0, 3) == 0;
+    int kind = $urandom_range(0, 99);
+    int base_reg;
+    word_t offset;
+    if (kind >= wide_percent) begin
+      base_reg = RegLinear;
+      offset = 4 * $urandom_range(0, LinearSpan / 4 - 1);
+    end else if (kind < wide_percent / 2) begin
+      base_reg = RegStrided;
+      offset = 4 * $urandom_range(0, 63);
+    end else begin
+      base_reg = RegSpread;
+      offset = 4 * $urandom_range(0, 63);
+    end
+    if ($urandom_range(0, 1)) begin
+      int rd = pick_dest();
+      return shared ? ksc_asm::lds(rd, base_reg, offset) : ksc_asm::ldg(rd, base_reg, offset);
+    end
+    return shared ? ksc_asm::sts(base_reg, offset, pick_source()) :
+                    ksc_asm::stg(base_reg, offset, pick_source());
+  endfunction
+
+  function inst_word_t deep_op();
+    int total = weight_int + weight_fp + weight_mem + weight_const;
+    int roll = $urandom_range(0, total - 1);
+    inst_word_t word;
+    if (roll < weight_int) word = int_op();
+    else if (roll < weight_int + weight_fp) word = fp_op();
+    else if (roll < weight_int + weight_fp + weight_mem) word = deep_mem_op();
+    else word = ksc_asm::mov(pick_dest(), fp_constant());
+    if ($urandom_range(0, 99) < guard_percent)
+      word = ksc_asm::guard(word, $urandom_range(0, 3), $urandom_range(0, 1));
+    return word;
+  endfunction
+
+  // Set a guard on SSY, SYNC or BAR now and then, which the core must ignore
+  function inst_word_t maybe_guard(inst_word_t word);
+    if ($urandom_range(0, 3) == 0) return ksc_asm::guard(word, $urandom_range(0, 3), $urandom_range(0, 1));
+    return word;
+  endfunction
+
+  // If/else: SSY join, @P3 BRA else, then-block, SYNC, else-block, SYNC
+  function void emit_if(ksc_kernel kernel, int budget, int loop_level, int share, bit deep_else);
+    int join_ssy = kernel.add(maybe_guard(ksc_asm::ssy(0)));
+    int branch;
+    ifs++;
+    emit_condition(kernel, share, deep_else);
+    branch = kernel.add(ksc_asm::guard(ksc_asm::bra(0), 3, 0));
+    emit_deep(kernel, $urandom_range(1, 6), deep_else ? 0 : budget - 2, loop_level, 0);
+    void'(kernel.add(maybe_guard(ksc_asm::sync())));
+    kernel.patch(branch, kernel.here());
+    if (deep_else) emit_nest(kernel, budget - 2, loop_level);
+    else emit_deep(kernel, $urandom_range(1, 6), budget - 2, loop_level, 0);
+    void'(kernel.add(maybe_guard(ksc_asm::sync())));
+    kernel.patch(join_ssy, kernel.here());
+  endfunction
+
+  // Nest if/else down to the last stack entry, with most threads going deeper at each level
+  function void emit_nest(ksc_kernel kernel, int budget, int loop_level);
+    if (budget < 2) begin
+      emit_deep(kernel, $urandom_range(2, 6), 0, loop_level, 0);
+      return;
+    end
+    emit_if(kernel, budget, loop_level, 7, 1);
+  endfunction
+
+  // Loop whose trip count of 1 to `trips` differs per thread; each divergent turn pushes one entry
+  function void emit_loop(ksc_kernel kernel, int budget, int loop_level);
+    int trips = budget >= 9 ? 8 : budget >= 5 ? 4 : 2;
+    int counter = RegCounter + loop_level;
+    int exit_ssy;
+    word_t top;
+    loops++;
+    if ($urandom_range(0, 1)) begin
+      void'(kernel.add(ksc_asm::ri(OP_IMUL, counter, RegLane, $urandom() | 32'h1)));
+      void'(kernel.add(ksc_asm::ri(OP_SHR, counter, counter, $urandom_range(10, 28))));
+    end else begin
+      void'(kernel.add(ksc_asm::movr(counter, $urandom_range(0, reg_count - 1))));
+    end
+    void'(kernel.add(ksc_asm::ri(OP_LOP, counter, counter, trips - 1, LOP_AND)));
+    void'(kernel.add(ksc_asm::iaddi(counter, counter, 1)));
+    exit_ssy = kernel.add(maybe_guard(ksc_asm::ssy(0)));
+    top = kernel.here();
+    emit_deep(kernel, $urandom_range(2, 8), budget - trips, loop_level + 1, 0);
+    void'(kernel.add(ksc_asm::iaddi(counter, counter, 32'hFFFF_FFFF)));
+    void'(kernel.add(ksc_asm::isetpi(3, counter, 0, CMP_GT)));
+    void'(kernel.add(ksc_asm::guard(ksc_asm::bra(top), 3, 0)));
+    void'(kernel.add(maybe_guard(ksc_asm::sync())));
+    kernel.patch(exit_ssy, kernel.here());
+  endfunction
+
+  // Exit some threads, by a data guard or all of one divergent path
+  function void emit_exit(ksc_kernel kernel);
+    exits++;
+    if ($urandom_range(0, 5) == 0) begin
+      void'(kernel.add(ksc_asm::exit_warp()));
+      return;
+    end
+    void'(kernel.add(ksc_asm::ri(OP_IMUL, 0, RegLane, $urandom() | 32'h1)));
+    void'(kernel.add(ksc_asm::ri(OP_SHR, 0, 0, $urandom_range(10, 28))));
+    void'(kernel.add(ksc_asm::ri(OP_LOP, 0, 0, 3, LOP_AND)));
+    void'(kernel.add(ksc_asm::isetpi(2, 0, 0, CMP_EQ)));
+    void'(kernel.add(ksc_asm::guard(ksc_asm::exit_warp(), 2, 0)));
+  endfunction
+
+  // Emit about `length` instructions with at most `budget` stack entries below them
+  function void emit_deep(ksc_kernel kernel, int length, int budget, int loop_level, bit top);
+    int start = kernel.words.size();
+    while (kernel.words.size() - start < length) begin
+      int roll = $urandom_range(0, 99);
+      if (top && nest_at >= 0 && kernel.words.size() - start >= nest_at) begin
+        nest_at = -1;
+        nests++;
+        emit_nest(kernel, budget, loop_level);
+      end else if (budget >= 2 && roll < if_percent) begin
+        emit_if(kernel, budget, loop_level, $urandom_range(1, 7), 0);
+      end else if (budget >= 3 && loop_level < Counters && roll < if_percent + loop_percent) begin
+        emit_loop(kernel, budget, loop_level);
+      end else if (!top && roll < if_percent + loop_percent + exit_percent) begin
+        emit_exit(kernel);
+      end else if (top && barriers && loop_level == 0 &&
+                   roll < if_percent + loop_percent + exit_percent + bar_percent) begin
+        bars++;
+        void'(kernel.add(maybe_guard(ksc_asm::bar())));
+      end else begin
+        void'(kernel.add(deep_op()));
+      end
+    end
+  endfunction
+
+  // Build a kernel of the deep shape in the warp's own slice of memory
+  function ksc_kernel generate_deep(string name, word_t base, int regs);
+    ksc_kernel kernel;
+    int saved_length = body_length;
+    bit saved_dump = dump_registers;
+    ifs = 0;
+    loops = 0;
+    exits = 0;
+    bars = 0;
+    nests = 0;
+    nest_at = $urandom_range(0, 99) < nest_percent ? $urandom_range(0, body_length / 2) : -1;
+
+    // Take the base prologue alone
+    body_length = 0;
+    dump_registers = 0;
+    divergence_depth = 0;
+    kernel = generate_kernel(name, base, regs);
+    void'(kernel.words.pop_back());
+    body_length = saved_length;
+    dump_registers = saved_dump;
+    pred_reserved = 1;
+
+    // Add the spread pointer, slice + SpreadBase + lane * 4 * spread_step
+    void'(kernel.add(ksc_asm::ri(OP_IMUL, RegSpread, RegLane, spread_step)));
+    void'(kernel.add(ksc_asm::iadd(RegSpread, RegSpread, RegLinear)));
+    void'(kernel.add(ksc_asm::iaddi(RegSpread, RegSpread, SpreadBase)));
+    void'(kernel.add(ksc_asm::rr(OP_ISUB, RegSpread, RegSpread, RegLane)));
+    last_written.delete();
+    emit_deep(kernel, body_length, StackDepth, 0, 1);
     if (dump_registers)
       for (int r = 0; r < reg_count; r++)
         void'(kernel.add(ksc_asm::stg(RegLinear, DumpBase + 128 * r, r)));

@@ -33,6 +33,14 @@ class ksc_scoreboard;
   int unsigned    divergent_branches;
   int unsigned    guarded_off;
 
+  // Totals seen in the retire trace, for the random tests' ranges
+  int unsigned    deepest_stack;
+  int unsigned    max_resident;
+  int unsigned    lines_count[int];
+  int unsigned    guarded_by_lane[NumRetire];
+  int unsigned    exits_partial;
+  bit             skip_slice[bit [15:0]];
+
   function new(ksc_code_image code, ksc_memory model_mem);
     this.code = code;
     this.model_mem = model_mem;
@@ -71,7 +79,7 @@ class ksc_scoreboard;
   endfunction
 
   // Drop every warp that a reset abandoned
-  function void abandon_all();
+  virtual function void abandon_all();
     records.delete();
     resident = 0;
     expected = 0;
@@ -115,6 +123,7 @@ class ksc_scoreboard;
       rec.model = new(code, model_mem, part, slot, launch_id, pc, mask, reg_count, cta, arg);
       rec.first_retire_cycle = cycle;
       resident++;
+      if (resident > max_resident) max_resident = resident;
       if (verbose) $display("[scoreboard] cycle %0d: launch %0d first retire in slot %0d, %0d resident",
                             cycle, id, r.slot, resident);
       if (slot_owner[r.slot] != l.part)
@@ -151,9 +160,36 @@ class ksc_scoreboard;
     return s.lane;
   endfunction
 
+  // Count the lines a memory instruction touches, from the model state before it executes
+  function void count_lines(ksc_warp_model m);
+    ksc_inst i = new(m.code.get(m.pc));
+    lanes_t guard;
+    lanes_t exec;
+    bit lines[bit [24:0]];
+    bit aligned = 1;
+    if (!i.known_opcode()) return;
+    guard = i.guard_en ? (m.preds[i.guard_pred] ^ {WarpSize{i.guard_neg}}) : '1;
+    exec = m.active & guard;
+    if (i.guard_en) guarded_by_lane[i.retire_lane()]++;
+    if (i.opcode == OP_EXIT && exec != '0 && exec != m.active) exits_partial++;
+    if (!(i.opcode inside {OP_LDG, OP_STG, OP_LDS, OP_STS}) || exec == '0) return;
+    for (int l = 0; l < WarpSize; l++)
+      if (exec[l]) begin
+        word_t addr = m.regs[i.ra][l] + i.imm;
+        if (addr[1:0] != 0) aligned = 0;
+        lines[addr[31:7]] = 1;
+      end
+    if (aligned) lines_count[lines.num()]++;
+  endfunction
+
   function void compare(ksc_warp_record rec, retire_t r, int lane);
-    step_t s = rec.model.step();
+    step_t s;
     string what = "";
+    int unsigned diverged = rec.model.divergent_branches;
+    count_lines(rec.model);
+    s = rec.model.step();
+    if (rec.model.stack.size() > deepest_stack) deepest_stack = rec.model.stack.size();
+    divergent_branches += rec.model.divergent_branches - diverged;
     checked_retires++;
     lane_count[lane]++;
     if (s.cause != TRAP_NONE) cause_count[s.cause]++;
@@ -205,7 +241,6 @@ class ksc_scoreboard;
 
     // Check an executed launch against the model
     m = rec.model;
-    if (m != null) divergent_branches += m.divergent_branches;
     if (m != null) resident--;
     if (rec.buffered.size() > 0)
       what = {what, $sformatf(" %0d retires wait behind missing seq %0d;", rec.buffered.size(),
@@ -247,8 +282,11 @@ class ksc_scoreboard;
     foreach (actual.words[key]) seen[key] = 1;
     foreach (model_mem.words[key]) seen[key] = 1;
     foreach (seen[key]) begin
-      word_t got = actual.read_key(key);
-      word_t want = model_mem.read_key(key);
+      word_t got;
+      word_t want;
+      if (skip_slice.exists(key[29:14])) continue;
+      got = actual.read_key(key);
+      want = model_mem.read_key(key);
       compared++;
       if (got != want) begin
         mismatches++;

@@ -15,5 +15,6 @@ package ksc_tb_pkg;
   `include "ksc_review_tests.svh"
   `include "ksc_target_tests.svh"
   `include "ksc_corner_tests.svh"
+  `include "ksc_random_tests.svh"
 
 endpackage

@@ -23,15 +23,18 @@ inputs with nonblocking assignments just after the edge.
    * - Launch driver
      - ``dv/tb/ksc_agents.svh``
      - work distributor: holds ``launch_valid_i`` and the launch until ``launch_ready_o`` of its partition
-       is high, with random gaps
+       is high, with random gaps. In the deep random test it keeps a queue per partition and offers each
+       cycle a launch of a partition whose ready bit is high
    * - I-cache model
      - ``dv/tb/ksc_agents.svh``
-     - tagged, out of order, latency and backpressure knobs, error lines, drives ``icache_idle_i``; checks
-       alignment and that no busy tag is reused
+     - tagged, out of order, latency and backpressure knobs, response gaps, error lines, drives
+       ``icache_idle_i``; checks alignment, that no busy tag is reused and that ``icache_rsp_ready_o`` is
+       high with a response offered from the fourth edge after ``rst_ni`` rises
    * - Memory model
      - ``dv/tb/ksc_agents.svh``
      - global and per-partition shared space, tagged, out of order, latency 1 to 400 cycles, request
-       backpressure, error lines, drives ``mem_idle_i``; checks that no outstanding tag is reused
+       backpressure with bursts, response gaps, error lines, drives ``mem_idle_i``; checks that no
+       outstanding tag is reused, and counts the tags held in all and per partition
    * - APB driver
      - ``dv/tb/ksc_agents.svh``
      - APB4 reads and writes with strobes and ``pprot``; checks ``pslverr_o`` on every access
@@ -50,7 +53,7 @@ inputs with nonblocking assignments just after the edge.
      - ``dv/tb/ksc_core_if.sv``
      - concurrent assertions on the handshakes and on reset behaviour
    * - Tests
-     - ``dv/tests/ksc_top_tests.svh``
+     - ``dv/tests/ksc_top_tests.svh``, ``dv/tests/ksc_random_tests.svh``
      - one class per test
 
 The memory model performs an access when it accepts the request and answers later, in random order. Two
@@ -194,6 +197,10 @@ Tests
    * - ``random_init_a``, ``random_init_b``
      - 7, 9
      - random straight-line test from a random two-state start of ``ksc_core``
+   * - ``deep_random_1`` to ``deep_random_40``
+     - 1 to 40
+     - the deep random test below, 100,000 retires each. Events run in every seed that is not a multiple
+       of 5, and a core reset in every odd seed
    * - ``throughput``
      - 1
      - 24 warps of 16 registers on partition 0 (budget 1,024, slots 0 to 23, the whole register file),
@@ -201,6 +208,209 @@ Tests
        It counts retires per cycle from the cycle in which the last launch is accepted to the first
        completion, prints ``THROUGHPUT ipc=<x>``, and fails below 0.8. It also prints the rate from the
        cycle in which every warp has retired an instruction (``running_ipc``)
+
+Deep random tests
+-----------------
+
+The deep random test (``+TEST=deep_random``) runs all four partitions at once under continuous launches
+until the scoreboard has checked ``RETIRES`` retires (100,000 by default). Each seed draws the partition
+set-up and writes it while every partition is DISABLED: regions of 12 to 20 blocks placed one after the
+other, tag quotas in multiples of 4 that sum to 64, ``CU_MIN`` of 0 to 2, levels of 0 to 3 and budgets
+of 192 to 320 that sum to 1,024 at most, and a ``SCRUB_INTERVAL`` of 0, 16, 64 or 256. Partitions 1 to 3
+have ``irq_en`` set, and slack reclaim stays off.
+
+Launches
+~~~~~~~~
+
+A process per partition keeps up to 12 of its launches queued or running, so launches go on as warps
+complete. It queues one CTA at a time. A CTA has 1 to 8 warps that share one kernel, and never more than
+the partition's region can hold at once, because a warp waiting at ``BAR`` for a warp that cannot become
+resident would wait for ever. Its CTA index is one whose earlier warps in the partition have all completed.
+Register counts are 12 to 16, and in about a third of the phases 35% of the CTAs get 17 to 64 registers.
+One launch group in 33, and the first of each partition, is a single launch that breaks a launch rule
+(register count 0 or above 64, empty mask, CTA of 0 warps). One launch in five has a random partial mask.
+
+Kernels
+~~~~~~~
+
+The deep kernel generator (``ksc_deep_kernel_gen`` in ``dv/tb/ksc_kernel.svh``) keeps the prologue and the
+register dump of the random kernels and adds a third pointer whose lane step gives 1, 2, 4, 8, 16 or 32
+lines per access. The body holds these constructs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Construct
+     - Form
+   * - if/else
+     - ``SSY``, a compare into P3, ``@P3 BRA``, a then-block, ``SYNC``, an else-block, ``SYNC``. The condition
+       comes from a hash of the lane number (so the masks are not contiguous ranges), from a data register,
+       or is uniform. Both blocks may nest further
+   * - deep nest
+     - in half of the kernels, if/else levels down to the last of the 16 stack entries, with seven threads
+       in eight going to the deeper side at each level
+   * - loop
+     - a counter of 1 to 8 per thread from the lane hash or a data register, ``SSY``, a body, a decrement and
+       ``@P3 BRA`` back, ``SYNC``. Each divergent turn pushes an entry. Loops nest three deep at most
+   * - exit
+     - inside any nest or loop, ``EXIT`` guarded by a predicate that holds for about a quarter of the
+       threads, or unguarded so that a whole divergent path exits
+   * - barrier
+     - ``BAR`` at the top level of the kernel
+   * - guards
+     - on 5% to 25% of the INT, FP and memory instructions, on every branch and guarded exit, and
+       (ignored by the core) on a quarter of the ``SSY``, ``SYNC`` and ``BAR`` instructions
+   * - accesses
+     - loads and stores through the linear pointer (1 or 2 lines), the strided pointer (32 lines) and the
+       spread pointer, global or shared
+
+The generator gives each construct the stack entries that its worst path can push, so no kernel traps
+with stack overflow.
+
+Port phases
+~~~~~~~~~~~
+
+Every 1,500 to 5,000 cycles the test draws new port behaviour: a memory latency window (1, 1 to 8, 1 to
+40, 1 to 400, 100 to 200, 300 to 400 or 380 to 400 cycles), a request stall share of 0% to 60% and now
+and then a burst of 20 to 300 cycles with ``mem_req_ready_i`` low, response gaps of 0% to 60%, an I-cache
+latency of up to 2, 12, 60 or 200 cycles with request stalls, bursts and response gaps, a completion stall
+share of 0% to 70%, and in half of the phases ``done_ready_i`` held low for 101 to 300 cycles from the next
+offered completion. The first phase and every sixth one after it is a flood: latency 380 to 400, no memory
+stalls, kernels with 60% of their accesses through the strided or spread pointer, and four spells of 500
+cycles in which the memory answers nothing, so that every partition fills its quota and the core holds all
+64 tags.
+
+Events
+~~~~~~
+
+Between 10% and 80% of the retire target the test runs each event below once and four more drawn at
+random, on a random one of partitions 1 to 3. Partition 0 never takes an event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Event
+     - Stimulus and expected outcome
+   * - kill
+     - the launches that the core has not taken yet are withdrawn, then ``CMD.kill``. The partition must
+       reach DISABLED with ``TAGS`` at 0, and every launch it took must have completed. It is then
+       enabled again
+   * - drain
+     - launches of CTAs with no warp taken are withdrawn, then ``CMD.drain``. The rest of a CTA already
+       partly taken is still offered. The partition must reach DISABLED with ``TAGS`` at 0, and is then
+       enabled again
+   * - single-bit
+     - 1 to 8 ``INJECT_RF`` writes of one bit into random words of the register file, with or without
+       verify and never twice into one word. Nothing may show at the ports
+   * - double-bit
+     - a verified two-bit injection into a row of the partition's region. ``irq_o`` and the class on
+       ``fault_status_o`` must show within 16 cycles of the access phase, the partition must reach
+       HALTED with ``fault_class`` 1, and after ``FAULT`` is cleared DISABLED. It is then enabled again
+   * - mask parity
+     - ``INJECT_MASK`` on the slot of a warp of the partition that has retired less than a third of its
+       kernel (any resident warp after 10,000 cycles without one), with the same checks and
+       ``fault_class`` 2
+   * - core reset
+     - ``rst_ni`` asserted asynchronously while the port models go on answering. The scoreboard drops
+       every warp, the expected memory is copied from the memory model, and the test writes the set-up
+       again and goes on
+
+After a halt the partition is enabled again, and once its region clear has ended (``launch_ready_o`` high)
+the test clears ``FAULT`` once more, because the scrubber may find the injected error again while the
+partition is DISABLED, which sets ``ecc_double`` and leaves it DISABLED. A fault in those few cycles is
+therefore not seen.
+
+The scoreboard is the review-case scoreboard with windows. A warp may complete KILLED or FAULTED, or
+retire with cause killed or fault, only between the command or injection write and the end state of its
+own partition, and FAULTED only in a halt. A launch of a draining partition may complete REJECTED if it
+retired nothing. Every other retire and completion is compared with the model, so partition 0, and every
+partition outside its windows, is checked bit-exact. A fault, halt or ``irq_o`` outside an injection of
+its own partition fails the test. The final memory compare leaves out the 64 KB slices of warps that
+ended KILLED or FAULTED, because a cut store may have written some of its lines.
+
+Launching stops once the checked retires plus one and a half times the instructions left in the kernels
+of queued and running warps reach the target. If the count falls short when every launch has completed,
+the test adds one CTA at a time until it is reached.
+
+Totals and ranges
+~~~~~~~~~~~~~~~~~
+
+At the end the test prints a line ``RANDOM deep_random retires=... depth=... tags=...`` with its totals,
+all counted by the testbench from the retire trace, the completions and the port handshakes, and fails if
+a range it was built to reach was missed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Total
+     - Required
+   * - retires checked
+     - at least ``RETIRES``
+   * - most resident warps (started, not completed)
+     - at least 24 (``RESIDENT_MIN``)
+   * - deepest stack in the model after a retire
+     - 16
+   * - divergent branches
+     - at least one
+   * - most memory tags held at the port
+     - 64, and each partition's quota reached
+   * - lines per memory instruction
+     - 1 and 32 both seen
+   * - responses returned out of order
+     - at least one
+   * - backpressure
+     - I-cache request stalls and response gaps, memory request stalls and response gaps, and a completion
+       held for more than 100 cycles
+   * - control
+     - a ``BAR`` retired and an ``EXIT`` with a partial execution mask
+   * - guarded instructions
+     - on each of the four retire lanes
+   * - rejected launches
+     - at least one per partition by a launch rule
+   * - events
+     - with events on, at least one kill, drain, single-bit, double-bit and mask-parity injection, and
+       with ``CORE_RESET=1`` one core reset
+
+The test also prints the most tags held per partition against the quotas, the stall counts of every port
+(including cycles with ``mem_rsp_ready_o`` low under an offered response), the guarded retires per lane and
+the worst fault latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Plusarg
+     - Default
+     - Effect
+   * - ``RETIRES``
+     - 100000
+     - retires to check
+   * - ``EVENTS``
+     - 1
+     - kills, drains and injections
+   * - ``CORE_RESET``
+     - 0
+     - one core reset in mid-traffic
+   * - ``EXTRA_EVENTS``
+     - 4
+     - events drawn at random beyond one of each kind
+   * - ``BODY_MIN``, ``BODY_MAX``
+     - 120, 320
+     - body positions per kernel, before loops repeat them
+   * - ``RESIDENT_MIN``
+     - 24
+     - resident warps that must be reached
+
+Seeds and regression
+~~~~~~~~~~~~~~~~~~~~
+
+``make test-top`` runs seeds 1 to 40 as ``deep_random_<seed>``. You run more seeds outside CI with
+``make regress SEEDS=<n>`` (seeds 1 to n) or ``make regress SEED_LIST="7 21 300"``, two at a time by
+default (``REGRESS_JOBS``). Logs go to ``build/regress/deep_random_<seed>.log`` and the ``RANDOM`` lines of
+all seeds to ``build/regress/totals.txt``. ``RANDOM_RETIRES`` sets the retire target of both.
 
 Running the tests
 -----------------
@@ -210,8 +420,8 @@ You run every test with ``make test-top`` and one test with ``make test-top-<nam
 the core's file list ``rtl/ksc_core.f`` and fall back to every source under ``rtl/`` while that list is
 missing. Logs go to ``build/tb/<name>.log``. A test passes only if the simulator exits 0 and the log holds
 its ``TEST <name> PASSED`` line. ``make test-top`` runs two tests at a time and prints a pass or fail line
-per test and the ``THROUGHPUT`` line. The whole set takes about half a minute of wall time and two minutes
-of processor time.
+per test and the ``THROUGHPUT`` line. The 40 deep random seeds take most of its time (see Deep random
+tests).
 
 For line, branch and cover-point coverage you run ``make coverage``. It builds the same testbench once in
 Verilator, runs every top-level test and three unit testbenches from that build, merges the data and checks
@@ -265,19 +475,28 @@ The coverage run must show each of these reached in the top-level tests:
 * a completion held by ``done_ready_i`` low for more than 100 cycles;
 * each launch rejection rule;
 * reset asserted with a completion offered, and with requests outstanding in both models;
-* every APB refusal rule and every ``pslverr_o`` case.
+* every APB refusal rule and every ``pslverr_o`` case;
+* from the deep random test (``dv/coverage/ksc_cover_random.sv``): 64 tags held and each partition's quota
+  reached (counted at the port), memory latencies of 1 and of 400 cycles or more, backpressure on every
+  port, every launch-ready bit high at once, the stack 16 deep, 24 or more resident warps, accesses of 1
+  and 32 lines, and a kill, a drain, each injection kind and a core reset in mid-traffic.
 
 Known limitations
 -----------------
 
-* The random tests drive no kill, drain, halting fault or injection. Those are driven only by the
-  directed review-case tests below. Watchdogs and slack reclaim are checked by the scheduler's unit
+* Only the deep random test drives kills, drains, halting faults, injections and core resets at random,
+  and only on partitions 1 to 3. Watchdogs and slack reclaim are checked by the scheduler's unit
   testbench only, not at the top level.
 * Warps in random tests share no memory, so ordering between warps is checked only by the barrier test.
   Its neighbour values are checked directly, because the model, stepped in retire order, would follow a
   core that did not wait at the barrier.
-* Random kernels never exit on divergent paths and never nest deeper than the ``DIVERGE`` knob allows.
-  The corner tests below reach 16-deep nesting with single-thread masks and exits on 32 paths.
+* The random kernels of ``+TEST=random`` never exit on divergent paths and never nest deeper than the
+  ``DIVERGE`` knob allows. The deep random test does both, and the corner tests below reach 16-deep
+  nesting with single-thread masks and exits on 32 paths.
+* The deep random test places ``BAR`` only at the top level of a kernel, never on a divergent path, and
+  its kernels never overflow the stack. Memory error lines and fetch errors are left to the traps test.
+* The deep random test does not check ``ECC_CORRECTED`` after its single-bit injections, because an
+  injected word may be written over before it is read.
 * Predicates are not dumped at the end of a kernel. They are checked through compare signatures and guards.
 
 Review-case tests

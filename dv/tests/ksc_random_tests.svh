@@ -120,10 +120,13 @@ class ksc_deep_random_test extends ksc_review_test;
   int unsigned          quota[NumParts];
   int unsigned          cu_min[NumParts];
   int unsigned          level[NumParts];
+  int unsigned          budget[NumParts];
+  int unsigned          scrub_interval;
 
   // Feeding state
   bit                   stop;
   bit                   feeding = 1;
+  int                   allowance = -1;
   int unsigned          events_left;
   bit                   feed_paused[NumParts];
   bit                   fault_allowed[NumParts];
@@ -178,12 +181,13 @@ class ksc_deep_random_test extends ksc_review_test;
 
   // Draw regions, quotas, minimums and levels
   function void draw_setup();
+    int scrubs[$] = '{0, 16, 64, 256, 256};
     int total;
     int spare = 48;
     do begin
       total = 0;
       for (int p = 0; p < NumParts; p++) begin
-        region_size[p] = $urandom_range(10, 20);
+        region_size[p] = $urandom_range(12, 20);
         total += region_size[p];
       end
     end while (total > NumBlocks);
@@ -201,10 +205,19 @@ class ksc_deep_random_test extends ksc_review_test;
       cu_min[p] = $urandom_range(0, 2);
       level[p] = $urandom_range(0, 3);
     end
-    $display("[test] %s: regions %0d/%0d/%0d/%0d blocks, quotas %0d/%0d/%0d/%0d, CU_MIN %0d/%0d/%0d/%0d, levels %0d/%0d/%0d/%0d",
+    do begin
+      total = 0;
+      for (int p = 0; p < NumParts; p++) begin
+        budget[p] = $urandom_range(192, 320);
+        total += budget[p];
+      end
+    end while (total > WindowCycles);
+    scrub_interval = scrubs[$urandom_range(0, scrubs.size() - 1)];
+    $display("[test] %s: regions %0d/%0d/%0d/%0d blocks, quotas %0d/%0d/%0d/%0d, CU_MIN %0d/%0d/%0d/%0d, levels %0d/%0d/%0d/%0d, budgets %0d/%0d/%0d/%0d, scrub interval %0d",
              name, region_size[0], region_size[1], region_size[2], region_size[3], quota[0],
              quota[1], quota[2], quota[3], cu_min[0], cu_min[1], cu_min[2], cu_min[3], level[0],
-             level[1], level[2], level[3]);
+             level[1], level[2], level[3], budget[0], budget[1], budget[2], budget[3],
+             scrub_interval);
   endfunction
 
   // Write the set-up of every partition while all are DISABLED, then enable them
@@ -214,11 +227,14 @@ class ksc_deep_random_test extends ksc_review_test;
       env.apb.write(part_reg(p, PartRegion), 32'h0);
       env.apb.write(part_reg(p, PartTagQuota), 4);
       env.apb.write(part_reg(p, PartCuMin), 0);
+      env.apb.write(part_reg(p, PartBudget), 0);
     end
+    env.apb.write(RegScrubInterval, scrub_interval);
     for (int p = 0; p < NumParts; p++) begin
       env.set_region(p, region_base[p], region_base[p] + region_size[p]);
       env.apb.write(part_reg(p, PartTagQuota), quota[p]);
       env.apb.write(part_reg(p, PartCuMin), cu_min[p]);
+      env.apb.write(part_reg(p, PartBudget), budget[p]);
       env.apb.write(part_reg(p, PartCtrl), word_t'(level[p]) | (p > 0 ? CtrlIrqEnable : 0));
     end
     for (int p = 0; p < NumParts; p++) env.enable(p);
@@ -285,9 +301,19 @@ class ksc_deep_random_test extends ksc_review_test;
       env.icache.rsp_stall_percent = gaps[$urandom_range(0, gaps.size() - 1)];
       if ($urandom_range(0, 3) == 0) env.icache.hold_cycles = $urandom_range(10, 100);
       env.monitor.done_stall_percent = done_stalls[$urandom_range(0, done_stalls.size() - 1)];
+
+      // Hold every memory response now and then in a flood, so the tags pile up in every partition
+      if (flood) begin
+        for (int n = 0; n < 4; n++) begin
+          wait_cycles(500);
+          env.memory.rsp_stall_percent = 100;
+          wait_cycles(500);
+          env.memory.rsp_stall_percent = 0;
+        end
+      end
       if ($urandom_range(0, 1) == 0) env.monitor.hold_on_offer = $urandom_range(101, 300);
       env.launcher.gap_max = $urandom_range(0, 1) ? 0 : 6;
-      wait_cycles(flood ? 4000 : $urandom_range(1500, 5000));
+      wait_cycles(flood ? 1000 : $urandom_range(1500, 5000));
       turn++;
       flood = turn % 6 == 0;
     end
@@ -381,7 +407,10 @@ class ksc_deep_random_test extends ksc_review_test;
   task feed(int part);
     rejects_due[part] = 1;
     while (!stop) begin
-      if (feeding && !feed_paused[part] && live_count(part) < 12) feed_cta(part);
+      if (feeding && allowance != 0 && !feed_paused[part] && live_count(part) < 12) begin
+        if (allowance > 0) allowance--;
+        feed_cta(part);
+      end
       else wait_cycles(8);
     end
   endtask
@@ -500,9 +529,13 @@ class ksc_deep_random_test extends ksc_review_test;
     xsb.close_window(part);
     env.apb.write(part_reg(part, PartFault), FaultClearAll);
     wait_state(part, PART_DISABLED, 200, waited);
+
+    // Clear a flag that the scrubber may set again before the region clear removes the error
+    resume(part);
+    for (int n = 0; n < 1000 && !env.vif.launch_ready[part]; n++) wait_cycles(1);
+    env.apb.write(part_reg(part, PartFault), FaultClearAll);
     wait_cycles(4);
     fault_allowed[part] = 0;
-    resume(part);
   endtask
 
   // Pick a register-file word not injected before
@@ -549,17 +582,20 @@ class ksc_deep_random_test extends ksc_review_test;
   // Flip the active-mask parity of a warp that has far to go
   task mask_event(int part);
     int slot = -1;
-    for (int tries = 0; tries < 200 && slot < 0; tries++) begin
+    int resident = 0;
+    for (int tries = 0; tries < 400 && slot < 0; tries++) begin
+      resident = 0;
       foreach (rsb.records[id]) begin
         ksc_warp_record rec = rsb.records[id];
-        if (rec.model != null && !rec.done && rec.item.launch.part == part &&
-            rec.retired < rec.item.kernel.words.size() / 3)
-          slot = rec.model.slot;
+        if (rec.model == null || rec.done || rec.item.launch.part != part) continue;
+        resident++;
+        if (rec.retired < rec.item.kernel.words.size() / (tries < 200 ? 3 : 1)) slot = rec.model.slot;
       end
       if (slot < 0) wait_cycles(50);
     end
     if (slot < 0) begin
-      $display("[test] %s: no young warp in partition %0d for a mask injection", name, part);
+      env.sb.fail($sformatf("no young warp in partition %0d for a mask injection, %0d resident", part,
+                            resident));
       return;
     end
     halting_injection(part, RegInjectMask, word_t'(slot), FAULT_MASK_PARITY);
@@ -661,12 +697,16 @@ class ksc_deep_random_test extends ksc_review_test;
     // Stop launching once the launches in flight will reach the target, and go on if they fell short
     forever begin
       do wait_cycles(64);
-      while (retires() + 2 * retires_ahead() < retire_target || event_busy || events_left > 0);
+      while ((retires() + 3 * retires_ahead() / 2 < retire_target && !(allowance == 0 && all_complete())) ||
+             event_busy || events_left > 0);
       feeding = 0;
       $display("[test] %s: %0d retires checked at cycle %0d, about %0d to come by kernel length, launches paused",
                name, retires(), ksc_clock::cycle, retires_ahead());
       while (!all_complete() && retires() < retire_target) wait_cycles(64);
       if (retires() >= retire_target) break;
+
+      // Top up with one CTA at a time, so a small shortfall costs a short tail
+      allowance = 1;
       feeding = 1;
     end
     stop = 1;

@@ -10,6 +10,7 @@ module ksc_regfile
   input  rf_wr_t     [ NumBanks-1:0] wr_i,
   output logic       [ NumBanks-1:0] rd_blocked_o,
   output logic       [ NumBanks-1:0] wr_blocked_o,
+  input  logic                       pred_rd_valid_i,
   input  slot_t                      pred_rd_slot_i,
   output mask_t      [ NumPreds-1:0] pred_rd_data_o,
   output logic                       pred_rd_err_o,
@@ -128,6 +129,8 @@ module ksc_regfile
   logic [NumParts-1:0][BlockCountW-1:0] region_limit;
 
   // Fault and correction reporting
+  logic pred_err;
+  logic pred_err_q;
   logic maint_report;
   logic [NumParts-1:0] rd_fault_new;
   logic [NumParts-1:0] rd_fault_pend_q, rd_fault_pend_d;
@@ -204,7 +207,7 @@ module ksc_regfile
   // Injection engine
   // ------------------------------------------------------------------
 
-  // Queue an injection that arrives while another is in progress
+  // Queue every injection
   ksc_fifo #(
     .Depth (InjectDepth),
     .data_t(rf_inject_t)
@@ -212,18 +215,19 @@ module ksc_regfile
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush_i     (1'b0),
-    .push_valid_i(inject_i.valid && !(inj_start && !inj_fifo_valid)),
+    .push_valid_i(inject_i.valid),
     .push_ready_o(inj_fifo_ready),
     .push_data_i (inject_i),
     .pop_valid_o (inj_fifo_valid),
-    .pop_ready_i (inj_start && inj_fifo_valid),
+    .pop_ready_i (inj_start),
     .pop_data_o  (inj_fifo_head),
     .count_o     (inj_fifo_count)
   );
 
-  assign inj_src = inj_fifo_valid ? inj_fifo_head : inject_i;
-  assign inj_start = (inj_state_q == INJ_IDLE) && init_done && (inj_fifo_valid || inject_i.valid);
-  assign inj_drop = inject_i.valid && !(inj_start && !inj_fifo_valid) && !inj_fifo_ready;
+  // Start only from the queue, so the write ports' blocked flags are known a cycle ahead
+  assign inj_src = inj_fifo_head;
+  assign inj_start = (inj_state_q == INJ_IDLE) && init_done && inj_fifo_valid;
+  assign inj_drop = inject_i.valid && !inj_fifo_ready;
 
   // Refuse the next write while one more pulse could fill the queue. A pulse of the previous
   // write may still be on its way, so one entry is kept free for it.
@@ -269,10 +273,22 @@ module ksc_regfile
   // Port sharing
   // ------------------------------------------------------------------
 
+  // A write port's blocked flag covers the next cycle, because the writeback arbiter registers its
+  // writes. It holds the bank for the sweep and the injection of the next cycle and for a scrub
+  // write-back that is already waiting. A write-back loaded this cycle is not known ahead, so it
+  // gives way to a write that arrives in its first cycle and takes the port in the next.
+  logic [NumBanks-1:0] inj_hold_next;
+  logic init_done_next;
+
+  assign init_done_next = init_done || (init_row_q[RowW-1:0] == '1);
+
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
+      inj_hold_next[b] = (inj_state_d != INJ_IDLE) &&
+                         ((inj_start ? inj_src.bank : inj_q.bank) == BankW'(b));
       rd_blocked_o[b] = !init_done || scrub_rd_q[b] || inj_hold[b];
-      wr_blocked_o[b] = !init_done || (wb_valid_q && (wb_bank_q == BankW'(b))) || inj_hold[b];
+      wr_blocked_o[b] = !init_done_next || (wb_valid_q && (wb_bank_q == BankW'(b))) ||
+                        inj_hold_next[b];
     end
   end
 
@@ -304,7 +320,7 @@ module ksc_regfile
       bank_rd_row[b]   = bank_rd_maint[b] ? maint_row : rd_req_i[b].row;
       bank_rd_part[b]  = bank_rd_maint[b] ? '0 : rd_req_i[b].part;
 
-      bank_wr_valid[b] = wr_i[b].valid && !wr_blocked_o[b];
+      bank_wr_valid[b] = wr_i[b].valid && init_done && !inj_hold[b];
       bank_wr_row[b]   = wr_i[b].row;
       bank_wr_mask[b]  = wr_i[b].mask;
       bank_wr_data[b]  = wr_i[b].data;
@@ -396,10 +412,12 @@ module ksc_regfile
   assign wb_load = maint_dec_q.valid && (maint_dec_q.kind == MAINT_SCRUB) &&
                    (|rsp_single[maint_dec_q.bank]) && !rsp_dirty[maint_dec_q.bank];
 
-  // Hold the write-back while an injection owns the bank, and drop it when any write reaches
-  // the row first (only the injection's own write can, because the port stays blocked)
-  assign wb_issue = wb_valid_q && !inj_hold[wb_bank_q];
-  assign wb_overwritten = bank_wr_valid[wb_bank_q] && (bank_wr_row[wb_bank_q] == wb_row_q);
+  // Hold the write-back while an injection owns the bank or is about to, or while a write takes the
+  // port, and drop it when any write reaches the row first
+  assign wb_issue = wb_valid_q && !inj_hold[wb_bank_q] && !inj_hold_next[wb_bank_q] &&
+                    !wr_i[wb_bank_q].valid;
+  assign wb_overwritten = !wb_issue && bank_wr_valid[wb_bank_q] &&
+                          (bank_wr_row[wb_bank_q] == wb_row_q);
   assign wb_valid_d = wb_load || (wb_valid_q && !wb_issue && !wb_overwritten);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -494,10 +512,10 @@ module ksc_regfile
       rd_fault_q.unowned <= 1'b0;
       rd_fault_q.fault <= rd_fault_any ? FAULT_ECC_DOUBLE : FAULT_NONE;
       scrub_fault_q <= scrub_fault_d;
-      pred_fault_q.valid <= pred_rd_err_o;
+      pred_fault_q.valid <= pred_err;
       pred_fault_q.part <= core_cfg_i.slot_owner[pred_rd_slot_i];
       pred_fault_q.unowned <= 1'b0;
-      pred_fault_q.fault <= pred_rd_err_o ? FAULT_PRED_PARITY : FAULT_NONE;
+      pred_fault_q.fault <= pred_err ? FAULT_PRED_PARITY : FAULT_NONE;
       corr_pend_q <= corr_pend_d;
     end
   end
@@ -520,13 +538,25 @@ module ksc_regfile
   ksc_rf_pred u_pred (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .rd_valid_i  (pred_rd_valid_i),
     .rd_slot_i   (pred_rd_slot_i),
     .rd_data_o   (pred_rd_data_o),
-    .rd_err_o    (pred_rd_err_o),
+    .rd_err_o    (pred_err),
     .wr_i        (pred_wr_i),
     .init_valid_i(warp_init_i.valid),
     .init_slot_i (warp_init_i.slot)
   );
+
+  // Report the parity check of a read in the next cycle, to keep it off the collector's issue path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pred_err_q <= 1'b0;
+    end else begin
+      pred_err_q <= pred_err;
+    end
+  end
+
+  assign pred_rd_err_o = pred_err_q;
 
   // ------------------------------------------------------------------
   // Assertions
@@ -534,7 +564,8 @@ module ksc_regfile
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_assert
     `KSC_ASSERT(ReadNotBlocked, !(rd_req_i[b].valid && rd_blocked_o[b]))
-    `KSC_ASSERT(WriteNotBlocked, !(wr_i[b].valid && wr_blocked_o[b]))
+    `KSC_ASSERT(WriteNotBlocked, wr_i[b].valid |-> !$past(wr_blocked_o[b]))
+    `KSC_ASSERT(WriteNotHeld, wr_i[b].valid |-> init_done && !inj_hold[b])
   end
 
   `KSC_ASSERT(OneScrubRead, $onehot0(scrub_rd_q))

@@ -29,7 +29,7 @@ inputs with nonblocking assignments just after the edge.
      - ``dv/tb/ksc_agents.svh``
      - tagged, out of order, latency and backpressure knobs, response gaps, error lines, drives
        ``icache_idle_i``; checks alignment, that no busy tag is reused and that ``icache_rsp_ready_o`` is
-       high with a response offered from the fourth edge after ``rst_ni`` rises
+       high whenever a response is offered from the second cycle out of reset on
    * - Memory model
      - ``dv/tb/ksc_agents.svh``
      - global and per-partition shared space, tagged, out of order, latency 1 to 400 cycles, request
@@ -277,14 +277,14 @@ and then a burst of 20 to 300 cycles with ``mem_req_ready_i`` low, response gaps
 latency of up to 2, 12, 60 or 200 cycles with request stalls, bursts and response gaps, a completion stall
 share of 0% to 70%, and in half of the phases ``done_ready_i`` held low for 101 to 300 cycles from the next
 offered completion. The first phase and every sixth one after it is a flood: latency 380 to 400, no memory
-stalls, kernels with 60% of their accesses through the strided or spread pointer, and four spells of 500
+stalls, kernels with 30% of their accesses through the strided or spread pointer, and four spells of 500
 cycles in which the memory answers nothing, so that every partition fills its quota and the core holds all
 64 tags.
 
 Events
 ~~~~~~
 
-Between 10% and 80% of the retire target the test runs each event below once and four more drawn at
+Between 10% and 60% of the retire target the test runs each event below once and four more drawn at
 random, on a random one of partitions 1 to 3. Partition 0 never takes an event.
 
 .. list-table::
@@ -312,6 +312,9 @@ random, on a random one of partitions 1 to 3. Partition 0 never takes an event.
      - ``INJECT_MASK`` on the slot of a warp of the partition that has retired less than a third of its
        kernel (any resident warp after 10,000 cycles without one), with the same checks and
        ``fault_class`` 2
+   * - halt beside kill
+     - a double-bit or mask-parity halt of one partition and, 0 to 40 cycles later, a kill or drain of
+       another, each with the checks above
    * - core reset
      - ``rst_ni`` asserted asynchronously while the port models go on answering. The scoreboard drops
        every warp, the expected memory is copied from the memory model, and the test writes the set-up
@@ -371,8 +374,8 @@ a range it was built to reach was missed:
    * - rejected launches
      - at least one per partition by a launch rule
    * - events
-     - with events on, at least one kill, drain, single-bit, double-bit and mask-parity injection, and
-       with ``CORE_RESET=1`` one core reset
+     - with events on, at least one kill, drain, single-bit, double-bit and mask-parity injection and one
+       halt beside a kill or drain, and with ``CORE_RESET=1`` one core reset
 
 The test also prints the most tags held per partition against the quotas, the stall counts of every port
 (including cycles with ``mem_rsp_ready_o`` low under an offered response), the guarded retires per lane and

@@ -76,13 +76,16 @@ regress: $(FP_LIB).so $(TB_CORE_F)
 	  if [ "$$(cat $(REGRESS_BUILD)/deep_random_$$s.rc 2>/dev/null)" = 0 ] && grep -q "^TEST .* PASSED" $$log; then \
 	    echo "  PASS seed $$s"; else echo "  FAIL seed $$s (see $$log)"; fail=1; fi; \
 	done; \
-	grep -h "^RANDOM" $(REGRESS_BUILD)/deep_random_*.log | sort -t= -k2 -n > $(REGRESS_BUILD)/totals.txt; \
+	for s in $(SEED_LIST); do sed -n "s/^RANDOM deep_random /seed=$$s /p" $(REGRESS_BUILD)/deep_random_$$s.log; \
+	done > $(REGRESS_BUILD)/totals.txt; \
 	echo "  totals per seed in $(REGRESS_BUILD)/totals.txt"; exit $$fail
 
 regress-seed-%: $(FP_LIB).so $(TB_CORE_F)
-	@$(SIM_RUN) $(SIM_FLAGS) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
+	@start=$$(date +%s); \
+	$(SIM_RUN) $(SIM_FLAGS) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
 	  $(call RANDOM_ARGS,$*) > $(REGRESS_BUILD)/deep_random_$*.log 2>&1; rc=$$?; \
-	  echo $$rc > $(REGRESS_BUILD)/deep_random_$*.rc; echo "== seed $*: exit $$rc"; \
+	  echo $$rc > $(REGRESS_BUILD)/deep_random_$*.rc; \
+	  echo "== seed $*: exit $$rc, $$(( $$(date +%s) - start )) s"; \
 	  grep -h "^TEST \|^RANDOM" $(REGRESS_BUILD)/deep_random_$*.log
 
 TOP_JOBS ?= 2

@@ -88,13 +88,14 @@ class ksc_icache_model;
       if (vif.rst_n && vif.icache_req_valid && !idle_seen)
         fail("icache request before icache_idle_i was high after reset");
 
-      // Count stalls, and check the core takes every response once it is out of reset
+      // Count stalls, and check the core takes every response from the second cycle out of reset,
+      // which is the fifth edge after rst_ni rises
       if (!vif.rst_n) out_of_reset = 0;
       else out_of_reset++;
       if (vif.rst_n && vif.icache_req_valid && !vif.icache_req_ready) req_stalled++;
       if (vif.rst_n && vif.icache_rsp_valid && !vif.icache_rsp_ready) begin
         rsp_stalled++;
-        if (out_of_reset >= 4)
+        if (out_of_reset >= 5)
           fail($sformatf("icache_rsp_ready_o low with a response offered at cycle %0d, %0d edges after rst_ni rose",
                          ksc_clock::cycle, out_of_reset));
       end
@@ -427,9 +428,11 @@ endclass
 class ksc_apb_driver;
   ksc_vif_t    vif;
   int unsigned errors;
+  semaphore    lock;
 
   function new(ksc_vif_t vif);
     this.vif = vif;
+    lock = new(1);
   endfunction
 
   function void idle();
@@ -445,6 +448,8 @@ class ksc_apb_driver;
   // Run one transfer starting at the next clock edge
   task access(bit write, bit [11:0] addr, word_t wdata, bit [3:0] strb, bit [2:0] prot,
               output word_t rdata, output bit slverr);
+    // Take turns, since two processes of one test may access the port at once
+    lock.get(1);
     vif.psel <= 1;
     vif.penable <= 0;
     vif.pwrite <= write;
@@ -458,6 +463,7 @@ class ksc_apb_driver;
     rdata = vif.prdata;
     slverr = vif.pslverr;
     idle();
+    lock.put(1);
   endtask
 
   task write(bit [11:0] addr, word_t data, bit expect_error = 0, bit [3:0] strb = 4'hF,

@@ -195,6 +195,9 @@ class ksc_env;
              sb.lane_count[RetireCtrl]);
     $display("[env] divergent branches %0d, retires after a trap %0d", sb.divergent_branches,
              sb.after_trap_retires);
+    $display("[env] totals: %0d retires, %0d divergent branches, deepest stack %0d, most tags held %0d, most resident warps %0d",
+             sb.checked_retires, sb.divergent_branches, sb.deepest_stack, memory.max_outstanding,
+             sb.max_resident);
     foreach (sb.cause_count[c]) $display("[env] trapped with %s: %0d", c.name(), sb.cause_count[c]);
   endfunction
 endclass

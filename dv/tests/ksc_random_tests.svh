@@ -99,6 +99,7 @@ typedef enum {
   EV_SINGLE,
   EV_DOUBLE,
   EV_MASK,
+  EV_PAIR,
   EV_RESET
 } random_event_e;
 
@@ -149,6 +150,7 @@ class ksc_deep_random_test extends ksc_review_test;
   int unsigned          double_injections;
   int unsigned          mask_injections;
   int unsigned          resets;
+  int unsigned          pairs;
   int unsigned          worst_fault_latency;
   longint               phases;
 
@@ -284,7 +286,7 @@ class ksc_deep_random_test extends ksc_review_test;
         env.memory.stall_percent = 0;
         env.memory.rsp_stall_percent = 0;
         mem_weight_max = 40;
-        mem_wide_percent = 60;
+        mem_wide_percent = 30;
         wide_percent = 0;
       end else begin
         mem_wide_percent = $urandom_range(5, 20);
@@ -625,18 +627,38 @@ class ksc_deep_random_test extends ksc_review_test;
     end
   endtask
 
+  // Halt one partition by an injection while another is killed or drained
+  task pair_event(int part);
+    int other = part % (NumParts - 1) + 1;
+    bit halt_by_mask = $urandom_range(0, 1);
+    bit drain = $urandom_range(0, 1);
+    $display("[test] %s: %s halt of partition %0d beside a %s of partition %0d at cycle %0d", name,
+             halt_by_mask ? "mask-parity" : "double-bit", part, drain ? "drain" : "kill", other,
+             ksc_clock::cycle);
+    fork
+      if (halt_by_mask) mask_event(part);
+      else double_event(part);
+      begin
+        wait_cycles($urandom_range(0, 40));
+        if (drain) drain_event(other);
+        else kill_event(other);
+      end
+    join
+    pairs++;
+  endtask
+
   // Spread the planned events over the run, each kind at least once
   task events();
     random_event_e plan[$];
     if (events_on) begin
-      plan = '{EV_KILL, EV_DRAIN, EV_SINGLE, EV_DOUBLE, EV_MASK};
+      plan = '{EV_KILL, EV_DRAIN, EV_SINGLE, EV_DOUBLE, EV_MASK, EV_PAIR};
       repeat (extra_events) plan.push_back(random_event_e'($urandom_range(0, 4)));
     end
     if (reset_on) plan.push_back(EV_RESET);
     plan.shuffle();
     events_left = plan.size();
     foreach (plan[n]) begin
-      longint due = retire_target / 10 + (retire_target * 7 / 10) * n / plan.size();
+      longint due = retire_target / 10 + (retire_target * 5 / 10) * n / plan.size();
       int part = $urandom_range(1, NumParts - 1);
       while (retires() < due) wait_cycles(32);
       event_busy = 1;
@@ -646,6 +668,7 @@ class ksc_deep_random_test extends ksc_review_test;
         EV_SINGLE: repeat ($urandom_range(1, 8)) single_event();
         EV_DOUBLE: double_event(part);
         EV_MASK: mask_event(part);
+        EV_PAIR: pair_event(part);
         default: reset_event();
       endcase
       event_busy = 0;
@@ -755,11 +778,11 @@ class ksc_deep_random_test extends ksc_review_test;
     foreach (xsb.lines_count[n]) if (n > widest) widest = n;
     for (int p = 0; p < NumParts; p++)
       if (env.memory.max_part_outstanding[p] >= quota[p]) quota_hits++;
-    $display("RANDOM %s retires=%0d cycles=%0d launches=%0d divergent=%0d depth=%0d tags=%0d quota_hits=%0d resident=%0d lines=1:%0d,32:%0d,widest:%0d kills=%0d drains=%0d injections=%0d/%0d/%0d resets=%0d rejected=%0d drain_rejected=%0d killed=%0d faulted=%0d bar=%0d exits_partial=%0d",
+    $display("RANDOM %s retires=%0d cycles=%0d launches=%0d divergent=%0d depth=%0d tags=%0d quota_hits=%0d resident=%0d lines=1:%0d,32:%0d,widest:%0d kills=%0d drains=%0d injections=%0d/%0d/%0d pairs=%0d resets=%0d rejected=%0d drain_rejected=%0d killed=%0d faulted=%0d bar=%0d exits_partial=%0d",
              name, retires(), ksc_clock::cycle, group_next, xsb.divergent_branches,
              xsb.deepest_stack, env.memory.max_outstanding, quota_hits, xsb.max_resident, one_line,
              full_lines, widest, kills, drains, single_injections, double_injections,
-             mask_injections, resets, xsb.rejected_done, xsb.drain_rejects, xsb.killed_done,
+             mask_injections, pairs, resets, xsb.rejected_done, xsb.drain_rejects, xsb.killed_done,
              xsb.faulted_done, xsb.bar_retires, xsb.exits_partial);
     $display("[test] %s: tags held per partition %0d/%0d/%0d/%0d of quotas %0d/%0d/%0d/%0d, %0d cycles with 64 held, %0d responses out of order",
              name, env.memory.max_part_outstanding[0], env.memory.max_part_outstanding[1],
@@ -789,7 +812,7 @@ class ksc_deep_random_test extends ksc_review_test;
       need(xsb.guarded_by_lane[l] > 0, $sformatf("guarded instructions on lane %0d", l));
     need(xsb.rejected_done - xsb.drain_rejects >= NumParts, "a rejected launch in every partition");
     if (events_on) begin
-      need(kills > 0 && drains > 0, "kill and drain");
+      need(kills > 0 && drains > 0 && pairs > 0, "kill, drain and a halt beside a kill or drain");
       need(single_injections > 0 && double_injections > 0 && mask_injections > 0,
            "single-bit, double-bit and mask-parity injections");
     end

@@ -200,8 +200,8 @@ Tests
      - random straight-line test from a random two-state start of ``ksc_core``
    * - ``deep_random_1`` to ``deep_random_40``
      - 1 to 40
-     - the deep random test below, 100,000 retires each. Events run in every seed that is not a multiple
-       of 5, and a core reset in every odd seed
+     - the deep random test below, 75,000 retires each (100,000 with ``make regress``). Events run in
+       every seed that is not a multiple of 5, and a core reset in every odd seed
    * - ``throughput``
      - 1
      - 24 warps of 16 registers on partition 0 (budget 1,024, slots 0 to 23, the whole register file),
@@ -411,10 +411,34 @@ the worst fault latency.
 Seeds and regression
 ~~~~~~~~~~~~~~~~~~~~
 
-``make test-top`` runs seeds 1 to 40 as ``deep_random_<seed>``. You run more seeds outside CI with
+``make test-top`` runs seeds 1 to 40 as ``deep_random_<seed>`` with 75,000 retires each
+(``RANDOM_CI_RETIRES``), below the 100,000 that the requirements ask of a random test, so that CI keeps
+within its time (see the figures below). ``make regress`` checks the full 100,000 retires a seed
+(``RANDOM_RETIRES``). You run more seeds outside CI with
 ``make regress SEEDS=<n>`` (seeds 1 to n) or ``make regress SEED_LIST="7 21 300"``, two at a time by
 default (``REGRESS_JOBS``). Logs go to ``build/regress/deep_random_<seed>.log`` and the ``RANDOM`` lines of
-all seeds to ``build/regress/totals.txt``. ``RANDOM_RETIRES`` sets the retire target of both.
+all seeds to ``build/regress/totals.txt``. Each seed reports its wall and processor time, and the run ends
+with the processor time of all seeds.
+
+``make coverage`` runs the test in Verilator only on seeds 1 and 2 with 40,000 retires
+(``deep_random_cov1`` and ``deep_random_cov2``), to keep the coverage run short. The 40 CI seeds run in the
+simulator only.
+
+With ``make regress SEEDS=40`` seeds 1 to 40 passed with 100,000 retires. They checked 4,176,851 retires
+in 10,518,320 cycles, at least 100,282 retires in each seed. Every seed reached a stack of 16 entries, 64 tags held with
+each quota reached, and 24 or more resident warps. To size the CI set, ``taskset -c 2,3 make regress
+SEED_LIST="23 24 25 26"`` ran four seeds on two cores of the development machine in 93 s of wall time,
+while other jobs kept a load average of 13 to 17 on its 8 cores. At that rate 40 seeds of 100,000 retires
+take about 16 minutes on two cores, which is above the 12 minutes that CI can give them beside the rest of
+``make ci`` (about 10 minutes). The same four seeds took 97 s again with the load average at 5 to 9, and
+``taskset -c 5 make regress SEED_LIST=27 REGRESS_JOBS=1`` took 26 s for one seed on one core, so two
+seeds at a time on two cores gained nothing here over one. The processor time that ``make regress``
+reports is higher (39 to 58 s a seed) when two seeds share two cores, so the wall time on two cores is the
+figure to plan with. CI therefore checks 75,000 retires a seed. Such a seed simulates about 190,000
+cycles against 263,000 for 100,000 retires, which scales the 16 minutes to about 12. Measured directly,
+the four seeds with ``RANDOM_RETIRES=75000`` took 112 s on the same two cores, no less than before,
+because the load of the shared machine varied more than the work did. The figure for CI's own machine is
+therefore an estimate, and ``RANDOM_CI_RETIRES`` or ``RANDOM_CI_SEEDS`` can be lowered if CI runs over.
 
 Running the tests
 -----------------
@@ -481,7 +505,8 @@ The coverage run must show each of these reached in the top-level tests:
 * reset asserted with a completion offered, and with requests outstanding in both models;
 * every APB refusal rule and every ``pslverr_o`` case;
 * from the deep random test (``dv/coverage/ksc_cover_random.sv``): 64 tags held and each partition's quota
-  reached (counted at the port), memory latencies of 1 and of 400 cycles or more, backpressure on every
+  reached (counted at the port), memory latencies of 1 cycle (the response presented in the cycle after
+  the request was taken) and of 400 cycles or more, backpressure on every
   port, every launch-ready bit high at once, the stack 16 deep, 24 or more resident warps, accesses of 1
   and 32 lines, and a kill, a drain, each injection kind and a core reset in mid-traffic.
 

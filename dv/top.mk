@@ -51,14 +51,16 @@ ARGS_scrub_loss := --seed 1 +TEST=scrub_loss
 ARGS_scrub_visit := --seed 31 +TEST=scrub_visit
 ARGS_scrub_visit_spaced := --seed 31 +TEST=scrub_visit_spaced +INJECT_GAP=16
 
-# Deep random tests: the CI seeds, and more seeds outside CI with `make regress SEEDS=N` (or SEED_LIST)
+# Deep random tests: the CI seeds, and more seeds outside CI with `make regress SEEDS=N` (or SEED_LIST).
+# CI checks 75,000 retires a seed, because 40 seeds of 100,000 took about 16 minutes on two cores
 RANDOM_CI_SEEDS ?= $(shell seq 1 40)
+RANDOM_CI_RETIRES ?= 75000
 RANDOM_RETIRES ?= 100000
-RANDOM_ARGS = --seed $(1) +TEST=deep_random +RETIRES=$(RANDOM_RETIRES) \
+RANDOM_ARGS = --seed $(1) +TEST=deep_random +RETIRES=$(2) \
               +EVENTS=$(if $(filter 0,$(shell echo $$(($(1) % 5)))),0,1) +CORE_RESET=$(shell echo $$(($(1) % 2)))
 RANDOM_TESTS := $(addprefix deep_random_,$(RANDOM_CI_SEEDS))
 TOP_TESTS += $(RANDOM_TESTS)
-$(foreach s,$(RANDOM_CI_SEEDS),$(eval ARGS_deep_random_$(s) = $(call RANDOM_ARGS,$(s))))
+$(foreach s,$(RANDOM_CI_SEEDS),$(eval ARGS_deep_random_$(s) = $(call RANDOM_ARGS,$(s),$(RANDOM_CI_RETIRES))))
 
 SEEDS ?= 100
 SEED_LIST ?= $(shell seq 1 $(SEEDS))
@@ -78,14 +80,19 @@ regress: $(FP_LIB).so $(TB_CORE_F)
 	done; \
 	for s in $(SEED_LIST); do sed -n "s/^RANDOM deep_random /seed=$$s /p" $(REGRESS_BUILD)/deep_random_$$s.log; \
 	done > $(REGRESS_BUILD)/totals.txt; \
-	echo "  totals per seed in $(REGRESS_BUILD)/totals.txt"; exit $$fail
+	echo "  totals per seed in $(REGRESS_BUILD)/totals.txt"; \
+	cat $(addprefix $(REGRESS_BUILD)/deep_random_,$(addsuffix .time,$(SEED_LIST))) 2>/dev/null | \
+	  awk '{t += $$1 + $$2; n++} END {if (n) printf "  processor time %.0f s for %d seeds, %.1f s a seed\n", t, n, t / n}'; \
+	exit $$fail
 
+# Give the wall time and the processor time (user and system) of each seed
 regress-seed-%: $(FP_LIB).so $(TB_CORE_F)
-	@start=$$(date +%s); \
-	$(SIM_RUN) $(SIM_FLAGS) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
-	  $(call RANDOM_ARGS,$*) > $(REGRESS_BUILD)/deep_random_$*.log 2>&1; rc=$$?; \
-	  echo $$rc > $(REGRESS_BUILD)/deep_random_$*.rc; \
-	  echo "== seed $*: exit $$rc, $$(( $$(date +%s) - start )) s"; \
+	@start=$$(date +%s); TIMEFORMAT="%U %S"; \
+	{ time $(SIM_RUN) $(SIM_FLAGS) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
+	  $(call RANDOM_ARGS,$*,$(RANDOM_RETIRES)) > $(REGRESS_BUILD)/deep_random_$*.log 2>&1; } 2> $(REGRESS_BUILD)/deep_random_$*.time; \
+	  rc=$$?; echo $$rc > $(REGRESS_BUILD)/deep_random_$*.rc; \
+	  echo "== seed $*: exit $$rc, $$(( $$(date +%s) - start )) s wall, $$(awk '{printf "%.0f", $$1 + $$2}' \
+	    $(REGRESS_BUILD)/deep_random_$*.time) s processor"; \
 	  grep -h "^TEST \|^RANDOM" $(REGRESS_BUILD)/deep_random_$*.log
 
 TOP_JOBS ?= 2

@@ -85,8 +85,9 @@ module ksc_cover_random
   quota_part3: cover property (@(posedge clk_i) disable iff (!rst_ni)
     quota_i[3] != 0 && held_by[3] == quota_i[3]);
 
-  // Latencies at both ends of the range
-  latency_one: cover property (@(posedge clk_i) disable iff (!rst_ni) answer && latency == 1);
+  // Latencies at both ends of the range. A response that the memory presents in the cycle after it took
+  // the request meets its handshake two edges after the request's
+  latency_one: cover property (@(posedge clk_i) disable iff (!rst_ni) answer && latency == 2);
   latency_long: cover property (@(posedge clk_i) disable iff (!rst_ni) answer && latency >= LongLatency);
 
   // Backpressure seen at each port

@@ -311,7 +311,7 @@ random, on a random one of partitions 1 to 3. Partition 0 never takes an event.
        HALTED with ``fault_class`` 1, and after ``FAULT`` is cleared DISABLED. It is then enabled again
    * - mask parity
      - ``INJECT_MASK`` on the slot of a warp of the partition that has retired less than a third of its
-       kernel (any resident warp after 10,000 cycles without one), with the same checks and
+       kernel (the youngest resident warp after 10,000 cycles without one), with the same checks and
        ``fault_class`` 2
    * - halt beside kill
      - a double-bit or mask-parity halt of one partition and, 0 to 40 cycles later, a kill or drain of

@@ -586,13 +586,23 @@ class ksc_deep_random_test extends ksc_review_test;
     int slot = -1;
     int resident = 0;
     for (int tries = 0; tries < 400 && slot < 0; tries++) begin
+      real youngest = 2.0;
+      int pick = -1;
       resident = 0;
       foreach (rsb.records[id]) begin
         ksc_warp_record rec = rsb.records[id];
+        real age;
         if (rec.model == null || rec.done || rec.item.launch.part != part) continue;
         resident++;
-        if (rec.retired < rec.item.kernel.words.size() / (tries < 200 ? 3 : 1)) slot = rec.model.slot;
+        age = real'(rec.retired) / real'(rec.item.kernel.words.size());
+        if (pick < 0 || age < youngest) begin
+          youngest = age;
+          pick = rec.model.slot;
+        end
       end
+
+      // Take the youngest warp, and after 10,000 cycles without a young one any resident warp
+      if (pick >= 0 && (youngest < 0.34 || tries >= 200)) slot = pick;
       if (slot < 0) wait_cycles(50);
     end
     if (slot < 0) begin

@@ -411,6 +411,9 @@ the worst fault latency.
    * - ``RESIDENT_MIN``
      - 24
      - resident warps that must be reached
+   * - ``LIST_KERNELS``
+     - off
+     - print the listing of every kernel as it is generated
 
 Seeds and regression
 ~~~~~~~~~~~~~~~~~~~~

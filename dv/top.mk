@@ -67,9 +67,9 @@ RANDOM_ARGS = --seed $(1) +TEST=deep_random +RETIRES=$(2) \
 RANDOM_TESTS := $(addprefix deep_random_,$(RANDOM_CI_SEEDS))
 TOP_TESTS += $(RANDOM_TESTS)
 
-# Known issue: the scheduler window checker reports lane-3 retires of the deep kernels as retired
-# before their earliest issue in seeds 2, 8 and 13, while the scoreboard passes. Listed for all seeds
-# until the cause is known
+# Known issue: the scheduler window checker expects a guarded SSY or BAR to wait for its ignored guard
+# predicate, and reports it in seeds 2, 8 and 13 while the scoreboard passes. Listed for all seeds
+# until this is settled
 RANDOM_KNOWN_ISSUES ?= $(RANDOM_TESTS)
 TOP_KNOWN_ISSUES += $(RANDOM_KNOWN_ISSUES)
 $(foreach s,$(RANDOM_CI_SEEDS),$(eval ARGS_deep_random_$(s) = $(call RANDOM_ARGS,$(s),$(RANDOM_CI_RETIRES))))

@@ -390,6 +390,7 @@ class ksc_deep_random_test extends ksc_review_test;
     kernel = dgen.generate_deep($sformatf("deep_%0d", kernels_made),
                                 32'h0001_0000 * (kernels_made + 1), regs);
     kernels_made++;
+    if ($test$plusargs("LIST_KERNELS")) $display("[test] kernel %s:\n%s", kernel.name, kernel.listing());
     mask = $urandom_range(0, 99) < 80 ? '1 : mask_t'($urandom());
     if (mask == '0) mask = 32'h8000_0000;
     cta_ids[part][cta].delete();

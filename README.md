@@ -119,11 +119,13 @@ also on commit 1065692), and only the three units named have been laid out so fa
 This is the project's one list of known issues. Each line gives the issue and its reason.
 
 - Deep random tests: seeds 2, 8 and 13, the only ones run since the scheduler window checker joined the
-  testbench, fail on that checker alone, which reports control-lane retires of the deep
-  kernels (for example seed 2, launch 34, seq 87, PC 0x90350, retired in cycle 12,058 with an earliest
-  issue of 12,059) as retired before they can have issued. The scoreboard, the memory compare and every
-  range of those seeds pass. It is not yet known whether the checker's latency bounds or the design are
-  wrong, so all 40 CI seeds are listed in `TOP_KNOWN_ISSUES` (`make test-top-deep_random_2`).
+  testbench, fail on that checker alone. Every instruction it reports is an `SSY` or `BAR` whose guard
+  (which the instruction set ignores on them) names a predicate written just before, for example
+  `@!P1 SSY` after `PSETP P1` in seed 2 (`+LIST_KERNELS` prints the kernels). The checker expects the
+  issue to wait for that predicate, and the core does not. The instruction set lists the guard among the
+  predicates read but ignores it, so which of the two is right is open. The scoreboard, the memory compare
+  and every range of those seeds pass. All 40 CI seeds are listed in `TOP_KNOWN_ISSUES` until this is
+  settled (`make test-top-deep_random_2`).
 - Timing: the whole core misses 2.5 ns at the slow corner in the synthesized netlist by 242 ps, and meets
   it with 70 ps in the layout estimate (`make synth`). The ten worst endpoints are all in the memory pipe,
   on two paths that enter it from other units. From the writeback's pool entries through the load-write

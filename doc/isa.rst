@@ -386,9 +386,13 @@ Registers read and written
      - ``ra``, ``rb``
      - guard
      - nothing
-   * - ``NOP``, ``BRA``, ``SSY``, ``SYNC``, ``BAR``, ``EXIT``
+   * - ``NOP``, ``BRA``, ``EXIT``
      - none
      - guard
+     - nothing
+   * - ``SSY``, ``SYNC``, ``BAR``
+     - none
+     - none (the guard is ignored)
      - nothing
 
 Only threads in the execution mask are written. A register number that the instruction reads or writes and

@@ -236,7 +236,9 @@ class ksc_window_checker;
         if ((reads[r] || (inst.writes_reg() && inst.rd == r && !issue.trapped)) && release_reg[r] >= 0 &&
             lo < release_reg[r] + release_gap)
           lo = release_reg[r] + release_gap;
-      if (inst.guard_en && !issue.trapped) preds[inst.guard_pred] = 1;
+      // Take no guard dependency for SSY, SYNC and BAR, whose guard is ignored and not read
+      if (inst.guard_en && !issue.trapped && !(inst.opcode inside {OP_SSY, OP_SYNC, OP_BAR}))
+        preds[inst.guard_pred] = 1;
       if (inst.writes_pred() && !issue.trapped) preds[inst.rd[1:0]] = 1;
       for (int p = 0; p < 4; p++)
         if (preds[p] && release_pred[p] >= 0 && lo < release_pred[p] + release_gap)

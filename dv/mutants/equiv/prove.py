@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
-"""Prove one mutant equivalent to the design with eqy, on copies of the tree."""
+"""Prove one mutant equivalent to the design with a SymbiYosys miter, on copies of the tree."""
 
 import argparse
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.dirname(HERE))
@@ -14,12 +16,25 @@ sys.path.insert(0, os.path.dirname(HERE))
 from run import prepare  # noqa: E402
 
 
+def rename_module(path, name):
+    """Rename the mutated module so that both designs can be read into one miter."""
+    with open(path, encoding="utf-8") as handle:
+        text = handle.read()
+    text, count = re.subn(rf"^module\s+{name}\b", f"module {name}_mutant", text, count=1,
+                          flags=re.M)
+    if count != 1:
+        return f"no module {name} in {path}"
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write(text)
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("ident", help="mutant id, e.g. M16")
     parser.add_argument("--table", default="dv/mutants/mutants.csv")
     parser.add_argument("--build", default="build/equiv")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds for the proof")
     args = parser.parse_args()
 
     root = os.getcwd()
@@ -28,7 +43,9 @@ def main():
     if len(rows) != 1:
         print(f"no single row {args.ident} in {args.table}")
         return 1
-    config = os.path.join(HERE, args.ident, f"{args.ident}.eqy")
+    row = rows[0]
+    folder = os.path.join(HERE, args.ident)
+    config = os.path.join(folder, f"{args.ident}.sby")
     if not os.path.exists(config):
         print(f"no proof script {config}")
         return 1
@@ -38,27 +55,40 @@ def main():
     if os.path.exists(work):
         shutil.rmtree(work)
     os.makedirs(work)
-    print(f"preparing gold and gate copies in {work}")
-    problem = prepare(root, os.path.join(work, "gate"), rows[0])
+    print(f"{args.ident}: preparing gold and gate copies in {work}", flush=True)
+    problem = prepare(root, os.path.join(work, "gate"), row)
+    if not problem:
+        module = os.path.splitext(os.path.basename(row["file"]))[0]
+        problem = rename_module(os.path.join(work, "gate", row["file"]), module)
     if problem:
         print(f"{args.ident}: {problem}")
         return 1
     shutil.copytree(os.path.join(root, "rtl"), os.path.join(work, "gold", "rtl"))
+    for name in os.listdir(folder):
+        shutil.copy2(os.path.join(folder, name), work)
 
-    # Run the proof from the work folder
-    print(f"running eqy on {config}")
-    result = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", "proof", config], cwd=work,
-                            capture_output=True, text=True)
-    log = result.stdout + result.stderr
-    with open(os.path.join(work, "eqy.log"), "w", encoding="utf-8") as handle:
-        handle.write(log)
-    summary = [line for line in log.splitlines()
-               if "prove" in line.lower() or "DONE" in line or "rror" in line]
-    print("\n".join(summary[-12:]))
-    if result.returncode == 0 and "DONE (PASS" in log:
-        print(f"{args.ident}: proved equivalent")
+    # Run the miter proof in the work folder
+    print(f"{args.ident}: running the miter proof {os.path.basename(config)}", flush=True)
+    start = time.monotonic()
+    log_path = os.path.join(work, "sby.log")
+    with open(log_path, "w", encoding="utf-8") as log:
+        try:
+            result = subprocess.run(["sby", "-f", os.path.basename(config)], cwd=work, stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=args.timeout, check=False)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = None
+    elapsed = time.monotonic() - start
+    status_path = os.path.join(work, args.ident, "status")
+    status = ""
+    if os.path.exists(status_path):
+        with open(status_path, encoding="utf-8") as handle:
+            status = handle.read().split()[0] if handle.read else ""
+    if code == 0 and status == "PASS":
+        print(f"{args.ident}: proved equivalent in {elapsed:.0f} s")
         return 0
-    print(f"{args.ident}: not proved (eqy returned {result.returncode}), see {work}/eqy.log")
+    outcome = "timed out" if code is None else f"ended {status or 'without a status'}"
+    print(f"{args.ident}: not proved, the proof {outcome} after {elapsed:.0f} s, see {log_path}")
     return 1
 
 

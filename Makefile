@@ -25,7 +25,9 @@ UNIT_TESTS := test-fma test-int test-cu test-sched test-scoreboard test-div test
 MUTANT_UNITS := fma int cu sched scoreboard div fetch slot safety rf wb mem
 # Waived with their reasons in dv/mutants/README.rst, and survivors in the README's known issues
 MUTANT_WAIVED := M01 M07
-MUTANT_KNOWN := M08 M16
+MUTANT_KNOWN :=
+# Set to run only some rows, for example MUTANT_IDS=M08
+MUTANT_IDS ?=
 
 all: lint elab test
 
@@ -56,7 +58,8 @@ test:
 mutants:
 	@echo "== mutants (deliberate test bugs, each on a copy of the tree)"
 	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv --units $(MUTANT_UNITS) \
-	  --waived $(MUTANT_WAIVED) --known $(MUTANT_KNOWN) --build $(BUILD)/mutants --jobs 2 --timeout 300
+	  --waived $(MUTANT_WAIVED) --known $(MUTANT_KNOWN) \
+	  $(if $(MUTANT_IDS),--ids $(MUTANT_IDS)) --build $(BUILD)/mutants --jobs 2 --timeout 300
 
 clean:
 	rm -rf $(BUILD)

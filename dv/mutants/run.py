@@ -10,6 +10,10 @@ import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 
+HERE = os.path.dirname(os.path.abspath(__file__))
+# A row with this test is decided by its equivalence proof in equiv/ instead of a testbench
+EQUIV_TEST = "equiv"
+
 # A kill is a failure reported by the running testbench, never a build error or a time-out
 KILL_MARKERS = re.compile(r"^ERROR: |^FATAL: |TEST FAILED|WATCHDOG", re.M)
 BUILD_ERROR = re.compile(r": error: |%Error", re.M)
@@ -44,7 +48,20 @@ def prepare(root, work, row):
     return None
 
 
-def run_one(root, build, row, timeout):
+def prove_one(build, row, table):
+    """Run the equivalence proof of one row. Only a finished proof counts."""
+    proof = subprocess.run([sys.executable, os.path.join(HERE, "equiv", "prove.py"), row["id"],
+                            "--table", table, "--build", os.path.join(build, "equiv")],
+                           capture_output=True, text=True, check=False)
+    print(proof.stdout.rstrip(), flush=True)
+    if proof.returncode == 0:
+        return row["id"], "equivalent", "proved by its miter"
+    return row["id"], "error", "equivalence not proved"
+
+
+def run_one(root, build, row, timeout, table):
+    if row["test"] == EQUIV_TEST:
+        return prove_one(build, row, table)
     work = os.path.join(build, row["id"])
     problem = prepare(root, work, row)
     if problem:
@@ -70,6 +87,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", required=True)
     parser.add_argument("--units", nargs="*", default=[], help="units whose rows run")
+    parser.add_argument("--ids", nargs="*", default=[], help="run only these rows of those units")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--jobs", type=int, default=2)
@@ -80,6 +98,8 @@ def main():
     root = os.getcwd()
     with open(args.table, encoding="utf-8") as handle:
         rows = [row for row in csv.DictReader(handle) if row["unit"] in args.units]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         print("no mutant rows selected")
         return 1
@@ -87,7 +107,7 @@ def main():
     os.makedirs(args.build, exist_ok=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_one(root, os.path.abspath(args.build), row,
-                                                    args.timeout), rows))
+                                                    args.timeout, args.table), rows))
     waived = set(args.waived)
     known = set(args.known)
     if len(waived) > 2:
@@ -95,7 +115,7 @@ def main():
         return 1
     failed = 0
     for ident, outcome, note in results:
-        if outcome == "killed":
+        if outcome in ("killed", "equivalent"):
             tag = ""
         elif ident in waived:
             tag = " (waived)"
@@ -106,8 +126,9 @@ def main():
             failed += 1
         print(f"{ident} {outcome}{tag} {note}".rstrip())
     killed = sum(1 for _, outcome, _ in results if outcome == "killed")
-    print(f"mutants: {killed} of {len(results)} killed, {failed} not killed and neither waived nor "
-          f"listed as known issues")
+    proved = sum(1 for _, outcome, _ in results if outcome == "equivalent")
+    print(f"mutants: {killed} of {len(results)} killed, {proved} proved equivalent, {failed} not "
+          f"killed and neither waived nor listed as known issues")
     return 1 if failed else 0
 
 

@@ -68,7 +68,7 @@ which `.ci/run` installs.
 | `make lint` | Verilator `-Wall` and slang on `ksc_core` |
 | `make elab` | reads the whole design for latches, loops, undriven and multiply driven nets |
 | `make test` | every unit testbench, then every top-level test |
-| `make mutants` | the 30 deliberate test bugs, each on a copy of the tree |
+| `make mutants` | the 30 deliberate test bugs, each on a copy of the tree, and the equivalence proofs of two of them |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the top-level tests |
 | `make formal` | the formal proofs of `formal/` |
 | `make ci` | all of the above; this is the test command that CI runs |
@@ -91,7 +91,7 @@ targets are the requirements' figures.
 | Mask-parity injection to status and `irq_o` | 16 cycles | 4 cycles | `make test-top-dead_row` |
 | Line and branch coverage of the RTL | 90% each | 99.4% lines, 99.0% branches | `make coverage` |
 | Test-plan cover points | all | 238 of 238, with 4 more excluded as unreachable, each with its reason | `make coverage` |
-| Mutants killed | 30, two waived at most | 26 killed, 2 waived (M01, M07), 2 survivors listed below | `make mutants` |
+| Mutants killed | 30, two waived at most | 26 killed, 2 waived (M01, M07), 2 proved equivalent (M08, M16) | `make mutants` |
 | Formal proofs | all decided | 8 of 8 proved, one bounded at 16 cycles | `make formal` |
 | Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | -385 ps (-67 ps in the synthesis tool's layout estimate) | `make synth` |
 
@@ -112,8 +112,6 @@ This is the project's one list of known issues. Each line gives the issue and it
   stopped by the host running out of memory, and on the register-file bank alone the router left 1,056
   violations at the macro pins. Equivalence of a netlist with the RTL and gate-level simulation from
   unknown values have not been run.
-- Mutants M08 and M16 (reset values of a fetch flush flag and of a launch slot register) survive their
-  tests and have no finished equivalence proof (`dv/mutants/README.rst`).
 - Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset,
   because the unbounded proof did not finish (`make formal`, `doc/formal.rst`).
 - Memory response port: a response waits in a one-entry buffer until its load data is written, so the port

@@ -4,8 +4,8 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 2
 # Longest first, so that the short proofs fill the other job
-FORMAL_PROOFS := mem_tags:bmc mem_tags:owner scheduler:prove collector:prove age_matrix:prove \
-                 fifo:depth1 fifo:depth3 fifo:depth4
+FORMAL_PROOFS := mem_tags:bmc mem_tags:owner writeback:prove scheduler:prove \
+                 collector:prove age_matrix:prove fifo:depth1 fifo:depth3 fifo:depth4
 
 FORMAL_PKG := rtl/pkg/ksc_isa_pkg.sv rtl/pkg/ksc_pkg.sv
 FORMAL_SIM_FIFO := rtl/common/ksc_fifo.sv formal/fifo/ksc_fifo_formal.sv \
@@ -14,7 +14,10 @@ FORMAL_SIM_AGE := rtl/common/ksc_age_matrix.sv formal/age_matrix/ksc_age_matrix_
                   formal/age_matrix/tb_ksc_age_matrix_formal.sv
 FORMAL_SIM_CU := $(FORMAL_PKG) rtl/common/ksc_age_matrix.sv $(shell cat rtl/cu/cu.f) \
                  formal/collector/ksc_collector_props.sv formal/collector/ksc_collector_bind.sv \
-                 dv/unit/cu/tb_ksc_collector.sv
+                 formal/collector_flow/ksc_collector_flow_props.sv \
+                 formal/collector_flow/ksc_collector_flow_bind.sv dv/unit/cu/tb_ksc_collector.sv
+FORMAL_SIM_WB := $(FORMAL_PKG) $(shell cat rtl/wb/wb.f) formal/writeback/ksc_writeback_flow_props.sv \
+                 formal/writeback/ksc_writeback_unit_bind.sv dv/unit/wb/tb_ksc_writeback.sv
 FORMAL_SIM_SCHED := $(FORMAL_PKG) $(shell cat rtl/common/common.f) $(shell cat rtl/sched/sched.f) \
                     formal/scheduler/ksc_scheduler_props.sv formal/scheduler/ksc_scheduler_bind.sv \
                     dv/unit/sched/tb_ksc_scheduler.sv
@@ -24,7 +27,7 @@ FORMAL_SIM_MEM := $(FORMAL_PKG) rtl/common/ksc_age_matrix.sv rtl/common/ksc_ram_
                   dv/unit/mem/tb_ksc_mem_pipe.sv
 
 .PHONY: formal formal-proofs formal-sim formal-sim-fifo formal-sim-age formal-sim-cu \
-        formal-sim-sched formal-sim-mem
+        formal-sim-sched formal-sim-mem formal-sim-wb
 
 FORMAL_RUN = $(PYTHON) formal/run.py --build $(FORMAL_BUILD) --timeout $(FORMAL_TIMEOUT) \
              --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
@@ -40,7 +43,7 @@ formal-proofs:
 	@mkdir -p $(FORMAL_BUILD)
 	$(FORMAL_RUN)
 
-formal-sim: formal-sim-fifo formal-sim-age formal-sim-cu formal-sim-sched formal-sim-mem
+formal-sim: formal-sim-fifo formal-sim-age formal-sim-cu formal-sim-sched formal-sim-mem formal-sim-wb
 
 formal-sim-fifo:
 	@echo "== formal-sim: FIFO properties, random stimulus"
@@ -55,7 +58,7 @@ formal-sim-age:
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_AGE)) --top tb_ksc_age_matrix_formal --seed 1
 
 formal-sim-cu:
-	@echo "== formal-sim: collector ownership properties bound into the collector testbench"
+	@echo "== formal-sim: collector ownership, hand-off and region properties bound into the collector testbench"
 	@mkdir -p $(FORMAL_BUILD)/sim/collector
 	cd $(FORMAL_BUILD)/sim/collector && $(SIM_RUN) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_CU)) --top tb_ksc_collector --seed 3
@@ -71,3 +74,9 @@ formal-sim-mem:
 	@mkdir -p $(FORMAL_BUILD)/sim/mem_tags
 	cd $(FORMAL_BUILD)/sim/mem_tags && $(SIM_RUN) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_MEM)) --top tb_ksc_mem_pipe --seed 3
+
+formal-sim-wb:
+	@echo "== formal-sim: writeback retire properties bound into the writeback testbench"
+	@mkdir -p $(FORMAL_BUILD)/sim/writeback
+	cd $(FORMAL_BUILD)/sim/writeback && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_WB)) --top tb_ksc_writeback --seed 1

@@ -1,0 +1,211 @@
+// Writeback retire and register region proof
+
+module ksc_writeback_flow_formal
+  import ksc_pkg::*;
+(
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input part_cfg_t  [ NumParts-1:0] part_cfg_i,
+    input pipe_rsp_t                  int_rsp_i,
+    input pipe_rsp_t                  fma_rsp_i,
+    input ld_wr_t                     ld_wr_i,
+    input clr_req_t   [ NumBanks-1:0] clr_req_i,
+    input logic       [ NumBanks-1:0] wr_blocked_i,
+    input rank_t                      rank_i,
+    input slot_info_t [ NumSlots-1:0] slot_info_i,
+    input logic       [ NumParts-1:0] part_flush_i
+);
+
+  localparam int unsigned NumLanes = 2;
+  localparam int unsigned RegionW = RowW + 1;
+  localparam int unsigned EntryCountW = $clog2(PoolEntries + 1);
+
+  logic int_pool_credit, fma_pool_credit;
+  logic ld_wr_ready;
+  logic [NumBanks-1:0] clr_ready;
+  rf_wr_t [NumBanks-1:0] rf_wr;
+  pred_wr_t [NumPredWr-1:0] pred_wr;
+  sb_clr_t int_sb_clr, fma_sb_clr;
+  retire_t int_retire, fma_retire;
+  logic [NumParts-1:0] part_busy;
+
+  ksc_writeback u_wb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .int_rsp_i        (int_rsp_i),
+      .fma_rsp_i        (fma_rsp_i),
+      .int_pool_credit_o(int_pool_credit),
+      .fma_pool_credit_o(fma_pool_credit),
+      .ld_wr_i          (ld_wr_i),
+      .ld_wr_ready_o    (ld_wr_ready),
+      .clr_req_i        (clr_req_i),
+      .clr_ready_o      (clr_ready),
+      .wr_blocked_i     (wr_blocked_i),
+      .rank_i           (rank_i),
+      .slot_info_i      (slot_info_i),
+      .rf_wr_o          (rf_wr),
+      .pred_wr_o        (pred_wr),
+      .int_sb_clr_o     (int_sb_clr),
+      .fma_sb_clr_o     (fma_sb_clr),
+      .int_retire_o     (int_retire),
+      .fma_retire_o     (fma_retire),
+      .part_flush_i     (part_flush_i),
+      .part_busy_o      (part_busy)
+  );
+
+  ksc_writeback_flow_props u_props (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .part_cfg_i       (part_cfg_i),
+      .int_rsp_i        (int_rsp_i),
+      .fma_rsp_i        (fma_rsp_i),
+      .int_pool_credit_i(int_pool_credit),
+      .fma_pool_credit_i(fma_pool_credit),
+      .ld_wr_i          (ld_wr_i),
+      .ld_wr_ready_i    (ld_wr_ready),
+      .clr_ready_i      (clr_ready),
+      .rf_wr_i          (rf_wr),
+      .pred_wr_i        (pred_wr),
+      .int_sb_clr_i     (int_sb_clr),
+      .fma_sb_clr_i     (fma_sb_clr),
+      .int_retire_i     (int_retire),
+      .fma_retire_i     (fma_retire),
+      .part_flush_i     (part_flush_i),
+      .part_busy_i      (part_busy)
+  );
+
+  function automatic logic in_region(input logic [RowW-1:0] row, input part_cfg_t cfg);
+    return (RegionW'(row) >= {cfg.reg_base, 1'b0}) && (RegionW'(row) < {cfg.reg_limit, 1'b0});
+  endfunction
+
+  // Hold reset in the first cycle only
+  logic init_q = 1'b1;
+
+  always @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  // Follow each pipe as the collector drives it: entries held and the last half 0
+  pipe_rsp_t [NumLanes-1:0] rsp;
+  logic [NumLanes-1:0] credit;
+  logic [NumLanes-1:0][EntryCountW-1:0] held_q;
+  logic [NumLanes-1:0] open_q;
+  meta_t [NumLanes-1:0] open_meta_q;
+
+  assign rsp[0] = int_rsp_i;
+  assign rsp[1] = fma_rsp_i;
+  assign credit[0] = int_pool_credit;
+  assign credit[1] = fma_pool_credit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      open_q <= '0;
+      open_meta_q <= '0;
+    end else begin
+      for (int k = 0; k < NumLanes; k++) begin
+        held_q[k] <= held_q[k] + EntryCountW'(rsp[k].valid && !rsp[k].half)
+                   - EntryCountW'(credit[k]);
+        open_q[k] <= rsp[k].valid && !rsp[k].half;
+        open_meta_q[k] <= rsp[k].meta;
+      end
+    end
+  end
+
+  // Remember each partition's region and whether it was in use
+  logic [NumParts-1:0][BlockCountW-1:0] last_base_q, last_limit_q;
+  logic [NumParts-1:0] last_used_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumParts; p++) begin
+      last_base_q[p]  <= part_cfg_i[p].reg_base;
+      last_limit_q[p] <= part_cfg_i[p].reg_limit;
+      last_used_q[p]  <= part_busy[p] ||
+                         (int_rsp_i.valid && (int_rsp_i.meta.part == part_t'(p))) ||
+                         (fma_rsp_i.valid && (fma_rsp_i.meta.part == part_t'(p)));
+    end
+  end
+
+  // Keep the pipe contract: half 1 right after half 0 with the same facts, half 0 only with a
+  // credit, a clean register result only inside its region, and regions fixed while in use
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+      for (int p = 0; p < NumParts; p++) begin
+        if (last_used_q[p]) begin
+          assume (part_cfg_i[p].reg_base == last_base_q[p]);
+          assume (part_cfg_i[p].reg_limit == last_limit_q[p]);
+        end
+      end
+    end
+    for (int k = 0; k < NumLanes; k++) begin
+      if (open_q[k]) begin
+        assume (rsp[k].valid && rsp[k].half && (rsp[k].meta == open_meta_q[k]));
+      end else begin
+        assume (!(rsp[k].valid && rsp[k].half));
+      end
+      if (rsp[k].valid && !rsp[k].half) begin
+        assume (held_q[k] < EntryCountW'(PoolEntries));
+        if ((rsp[k].meta.trap == TRAP_NONE) && (rsp[k].meta.wr_kind == WR_REG)) begin
+          assume (in_region(rsp[k].meta.dst_row, part_cfg_i[rsp[k].meta.part]));
+        end
+      end
+    end
+  end
+
+  // Supporting invariants: entries held per pool and per partition, assembly and rows
+  logic [NumLanes-1:0][PoolEntries-1:0] used, full;
+  meta_t [NumLanes-1:0][PoolEntries-1:0] entry_meta;
+  logic [NumLanes-1:0] fill_open;
+  logic [NumLanes-1:0][$clog2(PoolEntries)-1:0] fill_idx;
+
+  assign used[0] = u_wb.g_pool[0].u_pool.used_q;
+  assign used[1] = u_wb.g_pool[1].u_pool.used_q;
+  assign full[0] = u_wb.g_pool[0].u_pool.full_q;
+  assign full[1] = u_wb.g_pool[1].u_pool.full_q;
+  assign fill_open[0] = u_wb.g_pool[0].u_pool.fill_open_q;
+  assign fill_open[1] = u_wb.g_pool[1].u_pool.fill_open_q;
+  assign fill_idx[0] = u_wb.g_pool[0].u_pool.fill_idx_q;
+  assign fill_idx[1] = u_wb.g_pool[1].u_pool.fill_idx_q;
+
+  for (genvar i = 0; i < PoolEntries; i++) begin : g_meta
+    assign entry_meta[0][i] = u_wb.g_pool[0].u_pool.entry_q[i].meta;
+    assign entry_meta[1][i] = u_wb.g_pool[1].u_pool.entry_q[i].meta;
+  end
+
+  logic [NumParts-1:0][3:0] used_by;
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      used_by[p] = '0;
+      for (int k = 0; k < NumLanes; k++) begin
+        for (int i = 0; i < PoolEntries; i++) begin
+          used_by[p] += 4'(used[k][i] && (entry_meta[k][i].part == part_t'(p)));
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (used_by == u_props.pending_q);
+      for (int k = 0; k < NumLanes; k++) begin
+        assert (held_q[k] == EntryCountW'($countones(used[k])));
+        assert ((full[k] & ~used[k]) == '0);
+        assert (fill_open[k] == open_q[k]);
+        assert ((used[k] & ~full[k]) ==
+                (open_q[k] ? (PoolEntries'(1) << fill_idx[k]) : '0));
+        assert (!open_q[k] || (entry_meta[k][fill_idx[k]] == open_meta_q[k]));
+        for (int i = 0; i < PoolEntries; i++) begin
+          if (used[k][i] && (entry_meta[k][i].trap == TRAP_NONE) &&
+              (entry_meta[k][i].wr_kind == WR_REG)) begin
+            assert (in_region(entry_meta[k][i].dst_row, part_cfg_i[entry_meta[k][i].part]));
+          end
+        end
+      end
+    end
+  end
+
+endmodule

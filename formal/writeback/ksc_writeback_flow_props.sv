@@ -1,0 +1,164 @@
+// Writeback retire and register region properties
+
+module ksc_writeback_flow_props
+  import ksc_pkg::*;
+#(
+    // Clear where the bench has no partition regions, so that only the clean retire is checked
+    parameter bit CheckRegion = 1'b1
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input part_cfg_t  [ NumParts-1:0]   part_cfg_i,
+    input pipe_rsp_t                    int_rsp_i,
+    input pipe_rsp_t                    fma_rsp_i,
+    input logic                         int_pool_credit_i,
+    input logic                         fma_pool_credit_i,
+    input ld_wr_t                       ld_wr_i,
+    input logic                         ld_wr_ready_i,
+    input logic       [ NumBanks-1:0]   clr_ready_i,
+    input rf_wr_t     [ NumBanks-1:0]   rf_wr_i,
+    input pred_wr_t   [NumPredWr-1:0]   pred_wr_i,
+    input sb_clr_t                      int_sb_clr_i,
+    input sb_clr_t                      fma_sb_clr_i,
+    input retire_t                      int_retire_i,
+    input retire_t                      fma_retire_i,
+    input logic       [ NumParts-1:0]   part_flush_i,
+    input logic       [ NumParts-1:0]   part_busy_i
+);
+
+  localparam int unsigned NumLanes = 2;
+  localparam int unsigned CountW = 4;
+  localparam int unsigned RegionW = RowW + 1;
+
+  typedef logic [CountW-1:0] count_t;
+
+  function automatic logic in_region(input logic [RowW-1:0] row, input part_cfg_t cfg);
+    return (RegionW'(row) >= {cfg.reg_base, 1'b0}) && (RegionW'(row) < {cfg.reg_limit, 1'b0});
+  endfunction
+
+  // Results arriving and retiring on the INT and FMA lanes
+  logic [NumLanes-1:0] arrive;
+  meta_t [NumLanes-1:0] arrive_meta;
+  retire_t [NumLanes-1:0] retire;
+  sb_clr_t [NumLanes-1:0] released;
+  logic [NumLanes-1:0] credit;
+
+  assign arrive[0] = int_rsp_i.valid && !int_rsp_i.half;
+  assign arrive[1] = fma_rsp_i.valid && !fma_rsp_i.half;
+  assign arrive_meta[0] = int_rsp_i.meta;
+  assign arrive_meta[1] = fma_rsp_i.meta;
+  assign retire[0] = int_retire_i;
+  assign retire[1] = fma_retire_i;
+  assign released[0] = int_sb_clr_i;
+  assign released[1] = fma_sb_clr_i;
+  assign credit[0] = int_pool_credit_i;
+  assign credit[1] = fma_pool_credit_i;
+
+  // Count each partition's results between arrival and retire
+  count_t [NumParts-1:0] pending_q, pending_d;
+  count_t [NumParts-1:0] retiring;
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      retiring[p]  = '0;
+      pending_d[p] = pending_q[p];
+      for (int k = 0; k < NumLanes; k++) begin
+        retiring[p] += count_t'(retire[k].valid && (retire[k].part == part_t'(p)));
+        pending_d[p] += count_t'(arrive[k] && (arrive_meta[k].part == part_t'(p)));
+      end
+      pending_d[p] -= retiring[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_d;
+    end
+  end
+
+  // Check each retire lane
+  logic [NumParts-1:0] retire_ok;
+  logic [NumParts-1:0] lost_ok;
+  logic [NumLanes-1:0] killed_ok;
+  logic [NumLanes-1:0] credit_ok;
+  logic [NumLanes-1:0] release_ok;
+  logic [NumLanes-1:0] pred_ok;
+  logic [NumLanes-1:0] clean_reg;
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      retire_ok[p] = (retiring[p] <= pending_q[p]) &&
+                     (pending_q[p] <= count_t'(NumLanes * PoolEntries));
+      lost_ok[p]   = part_busy_i[p] || (pending_q[p] == '0);
+    end
+    for (int k = 0; k < NumLanes; k++) begin
+      killed_ok[k] = !retire[k].valid || !part_flush_i[retire[k].part] ||
+                     (retire[k].cause == TRAP_KILLED);
+      credit_ok[k] = (credit[k] == retire[k].valid);
+      release_ok[k] = !released[k].valid ||
+                      (retire[k].valid && (released[k].slot == retire[k].slot));
+      clean_reg[k] = retire[k].valid && (retire[k].cause == TRAP_NONE) &&
+                     released[k].valid && (released[k].kind == WR_REG);
+      pred_ok[k] = !pred_wr_i[k].valid ||
+                   (retire[k].valid && (retire[k].cause == TRAP_NONE) && released[k].valid &&
+                    (released[k].kind == WR_PRED) && (pred_wr_i[k].slot == retire[k].slot));
+    end
+  end
+
+  // Match every result write to a clean register retire whose region holds the row
+  logic [NumBanks-1:0] result_write;
+  logic [NumBanks-1:0] write_ok;
+  logic [2:0] result_writes;
+  logic [2:0] clean_retires;
+
+  always_comb begin
+    result_writes = '0;
+    clean_retires = 3'(clean_reg[0]) + 3'(clean_reg[1]);
+    for (int b = 0; b < NumBanks; b++) begin
+      result_write[b] = rf_wr_i[b].valid && !clr_ready_i[b] &&
+                        !(ld_wr_ready_i && (ld_wr_i.bank == BankW'(b)));
+      result_writes += 3'(result_write[b]);
+      write_ok[b] = !result_write[b];
+      for (int k = 0; k < NumLanes; k++) begin
+        if (clean_reg[k] &&
+            (!CheckRegion || in_region(rf_wr_i[b].row, part_cfg_i[retire[k].part]))) begin
+          write_ok[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (retire_ok == '1);
+      assert (lost_ok == '1);
+      assert (killed_ok == '1);
+      assert (credit_ok == '1);
+      assert (release_ok == '1);
+      assert (pred_ok == '1);
+      assert (write_ok == '1);
+      assert (result_writes <= clean_retires);
+    end
+  end
+`else
+  RetireOnlyPending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_ok == '1);
+  NoneLostWhenIdle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lost_ok == '1);
+  KilledWhenFlushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) killed_ok == '1);
+  CreditWithRetire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_ok == '1);
+  ReleaseWithRetire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_ok == '1);
+  PredWriteWithCleanRetire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_ok == '1);
+  ResultWriteInRegion :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (write_ok == '1) && (result_writes <= clean_retires));
+`endif
+
+endmodule

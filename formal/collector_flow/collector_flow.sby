@@ -1,18 +1,25 @@
 [tasks]
-prove
-bmc
+handoff: handoff_set
+region: region_set
+handoff_bmc: handoff_set
+region_bmc: region_set
 
 [options]
-prove: mode prove
-prove: depth 3
-bmc: mode bmc
-bmc: depth 12
+handoff: mode prove
+handoff: depth 2
+region: mode prove
+region: depth 2
+handoff_bmc: mode bmc
+handoff_bmc: depth 16
+region_bmc: mode bmc
+region_bmc: depth 16
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -I include --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_staging.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv
+handoff_set: read_slang -DFORMAL -DSYNTHESIS -DFLOW_HANDOFF -I include --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_staging.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv
+region_set: read_slang -DFORMAL -DSYNTHESIS -DFLOW_REGION -I include --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_staging.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv
 prep -top ksc_collector_flow_formal
 # Split wide registers so that the bits no property reads are removed
 splitcells

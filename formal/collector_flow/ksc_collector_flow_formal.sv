@@ -109,6 +109,10 @@ module ksc_collector_flow_formal
       for (int u = 0; u < NumCu; u++) begin
         held[p] += 5'(u_cu.busy_q[u] && (u_cu.info_q[u].part == part_t'(p)));
       end
+      held[p] += 5'(u_cu.u_int_staging.req_valid_q && !u_cu.u_int_staging.req_q.half &&
+                    (u_cu.u_int_staging.req_part_q == part_t'(p)));
+      held[p] += 5'(u_cu.u_fma_staging.req_valid_q && !u_cu.u_fma_staging.req_q.half &&
+                    (u_cu.u_fma_staging.req_part_q == part_t'(p)));
       for (int e = 0; e < StageDepth; e++) begin
         held[p] += 5'(u_cu.u_int_staging.valid_q[e] &&
                       !(u_cu.u_int_staging.second_q && (u_cu.u_int_staging.index_q == 1'(e))) &&
@@ -123,7 +127,9 @@ module ksc_collector_flow_formal
   // Supporting invariants: counts, age order of busy units, rows of units and entries
   always @(posedge clk_i) begin
     if (rst_ni) begin
+`ifndef FLOW_REGION
       assert (held == u_cu.u_flow_props.inside_q);
+`endif
       for (int u = 0; u < NumCu; u++) begin
         assert (!u_cu.u_age.older_q[u][u]);
         for (int v = 0; v < NumCu; v++) begin
@@ -136,6 +142,7 @@ module ksc_collector_flow_formal
             end
           end
         end
+`ifndef FLOW_HANDOFF
         for (int k = 0; k < NumOperands; k++) begin
           if (u_cu.busy_q[u] && u_cu.need_q[u][k]) begin
             assert (in_region(u_cu.row_q[u][k], part_cfg_i[u_cu.info_q[u].part]));
@@ -145,11 +152,23 @@ module ksc_collector_flow_formal
             (u_cu.info_q[u].wr_kind == WR_REG)) begin
           assert (in_region(u_cu.info_q[u].dst_row, part_cfg_i[u_cu.info_q[u].part]));
         end
+`endif
       end
+`ifndef FLOW_HANDOFF
       assert (!u_cu.u_int_staging.second_q ||
               u_cu.u_int_staging.valid_q[u_cu.u_int_staging.index_q]);
       assert (!u_cu.u_fma_staging.second_q ||
               u_cu.u_fma_staging.valid_q[u_cu.u_fma_staging.index_q]);
+      if (u_cu.u_int_staging.req_valid_q && (u_cu.u_int_staging.req_q.meta.trap == TRAP_NONE) &&
+          (u_cu.u_int_staging.req_q.meta.wr_kind == WR_REG)) begin
+        assert (in_region(u_cu.u_int_staging.req_q.meta.dst_row,
+                          part_cfg_i[u_cu.u_int_staging.req_part_q]));
+      end
+      if (u_cu.u_fma_staging.req_valid_q && (u_cu.u_fma_staging.req_q.meta.trap == TRAP_NONE) &&
+          (u_cu.u_fma_staging.req_q.meta.wr_kind == WR_REG)) begin
+        assert (in_region(u_cu.u_fma_staging.req_q.meta.dst_row,
+                          part_cfg_i[u_cu.u_fma_staging.req_part_q]));
+      end
       if (u_cu.u_int_staging.second_q && (u_cu.u_int_staging.trap_q == TRAP_NONE) &&
           (u_cu.u_int_staging.entry_q[u_cu.u_int_staging.index_q].meta.wr_kind == WR_REG)) begin
         assert (in_region(u_cu.u_int_staging.entry_q[u_cu.u_int_staging.index_q].meta.dst_row,
@@ -174,6 +193,7 @@ module ksc_collector_flow_formal
                             part_cfg_i[u_cu.u_fma_staging.entry_q[e].meta.part]));
         end
       end
+`endif
     end
   end
 

@@ -76,6 +76,26 @@ module ksc_collector_flow_props
     end
   end
 
+  // Delay the flush as the collector sees it. A unit hands off with the flush of the last cycle,
+  // and a staging queue's half reaches its port one cycle after it was formed.
+  logic [NumParts-1:0] flush1_q, flush2_q;
+  logic [RouteCount-1:0][NumParts-1:0] route_flush;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush1_q <= '0;
+      flush2_q <= '0;
+    end else begin
+      flush1_q <= part_flush_i;
+      flush2_q <= flush1_q;
+    end
+  end
+
+  assign route_flush[0] = flush2_q;
+  assign route_flush[1] = flush2_q;
+  assign route_flush[2] = flush1_q;
+  assign route_flush[3] = flush1_q;
+
   // Check each leaving instruction
   logic [RouteCount-1:0] killed_ok;
   logic [RouteCount-1:0] trapped_ok;
@@ -83,11 +103,12 @@ module ksc_collector_flow_props
   logic [NumParts-1:0] leave_ok;
   logic [NumParts-1:0] lost_ok;
   logic [NumBanks-1:0] read_ok;
+  logic [NumBanks-1:0] read_owner_ok;
   logic half_one_ok;
 
   always_comb begin
     for (int r = 0; r < RouteCount; r++) begin
-      killed_ok[r] = !leave[r] || !part_flush_i[leave_meta[r].part] ||
+      killed_ok[r] = !leave[r] || !route_flush[r][leave_meta[r].part] ||
                      (leave_meta[r].trap == TRAP_KILLED);
       trapped_ok[r] = !leave[r] || (leave_meta[r].trap == TRAP_NONE) || leave_masked[r];
       dest_ok[r] = !leave[r] || (leave_meta[r].trap != TRAP_NONE) ||
@@ -100,8 +121,8 @@ module ksc_collector_flow_props
     end
     for (int b = 0; b < NumBanks; b++) begin
       read_ok[b] = !rf_rd_req_i[b].valid ||
-                   (in_region(rf_rd_req_i[b].row, part_cfg_i[rf_rd_req_i[b].part]) &&
-                    (inside_q[rf_rd_req_i[b].part] != '0));
+                   in_region(rf_rd_req_i[b].row, part_cfg_i[rf_rd_req_i[b].part]);
+      read_owner_ok[b] = !rf_rd_req_i[b].valid || (inside_q[rf_rd_req_i[b].part] != '0);
     end
     half_one_ok = 1'b1;
     if (int_req_i.valid && int_req_i.half && (int_req_i.meta.trap == TRAP_NONE) &&
@@ -156,16 +177,22 @@ module ksc_collector_flow_props
                                       (region_fault_i.fault == FAULT_REGION)));
 
 `ifdef FORMAL
+  // The proof takes the hand-off and the region properties as two tasks
   always @(posedge clk_i) begin
     if (rst_ni) begin
+`ifndef FLOW_REGION
       assert (leave_ok == '1);
       assert (lost_ok == '1);
       assert (killed_ok == '1);
       assert (trapped_ok == '1);
+      assert (read_owner_ok == '1);
+`endif
+`ifndef FLOW_HANDOFF
       assert (dest_ok == '1);
       assert (half_one_ok);
       assert (read_ok == '1);
       assert (fault_ok);
+`endif
     end
   end
 `else
@@ -180,7 +207,7 @@ module ksc_collector_flow_props
   DestInRegion :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (dest_ok == '1) && half_one_ok);
   ReadInRegion :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_ok == '1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (read_ok == '1) && (read_owner_ok == '1));
   RegionFaultFollowsIssue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_i.valid && (issue_i.inst.trap == TRAP_NONE) && issue_outside |=>

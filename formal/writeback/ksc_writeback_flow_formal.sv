@@ -176,10 +176,18 @@ module ksc_writeback_flow_formal
   end
 
   logic [NumParts-1:0][3:0] used_by;
+  retire_t [NumLanes-1:0] retire_held;
+  logic [NumLanes-1:0][PoolEntries-1:0] pick_sel;
+
+  assign retire_held[0] = u_wb.retire_q[0];
+  assign retire_held[1] = u_wb.retire_q[1];
+  assign pick_sel[0] = u_wb.g_pool[0].u_pool.pick_sel_q;
+  assign pick_sel[1] = u_wb.g_pool[1].u_pool.pick_sel_q;
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
-      used_by[p] = '0;
+      used_by[p] = 4'(retire_held[0].valid && (retire_held[0].part == part_t'(p)))
+                 + 4'(retire_held[1].valid && (retire_held[1].part == part_t'(p)));
       for (int k = 0; k < NumLanes; k++) begin
         for (int i = 0; i < PoolEntries; i++) begin
           used_by[p] += 4'(used[k][i] && (entry_meta[k][i].part == part_t'(p)));
@@ -192,7 +200,17 @@ module ksc_writeback_flow_formal
     if (rst_ni) begin
       assert (used_by == u_props.pending_q);
       for (int k = 0; k < NumLanes; k++) begin
-        assert (held_q[k] == EntryCountW'($countones(used[k])));
+        assert (held_q[k] == EntryCountW'($countones(used[k])) + EntryCountW'(u_wb.credit_q[k]));
+        assert ((pick_sel[k] & (pick_sel[k] - 1'b1)) == '0);
+        for (int i = 0; i < PoolEntries; i++) begin
+          for (int j = 0; j < PoolEntries; j++) begin
+            if ((i != j) && used[k][i] && used[k][j]) begin
+              assert (u_wb.older_q[k*PoolEntries+i][k*PoolEntries+j] !=
+                      u_wb.older_q[k*PoolEntries+j][k*PoolEntries+i]);
+            end
+          end
+        end
+        assert (u_wb.credit_q[k] == retire_held[k].valid);
         assert ((full[k] & ~used[k]) == '0);
         assert (fill_open[k] == open_q[k]);
         assert ((used[k] & ~full[k]) ==

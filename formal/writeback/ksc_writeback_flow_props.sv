@@ -78,6 +78,23 @@ module ksc_writeback_flow_props
     end
   end
 
+  // Remember the grants and flushes of the last cycle, because every output of the writeback is
+  // registered and shows the grant and the drain of the cycle before
+  logic [NumBanks-1:0] last_other_q;
+  logic [NumParts-1:0] last_flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_other_q <= '0;
+      last_flush_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        last_other_q[b] <= clr_ready_i[b] || (ld_wr_ready_i && (ld_wr_i.bank == BankW'(b)));
+      end
+      last_flush_q <= part_flush_i;
+    end
+  end
+
   // Check each retire lane
   logic [NumParts-1:0] retire_ok;
   logic [NumParts-1:0] lost_ok;
@@ -91,10 +108,10 @@ module ksc_writeback_flow_props
     for (int p = 0; p < NumParts; p++) begin
       retire_ok[p] = (retiring[p] <= pending_q[p]) &&
                      (pending_q[p] <= count_t'(NumLanes * PoolEntries));
-      lost_ok[p]   = part_busy_i[p] || (pending_q[p] == '0);
+      lost_ok[p]   = part_busy_i[p] || (pending_q[p] == retiring[p]);
     end
     for (int k = 0; k < NumLanes; k++) begin
-      killed_ok[k] = !retire[k].valid || !part_flush_i[retire[k].part] ||
+      killed_ok[k] = !retire[k].valid || !last_flush_q[retire[k].part] ||
                      (retire[k].cause == TRAP_KILLED);
       credit_ok[k] = (credit[k] == retire[k].valid);
       release_ok[k] = !released[k].valid ||
@@ -117,8 +134,7 @@ module ksc_writeback_flow_props
     result_writes = '0;
     clean_retires = 3'(clean_reg[0]) + 3'(clean_reg[1]);
     for (int b = 0; b < NumBanks; b++) begin
-      result_write[b] = rf_wr_i[b].valid && !clr_ready_i[b] &&
-                        !(ld_wr_ready_i && (ld_wr_i.bank == BankW'(b)));
+      result_write[b] = rf_wr_i[b].valid && !last_other_q[b];
       result_writes += 3'(result_write[b]);
       write_ok[b] = !result_write[b];
       for (int k = 0; k < NumLanes; k++) begin

@@ -39,6 +39,31 @@ Proofs
      - prove, k-induction, k = 4
      - a unit is allocated only while free; each issue makes exactly one unit busy, owned by the issuing
        partition; no unit becomes busy without an issue; a unit is released only while busy
+   * - ``collector_flow``
+     - ``ksc_collector``, full size (8 units, both staging queues)
+     - two tasks, ``handoff_bmc`` and ``region_bmc``, each BMC, 10 cycles from reset, run by
+       ``make formal-extra`` only
+     - ``handoff``: per partition, every hand-off (half 0 on ``int_req_o`` or ``fma_req_o``, ``mem_in_o``,
+       ``ctrl_in_o``) is of an instruction that was issued and has not left yet, and while
+       ``part_busy_o[p]`` is low every issued instruction of *p* has left; a hand-off carries
+       ``TRAP_KILLED`` when its partition's flush was set where the collector samples it (one cycle
+       before the hand-off on ``mem_in_o`` and ``ctrl_in_o``, two before half 0 on the registered pipe
+       ports); a trapped hand-off carries an empty mask; every bank read is made for a partition that has
+       an instruction in the collector. ``region``: every bank read lies in its partition's region;
+       every hand-off without a trap that writes a register, both halves included, names a row in its
+       partition's region; an issue that names a row outside its region pulses ``region_fault_o`` for its
+       partition in the next cycle, and no other cycle has a region fault
+   * - ``writeback``
+     - ``ksc_writeback``, full size (two pools of 4 entries)
+     - prove, k-induction, k = 2
+     - per partition, every retire is of a result whose half 0 arrived and that has not retired, and
+       while ``part_busy_o[p]`` is low every arrived result of *p* has retired or retires in that cycle;
+       a retire has cause ``TRAP_KILLED`` when its partition was flushed in the cycle before, in which
+       the registered retire was formed; a pool credit goes out exactly with each retire of its pool; a
+       scoreboard release and a predicate write come only with a retire of the same slot on the same
+       lane, the predicate write only without a trap; every bank write that was not granted to a clear
+       or to load data comes with a retire without a trap that writes a register, in whose partition's
+       region the row lies, and there are no more such writes than such retires
    * - ``scheduler``
      - ``ksc_scheduler``, full size (32 slots, 1,024-cycle window)
      - prove, k-induction, k = 3
@@ -54,7 +79,18 @@ Proofs
 
 The parameters of ``ksc_mem_pipe``, ``ksc_scheduler`` and ``ksc_collector`` come from ``ksc_pkg`` and cannot be
 reduced, so these blocks are proved at full size. Logic that does not reach a property (operand data, load
-data, trackers, watchdogs) is removed by Yosys before the proof.
+data, trackers, watchdogs) is removed by Yosys before the proof. ``collector_flow`` and ``writeback`` use Bitwuzla, which
+finished the writeback proof in about a minute where Yices took six, and first split wide registers into their bits (``splitcells``), because a packed entry that is read in part
+otherwise keeps its data bits in the model.
+
+The collector hand-off and region proofs are bounded. Their k-induction tasks (``collector_flow:handoff``
+and ``collector_flow:region``, k = 2, with the supporting invariants of the wrapper) ran for more than ten
+minutes on the full collector without an answer, with Yices and with Bitwuzla, and are not part of any
+target. A BMC step of the full collector takes about 10 s, so the bounded tasks stop at 10 cycles and run
+only in ``make formal-extra``, to keep ``make formal`` within CI's time. An instruction issued in the first
+cycle after reset reaches the staging queue's output in about seven cycles, so these runs cover the
+first instructions through every route, but not a full unit set or a long flush. The properties themselves
+run in the collector testbench and in every top-level test.
 
 The memory tag proof has three tasks. ``mem_tags:owner`` proves the ownership properties (taken only when
 free, accepted only while presented, freed once by its response) by k-induction with k = 2, so they hold in
@@ -79,6 +115,16 @@ contracts of the neighbouring units.
      - Assumption
    * - ``collector``
      - ``issue_i.valid`` only while some unit is free, as the scheduler guarantees
+   * - ``collector_flow``
+     - ``issue_i.valid`` only while some unit is free; the region of a partition changes only after a
+       cycle in which its ``part_busy_o`` was low and it made no issue, because ``REGION`` can be written
+       only while the partition is DISABLED
+   * - ``writeback``
+     - on each pipe, half 1 comes in the cycle after half 0 with the same ``meta`` and at no other time;
+       half 0 comes only while fewer than four results of that pool are held, as the collector's credit
+       count ensures; a result without a trap that writes a register names a row in its partition's
+       region, which ``collector_flow`` proves for the collector's hand-off; the region of a partition
+       changes only after a cycle in which it had no result in the pools and none arrived
    * - ``mem_tags``
      - ``tag_quota`` of every partition is constant after reset, because quotas change only while a
        partition is disabled
@@ -119,6 +165,15 @@ Simulator runs
    * - ``collector``
      - bound into ``tb_ksc_collector``
      - ``AllocOnlyFree``, ``OneUnitPerIssue``, ``NoUnitWithoutIssue``; in the RTL, ``ReleaseOnlyBusy_A``
+   * - ``collector_flow``
+     - bound into ``tb_ksc_collector``, and into every top-level test through ``dv/tb/tb.f``
+     - ``LeaveOnlyInside``, ``NoneLostWhenIdle``, ``KilledWhenFlushed``, ``TrappedLeavesEmpty``,
+       ``DestInRegion``, ``ReadInRegion``, ``RegionFaultFollowsIssue``, ``NoRegionFaultOtherwise``
+   * - ``writeback``
+     - bound into ``tb_ksc_writeback`` without the region check, because that bench has no regions, and
+       with the core's partition configuration into every top-level test through ``dv/tb/tb.f``
+     - ``RetireOnlyPending``, ``NoneLostWhenIdle``, ``KilledWhenFlushed``, ``CreditWithRetire``,
+       ``ReleaseWithRetire``, ``PredWriteWithCleanRetire``, ``ResultWriteInRegion``
    * - ``scheduler``
      - bound into ``tb_ksc_scheduler``
      - ``BudgetPerWindow``, ``InBudgetIssueUnderBudget``, ``OneIssuePerCycle``, ``WindowFromReset``,
@@ -130,8 +185,9 @@ Simulator runs
        ``QuotaNeverExceeded``, ``NoTagBeforeIdle``, ``OnePresentedTag``; in the RTL, ``TakeOnlyFree``,
        ``TakeFreeTag``, ``QuotaKept`` and ``HeldMatchesTags``
 
-The three bound runs use the unit testbenches unchanged, with a ``bind`` file added to the file list, so
-their stimulus keeps to every unit contract.
+The bound runs use the unit testbenches unchanged, with a ``bind`` file added to the file list, so their
+stimulus keeps to every unit contract. ``make formal-sim`` runs the unit testbenches only. The top-level
+binds run with every top-level test of ``make test``.
 
 Running
 -------
@@ -146,11 +202,15 @@ Running
        time; it fails when a run fails or a proof fails, times out or ends undecided
    * - ``make formal-sim``
      - runs the simulator runs only
+   * - ``make formal-extra``
+     - runs the bounded ``collector_flow`` tasks, which are not part of ``make formal``
    * - ``make formal-proofs``
      - runs the proofs only; ``FORMAL_TIMEOUT`` sets the limit per proof in seconds (600) and
        ``FORMAL_JOBS`` the number of proofs run at once (2)
 
-On two cores ``make formal`` takes about three and a half minutes, most of it in ``mem_tags:bmc``. You can
+On two cores ``make formal`` took about three and a half minutes before ``writeback`` was added, most of it in
+``mem_tags:bmc``. ``writeback:prove`` took about a minute on an eight-core machine shared with other runs,
+and the total on two cores has not been measured since. You can
 run ``mem_tags:counts`` by hand with ``python3 formal/run.py --build build/formal mem_tags:counts``.
 
 Each proof writes its log to ``build/formal/<proof>/<task>.log`` and its SymbiYosys folder beside it. A
@@ -168,8 +228,17 @@ Limits
   a partition is eventually granted.
 * The FIFO is proved at a data width of 2 only and the age matrix at ``N`` = 4 only. The scheduler's
   32-entry age matrix is proved antisymmetric as a supporting invariant, which is what the single grant needs.
-* The collector proof covers unit allocation and release only, not operand reads, hand-off order or the
-  region check. The scheduler proof covers the budget and single grant only, not eligibility, the
+* The collector ownership proof covers unit allocation and release only. ``collector_flow`` adds the
+  hand-off bookkeeping and the region, but not operand data or hand-off order.
+* "Exactly once" is proved as two safety properties per partition: an instruction never leaves (or
+  retires) more often than it was issued (or arrived), and none is missing while the unit reports the
+  partition idle. That an instruction eventually leaves is not proved. The counts do not tell apart two
+  instructions of one partition, so a swap of two of them is not caught, and a flush that starts while an
+  instruction waits is checked only in the cycle in which it leaves.
+* ``collector_flow`` is bounded to 10 cycles from reset and is not run by ``make formal``.
+* The pipes between the collector and the writeback, the memory pipe and the divergence unit are in no
+  proof, so the hand-off and the retire are proved separately. The memory pipe's and the divergence
+  unit's retires, load writes and launch clears are not covered by the region proofs. The scheduler proof covers the budget and single grant only, not eligibility, the
   collector rule, the rank or the watchdogs.
 * In the memory proof the held counts and the quota are bounded to 16 cycles from reset. It does not
   cover a quota that changes while tags are held, the data path or request contents, and the orphan marks

@@ -6,6 +6,8 @@ FORMAL_JOBS ?= 2
 # Longest first, so that the short proofs fill the other job
 FORMAL_PROOFS := mem_tags:bmc mem_tags:owner writeback:prove mem_tags:credit scheduler:prove \
                  collector:prove age_matrix:prove fifo:depth1 fifo:depth3 fifo:depth4
+# Bounded collector proofs that take too long for CI, run by formal-extra
+FORMAL_EXTRA := collector_flow:handoff_bmc collector_flow:region_bmc
 
 FORMAL_PKG := rtl/pkg/ksc_isa_pkg.sv rtl/pkg/ksc_pkg.sv
 FORMAL_SIM_FIFO := rtl/common/ksc_fifo.sv formal/fifo/ksc_fifo_formal.sv \
@@ -27,7 +29,7 @@ FORMAL_SIM_MEM := $(FORMAL_PKG) rtl/common/ksc_age_matrix.sv rtl/common/ksc_ram_
                   formal/mem_tags/ksc_mem_credit_props.sv formal/mem_tags/ksc_mem_credit_bind.sv \
                   dv/unit/mem/tb_ksc_mem_pipe.sv
 
-.PHONY: formal formal-proofs formal-sim formal-sim-fifo formal-sim-age formal-sim-cu \
+.PHONY: formal formal-proofs formal-extra formal-sim formal-sim-fifo formal-sim-age formal-sim-cu \
         formal-sim-sched formal-sim-mem formal-sim-wb
 
 FORMAL_RUN = $(PYTHON) formal/run.py --build $(FORMAL_BUILD) --timeout $(FORMAL_TIMEOUT) \
@@ -43,6 +45,12 @@ formal-proofs:
 	@echo "== formal: proofs"
 	@mkdir -p $(FORMAL_BUILD)
 	$(FORMAL_RUN)
+
+formal-extra:
+	@echo "== formal: bounded collector hand-off and region proofs"
+	@mkdir -p $(FORMAL_BUILD)
+	$(PYTHON) formal/run.py --build $(FORMAL_BUILD) --timeout $(FORMAL_TIMEOUT) --jobs $(FORMAL_JOBS) \
+	  $(FORMAL_EXTRA)
 
 formal-sim: formal-sim-fifo formal-sim-age formal-sim-cu formal-sim-sched formal-sim-mem formal-sim-wb
 

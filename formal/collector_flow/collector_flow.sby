@@ -10,12 +10,12 @@ handoff: depth 2
 region: mode prove
 region: depth 2
 handoff_bmc: mode bmc
-handoff_bmc: depth 16
+handoff_bmc: depth 10
 region_bmc: mode bmc
-region_bmc: depth 16
+region_bmc: depth 10
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 handoff_set: read_slang -DFORMAL -DSYNTHESIS -DFLOW_HANDOFF -I include --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_staging.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv

@@ -9,7 +9,7 @@ bmc: mode bmc
 bmc: depth 12
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -I include --top ksc_writeback_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_wb_pool.sv ksc_writeback.sv ksc_writeback_flow_props.sv ksc_writeback_flow_formal.sv

@@ -70,7 +70,7 @@ which `.ci/run` installs.
 | `make test` | every unit testbench, then every top-level test |
 | `make mutants` | the 30 deliberate test bugs, each on a copy of the tree, and the equivalence proofs of two of them |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the top-level tests |
-| `make formal` | the formal proofs of `formal/` |
+| `make formal` | the formal proofs of `formal/` (`make formal-extra` adds two bounded collector proofs) |
 | `make ci` | all of the above; this is the test command that CI runs |
 | `make synth` | synthesis of the full core at 2.5 ns (not run in CI) |
 | `make pnr` | place and route of the core (not run in CI) |
@@ -125,6 +125,10 @@ This is the project's one list of known issues. Each line gives the issue and it
   unknown values have not been run.
 - Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset,
   because the unbounded proof did not finish (`make formal`, `doc/formal.rst`).
+- Formal: the collector's hand-off bookkeeping and register region properties are proved only to 10 cycles
+  from reset, and only by `make formal-extra`, not in CI. Their k-induction on the full collector ran for
+  more than ten minutes without an answer (`doc/formal.rst`). The writeback's counterparts are proved
+  unbounded in `make formal`.
 - Memory response port: a response waits in a one-entry buffer until its load data is written, so the port
   takes at most one load line every three cycles.
 - A partition whose own memory-flooding warps share it with compute warps falls to about 25 issues per

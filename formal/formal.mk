@@ -4,8 +4,9 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 2
 # Longest first, so that the short proofs fill the other job
-FORMAL_PROOFS := mem_tags:bmc mem_tags:owner writeback:prove mem_tags:credit scheduler:prove \
-                 collector:prove age_matrix:prove fifo:depth1 fifo:depth3 fifo:depth4
+FORMAL_PROOFS := mem_tags:bmc mem_tags:owner writeback:prove mem_tags:credit divergence:bmc \
+                 scheduler:prove collector:prove age_matrix:prove divergence:reach fifo:depth1 fifo:depth3 \
+                 fifo:depth4
 # Bounded collector proofs that take too long for CI, run by formal-extra
 FORMAL_EXTRA := collector_flow:handoff_bmc collector_flow:region_bmc
 
@@ -23,6 +24,9 @@ FORMAL_SIM_WB := $(FORMAL_PKG) $(shell cat rtl/wb/wb.f) formal/writeback/ksc_wri
 FORMAL_SIM_SCHED := $(FORMAL_PKG) $(shell cat rtl/common/common.f) $(shell cat rtl/sched/sched.f) \
                     formal/scheduler/ksc_scheduler_props.sv formal/scheduler/ksc_scheduler_bind.sv \
                     dv/unit/sched/tb_ksc_scheduler.sv
+FORMAL_SIM_DIV := $(FORMAL_PKG) $(shell cat rtl/common/common.f) $(shell cat rtl/div/div.f) \
+                  formal/divergence/ksc_divergence_props.sv formal/divergence/ksc_divergence_bind.sv \
+                  dv/unit/div/tb_ksc_divergence.sv
 FORMAL_SIM_MEM := $(FORMAL_PKG) rtl/common/ksc_age_matrix.sv rtl/common/ksc_ram_1r1w.sv \
                   rtl/macros/fakeregfile_128x64.sv $(shell cat rtl/mem/mem.f) \
                   formal/mem_tags/ksc_mem_tags_props.sv formal/mem_tags/ksc_mem_tags_bind.sv \
@@ -30,7 +34,7 @@ FORMAL_SIM_MEM := $(FORMAL_PKG) rtl/common/ksc_age_matrix.sv rtl/common/ksc_ram_
                   dv/unit/mem/tb_ksc_mem_pipe.sv
 
 .PHONY: formal formal-proofs formal-extra formal-sim formal-sim-fifo formal-sim-age formal-sim-cu \
-        formal-sim-sched formal-sim-mem formal-sim-wb
+        formal-sim-sched formal-sim-mem formal-sim-div formal-sim-wb
 
 FORMAL_RUN = $(PYTHON) formal/run.py --build $(FORMAL_BUILD) --timeout $(FORMAL_TIMEOUT) \
              --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
@@ -52,7 +56,7 @@ formal-extra:
 	$(PYTHON) formal/run.py --build $(FORMAL_BUILD) --timeout $(FORMAL_TIMEOUT) --jobs $(FORMAL_JOBS) \
 	  $(FORMAL_EXTRA)
 
-formal-sim: formal-sim-fifo formal-sim-age formal-sim-cu formal-sim-sched formal-sim-mem formal-sim-wb
+formal-sim: formal-sim-fifo formal-sim-age formal-sim-cu formal-sim-sched formal-sim-mem formal-sim-div formal-sim-wb
 
 formal-sim-fifo:
 	@echo "== formal-sim: FIFO properties, random stimulus"
@@ -83,6 +87,12 @@ formal-sim-mem:
 	@mkdir -p $(FORMAL_BUILD)/sim/mem_tags
 	cd $(FORMAL_BUILD)/sim/mem_tags && $(SIM_RUN) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_MEM)) --top tb_ksc_mem_pipe --seed 3
+
+formal-sim-div:
+	@echo "== formal-sim: divergence reconvergence property bound into the divergence testbench"
+	@mkdir -p $(FORMAL_BUILD)/sim/divergence
+	cd $(FORMAL_BUILD)/sim/divergence && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_DIV)) --top tb_ksc_divergence --seed 1
 
 formal-sim-wb:
 	@echo "== formal-sim: writeback retire properties bound into the writeback testbench"

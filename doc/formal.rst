@@ -41,7 +41,7 @@ Proofs
        partition; no unit becomes busy without an issue; a unit is released only while busy
    * - ``collector_flow``
      - ``ksc_collector``, full size (8 units, both staging queues)
-     - two tasks, ``handoff_bmc`` and ``region_bmc``, each BMC, 10 cycles from reset, run by
+     - two tasks, BMC from reset: ``handoff_bmc`` 8 cycles, ``region_bmc`` 10 cycles, run by
        ``make formal-extra`` only
      - ``handoff``: per partition, every hand-off (half 0 on ``int_req_o`` or ``fma_req_o``, ``mem_in_o``,
        ``ctrl_in_o``) is of an instruction that was issued and has not left yet, and while
@@ -99,10 +99,11 @@ otherwise keeps its data bits in the model.
 The collector hand-off and region proofs are bounded. Their k-induction tasks (``collector_flow:handoff``
 and ``collector_flow:region``, k = 2, with the supporting invariants of the wrapper) ran for more than ten
 minutes on the full collector without an answer, with Yices and with Bitwuzla, and are not part of any
-target. A BMC step of the full collector takes about 10 s, so the bounded tasks stop at 10 cycles and run
-only in ``make formal-extra``, to keep ``make formal`` within CI's time. An instruction issued in the first
-cycle after reset reaches the staging queue's output in about seven cycles, so these runs cover the
-first instructions through every route, but not a full unit set or a long flush. The properties themselves
+target. The BMC steps of the full collector grow from seconds to minutes (step 9 of ``handoff_bmc`` ran
+for more than eight minutes), so the bounded tasks stop at 8 and 10 cycles and run only in
+``make formal-extra``, to keep ``make formal`` within CI's time. An instruction issued in the first cycle
+after reset reaches the staging queue's output in about seven cycles, so these runs cover the first
+instructions through every route, but not a full unit set or a long flush. The properties themselves
 run in the collector testbench and in every top-level test.
 
 The memory tag proof has five tasks, and ``make formal`` runs three of them. ``mem_tags:owner`` proves the
@@ -295,7 +296,8 @@ Limits
   partition idle. That an instruction eventually leaves is not proved. The counts do not tell apart two
   instructions of one partition, so a swap of two of them is not caught, and a flush that starts while an
   instruction waits is checked only in the cycle in which it leaves.
-* ``collector_flow`` is bounded to 10 cycles from reset and is not run by ``make formal``.
+* ``collector_flow`` is bounded to 8 (hand-off) and 10 (region) cycles from reset and is not run by
+  ``make formal``.
 * The pipes between the collector and the writeback, the memory pipe and the divergence unit are in no
   proof, so the hand-off and the retire are proved separately. The memory pipe's and the divergence
   unit's retires, load writes and launch clears are not covered by the region proofs. The scheduler proof covers the budget and single grant only, not eligibility, the

@@ -10,7 +10,7 @@ handoff: depth 2
 region: mode prove
 region: depth 2
 handoff_bmc: mode bmc
-handoff_bmc: depth 10
+handoff_bmc: depth 8
 region_bmc: mode bmc
 region_bmc: depth 10
 

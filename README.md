@@ -156,8 +156,8 @@ This is the project's one list of known issues. Each line gives the issue and it
   each edge for partition 0 in the isolation tests). The isolation figures use its estimate, which agreed
   with `ISSUED` in every read of those tests except `isolation_saturate_equal` and `isolation_mixed`, where
   it is off by up to three in 5 of 12 and by one in 2 of 8 windows (`doc/verification.rst`).
-- Formal: the collector's hand-off bookkeeping and register region properties are proved only to 10 cycles
-  from reset, and only by `make formal-extra`, not in CI. Their k-induction on the full collector ran for
+- Formal: the collector's hand-off bookkeeping and register region properties are proved only to 8 and 10
+  cycles from reset, and only by `make formal-extra`, not in CI. Their k-induction on the full collector ran for
   more than ten minutes without an answer (`doc/formal.rst`). The writeback's counterparts are proved
   unbounded in `make formal`.
 - Formal: the divergence unit's reconvergence property is proved only to a depth of 14 cycles from reset,

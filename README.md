@@ -68,10 +68,10 @@ which `.ci/run` installs.
 | `make lint` | Verilator `-Wall` and slang on `ksc_core` |
 | `make elab` | reads the whole design for latches, loops, undriven and multiply driven nets |
 | `make test` | every unit testbench, then every top-level test |
-| `make mutants` | the 30 deliberate test bugs, each on a copy of the tree |
+| `make mutants` | the 30 deliberate test bugs, each on a copy of the tree, and the equivalence proofs of two of them |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the top-level tests |
 | `make regress SEEDS=N` | the deep random test on seeds 1 to N, beyond the 40 seeds of `make test` (not run in CI) |
-| `make formal` | the formal proofs of `formal/` |
+| `make formal` | the formal proofs of `formal/` (`make formal-extra` adds two bounded collector proofs) |
 | `make ci` | all of the above; this is the test command that CI runs |
 | `make synth` | synthesis of the full core at 2.5 ns (not run in CI) |
 | `make pnr-unit PNR_DESIGN=<unit>`, `make pnr-units` | place and route unit by unit, one line per unit (not run in CI) |
@@ -100,8 +100,8 @@ targets are the requirements' figures.
 | Mask-parity injection to status and `irq_o` | 16 cycles | 4 cycles | `make test-top-dead_row` |
 | Line and branch coverage of the RTL | 90% each | 99.4% lines, 99.0% branches | `make coverage` |
 | Test-plan cover points | all | 238 of 238, with 4 more excluded as unreachable, each with its reason | `make coverage` |
-| Mutants killed | 30, two waived at most | 26 killed, 2 waived (M01, M07), 2 survivors listed below | `make mutants` |
-| Formal proofs | all decided | 9 of 9 proved, one bounded at 16 cycles | `make formal` |
+| Mutants killed | 30, two waived at most | 26 killed, 2 waived (M01, M07), 2 proved equivalent (M08, M16) | `make mutants` |
+| Formal proofs | all decided | 12 of 12 tasks passed: two bounded (16 and 14 cycles), one cover to 14 cycles, the rest unbounded; 2 of 2 bounded collector tasks (8 and 10 cycles) | `make formal`, `make formal-extra` |
 | Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | -242 ps in the netlist, 70 ps in the synthesis tool's layout estimate | `make synth` |
 | Registers behind one reset release stage | bounded per unit | at most 10,854 (fetch), 39,443 in all over 12 stages | `make synth`, then `make synth-resets` |
 | Layout of `ksc_scoreboard`, `ksc_scheduler`, `ksc_rf_bank`: nets routed, router violations, worst slack at both corners | all routed, no violation, no negative slack | all routed; 0, 0 and 7 violations; worst hold 20.4, 17.9 and -11.0 ps (`ksc_rf_bank` timed again on its older layout) | `make pnr-unit`, `make pnr-report` |
@@ -146,8 +146,6 @@ This is the project's one list of known issues. Each line gives the issue and it
   layout misses hold by 11.0 ps between registers and has 7 violations by the final check, 123 by OpenROAD's
   and none by the router. The other units and the whole core have not been laid out with the present flow
   (`make pnr-unit`, `make pnr-drc`, `doc/implementation.rst`).
-- Mutants M08 and M16 (reset values of a fetch flush flag and of a launch slot register) survive their
-  tests and have no finished equivalence proof (`dv/mutants/README.rst`).
 - Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset.
   The unbounded proof is split into the counts, which pass by k-induction once the tally of held tags is
   assumed, and the tally, which did not finish with any solver (`make formal`, `doc/formal.rst`).
@@ -167,6 +165,10 @@ This is the project's one list of known issues. Each line gives the issue and it
   each edge for partition 0 in the isolation tests). The isolation figures use its estimate, which agreed
   with `ISSUED` in every read of those tests except `isolation_saturate_equal` and `isolation_mixed`, where
   it is off by up to three in 5 of 12 and by one in 2 of 8 windows (`doc/verification.rst`).
+- Formal: the collector's hand-off bookkeeping and register region properties are proved only to 8 and 10
+  cycles from reset, and only by `make formal-extra`, not in CI. Their k-induction on the full collector ran for
+  more than ten minutes without an answer (`doc/formal.rst`). The writeback's counterparts are proved
+  unbounded in `make formal`.
 - Formal: the divergence unit's reconvergence property is proved only to a depth of 14 cycles from reset,
   with two warps of four lanes and the intake's pick driven freely, because each further step roughly
   doubles the solver time (`make formal`, `doc/formal.rst`).

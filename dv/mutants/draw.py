@@ -90,6 +90,8 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--kind", choices=["control", "data"],
+                        help="draw only this kind, to refill the rows of one half")
     args = parser.parse_args()
 
     units = []
@@ -118,8 +120,11 @@ def main():
                 facts[key] = (unit, test, path, number, text)
 
     half = args.count // 2
-    picks = shuffled(pool["control"], args.seed)[:half] + \
-        shuffled(pool["data"], args.seed)[:args.count - half]
+    if args.kind:
+        picks = shuffled(pool[args.kind], args.seed)[:args.count]
+    else:
+        picks = shuffled(pool["control"], args.seed)[:half] + \
+            shuffled(pool["data"], args.seed)[:args.count - half]
     print(f"drew {len(picks)} lines from {len(pool['control'])} control and "
           f"{len(pool['data'])} data candidates")
 

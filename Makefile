@@ -12,6 +12,11 @@ include syn/syn.mk
 
 PYTHON ?= python3
 
+# Parallel jobs of the test, coverage, mutant and proof runs: every core the machine gives
+ifndef JOBS
+JOBS := $(shell nproc 2>/dev/null || echo 2)
+endif
+
 # Lint waivers, each with its reason:
 #  SYNCASYNCNET  assertion disable-iff conditions read the asynchronous reset synchronously
 VERILATOR_WAIVERS := -Wno-SYNCASYNCNET
@@ -59,7 +64,7 @@ mutants:
 	@echo "== mutants (deliberate test bugs, each on a copy of the tree)"
 	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv --units $(MUTANT_UNITS) \
 	  --waived $(MUTANT_WAIVED) --known $(MUTANT_KNOWN) \
-	  $(if $(MUTANT_IDS),--ids $(MUTANT_IDS)) --build $(BUILD)/mutants --jobs 2 --timeout 300
+	  $(if $(MUTANT_IDS),--ids $(MUTANT_IDS)) --build $(BUILD)/mutants --jobs $(JOBS) --timeout 300
 
 clean:
 	rm -rf $(BUILD)

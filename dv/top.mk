@@ -76,7 +76,7 @@ $(foreach s,$(RANDOM_CI_SEEDS),$(eval ARGS_deep_random_$(s) = $(call RANDOM_ARGS
 
 SEEDS ?= 100
 SEED_LIST ?= $(shell seq 1 $(SEEDS))
-REGRESS_JOBS ?= 2
+REGRESS_JOBS ?= $(or $(JOBS),2)
 REGRESS_BUILD := build/regress
 
 .PHONY: regress
@@ -107,7 +107,7 @@ regress-seed-%: $(FP_LIB).so $(TB_CORE_F)
 	    $(REGRESS_BUILD)/deep_random_$*.time) s processor"; \
 	  grep -h "^TEST \|^RANDOM" $(REGRESS_BUILD)/deep_random_$*.log
 
-TOP_JOBS ?= 2
+TOP_JOBS ?= $(or $(JOBS),2)
 
 # Known issues, reported on every run without failing it
 TOP_KNOWN_ISSUES ?=

@@ -2,7 +2,7 @@
 
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= $(or $(JOBS),2)
 # Longest first, so that the short proofs fill the other job
 FORMAL_PROOFS := mem_tags:bmc mem_tags:owner writeback:prove mem_tags:credit divergence:bmc \
                  scheduler:prove collector:prove age_matrix:prove divergence:reach fifo:depth1 fifo:depth3 \

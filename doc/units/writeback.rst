@@ -177,7 +177,10 @@ and checks each retire, scoreboard release, bank write, predicate write, load wr
 pool assembly with a mix of register, predicate, no-write and trapping results, an out-of-order drain past
 a blocked bank, random bank conflicts with load data, clears and blocked cycles, a clear that must wait for
 the reserved cycle under a full load stream, a flush with results held in both pools, and the rank lending
-case above, which must retire partition 0's result within 24 cycles.
+case above, which must retire partition 0's result within 24 cycles. A last case drains a partition 0
+result from the INT pool past a partition 3 result held for bank 0, so the freed entry still holds
+partition 0. The held result must then lose bank 0 to a partition 1 load write offered in the same cycle,
+and in a second run to a younger partition 2 result of the FMA pool, and be written in the next cycle.
 
 Limits
 ---------

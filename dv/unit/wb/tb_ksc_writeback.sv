@@ -76,6 +76,7 @@ module tb_ksc_writeback;
   inst_t pending[NumPools][$];
   inst_t second_half[NumPools][$];
   int retire_cycle[string];
+  int load_grant_cycle = -1;
 
   function automatic string key_of(int pool, slot_t slot, logic [SeqW-1:0] seq);
     return $sformatf("%0d/%0d/%0d", pool, slot, seq);
@@ -222,6 +223,7 @@ module tb_ksc_writeback;
       end
     end
     if (ld_wr_ready) begin
+      load_grant_cycle = cycle;
       if (!ld_wr.valid) fail("load ready without valid");
       if (clr_ready[ld_wr.bank]) fail("load and clear on one bank");
     end
@@ -357,6 +359,47 @@ module tb_ksc_writeback;
     ld_wr.mask = $urandom();
     for (int l = 0; l < WarpSize; l++) ld_wr.data[l] = $urandom();
     ld_wr.part = part;
+  endtask
+
+  // Order requests by the common rule, larger first: in-budget before reclaimed, then rank
+  function automatic int standing(part_t part, logic reclaimed);
+    return (reclaimed ? 0 : NumParts) + NumParts - 1 - int'(rank.pos[part]);
+  endfunction
+
+  // Lend a pool the best standing of its occupied entries, or the top one when it is full
+  function automatic int lent_standing(int pool);
+    int best;
+    int held;
+    best = -1;
+    held = 0;
+    foreach (expect_q[key]) begin
+      if (expect_q[key].pool == pool) begin
+        held++;
+        if (standing(expect_q[key].meta.part, expect_q[key].meta.reclaimed) > best) begin
+          best = standing(expect_q[key].meta.part, expect_q[key].meta.reclaimed);
+        end
+      end
+    end
+    return (held == PoolEntries) ? 2 * NumParts - 1 : best;
+  endfunction
+
+  // Leave a partition 3 result for bank 0 in the INT pool behind a drained partition 0 result
+  task automatic hold_behind_freed_entry(output string low_key);
+    inst_t low;
+    inst_t high;
+    string high_key;
+    wr_blocked[0] = 1'b1;
+    low = make_inst(0, 2'd3, WR_REG, 2'd0, TRAP_NONE);
+    low.meta.reclaimed = 1'b0;
+    high = make_inst(0, 2'd0, WR_REG, 2'd1, TRAP_NONE);
+    high.meta.reclaimed = 1'b0;
+    low_key = key_of(0, low.meta.slot, low.meta.seq);
+    high_key = key_of(0, high.meta.slot, high.meta.seq);
+    send(low);
+    send(high);
+    repeat (12) step();
+    if (!retire_cycle.exists(high_key)) fail("partition 0 result did not drain past a blocked bank");
+    if (retire_cycle.exists(low_key)) fail("result written to a blocked bank");
   endtask
 
   task automatic set_rank(part_t first, part_t second, part_t third, part_t fourth);
@@ -534,6 +577,77 @@ module tb_ksc_writeback;
       ld_wr.valid = 1'b0;
       drain(400);
       set_rank(0, 1, 2, 3);
+    end
+
+    // A freed entry keeps the partition of its last result, which the pool must not lend
+    $display("[wb] rank lending skips freed entries");
+    begin
+      string low_key;
+      int load_standing;
+      int pool_standing;
+      int load_write;
+
+      // Offer a partition 1 load in the first cycle the pool offers its partition 3 result
+      set_rank(0, 1, 2, 3);
+      hold_behind_freed_entry(low_key);
+      wr_blocked[0] = 1'b0;
+      step();
+      start_load(2'd1, 2'd0);
+      load_standing = standing(ld_wr.part, ld_wr.reclaimed);
+      pool_standing = lent_standing(0);
+      load_grant_cycle = -1;
+      for (int i = 0; i < 20 && (ld_wr.valid || !retire_cycle.exists(low_key)); i++) step();
+
+      // Check the order of the two writes to bank 0
+      load_write = (load_grant_cycle < 0) ? -1 : load_grant_cycle + 1;
+      if (load_write < 0 || !retire_cycle.exists(low_key)) begin
+        fail("load write or pool result not written to bank 0 within 20 cycles");
+      end else if (load_standing > pool_standing) begin
+        $display("[wb]   load written in cycle %0d, pool result in cycle %0d", load_write,
+                 retire_cycle[low_key]);
+        if (retire_cycle[low_key] != load_write + 1) begin
+          fail("pool result lent a freed entry's rank and did not follow the load write");
+        end
+      end else if (load_write != retire_cycle[low_key] + 1) begin
+        fail("load write did not follow the pool result");
+      end
+      drain(100);
+    end
+
+    begin
+      string low_key;
+      string rival_key;
+      inst_t rival;
+      logic fma_first;
+
+      // Offer a younger partition 2 result from the FMA pool against the INT pool's partition 3
+      hold_behind_freed_entry(low_key);
+      rival = make_inst(1, 2'd2, WR_REG, 2'd0, TRAP_NONE);
+      rival.meta.reclaimed = 1'b0;
+      rival_key = key_of(1, rival.meta.slot, rival.meta.seq);
+      send(rival);
+      repeat (8) step();
+      fma_first = lent_standing(1) > lent_standing(0);
+      wr_blocked[0] = 1'b0;
+      for (int i = 0; i < 20 && !(retire_cycle.exists(low_key) && retire_cycle.exists(rival_key));
+           i++) begin
+        step();
+      end
+
+      // Check the order of the two pool writes to bank 0
+      if (!retire_cycle.exists(low_key) || !retire_cycle.exists(rival_key)) begin
+        fail("pool results not written to bank 0 within 20 cycles");
+      end else begin
+        $display("[wb]   FMA result written in cycle %0d, INT result in cycle %0d",
+                 retire_cycle[rival_key], retire_cycle[low_key]);
+        if (fma_first && retire_cycle[low_key] != retire_cycle[rival_key] + 1) begin
+          fail("INT pool lent a freed entry's rank and did not follow the FMA result");
+        end
+        if (!fma_first && retire_cycle[rival_key] != retire_cycle[low_key] + 1) begin
+          fail("FMA result did not follow the INT result");
+        end
+      end
+      drain(100);
     end
 
     repeat (4) step();

@@ -299,8 +299,9 @@ is from an earlier run, because the bank has not changed since. The rows of ``ks
 ``ksc_safety``, ``ksc_scoreboard`` and ``ksc_slot_manager`` were measured alone after their port paths were
 registered, with the constraints as they stood before the reset input of a unit was timed as a data input,
 and before synthesis aimed at 88% of the period (``tools/README.rst``). The row of ``ksc_core`` is from
-``make synth`` with that aim, on the RTL of commit 47563e6, where the default aim gave -332 ps (layout
-estimate 5 ps, 153,994 um2).
+``make synth`` with that aim, on the RTL of commit 325d643, which is the RTL of this release of the
+documents. On commit 47563e6 the same aim gave -33 ps and the default aim -332 ps (layout estimate 5 ps,
+153,994 um2).
 The scoreboard grew by a third, because it checks both possible next heads of every warp. The slot manager
 misses its worst slack by 60 ps on a path from ``store_pending_i`` through the barrier counts to
 ``u_barrier.wait_q``, which its change did not touch. The same module before the change met with 7.6 ps,
@@ -409,20 +410,20 @@ so the figure moves by that much from one netlist to the next, and the unit does
      - 160
      - -96
    * - ``ksc_core``
-     - 900,499
-     - 154,411
+     - 904,417
+     - 154,737
      - 87
-     - -33
-     - -33
-     - 53
+     - 74
+     - 74
+     - 71
 
 Worst paths of the whole core
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ten worst endpoints of ``make synth`` (``endpoints.rpt``), slack in picoseconds. Four miss 2.5 ns. Three
-lie inside the divergence unit, from its stage register to the exited flags of ``u_warps``, and one in the
-family that runs from the writeback's pool entries through the load-write arbitration and ``ld_wr_ready_o``
-into the memory pipe's tracker counts.
+The ten worst endpoints of ``make synth`` (``endpoints.rpt``) on the RTL of commit 325d643, slack in
+picoseconds. Every endpoint meets 2.5 ns, and the total negative slack is zero. The worst paths run inside
+the memory pipe, from the coalescer's remaining-lane register to its state, and inside the collector, from
+a unit's operand information through the bank read arbitration to its wait flags.
 
 .. list-table::
    :header-rows: 1
@@ -431,49 +432,49 @@ into the memory pipe's tracker counts.
    * - Start point
      - End point
      - Slack
-   * - ``u_divergence.stage_q[202]``
-     - ``u_divergence.u_warps.exited_all_q[23]``
-     - -33.1
-   * - ``u_divergence.stage_q[202]``
-     - ``u_divergence.u_warps.exited_all_q[1]``
-     - -32.3
-   * - ``u_divergence.stage_q[202]``
-     - ``u_divergence.u_warps.exited_all_q[27]``
-     - -30.5
-   * - ``u_writeback.g_pool[1].u_pool.entry_q[2387]``
-     - ``u_mem_pipe.trk_count_q[47]``
-     - -20.1
-   * - ``u_writeback.g_pool[1].u_pool.entry_q[2387]``
-     - ``u_mem_pipe.trk_count_q[89]``
-     - 0.0
-   * - ``u_writeback.g_pool[1].u_pool.entry_q[2387]``
-     - ``u_mem_pipe.trk_count_q[86]``
-     - 24.3
-   * - ``u_divergence.stage_q[202]``
-     - ``u_divergence.u_warps.exited_all_q[10]``
-     - 28.8
-   * - ``u_divergence.stage_q[202]``
-     - ``u_divergence.u_warps.exited_all_q[31]``
-     - 29.3
-   * - ``u_writeback.g_pool[1].u_pool.entry_q[2387]``
-     - ``u_mem_pipe.trk_count_q[46]``
-     - 33.4
-   * - ``u_divergence.stage_q[202]``
-     - ``u_divergence.u_warps.exited_all_q[6]``
-     - 33.5
+   * - ``u_mem_pipe.u_coalescer.remaining_q[64]``
+     - ``u_mem_pipe.u_coalescer.state_q[5]``
+     - 74.2
+   * - ``u_mem_pipe.u_coalescer.remaining_q[64]``
+     - ``u_mem_pipe.u_coalescer.state_q[4]``
+     - 93.0
+   * - ``u_mem_pipe.u_coalescer.remaining_q[64]``
+     - ``u_mem_pipe.line_last_q``
+     - 115.9
+   * - ``u_collector.info_q[995]``
+     - ``u_collector.wait_q[2]``
+     - 138.8
+   * - ``u_collector.info_q[995]``
+     - ``u_collector.wait_q[5]``
+     - 155.4
+   * - ``u_collector.info_q[995]``
+     - ``u_collector.wait_q[4]``
+     - 162.7
+   * - ``paddr_i[7]``
+     - ``u_safety.static_error_q``
+     - 171.0
+   * - ``u_mem_pipe.u_coalescer.remaining_q[96]``
+     - ``u_mem_pipe.u_coalescer.state_q[7]``
+     - 176.4
+   * - ``u_collector.info_q[995]``
+     - ``u_collector.wait_q[20]``
+     - 181.0
+   * - ``u_collector.info_q[1740]``
+     - ``u_collector.wait_q[0]``
+     - 185.3
 
-The total negative slack of the same run is -116 ps. The worst path of the layout estimate has 53.1 ps,
-from the port ``paddr_i[6]`` to ``u_safety.static_error_q``. With the default aim, the same RTL missed by
-332 ps, first from ``u_collector.info_q`` through the bank read arbitration to ``u_collector.wait_q`` and
-then from ``u_safety.status_q`` to ``u_scheduler.elig_q``. A run on the RTL of commit 86aff34 missed by 394
-ps from ``u_regfile.inj_state_q`` through the write blocked flags and the load-write arbitration to
-``u_mem_pipe.trk_count_q``, so the worst path of a run with the default aim moves between these families.
+The worst path of the layout estimate has 71.0 ps, from the port ``paddr_i[7]`` to
+``u_safety.static_error_q``. Earlier runs of the day missed 2.5 ns on three families of paths, each now
+closed: the divergence unit's stage register to its exited flags (-33 ps on commit 47563e6), the
+writeback's pool entries through the load-write arbitration to the memory pipe's tracker counts (-394 ps
+on commit 86aff34 with the default aim), and the collector's bank read arbitration (-332 ps on commit
+47563e6 with the default aim).
 
 Reset release
 ~~~~~~~~~~~~~
 
 Registers with an asynchronous reset behind each release stage, counted in the netlist of ``make synth``
-by ``make synth-resets``, which follows each reset pin back through buffers and inverters to its register
+(RTL of commit 325d643) by ``make synth-resets``, which follows each reset pin back through buffers and inverters to its register
 or port. The two synchronizer registers and the twelve stages themselves
 are reset from ``rst_ni``. Before the release stages, one synchronized reset net drove 42,720 registers.
 
@@ -489,10 +490,10 @@ are reset from ``rst_ni``. Before the release stages, one synchronized reset net
      - 10,854
    * - ``ksc_slot_manager``
      - ``g_reset[1]``
-     - 8,726
+     - 8,727
    * - ``ksc_mem_pipe``
      - ``g_reset[10]``
-     - 8,665
+     - 8,672
    * - ``ksc_divergence``
      - ``g_reset[7]``
      - 4,622

@@ -58,20 +58,15 @@ TOP_TESTS += $(SCHED_TESTS)
 $(foreach t,$(SCHED_TESTS),$(eval ARGS_$(t) := --seed 51 +TEST=$(t)))
 
 # Deep random tests: the CI seeds, and more seeds outside CI with `make regress SEEDS=N` (or SEED_LIST).
-# CI checks 75,000 retires a seed, because 40 seeds of 100,000 took about 16 minutes on two cores
+# CI checks 40,000 retires a seed, because 40 seeds of 75,000 took 14 of CI's 30 minutes on two cores
 RANDOM_CI_SEEDS ?= $(shell seq 1 40)
-RANDOM_CI_RETIRES ?= 75000
+RANDOM_CI_RETIRES ?= 40000
 RANDOM_RETIRES ?= 100000
 RANDOM_ARGS = --seed $(1) +TEST=deep_random +RETIRES=$(2) \
               +EVENTS=$(if $(filter 0,$(shell echo $$(($(1) % 5)))),0,1) +CORE_RESET=$(shell echo $$(($(1) % 2)))
 RANDOM_TESTS := $(addprefix deep_random_,$(RANDOM_CI_SEEDS))
 TOP_TESTS += $(RANDOM_TESTS)
 
-# Known issue: the scheduler window checker expects a guarded SSY or BAR to wait for its ignored guard
-# predicate, and reports it in seeds 2, 8 and 13 while the scoreboard passes. Listed for all seeds
-# until this is settled
-RANDOM_KNOWN_ISSUES ?= $(RANDOM_TESTS)
-TOP_KNOWN_ISSUES += $(RANDOM_KNOWN_ISSUES)
 $(foreach s,$(RANDOM_CI_SEEDS),$(eval ARGS_deep_random_$(s) = $(call RANDOM_ARGS,$(s),$(RANDOM_CI_RETIRES))))
 
 SEEDS ?= 100
@@ -131,6 +126,12 @@ test-top:
 	grep -h "^ISOLATION" $(TB_BUILD)/isolation*.log 2>/dev/null || echo "  ISOLATION not measured"; \
 	grep -h "^SCRUB" $(TB_BUILD)/scrub_*.log 2>/dev/null || echo "  SCRUB not measured"; \
 	grep -h "^MEM_RATE\|^RECLAIM" $(TB_BUILD)/mem_rate.log $(TB_BUILD)/reclaim.log 2>/dev/null || echo "  MEM_RATE not measured"; \
+	depths=$$(for t in $(RANDOM_TESTS); do sed -n 's/^RANDOM deep_random .* depth=\([0-9]*\) .*/\1/p' $(TB_BUILD)/$$t.log 2>/dev/null; done); \
+	retired=$$(for t in $(RANDOM_TESTS); do sed -n 's/^RANDOM deep_random retires=\([0-9]*\) .*/\1/p' $(TB_BUILD)/$$t.log 2>/dev/null; done | awk '{n += $$1} END {print n + 0}'); \
+	seen=$$(echo "$$depths" | grep -c .); deepest=$$(echo "$$depths" | sort -n | tail -1); \
+	echo "RANDOM_SEEDS seeds=$$seen of $(words $(RANDOM_TESTS)) retires=$$retired deepest_stack=$$deepest"; \
+	if [ "$$seen" != "$(words $(RANDOM_TESTS))" ] || [ "$$deepest" != 16 ]; then \
+	  echo "  FAIL deep random seeds: a seed printed no totals, or no seed reached a stack of 16"; fail=1; fi; \
 	exit $$fail
 
 $(FP_LIB).so: $(FP_SOURCE)

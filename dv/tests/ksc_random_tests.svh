@@ -105,6 +105,8 @@ typedef enum {
 
 // Four partitions under continuous launches, with kills, drains, injections and a core reset
 class ksc_deep_random_test extends ksc_review_test;
+  localparam int FullRetires = 100000;
+
   ksc_random_scoreboard xsb;
   ksc_deep_kernel_gen   dgen;
   longint               retire_target = 100_000;
@@ -809,7 +811,10 @@ class ksc_deep_random_test extends ksc_review_test;
     need(retires() >= retire_target, $sformatf("retires %0d of %0d", retires(), retire_target));
     need(xsb.max_resident >= resident_min, $sformatf("resident warps %0d of %0d", xsb.max_resident,
                                                      resident_min));
-    need(xsb.deepest_stack == StackDepth, $sformatf("deepest stack %0d", xsb.deepest_stack));
+    // Require the full stack of every seed only at the full retire count. A shorter CI seed can stop
+    // one nest short, so make test-top checks the deepest stack across its seeds instead.
+    if (retire_target >= FullRetires)
+      need(xsb.deepest_stack == StackDepth, $sformatf("deepest stack %0d", xsb.deepest_stack));
     need(xsb.divergent_branches > 0, "divergent branches");
     need(env.memory.max_outstanding == NumMemTags, $sformatf("most tags held %0d",
                                                              env.memory.max_outstanding));

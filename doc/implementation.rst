@@ -676,8 +676,9 @@ heads of 124 bits) holds 3,968. The scoreboard reads the same heads. The die is 
 Gate level
 ~~~~~~~~~~
 
-The whole core was synthesized by ``make synth`` on the RTL of commit 0c40944 (828,715 cells, 138,800
-registers, 87 macros) and simulated at gate level.
+The whole core was synthesized by ``make synth`` on the RTL of commit 325d643 (904,417 cells, 155,676
+registers, 87 macros) and simulated at gate level. The same three runs had passed on the netlist of commit
+0c40944 before the reset release stages, in 13, 61 and 8 s.
 
 .. list-table::
    :header-rows: 1
@@ -688,13 +689,13 @@ registers, 87 macros) and simulated at gate level.
      - Outcome
    * - Smoke test
      - ``make gl-smoke``
-     - Passed: one launch, 12 retires checked, 405 cycles, 13 s of wall time.
+     - Passed: one launch, 12 retires checked, 4 s of wall time.
    * - Random test ``random_1``
      - ``make gl-smoke GL_TEST=random_1``
-     - Passed: 12 launches, 923 retires checked, 4,508 cycles, 61 s of wall time.
+     - Passed: 12 launches, 923 retires checked, 17 s of wall time.
    * - Reset from unknown values
      - ``make gl-reset-x``
-     - Passed: no control output held an unknown bit in the 200 cycles after reset (8 s of wall time).
+     - Passed: no control output held an unknown bit in the 200 cycles after reset (2 s of wall time).
 
 As a probe of the reset check, the same testbench with the reset never asserted was run once on a copy.
 It failed with 2,200 unknown samples (``irq_o`` and the ``retire_o`` valid bits among them), so the check
@@ -706,9 +707,10 @@ Not run
 
 The following steps of a release have not been run on the present flow:
 
-- layout of the units that are still changing (``ksc_fma_pipe``, ``ksc_int_pipe``, ``ksc_slot_manager``,
-  ``ksc_fetch``, ``ksc_collector``, ``ksc_writeback``, ``ksc_safety``, ``ksc_divergence``,
-  ``ksc_mem_pipe`` and the register file around its banks), and so their equivalence after routing;
+- layout of the units whose RTL changed for timing and throughput (``ksc_fma_pipe``, ``ksc_int_pipe``,
+  ``ksc_slot_manager``, ``ksc_fetch``, ``ksc_collector``, ``ksc_writeback``, ``ksc_safety``,
+  ``ksc_divergence``, ``ksc_mem_pipe`` and the register file around its banks), and so their equivalence
+  after routing, and a new layout of ``ksc_scoreboard``, whose hazard check is now registered;
 - layout of the whole core, whose global placement ran out of memory on this host in an earlier trial
   (604 um square floorplan, 87 macros, stopped at a peak of 7.4 GB);
 - the other top-level tests at gate level, and gate-level runs of the routed unit netlists;

@@ -95,46 +95,38 @@ targets are the requirements' figures.
 | Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 261 to 263 slots per window, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
 | Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.858 (0.903 once all 24 warps run) | `make test-top-throughput` |
 | Scrub loss on that mix | at most 2% | 0.27% (0.8807 without scrubbing, 0.8783 with it; run-to-run noise of the port models is about 0.2%) | `make test-top-scrub_loss` |
+| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, kills, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | 40 of 40 seeds pass at 100,000 retires (4,149,350 retires, every seed reaching a stack of 16, 64 tags held and every quota); CI runs the same 40 seeds at 40,000 retires | `make regress SEEDS=40`, `make test-top` |
 | Register file visited by the scrubber | every 65,536 cycles | 71 of 71 latent errors spread over all banks found and corrected once within 32,752 cycles | `make test-top-scrub_visit` |
 | Verified double-bit injection to status and `irq_o` | 16 cycles | 10 cycles | `make test-top-inject` |
 | Mask-parity injection to status and `irq_o` | 16 cycles | 4 cycles | `make test-top-dead_row` |
-| Line and branch coverage of the RTL | 90% each | 99.4% lines, 99.0% branches | `make coverage` |
-| Test-plan cover points | all | 238 of 238, with 4 more excluded as unreachable, each with its reason | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 99.8% lines, 98.9% branches | `make coverage` |
+| Test-plan cover points | all | 261 of 261, with 4 more excluded as unreachable, each with its reason | `make coverage` |
 | Mutants killed | 30, two waived at most | 26 killed, 2 waived (M01, M07), 2 proved equivalent (M08, M16) | `make mutants` |
 | Formal proofs | all decided | 12 of 12 tasks passed: two bounded (16 and 14 cycles), one cover to 14 cycles, the rest unbounded; 2 of 2 bounded collector tasks (8 and 10 cycles) | `make formal`, `make formal-extra` |
-| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | -33 ps in the netlist, 53 ps in the synthesis tool's layout estimate | `make synth` |
-| Registers behind one reset release stage | bounded per unit | at most 10,854 (fetch), 39,494 in all over 12 stages | `make synth`, then `make synth-resets` |
+| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 74 ps in the netlist (total negative slack 0), 71 ps in the synthesis tool's layout estimate | `make synth` |
+| Registers behind one reset release stage | bounded per unit | at most 10,854 (fetch), 39,502 in all over 12 stages | `make synth`, then `make synth-resets` |
 | Layout of `ksc_scoreboard`, `ksc_scheduler`, `ksc_rf_bank`: nets routed, router violations, worst slack at both corners | all routed, no violation, no negative slack | all routed; 0, 0 and 7 violations; worst hold 20.4, 17.9 and -11.0 ps (`ksc_rf_bank` timed again on its older layout) | `make pnr-unit`, `make pnr-report` |
 | Routed unit netlists proved equal to their RTL | every unit | 3 of 3 laid out | `make eq-unit` |
-| Synthesized core at gate level: smoke test, and control outputs known after reset from unknown values | pass | both pass | `make gl-smoke`, `make gl-reset-x` |
+| Synthesized core at gate level: smoke test, and control outputs known after reset from unknown values | pass | both pass, and `random_1` passes too (923 retires) | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
 
-Synthesis of the whole core gave 900,499 cells, 155,635 registers, 154,411 um2 of cells and 87 macros
-(`make synth`, on the RTL of commit 47563e6). The core is laid out unit by unit. The layout, equivalence
-and gate-level figures above
-were measured on the RTL of commit 0c40944, before the reset release stages (the layout of the scoreboard
-and scheduler on commit 43989f5), and only the three units named have been laid out so far
-(`doc/implementation.rst`).
+Synthesis of the whole core gave 904,417 cells, 155,676 registers, 154,737 um2 of cells and 87 macros
+(`make synth`, on the RTL of commit 325d643), and the gate-level runs above used that netlist. The core
+is laid out unit by unit. The layout and equivalence figures were measured on older RTL (the scoreboard
+and scheduler on commit 43989f5, `ksc_rf_bank` on commit 0c40944), and only the three units named have
+been laid out so far (`doc/implementation.rst`).
 
 ## Known issues
 
 This is the project's one list of known issues. Each line gives the issue and its reason.
 
-- Deep random tests: seeds 2, 8 and 13, the only ones run since the scheduler window checker joined the
-  testbench, fail on that checker alone. Every instruction it reports is an `SSY` or `BAR` whose guard
-  (which the instruction set ignores on them) names a predicate written just before, for example
-  `@!P1 SSY` after `PSETP P1` in seed 2 (`+LIST_KERNELS` prints the kernels). The checker expects the
-  issue to wait for that predicate, and the core does not. The instruction set lists the guard among the
-  predicates read but ignores it, so which of the two is right is open. The scoreboard, the memory compare
-  and every range of those seeds pass. All 40 CI seeds are listed in `TOP_KNOWN_ISSUES` until this is
-  settled (`make test-top-deep_random_2`).
-- Timing: on the RTL of commit 47563e6, before the latest memory-pipe changes, the whole core misses
-  2.5 ns at the slow corner in the synthesized netlist by 33 ps (total negative slack -116 ps), and meets
-  it with 53 ps in the layout estimate (`make synth`). Three of the four failing endpoints lie inside the divergence unit, from its stage register to the exited flags, and one
-  runs from the writeback's pool entries through the load-write arbitration and `ld_wr_ready_o` into the
-  memory pipe's tracker counts (-20 ps). `doc/implementation.rst` lists them. Synthesis aims at 88% of the
-  period (`tools/README.rst`), without which the same RTL missed by 332 ps. The unit figures in
-  `doc/implementation.rst` were taken before that aim, and `ksc_slot_manager` misses by 60 ps there, on a
-  path from `store_pending_i` through its barrier counts.
+- Deep random tests in CI check 40,000 retires a seed, not the 100,000 that the requirements ask of a
+  random test, because 40 seeds at 75,000 took 14 of CI's 30 minutes on two cores. `make regress SEEDS=40`
+  checks 100,000 a seed and passes. A CI seed is not required to reach a stack of 16 on its own (seeds 7
+  and 24 reach 15 at 40,000 retires), only one of the 40 (`doc/verification.rst`).
+- Timing of units alone: the whole core meets 2.5 ns (`make synth`), but the unit figures of
+  `doc/implementation.rst` were taken before synthesis aimed at 88% of the period (`tools/README.rst`), and
+  `ksc_slot_manager` alone misses by 60 ps there, on a path from `store_pending_i` through its barrier
+  counts. `make synth-units` has not been run again with the aim.
 - Unit boundaries: the following paths still cross more than one unit boundary, against the rule of
   `doc/architecture.rst`. In the writeback arbiter, `ld_wr_ready_o` and `clr_ready_o` follow the request,
   the blocked flags and the load write of the same cycle. In the collector, `rf_rd_req_o` follows
@@ -147,7 +139,7 @@ This is the project's one list of known issues. Each line gives the issue and it
   where one synchronized reset net drove 42,720 before. Recovery and removal after the clock tree have
   not been measured, because the layout of the core has not been run.
 - Layout: `ksc_scoreboard` and `ksc_scheduler` meet every layout target (worst hold 20.4 and 17.9 ps at the
-  fast corner), but `ksc_rf_bank` has not been laid out again with a timing mode per corner, and its older
+  fast corner) on the RTL of commit 43989f5, before the scoreboard's hazard check was registered, but `ksc_rf_bank` has not been laid out again with a timing mode per corner, and its older
   layout misses hold by 11.0 ps between registers and has 7 violations by the final check, 123 by OpenROAD's
   and none by the router. The other units and the whole core have not been laid out with the present flow
   (`make pnr-unit`, `make pnr-drc`, `doc/implementation.rst`).

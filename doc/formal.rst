@@ -268,7 +268,7 @@ Running
      - runs the bounded ``collector_flow`` tasks, which are not part of ``make formal``
    * - ``make formal-proofs``
      - runs the proofs only; ``FORMAL_TIMEOUT`` sets the limit per proof in seconds (600) and
-       ``FORMAL_JOBS`` the number of proofs run at once (2)
+       ``FORMAL_JOBS`` the number of proofs run at once (every core of the machine)
 
 On two cores ``make formal`` took about six minutes before ``writeback`` was added, most of it in
 ``divergence:bmc`` and the memory tag proofs. ``writeback:prove`` took about a minute on an eight-core

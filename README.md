@@ -123,6 +123,10 @@ This is the project's one list of known issues. Each line gives the issue and it
   random test, because 40 seeds at 75,000 took 14 of CI's 30 minutes on two cores. `make regress SEEDS=40`
   checks 100,000 a seed and passes. A CI seed is not required to reach a stack of 16 on its own (seeds 7
   and 24 reach 15 at 40,000 retires), only one of the 40 (`doc/verification.rst`).
+- CI time: `.ci/run` on a clean clone, restricted to two cores of the development machine, passed in
+  32.5 minutes, above the half-hour that CI aims at. The 40 deep random seeds take 11.5 minutes of it, the
+  other tests 6, coverage 6 and the proofs 5.5. The make targets run one job per core, so a larger
+  machine takes less.
 - Timing of units alone: the whole core meets 2.5 ns (`make synth`), but the unit figures of
   `doc/implementation.rst` were taken before synthesis aimed at 88% of the period (`tools/README.rst`), and
   `ksc_slot_manager` alone misses by 60 ps there, on a path from `store_pending_i` through its barrier

@@ -8,23 +8,82 @@ foreach lef [split [string trim [expr {[info exists ::env(ADDITIONAL_LEFS)] ? $:
     read_lef $lef
   }
 }
-read_def $::env(RESULTS_DIR)/6_final.def
+set layout [expr {[info exists ::env(DRC_DEF)] ? $::env(DRC_DEF) : "$::env(RESULTS_DIR)/6_final.def"}]
+read_def $layout
 set_thread_count $::env(NUM_CORES)
 
-# Check and count the violations
+# Read the markers of a report as lists of type, layer and box in database units
+proc read_markers {file_name} {
+  set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+  set markers {}
+  set types 0
+  set channel [open $file_name r]
+  foreach line [split [read $channel] "\n"] {
+    set line [string trim $line]
+    if {[regexp {^violation type: (.*)$} $line -> type]} {
+      incr types
+      continue
+    }
+    if {[regexp {^bbox = \(([-\d.]+), ([-\d.]+)\) - \(([-\d.]+), ([-\d.]+)\) on Layer (\S+)} $line -> \
+      x0 y0 x1 y1 layer]} {
+      set box [lmap value [list $x0 $y0 $x1 $y1] { expr {round($value * $dbu)} }]
+      lappend markers [list $type $layer $box]
+    }
+  }
+  close $channel
+  if {$types != [llength $markers]} {
+    error "$file_name: $types violations but [llength $markers] boxes read"
+  }
+  return $markers
+}
+
+proc boxes_touch {a b} {
+  lassign $a ax0 ay0 ax1 ay1
+  lassign $b bx0 by0 bx1 by1
+  expr {$ax0 <= $bx1 && $bx0 <= $ax1 && $ay0 <= $by1 && $by0 <= $ay1}
+}
+
+# Check the whole layout
 set drc_file $::env(REPORTS_DIR)/7_drc_openroad.rpt
 file delete -force $drc_file
 drt::check_drc -output_file $drc_file
 if {![file exists $drc_file]} {
   error "no report $drc_file from the design rule check"
 }
-set violations 0
-set channel [open $drc_file r]
-foreach line [split [read $channel] "\n"] {
-  if {[string match "violation type:*" [string trim $line]]} {
-    incr violations
+set markers [read_markers $drc_file]
+puts "drc_markers_whole [llength $markers]"
+
+# Check each marker again in a box of its own, and count it only when found again. The whole check reads
+# each tile's shapes only 2 um beyond its edges and keeps the markers of that margin, where wires are cut
+# short, while a box check runs only the tiles that hold the box.
+set confirmed_file $::env(REPORTS_DIR)/7_drc_openroad_confirmed.rpt
+set box_file $::env(OBJECTS_DIR)/7_drc_openroad_box.rpt
+set confirmed 0
+set channel [open $confirmed_file w]
+foreach marker $markers {
+  lassign $marker type layer box
+  lassign $box x0 y0 x1 y1
+  set check_box [list [expr {$x0 - 1}] [expr {$y0 - 1}] [expr {$x1 + 1}] [expr {$y1 + 1}]]
+  if {![info exists box_markers($check_box)]} {
+    file delete -force $box_file
+    drt::check_drc -box $check_box -output_file $box_file
+    if {![file exists $box_file]} {
+      error "no report $box_file from the design rule check in the box $check_box"
+    }
+    set box_markers($check_box) [read_markers $box_file]
   }
+  set found 0
+  foreach again $box_markers($check_box) {
+    lassign $again again_type again_layer again_box
+    if {$again_type eq $type && $again_layer eq $layer && [boxes_touch $again_box $box]} {
+      set found 1
+      break
+    }
+  }
+  puts $channel "[expr {$found ? "confirmed" : "tile edge"}] $type $layer $box"
+  incr confirmed $found
 }
 close $channel
-puts "drc_violations $violations"
+puts "drc_markers_tile_edge [expr {[llength $markers] - $confirmed}]"
+puts "drc_violations $confirmed"
 exit

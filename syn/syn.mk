@@ -160,7 +160,7 @@ pnr-route-macros:
 	@echo "-- $(PNR_DESIGN): detailed routing by OpenROAD, log in $(PNR_LOGS)/5_2_route.log"
 	@$(pnr_flow) run OPENROAD_EXE=$(PNR_MACRO_ROUTER) RUN_SCRIPT=$(CURDIR)/syn/detail_route.tcl \
 	  RUN_LOG_NAME_STEM=5_2_route > /dev/null
-	@echo "-- $(PNR_DESIGN): routed DEF back to the database"
+	@echo "-- $(PNR_DESIGN): routed DEF back to the database and mended, log in $(PNR_LOGS)/5_2_read_route.log"
 	@$(pnr_flow) run RUN_SCRIPT=$(CURDIR)/syn/read_route.tcl RUN_LOG_NAME_STEM=5_2_read_route > /dev/null
 	@test -f $(PNR_RESULTS)/5_2_route.odb || { echo "pnr: detailed routing left no 5_2_route.odb"; exit 1; }
 
@@ -180,7 +180,7 @@ pnr-drc:
 	@echo "-- $(PNR_DESIGN): design rules by OpenROAD, report in $(PNR_REPORTS)/7_drc_openroad.rpt"
 	@$(pnr_flow) run OPENROAD_EXE=$(PNR_MACRO_ROUTER) RUN_SCRIPT=$(CURDIR)/syn/final_drc.tcl \
 	  RUN_LOG_NAME_STEM=7_drc_openroad > /dev/null
-	@grep -h "^drc_violations" $(PNR_LOGS)/7_drc_openroad.log
+	@grep -h "^drc_" $(PNR_LOGS)/7_drc_openroad.log
 	@echo "-- $(PNR_DESIGN): design rules by KLayout, report in $(PNR_REPORTS)/7_drc_klayout.lyrdb"
 	@rm -f $(PNR_REPORTS)/7_drc_klayout.lyrdb
 	@klayout -zz -rd in_gds=$(PNR_RESULTS)/6_final.gds -rd report_file=$(PNR_REPORTS)/7_drc_klayout.lyrdb \

@@ -178,6 +178,9 @@ and so on).
      - ``fake.*``, because the macros have no layout of their own
    * - ``HOLD_SLACK_MARGIN``
      - 20 ps
+   * - ``POST_CTS_TCL``, ``PNR_HOLD_BUFFER_PERCENT``
+     - ``syn/repair_hold.tcl``, a second hold repair after the clock tree with up to 50 % more cells as
+       buffers
 
 Die size
 ~~~~~~~~
@@ -219,9 +222,31 @@ Routing at the macros
 The flow's own detailed router does not close on the pins of ``fakeregfile_128x64`` (``tools/README.rst``
 records the failure). For a netlist that contains a macro, ``make pnr`` therefore stops the flow after
 global routing, writes the global routing as DEF, routes it with OpenROAD's ``detailed_route`` and its
-guides (``syn/detail_route.tcl``), reads the routed DEF back (``syn/read_route.tcl``) and lets the flow go
-on from there. Only detailed routing changes hands. ``PNR_MACRO_STANDIN=0`` routes such a unit like any
-other, to check the flow's own router again.
+guides (``syn/detail_route.tcl``), reads the routed DEF back (``syn/read_route.tcl``), mends it there
+(below) and lets the flow go on. Only detailed routing changes hands. ``PNR_MACRO_STANDIN=0`` routes such
+a unit like any other, to check the flow's own router again.
+
+The macro has 213 pins, each a 24 nm square on M4 at its left or right edge, on every third M4 track. M1
+to M3 are blocked over the whole macro and M4 from 0.1 um inside each edge, and the macro's own power
+stripes on M4 begin 0.048 um inside. The macro placer puts every macro on the M4 tracks, so each pin is
+reached by an M4 stub that leaves the macro on the pin's track. No via can land on the pins of both edges,
+because the edges are 8.336 um apart, which is no whole number of M5 pitches (0.048 um). OpenROAD's router
+finds planar access for all 3,570 macro pins of ``ksc_rf_bank`` and via access for none.
+
+OpenROAD's router and its ``drt::check_drc`` skip the minimum area rule for any polygon that contains
+part of a pin, so a stub can end with the pin and its wire under the 0.002 um2 that M4 needs. The flow's
+own checker counts such a polygon as a violation, and an earlier layout of ``ksc_rf_bank`` had seven. The
+flow's router therefore mends the routing once it is read back, through the hook that ``tools/tools.mk``
+names (``PNR_MEND_ROUTE_TCL``), and the log ``5_2_read_route.log`` gives the count of violations left.
+Metal added by hand does not serve here. A patch that continues the pin into the macro comes too near the
+power stripes, and one that lengthens the stub beyond its via was blocked by a neighbouring wire at four
+of the seven pins.
+
+Every path into a data, address or enable pin of the macro needs more than 100 ps at the fast corner,
+because the macro's Liberty asks 50 ps of hold and the constraints add 50 ps of uncertainty. The flow's
+hold repair stops at a buffer count of 20 % of the instances, which ``ksc_rf_bank`` reaches both after the
+clock tree and after global routing. ``syn/repair_hold.tcl`` repairs hold once more after the clock tree
+with a cap of ``PNR_HOLD_BUFFER_PERCENT`` and legalizes the new buffers.
 
 Checks of the layout
 ~~~~~~~~~~~~~~~~~~~~
@@ -245,9 +270,33 @@ Two more checkers judge the design rules of a finished unit::
 
 OpenROAD's ``drt::check_drc`` reads the final layout as DEF (``syn/final_drc.tcl``, report
 ``7_drc_openroad.rpt``), and KLayout runs the platform's deck ``asap7.lydrc`` on the final GDS (report
-``7_drc_klayout.lyrdb``). Each prints its count of violations. The GDS holds no layout of the
-register-file macros, so KLayout sees their pins only where the routing draws them. The target fails when
-either checker leaves no report, and is not part of ``make pnr-report``.
+``7_drc_klayout.lyrdb``). The GDS holds no layout of the register-file macros, so KLayout sees their pins
+only where the routing draws them. The target fails when either checker leaves no report, and is not part
+of ``make pnr-report``.
+
+A check of the whole die by ``drt::check_drc`` splits it into tiles of 7 by 7 routing cells and reads
+the shapes of each tile only 2 um beyond its edges. A wire that leaves that margin is cut there, and its
+cut end can be reported as a spacing, end-of-line or width violation, which no tile that holds the place
+in full finds. On ``ksc_rf_bank`` every one of the 123 violations of an earlier layout lay on such a
+margin, on lines about 4 um apart. ``syn/final_drc.tcl`` therefore checks each reported place again with
+``drt::check_drc -box``, which runs only the tiles that hold the box, and counts a violation only when
+that check finds it again. It prints three counts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Line
+     - Count
+   * - ``drc_markers_whole``
+     - violations of the check of the whole die
+   * - ``drc_markers_tile_edge``
+     - of these, the ones that the check of their own box does not find
+   * - ``drc_violations``
+     - the ones found again, the figure that counts
+
+``7_drc_openroad_confirmed.rpt`` lists every violation of the whole check with its outcome. A violation
+that was placed on purpose in a copy of a routed layout was found again by the box check.
 
 Equivalence
 -----------

@@ -290,7 +290,7 @@ that check finds it again. It prints three counts:
      - Count
    * - ``drc_markers_whole``
      - violations of the check of the whole die
-   * - ``drc_markers_tile_edge``
+   * - ``drc_markers_unconfirmed``
      - of these, the ones that the check of their own box does not find
    * - ``drc_violations``
      - the ones found again, the figure that counts

@@ -80,10 +80,10 @@ foreach marker $markers {
       break
     }
   }
-  puts $channel "[expr {$found ? "confirmed" : "tile edge"}] $type $layer $box"
+  puts $channel "[expr {$found ? "confirmed" : "not found again"}] $type $layer $box"
   incr confirmed $found
 }
 close $channel
-puts "drc_markers_tile_edge [expr {[llength $markers] - $confirmed}]"
+puts "drc_markers_unconfirmed [expr {[llength $markers] - $confirmed}]"
 puts "drc_violations $confirmed"
 exit

@@ -157,9 +157,13 @@ pnr-route-macros:
 	@test -x "$(PNR_MACRO_ROUTER)" || { echo "pnr: OpenROAD is not installed"; exit 1; }
 	@echo "-- $(PNR_DESIGN): global routing to DEF"
 	@$(pnr_flow) 5_1_grt.odb.def
-	@echo "-- $(PNR_DESIGN): detailed routing by OpenROAD, log in $(PNR_LOGS)/5_2_route.log"
-	@$(pnr_flow) run OPENROAD_EXE=$(PNR_MACRO_ROUTER) RUN_SCRIPT=$(CURDIR)/syn/detail_route.tcl \
-	  RUN_LOG_NAME_STEM=5_2_route > /dev/null
+	@if [ $(PNR_RESULTS)/5_2_route.def -nt $(PNR_RESULTS)/5_1_grt.odb ]; then \
+	  echo "-- $(PNR_DESIGN): 5_2_route.def is newer than the global routing and is kept"; \
+	else \
+	  echo "-- $(PNR_DESIGN): detailed routing by OpenROAD, log in $(PNR_LOGS)/5_2_route.log"; \
+	  $(pnr_flow) run OPENROAD_EXE=$(PNR_MACRO_ROUTER) RUN_SCRIPT=$(CURDIR)/syn/detail_route.tcl \
+	    RUN_LOG_NAME_STEM=5_2_route > /dev/null; \
+	fi
 	@echo "-- $(PNR_DESIGN): routed DEF back to the database and mended, log in $(PNR_LOGS)/5_2_read_route.log"
 	@$(pnr_flow) run RUN_SCRIPT=$(CURDIR)/syn/read_route.tcl RUN_LOG_NAME_STEM=5_2_read_route > /dev/null
 	@test -f $(PNR_RESULTS)/5_2_route.odb || { echo "pnr: detailed routing left no 5_2_route.odb"; exit 1; }

@@ -237,10 +237,19 @@ OpenROAD's router and its ``drt::check_drc`` skip the minimum area rule for any 
 part of a pin, so a stub can end with the pin and its wire under the 0.002 um2 that M4 needs. The flow's
 own checker counts such a polygon as a violation, and an earlier layout of ``ksc_rf_bank`` had seven. The
 flow's router therefore mends the routing once it is read back, through the hook that ``tools/tools.mk``
-names (``PNR_MEND_ROUTE_TCL``), and the log ``5_2_read_route.log`` gives the count of violations left.
-Metal added by hand does not serve here. A patch that continues the pin into the macro comes too near the
-power stripes, and one that lengthens the stub beyond its via was blocked by a neighbouring wire at four
-of the seven pins.
+names (``PNR_MEND_ROUTE_TCL``). It first mends each violation in place, then takes out the wires of any net
+that still has one and routes that net again. ``5_2_read_route.log`` names those nets and gives the count
+of violations left. Metal added by hand does not serve here. A patch that continues the pin into the
+macro comes too near the power stripes, and one that lengthens the stub beyond its via was blocked by a
+neighbouring wire at four of the seven pins.
+
+Detailed routing of ``ksc_rf_bank`` takes about 40 minutes on three threads, and the steps after it take
+about one. ``make pnr`` keeps a ``5_2_route.def`` that is newer than the global routing, so after a change
+of the later steps you rerun them alone with::
+
+    make pnr PNR_DESIGN=ksc_rf_bank PNR_CORES=3
+
+``make pnr-unit`` deletes the unit's results first and always routes again.
 
 Every path into a data, address or enable pin of the macro needs more than 100 ps at the fast corner,
 because the macro's Liberty asks 50 ps of hold and the constraints add 50 ps of uncertainty. The flow's

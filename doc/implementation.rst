@@ -283,13 +283,15 @@ OpenROAD's ``drt::check_drc`` reads the final layout as DEF (``syn/final_drc.tcl
 only where the routing draws them. The target fails when either checker leaves no report, and is not part
 of ``make pnr-report``.
 
-A check of the whole die by ``drt::check_drc`` splits it into tiles of 7 by 7 routing cells and reads
-the shapes of each tile only 2 um beyond its edges. A wire that leaves that margin is cut there, and its
+``syn/final_drc.tcl`` checks the die in boxes of ``PNR_DRC_BOX`` um (40 by default), because a check
+of the whole die at once held more than 10 GB for ``ksc_rf_bank`` and was stopped for lack of memory. Each
+check splits its box into tiles of 7 by 7 routing cells and reads the shapes of each tile only 2 um beyond
+its edges. A wire that leaves that margin is cut there, and its
 cut end can be reported as a spacing, end-of-line or width violation, which no tile that holds the place
 in full finds. On ``ksc_rf_bank`` every one of the 123 violations of an earlier layout lay on such a
-margin, on lines about 4 um apart. ``syn/final_drc.tcl`` therefore checks each reported place again with
-``drt::check_drc -box``, which runs only the tiles that hold the box, and counts a violation only when
-that check finds it again. It prints three counts:
+margin, on lines about 4 um apart. The script therefore checks each reported place again in a box of its
+own, which runs only the tiles that hold it, and counts a violation only when that check finds it again.
+It prints these counts:
 
 .. list-table::
    :header-rows: 1
@@ -297,8 +299,10 @@ that check finds it again. It prints three counts:
 
    * - Line
      - Count
+   * - ``drc_boxes``
+     - boxes checked
    * - ``drc_markers_whole``
-     - violations of the check of the whole die
+     - violations found in the boxes, each counted once
    * - ``drc_markers_unconfirmed``
      - of these, the ones that the check of their own box does not find
    * - ``drc_violations``

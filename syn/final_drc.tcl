@@ -43,21 +43,45 @@ proc boxes_touch {a b} {
   expr {$ax0 <= $bx1 && $bx0 <= $ax1 && $ay0 <= $by1 && $by0 <= $ay1}
 }
 
-# Check the whole layout
+# Check the layout in boxes of PNR_DRC_BOX um, because a check of the whole die at once holds every tile
+# in memory (over 10 GB for a die of 137 um)
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set die [[ord::get_db_block] getDieArea]
+set step [expr {round([expr {[info exists ::env(PNR_DRC_BOX)] ? $::env(PNR_DRC_BOX) : 40}] * $dbu)}]
 set drc_file $::env(REPORTS_DIR)/7_drc_openroad.rpt
-file delete -force $drc_file
-drt::check_drc -output_file $drc_file
-if {![file exists $drc_file]} {
-  error "no report $drc_file from the design rule check"
+set box_file $::env(OBJECTS_DIR)/7_drc_openroad_box.rpt
+set markers {}
+set boxes 0
+for {set x [$die xMin]} {$x < [$die xMax]} {incr x $step} {
+  for {set y [$die yMin]} {$y < [$die yMax]} {incr y $step} {
+    set area_box [list $x $y [expr {min($x + $step, [$die xMax])}] [expr {min($y + $step, [$die yMax])}]]
+    file delete -force $box_file
+    drt::check_drc -box $area_box -output_file $box_file
+    if {![file exists $box_file]} {
+      error "no report $box_file from the design rule check in the box $area_box"
+    }
+    foreach marker [read_markers $box_file] {
+      if {![info exists seen($marker)]} {
+        set seen($marker) 1
+        lappend markers $marker
+      }
+    }
+    incr boxes
+  }
 }
-set markers [read_markers $drc_file]
+set channel [open $drc_file w]
+foreach marker $markers {
+  lassign $marker type layer box
+  puts $channel "$type | $layer | $box"
+}
+close $channel
+puts "drc_boxes $boxes"
 puts "drc_markers_whole [llength $markers]"
 
-# Check each marker again in a box of its own, and count it only when found again. The whole check reads
-# each tile's shapes only 2 um beyond its edges and keeps the markers of that margin, where wires are cut
-# short, while a box check runs only the tiles that hold the box.
+# Check each marker again in a box of its own, and count it only when found again. Every check reads the
+# shapes of a tile only 2 um beyond its edges and keeps the markers of that margin, where wires are cut
+# short, while a small box around a marker runs only the tiles that hold it.
 set confirmed_file $::env(REPORTS_DIR)/7_drc_openroad_confirmed.rpt
-set box_file $::env(OBJECTS_DIR)/7_drc_openroad_box.rpt
 set confirmed 0
 set channel [open $confirmed_file w]
 foreach marker $markers {

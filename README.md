@@ -143,10 +143,14 @@ This is the project's one list of known issues. Each line gives the issue and it
   where one synchronized reset net drove 42,720 before. Recovery and removal after the clock tree have
   not been measured, because the layout of the core has not been run.
 - Layout: `ksc_scoreboard` and `ksc_scheduler` meet every layout target (worst hold 20.4 and 17.9 ps at the
-  fast corner) on the RTL of commit 43989f5, before the scoreboard's hazard check was registered, but `ksc_rf_bank` has not been laid out again with a timing mode per corner, and its older
-  layout misses hold by 11.0 ps between registers and has 7 violations by the final check, 123 by OpenROAD's
-  and none by the router. The other units and the whole core have not been laid out with the present flow
-  (`make pnr-unit`, `make pnr-drc`, `doc/implementation.rst`).
+  fast corner) on the RTL of commit 43989f5, before the scoreboard's hazard check was registered.
+  `ksc_rf_bank` meets every layout target on the RTL of commit affa5b5 (worst hold 17.6 ps at the fast
+  corner, no violation by the final check and none confirmed by OpenROAD's) with OpenROAD's detailed router
+  standing in at the macros. The flow's own router still leaves about 1,900 violations at the macro pins
+  (`tools/README.rst`). KLayout's deck gave no result for `ksc_rf_bank`: it spent 27 minutes on rule
+  ACTIVE.W.2 of the cells' active layer and was stopped, as on the earlier layout, so no design rule of
+  the GDS has been checked by it. The other units, the register file as a whole and the core have not been
+  laid out with the present flow (`make pnr-unit`, `make pnr-drc`, `doc/implementation.rst`).
 - Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset.
   The unbounded proof is split into the counts, which pass by k-induction once the tally of held tags is
   assumed, and the tally, which did not finish with any solver (`make formal`, `doc/formal.rst`).

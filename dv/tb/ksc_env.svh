@@ -80,11 +80,23 @@ class ksc_env;
       if (ksc_clock::cycle > watchdog_cycles) begin
         $display("[env] watchdog: %0d cycles, %0d of %0d launches completed", ksc_clock::cycle,
                  sb.completed, sb.expected);
+        show_ports();
         sb.check_all_done();
         $fatal(1, "watchdog expired after %0d cycles", watchdog_cycles);
       end
     end
   endtask
+
+  // Print the port state of every partition, so a hang can be placed without a waveform
+  function void show_ports();
+    for (int p = 0; p < NumParts; p++)
+      $display("[env] partition %0d: state %s halted %b fault %s irq %b launch_ready %b", p,
+               vif.fault_status[p].state.name(), vif.fault_status[p].halted,
+               vif.fault_status[p].fault.name(), vif.irq[p], vif.launch_ready[p]);
+    $display("[env] launch_valid %b (partition %0d, launch %0d), done_valid %b done_ready %b, %0d memory and %0d fetch requests pending, idle %b %b",
+             vif.launch_valid, vif.launch.part, vif.launch.launch_id, vif.done_valid, vif.done_ready,
+             memory.pending.size(), icache.pending.size(), vif.mem_idle, vif.icache_idle);
+  endfunction
 
   task score();
     ksc_event ev;

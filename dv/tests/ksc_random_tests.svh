@@ -252,12 +252,18 @@ class ksc_deep_random_test extends ksc_review_test;
   // Fail on any fault shown by a partition outside an injection of its own
   task watch_random_faults();
     bit shown[NumParts];
+    part_state_e last[NumParts] = '{default: PART_DISABLED};
     forever begin
       @(posedge env.vif.clk);
       if (!env.vif.rst_n) continue;
       for (int p = 0; p < NumParts; p++) begin
         bit now = env.vif.irq[p] !== 1'b0 || env.vif.fault_status[p].fault !== FAULT_NONE ||
                   env.vif.fault_status[p].halted !== 1'b0;
+        if (env.vif.fault_status[p].state !== last[p]) begin
+          $display("[test] %s: partition %0d %s to %s at cycle %0d", name, p, last[p].name(),
+                   env.vif.fault_status[p].state.name(), ksc_clock::cycle);
+          last[p] = env.vif.fault_status[p].state;
+        end
         if (now && !fault_allowed[p] && !shown[p])
           env.sb.fail($sformatf("partition %0d shows a fault at cycle %0d: state %0d class %0d irq %b",
                                 p, ksc_clock::cycle, env.vif.fault_status[p].state,
@@ -538,6 +544,10 @@ class ksc_deep_random_test extends ksc_review_test;
     // Clear a flag that the scrubber may set again before the region clear removes the error
     resume(part);
     for (int n = 0; n < 1000 && !env.vif.launch_ready[part]; n++) wait_cycles(1);
+    if (env.vif.launch_ready[part] !== 1'b1)
+      env.sb.fail($sformatf("partition %0d not ready for launches 1,000 cycles after its enable, state %s class %s",
+                            part, env.vif.fault_status[part].state.name(),
+                            env.vif.fault_status[part].fault.name()));
     env.apb.write(part_reg(part, PartFault), FaultClearAll);
     wait_cycles(4);
     fault_allowed[part] = 0;

@@ -19,7 +19,7 @@ TOP_TESTS := smoke random_1 random_2 random_3 random_fp random_mem random_diverg
              random_init_a random_init_b throughput
 REVIEW_TESTS := isolation isolation_equal isolation_fma isolation_samebank isolation_onebank \
                 isolation_case1 isolation_saturate isolation_saturate_equal stale_reset latent_error \
-                done_stall drain_cta inject war_readless kill_collector kill_memory kill_fetch dead_row \
+                latent_enable done_stall drain_cta inject war_readless kill_collector kill_memory kill_fetch dead_row \
                 barrier_trap
 TARGET_TESTS := scrub_loss scrub_visit scrub_visit_spaced
 CORNER_TESTS := nest16 exit32 budget_rollover kill_holding cover_corners
@@ -104,8 +104,9 @@ regress-seed-%: $(FP_LIB).so $(TB_CORE_F)
 
 TOP_JOBS ?= $(or $(JOBS),2)
 
-# Known issues, reported on every run without failing it
-TOP_KNOWN_ISSUES ?=
+# Known issues, reported on every run without failing it: a latent error reached by the scrubber
+# during the region clear after an enable halts the partition (README known issues)
+TOP_KNOWN_ISSUES ?= latent_enable
 
 .PHONY: test-top test-model test-fp-model tb-verilator $(addprefix test-top-,$(TOP_TESTS)) FORCE
 

@@ -746,6 +746,116 @@ class ksc_latent_error_test extends ksc_review_test;
   endtask
 endclass
 
+// Latent double-bit error reached by the scrubber while the region clear after an enable is under way
+class ksc_latent_enable_test extends ksc_review_test;
+  localparam int Bank = 0;
+  localparam int Row = 63;
+  localparam int Pass = 2048;
+  localparam int LeadFirst = 2;
+  localparam int LeadLast = 46;
+  localparam int LeadStep = 4;
+
+  function new(ksc_env env);
+    super.new("latent_enable", env);
+  endfunction
+
+  virtual task configure();
+    env.apb.write(RegScrubInterval, 16);
+    env.apb.write(part_reg(1, PartCtrl), CtrlIrqEnable);
+    expect_faults(1);
+  endtask
+
+  // Give the cycle in which irq_o[1] is first seen high, or -1 after a limit
+  task wait_irq(int limit, output longint seen);
+    seen = -1;
+    for (int n = 0; n < limit && seen < 0; n++) begin
+      @(posedge env.vif.clk);
+      if (env.vif.irq[1] === 1'b1) seen = ksc_clock::cycle;
+    end
+  endtask
+
+  // Write CMD.enable and give the cycle of its access phase
+  task enable_timed(output longint access);
+    bit written = 0;
+    access = -1;
+    fork
+      begin
+        env.apb.write(part_reg(1, PartCmd), CmdEnable);
+        written = 1;
+      end
+    join_none
+    while (!written) begin
+      @(posedge env.vif.clk);
+      if (access < 0 && env.vif.psel && env.vif.penable && env.vif.pwrite &&
+          env.vif.paddr == part_reg(1, PartCmd))
+        access = ksc_clock::cycle;
+    end
+  endtask
+
+  virtual task stimulus();
+    int waited;
+    int trial = 0;
+    int halts = 0;
+    part_state_e state;
+    word_t fault;
+
+    for (int lead = LeadFirst; lead <= LeadLast; lead += LeadStep) begin
+      longint found;
+      longint due;
+      longint access;
+      longint irq_at = -1;
+      longint ready_at = -1;
+
+      // Leave a latent error in the last row of the DISABLED partition and time the scrubber's visit
+      write_inject(inject_rf(Bank, Row, trial, 3, 17, 1, 0));
+      wait_irq(Pass + 200, found);
+      if (found < 0) begin
+        env.sb.fail($sformatf("lead %0d: the scrubber never reported the latent error in row %0d", lead,
+                              Row));
+        return;
+      end
+      read_state(1, state, fault);
+      if (state != PART_DISABLED || !fault[0])
+        env.sb.fail($sformatf("lead %0d: scrub of the DISABLED partition left state %s FAULT %08h", lead,
+                              state.name(), fault));
+      env.apb.write(part_reg(1, PartFault), FaultClearAll);
+      wait_cycles(2);
+      if (env.vif.irq[1] !== 1'b0) env.sb.fail($sformatf("lead %0d: irq_o[1] high after the clear", lead));
+
+      // Enable so that the next visit of the row falls inside the region clear
+      due = found + Pass;
+      while (ksc_clock::cycle < due - lead - 2) wait_cycles(1);
+      enable_timed(access);
+      for (int n = 0; n < 300; n++) begin
+        @(posedge env.vif.clk);
+        if (irq_at < 0 && env.vif.irq[1] === 1'b1) irq_at = ksc_clock::cycle;
+        if (ready_at < 0 && env.vif.launch_ready[1] === 1'b1) ready_at = ksc_clock::cycle;
+      end
+      read_state(1, state, fault);
+      $display("[test] %s: enable at cycle %0d with the scrub report of row %0d due %0d cycles later, launch_ready_o[1] after %0d, irq_o[1] after %0d, state %s, FAULT %08h",
+               name, access, Row, due - access, ready_at < 0 ? -1 : ready_at - access,
+               irq_at < 0 ? -1 : irq_at - access, state.name(), fault);
+      if (irq_at >= 0 || state != PART_RUNNING || ready_at < 0) begin
+        halts++;
+        env.sb.fail($sformatf("lead %0d: the latent error halted partition 1 after its enable (state %s, FAULT %08h)",
+                              due - access, state.name(), fault));
+      end
+
+      // Return to DISABLED for the next trial
+      if (state == PART_RUNNING) env.apb.write(part_reg(1, PartCmd), CmdDrain);
+      else env.apb.write(part_reg(1, PartFault), FaultClearAll);
+      wait_state(1, PART_DISABLED, 500, waited);
+      env.apb.write(part_reg(1, PartFault), FaultClearAll);
+      trial++;
+    end
+    $display("[test] %s: %0d of %0d enables halted by the latent error", name, halts, trial);
+
+    // Run a warp on the partition once more
+    env.enable(1);
+    launch_shape(1, SHAPE_ALU, 8, 200, 1);
+  endtask
+endclass
+
 // Rejected launches with done_ready_i held low
 class ksc_done_stall_test extends ksc_review_test;
   function new(ksc_env env);
@@ -1323,6 +1433,10 @@ function automatic ksc_test review_test(string name, ksc_env env);
     end
     "latent_error": begin
       automatic ksc_latent_error_test t = new(env);
+      return t;
+    end
+    "latent_enable": begin
+      automatic ksc_latent_enable_test t = new(env);
       return t;
     end
     "done_stall": begin

@@ -157,6 +157,13 @@ This is the project's one list of known issues. Each line gives the issue and it
 - A partition issues its next memory instruction only after its coalescing context has sent the last line
   of the one before, so the operand read of a memory instruction no longer overlaps the coalescing of the
   previous one of the same partition.
+- A latent double-bit error in a partition's region halts the partition when the scrubber reads its row
+  during the region clear that follows an enable, before the clear has written that row. This breaks the
+  rule of `doc/registers.rst` (Partition states) that the clear keeps such an error from halting the
+  partition again after recovery. `make test-top-latent_enable` fails at 10 of its 12 steps (a scrubber
+  visit 2 to 38 cycles after the enable), and deep random seed 56 fails on it at 100,000 retires
+  (`make regress SEED_LIST=56`), where a partition halted by an injection halts once more after its enable.
+  The test is on the known-issue lists of `make test-top` and `make coverage`.
 - The starvation watchdog did not trip in 16,000 cycles at a limit of 16 cycles for a level-0 partition
   beside three higher partitions that keep the issue port busy, so `make test-top-watchdog_starve` uses a
   limit of 4 (8 trips too, after 1,275 cycles). The retire trace cannot show whether the partition

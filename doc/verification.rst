@@ -931,7 +931,7 @@ partition's region.
        within 128 with ``RECLAIMED`` 0. ``ISSUED`` and ``RECLAIMED`` of partitions 0 to 2 are read in
        every window
    * - ``watchdog_starve``
-     - partition 1 at level 0 with ``WD_STARVE`` 4 runs four INT and FMA warps against partitions 0, 2 and
+     - partition 1 at level 0 with ``WD_STARVE`` 4 (``+STARVE_LIMIT``) runs four INT and FMA warps against partitions 0, 2 and
        3 at levels 3, 2 and 1, whose warps mix INT, FMA and stores with an empty mask so they can fill
        every issue cycle. ``FAULT.starve`` and ``irq_o[1]`` must rise with partition 1 still RUNNING, no
        other partition may show a flag, and after the flag is cleared every warp of partition 1 completes
@@ -974,10 +974,13 @@ bounds).
 
 The tests read the specification as follows:
 
-* A starvation limit of 16 never tripped in 16,000 cycles of ``watchdog_starve``, and a limit of 8
-  tripped in cycle 1,275. Partition 1 went up to 60 cycles without a retire, and the trace cannot
-  show whether it had a stage-2 candidate through every cycle of such a gap, so this is not counted as a
-  failure. The test uses a limit of 4.
+* The starvation count is cleared at every grant, so it reaches its limit only when the partition goes
+  that many cycles with a stage-2 candidate between two grants. The partitions above partition 1 in
+  ``watchdog_starve`` leave the issue port idle in some cycles (963 of 1,024 slots issued in the second
+  measured window, 201 of them by partition 1), and neither candidates nor grant cycles can be seen at
+  the ports. A limit of 4 trips in cycle 587, while limits of 8 and 16 (``+STARVE_LIMIT``) did not trip
+  in 16,000 cycles with gaps of up to 32 cycles between retires of partition 1. This is not counted as a
+  failure, and the test uses a limit of 4.
 * A partition at the highest level that is in budget and has a candidate is always granted, so its
   starvation watchdog never trips at any limit. With all levels equal it can be passed over, so
   ``isolation_control_equal`` arms no starvation limit.

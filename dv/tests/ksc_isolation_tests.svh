@@ -506,8 +506,8 @@ endclass
 
 // Starvation and progress watchdogs, each tripped on one partition while the others run
 class ksc_watchdog_test extends ksc_sched_test;
-  localparam int StarveLimit = 4;
   localparam int ProgressLimit = 2000;
+  int     starve_limit = 4;
   string  kind;
   int     victim = 1;
   bit     hold;
@@ -523,6 +523,7 @@ class ksc_watchdog_test extends ksc_sched_test;
     env.memory.latency_min = 20;
     env.memory.latency_max = 60;
     expect_faults(victim);
+    void'($value$plusargs("STARVE_LIMIT=%d", starve_limit));
   endfunction
 
   virtual task configure();
@@ -530,7 +531,7 @@ class ksc_watchdog_test extends ksc_sched_test;
     for (int p = 0; p < NumParts; p++) env.apb.write(part_reg(p, PartCtrl), level[p] | CtrlIrqEnable);
 
     // Arm the watchdog on the victim, and both on partition 0, which must stay quiet
-    if (kind == "starve") env.apb.write(part_reg(victim, PartWdStarve), StarveLimit);
+    if (kind == "starve") env.apb.write(part_reg(victim, PartWdStarve), starve_limit);
     else env.apb.write(part_reg(victim, PartWdProgress), ProgressLimit);
     env.apb.write(part_reg(0, PartWdStarve), 8);
     env.apb.write(part_reg(0, PartWdProgress), 4096);

@@ -164,10 +164,12 @@ This is the project's one list of known issues. Each line gives the issue and it
   visit 2 to 38 cycles after the enable), and deep random seed 56 fails on it at 100,000 retires
   (`make regress SEED_LIST=56`), where a partition halted by an injection halts once more after its enable.
   The test is on the known-issue lists of `make test-top` and `make coverage`.
-- The starvation watchdog did not trip in 16,000 cycles at a limit of 16 cycles for a level-0 partition
-  beside three higher partitions that keep the issue port busy, so `make test-top-watchdog_starve` uses a
-  limit of 4 (8 trips too, after 1,275 cycles). The retire trace cannot show whether the partition
-  had a stage-2 candidate through its longer gaps, so this is not counted as a design failure.
+- `make test-top-watchdog_starve` arms the starvation watchdog at 4 cycles, where it trips in cycle 587.
+  At 8 or 16 cycles (`+STARVE_LIMIT`) it does not trip in 16,000 cycles. By the specification this is not
+  a design failure. The count is cleared at every grant, and partitions 0, 2 and 3 leave the issue port
+  idle in some cycles (`ISSUED` 256, 201, 256 and 250 in a window, 963 of 1,024 slots), while partition 1
+  is granted 201 times a window, so a run of 16 counted cycles between two grants need not occur. The
+  ports show neither stage-2 candidates nor grant cycles, so the test cannot check the count directly.
 - The window checker bounds each issue cycle from the retire trace, so a budget excess of a few issues in
   a single window is missed when it lies within the uncertainty at the window edges (about 25 issues at
   each edge for partition 0 in the isolation tests). The isolation figures use its estimate, which agreed

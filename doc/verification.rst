@@ -583,8 +583,8 @@ model as usual. All of them run from seed 21 and are part of ``make test-top``.
      - an unverified double-bit injection into row 63 of the DISABLED partition 1, found by the scrubber
        (``SCRUB_INTERVAL`` 16), which must set ``ecc_double`` and leave the partition DISABLED. The fault
        is cleared and the partition enabled 2 to 46 cycles before the scrubber's next visit of the row, in
-       12 steps. The region clear must remove the error, so the partition must reach RUNNING with
-       ``launch_ready_o[1]`` and no fault at every step. Listed as a known issue
+       45 steps one cycle apart. The region clear must remove the error, so the partition must reach
+       RUNNING with ``launch_ready_o[1]`` and no fault at every step
    * - ``done_stall``
      - ``done_ready_i`` low for 4,000 cycles while eight warps of partition 0 finish and 24 launches of
        64 registers are offered to a one-block partition 3. At most two launches may be taken while

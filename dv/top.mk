@@ -104,9 +104,8 @@ regress-seed-%: $(FP_LIB).so $(TB_CORE_F)
 
 TOP_JOBS ?= $(or $(JOBS),2)
 
-# Known issues, reported on every run without failing it: a latent error reached by the scrubber
-# during the region clear after an enable halts the partition (README known issues)
-TOP_KNOWN_ISSUES ?= latent_enable
+# Known issues, reported on every run without failing it
+TOP_KNOWN_ISSUES ?=
 
 .PHONY: test-top test-model test-fp-model tb-verilator $(addprefix test-top-,$(TOP_TESTS)) FORCE
 

@@ -132,12 +132,16 @@ The scrub read is decoded in *c* + 2 like a collector read, but nothing is retur
   dropped, because the buffered data would undo the injected flip. Because a scrub read needs an idle
   injection engine, the buffer is always empty again before the next scrub read is decoded.
 - A row with an uncorrectable lane raises a ``scrub_fault_o`` event of class ``FAULT_ECC_DOUBLE`` for the
-  partition whose register region holds the row, or with ``unowned`` set when no region holds it.
+  partition whose register region holds the row, or with ``unowned`` set when no region holds it. No event
+  is raised when a write of every lane reached the row in cycles *c* to *c* + 2, because the row no longer
+  holds the word that was read. Launch clears and the region clear after an enable are such writes, and the
+  safety manager relies on this rule for the last rows of a region clear (``doc/units/safety.rst``).
 
 A partition's region is blocks [``reg_base``, ``reg_limit``) of ``part_cfg_i``, which is rows
 [2 x ``reg_base``, 2 x ``reg_limit``) of every bank. The owner is taken from the configuration at the
 time of the read, whatever the partition's state, so a row of a partition that was just killed is still
-reported against it.
+reported against it. The safety manager drops the reports of a partition whose region clear after an
+enable is not yet done.
 
 Error injection
 ---------------
@@ -312,7 +316,9 @@ Verification
        honoured (every accepted one reported within 16 cycles of its access phase, at least one write
        refused), scrub correction, the write-back dropped after a write 0, 1 or 2 cycles after the scrub
        read, the write-back held behind an injection of another row and then done, the held write-back
-       dropped when the injection writes the scrubbed row, predicate parity, and a reset in mid-traffic
+       dropped when the injection writes the scrubbed row, a row zeroed by a write of every lane 0 to 3
+       cycles after its scrub read (it stays zero, and a double error is reported only at 3), predicate
+       parity, and a reset in mid-traffic
 
 The register-file testbench runs once from reset values and once from a random initial state.
 

@@ -72,6 +72,40 @@ with the next ``CTRL.irq_en`` AND any next ``FAULT`` flag. ``part_flush_o[p]`` i
 next state KILLING or HALTING, so it is high exactly while the state is KILLING or HALTING and the units
 that receive it see no decode of the state.
 
+Region clear after enable
+-------------------------
+
+A partition that enters RUNNING from DISABLED has its region zeroed by the slot manager, and until then a
+double-bit report of the register file's scrub path for it must not halt it (``doc/registers.rst``,
+Partition states). The safety manager therefore keeps a clear-pending flag per partition, which is set in the
+cycle in which the state becomes RUNNING. While it is high, a ``scrub_fault_i`` event of the partition sets
+no flag and moves no state. It falls in the cycle after ``region_zeroed_i[p]`` is seen high, or after the
+partition reaches DISABLED or HALTED, which a kill or halt during the clear leads to.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - e
+     - access phase of ``CMD.enable``
+   * - e + 1
+     - state RUNNING, clear-pending flag high. A report of a scrub read made before the enable arrives
+       from here on and is dropped.
+   * - w
+     - the last write of the clear reaches the register file
+   * - w + 1
+     - ``region_zeroed_i[p]`` high
+   * - w + 2
+     - clear-pending flag low
+
+A scrub read is reported three cycles after it. A read of a row that the clear writes three or more cycles
+later is therefore reported by cycle w at the latest and dropped here. A read of a row that the clear writes
+in the same cycle or in one of the next two raises no event at all, because the register file drops the
+report of a row that a write of every lane reached after the read (``doc/units/regfile.rst``, Scrubber).
+An assertion checks that the flag is high whenever the partition is RUNNING or DRAINING and
+``region_zeroed_i[p]`` is low.
+
 Other state
 -----------
 
@@ -90,7 +124,8 @@ registers, and no update by an unprivileged write.
 ``make test-safety`` runs ``dv/unit/safety/tb_ksc_safety.sv``, which reads every reset value, checks
 unmapped, read-only and unprivileged accesses, byte strobes, every refusal rule on both sides of its limit,
 every state transition and refused command, fatal and report-only fault reporting with the interrupt
-latency, the watchdog and unowned flags, the corrected-error counter and both injection pulses.
+latency, the watchdog and unowned flags, scrub reports dropped from the first cycle of RUNNING until the
+region clear is done or a kill during it has ended, the corrected-error counter and both injection pulses.
 
 Not built
 ---------

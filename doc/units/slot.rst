@@ -101,6 +101,11 @@ which is 2 x (``reg_limit`` - ``reg_base``) + 4 cycles after the enable without 
 This removes any latent double-bit error that an earlier fault left in an unused row, so it cannot halt the
 partition again after recovery.
 
+``region_zeroed_o[p]`` is a register that rises in the cycle after the last write of the clear reaches the
+register file, or two cycles after the enable at the earliest when the region is empty. It stays high while
+the partition is RUNNING or DRAINING and falls in the cycle after the partition leaves both states. The
+safety manager stops dropping the partition's scrub reports when it sees the flag (``doc/units/safety.rst``).
+
 Running warps
 -------------
 
@@ -206,9 +211,9 @@ holder that still has one is the check that completions are not lost.
 after ``warp_ready_o``), the pipes (retire after 1 to 13 cycles on up to four lanes), fetch, the clear
 port and the completion port with random backpressure, and checks every completion against the launch,
 slots and blocks against the owner map and regions, clears before every start, and the completion order.
-Directed parts cover launch latency, the region clear at enable, a CTA barrier with a trapped warp and a
-pending store, a 3,000-cycle completion stall under rejected and short launches on all partitions, drain
-with a partly launched CTA, kill and halt with warps and launches queued while another partition completes
+Directed parts cover launch latency, the region clear at enable and the rise of ``region_zeroed_o``, a CTA
+barrier with a trapped warp and a pending store, a 3,000-cycle completion stall under rejected and short
+launches on all partitions, drain with a partly launched CTA, kill and halt with warps and launches queued while another partition completes
 under a stalled port, and a relaunch held by ``fetch_busy_i``.
 
 Limits

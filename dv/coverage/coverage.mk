@@ -10,7 +10,7 @@ COV_BRANCH_MIN ?= 90
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 
 # Known issues, reported on every run without failing it: a test name, line, branch or cover:<name>
-COV_KNOWN_ISSUES ?= latent_enable
+COV_KNOWN_ISSUES ?=
 
 # Optimize only the code that runs every cycle, which runs the tests four times faster than -O0
 # and keeps the build short

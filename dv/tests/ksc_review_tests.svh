@@ -753,7 +753,7 @@ class ksc_latent_enable_test extends ksc_review_test;
   localparam int Pass = 2048;
   localparam int LeadFirst = 2;
   localparam int LeadLast = 46;
-  localparam int LeadStep = 4;
+  localparam int LeadStep = 1;
 
   function new(ksc_env env);
     super.new("latent_enable", env);

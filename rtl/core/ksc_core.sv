@@ -104,6 +104,7 @@ module ksc_core
   mask_inject_t                             mask_inject;
   logic         [NumParts-1:0]              part_flush;
   logic         [NumParts-1:0]              part_resident;
+  logic         [NumParts-1:0]              region_zeroed;
   logic         [NumParts-1:0]              part_busy;
   logic         [NumParts-1:0]              fetch_part_busy;
   logic         [NumParts-1:0]              cu_part_busy;
@@ -200,6 +201,7 @@ module ksc_core
     .inject_busy_i   (rf_inject_busy),
     .part_resident_i (part_resident),
     .part_busy_i     (part_busy),
+    .region_zeroed_i(region_zeroed),
     .fault_evt_i     (fault_evt),
     .ecc_corrected_i (ecc_corrected),
     .starve_wd_i     (starve_wd),
@@ -218,6 +220,7 @@ module ksc_core
     .launch_valid_i  (launch_valid_i),
     .launch_i        (launch_i),
     .launch_ready_o  (launch_ready),
+    .region_zeroed_o(region_zeroed),
     .done_valid_o    (done_valid),
     .done_o          (done_o),
     .done_ready_i    (done_ready_i),

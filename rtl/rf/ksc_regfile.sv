@@ -121,6 +121,7 @@ module ksc_regfile
   logic [NumBanks-1:0] rsp_owned;
   part_t [NumBanks-1:0] rsp_owner;
   logic [NumBanks-1:0] rsp_dirty;
+  logic [NumBanks-1:0] rsp_replaced;
   warp_data_t [NumBanks-1:0] rsp_data;
   mask_t [NumBanks-1:0] rsp_single;
   mask_t [NumBanks-1:0] rsp_double;
@@ -379,6 +380,7 @@ module ksc_regfile
       .rsp_owned_o   (rsp_owned[b]),
       .rsp_owner_o   (rsp_owner[b]),
       .rsp_dirty_o   (rsp_dirty[b]),
+      .rsp_replaced_o(rsp_replaced[b]),
       .rsp_data_o    (rsp_data[b]),
       .rsp_single_o  (rsp_single[b]),
       .rsp_double_o  (rsp_double[b]),
@@ -467,10 +469,11 @@ module ksc_regfile
 
   assign rd_fault_pend_d = rd_fault_req & ~rd_fault_gnt;
 
-  // Report a scrub or verify double error for the row's owner
+  // Report a scrub or verify double error for the row's owner, unless a write of every lane has
+  // replaced the row since the read
   always_comb begin
     scrub_fault_d = '0;
-    if (maint_report && (|rsp_double[maint_dec_q.bank])) begin
+    if (maint_report && (|rsp_double[maint_dec_q.bank]) && !rsp_replaced[maint_dec_q.bank]) begin
       scrub_fault_d.valid = 1'b1;
       scrub_fault_d.part = rsp_owned[maint_dec_q.bank] ? rsp_owner[maint_dec_q.bank] : '0;
       scrub_fault_d.unowned = !rsp_owned[maint_dec_q.bank];

@@ -25,6 +25,7 @@ module ksc_rf_bank
   output logic                                            rsp_owned_o,
   output part_t                                           rsp_owner_o,
   output logic                                            rsp_dirty_o,
+  output logic                                            rsp_replaced_o,
   output warp_data_t                                      rsp_data_o,
   output mask_t                                           rsp_single_o,
   output mask_t                                           rsp_double_o,
@@ -42,6 +43,7 @@ module ksc_rf_bank
     logic [RowW-1:0] row;
     part_t           part;
     logic            dirty;
+    logic            replaced;
     logic            owned;
     part_t           owner;
   } rd_stage_t;
@@ -64,6 +66,9 @@ module ksc_rf_bank
   logic [RowBits-1:0] ram_wr_mask;
   logic owned;
   part_t owner;
+  logic wr_full;
+
+  assign wr_full = wr_valid_i && (wr_mask_i == '1);
 
   // Capture the read request
   always_comb begin
@@ -73,6 +78,7 @@ module ksc_rf_bank
     addr_d.row = rd_row_i;
     addr_d.part = rd_part_i;
     addr_d.dirty = wr_valid_i && (wr_row_i == rd_row_i);
+    addr_d.replaced = wr_full && (wr_row_i == rd_row_i);
   end
 
   // Find the partition whose region holds the row
@@ -92,6 +98,7 @@ module ksc_rf_bank
   always_comb begin
     dec_d = addr_q;
     dec_d.dirty = addr_q.dirty || (wr_valid_i && (wr_row_i == addr_q.row));
+    dec_d.replaced = addr_q.replaced || (wr_full && (wr_row_i == addr_q.row));
     dec_d.owned = owned;
     dec_d.owner = owner;
   end
@@ -165,6 +172,7 @@ module ksc_rf_bank
   assign rsp_owned_o = dec_q.owned;
   assign rsp_owner_o = dec_q.owner;
   assign rsp_dirty_o = dec_q.dirty || (wr_valid_i && (wr_row_i == dec_q.row));
+  assign rsp_replaced_o = dec_q.replaced || (wr_full && (wr_row_i == dec_q.row));
   assign rsp_code_o  = ram_rd_data;
 
   `KSC_ASSERT_KNOWN(ReadValidKnown, rd_valid_i)

@@ -24,6 +24,7 @@ module ksc_safety
     input  logic                                          inject_busy_i,
     input  logic         [   NumParts-1:0]                part_resident_i,
     input  logic         [   NumParts-1:0]                part_busy_i,
+    input  logic         [   NumParts-1:0]                region_zeroed_i,
     input  fault_evt_t   [NumFaultSrc-1:0]                fault_evt_i,
     input  logic         [   NumParts-1:0]                ecc_corrected_i,
     input  logic         [   NumParts-1:0]                starve_wd_i,
@@ -124,6 +125,7 @@ module ksc_safety
   part_status_t [NumParts-1:0] status_q, status_d;
   logic [NumParts-1:0] irq_q, irq_d;
   logic [NumParts-1:0] flush_q, flush_d;
+  logic [NumParts-1:0] clear_pend_q, clear_pend_d;
 
   // Register the counters and status that the map only reads, so no input reaches prdata_o
   logic [NumParts-1:0][BudgetW-1:0] issued_q;
@@ -517,6 +519,11 @@ module ksc_safety
   logic [NumParts-1:0] fatal_evt;
   fault_class_e [NumParts-1:0] first_class;
   logic [1:0] unowned_set;
+  logic scrub_dropped;
+
+  // Drop a scrub report of a region that the clear after an enable has not finished
+  assign scrub_dropped = !fault_evt_i[FaultSrcRfScrub].unowned &&
+                         clear_pend_q[fault_evt_i[FaultSrcRfScrub].part];
 
   always_comb begin
     fault_set   = '0;
@@ -524,7 +531,7 @@ module ksc_safety
     first_class = '{default: FAULT_NONE};
     unowned_set = '0;
     for (int i = NumFaultSrc - 1; i >= 0; i--) begin
-      if (fault_evt_i[i].valid) begin
+      if (fault_evt_i[i].valid && !((i == FaultSrcRfScrub) && scrub_dropped)) begin
         if (fault_evt_i[i].unowned) begin
           if (i == FaultSrcMem) begin
             unowned_set[UnownedMem] = 1'b1;
@@ -666,6 +673,16 @@ module ksc_safety
     end
   end
 
+  // Hold the clear-pending flag from the enable until the slot manager has cleared the region, or
+  // until a kill or halt during the clear has ended
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      clear_pend_d[p] = ((part_q[p].state == PART_DISABLED) && (part_d[p].state == PART_RUNNING)) ||
+                        (clear_pend_q[p] && !region_zeroed_i[p] &&
+                         (part_q[p].state != PART_DISABLED) && (part_q[p].state != PART_HALTED));
+    end
+  end
+
   // Registered status and interrupts
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
@@ -707,6 +724,7 @@ module ksc_safety
       status_q <= '0;
       irq_q <= '0;
       flush_q <= '0;
+      clear_pend_q <= '0;
     end else begin
       part_q <= part_d;
       scrub_q <= scrub_d;
@@ -718,6 +736,7 @@ module ksc_safety
       status_q <= status_d;
       irq_q <= irq_d;
       flush_q <= flush_d;
+      clear_pend_q <= clear_pend_d;
     end
   end
 
@@ -770,6 +789,7 @@ module ksc_safety
   `KSC_ASSERT(NoWriteWhileUnprivileged, write && !pprot_i[0] |-> !write_ok)
   `KSC_ASSERT(AccessHeldAddress, access |-> (addr_q == addr) && (pwrite_q == pwrite_i))
   `KSC_ASSERT_KNOWN(PslverrKnown, pslverr_o)
+  `KSC_COVER(ScrubReportDropped, fault_evt_i[FaultSrcRfScrub].valid && scrub_dropped)
 
   for (genvar p = 0; p < NumParts; p++) begin : g_part_check
     `KSC_ASSERT(StateLegal,
@@ -787,6 +807,9 @@ module ksc_safety
     `KSC_ASSERT(IrqFollowsFlags, irq_q[p] == (part_q[p].irq_en && (part_q[p].fault != '0)))
     `KSC_ASSERT(FlushFollowsState,
                 flush_q[p] == (part_q[p].state inside {PART_KILLING, PART_HALTING}))
+    `KSC_ASSERT(ClearPendingUntilCleared,
+                (part_q[p].state inside {PART_RUNNING, PART_DRAINING}) && !region_zeroed_i[p]
+                |-> clear_pend_q[p])
   end
 
 endmodule

@@ -39,6 +39,7 @@ module ksc_slot_launch
     output clr_req_t [NumBanks-1:0] clr_offer_o,
     input  logic     [NumBanks-1:0] clr_load_i,
     input  logic     [NumBanks-1:0] clr_owned_i,
+    output logic                    region_zeroed_o,
 
     // Warp start
     output warp_init_t init_req_o,
@@ -376,6 +377,7 @@ module ksc_slot_launch
   assign head_launch_id_o = head.launch_id;
 
   assign busy_o = (state_q != EngIdle) || head_valid;
+  assign region_zeroed_o = enabled_q;
 
   // Checks
   `KSC_ASSERT(AllocFromFreeRegion, alloc_valid_o |-> region_free[alloc_block_o])

@@ -131,6 +131,7 @@ module tb_ksc_regfile;
   int scrub_fault_seen;
   fault_evt_t last_scrub_fault;
   int last_scrub_fault_cyc;
+  int scrub_fault_cycs[$];
   int last_rd_fault_cyc[NumParts];
   int rd_blocked_cycles[NumBanks];
   int wr_blocked_cycles[NumBanks];
@@ -322,6 +323,7 @@ module tb_ksc_regfile;
       scrub_fault_seen++;
       last_scrub_fault = scrub_fault;
       last_scrub_fault_cyc = cyc;
+      scrub_fault_cycs.push_back(cyc);
     end
 
     // Check the predicate read port
@@ -359,6 +361,7 @@ module tb_ksc_regfile;
       rd_fault_seen[p] = 0;
     end
     scrub_fault_seen = 0;
+    scrub_fault_cycs.delete();
     for (int b = 0; b < NumBanks; b++) begin
       rd_blocked_cycles[b] = 0;
       wr_blocked_cycles[b] = 0;
@@ -919,6 +922,51 @@ module tb_ksc_regfile;
       write_row(b, row, random_row());
     end
     $display("scrub: held write-back dropped when the injection writes the scrubbed row");
+
+    // Zero the scrubbed row with a write of every lane, as a region clear does, 0 to 3 cycles after
+    // the read. The write-back must not restore the old word, and a double error read before a
+    // write of the next 3 cycles must not be reported. Other banks hold double errors of earlier
+    // steps, so only reports within 5 cycles of the read are counted, before the next bank's slot.
+    for (int two = 0; two < 2; two++) begin
+      for (int delay = 0; delay < 4; delay++) begin
+        int want_reports;
+        int reports;
+        int read_cyc;
+        row = (scrub_reads[b] + 3) % BankRows;
+        write_row(b, row, random_row());
+        idle(2);
+        start_inject(b, row, 9, 4, 25, two[0], 1'b0);
+        cycle();
+        idle(6);
+        reset_counters();
+        core_cfg.scrub_interval = 16'd16;
+        wait_scrub_read(b, row);
+        read_cyc = cyc;
+        core_cfg.scrub_interval = '0;
+        idle(delay);
+        wr[b].valid = 1'b1;
+        wr[b].row   = RowW'(row);
+        wr[b].mask  = '1;
+        wr[b].data  = '0;
+        cycle();
+        idle(RsvPeriod);
+        want_reports = (two == 1) && (delay == 3);
+        reports = 0;
+        foreach (scrub_fault_cycs[i]) begin
+          if (scrub_fault_cycs[i] > read_cyc && scrub_fault_cycs[i] <= read_cyc + 5) begin
+            $display("scrub: report %0d cycles after the read", scrub_fault_cycs[i] - read_cyc);
+            reports++;
+          end
+        end
+        expect_count($sformatf(
+                     "%s reports with the row zeroed %0d cycles after the scrub read",
+                     two ? "double-error" : "single-error",
+                     delay
+                     ), reports, want_reports);
+        read_row(b, row, 2'd0);
+      end
+    end
+    $display("scrub: zeroed row stays zero, double error reported only when zeroed 3 cycles late");
   endtask
 
   // Parity covers each predicate and survives partial writes

@@ -64,6 +64,8 @@ module tb_ksc_safety;
   logic inject_busy;
   logic [NumParts-1:0] part_resident;
   logic [NumParts-1:0] part_busy;
+  logic [NumParts-1:0] region_zeroed;
+  logic [NumParts-1:0] clear_held;
   fault_evt_t [NumFaultSrc-1:0] fault_evt;
   logic [NumParts-1:0] ecc_corrected;
   logic [NumParts-1:0] starve_wd;
@@ -99,6 +101,7 @@ module tb_ksc_safety;
       .inject_busy_i  (inject_busy),
       .part_resident_i(part_resident),
       .part_busy_i    (part_busy),
+      .region_zeroed_i(region_zeroed),
       .fault_evt_i    (fault_evt),
       .ecc_corrected_i(ecc_corrected),
       .starve_wd_i    (starve_wd),
@@ -113,6 +116,19 @@ module tb_ksc_safety;
   initial begin
     clk = 1'b0;
     forever #(ClkPeriod / 2) clk = ~clk;
+  end
+
+  // Model the slot manager's region clear, which ends in the second cycle of RUNNING unless the test
+  // holds it, and is forgotten once the partition is neither RUNNING nor DRAINING
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      region_zeroed <= '0;
+    end else begin
+      for (int p = 0; p < NumParts; p++) begin
+        region_zeroed[p] <= (part_cfg[p].state inside {PART_RUNNING, PART_DRAINING}) &&
+                             (region_zeroed[p] || !clear_held[p]);
+      end
+    end
   end
 
   // Check the registered flush against the state on every edge
@@ -564,6 +580,80 @@ module tb_ksc_safety;
     rd(part_reg(3, RegState), StDisabled);
   endtask
 
+  // Scrub reports of a partition are dropped from its enable until its region clear is done
+  task automatic test_region_clear();
+    logic [11:0] cmd;
+    $display("[%0t] scrub reports during the region clear", $time);
+    cmd = part_reg(1, RegCmd);
+    clear_held[1] = 1'b1;
+    wr(part_reg(1, RegCtrl), 32'h100);
+
+    // Record a report of the DISABLED partition
+    pulse_fault(FaultSrcRfScrub, 1, 1'b0, FAULT_ECC_DOUBLE);
+    rd(part_reg(1, RegState), {25'b0, 3'(FAULT_ECC_DOUBLE), 1'b0, 3'(StDisabled)});
+    check("irq of a DISABLED partition", 32'(irq[1]), 1);
+    wr(part_reg(1, RegFault), 32'h1);
+    idle(1);
+    check("irq cleared before the enable", 32'(irq[1]), 0);
+
+    // Drop a report that arrives in the first cycle of RUNNING
+    fork
+      wr(cmd, 32'h1);
+      begin
+        @(posedge clk iff (psel && penable && pwrite && (paddr == cmd)));
+        #InputDelay;
+        fault_evt[FaultSrcRfScrub] = '{
+            valid: 1'b1,
+            part: 2'd1,
+            unowned: 1'b0,
+            fault: FAULT_ECC_DOUBLE
+        };
+        @(posedge clk);
+        #InputDelay;
+        fault_evt = '0;
+      end
+    join
+    part_resident[1] = 1'b1;
+    check("scrub report dropped in the first cycle of RUNNING", 32'(part_cfg[1].state), StRunning);
+
+    // Drop reports while the clear is held, but not a collector read
+    idle(20);
+    pulse_fault(FaultSrcRfScrub, 1, 1'b0, FAULT_ECC_DOUBLE);
+    rd(part_reg(1, RegState), StRunning);
+    rd(part_reg(1, RegFault), 32'h0);
+    check("no irq for a dropped report", 32'(irq[1]), 0);
+    pulse_fault(FaultSrcRfScrub, 2, 1'b0, FAULT_ECC_DOUBLE);
+    rd(part_reg(2, RegFault), 32'h1);
+    wr(part_reg(2, RegFault), 32'h1);
+
+    // Report once the clear is done
+    clear_held[1] = 1'b0;
+    idle(3);
+    pulse_fault(FaultSrcRfScrub, 1, 1'b0, FAULT_ECC_DOUBLE);
+    rd(part_reg(1, RegState), {25'b0, 3'(FAULT_ECC_DOUBLE), 1'b1, 3'(StHalting)});
+    part_resident[1] = 1'b0;
+    idle(1);
+    wr(part_reg(1, RegFault), 32'h1);
+    idle(1);
+    rd(part_reg(1, RegState), StDisabled);
+
+    // A kill during the clear keeps the drop until the partition is DISABLED
+    clear_held[1] = 1'b1;
+    wr(cmd, 32'h1);
+    part_resident[1] = 1'b1;
+    wr(cmd, 32'h4);
+    pulse_fault(FaultSrcRfScrub, 1, 1'b0, FAULT_ECC_DOUBLE);
+    rd(part_reg(1, RegState), StKilling);
+    part_resident[1] = 1'b0;
+    idle(2);
+    rd(part_reg(1, RegState), StDisabled);
+    pulse_fault(FaultSrcRfScrub, 1, 1'b0, FAULT_ECC_DOUBLE);
+    rd(part_reg(1, RegState), {25'b0, 3'(FAULT_ECC_DOUBLE), 1'b0, 3'(StDisabled)});
+    wr(part_reg(1, RegFault), 32'h1);
+    clear_held[1] = 1'b0;
+    wr(part_reg(1, RegCtrl), 32'h0);
+  endtask
+
   // Report-only events and counters
   task automatic test_report_only();
     $display("[%0t] report-only events", $time);
@@ -677,6 +767,7 @@ module tb_ksc_safety;
     rf_init_done = 1'b0;
     part_resident = '0;
     part_busy = '0;
+    clear_held = '0;
     fault_evt = '0;
     ecc_corrected = '0;
     starve_wd = '0;
@@ -694,6 +785,7 @@ module tb_ksc_safety;
     test_back_to_back();
     test_states();
     test_fatal();
+    test_region_clear();
     test_report_only();
     test_injection();
 

@@ -85,6 +85,7 @@ module tb_ksc_slot_manager;
   bar_arrive_t bar_arrive;
   logic [NumSlots-1:0] bar_release;
   logic [NumParts-1:0] part_resident;
+  logic [NumParts-1:0] region_zeroed;
 
   ksc_slot_manager dut (
       .clk_i          (clk),
@@ -111,7 +112,8 @@ module tb_ksc_slot_manager;
       .store_pending_i(store_pending),
       .bar_arrive_i   (bar_arrive),
       .bar_release_o  (bar_release),
-      .part_resident_o(part_resident)
+      .part_resident_o(part_resident),
+      .region_zeroed_o(region_zeroed)
   );
 
   initial begin
@@ -568,12 +570,18 @@ module tb_ksc_slot_manager;
     int seen  [NumBanks][BankRows];
     int base;
     int limit;
+    int zeroed_at;
+    int last_write;
     base  = int'(part_cfg[part].reg_base);
     limit = int'(part_cfg[part].reg_limit);
     set_state(part, PART_RUNNING);
+    expect_true($sformatf("partition %0d region_zeroed_o high in the first cycle of RUNNING", part),
+                !region_zeroed[part]);
     start = cycle;
+    zeroed_at = -1;
     while (!launch_ready[part]) begin
       @(negedge clk);
+      if (zeroed_at < 0 && region_zeroed[part]) zeroed_at = cycle;
       expect_true($sformatf("partition %0d not ready after enable", part), cycle - start < 5000);
       if (cycle - start >= 5000) begin
         break;
@@ -590,6 +598,19 @@ module tb_ksc_slot_manager;
                     last_clear[bank][row] >= start);
       end
     end
+
+    // Expect the flag one cycle after the last clear handshake by the testbench's count, which is
+    // the cycle after that write reaches the register file
+    last_write = -1;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int row = 2 * base; row < 2 * limit; row++) begin
+        if (last_clear[bank][row] > last_write) last_write = last_clear[bank][row];
+      end
+    end
+    $display("[%0d] partition %0d region zeroed %0d cycles after the last clear handshake", cycle, part,
+             zeroed_at - last_write);
+    check($sformatf("region_zeroed_o of partition %0d after the last clear", part),
+          zeroed_at - last_write, 1);
   endtask
 
   // Random traffic on all partitions

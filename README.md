@@ -157,13 +157,13 @@ This is the project's one list of known issues. Each line gives the issue and it
 - A partition issues its next memory instruction only after its coalescing context has sent the last line
   of the one before, so the operand read of a memory instruction no longer overlaps the coalescing of the
   previous one of the same partition.
-- A latent double-bit error in a partition's region halts the partition when the scrubber reads its row
-  during the region clear that follows an enable, before the clear has written that row. This breaks the
-  rule of `doc/registers.rst` (Partition states) that the clear keeps such an error from halting the
-  partition again after recovery. `make test-top-latent_enable` fails at 10 of its 12 steps (a scrubber
-  visit 2 to 38 cycles after the enable), and deep random seed 56 fails on it at 100,000 retires
-  (`make regress SEED_LIST=56`), where a partition halted by an injection halts once more after its enable.
-  The test is on the known-issue lists of `make test-top` and `make coverage`.
+- Scrub reports of a partition are dropped from its enable until its region clear is done
+  (`doc/units/safety.rst`). A verified injection into a row of the region that the clear has already
+  written is therefore not reported by its verify read while the clear runs, only by a later scrub or
+  collector read. A report that reaches the safety manager in the access phase of the enable is recorded
+  against the still DISABLED partition, which then enters RUNNING with `ecc_double` set and `irq_o` high,
+  though it does not halt. `make test-top-latent_enable` starts its steps 2 cycles after the enable and
+  checks neither case.
 - `make test-top-watchdog_starve` arms the starvation watchdog at 4 cycles, where it trips in cycle 587.
   At 8 or 16 cycles (`+STARVE_LIMIT`) it does not trip in 16,000 cycles. By the specification this is not
   a design failure. The count is cleared at every grant, and partitions 0, 2 and 3 leave the issue port

@@ -334,10 +334,10 @@ earlier fault therefore cannot halt the partition again after recovery. With no 
 clear of a 16-block region takes about 35 cycles.
 
 Until the clear is done, every double-bit report of the scrubber for the partition is dropped, from scrub
-reads and verify reads alike, because the row it names is zeroed by the clear or was read before the clear
-wrote it. A report that reaches the safety manager while the partition is still DISABLED is recorded as
-usual. Note that an error injected into a row of the region after the clear has written that row, but before
-the clear is done, is not reported by its verify read. The next scrub or collector read of the row finds it.
+reads and verify reads alike, because the clear zeroes every row of the region. A report that reaches the
+safety manager while the partition is still DISABLED is recorded as usual. Note that an error injected into a
+row of the region after the clear has written that row, but before the clear is done, is not reported by its
+verify read. The next scrub or collector read of the row finds it.
 
 While a partition is DRAINING, ``launch_ready_o[p]`` stays high whenever its launch queue has room. A
 launch whose CTA index already has a launched or completed warp in the partition is launched as usual, so

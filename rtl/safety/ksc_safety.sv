@@ -807,7 +807,7 @@ module ksc_safety
     `KSC_ASSERT(IrqFollowsFlags, irq_q[p] == (part_q[p].irq_en && (part_q[p].fault != '0)))
     `KSC_ASSERT(FlushFollowsState,
                 flush_q[p] == (part_q[p].state inside {PART_KILLING, PART_HALTING}))
-    `KSC_ASSERT(ClearPendingUntilCleared,
+    `KSC_ASSERT(ClearPendingUntilZeroed,
                 (part_q[p].state inside {PART_RUNNING, PART_DRAINING}) && !region_zeroed_i[p]
                 |-> clear_pend_q[p])
   end

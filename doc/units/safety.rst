@@ -78,8 +78,8 @@ Region clear after enable
 A partition that enters RUNNING from DISABLED has its region zeroed by the slot manager, and until then a
 double-bit report of the register file's scrub path for it must not halt it (``doc/registers.rst``,
 Partition states). The safety manager therefore keeps a clear-pending flag per partition, which is set in the
-cycle in which the state becomes RUNNING. While it is high, a ``scrub_fault_i`` event of the partition sets
-no flag and moves no state. It falls in the cycle after ``region_zeroed_i[p]`` is seen high, or after the
+cycle in which the state becomes RUNNING. While it is high, an event of the partition on
+``fault_evt_i[FaultSrcRfScrub]`` sets no flag and moves no state. It falls in the cycle after ``region_zeroed_i[p]`` is seen high, or after the
 partition reaches DISABLED or HALTED, which a kill or halt during the clear leads to.
 
 .. list-table::
@@ -90,8 +90,8 @@ partition reaches DISABLED or HALTED, which a kill or halt during the clear lead
    * - e
      - access phase of ``CMD.enable``
    * - e + 1
-     - state RUNNING, clear-pending flag high. A report of a scrub read made before the enable arrives
-       from here on and is dropped.
+     - state RUNNING, clear-pending flag high. The report of a scrub read made up to two cycles before the
+       enable can arrive from here on, and it is dropped.
    * - w
      - the last write of the clear reaches the register file
    * - w + 1

@@ -333,11 +333,11 @@ last of these writes has been made. A latent double-bit error left in an unused 
 earlier fault therefore cannot halt the partition again after recovery. With no write-port contention the
 clear of a 16-block region takes about 35 cycles.
 
-Until the clear is done, every double-bit report of the scrubber for the partition is dropped, from scrub
-reads and verify reads alike, because the clear zeroes every row of the region. A report that reaches the
-safety manager while the partition is still DISABLED is recorded as usual. Note that an error injected into a
-row of the region after the clear has written that row, but before the clear is done, is not reported by its
-verify read. The next scrub or collector read of the row finds it.
+Until the clear is done, every double-bit report of a scrub read for the partition is dropped, because the
+clear zeroes every row of the region. A report that reaches the safety manager while the partition is still
+DISABLED is recorded as usual. The verify read of an ``INJECT_RF`` write is always reported, so a verified
+double-bit injection into the region halts the partition even while the clear runs, and even when the clear
+zeroes the row afterwards.
 
 While a partition is DRAINING, ``launch_ready_o[p]`` stays high whenever its launch queue has room. A
 launch whose CTA index already has a launched or completed warp in the partition is launched as usual, so

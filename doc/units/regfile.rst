@@ -134,14 +134,15 @@ The scrub read is decoded in *c* + 2 like a collector read, but nothing is retur
 - A row with an uncorrectable lane raises a ``scrub_fault_o`` event of class ``FAULT_ECC_DOUBLE`` for the
   partition whose register region holds the row, or with ``unowned`` set when no region holds it. No event
   is raised when a write of every lane reached the row in cycles *c* to *c* + 2, because the row no longer
-  holds the word that was read. Launch clears and the region clear after an enable are such writes, and the
+  holds the word that was read. A verify read has no such exception, so an injection is always reported.
+  Launch clears and the region clear after an enable are such writes, and the
   safety manager relies on this rule for the last rows of a region clear (``doc/units/safety.rst``).
 
 A partition's region is blocks [``reg_base``, ``reg_limit``) of ``part_cfg_i``, which is rows
 [2 x ``reg_base``, 2 x ``reg_limit``) of every bank. The owner is taken from the configuration at the
 time of the read, whatever the partition's state, so a row of a partition that was just killed is still
-reported against it. The safety manager drops the reports of a partition whose region clear after an
-enable is not yet done.
+reported against it. The safety manager drops the scrub reports of a partition whose region clear after
+an enable is not yet done, and keeps every verify report.
 
 Error injection
 ---------------
@@ -150,7 +151,7 @@ An injection enters the two-entry queue when ``inject_i.valid`` pulses and start
 the engine is idle, without waiting for a reserved slot. Every injection passes the queue, so the write
 ports know a cycle ahead which bank it will hold. It reads the chosen row, flips ``bit0`` (and ``bit1`` when ``two_bits`` is set) of the chosen lane's 39-bit code
 word, and writes that one lane back as a raw code word that bypasses the encoder. Bits 32 to 38 are check
-bits. With ``verify`` set the row is read once more and the result is reported through the scrub path.
+bits. With ``verify`` set the row is read once more and the result is reported on ``verify_fault_o``.
 Both ports of the bank are held from the first read until the write-back, or until the verify read, so no
 other access can meet the injection on that bank. A write presented up to the cycle before the injection
 read reaches the macro first, so an injection never undoes it.
@@ -173,7 +174,8 @@ read reaches the macro first, so an injection never undoes it.
    * - *k* + 7
      - verify read decoded
    * - *k* + 8
-     - ``scrub_fault_o`` event for an uncorrectable error, or an ``ecc_corrected_o`` pulse for a corrected one
+     - ``verify_fault_o`` event for an uncorrectable error, or an ``ecc_corrected_o`` pulse for a corrected
+       one
 
 A verified injection that finds the engine idle is reported eight cycles after ``inject_i.valid``. The
 verify read reports but does not correct, so an injected single-bit error stays in the row until a
@@ -218,7 +220,10 @@ Faults and corrections
      - collector read with ``err_double``, class ``FAULT_ECC_DOUBLE``
      - the partition of the read request (``rd_req_i[b].part``)
    * - ``scrub_fault_o``
-     - scrub or verify read with an uncorrectable lane, class ``FAULT_ECC_DOUBLE``
+     - scrub read with an uncorrectable lane, class ``FAULT_ECC_DOUBLE``
+     - owner of the row by region, or ``unowned`` set
+   * - ``verify_fault_o``
+     - verify read of an injection with an uncorrectable lane, class ``FAULT_ECC_DOUBLE``
      - owner of the row by region, or ``unowned`` set
    * - ``pred_fault_o``
      - predicate parity error on the slot presented on ``pred_rd_slot_i``, class ``FAULT_PRED_PARITY``
@@ -317,8 +322,9 @@ Verification
        refused), scrub correction, the write-back dropped after a write 0, 1 or 2 cycles after the scrub
        read, the write-back held behind an injection of another row and then done, the held write-back
        dropped when the injection writes the scrubbed row, a row zeroed by a write of every lane 0 to 3
-       cycles after its scrub read (it stays zero, and a double error is reported only at 3), predicate
-       parity, and a reset in mid-traffic
+       cycles after its scrub read (it stays zero, and a double error is reported only at 3), a verify
+       report kept when the row is zeroed right after the verify read, predicate parity, and a reset in
+       mid-traffic
 
 The register-file testbench runs once from reset values and once from a random initial state.
 

@@ -76,11 +76,13 @@ Region clear after enable
 -------------------------
 
 A partition that enters RUNNING from DISABLED has its region zeroed by the slot manager, and until then a
-double-bit report of the register file's scrub path for it must not halt it (``doc/registers.rst``,
-Partition states). The safety manager therefore keeps a clear-pending flag per partition, which is set in the
-cycle in which the state becomes RUNNING. While it is high, an event of the partition on
-``fault_evt_i[FaultSrcRfScrub]`` sets no flag and moves no state. It falls in the cycle after ``region_zeroed_i[p]`` is seen high, or after the
-partition reaches DISABLED or HALTED, which a kill or halt during the clear leads to.
+double-bit report of a scrub read for it must not halt it (``doc/registers.rst``, Partition states). The
+safety manager therefore keeps a clear-pending flag per partition, which is set in the cycle in which the
+state becomes RUNNING. It falls in the cycle after ``region_zeroed_i[p]`` is seen high, or after the
+partition reaches DISABLED or HALTED, which a kill or halt during the clear leads to. While the flag is
+high, a scrub-read event of the partition on ``fault_evt_i[FaultSrcRfScrub]`` sets no flag and moves no
+state. Verify reads of injections arrive on ``fault_evt_i[FaultSrcRfVerify]`` and are never dropped, so an
+injection is reported within its limit.
 
 .. list-table::
    :header-rows: 1
@@ -125,7 +127,8 @@ registers, and no update by an unprivileged write.
 unmapped, read-only and unprivileged accesses, byte strobes, every refusal rule on both sides of its limit,
 every state transition and refused command, fatal and report-only fault reporting with the interrupt
 latency, the watchdog and unowned flags, scrub reports dropped from the first cycle of RUNNING until the
-region clear is done or a kill during it has ended, the corrected-error counter and both injection pulses.
+region clear is done or a kill during it has ended while verify reports still halt, the corrected-error
+counter and both injection pulses.
 
 Not built
 ---------

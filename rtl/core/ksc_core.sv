@@ -331,6 +331,7 @@ module ksc_core
     .init_done_o     (rf_init_done),
     .rd_fault_o      (fault_evt[FaultSrcRfRead]),
     .scrub_fault_o   (fault_evt[FaultSrcRfScrub]),
+    .verify_fault_o  (fault_evt[FaultSrcRfVerify]),
     .pred_fault_o    (fault_evt[FaultSrcPred]),
     .ecc_corrected_o (ecc_corrected)
   );

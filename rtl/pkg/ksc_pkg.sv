@@ -277,13 +277,14 @@ package ksc_pkg;
   } mask_inject_t;
 
   // Fault event sources
-  localparam int unsigned NumFaultSrc = 6;
+  localparam int unsigned NumFaultSrc = 7;
   localparam int unsigned FaultSrcRfRead = 0;
   localparam int unsigned FaultSrcRfScrub = 1;
   localparam int unsigned FaultSrcPred = 2;
   localparam int unsigned FaultSrcDiv = 3;
   localparam int unsigned FaultSrcRegion = 4;
   localparam int unsigned FaultSrcMem = 5;
+  localparam int unsigned FaultSrcRfVerify = 6;
 
   // Fault event toward the safety manager
   typedef struct packed {

@@ -26,6 +26,7 @@ module ksc_regfile
   output logic                       init_done_o,
   output fault_evt_t                 rd_fault_o,
   output fault_evt_t                 scrub_fault_o,
+  output fault_evt_t                 verify_fault_o,
   output fault_evt_t                 pred_fault_o,
   output logic       [ NumParts-1:0] ecc_corrected_o
 );
@@ -140,6 +141,8 @@ module ksc_regfile
   part_t rd_fault_idx;
   logic rd_fault_any;
   fault_evt_t rd_fault_q, scrub_fault_q, scrub_fault_d, pred_fault_q;
+  fault_evt_t verify_fault_q;
+  logic maint_verify;
   logic [NumParts-1:0][CorrIncW-1:0] corr_inc;
   logic [NumParts-1:0][CorrCountW-1:0] corr_pend_q, corr_pend_d;
 
@@ -469,11 +472,15 @@ module ksc_regfile
 
   assign rd_fault_pend_d = rd_fault_req & ~rd_fault_gnt;
 
-  // Report a scrub or verify double error for the row's owner, unless a write of every lane has
-  // replaced the row since the read
+  // Report a scrub or verify double error for the row's owner. A scrub read reports nothing when
+  // a write of every lane has replaced the row since the read. A verify read always reports, on its
+  // own port, because an injection must be reported even when a clear overwrites the row next.
+  assign maint_verify = (maint_dec_q.kind == MAINT_VERIFY);
+
   always_comb begin
     scrub_fault_d = '0;
-    if (maint_report && (|rsp_double[maint_dec_q.bank]) && !rsp_replaced[maint_dec_q.bank]) begin
+    if (maint_report && (|rsp_double[maint_dec_q.bank]) &&
+        (maint_verify || !rsp_replaced[maint_dec_q.bank])) begin
       scrub_fault_d.valid = 1'b1;
       scrub_fault_d.part = rsp_owned[maint_dec_q.bank] ? rsp_owner[maint_dec_q.bank] : '0;
       scrub_fault_d.unowned = !rsp_owned[maint_dec_q.bank];
@@ -506,6 +513,7 @@ module ksc_regfile
       rd_fault_pend_q <= '0;
       rd_fault_q <= '0;
       scrub_fault_q <= '0;
+      verify_fault_q <= '0;
       pred_fault_q <= '0;
       corr_pend_q <= '0;
     end else begin
@@ -514,7 +522,8 @@ module ksc_regfile
       rd_fault_q.part <= rd_fault_idx;
       rd_fault_q.unowned <= 1'b0;
       rd_fault_q.fault <= rd_fault_any ? FAULT_ECC_DOUBLE : FAULT_NONE;
-      scrub_fault_q <= scrub_fault_d;
+      scrub_fault_q <= maint_verify ? '0 : scrub_fault_d;
+      verify_fault_q <= maint_verify ? scrub_fault_d : '0;
       pred_fault_q.valid <= pred_err;
       pred_fault_q.part <= core_cfg_i.slot_owner[pred_rd_slot_i];
       pred_fault_q.unowned <= 1'b0;
@@ -532,6 +541,7 @@ module ksc_regfile
   assign init_done_o = init_done;
   assign rd_fault_o = rd_fault_q;
   assign scrub_fault_o = scrub_fault_q;
+  assign verify_fault_o = verify_fault_q;
   assign pred_fault_o = pred_fault_q;
 
   // ------------------------------------------------------------------

@@ -521,7 +521,8 @@ module ksc_safety
   logic [1:0] unowned_set;
   logic scrub_dropped;
 
-  // Drop a scrub report of a region that the clear after an enable has not finished
+  // Drop a scrub report of a region that the clear after an enable has not finished, but never a
+  // verify report
   assign scrub_dropped = !fault_evt_i[FaultSrcRfScrub].unowned &&
                          clear_pend_q[fault_evt_i[FaultSrcRfScrub].part];
 

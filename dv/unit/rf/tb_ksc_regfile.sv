@@ -40,6 +40,7 @@ module tb_ksc_regfile;
   logic init_done;
   fault_evt_t rd_fault;
   fault_evt_t scrub_fault;
+  fault_evt_t verify_fault;
   fault_evt_t pred_fault;
   logic [NumParts-1:0] ecc_corrected;
 
@@ -64,6 +65,7 @@ module tb_ksc_regfile;
     .init_done_o    (init_done),
     .rd_fault_o     (rd_fault),
     .scrub_fault_o  (scrub_fault),
+    .verify_fault_o (verify_fault),
     .pred_fault_o   (pred_fault),
     .ecc_corrected_o(ecc_corrected)
   );
@@ -132,6 +134,7 @@ module tb_ksc_regfile;
   fault_evt_t last_scrub_fault;
   int last_scrub_fault_cyc;
   int scrub_fault_cycs[$];
+  int verify_fault_seen;
   int last_rd_fault_cyc[NumParts];
   int rd_blocked_cycles[NumBanks];
   int wr_blocked_cycles[NumBanks];
@@ -319,12 +322,18 @@ module tb_ksc_regfile;
       rd_fault_seen[rd_fault.part]++;
       last_rd_fault_cyc[rd_fault.part] = cyc;
     end
-    if (scrub_fault.valid) begin
+    // Count scrub and verify reports together, and the verify ones on their own
+    if (scrub_fault.valid && verify_fault.valid) begin
+      $error("cycle %0d: scrub and verify reports in one cycle", cyc);
+      errors++;
+    end
+    if (scrub_fault.valid || verify_fault.valid) begin
       scrub_fault_seen++;
-      last_scrub_fault = scrub_fault;
+      last_scrub_fault = scrub_fault.valid ? scrub_fault : verify_fault;
       last_scrub_fault_cyc = cyc;
       scrub_fault_cycs.push_back(cyc);
     end
+    verify_fault_seen += verify_fault.valid;
 
     // Check the predicate read port
     if (rst_n && check_phase && pred_known[pred_rd_slot]) begin
@@ -362,6 +371,7 @@ module tb_ksc_regfile;
     end
     scrub_fault_seen = 0;
     scrub_fault_cycs.delete();
+    verify_fault_seen = 0;
     for (int b = 0; b < NumBanks; b++) begin
       rd_blocked_cycles[b] = 0;
       wr_blocked_cycles[b] = 0;
@@ -593,9 +603,11 @@ module tb_ksc_regfile;
     wr[1].mask = '1;
     wr[1].data = new_data;
     start = cyc;
+    verify_fault_seen = 0;
     cycle();
     while (scrub_fault_seen == 0 && cyc - start < 32) cycle();
     owner = owner_of(40, owned);
+    expect_count("verified injection reports on verify_fault_o", verify_fault_seen, 1);
     if (scrub_fault_seen == 0) begin
       $error("double injection with verify never reported");
       errors++;
@@ -963,10 +975,31 @@ module tb_ksc_regfile;
                      two ? "double-error" : "single-error",
                      delay
                      ), reports, want_reports);
+        expect_count("scrub reports on verify_fault_o", verify_fault_seen, 0);
         read_row(b, row, 2'd0);
       end
     end
     $display("scrub: zeroed row stays zero, double error reported only when zeroed 3 cycles late");
+
+    // A verify read reports even when a write of every lane reaches the row in the next free cycle
+    reset_counters();
+    row = (scrub_reads[b] + 3) % BankRows;
+    write_row(b, row, random_row());
+    idle(2);
+    start_inject(b, row, 9, 4, 25, 1'b1, 1'b1);
+    cycle();
+    idle(2);
+    while (wr_blocked_prev[b]) cycle();
+    wr[b].valid = 1'b1;
+    wr[b].row   = RowW'(row);
+    wr[b].mask  = '1;
+    wr[b].data  = '0;
+    cycle();
+    idle(RsvPeriod);
+    expect_count("verify reports with the row zeroed right after the verify read", verify_fault_seen,
+                 1);
+    read_row(b, row, 2'd0);
+    $display("inject: verify report kept when the row is zeroed right after the verify read");
   endtask
 
   // Parity covers each predicate and survives partial writes

@@ -626,8 +626,19 @@ module tb_ksc_safety;
     rd(part_reg(2, RegFault), 32'h1);
     wr(part_reg(2, RegFault), 32'h1);
 
+    // Never drop a verify report, so an injection is reported within its limit
+    pulse_fault(FaultSrcRfVerify, 1, 1'b0, FAULT_ECC_DOUBLE);
+    rd(part_reg(1, RegState), {25'b0, 3'(FAULT_ECC_DOUBLE), 1'b1, 3'(StHalting)});
+    part_resident[1] = 1'b0;
+    idle(1);
+    wr(part_reg(1, RegFault), 32'h1);
+    idle(1);
+    rd(part_reg(1, RegState), StDisabled);
+
     // Report once the clear is done
     clear_held[1] = 1'b0;
+    wr(cmd, 32'h1);
+    part_resident[1] = 1'b1;
     idle(3);
     pulse_fault(FaultSrcRfScrub, 1, 1'b0, FAULT_ECC_DOUBLE);
     rd(part_reg(1, RegState), {25'b0, 3'(FAULT_ECC_DOUBLE), 1'b1, 3'(StHalting)});

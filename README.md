@@ -158,12 +158,11 @@ This is the project's one list of known issues. Each line gives the issue and it
   of the one before, so the operand read of a memory instruction no longer overlaps the coalescing of the
   previous one of the same partition.
 - Scrub reports of a partition are dropped from its enable until its region clear is done
-  (`doc/units/safety.rst`). A verified injection into a row of the region that the clear has already
-  written is therefore not reported by its verify read while the clear runs, only by a later scrub or
-  collector read. A report that reaches the safety manager in the access phase of the enable is recorded
-  against the still DISABLED partition, which then enters RUNNING with `ecc_double` set and `irq_o` high,
-  though it does not halt. `make test-top-latent_enable` starts its steps 2 cycles after the enable and
-  checks neither case.
+  (`doc/units/safety.rst`). A scrub report that reaches the safety manager in the access phase of the
+  enable is still recorded against the DISABLED partition, which then enters RUNNING with `ecc_double` set
+  and `irq_o` high, though it does not halt. Verify reports are never dropped, so a verified injection into
+  the region during the clear halts the partition even when the clear zeroes the row afterwards.
+  `make test-top-latent_enable` starts its steps 2 cycles after the enable and covers neither case.
 - `make test-top-watchdog_starve` arms the starvation watchdog at 4 cycles, where it trips in cycle 587.
   At 8 or 16 cycles (`+STARVE_LIMIT`) it does not trip in 16,000 cycles. By the specification this is not
   a design failure. The count is cleared at every grant, and partitions 0, 2 and 3 leave the issue port

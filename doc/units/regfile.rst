@@ -134,9 +134,9 @@ The scrub read is decoded in *c* + 2 like a collector read, but nothing is retur
 - A row with an uncorrectable lane raises a ``scrub_fault_o`` event of class ``FAULT_ECC_DOUBLE`` for the
   partition whose register region holds the row, or with ``unowned`` set when no region holds it. No event
   is raised when a write of every lane reached the row in cycles *c* to *c* + 2, because the row no longer
-  holds the word that was read. A verify read has no such exception, so an injection is always reported.
-  Launch clears and the region clear after an enable are such writes, and the
-  safety manager relies on this rule for the last rows of a region clear (``doc/units/safety.rst``).
+  holds the word that was read. Launch clears and the region clear after an enable are such writes, and the
+  safety manager relies on this rule for the last rows of a region clear (``doc/units/safety.rst``). A
+  verify read has no such exception, so an injection is always reported.
 
 A partition's region is blocks [``reg_base``, ``reg_limit``) of ``part_cfg_i``, which is rows
 [2 x ``reg_base``, 2 x ``reg_limit``) of every bank. The owner is taken from the configuration at the

@@ -213,8 +213,8 @@ port and the completion port with random backpressure, and checks every completi
 slots and blocks against the owner map and regions, clears before every start, and the completion order.
 Directed parts cover launch latency, the region clear at enable and the rise of ``region_zeroed_o``, a CTA
 barrier with a trapped warp and a pending store, a 3,000-cycle completion stall under rejected and short
-launches on all partitions, drain with a partly launched CTA, kill and halt with warps and launches queued while another partition completes
-under a stalled port, and a relaunch held by ``fetch_busy_i``.
+launches on all partitions, drain with a partly launched CTA, kill and halt with warps and launches queued
+while another partition completes under a stalled port, and a relaunch held by ``fetch_busy_i``.
 
 Limits
 ------

@@ -20,18 +20,19 @@ earliest possible and are reached when no bank is busy and the staging queue has
      - Step
    * - *t*
      - allocate the lowest free unit, translate ``ra``, ``rb``, ``rc`` and ``rd`` to bank and row, check the
-       rows against the partition's region, read the warp's predicates and form the execution mask
+       rows against the partition's region. The register file registers the warp's predicate read.
    * - *t* + 1
-     - bank read request on ``rf_rd_req_o`` (a read-less instruction hands off here)
+     - the predicates return on ``pred_rd_data_i`` and the execution mask is formed, the region check
+       and the predicate parity check take effect, bank read request on ``rf_rd_req_o``
    * - *t* + 2
-     - RAM read in the register file
+     - RAM read in the register file (a read-less instruction hands off here)
    * - *t* + 3
      - read data returns on ``rf_rd_rsp_i`` and is written into the operand slot
    * - *t* + 4
-     - hand-off to the staging queue, to ``mem_in_o`` or to ``ctrl_in_o``. The unit is freed and
+     - hand-off to the staging queue, to ``mem_in_o`` or to the control register. The unit is freed and
        ``cu_busy_o`` falls in *t* + 5.
    * - *t* + 5
-     - half 0 (lanes 0 to 15) on ``int_req_o`` or ``fma_req_o``
+     - half 0 (lanes 0 to 15) on ``int_req_o`` or ``fma_req_o``, or the instruction on ``ctrl_in_o``
    * - *t* + 6
      - half 1 (lanes 16 to 31)
 
@@ -41,9 +42,12 @@ Register ``r`` of warp slot ``s`` is read from bank ``r[1:0] + s[1:0]`` (a 2-bit
 Allocation
 ----------
 
-The scheduler issues only when a unit is free, and the collector asserts this. The execution mask is the
-active mask ANDed with the guard, which is ``P[guard_pred] ^ guard_neg`` when ``guard_en`` is set and all
-ones otherwise. Operand slots that the instruction does not read are filled at allocation as follows.
+The scheduler issues only when a unit is free, and the collector asserts this. The register file takes
+the issue slot straight from the scheduler and returns the four predicates of the slot in the next cycle,
+so the collector keeps the guard and predicate fields of the issue for one cycle. The execution mask is
+the active mask ANDed with the guard, which is ``P[guard_pred] ^ guard_neg`` when ``guard_en`` is set and
+all ones otherwise. A unit never hands off in the cycle after its issue, because its mask is written at the
+end of that cycle. Operand slots that the instruction does not read are filled at allocation as follows.
 
 .. list-table::
    :header-rows: 1
@@ -65,7 +69,9 @@ The S2R values are the lane number, the warp slot, and ``cta``, ``arg``, ``part`
 Bank reads
 ----------
 
-Every bank grants one read a cycle, and never in a cycle in which ``rf_rd_blocked_i`` is set for it. A unit
+Every bank grants one read a cycle, and never in a cycle in which the bank is blocked. The register file
+gives ``rf_rd_blocked_i`` one cycle ahead of the cycle it covers, and the collector registers it, so the
+arbitration uses only its own registers. A unit
 requests in a bank when it has an unrequested operand there, taking its lowest-numbered operand first.
 Among the requesting units, the one with the larger ``rank_key(rank, part, reclaimed)`` wins, and between
 equal keys the older unit wins (the age matrix records allocation order). A unit requests nothing while an
@@ -93,13 +99,22 @@ rank key and then age.
    * - ``PIPE_INT``, ``PIPE_FMA``
      - staging queue of the pipe, when it has a free entry or the entry that sends half 1 in this cycle
    * - ``PIPE_MEM``
-     - ``mem_in_o`` when ``mem_ctx_ready_i[part]`` is set and no older memory instruction of the same
-       partition is still in a unit, so memory instructions leave in issue order per partition
+     - ``mem_in_o`` when the partition's context is open (see below) and no older memory instruction of
+       the same partition is still in a unit, so memory instructions leave in issue order per partition
    * - ``PIPE_CTRL``
-     - ``ctrl_in_o``, always accepted. Trapping instructions from the decoder take this route.
+     - the control register, which drives ``ctrl_in_o`` in the next cycle and is always emptied.
+       Trapping instructions from the decoder take this route.
 
 ``mem_in_o`` carries operand a as the address and operand b as the store data. ``ctrl_in_o`` carries the
 execution and active masks.
+
+The collector registers ``mem_ctx_ready_i`` and takes the context of partition *p* as open when its flag was
+set in the cycle before, no instruction left on ``mem_in_o`` in the cycle before, and no flush of *p* was
+lifted in the cycle before (the flush as the collector samples it). The memory pipe must therefore keep a
+ready flag high unless one of these two things happened in the cycle before. Its coalescer does so, because
+a context's flag falls only after an instruction was taken or when the flush that held it high ends. A
+memory instruction can leave at most once every three cycles, one cycle more than the coalescer allows,
+which costs nothing while a context needs more than one cycle per line.
 
 Staging and dispatch
 --------------------
@@ -132,21 +147,23 @@ Traps
      - ``inst.trap``
    * - a source or destination row outside ``[2*reg_base, 2*reg_limit)``, or ``pred_rd_err_i`` in the
        cycle after issue
-     - ``TRAP_FAULT``
+     - ``TRAP_FAULT``, applied in the cycle after issue
    * - a read returned with ``err_double``
      - ``TRAP_FAULT``
 
 A region violation also pulses ``region_fault_o`` (class ``FAULT_REGION``) for the partition in the cycle
-after issue, and the instruction then makes no bank read. The register file reports the predicate parity
-check of the issue slot one cycle after the read, so an instruction with a parity error reads its operands
-like any other and leaves with ``TRAP_FAULT``. A trapped instruction leaves with an empty
+after issue. The check is registered, and in the cycle after issue it holds back the unit's first read and
+clears its pending reads, so the instruction makes no bank read. The register file reports the predicate
+parity check of the issue slot with the predicates in the cycle after issue, so an instruction with a
+parity error reads its operands like any other and leaves with ``TRAP_FAULT``. A trapped instruction leaves with an empty
 execution mask so that no lane or memory access acts on it.
 
 Partition flush
 ---------------
 
 The collector registers ``part_flush_i`` and ``rank_i`` where they enter and uses them one cycle late, so
-that no path from the safety manager or the scheduler runs through it into a pipe. Below, a flush is set
+that no path from the safety manager or the scheduler runs through it into a pipe. An instruction that waits
+in the control register leaves killed when the flush of its partition is set in the cycle it leaves. Below, a flush is set
 from the cycle after ``part_flush_i[p]`` rises until the cycle after it falls.
 
 While the flush of partition *p* is set, units of *p* request no further reads. A unit is released only
@@ -155,7 +172,8 @@ still leaves exactly once by its normal route, carrying ``TRAP_KILLED``, so the 
 the divergence unit retire it as a killed trap. Staging entries of *p* are sent the same way. An issue of
 *p* in a cycle in which its flush is already set is allocated and leaves killed.
 
-``part_busy_o[p]`` is set while a unit or a staging entry holds an instruction of *p*, and for the
+``part_busy_o[p]`` is set while a unit, a staging entry or the control register holds an instruction of
+*p*, and for the
 ``IntStages`` or ``FmaStages`` cycles that a sent half spends in the pipe before it reaches the result pool.
 
 Ports
@@ -168,33 +186,28 @@ Ports
      - Timing
    * - ``cu_busy_o``, ``cu_part_o``, ``region_fault_o``
      - registered
-   * - ``pred_rd_valid_o``, ``pred_rd_slot_o``
-     - ``issue_i.valid`` and ``issue_i.slot``, same cycle (see below)
-   * - ``int_req_o``, ``fma_req_o``, ``ctrl_in_o``, ``part_busy_o``
+   * - ``ctrl_in_o``
+     - registered, with the flush of its partition applied on the way out
+   * - ``int_req_o``, ``fma_req_o``, ``rf_rd_req_o``, ``mem_in_o``, ``part_busy_o``
      - combinational from registered state only
-   * - ``rf_rd_req_o``, ``mem_in_o``
-     - combinational from registered state, with ``rf_rd_blocked_i`` and ``mem_ctx_ready_i`` of the same
-       cycle
+   * - ``pred_rd_data_i``, ``pred_rd_err_i``
+     - predicates and parity check of the slot issued in the cycle before, used in the cycle they arrive
+   * - ``rf_rd_blocked_i``, ``mem_ctx_ready_i``, ``rank_i``, ``part_flush_i``
+     - registered where they enter
+   * - ``issue_i``, ``block_table_i``, ``slot_info_i``, ``part_cfg_i``, ``rf_rd_rsp_i``, pool credits
+     - used in the cycle they arrive, ending in the collector's registers
 
-Two paths still break the rule of ``doc/architecture.rst`` (Unit boundaries). The issue slot passes
-through the collector to the register file, whose predicate data returns in the same cycle and is
-registered by the collector, so the path from the scheduler's issue register crosses three unit boundaries.
-Registering the read in the register file would move the execution mask one cycle later in the collector,
-which has not been done. ``rf_rd_blocked_i`` passes through the bank arbitration to ``rf_rd_req_o``. A
-version that registered the flags from a copy formed a cycle ahead by the register file was built and
-passed ``make test-cu`` and ``make test-rf``, but synthesized alone (``make synth-unit UNIT=ksc_collector``)
-the collector then missed 2.5 ns between registers by 430 to 447 ps, from ``info_q`` through the bank
-arbitration to ``wait_q``, where the unit had met with 219 ps before. It was therefore taken out again. The
-cause is not settled, because the whole core without the change later missed by 332 ps on the same path
-family with synthesis aimed at the full period, and the change has not been tried again with the 88% aim
-of ``tools/README.rst``. The slack of these paths inside the whole core has not been reported separately.
+No input reaches an output through the collector in the same cycle, as ``doc/architecture.rst`` (Unit
+boundaries) requires.
 
 Verification
 ------------
 
 The testbench ``dv/unit/cu/tb_ksc_collector.sv`` (``make test-cu``) drives random issue streams of 16 warps
-in four partitions against a register-file model with two-cycle reads, 25% random blocked cycles, poisoned
-rows and a writeback model that writes each destination a few cycles after dispatch. It checks every
+in four partitions against a register-file model with two-cycle reads, predicates returned in the cycle after
+issue, 25% random blocked cycles given a cycle ahead, poisoned rows, memory contexts whose ready flags
+rise at random and fall only as the rule above allows, and a writeback model that writes each destination
+a few cycles after dispatch. It checks every
 operand, mask, predicate and ``meta_t`` field against values worked out from the register model at issue,
 that each instruction leaves exactly once on its route, that no instruction requests a read while an
 older one of its warp still has a read to request,
@@ -209,5 +222,6 @@ Limitations
 
 - The order in which bank reads are granted between units of different partitions is not checked by the
   testbench beyond the directed staging case.
-- The hand-off selection, the 8-to-1 operand multiplexer into the staging queue and the combinational
-  ``mem_in_o`` are the longest paths of the collector. Their timing has not been measured in synthesis.
+- The testbench's memory contexts drop their ready flags in the cycle after every send and every lifted
+  flush, so it checks that the collector never sends to a closed context, but the coalescer's own flag is
+  checked against the rule only by the assertions of both units in the top-level tests.

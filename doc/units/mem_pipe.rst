@@ -74,7 +74,9 @@ Pipeline
 --------
 
 A context takes a new instruction only when it was idle in the cycle before, no line of its partition
-is in stage B, and the shared adders are free. ``ctx_ready_o`` is a register. The 16 adders serve one
+is in stage B, and the shared adders are free. ``ctx_ready_o`` is a register. The collector uses it one
+cycle late, so a flag must fall only in the cycle after an instruction was taken on ``mem_in_i`` or after
+the partition's flush ended, which the coalescer's rule gives. The 16 adders serve one
 context for two cycles, so the pipe takes at most one instruction every two cycles, and a partition
 starts its next instruction only after the previous one has sent its last line.
 

@@ -70,10 +70,10 @@ Port sharing
 
 The scrubber, error injection and the reset sweep take a bank's ports away from the collector and the
 writeback arbiter through ``rd_blocked_o[b]`` and ``wr_blocked_o[b]``. Both are formed from registers of
-the register file only. ``rd_blocked_o[b]`` covers its own cycle, so you must not present a read in a cycle
-in which it is high. ``wr_blocked_o[b]`` covers the next cycle, because the writeback arbiter registers its
-writes, so you must not present a write in cycle *c* when it was high in *c* - 1. Assertions check both
-rules.
+the register file only, and both cover the next cycle, because the collector and the writeback arbiter
+register them before any logic uses them. You must not present a read or a write in cycle *c* when the
+flag of that port was high in *c* - 1. Assertions check both rules, and the read rule also against the
+bank's own blocking in cycle *c*.
 
 .. list-table::
    :header-rows: 1
@@ -217,7 +217,8 @@ Faults and corrections
      - scrub or verify read with an uncorrectable lane, class ``FAULT_ECC_DOUBLE``
      - owner of the row by region, or ``unowned`` set
    * - ``pred_fault_o``
-     - predicate parity error on the slot presented on ``pred_rd_slot_i``, class ``FAULT_PRED_PARITY``
+     - predicate parity error on the slot presented on ``pred_rd_slot_i``, class ``FAULT_PRED_PARITY``, two
+       cycles after the slot was presented
      - ``core_cfg_i.slot_owner`` of that slot
    * - ``ecc_corrected_o[p]``
      - one pulse for each collector, scrub or verify read with a corrected lane
@@ -233,14 +234,15 @@ Predicate file
 --------------
 
 The predicate file (``ksc_rf_pred``) holds four 32-lane predicates for each of the 32 warp slots in flops,
-with one parity bit per predicate. ``pred_rd_data_o`` returns the four predicates of ``pred_rd_slot_i`` in
-the same cycle. ``pred_rd_err_o`` is high in the next cycle when any of the four failed its parity check,
-because the check is registered to keep it off the collector's issue path. The two write
+with one parity bit per predicate. The register file registers ``pred_rd_valid_i`` and ``pred_rd_slot_i``,
+which the scheduler's issue register drives, and in the next cycle returns the four predicates of that slot
+on ``pred_rd_data_o``, with ``pred_rd_err_o`` high when any of the four failed its parity check. Both are
+formed from registers only, so the issue path ends in the register file. The two write
 ports of ``pred_wr_i`` replace the lanes whose mask bit is set, and the two ports must never write the same
 slot and predicate in one cycle. The parity bit is updated by the lanes that change, so a bit that has
 already been upset stays detectable after a partial write. ``warp_init_i`` clears all four predicates of
-its slot and their parity, and wins over a write to the same slot. A read in the cycle of a write returns
-the old value.
+its slot and their parity, and wins over a write to the same slot. A read requested in cycle *c* returns
+the predicates with the writes of cycle *c* applied and those of *c* + 1 not yet applied.
 
 Note that ``pred_fault_o`` follows the parity check whether or not an instruction issues, because the
 register file does not see the issue. The collector presents the issuing slot, and a parity error in any
@@ -306,7 +308,8 @@ Verification
    * - ``tb_ksc_regfile``
      - reset sweep length and blocking, first access after the sweep, random masked traffic with
        same-row read and write against a code-word model, reserved-slot position and scrub rate, injection
-       report latency (limit 8 cycles from ``inject_i.valid``), a live write in the injection pulse cycle,
+       report latency (limit 8 cycles from ``inject_i.valid``), the read blocked flags given a cycle ahead
+       against the bank's blocking in every cycle, a live write in the injection pulse cycle,
        owned, unowned and region-boundary rows, collector double errors on all four banks in one cycle,
        24 verified injections offered once every cycle and once every two cycles with ``inject_busy_o``
        honoured (every accepted one reported within 16 cycles of its access phase, at least one write

@@ -20,7 +20,6 @@ module ksc_collector_formal
     input logic         [NumParts-1:0] part_flush_i
 );
 
-  slot_t pred_rd_slot;
   rf_rd_req_t [NumBanks-1:0] rf_rd_req;
   logic [NumCu-1:0] cu_busy;
   part_t [NumCu-1:0] cu_part;
@@ -38,7 +37,6 @@ module ksc_collector_formal
       .slot_info_i      (slot_info_i),
       .part_cfg_i       (part_cfg_i),
       .rank_i           (rank_i),
-      .pred_rd_slot_o   (pred_rd_slot),
       .pred_rd_data_i   (pred_rd_data_i),
       .pred_rd_err_i    (pred_rd_err_i),
       .rf_rd_req_o      (rf_rd_req),

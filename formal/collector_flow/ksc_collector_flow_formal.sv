@@ -23,7 +23,6 @@ module ksc_collector_flow_formal
   localparam int unsigned RegionW = RowW + 1;
   localparam int unsigned StageDepth = 2;
 
-  slot_t pred_rd_slot;
   rf_rd_req_t [NumBanks-1:0] rf_rd_req;
   logic [NumCu-1:0] cu_busy;
   part_t [NumCu-1:0] cu_part;
@@ -41,7 +40,6 @@ module ksc_collector_flow_formal
       .slot_info_i      (slot_info_i),
       .part_cfg_i       (part_cfg_i),
       .rank_i           (rank_i),
-      .pred_rd_slot_o   (pred_rd_slot),
       .pred_rd_data_i   (pred_rd_data_i),
       .pred_rd_err_i    (pred_rd_err_i),
       .rf_rd_req_o      (rf_rd_req),
@@ -109,6 +107,7 @@ module ksc_collector_flow_formal
       for (int u = 0; u < NumCu; u++) begin
         held[p] += 5'(u_cu.busy_q[u] && (u_cu.info_q[u].part == part_t'(p)));
       end
+      held[p] += 5'(u_cu.ctrl_q.valid && (u_cu.ctrl_q.meta.part == part_t'(p)));
       held[p] += 5'(u_cu.u_int_staging.req_valid_q && !u_cu.u_int_staging.req_q.half &&
                     (u_cu.u_int_staging.req_part_q == part_t'(p)));
       held[p] += 5'(u_cu.u_fma_staging.req_valid_q && !u_cu.u_fma_staging.req_q.half &&
@@ -144,11 +143,12 @@ module ksc_collector_flow_formal
         end
 `ifndef FLOW_HANDOFF
         for (int k = 0; k < NumOperands; k++) begin
-          if (u_cu.busy_q[u] && u_cu.need_q[u][k]) begin
+          if (u_cu.busy_q[u] && u_cu.need_q[u][k] && !u_cu.fresh_bad[u]) begin
             assert (in_region(u_cu.row_q[u][k], part_cfg_i[u_cu.info_q[u].part]));
           end
         end
-        if (u_cu.busy_q[u] && !u_cu.killed_q[u] && (u_cu.trap_q[u] == TRAP_NONE) &&
+        if (u_cu.busy_q[u] && !u_cu.killed_q[u] && !u_cu.fresh_bad[u] &&
+            (u_cu.trap_q[u] == TRAP_NONE) &&
             (u_cu.info_q[u].wr_kind == WR_REG)) begin
           assert (in_region(u_cu.info_q[u].dst_row, part_cfg_i[u_cu.info_q[u].part]));
         end

@@ -150,8 +150,6 @@ module ksc_core
   rf_wr_t       [NumBanks-1:0]              rf_wr;
   logic         [NumBanks-1:0]              rf_rd_blocked;
   logic         [NumBanks-1:0]              rf_wr_blocked;
-  logic                                     pred_rd_valid;
-  slot_t                                    pred_rd_slot;
   mask_t        [NumPreds-1:0]              pred_rd_data;
   logic                                     pred_rd_err;
   pred_wr_t     [NumPredWr-1:0]             pred_wr;
@@ -315,8 +313,8 @@ module ksc_core
     .wr_i            (rf_wr),
     .rd_blocked_o    (rf_rd_blocked),
     .wr_blocked_o    (rf_wr_blocked),
-    .pred_rd_valid_i (pred_rd_valid),
-    .pred_rd_slot_i  (pred_rd_slot),
+    .pred_rd_valid_i (issue.valid),
+    .pred_rd_slot_i  (issue.slot),
     .pred_rd_data_o  (pred_rd_data),
     .pred_rd_err_o   (pred_rd_err),
     .pred_wr_i       (pred_wr),
@@ -341,8 +339,6 @@ module ksc_core
     .slot_info_i       (slot_info),
     .part_cfg_i        (part_cfg),
     .rank_i            (rank),
-    .pred_rd_valid_o   (pred_rd_valid),
-    .pred_rd_slot_o    (pred_rd_slot),
     .pred_rd_data_i    (pred_rd_data),
     .pred_rd_err_i     (pred_rd_err),
     .rf_rd_req_o       (rf_rd_req),

@@ -13,8 +13,6 @@ module ksc_collector
     input  slot_info_t   [NumSlots-1:0] slot_info_i,
     input  part_cfg_t    [NumParts-1:0] part_cfg_i,
     input  rank_t                       rank_i,
-    output logic                        pred_rd_valid_o,
-    output slot_t                       pred_rd_slot_o,
     input  mask_t        [NumPreds-1:0] pred_rd_data_i,
     input  logic                        pred_rd_err_i,
     output rf_rd_req_t   [NumBanks-1:0] rf_rd_req_o,
@@ -59,11 +57,18 @@ module ksc_collector
     logic               neg_a;
     logic               neg_c;
     logic [ImmW-1:0]    imm;
-    mask_t              exec;
     mask_t              active;
-    mask_t              pa;
-    mask_t              pb;
   } unit_info_t;
+
+  // Predicate fields of the last issue, applied when its predicates return
+  typedef struct packed {
+    logic                guard_en;
+    logic                guard_neg;
+    logic [PredIdxW-1:0] guard_pred;
+    logic [PredIdxW-1:0] pa;
+    logic [PredIdxW-1:0] pb;
+    mask_t               active;
+  } pred_use_t;
 
   // Bank read in flight
   typedef struct packed {
@@ -78,24 +83,34 @@ module ksc_collector
   logic [NumCu-1:0][GenW-1:0] gen_q, gen_d;
   trap_cause_e [NumCu-1:0] trap_q, trap_d;
   unit_info_t [NumCu-1:0] info_q;
+  mask_t [NumCu-1:0] exec_q;
+  mask_t [NumCu-1:0] pa_q;
+  mask_t [NumCu-1:0] pb_q;
   logic [NumCu-1:0][NumOperands-1:0] need_q, need_d;
   logic [NumCu-1:0][NumOperands-1:0] wait_q, wait_d;
   logic [NumCu-1:0][NumOperands-1:0][BankW-1:0] bank_q;
   logic [NumCu-1:0][NumOperands-1:0][RowW-1:0] row_q;
   warp_data_t [NumCu-1:0][NumOperands-1:0] data_q;
 
-  // Take the rank and the partition flush one cycle late, so that no path from the scheduler or
-  // the safety manager runs through the collector into another unit
+  // Register the rank, the partition flush and the bank-blocked flags where they enter, so that no
+  // path from another unit runs through the collector into a third. The blocked flags arrive a
+  // cycle ahead and so cover the cycle in which they are used.
   rank_t rank_q;
   logic [NumParts-1:0] flush_q;
+  logic [NumBanks-1:0] blocked_q;
+  logic mem_sent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rank_q  <= '0;
-      flush_q <= '0;
+      rank_q     <= '0;
+      flush_q    <= '0;
+      blocked_q  <= '1;
+      mem_sent_q <= 1'b0;
     end else begin
-      rank_q  <= rank_i;
-      flush_q <= part_flush_i;
+      rank_q     <= rank_i;
+      flush_q    <= part_flush_i;
+      blocked_q  <= rf_rd_blocked_i;
+      mem_sent_q <= mem_in_o.valid;
     end
   end
 
@@ -120,8 +135,64 @@ module ksc_collector
   end
 
   assign alloc = issue_i.valid;
-  assign pred_rd_valid_o = issue_i.valid;
-  assign pred_rd_slot_o = issue_i.slot;
+
+  // Keep the owner of every unit known from reset
+  part_t [NumCu-1:0] owner_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q <= '0;
+    end else if (alloc) begin
+      owner_q[alloc_unit] <= issue_i.part;
+    end
+  end
+
+  // Give every unit its own registered copy of its partition's rank key, flush and memory context
+  // flag, so the arbitration and the hand-off start from registers and not from a select by
+  // partition
+  part_t [NumCu-1:0] unit_part_d;
+  logic [NumCu-1:0] unit_reclaimed_d;
+  logic [NumCu-1:0][PartW:0] key_q;
+  logic [NumCu-1:0] unit_flush_q;
+  logic [NumCu-1:0] unit_flush_last_q;
+  logic [NumCu-1:0] unit_ready_q;
+  logic [NumCu-1:0] unit_open;
+
+  always_comb begin
+    for (int u = 0; u < NumCu; u++) begin
+      if (alloc && (alloc_unit == CuW'(u))) begin
+        unit_part_d[u] = issue_i.part;
+        unit_reclaimed_d[u] = issue_i.reclaimed;
+      end else begin
+        unit_part_d[u] = owner_q[u];
+        unit_reclaimed_d[u] = info_q[u].reclaimed;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_q <= '0;
+      unit_flush_q <= '0;
+      unit_flush_last_q <= '0;
+      unit_ready_q <= '0;
+    end else begin
+      for (int u = 0; u < NumCu; u++) begin
+        key_q[u] <= rank_key(rank_i, unit_part_d[u], unit_reclaimed_d[u]);
+        unit_flush_q[u] <= part_flush_i[unit_part_d[u]];
+        unit_flush_last_q[u] <= flush_q[unit_part_d[u]];
+        unit_ready_q[u] <= mem_ctx_ready_i[unit_part_d[u]];
+      end
+    end
+  end
+
+  // Trust a context's ready flag of the last cycle only when no memory instruction left in that
+  // cycle and no flush of the partition was lifted, because only these two can take it down.
+  always_comb begin
+    for (int u = 0; u < NumCu; u++) begin
+      unit_open[u] = unit_ready_q[u] && !mem_sent_q && (unit_flush_q[u] || !unit_flush_last_q[u]);
+    end
+  end
 
   // Translate registers through the block table
   dec_t inst;
@@ -178,31 +249,13 @@ module ksc_collector
   assign dst_outside = (inst.wr_kind == WR_REG) && outside(dst_row, region_lo, region_hi);
   assign region_bad  = (inst.trap == TRAP_NONE) && ((src_outside != '0) || dst_outside);
 
-  // Form the execution mask from the guard predicate
-  mask_t guard;
-  mask_t exec;
-
-  assign guard = inst.guard_en ? (pred_rd_data_i[inst.guard_pred] ^ {WarpSize{inst.guard_neg}}) : '1;
-  assign exec = issue_i.active & guard;
-
-  // Choose the trap known at issue
-  trap_cause_e alloc_trap;
-  logic alloc_killed;
-
-  always_comb begin
-    if (inst.trap != TRAP_NONE) begin
-      alloc_trap = inst.trap;
-    end else if (region_bad) begin
-      alloc_trap = TRAP_FAULT;
-    end else begin
-      alloc_trap = TRAP_NONE;
-    end
-  end
-
-  // Apply the predicate parity check of the issue slot in the next cycle, because the register
-  // file registers it. The unit still reads its operands and then leaves with a fault.
+  // Keep the last issue's unit, region check and predicate fields for the next cycle
   logic alloc_q;
   logic [CuW-1:0] alloc_unit_q;
+  logic region_bad_q;
+  pred_use_t pred_use_q;
+  logic [NumCu-1:0] fresh;
+  logic [NumCu-1:0] fresh_bad;
   logic [NumCu-1:0] late_fault;
   trap_cause_e [NumCu-1:0] trap_now;
 
@@ -210,20 +263,60 @@ module ksc_collector
     if (!rst_ni) begin
       alloc_q <= 1'b0;
       alloc_unit_q <= '0;
+      region_bad_q <= 1'b0;
     end else begin
       alloc_q <= alloc;
       alloc_unit_q <= alloc_unit;
+      region_bad_q <= alloc && region_bad;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      pred_use_q <= '{
+          guard_en: inst.guard_en,
+          guard_neg: inst.guard_neg,
+          guard_pred: inst.guard_pred,
+          pa: inst.pa,
+          pb: inst.pb,
+          active: issue_i.active
+      };
+    end
+  end
+
+  // Apply the region check and the predicate parity check in the cycle after issue. A unit
+  // outside its region requests no read in that cycle, and one with a parity error reads its
+  // operands and then leaves with a fault.
   always_comb begin
     for (int u = 0; u < NumCu; u++) begin
-      late_fault[u] = alloc_q && (alloc_unit_q == CuW'(u)) && pred_rd_err_i &&
-                      (trap_q[u] == TRAP_NONE);
+      fresh[u] = alloc_q && (alloc_unit_q == CuW'(u));
+      fresh_bad[u] = fresh[u] && region_bad_q;
+      late_fault[u] = fresh[u] && (region_bad_q || pred_rd_err_i) && (trap_q[u] == TRAP_NONE);
       trap_now[u] = late_fault[u] ? TRAP_FAULT : trap_q[u];
     end
   end
 
+  // Form the execution mask from the guard predicate, which returns in the cycle after issue
+  mask_t guard;
+  mask_t exec;
+
+  assign guard = pred_use_q.guard_en ?
+      (pred_rd_data_i[pred_use_q.guard_pred] ^ {WarpSize{pred_use_q.guard_neg}}) : '1;
+  assign exec = pred_use_q.active & guard;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_q) begin
+      exec_q[alloc_unit_q] <= exec;
+      pa_q[alloc_unit_q]   <= pred_rd_data_i[pred_use_q.pa];
+      pb_q[alloc_unit_q]   <= pred_rd_data_i[pred_use_q.pb];
+    end
+  end
+
+  // Choose the trap known at issue
+  trap_cause_e alloc_trap;
+  logic alloc_killed;
+
+  assign alloc_trap   = inst.trap;
   assign alloc_killed = flush_q[issue_i.part];
 
   // Fill operand B with the immediate or the special register
@@ -271,10 +364,7 @@ module ksc_collector
           neg_a: inst.neg_a,
           neg_c: inst.neg_c,
           imm: inst.imm,
-          exec: exec,
-          active: issue_i.active,
-          pa: pred_rd_data_i[inst.pa],
-          pb: pred_rd_data_i[inst.pb]
+          active: issue_i.active
       };
       bank_q[alloc_unit] <= src_bank;
       row_q[alloc_unit] <= src_row;
@@ -319,7 +409,7 @@ module ksc_collector
   // Rank units by partition rank, then age
   always_comb begin
     for (int u = 0; u < NumCu; u++) begin
-      key[u] = rank_key(rank_q, info_q[u].part, info_q[u].reclaimed);
+      key[u] = key_q[u];
     end
     for (int u = 0; u < NumCu; u++) begin
       for (int v = 0; v < NumCu; v++) begin
@@ -364,8 +454,8 @@ module ksc_collector
         bank_operands[b][u] = '0;
         for (int k = NumOperands - 1; k >= 0; k--) begin
           if (need_q[u][k] && (bank_q[u][k] == BankW'(b))) begin
-            bank_req[b][u] = busy_q[u] && !killed_q[u] && !flush_q[info_q[u].part] &&
-                             !behind[u] && !rf_rd_blocked_i[b];
+            bank_req[b][u] = busy_q[u] && !killed_q[u] && !unit_flush_q[u] &&
+                             !behind[u] && !fresh_bad[u] && !blocked_q[b];
             bank_row[b][u] = row_q[u][k];
           end
         end
@@ -400,24 +490,45 @@ module ksc_collector
   end
 
   // Follow each read to its return two cycles later
+  // A unit is never freed with a read in flight, so the allocation check is a second guard against
+  // a kill race. It is made a cycle before the return to keep it off the operand write.
+  logic [NumBanks-1:0] read_hit, read_hit_d;
+  logic [NumCu-1:0][NumOperands-1:0] fill_q, fill_d;
+  logic [NumCu-1:0][NumOperands-1:0][BankW-1:0] fill_bank_q, fill_bank_d;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      read_hit_d[b] = read1_q[b].valid && busy_q[read1_q[b].unit] &&
+                      (gen_q[read1_q[b].unit] == read1_q[b].gen);
+    end
+    for (int u = 0; u < NumCu; u++) begin
+      for (int k = 0; k < NumOperands; k++) begin
+        fill_d[u][k] = 1'b0;
+        fill_bank_d[u][k] = '0;
+        for (int b = 0; b < NumBanks; b++) begin
+          if (read1_q[b].valid && (read1_q[b].unit == CuW'(u)) && read1_q[b].operands[k] &&
+              busy_q[u] && (gen_q[u] == read1_q[b].gen)) begin
+            fill_d[u][k] = 1'b1;
+            fill_bank_d[u][k] = BankW'(b);
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read1_q <= '0;
       read2_q <= '0;
+      read_hit <= '0;
+      fill_q <= '0;
+      fill_bank_q <= '0;
     end else begin
       read1_q <= granted;
       read2_q <= read1_q;
-    end
-  end
-
-  // Accept a return only for the allocation that made the read
-  // A unit is never freed with a read in flight, so this is a second guard against a kill race.
-  logic [NumBanks-1:0] read_hit;
-
-  always_comb begin
-    for (int b = 0; b < NumBanks; b++) begin
-      read_hit[b] = read2_q[b].valid && busy_q[read2_q[b].unit] &&
-                    (gen_q[read2_q[b].unit] == read2_q[b].gen);
+      read_hit <= read_hit_d;
+      fill_q <= fill_d;
+      fill_bank_q <= fill_bank_d;
     end
   end
 
@@ -447,11 +558,10 @@ module ksc_collector
 
   always_comb begin
     for (int u = 0; u < NumCu; u++) begin
-      ready[u] = busy_q[u] && (need_q[u] == '0) && (wait_q[u] == '0) && !behind[u];
+      ready[u] = busy_q[u] && !fresh[u] && (need_q[u] == '0) && (wait_q[u] == '0) && !behind[u];
       int_req[u] = ready[u] && (info_q[u].pipe == PIPE_INT);
       fma_req[u] = ready[u] && (info_q[u].pipe == PIPE_FMA);
-      mem_req[u] = ready[u] && (info_q[u].pipe == PIPE_MEM) && !mem_behind[u] &&
-                   mem_ctx_ready_i[info_q[u].part];
+      mem_req[u] = ready[u] && (info_q[u].pipe == PIPE_MEM) && !mem_behind[u] && unit_open[u];
       ctrl_req[u] = ready[u] && (info_q[u].pipe == PIPE_CTRL);
     end
     int_pick  = choose(int_req, beats) & {NumCu{int_ready}};
@@ -474,6 +584,8 @@ module ksc_collector
   endfunction
 
   // Build the facts that travel to retirement
+  // A unit hands off no earlier than two cycles after issue, so its late checks are in trap_q by
+  // then and the parity input stays off the hand-off ports.
   meta_t [NumCu-1:0] unit_meta;
 
   always_comb begin
@@ -487,7 +599,7 @@ module ksc_collector
       unit_meta[u].rd = info_q[u].rd;
       unit_meta[u].dst_bank = info_q[u].dst_bank;
       unit_meta[u].dst_row = info_q[u].dst_row;
-      unit_meta[u].trap = (killed_q[u] || flush_q[info_q[u].part]) ? TRAP_KILLED : trap_now[u];
+      unit_meta[u].trap = (killed_q[u] || unit_flush_q[u]) ? TRAP_KILLED : trap_q[u];
     end
   end
 
@@ -518,9 +630,9 @@ module ksc_collector
       .push_rm_i    (info_q[int_unit].rm),
       .push_neg_a_i (info_q[int_unit].neg_a),
       .push_neg_c_i (info_q[int_unit].neg_c),
-      .push_exec_i  (info_q[int_unit].exec),
-      .push_pa_i    (info_q[int_unit].pa),
-      .push_pb_i    (info_q[int_unit].pb),
+      .push_exec_i  (exec_q[int_unit]),
+      .push_pa_i    (pa_q[int_unit]),
+      .push_pb_i    (pb_q[int_unit]),
       .push_a_i     (data_q[int_unit][OpA]),
       .push_b_i     (data_q[int_unit][OpB]),
       .push_c_i     (data_q[int_unit][OpC]),
@@ -544,9 +656,9 @@ module ksc_collector
       .push_rm_i    (info_q[fma_unit].rm),
       .push_neg_a_i (info_q[fma_unit].neg_a),
       .push_neg_c_i (info_q[fma_unit].neg_c),
-      .push_exec_i  (info_q[fma_unit].exec),
-      .push_pa_i    (info_q[fma_unit].pa),
-      .push_pb_i    (info_q[fma_unit].pb),
+      .push_exec_i  (exec_q[fma_unit]),
+      .push_pa_i    (pa_q[fma_unit]),
+      .push_pb_i    (pb_q[fma_unit]),
       .push_a_i     (data_q[fma_unit][OpA]),
       .push_b_i     (data_q[fma_unit][OpB]),
       .push_c_i     (data_q[fma_unit][OpC]),
@@ -563,20 +675,41 @@ module ksc_collector
     mem_in_o.meta = mem_meta;
     mem_in_o.opcode = info_q[mem_unit].opcode;
     mem_in_o.imm = info_q[mem_unit].imm;
-    mem_in_o.mask = (mem_meta.trap == TRAP_NONE) ? info_q[mem_unit].exec : '0;
+    mem_in_o.mask = (mem_meta.trap == TRAP_NONE) ? exec_q[mem_unit] : '0;
     mem_in_o.addr = data_q[mem_unit][OpA];
     mem_in_o.data = data_q[mem_unit][OpB];
   end
 
-  // Hand control and trapping instructions to the divergence unit
+  // Hand control and trapping instructions to the divergence unit through a register
+  ctrl_in_t ctrl_q, ctrl_d;
+
   always_comb begin
-    ctrl_in_o = '0;
-    ctrl_in_o.valid = (ctrl_pick != '0);
-    ctrl_in_o.meta = ctrl_meta;
-    ctrl_in_o.opcode = info_q[ctrl_unit].opcode;
-    ctrl_in_o.imm = info_q[ctrl_unit].imm;
-    ctrl_in_o.exec = (ctrl_meta.trap == TRAP_NONE) ? info_q[ctrl_unit].exec : '0;
-    ctrl_in_o.active = info_q[ctrl_unit].active;
+    ctrl_d = '0;
+    ctrl_d.valid = (ctrl_pick != '0);
+    ctrl_d.meta = ctrl_meta;
+    ctrl_d.opcode = info_q[ctrl_unit].opcode;
+    ctrl_d.imm = info_q[ctrl_unit].imm;
+    ctrl_d.exec = exec_q[ctrl_unit];
+    ctrl_d.active = info_q[ctrl_unit].active;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q <= '0;
+    end else begin
+      ctrl_q <= ctrl_d;
+    end
+  end
+
+  // Kill an instruction whose partition is flushed while it waits in the register
+  always_comb begin
+    ctrl_in_o = ctrl_q;
+    if (flush_q[ctrl_q.meta.part]) begin
+      ctrl_in_o.meta.trap = TRAP_KILLED;
+    end
+    if (ctrl_in_o.meta.trap != TRAP_NONE) begin
+      ctrl_in_o.exec = '0;
+    end
   end
 
   // ------------------------------------------------------------------
@@ -596,9 +729,16 @@ module ksc_collector
 
     // Mark units of a flushed partition and drop their unrequested reads
     for (int u = 0; u < NumCu; u++) begin
-      if (busy_q[u] && flush_q[info_q[u].part]) begin
+      if (busy_q[u] && unit_flush_q[u]) begin
         killed_d[u] = 1'b1;
         need_d[u]   = '0;
+      end
+    end
+
+    // Drop the reads of a unit that failed its region check
+    for (int u = 0; u < NumCu; u++) begin
+      if (fresh_bad[u]) begin
+        need_d[u] = '0;
       end
     end
 
@@ -663,12 +803,9 @@ module ksc_collector
           data_we[u][k] = 1'b1;
           data_d[u][k]  = (k == OpB) ? fill_b : '0;
         end
-        for (int b = 0; b < NumBanks; b++) begin
-          if (read_hit[b] && (read2_q[b].unit == CuW'(u)) && read2_q[b].operands[k] &&
-              !killed_q[u]) begin
-            data_we[u][k] = 1'b1;
-            data_d[u][k]  = rf_rd_rsp_i[b].data;
-          end
+        if (fill_q[u][k] && !killed_q[u]) begin
+          data_we[u][k] = 1'b1;
+          data_d[u][k]  = rf_rd_rsp_i[fill_bank_q[u][k]].data;
         end
       end
     end
@@ -703,21 +840,13 @@ module ksc_collector
 
   assign cu_busy_o = busy_q;
 
-  // Keep the owner of every unit known from reset
-  part_t [NumCu-1:0] owner_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owner_q <= '0;
-    end else if (alloc) begin
-      owner_q[alloc_unit] <= issue_i.part;
-    end
-  end
-
   assign cu_part_o = owner_q;
 
   always_comb begin
     part_busy_o = int_part_busy | fma_part_busy;
+    if (ctrl_q.valid) begin
+      part_busy_o[ctrl_q.meta.part] = 1'b1;
+    end
     for (int u = 0; u < NumCu; u++) begin
       if (busy_q[u]) begin
         part_busy_o[info_q[u].part] = 1'b1;
@@ -757,10 +886,12 @@ module ksc_collector
   `KSC_ASSERT(SinglePipeHandoff_A, $onehot0(int_pick) && $onehot0(fma_pick) && $onehot0(mem_pick)
               && $onehot0(ctrl_pick))
   `KSC_ASSERT(ReleaseOnlyBusy_A, (released & ~busy_q) == '0)
+  `KSC_ASSERT_IF(MemInReady_A, mem_in_o.valid, mem_ctx_ready_i[mem_in_o.meta.part])
+  `KSC_ASSERT(FreshUnitHoldsOn_A, (released & fresh) == '0)
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_check
     `KSC_ASSERT(OneGrantPerBank_A, $onehot0(bank_grant[b]))
-    `KSC_ASSERT(NoReadOnBlockedBank_A, rf_rd_blocked_i[b] |-> !rf_rd_req_o[b].valid)
+    `KSC_ASSERT(NoReadOnBlockedBank_A, $past(rf_rd_blocked_i[b]) |-> !rf_rd_req_o[b].valid)
     `KSC_ASSERT(ReturnMatchesRead_A, rf_rd_rsp_i[b].valid == read2_q[b].valid)
     `KSC_ASSERT_IF(ReturnToHeldUnit_A, read2_q[b].valid, read_hit[b])
   end
@@ -769,6 +900,9 @@ module ksc_collector
     `KSC_ASSERT(KilledRequestsNothing_A, killed_q[u] |-> need_q[u] == '0)
     `KSC_ASSERT(ReleaseWithoutReads_A, released[u] |-> wait_q[u] == '0)
     `KSC_ASSERT(PendingOnlyWhenBusy_A, !busy_q[u] |-> (need_q[u] == '0) && (wait_q[u] == '0))
+    `KSC_ASSERT_IF(UnitFlushCopy_A, busy_q[u], unit_flush_q[u] == flush_q[info_q[u].part])
+    `KSC_ASSERT_IF(UnitKeyCopy_A, busy_q[u], key_q[u] == rank_key(
+                   rank_q, info_q[u].part, info_q[u].reclaimed))
   end
 
   `KSC_COVER(ReadReturnsToKilledUnit_C,

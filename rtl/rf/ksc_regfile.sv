@@ -130,7 +130,8 @@ module ksc_regfile
 
   // Fault and correction reporting
   logic pred_err;
-  logic pred_err_q;
+  logic pred_rd_valid_q;
+  slot_t pred_rd_slot_q;
   logic maint_report;
   logic [NumParts-1:0] rd_fault_new;
   logic [NumParts-1:0] rd_fault_pend_q, rd_fault_pend_d;
@@ -273,11 +274,12 @@ module ksc_regfile
   // Port sharing
   // ------------------------------------------------------------------
 
-  // A write port's blocked flag covers the next cycle, because the writeback arbiter registers its
-  // writes. It holds the bank for the sweep and the injection of the next cycle and for a scrub
-  // write-back that is already waiting. A write-back loaded this cycle is not known ahead, so it
-  // gives way to a write that arrives in its first cycle and takes the port in the next.
+  // Both blocked flags cover the next cycle, because the collector and the writeback arbiter
+  // register them. A write port is held for the sweep and the injection of the next cycle and for
+  // a scrub write-back that is already waiting. A write-back loaded this cycle is not known ahead,
+  // so it gives way to a write that arrives in its first cycle and takes the port in the next.
   logic [NumBanks-1:0] inj_hold_next;
+  logic [NumBanks-1:0] rd_blocked;
   logic init_done_next;
 
   assign init_done_next = init_done || (init_row_q[RowW-1:0] == '1);
@@ -286,7 +288,8 @@ module ksc_regfile
     for (int b = 0; b < NumBanks; b++) begin
       inj_hold_next[b] = (inj_state_d != INJ_IDLE) &&
                          ((inj_start ? inj_src.bank : inj_q.bank) == BankW'(b));
-      rd_blocked_o[b] = !init_done || scrub_rd_q[b] || inj_hold[b];
+      rd_blocked[b] = !init_done || scrub_rd_q[b] || inj_hold[b];
+      rd_blocked_o[b] = !init_done_next || scrub_rd_d[b] || inj_hold_next[b];
       wr_blocked_o[b] = !init_done_next || (wb_valid_q && (wb_bank_q == BankW'(b))) ||
                         inj_hold_next[b];
     end
@@ -316,7 +319,7 @@ module ksc_regfile
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       bank_rd_maint[b] = maint_req.valid && (maint_req.bank == BankW'(b));
-      bank_rd_valid[b] = bank_rd_maint[b] || (rd_req_i[b].valid && !rd_blocked_o[b]);
+      bank_rd_valid[b] = bank_rd_maint[b] || (rd_req_i[b].valid && !rd_blocked[b]);
       bank_rd_row[b]   = bank_rd_maint[b] ? maint_row : rd_req_i[b].row;
       bank_rd_part[b]  = bank_rd_maint[b] ? '0 : rd_req_i[b].part;
 
@@ -513,7 +516,7 @@ module ksc_regfile
       rd_fault_q.fault <= rd_fault_any ? FAULT_ECC_DOUBLE : FAULT_NONE;
       scrub_fault_q <= scrub_fault_d;
       pred_fault_q.valid <= pred_err;
-      pred_fault_q.part <= core_cfg_i.slot_owner[pred_rd_slot_i];
+      pred_fault_q.part <= core_cfg_i.slot_owner[pred_rd_slot_q];
       pred_fault_q.unowned <= 1'b0;
       pred_fault_q.fault <= pred_err ? FAULT_PRED_PARITY : FAULT_NONE;
       corr_pend_q <= corr_pend_d;
@@ -535,11 +538,23 @@ module ksc_regfile
   // Predicate file
   // ------------------------------------------------------------------
 
+  // Register the predicate read where it enters and return the data in the next cycle, so the
+  // issue path ends here and the collector forms the execution mask from registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pred_rd_valid_q <= 1'b0;
+      pred_rd_slot_q  <= '0;
+    end else begin
+      pred_rd_valid_q <= pred_rd_valid_i;
+      pred_rd_slot_q  <= pred_rd_slot_i;
+    end
+  end
+
   ksc_rf_pred u_pred (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .rd_valid_i  (pred_rd_valid_i),
-    .rd_slot_i   (pred_rd_slot_i),
+    .rd_valid_i  (pred_rd_valid_q),
+    .rd_slot_i   (pred_rd_slot_q),
     .rd_data_o   (pred_rd_data_o),
     .rd_err_o    (pred_err),
     .wr_i        (pred_wr_i),
@@ -547,23 +562,15 @@ module ksc_regfile
     .init_slot_i (warp_init_i.slot)
   );
 
-  // Report the parity check of a read in the next cycle, to keep it off the collector's issue path
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pred_err_q <= 1'b0;
-    end else begin
-      pred_err_q <= pred_err;
-    end
-  end
-
-  assign pred_rd_err_o = pred_err_q;
+  assign pred_rd_err_o = pred_err;
 
   // ------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_assert
-    `KSC_ASSERT(ReadNotBlocked, !(rd_req_i[b].valid && rd_blocked_o[b]))
+    `KSC_ASSERT(ReadNotBlocked, !(rd_req_i[b].valid && rd_blocked[b]))
+    `KSC_ASSERT(ReadBlockedAhead, rd_req_i[b].valid |-> !$past(rd_blocked_o[b]))
     `KSC_ASSERT(WriteNotBlocked, wr_i[b].valid |-> !$past(wr_blocked_o[b]))
     `KSC_ASSERT(WriteNotHeld, wr_i[b].valid |-> init_done && !inj_hold[b])
   end

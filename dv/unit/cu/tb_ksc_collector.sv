@@ -26,7 +26,6 @@ module tb_ksc_collector;
   slot_info_t [NumSlots-1:0] slot_info;
   part_cfg_t [NumParts-1:0] part_cfg;
   rank_t rank;
-  slot_t pred_rd_slot;
   mask_t [NumPreds-1:0] pred_rd_data;
   logic pred_rd_err;
   rf_rd_req_t [NumBanks-1:0] rf_rd_req;
@@ -51,7 +50,6 @@ module tb_ksc_collector;
       .slot_info_i      (slot_info),
       .part_cfg_i       (part_cfg),
       .rank_i           (rank),
-      .pred_rd_slot_o   (pred_rd_slot),
       .pred_rd_data_i   (pred_rd_data),
       .pred_rd_err_i    (pred_rd_err),
       .rf_rd_req_o      (rf_rd_req),
@@ -116,7 +114,7 @@ module tb_ksc_collector;
   // A read and a write of one row in one cycle return the old data.
   always @(posedge clk) begin
     for (int b = 0; b < NumBanks; b++) begin
-      if (rst_n && rf_rd_req[b].valid && rf_rd_blocked[b]) begin
+      if (rst_n && rf_rd_req[b].valid && blocked_now[b]) begin
         $error("cycle %0d: read of blocked bank %0d", cycle, b);
         errors++;
       end
@@ -139,16 +137,47 @@ module tb_ksc_collector;
     end
   end
 
+  // Return the predicates of the slot issued in the cycle before
+  slot_t pred_slot_q = '0;
+
+  always @(posedge clk) begin
+    pred_slot_q <= issue.slot;
+  end
+
   always_comb begin
     for (int p = 0; p < NumPreds; p++) begin
-      pred_rd_data[p] = preds[pred_rd_slot][p];
+      pred_rd_data[p] = preds[pred_slot_q][p];
     end
   end
 
-  // Block a bank at random, or hold it blocked for a directed case
+  // Block a bank at random, or hold it blocked for a directed case. The flag is given to the
+  // collector one cycle ahead of the cycle it covers.
+  logic [NumBanks-1:0] blocked_now = '1;
+
   always_ff @(posedge clk) begin
     for (int b = 0; b < NumBanks; b++) begin
       rf_rd_blocked[b] <= block_hold[b] || ($urandom_range(0, 99) < block_percent);
+    end
+    blocked_now <= rf_rd_blocked;
+  end
+
+  // Model the memory contexts' ready flags. A flag rises at random unless the sequence stalls the
+  // partition, and falls only in the cycle after an instruction was sent or a flush was lifted.
+  logic [NumParts-1:0] mem_stall = '0;
+  logic [NumParts-1:0] mem_flush_last = '0;
+
+  always @(posedge clk) begin
+    mem_flush_last <= part_flush;
+    for (int p = 0; p < NumParts; p++) begin
+      if (!rst_n) begin
+        mem_ctx_ready[p] <= 1'b0;
+      end else if (part_flush[p]) begin
+        mem_ctx_ready[p] <= 1'b1;
+      end else if (mem_in.valid || mem_flush_last[p]) begin
+        mem_ctx_ready[p] <= 1'b0;
+      end else if (!mem_ctx_ready[p]) begin
+        mem_ctx_ready[p] <= !mem_stall[p] && ($urandom_range(0, 99) < 50);
+      end
     end
   end
 
@@ -986,7 +1015,7 @@ module tb_ksc_collector;
     issue = '0;
     pred_rd_err = 1'b0;
     part_flush = '0;
-    mem_ctx_ready = '1;
+    mem_stall = '0;
     rank = '0;
     for (int p = 0; p < NumParts; p++) begin
       part_cfg[p] = '0;
@@ -1038,10 +1067,10 @@ module tb_ksc_collector;
              WarpsPerPart * NumParts);
     for (int i = 0; i < RandomIssues; i++) begin
       if (i % 16 == 0) shuffle_rank();
-      mem_ctx_ready = NumParts'($urandom()) | NumParts'($urandom());
+      mem_stall = NumParts'($urandom()) & NumParts'($urandom());
       // Let memory work of the flushed partition pile up killed_before the flush
       if (i >= FlushStart - StallCycles && i < FlushStart) begin
-        mem_ctx_ready[FlushPart] = 1'b0;
+        mem_stall[FlushPart] = 1'b1;
       end
       if (i == FlushStart) begin
         $display("tb_ksc_collector: flushing partition %0d", FlushPart);
@@ -1069,7 +1098,7 @@ module tb_ksc_collector;
                  issued_count, retired_count, killed_count, fault_count, errors);
       end
     end
-    mem_ctx_ready = '1;
+    mem_stall = '0;
     drain(5000);
     repeat (10) @(posedge clk);
     #1;

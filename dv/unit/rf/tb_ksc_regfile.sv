@@ -22,7 +22,9 @@ module tb_ksc_regfile;
   rf_rd_req_t [NumBanks-1:0] rd_req;
   rf_rd_rsp_t [NumBanks-1:0] rd_rsp;
   rf_wr_t [NumBanks-1:0] wr;
-  logic [NumBanks-1:0] rd_blocked;
+  // The read port's flag covers the next cycle, so the testbench keeps the one of this cycle
+  logic [NumBanks-1:0] rd_blocked_ahead;
+  logic [NumBanks-1:0] rd_blocked = '1;
   logic [NumBanks-1:0] wr_blocked;
   logic [NumBanks-1:0] wr_blocked_prev;
   logic [NumBanks-1:0] scrub_wb_now;
@@ -49,7 +51,7 @@ module tb_ksc_regfile;
     .rd_req_i       (rd_req),
     .rd_rsp_o       (rd_rsp),
     .wr_i           (wr),
-    .rd_blocked_o   (rd_blocked),
+    .rd_blocked_o   (rd_blocked_ahead),
     .wr_blocked_o   (wr_blocked),
     .pred_rd_valid_i(pred_rd_valid),
     .pred_rd_slot_i (pred_rd_slot),
@@ -324,6 +326,13 @@ module tb_ksc_regfile;
       last_scrub_fault_cyc = cyc;
     end
 
+    // Check the read port's flag against the bank's own blocking in this cycle
+    if (rst_n && (rd_blocked !== dut.rd_blocked)) begin
+      $error("cycle %0d: read blocked flags %b given ahead, %b in the cycle", cyc, rd_blocked,
+             dut.rd_blocked);
+      errors++;
+    end
+
     // Check the predicate read port
     if (rst_n && check_phase && pred_known[pred_rd_slot]) begin
       for (int i = 0; i < NumPreds; i++) begin
@@ -343,6 +352,7 @@ module tb_ksc_regfile;
   task automatic cycle();
     commit();
     wr_blocked_prev = wr_blocked;
+    rd_blocked = rd_blocked_ahead;
     @(negedge clk);
     cyc++;
     clear_inputs();
@@ -415,6 +425,7 @@ module tb_ksc_regfile;
 
   task automatic do_reset();
     rst_n = 1'b0;
+    rd_blocked = '1;
     clear_inputs();
     repeat (3) @(negedge clk);
     for (int b = 0; b < NumBanks; b++) begin

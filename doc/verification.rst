@@ -786,17 +786,20 @@ cycles after half 0, the divergence unit's two cycles and the memory pipe's hand
      - Without register reads
      - With register reads
    * - INT
-     - 10
+     - 11
      - 13
    * - FMA
-     - 11
+     - 12
      - 14
    * - memory
      - 5
      - 5
-   * - control, and any trapped instruction
-     - 3
-     - 3
+   * - control
+     - 5
+     - 5
+   * - any trapped instruction
+     - 4
+     - 4
 
 The writeback and the memory pipe release a destination in the scoreboard in the cycle of its retire. A dependent instruction can issue three cycles after the release. The
 earliest bound takes one cycle after the retire, so the trace may lag the release by up to two cycles. The checker fails a test when an instruction's earliest bound falls after its latest, because

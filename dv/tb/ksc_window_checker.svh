@@ -83,11 +83,11 @@ class ksc_window_checker;
   int                origin_delay = 3;
 
   // Fewest cycles from issue to retire on each lane without register reads, and after a trap
-  int                min_latency[NumRetire] = '{10, 11, 5, 3};
-  int                min_trap_latency = 3;
+  int                min_latency[NumRetire] = '{11, 12, 5, 5};
+  int                min_trap_latency = 4;
 
-  // Register reads delay the collector hand-off from the cycle after issue to the fourth
-  int                read_delay = 3;
+  // Register reads delay the collector hand-off from the second cycle after issue to the fourth
+  int                read_delay = 2;
 
   // Let a waiting issue follow its producer's retire by one cycle, which allows the trace to lag the
   // scoreboard or control release by up to two cycles

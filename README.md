@@ -131,14 +131,17 @@ This is the project's one list of known issues. Each line gives the issue and it
   `doc/implementation.rst` were taken before synthesis aimed at 88% of the period (`tools/README.rst`), and
   `ksc_slot_manager` alone misses by 60 ps there, on a path from `store_pending_i` through its barrier
   counts. `make synth-units` has not been run again with the aim.
-- Unit boundaries: the following paths still cross more than one unit boundary, against the rule of
-  `doc/architecture.rst`. In the writeback arbiter, `ld_wr_ready_o` and `clr_ready_o` follow the request,
-  the blocked flags and the load write of the same cycle. In the collector, `rf_rd_req_o` follows
-  `rf_rd_blocked_i` and `mem_in_o` follows `mem_ctx_ready_i`, and the issue slot passes through to the
-  predicate read of the register file, whose data returns in the same cycle. No registered form of these
-  paths is in place (one for `rf_rd_req_o` was tried and taken out, `doc/units/collector.rst`), and their
-  slack in the whole core has not been reported on its own. The divergence unit, the memory pipe, the
-  scheduler and the register file have not been checked against the rule.
+- Unit boundaries: in the writeback arbiter, `ld_wr_ready_o` and `clr_ready_o` follow the request, the
+  blocked flags and the load write of the same cycle, so these paths still cross more than one unit
+  boundary, against the rule of `doc/architecture.rst`. Their slack in the whole core has not been
+  reported on its own. The divergence unit, the memory pipe and the scheduler have not been checked
+  against the rule. The collector and the register file were checked by reading their RTL, and each meets
+  2.5 ns alone under the core's port budgets (`make synth-unit`).
+- The collector takes the memory contexts' ready flags one cycle late, so it relies on the coalescer's
+  rule that a flag falls only in the cycle after an instruction was taken or a flush ended
+  (`doc/units/collector.rst`). Assertions in both units check the rule in every test that runs them. A
+  memory instruction can leave the collector at most once every three cycles, where the coalescer could
+  take one every two.
 - Reset: every unit is released by its own stage, which drives at most 10,854 registers (the fetch unit),
   where one synchronized reset net drove 42,720 before. Recovery and removal after the clock tree have
   not been measured, because the layout of the core has not been run.

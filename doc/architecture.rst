@@ -91,10 +91,11 @@ registers the issue packet. The issue cycle t is the cycle in which the packet i
    * - t-1
      - stage 2 grants one warp
    * - t
-     - the packet reaches the collector, scoreboard, fetch, memory pipe and slot manager. The collector
-       allocates a unit, translates registers to bank and row, checks the region and reads the predicates
+     - the packet reaches the collector, scoreboard, fetch, memory pipe, slot manager and the register
+       file's predicate read. The collector allocates a unit, translates registers to bank and row and
+       checks the region
    * - t+1
-     - bank read arbitration
+     - bank read arbitration, predicates returned and execution mask formed
    * - t+2
      - RAM read
    * - t+3
@@ -277,11 +278,17 @@ The signals that fan out to most units follow the rule as follows.
        load write and the launch clear leaves from a register
    * - dispatch to the INT and FMA pipes
      - driven from a register of each staging queue
-   * - bank write blocked flag
-     - formed one cycle ahead by the register file, so the registered writes of the writeback arbiter meet
-       it
-   * - predicate parity check
-     - registered in the register file and applied by the collector one cycle after the issue
+   * - bank read and write blocked flags
+     - formed one cycle ahead by the register file, and registered by the collector and met by the
+       registered writes of the writeback arbiter
+   * - predicate read and parity check
+     - the issue slot registered in the register file, and the predicates and parity check of that slot
+       returned from registers in the next cycle
+   * - memory context ready flag
+     - registered in the coalescer and again by the collector, which trusts it only when no instruction
+       left and no flush ended in the cycle before
+   * - hand-off to the divergence unit
+     - driven from the collector's control register
 
 The paths that still cross two boundaries are listed as known issues in the README, each with the unit
 that owns it.

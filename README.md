@@ -137,6 +137,12 @@ This is the project's one list of known issues. Each line gives the issue and it
   reported on its own. The divergence unit, the memory pipe and the scheduler have not been checked
   against the rule. The collector and the register file were checked by reading their RTL, and each meets
   2.5 ns alone under the core's port budgets (`make synth-unit`).
+- Whole-core timing: on the RTL with the registered collector and register-file paths, `make synth` misses
+  2.5 ns by 56.0 ps (total negative slack -223.9 ps, layout estimate +29.0 ps). Every negative endpoint lies
+  in the divergence unit, on its paths from the partition of the stage register through the flush check to
+  the exited flags, the family that missed by 33 ps on commit 47563e6. The divergence unit's RTL did not
+  change, and commit affa5b5 before the change met with 74.2 ps. Synthesis now reports the clock as loose
+  and trades time for area (154,107 against 154,737 um2), and that trade left this path short.
 - The collector takes the memory contexts' ready flags one cycle late, so it relies on the coalescer's
   rule that a flag falls only in the cycle after an instruction was taken or a flush ended
   (`doc/units/collector.rst`). Assertions in both units check the rule in every test that runs them. A

@@ -154,7 +154,11 @@ This is the project's one list of known issues. Each line gives the issue and it
 - Layout: `ksc_scoreboard` and `ksc_scheduler` meet every layout target (worst hold 20.4 and 17.9 ps at the
   fast corner) on the RTL of commit 43989f5, before the scoreboard's hazard check was registered, but `ksc_rf_bank` has not been laid out again with a timing mode per corner, and its older
   layout misses hold by 11.0 ps between registers and has 7 violations by the final check, 123 by OpenROAD's
-  and none by the router. The other units and the whole core have not been laid out with the present flow
+  and none by the router. `ksc_collector` meets every layout target on the RTL of commit 234d0d3 (worst
+  setup 232.0 ps at the slow corner, worst hold 14.9 ps at the fast corner, no violation by the final check)
+  and its routed netlist is proved equal to the RTL (`make eq-unit`), but `make pnr-drc` did not finish for
+  it, because OpenROAD's check was stopped by the out-of-memory killer at 10 GB, so neither OpenROAD's nor
+  KLayout's count exists. The other units and the whole core have not been laid out with the present flow
   (`make pnr-unit`, `make pnr-drc`, `doc/implementation.rst`).
 - Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset.
   The unbounded proof is split into the counts, which pass by k-induction once the tally of held tags is

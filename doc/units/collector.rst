@@ -112,9 +112,9 @@ The collector registers ``mem_ctx_ready_i`` and takes the context of partition *
 set in the cycle before, no instruction left on ``mem_in_o`` in the cycle before, and no flush of *p* was
 lifted in the cycle before (the flush as the collector samples it). The memory pipe must therefore keep a
 ready flag high unless one of these two things happened in the cycle before. Its coalescer does so, because
-a context's flag falls only after an instruction was taken or when the flush that held it high ends. A
-memory instruction can leave at most once every three cycles, one cycle more than the coalescer allows,
-which costs nothing while a context needs more than one cycle per line.
+a context's flag falls only after an instruction was taken or when the flush that held it high ends. Memory
+instructions can therefore leave at most one every three cycles, where the coalescer could take one every
+two. This costs nothing while each instruction keeps its context busy for longer than that.
 
 Staging and dispatch
 --------------------
@@ -173,8 +173,8 @@ the divergence unit retire it as a killed trap. Staging entries of *p* are sent 
 *p* in a cycle in which its flush is already set is allocated and leaves killed.
 
 ``part_busy_o[p]`` is set while a unit, a staging entry or the control register holds an instruction of
-*p*, and for the
-``IntStages`` or ``FmaStages`` cycles that a sent half spends in the pipe before it reaches the result pool.
+*p*, and for the ``IntStages`` or ``FmaStages`` cycles that a sent half spends in the pipe before it
+reaches the result pool.
 
 Ports
 -----

@@ -131,21 +131,34 @@ This is the project's one list of known issues. Each line gives the issue and it
   `doc/implementation.rst` were taken before synthesis aimed at 88% of the period (`tools/README.rst`), and
   `ksc_slot_manager` alone misses by 60 ps there, on a path from `store_pending_i` through its barrier
   counts. `make synth-units` has not been run again with the aim.
-- Unit boundaries: the following paths still cross more than one unit boundary, against the rule of
-  `doc/architecture.rst`. In the writeback arbiter, `ld_wr_ready_o` and `clr_ready_o` follow the request,
-  the blocked flags and the load write of the same cycle. In the collector, `rf_rd_req_o` follows
-  `rf_rd_blocked_i` and `mem_in_o` follows `mem_ctx_ready_i`, and the issue slot passes through to the
-  predicate read of the register file, whose data returns in the same cycle. No registered form of these
-  paths is in place (one for `rf_rd_req_o` was tried and taken out, `doc/units/collector.rst`), and their
-  slack in the whole core has not been reported on its own. The divergence unit, the memory pipe, the
-  scheduler and the register file have not been checked against the rule.
+- Unit boundaries: in the writeback arbiter, `ld_wr_ready_o` and `clr_ready_o` follow the request, the
+  blocked flags and the load write of the same cycle, so these paths still cross more than one unit
+  boundary, against the rule of `doc/architecture.rst`. Their slack in the whole core has not been
+  reported on its own. The divergence unit, the memory pipe and the scheduler have not been checked
+  against the rule. The collector and the register file were checked by reading their RTL, and each meets
+  2.5 ns alone under the core's port budgets (`make synth-unit`).
+- Whole-core timing: on the RTL with the registered collector and register-file paths, `make synth` misses
+  2.5 ns by 56.0 ps (total negative slack -223.9 ps, layout estimate +29.0 ps). Every negative endpoint lies
+  in the divergence unit, on its paths from the partition of the stage register through the flush check to
+  the exited flags, the family that missed by 33 ps on commit 47563e6. The divergence unit's RTL did not
+  change, and commit affa5b5 before the change met with 74.2 ps. Synthesis now reports the clock as loose
+  and trades time for area (154,107 against 154,737 um2), and that trade left this path short.
+- The collector takes the memory contexts' ready flags one cycle late, so it relies on the coalescer's
+  rule that a flag falls only in the cycle after an instruction was taken or a flush ended
+  (`doc/units/collector.rst`). Assertions in both units check the rule in every test that runs them. A
+  memory instruction can leave the collector at most once every three cycles, where the coalescer could
+  take one every two.
 - Reset: every unit is released by its own stage, which drives at most 10,854 registers (the fetch unit),
   where one synchronized reset net drove 42,720 before. Recovery and removal after the clock tree have
   not been measured, because the layout of the core has not been run.
 - Layout: `ksc_scoreboard` and `ksc_scheduler` meet every layout target (worst hold 20.4 and 17.9 ps at the
   fast corner) on the RTL of commit 43989f5, before the scoreboard's hazard check was registered, but `ksc_rf_bank` has not been laid out again with a timing mode per corner, and its older
   layout misses hold by 11.0 ps between registers and has 7 violations by the final check, 123 by OpenROAD's
-  and none by the router. The other units and the whole core have not been laid out with the present flow
+  and none by the router. `ksc_collector` meets every layout target on the RTL of commit 234d0d3 (worst
+  setup 232.0 ps at the slow corner, worst hold 14.9 ps at the fast corner, no violation by the final check)
+  and its routed netlist is proved equal to the RTL (`make eq-unit`), but `make pnr-drc` did not finish for
+  it, because OpenROAD's check was stopped by the out-of-memory killer at 10 GB, so neither OpenROAD's nor
+  KLayout's count exists. The other units and the whole core have not been laid out with the present flow
   (`make pnr-unit`, `make pnr-drc`, `doc/implementation.rst`).
 - Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset.
   The unbounded proof is split into the counts, which pass by k-induction once the tally of held tags is

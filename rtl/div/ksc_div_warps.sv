@@ -125,14 +125,19 @@ module ksc_div_warps
     end
   end
 
-  // Compare the exited mask without the launch, which arrives late and only clears it
-  mask_t [NumSlots-1:0] exited_kept;
+  // Compare the exited mask without the launch, which arrives late and only clears it. The
+  // update's valid comes late from the stack read and the flush check, so both compares are
+  // formed ahead of it and the valid only picks one.
+  logic [NumSlots-1:0] exited_same;
+  logic update_same;
+  logic [NumSlots-1:0] update_hit;
 
   always_comb begin
-    exited_kept = exited_q;
-    if (update_i.valid) begin
-      exited_kept[update_i.slot] = update_i.exited;
+    for (int s = 0; s < NumSlots; s++) begin
+      exited_same[s] = (exited_q[s] == launch_q[s]);
+      update_hit[s]  = update_i.valid && (update_i.slot == slot_t'(s));
     end
+    update_same = (update_i.exited == launch_q[update_i.slot]);
   end
 
   // Find warps with a new mask parity error
@@ -208,7 +213,7 @@ module ksc_div_warps
         if (warp_init_i.valid && warp_init_i.slot == slot_t'(s)) begin
           exited_all_q[s] <= (warp_init_i.mask == '0);
         end else begin
-          exited_all_q[s] <= launched_q[s] && (exited_kept[s] == launch_q[s]);
+          exited_all_q[s] <= launched_q[s] && (update_hit[s] ? update_same : exited_same[s]);
         end
       end
       fault_q <= fault_d;

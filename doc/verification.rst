@@ -222,7 +222,7 @@ until the scoreboard has checked ``RETIRES`` retires (100,000 by default). Each 
 set-up and writes it while every partition is DISABLED: regions of 12 to 20 blocks placed one after the
 other, tag quotas in multiples of 4 that sum to 64, ``CU_MIN`` of 0 to 2, levels of 0 to 3 and budgets
 of 192 to 320 that sum to 1,024 at most, and a ``SCRUB_INTERVAL`` of 0, 16, 64 or 256. Partitions 1 to 3
-have ``irq_en`` set, and slack reclaim stays off.
+have ``irq_en`` set, and slack reclaim stays off unless ``SLACK`` is set.
 
 Launches
 ~~~~~~~~
@@ -414,6 +414,12 @@ the worst fault latency.
    * - ``LIST_KERNELS``
      - off
      - print the listing of every kernel as it is generated
+   * - ``LEVEL``
+     - drawn
+     - priority level (0 to 3) of every partition, in place of the drawn levels
+   * - ``SLACK``
+     - 0
+     - slack reclaim on in every partition
 
 Seeds and regression
 ~~~~~~~~~~~~~~~~~~~~
@@ -422,9 +428,12 @@ Seeds and regression
 (``RANDOM_CI_RETIRES``), below the 100,000 that the requirements ask of a random test, so that CI keeps
 within its time (see the figures below). ``make regress`` checks the full 100,000 retires a seed
 (``RANDOM_RETIRES``). You run more seeds outside CI with
-``make regress SEEDS=<n>`` (seeds 1 to n) or ``make regress SEED_LIST="7 21 300"``, on every core of the
-machine by default (``REGRESS_JOBS``). Logs go to ``build/regress/deep_random_<seed>.log`` and the
-``RANDOM`` lines of all seeds to ``build/regress/totals.txt``. Each seed reports its wall and processor
+``make regress SEEDS=<n>`` (seeds 1 to n), ``make regress SEED_FIRST=41 SEEDS=<n>`` (n seeds from 41) or
+``make regress SEED_LIST="7 21 300"``, on every core of the machine by default (``REGRESS_JOBS``).
+``REGRESS_ARGS`` adds plusargs to every seed ahead of its own, so that ``REGRESS_ARGS="+LEVEL=0"`` runs
+the seeds with equal levels and ``REGRESS_ARGS="+CORE_RESET=1"`` gives even seeds a core reset too. Logs go
+to ``build/regress/deep_random_<seed>.log`` (``REGRESS_BUILD``) and the ``RANDOM`` lines of all seeds to
+``totals.txt`` in the same folder. Each seed reports its wall and processor
 time, and the run ends with the processor time of all seeds.
 
 Every seed must reach each range that it was built to reach, with one exception. A seed of fewer than

@@ -57,7 +57,8 @@ SCHED_TESTS := isolation_control isolation_control_equal isolation_mixed reclaim
 TOP_TESTS += $(SCHED_TESTS)
 $(foreach t,$(SCHED_TESTS),$(eval ARGS_$(t) := --seed 51 +TEST=$(t)))
 
-# Deep random tests: the CI seeds, and more seeds outside CI with `make regress SEEDS=N` (or SEED_LIST).
+# Deep random tests: the CI seeds, and more seeds outside CI with `make regress SEEDS=N` (from SEED_FIRST,
+# or SEED_LIST).
 # CI checks 40,000 retires a seed, because 40 seeds of 75,000 took 14 of CI's 30 minutes on two cores
 RANDOM_CI_SEEDS ?= $(shell seq 1 40)
 RANDOM_CI_RETIRES ?= 40000
@@ -70,9 +71,13 @@ TOP_TESTS += $(RANDOM_TESTS)
 $(foreach s,$(RANDOM_CI_SEEDS),$(eval ARGS_deep_random_$(s) = $(call RANDOM_ARGS,$(s),$(RANDOM_CI_RETIRES))))
 
 SEEDS ?= 100
-SEED_LIST ?= $(shell seq 1 $(SEEDS))
+SEED_FIRST ?= 1
+SEED_LIST ?= $(shell seq $(SEED_FIRST) $$(($(SEED_FIRST) + $(SEEDS) - 1)))
 REGRESS_JOBS ?= $(or $(JOBS),2)
-REGRESS_BUILD := build/regress
+REGRESS_BUILD ?= build/regress
+
+# Plusargs for every regression seed, placed ahead of the seed's own so they take precedence
+REGRESS_ARGS ?=
 
 .PHONY: regress
 regress: $(FP_LIB).so $(TB_CORE_F)
@@ -96,7 +101,7 @@ regress: $(FP_LIB).so $(TB_CORE_F)
 regress-seed-%: $(FP_LIB).so $(TB_CORE_F)
 	@start=$$(date +%s); TIMEFORMAT="%U %S"; \
 	{ time $(SIM_RUN) $(SIM_FLAGS) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
-	  $(call RANDOM_ARGS,$*,$(RANDOM_RETIRES)) > $(REGRESS_BUILD)/deep_random_$*.log 2>&1; } 2> $(REGRESS_BUILD)/deep_random_$*.time; \
+	  $(REGRESS_ARGS) $(call RANDOM_ARGS,$*,$(RANDOM_RETIRES)) > $(REGRESS_BUILD)/deep_random_$*.log 2>&1; } 2> $(REGRESS_BUILD)/deep_random_$*.time; \
 	  rc=$$?; echo $$rc > $(REGRESS_BUILD)/deep_random_$*.rc; \
 	  echo "== seed $*: exit $$rc, $$(( $$(date +%s) - start )) s wall, $$(awk '{printf "%.0f", $$1 + $$2}' \
 	    $(REGRESS_BUILD)/deep_random_$*.time) s processor"; \

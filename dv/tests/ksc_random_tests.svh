@@ -10,6 +10,7 @@ class ksc_random_scoreboard extends ksc_review_scoreboard;
   int unsigned faulted_done;
   int unsigned rejected_done;
   int unsigned bar_retires;
+  int unsigned reclaimed_retires;
 
   function new(ksc_code_image code, ksc_memory model_mem);
     super.new(code, model_mem);
@@ -64,6 +65,7 @@ class ksc_random_scoreboard extends ksc_review_scoreboard;
       if (ev.retire.cause inside {TRAP_KILLED, TRAP_FAULT} && window_start[ev.retire.part] < 0)
         fail($sformatf("launch %0d seq %0d retired %s outside a kill or halt of partition %0d",
                        ev.retire.launch_id, ev.retire.seq, ev.retire.cause.name(), ev.retire.part));
+      if (ev.retire.reclaimed) reclaimed_retires++;
       word = code.get(ev.retire.pc);
       if (ev.retire.cause == TRAP_NONE && ev.lane == RetireCtrl && word[63:58] == OP_BAR)
         bar_retires++;
@@ -116,6 +118,8 @@ class ksc_deep_random_test extends ksc_review_test;
   int unsigned          extra_events = 4;
   int unsigned          body_min = 120;
   int unsigned          body_max = 320;
+  int                   level_all = -1;
+  bit                   slack_all;
 
   // Partition set-up, drawn once per seed
   int unsigned          region_size[NumParts];
@@ -170,6 +174,9 @@ class ksc_deep_random_test extends ksc_review_test;
     void'($value$plusargs("EXTRA_EVENTS=%d", extra_events));
     void'($value$plusargs("BODY_MIN=%d", body_min));
     void'($value$plusargs("BODY_MAX=%d", body_max));
+    void'($value$plusargs("LEVEL=%d", level_all));
+    void'($value$plusargs("SLACK=%d", slack_all));
+    if (slack_all) xsb.expect_no_reclaim = 0;
     env.watchdog_cycles = 20 * retire_target + 200_000;
     void'($value$plusargs("WATCHDOG=%d", env.watchdog_cycles));
     env.launcher.spread = 1;
@@ -209,6 +216,9 @@ class ksc_deep_random_test extends ksc_review_test;
       cu_min[p] = $urandom_range(0, 2);
       level[p] = $urandom_range(0, 3);
     end
+
+    // Override the drawn levels after the draw, so the rest of the seed stays the same
+    if (level_all >= 0) level = '{default: level_all};
     do begin
       total = 0;
       for (int p = 0; p < NumParts; p++) begin
@@ -217,11 +227,11 @@ class ksc_deep_random_test extends ksc_review_test;
       end
     end while (total > WindowCycles);
     scrub_interval = scrubs[$urandom_range(0, scrubs.size() - 1)];
-    $display("[test] %s: regions %0d/%0d/%0d/%0d blocks, quotas %0d/%0d/%0d/%0d, CU_MIN %0d/%0d/%0d/%0d, levels %0d/%0d/%0d/%0d, budgets %0d/%0d/%0d/%0d, scrub interval %0d",
+    $display("[test] %s: regions %0d/%0d/%0d/%0d blocks, quotas %0d/%0d/%0d/%0d, CU_MIN %0d/%0d/%0d/%0d, levels %0d/%0d/%0d/%0d, budgets %0d/%0d/%0d/%0d, scrub interval %0d, slack reclaim %s",
              name, region_size[0], region_size[1], region_size[2], region_size[3], quota[0],
              quota[1], quota[2], quota[3], cu_min[0], cu_min[1], cu_min[2], cu_min[3], level[0],
              level[1], level[2], level[3], budget[0], budget[1], budget[2], budget[3],
-             scrub_interval);
+             scrub_interval, slack_all ? "on" : "off");
   endfunction
 
   // Write the set-up of every partition while all are DISABLED, then enable them
@@ -239,7 +249,8 @@ class ksc_deep_random_test extends ksc_review_test;
       env.apb.write(part_reg(p, PartTagQuota), quota[p]);
       env.apb.write(part_reg(p, PartCuMin), cu_min[p]);
       env.apb.write(part_reg(p, PartBudget), budget[p]);
-      env.apb.write(part_reg(p, PartCtrl), word_t'(level[p]) | (p > 0 ? CtrlIrqEnable : 0));
+      env.apb.write(part_reg(p, PartCtrl), word_t'(level[p]) | (p > 0 ? CtrlIrqEnable : 0) |
+                                           (slack_all ? CtrlSlack : 0));
     end
     for (int p = 0; p < NumParts; p++) env.enable(p);
   endtask
@@ -815,9 +826,10 @@ class ksc_deep_random_test extends ksc_review_test;
              name, env.icache.req_stalled, env.icache.rsp_gaps, env.memory.req_stalled,
              env.memory.rsp_gaps, env.memory.rsp_stalled, env.monitor.done_stalled,
              env.monitor.longest_done_stall, env.launcher.refused_cycles);
-    $display("[test] %s: guarded retires INT %0d FMA %0d memory %0d control %0d, worst fault latency %0d",
+    $display("[test] %s: guarded retires INT %0d FMA %0d memory %0d control %0d, worst fault latency %0d, %0d reclaimed retires",
              name, xsb.guarded_by_lane[RetireInt], xsb.guarded_by_lane[RetireFma],
-             xsb.guarded_by_lane[RetireMem], xsb.guarded_by_lane[RetireCtrl], worst_fault_latency);
+             xsb.guarded_by_lane[RetireMem], xsb.guarded_by_lane[RetireCtrl], worst_fault_latency,
+             xsb.reclaimed_retires);
     need(retires() >= retire_target, $sformatf("retires %0d of %0d", retires(), retire_target));
     need(xsb.max_resident >= resident_min, $sformatf("resident warps %0d of %0d", xsb.max_resident,
                                                      resident_min));

@@ -70,7 +70,7 @@ which `.ci/run` installs.
 | `make test` | every unit testbench, then every top-level test |
 | `make mutants` | the 30 deliberate test bugs, each on a copy of the tree, and the equivalence proofs of two of them |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the top-level tests |
-| `make regress SEEDS=N` | the deep random test on seeds 1 to N, beyond the 40 seeds of `make test` (not run in CI) |
+| `make regress SEEDS=N` | the deep random test on seeds 1 to N (from `SEED_FIRST` if given, or on `SEED_LIST`), beyond the 40 seeds of `make test` (not run in CI) |
 | `make formal` | the formal proofs of `formal/` (`make formal-extra` adds two bounded collector proofs) |
 | `make ci` | all of the above; this is the test command that CI runs |
 | `make synth` | synthesis of the full core at 2.5 ns (not run in CI) |

@@ -846,6 +846,13 @@ isolation tests.
      - 334 to 449 around 388 to 400 (reclaim on, issuing to the end of the window)
      - 38 of 42 reads
 
+A core reset drops the instructions in flight, which never retire, so the trace can undercount the
+windows before a reset. In a count that a reset closes, the check of reclaim after the budget therefore
+leaves out the windows of a partition from the earliest cycle in which a lost instruction of it can have
+issued. That cycle is one cycle after the launch of an unfinished warp that retired nothing, or three
+cycles after the earliest issue of the instruction before the first sequence number that never retired.
+The checker prints how many checks it left out.
+
 Configuration
 ~~~~~~~~~~~~~
 

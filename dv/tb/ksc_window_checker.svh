@@ -56,6 +56,9 @@ class ksc_trace_epoch;
   longint            origin;
   longint            last = -1;
   ksc_warp_trace     warps[int];
+  longint            launches[int];
+  int                launch_part[int];
+  bit                completed[int];
   ksc_apb_access_t   accesses[$];
   int                windows;
   ksc_window_count_t counts[NumParts][$];
@@ -99,6 +102,7 @@ class ksc_window_checker;
   int unsigned       register_estimates;
   int unsigned       register_reports;
   int unsigned       unsure_windows;
+  int unsigned       reset_skips;
   bit                evaluated;
 
   function new(ksc_vif_t vif, ksc_code_image code, ksc_mem_model memory);
@@ -155,8 +159,12 @@ class ksc_window_checker;
       end
 
       // Note launches, retires and APB accesses of this cycle
-      if (vif.launch_valid === 1'b1 && vif.launch_ready[vif.launch.part] === 1'b1)
+      if (vif.launch_valid === 1'b1 && vif.launch_ready[vif.launch.part] === 1'b1) begin
         launch_seen[int'(vif.launch.launch_id)] = edge_count;
+        now.launches[int'(vif.launch.launch_id)] = edge_count;
+        now.launch_part[int'(vif.launch.launch_id)] = vif.launch.part;
+      end
+      if (vif.done_valid === 1'b1 && vif.done_ready === 1'b1) now.completed[int'(vif.done.launch_id)] = 1;
       for (int l = 0; l < NumRetire; l++)
         if (vif.retire[l].valid === 1'b1) record_retire(l, vif.retire[l]);
       if (vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1) begin
@@ -380,7 +388,30 @@ class ksc_window_checker;
     return count;
   endfunction
 
+  // Give per partition the earliest cycle in which an instruction lost at the reset that ends an epoch
+  // can have issued. Such an instruction never retires, so windows from there on may be undercounted.
+  function void lost_from(ksc_trace_epoch epoch, output longint from[NumParts]);
+    foreach (from[p]) from[p] = -1;
+    if (epoch.last < 0) return;
+    foreach (epoch.launches[id]) begin
+      int     part = epoch.launch_part[id];
+      longint earliest = epoch.launches[id] + 1;
+      if (epoch.completed.exists(id)) continue;
+
+      // Take the first sequence number that never retired, which follows the one before it
+      if (epoch.warps.exists(id)) begin
+        ksc_warp_trace warp = epoch.warps[id];
+        int missing = 0;
+        while (warp.issues.exists(missing)) missing++;
+        if (missing > 0) earliest = warp.issues[missing - 1].lo + 3;
+      end
+      if (from[part] < 0 || earliest < from[part]) from[part] = earliest;
+    end
+  endfunction
+
   function void check_budgets(ksc_trace_epoch epoch, int index);
+    longint lost[NumParts];
+    lost_from(epoch, lost);
     for (int k = 0; k < epoch.windows; k++) begin
       int certain_sum = 0;
       for (int p = 0; p < NumParts; p++) certain_sum += epoch.counts[p][k].certain;
@@ -405,8 +436,11 @@ class ksc_window_checker;
           fail($sformatf("epoch %0d window %0d: partition %0d made %0d issues with slack reclaim off, budget %0d",
                          index, k, p, c.certain, cfg.budget));
 
-        // Reclaim only once the budget is spent
-        if (c.reclaimed_certain > 0 && plain_possible < cfg.budget)
+        // Reclaim only once the budget is spent, where no issue can have been lost at a reset
+        if (c.reclaimed_certain > 0 && plain_possible < cfg.budget && lost[p] >= 0 &&
+            epoch.origin + longint'(WindowCycles) * (k + 1) > lost[p])
+          reset_skips++;
+        else if (c.reclaimed_certain > 0 && plain_possible < cfg.budget)
           fail($sformatf("epoch %0d window %0d: partition %0d reclaimed %0d slots after at most %0d of its %0d",
                          index, k, p, c.reclaimed_certain, plain_possible, cfg.budget));
 
@@ -546,8 +580,8 @@ class ksc_window_checker;
                    e, p, issues, epoch.windows, widest);
       end
     end
-    $display("[window] %0d window checks, %0d register reads compared, %0d windows with an unsure configuration, %0d errors",
-             checks, register_checks, unsure_windows, errors);
+    $display("[window] %0d window checks, %0d register reads compared, %0d windows with an unsure configuration, %0d reclaim checks left out before a reset, %0d errors",
+             checks, register_checks, unsure_windows, reset_skips, errors);
     if (register_reports > 0)
       $display("[window] the estimate equals ISSUED or RECLAIMED in %0d of %0d reads", register_estimates,
                register_reports);

@@ -450,6 +450,15 @@ With ``make regress SEEDS=40`` on the final RTL, seeds 1 to 40 passed with 100,0
 4,149,350 retires in 10,174,476 cycles, at least 100,057 in each seed. Every seed reached a stack of 16
 entries and 64 tags held with each quota reached, every seed had 26 or more resident warps, and the seeds
 took 183,946 divergent branches in all. One seed of 100,000 retires takes about 26 s on one free core.
+
+Seeds 41 to 156 were run at 100,000 retires with ``make regress SEED_FIRST=41 SEEDS=116`` in batches.
+Of these, 115 passed, with 11,941,702 retires in 29,873,089 cycles, at least 100,065 in each seed and a
+stack of 16 in every seed. Seed 56 fails on the known issue of a latent error that the scrubber reaches
+during the region clear after an enable (README). Further seeds ran with ``REGRESS_ARGS``: ``+LEVEL=0``
+on seeds 1001 to 1010, ``+SLACK=1`` on 2001 to 2006 (3,201 to 10,328 reclaimed retires a seed),
+``+EXTRA_EVENTS=12 +CORE_RESET=1`` on 3001 to 3006 and ``+BODY_MIN=40 +BODY_MAX=120`` on 4001 to 4006,
+and all of them passed. With ``+LEVEL=3 +SLACK=1`` on 5001 to 5004, seed 5001 held at most 63 memory tags
+at once and so missed the range of 64, although each partition reached its own quota.
 In a run of ``.ci/run`` restricted to two cores of the development machine, the 40 CI seeds at 75,000
 retires took 14 minutes of the 22 that ``make lint``, ``make elab``, ``make test`` and ``make mutants`` took
 together, which left too little of CI's 30 minutes for coverage and the proofs. CI therefore checks 40,000

@@ -95,7 +95,7 @@ targets are the requirements' figures.
 | Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 261 to 263 slots per window, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
 | Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.858 (0.903 once all 24 warps run) | `make test-top-throughput` |
 | Scrub loss on that mix | at most 2% | 0.27% (0.8807 without scrubbing, 0.8783 with it; run-to-run noise of the port models is about 0.2%) | `make test-top-scrub_loss` |
-| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, kills, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | 40 of 40 seeds pass at 100,000 retires (4,149,350 retires, every seed reaching a stack of 16, 64 tags held and every quota); CI runs the same 40 seeds at 40,000 retires | `make regress SEEDS=40`, `make test-top` |
+| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, kills, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | 40 of 40 seeds pass at 100,000 retires (4,149,350 retires, every seed reaching a stack of 16, 64 tags held and every quota); CI runs the same 40 seeds at 40,000 retires. Of seeds 41 to 156, 115 pass and seed 56 fails on a known issue | `make regress SEEDS=40`, `make test-top`, `make regress SEED_FIRST=41 SEEDS=116` |
 | Register file visited by the scrubber | every 65,536 cycles | 71 of 71 latent errors spread over all banks found and corrected once within 32,752 cycles | `make test-top-scrub_visit` |
 | Verified double-bit injection to status and `irq_o` | 16 cycles | 10 cycles | `make test-top-inject` |
 | Mask-parity injection to status and `irq_o` | 16 cycles | 4 cycles | `make test-top-dead_row` |
@@ -164,6 +164,10 @@ This is the project's one list of known issues. Each line gives the issue and it
   visit 2 to 38 cycles after the enable), and deep random seed 56 fails on it at 100,000 retires
   (`make regress SEED_LIST=56`), where a partition halted by an injection halts once more after its enable.
   The test is on the known-issue lists of `make test-top` and `make coverage`.
+- With `make regress REGRESS_ARGS="+LEVEL=3 +SLACK=1"`, deep random seed 5001 holds at most 63 memory tags
+  at once and fails the range of 64 (`make regress SEED_LIST=5001 REGRESS_ARGS="+LEVEL=3 +SLACK=1"`).
+  Each partition reached its own quota, so this is counted as a gap of the stimulus under these settings,
+  not as a design failure. The stimulus has not been changed for it.
 - `make test-top-watchdog_starve` arms the starvation watchdog at 4 cycles, where it trips in cycle 587.
   At 8 or 16 cycles (`+STARVE_LIMIT`) it does not trip in 16,000 cycles. By the specification this is not
   a design failure. The count is cleared at every grant, and partitions 0, 2 and 3 leave the issue port

@@ -333,6 +333,12 @@ last of these writes has been made. A latent double-bit error left in an unused 
 earlier fault therefore cannot halt the partition again after recovery. With no write-port contention the
 clear of a 16-block region takes about 35 cycles.
 
+Until the clear is done, every double-bit report of a scrub read for the partition is dropped, because the
+clear zeroes every row of the region. A report that reaches the safety manager while the partition is still
+DISABLED is recorded as usual. The verify read of an ``INJECT_RF`` write is always reported, so a verified
+double-bit injection into the region halts the partition even while the clear runs, and even when the clear
+zeroes the row afterwards.
+
 While a partition is DRAINING, ``launch_ready_o[p]`` stays high whenever its launch queue has room. A
 launch whose CTA index already has a launched or completed warp in the partition is launched as usual, so
 a CTA that was partly launched when the drain began can finish and pass its barriers. Every other launch

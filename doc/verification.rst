@@ -222,7 +222,7 @@ until the scoreboard has checked ``RETIRES`` retires (100,000 by default). Each 
 set-up and writes it while every partition is DISABLED: regions of 12 to 20 blocks placed one after the
 other, tag quotas in multiples of 4 that sum to 64, ``CU_MIN`` of 0 to 2, levels of 0 to 3 and budgets
 of 192 to 320 that sum to 1,024 at most, and a ``SCRUB_INTERVAL`` of 0, 16, 64 or 256. Partitions 1 to 3
-have ``irq_en`` set, and slack reclaim stays off.
+have ``irq_en`` set, and slack reclaim stays off unless ``SLACK`` is set.
 
 Launches
 ~~~~~~~~
@@ -414,6 +414,12 @@ the worst fault latency.
    * - ``LIST_KERNELS``
      - off
      - print the listing of every kernel as it is generated
+   * - ``LEVEL``
+     - drawn
+     - priority level (0 to 3) of every partition, in place of the drawn levels
+   * - ``SLACK``
+     - 0
+     - slack reclaim on in every partition
 
 Seeds and regression
 ~~~~~~~~~~~~~~~~~~~~
@@ -422,9 +428,12 @@ Seeds and regression
 (``RANDOM_CI_RETIRES``), below the 100,000 that the requirements ask of a random test, so that CI keeps
 within its time (see the figures below). ``make regress`` checks the full 100,000 retires a seed
 (``RANDOM_RETIRES``). You run more seeds outside CI with
-``make regress SEEDS=<n>`` (seeds 1 to n) or ``make regress SEED_LIST="7 21 300"``, on every core of the
-machine by default (``REGRESS_JOBS``). Logs go to ``build/regress/deep_random_<seed>.log`` and the
-``RANDOM`` lines of all seeds to ``build/regress/totals.txt``. Each seed reports its wall and processor
+``make regress SEEDS=<n>`` (seeds 1 to n), ``make regress SEED_FIRST=41 SEEDS=<n>`` (n seeds from 41) or
+``make regress SEED_LIST="7 21 300"``, on every core of the machine by default (``REGRESS_JOBS``).
+``REGRESS_ARGS`` adds plusargs to every seed ahead of its own, so that ``REGRESS_ARGS="+LEVEL=0"`` runs
+the seeds with equal levels and ``REGRESS_ARGS="+CORE_RESET=1"`` gives even seeds a core reset too. Logs go
+to ``build/regress/deep_random_<seed>.log`` (``REGRESS_BUILD``) and the ``RANDOM`` lines of all seeds to
+``totals.txt`` in the same folder. Each seed reports its wall and processor
 time, and the run ends with the processor time of all seeds.
 
 Every seed must reach each range that it was built to reach, with one exception. A seed of fewer than
@@ -441,6 +450,15 @@ With ``make regress SEEDS=40`` on the final RTL, seeds 1 to 40 passed with 100,0
 4,149,350 retires in 10,174,476 cycles, at least 100,057 in each seed. Every seed reached a stack of 16
 entries and 64 tags held with each quota reached, every seed had 26 or more resident warps, and the seeds
 took 183,946 divergent branches in all. One seed of 100,000 retires takes about 26 s on one free core.
+
+Seeds 41 to 156 were run at 100,000 retires with ``make regress SEED_FIRST=41 SEEDS=116`` in batches.
+Of these, 115 passed, with 11,941,702 retires in 29,873,089 cycles, at least 100,065 in each seed and a
+stack of 16 in every seed. Seed 56 fails on the known issue of a latent error that the scrubber reaches
+during the region clear after an enable (README). Further seeds ran with ``REGRESS_ARGS``: ``+LEVEL=0``
+on seeds 1001 to 1010, ``+SLACK=1`` on 2001 to 2006 (3,201 to 10,328 reclaimed retires a seed),
+``+EXTRA_EVENTS=12 +CORE_RESET=1`` on 3001 to 3006 and ``+BODY_MIN=40 +BODY_MAX=120`` on 4001 to 4006,
+and all of them passed. With ``+LEVEL=3 +SLACK=1`` on 5001 to 5004, seed 5001 held at most 63 memory tags
+at once and so missed the range of 64, although each partition reached its own quota.
 In a run of ``.ci/run`` restricted to two cores of the development machine, the 40 CI seeds at 75,000
 retires took 14 minutes of the 22 that ``make lint``, ``make elab``, ``make test`` and ``make mutants`` took
 together, which left too little of CI's 30 minutes for coverage and the proofs. CI therefore checks 40,000
@@ -579,6 +597,12 @@ model as usual. All of them run from seed 21 and are part of ``make test-top``.
        partition must halt with FAULTED warps and ``irq_o[1]``, and after the fault is cleared and the
        partition enabled, it must run a kernel through more than one scrub pass (``SCRUB_INTERVAL`` 16)
        without halting again
+   * - ``latent_enable``
+     - an unverified double-bit injection into row 63 of the DISABLED partition 1, found by the scrubber
+       (``SCRUB_INTERVAL`` 16), which must set ``ecc_double`` and leave the partition DISABLED. The fault
+       is cleared and the partition enabled 2 to 46 cycles before the scrubber's next visit of the row, in
+       45 steps one cycle apart. The region clear must remove the error, so the partition must reach
+       RUNNING with ``launch_ready_o[1]`` and no fault at every step
    * - ``done_stall``
      - ``done_ready_i`` low for 4,000 cycles while eight warps of partition 0 finish and 24 launches of
        64 registers are offered to a one-block partition 3. At most two launches may be taken while
@@ -786,17 +810,20 @@ cycles after half 0, the divergence unit's two cycles and the memory pipe's hand
      - Without register reads
      - With register reads
    * - INT
-     - 10
+     - 11
      - 13
    * - FMA
-     - 11
+     - 12
      - 14
    * - memory
      - 5
      - 5
-   * - control, and any trapped instruction
-     - 3
-     - 3
+   * - control
+     - 5
+     - 5
+   * - any trapped instruction
+     - 4
+     - 4
 
 The writeback and the memory pipe release a destination in the scoreboard in the cycle of its retire. A dependent instruction can issue three cycles after the release. The
 earliest bound takes one cycle after the retire, so the trace may lag the release by up to two cycles. The checker fails a test when an instruction's earliest bound falls after its latest, because
@@ -830,6 +857,13 @@ isolation tests.
    * - ``make test-top-reclaim``
      - 334 to 449 around 388 to 400 (reclaim on, issuing to the end of the window)
      - 38 of 42 reads
+
+A core reset drops the instructions in flight, which never retire, so the trace can undercount the
+windows before a reset. In a count that a reset closes, the check of reclaim after the budget therefore
+leaves out the windows of a partition from the earliest cycle in which a lost instruction of it can have
+issued. That cycle is one cycle after the launch of an unfinished warp that retired nothing, or three
+cycles after the earliest issue of the instruction before the first sequence number that never retired.
+The checker prints how many checks it left out.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -925,7 +959,7 @@ partition's region.
        within 128 with ``RECLAIMED`` 0. ``ISSUED`` and ``RECLAIMED`` of partitions 0 to 2 are read in
        every window
    * - ``watchdog_starve``
-     - partition 1 at level 0 with ``WD_STARVE`` 4 runs four INT and FMA warps against partitions 0, 2 and
+     - partition 1 at level 0 with ``WD_STARVE`` 4 (``+STARVE_LIMIT``) runs four INT and FMA warps against partitions 0, 2 and
        3 at levels 3, 2 and 1, whose warps mix INT, FMA and stores with an empty mask so they can fill
        every issue cycle. ``FAULT.starve`` and ``irq_o[1]`` must rise with partition 1 still RUNNING, no
        other partition may show a flag, and after the flag is cleared every warp of partition 1 completes
@@ -968,10 +1002,13 @@ bounds).
 
 The tests read the specification as follows:
 
-* A starvation limit of 16 never tripped in 16,000 cycles of ``watchdog_starve``, and a limit of 8
-  tripped in cycle 1,275. Partition 1 went up to 60 cycles without a retire, and the trace cannot
-  show whether it had a stage-2 candidate through every cycle of such a gap, so this is not counted as a
-  failure. The test uses a limit of 4.
+* The starvation count is cleared at every grant, so it reaches its limit only when the partition goes
+  that many cycles with a stage-2 candidate between two grants. The partitions above partition 1 in
+  ``watchdog_starve`` leave the issue port idle in some cycles (963 of 1,024 slots issued in the second
+  measured window, 201 of them by partition 1), and neither candidates nor grant cycles can be seen at
+  the ports. A limit of 4 trips in cycle 587, while limits of 8 and 16 (``+STARVE_LIMIT``) did not trip
+  in 16,000 cycles with gaps of up to 32 cycles between retires of partition 1. This is not counted as a
+  failure, and the test uses a limit of 4.
 * A partition at the highest level that is in budget and has a candidate is always granted, so its
   starvation watchdog never trips at any limit. With all levels equal it can be passed over, so
   ``isolation_control_equal`` arms no starvation limit.

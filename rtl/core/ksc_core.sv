@@ -104,6 +104,7 @@ module ksc_core
   mask_inject_t                             mask_inject;
   logic         [NumParts-1:0]              part_flush;
   logic         [NumParts-1:0]              part_resident;
+  logic         [NumParts-1:0]              region_zeroed;
   logic         [NumParts-1:0]              part_busy;
   logic         [NumParts-1:0]              fetch_part_busy;
   logic         [NumParts-1:0]              cu_part_busy;
@@ -150,8 +151,6 @@ module ksc_core
   rf_wr_t       [NumBanks-1:0]              rf_wr;
   logic         [NumBanks-1:0]              rf_rd_blocked;
   logic         [NumBanks-1:0]              rf_wr_blocked;
-  logic                                     pred_rd_valid;
-  slot_t                                    pred_rd_slot;
   mask_t        [NumPreds-1:0]              pred_rd_data;
   logic                                     pred_rd_err;
   pred_wr_t     [NumPredWr-1:0]             pred_wr;
@@ -200,6 +199,7 @@ module ksc_core
     .inject_busy_i   (rf_inject_busy),
     .part_resident_i (part_resident),
     .part_busy_i     (part_busy),
+    .region_zeroed_i (region_zeroed),
     .fault_evt_i     (fault_evt),
     .ecc_corrected_i (ecc_corrected),
     .starve_wd_i     (starve_wd),
@@ -218,6 +218,7 @@ module ksc_core
     .launch_valid_i  (launch_valid_i),
     .launch_i        (launch_i),
     .launch_ready_o  (launch_ready),
+    .region_zeroed_o (region_zeroed),
     .done_valid_o    (done_valid),
     .done_o          (done_o),
     .done_ready_i    (done_ready_i),
@@ -315,8 +316,8 @@ module ksc_core
     .wr_i            (rf_wr),
     .rd_blocked_o    (rf_rd_blocked),
     .wr_blocked_o    (rf_wr_blocked),
-    .pred_rd_valid_i (pred_rd_valid),
-    .pred_rd_slot_i  (pred_rd_slot),
+    .pred_rd_valid_i (issue.valid),
+    .pred_rd_slot_i  (issue.slot),
     .pred_rd_data_o  (pred_rd_data),
     .pred_rd_err_o   (pred_rd_err),
     .pred_wr_i       (pred_wr),
@@ -328,6 +329,7 @@ module ksc_core
     .init_done_o     (rf_init_done),
     .rd_fault_o      (fault_evt[FaultSrcRfRead]),
     .scrub_fault_o   (fault_evt[FaultSrcRfScrub]),
+    .verify_fault_o  (fault_evt[FaultSrcRfVerify]),
     .pred_fault_o    (fault_evt[FaultSrcPred]),
     .ecc_corrected_o (ecc_corrected)
   );
@@ -341,8 +343,6 @@ module ksc_core
     .slot_info_i       (slot_info),
     .part_cfg_i        (part_cfg),
     .rank_i            (rank),
-    .pred_rd_valid_o   (pred_rd_valid),
-    .pred_rd_slot_o    (pred_rd_slot),
     .pred_rd_data_i    (pred_rd_data),
     .pred_rd_err_i     (pred_rd_err),
     .rf_rd_req_o       (rf_rd_req),

@@ -70,7 +70,7 @@ which `.ci/run` installs.
 | `make test` | every unit testbench, then every top-level test |
 | `make mutants` | the 30 deliberate test bugs, each on a copy of the tree, and the equivalence proofs of two of them |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the top-level tests |
-| `make regress SEEDS=N` | the deep random test on seeds 1 to N, beyond the 40 seeds of `make test` (not run in CI) |
+| `make regress SEEDS=N` | the deep random test on seeds 1 to N (from `SEED_FIRST` if given, or on `SEED_LIST`), beyond the 40 seeds of `make test` (not run in CI) |
 | `make formal` | the formal proofs of `formal/` (`make formal-extra` adds two bounded collector proofs) |
 | `make ci` | all of the above; this is the test command that CI runs |
 | `make synth` | synthesis of the full core at 2.5 ns (not run in CI) |
@@ -95,7 +95,7 @@ targets are the requirements' figures.
 | Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 261 to 263 slots per window, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
 | Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.858 (0.903 once all 24 warps run) | `make test-top-throughput` |
 | Scrub loss on that mix | at most 2% | 0.27% (0.8807 without scrubbing, 0.8783 with it; run-to-run noise of the port models is about 0.2%) | `make test-top-scrub_loss` |
-| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, kills, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | 40 of 40 seeds pass at 100,000 retires (4,149,350 retires, every seed reaching a stack of 16, 64 tags held and every quota); CI runs the same 40 seeds at 40,000 retires | `make regress SEEDS=40`, `make test-top` |
+| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, kills, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | 40 of 40 seeds pass at 100,000 retires (4,149,350 retires, every seed reaching a stack of 16, 64 tags held and every quota); CI runs the same 40 seeds at 40,000 retires. Of seeds 41 to 156, 115 pass and seed 56 fails on a known issue | `make regress SEEDS=40`, `make test-top`, `make regress SEED_FIRST=41 SEEDS=116` |
 | Register file visited by the scrubber | every 65,536 cycles | 71 of 71 latent errors spread over all banks found and corrected once within 32,752 cycles | `make test-top-scrub_visit` |
 | Verified double-bit injection to status and `irq_o` | 16 cycles | 10 cycles | `make test-top-inject` |
 | Mask-parity injection to status and `irq_o` | 16 cycles | 4 cycles | `make test-top-dead_row` |
@@ -131,14 +131,23 @@ This is the project's one list of known issues. Each line gives the issue and it
   `doc/implementation.rst` were taken before synthesis aimed at 88% of the period (`tools/README.rst`), and
   `ksc_slot_manager` alone misses by 60 ps there, on a path from `store_pending_i` through its barrier
   counts. `make synth-units` has not been run again with the aim.
-- Unit boundaries: the following paths still cross more than one unit boundary, against the rule of
-  `doc/architecture.rst`. In the writeback arbiter, `ld_wr_ready_o` and `clr_ready_o` follow the request,
-  the blocked flags and the load write of the same cycle. In the collector, `rf_rd_req_o` follows
-  `rf_rd_blocked_i` and `mem_in_o` follows `mem_ctx_ready_i`, and the issue slot passes through to the
-  predicate read of the register file, whose data returns in the same cycle. No registered form of these
-  paths is in place (one for `rf_rd_req_o` was tried and taken out, `doc/units/collector.rst`), and their
-  slack in the whole core has not been reported on its own. The divergence unit, the memory pipe, the
-  scheduler and the register file have not been checked against the rule.
+- Unit boundaries: in the writeback arbiter, `ld_wr_ready_o` and `clr_ready_o` follow the request, the
+  blocked flags and the load write of the same cycle, so these paths still cross more than one unit
+  boundary, against the rule of `doc/architecture.rst`. Their slack in the whole core has not been
+  reported on its own. The divergence unit, the memory pipe and the scheduler have not been checked
+  against the rule. The collector and the register file were checked by reading their RTL, and each meets
+  2.5 ns alone under the core's port budgets (`make synth-unit`).
+- Whole-core timing: on the RTL with the registered collector and register-file paths, `make synth` misses
+  2.5 ns by 56.0 ps (total negative slack -223.9 ps, layout estimate +29.0 ps). Every negative endpoint lies
+  in the divergence unit, on its paths from the partition of the stage register through the flush check to
+  the exited flags, the family that missed by 33 ps on commit 47563e6. The divergence unit's RTL did not
+  change, and commit affa5b5 before the change met with 74.2 ps. Synthesis now reports the clock as loose
+  and trades time for area (154,107 against 154,737 um2), and that trade left this path short.
+- The collector takes the memory contexts' ready flags one cycle late, so it relies on the coalescer's
+  rule that a flag falls only in the cycle after an instruction was taken or a flush ended
+  (`doc/units/collector.rst`). Assertions in both units check the rule in every test that runs them. A
+  memory instruction can leave the collector at most once every three cycles, where the coalescer could
+  take one every two.
 - Reset: every unit is released by its own stage, which drives at most 10,854 registers (the fetch unit),
   where one synchronized reset net drove 42,720 before. Recovery and removal after the clock tree have
   not been measured, because the layout of the core has not been run.
@@ -149,7 +158,12 @@ This is the project's one list of known issues. Each line gives the issue and it
   standing in at the macros. The flow's own router still leaves about 1,900 violations at the macro pins
   (`tools/README.rst`). KLayout's deck gave no result for `ksc_rf_bank`: it spent 27 minutes on rule
   ACTIVE.W.2 of the cells' active layer and was stopped, as on the earlier layout, so no design rule of
-  the GDS has been checked by it. The other units, the register file as a whole and the core have not been
+  the GDS has been checked by it. `ksc_collector` meets every layout target on the RTL of commit 234d0d3
+  (worst setup 232.0 ps at the slow corner, worst hold 14.9 ps at the fast corner, no violation by the
+  final check) and its routed netlist is proved equal to the RTL (`make eq-unit`), but `make pnr-drc` did
+  not finish for it, because OpenROAD's check of the whole die was stopped by the out-of-memory killer at
+  10 GB, so neither OpenROAD's nor KLayout's count exists; the check now runs in boxes of 40 um
+  (`doc/implementation.rst`). The other units, the register file as a whole and the core have not been
   laid out with the present flow (`make pnr-unit`, `make pnr-drc`, `doc/implementation.rst`).
 - Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset.
   The unbounded proof is split into the counts, which pass by k-induction once the tally of held tags is
@@ -161,10 +175,22 @@ This is the project's one list of known issues. Each line gives the issue and it
 - A partition issues its next memory instruction only after its coalescing context has sent the last line
   of the one before, so the operand read of a memory instruction no longer overlaps the coalescing of the
   previous one of the same partition.
-- The starvation watchdog did not trip in 16,000 cycles at a limit of 16 cycles for a level-0 partition
-  beside three higher partitions that keep the issue port busy, so `make test-top-watchdog_starve` uses a
-  limit of 4 (8 trips too, after 1,275 cycles). The retire trace cannot show whether the partition
-  had a stage-2 candidate through its longer gaps, so this is not counted as a design failure.
+- Scrub reports of a partition are dropped from its enable until its region clear is done
+  (`doc/units/safety.rst`). A scrub report that reaches the safety manager in the access phase of the
+  enable is still recorded against the DISABLED partition, which then enters RUNNING with `ecc_double` set
+  and `irq_o` high, though it does not halt. Verify reports are never dropped, so a verified injection into
+  the region during the clear halts the partition even when the clear zeroes the row afterwards.
+  `make test-top-latent_enable` starts its steps 2 cycles after the enable and covers neither case.
+- With `make regress REGRESS_ARGS="+LEVEL=3 +SLACK=1"`, deep random seed 5001 holds at most 63 memory tags
+  at once and fails the range of 64 (`make regress SEED_LIST=5001 REGRESS_ARGS="+LEVEL=3 +SLACK=1"`).
+  Each partition reached its own quota, so this is counted as a gap of the stimulus under these settings,
+  not as a design failure. The stimulus has not been changed for it.
+- `make test-top-watchdog_starve` arms the starvation watchdog at 4 cycles, where it trips in cycle 587.
+  At 8 or 16 cycles (`+STARVE_LIMIT`) it does not trip in 16,000 cycles. By the specification this is not
+  a design failure. The count is cleared at every grant, and partitions 0, 2 and 3 leave the issue port
+  idle in some cycles (`ISSUED` 256, 201, 256 and 250 in a window, 963 of 1,024 slots), while partition 1
+  is granted 201 times a window, so a run of 16 counted cycles between two grants need not occur. The
+  ports show neither stage-2 candidates nor grant cycles, so the test cannot check the count directly.
 - The window checker bounds each issue cycle from the retire trace, so a budget excess of a few issues in
   a single window is missed when it lies within the uncertainty at the window edges (about 25 issues at
   each edge for partition 0 in the isolation tests). The isolation figures use its estimate, which agreed

@@ -162,7 +162,7 @@ This is the project's one list of known issues. Each line gives the issue and it
   (worst setup 232.0 ps at the slow corner, worst hold 14.9 ps at the fast corner, no violation by the
   final check) and its routed netlist is proved equal to the RTL (`make eq-unit`), but `make pnr-drc` did
   not finish for it, because OpenROAD's check of the whole die was stopped by the out-of-memory killer at
-  10 GB, so neither OpenROAD's nor KLayout's count exists; the check now runs in boxes of 40 um
+  10 GB, so neither OpenROAD's nor KLayout's count exists. The check now runs in boxes of 40 um
   (`doc/implementation.rst`). The other units, the register file as a whole and the core have not been
   laid out with the present flow (`make pnr-unit`, `make pnr-drc`, `doc/implementation.rst`).
 - Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset.

@@ -273,8 +273,8 @@ The signals that fan out to most units follow the rule as follows.
    * - partition configuration
      - driven from the safety manager's registers
    * - result pool pick
-     - registered in each pool, and every output of the writeback arbiter but the two ready signals of the
-       load write and the launch clear leaves from a register
+     - registered in each pool, and every output of the writeback arbiter but the ready of the load write
+       leaves from a register
    * - dispatch to the INT and FMA pipes
      - driven from a register of each staging queue
    * - bank write blocked flag

@@ -6,10 +6,9 @@ pools, writes them to the register banks and the predicate file, and retires the
 write ports for load data from the memory pipe and for the launch clears of the slot manager. Each pool is
 one ``ksc_wb_pool`` of five entries (``PoolEntries``), and the file list is ``rtl/wb/wb.f``.
 
-Every output toward the register file, the scoreboard, the collector and retirement leaves from a
-register, and the rank is taken one cycle late. No path from another unit's register therefore runs
-through the writeback into a third unit, except the two ready signals of the load write and the launch
-clear (see Bank write arbitration).
+Every output toward the register file, the scoreboard, the collector, the slot manager and retirement
+leaves from a register, and the rank is taken one cycle late. The one exception is the ready of the load
+write (see Bank write arbitration).
 
 Pools
 -----
@@ -89,20 +88,43 @@ cycle ahead, so a bank with ``wr_blocked_i`` high is granted to nobody.
 
 1. In the reserved cycle a waiting clear wins. The reserved cycle is the cycle in which a free-running
    four-bit counter, reset to 0, reads 0, which is the first cycle after reset and then every 16th cycle.
+   A clear is waiting from the second cycle of its request, so a request that first appears in the
+   reserved cycle waits for an idle cycle or the next period.
 2. Otherwise the pool offers and the load write compete by key, the larger key wins, and an equal key
    goes to the older request. A load write ages from the first cycle it is presented.
 3. A clear also wins any cycle in which no pool offer and no load write want the bank.
 
-``ld_wr_ready_o`` and ``clr_ready_o[b]`` are high in the cycle the write is granted, and the write
-reaches the bank one cycle later. These two ready signals are the only outputs formed from inputs of the
-same cycle. ``clr_ready_o[b]`` follows ``clr_req_i[b]`` and ``wr_blocked_i[b]``, and through the rule for
-idle cycles also ``ld_wr_i``, so the paths from the clear request register of the slot manager, the
-register file and the memory pipe pass through the arbiter to the slot manager's clear registers. They
-cross two unit boundaries, against the rule of ``doc/architecture.rst`` (Unit boundaries). A registered
-ready would have to know the pool offers, the load write and the blocked flag of the cycle ahead, and a
-ready given only in the reserved cycle would slow every launch clear about sixteen times, so the path is
-left as it is for now. Its slack inside the whole core has not been reported separately. A pool offer that loses its bank stays in the pool and competes again next cycle. The pool does
-not offer another entry in its place in that cycle.
+The offer of a pool is its held pick when that is complete, has no trap and writes a register. A pick of a
+partition whose ``part_flush_i`` is high takes part like any other, so that the flush does not reach the
+arbitration. If it wins, it drains without a write and the bank stays unused for that cycle. A pool offer
+that loses its bank stays in the pool and competes again next cycle. The pool does not offer another entry
+in its place in that cycle.
+
+The two handshakes are timed as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Ready
+     - Bank write
+   * - load write, presented in cycle *t*
+     - ``ld_wr_ready_o`` in cycle *t*, the cycle of the grant
+     - cycle *t* + 1
+   * - clear, granted in cycle *t*
+     - ``clr_ready_o[b]`` in cycle *t* + 1, from a register
+     - cycle *t* + 1
+
+The clear request must stay valid and unchanged until ``clr_ready_o[b]``. A bank therefore takes at most
+one clear every two cycles.
+
+``ld_wr_ready_o`` is formed from registers and three late terms: ``ld_wr_i.valid``, ``ld_wr_i.bank`` and
+``wr_blocked_i`` of that bank. For each bank, the arbiter decides from registers whether a load write there
+would lose, to a waiting clear in the reserved cycle or to the winning pool offer by key and age. The load
+write's key uses ``ld_wr_i.part`` and ``ld_wr_i.reclaimed`` of the cycle before, as the rank is used, so
+the lent rank of the memory pipe reaches the arbitration one cycle later than it is presented. The paths
+from the memory pipe's write queue and from the register file's blocked flag still pass through the
+arbiter into the memory pipe, so they cross two unit boundaries (see Limits).
 
 Rank lending
 ------------
@@ -180,10 +202,21 @@ the reserved cycle under a full load stream, a flush with results held in both p
 case above, which must retire partition 0's result within 24 cycles. A last case drains a partition 0
 result from the INT pool past a partition 3 result held for bank 0, so the freed entry still holds
 partition 0. The held result must then lose bank 0 to a partition 1 load write offered in the same cycle,
-and in a second run to a younger partition 2 result of the FMA pool, and be written in the next cycle.
+whose lent rank is presented one cycle ahead, and in a second run to a younger partition 2 result of the
+FMA pool, and be written in the next cycle. Every clear write is checked in the cycle of its
+``clr_ready_o``, and a clear that waited since the cycle before an unblocked reserved cycle must be
+acknowledged in the cycle after it.
 
 Limits
----------
+------
+
+``ld_wr_ready_o`` follows ``ld_wr_i`` and ``wr_blocked_i`` in the same cycle, against the rule of
+``doc/architecture.rst`` (Unit boundaries). It cannot leave from a register without a change to the memory
+pipe. A ready given one cycle after the grant lets at most one load write through every two cycles,
+below the one response per cycle of ``make test-top-mem_rate``. A load write taken into a holding entry
+of the arbiter could still lose its bank for many cycles, while the memory pipe counts the line done in the
+cycle after the handshake and releases the scoreboard three cycles later. A registered ready needs a
+written signal from the arbiter into the memory pipe's done count.
 
 The reserved cycle is counted locally. It is not aligned with the register file's own reserved slot, so a
 clear can lose a reserved cycle to a scrub write and then waits for an idle cycle or the next period.

@@ -78,8 +78,9 @@ module ksc_writeback_flow_props
     end
   end
 
-  // Remember the grants and flushes of the last cycle, because every output of the writeback is
-  // registered and shows the grant and the drain of the cycle before
+  // Remember the load grants and flushes of the last cycle, because every output of the writeback is
+  // registered and shows the grant and the drain of the cycle before. A clear is acknowledged in the
+  // cycle its write leaves.
   logic [NumBanks-1:0] last_other_q;
   logic [NumParts-1:0] last_flush_q;
 
@@ -89,7 +90,7 @@ module ksc_writeback_flow_props
       last_flush_q <= '0;
     end else begin
       for (int b = 0; b < NumBanks; b++) begin
-        last_other_q[b] <= clr_ready_i[b] || (ld_wr_ready_i && (ld_wr_i.bank == BankW'(b)));
+        last_other_q[b] <= ld_wr_ready_i && (ld_wr_i.bank == BankW'(b));
       end
       last_flush_q <= part_flush_i;
     end
@@ -134,7 +135,7 @@ module ksc_writeback_flow_props
     result_writes = '0;
     clean_retires = 3'(clean_reg[0]) + 3'(clean_reg[1]);
     for (int b = 0; b < NumBanks; b++) begin
-      result_write[b] = rf_wr_i[b].valid && !last_other_q[b];
+      result_write[b] = rf_wr_i[b].valid && !last_other_q[b] && !clr_ready_i[b];
       result_writes += 3'(result_write[b]);
       write_ok[b] = !result_write[b];
       for (int k = 0; k < NumLanes; k++) begin

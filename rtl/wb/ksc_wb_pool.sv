@@ -16,6 +16,7 @@ module ksc_wb_pool
     output logic                                                  alloc_valid_o,
     output logic       [$clog2(PoolEntries)-1:0]                  alloc_idx_o,
     output logic                                                  pick_valid_o,
+    output logic                                                  pick_full_o,
     output logic       [        PoolEntries-1:0]                  pick_sel_o,
     output logic       [                PartW:0]                  pick_key_o,
     output logic                                                  pick_bank_o,
@@ -145,6 +146,7 @@ module ksc_wb_pool
 
   // Offer the held pick while it is still full and its bank takes writes
   assign pick_valid_o = (pick_sel_q & eligible) != '0;
+  assign pick_full_o  = (pick_sel_q & full_q) != '0;
   assign pick_sel_o   = pick_sel_q;
 
   // Lend the pick the rank of every result waiting behind it. A full pool may hide a

@@ -44,6 +44,7 @@ module ksc_writeback
   logic [NumPools-1:0] pool_alloc;
   logic [NumPools-1:0][IdxW-1:0] pool_alloc_idx;
   logic [NumPools-1:0] pick_valid;
+  logic [NumPools-1:0] pick_full;
   logic [NumPools-1:0][PoolEntries-1:0] pick_sel;
   logic [NumPools-1:0][PartW:0] pick_key;
   logic [NumPools-1:0] pick_bank;
@@ -91,6 +92,7 @@ module ksc_writeback
         .alloc_valid_o(pool_alloc[k]),
         .alloc_idx_o  (pool_alloc_idx[k]),
         .pick_valid_o (pick_valid[k]),
+        .pick_full_o  (pick_full[k]),
         .pick_sel_o   (pick_sel[k]),
         .pick_key_o   (pick_key[k]),
         .pick_bank_o  (pick_bank[k]),
@@ -145,63 +147,118 @@ module ksc_writeback
     end
   end
 
-  // Compare the load write with a pool pick by age
+  // Compare a pool pick with a presented load write by age. A load in its first cycle is the youngest.
   logic [NumPools-1:0] pool_older_than_load;
 
   always_comb begin
     for (int k = 0; k < NumPools; k++) begin
-      pool_older_than_load[k] = load_new;
+      pool_older_than_load[k] = !load_waiting_q;
       for (int i = 0; i < PoolEntries; i++) begin
         pool_older_than_load[k] |= pick_sel[k][i] && older_q[k*PoolEntries+i][AgedLoad];
       end
     end
   end
 
-  // Arbitrate each bank write port
-  logic [PartW:0] load_key;
-  logic [NumBanks-1:0][NumPools-1:0] grant_pool;
-  logic [NumBanks-1:0] grant_load;
+  // Hold the clear handshake. A clear granted in one cycle is acknowledged in the next, while
+  // its write reaches the bank, and a clear counts as waiting from its second cycle.
+  logic [NumBanks-1:0] clr_grant_q;
+  logic [NumBanks-1:0] clr_wait_q;
+  logic [NumBanks-1:0] clr_live;
+  logic [NumBanks-1:0] clr_reserved;
   logic [NumBanks-1:0] grant_clear;
 
-  assign load_key = rank_key(rank_q, ld_wr_i.part, ld_wr_i.reclaimed);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clr_grant_q <= '0;
+      clr_wait_q  <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        clr_grant_q[b] <= grant_clear[b];
+        clr_wait_q[b]  <= clr_req_i[b].valid && !clr_grant_q[b] && !grant_clear[b];
+      end
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      logic [NumPools-1:0] want_pool;
-      logic want_load;
-      logic want_clear;
-      logic [NumPools-1:0] pool_wins;
-      logic load_wins;
+      clr_live[b] = clr_req_i[b].valid && !clr_grant_q[b];
+      clr_reserved[b] = reserved && clr_wait_q[b];
+    end
+  end
 
-      want_load  = ld_wr_i.valid && (ld_wr_i.bank == BankW'(b)) && !wr_blocked_i[b];
-      want_clear = clr_req_i[b].valid && !wr_blocked_i[b];
+  // Offer each pool pick to its bank. A pick of a flushed partition still takes part, which keeps
+  // part_flush_i off ld_wr_ready_o, and it drains without a write if it wins.
+  logic [NumPools-1:0] pick_writes;
+  logic [NumBanks-1:0][NumPools-1:0] offer;
+  logic [NumBanks-1:0][NumPools-1:0] pool_first;
+
+  always_comb begin
+    for (int k = 0; k < NumPools; k++) begin
+      pick_writes[k] = pick_full[k] && (pick_meta[k].trap == TRAP_NONE) &&
+                       (pick_meta[k].wr_kind == WR_REG);
+    end
+    for (int b = 0; b < NumBanks; b++) begin
       for (int k = 0; k < NumPools; k++) begin
-        want_pool[k] = pick_valid[k] && pick_bank[k] && (pick_meta[k].dst_bank == BankW'(b));
+        offer[b][k] = pick_writes[k] && (pick_meta[k].dst_bank == BankW'(b));
       end
-
-      // Pool against pool, then against the load write
-      pool_wins[PoolInt] = want_pool[PoolInt] &&
-        (!want_pool[PoolFma] || (pick_key[PoolInt] > pick_key[PoolFma]) ||
+      pool_first[b][PoolInt] = offer[b][PoolInt] &&
+        (!offer[b][PoolFma] || (pick_key[PoolInt] > pick_key[PoolFma]) ||
          ((pick_key[PoolInt] == pick_key[PoolFma]) && int_older_than_fma));
-      pool_wins[PoolFma] = want_pool[PoolFma] && !pool_wins[PoolInt];
-      for (int k = 0; k < NumPools; k++) begin
-        if (pool_wins[k] && want_load &&
-            ((load_key > pick_key[k]) ||
-             ((load_key == pick_key[k]) && !pool_older_than_load[k]))) begin
-          pool_wins[k] = 1'b0;
-        end
-      end
-      load_wins = want_load && (pool_wins == '0);
+      pool_first[b][PoolFma] = offer[b][PoolFma] && !pool_first[b][PoolInt];
+    end
+  end
+
+  // Take the lent rank of the load write one cycle late, like the rank itself, so that the
+  // presented load and the blocked flags are the only late inputs of ld_wr_ready_o
+  part_t load_part_q;
+  logic  load_reclaimed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_part_q <= '0;
+      load_reclaimed_q <= 1'b0;
+    end else begin
+      load_part_q <= ld_wr_i.part;
+      load_reclaimed_q <= ld_wr_i.reclaimed;
+    end
+  end
+
+  // Decide from registers for each bank whether a load write there would lose
+  logic [PartW:0] load_key;
+  logic [NumPools-1:0] pool_beats_load;
+  logic [NumBanks-1:0] load_loses;
+
+  assign load_key = rank_key(rank_q, load_part_q, load_reclaimed_q);
+
+  always_comb begin
+    for (int k = 0; k < NumPools; k++) begin
+      pool_beats_load[k] = (pick_key[k] > load_key) ||
+                           ((pick_key[k] == load_key) && pool_older_than_load[k]);
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      load_loses[b] = clr_reserved[b] ||
+                      (pool_first[b][PoolInt] && pool_beats_load[PoolInt]) ||
+                      (pool_first[b][PoolFma] && pool_beats_load[PoolFma]);
+    end
+  end
+
+  // Arbitrate each bank write port
+  logic [NumBanks-1:0] want_load;
+  logic [NumBanks-1:0] grant_load;
+  logic [NumBanks-1:0][NumPools-1:0] grant_pool;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      want_load[b] = ld_wr_i.valid && (ld_wr_i.bank == BankW'(b)) && !wr_blocked_i[b];
+      grant_load[b] = want_load[b] && !load_loses[b];
 
       // Give clears the reserved cycle and any idle cycle
-      if (want_clear && (reserved || (want_pool == '0 && !want_load))) begin
-        grant_pool[b]  = '0;
-        grant_load[b]  = 1'b0;
-        grant_clear[b] = 1'b1;
-      end else begin
-        grant_pool[b]  = pool_wins;
-        grant_load[b]  = load_wins;
-        grant_clear[b] = 1'b0;
+      grant_clear[b] = clr_live[b] && !wr_blocked_i[b] &&
+                       (clr_reserved[b] || ((offer[b] == '0) && !want_load[b]));
+
+      for (int k = 0; k < NumPools; k++) begin
+        grant_pool[b][k] = pool_first[b][k] && !wr_blocked_i[b] && !clr_reserved[b] &&
+                           !grant_load[b];
       end
     end
   end
@@ -218,8 +275,9 @@ module ksc_writeback
     end
   end
 
-  assign ld_wr_ready_o = |grant_load;
-  assign clr_ready_o = grant_clear;
+  // Form the load ready apart from the grants, whose fanout into the write data would slow it
+  assign ld_wr_ready_o = ld_wr_i.valid && !wr_blocked_i[ld_wr_i.bank] && !load_loses[ld_wr_i.bank];
+  assign clr_ready_o   = clr_grant_q;
 
   // Form the bank writes of this cycle
   rf_wr_t [NumBanks-1:0] rf_wr_d;
@@ -238,7 +296,7 @@ module ksc_writeback
         rf_wr_d[b].data  = ld_wr_i.data;
       end else begin
         for (int k = 0; k < NumPools; k++) begin
-          if (grant_pool[b][k]) begin
+          if (grant_pool[b][k] && !pick_killed[k]) begin
             rf_wr_d[b].valid = 1'b1;
             rf_wr_d[b].row   = pick_meta[k].dst_row;
             rf_wr_d[b].mask  = pick_mask[k];
@@ -251,8 +309,8 @@ module ksc_writeback
 
   // Form predicate writes, scoreboard releases and retires
   pred_wr_t [NumPools-1:0] pred_wr_d;
-  sb_clr_t [NumPools-1:0] sb_clr_d;
-  retire_t [NumPools-1:0] retire_d;
+  sb_clr_t  [NumPools-1:0] sb_clr_d;
+  retire_t  [NumPools-1:0] retire_d;
 
   always_comb begin
     for (int k = 0; k < NumPools; k++) begin
@@ -379,8 +437,10 @@ module ksc_writeback
     `KSC_ASSERT(NoGrantWhenBlocked, !(rf_wr_d[b].valid && wr_blocked_i[b]))
     `KSC_ASSERT(OneSourcePerBank, $onehot0({grant_pool[b], grant_load[b], grant_clear[b]}))
     `KSC_ASSERT(ClearWinsReserved,
-                reserved && clr_req_i[b].valid && !wr_blocked_i[b] |-> clr_ready_o[b])
+                clr_reserved[b] && clr_req_i[b].valid && !wr_blocked_i[b] |=> clr_ready_o[b])
+    `KSC_ASSERT_IF(ClearHeldWhileWaiting, clr_wait_q[b] || clr_ready_o[b], clr_req_i[b].valid)
   end
   `KSC_ASSERT_IF(LoadReadyOnlyWhenValid, ld_wr_ready_o, ld_wr_i.valid)
+  `KSC_ASSERT(LoadReadyIsGrant, ld_wr_ready_o == (grant_load != '0))
 
 endmodule

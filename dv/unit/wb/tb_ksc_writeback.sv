@@ -184,16 +184,20 @@ module tb_ksc_writeback;
     end
   endtask
 
-  // Check the outputs of one cycle against the expectations. Handshakes answer in the cycle of the
-  // request, and the writes, releases and retires that they grant leave one cycle later.
+  // Check the outputs of one cycle against the expectations. The load handshake answers in the
+  // cycle of the request, and the writes, releases and retires that it grants leave one cycle later.
+  // A clear is granted one cycle and acknowledged in the next, together with its write.
   int phase;
   int clr_phase[NumBanks];
+  logic [NumBanks-1:0] clr_waited = '0;
+  logic [NumBanks-1:0] clr_due = '0;
+  int last_phase = -1;
+  ld_wr_t last_ld = '0;
   logic [NumPools-1:0] credit_seen;
   logic ld_taken;
   logic [NumBanks-1:0] clr_taken;
   ld_wr_t ld_granted;
   logic ld_granted_valid = 1'b0;
-  clr_req_t [NumBanks-1:0] clr_granted = '0;
   logic [NumBanks-1:0] blocked_granted = '0;
   logic [NumParts-1:0] flush_granted = '0;
 
@@ -205,27 +209,25 @@ module tb_ksc_writeback;
     for (int b = 0; b < NumBanks; b++) begin
       pool_writes[b] = 0;
       if (rf_wr[b].valid && blocked_granted[b]) fail($sformatf("write to blocked bank %0d", b));
-      if (phase == 0 && clr_req[b].valid && !wr_blocked[b] && !clr_ready[b]) begin
+      if (clr_due[b] && !clr_ready[b]) begin
         fail($sformatf("clear of bank %0d not served in the reserved cycle", b));
       end
       if (clr_ready[b]) begin
         if (!clr_req[b].valid) fail("clear ready without request");
-        if (phase != 0 && ld_wr.valid && ld_wr.bank == b) begin
+        if (last_phase != 0 && last_ld.valid && last_ld.bank == b) begin
           fail("clear took a non-reserved cycle from a waiting load write");
         end
-        clr_phase[b] = phase;
-      end
-      if (clr_granted[b].valid) begin
-        if (!(rf_wr[b].valid && rf_wr[b].row == clr_granted[b].row && rf_wr[b].mask == '1 &&
+        if (ld_granted_valid && ld_granted.bank == b) fail("load and clear on one bank");
+        if (!(rf_wr[b].valid && rf_wr[b].row == clr_req[b].row && rf_wr[b].mask == '1 &&
               rf_wr[b].data == '0))
           fail($sformatf("clear write wrong on bank %0d", b));
+        clr_phase[b] = last_phase;
         clears_written++;
       end
     end
     if (ld_wr_ready) begin
       load_grant_cycle = cycle;
       if (!ld_wr.valid) fail("load ready without valid");
-      if (clr_ready[ld_wr.bank]) fail("load and clear on one bank");
     end
     if (ld_granted_valid) begin
       if (!(rf_wr[ld_granted.bank].valid && rf_wr[ld_granted.bank].row == ld_granted.row &&
@@ -273,7 +275,7 @@ module tb_ksc_writeback;
           logic [BankW-1:0] b;
           b = inst.meta.dst_bank;
           if (!(rf_wr[b].valid && rf_wr[b].row == inst.meta.dst_row && rf_wr[b].mask == inst.mask &&
-                rf_wr[b].data == inst.data) || clr_granted[b].valid ||
+                rf_wr[b].data == inst.data) || clr_ready[b] ||
               (ld_granted_valid && ld_granted.bank == b)) begin
             fail($sformatf("register write wrong for %s", key));
           end
@@ -295,7 +297,7 @@ module tb_ksc_writeback;
       end
     end
     for (int b = 0; b < NumBanks; b++) begin
-      if (rf_wr[b].valid && !clr_granted[b].valid && !(ld_granted_valid && ld_granted.bank == b) &&
+      if (rf_wr[b].valid && !clr_ready[b] && !(ld_granted_valid && ld_granted.bank == b) &&
           pool_writes[b] != 1) begin
         fail($sformatf("bank %0d written by no retiring result", b));
       end
@@ -304,12 +306,15 @@ module tb_ksc_writeback;
     // Keep what this cycle granted for the outputs of the next
     ld_granted = ld_wr;
     ld_granted_valid = ld_wr_ready;
+    last_phase = phase;
+    last_ld = ld_wr;
+    // A clear that waited since the cycle before must win the reserved cycle
     for (int b = 0; b < NumBanks; b++) begin
-      clr_granted[b] = clr_req[b];
-      clr_granted[b].valid = clr_ready[b];
+      clr_due[b] = phase == 0 && clr_waited[b] && clr_req[b].valid && !clr_ready[b] && !wr_blocked[b];
+      clr_waited[b] = clr_req[b].valid && !clr_ready[b];
     end
     blocked_granted = wr_blocked;
-    flush_granted = part_flush;
+    flush_granted   = part_flush;
   endtask
 
   // Run one clock: inputs were set after the last edge, check before the next
@@ -591,6 +596,10 @@ module tb_ksc_writeback;
       set_rank(0, 1, 2, 3);
       hold_behind_freed_entry(low_key);
       wr_blocked[0] = 1'b0;
+
+      // Lend the load's rank one cycle ahead, as the memory pipe does
+      ld_wr.part = 2'd1;
+      ld_wr.reclaimed = 1'b0;
       step();
       start_load(2'd1, 2'd0);
       load_standing = standing(ld_wr.part, ld_wr.reclaimed);

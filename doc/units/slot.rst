@@ -116,8 +116,9 @@ previous warp there.
 
 The trapping retire lanes are held in a register for one cycle before they are ordered and recorded,
 because the writeback retires in the cycle of its pick. The stop still follows the retire in the same
-cycle. The completion status and the finished count of the barrier look at the held lanes too, so neither
-shows the extra cycle, and the record is read only after the held lanes are in it.
+cycle. The completion status looks at the held lanes too, so it does not show the extra cycle, and the
+record is read only after the held lanes are in it. The finished count of the barrier takes the trap from
+the record instead (see CTA barriers).
 
 A stopped warp completes in the first cycle in which all of these hold: four cycles have passed since
 ``warp_ready_o`` fell, its in-flight count is 0, no issue for it arrives, and ``fetch_busy_i`` for its slot
@@ -188,10 +189,16 @@ completion has been accepted, and closes when that count reaches the CTA warp co
 leaves RUNNING and DRAINING. A warp of a CTA whose entry is open joins that CTA.
 
 ``bar_arrive_i`` marks the warp as waiting. It counts as arrived while it waits and ``store_pending_i`` for
-it is low. A warp counts as finished from its trap retire or exit until its completion is accepted, and as
-a completed warp of the entry after that. When arrived plus finished plus completed warps reach the CTA warp
-count, ``bar_release_o`` pulses for every arrived warp of the CTA in the next cycle. The release is
-registered.
+it was low in this cycle and the one before. A warp counts as finished once its trap is recorded, or from
+the cycle after ``warp_exited_i`` rises, until its completion is accepted, and as a completed warp of the
+entry after that. When arrived plus finished plus completed warps reach the CTA warp count, ``bar_release_o``
+pulses for every arrived warp of the CTA in the next cycle. The release is registered.
+
+The exits, the traps and ``store_pending_i`` reach the counts through a register, so that no input of
+the unit and no trap lane drives the adders. The counts use ``store_pending_i`` of the cycle before, and a waiting warp that is not finished and has
+``store_pending_i`` high in this cycle holds its whole entry closed. No warp is released in a cycle in
+which a waiting, unfinished warp of its CTA has a store pending, and a release that waits only for a store
+comes two cycles after the store's flag falls.
 
 Checks
 ------

@@ -34,21 +34,37 @@ module ksc_slot_barrier
   logic [NumEntries-1:0][CtaWarpsW-1:0] warps_q, warps_d;
   logic [NumEntries-1:0][CtaWarpsW-1:0] freed_q, freed_d;
 
-  // Warps that count toward their barrier
+  // Take store_pending_i into the counts one cycle late
+  logic [NumSlots-1:0] store_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_pending_q <= '0;
+    end else begin
+      store_pending_q <= store_pending_i;
+    end
+  end
+
+  // Warps that count toward their barrier. A waiting warp counts once its stores have been done
+  // for this cycle and the one before. The sums see only the registered flag, and a store pending
+  // in this cycle holds the whole entry instead, which keeps the late input out of the adders.
   logic [NumSlots-1:0] arrived;
+  logic [NumSlots-1:0] arrived_early;
   logic [NumSlots-1:0] counted;
+  logic [NumSlots-1:0] store_late;
 
   assign arrived = wait_q & ~store_pending_i & slot_live_i;
-  assign counted = (arrived | slot_finished_i) & slot_live_i;
+  assign arrived_early = wait_q & ~store_pending_q & slot_live_i;
+  assign counted = (arrived_early | slot_finished_i) & slot_live_i;
+  assign store_late = wait_q & store_pending_i & slot_live_i & ~slot_finished_i;
 
   // Arrived and finished warps per entry
   logic [NumEntries-1:0][SumW-1:0] entry_sum;
   logic [NumEntries-1:0] entry_waits;
+  logic [NumEntries-1:0] entry_held;
   logic [NumEntries-1:0] entry_open;
 
   // Compare the count of resident warps with what the freed ones leave to count
-  // Subtracting the freed warps from registered state keeps them out of the late sum of the counted
-  // warps, which store_pending_i and the exits feed.
   logic [NumEntries-1:0][SumW-1:0] entry_need;
 
   always_comb begin
@@ -56,13 +72,16 @@ module ksc_slot_barrier
       entry_need[e]  = (freed_q[e] >= warps_q[e]) ? '0 : SumW'(warps_q[e] - freed_q[e]);
       entry_sum[e]   = '0;
       entry_waits[e] = 1'b0;
+      entry_held[e]  = 1'b0;
       for (int s = 0; s < NumSlots; s++) begin
         if (slot_key_i[s] == EntryW'(e)) begin
           entry_sum[e] += SumW'(counted[s]);
-          entry_waits[e] |= arrived[s];
+          entry_waits[e] |= arrived_early[s];
+          entry_held[e] |= store_late[s];
         end
       end
-      entry_open[e] = active_q[e] && entry_waits[e] && (entry_sum[e] >= entry_need[e]);
+      entry_open[e] = active_q[e] && entry_waits[e] && !entry_held[e] &&
+                      (entry_sum[e] >= entry_need[e]);
     end
   end
 

@@ -643,6 +643,19 @@ module ksc_slot_manager
   assign block_table_o = table_q;
   assign warp_ready_o  = ready_q;
 
+  // Count a trap or an exit toward the barrier from the cycle after it, so that neither the held trap
+  // lanes nor warp_exited_i reach the barrier sums. The warp_init_o cycle is masked again because
+  // the exit level is still stale there.
+  logic [NumSlots-1:0] exited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exited_q <= '0;
+    end else begin
+      exited_q <= exited;
+    end
+  end
+
   // CTA barriers
   logic [NumSlots-1:0] slot_live;
   logic [NumSlots-1:0][PartW+CtaW-1:0] slot_key;
@@ -654,7 +667,8 @@ module ksc_slot_manager
       slot_live[s] = (state_q[s] != SlotFree);
       slot_key[s] = {info_q[s].part, info_q[s].cta};
       slot_finished[s] = (state_q[s] == SlotDone) ||
-                         ((state_q[s] == SlotRun) && (trapped_q[s] || trap_hit[s] || exited[s]));
+                         ((state_q[s] == SlotRun) && (trapped_q[s] ||
+                          (exited_q[s] && !(warp_init_q.valid && (warp_init_q.slot == SlotW'(s))))));
     end
     for (int p = 0; p < NumParts; p++) begin
       claim_cta[p]   = claim_launch[p].cta;

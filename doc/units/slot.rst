@@ -214,7 +214,7 @@ after ``warp_ready_o``), the pipes (retire after 1 to 13 cycles on up to four la
 port and the completion port with random backpressure, and checks every completion against the launch,
 slots and blocks against the owner map and regions, clears before every start, and the completion order.
 Directed parts cover launch latency, the region clear at enable, a CTA barrier with a trapped warp and a
-pending store, a 3,000-cycle completion stall under rejected and short launches on all partitions, drain
+pending store, a barrier whose last warp raises a store in its first waiting cycle, a 3,000-cycle completion stall under rejected and short launches on all partitions, drain
 with a partly launched CTA, kill and halt with warps and launches queued while another partition completes
 under a stalled port, and a relaunch held by ``fetch_busy_i``.
 

@@ -864,6 +864,53 @@ module tb_ksc_slot_manager;
     wait_all_done("barrier");
   endtask
 
+  // CTA barrier with a store that appears in the first waiting cycle of its last warp
+  task automatic test_barrier_late_store();
+    int d;
+    int e;
+    int slot_d;
+    int slot_e;
+    int last;
+    int open_at;
+    $display("[%0d] CTA barrier with a store raised as the last warp arrives", cycle);
+    d = add_launch(0, 8, 32'hFFFF_FFFF, 6, 2, ProgBarrier, 4, 1);
+    e = add_launch(0, 8, 32'hFFFF_FFFF, 6, 2, ProgBarrier, 4, 2);
+    while (!(recs[d].started && recs[e].started)) begin
+      @(negedge clk);
+    end
+    slot_d = recs[d].slot;
+    slot_e = recs[e].slot;
+    released_once[slot_d] = 1'b0;
+    released_once[slot_e] = 1'b0;
+
+    // Find the arrival that completes the CTA
+    last = -1;
+    while (last < 0) begin
+      @(posedge clk);
+      if (bar_arrive.valid && (int'(bar_arrive.slot) == slot_d) && warps[slot_e].bar_sent) begin
+        last = slot_d;
+      end
+      if (bar_arrive.valid && (int'(bar_arrive.slot) == slot_e) && warps[slot_d].bar_sent) begin
+        last = slot_e;
+      end
+    end
+
+    // Raise the store in the cycle the warp first waits
+    @(negedge clk);
+    store_pending[last] = 1'b1;
+    wait_cycles(10);
+    expect_true("release held by a store raised in the first waiting cycle",
+                !released_once[slot_d] && !released_once[slot_e]);
+    store_pending[last] = 1'b0;
+    open_at = cycle;
+    wait_cycles(10);
+    expect_true("warp d released", released_once[slot_d]);
+    expect_true("warp e released", released_once[slot_e]);
+    check("release together", release_cycle[slot_d], release_cycle[slot_e]);
+    expect_true("release within three cycles", release_cycle[slot_d] - open_at <= 3);
+    wait_all_done("late store barrier");
+  endtask
+
   initial begin
     rst_n = 1'b0;
     launch_valid = 1'b0;
@@ -921,6 +968,7 @@ module tb_ksc_slot_manager;
 
     test_latency();
     test_barrier();
+    test_barrier_late_store();
     test_completion_stall();
     test_drain();
     test_kill(PART_KILLING);

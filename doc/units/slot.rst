@@ -87,8 +87,10 @@ from the cycle of the launch handshake:
      - ``warp_ready_o`` rises
 
 A warp of 8 registers therefore starts in cycle 8 and one of 64 registers in cycle 29 (checked by
-``make test-slot``). Each bank has its own clear request register, which the four sequencers share by
-round robin. ``warp_init_o`` carries one start per cycle, also by round robin.
+``make test-slot`` with ``clr_ready_i`` high in every cycle). In the core, the writeback arbiter
+acknowledges a clear in the cycle after its grant, so a bank takes a row at most every other cycle and
+the clear steps take at least twice as long. Each bank has its own clear request register, which the
+four sequencers share by round robin. ``warp_init_o`` carries one start per cycle, also by round robin.
 
 Enable
 ------

@@ -127,13 +127,16 @@ This is the project's one list of known issues. Each line gives the issue and it
   32.5 minutes, above the half-hour that CI aims at. The 40 deep random seeds take 11.5 minutes of it, the
   other tests 6, coverage 6 and the proofs 5.5. The make targets run one job per core, so a larger
   machine takes less.
-- Timing of units alone: the whole core meets 2.5 ns (`make synth`), but the unit figures of
-  `doc/implementation.rst` were taken before synthesis aimed at 88% of the period (`tools/README.rst`), and
-  `ksc_slot_manager` alone misses by 60 ps there, on a path from `store_pending_i` through its barrier
-  counts. `make synth-units` has not been run again with the aim.
+- Timing of units alone: the unit figures of `doc/implementation.rst` were taken before synthesis aimed
+  at 88% of the period (`tools/README.rst`). With the aim, `make synth-unit` meets 2.5 ns for
+  `ksc_writeback` and `ksc_slot_manager` in worst slack, between registers and by the layout estimate,
+  the slot manager's estimate by 6.7 ps on a path from `done_ready_i`. `make synth-units` has not been run
+  again for the other units.
 - Unit boundaries: the following paths still cross more than one unit boundary, against the rule of
-  `doc/architecture.rst`. In the writeback arbiter, `ld_wr_ready_o` and `clr_ready_o` follow the request,
-  the blocked flags and the load write of the same cycle. In the collector, `rf_rd_req_o` follows
+  `doc/architecture.rst`. In the writeback arbiter, `ld_wr_ready_o` follows `ld_wr_i.valid`,
+  `ld_wr_i.bank` and `wr_blocked_i` of the same cycle, so paths from the memory pipe's write queue and from
+  the register file pass through the arbiter into the memory pipe. A registered ready needs a change in the
+  memory pipe (`doc/units/writeback.rst`, Limits). In the collector, `rf_rd_req_o` follows
   `rf_rd_blocked_i` and `mem_in_o` follows `mem_ctx_ready_i`, and the issue slot passes through to the
   predicate read of the register file, whose data returns in the same cycle. No registered form of these
   paths is in place (one for `rf_rd_req_o` was tried and taken out, `doc/units/collector.rst`), and their

@@ -178,6 +178,16 @@ and so on).
      - ``fake.*``, because the macros have no layout of their own
    * - ``HOLD_SLACK_MARGIN``
      - 20 ps
+   * - ``POST_CTS_TCL``
+     - ``syn/hold_repair.tcl``, a second hold repair after the clock tree that may add buffers up to half
+       the cell count
+
+The flow's own hold repair stops once it has added buffers for a fifth of the cells. In
+``ksc_writeback`` it found 19,943 endpoints missing hold after the clock tree, most of them enabled
+registers that feed themselves and pool registers loaded from the ports, and stopped at that limit after
+the clock tree and again after global routing. That layout missed hold at the fast corner by 6.5 ps
+(``make pnr-unit PNR_DESIGN=ksc_writeback``). With the second repair, which added 22,013 buffers, global
+routing was left with 3,786 endpoints and repaired them within the limit.
 
 Die size
 ~~~~~~~~

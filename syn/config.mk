@@ -56,5 +56,7 @@ export DIE_AREA = 0 0 $(PNR_DIE_SIDE) $(PNR_DIE_SIDE)
 export CORE_AREA = $(PNR_MARGIN) $(PNR_MARGIN) \
   $(shell awk -v side=$(PNR_DIE_SIDE) -v margin=$(PNR_MARGIN) 'BEGIN { printf "%.3f %.3f", side - margin, side - margin }')
 
-# Hold is repaired at the fast corner with some margin
+# Hold is repaired at the fast corner with some margin, and once more after the clock tree with a
+# larger buffer limit
 export HOLD_SLACK_MARGIN ?= 20
+export POST_CTS_TCL ?= $(SYN_CONFIG_DIR)hold_repair.tcl

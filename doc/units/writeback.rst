@@ -95,8 +95,8 @@ cycle ahead, so a bank with ``wr_blocked_i`` high is granted to nobody.
 3. A clear also wins any cycle in which no pool offer and no load write want the bank.
 
 The offer of a pool is its held pick when that is complete, has no trap and writes a register. A pick of a
-partition whose ``part_flush_i`` is high takes part like any other, so that the flush does not reach the
-arbitration. If it wins, it drains without a write and the bank stays unused for that cycle. A pool offer
+partition whose ``part_flush_i`` is high takes part like any other, so that the flush does not reach
+``ld_wr_ready_o``. If it wins, it drains without a write and the bank stays unused for that cycle. A pool offer
 that loses its bank stays in the pool and competes again next cycle. The pool does not offer another entry
 in its place in that cycle.
 
@@ -213,7 +213,7 @@ Limits
 ``ld_wr_ready_o`` follows ``ld_wr_i`` and ``wr_blocked_i`` in the same cycle, against the rule of
 ``doc/architecture.rst`` (Unit boundaries). It cannot leave from a register without a change to the memory
 pipe. A ready given one cycle after the grant lets at most one load write through every two cycles,
-below the one response per cycle of ``make test-top-mem_rate``. A load write taken into a holding entry
+below the 0.9 responses per cycle that ``make test-top-mem_rate`` requires. A load write taken into a holding entry
 of the arbiter could still lose its bank for many cycles, while the memory pipe counts the line done in the
 cycle after the handshake and releases the scoreboard three cycles later. A registered ready needs a
 written signal from the arbiter into the memory pipe's done count.

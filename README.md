@@ -148,8 +148,15 @@ This is the project's one list of known issues. Each line gives the issue and it
 - Layout: `ksc_scoreboard` and `ksc_scheduler` meet every layout target (worst hold 20.4 and 17.9 ps at the
   fast corner) on the RTL of commit 43989f5, before the scoreboard's hazard check was registered, but `ksc_rf_bank` has not been laid out again with a timing mode per corner, and its older
   layout misses hold by 11.0 ps between registers and has 7 violations by the final check, 123 by OpenROAD's
-  and none by the router. The other units and the whole core have not been laid out with the present flow
-  (`make pnr-unit`, `make pnr-drc`, `doc/implementation.rst`).
+  and none by the router. `ksc_writeback` meets every layout target on the RTL of commit 4a0a8d5 (worst
+  hold 12.2 ps at the fast corner, `make pnr-unit`, and proved by `make eq-unit`), but only with the second
+  hold repair of `syn/hold_repair.tcl`, which added 22,013 buffers. `ksc_slot_manager` on the RTL of
+  commit ab911a2 is routed without violations and meets setup and hold at both corners (worst hold 17.9 ps
+  at the fast corner), but `make eq-unit` gave no answer within its one-hour budget (exit 2). Its 64
+  undecided compare points include the barrier's `release_q`, whose cone has about 88,000 gates, so that
+  layout has no proof. Neither layout has been checked by `make pnr-drc`. The other units and the whole
+  core have not been laid out with the present flow (`make pnr-unit`, `make pnr-drc`,
+  `doc/implementation.rst`).
 - Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset.
   The unbounded proof is split into the counts, which pass by k-induction once the tally of held tags is
   assumed, and the tally, which did not finish with any solver (`make formal`, `doc/formal.rst`).

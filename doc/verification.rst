@@ -579,6 +579,12 @@ model as usual. All of them run from seed 21 and are part of ``make test-top``.
        partition must halt with FAULTED warps and ``irq_o[1]``, and after the fault is cleared and the
        partition enabled, it must run a kernel through more than one scrub pass (``SCRUB_INTERVAL`` 16)
        without halting again
+   * - ``latent_enable``
+     - an unverified double-bit injection into row 63 of the DISABLED partition 1, found by the scrubber
+       (``SCRUB_INTERVAL`` 16), which must set ``ecc_double`` and leave the partition DISABLED. The fault
+       is cleared and the partition enabled 2 to 46 cycles before the scrubber's next visit of the row, in
+       45 steps one cycle apart. The region clear must remove the error, so the partition must reach
+       RUNNING with ``launch_ready_o[1]`` and no fault at every step
    * - ``done_stall``
      - ``done_ready_i`` low for 4,000 cycles while eight warps of partition 0 finish and 24 launches of
        64 registers are offered to a one-block partition 3. At most two launches may be taken while
@@ -786,17 +792,20 @@ cycles after half 0, the divergence unit's two cycles and the memory pipe's hand
      - Without register reads
      - With register reads
    * - INT
-     - 10
+     - 11
      - 13
    * - FMA
-     - 11
+     - 12
      - 14
    * - memory
      - 5
      - 5
-   * - control, and any trapped instruction
-     - 3
-     - 3
+   * - control
+     - 5
+     - 5
+   * - any trapped instruction
+     - 4
+     - 4
 
 The writeback and the memory pipe release a destination in the scoreboard in the cycle of its retire. A dependent instruction can issue three cycles after the release. The
 earliest bound takes one cycle after the retire, so the trace may lag the release by up to two cycles. The checker fails a test when an instruction's earliest bound falls after its latest, because
@@ -925,7 +934,7 @@ partition's region.
        within 128 with ``RECLAIMED`` 0. ``ISSUED`` and ``RECLAIMED`` of partitions 0 to 2 are read in
        every window
    * - ``watchdog_starve``
-     - partition 1 at level 0 with ``WD_STARVE`` 4 runs four INT and FMA warps against partitions 0, 2 and
+     - partition 1 at level 0 with ``WD_STARVE`` 4 (``+STARVE_LIMIT``) runs four INT and FMA warps against partitions 0, 2 and
        3 at levels 3, 2 and 1, whose warps mix INT, FMA and stores with an empty mask so they can fill
        every issue cycle. ``FAULT.starve`` and ``irq_o[1]`` must rise with partition 1 still RUNNING, no
        other partition may show a flag, and after the flag is cleared every warp of partition 1 completes
@@ -968,10 +977,13 @@ bounds).
 
 The tests read the specification as follows:
 
-* A starvation limit of 16 never tripped in 16,000 cycles of ``watchdog_starve``, and a limit of 8
-  tripped in cycle 1,275. Partition 1 went up to 60 cycles without a retire, and the trace cannot
-  show whether it had a stage-2 candidate through every cycle of such a gap, so this is not counted as a
-  failure. The test uses a limit of 4.
+* The starvation count is cleared at every grant, so it reaches its limit only when the partition goes
+  that many cycles with a stage-2 candidate between two grants. The partitions above partition 1 in
+  ``watchdog_starve`` leave the issue port idle in some cycles (963 of 1,024 slots issued in the second
+  measured window, 201 of them by partition 1), and neither candidates nor grant cycles can be seen at
+  the ports. A limit of 4 trips in cycle 587, while limits of 8 and 16 (``+STARVE_LIMIT``) did not trip
+  in 16,000 cycles with gaps of up to 32 cycles between retires of partition 1. This is not counted as a
+  failure, and the test uses a limit of 4.
 * A partition at the highest level that is in budget and has a candidate is always granted, so its
   starvation watchdog never trips at any limit. With all levels equal it can be passed over, so
   ``isolation_control_equal`` arms no starvation limit.

@@ -70,10 +70,10 @@ Port sharing
 
 The scrubber, error injection and the reset sweep take a bank's ports away from the collector and the
 writeback arbiter through ``rd_blocked_o[b]`` and ``wr_blocked_o[b]``. Both are formed from registers of
-the register file only. ``rd_blocked_o[b]`` covers its own cycle, so you must not present a read in a cycle
-in which it is high. ``wr_blocked_o[b]`` covers the next cycle, because the writeback arbiter registers its
-writes, so you must not present a write in cycle *c* when it was high in *c* - 1. Assertions check both
-rules.
+the register file only, and both cover the next cycle, because the collector and the writeback arbiter
+register them before any logic uses them. You must not present a read or a write in cycle *c* when the
+flag of that port was high in *c* - 1. Assertions check both rules, and the read rule also against the
+bank's own blocking in cycle *c*.
 
 .. list-table::
    :header-rows: 1
@@ -132,12 +132,17 @@ The scrub read is decoded in *c* + 2 like a collector read, but nothing is retur
   dropped, because the buffered data would undo the injected flip. Because a scrub read needs an idle
   injection engine, the buffer is always empty again before the next scrub read is decoded.
 - A row with an uncorrectable lane raises a ``scrub_fault_o`` event of class ``FAULT_ECC_DOUBLE`` for the
-  partition whose register region holds the row, or with ``unowned`` set when no region holds it.
+  partition whose register region holds the row, or with ``unowned`` set when no region holds it. No event
+  is raised when a write of every lane reached the row in cycles *c* to *c* + 2, because the row no longer
+  holds the word that was read. Launch clears and the region clear after an enable are such writes, and the
+  safety manager relies on this rule for the last rows of a region clear (``doc/units/safety.rst``). A
+  verify read has no such exception, so an injection is always reported.
 
 A partition's region is blocks [``reg_base``, ``reg_limit``) of ``part_cfg_i``, which is rows
 [2 x ``reg_base``, 2 x ``reg_limit``) of every bank. The owner is taken from the configuration at the
 time of the read, whatever the partition's state, so a row of a partition that was just killed is still
-reported against it.
+reported against it. The safety manager drops the scrub reports of a partition whose region clear after
+an enable is not yet done, and keeps every verify report.
 
 Error injection
 ---------------
@@ -146,7 +151,7 @@ An injection enters the two-entry queue when ``inject_i.valid`` pulses and start
 the engine is idle, without waiting for a reserved slot. Every injection passes the queue, so the write
 ports know a cycle ahead which bank it will hold. It reads the chosen row, flips ``bit0`` (and ``bit1`` when ``two_bits`` is set) of the chosen lane's 39-bit code
 word, and writes that one lane back as a raw code word that bypasses the encoder. Bits 32 to 38 are check
-bits. With ``verify`` set the row is read once more and the result is reported through the scrub path.
+bits. With ``verify`` set the row is read once more and the result is reported on ``verify_fault_o``.
 Both ports of the bank are held from the first read until the write-back, or until the verify read, so no
 other access can meet the injection on that bank. A write presented up to the cycle before the injection
 read reaches the macro first, so an injection never undoes it.
@@ -169,7 +174,8 @@ read reaches the macro first, so an injection never undoes it.
    * - *k* + 7
      - verify read decoded
    * - *k* + 8
-     - ``scrub_fault_o`` event for an uncorrectable error, or an ``ecc_corrected_o`` pulse for a corrected one
+     - ``verify_fault_o`` event for an uncorrectable error, or an ``ecc_corrected_o`` pulse for a corrected
+       one
 
 A verified injection that finds the engine idle is reported eight cycles after ``inject_i.valid``. The
 verify read reports but does not correct, so an injected single-bit error stays in the row until a
@@ -214,10 +220,14 @@ Faults and corrections
      - collector read with ``err_double``, class ``FAULT_ECC_DOUBLE``
      - the partition of the read request (``rd_req_i[b].part``)
    * - ``scrub_fault_o``
-     - scrub or verify read with an uncorrectable lane, class ``FAULT_ECC_DOUBLE``
+     - scrub read with an uncorrectable lane, class ``FAULT_ECC_DOUBLE``
+     - owner of the row by region, or ``unowned`` set
+   * - ``verify_fault_o``
+     - verify read of an injection with an uncorrectable lane, class ``FAULT_ECC_DOUBLE``
      - owner of the row by region, or ``unowned`` set
    * - ``pred_fault_o``
-     - predicate parity error on the slot presented on ``pred_rd_slot_i``, class ``FAULT_PRED_PARITY``
+     - predicate parity error on the slot presented on ``pred_rd_slot_i``, class ``FAULT_PRED_PARITY``, two
+       cycles after the slot was presented
      - ``core_cfg_i.slot_owner`` of that slot
    * - ``ecc_corrected_o[p]``
      - one pulse for each collector, scrub or verify read with a corrected lane
@@ -233,14 +243,15 @@ Predicate file
 --------------
 
 The predicate file (``ksc_rf_pred``) holds four 32-lane predicates for each of the 32 warp slots in flops,
-with one parity bit per predicate. ``pred_rd_data_o`` returns the four predicates of ``pred_rd_slot_i`` in
-the same cycle. ``pred_rd_err_o`` is high in the next cycle when any of the four failed its parity check,
-because the check is registered to keep it off the collector's issue path. The two write
+with one parity bit per predicate. The register file registers ``pred_rd_valid_i`` and ``pred_rd_slot_i``,
+which the scheduler's issue register drives, and in the next cycle returns the four predicates of that slot
+on ``pred_rd_data_o``, with ``pred_rd_err_o`` high when any of the four failed its parity check. Both are
+formed from registers only, so the issue path ends in the register file. The two write
 ports of ``pred_wr_i`` replace the lanes whose mask bit is set, and the two ports must never write the same
 slot and predicate in one cycle. The parity bit is updated by the lanes that change, so a bit that has
 already been upset stays detectable after a partial write. ``warp_init_i`` clears all four predicates of
-its slot and their parity, and wins over a write to the same slot. A read in the cycle of a write returns
-the old value.
+its slot and their parity, and wins over a write to the same slot. A read requested in cycle *c* returns
+the predicates with the writes of cycle *c* applied and those of *c* + 1 not yet applied.
 
 Note that ``pred_fault_o`` follows the parity check whether or not an instruction issues, because the
 register file does not see the issue. The collector presents the issuing slot, and a parity error in any
@@ -306,13 +317,17 @@ Verification
    * - ``tb_ksc_regfile``
      - reset sweep length and blocking, first access after the sweep, random masked traffic with
        same-row read and write against a code-word model, reserved-slot position and scrub rate, injection
-       report latency (limit 8 cycles from ``inject_i.valid``), a live write in the injection pulse cycle,
+       report latency (limit 8 cycles from ``inject_i.valid``), the read blocked flags given a cycle ahead
+       against the bank's blocking in every cycle, a live write in the injection pulse cycle,
        owned, unowned and region-boundary rows, collector double errors on all four banks in one cycle,
        24 verified injections offered once every cycle and once every two cycles with ``inject_busy_o``
        honoured (every accepted one reported within 16 cycles of its access phase, at least one write
        refused), scrub correction, the write-back dropped after a write 0, 1 or 2 cycles after the scrub
        read, the write-back held behind an injection of another row and then done, the held write-back
-       dropped when the injection writes the scrubbed row, predicate parity, and a reset in mid-traffic
+       dropped when the injection writes the scrubbed row, a row zeroed by a write of every lane 0 to 3
+       cycles after its scrub read (it stays zero, and a double error is reported only at 3), a verify
+       report kept when the row is zeroed right after the verify read, predicate parity, and a reset in
+       mid-traffic
 
 The register-file testbench runs once from reset values and once from a random initial state.
 

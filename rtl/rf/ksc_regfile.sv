@@ -26,6 +26,7 @@ module ksc_regfile
   output logic                       init_done_o,
   output fault_evt_t                 rd_fault_o,
   output fault_evt_t                 scrub_fault_o,
+  output fault_evt_t                 verify_fault_o,
   output fault_evt_t                 pred_fault_o,
   output logic       [ NumParts-1:0] ecc_corrected_o
 );
@@ -121,6 +122,7 @@ module ksc_regfile
   logic [NumBanks-1:0] rsp_owned;
   part_t [NumBanks-1:0] rsp_owner;
   logic [NumBanks-1:0] rsp_dirty;
+  logic [NumBanks-1:0] rsp_replaced;
   warp_data_t [NumBanks-1:0] rsp_data;
   mask_t [NumBanks-1:0] rsp_single;
   mask_t [NumBanks-1:0] rsp_double;
@@ -130,7 +132,8 @@ module ksc_regfile
 
   // Fault and correction reporting
   logic pred_err;
-  logic pred_err_q;
+  logic pred_rd_valid_q;
+  slot_t pred_rd_slot_q;
   logic maint_report;
   logic [NumParts-1:0] rd_fault_new;
   logic [NumParts-1:0] rd_fault_pend_q, rd_fault_pend_d;
@@ -139,6 +142,8 @@ module ksc_regfile
   part_t rd_fault_idx;
   logic rd_fault_any;
   fault_evt_t rd_fault_q, scrub_fault_q, scrub_fault_d, pred_fault_q;
+  fault_evt_t verify_fault_q;
+  logic maint_verify;
   logic [NumParts-1:0][CorrIncW-1:0] corr_inc;
   logic [NumParts-1:0][CorrCountW-1:0] corr_pend_q, corr_pend_d;
 
@@ -273,11 +278,12 @@ module ksc_regfile
   // Port sharing
   // ------------------------------------------------------------------
 
-  // A write port's blocked flag covers the next cycle, because the writeback arbiter registers its
-  // writes. It holds the bank for the sweep and the injection of the next cycle and for a scrub
-  // write-back that is already waiting. A write-back loaded this cycle is not known ahead, so it
-  // gives way to a write that arrives in its first cycle and takes the port in the next.
+  // Both blocked flags cover the next cycle, because the collector and the writeback arbiter
+  // register them. A write port is held for the sweep and the injection of the next cycle and for
+  // a scrub write-back that is already waiting. A write-back loaded this cycle is not known ahead,
+  // so it gives way to a write that arrives in its first cycle and takes the port in the next.
   logic [NumBanks-1:0] inj_hold_next;
+  logic [NumBanks-1:0] rd_blocked;
   logic init_done_next;
 
   assign init_done_next = init_done || (init_row_q[RowW-1:0] == '1);
@@ -286,7 +292,8 @@ module ksc_regfile
     for (int b = 0; b < NumBanks; b++) begin
       inj_hold_next[b] = (inj_state_d != INJ_IDLE) &&
                          ((inj_start ? inj_src.bank : inj_q.bank) == BankW'(b));
-      rd_blocked_o[b] = !init_done || scrub_rd_q[b] || inj_hold[b];
+      rd_blocked[b] = !init_done || scrub_rd_q[b] || inj_hold[b];
+      rd_blocked_o[b] = !init_done_next || scrub_rd_d[b] || inj_hold_next[b];
       wr_blocked_o[b] = !init_done_next || (wb_valid_q && (wb_bank_q == BankW'(b))) ||
                         inj_hold_next[b];
     end
@@ -316,7 +323,7 @@ module ksc_regfile
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       bank_rd_maint[b] = maint_req.valid && (maint_req.bank == BankW'(b));
-      bank_rd_valid[b] = bank_rd_maint[b] || (rd_req_i[b].valid && !rd_blocked_o[b]);
+      bank_rd_valid[b] = bank_rd_maint[b] || (rd_req_i[b].valid && !rd_blocked[b]);
       bank_rd_row[b]   = bank_rd_maint[b] ? maint_row : rd_req_i[b].row;
       bank_rd_part[b]  = bank_rd_maint[b] ? '0 : rd_req_i[b].part;
 
@@ -379,6 +386,7 @@ module ksc_regfile
       .rsp_owned_o   (rsp_owned[b]),
       .rsp_owner_o   (rsp_owner[b]),
       .rsp_dirty_o   (rsp_dirty[b]),
+      .rsp_replaced_o(rsp_replaced[b]),
       .rsp_data_o    (rsp_data[b]),
       .rsp_single_o  (rsp_single[b]),
       .rsp_double_o  (rsp_double[b]),
@@ -467,10 +475,15 @@ module ksc_regfile
 
   assign rd_fault_pend_d = rd_fault_req & ~rd_fault_gnt;
 
-  // Report a scrub or verify double error for the row's owner
+  // Report a scrub or verify double error for the row's owner. A scrub read reports nothing when
+  // a write of every lane has replaced the row since the read. A verify read always reports, on its
+  // own port, because an injection must be reported even when a clear overwrites the row next.
+  assign maint_verify = (maint_dec_q.kind == MAINT_VERIFY);
+
   always_comb begin
     scrub_fault_d = '0;
-    if (maint_report && (|rsp_double[maint_dec_q.bank])) begin
+    if (maint_report && (|rsp_double[maint_dec_q.bank]) &&
+        (maint_verify || !rsp_replaced[maint_dec_q.bank])) begin
       scrub_fault_d.valid = 1'b1;
       scrub_fault_d.part = rsp_owned[maint_dec_q.bank] ? rsp_owner[maint_dec_q.bank] : '0;
       scrub_fault_d.unowned = !rsp_owned[maint_dec_q.bank];
@@ -503,6 +516,7 @@ module ksc_regfile
       rd_fault_pend_q <= '0;
       rd_fault_q <= '0;
       scrub_fault_q <= '0;
+      verify_fault_q <= '0;
       pred_fault_q <= '0;
       corr_pend_q <= '0;
     end else begin
@@ -511,9 +525,10 @@ module ksc_regfile
       rd_fault_q.part <= rd_fault_idx;
       rd_fault_q.unowned <= 1'b0;
       rd_fault_q.fault <= rd_fault_any ? FAULT_ECC_DOUBLE : FAULT_NONE;
-      scrub_fault_q <= scrub_fault_d;
+      scrub_fault_q <= maint_verify ? '0 : scrub_fault_d;
+      verify_fault_q <= maint_verify ? scrub_fault_d : '0;
       pred_fault_q.valid <= pred_err;
-      pred_fault_q.part <= core_cfg_i.slot_owner[pred_rd_slot_i];
+      pred_fault_q.part <= core_cfg_i.slot_owner[pred_rd_slot_q];
       pred_fault_q.unowned <= 1'b0;
       pred_fault_q.fault <= pred_err ? FAULT_PRED_PARITY : FAULT_NONE;
       corr_pend_q <= corr_pend_d;
@@ -529,17 +544,30 @@ module ksc_regfile
   assign init_done_o = init_done;
   assign rd_fault_o = rd_fault_q;
   assign scrub_fault_o = scrub_fault_q;
+  assign verify_fault_o = verify_fault_q;
   assign pred_fault_o = pred_fault_q;
 
   // ------------------------------------------------------------------
   // Predicate file
   // ------------------------------------------------------------------
 
+  // Register the predicate read where it enters and return the data in the next cycle, so the
+  // issue path ends here and the collector forms the execution mask from registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pred_rd_valid_q <= 1'b0;
+      pred_rd_slot_q  <= '0;
+    end else begin
+      pred_rd_valid_q <= pred_rd_valid_i;
+      pred_rd_slot_q  <= pred_rd_slot_i;
+    end
+  end
+
   ksc_rf_pred u_pred (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .rd_valid_i  (pred_rd_valid_i),
-    .rd_slot_i   (pred_rd_slot_i),
+    .rd_valid_i  (pred_rd_valid_q),
+    .rd_slot_i   (pred_rd_slot_q),
     .rd_data_o   (pred_rd_data_o),
     .rd_err_o    (pred_err),
     .wr_i        (pred_wr_i),
@@ -547,23 +575,15 @@ module ksc_regfile
     .init_slot_i (warp_init_i.slot)
   );
 
-  // Report the parity check of a read in the next cycle, to keep it off the collector's issue path
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pred_err_q <= 1'b0;
-    end else begin
-      pred_err_q <= pred_err;
-    end
-  end
-
-  assign pred_rd_err_o = pred_err_q;
+  assign pred_rd_err_o = pred_err;
 
   // ------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_assert
-    `KSC_ASSERT(ReadNotBlocked, !(rd_req_i[b].valid && rd_blocked_o[b]))
+    `KSC_ASSERT(ReadNotBlocked, !(rd_req_i[b].valid && rd_blocked[b]))
+    `KSC_ASSERT(ReadBlockedAhead, rd_req_i[b].valid |-> !$past(rd_blocked_o[b]))
     `KSC_ASSERT(WriteNotBlocked, wr_i[b].valid |-> !$past(wr_blocked_o[b]))
     `KSC_ASSERT(WriteNotHeld, wr_i[b].valid |-> init_done && !inj_hold[b])
   end

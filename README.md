@@ -132,31 +132,43 @@ This is the project's one list of known issues. Each line gives the issue and it
   `ksc_writeback` and `ksc_slot_manager` in worst slack, between registers and by the layout estimate,
   the slot manager's estimate by 6.7 ps on a path from `done_ready_i`. `make synth-units` has not been run
   again for the other units.
-- Unit boundaries: the following paths still cross more than one unit boundary, against the rule of
-  `doc/architecture.rst`. In the writeback arbiter, `ld_wr_ready_o` follows `ld_wr_i.valid`,
-  `ld_wr_i.bank` and `wr_blocked_i` of the same cycle, so paths from the memory pipe's write queue and from
-  the register file pass through the arbiter into the memory pipe. A registered ready needs a change in the
-  memory pipe (`doc/units/writeback.rst`, Limits). In the collector, `rf_rd_req_o` follows
-  `rf_rd_blocked_i` and `mem_in_o` follows `mem_ctx_ready_i`, and the issue slot passes through to the
-  predicate read of the register file, whose data returns in the same cycle. No registered form of these
-  paths is in place (one for `rf_rd_req_o` was tried and taken out, `doc/units/collector.rst`), and their
-  slack in the whole core has not been reported on its own. The divergence unit, the memory pipe, the
-  scheduler and the register file have not been checked against the rule.
+- Unit boundaries: in the writeback arbiter, `ld_wr_ready_o` follows `ld_wr_i.valid`, `ld_wr_i.bank` and
+  `wr_blocked_i` of the same cycle, so paths from the memory pipe's write queue and from the register file
+  pass through the arbiter into the memory pipe, against the rule of `doc/architecture.rst`. A registered
+  ready needs a change in the memory pipe (`doc/units/writeback.rst`, Limits). Its slack in the whole
+  core has not been reported on its own. The divergence unit, the memory pipe and the scheduler have not
+  been checked against the rule. The collector and the register file were checked by reading their RTL, and each meets
+  2.5 ns alone under the core's port budgets (`make synth-unit`).
+- Whole-core timing: on the RTL with the registered collector and register-file paths, `make synth` misses
+  2.5 ns by 56.0 ps (total negative slack -223.9 ps, layout estimate +29.0 ps). Every negative endpoint lies
+  in the divergence unit, on its paths from the partition of the stage register through the flush check to
+  the exited flags, the family that missed by 33 ps on commit 47563e6. The divergence unit's RTL did not
+  change, and commit affa5b5 before the change met with 74.2 ps. Synthesis now reports the clock as loose
+  and trades time for area (154,107 against 154,737 um2), and that trade left this path short.
+- The collector takes the memory contexts' ready flags one cycle late, so it relies on the coalescer's
+  rule that a flag falls only in the cycle after an instruction was taken or a flush ended
+  (`doc/units/collector.rst`). Assertions in both units check the rule in every test that runs them. A
+  memory instruction can leave the collector at most once every three cycles, where the coalescer could
+  take one every two.
 - Reset: every unit is released by its own stage, which drives at most 10,854 registers (the fetch unit),
   where one synchronized reset net drove 42,720 before. Recovery and removal after the clock tree have
   not been measured, because the layout of the core has not been run.
 - Layout: `ksc_scoreboard` and `ksc_scheduler` meet every layout target (worst hold 20.4 and 17.9 ps at the
   fast corner) on the RTL of commit 43989f5, before the scoreboard's hazard check was registered, but `ksc_rf_bank` has not been laid out again with a timing mode per corner, and its older
   layout misses hold by 11.0 ps between registers and has 7 violations by the final check, 123 by OpenROAD's
-  and none by the router. `ksc_writeback` meets every layout target on the RTL of commit 4a0a8d5 (worst
-  hold 12.2 ps at the fast corner, `make pnr-unit`, and proved by `make eq-unit`), but only with the second
-  hold repair of `syn/hold_repair.tcl`, which added 22,013 buffers. `ksc_slot_manager` on the RTL of
-  commit ab911a2 is routed without violations and meets setup and hold at both corners (worst hold 17.9 ps
-  at the fast corner), but `make eq-unit` gave no answer within its one-hour budget (exit 2). Its 64
-  undecided compare points include the barrier's `release_q`, whose cone has about 88,000 gates, so that
-  layout has no proof. Neither layout has been checked by `make pnr-drc`. The other units and the whole
-  core have not been laid out with the present flow (`make pnr-unit`, `make pnr-drc`,
-  `doc/implementation.rst`).
+  and none by the router. `ksc_collector` meets every layout target on the RTL of commit 234d0d3 (worst
+  setup 232.0 ps at the slow corner, worst hold 14.9 ps at the fast corner, no violation by the final check)
+  and its routed netlist is proved equal to the RTL (`make eq-unit`), but `make pnr-drc` did not finish for
+  it, because OpenROAD's check was stopped by the out-of-memory killer at 10 GB, so neither OpenROAD's nor
+  KLayout's count exists. `ksc_writeback` meets every layout target on the RTL of commit 4a0a8d5 (worst
+  hold 12.2 ps at the fast corner, `make pnr-unit`, and proved by `make eq-unit`), but only with a second
+  hold repair after the clock tree, capped at 50 % as in `syn/repair_hold.tcl`, which added 22,013
+  buffers. `ksc_slot_manager` on the RTL of commit ab911a2 is routed without violations and meets setup and
+  hold at both corners (worst hold 17.9 ps at the fast corner), but `make eq-unit` gave no answer within
+  its one-hour budget (exit 2). Its 64 undecided compare points include the barrier's `release_q`, whose
+  cone has about 88,000 gates, so that layout has no proof. Neither of these two layouts has been checked
+  by `make pnr-drc`. The other units and the whole core have not been laid out with the present flow
+  (`make pnr-unit`, `make pnr-drc`, `doc/implementation.rst`).
 - Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset.
   The unbounded proof is split into the counts, which pass by k-induction once the tally of held tags is
   assumed, and the tally, which did not finish with any solver (`make formal`, `doc/formal.rst`).
@@ -167,10 +179,18 @@ This is the project's one list of known issues. Each line gives the issue and it
 - A partition issues its next memory instruction only after its coalescing context has sent the last line
   of the one before, so the operand read of a memory instruction no longer overlaps the coalescing of the
   previous one of the same partition.
-- The starvation watchdog did not trip in 16,000 cycles at a limit of 16 cycles for a level-0 partition
-  beside three higher partitions that keep the issue port busy, so `make test-top-watchdog_starve` uses a
-  limit of 4 (8 trips too, after 1,275 cycles). The retire trace cannot show whether the partition
-  had a stage-2 candidate through its longer gaps, so this is not counted as a design failure.
+- Scrub reports of a partition are dropped from its enable until its region clear is done
+  (`doc/units/safety.rst`). A scrub report that reaches the safety manager in the access phase of the
+  enable is still recorded against the DISABLED partition, which then enters RUNNING with `ecc_double` set
+  and `irq_o` high, though it does not halt. Verify reports are never dropped, so a verified injection into
+  the region during the clear halts the partition even when the clear zeroes the row afterwards.
+  `make test-top-latent_enable` starts its steps 2 cycles after the enable and covers neither case.
+- `make test-top-watchdog_starve` arms the starvation watchdog at 4 cycles, where it trips in cycle 587.
+  At 8 or 16 cycles (`+STARVE_LIMIT`) it does not trip in 16,000 cycles. By the specification this is not
+  a design failure. The count is cleared at every grant, and partitions 0, 2 and 3 leave the issue port
+  idle in some cycles (`ISSUED` 256, 201, 256 and 250 in a window, 963 of 1,024 slots), while partition 1
+  is granted 201 times a window, so a run of 16 counted cycles between two grants need not occur. The
+  ports show neither stage-2 candidates nor grant cycles, so the test cannot check the count directly.
 - The window checker bounds each issue cycle from the retire trace, so a budget excess of a few issues in
   a single window is missed when it lies within the uncertainty at the window edges (about 25 issues at
   each edge for partition 0 in the isolation tests). The isolation figures use its estimate, which agreed

@@ -130,8 +130,8 @@ This is the project's one list of known issues. Each line gives the issue and it
 - Timing of units alone: the unit figures of `doc/implementation.rst` were taken before synthesis aimed
   at 88% of the period (`tools/README.rst`). With the aim, `make synth-unit` meets 2.5 ns for
   `ksc_writeback` and `ksc_slot_manager` in worst slack, between registers and by the layout estimate,
-  the slot manager's estimate by 6.7 ps on a path from `done_ready_i`. `make synth-units` has not been run
-  again for the other units.
+  the slot manager's estimate by only 0.7 ps, on a path from `done_ready_i` to the free-slot register.
+  `make synth-units` has not been run again for the other units.
 - Unit boundaries: in the writeback arbiter, `ld_wr_ready_o` follows `ld_wr_i.valid`, `ld_wr_i.bank` and
   `wr_blocked_i` of the same cycle, so paths from the memory pipe's write queue and from the register file
   pass through the arbiter into the memory pipe, against the rule of `doc/architecture.rst`. A registered

@@ -257,6 +257,12 @@ hold repair stops at a buffer count of 20 % of the instances, which ``ksc_rf_ban
 clock tree and after global routing. ``syn/repair_hold.tcl`` repairs hold once more after the clock tree
 with a cap of ``PNR_HOLD_BUFFER_PERCENT`` and legalizes the new buffers.
 
+``ksc_writeback`` reaches the same limit without macros. Its hold repair found 19,943 endpoints missing
+hold after the clock tree, most of them enabled registers that feed themselves and pool registers loaded
+from the ports. Without the second repair its layout missed hold at the fast corner by 6.5 ps
+(``make pnr-unit PNR_DESIGN=ksc_writeback``). With it, 22,013 buffers were added after the clock tree, and
+global routing was left with 3,786 endpoints, which it repaired within the limit.
+
 Checks of the layout
 ~~~~~~~~~~~~~~~~~~~~
 

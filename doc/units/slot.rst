@@ -87,8 +87,10 @@ from the cycle of the launch handshake:
      - ``warp_ready_o`` rises
 
 A warp of 8 registers therefore starts in cycle 8 and one of 64 registers in cycle 29 (checked by
-``make test-slot``). Each bank has its own clear request register, which the four sequencers share by
-round robin. ``warp_init_o`` carries one start per cycle, also by round robin.
+``make test-slot`` with ``clr_ready_i`` high in every cycle). In the core, the writeback arbiter
+acknowledges a clear in the cycle after its grant, so a bank takes a row at most every other cycle and
+the clear steps take at least twice as long. Each bank has its own clear request register, which the
+four sequencers share by round robin. ``warp_init_o`` carries one start per cycle, also by round robin.
 
 Enable
 ------
@@ -121,8 +123,9 @@ previous warp there.
 
 The trapping retire lanes are held in a register for one cycle before they are ordered and recorded,
 because the writeback retires in the cycle of its pick. The stop still follows the retire in the same
-cycle. The completion status and the finished count of the barrier look at the held lanes too, so neither
-shows the extra cycle, and the record is read only after the held lanes are in it.
+cycle. The completion status looks at the held lanes too, so it does not show the extra cycle, and the
+record is read only after the held lanes are in it. The finished count of the barrier takes the trap from
+the record instead (see CTA barriers).
 
 A stopped warp completes in the first cycle in which all of these hold: four cycles have passed since
 ``warp_ready_o`` fell, its in-flight count is 0, no issue for it arrives, and ``fetch_busy_i`` for its slot
@@ -193,10 +196,16 @@ completion has been accepted, and closes when that count reaches the CTA warp co
 leaves RUNNING and DRAINING. A warp of a CTA whose entry is open joins that CTA.
 
 ``bar_arrive_i`` marks the warp as waiting. It counts as arrived while it waits and ``store_pending_i`` for
-it is low. A warp counts as finished from its trap retire or exit until its completion is accepted, and as
-a completed warp of the entry after that. When arrived plus finished plus completed warps reach the CTA warp
-count, ``bar_release_o`` pulses for every arrived warp of the CTA in the next cycle. The release is
-registered.
+it was low in this cycle and the one before. A warp counts as finished once its trap is recorded, or from
+the cycle after ``warp_exited_i`` rises, until its completion is accepted, and as a completed warp of the
+entry after that. When arrived plus finished plus completed warps reach the CTA warp count, ``bar_release_o``
+pulses for every arrived warp of the CTA in the next cycle. The release is registered.
+
+The exits, the traps and ``store_pending_i`` reach the counts through a register, so that no input of
+the unit and no trap lane drives the adders. The counts use ``store_pending_i`` of the cycle before, and a waiting warp that is not finished and has
+``store_pending_i`` high in this cycle holds its whole entry closed. No warp is released in a cycle in
+which a waiting, unfinished warp of its CTA has a store pending, and a release that waits only for a store
+comes two cycles after the store's flag falls.
 
 Checks
 ------
@@ -212,9 +221,10 @@ after ``warp_ready_o``), the pipes (retire after 1 to 13 cycles on up to four la
 port and the completion port with random backpressure, and checks every completion against the launch,
 slots and blocks against the owner map and regions, clears before every start, and the completion order.
 Directed parts cover launch latency, the region clear at enable and the rise of ``region_zeroed_o``, a CTA
-barrier with a trapped warp and a pending store, a 3,000-cycle completion stall under rejected and short
-launches on all partitions, drain with a partly launched CTA, kill and halt with warps and launches queued
-while another partition completes under a stalled port, and a relaunch held by ``fetch_busy_i``.
+barrier with a trapped warp and a pending store, a barrier whose last warp raises a store in its first
+waiting cycle, a 3,000-cycle completion stall under rejected and short launches on all partitions, drain
+with a partly launched CTA, kill and halt with warps and launches queued while another partition completes
+under a stalled port, and a relaunch held by ``fetch_busy_i``.
 
 Limits
 ------

@@ -133,7 +133,7 @@ raises that limit for a trial run only, and ``summary.txt`` records the limit th
 Layout
 ------
 
-The core has about 830,000 cells, so it is laid out unit by unit, as the requirements allow past 40,000
+The core has about 890,000 cells, so it is laid out unit by unit, as the requirements allow past 40,000
 cells. Every unit is taken from the same ``syn/config.mk`` and ``syn/ksc_core.sdc``. You lay out one unit,
 from its own synthesis to the checks of the routed result, with::
 
@@ -201,19 +201,64 @@ corners and for access. The side is rounded up to a whole number of rows.
      - Die side (um)
      - Set by
    * - ``ksc_scoreboard``
-     - 4,297
-     - 2,647
-     - 86.1
+     - 8,265
+     - 3,561
+     - 165.5
      - port bits
    * - ``ksc_scheduler``
      - 9,226
-     - 2,312
+     - 2,376
      - 184.7
      - port bits
+   * - ``ksc_safety``
+     - 733
+     - 630
+     - 43.7
+     - cell area
+   * - ``ksc_int_pipe``
+     - 2,302
+     - 9,750
+     - 160.4
+     - cell area
+   * - ``ksc_fma_pipe``
+     - 2,302
+     - 11,573
+     - 174.2
+     - cell area
+   * - ``ksc_fetch``
+     - 15,436
+     - 8,042
+     - 308.9
+     - port bits
+   * - ``ksc_divergence``
+     - 3,450
+     - 7,635
+     - 142.3
+     - cell area
+   * - ``ksc_collector``
+     - 14,003
+     - 32,230
+     - 288.1
+     - cell area
+   * - ``ksc_writeback``
+     - 8,946
+     - 9,434
+     - 179.0
+     - port bits
+   * - ``ksc_slot_manager``
+     - 4,933
+     - 10,819
+     - 168.5
+     - cell area
    * - ``ksc_rf_bank``
-     - 3,529
-     - 7,099
-     - 137.2
+     - 3,530
+     - 7,119
+     - 137.4
+     - cell area
+   * - ``ksc_mem_pipe``
+     - 8,138
+     - 25,817
+     - 258.1
      - cell area
 
 Routing at the macros
@@ -225,6 +270,12 @@ global routing, writes the global routing as DEF, routes it with OpenROAD's ``de
 guides (``syn/detail_route.tcl``), reads the routed DEF back (``syn/read_route.tcl``), mends it there
 (below) and lets the flow go on. Only detailed routing changes hands. ``PNR_MACRO_STANDIN=0`` routes such
 a unit like any other, to check the flow's own router again.
+
+The stand-in needs memory in proportion to the nets of the unit. On ``ksc_divergence`` (65,000 nets, four
+macros) it held 6.6 GB in its first round and was stopped for lack of memory on a shared host, and on
+``ksc_mem_pipe`` (282,000 nets, three macros) its pin access alone would have taken about three hours.
+The flow's own router closed ``ksc_divergence`` with no violation, so that unit was laid out with
+``PNR_MACRO_STANDIN=0``. On ``ksc_mem_pipe`` it left 1,104 violations (below).
 
 The macro has 213 pins, each a 24 nm square on M4 at its left or right edge, on every third M4 track. M1
 to M3 are blocked over the whole macro and M4 from 0.1 um inside each edge, and the macro's own power
@@ -351,29 +402,19 @@ checked are ``launch_ready_o``, ``done_valid_o``, ``icache_req_valid_o``, ``icac
 Results
 -------
 
-Every figure below is at the slow corner unless a corner is named, and was measured on the RTL as it stood
-when the table was written. Rerun the named target to refresh a figure.
+Every figure below is at the slow corner unless a corner is named. Every unit row was measured on RTL that
+is unchanged in the RTL of commit cc464fe, which is the RTL of this release of the documents, except where
+the row says otherwise. Rerun the named target to refresh a figure.
 
 Synthesis
 ~~~~~~~~~
 
-The units were measured by ``make synth-unit UNIT=<module>`` (all of them in one run of ``make
-synth-units``), ``ksc_rf_bank`` by ``make synth-unit UNIT=ksc_rf_bank`` and the whole core by ``make synth``.
-Slacks are in picoseconds. A unit's port paths carry the core's port budgets, so a path from an input to
-an output of a unit has 450 ps, and its slack says little about that path inside the core. Every unit
-meets 2.5 ns between registers. The negative worst slacks of the collector, the register file and the
-writeback arbiter are port paths that the README lists under unit boundaries. The row of ``ksc_rf_bank``
-is from an earlier run, because the bank has not changed since. The rows of ``ksc_fetch``,
-``ksc_safety``, ``ksc_scoreboard`` and ``ksc_slot_manager`` were measured alone after their port paths were
-registered, with the constraints as they stood before the reset input of a unit was timed as a data input,
-and before synthesis aimed at 88% of the period (``tools/README.rst``). The row of ``ksc_core`` is from
-``make synth`` with that aim, on the RTL of commit 325d643, which is the RTL of this release of the
-documents. On commit 47563e6 the same aim gave -33 ps and the default aim -332 ps (layout estimate 5 ps,
-153,994 um2).
-The scoreboard grew by a third, because it checks both possible next heads of every warp. The slot manager
-misses its worst slack by 60 ps on a path from ``store_pending_i`` through the barrier counts to
-``u_barrier.wait_q``, which its change did not touch. The same module before the change met with 7.6 ps,
-so the figure moves by that much from one netlist to the next, and the unit does not meet the target now.
+The units were measured by ``make synth-unit UNIT=<module>``, most of them as the first step of ``make
+pnr-unit``, and the whole core by ``make synth``. Slacks are in picoseconds. A unit's port paths carry the
+core's port budgets, so a path from an input to an output of a unit has 450 ps, and its slack says little
+about that path inside the core. Every unit and the whole core meet 2.5 ns in the netlist and between
+registers. The layout estimate of ``ksc_int_pipe`` is negative on one path, from a carry register that
+synthesis merged across the 16 lanes, and the layout of the unit met that path with 335.8 ps.
 
 .. list-table::
    :header-rows: 1
@@ -387,111 +428,117 @@ so the figure moves by that much from one netlist to the next, and the unit does
      - Between registers
      - Layout estimate
    * - ``ksc_fma_pipe``
-     - 86,773
-     - 11,554
+     - 86,650
+     - 11,573
      - 0
-     - 84
-     - 571
-     - 84
+     - 152.7
+     - 616.6
+     - 7.3
    * - ``ksc_int_pipe``
-     - 69,380
-     - 9,738
+     - 69,671
+     - 9,750
      - 0
-     - 58
-     - 58
-     - 103
+     - 240.3
+     - 240.3
+     - -26.1
    * - ``ksc_collector``
-     - 212,860
-     - 32,441
+     - 213,631
+     - 32,230
      - 0
-     - -234
-     - 219
-     - -210
+     - 260.0
+     - 288.0
+     - 49.8
    * - ``ksc_divergence``
-     - 41,108
-     - 7,627
+     - 40,171
+     - 7,512
      - 4
-     - 198
-     - 198
-     - 18
+     - 316.4
+     - 407.7
+     - 1.8
    * - ``ksc_fetch``
-     - 51,657
-     - 8,032
+     - 51,861
+     - 8,042
      - 0
-     - 112
-     - 611
-     - 30
+     - 260.6
+     - 631.0
+     - 3.3
    * - ``ksc_mem_pipe``
-     - 169,339
-     - 25,751
+     - 170,482
+     - 25,817
      - 3
-     - 51
-     - 116
-     - 13
+     - 156.2
+     - 236.9
+     - 8.3
    * - ``ksc_regfile``
-     - 77,654
-     - 33,310
+     - 77,359
+     - 33,250
      - 80
-     - -43
-     - 36
-     - -32
+     - 117.3
+     - 188.4
+     - 14.3
    * - ``ksc_rf_bank``
-     - 11,638
-     - 7,099
+     - 11,720
+     - 7,119
      - 20
-     - 244
-     - 674
-     - 26
+     - 258.5
+     - 674.1
+     - 48.2
    * - ``ksc_safety``
-     - 4,202
-     - 623
+     - 4,292
+     - 630
      - 0
-     - 129
-     - 755
-     - 12
+     - 223.5
+     - 864.0
+     - 22.8
    * - ``ksc_scheduler``
-     - 15,782
-     - 2,312
+     - 16,380
+     - 2,376
      - 0
-     - 70
-     - 706
-     - 19
+     - 241.0
+     - 907.6
+     - 3.2
    * - ``ksc_scoreboard``
-     - 27,604
-     - 3,571
+     - 27,387
+     - 3,561
      - 0
-     - 385
-     - 1789
-     - 247
+     - 432.0
+     - 1778.5
+     - 48.1
    * - ``ksc_slot_manager``
-     - 76,379
-     - 10,544
+     - 79,240
+     - 10,819
      - 0
-     - -60
-     - 103
-     - 3
+     - 122.9
+     - 261.5
+     - 0.7
    * - ``ksc_writeback``
-     - 66,024
-     - 9,585
+     - 63,626
+     - 9,434
      - 0
-     - -108
-     - 160
-     - -96
+     - 229.7
+     - 639.8
+     - 34.2
    * - ``ksc_core``
-     - 904,417
-     - 154,737
+     - 893,323
+     - 154,217
      - 87
-     - 74
-     - 74
-     - 71
+     - 65.0
+     - 65.0
+     - 21.4
+
+The whole core has 156,066 registers. On the RTL before the collector, register file, writeback and slot
+manager paths were registered (commit affa5b5) it met with 74.2 ps. One intermediate merge missed by
+56.0 ps in the divergence unit, on the path from the partition of its stage register through the flush
+check to the exited-all flags. The compares of that path are now formed ahead of the late update valid,
+and that merge then met with 83.3 ps.
 
 Worst paths of the whole core
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ten worst endpoints of ``make synth`` (``endpoints.rpt``) on the RTL of commit 325d643, slack in
-picoseconds. Every endpoint meets 2.5 ns, and the total negative slack is zero. The worst paths run inside
-the memory pipe, from the coalescer's remaining-lane register to its state, and inside the collector, from
-a unit's operand information through the bank read arbitration to its wait flags.
+The ten worst endpoints of ``make synth`` (``endpoints.rpt``), slack in picoseconds. Every endpoint meets
+2.5 ns, and the total negative slack is zero. The worst paths run inside the collector, from a unit's
+operand information through the bank read arbitration to its wait flags, and from the safety manager's
+partition status into the scheduler's eligibility.
 
 .. list-table::
    :header-rows: 1
@@ -500,51 +547,47 @@ a unit's operand information through the bank read arbitration to its wait flags
    * - Start point
      - End point
      - Slack
-   * - ``u_mem_pipe.u_coalescer.remaining_q[64]``
-     - ``u_mem_pipe.u_coalescer.state_q[5]``
-     - 74.2
-   * - ``u_mem_pipe.u_coalescer.remaining_q[64]``
-     - ``u_mem_pipe.u_coalescer.state_q[4]``
+   * - ``u_collector.info_q[150]``
+     - ``u_collector.wait_q[10]``
+     - 65.0
+   * - ``u_safety.status_q[25]``
+     - ``u_scheduler.elig_q[38]``
+     - 71.8
+   * - ``u_collector.info_q[150]``
+     - ``u_collector.wait_q[16]``
+     - 90.5
+   * - ``u_collector.info_q[150]``
+     - ``u_collector.wait_q[7]``
      - 93.0
-   * - ``u_mem_pipe.u_coalescer.remaining_q[64]``
-     - ``u_mem_pipe.line_last_q``
-     - 115.9
-   * - ``u_collector.info_q[995]``
-     - ``u_collector.wait_q[2]``
-     - 138.8
-   * - ``u_collector.info_q[995]``
+   * - ``u_collector.info_q[150]``
      - ``u_collector.wait_q[5]``
-     - 155.4
-   * - ``u_collector.info_q[995]``
-     - ``u_collector.wait_q[4]``
-     - 162.7
-   * - ``paddr_i[7]``
-     - ``u_safety.static_error_q``
-     - 171.0
-   * - ``u_mem_pipe.u_coalescer.remaining_q[96]``
-     - ``u_mem_pipe.u_coalescer.state_q[7]``
-     - 176.4
-   * - ``u_collector.info_q[995]``
-     - ``u_collector.wait_q[20]``
-     - 181.0
-   * - ``u_collector.info_q[1740]``
-     - ``u_collector.wait_q[0]``
-     - 185.3
+     - 95.0
+   * - ``u_collector.info_q[150]``
+     - ``u_collector.wait_q[2]``
+     - 97.9
+   * - ``u_safety.status_q[25]``
+     - ``u_scheduler.elig_q[58]``
+     - 101.8
+   * - ``u_safety.status_q[25]``
+     - ``u_scheduler.elig_q[63]``
+     - 101.8
+   * - ``u_safety.status_q[25]``
+     - ``u_scheduler.elig_q[26]``
+     - 105.4
+   * - ``u_collector.info_q[150]``
+     - ``u_collector.wait_q[3]``
+     - 105.7
 
-The worst path of the layout estimate has 71.0 ps, from the port ``paddr_i[7]`` to
-``u_safety.static_error_q``. Earlier runs of the day missed 2.5 ns on three families of paths, each now
-closed: the divergence unit's stage register to its exited flags (-33 ps on commit 47563e6), the
-writeback's pool entries through the load-write arbitration to the memory pipe's tracker counts (-394 ps
-on commit 86aff34 with the default aim), and the collector's bank read arbitration (-332 ps on commit
-47563e6 with the default aim).
+The worst path of the layout estimate has 21.4 ps, from the merged carry register of the INT32 pipe to a
+lane's sum register.
 
 Reset release
 ~~~~~~~~~~~~~
 
 Registers with an asynchronous reset behind each release stage, counted in the netlist of ``make synth``
-(RTL of commit 325d643) by ``make synth-resets``, which follows each reset pin back through buffers and inverters to its register
-or port. The two synchronizer registers and the twelve stages themselves
-are reset from ``rst_ni``. Before the release stages, one synchronized reset net drove 42,720 registers.
+by ``make synth-resets``, which follows each reset pin back through buffers and inverters to its register
+or port. The two synchronizer registers and the twelve stages themselves are reset from ``rst_ni``.
+Before the release stages, one synchronized reset net drove 42,720 registers.
 
 .. list-table::
    :header-rows: 1
@@ -558,10 +601,10 @@ are reset from ``rst_ni``. Before the release stages, one synchronized reset net
      - 10,854
    * - ``ksc_slot_manager``
      - ``g_reset[1]``
-     - 8,727
+     - 8,791
    * - ``ksc_mem_pipe``
      - ``g_reset[10]``
-     - 8,672
+     - 8,673
    * - ``ksc_divergence``
      - ``g_reset[7]``
      - 4,622
@@ -573,16 +616,16 @@ are reset from ``rst_ni``. Before the release stages, one synchronized reset net
      - 2,208
    * - ``ksc_safety``
      - ``g_reset[0]``
-     - 669
+     - 673
    * - ``ksc_writeback``
      - ``g_reset[11]``
-     - 644
+     - 655
    * - ``ksc_collector``
      - ``g_reset[6]``
-     - 333
+     - 578
    * - ``ksc_regfile``
      - ``g_reset[5]``
-     - 256
+     - 274
    * - ``ksc_fma_pipe``
      - ``g_reset[9]``
      - 85
@@ -593,14 +636,10 @@ are reset from ``rst_ni``. Before the release stages, one synchronized reset net
 Layout
 ~~~~~~
 
-The units below were laid out by ``make pnr-unit PNR_DESIGN=<unit>`` with the flow of commit 7b12d4a,
-which times each corner in its own mode, and checked by ``make eq-unit PNR_DESIGN=<unit>``.
-``ksc_scoreboard`` and ``ksc_scheduler`` were run on the RTL of commit 43989f5. ``ksc_rf_bank`` keeps the
-layout of the RTL of commit 0c40944 and the flow of commit 9b5b454, which had one port latency for both
-corners, and its row was timed again on that layout by ``make pnr-checks PNR_DESIGN=ksc_rf_bank`` with the
-modes of commit 7b12d4a. Its hold repair therefore never saw the modes. The line of each unit is
-printed by ``make pnr-report``. Slacks are in picoseconds, WC is the slow corner and BC the fast one. A
-unit's ports carry the core's port budgets (``syn/ksc_core.sdc``).
+Each unit below was laid out by ``make pnr-unit PNR_DESIGN=<unit>`` on two or three threads and checked by
+``make eq-unit PNR_DESIGN=<unit>``. ``make pnr-report`` printed the line of each unit. Slacks are in
+picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the core's port budgets
+(``syn/ksc_core.sdc``). DRC is the count of the final check of the flow (``layout_checks.tcl``).
 
 .. list-table::
    :header-rows: 1
@@ -618,135 +657,186 @@ unit's ports carry the core's port budgets (``syn/ksc_core.sdc``).
      - Unrouted
      - Equivalence
    * - ``ksc_scoreboard``
-     - 21,929
-     - 2,909
-     - 23.8
-     - 65.8
-     - 239.5
+     - 32,413
+     - 4,001
+     - 505.9
+     - 81.1
+     - 989.0
      - 20.4
-     - 86
+     - 166
      - 0
      - 0
      - proved
    * - ``ksc_scheduler``
-     - 29,734
-     - 3,448
-     - 50.0
-     - 63.2
-     - 732.5
-     - 17.9
+     - 28,718
+     - 3,326
+     - 78.4
+     - 54.9
+     - 766.6
+     - 14.1
      - 185
      - 0
      - 0
      - proved
+   * - ``ksc_safety``
+     - 6,474
+     - 798
+     - 237.6
+     - 64.3
+     - 341.9
+     - 19.7
+     - 44
+     - 0
+     - 0
+     - proved
+   * - ``ksc_int_pipe``
+     - 92,383
+     - 11,703
+     - 335.8
+     - 80.6
+     - 987.9
+     - 13.0
+     - 160
+     - 0
+     - 0
+     - proved
+   * - ``ksc_fma_pipe``
+     - 109,568
+     - 13,526
+     - 124.0
+     - 70.4
+     - 786.6
+     - 12.1
+     - 174
+     - 0
+     - 0
+     - proved
+   * - ``ksc_fetch``
+     - 93,971
+     - 11,333
+     - 237.3
+     - 60.1
+     - 848.7
+     - 12.3
+     - 309
+     - 0
+     - 0
+     - proved
+   * - ``ksc_divergence``
+     - 60,859
+     - 9,268
+     - 488.1
+     - 62.7
+     - 975.7
+     - 12.6
+     - 142
+     - 0
+     - 0
+     - proved, 4 macros at their pins
+   * - ``ksc_collector``
+     - 349,090
+     - 42,832
+     - 232.0
+     - 67.0
+     - 836.8
+     - 14.9
+     - 288
+     - 0
+     - 0
+     - proved
+   * - ``ksc_writeback``
+     - 119,058
+     - 14,156
+     - 206.6
+     - 71.1
+     - 316.1
+     - 12.2
+     - 179
+     - 0
+     - 0
+     - proved
+   * - ``ksc_slot_manager``
+     - 105,156
+     - 12,923
+     - 260.9
+     - 69.9
+     - 877.5
+     - 17.4
+     - 168
+     - 0
+     - 0
+     - proved
    * - ``ksc_rf_bank``
-     - 25,172
-     - 8,416
-     - 91.3
-     - 35.7
-     - 261.9
-     - -11.0
+     - 26,427
+     - 8,376
+     - 18.7
+     - 74.5
+     - 230.4
+     - 12.3
      - 137
-     - 7
+     - 0
      - 0
      - proved, 20 macros at their pins
-
-``ksc_scoreboard`` and ``ksc_scheduler`` meet every layout target. Their worst paths are:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 16 32 32
-
-   * - Unit
-     - Check
-     - Start point
-     - End point
-   * - ``ksc_scoreboard``
-     - setup WC
-     - ``head_i[428]``
-     - ``hazard_free_o[3]``
-   * - ``ksc_scoreboard``
-     - hold BC
-     - ``pred_pend_q[42]``
-     - ``pred_pend_q[42]``
-   * - ``ksc_scheduler``
-     - setup WC
-     - ``part_cfg_i[220]``
-     - ``issue_q[0]``
-   * - ``ksc_scheduler``
-     - hold BC
-     - ``reclaimed_q[10]``
-     - ``reclaimed_o[10]``
-
-In each mode the virtual clock follows the tree of that corner. Before, one latency spanned both corners (about 90 to 240 ps for ``ksc_rf_bank``), so a hold check at a
-port compared a fast-corner path with a slow-corner neighbour, and hold repair stopped at its buffer limit.
-With the modes, hold repair of ``ksc_scheduler`` found 2,150 endpoints after the clock tree and 467 after
-global routing, and closed them within its limit. Both units came out smaller than with one latency
-(24,486 and 37,514 cells before), because they needed fewer hold buffers.
-
-``ksc_rf_bank`` has not been laid out again with the modes, because its detailed routing alone takes about
-50 minutes. Timed with the modes, its old layout has no port path that misses hold, and its worst hold
-path at the fast corner is a path between registers (``addr_q[11]`` to ``dec_q[11]``, -11.0 ps), which was
-hidden behind the port misses of -89.5 ps before. Whether hold repair closes it in a new layout has not
-been tried.
-
-``ksc_rf_bank`` was routed at the macros by the stand-in router, which reported no violation. The
-checkers disagree on the result:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 45
-
-   * - Checker
-     - Violations
-     - Kinds
-   * - The router's own count at the end of detailed routing
-     - 0
+   * - ``ksc_mem_pipe``
+     - not finished
      -
-   * - Check of the final database (``make pnr-checks``)
-     - 7
-     - Min Area on M4, each a short stub between a macro data pin (``wdata_in``) and its via
-   * - OpenROAD's ``drt::check_drc`` on ``6_final.def`` (``make pnr-drc``)
-     - 123
-     - 76 end-of-line keep-out, 19 metal spacing, 16 corner spacing, 10 end-of-line spacing, 2 minimum
-       width, 81 of them on M3 and 30 on M4, and no Min Area
-   * - KLayout with the platform's deck on ``6_final.gds`` (``make pnr-drc``)
-     - not known
-     - stopped unfinished after 13 minutes, still in the rules of the layers below metal
+     -
+     -
+     -
+     -
+     - 258
+     - 1,104 left by the router
+     - not checked
+     - proved on the unfinished layout
 
-OpenROAD's check finds the same 123 on ``5_2_route.def``, the router's own output, so they are not made
-by the steps after routing, and the router and the check of the same OpenROAD do not agree on its own
-layout. The platform's KLayout deck has no minimum-area rule for any metal layer, so even a finished run
-cannot judge the seven Min Area stubs. None of the counts has been traced to its cause, so the routing of
-``ksc_rf_bank`` at its macros is not yet shown to be clean. The same unit routed by the flow's own router
-(``PNR_MACRO_STANDIN=0``) was left with 4,305 violations, 4,252 of them within 0.5 um of a macro, and
-extraction refused it.
+Eleven of the twelve laid-out designs meet every layout target. Their worst setup paths are port paths
+with the core's budgets, except in ``ksc_int_pipe`` and ``ksc_fma_pipe``. The worst hold slack at the fast
+corner lies between 12.1 and 20.4 ps, below the 20 ps margin at which hold repair aims, because the repair
+of the flow stops at its buffer limit after the clock tree and ``syn/repair_hold.tcl`` then closes what is
+left. Hold buffers are a large share of the cells (about 19 % of ``ksc_int_pipe`` and 17 % of
+``ksc_fma_pipe``), because the port clock of each corner carries the whole spread of that corner's tree.
 
-``ksc_scoreboard`` took 79 s and ``ksc_scheduler`` 122 s of flow on two threads. ``ksc_rf_bank``'s
-detailed routing took 52 minutes on two threads on a loaded host, and the rest of its flow under two
-minutes. Each equivalence proof took one to two minutes. The reset input of a unit is timed like a data
-input, except in the row of ``ksc_rf_bank``, whose layout predates that change.
+``ksc_divergence`` was laid out on the RTL of commit affa5b5 and routed by the flow's own router
+(``PNR_MACRO_STANDIN=0``). Its RTL changed afterwards, in ``ksc_div_warps``, only in how the exited-all
+compare is formed, and ``make eq-unit`` proved the routed netlist of that layout equal to the RTL of
+commit cc464fe. ``ksc_rf_bank`` was routed by the stand-in. Its detailed routing took about 45 minutes on
+two threads, and the router's mending pass left no violation. The proof of ``ksc_slot_manager`` took 36 minutes.
+An earlier layout of it, on earlier RTL, used the whole hour of ``make eq-unit`` and left 64 compare points
+undecided, among them the barrier's ``release_q`` with a cone of about 88,000 gates.
 
-``ksc_fma_pipe`` was laid out by ``make pnr PNR_DESIGN=ksc_fma_pipe`` with the earlier settings (a die at
-40 % utilization and a fixed port clock). It was routed with no router violation and 185 ps of setup slack
-over both corners, and 68 endpoints missed hold, the worst (output ``rsp_o``, fast corner) by 6 ps.
+``ksc_mem_pipe`` does not lay out. Two attempts were made, both on its present RTL. The stand-in router was
+stopped after 12.5 minutes of pin access, in which it had not reached 10,000 of about 131,000 pin groups,
+so that pin access alone would have taken about three hours and its memory would have passed what the
+host has. The flow's own router ran for five minutes and stopped with 1,104 violations after five rounds,
+588 of them within 0.5 um of two macro columns and 516 in a congested area, where global routing had left
+764 tracks of overflow. Extraction then refused the layout, so it has no timing after routing. On the
+global routing, with estimated wires, the worst setup slack was 120.9 ps at WC and the worst hold 18.96 ps
+at BC, and the partition-flush path to ``ld_wr_o`` had 122.1 ps of setup and 56.8 ps of hold at BC.
+``make eq-unit`` proved the routed netlist of the unfinished layout equal to the RTL, which says nothing
+about its routing. The unit has no parameters of its own from which a reduced size could be taken.
 
-As a trial of ``make pnr-units`` itself, ``make pnr-units PNR_UNITS=ksc_safety`` was run on the same RTL
-with the flow of commit 2530f32. ``ksc_safety`` met every target (5,911 cells, 725 um2 on a 42 um die,
-setup 74.6 ps and hold 44.4 ps at WC, setup 246.4 ps and hold 18.4 ps at BC, no violation, no unrouted
-net) in 84 s, and ``make eq-unit PNR_DESIGN=ksc_safety`` proved it equal to its RTL. The safety manager's
-RTL is still changing, so this figure holds only for that commit.
+``ksc_regfile`` as a whole (four banks, 80 macros, the scrubber, the injector, the predicate file and the
+port arbitration) has not been laid out. One bank holds a quarter of its macros and cells, and the
+detailed routing of one bank took 45 minutes, so the whole unit was estimated at more than three hours of
+routing, and the bank count is a package constant, not a parameter of the unit.
 
-The die of ``ksc_scheduler`` is set by its 9,226 port bits, of which ``head_i`` (32 instruction-buffer
-heads of 124 bits) holds 3,968. The scoreboard reads the same heads. The die is then 185 um square for
-3,448 um2 of cells (10 % utilization).
+Design rules by the other checkers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr-drc`` was run on ``ksc_rf_bank`` and ``ksc_divergence``. OpenROAD's check in boxes of 40 um
+found 75 markers on ``ksc_rf_bank`` and 420 on ``ksc_divergence``, and the check of each marker in its
+own box found none of them again (``7_drc_openroad_confirmed.rpt``). On an earlier layout of
+``ksc_rf_bank`` every marker lay on the margin lines of the check's tiles, and a violation planted in a copy
+was found again. KLayout's deck did not finish on any unit. It spent 41 minutes on the final ``ksc_rf_bank``, 30 on
+``ksc_divergence`` and 23 on ``ksc_safety`` in the rules of the layers below metal and was stopped, so no design rule of the GDS has
+been checked by it. ``make pnr-drc`` was not run on the other units. Its first form, a check of the whole
+die, was stopped for lack of memory on ``ksc_scoreboard``, ``ksc_scheduler`` and ``ksc_collector``.
 
 Gate level
 ~~~~~~~~~~
 
-The whole core was synthesized by ``make synth`` on the RTL of commit 325d643 (904,417 cells, 155,676
-registers, 87 macros) and simulated at gate level. The same three runs had passed on the netlist of commit
-0c40944 before the reset release stages, in 13, 61 and 8 s.
+The whole core was synthesized by ``make synth`` (893,323 cells, 156,066 registers, 87 macros) and
+simulated at gate level.
 
 .. list-table::
    :header-rows: 1
@@ -757,29 +847,28 @@ registers, 87 macros) and simulated at gate level. The same three runs had passe
      - Outcome
    * - Smoke test
      - ``make gl-smoke``
-     - Passed: one launch, 12 retires checked, 4 s of wall time.
+     - Passed: 3 s of wall time.
    * - Random test ``random_1``
      - ``make gl-smoke GL_TEST=random_1``
-     - Passed: 12 launches, 923 retires checked, 17 s of wall time.
+     - Passed: 920 retires checked, 43 s of wall time.
    * - Reset from unknown values
      - ``make gl-reset-x``
      - Passed: no control output held an unknown bit in the 200 cycles after reset (2 s of wall time).
 
-As a probe of the reset check, the same testbench with the reset never asserted was run once on a copy.
-It failed with 2,200 unknown samples (``irq_o`` and the ``retire_o`` valid bits among them), so the check
-sees an output that reset does not set. Gate-level simulation of the whole core takes seconds to a minute
-per test, so it is not the limit on how many tests can run.
+As a probe of the reset check, the same testbench with the reset never asserted was run once on a copy
+of an earlier netlist. It failed with 2,200 unknown samples (``irq_o`` and the ``retire_o`` valid bits
+among them), so the check sees an output that reset does not set.
 
 Not run
 ~~~~~~~
 
-The following steps of a release have not been run on the present flow:
+The following steps of a release have not been run or did not finish:
 
-- layout of the units whose RTL changed for timing and throughput (``ksc_fma_pipe``, ``ksc_int_pipe``,
-  ``ksc_slot_manager``, ``ksc_fetch``, ``ksc_collector``, ``ksc_writeback``, ``ksc_safety``,
-  ``ksc_divergence``, ``ksc_mem_pipe`` and the register file around its banks), and so their equivalence
-  after routing, and a new layout of ``ksc_scoreboard``, whose hazard check is now registered;
-- layout of the whole core, whose global placement ran out of memory on this host in an earlier trial
-  (604 um square floorplan, 87 macros, stopped at a peak of 7.4 GB);
+- layout of ``ksc_mem_pipe`` to a routed result, and of ``ksc_regfile`` as a whole (above);
+- KLayout's design-rule deck to its end on any unit, and OpenROAD's check on units other than
+  ``ksc_rf_bank`` and ``ksc_divergence``;
+- layout of the whole core, whose global placement ran out of memory in an earlier trial (604 um square
+  floorplan, 87 macros, stopped at a peak of 7.4 GB), and so recovery and removal of the reset after a
+  clock tree of the core;
 - the other top-level tests at gate level, and gate-level runs of the routed unit netlists;
 - hold timing before layout, which synthesis does not check.

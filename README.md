@@ -86,16 +86,16 @@ targets are the requirements' figures.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Partition 0 issues per 1,024-cycle window while partitions 1 to 3 flood the core | at least 250 in every window, within 2% of its solo run | 256 in every window, 100% of solo | `make test-top-isolation` |
-| The same with all priority levels equal | reported | 256 (255 with partitions 1 to 3 using their whole budgets, where `ISSUED` shows 256) | `make test-top-isolation_equal`, `make test-top-isolation_saturate_equal` |
+| The same with all priority levels equal | reported | 256 in every window, also with partitions 1 to 3 using their whole budgets | `make test-top-isolation_equal`, `make test-top-isolation_saturate_equal` |
 | Partition 0 issues per window with divergent nests, loops, exits, loads and stores, against nests, exits, bank conflicts and memory floods | at least 250 in every window, within 2% of its solo run | 256 in every window, 100% of solo | `make test-top-isolation_control` |
 | The same with all priority levels equal | reported | 256 in every window, 100% of solo | `make test-top-isolation_control_equal` |
 | Issues per window of a partition with four memory-flooding and four compute warps, budget 256, while the others flood | at least 250 in every window | 255 (`ISSUED` 256 in every window) | `make test-top-isolation_mixed` |
 | Memory responses taken per cycle, memory answering in 1 to 4 cycles, loads of 32 lines | at least 0.9 over 4,096 cycles | 0.999 | `make test-top-mem_rate` |
-| Control instructions per cycle through the divergence unit, single-pop streams on 32 warps | at least 0.9 | 0.989 while all 32 warps run (0.953 over the whole stream) | `make test-div` |
-| Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 261 to 263 slots per window, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
-| Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.858 (0.903 once all 24 warps run) | `make test-top-throughput` |
-| Scrub loss on that mix | at most 2% | 0.27% (0.8807 without scrubbing, 0.8783 with it; run-to-run noise of the port models is about 0.2%) | `make test-top-scrub_loss` |
-| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, kills, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | 40 of 40 seeds pass at 100,000 retires (4,149,350 retires, every seed reaching a stack of 16, 64 tags held and every quota); CI runs the same 40 seeds at 40,000 retires. Of seeds 41 to 156, 115 pass and seed 56 fails on a known issue | `make regress SEEDS=40`, `make test-top`, `make regress SEED_FIRST=41 SEEDS=116` |
+| Control instructions per cycle through the divergence unit, single-pop streams on 32 warps | at least 0.9 | 0.989 while all 32 warps run (0.950 over the whole stream) | `make test-div` |
+| Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 260 to 265 slots per window, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
+| Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.880 (0.906 once all 24 warps run) | `make test-top-throughput` |
+| Scrub loss on that mix | at most 2% | -0.10%, within noise (0.8796 without scrubbing, 0.8805 with it; run-to-run noise of the port models is about 0.2%) | `make test-top-scrub_loss` |
+| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, kills, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | 40 of 40 seeds pass at 100,000 retires (4,130,576 retires, every seed reaching a stack of 16 and 64 tags held); CI runs the same 40 seeds at 40,000 retires. On earlier RTL, seeds 41 to 156 at 100,000 retires passed but for seed 56, whose failure was fixed and which passes now, and 31 of 32 seeds with other settings passed (seed 5001 holds 63 tags, a known issue) | `make regress SEEDS=40`, `make test-top`, `make regress SEED_FIRST=41 SEEDS=116`, `make regress SEED_LIST=56` |
 | Register file visited by the scrubber | every 65,536 cycles | 71 of 71 latent errors spread over all banks found and corrected once within 32,752 cycles | `make test-top-scrub_visit` |
 | Verified double-bit injection to status and `irq_o` | 16 cycles | 10 cycles | `make test-top-inject` |
 | Mask-parity injection to status and `irq_o` | 16 cycles | 4 cycles | `make test-top-dead_row` |
@@ -103,17 +103,17 @@ targets are the requirements' figures.
 | Test-plan cover points | all | 261 of 261, with 4 more excluded as unreachable, each with its reason | `make coverage` |
 | Mutants killed | 30, two waived at most | 26 killed, 2 waived (M01, M07), 2 proved equivalent (M08, M16) | `make mutants` |
 | Formal proofs | all decided | 12 of 12 tasks passed: two bounded (16 and 14 cycles), one cover to 14 cycles, the rest unbounded; 2 of 2 bounded collector tasks (8 and 10 cycles) | `make formal`, `make formal-extra` |
-| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 74 ps in the netlist (total negative slack 0), 71 ps in the synthesis tool's layout estimate | `make synth` |
-| Registers behind one reset release stage | bounded per unit | at most 10,854 (fetch), 39,502 in all over 12 stages | `make synth`, then `make synth-resets` |
-| Layout of `ksc_scoreboard`, `ksc_scheduler`, `ksc_rf_bank`: nets routed, router violations, worst slack at both corners | all routed, no violation, no negative slack | all routed; 0, 0 and 7 violations; worst hold 20.4, 17.9 and -11.0 ps (`ksc_rf_bank` timed again on its older layout) | `make pnr-unit`, `make pnr-report` |
-| Routed unit netlists proved equal to their RTL | every unit | 3 of 3 laid out | `make eq-unit` |
-| Synthesized core at gate level: smoke test, and control outputs known after reset from unknown values | pass | both pass, and `random_1` passes too (923 retires) | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
+| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 65.0 ps in the netlist (total negative slack 0), 21.4 ps in the synthesis tool's layout estimate | `make synth` |
+| Registers behind one reset release stage | bounded per unit | at most 10,854 (fetch), 39,845 in all over 12 stages | `make synth`, then `make synth-resets` |
+| Layout, unit by unit: nets routed, router violations, worst slack at both corners | all routed, no violation, no negative slack | 11 of 12 designs meet every target (worst hold 12.1 to 20.4 ps at the fast corner); `ksc_mem_pipe` is left with 1,104 router violations; `ksc_regfile` is laid out as one bank (`ksc_rf_bank`) | `make pnr-unit`, `make pnr-report` |
+| Routed unit netlists proved equal to their RTL | every unit | 11 of the 11 routed designs proved; the netlist of the unfinished `ksc_mem_pipe` layout proved too | `make eq-unit` |
+| Synthesized core at gate level: smoke test, and control outputs known after reset from unknown values | pass | both pass, and `random_1` passes too (920 retires) | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
 
-Synthesis of the whole core gave 904,417 cells, 155,676 registers, 154,737 um2 of cells and 87 macros
-(`make synth`, on the RTL of commit 325d643), and the gate-level runs above used that netlist. The core
-is laid out unit by unit. The layout and equivalence figures were measured on older RTL (the scoreboard
-and scheduler on commit 43989f5, `ksc_rf_bank` on commit 0c40944), and only the three units named have
-been laid out so far (`doc/implementation.rst`).
+Synthesis of the whole core gave 893,323 cells, 156,066 registers, 154,217 um2 of cells and 87 macros
+(`make synth`), and the gate-level runs above used that netlist. The core is laid out unit by unit, as the
+requirements allow past 40,000 cells, and the register file as one of its four banks. The table of every
+unit is in `doc/implementation.rst`. This is not a release: `ksc_mem_pipe` and the register file as a
+whole are not laid out, and the checks that miss are in the known issues below.
 
 ## Known issues
 
@@ -123,28 +123,17 @@ This is the project's one list of known issues. Each line gives the issue and it
   random test, because 40 seeds at 75,000 took 14 of CI's 30 minutes on two cores. `make regress SEEDS=40`
   checks 100,000 a seed and passes. A CI seed is not required to reach a stack of 16 on its own (seeds 7
   and 24 reach 15 at 40,000 retires), only one of the 40 (`doc/verification.rst`).
-- CI time: `.ci/run` on a clean clone, restricted to two cores of the development machine, passed in
-  32.5 minutes, above the half-hour that CI aims at. The 40 deep random seeds take 11.5 minutes of it, the
-  other tests 6, coverage 6 and the proofs 5.5. The make targets run one job per core, so a larger
-  machine takes less.
-- Timing of units alone: the unit figures of `doc/implementation.rst` were taken before synthesis aimed
-  at 88% of the period (`tools/README.rst`). With the aim, `make synth-unit` meets 2.5 ns for
-  `ksc_writeback` and `ksc_slot_manager` in worst slack, between registers and by the layout estimate,
-  the slot manager's estimate by only 0.7 ps, on a path from `done_ready_i` to the free-slot register.
-  `make synth-units` has not been run again for the other units.
+- Timing of units alone: every unit meets 2.5 ns alone in worst slack and between registers
+  (`make synth-unit`), but the layout estimate of `ksc_int_pipe` misses by 26.1 ps on a carry register
+  that synthesis merged across the 16 lanes (its layout met that path with 335.8 ps), and that of
+  `ksc_slot_manager` meets by only 0.7 ps (`doc/implementation.rst`).
 - Unit boundaries: in the writeback arbiter, `ld_wr_ready_o` follows `ld_wr_i.valid`, `ld_wr_i.bank` and
   `wr_blocked_i` of the same cycle, so paths from the memory pipe's write queue and from the register file
   pass through the arbiter into the memory pipe, against the rule of `doc/architecture.rst`. A registered
   ready needs a change in the memory pipe (`doc/units/writeback.rst`, Limits). Its slack in the whole
   core has not been reported on its own. The divergence unit, the memory pipe and the scheduler have not
-  been checked against the rule. The collector and the register file were checked by reading their RTL, and each meets
-  2.5 ns alone under the core's port budgets (`make synth-unit`).
-- Whole-core timing: on the RTL with the registered collector and register-file paths, `make synth` misses
-  2.5 ns by 56.0 ps (total negative slack -223.9 ps, layout estimate +29.0 ps). Every negative endpoint lies
-  in the divergence unit, on its paths from the partition of the stage register through the flush check to
-  the exited flags, the family that missed by 33 ps on commit 47563e6. The divergence unit's RTL did not
-  change, and commit affa5b5 before the change met with 74.2 ps. Synthesis now reports the clock as loose
-  and trades time for area (154,107 against 154,737 um2), and that trade left this path short.
+  been checked against the rule. The collector and the register file were checked by reading their RTL,
+  and each meets 2.5 ns alone under the core's port budgets (`make synth-unit`).
 - The collector takes the memory contexts' ready flags one cycle late, so it relies on the coalescer's
   rule that a flag falls only in the cycle after an instruction was taken or a flush ended
   (`doc/units/collector.rst`). Assertions in both units check the rule in every test that runs them. A
@@ -153,20 +142,19 @@ This is the project's one list of known issues. Each line gives the issue and it
 - Reset: every unit is released by its own stage, which drives at most 10,854 registers (the fetch unit),
   where one synchronized reset net drove 42,720 before. Recovery and removal after the clock tree have
   not been measured, because the layout of the core has not been run.
-- Layout: `ksc_scoreboard` and `ksc_scheduler` meet every layout target (worst hold 20.4 and 17.9 ps at the
-  fast corner) on the RTL of commit 43989f5, before the scoreboard's hazard check was registered.
-  `ksc_rf_bank` meets every layout target on the RTL of commit affa5b5 (worst hold 17.6 ps at the fast
-  corner, no violation by the final check and none confirmed by OpenROAD's) with OpenROAD's detailed router
-  standing in at the macros. The flow's own router still leaves about 1,900 violations at the macro pins
-  (`tools/README.rst`). KLayout's deck gave no result for `ksc_rf_bank`: it spent 27 minutes on rule
-  ACTIVE.W.2 of the cells' active layer and was stopped, as on the earlier layout, so no design rule of
-  the GDS has been checked by it. `ksc_collector` meets every layout target on the RTL of commit 234d0d3
-  (worst setup 232.0 ps at the slow corner, worst hold 14.9 ps at the fast corner, no violation by the
-  final check) and its routed netlist is proved equal to the RTL (`make eq-unit`), but `make pnr-drc` did
-  not finish for it, because OpenROAD's check of the whole die was stopped by the out-of-memory killer at
-  10 GB, so neither OpenROAD's nor KLayout's count exists. The check now runs in boxes of 40 um
-  (`doc/implementation.rst`). The other units, the register file as a whole and the core have not been
-  laid out with the present flow (`make pnr-unit`, `make pnr-drc`, `doc/implementation.rst`).
+- Layout: `ksc_mem_pipe` does not lay out. The stand-in router at the macros would have needed about three
+  hours of pin access and more memory than the host has, and the flow's own router left 1,104 violations
+  (588 at two macro columns, 516 in a congested area), after which extraction refused the layout, so the
+  unit has no timing after routing. `ksc_regfile` as a whole (80 macros) has not been laid out, only one of
+  its four banks (`ksc_rf_bank`), because its routing was estimated at more than three hours, and the bank
+  count is a package constant, so no reduced size of the unit exists. The whole core has not been laid out.
+  The other eleven designs meet every layout target (`make pnr-unit`, `make pnr-report`,
+  `doc/implementation.rst`). The flow's own router still fails at the macro pins of `ksc_rf_bank` (about
+  1,900 violations), so that bank is routed by OpenROAD's detailed router (`tools/README.rst`).
+- Design rules: KLayout's deck did not finish on any unit (stopped after 23 to 41 minutes in the rules of
+  the layers below metal), so no design rule of the GDS has been checked by it. OpenROAD's check ran on
+  `ksc_rf_bank` and `ksc_divergence` only, and none of its markers was found again in a check of its own
+  box (`make pnr-drc`, `doc/implementation.rst`). The other units rely on the flow's final check alone.
 - Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 16 cycles from reset.
   The unbounded proof is split into the counts, which pass by k-induction once the tally of held tags is
   assumed, and the tally, which did not finish with any solver (`make formal`, `doc/formal.rst`).
@@ -209,3 +197,7 @@ This is the project's one list of known issues. Each line gives the issue and it
   back of its queue for each entry. Only walk rounds and barrier completions can push its load above one
   instruction per cycle, and while they do, a low-ranked partition's control instructions wait until the
   rank turns (`doc/units/divergence.rst`).
+- House rules: `rtl/cu/ksc_collector.sv` has grown to 913 lines, past the split at about 600 lines of
+  logic, and has not been split. A scan for repeated code finds identical blocks that could share one
+  module, among them `rtl/fma/ksc_fma_sum.sv` (lines 48 to 67) and `rtl/int/ksc_int_lane.sv` (155 to 174),
+  two 20-line blocks of `ksc_collector.sv` (622 to 641 and 648 to 667) and two in `ksc_fma_lane.sv`.

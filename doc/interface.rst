@@ -237,12 +237,13 @@ partition leave in the order of issue of their instructions, and the lines of on
 order of their lowest lane. There is no ordering between partitions. A partition holds at most its
 ``TAG_QUOTA`` of the 64 tags.
 
-The core accepts one response per cycle. ``mem_rsp_ready_o`` is a function of registers only, and does not
-depend on ``mem_rsp_valid_i`` or on the tag. It goes low only while four accepted load responses have not
-been written to the register file, which happens when bank conflicts hold up their writes, and it rises again
-in the cycle after one of them has been written. Responses to stores and error responses are taken in the same way but never wait for a
-bank. Load data is written in the order in which the responses were accepted. A store or error response
-may complete its instruction before a load response accepted earlier.
+The core accepts one response in every cycle. ``mem_rsp_ready_o`` is high in every cycle from the one in
+which the memory pipe leaves reset, and depends on nothing else. Every response is taken into a load-data
+buffer with one entry per tag, so neither a busy register bank nor another partition's traffic can hold the
+port. Load data leaves the buffer for the register banks by the common rank rule of each bank. The tag of a
+load is free again once its data has left the buffer, and the tag of a store or an error response once the
+response is taken. A store or error response may complete its instruction before a load response accepted
+earlier.
 
 Retire trace
 ~~~~~~~~~~~~
@@ -265,6 +266,9 @@ trapped. The trace has no handshake.
      - the instruction's PC
    * - ``reclaimed``
      - the instruction issued by slack reclaim
+   * - ``win``
+     - the low four bits of the number of the scheduler window in which the instruction issued and was
+       counted against its partition's budget (the window counter starts at 0 when the core leaves reset)
    * - ``cause``
      - 0 when the instruction completed, or its trap cause (see the instruction set)
    * - ``sig``

@@ -65,9 +65,13 @@ package ksc_pkg;
   localparam int unsigned LineDataW = 1024;
   localparam int unsigned TrkPerWarp = 4;
   localparam int unsigned TrkW = 2;
-  // Memory instructions of one partition between issue and the end of their coalescing
-  localparam int unsigned MemCredits = 1;
-  localparam int unsigned MemCreditW = 1;
+  // Places of a partition's memory instruction queue, held from issue until the instruction
+  // leaves the queue for its coalescing context
+  localparam int unsigned MemCredits = 3;
+  localparam int unsigned MemCreditW = 2;
+  // Load writes that the writeback arbiter can hold for each bank
+  localparam int unsigned LdWrSlots = 2;
+  localparam int unsigned LdWrSlotW = 2;
 
   // Divergence
   localparam int unsigned StackDepth = 16;
@@ -86,6 +90,8 @@ package ksc_pkg;
   localparam int unsigned WindowW = 10;
   localparam int unsigned BudgetW = 11;
   localparam int unsigned WatchdogW = 16;
+  // Low bits of the window number that travel with an instruction to its retire record
+  localparam int unsigned WinTagW = 4;
 
   // APB
   localparam int unsigned ApbAddrW = 12;
@@ -99,6 +105,7 @@ package ksc_pkg;
   typedef logic [HalfLanes-1:0][DataW-1:0] half_data_t;
   typedef logic [PartW-1:0] part_t;
   typedef logic [SlotW-1:0] slot_t;
+  typedef logic [WinTagW-1:0] win_t;
 
   // Partition states
   typedef enum logic [2:0] {
@@ -217,6 +224,7 @@ package ksc_pkg;
     logic [SeqW-1:0]      seq;
     logic [PcW-1:0]       pc;
     logic                 reclaimed;
+    win_t                 win;
     trap_cause_e          cause;
     logic [DataW-1:0]     sig;
   } retire_t;
@@ -385,6 +393,7 @@ package ksc_pkg;
     part_t           part;
     logic [SeqW-1:0] seq;
     logic            reclaimed;
+    win_t            win;
     mask_t           active;
     dec_t            inst;
   } issue_t;
@@ -460,6 +469,7 @@ package ksc_pkg;
     logic [SeqW-1:0]     seq;
     logic [PcW-1:0]      pc;
     logic                reclaimed;
+    win_t                win;
     wr_kind_e            wr_kind;
     logic [RegIdxW-1:0]  rd;
     logic [BankW-1:0]    dst_bank;
@@ -513,10 +523,19 @@ package ksc_pkg;
     logic [RowW-1:0] row;
     mask_t           mask;
     warp_data_t      data;
-    // Partition and reclaimed bit whose rank the write takes, lent by waiting tags
+    // Partition whose register the write fills, checked against the flush
+    part_t           owner;
+    // Partition and reclaimed bit whose rank the write takes, lent by loads waiting for the bank
     part_t           part;
     logic            reclaimed;
   } ld_wr_t;
+
+  // Best rank of the loads that wait for one bank in the memory pipe
+  typedef struct packed {
+    logic  valid;
+    part_t part;
+    logic  reclaimed;
+  } ld_lend_t;
 
   // Control instruction into the divergence unit
   typedef struct packed {
@@ -534,6 +553,7 @@ package ksc_pkg;
     logic [SeqW-1:0] seq;
     logic [PcW-1:0]  pc;
     logic            reclaimed;
+    win_t            win;
     trap_cause_e     trap;
     opcode_e         opcode;
     logic [ImmW-1:0] imm;

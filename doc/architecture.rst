@@ -148,16 +148,21 @@ requests by in-budget before reclaimed, then by this rank, then by age within a 
    * - Collector units
      - a partition takes a free unit while it holds fewer than its minimum, or while more units are free than
        the unmet minimums of the other partitions that are RUNNING or DRAINING need. A disabled partition
-       reserves nothing
+       reserves nothing. An older unit takes the best class of the younger units of its warp behind it
    * - Bank read ports
      - the common rule. Scrub and injection take the reserved slot
    * - Staging queues and dispatch
      - the common rule. Memory instructions of one partition hand off in issue order
+   * - Memory instruction queues
+     - one queue of three places per partition, each place a memory credit taken at issue. The pipe takes
+       from the queues by the common rule, each queue ranked by the best class it holds
    * - Memory coalescer
-     - one context per partition, served by the common rule, skipping a partition with no free tag. A
-       memory instruction issues only while its partition's memory credit is free
+     - one context per partition, served by the common rule, skipping a partition with no free tag
    * - Outstanding table
      - a partition holds at most its quota of the 64 tags
+   * - Memory response port and load data
+     - always ready, one buffer entry per tag. Load writes hold two places per bank in the writeback
+       arbiter and take the rank of the best load waiting for their bank
    * - Result pools and bank write ports
      - a dispatch needs a free pool entry. Per bank the common rule, with reserved slots for launch clears
        and scrub corrections
@@ -204,24 +209,27 @@ warps. Barrier completions go ahead of the queues.
 Memory pipe
 -----------
 
-A memory instruction hands its addresses and store data to its partition's coalescing context. Address
-generation adds the immediate in 16 adders per cycle and checks word alignment. The coalescer takes the
-lowest remaining active lane, gathers every active lane in the same 128-byte line, takes a tag from the
-partition's quota and presents one line request per cycle, held until accepted. Lane offsets of a load stay
-with its tag in a 64-entry RAM. The instruction retires when coalescing has finished and all its lines have
-returned.
+A memory instruction hands its addresses and store data to its partition's instruction queue, which holds
+three whole warp instructions. A place in the queue is the partition's memory credit: the scheduler issues a
+memory instruction only while its partition has a free place, counting the grants and issues that the credit
+does not show yet, and the place comes back when the instruction leaves the queue for the partition's
+coalescing context. A collector unit can therefore always hand off a memory instruction, and the operand
+read of a partition's next memory instruction overlaps the coalescing of the one before. A queue drains in
+order, so it ranks by the best class of any instruction it holds.
 
-Each partition has one memory credit, which stands for its coalescing context. The scheduler issues a memory
-instruction only while its partition's credit is free, counting the grant and the issue that the credit does
-not show yet, and the credit is returned when the context has sent its last line or when the partition is
-flushed. A memory instruction that holds a collector unit can therefore always hand off, and the compute
-warps of a partition keep issuing while its memory warps wait.
+The pipe takes one instruction every two cycles from the queues, by the common rule. Address generation adds
+the immediate in 16 adders per cycle and checks word alignment. The coalescer takes the lowest remaining
+active lane, gathers every active lane in the same 128-byte line, takes a tag from the partition's quota and
+presents one line request per cycle, held until accepted. Lane offsets of a load stay with its tag in a
+64-entry RAM. The instruction retires when coalescing has finished and all its lines have been written or
+answered.
 
-The response path takes one response per cycle. The tag lookup and the lane-offset read take one cycle, the
-unpacking and the tag release the next, and load data then waits for its bank in a four-entry write queue.
-Responses to stores and error responses are counted at once, beside the queued load writes. The port is held
-only while the write queue and the load in flight fill all four places, and the write at the head of the
-queue carries the highest rank of the loads and outstanding tags waiting behind it.
+The response port is always ready. Every response is taken into a load-data buffer of one entry per tag, so
+a partition's load data waits only for its own bank turns and never holds the port. Each cycle one buffered
+load is sent to the writeback arbiter for a bank that has a free place there (two per bank), and its tag is
+freed. The writeback arbiter writes a bank's held loads in order, each at the rank of the best load that
+waits for that bank in the memory pipe, and returns the place when the row is written. The memory pipe
+counts the line done only then, so a load never releases its destination before its data is in the bank.
 
 Faults and partition states
 ---------------------------

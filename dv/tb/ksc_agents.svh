@@ -2,6 +2,15 @@
 
 typedef virtual ksc_core_if ksc_vif_t;
 
+// A retire comes at most this many windows after its issue, half the range of its window tag
+localparam int MaxWindowLag = 8;
+localparam int WinTags = 1 << WinTagW;
+
+// Give the window of an issue from its tag and the window of its retire
+function automatic int issue_window(win_t tag, int retire_window);
+  return retire_window - ((retire_window - int'(tag)) & (WinTags - 1));
+endfunction
+
 // Event seen at the core's outputs
 typedef enum {
   EVENT_RETIRE,
@@ -11,6 +20,7 @@ typedef enum {
 class ksc_event;
   event_kind_e kind;
   longint      cycle;
+  int          window;
   int          lane;
   retire_t     retire;
   done_t       done;
@@ -519,13 +529,20 @@ class ksc_core_monitor;
 
   task run();
     ksc_event item;
+    longint   since_release = 0;
+    int       window;
     vif.done_ready <= 0;
     forever begin
       @(posedge vif.clk);
       if (!vif.rst_n) begin
         vif.done_ready <= 0;
+        since_release = 0;
         continue;
       end
+
+      // Count the window as the scheduler does, from the units' first cycle out of reset
+      since_release++;
+      window = since_release < 4 ? -1 : int'((since_release - 4) / 1024);
 
       // Pass on retires ahead of completions of the same cycle
       for (int l = 0; l < NumRetire; l++)
@@ -533,6 +550,7 @@ class ksc_core_monitor;
           item = new();
           item.kind = EVENT_RETIRE;
           item.cycle = ksc_clock::cycle;
+          item.window = window;
           item.lane = l;
           item.retire = vif.retire[l];
           events.put(item);

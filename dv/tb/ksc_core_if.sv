@@ -135,6 +135,14 @@ interface ksc_core_if
     else if (release_edges < 4) release_edges <= release_edges + 1;
   end
 
+  // Take a memory response in every cycle from the first one after the units' release edge
+  mem_rsp_always_ready: assert property (@(posedge clk) disable iff (!rst_n)
+    release_edges >= 3 |-> mem_rsp_ready === 1'b1)
+    else begin
+      assert_failures++;
+      $error("mem_rsp_ready_o low at %0t, after the memory pipe left reset", $time);
+    end
+
   // Answer every APB access at once once the core is out of reset
   apb_no_wait: assert property (@(posedge clk) disable iff (!rst_n || release_edges < 4)
     psel && penable |-> pready)

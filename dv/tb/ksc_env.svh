@@ -102,6 +102,7 @@ class ksc_env;
     ksc_event ev;
     forever begin
       monitor.events.get(ev);
+      sb.retire_window = ev.window;
       sb.handle(ev);
     end
   endtask
@@ -212,6 +213,7 @@ class ksc_env;
              sb.lane_count[RetireCtrl]);
     $display("[env] divergent branches %0d, retires after a trap %0d", sb.divergent_branches,
              sb.after_trap_retires);
+    $display("[env] window tags: longest lag from issue to retire %0d windows", sb.longest_window_lag);
     $display("[env] totals: %0d retires, %0d divergent branches, deepest stack %0d, most tags held %0d, most resident warps %0d",
              sb.checked_retires, sb.divergent_branches, sb.deepest_stack, memory.max_outstanding,
              sb.max_resident);

@@ -5,6 +5,8 @@ class ksc_warp_record;
   ksc_warp_model  model;
   retire_t        buffered[int];
   int             buffered_lane[int];
+  int             buffered_window[int];
+  int             last_window = -1;
   int unsigned    next_seq;
   int unsigned    retired;
   bit             done;
@@ -40,6 +42,10 @@ class ksc_scoreboard;
   int unsigned    guarded_by_lane[NumRetire];
   int unsigned    exits_partial;
   bit             skip_slice[bit [15:0]];
+
+  // Window of the cycle of the retire being handled, set by the environment
+  int             retire_window = -1;
+  int             longest_window_lag;
 
   function new(ksc_code_image code, ksc_memory model_mem);
     this.code = code;
@@ -142,16 +148,37 @@ class ksc_scoreboard;
     end
     rec.buffered[r.seq] = r;
     rec.buffered_lane[r.seq] = lane;
+    rec.buffered_window[r.seq] = place_window(r);
 
     // Step the model through every retire that is now in order
     while (rec.buffered.exists(rec.next_seq[SeqW-1:0])) begin
       int seq = rec.next_seq[SeqW-1:0];
+      if (rec.buffered_window[seq] < rec.last_window)
+        fail($sformatf("launch %0d seq %0d issued in window %0d, after seq %0d in window %0d", id, seq,
+                       rec.buffered_window[seq], seq - 1, rec.last_window));
+      rec.last_window = rec.buffered_window[seq];
       compare(rec, rec.buffered[seq], rec.buffered_lane[seq]);
       rec.buffered.delete(seq);
       rec.buffered_lane.delete(seq);
+      rec.buffered_window.delete(seq);
       rec.next_seq++;
       rec.retired++;
     end
+  endfunction
+
+  // Give the window of a retire's issue, which must lie at or before the retire and within the tag's range
+  function int place_window(retire_t r);
+    int window = issue_window(r.win, retire_window);
+    if ($isunknown(r.win) || retire_window < 0) begin
+      fail($sformatf("launch %0d seq %0d: window tag %0d in window %0d of the retire", r.launch_id, r.seq,
+                     r.win, retire_window));
+      return -1;
+    end
+    if (retire_window - window > longest_window_lag) longest_window_lag = retire_window - window;
+    if (retire_window - window > MaxWindowLag || window < 0)
+      fail($sformatf("launch %0d seq %0d: window tag %0d stands for window %0d, retired in window %0d",
+                     r.launch_id, r.seq, r.win, window, retire_window));
+    return window;
   endfunction
 
   // Put decode traps on the control lane and everything else on its pipe's lane

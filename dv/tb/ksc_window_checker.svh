@@ -3,9 +3,15 @@
 localparam int WindowCycles = 1024;
 localparam int WindowSlots = 1024;
 localparam bit [11:0] PartReclaimed = 12'h30;
-localparam int LongestSpan = 16;
 
-// One retired instruction and the cycles in which it can have issued
+// Configuration writes this close to a window boundary may be latched at it or at the next one
+localparam int LatchBefore = 8;
+localparam int LatchAfter = 2;
+
+// ISSUED and RECLAIMED may still show the window before in the first cycles of a window
+localparam int RegisterLag = 3;
+
+// One retired instruction and the window that counted its issue
 typedef struct {
   int     seq;
   int     lane;
@@ -13,9 +19,8 @@ typedef struct {
   bit     reclaimed;
   bit     trapped;
   word_t  pc;
-  longint lo;
-  longint hi;
-  longint estimate;
+  win_t   tag;
+  int     window;
 } ksc_issue_t;
 
 // One completed APB access
@@ -30,19 +35,17 @@ typedef struct {
 
 // Issues of one partition in one window
 typedef struct {
-  int certain;
-  int estimate;
-  int possible;
-  int reclaimed_certain;
-  int reclaimed_estimate;
-  int reclaimed_possible;
+  int issued;
+  int reclaimed;
 } ksc_window_count_t;
 
-// Configuration that the scheduler latched for one window
+// Configuration that the scheduler latched for one window, as a range where a write came close to
+// the boundary
 typedef struct {
-  int budget;
-  bit slack;
-  bit unsure;
+  int budget_low;
+  int budget_high;
+  bit slack_any;
+  bit slack_all;
 } ksc_window_cfg_t;
 
 class ksc_warp_trace;
@@ -63,14 +66,9 @@ class ksc_trace_epoch;
   int                windows;
   ksc_window_count_t counts[NumParts][$];
   ksc_window_cfg_t   cfg[NumParts][$];
-  ksc_issue_t        flat[NumParts][$];
 
-  // Issues by the windows they can belong to: one, two neighbours, or more (by window number)
-  int                single[NumParts][$];
-  int                single_plain[NumParts][$];
-  int                paired[NumParts][$];
-  int                paired_plain[NumParts][$];
-  ksc_issue_t        wide[NumParts][$];
+  // First window per partition whose count a reset may have cut short, or -1
+  int                lost[NumParts];
 endclass
 
 class ksc_window_checker;
@@ -85,24 +83,15 @@ class ksc_window_checker;
   // The units leave reset on the third edge after rst_ni rises, and WINDOW is 0 in their first cycle
   int                origin_delay = 3;
 
-  // Fewest cycles from issue to retire on each lane without register reads, and after a trap
-  int                min_latency[NumRetire] = '{11, 12, 5, 5};
-  int                min_trap_latency = 4;
-
-  // Register reads delay the collector hand-off from the second cycle after issue to the fourth
-  int                read_delay = 2;
-
-  // Let a waiting issue follow its producer's retire by one cycle, which allows the trace to lag the
-  // scoreboard or control release by up to two cycles
-  int                release_gap = 1;
-
   int unsigned       errors;
   int unsigned       checks;
   int unsigned       register_checks;
-  int unsigned       register_estimates;
-  int unsigned       register_reports;
+  int unsigned       register_late;
+  int unsigned       register_skips;
   int unsigned       unsure_windows;
   int unsigned       reset_skips;
+  int unsigned       retires_placed;
+  int                longest_lag;
   bit                evaluated;
 
   function new(ksc_vif_t vif, ksc_code_image code, ksc_mem_model memory);
@@ -181,14 +170,16 @@ class ksc_window_checker;
     end
   endtask
 
+  // Place a retire in the window of its issue, from its tag and the window of the retire
   function void record_retire(int lane, retire_t r);
     ksc_warp_trace warp;
     ksc_issue_t    issue;
     int            id = int'(r.launch_id);
+    int            retire_window = window_of(now, edge_count);
     if (!now.warps.exists(id)) begin
       warp = new();
       warp.part = r.part;
-      warp.launched = launch_seen.exists(id) ? launch_seen[id] : now.origin;
+      warp.launched = now.launches.exists(id) ? now.launches[id] : now.origin;
       now.warps[id] = warp;
     end
     warp = now.warps[id];
@@ -198,6 +189,22 @@ class ksc_window_checker;
     issue.reclaimed = r.reclaimed;
     issue.trapped = r.cause != TRAP_NONE;
     issue.pc = r.pc;
+    issue.tag = r.win;
+    issue.window = issue_window(r.win, retire_window);
+    retires_placed++;
+    if (retire_window - issue.window > longest_lag) longest_lag = retire_window - issue.window;
+    if ($isunknown(r.win))
+      fail($sformatf("launch %0d seq %0d retires in cycle %0d with an unknown window tag", id, r.seq,
+                     edge_count));
+    else if (retire_window - issue.window > MaxWindowLag)
+      fail($sformatf("launch %0d seq %0d retires in window %0d with tag %0d, more than %0d windows after any issue it can stand for",
+                     id, r.seq, retire_window, r.win, MaxWindowLag));
+    else if (issue.window < 0)
+      fail($sformatf("launch %0d seq %0d retires in window %0d with tag %0d, before the window counter started",
+                     id, r.seq, retire_window, r.win));
+    else if (issue.window < window_of(now, warp.launched))
+      fail($sformatf("launch %0d seq %0d carries window %0d, before its launch in window %0d", id, r.seq,
+                     issue.window, window_of(now, warp.launched)));
     if (warp.issues.exists(issue.seq))
       fail($sformatf("launch %0d retires seq %0d twice", id, issue.seq));
     warp.issues[issue.seq] = issue;
@@ -212,302 +219,156 @@ class ksc_window_checker;
                      position));
   endfunction
 
-  // Bound the issue cycle of every instruction of a warp
-  function void bound_warp(ksc_trace_epoch epoch, ksc_warp_trace warp, int id);
-    longint release_reg[64];
-    longint release_pred[4];
-    longint previous_lo;
-    longint previous_ctrl;
-    longint later_hi;
-    int     seqs[$];
-    foreach (warp.issues[seq]) seqs.push_back(seq);
-    foreach (release_reg[r]) release_reg[r] = -1;
-    foreach (release_pred[p]) release_pred[p] = -1;
-    previous_lo = warp.launched - 2;
-    previous_ctrl = -1;
+  function void grow(ksc_trace_epoch epoch, int windows);
+    ksc_window_count_t zero = '{default: 0};
+    for (int p = 0; p < NumParts; p++)
+      while (epoch.counts[p].size() < windows) epoch.counts[p].push_back(zero);
+  endfunction
 
-    // Earliest issue: three cycles after the previous issue and after every release it waits for
-    foreach (seqs[i]) begin
-      ksc_issue_t issue = warp.issues[seqs[i]];
-      ksc_inst    inst = new(code.get(issue.pc));
-      bit [63:0]  reads = inst.reads();
-      bit [3:0]   preds = inst.reads_preds();
-      longint     lo = previous_lo + 3 * (i == 0 ? 1 : seqs[i] - seqs[i-1]);
-      if (previous_ctrl >= 0 && lo < previous_ctrl + release_gap) lo = previous_ctrl + release_gap;
+  // Count every issue in its window, and check each warp's windows follow its issue order
+  function void count_windows(ksc_trace_epoch epoch);
+    int highest = epoch.windows;
+    foreach (epoch.warps[id])
+      foreach (epoch.warps[id].issues[seq])
+        if (epoch.warps[id].issues[seq].window >= highest) highest = epoch.warps[id].issues[seq].window + 1;
+    grow(epoch, highest);
+    foreach (epoch.warps[id]) begin
+      ksc_warp_trace warp = epoch.warps[id];
+      ksc_issue_t    previous;
+      bit            first = 1;
+      foreach (warp.issues[seq]) begin
+        ksc_issue_t issue = warp.issues[seq];
+        if (issue.window < 0) continue;
+        epoch.counts[warp.part][issue.window].issued++;
+        if (issue.reclaimed) epoch.counts[warp.part][issue.window].reclaimed++;
+        checks++;
 
-      // Skip the operands of a trapped instruction, since decode may have dropped them
-      if (issue.trapped) begin
-        reads = '0;
-        preds = '0;
+        // Take no window before the one of an earlier issue, and no issue within budget after a
+        // reclaimed one in the same window
+        if (!first && issue.window < previous.window)
+          fail($sformatf("launch %0d: seq %0d carries window %0d, after seq %0d in window %0d", id, seq,
+                         issue.window, previous.seq, previous.window));
+        if (!first && issue.window == previous.window && previous.reclaimed && !issue.reclaimed)
+          fail($sformatf("launch %0d: seq %0d issued within budget in window %0d after reclaimed seq %0d",
+                         id, seq, issue.window, previous.seq));
+        previous = issue;
+        first = 0;
       end
-      for (int r = 0; r < 64; r++)
-        if ((reads[r] || (inst.writes_reg() && inst.rd == r && !issue.trapped)) && release_reg[r] >= 0 &&
-            lo < release_reg[r] + release_gap)
-          lo = release_reg[r] + release_gap;
-      // Take no guard dependency for SSY, SYNC and BAR, whose guard is ignored and not read
-      if (inst.guard_en && !issue.trapped && !(inst.opcode inside {OP_SSY, OP_SYNC, OP_BAR}))
-        preds[inst.guard_pred] = 1;
-      if (inst.writes_pred() && !issue.trapped) preds[inst.rd[1:0]] = 1;
-      for (int p = 0; p < 4; p++)
-        if (preds[p] && release_pred[p] >= 0 && lo < release_pred[p] + release_gap)
-          lo = release_pred[p] + release_gap;
-      issue.lo = lo;
-      previous_lo = lo;
-      previous_ctrl = issue.lane == RetireCtrl ? issue.retired : -1;
-      if (!issue.trapped && inst.writes_reg()) release_reg[inst.rd] = issue.retired;
-      if (!issue.trapped && inst.writes_pred()) release_pred[inst.rd[1:0]] = issue.retired;
-      warp.issues[seqs[i]] = issue;
-    end
-
-    // Latest issue: the minimum latency before the retire, and three cycles before the next issue
-    later_hi = -1;
-    for (int i = seqs.size() - 1; i >= 0; i--) begin
-      ksc_issue_t issue = warp.issues[seqs[i]];
-      ksc_inst    inst = new(code.get(issue.pc));
-      longint hi = issue.retired - (issue.trapped ? min_trap_latency : min_latency[issue.lane]);
-      longint typical;
-      if (!issue.trapped && issue.lane inside {RetireInt, RetireFma} && inst.reads() != 0)
-        hi -= read_delay;
-      typical = hi;
-      if (later_hi >= 0 && hi > later_hi - 3 * (seqs[i+1] - seqs[i])) hi = later_hi - 3 * (seqs[i+1] - seqs[i]);
-      issue.hi = hi;
-      later_hi = hi;
-
-      // Estimate the memory latency from the memory model's shortest answer
-      if (issue.lane == RetireMem && !issue.trapped) typical -= memory.latency_min;
-      issue.estimate = typical < issue.lo ? issue.lo : typical > hi ? hi : typical;
-      if (issue.lo > issue.hi)
-        fail($sformatf("launch %0d seq %0d (pc %08h, lane %0d, retired %0d): earliest issue %0d after latest %0d",
-                       id, issue.seq, issue.pc, issue.lane, issue.retired, issue.lo, issue.hi));
-      warp.issues[seqs[i]] = issue;
-      epoch.flat[warp.part].push_back(issue);
     end
   endfunction
 
   // Replay the configuration writes to find what each window latched
   function void window_config(ksc_trace_epoch epoch);
-    int    budget[NumParts];
-    word_t ctrl[NumParts];
-    int    next = 0;
-    for (int p = 0; p < NumParts; p++) begin
-      budget[p] = 256;
-      ctrl[p] = '0;
-      epoch.cfg[p].delete();
-    end
-    for (int k = 0; k < epoch.windows; k++) begin
-      ksc_window_cfg_t cfg[NumParts];
-      longint sample = epoch.origin + longint'(WindowCycles) * (k - 1) + 1021;
-      for (int p = 0; p < NumParts; p++) cfg[p].unsure = 0;
-
-      // A write up to three cycles from the sample may or may not be latched
-      if (k > 0) begin
-        while (next < epoch.accesses.size() && epoch.accesses[next].at <= sample + 2) begin
-          ksc_apb_access_t a = epoch.accesses[next];
-          next++;
-          if (!a.write || a.error || a.addr < PartBase || a.addr >= PartBase + NumParts * PartStride)
-            continue;
-          begin
-            int         p = (a.addr - PartBase) / PartStride;
-            bit [11:0]  offset = (a.addr - PartBase) % PartStride;
-            word_t      value = offset == PartCtrl ? ctrl[p] : word_t'(budget[p]);
-            if (offset != PartCtrl && offset != PartBudget) continue;
-            for (int b = 0; b < 4; b++) if (a.strb[b]) value[8*b +: 8] = a.data[8*b +: 8];
-            if (a.at > sample - 4) cfg[p].unsure = 1;
-            if (offset == PartCtrl) ctrl[p] = value;
-            else budget[p] = value[10:0];
-          end
-        end
-      end
+    int windows = epoch.counts[0].size();
+    for (int p = 0; p < NumParts; p++) epoch.cfg[p].delete();
+    for (int k = 0; k < windows; k++) begin
+      longint boundary = epoch.origin + longint'(WindowCycles) * k;
+      word_t  early[NumParts][2];
+      word_t  late[NumParts][2];
+      replay(epoch, boundary - LatchBefore, early);
+      replay(epoch, boundary + LatchAfter, late);
       for (int p = 0; p < NumParts; p++) begin
-        cfg[p].budget = k == 0 ? 256 : budget[p];
-        cfg[p].slack = k == 0 ? 0 : ctrl[p][4];
-        epoch.cfg[p].push_back(cfg[p]);
-        if (cfg[p].unsure) unsure_windows++;
+        ksc_window_cfg_t cfg;
+        int budget_early = k == 0 ? 256 : early[p][1][10:0];
+        int budget_late = k == 0 ? 256 : late[p][1][10:0];
+        bit slack_early = k == 0 ? 0 : early[p][0][4];
+        bit slack_late = k == 0 ? 0 : late[p][0][4];
+        cfg.budget_low = budget_early < budget_late ? budget_early : budget_late;
+        cfg.budget_high = budget_early < budget_late ? budget_late : budget_early;
+        cfg.slack_any = slack_early || slack_late;
+        cfg.slack_all = slack_early && slack_late;
+        if (cfg.budget_low != cfg.budget_high || cfg.slack_any != cfg.slack_all) unsure_windows++;
+        epoch.cfg[p].push_back(cfg);
       end
     end
   endfunction
 
-  function void count_windows(ksc_trace_epoch epoch);
-    ksc_window_count_t zero = '{default: 0};
+  // Give CTRL and BUDGET of each partition after every accepted write before a cycle
+  function void replay(ksc_trace_epoch epoch, longint cutoff, output word_t value[NumParts][2]);
     for (int p = 0; p < NumParts; p++) begin
-      epoch.counts[p].delete();
-      epoch.wide[p].delete();
-      for (int k = 0; k < epoch.windows; k++) begin
-        epoch.counts[p].push_back(zero);
-        epoch.single[p].push_back(0);
-        epoch.single_plain[p].push_back(0);
-        epoch.paired[p].push_back(0);
-        epoch.paired_plain[p].push_back(0);
-      end
-      for (int i = 0; i < epoch.flat[p].size(); i++) begin
-        ksc_issue_t issue = epoch.flat[p][i];
-        int first = window_of(epoch, issue.lo < epoch.origin ? epoch.origin : issue.lo);
-        int final_window = window_of(epoch, issue.hi < epoch.origin ? epoch.origin : issue.hi);
-        int guess = window_of(epoch, issue.estimate < epoch.origin ? epoch.origin : issue.estimate);
-        if (final_window < epoch.windows) begin
-          if (first == final_window) begin
-            epoch.single[p][first]++;
-            if (!issue.reclaimed) epoch.single_plain[p][first]++;
-          end else if (final_window == first + 1) begin
-            epoch.paired[p][first]++;
-            if (!issue.reclaimed) epoch.paired_plain[p][first]++;
-          end else begin
-            ksc_issue_t span = issue;
-            span.lo = first;
-            span.hi = final_window;
-            epoch.wide[p].push_back(span);
-          end
-        end
-        for (int k = first; k <= final_window && k < epoch.windows; k++) begin
-          epoch.counts[p][k].possible++;
-          if (issue.reclaimed) epoch.counts[p][k].reclaimed_possible++;
-          if (first == final_window) begin
-            epoch.counts[p][k].certain++;
-            if (issue.reclaimed) epoch.counts[p][k].reclaimed_certain++;
-          end
-        end
-        if (guess < epoch.windows) begin
-          epoch.counts[p][guess].estimate++;
-          if (issue.reclaimed) epoch.counts[p][guess].reclaimed_estimate++;
-        end
-      end
+      value[p][0] = '0;
+      value[p][1] = 256;
+    end
+    foreach (epoch.accesses[i]) begin
+      ksc_apb_access_t a = epoch.accesses[i];
+      int              p;
+      int              which;
+      bit [11:0]       offset;
+      if (a.at >= cutoff) break;
+      if (!a.write || a.error || a.addr < PartBase || a.addr >= PartBase + NumParts * PartStride)
+        continue;
+      p = (a.addr - PartBase) / PartStride;
+      offset = (a.addr - PartBase) % PartStride;
+      if (offset != PartCtrl && offset != PartBudget) continue;
+      which = offset == PartCtrl ? 0 : 1;
+      for (int b = 0; b < 4; b++) if (a.strb[b]) value[p][which][8*b +: 8] = a.data[8*b +: 8];
     end
   endfunction
 
-  // Count issues whose whole range lies in windows first to last
-  function int issues_within(ksc_trace_epoch epoch, int part, int first, int last, bit plain_only);
-    int count = 0;
-    for (int k = first; k <= last; k++) begin
-      count += plain_only ? epoch.single_plain[part][k] : epoch.single[part][k];
-      if (k < last) count += plain_only ? epoch.paired_plain[part][k] : epoch.paired[part][k];
-    end
-    for (int i = 0; i < epoch.wide[part].size(); i++)
-      if (epoch.wide[part][i].lo >= first && epoch.wide[part][i].hi <= last &&
-          !(plain_only && epoch.wide[part][i].reclaimed))
-        count++;
-    return count;
-  endfunction
-
-  // Give per partition the earliest cycle in which an instruction lost at the reset that ends an epoch
-  // can have issued. Such an instruction never retires, so windows from there on may be undercounted.
-  function void lost_from(ksc_trace_epoch epoch, output longint from[NumParts]);
-    foreach (from[p]) from[p] = -1;
+  // Give per partition the first window whose count may miss an issue that a reset dropped. Such
+  // an instruction never retires, and it issued no earlier than the last retire of its warp.
+  function void lost_from(ksc_trace_epoch epoch);
+    foreach (epoch.lost[p]) epoch.lost[p] = -1;
     if (epoch.last < 0) return;
     foreach (epoch.launches[id]) begin
-      int     part = epoch.launch_part[id];
-      longint earliest = epoch.launches[id] + 1;
+      int part = epoch.launch_part[id];
+      int from = window_of(epoch, epoch.launches[id]);
       if (epoch.completed.exists(id)) continue;
-
-      // Take the first sequence number that never retired, which follows the one before it
       if (epoch.warps.exists(id)) begin
         ksc_warp_trace warp = epoch.warps[id];
-        int missing = 0;
-        while (warp.issues.exists(missing)) missing++;
-        if (missing > 0) earliest = warp.issues[missing - 1].lo + 3;
+        foreach (warp.issues[seq]) if (warp.issues[seq].window > from) from = warp.issues[seq].window;
       end
-      if (from[part] < 0 || earliest < from[part]) from[part] = earliest;
+      if (from < 0) from = 0;
+      if (epoch.lost[part] < 0 || from < epoch.lost[part]) epoch.lost[part] = from;
     end
   endfunction
 
+  function bit complete(ksc_trace_epoch epoch, int part, int window);
+    return epoch.lost[part] < 0 || window < epoch.lost[part];
+  endfunction
+
+  // Check the budget and reclaim rules on the exact count of every window
   function void check_budgets(ksc_trace_epoch epoch, int index);
-    longint lost[NumParts];
-    lost_from(epoch, lost);
-    for (int k = 0; k < epoch.windows; k++) begin
-      int certain_sum = 0;
-      for (int p = 0; p < NumParts; p++) certain_sum += epoch.counts[p][k].certain;
+    for (int k = 0; k < epoch.counts[0].size(); k++) begin
+      int sum = 0;
+      for (int p = 0; p < NumParts; p++) sum += epoch.counts[p][k].issued;
       checks++;
-      if (certain_sum > WindowSlots)
-        fail($sformatf("epoch %0d window %0d: %0d issues certain in %0d slots", index, k,
-                       certain_sum, WindowSlots));
+      if (sum > WindowSlots)
+        fail($sformatf("epoch %0d window %0d: %0d issues in %0d slots", index, k, sum, WindowSlots));
       for (int p = 0; p < NumParts; p++) begin
         ksc_window_count_t c = epoch.counts[p][k];
         ksc_window_cfg_t   cfg = epoch.cfg[p][k];
-        int plain_certain = c.certain - c.reclaimed_certain;
-        int plain_possible = c.possible - c.reclaimed_certain;
-        int unused = WindowSlots;
-        if (cfg.unsure) continue;
+        int plain = c.issued - c.reclaimed;
         checks += 3;
 
         // Stay within the budget, apart from reclaimed issues
-        if (plain_certain > cfg.budget)
-          fail($sformatf("epoch %0d window %0d: partition %0d made %0d issues without reclaim, budget %0d",
-                         index, k, p, plain_certain, cfg.budget));
-        if (!cfg.slack && c.certain > cfg.budget)
-          fail($sformatf("epoch %0d window %0d: partition %0d made %0d issues with slack reclaim off, budget %0d",
-                         index, k, p, c.certain, cfg.budget));
+        if (plain > cfg.budget_high)
+          fail($sformatf("epoch %0d window %0d: partition %0d made %0d issues within budget, budget %0d",
+                         index, k, p, plain, cfg.budget_high));
+        if (c.reclaimed > 0 && !cfg.slack_any)
+          fail($sformatf("epoch %0d window %0d: partition %0d made %0d reclaimed issues with slack reclaim off",
+                         index, k, p, c.reclaimed));
 
-        // Reclaim only once the budget is spent, where no issue can have been lost at a reset
-        if (c.reclaimed_certain > 0 && plain_possible < cfg.budget && lost[p] >= 0 &&
-            epoch.origin + longint'(WindowCycles) * (k + 1) > lost[p])
-          reset_skips++;
-        else if (c.reclaimed_certain > 0 && plain_possible < cfg.budget)
-          fail($sformatf("epoch %0d window %0d: partition %0d reclaimed %0d slots after at most %0d of its %0d",
-                         index, k, p, c.reclaimed_certain, plain_possible, cfg.budget));
-
-        // Take no more above the budget than the others left unused
-        for (int q = 0; q < NumParts; q++) unused -= q == p ? cfg.budget : epoch.counts[q][k].certain;
-        if (c.certain - cfg.budget > unused)
-          fail($sformatf("epoch %0d window %0d: partition %0d issued %0d above its budget, others left %0d",
-                         index, k, p, c.certain - cfg.budget, unused));
+        // Reclaim only once the budget is spent, where a reset dropped no issue of the window
+        if (c.reclaimed > 0 && plain < cfg.budget_low) begin
+          if (complete(epoch, p, k))
+            fail($sformatf("epoch %0d window %0d: partition %0d reclaimed %0d slots after %0d of its %0d",
+                           index, k, p, c.reclaimed, plain, cfg.budget_low));
+          else reset_skips++;
+        end
       end
     end
-
-    // Check runs of up to 16 windows and each whole run, where only the outer edges are uncertain
-    for (int p = 0; p < NumParts; p++) begin
-      int first = 0;
-      while (first < epoch.windows) begin
-        int last = first;
-        int budget_sum;
-        if (epoch.cfg[p][first].unsure) begin
-          first++;
-          continue;
-        end
-        while (last + 1 < epoch.windows && !epoch.cfg[p][last + 1].unsure &&
-               epoch.cfg[p][last + 1].slack == epoch.cfg[p][first].slack)
-          last++;
-        for (int a = first; a <= last; a++)
-          for (int b = a + 1; b <= last; b = b < a + LongestSpan || b == last ? b + 1 : last) begin
-            int plain = issues_within(epoch, p, a, b, 1);
-            int total = issues_within(epoch, p, a, b, 0);
-            budget_sum = 0;
-            for (int k = a; k <= b; k++) budget_sum += epoch.cfg[p][k].budget;
-            checks++;
-            if (plain > budget_sum || (!epoch.cfg[p][first].slack && total > budget_sum))
-              fail($sformatf("epoch %0d windows %0d to %0d: partition %0d made %0d issues (%0d without reclaim), budgets %0d",
-                             index, a, b, p, total, plain, budget_sum));
-          end
-        first = last + 1;
-      end
-    end
-
-    // A reclaimed issue needs slack reclaim in every window it can belong to
-    for (int p = 0; p < NumParts; p++)
-      for (int i = 0; i < epoch.flat[p].size(); i++) begin
-        ksc_issue_t issue = epoch.flat[p][i];
-        bit allowed = 0;
-        bit known = 1;
-        if (!issue.reclaimed) continue;
-        for (int k = window_of(epoch, issue.lo); k <= window_of(epoch, issue.hi); k++) begin
-          if (k < 0 || k >= epoch.windows || epoch.cfg[p][k].unsure) known = 0;
-          else if (epoch.cfg[p][k].slack) allowed = 1;
-        end
-        checks++;
-        if (known && !allowed)
-          fail($sformatf("epoch %0d: partition %0d seq %0d pc %08h retired reclaimed with slack reclaim off",
-                         index, p, issue.seq, issue.pc));
-      end
   endfunction
 
   // Compare every ISSUED and RECLAIMED read with the own count of the window it reports
   function void check_registers(ksc_trace_epoch epoch, int index);
     foreach (epoch.accesses[i]) begin
       ksc_apb_access_t a = epoch.accesses[i];
-      int p;
+      int        p;
       bit [11:0] offset;
-      int window;
-      int position;
-      bit matched = 0;
-      string seen = "";
+      int        window;
+      int        position;
+      int        want[2];
       if (a.write || a.error || a.addr < PartBase || a.addr >= PartBase + NumParts * PartStride)
         continue;
       p = (a.addr - PartBase) / PartStride;
@@ -515,31 +376,31 @@ class ksc_window_checker;
       if (offset != PartIssued && offset != PartReclaimed) continue;
       window = window_of(epoch, a.at) - 1;
       position = position_of(epoch, a.at);
-      if (window < 0 || window >= epoch.windows) continue;
+      if (position < 0) continue;
+      if (!complete(epoch, p, window)) begin
+        register_skips++;
+        continue;
+      end
 
-      // Near position 0 the register may still show the window before
-      for (int w = window; w >= window - 1 && w >= 0; w--) begin
-        ksc_window_count_t c = epoch.counts[p][w];
-        int lo = offset == PartIssued ? c.certain : c.reclaimed_certain;
-        int hi = offset == PartIssued ? c.possible : c.reclaimed_possible;
-        seen = {seen, $sformatf(" window %0d [%0d, %0d]", w, lo, hi)};
-        if (a.data[10:0] >= lo && a.data[10:0] <= hi) matched = 1;
-        if (position > 2 && position < 1022) break;
+      // Take the reported window, or the one before it in the first cycles of a window
+      for (int lag = 0; lag < 2; lag++) begin
+        ksc_window_count_t c = '{default: 0};
+        if (window - lag >= 0) c = epoch.counts[p][window - lag];
+        want[lag] = offset == PartIssued ? c.issued : c.reclaimed;
       end
       register_checks++;
-      if (position > 2 && position < 1022) begin
-        register_reports++;
-        if (a.data[10:0] == (offset == PartIssued ? epoch.counts[p][window].estimate :
-                                                   epoch.counts[p][window].reclaimed_estimate))
-          register_estimates++;
+      if (a.data[10:0] == want[0]) continue;
+      if (position < RegisterLag && a.data[10:0] == want[1]) begin
+        register_late++;
+        continue;
       end
-      if (!matched)
-        fail($sformatf("epoch %0d: %s of partition %0d read %0d at position %0d, own count%s", index,
-                       offset == PartIssued ? "ISSUED" : "RECLAIMED", p, a.data[10:0], position, seen));
+      fail($sformatf("epoch %0d: %s of partition %0d read %0d at position %0d of window %0d, own count %0d (window before %0d)",
+                     index, offset == PartIssued ? "ISSUED" : "RECLAIMED", p, a.data[10:0], position,
+                     window + 1, want[0], want[1]));
     end
   endfunction
 
-  // Bound, count and check every epoch once the trace is complete
+  // Count and check every epoch once the trace is complete
   function void evaluate();
     if (evaluated) return;
     evaluated = 1;
@@ -547,9 +408,9 @@ class ksc_window_checker;
       ksc_trace_epoch epoch = epochs[e];
       longint last = epoch.last >= 0 ? epoch.last : edge_count;
       epoch.windows = last < epoch.origin ? 0 : int'((last - epoch.origin + 1) / WindowCycles);
-      foreach (epoch.warps[id]) bound_warp(epoch, epoch.warps[id], id);
-      window_config(epoch);
       count_windows(epoch);
+      window_config(epoch);
+      lost_from(epoch);
       check_budgets(epoch, e);
       check_registers(epoch, e);
     end
@@ -558,7 +419,7 @@ class ksc_window_checker;
 
   function ksc_window_count_t count(int part, int window);
     ksc_window_count_t zero = '{default: 0};
-    if (now == null || window < 0 || window >= now.windows) return zero;
+    if (now == null || window < 0 || window >= now.counts[part].size()) return zero;
     return now.counts[part][window];
   endfunction
 
@@ -567,71 +428,51 @@ class ksc_window_checker;
       ksc_trace_epoch epoch = epochs[e];
       for (int p = 0; p < NumParts; p++) begin
         int issues = 0;
-        int spread = 0;
-        int widest = 0;
+        int taken = 0;
         for (int k = 0; k < epoch.counts[p].size(); k++) begin
-          issues += epoch.counts[p][k].estimate;
-          spread += epoch.counts[p][k].possible - epoch.counts[p][k].certain;
-          if (epoch.counts[p][k].possible - epoch.counts[p][k].certain > widest)
-            widest = epoch.counts[p][k].possible - epoch.counts[p][k].certain;
+          issues += epoch.counts[p][k].issued;
+          taken += epoch.counts[p][k].reclaimed;
         end
         if (issues > 0)
-          $display("[window] epoch %0d partition %0d: %0d issues in %0d windows, up to %0d per window not certain",
-                   e, p, issues, epoch.windows, widest);
+          $display("[window] epoch %0d partition %0d: %0d issues (%0d reclaimed) in %0d complete windows%s",
+                   e, p, issues, taken, epoch.windows,
+                   epoch.lost[p] >= 0 ? $sformatf(", a reset may have dropped issues from window %0d", epoch.lost[p]) : "");
       end
     end
-    $display("[window] %0d window checks, %0d register reads compared, %0d windows with an unsure configuration, %0d reclaim checks left out before a reset, %0d errors",
-             checks, register_checks, unsure_windows, reset_skips, errors);
-    if (register_reports > 0)
-      $display("[window] the estimate equals ISSUED or RECLAIMED in %0d of %0d reads", register_estimates,
-               register_reports);
+    $display("[window] %0d retires placed by their window tag, longest lag %0d windows; %0d window checks, %0d register reads equal to the own count (%0d of them still showing the window before), %0d reads left out after a reset, %0d windows with a configuration write at the boundary, %0d reclaim checks left out before a reset, %0d errors",
+             retires_placed, longest_lag, checks, register_checks, register_late, register_skips,
+             unsure_windows, reset_skips, errors);
   endfunction
 
   // Print one partition's counts, for the tests that measure it
   function void show(int part, int first, int last);
-    for (int k = first; k <= last && k < now.windows; k++) begin
+    for (int k = first; k <= last && k < now.counts[part].size(); k++) begin
       ksc_window_count_t c = count(part, k);
-      $display("[window] partition %0d window %0d: estimate %0d, certain %0d, possible %0d, reclaimed %0d [%0d, %0d], budget %0d slack %0d",
-               part, k, c.estimate, c.certain, c.possible, c.reclaimed_estimate, c.reclaimed_certain,
-               c.reclaimed_possible, now.cfg[part][k].budget, now.cfg[part][k].slack);
+      ksc_window_cfg_t   cfg = now.cfg[part][k];
+      $display("[window] partition %0d window %0d: %0d issues, %0d reclaimed, budget %0d, slack reclaim %0d",
+               part, k, c.issued, c.reclaimed, cfg.budget_high, cfg.slack_any);
     end
   endfunction
 
   // Judge an isolation figure on the own count of the measured windows
   function bit isolation_figure(int part, int solo[$], int busy[$], string variant, ksc_scoreboard sb,
                                 bit enforce, int target = 250, real solo_share = 0.98);
-    int   worst = 1 << 30;
-    int   worst_certain = 1 << 30;
-    int   worst_possible = 1 << 30;
-    real  solo_mean = 0;
-    real  solo_high = 0;
-    real  ratio;
-    bit   met;
-    foreach (solo[i]) begin
-      solo_mean += count(part, solo[i]).estimate;
-      solo_high += count(part, solo[i]).possible;
-    end
-    if (solo.size() > 0) begin
-      solo_mean /= solo.size();
-      solo_high /= solo.size();
-    end
+    int  worst = 1 << 30;
+    real solo_mean = 0;
+    real ratio;
+    bit  met;
+    foreach (solo[i]) solo_mean += count(part, solo[i]).issued;
+    if (solo.size() > 0) solo_mean /= solo.size();
     show(part, solo.size() > 0 ? solo[0] : busy[0], busy.size() > 0 ? busy[$] : solo[$]);
-    foreach (busy[i]) begin
-      ksc_window_count_t c = count(part, busy[i]);
-      if (c.estimate < worst) worst = c.estimate;
-      if (c.certain < worst_certain) worst_certain = c.certain;
-      if (c.possible < worst_possible) worst_possible = c.possible;
-    end
+    foreach (busy[i]) if (count(part, busy[i]).issued < worst) worst = count(part, busy[i]).issued;
     if (busy.size() == 0 || busy[$] >= now.windows) worst = 0;
     ratio = solo_mean > 0 ? worst / solo_mean : 0.0;
     met = worst >= target && (solo.size() == 0 || ratio >= solo_share);
     if (solo.size() > 0)
-      $display("ISOLATION min_window=%0d solo=%0d ratio=%0.3f result=%s variant=%s certain_min=%0d solo_possible=%0.1f",
-               worst, $rtoi(solo_mean + 0.5), ratio, met ? "MET" : "MISSED", variant, worst_certain,
-               solo_high);
+      $display("ISOLATION min_window=%0d solo=%0.1f ratio=%0.3f result=%s variant=%s", worst, solo_mean,
+               ratio, met ? "MET" : "MISSED", variant);
     else
-      $display("ISOLATION min_window=%0d result=%s variant=%s certain_min=%0d possible_min=%0d", worst,
-               met ? "MET" : "MISSED", variant, worst_certain, worst_possible);
+      $display("ISOLATION min_window=%0d result=%s variant=%s", worst, met ? "MET" : "MISSED", variant);
     if (enforce && !met)
       sb.fail($sformatf("isolation target missed: worst window %0d, solo %0.1f, ratio %0.3f", worst,
                         solo_mean, ratio));

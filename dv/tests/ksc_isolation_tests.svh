@@ -463,23 +463,26 @@ class ksc_reclaim_test extends ksc_sched_test;
     stop_feed = 1;
   endtask
 
-  // Check one window of a partition on the registers, which the window checker holds to its own count
+  // Check one window of a partition on the exact count, which the window checker holds equal to the registers
   function void judge(int part, int window, int budget, bit slack, bit full);
     ksc_window_count_t c = env.window.count(part, window);
-    int issued = issued_read[window][part];
-    int taken = reclaimed_read[window][part];
-    if (issued - taken > budget || c.certain - c.reclaimed_certain > budget)
-      env.sb.fail($sformatf("window %0d: partition %0d made %0d issues without reclaim (%0d certain), budget %0d",
-                            window, part, issued - taken, c.certain - c.reclaimed_certain, budget));
-    if (!slack && (taken > 0 || c.reclaimed_certain > 0))
-      env.sb.fail($sformatf("window %0d: partition %0d reclaimed %0d slots (%0d certain) with reclaim off",
-                            window, part, taken, c.reclaimed_certain));
-    if (slack && (taken == 0 || c.reclaimed_certain == 0 || issued - taken != budget))
-      env.sb.fail($sformatf("window %0d: partition %0d reclaimed %0d slots (%0d certain) after %0d of its %0d",
-                            window, part, taken, c.reclaimed_certain, issued - taken, budget));
-    if (full && (issued != budget || c.possible < budget))
-      env.sb.fail($sformatf("window %0d: partition %0d issued %0d (at most %0d by the own count), budget %0d",
-                            window, part, issued, c.possible, budget));
+    int plain = c.issued - c.reclaimed;
+    if (c.issued != issued_read[window][part] || c.reclaimed != reclaimed_read[window][part])
+      env.sb.fail($sformatf("window %0d: partition %0d counted %0d issues and %0d reclaimed, ISSUED %0d RECLAIMED %0d",
+                            window, part, c.issued, c.reclaimed, issued_read[window][part],
+                            reclaimed_read[window][part]));
+    if (plain > budget)
+      env.sb.fail($sformatf("window %0d: partition %0d made %0d issues within budget, budget %0d", window,
+                            part, plain, budget));
+    if (!slack && c.reclaimed > 0)
+      env.sb.fail($sformatf("window %0d: partition %0d reclaimed %0d slots with reclaim off", window, part,
+                            c.reclaimed));
+    if (slack && (c.reclaimed == 0 || plain != budget))
+      env.sb.fail($sformatf("window %0d: partition %0d reclaimed %0d slots after %0d of its %0d", window,
+                            part, c.reclaimed, plain, budget));
+    if (full && c.issued != budget)
+      env.sb.fail($sformatf("window %0d: partition %0d issued %0d, budget %0d", window, part, c.issued,
+                            budget));
   endfunction
 
   virtual task run();

@@ -168,6 +168,10 @@ class ksc_mem_model;
   bit          busy_tags[int];
   int unsigned errors;
   int unsigned hold_cycles;
+
+  // Take one request every ready_period cycles when set, in place of the random stalls
+  int unsigned ready_period;
+  int unsigned ready_phase;
   int unsigned part_outstanding[NumParts];
   int unsigned max_part_outstanding[NumParts];
   int unsigned tag_part[int];
@@ -313,7 +317,12 @@ class ksc_mem_model;
       vif.mem_rsp_valid <= presenting;
       vif.mem_rsp <= presenting ? pending[presented].rsp : '0;
       if (hold_cycles > 0) hold_cycles--;
-      vif.mem_req_ready <= hold_cycles == 0 && $urandom_range(0, 99) >= stall_percent;
+      if (ready_period > 0) begin
+        ready_phase = ready_phase + 1 >= ready_period ? 0 : ready_phase + 1;
+        vif.mem_req_ready <= ready_phase == 0;
+      end else begin
+        vif.mem_req_ready <= hold_cycles == 0 && $urandom_range(0, 99) >= stall_percent;
+      end
       vif.mem_idle <= pending.size() == 0;
     end
   endtask

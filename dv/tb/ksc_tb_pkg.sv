@@ -17,6 +17,7 @@ package ksc_tb_pkg;
   `include "ksc_target_tests.svh"
   `include "ksc_corner_tests.svh"
   `include "ksc_isolation_tests.svh"
+  `include "ksc_mem_tests.svh"
   `include "ksc_random_tests.svh"
 
 endpackage

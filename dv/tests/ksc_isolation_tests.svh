@@ -717,6 +717,6 @@ function automatic ksc_test sched_test(string name, ksc_env env);
       automatic ksc_mem_rate_test t = new(env);
       return t;
     end
-    default: return null;
+    default: return mem_test(name, env);
   endcase
 endfunction

@@ -11,6 +11,12 @@ class ksc_random_scoreboard extends ksc_review_scoreboard;
   int unsigned rejected_done;
   int unsigned bar_retires;
   int unsigned reclaimed_retires;
+  int unsigned killed_memory[NumParts];
+  int unsigned busy_bank_loads;
+
+  // Last cycle and partition of an INT or FMA write to each bank, from the retire trace
+  longint      bank_written[NumBanks] = '{default: -10};
+  int          bank_writer[NumBanks];
 
   function new(ksc_code_image code, ksc_memory model_mem);
     super.new(code, model_mem);
@@ -69,8 +75,25 @@ class ksc_random_scoreboard extends ksc_review_scoreboard;
       word = code.get(ev.retire.pc);
       if (ev.retire.cause == TRAP_NONE && ev.lane == RetireCtrl && word[63:58] == OP_BAR)
         bar_retires++;
+      if (ev.retire.cause == TRAP_KILLED && word[63:58] inside {OP_LDG, OP_STG, OP_LDS, OP_STS})
+        killed_memory[ev.retire.part]++;
+      note_bank(ev);
     end
     super.handle(ev);
+  endfunction
+
+  // Count loads whose bank took a write of another partition in the same or the cycle before
+  function void note_bank(ksc_event ev);
+    ksc_inst inst = new(code.get(ev.retire.pc));
+    int      bank;
+    if (ev.retire.cause != TRAP_NONE || !inst.writes_reg()) return;
+    bank = (int'(inst.rd) + int'(ev.retire.slot)) % NumBanks;
+    if (ev.lane == RetireMem && ev.cycle - bank_written[bank] <= 1 && bank_writer[bank] != ev.retire.part)
+      busy_bank_loads++;
+    if (ev.lane inside {RetireInt, RetireFma}) begin
+      bank_written[bank] = ev.cycle;
+      bank_writer[bank] = ev.retire.part;
+    end
   endfunction
 
   virtual function void abandon_all();
@@ -120,6 +143,7 @@ class ksc_deep_random_test extends ksc_review_test;
   int unsigned          body_max = 320;
   int                   level_all = -1;
   bit                   slack_all;
+  bit                   slack[NumParts];
 
   // Partition set-up, drawn once per seed
   int unsigned          region_size[NumParts];
@@ -157,6 +181,7 @@ class ksc_deep_random_test extends ksc_review_test;
   int unsigned          mask_injections;
   int unsigned          resets;
   int unsigned          pairs;
+  int unsigned          stops_with_memory;
   int unsigned          worst_fault_latency;
   longint               phases;
 
@@ -176,7 +201,7 @@ class ksc_deep_random_test extends ksc_review_test;
     void'($value$plusargs("BODY_MAX=%d", body_max));
     void'($value$plusargs("LEVEL=%d", level_all));
     void'($value$plusargs("SLACK=%d", slack_all));
-    if (slack_all) xsb.expect_no_reclaim = 0;
+    xsb.expect_no_reclaim = 0;
     env.watchdog_cycles = 20 * retire_target + 200_000;
     void'($value$plusargs("WATCHDOG=%d", env.watchdog_cycles));
     env.launcher.spread = 1;
@@ -227,11 +252,15 @@ class ksc_deep_random_test extends ksc_review_test;
       end
     end while (total > WindowCycles);
     scrub_interval = scrubs[$urandom_range(0, scrubs.size() - 1)];
-    $display("[test] %s: regions %0d/%0d/%0d/%0d blocks, quotas %0d/%0d/%0d/%0d, CU_MIN %0d/%0d/%0d/%0d, levels %0d/%0d/%0d/%0d, budgets %0d/%0d/%0d/%0d, scrub interval %0d, slack reclaim %s",
+
+    // Turn slack reclaim on in two partitions, drawn last so the rest of the seed stays the same
+    slack = '{default: slack_all};
+    for (int n = 0; n < 2; n++) slack[$urandom_range(0, NumParts - 1)] = 1;
+    $display("[test] %s: regions %0d/%0d/%0d/%0d blocks, quotas %0d/%0d/%0d/%0d, CU_MIN %0d/%0d/%0d/%0d, levels %0d/%0d/%0d/%0d, budgets %0d/%0d/%0d/%0d, scrub interval %0d, slack reclaim %0d/%0d/%0d/%0d",
              name, region_size[0], region_size[1], region_size[2], region_size[3], quota[0],
              quota[1], quota[2], quota[3], cu_min[0], cu_min[1], cu_min[2], cu_min[3], level[0],
              level[1], level[2], level[3], budget[0], budget[1], budget[2], budget[3],
-             scrub_interval, slack_all ? "on" : "off");
+             scrub_interval, slack[0], slack[1], slack[2], slack[3]);
   endfunction
 
   // Write the set-up of every partition while all are DISABLED, then enable them
@@ -250,7 +279,7 @@ class ksc_deep_random_test extends ksc_review_test;
       env.apb.write(part_reg(p, PartCuMin), cu_min[p]);
       env.apb.write(part_reg(p, PartBudget), budget[p]);
       env.apb.write(part_reg(p, PartCtrl), word_t'(level[p]) | (p > 0 ? CtrlIrqEnable : 0) |
-                                           (slack_all ? CtrlSlack : 0));
+                                           (slack[p] ? CtrlSlack : 0));
     end
     for (int p = 0; p < NumParts; p++) env.enable(p);
   endtask
@@ -477,16 +506,24 @@ class ksc_deep_random_test extends ksc_review_test;
   endtask
 
   task kill_event(int part);
-    int waited;
+    int          waited;
+    int unsigned killed_before = xsb.killed_memory[part];
     feed_paused[part] = 1;
     withdraw(part, 0);
     xsb.open_window(part, 1);
+
+    // Close the request port for a while in half the kills, so memory instructions queue up
+    if ($urandom_range(0, 1)) begin
+      env.memory.hold_cycles = $urandom_range(40, 200);
+      wait_cycles($urandom_range(20, 40));
+    end
     $display("[test] %s: kill partition %0d at cycle %0d with %0d resident", name, part,
              ksc_clock::cycle, live_count(part));
     env.apb.write(part_reg(part, PartCmd), CmdKill);
     wait_state(part, PART_DISABLED, 20000, waited);
     wait_part_complete(part, "kill");
     xsb.close_window(part);
+    if (xsb.killed_memory[part] > killed_before) stops_with_memory++;
     kills++;
     resume(part);
   endtask
@@ -516,6 +553,7 @@ class ksc_deep_random_test extends ksc_review_test;
     int waited;
     bit refused;
     word_t data;
+    int unsigned killed_before = xsb.killed_memory[part];
     feed_paused[part] = 1;
     withdraw(part, 0);
     fault_allowed[part] = 1;
@@ -543,6 +581,7 @@ class ksc_deep_random_test extends ksc_review_test;
     else if (seen - access > worst_fault_latency)
       worst_fault_latency = seen - access;
     wait_state(part, PART_HALTED, 20000, waited);
+    if (xsb.killed_memory[part] > killed_before) stops_with_memory++;
     env.apb.read(part_reg(part, PartState), data);
     if (data[6:4] != cls)
       env.sb.fail($sformatf("partition %0d STATE.fault_class %0d, expected %s", part, data[6:4],
@@ -812,12 +851,13 @@ class ksc_deep_random_test extends ksc_review_test;
     foreach (xsb.lines_count[n]) if (n > widest) widest = n;
     for (int p = 0; p < NumParts; p++)
       if (env.memory.max_part_outstanding[p] >= quota[p]) quota_hits++;
-    $display("RANDOM %s retires=%0d cycles=%0d launches=%0d divergent=%0d depth=%0d tags=%0d quota_hits=%0d resident=%0d lines=1:%0d,32:%0d,widest:%0d kills=%0d drains=%0d injections=%0d/%0d/%0d pairs=%0d resets=%0d rejected=%0d drain_rejected=%0d killed=%0d faulted=%0d bar=%0d exits_partial=%0d",
+    $display("RANDOM %s retires=%0d cycles=%0d launches=%0d divergent=%0d depth=%0d tags=%0d quota_hits=%0d resident=%0d lines=1:%0d,32:%0d,widest:%0d kills=%0d drains=%0d injections=%0d/%0d/%0d pairs=%0d resets=%0d rejected=%0d drain_rejected=%0d killed=%0d faulted=%0d bar=%0d exits_partial=%0d reclaimed=%0d stops_mem=%0d busy_bank_loads=%0d",
              name, retires(), ksc_clock::cycle, group_next, xsb.divergent_branches,
              xsb.deepest_stack, env.memory.max_outstanding, quota_hits, xsb.max_resident, one_line,
              full_lines, widest, kills, drains, single_injections, double_injections,
              mask_injections, pairs, resets, xsb.rejected_done, xsb.drain_rejects, xsb.killed_done,
-             xsb.faulted_done, xsb.bar_retires, xsb.exits_partial);
+             xsb.faulted_done, xsb.bar_retires, xsb.exits_partial, xsb.reclaimed_retires,
+             stops_with_memory, xsb.busy_bank_loads);
     $display("[test] %s: tags held per partition %0d/%0d/%0d/%0d of quotas %0d/%0d/%0d/%0d, %0d cycles with 64 held, %0d responses out of order",
              name, env.memory.max_part_outstanding[0], env.memory.max_part_outstanding[1],
              env.memory.max_part_outstanding[2], env.memory.max_part_outstanding[3], quota[0],
@@ -830,6 +870,9 @@ class ksc_deep_random_test extends ksc_review_test;
              name, xsb.guarded_by_lane[RetireInt], xsb.guarded_by_lane[RetireFma],
              xsb.guarded_by_lane[RetireMem], xsb.guarded_by_lane[RetireCtrl], worst_fault_latency,
              xsb.reclaimed_retires);
+    $display("[test] %s: memory path: %0d kills and halts met memory instructions in flight (%0d/%0d/%0d/%0d retired KILLED), %0d loads into a bank just written by another partition, longest issue-to-retire lag %0d windows",
+             name, stops_with_memory, xsb.killed_memory[0], xsb.killed_memory[1], xsb.killed_memory[2],
+             xsb.killed_memory[3], xsb.busy_bank_loads, xsb.longest_window_lag);
     need(retires() >= retire_target, $sformatf("retires %0d of %0d", retires(), retire_target));
     need(xsb.max_resident >= resident_min, $sformatf("resident warps %0d of %0d", xsb.max_resident,
                                                      resident_min));
@@ -855,6 +898,9 @@ class ksc_deep_random_test extends ksc_review_test;
            "single-bit, double-bit and mask-parity injections");
     end
     if (reset_on) need(resets > 0, "core reset");
+    need(xsb.reclaimed_retires > 0, "reclaimed issues");
+    need(xsb.busy_bank_loads > 0, "loads into a bank busy with another partition's writes");
+    if (events_on) need(stops_with_memory > 0, "a kill or halt with memory instructions in flight");
   endfunction
 endclass
 

@@ -62,6 +62,12 @@ MEM_PATH_TESTS := mem_issue_rate mem_credit_b2b kill_queued isolation_reclaim_me
 TOP_TESTS += $(MEM_PATH_TESTS)
 $(foreach t,$(MEM_PATH_TESTS),$(eval ARGS_$(t) := --seed 61 +TEST=$(t)))
 
+# Run the isolation tests and deep random seed 1 on a copy of the tree with a budget overrun of one
+# issue, which every run must catch (a deliberate test bug, not run in CI)
+.PHONY: overrun
+overrun:
+	dv/overrun/run.sh
+
 # Deep random tests: the CI seeds, and more seeds outside CI with `make regress SEEDS=N` (from SEED_FIRST,
 # or SEED_LIST).
 # CI checks 40,000 retires a seed, because 40 seeds of 75,000 took 14 of CI's 30 minutes on two cores

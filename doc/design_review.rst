@@ -108,6 +108,39 @@ First review
      - Result pools that drain in any order, one masked row write per instruction, the common rank at
        each bank write port.
      - ``make test-wb``, ``make test-top-isolation_onebank``
+   * - DR-14
+     - The memory credit was not charged for a grant still in flight, so a memory instruction could be
+       issued into a queue with no free place, and its queue write found the queue full.
+     - high
+     - Each partition has three queue places. The scheduler's first stage charges the grants and issues
+       that the registered credit does not show yet, so an issue always finds its place.
+     - ``make test-top-mem_credit_b2b`` (back-to-back loads of eight warps, one place freed at a time
+       at every position, results bit-exact)
+   * - DR-15
+     - Credits were lost on a kill, so after the partition was enabled again every warp stopped at its
+       first load.
+     - high
+     - A flush drops the partition's queued instructions and every one that arrives during the flush,
+       returning each place, and the partition stays KILLING or HALTING until all its places are back.
+     - ``make test-top-kill_queued`` (two kills and two halts with the request port held, then loads run
+       to completion), the deep random test (kills with the request port held)
+   * - DR-16
+     - An in-order memory queue with a reclaimed instruction at its head, or an older collector unit
+       holding a reclaimed instruction, kept in-budget work of the same partition behind it below other
+       partitions' in-budget work.
+     - high
+     - Each memory queue is ranked by the best class it holds, and an older collector unit takes the best
+       class of the younger units of its warp waiting behind it.
+     - ``make test-top-isolation_reclaim_mem`` (partition 0 with slack reclaim against memory and
+       same-bank floods)
+   * - DR-17
+     - One full load-write queue, waiting for a busy bank, held the response port for every partition.
+     - high
+     - Every response is taken into a load-data buffer of one entry per tag, ``mem_rsp_ready_o`` is high
+       in every cycle after reset, and load writes go to the writeback on two places per bank, each
+       ranked by the best waiting load of its bank.
+     - ``make test-top-isolation_bank_load`` (bank 0 kept busy while partition 2's loads return to it),
+       the response-port assertion of every top-level test
 
 Second review
 -------------

@@ -222,7 +222,8 @@ until the scoreboard has checked ``RETIRES`` retires (100,000 by default). Each 
 set-up and writes it while every partition is DISABLED: regions of 12 to 20 blocks placed one after the
 other, tag quotas in multiples of 4 that sum to 64, ``CU_MIN`` of 0 to 2, levels of 0 to 3 and budgets
 of 192 to 320 that sum to 1,024 at most, and a ``SCRUB_INTERVAL`` of 0, 16, 64 or 256. Partitions 1 to 3
-have ``irq_en`` set, and slack reclaim stays off unless ``SLACK`` is set.
+have ``irq_en`` set. Slack reclaim is turned on in one or two partitions drawn last, and in all four when
+``SLACK`` is set.
 
 Launches
 ~~~~~~~~
@@ -299,9 +300,11 @@ random, on a random one of partitions 1 to 3. Partition 0 never takes an event.
    * - Event
      - Stimulus and expected outcome
    * - kill
-     - the launches that the core has not taken yet are withdrawn, then ``CMD.kill``. The partition must
-       reach DISABLED with ``TAGS`` at 0, and every launch it took must have completed. It is then
-       enabled again
+     - the launches that the core has not taken yet are withdrawn, then ``CMD.kill``. In half of the kills
+       ``mem_req_ready_i`` is first held low for 40 to 200 cycles, and the kill comes 20 to 40 cycles into
+       that hold, so memory instructions wait in the queues and collector units. The partition must reach
+       DISABLED with ``TAGS`` at 0, and every launch it took must have completed. It is then enabled
+       again
    * - drain
      - launches of CTAs with no warp taken are withdrawn, then ``CMD.drain``. The rest of a CTA already
        partly taken is still offered. The partition must reach DISABLED with ``TAGS`` at 0, and is then
@@ -381,10 +384,20 @@ a range it was built to reach was missed:
    * - events
      - with events on, at least one kill, drain, single-bit, double-bit and mask-parity injection and one
        halt beside a kill or drain, and with ``CORE_RESET=1`` one core reset
+   * - memory instructions at a kill or halt
+     - with events on, at least one kill or halt after which a memory instruction of the partition
+       retired with cause killed
+   * - reclaimed issues
+     - at least one retire with ``reclaimed`` set
+   * - loads into a busy bank
+     - at least one load whose destination bank (register plus slot, modulo 4) took an INT or FMA write of
+       another partition in the same or the previous cycle of the trace
 
 The test also prints the most tags held per partition against the quotas, the stall counts of every port
 (including cycles with ``mem_rsp_ready_o`` low under an offered response), the guarded retires per lane and
-the worst fault latency.
+the worst fault latency, and a line with the kills and halts that met memory instructions, the memory
+instructions retired KILLED per partition, the loads into a busy bank and the longest lag from issue
+window to retire window.
 
 .. list-table::
    :header-rows: 1
@@ -419,7 +432,7 @@ the worst fault latency.
      - priority level (0 to 3) of every partition, in place of the drawn levels
    * - ``SLACK``
      - 0
-     - slack reclaim on in every partition
+     - slack reclaim on in every partition, not only in the drawn ones
 
 Seeds and regression
 ~~~~~~~~~~~~~~~~~~~~
@@ -532,14 +545,25 @@ The coverage run must show each of these reached in the top-level tests:
   reached (counted at the port), memory latencies of 1 cycle (the response presented in the cycle after
   the request was taken) and of 400 cycles or more, backpressure on every
   port, every launch-ready bit high at once, the stack 16 deep, 24 or more resident warps, accesses of 1
-  and 32 lines, and a kill, a drain, each injection kind and a core reset in mid-traffic.
+  and 32 lines, and a kill, a drain, each injection kind and a core reset in mid-traffic;
+* from the deep random test's own ranges: a kill or halt after which a memory instruction of the partition
+  retired killed, a reclaimed issue, and a load into a bank that another partition wrote in the same or
+  the previous cycle;
+* from the memory path tests below: the request port opened once every 2 to 9 cycles under back-to-back
+  loads, at least four memory instructions retired killed in each kill and halt with the request port
+  held, and ``mem_rsp_ready_o`` high in every cycle after reset (an assertion in
+  ``dv/tb/ksc_core_if.sv``, active in every top-level test).
 
 Known limitations
 -----------------
 
 * Only the deep random test drives kills, drains, halting faults, injections and core resets at random,
-  and only on partitions 1 to 3. Watchdogs and slack reclaim are driven only by the scheduler tests
-  below.
+  and only on partitions 1 to 3. Watchdogs are driven only by the scheduler tests below, and slack
+  reclaim by those tests and the deep random test.
+* The testbench cannot see a partition's memory credit, its queue or the load-write places of a bank.
+  The memory path tests reach their cases through the request port and the partition states, and they
+  rely on the results against the model, the completions, the window count and the core's own
+  assertions to show a fault. That a case was reached is inferred from the port activity they print.
 * Warps in random tests share no memory, so ordering between warps is checked only by the barrier test.
   Its neighbour values are checked directly, because the model, stepped in retire order, would follow a
   core that did not wait at the barrier.
@@ -766,118 +790,53 @@ Window checker
 
 The window checker in ``dv/tb/ksc_window_checker.svh`` counts every partition's issues in every 1,024-cycle
 window of every test that runs the final checks, and checks the scheduler's budget rules against that
-count. It samples the retire lanes, the launch handshake, the APB port and ``rst_ni`` in its own process
-and never reads a register of its own accord.
+count. It samples the retire lanes, the launch and completion handshakes, the APB port and ``rst_ni`` in
+its own process and never reads a register of its own accord.
 
 Window count
 ~~~~~~~~~~~~
 
 The checker keeps its own window count. Position 0 is the first cycle in which the units are out of
 reset, which is three clock edges after the first edge that samples ``rst_ni`` high. Every ``WINDOW``
-read that a test makes is compared with this count and must match exactly. A reset closes the count, and the next release starts a
-new one, so no window spans a reset.
+read that a test makes is compared with this count and must match exactly. A reset closes the count, and
+the next release starts a new one, so no window spans a reset.
 
-Issue cycle of a retire
-~~~~~~~~~~~~~~~~~~~~~~~
+Window of an issue
+~~~~~~~~~~~~~~~~~~
 
-The core has no issue port, so the checker bounds each instruction's issue cycle from the trace. The
-bounds come from the timing tables of the units. Every instruction of a warp is found by its ``seq``, and
-its PC gives the instruction word from the testbench's code image.
+Every retire record carries in ``win`` the low four bits of the window that counted its issue. The
+checker takes the window k of the retire cycle and places the issue in the latest window at or before k
+whose low four bits equal ``win``, that is k less ((k - ``win``) mod 16). The count is therefore exact
+for every retired instruction, killed and trapped ones included, and no timing of the units enters it.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 76
+A retire fails the test when its tag is unknown, when it stands for a window more than 8 windows before
+the retire (half the range of the tag, far beyond any latency the tests produce), when the window lies
+before the window counter started or before the launch handshake of its warp, or when a ``seq`` is
+retired twice. Within a warp the windows must not fall as ``seq`` rises, and an issue within budget must
+not follow a reclaimed issue of the same warp in the same window, because once a partition reclaims it
+has spent its budget for the rest of the window.
 
-   * - Bound
-     - Rule
-   * - latest issue
-     - the retire cycle less the lane's minimum latency, and three cycles before the warp's next issue
-   * - earliest issue
-     - three cycles after the warp's previous issue, one cycle after the launch handshake, and one cycle
-       after the retire of every earlier instruction of the warp that writes a register or predicate
-       that this instruction reads or writes, or that is a control instruction
-   * - estimate
-     - the retire cycle less the minimum latency, less the memory model's shortest answer for a memory
-       instruction, kept within the two bounds
+The scoreboard places every retire in the same way, from a window count that the core monitor keeps on
+its own, and checks the same range and the order by ``seq``. It prints the longest lag from the window of
+issue to the window of retire.
 
-The minimum latencies follow from the collector's pipeline, the pipe depths, the writeback's drain four
-cycles after half 0, the divergence unit's two cycles and the memory pipe's hand-off:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Lane
-     - Without register reads
-     - With register reads
-   * - INT
-     - 11
-     - 13
-   * - FMA
-     - 12
-     - 14
-   * - memory
-     - 5
-     - 5
-   * - control
-     - 5
-     - 5
-   * - any trapped instruction
-     - 4
-     - 4
-
-The writeback and the memory pipe release a destination in the scoreboard in the cycle of its retire. A dependent instruction can issue three cycles after the release. The
-earliest bound takes one cycle after the retire, so the trace may lag the release by up to two cycles. The checker fails a test when an instruction's earliest bound falls after its latest, because
-then one of these rules does not hold.
-
-Each issue then belongs for certain to one window, or possibly to two or more. For each partition and
-window the checker keeps the certain count, the possible count and the estimate, each also for
-reclaimed issues only. The certain and possible counts are hard bounds on the true count. The estimate
-is exact for an issue whose latency is below its minimum latency plus its distance from the next window
-start, so it is exact for a partition that is idle at the end of each window, as partition 0 is in the
-isolation tests.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Certain to possible, partition 0
-     - Estimate equal to the register
-   * - ``make test-top-isolation``
-     - 230 to 282 around 256
-     - 12 of 12 reads
-   * - ``make test-top-isolation_control``
-     - 238 to 274 around 256
-     - 12 of 12 reads
-   * - ``make test-top-isolation_saturate_equal``
-     - 226 to 283 around 253 to 259 (equal levels, issuing to the end of the window)
-     - 7 of 12 reads
-   * - ``make test-top-isolation_mixed``
-     - 217 to 309 around 255 to 257 (memory instructions retire long after issue)
-     - 6 of 8 reads
-   * - ``make test-top-reclaim``
-     - 334 to 449 around 388 to 400 (reclaim on, issuing to the end of the window)
-     - 38 of 42 reads
-
-A core reset drops the instructions in flight, which never retire, so the trace can undercount the
-windows before a reset. In a count that a reset closes, the check of reclaim after the budget therefore
-leaves out the windows of a partition from the earliest cycle in which a lost instruction of it can have
-issued. That cycle is one cycle after the launch of an unfinished warp that retired nothing, or three
-cycles after the earliest issue of the instruction before the first sequence number that never retired.
-The checker prints how many checks it left out.
+Instructions that were in flight at a core reset never retire, so the count of the windows before a
+reset can be short. For each partition the checker takes the first window from which a lost instruction
+can have issued: the window of the last retire of a warp that never completed, or of its launch if it
+retired nothing. From that window on it leaves out the reclaim-after-budget check and the register
+compare, and prints how many it left out.
 
 Configuration
 ~~~~~~~~~~~~~
 
 The checker replays the accepted writes to ``CTRL`` and ``BUDGET`` of every partition. Window 0 after a
-reset uses the reset values. Window k uses the values written before position 1,021 of window k - 1. A
-write within three cycles of that position makes window k unsure, and the budget checks skip that
-partition's window (the number of unsure windows is printed).
+reset uses the reset values. Window k takes the values written before its first cycle. A write from 8
+cycles before to 2 cycles after that cycle may be latched at this boundary or the next, so for such a
+window the checker keeps both values and applies the looser one to each rule. It prints how many windows
+had such a write. No window is left unchecked.
 
 Checks
 ~~~~~~
-
-A budget check fails only when the certain count proves a violation, so it cannot fail on the
-uncertainty of the count.
 
 .. list-table::
    :header-rows: 1
@@ -886,37 +845,39 @@ uncertainty of the count.
    * - Check
      - Fails when
    * - budget
-     - the certain count of issues without ``reclaimed`` exceeds the budget, or the certain count of all
-       issues exceeds it while slack reclaim is off
-   * - budget over a run of windows
-     - the issues that lie wholly inside 2 to 16 consecutive windows, or inside a whole run of windows with
-       one slack setting, exceed the sum of the budgets. Only the outer edges of the run are uncertain,
-       so this catches a small excess that repeats
-   * - reclaim after the budget
-     - a window has certain reclaimed issues while the possible count without reclaim is below the budget
-   * - reclaim of idle slots only
-     - a partition's certain issues above its budget exceed the slots that the others left unused
-       (1,024 less its budget less the others' certain issues)
+     - a partition's issues without ``reclaimed`` in a window exceed its budget
+   * - slots
+     - the issues of all partitions in a window exceed 1,024
    * - reclaim with slack off
-     - an issue with ``reclaimed`` set can only belong to windows in which its partition has slack
-       reclaim off
+     - a partition has a reclaimed issue in a window whose ``slack_en`` is off
+   * - reclaim after the budget
+     - a partition has a reclaimed issue in a window in which its issues without ``reclaimed`` are below
+       its budget
+   * - order within a warp
+     - a later ``seq`` carries an earlier window, or an issue within budget follows a reclaimed one in
+       the same window
    * - ``ISSUED``, ``RECLAIMED``
-     - a read lies outside the certain and possible counts of the window it reports (the window before
-       the read, or either of the two before it within two cycles of position 0)
+     - a read differs from the count of the window before the read, or, in the first three cycles of a
+       window, from the count of both the window before and the one before that
    * - ``WINDOW``
      - a read differs from the own window count
-   * - bounds
-     - an instruction's earliest issue lies after its latest
+   * - window tag
+     - a tag is unknown, stands for a window more than 8 before its retire, or before the launch
 
-The checker was shown to fail in scratch copies of the testbench, which are not part of the repository.
-With the reset budget taken as 250 instead of 256, ``isolation`` failed with 201 errors from the runs of
-windows. With the window origin one cycle off, every ``WINDOW`` read failed (this also happened for real
-when the core's reset release moved from the second to the third edge). With an INT minimum latency
-of 14, bounds crossed for a retire that came 13 cycles after its earliest issue.
+The isolation, reclaim and budget figures of the tests (``ISOLATION`` and ``RECLAIM`` lines, and the
+README's results) are these counts. Wherever a test reads ``ISSUED`` or ``RECLAIMED`` the register is
+equal to the count, and the reclaim test checks this once more for every window it judges.
 
-Limitations: a budget excess of a few issues in one window, not repeated, is missed when it lies within
-the uncertainty at the window edges. The isolation figures are judged on the estimate. Their certain
-minimum is printed beside it but is below 250 even when the register shows 256.
+Overrun test bug
+~~~~~~~~~~~~~~~~
+
+``make overrun`` runs ``dv/overrun/run.sh``, which copies the tree to ``build/overrun/tree`` and applies a
+deliberate test bug to the copy only: the budget compare of the scheduler's first stage lets a partition
+count as within budget up to its budget plus one, so a partition with work issues one more than its budget
+in a window. It then runs ``isolation``, ``isolation_control``, ``isolation_mixed``, ``reclaim``,
+``isolation_reclaim_mem``, ``isolation_bank_load`` and ``deep_random_1`` on the copy. A run counts as
+caught only when it fails with a budget error of the window checker. A build error or a missing result is
+reported as missed.
 
 Scheduler tests
 ---------------
@@ -1014,3 +975,57 @@ The tests read the specification as follows:
   ``isolation_control_equal`` arms no starvation limit.
 * The progress watchdog trips one limit after the partition's last retire, and ``irq_o`` follows within the
   16-cycle fault latency.
+
+Memory path tests
+-----------------
+
+These tests in ``dv/tests/ksc_mem_tests.svh`` drive the memory instruction queues, the load-data buffer
+and the load writes at the top level. They run from seed 61 and are part of ``make test-top``. Their
+kernels are built with the assembler, and every retire, completion and the final memory are checked
+against the model. A one-line kernel points every lane at its own word of one 128-byte line and runs 16
+memory instructions per pass of its loop, each at a different line of the warp's slice, with loads into
+16 registers of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it does
+   * - ``mem_issue_rate``
+     - eight warps in each partition alternate one-line loads and stores, memory answering in 1 to 4
+       cycles without request stalls. Completed memory instructions (lane 2, no trap) are counted over
+       4,096 cycles from 2,048 cycles after the first launches. Then partitions 1 to 3 are left without
+       work and with budget 0, partition 0 gets budget 1,024, and its count is taken alone in the same
+       way. The targets are 0.45 per cycle with four partitions and 0.25 alone (``MEM_RATE instructions``
+       line)
+   * - ``mem_credit_b2b``
+     - eight warps of partition 0 issue one-line loads back to back into 16 registers, beside two warps
+       of partition 1 with loads and stores. The memory takes one request every 2, 3 and so on up to 9
+       cycles, 600 cycles per period, twice over, so the queue stays full and one place at a time comes
+       back at every position against the next issue (DR-14). Every load is checked bit-exact
+   * - ``kill_queued``
+     - partition 1 starts eight warps of back-to-back one-line loads, the request port is closed for 150
+       cycles, and the partition is killed (rounds 0 and 2) or halted by a verified double-bit injection
+       into its region (rounds 1 and 3). Then the port opens, the partition must reach DISABLED with
+       ``TAGS`` 0, its warps must complete KILLED or FAULTED with every ``seq`` retired exactly once, and at
+       least four of its memory instructions (the three queue places and the one being sent) must retire
+       killed. It is enabled again and eight warps of loads must complete OK within 30,000 cycles
+       (DR-15). Partitions 0 and 2 run loads, stores and INT and FMA work bit-exact throughout
+   * - ``isolation_reclaim_mem``
+     - partition 0 at level 3 with slack reclaim and ``CU_MIN`` 3 runs four control-flow warps with loads
+       and stores and four compute warps. Partitions 1 and 2 run loads of 32 lines and same-bank reads,
+       partition 3 streams loads and same-bank reads, all at level 0 within their budgets of 256, with a
+       400-cycle memory. Partition 0 must get at least 250 issues in each of eight windows (DR-16)
+   * - ``isolation_bank_load``
+     - slots are given so that partitions 1 to 3 can aim at bank 0. Partitions 1 and 3 write INT results to
+       bank 0 and partition 2 loads into bank 0, from six warps each, against partition 0 at level 3 with a
+       probe warp that waits on one load at a time into bank 2 and six compute warps, with a 20-cycle
+       memory. Partition 0 must get at least 250 issues in each of eight windows and 98% of its mean over
+       four solo windows on the same configuration. The probe's latency from request to retire is
+       printed for both phases, and the mean with load may exceed the solo mean by at most 2%, the
+       isolation margin of the requirements applied to latency (DR-17)
+
+The response port is checked in every top-level test by the assertion in ``dv/tb/ksc_core_if.sv``:
+``mem_rsp_ready_o`` must be high at every sampling edge from the fourth edge after ``rst_ni`` rises,
+which samples the first cycle after the units leave reset.

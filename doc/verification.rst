@@ -1005,9 +1005,9 @@ memory instructions per pass of its loop, each at a different line of the warp's
        cycles, 600 cycles per period, twice over, so the queue stays full and one place at a time comes
        back at every position against the next issue (DR-14). Every load is checked bit-exact
    * - ``kill_queued``
-     - partition 1 starts eight warps of back-to-back one-line loads, the request port is closed for 150
-       cycles, and the partition is killed (rounds 0 and 2) or halted by a verified double-bit injection
-       into its region (rounds 1 and 3). Then the port opens, the partition must reach DISABLED with
+     - partition 1 starts four warps of back-to-back one-line loads, which fill its region, the request
+       port is closed for 150 cycles, and the partition is killed (rounds 0 and 2) or halted by a verified
+       double-bit injection into its region (rounds 1 and 3). Then the port opens, the partition must reach DISABLED with
        ``TAGS`` 0, its warps must complete KILLED or FAULTED with every ``seq`` retired exactly once, and at
        least four of its memory instructions (the three queue places and the one being sent) must retire
        killed. It is enabled again and eight warps of loads must complete OK within 30,000 cycles
@@ -1022,9 +1022,10 @@ memory instructions per pass of its loop, each at a different line of the warp's
        bank 0 and partition 2 loads into bank 0, from six warps each, against partition 0 at level 3 with a
        probe warp that waits on one load at a time into bank 2 and six compute warps, with a 20-cycle
        memory. Partition 0 must get at least 250 issues in each of eight windows and 98% of its mean over
-       four solo windows on the same configuration. The probe's latency from request to retire is
-       printed for both phases, and the mean with load may exceed the solo mean by at most 2%, the
-       isolation margin of the requirements applied to latency (DR-17)
+       four solo windows on the same configuration. The probe's mean and worst latency from request to
+       retire are printed for both phases (``ISOLATION load_latency`` line). The specification sets no
+       limit on the latency, so it is reported, and the test fails only if a phase measured no load
+       (DR-17)
 
 The response port is checked in every top-level test by the assertion in ``dv/tb/ksc_core_if.sv``:
 ``mem_rsp_ready_o`` must be high at every sampling edge from the fourth edge after ``rst_ni`` rises,

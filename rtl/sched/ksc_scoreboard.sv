@@ -5,7 +5,10 @@ module ksc_scoreboard
 (
     input  logic                      clk_i,
     input  logic                      rst_ni,
+    // The issue window is not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  issue_t                    issue_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  sb_clr_t    [NumSbClr-1:0] clr_i,
     input  warp_init_t                warp_init_i,
     input  dec_t       [NumSlots-1:0] head_next_i,

@@ -57,17 +57,6 @@ SCHED_TESTS := isolation_control isolation_control_equal isolation_mixed reclaim
 TOP_TESTS += $(SCHED_TESTS)
 $(foreach t,$(SCHED_TESTS),$(eval ARGS_$(t) := --seed 51 +TEST=$(t)))
 
-# Memory path tests: issue rate, queue places, kills with queued instructions, reclaim and bank-load isolation
-MEM_PATH_TESTS := mem_issue_rate mem_credit_b2b kill_queued isolation_reclaim_mem isolation_bank_load
-TOP_TESTS += $(MEM_PATH_TESTS)
-$(foreach t,$(MEM_PATH_TESTS),$(eval ARGS_$(t) := --seed 61 +TEST=$(t)))
-
-# Run the isolation tests and deep random seed 1 on a copy of the tree with a budget overrun of one
-# issue, which every run must catch (a deliberate test bug, not run in CI)
-.PHONY: overrun
-overrun:
-	dv/overrun/run.sh
-
 # Deep random tests: the CI seeds, and more seeds outside CI with `make regress SEEDS=N` (from SEED_FIRST,
 # or SEED_LIST).
 # CI checks 40,000 retires a seed, because 40 seeds of 75,000 took 14 of CI's 30 minutes on two cores
@@ -80,6 +69,17 @@ RANDOM_TESTS := $(addprefix deep_random_,$(RANDOM_CI_SEEDS))
 TOP_TESTS += $(RANDOM_TESTS)
 
 $(foreach s,$(RANDOM_CI_SEEDS),$(eval ARGS_deep_random_$(s) = $(call RANDOM_ARGS,$(s),$(RANDOM_CI_RETIRES))))
+
+# Memory path tests: issue rate, queue places, kills with queued instructions, reclaim and bank-load isolation
+MEM_PATH_TESTS := mem_issue_rate mem_credit_b2b kill_queued isolation_reclaim_mem isolation_bank_load
+TOP_TESTS += $(MEM_PATH_TESTS)
+$(foreach t,$(MEM_PATH_TESTS),$(eval ARGS_$(t) := --seed 61 +TEST=$(t)))
+
+# Run the isolation tests and deep random seed 1 on a copy of the tree with a budget overrun of one
+# issue, which every run must catch (a deliberate test bug, not run in CI)
+.PHONY: overrun
+overrun:
+	dv/overrun/run.sh
 
 SEEDS ?= 100
 SEED_FIRST ?= 1

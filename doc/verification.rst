@@ -993,12 +993,13 @@ memory instructions per pass of its loop, each at a different line of the warp's
    * - Test
      - What it does
    * - ``mem_issue_rate``
-     - eight warps in each partition alternate one-line loads and stores, memory answering in 1 to 4
-       cycles without request stalls. Completed memory instructions (lane 2, no trap) are counted over
-       4,096 cycles from 2,048 cycles after the first launches. Then partitions 1 to 3 are left without
-       work and with budget 0, partition 0 gets budget 1,024, and its count is taken alone in the same
-       way. The targets are 0.45 per cycle with four partitions and 0.25 alone (``MEM_RATE instructions``
-       line)
+     - partition 0 runs eight warps that alternate one-line loads and stores, alone, with budget 1,024 and
+       the other partitions DISABLED with budget 0, so they reserve no collector unit. The memory answers
+       in 1 to 4 cycles and never stalls a request. Completed memory instructions (lane 2, no trap) are
+       counted over 4,096 cycles from 2,048 cycles after the first launches. Then every partition gets
+       budget 256, partitions 1 to 3 are enabled with eight such warps each, and all four are counted in
+       the same way. The targets are 0.25 per cycle alone and 0.45 with four partitions
+       (``MEM_RATE instructions`` line)
    * - ``mem_credit_b2b``
      - eight warps of partition 0 issue one-line loads back to back into 16 registers, beside two warps
        of partition 1 with loads and stores. The memory takes one request every 2, 3 and so on up to 9

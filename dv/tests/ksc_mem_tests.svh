@@ -133,8 +133,12 @@ class ksc_mem_issue_rate_test extends ksc_mem_path_test;
     super.new("mem_issue_rate", env);
   endfunction
 
+  // Start with partition 0 alone, the others DISABLED so they reserve no collector unit, and the whole
+  // window as its budget
   virtual task configure();
-    for (int p = 0; p < NumParts; p++) env.enable(p);
+    for (int p = 1; p < NumParts; p++) env.apb.write(part_reg(p, PartBudget), 0);
+    env.apb.write(part_reg(0, PartBudget), WindowSlots);
+    env.enable(0);
   endtask
 
   // Count memory instructions of the given partitions that complete over the span
@@ -148,7 +152,21 @@ class ksc_mem_issue_rate_test extends ksc_mem_path_test;
   endtask
 
   virtual task stimulus();
-    ksc_launch_item item;
+    fork
+      keep_mem(0, MEM_KERNEL_MIXED, 8);
+    join_none
+    wait_cycles(2048);
+    measure_rate(4'b0001, rate_alone);
+    $display("[test] %s: partition 0 alone, %0.3f memory instructions per cycle over %0d cycles", name,
+             rate_alone, Span);
+
+    // Give every partition a budget of 256 and run all four
+    stop_feed = 1;
+    wait_part_done(0, 40000, "partition 0 alone");
+    env.apb.write(part_reg(0, PartBudget), 256);
+    for (int p = 1; p < NumParts; p++) env.apb.write(part_reg(p, PartBudget), 256);
+    for (int p = 1; p < NumParts; p++) env.enable(p);
+    stop_feed = 0;
     for (int p = 0; p < NumParts; p++) begin
       automatic int part = p;
       fork
@@ -157,20 +175,6 @@ class ksc_mem_issue_rate_test extends ksc_mem_path_test;
     end
     wait_cycles(2048);
     measure_rate(4'b1111, rate_all);
-    $display("[test] %s: four partitions, %0.3f memory instructions per cycle over %0d cycles", name,
-             rate_all, Span);
-
-    // Leave partition 0 alone, with the whole window as its budget from the next boundary
-    stop_feed = 1;
-    for (int p = 1; p < NumParts; p++) wait_part_done(p, 40000, "four partitions");
-    for (int p = 1; p < NumParts; p++) env.apb.write(part_reg(p, PartBudget), 0);
-    env.apb.write(part_reg(0, PartBudget), WindowSlots);
-    stop_feed = 0;
-    fork
-      keep_mem(0, MEM_KERNEL_MIXED, 8);
-    join_none
-    wait_cycles(2048);
-    measure_rate(4'b0001, rate_alone);
     stop_feed = 1;
     $display("MEM_RATE instructions four=%0.3f target=%0.2f alone=%0.3f target=%0.2f cycles=%0d result=%s", rate_all,
              TargetAll, rate_alone, TargetAlone, Span,

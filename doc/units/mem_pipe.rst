@@ -1,48 +1,165 @@
 Memory pipe
 ===========
 
-The memory pipe (``ksc_mem_pipe``) executes ``LDG``, ``STG``, ``LDS`` and ``STS``. It keeps a tracker of
-four entries per warp, one coalescing context per partition, and a 64-entry table of outstanding line
-requests with a tag quota per partition. It unpacks load data to the lanes that asked for it and retires
-each memory instruction on the memory retire lane. It has three parts: the trackers and retire logic in
-``ksc_mem_pipe``, address generation and coalescing in ``ksc_mem_coalescer``, and the outstanding table
-and response path in ``ksc_mem_table``. The file list is ``rtl/mem/mem.f``.
+The memory pipe (``ksc_mem_pipe``) executes ``LDG``, ``STG``, ``LDS`` and ``STS``. A memory instruction
+waits for its turn in its partition's instruction queue, passes through 16 shared address adders into the
+partition's coalescing context, and leaves as one request per 128-byte line. Each line holds one of 64
+tags, within the partition's tag quota, until its response has been handled. Load data waits in a buffer
+with one entry per tag until the writeback arbiter has a place for it at the destination bank, and the
+instruction retires on the memory retire lane once every line is written or answered.
+
+``ksc_mem_pipe`` only connects its sub-modules. The file list is ``rtl/mem/mem.f``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ksc_mem_tracker``
+     - tracker entries per warp, the retire pick, ``retire_o``, ``sb_clr_o``, ``trk_avail_o`` and
+       ``store_pending_o``
+   * - ``ksc_mem_queue``
+     - the instruction queues of all partitions in one RAM, the memory credits and the pick into the adders
+   * - ``ksc_mem_coalescer``
+     - the adders, one coalescing context per partition, stages A and B and the request register
+   * - ``ksc_mem_table``
+     - tag states and quotas, the response register, the lane-offset RAM, unpacking and ``unowned_o``
+   * - ``ksc_mem_ldbuf``
+     - the load-data buffer, the load-write sender, the bank places and the lent ranks
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``mem_req_valid_o``, ``mem_req_o``, ``mem_req_ready_i``
+     - out, out, in
+     - line requests, registered and held until accepted
+   * - ``mem_rsp_valid_i``, ``mem_rsp_i``, ``mem_rsp_ready_o``
+     - in, in, out
+     - line responses in any order. Ready is 1 in every cycle
+   * - ``mem_idle_i``
+     - in
+     - no response of an earlier run is left
+   * - ``part_cfg_i``, ``rank_i``, ``slot_info_i``
+     - in
+     - tag quotas, partition rank, launch ID for the retire
+   * - ``issue_i``
+     - in
+     - takes a credit and a tracker entry for every memory instruction
+   * - ``trk_avail_o``, ``store_pending_o``
+     - out
+     - per warp: a free tracker entry, a store in flight
+   * - ``mem_in_i``
+     - in
+     - addresses, store data, mask and meta of a memory instruction from the collector, without a ready
+   * - ``mem_credit_o``
+     - out
+     - free queue places per partition, toward the scheduler
+   * - ``ld_wr_o``
+     - out
+     - at most one load write per cycle toward the writeback arbiter
+   * - ``ld_wr_free_i``
+     - in
+     - per bank, a one-cycle pulse for every load-write place that the writeback arbiter returns
+   * - ``ld_lend_o``
+     - out
+     - per bank, the best rank among the loads that still wait for that bank in the memory pipe
+   * - ``sb_clr_o``, ``retire_o``
+     - out
+     - scoreboard release and memory retire lane
+   * - ``part_flush_i``, ``part_busy_o``, ``tags_held_o``
+     - in, out, out
+     - kill and fault flush, partition state, tags held per partition
+   * - ``unowned_o``
+     - out
+     - response with a tag that is not outstanding
+
+Every output leaves a register except ``mem_rsp_ready_o``, which is the constant 1, and ``part_busy_o``,
+which is the OR of registered flags of the sub-modules. Every input ends in a register of the unit before it
+reaches an output (``mem_in_i`` in the queue RAM, ``ld_wr_free_i`` in the bank places, ``mem_req_ready_i`` in
+the request register and the tag table, ``part_flush_i`` and ``rank_i`` in the state they gate), so no path
+runs from an input port to an output port.
+
+Instruction queues and credits
+------------------------------
+
+Each partition has ``MemCredits`` = 3 places in a queue of whole memory instructions ahead of its coalescing
+context. ``mem_credit_o[p]`` is a register that gives the free places of partition *p*. A place is taken in
+the issue cycle of a memory instruction (``issue_i`` with ``inst.pipe`` = ``PIPE_MEM``) and shows on
+``mem_credit_o`` one cycle later. The place is returned in the cycle in which the instruction leaves the
+queue for its context, and it shows one cycle later. The scheduler counts the grants and issues that the
+credit does not show yet.
+
+The collector hands each memory instruction over on ``mem_in_i`` exactly once, killed ones included, in issue
+order per partition and at most one per cycle. ``mem_in_i`` has no ready, because an instruction in a
+collector unit holds a place, so its queue always has room. The three queues share one RAM of
+``NumParts`` × ``MemCredits`` entries behind ``ksc_ram_1r1w``, with the tracker entry of each instruction
+beside its payload.
+
+The pipe takes an instruction from a queue every two cycles at most, because the 16 adders serve one
+instruction for two cycles. A queue can be taken when it holds an instruction and its partition's context was
+idle at the start of the cycle. Among those, the queue with the largest ``rank_key(rank, p, reclaimed)`` wins,
+where ``reclaimed`` is 0 when any instruction in the queue issued in budget. A reclaimed instruction at the
+head therefore never holds an in-budget instruction behind it below another partition's in-budget work. The
+rank is the one of the cycle before. Partitions of equal key, which only occur while the rank is reset,
+are taken lowest first.
+
+The credits of partition *p* are conserved: free places, queued instructions and instructions issued but not
+yet handed over always add up to ``MemCredits``.
+
+Cycle budget
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - *q*
+     - the queue of *p* is taken and its head read from the RAM. The place is returned
+   * - *q* + 1
+     - lanes 0 to 15: address plus ``imm``, alignment check. The context of *p* takes the mask, the store data
+       and the meta. ``mem_credit_o[p]`` shows the returned place
+   * - *q* + 2
+     - lanes 16 to 31: address plus ``imm``, alignment check. A trap, a misaligned lane or an empty mask
+       ends the instruction here
+   * - *q* + 3
+     - stage A picks the context and gathers its line. A one-line instruction leaves the context here
+   * - *q* + 4
+     - the context is idle, and the queue of *p* can be taken again
+
+One partition alone can therefore take an instruction every four cycles, which is 0.25 instructions per cycle,
+as long as its queue is never empty at *q* + 4. The returned place is seen by the scheduler's first stage in
+*q* + 1, the issue follows in *q* + 2, and the collector hands the instruction over about four cycles later,
+so it can be taken from the queue from about *q* + 7. That is one more turn of four cycles, so two places keep
+a partition at four cycles per instruction, and the third place covers bank conflicts in the collector and
+scheduler turns spent on other warps. ``MemCredits`` = 3 is therefore kept. With four partitions the adders
+limit the pipe to 0.5 instructions per cycle, and each partition needs an instruction only every eight cycles.
 
 Trackers
 --------
 
-A tracker entry is allocated in the issue cycle of every memory instruction (``issue_i`` with
-``inst.pipe`` = ``PIPE_MEM``), the lowest free entry of the warp. It keeps what the retire reports
-(sequence number, PC, reclaimed bit, ``wr_kind``, ``rd``), a count of lines in flight, an error flag and
-the load signature. ``trk_avail_o[w]`` is a register that is high while warp *w* has a free entry, and it
-already counts an allocation made in the cycle before. The operands of a warp's memory instructions arrive
-in issue order, so each warp keeps its allocated entries in a small queue and ``mem_in_i`` takes the
-oldest. ``store_pending_o[w]`` is a register that is high while warp *w* holds a store entry.
+A tracker entry is allocated in the issue cycle of every memory instruction, the lowest free entry of the
+warp. It keeps what the retire reports (sequence number, PC, reclaimed bit, ``win``, ``wr_kind``, ``rd``), a
+count of lines in flight, an error flag and the load signature. ``win`` is copied from ``issue_i.win``.
+``trk_avail_o[w]`` is a register that is high while warp *w* has a free entry, and it already counts an
+allocation made in the cycle before. The operands of a warp's memory instructions arrive in issue order, so
+each warp keeps its allocated entries in a small queue and ``mem_in_i`` takes the oldest.
+``store_pending_o[w]`` is a register that is high while warp *w* holds a store entry.
 
-An entry is finished when coalescing is over and its line count is zero. Finished entries retire one per
-cycle, the lowest entry first and entries of flushed partitions last. An entry is noted as finished or
-killed in a register, picked in the next cycle and retired in the one after. Because the note is one
-cycle old when the entry is picked, an entry that finished just before a flush can still retire normally
-in the first cycle of the flush. The retire and the scoreboard release (``WR_REG``, ``rd``, for every
-load, killed ones included) leave together on ``retire_o`` and ``sb_clr_o``.
-
-Memory credits
---------------
-
-Each partition has ``MemCredits`` places in the pipe (one, its coalescing context). ``mem_credit_o[p]`` is a
-register that gives the free places of partition *p*, and the scheduler issues a memory instruction of *p*
-only while the credit exceeds the memory instructions of *p* that it has granted or issued and the credit
-does not show yet. A place is taken in the issue cycle and stays taken while the collector reads the
-operands and while the context coalesces. It is returned in the cycle in which the context is idle with no
-line of the partition left in stage B, and it is visible on ``mem_credit_o`` one cycle later. A flush of *p*
-returns every place of *p* at once. A collector unit therefore never holds a memory instruction that its
-context cannot take, and a partition that mixes memory and compute warps keeps issuing its compute warps
-while its context is busy.
-
-The credit is returned when the context has finished, not at the hand-off, because the context is the only
-place. The next instruction of the partition therefore issues only after the context has finished, and
-its operand read does not overlap the coalescing of the one before. Partitions coalesce in parallel, so
-this limits one partition's memory rate only, never the line rate of the pipe.
+A line is counted in the entry when stage A gathers it. A store line, and a line answered with ``err`` = 1,
+is counted done when its response is taken. A load line is counted done, and its lanes signed, only when
+the writeback arbiter returns its place, so no load retires or releases its destination before its data is
+in the bank. An entry is finished when coalescing is over and its count is zero. Finished entries retire one
+per cycle, the lowest entry first and entries of flushed partitions last. An entry is noted as finished or
+killed in a register, picked in the next cycle and retired in the one after. The retire and the scoreboard
+release (``WR_REG``, ``rd``, for every load, killed ones included) leave together on ``retire_o`` and
+``sb_clr_o``.
 
 .. list-table::
    :header-rows: 1
@@ -70,61 +187,30 @@ An instruction with an empty execution mask sends nothing and retires with ``TRA
 Load data of a line that returned with ``err`` = 1 is not written. Lines of the same load that returned
 without error are written.
 
-Pipeline
---------
+Coalescing
+----------
 
-A context takes a new instruction only when it was idle in the cycle before, no line of its partition
-is in stage B, and the shared adders are free. ``ctx_ready_o`` is a register. The collector uses it one
-cycle late, so a flag must fall only in the cycle after an instruction was taken on ``mem_in_i`` or after
-the partition's flush ended, which the coalescer's rule gives. The 16 adders serve one
-context for two cycles, so the pipe takes at most one instruction every two cycles, and a partition
-starts its next instruction only after the previous one has sent its last line.
+Stage A works only from registered state. It picks, among contexts with lines left, the one with the largest
+``rank_key(rank, part, reclaimed)`` of the cycle before, then the oldest, and skips a context while its
+partition holds its whole ``tag_quota``, counting its lines in stage B. It takes the lowest remaining lane and
+every remaining lane in the same 128-byte line, and copies the lane offsets, the store data and the meta of
+the context into the stage B queue of two lines, so the context is free for the next instruction as soon as
+its last line is gathered. A line is queued only while stage B has room at the start of the cycle, so
+``mem_req_ready_i`` reaches only stage B and the request register. Lines of one partition leave in issue
+order, and the lines of one instruction in ascending order of their lowest lane.
 
-.. list-table::
-   :header-rows: 1
+Stage B routes lanes to line words, takes the lowest free tag, writes the tag table and the lane-offset RAM,
+and loads the request register one cycle later. The request is presented on ``mem_req_o`` and held,
+unchanged, until ``mem_req_ready_i``. A stream of accepted requests leaves at one line per cycle.
 
-   * - Cycle
-     - Work
-   * - *m*
-     - ``mem_in_i`` written into the context of ``meta.part``, lanes 0 to 15 into the adder registers
-   * - *m* + 1
-     - lanes 0 to 15: address plus ``imm``, alignment check
-   * - *m* + 2
-     - lanes 16 to 31: address plus ``imm``, alignment check. A trap, a misaligned lane or an empty mask
-       ends the instruction here
-   * - *m* + 3
-     - stage A: pick a context, take its lowest remaining lane and every remaining lane in the same
-       128-byte line, queue the line in stage B
-   * - *m* + 4
-     - stage B, head of a two-line queue: route lanes to line words, take the lowest free tag, write the
-       outstanding table and the lane offsets RAM
-   * - *m* + 5
-     - the request is presented on ``mem_req_o`` and held, unchanged, until ``mem_req_ready_i``
+For a store, ``be`` has four bytes set for every word that an active lane of the line writes. When two lanes
+write the same word, the higher lane's data is sent. For a load, ``be`` marks the words read and ``data`` is
+zero. The line address is ``addr[31:7]`` and word *w* of the line is ``data[32w+31:32w]``.
 
-Stage A works only from registered state. It queues a line while the stage B queue has a free
-entry at the start of the cycle, so ``mem_req_ready_i`` reaches only stage B and the request register.
-The tracker counts a line, and notes the last one, one cycle after stage A. Stage A picks, among
-contexts with lines left, the one with the largest ``rank_key(rank_i, part,
-reclaimed)``, then the oldest. A context is skipped while its partition holds its whole
-``tag_quota``, counting the lines in stage B. Each cycle one line can move into the request register, so
-a stream of accepted requests leaves at one line per cycle. Lines of one partition leave in issue order.
+Responses and the load-data buffer
+----------------------------------
 
-For a store, ``be`` has four bytes set for every word that an active lane of the line writes. When two
-lanes write the same word, the higher lane's data is sent. For a load, ``be`` marks the words read and
-``data`` is zero. The line address is ``addr[31:7]`` and word *w* of the line is ``data[32w+31:32w]``.
-
-Tags
-----
-
-A tag is taken in stage B, in the cycle the line moves into the request register, so a tag is never held
-by a line that is not presented. ``tags_held_o[p]`` counts the tags of partition *p* that are presented or
-outstanding. A tag becomes outstanding when the request is accepted and is freed by its response.
-
-Responses
----------
-
-The response path is pipelined and takes one response per cycle. Load data waits for its bank in a write
-queue of four entries, so a bank conflict holds the port only once that queue is full.
+``mem_rsp_ready_o`` is 1 in every cycle, and every response is taken.
 
 .. list-table::
    :header-rows: 1
@@ -132,59 +218,71 @@ queue of four entries, so a bank conflict holds the port only once that queue is
    * - Cycle
      - Work
    * - *r*
-     - response accepted, tag looked up, lane offsets RAM read by tag
+     - response taken, tag looked up, lane offsets read by tag
    * - *r* + 1
-     - tag freed. A store or error line is counted done. Load data is unpacked to its lanes and written
-       into the write queue
-   * - *r* + 2
-     - the oldest queued load is presented on ``ld_wr_o`` until ``ld_wr_ready_i``. The line is counted
-       done and its lanes signed in the cycle after it is written, because ``ld_wr_ready_i`` arrives late
-   * - done + 1
-     - the count is zero and the entry is noted as finished
-   * - done + 2
-     - the entry is picked
-   * - done + 3
-     - ``retire_o`` and ``sb_clr_o``
+     - store or error line: tag freed, line counted done. Load line: data unpacked to its lanes and written
+       with the lane mask into the buffer entry of its tag
+   * - *s* ≥ *r* + 2
+     - the sender picks the load, takes a place of its bank and frees the tag. The entry is read
+   * - *s* + 1
+     - the signature of the lanes is formed and ``ld_wr_o`` is loaded, unless the owner is flushed
+   * - *s* + 2
+     - ``ld_wr_o`` is valid for this one cycle
+   * - *f*
+     - ``ld_wr_free_i[k]`` returns the place of the oldest write sent to bank *k*
+   * - *f* + 1
+     - the line is counted done and signed in its tracker entry
+   * - *f* + 4
+     - ``retire_o`` and ``sb_clr_o``, when that was the last line
 
-A load response takes a place in the write queue when it is accepted, so ``mem_rsp_ready_o`` is computed
-from registers only. It is low while the queued loads and the load in the register of cycle *r* + 1 fill
-all four places, and high otherwise. It does not depend on ``ld_wr_ready_i`` or on the tag of the response.
-With ``ld_wr_ready_i`` high, a load occupies at most two places, so the port takes a response in every
-cycle (``make test-mem`` measures 1.000 responses per cycle over 2,048 cycles).
+The buffer is a ``ksc_ram_1r1w`` of one entry per tag holding the unpacked data and the lane mask. Each cycle
+the sender picks one buffered load whose bank has a free place, by ``rank_key`` of the load's partition and
+reclaimed bit, round robin among the tags of the winning key. Each bank has ``LdWrSlots`` = 2 places, full
+after reset. A place is taken when the sender picks a load for the bank and returned by the pulse on
+``ld_wr_free_i[k]``. The writeback arbiter returns the places of a bank in the order the writes were sent,
+so the pipe keeps a record per bank of the tracker entry and signature of every write it sent.
 
-Load writes leave in the order their responses were accepted. A store or error line is counted done in
-cycle *r* + 1, on its own port into the trackers, so it never waits behind queued load writes and may
-finish before loads accepted earlier. A response whose tag is not outstanding, including a tag that is
-presented but not yet accepted and a tag that the response accepted in the cycle before frees, is accepted,
-dropped and reported on ``unowned_o`` two cycles later (``unowned`` = 1, ``fault`` = ``FAULT_NONE``,
-``part`` = 0).
+``ld_wr_o.owner`` is the instruction's partition. ``ld_wr_o.part`` and ``ld_wr_o.reclaimed`` are the better
+of the load's own rank and ``ld_lend_o`` of its bank at send time. ``ld_lend_o[k]`` is a register with the
+best rank among the loads of bank *k* still in the pipe, in the buffer or as a presented or outstanding load
+tag, and ``valid`` = 0 when there is none. The writeback arbiter ranks the writes it holds for bank *k* by
+this key too, so a write that holds the bank does so at the rank of the loads waiting behind it.
 
-A load write that waits for a bank holds every write behind it and, once the queue is full, the responses
-of every partition. ``ld_wr_o.part`` and ``ld_wr_o.reclaimed`` therefore carry a lent rank: the largest
-``rank_key`` among the owners of the queued loads and of the load in the response register, and every
-partition that holds an outstanding tag. Tags and loads of reclaimed instructions lend the reclaimed key.
-The lent partition and reclaimed bit are registered, so they follow ``rank_i``, the queue and the
-outstanding tags one or two cycles late.
+A response whose tag is not outstanding, including a tag that is presented but not yet accepted and a tag
+that the response taken in the cycle before frees, is dropped and reported on ``unowned_o`` two cycles later
+(``unowned`` = 1, ``fault`` = ``FAULT_NONE``, ``part`` = 0).
+
+Tags
+----
+
+A tag is taken in stage B, in the cycle the line moves into the request register, so a tag is never held by a
+line that is not presented. A tag becomes outstanding when the request is accepted. A store or error tag is
+freed by its response, and a load tag when the sender picks its data or drops it. ``tags_held_o[p]`` counts
+the tags of partition *p* that are presented, outstanding or buffered.
 
 Reset and kill
 --------------
 
-After reset the pipe sends no request and accepts and drops every response until it has seen
-``mem_idle_i`` high once. Trackers and contexts work as usual in that time, and the first request waits.
+After reset the pipe sends no request and drops every response until it has seen ``mem_idle_i`` high once.
+Trackers, queues and contexts work as usual in that time, and the first request waits.
 
 While ``part_flush_i[p]`` is high:
 
-* ``ctx_ready_o[p]`` is high and a ``mem_in_i`` of *p* is dropped;
+* every queued instruction of *p*, and every ``mem_in_i`` of *p*, is dropped and its place returned;
 * the context of *p* and a line of *p* in stage B are dropped;
 * a presented request of *p* stays presented until accepted, and its tag is then orphaned;
 * every outstanding tag of *p* is orphaned, and is freed by its response, whose data is dropped;
-* load writes of *p* in the write queue are dropped. One at the head leaves at once, one behind another
-  partition's write leaves when it reaches the head, one per cycle, and is never presented;
-* every memory credit of *p* is returned;
+* buffered loads of *p* are dropped one per cycle, and their tags freed. A load of *p* that was picked in the
+  cycle before is dropped instead of sent;
+* a place returned for a write of *p* whose tracker entry has already retired is ignored;
 * every tracker entry of *p*, with or without its operands, retires once as ``TRAP_KILLED``.
 
-``part_busy_o[p]`` is high while *p* holds a tag, a tracker entry, a context, a line in stage B or the
-request register, or an entry of the write queue.
+A load write of *p* sent in the first cycle of the flush can still be written. It lands in a row of *p*'s own
+region, which the region clear of the next enable zeroes.
+
+``part_busy_o[p]`` is high while *p* has a place not free, a tracker entry, a context, a line in stage B or the
+request register, a tag, or a load write sent whose place has not come back. A kill or halt therefore ends
+only after every credit and every bank place of *p* is back.
 
 Assertions
 ----------
@@ -194,100 +292,49 @@ Assertions
 
    * - Property
      - Assertion
+   * - a queue write finds a free place
+     - ``QueueWriteHasRoom``
+   * - free, queued and not yet handed over add up to ``MemCredits``
+     - ``CreditConserved``
+   * - an issue finds a free place
+     - ``IssueHasCredit``
+   * - the response port is ready in every cycle
+     - ``RspAlwaysReady``
+   * - a buffered load never overwrites a load not yet sent
+     - ``BufferEntryFree``
    * - a tag is taken only when free
      - ``TakeOnlyFree``, ``TakeFreeTag``
-   * - a tag is accepted only when presented, and freed only when outstanding
+   * - a tag is accepted only when presented, and freed only when outstanding or buffered
      - ``AcceptOnlyPresented``, ``FreeNotRetaken``, ``HeldMatchesTags``
-   * - the presented request is stable until accepted
-     - ``RequestStable``
    * - no partition holds more tags than its quota
      - ``QuotaKept``
+   * - the presented request is stable until accepted
+     - ``RequestStable``
    * - no request before ``mem_idle_i``
      - ``NoRequestBeforeIdle``
-   * - load data is stable until written
-     - ``LoadWriteStable``
-   * - a load is queued only with a free place, and the port is held only when no place is left
-     - ``PushHasRoom``, ``RspHeldOnlyWhenFull``
+   * - free bank places, picked loads and unreturned writes add up to ``LdWrSlots`` per bank
+     - ``BankPlacesConserved``
+   * - a load write is sent only with a place, and a place returns only for a write sent
+     - ``SendHasPlace``, ``FreeHasRecord``
+   * - no load retires before its places came back
+     - ``RetireAfterPlaces``
    * - operands meet the entry issued for them
      - ``InHasEntry``, ``InMatchesEntry``
-   * - every credit is free, waiting for operands or coalescing, never lost or counted twice
-     - ``CreditConserved``, ``IssueHasCredit``, ``HandOffToFreeContext``
-
-Ports
------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Direction
-     - Use
-   * - ``mem_req_valid_o``, ``mem_req_o``, ``mem_req_ready_i``
-     - out, out, in
-     - line requests, registered
-   * - ``mem_rsp_valid_i``, ``mem_rsp_i``, ``mem_rsp_ready_o``
-     - in, in, out
-     - line responses in any order
-   * - ``mem_idle_i``
-     - in
-     - no response of an earlier run is left
-   * - ``part_cfg_i``, ``rank_i``, ``slot_info_i``
-     - in
-     - tag quotas, partition rank, launch ID for the retire
-   * - ``issue_i``, ``trk_avail_o``, ``store_pending_o``
-     - in, out, out
-     - tracker allocation and state per warp
-   * - ``mem_in_i``, ``ctx_ready_o``
-     - in, out
-     - operands from the collector
-   * - ``mem_credit_o``
-     - out
-     - free places per partition, toward the scheduler
-   * - ``ld_wr_o``, ``ld_wr_ready_i``
-     - out, in
-     - load data toward the writeback
-   * - ``sb_clr_o``, ``retire_o``
-     - out
-     - scoreboard release and memory retire lane
-   * - ``part_flush_i``, ``part_busy_o``, ``tags_held_o``
-     - in, out, out
-     - kill and fault flush, partition state
-   * - ``unowned_o``
-     - out
-     - response with a tag that is not outstanding
 
 Testbench
 ---------
 
-``make test-mem`` runs ``dv/unit/mem/tb_ksc_mem_pipe.sv`` against a memory model that performs each request
-when it accepts it and answers after 1 to 400 cycles, out of order. Every instruction uses its own 4 KB
-region, so each request maps back to one instruction. Expected lines, byte enables, store data, load data
-and signatures are computed from the lane addresses and the model's memory. The test covers stale responses
-before ``mem_idle_i``, coalesced, scattered, three-line and same-word patterns, a line rate of one request
-per cycle, misaligned, trapped and empty instructions, random traffic with backpressure on both ports, error
-responses and quotas of 2 to 32, unknown tags, a duplicate response in the cycle right after the one that
-frees its tag, a kill while a request is presented with ``mem_req_ready_i``
-low, a kill in mid-traffic, the rank lent to held load data by in-budget and by reclaimed tags, and a reset
-in mid-traffic followed by the stale responses of the run before it.
-
-The testbench issues a memory instruction only while its partition has a credit. The response rate section
-issues 96 scattered loads of 32 lines each over the four partitions and answers every request in 1 to 4
-cycles, so responses arrive back to back. It runs once with ``ld_wr_ready_i`` high in half of the cycles,
-checking every load write, and once with ``ld_wr_ready_i`` always high. The second run must accept at least
-0.9 responses per cycle over 2,048 cycles and must never hold the port. Both figures are printed.
+``make test-mem`` runs ``dv/unit/mem/tb_ksc_mem_pipe.sv``. A partition alone must reach at least 0.25 memory
+instructions per cycle, and four partitions together at least 0.45, with one-line loads and stores and a
+memory that answers in 1 to 4 cycles.
 
 Limits
 ------
 
-The trackers hold their retire fields in flops, about 13,000 bits. The orphan marks on tags and on the
-presented request are only needed if a flush ends while the partition still holds a tag, which the partition
-state machine does not allow. The unit test cannot tell them apart from the flush gating.
+Each queue place holds a whole warp instruction (addresses and store data), so the queue RAM holds 12 entries
+of about 2,100 bits in flops.
 
 A store of a killed partition whose request was presented before the kill is still performed by the
 memory, because the request stays presented until accepted.
 
-A killed load write behind another partition's write waits until it reaches the head of the write queue,
-so the end of a kill can wait for the writes of other partitions queued ahead of it.
-
-The context orders partitions by the rank of the cycle before, because ``rank_i`` arrives late in the
-cycle.
+Within one rank key the sender serves the buffered tags round robin, not in response order.

@@ -167,7 +167,6 @@ module ksc_core
   logic                                     int_pool_credit;
   logic                                     fma_pool_credit;
   mem_in_t                                  mem_in;
-  logic         [NumParts-1:0]              mem_ctx_ready;
   ctrl_in_t                                 ctrl_in;
   ld_wr_t                                   ld_wr;
   logic                                     ld_wr_ready;
@@ -415,10 +414,10 @@ module ksc_core
     .trk_avail_o     (trk_avail),
     .store_pending_o (store_pending),
     .mem_in_i        (mem_in),
-    .ctx_ready_o     (mem_ctx_ready),
     .mem_credit_o    (mem_credit),
     .ld_wr_o         (ld_wr),
-    .ld_wr_ready_i   (ld_wr_ready),
+    .ld_wr_free_i    (ld_wr_free),
+    .ld_lend_o       (ld_lend),
     .sb_clr_o        (sb_clr[SbClrMem]),
     .retire_o        (retire[RetireMem]),
     .part_flush_i    (part_flush),

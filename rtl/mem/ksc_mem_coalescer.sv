@@ -7,8 +7,12 @@ module ksc_mem_coalescer
 (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
-    input  mem_in_t                                     mem_in_i,
-    input  logic        [      TrkW-1:0]                mem_in_entry_i,
+    input  logic                                        inst_valid_i,
+    // The valid bit of the instruction is carried by inst_valid_i
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mem_in_t                                     inst_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [      TrkW-1:0]                inst_entry_i,
     input  rank_t                                       rank_i,
     input  part_cfg_t   [  NumParts-1:0]                part_cfg_i,
     input  logic        [  NumParts-1:0]                part_flush_i,
@@ -18,7 +22,6 @@ module ksc_mem_coalescer
     output logic                                        mem_req_valid_o,
     output mem_req_t                                    mem_req_o,
     input  logic                                        mem_req_ready_i,
-    output logic        [  NumParts-1:0]                ctx_ready_o,
     output logic                                        done_valid_o,
     output slot_t                                       done_slot_o,
     output logic        [      TrkW-1:0]                done_entry_o,
@@ -55,7 +58,6 @@ module ksc_mem_coalescer
   // Context states
   typedef enum logic [1:0] {
     CTX_IDLE,
-    CTX_GEN_LO,
     CTX_GEN_HI,
     CTX_COAL
   } ctx_state_e;
@@ -70,7 +72,6 @@ module ksc_mem_coalescer
     logic             store;
     logic             shared;
     trap_cause_e      trap;
-    logic [ImmW-1:0]  imm;
     mask_t            mask;
   } ctx_info_t;
 
@@ -81,11 +82,26 @@ module ksc_mem_coalescer
   warp_data_t [NumParts-1:0] addr_q;
   warp_data_t [NumParts-1:0] data_q;
 
-  // One gathered line waiting for a tag
+  // Facts of the instruction that a gathered line carries to stage B
   typedef struct packed {
-    part_t                ctx;
-    mask_t                lanes;
-    logic [LineAddrW-1:0] line;
+    slot_t            slot;
+    logic [TrkW-1:0]  entry;
+    logic             reclaimed;
+    logic [BankW-1:0] dst_bank;
+    logic [RowW-1:0]  dst_row;
+    logic             store;
+    logic             shared;
+  } line_info_t;
+
+  // One gathered line waiting for a tag, with the lane offsets and store data of its context, so
+  // that the context can take its next instruction once its last line is gathered
+  typedef struct packed {
+    part_t                          ctx;
+    mask_t                          lanes;
+    logic [LineAddrW-1:0]           line;
+    line_info_t                     info;
+    logic [WarpSize-1:0][LaneW-1:0] offsets;
+    warp_data_t                     data;
   } line_t;
 
   // Stage B queue of two lines, the head at index 0
@@ -107,49 +123,29 @@ module ksc_mem_coalescer
   logic req_orphan_q;
   mem_req_t req_q;
 
-  // Feed the adders from their own registers, one half-warp per cycle
-  logic agu_valid_q;
+  // Feed the adders from the queue's read register, which holds the instruction for both halves
   logic agu_hi_q;
-  part_t agu_ctx_q;
-  logic [ImmW-1:0] agu_imm_q;
-  half_data_t agu_addr_q;
-  half_mask_t agu_mask_q;
   logic gen_lo_any;
   logic gen_hi_any;
   part_t gen_ctx;
-
-  assign gen_lo_any = agu_valid_q && !agu_hi_q;
-  assign gen_hi_any = agu_valid_q && agu_hi_q;
-  assign gen_ctx = agu_ctx_q;
+  logic [ImmW-1:0] agu_imm;
+  half_data_t agu_addr;
+  half_mask_t agu_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      agu_valid_q <= 1'b0;
       agu_hi_q <= 1'b0;
-      agu_ctx_q <= '0;
     end else begin
-      if (mem_in_i.valid) begin
-        agu_valid_q <= 1'b1;
-        agu_hi_q <= 1'b0;
-        agu_ctx_q <= mem_in_i.meta.part;
-      end else if (gen_lo_any && !part_flush_i[agu_ctx_q]) begin
-        agu_hi_q <= 1'b1;
-      end else begin
-        agu_valid_q <= 1'b0;
-      end
+      agu_hi_q <= inst_valid_i && !part_flush_i[inst_i.meta.part];
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (mem_in_i.valid) begin
-      agu_imm_q  <= mem_in_i.imm;
-      agu_addr_q <= mem_in_i.addr[HalfLanes-1:0];
-      agu_mask_q <= mem_in_i.mask[HalfLanes-1:0];
-    end else if (gen_lo_any) begin
-      agu_addr_q <= addr_q[agu_ctx_q][WarpSize-1:HalfLanes];
-      agu_mask_q <= info_q[agu_ctx_q].mask[WarpSize-1:HalfLanes];
-    end
-  end
+  assign gen_lo_any = inst_valid_i;
+  assign gen_hi_any = agu_hi_q;
+  assign gen_ctx = inst_i.meta.part;
+  assign agu_imm = inst_i.imm;
+  assign agu_addr = agu_hi_q ? inst_i.addr[WarpSize-1:HalfLanes] : inst_i.addr[HalfLanes-1:0];
+  assign agu_mask = agu_hi_q ? inst_i.mask[WarpSize-1:HalfLanes] : inst_i.mask[HalfLanes-1:0];
 
   // Add the offset and check word alignment
   // Each sum is built from two half-width adders with the upper half computed for both carries,
@@ -164,11 +160,11 @@ module ksc_mem_coalescer
       logic [  SumHalfW:0] low;
       logic [SumHalfW-1:0] high_plain;
       logic [SumHalfW-1:0] high_carry;
-      low = {1'b0, agu_addr_q[l][SumHalfW-1:0]} + {1'b0, agu_imm_q[SumHalfW-1:0]};
-      high_plain = agu_addr_q[l][DataW-1:SumHalfW] + agu_imm_q[ImmW-1:SumHalfW];
-      high_carry = agu_addr_q[l][DataW-1:SumHalfW] + agu_imm_q[ImmW-1:SumHalfW] + 1'b1;
+      low = {1'b0, agu_addr[l][SumHalfW-1:0]} + {1'b0, agu_imm[SumHalfW-1:0]};
+      high_plain = agu_addr[l][DataW-1:SumHalfW] + agu_imm[ImmW-1:SumHalfW];
+      high_carry = agu_addr[l][DataW-1:SumHalfW] + agu_imm[ImmW-1:SumHalfW] + 1'b1;
       gen_sum[l] = {low[SumHalfW] ? high_carry : high_plain, low[SumHalfW-1:0]};
-      gen_misaligned[l] = agu_mask_q[l] && (gen_sum[l][ByteOffW-1:0] != '0);
+      gen_misaligned[l] = agu_mask[l] && (gen_sum[l][ByteOffW-1:0] != '0);
     end
   end
 
@@ -272,8 +268,8 @@ module ksc_mem_coalescer
   ) u_ctx_age (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .alloc_valid_i(mem_in_i.valid),
-      .alloc_idx_i  (mem_in_i.meta.part),
+      .alloc_valid_i(gen_lo_any),
+      .alloc_idx_i  (gen_ctx),
       .older_o      (ctx_older)
   );
 
@@ -317,6 +313,25 @@ module ksc_mem_coalescer
   assign lead_line  = ctx_line[pick];
   assign pick_lanes = ctx_lanes[pick];
 
+  // Copy what stage B needs from the picked context
+  logic [WarpSize-1:0][LaneW-1:0] pick_offsets;
+  line_info_t pick_info;
+
+  always_comb begin
+    for (int l = 0; l < WarpSize; l++) begin
+      pick_offsets[l] = addr_q[pick][l][LineOffW-1:ByteOffW];
+    end
+    pick_info = '{
+        slot: info_q[pick].slot,
+        entry: info_q[pick].entry,
+        reclaimed: info_q[pick].reclaimed,
+        dst_bank: info_q[pick].dst_bank,
+        dst_row: info_q[pick].dst_row,
+        store: info_q[pick].store,
+        shared: info_q[pick].shared
+    };
+  end
+
   // Advance context state
   always_comb begin
     state_d = state_q;
@@ -358,11 +373,6 @@ module ksc_mem_coalescer
       end
     end
 
-    if (mem_in_i.valid) begin
-      state_d[mem_in_i.meta.part] = CTX_GEN_LO;
-      misaligned_d[mem_in_i.meta.part] = 1'b0;
-    end
-
     // Drop the work of a flushed partition
     for (int p = 0; p < NumParts; p++) begin
       if (part_flush_i[p]) begin
@@ -394,21 +404,19 @@ module ksc_mem_coalescer
     if (gen_hi_any) begin
       addr_q[gen_ctx][WarpSize-1:HalfLanes] <= gen_sum;
     end
-    if (mem_in_i.valid) begin
-      info_q[mem_in_i.meta.part] <= '{
-          slot: mem_in_i.meta.slot,
-          entry: mem_in_entry_i,
-          reclaimed: mem_in_i.meta.reclaimed,
-          dst_bank: mem_in_i.meta.dst_bank,
-          dst_row: mem_in_i.meta.dst_row,
-          store: (mem_in_i.opcode == OP_STG) || (mem_in_i.opcode == OP_STS),
-          shared: (mem_in_i.opcode == OP_LDS) || (mem_in_i.opcode == OP_STS),
-          trap: mem_in_i.meta.trap,
-          imm: mem_in_i.imm,
-          mask: mem_in_i.mask
+    if (gen_lo_any && !part_flush_i[gen_ctx]) begin
+      info_q[gen_ctx] <= '{
+          slot: inst_i.meta.slot,
+          entry: inst_entry_i,
+          reclaimed: inst_i.meta.reclaimed,
+          dst_bank: inst_i.meta.dst_bank,
+          dst_row: inst_i.meta.dst_row,
+          store: (inst_i.opcode == OP_STG) || (inst_i.opcode == OP_STS),
+          shared: (inst_i.opcode == OP_LDS) || (inst_i.opcode == OP_STS),
+          trap: inst_i.meta.trap,
+          mask: inst_i.mask
       };
-      addr_q[mem_in_i.meta.part] <= mem_in_i.addr;
-      data_q[mem_in_i.meta.part] <= mem_in_i.data;
+      data_q[gen_ctx] <= inst_i.data;
     end
   end
 
@@ -434,7 +442,14 @@ module ksc_mem_coalescer
       end
     end
     if (pick_valid) begin
-      bq_d[fill] = '{ctx: pick, lanes: pick_lanes, line: lead_line};
+      bq_d[fill] = '{
+          ctx: pick,
+          lanes: pick_lanes,
+          line: lead_line,
+          info: pick_info,
+          offsets: pick_offsets,
+          data: data_q[pick]
+      };
       bq_valid_d[fill] = !part_flush_i[pick];
     end
   end
@@ -451,13 +466,14 @@ module ksc_mem_coalescer
 
   // Route lanes to line words, the highest lane winning a shared word
   logic [WarpSize-1:0][LaneW-1:0] b_offsets;
+  line_info_t b_info;
   logic [LineBytes-1:0] b_be;
   logic [LineWords-1:0][DataW-1:0] b_data;
 
+  assign b_offsets = bq_q[0].offsets;
+  assign b_info = bq_q[0].info;
+
   always_comb begin
-    for (int l = 0; l < WarpSize; l++) begin
-      b_offsets[l] = addr_q[b_ctx][l][LineOffW-1:ByteOffW];
-    end
     for (int w = 0; w < LineWords; w++) begin
       logic hit;
       hit = 1'b0;
@@ -465,11 +481,11 @@ module ksc_mem_coalescer
       for (int l = 0; l < WarpSize; l++) begin
         if (b_lanes[l] && (b_offsets[l] == WordOffW'(w))) begin
           hit = 1'b1;
-          b_data[w] = data_q[b_ctx][l];
+          b_data[w] = bq_q[0].data[l];
         end
       end
       b_be[w*WordBytes+:WordBytes] = {WordBytes{hit}};
-      if (!info_q[b_ctx].store) begin
+      if (!b_info.store) begin
         b_data[w] = '0;
       end
     end
@@ -487,8 +503,8 @@ module ksc_mem_coalescer
         req_orphan_q <= 1'b0;
         req_q <= '{
             line: b_line,
-            shared: info_q[b_ctx].shared,
-            write: info_q[b_ctx].store,
+            shared: b_info.shared,
+            write: b_info.store,
             be: b_be,
             data: b_data,
             tag: tag_pick,
@@ -512,12 +528,12 @@ module ksc_mem_coalescer
   assign take_valid_o = b_advance;
   assign take_tag_o = tag_pick;
   assign take_part_o = b_ctx;
-  assign take_slot_o = info_q[b_ctx].slot;
-  assign take_entry_o = info_q[b_ctx].entry;
-  assign take_load_o = !info_q[b_ctx].store;
-  assign take_bank_o = info_q[b_ctx].dst_bank;
-  assign take_row_o = info_q[b_ctx].dst_row;
-  assign take_reclaimed_o = info_q[b_ctx].reclaimed;
+  assign take_slot_o = b_info.slot;
+  assign take_entry_o = b_info.entry;
+  assign take_load_o = !b_info.store;
+  assign take_bank_o = b_info.dst_bank;
+  assign take_row_o = b_info.dst_row;
+  assign take_reclaimed_o = b_info.reclaimed;
   assign take_lanes_o = b_lanes;
   assign take_offsets_o = b_offsets;
 
@@ -525,37 +541,10 @@ module ksc_mem_coalescer
   assign accept_tag_o = req_q.tag;
   assign accept_orphan_o = req_orphan_q || part_flush_i[req_q.part];
 
-  // Open a context only when it, its queued lines and the adders are free. A context that
-  // finishes this cycle opens one cycle later, which keeps the pick off this path.
-  logic [NumParts-1:0] ready_q;
-  logic [NumParts-1:0] busy_d;
-
-  always_comb begin
-    for (int p = 0; p < NumParts; p++) begin
-      busy_d[p] = (state_q[p] != CTX_IDLE) || mem_in_i.valid;
-      for (int i = 0; i < BDepth; i++) begin
-        busy_d[p] |= bq_valid_q[i] && (bq_q[i].ctx == PartW'(p));
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= '0;
-    end else begin
-      ready_q <= part_flush_i | ~busy_d;
-    end
-  end
-
-  assign ctx_ready_o = ready_q;
-
-  // Report contexts with no instruction and no queued line
+  // Report contexts free for the next instruction
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
       ctx_idle_o[p] = (state_q[p] == CTX_IDLE);
-      for (int i = 0; i < BDepth; i++) begin
-        ctx_idle_o[p] &= !(bq_valid_q[i] && (bq_q[i].ctx == PartW'(p)));
-      end
     end
   end
 
@@ -570,12 +559,10 @@ module ksc_mem_coalescer
   end
 
   // Check the context protocol
-  `KSC_ASSERT_IF(InOnlyWhenReady, mem_in_i.valid, ready_q[mem_in_i.meta.part])
-  `KSC_ASSERT_IF(InToIdleContext, mem_in_i.valid, state_q[mem_in_i.meta.part] == CTX_IDLE)
-  `KSC_ASSERT_IF(AdderLowMatchesState, gen_lo_any, state_q[gen_ctx] == CTX_GEN_LO)
+  `KSC_ASSERT_IF(InToIdleContext, gen_lo_any, state_q[gen_ctx] == CTX_IDLE)
   `KSC_ASSERT_IF(AdderHighMatchesState, gen_hi_any && !part_flush_i[gen_ctx],
                  state_q[gen_ctx] == CTX_GEN_HI)
-  `KSC_ASSERT_IF(InWhileAddersFree, mem_in_i.valid, !gen_lo_any)
+  `KSC_ASSERT_IF(InWhileAddersFree, gen_lo_any, !gen_hi_any)
   `KSC_ASSERT_HANDSHAKE(RequestStable, mem_req_valid_o, mem_req_ready_i, mem_req_o)
   `KSC_ASSERT_IF(RequestHasLanes, b_advance, b_lanes != '0)
   `KSC_ASSERT_IF(TakeFreeTag, b_advance, tag_free_i[tag_pick])

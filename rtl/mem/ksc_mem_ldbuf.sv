@@ -1,0 +1,386 @@
+// Memory load-data buffer and load-write sender
+
+`include "ksc_assert.svh"
+
+module ksc_mem_ldbuf
+  import ksc_pkg::*;
+(
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  rank_t                                  rank_i,
+    input  logic       [  NumParts-1:0]            part_flush_i,
+    input  logic                                   buf_wr_valid_i,
+    input  logic       [   MemTagW-1:0]            buf_wr_tag_i,
+    input  mask_t                                  buf_wr_mask_i,
+    input  warp_data_t                             buf_wr_data_i,
+    output logic                                   release_valid_o,
+    output logic       [   MemTagW-1:0]            release_tag_o,
+    input  logic       [NumMemTags-1:0]            tag_buffered_i,
+    input  logic       [NumMemTags-1:0]            tag_waiting_i,
+    input  part_t      [NumMemTags-1:0]            tag_part_i,
+    input  slot_t      [NumMemTags-1:0]            tag_slot_i,
+    input  logic       [NumMemTags-1:0][ TrkW-1:0] tag_entry_i,
+    input  logic       [NumMemTags-1:0][BankW-1:0] tag_bank_i,
+    input  logic       [NumMemTags-1:0][ RowW-1:0] tag_row_i,
+    input  logic       [NumMemTags-1:0]            tag_reclaimed_i,
+    output ld_wr_t                                 ld_wr_o,
+    input  logic       [  NumBanks-1:0]            ld_wr_free_i,
+    output ld_lend_t   [  NumBanks-1:0]            ld_lend_o,
+    output logic       [  NumBanks-1:0]            ld_done_valid_o,
+    output slot_t      [  NumBanks-1:0]            ld_done_slot_o,
+    output logic       [  NumBanks-1:0][ TrkW-1:0] ld_done_entry_o,
+    output logic       [  NumBanks-1:0][DataW-1:0] ld_done_sig_o,
+    output logic       [  NumParts-1:0]            part_busy_o
+);
+
+  localparam int unsigned NumClass = 2 * NumParts;
+  localparam int unsigned ClassW = PartW + 1;
+  localparam int unsigned BufW = WarpSize * DataW + WarpSize;
+  // The wrapper builds only whole 128-word macros, so the buffer is made that deep and the tags
+  // use its lower half.
+  localparam int unsigned BufDepth = 2 * NumMemTags;
+  localparam int unsigned BufAddrW = $clog2(BufDepth);
+  localparam int unsigned RecordW = (LdWrSlots > 1) ? $clog2(LdWrSlots) : 1;
+
+  function automatic logic [DataW-1:0] rotate_left(input logic [DataW-1:0] value,
+                                                   input logic [LaneW-1:0] amount);
+    return DataW'({value, value} >> (DataW - int'(amount)));
+  endfunction
+
+  // Rank by the rank of the cycle before, as the other arbiters of the pipe do
+  rank_t rank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_q <= '0;
+    end else begin
+      rank_q <= rank_i;
+    end
+  end
+
+  // Places per bank in the writeback arbiter
+  logic [NumBanks-1:0][LdWrSlotW-1:0] places_q, places_d;
+
+  // Drop a buffered load of a flushed partition, one per cycle
+  logic [NumMemTags-1:0] dead;
+  logic drop_valid;
+  logic [MemTagW-1:0] drop_tag;
+
+  always_comb begin
+    for (int t = 0; t < NumMemTags; t++) begin
+      dead[t] = tag_buffered_i[t] && part_flush_i[tag_part_i[t]];
+    end
+    drop_valid = 1'b0;
+    drop_tag   = '0;
+    for (int t = NumMemTags - 1; t >= 0; t--) begin
+      if (dead[t]) begin
+        drop_valid = 1'b1;
+        drop_tag   = MemTagW'(t);
+      end
+    end
+  end
+
+  // Pick the best class with a load for a bank that has a place
+  logic [NumMemTags-1:0] ready;
+  logic [NumMemTags-1:0][ClassW-1:0] tag_class;
+  logic [NumClass-1:0] class_any;
+  logic [ClassW-1:0] best_class;
+  logic best_any;
+
+  always_comb begin
+    class_any = '0;
+    for (int t = 0; t < NumMemTags; t++) begin
+      ready[t] = tag_buffered_i[t] && !part_flush_i[tag_part_i[t]] && (places_q[tag_bank_i[t]] != '0);
+      tag_class[t] = {tag_part_i[t], tag_reclaimed_i[t]};
+      class_any[tag_class[t]] |= ready[t];
+    end
+    best_any   = 1'b0;
+    best_class = '0;
+    for (int c = 0; c < NumClass; c++) begin
+      logic [PartW:0] key;
+      logic [PartW:0] best_key;
+      key = rank_key(rank_q, part_t'(c >> 1), c[0]);
+      best_key = rank_key(rank_q, best_class[ClassW-1:1], best_class[0]);
+      if (class_any[c] && (!best_any || (key > best_key))) begin
+        best_any   = 1'b1;
+        best_class = ClassW'(c);
+      end
+    end
+  end
+
+  // Serve the tags of the best class round robin
+  logic [NumMemTags-1:0] send_req;
+  logic [NumMemTags-1:0] send_gnt;
+  logic [MemTagW-1:0] send_tag;
+  logic send_any;
+  logic send_valid;
+
+  always_comb begin
+    for (int t = 0; t < NumMemTags; t++) begin
+      send_req[t] = ready[t] && (tag_class[t] == best_class);
+    end
+  end
+
+  ksc_rr_arb #(
+      .N(NumMemTags)
+  ) u_send_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (send_req),
+      .advance_i  (send_valid),
+      .gnt_o      (send_gnt),
+      .gnt_idx_o  (send_tag),
+      .gnt_valid_o(send_any)
+  );
+
+  assign send_valid = send_any && best_any && !drop_valid;
+
+  // Free the tag as its data leaves the buffer or is dropped
+  assign release_valid_o = drop_valid || send_valid;
+  assign release_tag_o = drop_valid ? drop_tag : send_tag;
+
+  // Read the picked load and note what its write needs
+  localparam int unsigned ZeroW = BufW;
+  logic [BufW-1:0] buf_rd;
+  logic pick_q;
+  logic [BankW-1:0] pick_bank_q;
+  logic [RowW-1:0] pick_row_q;
+  part_t pick_part_q;
+  slot_t pick_slot_q;
+  logic [TrkW-1:0] pick_entry_q;
+  logic pick_reclaimed_q;
+
+  ksc_ram_1r1w #(
+      .Width(BufW),
+      .Depth(BufDepth)
+  ) u_buffer (
+      .clk_i    (clk_i),
+      .rd_en_i  (send_valid),
+      .rd_addr_i(BufAddrW'(send_tag)),
+      .rd_data_o(buf_rd),
+      .wr_en_i  (buf_wr_valid_i),
+      .wr_addr_i(BufAddrW'(buf_wr_tag_i)),
+      .wr_data_i({buf_wr_mask_i, buf_wr_data_i}),
+      .wr_mask_i({ZeroW{1'b1}})
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q <= 1'b0;
+    end else begin
+      pick_q <= send_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send_valid) begin
+      pick_bank_q <= tag_bank_i[send_tag];
+      pick_row_q <= tag_row_i[send_tag];
+      pick_part_q <= tag_part_i[send_tag];
+      pick_slot_q <= tag_slot_i[send_tag];
+      pick_entry_q <= tag_entry_i[send_tag];
+      pick_reclaimed_q <= tag_reclaimed_i[send_tag];
+    end
+  end
+
+  // Send the load unless its partition was flushed meanwhile, and sign its lanes
+  mask_t pick_mask;
+  warp_data_t pick_data;
+  logic pick_send;
+  logic pick_drop;
+  logic [DataW-1:0] pick_sig;
+
+  assign pick_mask = buf_rd[BufW-1-:WarpSize];
+  assign pick_data = buf_rd[WarpSize*DataW-1:0];
+  assign pick_send = pick_q && !part_flush_i[pick_part_q];
+  assign pick_drop = pick_q && part_flush_i[pick_part_q];
+
+  always_comb begin
+    pick_sig = '0;
+    for (int l = 0; l < WarpSize; l++) begin
+      if (pick_mask[l]) begin
+        pick_sig ^= rotate_left(pick_data[l], LaneW'(l));
+      end
+    end
+  end
+
+  // Lend each bank the best rank of the loads still waiting for it
+  ld_lend_t [NumBanks-1:0] lend_q, lend_d;
+
+  always_comb begin
+    for (int k = 0; k < NumBanks; k++) begin
+      logic [NumClass-1:0] want;
+      want = '0;
+      for (int t = 0; t < NumMemTags; t++) begin
+        if ((tag_buffered_i[t] || tag_waiting_i[t]) && (tag_bank_i[t] == BankW'(k))) begin
+          want[{tag_part_i[t], tag_reclaimed_i[t]}] = 1'b1;
+        end
+      end
+      lend_d[k] = '0;
+      for (int c = 0; c < NumClass; c++) begin
+        if (want[c] && (!lend_d[k].valid || (rank_key(
+                rank_q, part_t'(c >> 1), c[0]
+            ) > rank_key(
+                rank_q, lend_d[k].part, lend_d[k].reclaimed
+            )))) begin
+          lend_d[k].valid = 1'b1;
+          lend_d[k].part = part_t'(c >> 1);
+          lend_d[k].reclaimed = c[0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lend_q <= '0;
+    end else begin
+      lend_q <= lend_d;
+    end
+  end
+
+  assign ld_lend_o = lend_q;
+
+  // Present the load write for one cycle, at the better of its own rank and the lent one
+  ld_wr_t ld_wr_q;
+  ld_lend_t pick_lend;
+  logic pick_lend_better;
+
+  assign pick_lend = lend_q[pick_bank_q];
+  assign pick_lend_better = pick_lend.valid && (rank_key(
+      rank_q, pick_lend.part, pick_lend.reclaimed
+  ) > rank_key(
+      rank_q, pick_part_q, pick_reclaimed_q
+  ));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_wr_q <= '0;
+    end else begin
+      ld_wr_q.valid <= pick_send;
+      if (pick_send) begin
+        ld_wr_q.bank <= pick_bank_q;
+        ld_wr_q.row <= pick_row_q;
+        ld_wr_q.mask <= pick_mask;
+        ld_wr_q.data <= pick_data;
+        ld_wr_q.owner <= pick_part_q;
+        ld_wr_q.part <= pick_lend_better ? pick_lend.part : pick_part_q;
+        ld_wr_q.reclaimed <= pick_lend_better ? pick_lend.reclaimed : pick_reclaimed_q;
+      end
+    end
+  end
+
+  assign ld_wr_o = ld_wr_q;
+
+  // Keep a record of the writes sent to each bank, in the order their places come back
+  logic [NumBanks-1:0][LdWrSlots-1:0] rec_used_q;
+  logic [NumBanks-1:0][RecordW-1:0] rec_head_q, rec_tail_q;
+  part_t [NumBanks-1:0][LdWrSlots-1:0] rec_part_q;
+  slot_t [NumBanks-1:0][LdWrSlots-1:0] rec_slot_q;
+  logic [NumBanks-1:0][LdWrSlots-1:0][TrkW-1:0] rec_entry_q;
+  logic [NumBanks-1:0][LdWrSlots-1:0][DataW-1:0] rec_sig_q;
+
+  function automatic logic [RecordW-1:0] next_record(input logic [RecordW-1:0] index);
+    return (index == RecordW'(LdWrSlots - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_used_q <= '0;
+      rec_head_q <= '0;
+      rec_tail_q <= '0;
+      rec_part_q <= '0;
+    end else begin
+      for (int k = 0; k < NumBanks; k++) begin
+        if (ld_wr_free_i[k]) begin
+          rec_used_q[k][rec_head_q[k]] <= 1'b0;
+          rec_head_q[k] <= next_record(rec_head_q[k]);
+        end
+        if (pick_send && (pick_bank_q == BankW'(k))) begin
+          rec_used_q[k][rec_tail_q[k]] <= 1'b1;
+          rec_part_q[k][rec_tail_q[k]] <= pick_part_q;
+          rec_tail_q[k] <= next_record(rec_tail_q[k]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_send) begin
+      rec_slot_q[pick_bank_q][rec_tail_q[pick_bank_q]]  <= pick_slot_q;
+      rec_entry_q[pick_bank_q][rec_tail_q[pick_bank_q]] <= pick_entry_q;
+      rec_sig_q[pick_bank_q][rec_tail_q[pick_bank_q]]   <= pick_sig;
+    end
+  end
+
+  // Count a line done when its place comes back
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_done_valid_o <= '0;
+      ld_done_slot_o  <= '0;
+      ld_done_entry_o <= '0;
+      ld_done_sig_o   <= '0;
+    end else begin
+      for (int k = 0; k < NumBanks; k++) begin
+        ld_done_valid_o[k] <= ld_wr_free_i[k];
+        ld_done_slot_o[k]  <= rec_slot_q[k][rec_head_q[k]];
+        ld_done_entry_o[k] <= rec_entry_q[k][rec_head_q[k]];
+        ld_done_sig_o[k]   <= rec_sig_q[k][rec_head_q[k]];
+      end
+    end
+  end
+
+  // Take a place at the pick, give it back when returned or when the pick is dropped
+  always_comb begin
+    for (int k = 0; k < NumBanks; k++) begin
+      places_d[k] = places_q[k] + LdWrSlotW'(ld_wr_free_i[k]) +
+                    LdWrSlotW'(pick_drop && (pick_bank_q == BankW'(k))) -
+                    LdWrSlotW'(send_valid && (tag_bank_i[send_tag] == BankW'(k)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      places_q <= '{default: LdWrSlotW'(LdWrSlots)};
+    end else begin
+      places_q <= places_d;
+    end
+  end
+
+  // Report partitions with a picked load or a write whose place has not come back
+  always_comb begin
+    part_busy_o = '0;
+    if (pick_q) begin
+      part_busy_o[pick_part_q] = 1'b1;
+    end
+    for (int k = 0; k < NumBanks; k++) begin
+      for (int i = 0; i < LdWrSlots; i++) begin
+        if (rec_used_q[k][i]) begin
+          part_busy_o[rec_part_q[k][i]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Check the bank places and the buffer
+  function automatic int unsigned count_bits(input logic [LdWrSlots-1:0] bits);
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < LdWrSlots; i++) begin
+      count += int'(bits[i]);
+    end
+    return count;
+  endfunction
+
+  `KSC_ASSERT_IF(BufferEntryFree, buf_wr_valid_i, !tag_buffered_i[buf_wr_tag_i])
+  `KSC_ASSERT_IF(SendOnlyBuffered, send_valid, tag_buffered_i[send_tag])
+  `KSC_ASSERT_IF(SendHasPlace, send_valid, places_q[tag_bank_i[send_tag]] != '0)
+  `KSC_ASSERT_IF(SendOneHot, send_valid, $onehot(send_gnt))
+  for (genvar k = 0; k < NumBanks; k++) begin : g_bank
+    `KSC_ASSERT(BankPlacesConserved,
+                32'(places_q[k]) + 32'(pick_q && (pick_bank_q == BankW'(k))) + count_bits(
+                rec_used_q[k]) == LdWrSlots)
+    `KSC_ASSERT_IF(FreeHasRecord, ld_wr_free_i[k], rec_used_q[k][rec_head_q[k]])
+  end
+
+endmodule

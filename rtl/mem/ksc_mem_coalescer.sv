@@ -44,7 +44,7 @@ module ksc_mem_coalescer
     output logic                                        accept_valid_o,
     output logic        [   MemTagW-1:0]                accept_tag_o,
     output logic                                        accept_orphan_o,
-    output logic        [  NumParts-1:0]                ctx_idle_o,
+    output logic        [  NumParts-1:0]                ctx_free_o,
     output logic        [  NumParts-1:0]                part_busy_o
 );
 
@@ -165,6 +165,41 @@ module ksc_mem_coalescer
       high_carry = agu_addr[l][DataW-1:SumHalfW] + agu_imm[ImmW-1:SumHalfW] + 1'b1;
       gen_sum[l] = {low[SumHalfW] ? high_carry : high_plain, low[SumHalfW-1:0]};
       gen_misaligned[l] = agu_mask[l] && (gen_sum[l][ByteOffW-1:0] != '0);
+    end
+  end
+
+  // Note an instruction whose active lanes all fall in one line. The lines of the active lanes
+  // are equal exactly when their AND and their OR agree, which avoids a search for the lowest
+  // lane on the adder path.
+  logic [LineAddrW-1:0] half_and;
+  logic [LineAddrW-1:0] half_or;
+  logic [LineAddrW-1:0] lo_and_q;
+  logic [LineAddrW-1:0] lo_or_q;
+  logic [ NumParts-1:0] one_line_q;
+
+  always_comb begin
+    half_and = '1;
+    half_or  = '0;
+    for (int l = 0; l < HalfLanes; l++) begin
+      if (agu_mask[l]) begin
+        half_and &= gen_sum[l][DataW-1:LineOffW];
+        half_or |= gen_sum[l][DataW-1:LineOffW];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gen_lo_any) begin
+      lo_and_q <= half_and;
+      lo_or_q  <= half_or;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      one_line_q <= '0;
+    end else if (gen_hi_any) begin
+      one_line_q[gen_ctx] <= ((lo_and_q & half_and) == (lo_or_q | half_or));
     end
   end
 
@@ -541,10 +576,13 @@ module ksc_mem_coalescer
   assign accept_tag_o = req_q.tag;
   assign accept_orphan_o = req_orphan_q || part_flush_i[req_q.part];
 
-  // Report contexts free for the next instruction
+  // Report contexts free for the next instruction in the cycle after. A context whose whole
+  // instruction is one line and that alone can send a line this cycle is certain to finish, so
+  // its partition's next instruction can overlap the gather.
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
-      ctx_idle_o[p] = (state_q[p] == CTX_IDLE);
+      ctx_free_o[p] = (state_q[p] == CTX_IDLE) ||
+                      (one_line_q[p] && (eligible == NumParts'(1 << p)));
     end
   end
 
@@ -560,6 +598,10 @@ module ksc_mem_coalescer
 
   // Check the context protocol
   `KSC_ASSERT_IF(InToIdleContext, gen_lo_any, state_q[gen_ctx] == CTX_IDLE)
+  for (genvar p = 0; p < NumParts; p++) begin : g_ctx
+    `KSC_ASSERT_IF(OneLineFinishes, ctx_free_o[p] && (state_q[p] != CTX_IDLE),
+                   pick_valid && (pick == PartW'(p)) && ctx_last[p])
+  end
   `KSC_ASSERT_IF(AdderHighMatchesState, gen_hi_any && !part_flush_i[gen_ctx],
                  state_q[gen_ctx] == CTX_GEN_HI)
   `KSC_ASSERT_IF(InWhileAddersFree, gen_lo_any, !gen_hi_any)

@@ -85,7 +85,7 @@ module ksc_mem_pipe
   );
 
   // Instruction queues and credits
-  logic [NumParts-1:0] ctx_idle;
+  logic [NumParts-1:0] ctx_free;
   logic inst_valid;
   mem_in_t inst;
   logic [TrkW-1:0] inst_entry;
@@ -99,7 +99,7 @@ module ksc_mem_pipe
       .mem_in_entry_i(mem_in_entry),
       .rank_i        (rank_i),
       .part_flush_i  (part_flush_i),
-      .ctx_idle_i    (ctx_idle),
+      .ctx_free_i    (ctx_free),
       .mem_credit_o  (mem_credit_o),
       .inst_valid_o  (inst_valid),
       .inst_o        (inst),
@@ -164,7 +164,7 @@ module ksc_mem_pipe
       .accept_valid_o  (accept_valid),
       .accept_tag_o    (accept_tag),
       .accept_orphan_o (accept_orphan),
-      .ctx_idle_o      (ctx_idle),
+      .ctx_free_o      (ctx_free),
       .part_busy_o     (coal_busy)
   );
 

@@ -15,7 +15,7 @@ module ksc_mem_queue
     input  logic    [    TrkW-1:0]                 mem_in_entry_i,
     input  rank_t                                  rank_i,
     input  logic    [NumParts-1:0]                 part_flush_i,
-    input  logic    [NumParts-1:0]                 ctx_idle_i,
+    input  logic    [NumParts-1:0]                 ctx_free_i,
     output logic    [NumParts-1:0][MemCreditW-1:0] mem_credit_o,
     output logic                                   inst_valid_o,
     output mem_in_t                                inst_o,
@@ -70,7 +70,7 @@ module ksc_mem_queue
     end
   end
 
-  // Take one queue every two cycles, while its context is idle
+  // Take one queue every two cycles, while its context is free for the cycle after
   logic  pick_q;
   logic  pick_valid;
   part_t pick;
@@ -79,7 +79,7 @@ module ksc_mem_queue
     logic [NumParts-1:0] eligible;
     logic [NumParts-1:0][PartW:0] key;
     for (int p = 0; p < NumParts; p++) begin
-      eligible[p] = (used_q[p] != '0) && ctx_idle_i[p] && !part_flush_i[p] && !pick_q;
+      eligible[p] = (used_q[p] != '0) && ctx_free_i[p] && !part_flush_i[p] && !pick_q;
       key[p] = rank_key(rank_q, PartW'(p), ((used_q[p] & ~reclaimed_q[p]) == '0));
     end
     pick_valid = 1'b0;

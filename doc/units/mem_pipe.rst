@@ -80,7 +80,7 @@ Ports
      - response with a tag that is not outstanding
 
 Every output leaves a register except ``mem_rsp_ready_o``, which is the constant 1, and ``part_busy_o``,
-which is the OR of registered flags of the sub-modules. Every input ends in a register of the unit before it
+which is formed from registers of the sub-modules only. Every input ends in a register of the unit before it
 reaches an output (``mem_in_i`` in the queue RAM, ``ld_wr_free_i`` in the bank places, ``mem_req_ready_i`` in
 the request register and the tag table, ``part_flush_i`` and ``rank_i`` in the state they gate), so no path
 runs from an input port to an output port.
@@ -102,8 +102,10 @@ collector unit holds a place, so its queue always has room. The three queues sha
 beside its payload.
 
 The pipe takes an instruction from a queue every two cycles at most, because the 16 adders serve one
-instruction for two cycles. A queue can be taken when it holds an instruction and its partition's context was
-idle at the start of the cycle. Among those, the queue with the largest ``rank_key(rank, p, reclaimed)`` wins,
+instruction for two cycles. A queue can be taken when it holds an instruction, its partition is not flushed,
+and its partition's context is free in the next cycle. The context is free when it is idle, or when its whole
+instruction falls in one 128-byte line and it is the only context that stage A can serve in this cycle, so
+that stage A is certain to gather that line now. Among the queues that can be taken, the queue with the largest ``rank_key(rank, p, reclaimed)`` wins,
 where ``reclaimed`` is 0 when any instruction in the queue issued in budget. A reclaimed instruction at the
 head therefore never holds an in-budget instruction behind it below another partition's in-budget work. The
 rank is the one of the cycle before. Partitions of equal key, which only occur while the rank is reset,
@@ -129,17 +131,20 @@ Cycle budget
      - lanes 16 to 31: address plus ``imm``, alignment check. A trap, a misaligned lane or an empty mask
        ends the instruction here
    * - *q* + 3
-     - stage A picks the context and gathers its line. A one-line instruction leaves the context here
+     - stage A picks the context and gathers its line. A one-line instruction leaves the context here, and
+       when no other context can send a line, the queue of *p* can be taken again in this cycle
    * - *q* + 4
-     - the context is idle, and the queue of *p* can be taken again
+     - the context is idle, and the queue of *p* can be taken in any case
 
-One partition alone can therefore take an instruction every four cycles, which is 0.25 instructions per cycle,
-as long as its queue is never empty at *q* + 4. The returned place is seen by the scheduler's first stage in
-*q* + 1, the issue follows in *q* + 2, and the collector hands the instruction over about four cycles later,
-so it can be taken from the queue from about *q* + 7. That is one more turn of four cycles, so two places keep
-a partition at four cycles per instruction, and the third place covers bank conflicts in the collector and
-scheduler turns spent on other warps. ``MemCredits`` = 3 is therefore kept. With four partitions the adders
-limit the pipe to 0.5 instructions per cycle, and each partition needs an instruction only every eight cycles.
+One partition alone can therefore take a one-line instruction every three cycles (0.33 instructions per
+cycle), and every four cycles while other contexts compete in stage A, as long as its queue is not empty at
+that time. The returned place is seen by the scheduler's first stage in *q* + 1, the issue follows in *q* + 2,
+and the collector hands the instruction over about four cycles later, so it can be taken from the queue from
+about *q* + 7. A place is therefore away for about seven cycles per instruction, and at three cycles per
+instruction a partition needs ceil(7 / 3) = 3 places to stay busy, so ``MemCredits`` = 3 is kept. At the
+required 0.25 instructions per cycle two places would do, and the third covers bank conflicts in the collector
+and scheduler turns spent on other warps. With four partitions the adders limit the pipe to 0.5 instructions
+per cycle, and each partition needs an instruction only every eight cycles.
 
 Trackers
 --------
@@ -298,8 +303,6 @@ Assertions
      - ``CreditConserved``
    * - an issue finds a free place
      - ``IssueHasCredit``
-   * - the response port is ready in every cycle
-     - ``RspAlwaysReady``
    * - a buffered load never overwrites a load not yet sent
      - ``BufferEntryFree``
    * - a tag is taken only when free
@@ -320,6 +323,10 @@ Assertions
      - ``RetireAfterPlaces``
    * - operands meet the entry issued for them
      - ``InHasEntry``, ``InMatchesEntry``
+   * - a context reported free while still busy gathers its last line in that cycle
+     - ``OneLineFinishes``
+
+The response port needs no assertion, because ``mem_rsp_ready_o`` is the constant 1.
 
 Testbench
 ---------

@@ -97,9 +97,9 @@ credit does not show yet.
 
 The collector hands each memory instruction over on ``mem_in_i`` exactly once, killed ones included, in issue
 order per partition and at most one per cycle. ``mem_in_i`` has no ready, because an instruction in a
-collector unit holds a place, so its queue always has room. The three queues share one RAM of
-``NumParts`` × ``MemCredits`` entries behind ``ksc_ram_1r1w``, with the tracker entry of each instruction
-beside its payload.
+collector unit holds a place, so its queue always has room. The queues of all partitions are one bank of
+``NumParts`` × ``MemCredits`` registers, each holding the ``mem_in_t`` payload with the tracker entry of the
+instruction beside it, and the picked place is read into a register.
 
 The pipe takes an instruction from a queue every two cycles at most, because the 16 adders serve one
 instruction for two cycles. A queue can be taken when it holds an instruction, its partition is not flushed,
@@ -338,8 +338,9 @@ memory that answers in 1 to 4 cycles.
 Limits
 ------
 
-Each queue place holds a whole warp instruction (addresses and store data), so the queue RAM holds 12 entries
-of about 2,100 bits in flops.
+Each queue place holds a whole warp instruction (addresses and store data), so the queues take 12 registers
+of about 2,200 bits. They are too few for a macro, whose 128 words would stay mostly empty, and too large
+for the register arrays that synthesis accepts inside ``ksc_ram_1r1w``, so they are plain registers.
 
 A store of a killed partition whose request was presented before the kill is still performed by the
 memory, because the request stays presented until accepted.

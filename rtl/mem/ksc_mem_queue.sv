@@ -159,36 +159,33 @@ module ksc_mem_queue
 
   assign mem_credit_o = credit_q;
 
-  // Hold whole instructions in one RAM, the queue of partition p at p * Places
+  // Hold whole instructions in registers, the queue of partition p at p * Places. The twelve places
+  // are too few for a macro and too wide for a register array of the wrapper.
+  logic [Depth-1:0][WordW-1:0] place_q;
   logic [AddrW-1:0] wr_addr;
   logic [AddrW-1:0] rd_addr;
-  logic [WordW-1:0] rd_word;
+  logic [WordW-1:0] read_q;
 
   assign wr_addr = AddrW'(in_part) * AddrW'(Places) + AddrW'(tail_q[in_part]);
   assign rd_addr = AddrW'(pick) * AddrW'(Places) + AddrW'(head_q[pick]);
 
-  ksc_ram_1r1w #(
-      .Width(WordW),
-      .Depth(Depth)
-  ) u_places (
-      .clk_i    (clk_i),
-      .rd_en_i  (pick_valid),
-      .rd_addr_i(rd_addr),
-      .rd_data_o(rd_word),
-      .wr_en_i  (in_write),
-      .wr_addr_i(wr_addr),
-      .wr_data_i({mem_in_entry_i, mem_in_i}),
-      .wr_mask_i('1)
-  );
+  always_ff @(posedge clk_i) begin
+    if (in_write) begin
+      place_q[wr_addr] <= {mem_in_entry_i, mem_in_i};
+    end
+    if (pick_valid) begin
+      read_q <= place_q[rd_addr];
+    end
+  end
 
   // Present the instruction read in the cycle before
   always_comb begin
-    inst_o = rd_word[$bits(mem_in_t)-1:0];
+    inst_o = read_q[$bits(mem_in_t)-1:0];
     inst_o.valid = pick_q;
   end
 
   assign inst_valid_o = pick_q;
-  assign inst_entry_o = rd_word[WordW-1-:TrkW];
+  assign inst_entry_o = read_q[WordW-1-:TrkW];
 
   // Report partitions with a place not free
   always_comb begin

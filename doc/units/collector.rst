@@ -4,8 +4,28 @@ Operand collector
 The operand collector (``ksc_collector``) holds every issued instruction from its issue cycle until it
 leaves for the INT pipe, the FMA pipe, the memory pipe or the divergence unit. It contains eight collector
 units of three operand slots of 1,024 bits each, one bank read arbiter per register bank, and a two-entry
-staging queue with half-warp dispatch for each of the INT and FMA pipes (``ksc_cu_staging``). The file list
-is ``rtl/cu/cu.f``, and the collector also needs ``ksc_age_matrix`` from the common blocks.
+staging queue with half-warp dispatch for each of the INT and FMA pipes. The file list is
+``rtl/cu/cu.f``, and the collector also needs ``ksc_age_matrix`` from the common blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``ksc_cu_pkg.sv``
+     - types and functions shared by the collector's modules
+   * - ``ksc_collector.sv``
+     - the top of the unit: input registers, unit state, operand slots and status outputs
+   * - ``ksc_cu_issue.sv``
+     - allocation, register translation, region check, operand fill and the execution mask
+   * - ``ksc_cu_order.sv``
+     - age order, read order within a warp, memory order within a partition and the inherited rank keys
+   * - ``ksc_cu_bank_read.sv``
+     - bank read arbitration and the tags that follow each read to its return
+   * - ``ksc_cu_handoff.sv``
+     - the choice of one unit per route, ``mem_in_o``, the control register and both staging queues
+   * - ``ksc_cu_staging.sv``
+     - one staging queue with half-warp dispatch, used once for each of the INT and FMA pipes
 
 Pipeline
 --------
@@ -73,8 +93,8 @@ Every bank grants one read a cycle, and never in a cycle in which the bank is bl
 gives ``rf_rd_blocked_i`` one cycle ahead of the cycle it covers, and the collector registers it, so the
 arbitration uses only its own registers. A unit
 requests in a bank when it has an unrequested operand there, taking its lowest-numbered operand first.
-Among the requesting units, the one with the larger ``rank_key(rank, part, reclaimed)`` wins, and between
-equal keys the older unit wins (the age matrix records allocation order). A unit requests nothing while an
+Among the requesting units, the one with the larger inherited key (see Rank inheritance) wins, and
+between equal keys the older unit wins (the age matrix records allocation order). A unit requests nothing while an
 older unit of the same warp still has a read that is unrequested or in flight, so the reads of one warp
 are made in issue order.
 
@@ -89,7 +109,7 @@ Hand-off
 A unit hands off when all its operands are in and no older unit of its warp still has a read outstanding.
 So a younger instruction that writes a source register of an older one, even one that reads nothing, can
 never reach a pipe before the older one has read its operands. Each route takes one unit a cycle, chosen by
-rank key and then age.
+the inherited key and then age.
 
 .. list-table::
    :header-rows: 1
@@ -99,22 +119,36 @@ rank key and then age.
    * - ``PIPE_INT``, ``PIPE_FMA``
      - staging queue of the pipe, when it has a free entry or the entry that sends half 1 in this cycle
    * - ``PIPE_MEM``
-     - ``mem_in_o`` when the partition's context is open (see below) and no older memory instruction of
-       the same partition is still in a unit, so memory instructions leave in issue order per partition
+     - ``mem_in_o``, when no older memory instruction of the same partition is still in a unit, so memory
+       instructions leave in issue order per partition
    * - ``PIPE_CTRL``
      - the control register, which drives ``ctrl_in_o`` in the next cycle and is always emptied.
        Trapping instructions from the decoder take this route.
 
 ``mem_in_o`` carries operand a as the address and operand b as the store data. ``ctrl_in_o`` carries the
-execution and active masks.
+execution and active masks. Every route carries ``meta.win``, the ``win`` field of the issue, unchanged.
 
-The collector registers ``mem_ctx_ready_i`` and takes the context of partition *p* as open when its flag was
-set in the cycle before, no instruction left on ``mem_in_o`` in the cycle before, and no flush of *p* was
-lifted in the cycle before (the flush as the collector samples it). The memory pipe must therefore keep a
-ready flag high unless one of these two things happened in the cycle before. Its coalescer does so, because
-a context's flag falls only after an instruction was taken or when the flush that held it high ends. Memory
-instructions can therefore leave at most one every three cycles, where the coalescer could take one every
-two. This costs nothing while each instruction keeps its context busy for longer than that.
+``mem_in_o`` has no ready. The scheduler issues a memory instruction only against a free place in its
+partition's memory queue, so the memory pipe can take one instruction in every cycle, and the collector
+sends one in any cycle in which a memory unit is ready, at most one a cycle over all partitions. Two
+memory instructions of one partition can leave in consecutive cycles.
+
+Rank inheritance
+----------------
+
+A reclaimed instruction at the head of its warp must not hold an in-budget instruction of the same warp
+behind it at a reclaimed rank. Each unit therefore lends its in-budget class to the older units that it
+waits behind. The key of unit *u* in a cycle is ``rank_key(rank, part, reclaimed && !lent)``, where
+``lent`` is set when, in the cycle before, *u* was busy and a younger busy unit that was not reclaimed
+belonged to the same warp, or was a memory instruction of the same partition while *u* was one too. The
+inherited key is used by the bank read arbiters and by the choice of every route. Only the reclaimed bit
+can change, because all units of a warp, and all memory units that *u* holds back, belong to *u*'s
+partition.
+
+``lent`` is computed from the unit registers of the cycle before and registered, so it adds one OR gate
+after a register to the arbitration. A unit allocated in a cycle lends from the next cycle on, and a unit
+that has left lends for one cycle more. Both delays only affect the order between partitions for one
+cycle. Staging entries are ranked by their own ``meta`` and lend nothing.
 
 Staging and dispatch
 --------------------
@@ -189,10 +223,11 @@ Ports
    * - ``ctrl_in_o``
      - registered, with the flush of its partition applied on the way out
    * - ``int_req_o``, ``fma_req_o``, ``rf_rd_req_o``, ``mem_in_o``, ``part_busy_o``
-     - combinational from registered state only
+     - combinational from registered state only (``mem_in_o`` from the unit registers, the age matrix
+       and the registered flush and keys)
    * - ``pred_rd_data_i``, ``pred_rd_err_i``
      - predicates and parity check of the slot issued in the cycle before, used in the cycle they arrive
-   * - ``rf_rd_blocked_i``, ``mem_ctx_ready_i``, ``rank_i``, ``part_flush_i``
+   * - ``rf_rd_blocked_i``, ``rank_i``, ``part_flush_i``
      - registered where they enter
    * - ``issue_i``, ``block_table_i``, ``slot_info_i``, ``part_cfg_i``, ``rf_rd_rsp_i``, pool credits
      - used in the cycle they arrive, ending in the collector's registers
@@ -205,23 +240,24 @@ Verification
 
 The testbench ``dv/unit/cu/tb_ksc_collector.sv`` (``make test-cu``) drives random issue streams of 16 warps
 in four partitions against a register-file model with two-cycle reads, predicates returned in the cycle after
-issue, 25% random blocked cycles given a cycle ahead, poisoned rows, memory contexts whose ready flags
-rise at random and fall only as the rule above allows, and a writeback model that writes each destination
-a few cycles after dispatch. It checks every
-operand, mask, predicate and ``meta_t`` field against values worked out from the register model at issue,
-that each instruction leaves exactly once on its route, that no instruction requests a read while an
-older one of its warp still has a read to request,
-that memory instructions of a partition leave in issue order, pool credits, region fault events and a
-flush of one partition in mid-traffic, lifted only once ``part_busy_o`` has fallen. Three directed cases
-cover a read-less younger writer behind a blocked bank, a better-ranked staging entry passing a
-worse-ranked one, and a flush of a partition that holds staging entries, units waiting on a bank and
-pool credits held back.
+issue, 25% random blocked cycles given a cycle ahead, poisoned rows, a memory side that takes every
+``mem_in_o``, and a writeback model that writes each destination a few cycles after dispatch. It checks
+every operand, mask, predicate and ``meta_t`` field (``win`` included) against values worked out from the
+register model at issue, that each instruction leaves exactly once on its route, that no instruction
+requests a read while an older one of its warp still has a read to request, that memory instructions of a
+partition leave in issue order and at most one a cycle, pool credits, region fault events and a flush of
+one partition in mid-traffic, lifted only once ``part_busy_o`` has fallen. Three directed cases cover a
+read-less younger writer behind a blocked bank, a better-ranked staging entry passing a worse-ranked one,
+and a flush of a partition that holds staging entries, units waiting on a bank and pool credits held back.
+
+The collector's own assertions check the rules that the testbench sees only in part: a memory hand-off
+never passes an older memory unit of its partition, a unit whose younger unit of the same warp was in
+budget in the cycle before arbitrates in budget, and an inherited key is never below the unit's own.
 
 Limitations
 -----------
 
 - The order in which bank reads are granted between units of different partitions is not checked by the
-  testbench beyond the directed staging case.
-- The testbench's memory contexts drop their ready flags in the cycle after every send and every lifted
-  flush, so it checks that the collector never sends to a closed context, but the coalescer's own flag is
-  checked against the rule only by the assertions of both units in the top-level tests.
+  testbench beyond the directed staging case. The inherited keys are checked by assertions only.
+- A memory instruction can leave in every cycle, so the rate into the memory pipe is set by the scheduler's
+  credits and the memory pipe's own rate, not by the collector.

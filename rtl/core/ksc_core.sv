@@ -355,7 +355,6 @@ module ksc_core
     .int_pool_credit_i (int_pool_credit),
     .fma_pool_credit_i (fma_pool_credit),
     .mem_in_o          (mem_in),
-    .mem_ctx_ready_i   (mem_ctx_ready),
     .ctrl_in_o         (ctrl_in),
     .part_flush_i      (part_flush),
     .part_busy_o       (cu_part_busy),

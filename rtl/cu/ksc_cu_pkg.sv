@@ -1,0 +1,75 @@
+// Collector types and helpers
+
+package ksc_cu_pkg;
+
+  import ksc_pkg::*;
+  import ksc_isa_pkg::*;
+
+  localparam int unsigned OpA = 0;
+  localparam int unsigned OpB = 1;
+  localparam int unsigned OpC = 2;
+  localparam int unsigned GenW = 2;
+  localparam int unsigned KeyW = PartW + 1;
+
+  typedef logic [KeyW-1:0] key_t;
+  typedef logic [NumCu-1:0] unit_set_t;
+  typedef logic [NumCu-1:0][NumCu-1:0] unit_order_t;
+  typedef logic [NumOperands-1:0] operands_t;
+
+  // Instruction facts held by a unit from issue to hand-off
+  typedef struct packed {
+    slot_t              slot;
+    part_t              part;
+    logic [SeqW-1:0]    seq;
+    logic [PcW-1:0]     pc;
+    logic               reclaimed;
+    win_t               win;
+    pipe_e              pipe;
+    wr_kind_e           wr_kind;
+    logic [RegIdxW-1:0] rd;
+    logic [BankW-1:0]   dst_bank;
+    logic [RowW-1:0]    dst_row;
+    opcode_e            opcode;
+    logic [FuncW-1:0]   func;
+    logic [RmW-1:0]     rm;
+    logic               neg_a;
+    logic               neg_c;
+    logic [ImmW-1:0]    imm;
+    mask_t              active;
+  } unit_info_t;
+
+  // Bank read in flight
+  typedef struct packed {
+    logic            valid;
+    logic [CuW-1:0]  unit;
+    logic [GenW-1:0] gen;
+    operands_t       operands;
+  } read_tag_t;
+
+  // Grant the best-ranked requester of a set
+  function automatic unit_set_t choose(input unit_set_t req, input unit_order_t wins);
+    unit_set_t grant;
+    for (int u = 0; u < NumCu; u++) begin
+      grant[u] = req[u];
+      for (int v = 0; v < NumCu; v++) begin
+        if ((v != u) && req[v] && !wins[u][v]) begin
+          grant[u] = 1'b0;
+        end
+      end
+    end
+    return grant;
+  endfunction
+
+  // Encode a one-hot unit set
+  function automatic logic [CuW-1:0] index_of(input unit_set_t onehot);
+    logic [CuW-1:0] index;
+    index = '0;
+    for (int u = 0; u < NumCu; u++) begin
+      if (onehot[u]) begin
+        index = CuW'(u);
+      end
+    end
+    return index;
+  endfunction
+
+endpackage

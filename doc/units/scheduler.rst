@@ -44,7 +44,8 @@ Warp *w* of partition *p* is eligible in stage 1 when all of these hold:
 
 - ``warp_ready_i[w]``, ``head_valid_i[w]`` and ``hazard_free_i[w]``;
 - no control instruction of the warp is pending;
-- the head is not a memory instruction, or ``trk_avail_i[w]`` is high;
+- the head is not a memory instruction, or ``trk_avail_i[w]`` is high and *p* has a free memory place
+  (see Memory places);
 - *w* is neither the grant of this cycle nor the warp of ``issue_o``;
 - the state of *p* is RUNNING or DRAINING;
 - *p* may take a collector unit;
@@ -108,6 +109,22 @@ never removes a partition's last candidate, so it only reorders a partition's ow
 On the throughput mix (``make test-top-throughput``, seed 1) the two rules together raise the measured
 rate from 0.30 to 0.89 warp instructions per cycle, and to 0.95 once all 24 warps are running.
 
+Memory places
+-------------
+
+``mem_credit_i[p]`` is the number of free places (0 to 3) in partition *p*'s memory instruction queue,
+registered in the memory pipe. A place is taken in the issue cycle of a memory instruction, so the credit
+shows an issue from the cycle after it. When stage 1 decides in cycle *c*, two memory issues of *p* may
+not be shown yet: ``issue_o`` of cycle *c* and the grant of cycle *c*, which issues in cycle *c* + 1. Stage
+1 lets a memory head of *p* through only when
+
+  ``mem_credit_i[p]`` > (``issue_o`` in cycle *c* is a memory instruction of *p*) + (the grant of cycle *c*
+  is a memory instruction of *p*)
+
+so the issue in cycle *c* + 2 always finds a free place. Places returned after the decision only add room.
+Warps of one partition can thus issue memory instructions back to back while places remain, and never
+more than three are held.
+
 Window and budget
 -----------------
 
@@ -141,6 +158,19 @@ no in-budget partition has a candidate in stage 2 in that cycle. Such an issue h
 
 ``issued_o`` and ``reclaimed_o`` hold the counts of the last complete window and change at the start of
 position 0.
+
+Window number
+-------------
+
+The scheduler numbers its windows with a counter of ``WinTagW`` (4) bits that is 0 in the first window
+after reset and steps at the start of every position 0, wrapping from 15 to 0. All units leave reset on the
+same edge, so window 0 holds the first 1,024 cycles after the core leaves reset.
+
+``issue_o.win`` is the number of the window that holds the issue cycle, the cycle in which
+``issue_o.valid`` is high. This is the window whose ``issued_o`` and ``reclaimed_o`` count the issue. An
+issue in position 1,023 carries the number of the ending window and an issue in position 0 the number of
+the new one. ``issue_o.win`` is registered with the rest of the issue packet, from the window number of
+the grant cycle plus one when the grant cycle is position 1,023.
 
 Partition rank
 --------------
@@ -193,7 +223,10 @@ The module asserts that at most one warp is granted per cycle, that the grant wa
 an issued warp was ready with a valid head and no hazard two cycles before its issue, that no warp issues
 while its control instruction is pending or twice within three cycles, that no issue without ``reclaimed``
 exceeds the window's budget, that a reclaimed grant happens only when no in-budget partition has a
-candidate, that a unit is free at every issue, that the pending count never oversubscribes the collector,
+candidate, that a unit is free at every issue, that a memory issue of a partition always finds a place by the credit
+of two cycles before less the memory issues of that partition in the two cycles before, that
+``issue_o.win`` is the window number of the issue cycle, that the pending count never
+oversubscribes the collector,
 that the rank positions are distinct, and that no INT or FMA retire arrives with nothing of its pipe in
 flight and no pipe count overflows.
 
@@ -207,6 +240,10 @@ all from the contract. It checks every issue against that model
 (the head of the warp, its sequence number, no pending source or destination, no pending control
 instruction, a free unit and the collector rule, budget and reclaim rules), compares ``rank_o`` with a
 model of the rank in every cycle and compares ``issued_o`` and ``reclaimed_o`` at every window end.
+It models the memory queue places as the memory pipe keeps them, three per partition taken at issue and
+returned a chosen time later, and fails a memory issue that finds no free place. It compares
+``issue_o.win`` of every issue with a window counter that starts at 0 after reset and steps at every
+position 0.
 
 .. list-table::
    :header-rows: 1
@@ -237,6 +274,12 @@ model of the rank in every cycle and compares ``issued_o`` and ``reclaimed_o`` a
    * - rank order
      - a level-3 partition takes the first 100 issues, and equal levels share half a window by budget
        within six issues
+   * - memory places
+     - four warps of one partition with memory heads, whose places come back 1 or 20 cycles after their
+       issue, fill all three places and never take a fourth
+   * - window number
+     - issues in positions 1,022, 1,023, 0 and 1 carry the window numbers of their issue cycles, through
+       the wrap from 15 to 0
    * - watchdogs
      - a starved partition and a partition without retires (memory instructions, so nothing retires) each
        pulse once at their limit; regular retires keep the progress watchdog quiet
@@ -247,3 +290,7 @@ Limits
 A single warp issues at most once every three cycles. The rank and the budget sample follow the window by
 one and two cycles as described above. ``FlightCap`` is fixed for the pipe depths, staging depth and pool
 size of this build.
+
+The memory places and window number cases of the testbench table are new with the window field, and this
+chapter was written before the testbench had them. Until they are in ``tb_ksc_scheduler`` and pass, treat
+them as not run.

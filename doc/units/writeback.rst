@@ -6,9 +6,8 @@ pools, writes them to the register banks and the predicate file, and retires the
 write ports for load data from the memory pipe and for the launch clears of the slot manager. Each pool is
 one ``ksc_wb_pool`` of five entries (``PoolEntries``), and the file list is ``rtl/wb/wb.f``.
 
-Every output toward the register file, the scoreboard, the collector, the slot manager and retirement
-leaves from a register, and the rank is taken one cycle late. The one exception is the ready of the load
-write (see Bank write arbitration).
+Every output leaves from a register, and no output depends combinationally on an input (see Port timing).
+The rank is taken one cycle late.
 
 Pools
 -----
@@ -74,33 +73,82 @@ What an entry does when it drains:
      - ``TRAP_KILLED``, 0
 
 The credit pulse (``int_pool_credit_o``, ``fma_pool_credit_o``) goes out in the cycle after the entry
-drains, with the retire.
-``part_busy_o[p]`` is high while any entry of either pool belongs to partition *p*, including an entry
-still waiting for its half 1.
+drains, with the retire. Every retire record carries the ``win`` of the entry's ``meta``, killed and
+trapped ones included, so the record names the scheduler window that counted the issue.
+
+``part_busy_o[p]`` is high while any entry of either pool or any held load write (see Held load writes)
+belongs to partition *p*, including a pool entry still waiting for its half 1. It is registered from the
+next state of the pools and held writes, so it rises in the cycle after half 0 or the load write arrives
+and falls in the cycle after the last of them drains, as the entries themselves do.
+
+Held load writes
+----------------
+
+The memory pipe sends at most one load write per cycle on ``ld_wr_i``, and only to a bank for which it
+holds a credit. Each bank has ``LdWrSlots`` (2) places, so the memory pipe starts with two credits per bank
+after reset. A load write is stored in a place of its bank in the cycle it arrives, and takes part in the
+bank arbitration from the next cycle. The places of a bank form a queue, and only its oldest held write,
+the head, competes for the bank, so a bank's loads are written in the order received.
+
+The head leaves its place in one of two ways, and in either case ``ld_wr_free_o[b]`` pulses for one cycle
+in the next cycle, from a register:
+
+* it wins the bank, and its write is on ``rf_wr_o[b]`` in the cycle of the pulse;
+* its ``owner`` is flushed in the writeback's registered copy of ``part_flush_i``, and it is dropped without
+  a write and without taking the bank.
+
+A bank therefore returns at most one place per cycle, and places come back in the order the writes were
+sent. Because the flush is taken one cycle late, a load write of a partition can still be written in the
+first cycle of the partition's flush. Its row lies in the partition's own region, which the region clear of
+the next enable zeroes. A flushed head is dropped at one per cycle, so a bank with two held writes of a
+flushed owner returns both places within two cycles of the registered flush.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - *t*
+     - load write on ``ld_wr_i``, stored in a place of ``ld_wr_i.bank``, ages from here
+   * - *t* + 1
+     - earliest cycle in which the write is the head and wins the bank or is dropped
+   * - *t* + 2
+     - bank write on ``rf_wr_o`` (if it won) and ``ld_wr_free_o`` pulse
+
+The head competes with the larger of two keys, both formed by ``rank_key`` with the rank the writeback
+uses in that cycle (``rank_i`` of the cycle before):
+
+* its own lent key, from the ``part`` and ``reclaimed`` it carried on ``ld_wr_i``;
+* the key of ``ld_lend_i[b]`` when that is valid, which is the best rank among the loads of bank *b* still
+  waiting in the memory pipe.
+
+Loads waiting in the memory pipe for a place of bank *b* therefore lend their rank to the write that holds
+the place. A held write of a low-ranked partition cannot keep a higher-ranked load out of the bank for longer
+than its own turn.
 
 Bank write arbitration
 ----------------------
 
 Every bank has one write port, and each cycle it is given to one of: the INT pool's offer, the FMA pool's
-offer, the load write (``ld_wr_i``) or the launch clear (``clr_req_i[b]``). The grant is registered and
-the write leaves on ``rf_wr_o[b]`` in the next cycle. The register file raises ``wr_blocked_i[b]`` one
-cycle ahead, so a bank with ``wr_blocked_i`` high is granted to nobody.
+offer, the head of the bank's held load writes or the launch clear (``clr_req_i[b]``). The grant is
+registered and the write leaves on ``rf_wr_o[b]`` in the next cycle. The register file raises
+``wr_blocked_i[b]`` one cycle ahead, so a bank with ``wr_blocked_i`` high is granted to nobody. This is how
+scrub corrections and injections take their reserved cycles.
 
 1. In the reserved cycle a waiting clear wins. The reserved cycle is the cycle in which a free-running
    four-bit counter, reset to 0, reads 0, which is the first cycle after reset and then every 16th cycle.
    A clear is waiting from the second cycle of its request, so a request that first appears in the
    reserved cycle waits for an idle cycle or the next period.
-2. Otherwise the pool offers and the load write compete by key, the larger key wins, and an equal key
-   goes to the older request. A load write ages from the first cycle it is presented.
-3. A clear also wins any cycle in which no pool offer and no load write want the bank.
+2. Otherwise the pool offers and the held load write compete by key, the larger key wins, and an equal key
+   goes to the older request. A pool entry ages from its half 0 and a load write from the cycle it arrived.
+3. A clear also wins any cycle in which no pool offer and no held load write want the bank.
 
-The offer of a pool is its held pick when that is complete, has no trap and writes a register. A pick of a
-partition whose ``part_flush_i`` is high takes part like any other, so that the flush does not reach
-``ld_wr_ready_o``. If it wins, it drains without a write and the bank stays unused for that cycle. A pool offer
-that loses its bank stays in the pool and competes again next cycle. The pool does not offer another entry
-in its place in that cycle.
+The offer of a pool is its held pick when that is complete, has no trap, writes a register and belongs to
+a partition whose ``part_flush_i`` is low. A pick of a flushed partition needs no bank and drains at once
+as a killed retire. A pool offer that loses its bank stays in the pool and competes again next cycle. The
+pool does not offer another entry in its place in that cycle.
 
-The two handshakes are timed as follows.
+The clear handshake is timed as follows.
 
 .. list-table::
    :header-rows: 1
@@ -108,23 +156,12 @@ The two handshakes are timed as follows.
    * - Request
      - Ready
      - Bank write
-   * - load write, presented in cycle *t*
-     - ``ld_wr_ready_o`` in cycle *t*, the cycle of the grant
-     - cycle *t* + 1
    * - clear, granted in cycle *t*
      - ``clr_ready_o[b]`` in cycle *t* + 1, from a register
      - cycle *t* + 1
 
 The clear request must stay valid and unchanged until ``clr_ready_o[b]``. A bank therefore takes at most
 one clear every two cycles.
-
-``ld_wr_ready_o`` is formed from registers and three late terms: ``ld_wr_i.valid``, ``ld_wr_i.bank`` and
-``wr_blocked_i`` of that bank. For each bank, the arbiter decides from registers whether a load write there
-would lose, to a waiting clear in the reserved cycle or to the winning pool offer by key and age. The load
-write's key uses ``ld_wr_i.part`` and ``ld_wr_i.reclaimed`` of the cycle before, as the rank is used, so
-the lent rank of the memory pipe reaches the arbitration one cycle later than it is presented. The paths
-from the memory pipe's write queue and from the register file's blocked flag still pass through the
-arbiter into the memory pipe, so they cross two unit boundaries (see Limits).
 
 Rank lending
 ------------
@@ -143,9 +180,8 @@ keep bank 0 busy from the FMA pool and the memory pipe. The INT pool then never 
 cannot dispatch an INT instruction. With the rule, the full pool wins the bank within a few cycles, the
 freed credit goes to partition 0 at the staging queue, and partition 0's own entry then leads the pool.
 
-Load data is lent a rank the same way by the memory pipe, which sees the tags behind its response port.
-``ld_wr_i.part`` and ``ld_wr_i.reclaimed`` therefore carry the partition and reclaimed bit whose rank the
-write takes, which need not be the owner of the data (see the memory pipe).
+Load data is lent a rank by the memory pipe as described in Held load writes. ``ld_wr_i.part`` and
+``ld_wr_i.reclaimed`` carry the rank lent at send time, which need not be that of ``ld_wr_i.owner``.
 
 Ports
 -----
@@ -162,9 +198,15 @@ Ports
    * - ``int_pool_credit_o``, ``fma_pool_credit_o``
      - out
      - one pulse per drained entry
-   * - ``ld_wr_i``, ``ld_wr_ready_o``
-     - in, out
-     - load data, granted in the cycle ready is high
+   * - ``ld_wr_i``
+     - in
+     - load write, sent only with a place free in its bank
+   * - ``ld_wr_free_o``
+     - out
+     - one pulse per bank for each held load write written or dropped
+   * - ``ld_lend_i``
+     - in
+     - per bank, the best rank of the loads still waiting for it in the memory pipe
    * - ``clr_req_i``, ``clr_ready_o``
      - in, out
      - launch clear of one row per bank, all 32 lanes to zero
@@ -188,37 +230,82 @@ Ports
      - retire lanes 0 and 1
    * - ``part_flush_i``, ``part_busy_o``
      - in, out
-     - kill or fault flush, partition has pool entries
+     - kill or fault flush, partition has pool entries or held load writes
+
+Port timing
+-----------
+
+Every output is driven from a register, so no path runs from an input of the writeback to one of its
+outputs (``doc/architecture.rst``, Unit boundaries). Inputs end in registers as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - First register it reaches
+   * - ``int_rsp_i``, ``fma_rsp_i``
+     - pool entries, and the next-state ``part_busy_o``
+   * - ``ld_wr_i``
+     - the places of its bank, and the next-state ``part_busy_o``
+   * - ``ld_lend_i``, ``wr_blocked_i``, ``clr_req_i``
+     - the bank write and the grant, through the arbitration of this cycle
+   * - ``part_flush_i``
+     - the pool pick, the retire cause and the registered copy that drops held load writes
+   * - ``rank_i``
+     - a register, used from the next cycle
+   * - ``slot_info_i``
+     - the retire record
+
+Assertions
+----------
+
+The writeback asserts that no bank is granted while blocked and to at most one source per cycle, that a
+waiting clear wins the reserved cycle, that a clear stays valid while it waits, that a load write never
+arrives at a bank whose places are full, that no bank ever holds more than ``LdWrSlots`` load writes, that
+``ld_wr_free_o[b]`` pulses in exactly the cycles after a head of bank *b* was written or dropped, that a
+held write is granted or dropped only as the head of its bank, and that a dropped write belongs to a
+flushed owner. The pools assert their assembly order and their one-hot pick.
 
 Testbench
 ---------
 
-``make test-wb`` runs ``dv/unit/wb/tb_ksc_writeback.sv``. It drives both pipes with
-credits as the collector would, computes every expected write and signature from the dispatched values,
-and checks each retire, scoreboard release, bank write, predicate write, load write and clear. It covers
-pool assembly with a mix of register, predicate, no-write and trapping results, an out-of-order drain past
-a blocked bank, random bank conflicts with load data, clears and blocked cycles, a clear that must wait for
-the reserved cycle under a full load stream, a flush with results held in both pools, and the rank lending
-case above, which must retire partition 0's result within 24 cycles. A last case drains a partition 0
-result from the INT pool past a partition 3 result held for bank 0, so the freed entry still holds
-partition 0. The held result must then lose bank 0 to a partition 1 load write offered in the same cycle,
-whose lent rank is presented one cycle ahead, and in a second run to a younger partition 2 result of the
-FMA pool, and be written in the next cycle. Every clear write is checked in the cycle of its
-``clr_ready_o``, and a clear that waited since the cycle before an unblocked reserved cycle must be
-acknowledged in the cycle after it.
+``make test-wb`` runs ``dv/unit/wb/tb_ksc_writeback.sv``. It drives both pipes with credits as the
+collector would, and sends load writes as the memory pipe would, with two credits per bank that come back
+on ``ld_wr_free_o``. It computes every expected write and signature from the dispatched values, and checks
+each retire, scoreboard release, bank write, predicate write, load write, free pulse and clear. It should
+cover:
+
+* pool assembly with a mix of register, predicate, no-write and trapping results, and an out-of-order drain
+  past a blocked bank;
+* random bank conflicts with load data, clears and blocked cycles, with every load write of a bank written
+  in the order sent and one free pulse for each;
+* a clear that must wait for the reserved cycle under a full load stream;
+* a flush with results held in both pools and load writes held in several banks, in which every held write
+  of the flushed owner is dropped with a free pulse, and none of them is granted the bank from the second
+  cycle of the flush;
+* the pool rank lending case above, which must retire partition 0's result within 24 cycles;
+* a partition 3 load write held for bank 0 that must win over a partition 2 pool offer once ``ld_lend_i[0]``
+  lends it the rank of partition 0, and lose to it without the lend;
+* the retire record's ``win`` equal to the ``meta.win`` dispatched, on both lanes.
+
+Every clear write is checked in the cycle of its ``clr_ready_o``, and a clear that waited since the cycle
+before an unblocked reserved cycle must be acknowledged in the cycle after it.
 
 Limits
 ------
 
-``ld_wr_ready_o`` follows ``ld_wr_i`` and ``wr_blocked_i`` in the same cycle, against the rule of
-``doc/architecture.rst`` (Unit boundaries). It cannot leave from a register without a change to the memory
-pipe. A ready given one cycle after the grant lets at most one load write through every two cycles,
-below the 0.9 responses per cycle that ``make test-top-mem_rate`` requires. A load write taken into a holding entry
-of the arbiter could still lose its bank for many cycles, while the memory pipe counts the line done in the
-cycle after the handshake and releases the scoreboard three cycles later. A registered ready needs a
-written signal from the arbiter into the memory pipe's done count.
+A load write spends at least one cycle in its place before it can win the bank, so each place is reused at
+most once every three cycles when the memory pipe sends again in the cycle of the pulse, and one bank takes
+at most two load writes in three cycles. Loads spread over the four banks are needed to reach the memory response rate.
+
+The places hold whole rows of data in flip-flops (two rows of 1,024 data bits per bank), which adds about
+8,200 flip-flops to the unit.
 
 The reserved cycle is counted locally. It is not aligned with the register file's own reserved slot, so a
 clear can lose a reserved cycle to a scrub write and then waits for an idle cycle or the next period.
 The testbench runs the unit alone. The top-level isolation test with partitions 1 to 3 writing one bank
 has not been run.
+
+This chapter was written before the testbench was changed from the load-write ready to the held load
+writes. Until ``tb_ksc_writeback`` drives ``ld_wr_free_o`` and ``ld_lend_i`` and passes, treat the load-write
+cases above as not run.

@@ -8,7 +8,9 @@ module tb_ksc_mem_pipe;
 
   localparam time Period = 2.5ns;
   localparam int unsigned RegionShift = 12;
-  localparam int unsigned WordsPerRegion = 1024;
+  localparam int unsigned LendLag = 4;
+  localparam int unsigned HandoffDelay = 4;
+  localparam int unsigned RateWindow = 4096;
 
   logic clk;
   logic rst_n;
@@ -26,10 +28,10 @@ module tb_ksc_mem_pipe;
   logic [NumSlots-1:0] trk_avail;
   logic [NumSlots-1:0] store_pending;
   mem_in_t mem_in;
-  logic [NumParts-1:0] ctx_ready;
   logic [NumParts-1:0][MemCreditW-1:0] mem_credit;
   ld_wr_t ld_wr;
-  logic ld_wr_ready;
+  logic [NumBanks-1:0] ld_wr_free;
+  ld_lend_t [NumBanks-1:0] ld_lend;
   sb_clr_t sb_clr;
   retire_t retire;
   logic [NumParts-1:0] part_flush;
@@ -54,10 +56,10 @@ module tb_ksc_mem_pipe;
       .trk_avail_o    (trk_avail),
       .store_pending_o(store_pending),
       .mem_in_i       (mem_in),
-      .ctx_ready_o    (ctx_ready),
       .mem_credit_o   (mem_credit),
       .ld_wr_o        (ld_wr),
-      .ld_wr_ready_i  (ld_wr_ready),
+      .ld_wr_free_i   (ld_wr_free),
+      .ld_lend_o      (ld_lend),
       .sb_clr_o       (sb_clr),
       .retire_o       (retire),
       .part_flush_i   (part_flush),
@@ -69,6 +71,11 @@ module tb_ksc_mem_pipe;
   initial clk = 1'b0;
   always #(Period / 2) clk = ~clk;
 
+  // Response port open in every cycle out of reset
+  RspAlwaysReady :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_rsp_ready)
+  else $error("[mem] mem_rsp_ready_o low after reset");
+
   // One memory instruction as the testbench expects it
   typedef struct {
     int                 id;
@@ -77,6 +84,7 @@ module tb_ksc_mem_pipe;
     logic [SeqW-1:0]    seq;
     logic [PcW-1:0]     pc;
     logic               reclaimed;
+    win_t               win;
     logic               store;
     logic               shared;
     logic [RegIdxW-1:0] rd;
@@ -94,7 +102,13 @@ module tb_ksc_mem_pipe;
     int                 lines_seen;
     mask_t              requested;
     mask_t              written;
+    mask_t              placed;
+    int                 extra_delay;
     int                 ready_cycle;
+    int                 issue_cycle;
+    int                 handoff_cycle;
+    int                 first_req_cycle;
+    int                 retire_cycle;
   } minst_t;
 
   // One response waiting in the memory model
@@ -106,16 +120,30 @@ module tb_ksc_mem_pipe;
     logic                 stale;
   } pend_rsp_t;
 
+  // Grant of the scheduler model, issued two cycles later
+  typedef struct {
+    int id;
+    int due;
+  } grant_t;
+
+  // Load write held by the writeback model
+  typedef struct {
+    int    id;
+    mask_t mask;
+    part_t owner;
+    int    due;
+  } held_t;
+
   int errors = 0;
   int cycle = 0;
   int next_id = 1;
   minst_t insts[int];
   int by_slot_seq[string];
   int by_dst[int];
-  int issue_q[$];
+  int part_q[NumParts][$];
+  grant_t grant_q[$];
   int handoff_q[NumParts][$];
   logic [SeqW-1:0] next_seq[NumSlots];
-  int last_issue_slot = -1;
   int last_req_id[NumParts];
   logic [DataW-1:0] memory[logic [32:0]];
   pend_rsp_t rsp_q[$];
@@ -128,17 +156,44 @@ module tb_ksc_mem_pipe;
   int responses = 0;
   int loads_written = 0;
   int unowned_seen = 0;
-  int unowned_sent = 0;
   int min_latency = 1;
   int max_latency = 400;
   int req_ready_pct = 80;
-  int ld_ready_pct = 80;
   int err_pct = 0;
   logic model_on = 1'b1;
   logic full_mask = 1'b0;
-  logic hold_ld = 1'b0;
   logic rsp_consumed = 1'b0;
+  logic hold_grants = 1'b0;
+  logic rate_mode = 1'b0;
+  logic [NumParts-1:0] topup = '0;
+  int force_bank = -1;
+  int force_reclaimed = -1;
+  int force_pattern = -1;
   int causes[trap_cause_e];
+
+  // Scheduler and collector model state
+  int issued_count[NumParts];
+  int handed_count[NumParts];
+  int issued_before[NumParts];
+  int handed_before[NumParts];
+  logic [NumParts-1:0] flush_seen = '0;
+  int flush_start[NumParts];
+
+  // Writeback model: places per bank, returned by pulses
+  held_t held[NumBanks][$];
+  logic [NumBanks-1:0] free_next = '0;
+  held_t free_rec[NumBanks];
+  held_t pulse_rec[NumBanks];
+  logic [NumParts-1:0] wb_flush_q = '0;
+  logic [NumBanks-1:0] bank_hold = '0;
+  int wb_min = 2;
+  int wb_max = 6;
+  int max_held_seen = 0;
+
+  // Lent rank model: load lines accepted and not yet written, per instruction
+  int wait_lines[int];
+  int lend_miss[int];
+  int lend_hist[NumBanks][LendLag+1];
 
   function automatic logic [DataW-1:0] rotl(logic [DataW-1:0] value, int amount);
     if (amount == 0) return value;
@@ -166,6 +221,10 @@ module tb_ksc_mem_pipe;
     return $sformatf("%0d/%0d", slot, seq);
   endfunction
 
+  function automatic int key_of(part_t part, logic reclaimed);
+    return int'(rank_key(rank, part, reclaimed));
+  endfunction
+
   // Lane addresses after the immediate
   function automatic logic [31:0] lane_addr(minst_t inst, int l);
     return inst.addr[l] + inst.imm;
@@ -184,16 +243,18 @@ module tb_ksc_mem_pipe;
     minst_t inst;
     logic [31:0] base;
     int dst_key;
+    if (force_pattern >= 0) pattern = pattern_e'(force_pattern);
     inst.id = next_id++;
     inst.slot = slot_t'({3'($urandom_range(0, 7)), part});
     inst.part = part;
     inst.pc = $urandom() & ~32'h7;
-    inst.reclaimed = ($urandom_range(0, 5) == 0);
+    inst.reclaimed = (force_reclaimed >= 0) ? 1'(force_reclaimed) : ($urandom_range(0, 5) == 0);
+    inst.win = win_t'($urandom());
     inst.store = store;
     inst.shared = 1'($urandom());
     inst.rd = 6'($urandom());
     do begin
-      inst.bank = 2'($urandom());
+      inst.bank = (force_bank >= 0) ? BankW'(force_bank) : 2'($urandom());
       inst.row  = 7'($urandom());
       dst_key   = {inst.bank, inst.row};
     end while (by_dst.exists(
@@ -230,6 +291,13 @@ module tb_ksc_mem_pipe;
     inst.lines_seen = 0;
     inst.requested = '0;
     inst.written = '0;
+    inst.placed = '0;
+    inst.extra_delay = 0;
+    inst.ready_cycle = 0;
+    inst.issue_cycle = -1;
+    inst.handoff_cycle = -1;
+    inst.first_req_cycle = -1;
+    inst.retire_cycle = -1;
     inst.lines_expected = 0;
     begin
       bit lines[logic [24:0]];
@@ -239,7 +307,7 @@ module tb_ksc_mem_pipe;
       inst.lines_expected = lines.num();
     end
     insts[inst.id] = inst;
-    issue_q.push_back(inst.id);
+    part_q[part].push_back(inst.id);
     return inst.id;
   endfunction
 
@@ -261,87 +329,148 @@ module tb_ksc_mem_pipe;
     );
   endfunction
 
-  // Drive the issue and operand ports for this cycle
-  task automatic drive_inputs();
-    issue  = '0;
-    mem_in = '0;
-    // Issue the oldest waiting instruction of a partition that has a credit
-    begin
-      minst_t inst;
-      int pick;
-      bit [NumParts-1:0] seen;
-      pick = -1;
-      seen = '0;
-      foreach (issue_q[i]) begin
-        inst = insts[issue_q[i]];
-        if (!seen[inst.part] && trk_avail[inst.slot] && mem_credit[inst.part] != '0 &&
-            int'(inst.slot) != last_issue_slot && !part_flush[inst.part]) begin
-          pick = i;
-          break;
-        end
-        seen[inst.part] = 1'b1;
-      end
-      if (pick >= 0) begin
-        inst = insts[issue_q[pick]];
-        issue_q.delete(pick);
-        issue.valid = 1'b1;
-        issue.slot = inst.slot;
-        issue.part = inst.part;
-        inst.seq = next_seq[inst.slot]++;
-        issue.seq = inst.seq;
-        issue.reclaimed = inst.reclaimed;
-        issue.active = '1;
-        issue.inst = '0;
-        issue.inst.opcode = inst.store ? (inst.shared ? OP_STS : OP_STG) :
-                                         (inst.shared ? OP_LDS : OP_LDG);
-        issue.inst.pipe = PIPE_MEM;
-        issue.inst.rd = inst.rd;
-        issue.inst.wr_kind = inst.store ? WR_NONE : WR_REG;
-        issue.inst.pc = inst.pc;
-        inst.ready_cycle = cycle + 4 + $urandom_range(0, 3);
-        insts[inst.id] = inst;
-        by_slot_seq[slot_seq(inst.slot, inst.seq)] = inst.id;
-        handoff_q[inst.part].push_back(inst.id);
-        last_issue_slot = inst.slot;
-      end else begin
-        last_issue_slot = -1;
-      end
+  // One-line load or store with a full mask
+  function automatic int line_inst(part_t part);
+    int id;
+    full_mask = 1'b1;
+    id = make_inst(part, 1'($urandom()), PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE);
+    full_mask = 1'b0;
+    return id;
+  endfunction
+
+  // Count the grants of a partition that the credit does not show yet
+  function automatic int unseen_grants(part_t part, logic issued_now, part_t issued_part);
+    int count;
+    count = (issued_now && issued_part == part) ? 1 : 0;
+    foreach (grant_q[i]) begin
+      if (insts[grant_q[i].id].part == part) count++;
     end
-    begin
-      int first;
-      first = $urandom_range(0, NumParts - 1);
-      for (int k = 0; k < NumParts; k++) begin
-        int p;
-        p = (first + k) % NumParts;
-        if (handoff_q[p].size() != 0 && ctx_ready[p] && !part_flush[p] &&
-            insts[handoff_q[p][0]].ready_cycle <= cycle) begin
-          minst_t inst;
-          inst = insts[handoff_q[p].pop_front()];
-          mem_in.valid = 1'b1;
-          mem_in.meta = '0;
-          mem_in.meta.slot = inst.slot;
-          mem_in.meta.part = inst.part;
-          mem_in.meta.seq = inst.seq;
-          mem_in.meta.pc = inst.pc;
-          mem_in.meta.reclaimed = inst.reclaimed;
-          mem_in.meta.wr_kind = inst.store ? WR_NONE : WR_REG;
-          mem_in.meta.rd = inst.rd;
-          mem_in.meta.dst_bank = inst.bank;
-          mem_in.meta.dst_row = inst.row;
-          mem_in.meta.trap = inst.pre_trap;
-          mem_in.opcode = inst.store ? (inst.shared ? OP_STS : OP_STG) :
+    return count;
+  endfunction
+
+  function automatic logic slot_granted(slot_t slot);
+    foreach (grant_q[i]) begin
+      if (insts[grant_q[i].id].slot == slot) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Issue the grant of two cycles ago and grant the next, as the scheduler's two stages do
+  task automatic drive_issue();
+    minst_t inst;
+    int pick;
+    issue = '0;
+    for (int p = 0; p < NumParts; p++) begin
+      issued_before[p] = issued_count[p];
+      handed_before[p] = handed_count[p];
+    end
+    if (grant_q.size() != 0 && grant_q[0].due == cycle) begin
+      inst = insts[grant_q.pop_front().id];
+      issue.valid = 1'b1;
+      issue.slot = inst.slot;
+      issue.part = inst.part;
+      inst.seq = next_seq[inst.slot]++;
+      issue.seq = inst.seq;
+      issue.reclaimed = inst.reclaimed;
+      issue.win = inst.win;
+      issue.active = '1;
+      issue.inst = '0;
+      issue.inst.opcode = inst.store ? (inst.shared ? OP_STS : OP_STG) :
                                        (inst.shared ? OP_LDS : OP_LDG);
-          mem_in.imm = inst.imm;
-          mem_in.mask = inst.mask;
-          mem_in.addr = inst.addr;
-          mem_in.data = inst.data;
-          break;
-        end
-      end
+      issue.inst.pipe = PIPE_MEM;
+      issue.inst.rd = inst.rd;
+      issue.inst.wr_kind = inst.store ? WR_NONE : WR_REG;
+      issue.inst.pc = inst.pc;
+      inst.issue_cycle = cycle;
+      inst.ready_cycle = cycle + HandoffDelay + inst.extra_delay +
+          (rate_mode ? 0 : $urandom_range(0, 3));
+      if (part_flush[inst.part]) inst.flushed = 1'b1;
+      insts[inst.id] = inst;
+      by_slot_seq[slot_seq(inst.slot, inst.seq)] = inst.id;
+      handoff_q[inst.part].push_back(inst.id);
+      issued_count[inst.part]++;
     end
 
-    // Present the earliest due response, or hold the one presented
-    if (model_on && !(mem_rsp_valid && !rsp_consumed)) begin
+    // Grant the oldest head whose partition has a place not yet spoken for
+    if (hold_grants) return;
+    pick = -1;
+    for (int p = 0; p < NumParts; p++) begin
+      minst_t head;
+      if (part_q[p].size() == 0 || part_flush[p]) continue;
+      head = insts[part_q[p][0]];
+      if (!trk_avail[head.slot] || slot_granted(head.slot)) continue;
+      if (issue.valid && issue.slot == head.slot) continue;
+      if (int'(mem_credit[p]) <= unseen_grants(part_t'(p), issue.valid, issue.part)) continue;
+      if (pick < 0 || head.id < insts[part_q[pick][0]].id) pick = p;
+    end
+    if (pick >= 0) begin
+      grant_t grant;
+      grant.id  = part_q[pick].pop_front();
+      grant.due = cycle + 2;
+      grant_q.push_back(grant);
+    end
+  endtask
+
+  // Hand one instruction to the pipe, in issue order per partition. The collector sees the flush
+  // one cycle late and sends the units of a flushed partition killed, with an empty mask.
+  task automatic drive_handoff();
+    int first;
+    mem_in = '0;
+    first  = $urandom_range(0, NumParts - 1);
+    for (int k = 0; k < NumParts; k++) begin
+      int p;
+      p = (first + k) % NumParts;
+      if (handoff_q[p].size() != 0 && insts[handoff_q[p][0]].ready_cycle <= cycle) begin
+        minst_t inst;
+        inst = insts[handoff_q[p].pop_front()];
+        mem_in.valid = 1'b1;
+        mem_in.meta = '0;
+        mem_in.meta.slot = inst.slot;
+        mem_in.meta.part = inst.part;
+        mem_in.meta.seq = inst.seq;
+        mem_in.meta.pc = inst.pc;
+        mem_in.meta.reclaimed = inst.reclaimed;
+        mem_in.meta.win = inst.win;
+        mem_in.meta.wr_kind = inst.store ? WR_NONE : WR_REG;
+        mem_in.meta.rd = inst.rd;
+        mem_in.meta.dst_bank = inst.bank;
+        mem_in.meta.dst_row = inst.row;
+        mem_in.meta.trap = inst.pre_trap;
+        mem_in.opcode = inst.store ? (inst.shared ? OP_STS : OP_STG) :
+                                     (inst.shared ? OP_LDS : OP_LDG);
+        mem_in.imm = inst.imm;
+        mem_in.mask = inst.mask;
+        mem_in.addr = inst.addr;
+        mem_in.data = inst.data;
+        if (flush_seen[p]) begin
+          mem_in.meta.trap = TRAP_KILLED;
+          mem_in.mask = '0;
+        end
+        inst.handoff_cycle = cycle;
+        insts[inst.id] = inst;
+        handed_count[p]++;
+        break;
+      end
+    end
+  endtask
+
+  // Drive the inputs of this cycle
+  task automatic drive_inputs();
+    drive_issue();
+    drive_handoff();
+
+    // Return the places freed in the writeback model last cycle
+    ld_wr_free = free_next;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (free_next[b]) begin
+        pulse_rec[b] = free_rec[b];
+        if (insts.exists(free_rec[b].id)) insts[free_rec[b].id].placed |= free_rec[b].mask;
+      end
+    end
+    free_next = '0;
+
+    // Present the earliest due response
+    if (model_on) begin
       mem_rsp_valid = 1'b0;
       mem_rsp = '0;
       foreach (rsp_q[i]) begin
@@ -355,7 +484,6 @@ module tb_ksc_mem_pipe;
       end
     end
     mem_req_ready = ($urandom_range(1, 100) <= req_ready_pct);
-    ld_wr_ready   = !hold_ld && ($urandom_range(1, 100) <= ld_ready_pct);
   endtask
 
   // Perform an accepted line request in the memory model
@@ -390,9 +518,11 @@ module tb_ksc_mem_pipe;
     rsp.err = ($urandom_range(1, 100) <= err_pct);
     rsp.stale = 1'b0;
     rsp.data = '0;
+    if (inst.first_req_cycle < 0) inst.first_req_cycle = cycle;
 
     // Orphaned requests of a killed partition are only answered
     if (inst.flushed) begin
+      insts[id] = inst;
       rsp_q.push_back(rsp);
       return;
     end
@@ -430,8 +560,25 @@ module tb_ksc_mem_pipe;
       else if (!rsp.err && be[w*4]) memory[{inst.shared, addr}] = words[w];
     end
     if (rsp.err) inst.err = 1'b1;
+    if (!inst.store) begin
+      if (!wait_lines.exists(id)) begin
+        wait_lines[id] = 0;
+        lend_miss[id]  = 0;
+      end
+      wait_lines[id]++;
+    end
     insts[id] = inst;
     rsp_q.push_back(rsp);
+  endtask
+
+  // Drop a load line from the lent rank model
+  task automatic line_left(int id);
+    if (!wait_lines.exists(id)) return;
+    wait_lines[id]--;
+    if (wait_lines[id] <= 0) begin
+      wait_lines.delete(id);
+      lend_miss.delete(id);
+    end
   endtask
 
   // Remove a consumed response
@@ -440,8 +587,11 @@ module tb_ksc_mem_pipe;
     foreach (rsp_q[i]) begin
       if (rsp_q[i].tag == mem_rsp.tag && rsp_q[i].due <= cycle) begin
         if (!rsp_q[i].stale && tag_owner.exists(mem_rsp.tag)) begin
+          int id;
+          id = tag_owner[mem_rsp.tag];
           outstanding[tag_part[mem_rsp.tag]]--;
           tag_owner.delete(mem_rsp.tag);
+          if (rsp_q[i].err) line_left(id);
         end
         rsp_q.delete(i);
         break;
@@ -449,18 +599,25 @@ module tb_ksc_mem_pipe;
     end
   endtask
 
-  // Check a load write against the memory contents
+  // Check a load write against the memory contents and take it into the writeback model
   task automatic check_load_write();
     int id;
     minst_t inst;
+    held_t entry;
+    int taken;
     loads_written++;
+    taken = held[ld_wr.bank].size() + (ld_wr_free[ld_wr.bank] ? 1 : 0);
+    if (taken >= LdWrSlots) fail($sformatf("load write to bank %0d with no free place", ld_wr.bank));
     if (!by_dst.exists({ld_wr.bank, ld_wr.row})) begin
       fail("load write to a row no load targets");
       return;
     end
     id   = by_dst[{ld_wr.bank, ld_wr.row}];
     inst = insts[id];
-    if (inst.flushed) fail($sformatf("load write for killed instruction %0d", id));
+    if (ld_wr.owner != inst.part) fail($sformatf("load write of instruction %0d names owner %0d",
+                                                 id, ld_wr.owner));
+    if (inst.flushed && cycle != flush_start[inst.part])
+      fail($sformatf("load write for killed instruction %0d after the first cycle of the flush", id));
     if ((ld_wr.mask & ~inst.mask) != '0) fail("load write outside the execution mask");
     if ((ld_wr.mask & inst.written) != '0) fail("lane written twice");
     for (int l = 0; l < WarpSize; l++) begin
@@ -476,15 +633,82 @@ module tb_ksc_mem_pipe;
              ));
       end
     end
-    if (rank_key(
-            rank, ld_wr.part, ld_wr.reclaimed
-        ) < rank_key(
-            rank, inst.part, inst.reclaimed
-        )) begin
+    if (!inst.flushed && key_of(ld_wr.part, ld_wr.reclaimed) < key_of(inst.part, inst.reclaimed)) begin
       fail("load write ranked below its own partition");
     end
     inst.written |= ld_wr.mask;
     insts[id] = inst;
+    line_left(id);
+    entry.id = id;
+    entry.mask = ld_wr.mask;
+    entry.owner = ld_wr.owner;
+    entry.due = cycle + $urandom_range(wb_min - 1, wb_max - 1);
+    held[ld_wr.bank].push_back(entry);
+    if (held[ld_wr.bank].size() > max_held_seen) max_held_seen = held[ld_wr.bank].size();
+  endtask
+
+  // Write or drop the oldest held load of each bank, and pulse its place back next cycle
+  task automatic writeback_model();
+    for (int b = 0; b < NumBanks; b++) begin
+      if (held[b].size() != 0) begin
+        held_t head;
+        head = held[b][0];
+        if (wb_flush_q[head.owner] || (!bank_hold[b] && head.due <= cycle)) begin
+          free_rec[b]  = held[b].pop_front();
+          free_next[b] = 1'b1;
+        end
+      end
+    end
+    wb_flush_q = part_flush;
+  endtask
+
+  // Compare the lent ranks with the loads waiting for each bank
+  task automatic check_lend();
+    int best_now[NumBanks];
+    for (int b = 0; b < NumBanks; b++) best_now[b] = -1;
+    foreach (wait_lines[id]) begin
+      minst_t inst;
+      int key;
+      inst = insts[id];
+      key  = key_of(inst.part, inst.reclaimed);
+      if (key > best_now[inst.bank]) best_now[inst.bank] = key;
+      if (!inst.flushed) begin
+        if (!ld_lend[inst.bank].valid ||
+            key_of(ld_lend[inst.bank].part, ld_lend[inst.bank].reclaimed) < key) begin
+          lend_miss[id]++;
+        end else begin
+          lend_miss[id] = 0;
+        end
+        if (lend_miss[id] == LendLag) begin
+          fail($sformatf("bank %0d lends %0d/%0d while instruction %0d of partition %0d waits",
+                         inst.bank, ld_lend[inst.bank].valid, ld_lend[inst.bank].part, id,
+                         inst.part));
+        end
+      end
+    end
+    if (mem_req_valid && !mem_req.write) begin
+      int id;
+      id = int'({mem_req.line, 7'd0} >> RegionShift);
+      if (insts.exists(id) && !insts[id].store) begin
+        int key;
+        key = key_of(insts[id].part, insts[id].reclaimed);
+        if (key > best_now[insts[id].bank]) best_now[insts[id].bank] = key;
+      end
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      int best;
+      for (int i = LendLag; i > 0; i--) lend_hist[b][i] = lend_hist[b][i-1];
+      lend_hist[b][0] = best_now[b];
+      best = -1;
+      for (int i = 0; i <= LendLag; i++) if (lend_hist[b][i] > best) best = lend_hist[b][i];
+      if (ld_lend[b].valid) begin
+        if (best < 0) fail($sformatf("bank %0d lends a rank with no load waiting", b));
+        else if (key_of(ld_lend[b].part, ld_lend[b].reclaimed) > best) begin
+          fail($sformatf("bank %0d lends partition %0d above every load waiting for it", b,
+                         ld_lend[b].part));
+        end
+      end
+    end
   endtask
 
   // Check a retire against the instruction
@@ -508,10 +732,18 @@ module tb_ksc_mem_pipe;
         retire.launch_id != slot_info[inst.slot].launch_id) begin
       fail($sformatf("retire fields wrong for instruction %0d", id));
     end
+    if (retire.win != inst.win) begin
+      fail($sformatf("instruction %0d retired with win %0d, issued with %0d", id, retire.win,
+                     inst.win));
+    end
     if (retire.cause == TRAP_KILLED) begin
       killed_count++;
       if (!inst.flushed) fail($sformatf("instruction %0d killed without a flush", id));
     end else begin
+      if (inst.flushed && cycle != flush_start[inst.part]) begin
+        fail($sformatf("instruction %0d of a flushed partition retired with %s", id,
+                       retire.cause.name()));
+      end
       if (inst.pre_trap != TRAP_NONE) cause = inst.pre_trap;
       else if (inst.misaligned) cause = TRAP_MISALIGNED;
       else if (inst.err) cause = TRAP_MEM_ERR;
@@ -530,6 +762,9 @@ module tb_ksc_mem_pipe;
                inst.lines_expected
                ));
         end
+      end
+      if (!inst.store && inst.placed != inst.written) begin
+        fail($sformatf("load %0d retired before the places of its writes came back", id));
       end
       sig = '0;
       if (cause == TRAP_NONE && !inst.store) begin
@@ -550,7 +785,14 @@ module tb_ksc_mem_pipe;
     end else if (sb_clr.valid) begin
       fail("scoreboard release for a store");
     end
-    if (!inst.flushed) insts.delete(id);
+    inst.retire_cycle = cycle;
+    if (!inst.flushed) begin
+      insts.delete(id);
+      wait_lines.delete(id);
+      lend_miss.delete(id);
+    end else begin
+      insts[id] = inst;
+    end
   endtask
 
   // Check one cycle of outputs
@@ -558,7 +800,7 @@ module tb_ksc_mem_pipe;
     rsp_consumed = mem_rsp_valid && mem_rsp_ready;
     if (mem_req_valid && mem_req_ready) accept_request();
     if (mem_rsp_valid && mem_rsp_ready) consume_response();
-    if (ld_wr.valid && ld_wr_ready) check_load_write();
+    if (ld_wr.valid) check_load_write();
     if (retire.valid) check_retire();
     else if (sb_clr.valid) fail("scoreboard release without retire");
     if (unowned.valid) begin
@@ -568,28 +810,48 @@ module tb_ksc_mem_pipe;
     for (int p = 0; p < NumParts; p++) begin
       if (tags_held[p] > part_cfg[p].tag_quota)
         fail($sformatf("partition %0d holds %0d tags", p, tags_held[p]));
+      if (int'(mem_credit[p]) + issued_before[p] - handed_before[p] > int'(MemCredits)) begin
+        fail($sformatf("partition %0d shows %0d free places with %0d instructions not handed over",
+                       p, mem_credit[p], issued_before[p] - handed_before[p]));
+      end
     end
+    check_lend();
+    writeback_model();
   endtask
 
   // Run one clock
   task automatic step();
+    for (int p = 0; p < NumParts; p++) begin
+      while (topup[p] && part_q[p].size() < 6) void'(line_inst(part_t'(p)));
+    end
     drive_inputs();
     @(negedge clk);
     check_cycle();
     @(posedge clk);
     #0.1;
+    flush_seen = part_flush;
     cycle++;
   endtask
 
   function automatic int in_flight();
-    return issue_q.size() + by_slot_seq.size() + handoff_q[0].size() + handoff_q[1].size() +
-           handoff_q[2].size() + handoff_q[3].size();
+    int count;
+    count = by_slot_seq.size() + grant_q.size();
+    for (int p = 0; p < NumParts; p++) count += part_q[p].size() + handoff_q[p].size();
+    return count;
+  endfunction
+
+  function automatic int writes_held();
+    int count;
+    count = 0;
+    for (int b = 0; b < NumBanks; b++) count += held[b].size();
+    return count;
   endfunction
 
   task automatic drain(int limit);
     int start;
     start = cycle;
-    while ((in_flight() != 0 || rsp_q.size() != 0) && cycle - start < limit) step();
+    while ((in_flight() != 0 || rsp_q.size() != 0 || writes_held() != 0) && cycle - start < limit)
+      step();
     if (in_flight() != 0)
       fail($sformatf("%0d instructions not retired after %0d cycles", in_flight(), limit));
     repeat (4) step();
@@ -597,33 +859,63 @@ module tb_ksc_mem_pipe;
     for (int p = 0; p < NumParts; p++) begin
       if (tags_held[p] != '0)
         fail($sformatf("partition %0d still holds %0d tags", p, tags_held[p]));
+      if (mem_credit[p] != MemCreditW'(MemCredits))
+        fail($sformatf("partition %0d shows %0d free places after the drain", p, mem_credit[p]));
     end
   endtask
 
-  // Flush a partition until it holds nothing
+  // Check nothing of a partition is left once its busy flag has fallen
+  task automatic check_idle_part(part_t part);
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int i = 0; i < held[b].size(); i++) begin
+        if (held[b][i].owner == part)
+          fail($sformatf("partition %0d idle with a load write held for bank %0d", part, b));
+      end
+      if (ld_wr_free[b] && pulse_rec[b].owner == part)
+        fail($sformatf("partition %0d idle while the place of its write to bank %0d returns",
+                       part, b));
+    end
+    if (ld_wr.valid && ld_wr.owner == part) fail("partition idle while sending a load write");
+    if (issued_count[part] != handed_count[part])
+      fail($sformatf("partition %0d idle with %0d instructions not handed over", part,
+                     issued_count[part] - handed_count[part]));
+  endtask
+
+  // Flush a partition until it holds nothing, the collector handing its units over killed
   task automatic kill_partition(part_t part, int limit);
     int start;
     part_flush[part] = 1'b1;
+    flush_start[part] = cycle;
     foreach (insts[id]) begin
       if (insts[id].part == part) insts[id].flushed = 1'b1;
     end
-    handoff_q[part].delete();
-    for (int i = issue_q.size() - 1; i >= 0; i--) begin
-      if (insts[issue_q[i]].part == part) begin
-        if (!insts[issue_q[i]].store)
-          by_dst.delete({insts[issue_q[i]].bank, insts[issue_q[i]].row});
-        insts.delete(issue_q[i]);
-        issue_q.delete(i);
-      end
+    for (int i = 0; i < part_q[part].size(); i++) begin
+      int id;
+      id = part_q[part][i];
+      if (!insts[id].store) by_dst.delete({insts[id].bank, insts[id].row});
+      insts.delete(id);
     end
+    part_q[part].delete();
     start = cycle;
     step();
     while (part_busy[part] && cycle - start < limit) step();
-    if (part_busy[part])
+    if (part_busy[part]) begin
       fail($sformatf("partition %0d still busy %0d cycles into its kill", part, limit));
+    end else begin
+      check_idle_part(part);
+    end
+    step();
+    if (mem_credit[part] != MemCreditW'(MemCredits))
+      fail($sformatf("partition %0d shows %0d free places after its kill", part, mem_credit[part]));
     foreach (by_slot_seq[key]) begin
       if (insts[by_slot_seq[key]].part == part) begin
         fail($sformatf("instruction %0d of the killed partition did not retire", by_slot_seq[key]));
+      end
+    end
+    foreach (wait_lines[id]) begin
+      if (insts[id].part == part) begin
+        wait_lines.delete(id);
+        lend_miss.delete(id);
       end
     end
     part_flush[part] = 1'b0;
@@ -636,13 +928,79 @@ module tb_ksc_mem_pipe;
     part_cfg[3].tag_quota = 7'(q3);
   endtask
 
+  task automatic set_rank(part_t first, part_t second, part_t third, part_t fourth);
+    rank.pos[first] = 2'd0;
+    rank.pos[second] = 2'd1;
+    rank.pos[third] = 2'd2;
+    rank.pos[fourth] = 2'd3;
+    rank.in_budget = '1;
+  endtask
+
+  task automatic clear_models();
+    for (int p = 0; p < NumParts; p++) begin
+      issued_count[p] = 0;
+      handed_count[p] = 0;
+      issued_before[p] = 0;
+      handed_before[p] = 0;
+      flush_start[p] = -1;
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      held[b].delete();
+      for (int i = 0; i <= LendLag; i++) lend_hist[b][i] = -1;
+    end
+    free_next = '0;
+    wb_flush_q = '0;
+    grant_q.delete();
+    wait_lines.delete();
+    lend_miss.delete();
+  endtask
+
   task automatic do_reset();
     rst_n  = 1'b0;
     issue  = '0;
     mem_in = '0;
+    ld_wr_free = '0;
+    clear_models();
     repeat (3) @(posedge clk);
     #0.1;
     rst_n = 1'b1;
+  endtask
+
+  // Stop the streams and forget what was never granted
+  task automatic stop_streams();
+    topup = '0;
+    for (int p = 0; p < NumParts; p++) begin
+      for (int i = 0; i < part_q[p].size(); i++) begin
+        int id;
+        id = part_q[p][i];
+        if (!insts[id].store) by_dst.delete({insts[id].bank, insts[id].row});
+        insts.delete(id);
+      end
+      part_q[p].delete();
+    end
+  endtask
+
+  // Run one kind of traffic and count retires per cycle over the rate window
+  task automatic measure_rate(int parts, output real rate);
+    int start_retired;
+    int start;
+    rate_mode = 1'b1;
+    min_latency = 1;
+    max_latency = 4;
+    req_ready_pct = 100;
+    wb_min = 2;
+    wb_max = 3;
+    topup = NumParts'((1 << parts) - 1);
+    repeat (300) step();
+    start = cycle;
+    start_retired = retired;
+    while (cycle - start < RateWindow) step();
+    rate = real'(retired - start_retired) / real'(RateWindow);
+    stop_streams();
+    drain(4000);
+    rate_mode = 1'b0;
+    wb_max = 6;
+    req_ready_pct = 80;
   endtask
 
   initial begin
@@ -650,17 +1008,16 @@ module tb_ksc_mem_pipe;
     mem_rsp_valid = 1'b0;
     mem_rsp = '0;
     mem_idle = 1'b0;
-    ld_wr_ready = 1'b0;
+    ld_wr_free = '0;
     part_flush = '0;
     part_cfg = '0;
     set_quota(16, 16, 16, 16);
     rank = '0;
+    set_rank(0, 1, 2, 3);
     for (int p = 0; p < NumParts; p++) begin
-      rank.pos[p] = 2'(p);
       last_req_id[p] = 0;
       outstanding[p] = 0;
     end
-    rank.in_budget = '1;
     for (int s = 0; s < NumSlots; s++) begin
       slot_info[s] = '0;
       slot_info[s].launch_id = 16'($urandom());
@@ -737,47 +1094,60 @@ module tb_ksc_mem_pipe;
     end
 
     // Scattered loads of every partition answered in 1 to 4 cycles, so responses arrive back to
-    // back. The first pass stalls the write port at random, the second never does and measures.
+    // back. Each partition loads into its own bank. The first pass returns places slowly.
     $display("[mem] response rate");
     for (int pass = 0; pass < 2; pass++) begin
       int  start;
       int  taken_before;
       int  held_cycles;
-      int  window;
       real rate;
       set_quota(16, 16, 16, 16);
       min_latency = 1;
       max_latency = 4;
       req_ready_pct = 100;
-      ld_ready_pct = (pass == 0) ? 50 : 100;
+      wb_min = 2;
+      wb_max = (pass == 0) ? 12 : 2;
       full_mask = 1'b1;
       for (int i = 0; i < 96; i++) begin
+        force_bank = i % 4;
         void'(make_inst(part_t'(i % 4), 1'b0, PAT_SCATTERED, 1'b0, 1'b0, TRAP_NONE));
       end
+      force_bank = -1;
       full_mask = 1'b0;
       repeat (200) step();
-      window = 2048;
       start = cycle;
       taken_before = responses;
       held_cycles = 0;
-      while (cycle - start < window) begin
+      while (cycle - start < 2048) begin
         step();
         if (mem_rsp_valid && !rsp_consumed) held_cycles++;
       end
-      rate = real'(responses - taken_before) / real'(window);
-      $display(
-          "[mem]   write port ready %0d%%: %0d responses in %0d cycles (%.3f per cycle), port held %0d cycles",
-          ld_ready_pct, responses - taken_before, window, rate, held_cycles);
+      rate = real'(responses - taken_before) / 2048.0;
+      $display("[mem]   places back after %0d to %0d cycles: %0d responses in 2048 cycles (%.3f per cycle), port held %0d cycles",
+               wb_min, wb_max, responses - taken_before, rate, held_cycles);
       if (pass == 1 && rate < 0.9) begin
         fail($sformatf("%.3f responses accepted per cycle, at least 0.9 required", rate));
       end
-      if (pass == 1 && held_cycles != 0) begin
-        fail($sformatf("port held %0d cycles with the write port always ready", held_cycles));
-      end
+      if (held_cycles != 0) fail($sformatf("response port held %0d cycles", held_cycles));
       drain(20000);
     end
-    ld_ready_pct  = 80;
+    wb_max = 6;
     req_ready_pct = 80;
+
+    // One-line loads and stores, memory answering in 1 to 4 cycles
+    $display("[mem] memory instruction rate");
+    begin
+      real alone;
+      real four;
+      measure_rate(1, alone);
+      $display("[mem]   partition 0 alone: %.3f instructions per cycle over %0d cycles", alone,
+               RateWindow);
+      if (alone < 0.25) fail($sformatf("one partition reached %.3f, at least 0.25 required", alone));
+      measure_rate(4, four);
+      $display("[mem]   four partitions: %.3f instructions per cycle over %0d cycles", four,
+               RateWindow);
+      if (four < 0.45) fail($sformatf("four partitions reached %.3f, at least 0.45 required", four));
+    end
 
     // Misaligned lanes, collector traps and empty masks
     $display("[mem] misaligned, trapped and empty instructions");
@@ -793,44 +1163,46 @@ module tb_ksc_mem_pipe;
     end
     drain(2000);
 
-    // Random traffic, latency 1 to 400, errors, backpressure and small quotas
+    // Random traffic, latency 1 to 400, errors, slow places and small quotas
     $display("[mem] random traffic with long latency, errors and backpressure");
     min_latency = 1;
     max_latency = 400;
     err_pct = 4;
     req_ready_pct = 60;
-    ld_ready_pct = 50;
+    wb_max = 20;
     set_quota(2, 6, 24, 32);
     for (int i = 0; i < 300; i++) void'(random_inst(part_t'($urandom())));
     drain(100000);
     err_pct = 0;
-    $display("[mem]   %0d requests, %0d responses, %0d load writes, %0d retired", requests,
-             responses, loads_written, retired);
+    wb_max  = 6;
+    $display("[mem]   %0d requests, %0d responses, %0d load writes, %0d retired, %0d writes held in one bank at most",
+             requests, responses, loads_written, retired, max_held_seen);
 
     // Responses with tags that are not outstanding
     $display("[mem] unknown tags");
     begin
       int sent;
+      int seen_before;
       sent = 0;
+      seen_before = unowned_seen;
       model_on = 1'b0;
       for (int t = 0; t < 8; t++) begin
         mem_rsp_valid = 1'b1;
         mem_rsp.tag   = 6'(t * 7);
         mem_rsp.err   = 1'b0;
-        do step(); while (!rsp_consumed);
+        step();
         sent++;
       end
       mem_rsp_valid = 1'b0;
       model_on = 1'b1;
       repeat (4) step();
-      if (unowned_seen != sent)
-        fail($sformatf("%0d unowned events for %0d unknown tags", unowned_seen, sent));
+      if (unowned_seen - seen_before != sent)
+        fail($sformatf("%0d unowned events for %0d unknown tags", unowned_seen - seen_before, sent));
     end
 
-    // A second response with the tag of the one just taken is unowned
+    // A second response with the tag of the one just taken is unowned, for a store and a load
     $display("[mem] duplicate response right behind the first");
-    begin
-      int id;
+    for (int kind = 0; kind < 2; kind++) begin
       int seen_before;
       pend_rsp_t first;
       min_latency = 1;
@@ -838,7 +1210,7 @@ module tb_ksc_mem_pipe;
       req_ready_pct = 100;
       model_on = 1'b0;
       mem_rsp_valid = 1'b0;
-      id = make_inst(2'd2, 1'b0, PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE);
+      void'(make_inst(2'd2, 1'(kind == 0), PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE));
       while (rsp_q.size() == 0) step();
       first = rsp_q[0];
       seen_before = unowned_seen;
@@ -846,20 +1218,60 @@ module tb_ksc_mem_pipe;
       mem_rsp.tag = first.tag;
       mem_rsp.data = first.data;
       mem_rsp.err = first.err;
-      do step(); while (!rsp_consumed);
       step();
-      if (!rsp_consumed) fail("duplicate response not taken in the next cycle");
+      step();
       mem_rsp_valid = 1'b0;
       model_on = 1'b1;
       repeat (4) step();
-      unowned_sent++;
       if (unowned_seen != seen_before + 1) begin
-        fail($sformatf("%0d unowned events for one duplicate response", unowned_seen - seen_before
-             ));
+        fail($sformatf("%0d unowned events for one duplicate %s response",
+                       unowned_seen - seen_before, kind == 0 ? "store" : "load"));
       end
       drain(2000);
       req_ready_pct = 80;
     end
+
+    // Issue into the last free place, back to back from several warps of one partition, with
+    // the place of the queue head freed at every cycle position around the burst
+    $display("[mem] back-to-back issue into the last free place");
+    min_latency = 1;
+    max_latency = 4;
+    req_ready_pct = 100;
+    for (int offset = -3; offset <= 10; offset++) begin
+      int freed_at;
+      int first_issue;
+      int last_issue;
+      int burst[$];
+      part_cfg[1].tag_quota = '0;
+      for (int i = 0; i < 3; i++) begin
+        int id;
+        id = line_inst(2'd1);
+        insts[id].slot = slot_t'({3'(i), 2'd1});
+      end
+      repeat (20) step();
+      if (mem_credit[1] != MemCreditW'(1)) begin
+        fail($sformatf("offset %0d: %0d free places with one instruction in the context and two queued",
+                       offset, mem_credit[1]));
+      end
+      for (int i = 0; i < 4; i++) begin
+        int id;
+        id = line_inst(2'd1);
+        insts[id].slot = slot_t'({3'(3 + i), 2'd1});
+        burst.push_back(id);
+      end
+      freed_at = cycle + offset + 2;
+      while (cycle < freed_at) step();
+      part_cfg[1].tag_quota = 7'd16;
+      while (cycle - freed_at < 300 && insts.exists(burst[3]) && insts[burst[3]].issue_cycle < 0)
+        step();
+      first_issue = insts.exists(burst[0]) ? insts[burst[0]].issue_cycle : -1;
+      last_issue = insts.exists(burst[3]) ? insts[burst[3]].issue_cycle : -1;
+      $display("[mem]   quota back %0d cycles after the first grant: burst issued from %0d to %0d cycles after it",
+               offset + 2, first_issue - freed_at, last_issue - freed_at);
+      drain(2000);
+    end
+    set_quota(16, 16, 16, 16);
+    req_ready_pct = 80;
 
     // A request presented across a kill is held, accepted and orphaned
     $display("[mem] kill with a request presented under backpressure");
@@ -880,10 +1292,10 @@ module tb_ksc_mem_pipe;
       fork
         kill_partition(2'd1, 2000);
         begin
-          mem_req_t held;
-          held = mem_req;
+          mem_req_t held_req;
+          held_req = mem_req;
           repeat (20) begin
-            step_check_held(held);
+            step_check_held(held_req);
           end
           if (!part_busy[1]) fail("partition idle while its request is presented");
           if (tags_held[1] == '0) fail("presented tag not counted");
@@ -907,30 +1319,194 @@ module tb_ksc_mem_pipe;
     drain(100000);
     $display("[mem]   %0d killed instructions retired", killed_count);
 
-    // Load data waiting for a bank takes the rank of partition 0 waiting behind it
+    // Kill, and a halt whose first flush cycle still sees a live hand-off, with instructions
+    // queued, in the collector and in flight. The partition then runs loads again.
+    $display("[mem] kill and halt with instructions queued and in flight");
+    for (int variant = 0; variant < 2; variant++) begin
+      int killed_before;
+      int retired_before;
+      int ids[$];
+      set_quota(16, 16, 2, 16);
+      min_latency = 150;
+      max_latency = 200;
+      req_ready_pct = 100;
+      killed_before = killed_count;
+      for (int i = 0; i < 10; i++) begin
+        int id;
+        force_pattern = int'(PAT_FEW_LINES);
+        id = make_inst(2'd2, 1'($urandom()), PAT_FEW_LINES, 1'b0, 1'b0, TRAP_NONE);
+        force_pattern = -1;
+        if (i == 5) insts[id].extra_delay = (variant == 0) ? 60 : 1000;
+        ids.push_back(id);
+      end
+      for (int i = 0; i < 10; i++) void'(random_inst(part_t'(i % 2 == 0 ? 0 : 3)));
+      begin
+        int start;
+        start = cycle;
+        while (!(mem_credit[2] == '0 && tags_held[2] != '0 && handoff_q[2].size() != 0 &&
+                 insts[handoff_q[2][0]].extra_delay != 0) && cycle - start < 400) begin
+          step();
+        end
+      end
+      repeat (10) step();
+      if (variant == 1 && handoff_q[2].size() != 0) insts[handoff_q[2][0]].ready_cycle = cycle;
+      $display("[mem]   %s: %0d places free, %0d tags held, %0d in the collector",
+               variant == 0 ? "kill" : "halt", mem_credit[2], tags_held[2], handoff_q[2].size());
+      kill_partition(2'd2, 3000);
+      foreach (ids[i]) begin
+        if (insts.exists(ids[i]) && insts[ids[i]].issue_cycle >= 0 &&
+            insts[ids[i]].retire_cycle < 0) begin
+          fail($sformatf("instruction %0d of the flushed partition never retired", ids[i]));
+        end
+      end
+      $display("[mem]   %0d instructions retired killed", killed_count - killed_before);
+      if (variant == 1) repeat (50) step();
+
+      // Run loads of the partition again
+      set_quota(16, 16, 16, 16);
+      min_latency = 1;
+      max_latency = 20;
+      retired_before = retired;
+      for (int i = 0; i < 12; i++) begin
+        void'(make_inst(2'd2, 1'b0, pattern_e'(i % 4), 1'b0, 1'b0, TRAP_NONE));
+      end
+      drain(4000);
+      if (retired - retired_before < 12) fail("loads did not run again after the flush");
+    end
+    req_ready_pct = 80;
+
+    // A reclaimed head must not hold an in-budget instruction behind it below reclaimed floods
+    // of better-ranked partitions
+    $display("[mem] in-budget instruction behind a reclaimed head");
+    begin
+      int head_id;
+      int next;
+      int alone_id;
+      int start;
+      set_rank(1, 2, 3, 0);
+      min_latency = 1;
+      max_latency = 4;
+      req_ready_pct = 100;
+      rate_mode = 1'b1;
+      wb_max = 3;
+      force_reclaimed = 1;
+      topup = 4'b1110;
+      repeat (200) step();
+
+      // A reclaimed instruction alone, for comparison
+      alone_id = line_inst(2'd0);
+      start = cycle;
+      while (insts.exists(alone_id) && insts[alone_id].first_req_cycle < 0 && cycle - start < 400)
+        step();
+      if (insts.exists(alone_id) && insts[alone_id].first_req_cycle >= 0) begin
+        $display("[mem]   reclaimed instruction alone: first request %0d cycles after its hand-off",
+                 insts[alone_id].first_req_cycle - insts[alone_id].handoff_cycle);
+      end else if (insts.exists(alone_id) && insts[alone_id].retire_cycle < 0) begin
+        $display("[mem]   reclaimed instruction alone: no request within 400 cycles of the flood");
+      end else begin
+        $display("[mem]   reclaimed instruction alone: served");
+      end
+
+      // A reclaimed head with an in-budget instruction behind it
+      head_id = line_inst(2'd0);
+      force_reclaimed = 0;
+      next = line_inst(2'd0);
+      force_reclaimed = 1;
+      start = cycle;
+      while (insts.exists(next) && insts[next].handoff_cycle < 0 && cycle - start < 600) step();
+      start = cycle;
+      while (insts.exists(next) && insts[next].first_req_cycle < 0 && cycle - start < 200) step();
+      if (!insts.exists(next) || insts[next].first_req_cycle < 0) begin
+        fail("in-budget instruction behind a reclaimed head not served within 200 cycles");
+      end else begin
+        $display("[mem]   reclaimed head: first request %0d cycles after the in-budget hand-off, in-budget instruction %0d cycles",
+                 insts[head_id].first_req_cycle - insts[next].handoff_cycle,
+                 insts[next].first_req_cycle - insts[next].handoff_cycle);
+        if (insts[next].first_req_cycle - insts[next].handoff_cycle > 40)
+          fail("in-budget instruction behind a reclaimed head waited more than 40 cycles");
+      end
+      force_reclaimed = -1;
+      stop_streams();
+      drain(4000);
+      rate_mode = 1'b0;
+      wb_max = 6;
+      set_rank(0, 1, 2, 3);
+      req_ready_pct = 80;
+    end
+
+    // Bank 0 keeps its places while partition 2 loads into bank 1
+    $display("[mem] one bank held while loads to another bank flow");
+    begin
+      int held_ids[$];
+      int flow_ids[$];
+      int start;
+      int done;
+      min_latency = 1;
+      max_latency = 10;
+      req_ready_pct = 100;
+      bank_hold[0] = 1'b1;
+      force_bank = 0;
+      for (int i = 0; i < 12; i++) begin
+        held_ids.push_back(make_inst(2'd1, 1'b0, pattern_e'(i % 3), 1'b0, 1'b0, TRAP_NONE));
+      end
+      repeat (100) step();
+      force_bank = 1;
+      for (int i = 0; i < 40; i++) begin
+        flow_ids.push_back(make_inst(2'd2, 1'b0, pattern_e'(i % 3), 1'b0, 1'b0, TRAP_NONE));
+      end
+      force_bank = -1;
+      start = cycle;
+      done = 0;
+      while (done < flow_ids.size() && cycle - start < 3000) begin
+        step();
+        done = 0;
+        foreach (flow_ids[i]) if (!insts.exists(flow_ids[i])) done++;
+      end
+      $display("[mem]   %0d of %0d partition 2 loads retired in %0d cycles, bank 0 holding %0d writes",
+               done, flow_ids.size(), cycle - start, held[0].size());
+      if (done != flow_ids.size()) fail("loads to a free bank stalled behind a held bank");
+      foreach (held_ids[i]) begin
+        if (!insts.exists(held_ids[i])) begin
+          fail($sformatf("load %0d to the held bank retired", held_ids[i]));
+        end
+      end
+      bank_hold[0] = 1'b0;
+      drain(4000);
+      req_ready_pct = 80;
+    end
+
+    // Loads waiting for a held bank lend the rank of partition 0 to it
     $display("[mem] rank lent to held load data");
     for (int variant = 0; variant < 2; variant++) begin
-      int   lent;
+      int lent;
       logic reclaimed;
       reclaimed = (variant == 1);
       min_latency = 1;
       max_latency = 5;
       req_ready_pct = 100;
-      hold_ld = 1'b1;
-      insts[make_inst(2'd3, 1'b0, PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE)].reclaimed = reclaimed;
-      while (!ld_wr.valid) step();
+      bank_hold[2] = 1'b1;
+      force_bank = 2;
+      force_reclaimed = reclaimed;
+      for (int i = 0; i < 4; i++) void'(make_inst(2'd3, 1'b0, PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE));
+      for (int i = 0; i < 200 && held[2].size() < LdWrSlots; i++) step();
+      repeat (20) step();
+      if (!(ld_lend[2].valid && ld_lend[2].part == 2'd3))
+        fail("bank 2 does not lend the rank of the partition 3 loads waiting for it");
       min_latency = 400;
       max_latency = 400;
-      insts[make_inst(2'd0, 1'b0, PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE)].reclaimed = reclaimed;
+      void'(make_inst(2'd0, 1'b0, PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE));
+      force_bank = -1;
+      force_reclaimed = -1;
       lent = -1;
       for (int i = 0; i < 60; i++) begin
         step();
-        if (ld_wr.valid && ld_wr.part == 2'd0) lent = i;
+        if (ld_lend[2].valid && ld_lend[2].part == 2'd0) lent = i;
         if (lent >= 0) break;
       end
-      if (lent < 0) fail("held load data did not take the rank of partition 0");
-      else if (ld_wr.reclaimed != reclaimed) fail("lent reclaimed bit wrong");
-      hold_ld = 1'b0;
+      if (lent < 0) fail("bank 2 did not lend the rank of the partition 0 load");
+      else if (ld_lend[2].reclaimed != reclaimed) fail("lent reclaimed bit wrong");
+      else $display("[mem]   %s partition 0 load lent to bank 2", reclaimed ? "reclaimed" : "in-budget");
+      bank_hold[2] = 1'b0;
       drain(2000);
     end
 
@@ -943,8 +1519,8 @@ module tb_ksc_mem_pipe;
       repeat (150) step();
       mem_idle = 1'b0;
       foreach (rsp_q[i]) rsp_q[i].stale = 1'b1;
-      issue_q.delete();
       for (int p = 0; p < NumParts; p++) begin
+        part_q[p].delete();
         handoff_q[p].delete();
         outstanding[p] = 0;
         last_req_id[p] = 0;
@@ -978,9 +1554,9 @@ module tb_ksc_mem_pipe;
   end
 
   // Check the presented request does not change
-  task automatic step_check_held(mem_req_t held);
+  task automatic step_check_held(mem_req_t held_req);
     @(negedge clk);
-    if (mem_req_valid && mem_req != held) fail("presented request changed");
+    if (mem_req_valid && mem_req != held_req) fail("presented request changed");
     if (!mem_req_valid) fail("presented request withdrawn");
     @(posedge clk);
     #0.2;
@@ -988,7 +1564,7 @@ module tb_ksc_mem_pipe;
 
   // Stop a hung run
   initial begin
-    #(400000 * Period);
+    #(800000 * Period);
     $fatal(1, "[mem] watchdog: test did not finish");
   end
 

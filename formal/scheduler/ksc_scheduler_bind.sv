@@ -8,6 +8,8 @@ bind ksc_scheduler ksc_scheduler_props u_budget_props (
     .grant_vec_i (grant_vec),
     .older_i     (older),
     .win_i       (win_q),
+    .win_num_i   (win_num_q),
+    .mem_credit_i(mem_credit_i),
     .first_i     (first_q),
     .count_i     (count_q),
     .budget_s1_i (budget_s1_q),

@@ -66,4 +66,36 @@ module ksc_scheduler_formal
       else assume (rst_ni);
   end
 
+  // Keep each head as fetch does: a valid head stays valid and unchanged until the warp issues,
+  // its control instruction resolves or a new warp is launched in its slot
+  logic [NumSlots-1:0] head_valid_q;
+  dec_t [NumSlots-1:0] head_q;
+  logic [NumSlots-1:0] head_moves_q;
+
+  always_ff @(posedge clk_i) begin
+    head_valid_q <= head_valid_i;
+    head_q <= head_i;
+    for (int w = 0; w < NumSlots; w++) begin
+      head_moves_q[w] <= (issue.valid && (issue.slot == slot_t'(w))) ||
+                         (ctrl_done_i.valid && (ctrl_done_i.slot == slot_t'(w))) ||
+                         (warp_init_i.valid && (warp_init_i.slot == slot_t'(w)));
+    end
+  end
+
+  always_comb begin
+    if (!init_q) begin
+      for (int w = 0; w < NumSlots; w++) begin
+        if (head_valid_q[w] && !head_moves_q[w]) begin
+          assume (head_valid_i[w] && (head_i[w].pipe == head_q[w].pipe));
+        end
+        if (ctrl_done_i.valid && (ctrl_done_i.slot == slot_t'(w))) begin
+          assume (u_sched.ctrl_pending_q[w]);
+        end
+        if (warp_init_i.valid && (warp_init_i.slot == slot_t'(w))) begin
+          assume (!warp_ready_i[w]);
+        end
+      end
+    end
+  end
+
 endmodule

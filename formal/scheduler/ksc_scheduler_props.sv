@@ -10,6 +10,8 @@ module ksc_scheduler_props
     input logic      [NumSlots-1:0]               grant_vec_i,
     input logic      [NumSlots-1:0][NumSlots-1:0] older_i,
     input logic      [ WindowW-1:0]               win_i,
+    input win_t                                   win_num_i,
+    input logic      [NumParts-1:0][MemCreditW-1:0] mem_credit_i,
     input logic                                   first_i,
     input logic      [NumParts-1:0][ BudgetW-1:0] count_i,
     input logic      [NumParts-1:0][ BudgetW-1:0] budget_s1_i,
@@ -76,6 +78,46 @@ module ksc_scheduler_props
     end
   end
 
+  // Number the windows from reset
+  win_t num_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      num_q <= '0;
+    end else if (pos_q == LastPos) begin
+      num_q <= num_q + 1'b1;
+    end
+  end
+
+  // Keep the credit and the memory issues of the two cycles before
+  logic [NumParts-1:0][MemCreditW-1:0] credit_d1_q, credit_d2_q;
+  logic [NumParts-1:0] mem_hit, mem_hit_d1_q, mem_hit_d2_q;
+  logic [NumParts-1:0] mem_place_ok;
+  logic win_ok;
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      mem_hit[p] = hit[p] && (issue_i.inst.pipe == PIPE_MEM);
+      mem_place_ok[p] = !mem_hit[p] || ({1'b0, credit_d2_q[p]} >
+                        (MemCreditW + 1)'(mem_hit_d2_q[p]) + (MemCreditW + 1)'(mem_hit_d1_q[p]));
+    end
+    win_ok = (win_num_i == num_q) && (!issue_i.valid || (issue_i.win == num_q));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_d1_q  <= '0;
+      credit_d2_q  <= '0;
+      mem_hit_d1_q <= '0;
+      mem_hit_d2_q <= '0;
+    end else begin
+      credit_d1_q  <= mem_credit_i;
+      credit_d2_q  <= credit_d1_q;
+      mem_hit_d1_q <= mem_hit;
+      mem_hit_d2_q <= mem_hit_d1_q;
+    end
+  end
+
   // Form the rules per partition
   logic [NumParts-1:0] within_budget;
   logic [NumParts-1:0] strict_budget;
@@ -125,6 +167,8 @@ module ksc_scheduler_props
       assert (&config_match);
       assert (&stage1_sound);
       assert (older_antisymmetric);
+      assert (win_ok);
+      assert (&mem_place_ok);
     end
   end
 `else
@@ -143,6 +187,10 @@ module ksc_scheduler_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) &config_match);
   InBudgetFlagSound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &stage1_sound);
+  IssueWindowFromReset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) win_ok);
+  MemIssueFindsPlace :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &mem_place_ok);
 `endif
 
 endmodule

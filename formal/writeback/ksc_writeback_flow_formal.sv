@@ -9,6 +9,7 @@ module ksc_writeback_flow_formal
     input pipe_rsp_t                  int_rsp_i,
     input pipe_rsp_t                  fma_rsp_i,
     input ld_wr_t                     ld_wr_i,
+    input ld_lend_t   [ NumBanks-1:0] ld_lend_i,
     input clr_req_t   [ NumBanks-1:0] clr_req_i,
     input logic       [ NumBanks-1:0] wr_blocked_i,
     input rank_t                      rank_i,
@@ -21,7 +22,7 @@ module ksc_writeback_flow_formal
   localparam int unsigned EntryCountW = $clog2(PoolEntries + 1);
 
   logic int_pool_credit, fma_pool_credit;
-  logic ld_wr_ready;
+  logic [NumBanks-1:0] ld_wr_free;
   logic [NumBanks-1:0] clr_ready;
   rf_wr_t [NumBanks-1:0] rf_wr;
   pred_wr_t [NumPredWr-1:0] pred_wr;
@@ -37,7 +38,8 @@ module ksc_writeback_flow_formal
       .int_pool_credit_o(int_pool_credit),
       .fma_pool_credit_o(fma_pool_credit),
       .ld_wr_i          (ld_wr_i),
-      .ld_wr_ready_o    (ld_wr_ready),
+      .ld_wr_free_o     (ld_wr_free),
+      .ld_lend_i        (ld_lend_i),
       .clr_req_i        (clr_req_i),
       .clr_ready_o      (clr_ready),
       .wr_blocked_i     (wr_blocked_i),
@@ -61,8 +63,7 @@ module ksc_writeback_flow_formal
       .fma_rsp_i        (fma_rsp_i),
       .int_pool_credit_i(int_pool_credit),
       .fma_pool_credit_i(fma_pool_credit),
-      .ld_wr_i          (ld_wr_i),
-      .ld_wr_ready_i    (ld_wr_ready),
+      .ld_wr_free_i     (ld_wr_free),
       .clr_ready_i      (clr_ready),
       .rf_wr_i          (rf_wr),
       .pred_wr_i        (pred_wr),
@@ -112,6 +113,20 @@ module ksc_writeback_flow_formal
     end
   end
 
+  // Keep the memory pipe's credits: two per bank, one taken per load write and one back per pulse
+  logic [NumBanks-1:0][LdWrSlotW-1:0] ld_credit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_credit_q <= {NumBanks{LdWrSlotW'(LdWrSlots)}};
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        ld_credit_q[b] <= ld_credit_q[b] + LdWrSlotW'(ld_wr_free[b])
+                        - LdWrSlotW'(ld_wr_i.valid && (ld_wr_i.bank == BankW'(b)));
+      end
+    end
+  end
+
   // Remember each partition's region and whether it was in use
   logic [NumParts-1:0][BlockCountW-1:0] last_base_q, last_limit_q;
   logic [NumParts-1:0] last_used_q;
@@ -139,6 +154,9 @@ module ksc_writeback_flow_formal
           assume (part_cfg_i[p].reg_limit == last_limit_q[p]);
         end
       end
+    end
+    if (ld_wr_i.valid) begin
+      assume (ld_credit_q[ld_wr_i.bank] != '0);
     end
     for (int k = 0; k < NumLanes; k++) begin
       if (open_q[k]) begin
@@ -175,6 +193,19 @@ module ksc_writeback_flow_formal
     assign entry_meta[1][i] = u_wb.g_pool[1].u_pool.entry_q[i].meta;
   end
 
+  // Places held per bank and the positions of their head and tail
+  localparam int unsigned CreditSumW = LdWrSlotW + 2;
+  logic [NumBanks-1:0][LdWrSlots-1:0] load_held;
+  logic [NumBanks-1:0] load_count_one;
+  logic [NumBanks-1:0][$clog2(LdWrSlots)-1:0] load_head_idx, load_tail;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_place
+    assign load_held[b] = u_wb.g_load[b].u_queue.held_q;
+    assign load_head_idx[b] = u_wb.g_load[b].u_queue.head_q;
+    assign load_tail[b] = u_wb.g_load[b].u_queue.tail_q;
+    assign load_count_one[b] = (u_wb.load_count[b] == LdWrSlotW'(1));
+  end
+
   logic [NumParts-1:0][3:0] used_by;
   retire_t [NumLanes-1:0] retire_held;
   logic [NumLanes-1:0][PoolEntries-1:0] pick_sel;
@@ -199,6 +230,18 @@ module ksc_writeback_flow_formal
   always @(posedge clk_i) begin
     if (rst_ni) begin
       assert (used_by == u_props.pending_q);
+      for (int b = 0; b < NumBanks; b++) begin
+        assert (ld_credit_q[b] <= LdWrSlotW'(LdWrSlots));
+        assert (u_wb.load_count[b] <= LdWrSlotW'(LdWrSlots));
+        assert (CreditSumW'(ld_credit_q[b]) + CreditSumW'(u_wb.load_count[b]) +
+                CreditSumW'(ld_wr_free[b]) == CreditSumW'(LdWrSlots));
+        if (load_count_one[b]) begin
+          assert (load_held[b] == (LdWrSlots'(1) << load_head_idx[b]));
+        end else begin
+          assert ((load_held[b] == '0) || (load_held[b] == '1));
+        end
+        assert ((load_tail[b] == load_head_idx[b]) == !load_count_one[b]);
+      end
       for (int k = 0; k < NumLanes; k++) begin
         assert (held_q[k] == EntryCountW'($countones(used[k])) + EntryCountW'(u_wb.credit_q[k]));
         assert ((pick_sel[k] & (pick_sel[k] - 1'b1)) == '0);

@@ -13,8 +13,7 @@ module ksc_writeback_flow_props
     input pipe_rsp_t                    fma_rsp_i,
     input logic                         int_pool_credit_i,
     input logic                         fma_pool_credit_i,
-    input ld_wr_t                       ld_wr_i,
-    input logic                         ld_wr_ready_i,
+    input logic       [ NumBanks-1:0]   ld_wr_free_i,
     input logic       [ NumBanks-1:0]   clr_ready_i,
     input rf_wr_t     [ NumBanks-1:0]   rf_wr_i,
     input pred_wr_t   [NumPredWr-1:0]   pred_wr_i,
@@ -78,20 +77,14 @@ module ksc_writeback_flow_props
     end
   end
 
-  // Remember the load grants and flushes of the last cycle, because every output of the writeback is
-  // registered and shows the grant and the drain of the cycle before. A clear is acknowledged in the
-  // cycle its write leaves.
-  logic [NumBanks-1:0] last_other_q;
+  // Remember the flushes of the last cycle, because every output of the writeback is registered and
+  // shows the drain of the cycle before
   logic [NumParts-1:0] last_flush_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_other_q <= '0;
       last_flush_q <= '0;
     end else begin
-      for (int b = 0; b < NumBanks; b++) begin
-        last_other_q[b] <= ld_wr_ready_i && (ld_wr_i.bank == BankW'(b));
-      end
       last_flush_q <= part_flush_i;
     end
   end
@@ -135,7 +128,9 @@ module ksc_writeback_flow_props
     result_writes = '0;
     clean_retires = 3'(clean_reg[0]) + 3'(clean_reg[1]);
     for (int b = 0; b < NumBanks; b++) begin
-      result_write[b] = rf_wr_i[b].valid && !last_other_q[b] && !clr_ready_i[b];
+      // A free pulse marks a held load write, or a dropped one beside a result write that is then
+      // left unchecked here
+      result_write[b] = rf_wr_i[b].valid && !ld_wr_free_i[b] && !clr_ready_i[b];
       result_writes += 3'(result_write[b]);
       write_ok[b] = !result_write[b];
       for (int k = 0; k < NumLanes; k++) begin

@@ -12,7 +12,7 @@ bmc: depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -I include --top ksc_writeback_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_wb_pool.sv ksc_writeback.sv ksc_writeback_flow_props.sv ksc_writeback_flow_formal.sv
+read_slang -DFORMAL -DSYNTHESIS -I include --top ksc_writeback_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_wb_pool.sv ksc_wb_load_queue.sv ksc_writeback.sv ksc_writeback_flow_props.sv ksc_writeback_flow_formal.sv
 prep -top ksc_writeback_flow_formal
 # Split wide registers so that the bits no property reads are removed
 splitcells
@@ -23,6 +23,7 @@ include/ksc_assert.svh ../../rtl/include/ksc_assert.svh
 ../../rtl/pkg/ksc_isa_pkg.sv
 ../../rtl/pkg/ksc_pkg.sv
 ../../rtl/wb/ksc_wb_pool.sv
+../../rtl/wb/ksc_wb_load_queue.sv
 ../../rtl/wb/ksc_writeback.sv
 ksc_writeback_flow_props.sv
 ksc_writeback_flow_formal.sv

@@ -170,7 +170,8 @@ module ksc_core
   logic         [NumParts-1:0]              mem_ctx_ready;
   ctrl_in_t                                 ctrl_in;
   ld_wr_t                                   ld_wr;
-  logic                                     ld_wr_ready;
+  logic         [NumBanks-1:0]              ld_wr_free;
+  ld_lend_t     [NumBanks-1:0]              ld_lend;
   sb_clr_t      [NumSbClr-1:0]              sb_clr;
   retire_t      [NumRetire-1:0]             retire;
 
@@ -436,7 +437,8 @@ module ksc_core
     .int_pool_credit_o (int_pool_credit),
     .fma_pool_credit_o (fma_pool_credit),
     .ld_wr_i           (ld_wr),
-    .ld_wr_ready_o     (ld_wr_ready),
+    .ld_wr_free_o      (ld_wr_free),
+    .ld_lend_i         (ld_lend),
     .clr_req_i         (clr_req),
     .clr_ready_o       (clr_ready),
     .wr_blocked_i      (rf_wr_blocked),

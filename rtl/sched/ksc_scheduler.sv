@@ -55,6 +55,7 @@ module ksc_scheduler
   // ------------------------------------------------------------------
 
   logic [WindowW-1:0] win_q;
+  win_t win_num_q;
   logic first_q;
 
   // Configuration seen by the stage-1 decision and by the running window
@@ -100,6 +101,7 @@ module ksc_scheduler
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_q <= '0;
+      win_num_q <= '0;
       first_q <= 1'b1;
       level_s1_q <= '0;
       budget_s1_q <= '0;
@@ -109,6 +111,9 @@ module ksc_scheduler
     end else begin
       win_q   <= win_q + 1'b1;
       first_q <= 1'b0;
+      if (win_q == LastPos) begin
+        win_num_q <= win_num_q + 1'b1;
+      end
       if (first_q || win_q == LatchPos) begin
         for (int p = 0; p < NumParts; p++) begin
           level_s1_q[p]  <= part_cfg_i[p].level;
@@ -466,6 +471,8 @@ module ksc_scheduler
     issue_d.part = grant_part;
     issue_d.seq = seq_q[grant_slot];
     issue_d.reclaimed = !in_budget_q[grant_part];
+    // Name the window of the issue cycle, the next one when the grant is in the last position
+    issue_d.win = win_num_q + win_t'(win_q == LastPos);
     issue_d.active = active_mask_i[grant_slot];
     issue_d.inst = head_i[grant_slot];
   end
@@ -567,6 +574,15 @@ module ksc_scheduler
   logic [NumSlots-1:0] head_valid_d1, head_valid_d2;
   logic issue_valid_d1, issue_valid_d2;
   slot_t issue_slot_d1, issue_slot_d2;
+  logic [NumParts-1:0][MemCreditW-1:0] mem_credit_d1, mem_credit_d2;
+  logic [NumParts-1:0] mem_issue_d1, mem_issue_d2;
+  logic [NumParts-1:0] mem_issue;
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      mem_issue[p] = issue_q.valid && (issue_q.inst.pipe == PIPE_MEM) && (issue_q.part == part_t'(p));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -580,6 +596,10 @@ module ksc_scheduler
       issue_valid_d2 <= 1'b0;
       issue_slot_d1 <= '0;
       issue_slot_d2 <= '0;
+      mem_credit_d1 <= '0;
+      mem_credit_d2 <= '0;
+      mem_issue_d1 <= '0;
+      mem_issue_d2 <= '0;
     end else begin
       ready_d1 <= warp_ready_i;
       ready_d2 <= ready_d1;
@@ -591,6 +611,21 @@ module ksc_scheduler
       issue_valid_d2 <= issue_valid_d1;
       issue_slot_d1 <= issue_q.slot;
       issue_slot_d2 <= issue_slot_d1;
+      mem_credit_d1 <= mem_credit_i;
+      mem_credit_d2 <= mem_credit_d1;
+      mem_issue_d1 <= mem_issue;
+      mem_issue_d2 <= mem_issue_d1;
+    end
+  end
+
+  // Check each memory issue against the credit that stage 1 saw two cycles before
+  logic [NumParts-1:0] mem_place_ok;
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      mem_place_ok[p] = !mem_issue[p] ||
+                        ({1'b0, mem_credit_d2[p]} >
+                         (MemCreditW + 1)'(mem_issue_d2[p]) + (MemCreditW + 1)'(mem_issue_d1[p]));
     end
   end
 
@@ -610,6 +645,8 @@ module ksc_scheduler
   `KSC_ASSERT_IF(IssueHasFreeUnit, issue_q.valid, !(&cu_busy_i))
   `KSC_ASSERT_IF(ReclaimOnlyWhenNoneInBudget, grant_valid && !in_budget_q[grant_part],
                  !(|(has_cand & in_budget_q)))
+  `KSC_ASSERT(MemIssueHasPlace, mem_place_ok == '1)
+  `KSC_ASSERT_IF(IssueWindowOfIssueCycle, issue_q.valid, issue_q.win == win_num_q)
   `KSC_ASSERT(CollectorNotOversubscribed, cu_taken <= CuCountW'(NumCu))
   `KSC_ASSERT_IF(IntRetireWasIssued, retire_i[RetireInt].valid, int_base != '0)
   `KSC_ASSERT_IF(FmaRetireWasIssued, retire_i[RetireFma].valid, fma_base != '0)

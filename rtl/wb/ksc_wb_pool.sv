@@ -26,7 +26,7 @@ module ksc_wb_pool
     output warp_data_t                                            pick_data_o,
     output mask_t                                                 pick_pred_o,
     output logic       [              DataW-1:0]                  pick_sig_o,
-    output logic       [           NumParts-1:0]                  part_busy_o
+    output logic       [           NumParts-1:0]                  busy_next_o
 );
 
   localparam int unsigned IdxW = $clog2(PoolEntries);
@@ -183,7 +183,7 @@ module ksc_wb_pool
   assign pick_mask_o = picked.mask;
   assign pick_data_o = picked.data;
   assign pick_pred_o = picked.pred;
-  assign pick_sig_o = picked.sig;
+  assign pick_sig_o  = picked.sig;
 
   // Track entry state
   always_comb begin
@@ -248,12 +248,13 @@ module ksc_wb_pool
     end
   end
 
-  // Report partitions with results in the pool
+  // Report the partitions with results in the pool in the next cycle
   always_comb begin
-    part_busy_o = '0;
+    busy_next_o = '0;
     for (int i = 0; i < PoolEntries; i++) begin
-      if (used_q[i]) begin
-        part_busy_o[entry_q[i].meta.part] = 1'b1;
+      if (used_d[i]) begin
+        busy_next_o[(alloc_valid_o && (free_idx == IdxW'(i))) ? rsp_i.meta.part :
+                    entry_q[i].meta.part] = 1'b1;
       end
     end
   end

@@ -12,7 +12,8 @@ module ksc_writeback
     output logic                       int_pool_credit_o,
     output logic                       fma_pool_credit_o,
     input  ld_wr_t                     ld_wr_i,
-    output logic                       ld_wr_ready_o,
+    output logic       [ NumBanks-1:0] ld_wr_free_o,
+    input  ld_lend_t   [ NumBanks-1:0] ld_lend_i,
     input  clr_req_t   [ NumBanks-1:0] clr_req_i,
     output logic       [ NumBanks-1:0] clr_ready_o,
     input  logic       [ NumBanks-1:0] wr_blocked_i,
@@ -34,8 +35,9 @@ module ksc_writeback
   localparam int unsigned PoolInt = 0;
   localparam int unsigned PoolFma = 1;
   localparam int unsigned IdxW = $clog2(PoolEntries);
-  // Age matrix rows: INT entries, FMA entries, then the load write
-  localparam int unsigned NumAged = NumPools * PoolEntries + 1;
+  localparam int unsigned SlotIdxW = $clog2(LdWrSlots);
+  // Age matrix rows: INT entries, FMA entries, then the load places of each bank
+  localparam int unsigned NumAged = NumPools * PoolEntries + NumBanks * LdWrSlots;
   localparam int unsigned AgedLoad = NumPools * PoolEntries;
 
   // Pools
@@ -54,7 +56,7 @@ module ksc_writeback
   warp_data_t [NumPools-1:0] pick_data;
   mask_t [NumPools-1:0] pick_pred;
   logic [NumPools-1:0][DataW-1:0] pick_sig;
-  logic [NumPools-1:0][NumParts-1:0] pool_busy;
+  logic [NumPools-1:0][NumParts-1:0] pool_busy_next;
   logic [NumAged-1:0][NumAged-1:0] older_q, older_d;
 
   assign pool_rsp[PoolInt] = int_rsp_i;
@@ -102,7 +104,7 @@ module ksc_writeback
         .pick_data_o  (pick_data[k]),
         .pick_pred_o  (pick_pred[k]),
         .pick_sig_o   (pick_sig[k]),
-        .part_busy_o  (pool_busy[k])
+        .busy_next_o  (pool_busy_next[k])
     );
   end
 
@@ -120,17 +122,60 @@ module ksc_writeback
 
   assign reserved = (phase_q == '0);
 
-  // Notice a new load write so it ages from its first cycle
-  logic load_waiting_q;
-  logic load_new;
-
-  assign load_new = ld_wr_i.valid && !load_waiting_q;
+  // Take the flush one cycle late for the held load writes
+  logic [NumParts-1:0] flush_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_waiting_q <= 1'b0;
+      flush_q <= '0;
     end else begin
-      load_waiting_q <= ld_wr_i.valid && !ld_wr_ready_o;
+      flush_q <= part_flush_i;
+    end
+  end
+
+  // Hold load writes per bank
+  logic [NumBanks-1:0] load_take;
+  logic [NumBanks-1:0] load_leave;
+  logic [NumBanks-1:0][SlotIdxW-1:0] load_tail;
+  logic [NumBanks-1:0][SlotIdxW-1:0] load_head_idx;
+  ld_wr_t [NumBanks-1:0] load_head;
+  logic [NumBanks-1:0][LdWrSlotW-1:0] load_count;
+  logic [NumBanks-1:0][NumParts-1:0] load_busy_next;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_load
+    assign load_take[b] = ld_wr_i.valid && (ld_wr_i.bank == BankW'(b));
+
+    ksc_wb_load_queue #(
+        .Bank(b)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .take_i     (load_take[b]),
+        .ld_wr_i    (ld_wr_i),
+        .leave_i    (load_leave[b]),
+        .tail_idx_o (load_tail[b]),
+        .head_idx_o (load_head_idx[b]),
+        .head_o     (load_head[b]),
+        .count_o    (load_count[b]),
+        .busy_next_o(load_busy_next[b])
+    );
+  end
+
+  // Rank each head by its own lent key or the lend of the loads still waiting for its bank
+  logic [NumBanks-1:0] load_drop;
+  logic [NumBanks-1:0] load_want;
+  logic [NumBanks-1:0][PartW:0] load_key;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      logic [PartW:0] lend_key;
+      load_drop[b] = load_head[b].valid && flush_q[load_head[b].owner];
+      load_want[b] = load_head[b].valid && !flush_q[load_head[b].owner];
+      load_key[b] = rank_key(rank_q, load_head[b].part, load_head[b].reclaimed);
+      lend_key = rank_key(rank_q, ld_lend_i[b].part, ld_lend_i[b].reclaimed);
+      if (ld_lend_i[b].valid && (lend_key > load_key[b])) begin
+        load_key[b] = lend_key;
+      end
     end
   end
 
@@ -147,14 +192,18 @@ module ksc_writeback
     end
   end
 
-  // Compare a pool pick with a presented load write by age. A load in its first cycle is the youngest.
-  logic [NumPools-1:0] pool_older_than_load;
+  // Compare each pool pick with the head load write of each bank by age
+  logic [NumBanks-1:0][NumPools-1:0] pool_older_than_load;
 
   always_comb begin
-    for (int k = 0; k < NumPools; k++) begin
-      pool_older_than_load[k] = !load_waiting_q;
-      for (int i = 0; i < PoolEntries; i++) begin
-        pool_older_than_load[k] |= pick_sel[k][i] && older_q[k*PoolEntries+i][AgedLoad];
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int k = 0; k < NumPools; k++) begin
+        pool_older_than_load[b][k] = 1'b0;
+        for (int i = 0; i < PoolEntries; i++) begin
+          pool_older_than_load[b][k] |=
+              pick_sel[k][i] &&
+              older_q[k*PoolEntries+i][AgedLoad+b*LdWrSlots+int'(load_head_idx[b])];
+        end
       end
     end
   end
@@ -186,80 +235,64 @@ module ksc_writeback
     end
   end
 
-  // Offer each pool pick to its bank. A pick of a flushed partition still takes part, which keeps
-  // part_flush_i off ld_wr_ready_o, and it drains without a write if it wins.
+  // Offer each pool pick to its bank. A pick of a flushed partition needs no bank.
   logic [NumPools-1:0] pick_writes;
   logic [NumBanks-1:0][NumPools-1:0] offer;
-  logic [NumBanks-1:0][NumPools-1:0] pool_first;
 
   always_comb begin
     for (int k = 0; k < NumPools; k++) begin
-      pick_writes[k] = pick_full[k] && (pick_meta[k].trap == TRAP_NONE) &&
+      pick_writes[k] = pick_full[k] && !pick_killed[k] && (pick_meta[k].trap == TRAP_NONE) &&
                        (pick_meta[k].wr_kind == WR_REG);
     end
     for (int b = 0; b < NumBanks; b++) begin
       for (int k = 0; k < NumPools; k++) begin
         offer[b][k] = pick_writes[k] && (pick_meta[k].dst_bank == BankW'(b));
       end
-      pool_first[b][PoolInt] = offer[b][PoolInt] &&
-        (!offer[b][PoolFma] || (pick_key[PoolInt] > pick_key[PoolFma]) ||
-         ((pick_key[PoolInt] == pick_key[PoolFma]) && int_older_than_fma));
-      pool_first[b][PoolFma] = offer[b][PoolFma] && !pool_first[b][PoolInt];
     end
   end
 
-  // Take the lent rank of the load write one cycle late, like the rank itself, so that the
-  // presented load and the blocked flags are the only late inputs of ld_wr_ready_o
-  part_t load_part_q;
-  logic  load_reclaimed_q;
+  // Rank the two offers and the head load write of each bank by key, then age
+  logic int_beats_fma;
+  logic [NumBanks-1:0][NumPools-1:0] pool_beats_load;
+  logic [NumBanks-1:0][NumPools-1:0] pool_first;
+  logic [NumBanks-1:0] load_first;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      load_part_q <= '0;
-      load_reclaimed_q <= 1'b0;
-    end else begin
-      load_part_q <= ld_wr_i.part;
-      load_reclaimed_q <= ld_wr_i.reclaimed;
-    end
-  end
-
-  // Decide from registers for each bank whether a load write there would lose
-  logic [PartW:0] load_key;
-  logic [NumPools-1:0] pool_beats_load;
-  logic [NumBanks-1:0] load_loses;
-
-  assign load_key = rank_key(rank_q, load_part_q, load_reclaimed_q);
+  assign int_beats_fma = (pick_key[PoolInt] > pick_key[PoolFma]) ||
+                         ((pick_key[PoolInt] == pick_key[PoolFma]) && int_older_than_fma);
 
   always_comb begin
-    for (int k = 0; k < NumPools; k++) begin
-      pool_beats_load[k] = (pick_key[k] > load_key) ||
-                           ((pick_key[k] == load_key) && pool_older_than_load[k]);
-    end
     for (int b = 0; b < NumBanks; b++) begin
-      load_loses[b] = clr_reserved[b] ||
-                      (pool_first[b][PoolInt] && pool_beats_load[PoolInt]) ||
-                      (pool_first[b][PoolFma] && pool_beats_load[PoolFma]);
+      for (int k = 0; k < NumPools; k++) begin
+        pool_beats_load[b][k] = (pick_key[k] > load_key[b]) ||
+                                ((pick_key[k] == load_key[b]) && pool_older_than_load[b][k]);
+      end
+      pool_first[b][PoolInt] = offer[b][PoolInt] && (!offer[b][PoolFma] || int_beats_fma) &&
+                               (!load_want[b] || pool_beats_load[b][PoolInt]);
+      pool_first[b][PoolFma] = offer[b][PoolFma] && (!offer[b][PoolInt] || !int_beats_fma) &&
+                               (!load_want[b] || pool_beats_load[b][PoolFma]);
+      load_first[b] = load_want[b] &&
+                      (!offer[b][PoolInt] || !pool_beats_load[b][PoolInt]) &&
+                      (!offer[b][PoolFma] || !pool_beats_load[b][PoolFma]);
     end
   end
 
   // Arbitrate each bank write port
-  logic [NumBanks-1:0] want_load;
   logic [NumBanks-1:0] grant_load;
   logic [NumBanks-1:0][NumPools-1:0] grant_pool;
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      want_load[b] = ld_wr_i.valid && (ld_wr_i.bank == BankW'(b)) && !wr_blocked_i[b];
-      grant_load[b] = want_load[b] && !load_loses[b];
+      grant_load[b] = load_first[b] && !wr_blocked_i[b] && !clr_reserved[b];
 
       // Give clears the reserved cycle and any idle cycle
       grant_clear[b] = clr_live[b] && !wr_blocked_i[b] &&
-                       (clr_reserved[b] || ((offer[b] == '0) && !want_load[b]));
+                       (clr_reserved[b] || ((offer[b] == '0) && !load_want[b]));
 
       for (int k = 0; k < NumPools; k++) begin
-        grant_pool[b][k] = pool_first[b][k] && !wr_blocked_i[b] && !clr_reserved[b] &&
-                           !grant_load[b];
+        grant_pool[b][k] = pool_first[b][k] && !wr_blocked_i[b] && !clr_reserved[b];
       end
+
+      load_leave[b] = grant_load[b] || load_drop[b];
     end
   end
 
@@ -275,9 +308,7 @@ module ksc_writeback
     end
   end
 
-  // Form the load ready apart from the grants, whose fanout into the write data would slow it
-  assign ld_wr_ready_o = ld_wr_i.valid && !wr_blocked_i[ld_wr_i.bank] && !load_loses[ld_wr_i.bank];
-  assign clr_ready_o   = clr_grant_q;
+  assign clr_ready_o = clr_grant_q;
 
   // Form the bank writes of this cycle
   rf_wr_t [NumBanks-1:0] rf_wr_d;
@@ -291,9 +322,9 @@ module ksc_writeback
         rf_wr_d[b].mask  = '1;
       end else if (grant_load[b]) begin
         rf_wr_d[b].valid = 1'b1;
-        rf_wr_d[b].row   = ld_wr_i.row;
-        rf_wr_d[b].mask  = ld_wr_i.mask;
-        rf_wr_d[b].data  = ld_wr_i.data;
+        rf_wr_d[b].row   = load_head[b].row;
+        rf_wr_d[b].mask  = load_head[b].mask;
+        rf_wr_d[b].data  = load_head[b].data;
       end else begin
         for (int k = 0; k < NumPools; k++) begin
           if (grant_pool[b][k] && !pick_killed[k]) begin
@@ -338,6 +369,7 @@ module ksc_writeback
       retire_d[k].seq = pick_meta[k].seq;
       retire_d[k].pc = pick_meta[k].pc;
       retire_d[k].reclaimed = pick_meta[k].reclaimed;
+      retire_d[k].win = pick_meta[k].win;
       retire_d[k].cause = pick_killed[k] ? TRAP_KILLED : pick_meta[k].trap;
       retire_d[k].sig = clean ? pick_sig[k] : '0;
     end
@@ -353,6 +385,16 @@ module ksc_writeback
   sb_clr_t [NumPools-1:0] sb_clr_q;
   retire_t [NumPools-1:0] retire_q;
   logic [NumPools-1:0] credit_q;
+  logic [NumBanks-1:0] free_q;
+  logic [NumParts-1:0] busy_q;
+  logic [NumParts-1:0] busy_next;
+
+  always_comb begin
+    busy_next = pool_busy_next[PoolInt] | pool_busy_next[PoolFma];
+    for (int b = 0; b < NumBanks; b++) begin
+      busy_next |= load_busy_next[b];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -363,6 +405,8 @@ module ksc_writeback
       sb_clr_q   <= '0;
       retire_q   <= '0;
       credit_q   <= '0;
+      free_q     <= '0;
+      busy_q     <= '0;
     end else begin
       for (int b = 0; b < NumBanks; b++) begin
         wr_valid_q[b] <= rf_wr_d[b].valid;
@@ -373,6 +417,8 @@ module ksc_writeback
       sb_clr_q  <= sb_clr_d;
       retire_q  <= retire_d;
       credit_q  <= pool_drain;
+      free_q    <= load_leave;
+      busy_q    <= busy_next;
     end
   end
 
@@ -402,13 +448,14 @@ module ksc_writeback
   assign int_pool_credit_o = credit_q[PoolInt];
   assign fma_pool_credit_o = credit_q[PoolFma];
 
-  // Age pool entries from half 0 and the load write from its first cycle
+  // Age pool entries from half 0 and load writes from their arrival
   always_comb begin
     older_d = older_q;
     for (int n = 0; n < NumAged; n++) begin
       logic fresh;
-      if (n == AgedLoad) begin
-        fresh = load_new;
+      if (n >= AgedLoad) begin
+        fresh = load_take[(n-AgedLoad)/LdWrSlots] &&
+                (load_tail[(n-AgedLoad)/LdWrSlots] == SlotIdxW'((n - AgedLoad) % LdWrSlots));
       end else begin
         fresh = pool_alloc[n/PoolEntries] &&
                 (pool_alloc_idx[n/PoolEntries] == IdxW'(n % PoolEntries));
@@ -430,17 +477,23 @@ module ksc_writeback
     end
   end
 
-  assign part_busy_o = pool_busy[PoolInt] | pool_busy[PoolFma];
+  assign part_busy_o  = busy_q;
+  assign ld_wr_free_o = free_q;
 
-  // Check the write ports
+  // Check the write ports and the held load writes
   for (genvar b = 0; b < NumBanks; b++) begin : g_check
     `KSC_ASSERT(NoGrantWhenBlocked, !(rf_wr_d[b].valid && wr_blocked_i[b]))
     `KSC_ASSERT(OneSourcePerBank, $onehot0({grant_pool[b], grant_load[b], grant_clear[b]}))
     `KSC_ASSERT(ClearWinsReserved,
                 clr_reserved[b] && clr_req_i[b].valid && !wr_blocked_i[b] |=> clr_ready_o[b])
     `KSC_ASSERT_IF(ClearHeldWhileWaiting, clr_wait_q[b] || clr_ready_o[b], clr_req_i[b].valid)
+    `KSC_ASSERT_IF(LoadHasPlace, load_take[b], load_count[b] < LdWrSlotW'(LdWrSlots))
+    `KSC_ASSERT(HeldWithinSlots, load_count[b] <= LdWrSlotW'(LdWrSlots))
+    `KSC_ASSERT(FreeAfterLeave, ld_wr_free_o[b] == $past(load_leave[b]))
+    `KSC_ASSERT_IF(LeaveOnlyHead, load_leave[b], load_head[b].valid)
+    `KSC_ASSERT_IF(DropOnlyFlushed, load_drop[b], !grant_load[b] && flush_q[load_head[b].owner])
+    `KSC_ASSERT(LoadWriteIsHead,
+                grant_load[b] |=> rf_wr_o[b].valid && (rf_wr_o[b].row == $past(load_head[b].row)))
   end
-  `KSC_ASSERT_IF(LoadReadyOnlyWhenValid, ld_wr_ready_o, ld_wr_i.valid)
-  `KSC_ASSERT(LoadReadyIsGrant, ld_wr_ready_o == (grant_load != '0))
 
 endmodule

@@ -1,0 +1,123 @@
+// Held load writes of one bank
+
+`include "ksc_assert.svh"
+
+module ksc_wb_load_queue
+  import ksc_pkg::*;
+#(
+    parameter  int unsigned Bank     = 0,
+    localparam int unsigned SlotIdxW = $clog2(LdWrSlots)
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   take_i,
+    // Valid and bank are decoded into take_i
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ld_wr_t                 ld_wr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                   leave_i,
+    output logic   [ SlotIdxW-1:0] tail_idx_o,
+    output logic   [ SlotIdxW-1:0] head_idx_o,
+    output ld_wr_t                 head_o,
+    output logic   [LdWrSlotW-1:0] count_o,
+    output logic   [ NumParts-1:0] busy_next_o
+);
+
+  // Held write without its bank
+  typedef struct packed {
+    logic [RowW-1:0] row;
+    mask_t           mask;
+    warp_data_t      data;
+    part_t           owner;
+    part_t           part;
+    logic            reclaimed;
+  } place_t;
+
+  place_t [LdWrSlots-1:0] place_q;
+  logic [LdWrSlots-1:0] held_q, held_d;
+  logic [SlotIdxW-1:0] head_q, head_d;
+  logic [SlotIdxW-1:0] tail_q, tail_d;
+
+  function automatic logic [SlotIdxW-1:0] next_idx(input logic [SlotIdxW-1:0] idx);
+    return (idx == SlotIdxW'(LdWrSlots - 1)) ? '0 : idx + 1'b1;
+  endfunction
+
+  // Advance the head on a write or drop and the tail on an arrival
+  always_comb begin
+    held_d = held_q;
+    head_d = head_q;
+    tail_d = tail_q;
+    if (leave_i) begin
+      held_d[head_q] = 1'b0;
+      head_d = next_idx(head_q);
+    end
+    if (take_i) begin
+      held_d[tail_q] = 1'b1;
+      tail_d = next_idx(tail_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      held_q <= held_d;
+      head_q <= head_d;
+      tail_q <= tail_d;
+    end
+  end
+
+  // Store the arriving write. A place is read only while held, so it needs no reset.
+  always_ff @(posedge clk_i) begin
+    if (take_i) begin
+      place_q[tail_q].row       <= ld_wr_i.row;
+      place_q[tail_q].mask      <= ld_wr_i.mask;
+      place_q[tail_q].data      <= ld_wr_i.data;
+      place_q[tail_q].owner     <= ld_wr_i.owner;
+      place_q[tail_q].part      <= ld_wr_i.part;
+      place_q[tail_q].reclaimed <= ld_wr_i.reclaimed;
+    end
+  end
+
+  // Present the oldest held write
+  always_comb begin
+    head_o           = '0;
+    head_o.valid     = held_q[head_q];
+    head_o.bank      = BankW'(Bank);
+    head_o.row       = place_q[head_q].row;
+    head_o.mask      = place_q[head_q].mask;
+    head_o.data      = place_q[head_q].data;
+    head_o.owner     = place_q[head_q].owner;
+    head_o.part      = place_q[head_q].part;
+    head_o.reclaimed = place_q[head_q].reclaimed;
+  end
+
+  assign tail_idx_o = tail_q;
+  assign head_idx_o = head_q;
+
+  // Count held writes
+  always_comb begin
+    count_o = '0;
+    for (int s = 0; s < LdWrSlots; s++) begin
+      count_o += LdWrSlotW'(held_q[s]);
+    end
+  end
+
+  // Report the owners held in the next cycle
+  always_comb begin
+    busy_next_o = '0;
+    for (int s = 0; s < LdWrSlots; s++) begin
+      if (held_d[s]) begin
+        busy_next_o[(take_i&&(tail_q==SlotIdxW'(s)))?ld_wr_i.owner : place_q[s].owner] = 1'b1;
+      end
+    end
+  end
+
+  `KSC_ASSERT_IF(TakeHasRoom, take_i, !held_q[tail_q])
+  `KSC_ASSERT_IF(LeaveOnlyHeld, leave_i, held_q[head_q])
+  `KSC_ASSERT(CountWithinSlots, count_o <= LdWrSlotW'(LdWrSlots))
+  `KSC_ASSERT(HeadHeldFirst, (held_q == '0) || held_q[head_q])
+
+endmodule

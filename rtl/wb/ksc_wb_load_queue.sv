@@ -11,10 +11,7 @@ module ksc_wb_load_queue
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   take_i,
-    // Valid and bank are decoded into take_i
-    /* verilator lint_off UNUSEDSIGNAL */
     input  ld_wr_t                 ld_wr_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                   leave_i,
     output logic   [ SlotIdxW-1:0] tail_idx_o,
     output logic   [ SlotIdxW-1:0] head_idx_o,
@@ -23,17 +20,7 @@ module ksc_wb_load_queue
     output logic   [ NumParts-1:0] busy_next_o
 );
 
-  // Held write without its bank
-  typedef struct packed {
-    logic [RowW-1:0] row;
-    mask_t           mask;
-    warp_data_t      data;
-    part_t           owner;
-    part_t           part;
-    logic            reclaimed;
-  } place_t;
-
-  place_t [LdWrSlots-1:0] place_q;
+  ld_wr_t [LdWrSlots-1:0] place_q;
   logic [LdWrSlots-1:0] held_q, held_d;
   logic [SlotIdxW-1:0] head_q, head_d;
   logic [SlotIdxW-1:0] tail_q, tail_d;
@@ -72,26 +59,15 @@ module ksc_wb_load_queue
   // Store the arriving write. A place is read only while held, so it needs no reset.
   always_ff @(posedge clk_i) begin
     if (take_i) begin
-      place_q[tail_q].row       <= ld_wr_i.row;
-      place_q[tail_q].mask      <= ld_wr_i.mask;
-      place_q[tail_q].data      <= ld_wr_i.data;
-      place_q[tail_q].owner     <= ld_wr_i.owner;
-      place_q[tail_q].part      <= ld_wr_i.part;
-      place_q[tail_q].reclaimed <= ld_wr_i.reclaimed;
+      place_q[tail_q] <= ld_wr_i;
     end
   end
 
   // Present the oldest held write
   always_comb begin
-    head_o           = '0;
-    head_o.valid     = held_q[head_q];
-    head_o.bank      = BankW'(Bank);
-    head_o.row       = place_q[head_q].row;
-    head_o.mask      = place_q[head_q].mask;
-    head_o.data      = place_q[head_q].data;
-    head_o.owner     = place_q[head_q].owner;
-    head_o.part      = place_q[head_q].part;
-    head_o.reclaimed = place_q[head_q].reclaimed;
+    head_o       = place_q[head_q];
+    head_o.valid = held_q[head_q];
+    head_o.bank  = BankW'(Bank);
   end
 
   assign tail_idx_o = tail_q;

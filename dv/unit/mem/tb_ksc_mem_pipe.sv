@@ -190,6 +190,31 @@ module tb_ksc_mem_pipe;
   int wb_max = 6;
   int max_held_seen = 0;
 
+  // Outputs as they left the last clock edge
+  typedef struct packed {
+    logic                                mem_req_valid;
+    mem_req_t                            mem_req;
+    logic                                mem_rsp_ready;
+    logic [NumSlots-1:0]                 trk_avail;
+    logic [NumSlots-1:0]                 store_pending;
+    logic [NumParts-1:0][MemCreditW-1:0] mem_credit;
+    ld_wr_t                              ld_wr;
+    ld_lend_t [NumBanks-1:0]             ld_lend;
+    sb_clr_t                             sb_clr;
+    retire_t                             retire;
+    logic [NumParts-1:0]                 part_busy;
+    logic [NumParts-1:0][TagCountW-1:0]  tags_held;
+    fault_evt_t                          unowned;
+  } outputs_t;
+
+  outputs_t edge_outputs;
+  logic edge_valid = 1'b0;
+
+  function automatic outputs_t sample_outputs();
+    return '{mem_req_valid, mem_req, mem_rsp_ready, trk_avail, store_pending, mem_credit, ld_wr,
+             ld_lend, sb_clr, retire, part_busy, tags_held, unowned};
+  endfunction
+
   // Lent rank model: load lines accepted and not yet written, per instruction
   int wait_lines[int];
   int lend_miss[int];
@@ -797,6 +822,9 @@ module tb_ksc_mem_pipe;
 
   // Check one cycle of outputs
   task automatic check_cycle();
+    if (edge_valid && sample_outputs() != edge_outputs) begin
+      fail("an output changed after the inputs of the cycle were driven");
+    end
     rsp_consumed = mem_rsp_valid && mem_rsp_ready;
     if (mem_req_valid && mem_req_ready) accept_request();
     if (mem_rsp_valid && mem_rsp_ready) consume_response();
@@ -828,7 +856,10 @@ module tb_ksc_mem_pipe;
     @(negedge clk);
     check_cycle();
     @(posedge clk);
-    #0.1;
+    #0.05;
+    edge_outputs = sample_outputs();
+    edge_valid = 1'b1;
+    #0.05;
     flush_seen = part_flush;
     cycle++;
   endtask
@@ -961,6 +992,7 @@ module tb_ksc_mem_pipe;
     mem_in = '0;
     ld_wr_free = '0;
     clear_models();
+    edge_valid = 1'b0;
     repeat (3) @(posedge clk);
     #0.1;
     rst_n = 1'b1;
@@ -1242,6 +1274,7 @@ module tb_ksc_mem_pipe;
       int first_issue;
       int last_issue;
       int burst[$];
+      burst.delete();
       part_cfg[1].tag_quota = '0;
       for (int i = 0; i < 3; i++) begin
         int id;
@@ -1326,6 +1359,7 @@ module tb_ksc_mem_pipe;
       int killed_before;
       int retired_before;
       int ids[$];
+      ids.delete();
       set_quota(16, 16, 2, 16);
       min_latency = 150;
       max_latency = 200;
@@ -1441,6 +1475,8 @@ module tb_ksc_mem_pipe;
       int flow_ids[$];
       int start;
       int done;
+      held_ids.delete();
+      flow_ids.delete();
       min_latency = 1;
       max_latency = 10;
       req_ready_pct = 100;

@@ -169,7 +169,8 @@ module ksc_core
   mem_in_t                                  mem_in;
   ctrl_in_t                                 ctrl_in;
   ld_wr_t                                   ld_wr;
-  logic                                     ld_wr_ready;
+  logic         [NumBanks-1:0]              ld_wr_free;
+  ld_lend_t     [NumBanks-1:0]              ld_lend;
   sb_clr_t      [NumSbClr-1:0]              sb_clr;
   retire_t      [NumRetire-1:0]             retire;
 
@@ -354,7 +355,6 @@ module ksc_core
     .int_pool_credit_i (int_pool_credit),
     .fma_pool_credit_i (fma_pool_credit),
     .mem_in_o          (mem_in),
-    .mem_ctx_ready_i   (mem_ctx_ready),
     .ctrl_in_o         (ctrl_in),
     .part_flush_i      (part_flush),
     .part_busy_o       (cu_part_busy),
@@ -435,7 +435,8 @@ module ksc_core
     .int_pool_credit_o (int_pool_credit),
     .fma_pool_credit_o (fma_pool_credit),
     .ld_wr_i           (ld_wr),
-    .ld_wr_ready_o     (ld_wr_ready),
+    .ld_wr_free_o      (ld_wr_free),
+    .ld_lend_i         (ld_lend),
     .clr_req_i         (clr_req),
     .clr_ready_o       (clr_ready),
     .wr_blocked_i      (rf_wr_blocked),

@@ -58,86 +58,136 @@ module ksc_mem_ldbuf
     end
   end
 
-  // Places per bank in the writeback arbiter
-  logic [NumBanks-1:0][LdWrSlotW-1:0] places_q, places_d;
+  // Pick from the flush of the cycle before, because the flush arrives late. A load picked in the
+  // first cycle of a flush is dropped in the next cycle instead of sent.
+  logic [NumParts-1:0] flush_q;
 
-  // Drop a buffered load of a flushed partition, one per cycle
-  logic [NumMemTags-1:0] dead;
-  logic drop_valid;
-  logic [MemTagW-1:0] drop_tag;
-
-  always_comb begin
-    for (int t = 0; t < NumMemTags; t++) begin
-      dead[t] = tag_buffered_i[t] && part_flush_i[tag_part_i[t]];
-    end
-    drop_valid = 1'b0;
-    drop_tag   = '0;
-    for (int t = NumMemTags - 1; t >= 0; t--) begin
-      if (dead[t]) begin
-        drop_valid = 1'b1;
-        drop_tag   = MemTagW'(t);
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= '0;
+    end else begin
+      flush_q <= part_flush_i;
     end
   end
 
-  // Pick the best class with a load for a bank that has a place
+  // Places per bank in the writeback arbiter
+  logic [NumBanks-1:0][LdWrSlotW-1:0] places_q, places_d;
+  logic [NumBanks-1:0] place_free;
+
+  always_comb begin
+    for (int k = 0; k < NumBanks; k++) begin
+      place_free[k] = (places_q[k] != '0);
+    end
+  end
+
+  // Sort the buffered loads into dead ones and ones whose bank has a place, by class
+  logic [NumMemTags-1:0] dead;
   logic [NumMemTags-1:0] ready;
   logic [NumMemTags-1:0][ClassW-1:0] tag_class;
   logic [NumClass-1:0] class_any;
-  logic [ClassW-1:0] best_class;
-  logic best_any;
 
   always_comb begin
     class_any = '0;
     for (int t = 0; t < NumMemTags; t++) begin
-      ready[t] = tag_buffered_i[t] && !part_flush_i[tag_part_i[t]] && (places_q[tag_bank_i[t]] != '0);
+      dead[t] = tag_buffered_i[t] && flush_q[tag_part_i[t]];
+      ready[t] = tag_buffered_i[t] && !flush_q[tag_part_i[t]] && place_free[tag_bank_i[t]];
       tag_class[t] = {tag_part_i[t], tag_reclaimed_i[t]};
       class_any[tag_class[t]] |= ready[t];
     end
-    best_any   = 1'b0;
-    best_class = '0;
+  end
+
+  // Order the classes by the registered rank, beside the search for loads
+  logic [NumClass-1:0][NumClass-1:0] class_beats;
+
+  always_comb begin
     for (int c = 0; c < NumClass; c++) begin
-      logic [PartW:0] key;
-      logic [PartW:0] best_key;
-      key = rank_key(rank_q, part_t'(c >> 1), c[0]);
-      best_key = rank_key(rank_q, best_class[ClassW-1:1], best_class[0]);
-      if (class_any[c] && (!best_any || (key > best_key))) begin
-        best_any   = 1'b1;
-        best_class = ClassW'(c);
+      for (int d = 0; d < NumClass; d++) begin
+        class_beats[c][d] = (rank_key(rank_q, part_t'(c >> 1), c[0]) >
+                             rank_key(rank_q, part_t'(d >> 1), d[0])) ||
+            ((rank_key(rank_q, part_t'(c >> 1), c[0]) == rank_key(rank_q, part_t'(d >> 1), d[0])) &&
+             (c < d));
       end
     end
   end
 
-  // Serve the tags of the best class round robin
-  logic [NumMemTags-1:0] send_req;
-  logic [NumMemTags-1:0] send_gnt;
-  logic [MemTagW-1:0] send_tag;
-  logic send_any;
-  logic send_valid;
+  // Take the class that no other ready class beats
+  logic [NumClass-1:0] class_best;
 
   always_comb begin
-    for (int t = 0; t < NumMemTags; t++) begin
-      send_req[t] = ready[t] && (tag_class[t] == best_class);
+    for (int c = 0; c < NumClass; c++) begin
+      class_best[c] = class_any[c];
+      for (int d = 0; d < NumClass; d++) begin
+        if ((d != c) && class_any[d] && class_beats[d][c]) begin
+          class_best[c] = 1'b0;
+        end
+      end
     end
   end
 
-  ksc_rr_arb #(
+  // Serve the tags of the best class round robin: the first at or after the pointer, else the first
+  logic [NumMemTags-1:0] send_req;
+  logic [NumMemTags-1:0] rr_mask_q;
+  logic above_any;
+  logic [MemTagW-1:0] above_tag;
+  logic first_any;
+  logic [MemTagW-1:0] first_tag;
+  logic drop_valid;
+  logic [MemTagW-1:0] drop_tag;
+  logic send_valid;
+  logic [MemTagW-1:0] send_tag;
+
+  always_comb begin
+    for (int t = 0; t < NumMemTags; t++) begin
+      send_req[t] = ready[t] && class_best[tag_class[t]];
+    end
+  end
+
+  ksc_mem_first #(
       .N(NumMemTags)
-  ) u_send_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (send_req),
-      .advance_i  (send_valid),
-      .gnt_o      (send_gnt),
-      .gnt_idx_o  (send_tag),
-      .gnt_valid_o(send_any)
+  ) u_first_above (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .bits_i(send_req & rr_mask_q),
+      .any_o (above_any),
+      .idx_o (above_tag)
   );
 
-  assign send_valid = send_any && best_any && !drop_valid;
+  ksc_mem_first #(
+      .N(NumMemTags)
+  ) u_first_send (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .bits_i(send_req),
+      .any_o (first_any),
+      .idx_o (first_tag)
+  );
+
+  ksc_mem_first #(
+      .N(NumMemTags)
+  ) u_first_dead (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .bits_i(dead),
+      .any_o (drop_valid),
+      .idx_o (drop_tag)
+  );
+
+  assign send_valid = first_any && !drop_valid;
+  assign send_tag   = above_any ? above_tag : first_tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_mask_q <= '1;
+    end else if (send_valid) begin
+      for (int t = 0; t < NumMemTags; t++) begin
+        rr_mask_q[t] <= (t > int'(send_tag));
+      end
+    end
+  end
 
   // Free the tag as its data leaves the buffer or is dropped
   assign release_valid_o = drop_valid || send_valid;
-  assign release_tag_o = drop_valid ? drop_tag : send_tag;
+  assign release_tag_o   = drop_valid ? drop_tag : send_tag;
 
   // Read the picked load and note what its write needs
   localparam int unsigned ZeroW = BufW;
@@ -375,7 +425,7 @@ module ksc_mem_ldbuf
   `KSC_ASSERT_IF(BufferEntryFree, buf_wr_valid_i, !tag_buffered_i[buf_wr_tag_i])
   `KSC_ASSERT_IF(SendOnlyBuffered, send_valid, tag_buffered_i[send_tag])
   `KSC_ASSERT_IF(SendHasPlace, send_valid, places_q[tag_bank_i[send_tag]] != '0)
-  `KSC_ASSERT_IF(SendOneHot, send_valid, $onehot(send_gnt))
+  `KSC_ASSERT_IF(SendReady, send_valid, send_req[send_tag])
   for (genvar k = 0; k < NumBanks; k++) begin : g_bank
     `KSC_ASSERT(BankPlacesConserved,
                 32'(places_q[k]) + 32'(pick_q && (pick_bank_q == BankW'(k))) + count_bits(

@@ -59,14 +59,19 @@ module ksc_mem_queue
   assign in_write = mem_in_i.valid && !part_flush_i[in_part];
   assign in_drop  = mem_in_i.valid && part_flush_i[in_part];
 
-  // Rank the queues by the rank of the cycle before, each by the best class it holds
+  // Rank the queues by the rank of the cycle before, each by the best class it holds, and skip
+  // partitions by the flush of the cycle before. Both arrive late, and an instruction taken in the
+  // first cycle of a flush is dropped by the coalescer.
   rank_t rank_q;
+  logic [NumParts-1:0] flush_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rank_q <= '0;
+      rank_q  <= '0;
+      flush_q <= '0;
     end else begin
-      rank_q <= rank_i;
+      rank_q  <= rank_i;
+      flush_q <= part_flush_i;
     end
   end
 
@@ -79,7 +84,7 @@ module ksc_mem_queue
     logic [NumParts-1:0] eligible;
     logic [NumParts-1:0][PartW:0] key;
     for (int p = 0; p < NumParts; p++) begin
-      eligible[p] = (used_q[p] != '0) && ctx_free_i[p] && !part_flush_i[p] && !pick_q;
+      eligible[p] = (used_q[p] != '0) && ctx_free_i[p] && !flush_q[p] && !pick_q;
       key[p] = rank_key(rank_q, PartW'(p), ((used_q[p] & ~reclaimed_q[p]) == '0));
     end
     pick_valid = 1'b0;
@@ -107,14 +112,16 @@ module ksc_mem_queue
       logic take;
       logic handed;
       logic leave;
+      logic [Places-1:0] staying;
       logic [CountW-1:0] dropped;
-      take = issue_i.valid && (issue_i.inst.pipe == PIPE_MEM) && (issue_i.part == PartW'(p));
+      take   = issue_i.valid && (issue_i.inst.pipe == PIPE_MEM) && (issue_i.part == PartW'(p));
       handed = mem_in_i.valid && (in_part == PartW'(p));
-      leave = pick_valid && (pick == PartW'(p));
-      dropped = part_flush_i[p] ? count_used(used_q[p]) : '0;
+      leave  = pick_valid && (pick == PartW'(p));
       if (leave) begin
         used_d[p][head_q[p]] = 1'b0;
       end
+      staying = used_d[p];
+      dropped = part_flush_i[p] ? count_used(staying) : '0;
       if (in_write && (in_part == PartW'(p))) begin
         used_d[p][tail_q[p]] = 1'b1;
       end

@@ -156,40 +156,41 @@ module ksc_mem_tracker
     end
   end
 
-  // Find the lowest set bit in a balanced tree, because a priority chain over every entry is
-  // too slow for the retire pick
-  function automatic logic [TrkIdW:0] lowest_entry(input logic [NumTrk-1:0] bits);
-    logic [NumTrk-1:0] any;
-    logic [NumTrk-1:0][TrkIdW-1:0] index;
-    any = bits;
-    for (int i = 0; i < NumTrk; i++) begin
-      index[i] = TrkIdW'(i);
-    end
-    for (int level = 0; level < TrkIdW; level++) begin
-      for (int i = 0; i < (NumTrk >> (level + 1)); i++) begin
-        index[i] = any[2*i] ? index[2*i] : index[2*i+1];
-        any[i]   = any[2*i] || any[2*i+1];
-      end
-    end
-    return {any[0], index[0]};
-  endfunction
-
   // Pick one entry to retire, finished ones before killed ones
+  logic [NumTrk-1:0] finished;
   logic [NumTrk-1:0] killed;
+  logic finished_any;
+  logic killed_any;
+  logic [TrkIdW-1:0] finished_pick;
+  logic [TrkIdW-1:0] killed_pick;
   logic pick_valid;
   logic [TrkIdW-1:0] pick;
 
-  always_comb begin
-    logic [NumTrk-1:0] finished;
-    logic [  TrkIdW:0] pick_finished;
-    logic [  TrkIdW:0] pick_killed;
-    finished = finished_q & trk_valid_q;
-    killed = killed_q & trk_valid_q;
-    pick_finished = lowest_entry(finished);
-    pick_killed = lowest_entry(killed);
-    pick_valid = pick_finished[TrkIdW] || pick_killed[TrkIdW];
-    pick = pick_finished[TrkIdW] ? pick_finished[TrkIdW-1:0] : pick_killed[TrkIdW-1:0];
-  end
+  assign finished = finished_q & trk_valid_q;
+  assign killed   = killed_q & trk_valid_q;
+
+  ksc_mem_first #(
+      .N(NumTrk)
+  ) u_first_finished (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .bits_i(finished),
+      .any_o (finished_any),
+      .idx_o (finished_pick)
+  );
+
+  ksc_mem_first #(
+      .N(NumTrk)
+  ) u_first_killed (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .bits_i(killed),
+      .any_o (killed_any),
+      .idx_o (killed_pick)
+  );
+
+  assign pick_valid = finished_any || killed_any;
+  assign pick = finished_any ? finished_pick : killed_pick;
 
   // Apply coalescer events one cycle late to keep the line pick off the tracker path. No
   // response can meet a line this early, and an entry finishes only on its last line event.

@@ -1,3 +1,4 @@
+rtl/mem/ksc_mem_first.sv
 rtl/mem/ksc_mem_tracker.sv
 rtl/mem/ksc_mem_queue.sv
 rtl/mem/ksc_mem_coalescer.sv

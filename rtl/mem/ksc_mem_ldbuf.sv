@@ -87,12 +87,17 @@ module ksc_mem_ldbuf
   logic [NumClass-1:0] class_any;
 
   always_comb begin
-    class_any = '0;
     for (int t = 0; t < NumMemTags; t++) begin
       dead[t] = tag_buffered_i[t] && flush_q[tag_part_i[t]];
       ready[t] = tag_buffered_i[t] && !flush_q[tag_part_i[t]] && place_free[tag_bank_i[t]];
       tag_class[t] = {tag_part_i[t], tag_reclaimed_i[t]};
-      class_any[tag_class[t]] |= ready[t];
+    end
+    for (int c = 0; c < NumClass; c++) begin
+      logic [NumMemTags-1:0] member;
+      for (int t = 0; t < NumMemTags; t++) begin
+        member[t] = ready[t] && (tag_class[t] == ClassW'(c));
+      end
+      class_any[c] = |member;
     end
   end
 
@@ -260,19 +265,24 @@ module ksc_mem_ldbuf
   always_comb begin
     for (int k = 0; k < NumBanks; k++) begin
       logic [NumClass-1:0] want;
-      want = '0;
-      for (int t = 0; t < NumMemTags; t++) begin
-        if ((tag_buffered_i[t] || tag_waiting_i[t]) && (tag_bank_i[t] == BankW'(k))) begin
-          want[{tag_part_i[t], tag_reclaimed_i[t]}] = 1'b1;
+      for (int c = 0; c < NumClass; c++) begin
+        logic [NumMemTags-1:0] member;
+        for (int t = 0; t < NumMemTags; t++) begin
+          member[t] = (tag_buffered_i[t] || tag_waiting_i[t]) && (tag_bank_i[t] == BankW'(k)) &&
+                      (tag_class[t] == ClassW'(c));
         end
+        want[c] = |member;
       end
       lend_d[k] = '0;
       for (int c = 0; c < NumClass; c++) begin
-        if (want[c] && (!lend_d[k].valid || (rank_key(
-                rank_q, part_t'(c >> 1), c[0]
-            ) > rank_key(
-                rank_q, lend_d[k].part, lend_d[k].reclaimed
-            )))) begin
+        logic best;
+        best = want[c];
+        for (int d = 0; d < NumClass; d++) begin
+          if ((d != c) && want[d] && class_beats[d][c]) begin
+            best = 1'b0;
+          end
+        end
+        if (best) begin
           lend_d[k].valid = 1'b1;
           lend_d[k].part = part_t'(c >> 1);
           lend_d[k].reclaimed = c[0];

@@ -204,6 +204,8 @@ module ksc_mem_queue
   // Check the places
   `KSC_ASSERT_IF(QueueWriteHasRoom, in_write, !used_q[in_part][tail_q[in_part]])
   `KSC_ASSERT_IF(PickHasInstruction, pick_valid, used_q[pick][head_q[pick]])
+  `KSC_ASSERT_IF(PlaceReadInRange, pick_valid, 32'(rd_addr) < Depth)
+  `KSC_ASSERT_IF(PlaceWriteInRange, in_write, 32'(wr_addr) < Depth)
   for (genvar p = 0; p < NumParts; p++) begin : g_part
     `KSC_ASSERT(CreditConserved, 32'(credit_q[p]) + 32'(count_used(used_q[p]
                 )) + 32'(handing_q[p]) == MemCredits)

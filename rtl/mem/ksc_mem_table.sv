@@ -200,32 +200,41 @@ module ksc_mem_table
   always_comb begin
     state_d  = state_q;
     orphan_d = orphan_q;
-    held_d   = held_q;
     if (take_valid_i) begin
       state_d[take_tag_i]  = TAG_PRESENTED;
       orphan_d[take_tag_i] = 1'b0;
-      held_d[take_part_i]  = held_d[take_part_i] + 1'b1;
     end
     if (accept_valid_i) begin
       state_d[accept_tag_i]  = TAG_OUTSTANDING;
       orphan_d[accept_tag_i] = accept_orphan_i;
     end
     if (r_valid_q && r_owned) begin
-      if (r_buffer) begin
-        state_d[r_tag_q] = TAG_BUFFERED;
-      end else begin
-        state_d[r_tag_q] = TAG_FREE;
-        held_d[r_info.part] = held_d[r_info.part] - 1'b1;
-      end
+      state_d[r_tag_q] = r_buffer ? TAG_BUFFERED : TAG_FREE;
     end
     if (release_valid_i) begin
       state_d[release_tag_i] = TAG_FREE;
-      held_d[info_q[release_tag_i].part] = held_d[info_q[release_tag_i].part] - 1'b1;
     end
     for (int t = 0; t < NumMemTags; t++) begin
       if (part_flush_i[info_q[t].part] && (state_q[t] == TAG_OUTSTANDING)) begin
         orphan_d[t] = 1'b1;
       end
+    end
+  end
+
+  // Count held tags per partition, each partition on its own
+  part_t release_part;
+
+  assign release_part = info_q[release_tag_i].part;
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      logic taken;
+      logic freed;
+      logic released;
+      taken = take_valid_i && (take_part_i == PartW'(p));
+      freed = r_valid_q && r_owned && !r_buffer && (r_info.part == PartW'(p));
+      released = release_valid_i && (release_part == PartW'(p));
+      held_d[p] = held_q[p] + TagCountW'(taken) - TagCountW'(freed) - TagCountW'(released);
     end
   end
 

@@ -2,7 +2,7 @@
 
 
 MEM_TB_FILES := rtl/pkg/ksc_isa_pkg.sv rtl/pkg/ksc_pkg.sv rtl/common/ksc_age_matrix.sv \
-                rtl/common/ksc_rr_arb.sv rtl/common/ksc_ram_1r1w.sv rtl/macros/fakeregfile_128x64.sv \
+                rtl/common/ksc_ram_1r1w.sv rtl/macros/fakeregfile_128x64.sv \
                 $(shell cat rtl/mem/mem.f) dv/unit/mem/tb_ksc_mem_pipe.sv
 
 .PHONY: test-mem

@@ -76,7 +76,7 @@ module ksc_mem_ldbuf
 
   always_comb begin
     for (int k = 0; k < NumBanks; k++) begin
-      place_free[k] = (places_q[k] != '0);
+      place_free[k] = (places_q[k] > LdWrSlotW'(pick_q && (pick_bank_q == BankW'(k))));
     end
   end
 
@@ -242,13 +242,11 @@ module ksc_mem_ldbuf
   mask_t pick_mask;
   warp_data_t pick_data;
   logic pick_send;
-  logic pick_drop;
   logic [DataW-1:0] pick_sig;
 
   assign pick_mask = buf_rd[BufW-1-:WarpSize];
   assign pick_data = buf_rd[WarpSize*DataW-1:0];
   assign pick_send = pick_q && !part_flush_i[pick_part_q];
-  assign pick_drop = pick_q && part_flush_i[pick_part_q];
 
   always_comb begin
     pick_sig = '0;
@@ -390,12 +388,12 @@ module ksc_mem_ldbuf
     end
   end
 
-  // Take a place at the pick, give it back when returned or when the pick is dropped
+  // Take a place as the write is sent and give it back when returned. A pick holds the place of its
+  // bank in the free check until then, so the search does not wait for the picked bank.
   always_comb begin
     for (int k = 0; k < NumBanks; k++) begin
-      places_d[k] = places_q[k] + LdWrSlotW'(ld_wr_free_i[k]) +
-                    LdWrSlotW'(pick_drop && (pick_bank_q == BankW'(k))) -
-                    LdWrSlotW'(send_valid && (tag_bank_i[send_tag] == BankW'(k)));
+      places_d[k] = places_q[k] + LdWrSlotW'(ld_wr_free_i[k]) -
+                    LdWrSlotW'(pick_send && (pick_bank_q == BankW'(k)));
     end
   end
 
@@ -434,12 +432,11 @@ module ksc_mem_ldbuf
 
   `KSC_ASSERT_IF(BufferEntryFree, buf_wr_valid_i, !tag_buffered_i[buf_wr_tag_i])
   `KSC_ASSERT_IF(SendOnlyBuffered, send_valid, tag_buffered_i[send_tag])
-  `KSC_ASSERT_IF(SendHasPlace, send_valid, places_q[tag_bank_i[send_tag]] != '0)
+  `KSC_ASSERT_IF(SendHasPlace, send_valid, place_free[tag_bank_i[send_tag]])
+  `KSC_ASSERT_IF(SentHasPlace, pick_send, places_q[pick_bank_q] != '0)
   `KSC_ASSERT_IF(SendReady, send_valid, send_req[send_tag])
   for (genvar k = 0; k < NumBanks; k++) begin : g_bank
-    `KSC_ASSERT(BankPlacesConserved,
-                32'(places_q[k]) + 32'(pick_q && (pick_bank_q == BankW'(k))) + count_bits(
-                rec_used_q[k]) == LdWrSlots)
+    `KSC_ASSERT(BankPlacesConserved, 32'(places_q[k]) + count_bits(rec_used_q[k]) == LdWrSlots)
     `KSC_ASSERT_IF(FreeHasRecord, ld_wr_free_i[k], rec_used_q[k][rec_head_q[k]])
   end
 

@@ -26,6 +26,8 @@ instruction retires on the memory retire lane once every line is written or answ
      - tag states and quotas, the response register, the lane-offset RAM, unpacking and ``unowned_o``
    * - ``ksc_mem_ldbuf``
      - the load-data buffer, the load-write sender, the bank places and the lent ranks
+   * - ``ksc_mem_first``
+     - the lowest set bit of a vector in a balanced tree, for the retire pick and the sender
 
 Ports
 -----
@@ -102,8 +104,8 @@ collector unit holds a place, so its queue always has room. The queues of all pa
 instruction beside it, and the picked place is read into a register.
 
 The pipe takes an instruction from a queue every two cycles at most, because the 16 adders serve one
-instruction for two cycles. A queue can be taken when it holds an instruction, its partition is not flushed,
-and its partition's context is free in the next cycle. The context is free when it is idle, or when its whole
+instruction for two cycles. A queue can be taken when it holds an instruction, its partition was not flushed
+in the cycle before, and its partition's context is free in the next cycle. The context is free when it is idle, or when its whole
 instruction falls in one 128-byte line and it is the only context that stage A can serve in this cycle, so
 that stage A is certain to gather that line now. Among the queues that can be taken, the queue with the largest ``rank_key(rank, p, reclaimed)`` wins,
 where ``reclaimed`` is 0 when any instruction in the queue issued in budget. A reclaimed instruction at the
@@ -228,9 +230,10 @@ Responses and the load-data buffer
      - store or error line: tag freed, line counted done. Load line: data unpacked to its lanes and written
        with the lane mask into the buffer entry of its tag
    * - *s* ≥ *r* + 2
-     - the sender picks the load, takes a place of its bank and frees the tag. The entry is read
+     - the sender picks the load and frees the tag. The entry is read
    * - *s* + 1
-     - the signature of the lanes is formed and ``ld_wr_o`` is loaded, unless the owner is flushed
+     - the signature of the lanes is formed, and ``ld_wr_o`` is loaded and a place of the bank taken, unless
+       the owner is flushed
    * - *s* + 2
      - ``ld_wr_o`` is valid for this one cycle
    * - *f*
@@ -243,8 +246,11 @@ Responses and the load-data buffer
 The buffer is a ``ksc_ram_1r1w`` of one entry per tag holding the unpacked data and the lane mask. Each cycle
 the sender picks one buffered load whose bank has a free place, by ``rank_key`` of the load's partition and
 reclaimed bit, round robin among the tags of the winning key. Each bank has ``LdWrSlots`` = 2 places, full
-after reset. A place is taken when the sender picks a load for the bank and returned by the pulse on
-``ld_wr_free_i[k]``. The writeback arbiter returns the places of a bank in the order the writes were sent,
+after reset. A place is taken when the write is loaded into ``ld_wr_o`` and returned by the pulse on
+``ld_wr_free_i[k]``. A load picked in the cycle before counts against its bank's places in the pick, so the
+pick never finds a place that the write ahead of it is about to take. The sender works from the flush of the
+cycle before, and a load of a partition whose flush starts in the cycle of its pick is dropped in the next
+cycle instead of sent. The writeback arbiter returns the places of a bank in the order the writes were sent,
 so the pipe keeps a record per bank of the tracker entry and signature of every write it sent.
 
 ``ld_wr_o.owner`` is the instruction's partition. ``ld_wr_o.part`` and ``ld_wr_o.reclaimed`` are the better
@@ -273,12 +279,13 @@ Trackers, queues and contexts work as usual in that time, and the first request 
 
 While ``part_flush_i[p]`` is high:
 
-* every queued instruction of *p*, and every ``mem_in_i`` of *p*, is dropped and its place returned;
+* every queued instruction of *p*, and every ``mem_in_i`` of *p*, is dropped and its place returned. An
+  instruction of *p* taken from its queue in the first cycle of the flush is dropped at the adders;
 * the context of *p* and a line of *p* in stage B are dropped;
 * a presented request of *p* stays presented until accepted, and its tag is then orphaned;
 * every outstanding tag of *p* is orphaned, and is freed by its response, whose data is dropped;
-* buffered loads of *p* are dropped one per cycle, and their tags freed. A load of *p* that was picked in the
-  cycle before is dropped instead of sent;
+* buffered loads of *p* are dropped one per cycle from the second cycle of the flush, and their tags freed. A
+  load of *p* that was picked in the cycle before is dropped instead of sent;
 * a place returned for a write of *p* whose tracker entry has already retired is ignored;
 * every tracker entry of *p*, with or without its operands, retires once as ``TRAP_KILLED``.
 
@@ -315,10 +322,10 @@ Assertions
      - ``RequestStable``
    * - no request before ``mem_idle_i``
      - ``NoRequestBeforeIdle``
-   * - free bank places, picked loads and unreturned writes add up to ``LdWrSlots`` per bank
+   * - free bank places and unreturned writes add up to ``LdWrSlots`` per bank
      - ``BankPlacesConserved``
-   * - a load write is sent only with a place, and a place returns only for a write sent
-     - ``SendHasPlace``, ``FreeHasRecord``
+   * - a load write is picked and sent only with a place, and a place returns only for a write sent
+     - ``SendHasPlace``, ``SentHasPlace``, ``FreeHasRecord``
    * - no load retires before its places came back
      - ``RetireAfterPlaces``
    * - operands meet the entry issued for them

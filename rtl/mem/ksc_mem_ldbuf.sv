@@ -76,7 +76,7 @@ module ksc_mem_ldbuf
 
   always_comb begin
     for (int k = 0; k < NumBanks; k++) begin
-      place_free[k] = (places_q[k] > LdWrSlotW'(pick_q && (pick_bank_q == BankW'(k))));
+      place_free[k] = (places_q[k] > LdWrSlotW'(pick_q && (pick_bank == BankW'(k))));
     end
   end
 
@@ -198,12 +198,13 @@ module ksc_mem_ldbuf
   localparam int unsigned ZeroW = BufW;
   logic [BufW-1:0] buf_rd;
   logic pick_q;
-  logic [BankW-1:0] pick_bank_q;
-  logic [RowW-1:0] pick_row_q;
-  part_t pick_part_q;
-  slot_t pick_slot_q;
-  logic [TrkW-1:0] pick_entry_q;
-  logic pick_reclaimed_q;
+  logic [MemTagW-1:0] pick_tag_q;
+  logic [BankW-1:0] pick_bank;
+  logic [RowW-1:0] pick_row;
+  part_t pick_part;
+  slot_t pick_slot;
+  logic [TrkW-1:0] pick_entry;
+  logic pick_reclaimed;
 
   ksc_ram_1r1w #(
       .Width(BufW),
@@ -229,14 +230,18 @@ module ksc_mem_ldbuf
 
   always_ff @(posedge clk_i) begin
     if (send_valid) begin
-      pick_bank_q <= tag_bank_i[send_tag];
-      pick_row_q <= tag_row_i[send_tag];
-      pick_part_q <= tag_part_i[send_tag];
-      pick_slot_q <= tag_slot_i[send_tag];
-      pick_entry_q <= tag_entry_i[send_tag];
-      pick_reclaimed_q <= tag_reclaimed_i[send_tag];
+      pick_tag_q <= send_tag;
     end
   end
+
+  // Look the picked tag up in the cycle after, because the table keeps its facts until the tag is
+  // taken again, which is in this cycle at the earliest
+  assign pick_bank = tag_bank_i[pick_tag_q];
+  assign pick_row = tag_row_i[pick_tag_q];
+  assign pick_part = tag_part_i[pick_tag_q];
+  assign pick_slot = tag_slot_i[pick_tag_q];
+  assign pick_entry = tag_entry_i[pick_tag_q];
+  assign pick_reclaimed = tag_reclaimed_i[pick_tag_q];
 
   // Send the load unless its partition was flushed meanwhile, and sign its lanes
   mask_t pick_mask;
@@ -246,7 +251,7 @@ module ksc_mem_ldbuf
 
   assign pick_mask = buf_rd[BufW-1-:WarpSize];
   assign pick_data = buf_rd[WarpSize*DataW-1:0];
-  assign pick_send = pick_q && !part_flush_i[pick_part_q];
+  assign pick_send = pick_q && !part_flush_i[pick_part];
 
   always_comb begin
     pick_sig = '0;
@@ -304,11 +309,11 @@ module ksc_mem_ldbuf
   ld_lend_t pick_lend;
   logic pick_lend_better;
 
-  assign pick_lend = lend_q[pick_bank_q];
+  assign pick_lend = lend_q[pick_bank];
   assign pick_lend_better = pick_lend.valid && (rank_key(
       rank_q, pick_lend.part, pick_lend.reclaimed
   ) > rank_key(
-      rank_q, pick_part_q, pick_reclaimed_q
+      rank_q, pick_part, pick_reclaimed
   ));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,13 +322,13 @@ module ksc_mem_ldbuf
     end else begin
       ld_wr_q.valid <= pick_send;
       if (pick_send) begin
-        ld_wr_q.bank <= pick_bank_q;
-        ld_wr_q.row <= pick_row_q;
+        ld_wr_q.bank <= pick_bank;
+        ld_wr_q.row <= pick_row;
         ld_wr_q.mask <= pick_mask;
         ld_wr_q.data <= pick_data;
-        ld_wr_q.owner <= pick_part_q;
-        ld_wr_q.part <= pick_lend_better ? pick_lend.part : pick_part_q;
-        ld_wr_q.reclaimed <= pick_lend_better ? pick_lend.reclaimed : pick_reclaimed_q;
+        ld_wr_q.owner <= pick_part;
+        ld_wr_q.part <= pick_lend_better ? pick_lend.part : pick_part;
+        ld_wr_q.reclaimed <= pick_lend_better ? pick_lend.reclaimed : pick_reclaimed;
       end
     end
   end
@@ -354,9 +359,9 @@ module ksc_mem_ldbuf
           rec_used_q[k][rec_head_q[k]] <= 1'b0;
           rec_head_q[k] <= next_record(rec_head_q[k]);
         end
-        if (pick_send && (pick_bank_q == BankW'(k))) begin
+        if (pick_send && (pick_bank == BankW'(k))) begin
           rec_used_q[k][rec_tail_q[k]] <= 1'b1;
-          rec_part_q[k][rec_tail_q[k]] <= pick_part_q;
+          rec_part_q[k][rec_tail_q[k]] <= pick_part;
           rec_tail_q[k] <= next_record(rec_tail_q[k]);
         end
       end
@@ -365,9 +370,9 @@ module ksc_mem_ldbuf
 
   always_ff @(posedge clk_i) begin
     if (pick_send) begin
-      rec_slot_q[pick_bank_q][rec_tail_q[pick_bank_q]]  <= pick_slot_q;
-      rec_entry_q[pick_bank_q][rec_tail_q[pick_bank_q]] <= pick_entry_q;
-      rec_sig_q[pick_bank_q][rec_tail_q[pick_bank_q]]   <= pick_sig;
+      rec_slot_q[pick_bank][rec_tail_q[pick_bank]]  <= pick_slot;
+      rec_entry_q[pick_bank][rec_tail_q[pick_bank]] <= pick_entry;
+      rec_sig_q[pick_bank][rec_tail_q[pick_bank]]   <= pick_sig;
     end
   end
 
@@ -393,7 +398,7 @@ module ksc_mem_ldbuf
   always_comb begin
     for (int k = 0; k < NumBanks; k++) begin
       places_d[k] = places_q[k] + LdWrSlotW'(ld_wr_free_i[k]) -
-                    LdWrSlotW'(pick_send && (pick_bank_q == BankW'(k)));
+                    LdWrSlotW'(pick_send && (pick_bank == BankW'(k)));
     end
   end
 
@@ -409,7 +414,7 @@ module ksc_mem_ldbuf
   always_comb begin
     part_busy_o = '0;
     if (pick_q) begin
-      part_busy_o[pick_part_q] = 1'b1;
+      part_busy_o[pick_part] = 1'b1;
     end
     for (int k = 0; k < NumBanks; k++) begin
       for (int i = 0; i < LdWrSlots; i++) begin
@@ -433,7 +438,7 @@ module ksc_mem_ldbuf
   `KSC_ASSERT_IF(BufferEntryFree, buf_wr_valid_i, !tag_buffered_i[buf_wr_tag_i])
   `KSC_ASSERT_IF(SendOnlyBuffered, send_valid, tag_buffered_i[send_tag])
   `KSC_ASSERT_IF(SendHasPlace, send_valid, place_free[tag_bank_i[send_tag]])
-  `KSC_ASSERT_IF(SentHasPlace, pick_send, places_q[pick_bank_q] != '0)
+  `KSC_ASSERT_IF(SentHasPlace, pick_send, places_q[pick_bank] != '0)
   `KSC_ASSERT_IF(SendReady, send_valid, send_req[send_tag])
   for (genvar k = 0; k < NumBanks; k++) begin : g_bank
     `KSC_ASSERT(BankPlacesConserved, 32'(places_q[k]) + count_bits(rec_used_q[k]) == LdWrSlots)

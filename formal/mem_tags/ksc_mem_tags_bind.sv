@@ -13,9 +13,13 @@ bind ksc_mem_pipe ksc_mem_tags_props u_tag_props (
     .rsp_valid_i  (mem_rsp_valid_i),
     .rsp_ready_i  (mem_rsp_ready_o),
     .rsp_tag_i    (mem_rsp_i.tag),
+    .buf_wr_valid_i(buf_wr_valid),
+    .buf_wr_tag_i (buf_wr_tag),
+    .release_valid_i(release_valid),
+    .release_tag_i(release_tag),
     .tag_free_i   (tag_free),
     .held_i       (held),
-    .idle_seen_i  (idle_seen_q),
+    .idle_seen_i  (u_table.idle_seen_q),
     .table_state_i(u_table.state_q),
     .table_info_i (u_table.info_q),
     .r_valid_i    (u_table.r_valid_q),
@@ -23,6 +27,6 @@ bind ksc_mem_pipe ksc_mem_tags_props u_tag_props (
     .r_owned_i    (u_table.r_owned),
     .r_info_i     (u_table.r_info),
     .b_valid_i    (u_coalescer.bq_valid_q),
-    .b_line_i     (u_coalescer.bq_q),
+    .b_ctx_i      ({u_coalescer.bq_q[1].ctx, u_coalescer.bq_q[0].ctx}),
     .quota_i      (u_coalescer.quota_q)
 );

@@ -14,7 +14,7 @@ module ksc_mem_tags_formal
     input slot_info_t [NumSlots-1:0] slot_info_i,
     input issue_t                    issue_i,
     input mem_in_t                   mem_in_i,
-    input logic                      ld_wr_ready_i,
+    input logic       [NumBanks-1:0] ld_wr_free_i,
     input logic       [NumParts-1:0] part_flush_i
 );
 
@@ -22,9 +22,9 @@ module ksc_mem_tags_formal
   mem_req_t mem_req;
   logic mem_rsp_ready;
   logic [NumSlots-1:0] trk_avail, store_pending;
-  logic [NumParts-1:0] ctx_ready;
   logic [NumParts-1:0][MemCreditW-1:0] mem_credit;
   ld_wr_t ld_wr;
+  ld_lend_t [NumBanks-1:0] ld_lend;
   sb_clr_t sb_clr;
   retire_t retire;
   logic [NumParts-1:0] part_busy;
@@ -48,10 +48,10 @@ module ksc_mem_tags_formal
       .trk_avail_o    (trk_avail),
       .store_pending_o(store_pending),
       .mem_in_i       (mem_in_i),
-      .ctx_ready_o    (ctx_ready),
       .mem_credit_o   (mem_credit),
       .ld_wr_o        (ld_wr),
-      .ld_wr_ready_i  (ld_wr_ready_i),
+      .ld_wr_free_i   (ld_wr_free_i),
+      .ld_lend_o      (ld_lend),
       .sb_clr_o       (sb_clr),
       .retire_o       (retire),
       .part_flush_i   (part_flush_i),
@@ -71,7 +71,7 @@ module ksc_mem_tags_formal
     end
   end
 
-  // Keep quotas fixed and send operands only to a ready context
+  // Keep quotas fixed, hand over only issued instructions and return only places in use
   always_comb begin
     if (init_q)
       assume (!rst_ni);
@@ -81,20 +81,11 @@ module ksc_mem_tags_formal
         assume (part_cfg_i[p].tag_quota == quota_q[p]);
       end
     end
-    if (mem_in_i.valid) assume (ctx_ready[mem_in_i.meta.part]);
-`ifdef KSC_FORMAL_CREDIT
-    // Issue within the credit, and keep a warp in its partition while it waits for operands
-    if (issue_i.valid && (issue_i.inst.pipe == PIPE_MEM)) begin
-      assume (mem_credit[issue_i.part] != '0);
-      assume ((issue_i.part == u_mem.warp_part_q[issue_i.slot]) ||
-              (u_mem.pend_count_q[issue_i.slot] == '0));
+    if (issue_i.valid && (issue_i.inst.pipe == PIPE_MEM)) assume (mem_credit[issue_i.part] != '0);
+    if (mem_in_i.valid) assume (u_mem.u_queue.handing_q[mem_in_i.meta.part] != '0);
+    for (int k = 0; k < NumBanks; k++) begin
+      if (ld_wr_free_i[k]) assume (u_mem.u_ldbuf.rec_used_q[k][u_mem.u_ldbuf.rec_head_q[k]]);
     end
-    // Send operands only for an instruction issued before
-    if (mem_in_i.valid) begin
-      assume (u_mem.pend_count_q[mem_in_i.meta.slot] != '0);
-      assume (mem_in_i.meta.part == u_mem.warp_part_q[mem_in_i.meta.slot]);
-    end
-`endif
   end
 
 endmodule

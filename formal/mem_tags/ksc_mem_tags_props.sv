@@ -3,8 +3,7 @@
 module ksc_mem_tags_props
   import ksc_pkg::*;
 #(
-    parameter int unsigned InfoW = 20,
-    parameter int unsigned LineW = 59
+    parameter int unsigned InfoW = 20
 ) (
     input logic                                      clk_i,
     input logic                                      rst_ni,
@@ -18,6 +17,10 @@ module ksc_mem_tags_props
     input logic                                      rsp_valid_i,
     input logic                                      rsp_ready_i,
     input logic      [   MemTagW-1:0]                rsp_tag_i,
+    input logic                                      buf_wr_valid_i,
+    input logic      [   MemTagW-1:0]                buf_wr_tag_i,
+    input logic                                      release_valid_i,
+    input logic      [   MemTagW-1:0]                release_tag_i,
     input logic      [NumMemTags-1:0]                tag_free_i,
     input logic      [  NumParts-1:0][TagCountW-1:0] held_i,
     // Internal state, for the invariants that make the proof inductive
@@ -29,21 +32,23 @@ module ksc_mem_tags_props
     input logic                                      r_owned_i,
     input logic      [     InfoW-1:0]                r_info_i,
     input logic      [           1:0]                b_valid_i,
-    input logic      [           1:0][    LineW-1:0] b_line_i,
+    input part_t     [           1:0]                b_ctx_i,
     input logic      [  NumParts-1:0][TagCountW-1:0] quota_i
 );
 
   // Tag life as the memory pipe guide states it
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SH_FREE,
     SH_PRESENTED,
     SH_OUTSTANDING,
-    SH_RETURNED
+    SH_RETURNED,
+    SH_BUFFERED
   } shadow_e;
 
   localparam logic [1:0] TableFree = 2'd0;
   localparam logic [1:0] TablePresented = 2'd1;
   localparam logic [1:0] TableOutstanding = 2'd2;
+  localparam logic [1:0] TableBuffered = 2'd3;
 
   // Note the first cycle out of reset, in which the quota copy is loaded
   logic run_q;
@@ -70,6 +75,9 @@ module ksc_mem_tags_props
     end else begin
       for (int t = 0; t < NumMemTags; t++) begin
         if (shadow_q[t] == SH_RETURNED) begin
+          shadow_q[t] <= (buf_wr_valid_i && (buf_wr_tag_i == MemTagW'(t))) ? SH_BUFFERED : SH_FREE;
+        end
+        if ((shadow_q[t] == SH_BUFFERED) && release_valid_i && (release_tag_i == MemTagW'(t))) begin
           shadow_q[t] <= SH_FREE;
         end
       end
@@ -86,8 +94,8 @@ module ksc_mem_tags_props
     end
   end
 
-  // Count held tags per partition as the table should: up at a take, and down two cycles after
-  // the answering response, when the shadow tag is free again
+  // Count held tags per partition as the table should: up at a take, and down when the shadow tag
+  // is free again, two cycles after the answering response or at the release of buffered load data
   // Keep the same count per group of eight tags too. The tally proof checks each group against its
   // tags and the partition count against the groups, because one sum over all 64 tags was too
   // hard for the solvers.
@@ -116,13 +124,18 @@ module ksc_mem_tags_props
       for (int p = 0; p < NumParts; p++) begin
         logic take_here;
         logic free_here;
+        logic release_here;
         take_here = take_valid_i && (take_part_i == part_t'(p));
-        free_here = answer_q && (answer_part_q == part_t'(p));
-        ghost_q[p] <= ghost_q[p] + TagCountW'(take_here) - TagCountW'(free_here);
+        free_here = answer_q && (answer_part_q == part_t'(p)) &&
+                    !(buf_wr_valid_i && (buf_wr_tag_i == answer_tag_q));
+        release_here = release_valid_i && (owner_q[release_tag_i] == part_t'(p));
+        ghost_q[p] <= ghost_q[p] + TagCountW'(take_here) - TagCountW'(free_here) -
+                      TagCountW'(release_here);
         for (int g = 0; g < NumGroups; g++) begin
           group_ghost_q[g][p] <= group_ghost_q[g][p] +
               GroupCountW'(take_here && (take_tag_i[MemTagW-1-:GroupW] == GroupW'(g))) -
-              GroupCountW'(free_here && (answer_tag_q[MemTagW-1-:GroupW] == GroupW'(g)));
+              GroupCountW'(free_here && (answer_tag_q[MemTagW-1-:GroupW] == GroupW'(g))) -
+              GroupCountW'(release_here && (release_tag_i[MemTagW-1-:GroupW] == GroupW'(g)));
         end
       end
     end
@@ -134,7 +147,7 @@ module ksc_mem_tags_props
   logic [NumParts-1:0] quota_kept, held_match, claim_kept, ghost_match, tally_match, sum_match;
   logic [NumMemTags-1:0] returned_match;
   logic [NumGroups-1:0][NumParts-1:0] group_match;
-  logic [NumMemTags-1:0] free_match, table_match;
+  logic [NumMemTags-1:0] free_match, table_match, shadow_legal;
   logic [MemTagW:0] presented;
   logic r_match;
   logic answer_match;
@@ -151,9 +164,11 @@ module ksc_mem_tags_props
       presented = presented + (MemTagW + 1)'(shadow_q[t] == SH_PRESENTED);
       all_free &= (shadow_q[t] == SH_FREE);
       free_match[t] = tag_free_i[t] == (shadow_q[t] == SH_FREE);
+      shadow_legal[t] = (shadow_q[t] <= SH_BUFFERED);
       case (shadow_q[t])
         SH_FREE:      table_match[t] = (table_state_i[t] == TableFree);
         SH_PRESENTED: table_match[t] = (table_state_i[t] == TablePresented);
+        SH_BUFFERED:  table_match[t] = (table_state_i[t] == TableBuffered);
         default:      table_match[t] = (table_state_i[t] == TableOutstanding);
       endcase
       if ((shadow_q[t] != SH_FREE) && (table_info_i[t][InfoW-1-:PartW] != owner_q[t])) begin
@@ -163,7 +178,7 @@ module ksc_mem_tags_props
     for (int p = 0; p < NumParts; p++) begin
       claimed[p] = {1'b0, held_i[p]};
       for (int i = 0; i < 2; i++) begin
-        claimed[p] += (TagCountW + 1)'(b_valid_i[i] && (b_line_i[i][LineW-1-:PartW] == part_t'(p)));
+        claimed[p] += (TagCountW + 1)'(b_valid_i[i] && (b_ctx_i[i] == part_t'(p)));
       end
       quota_kept[p] = held_i[p] <= part_cfg_i[p].tag_quota;
       held_match[p] = held_i[p] == shadow_held[p];
@@ -224,6 +239,8 @@ module ksc_mem_tags_props
     if (rst_ni) begin
       assume (!take_valid_i || (shadow_q[take_tag_i] == SH_FREE));
       assume (!accept || (shadow_q[req_tag_i] == SH_PRESENTED));
+      assume (!buf_wr_valid_i || (shadow_q[buf_wr_tag_i] == SH_RETURNED));
+      assume (!release_valid_i || (shadow_q[release_tag_i] == SH_BUFFERED));
       assert (&group_match);
       assert (&sum_match);
       assert (&returned_match);
@@ -235,6 +252,9 @@ module ksc_mem_tags_props
     if (rst_ni) begin
       `KSC_OWNERSHIP_CHECK(!take_valid_i || (shadow_q[take_tag_i] == SH_FREE));
       `KSC_OWNERSHIP_CHECK(!accept || (shadow_q[req_tag_i] == SH_PRESENTED));
+      `KSC_OWNERSHIP_CHECK(!buf_wr_valid_i || (shadow_q[buf_wr_tag_i] == SH_RETURNED));
+      `KSC_OWNERSHIP_CHECK(!release_valid_i || (shadow_q[release_tag_i] == SH_BUFFERED));
+      `KSC_OWNERSHIP_CHECK(&shadow_legal);
       `KSC_OWNERSHIP_CHECK(&free_match);
       `KSC_OWNERSHIP_CHECK(&table_match);
       `KSC_OWNERSHIP_CHECK(r_match);
@@ -270,6 +290,12 @@ module ksc_mem_tags_props
   AcceptedTagPresented :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     accept |-> shadow_q[req_tag_i] == SH_PRESENTED);
+  BufferedOnlyAnswered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    buf_wr_valid_i |-> shadow_q[buf_wr_tag_i] == SH_RETURNED);
+  ReleasedOnlyBuffered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_valid_i |-> shadow_q[release_tag_i] == SH_BUFFERED);
   FreedOnceByResponse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &free_match);
   HeldCountsTags :

@@ -15,6 +15,10 @@ module ksc_mem_tally_formal
     input logic                                      rsp_valid_i,
     input logic                                      rsp_ready_i,
     input logic      [   MemTagW-1:0]                rsp_tag_i,
+    input logic                                      buf_wr_valid_i,
+    input logic      [   MemTagW-1:0]                buf_wr_tag_i,
+    input logic                                      release_valid_i,
+    input logic      [   MemTagW-1:0]                release_tag_i,
     input logic      [NumMemTags-1:0]                tag_free_i,
     input logic      [  NumParts-1:0][TagCountW-1:0] held_i
 );
@@ -32,6 +36,10 @@ module ksc_mem_tally_formal
       .rsp_valid_i  (rsp_valid_i),
       .rsp_ready_i  (rsp_ready_i),
       .rsp_tag_i    (rsp_tag_i),
+      .buf_wr_valid_i(buf_wr_valid_i),
+      .buf_wr_tag_i (buf_wr_tag_i),
+      .release_valid_i(release_valid_i),
+      .release_tag_i(release_tag_i),
       .tag_free_i   (tag_free_i),
       .held_i       (held_i),
       .idle_seen_i  (1'b1),
@@ -42,7 +50,7 @@ module ksc_mem_tally_formal
       .r_owned_i    (1'b0),
       .r_info_i     ('0),
       .b_valid_i    ('0),
-      .b_line_i     ('0),
+      .b_ctx_i      ('0),
       .quota_i      ('0)
   );
 

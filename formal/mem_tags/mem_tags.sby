@@ -21,11 +21,11 @@ tally: depth 2
 smtbmc yices
 
 [script]
-owner: read_slang -DFORMAL -DKSC_FORMAL_OWNERSHIP -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_pipe.sv ksc_mem_tags_props.sv ksc_mem_tags_bind.sv ksc_mem_tags_formal.sv
-bmc: read_slang -DFORMAL -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_pipe.sv ksc_mem_tags_props.sv ksc_mem_tags_bind.sv ksc_mem_tags_formal.sv
-credit: read_slang -DFORMAL -DKSC_FORMAL_CREDIT -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_pipe.sv ksc_mem_credit_props.sv ksc_mem_credit_bind.sv ksc_mem_tags_formal.sv
+owner: read_slang -DFORMAL -DKSC_FORMAL_OWNERSHIP -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_first.sv ksc_mem_tracker.sv ksc_mem_queue.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_ldbuf.sv ksc_mem_pipe.sv ksc_mem_tags_props.sv ksc_mem_tags_bind.sv ksc_mem_tags_formal.sv
+bmc: read_slang -DFORMAL -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_first.sv ksc_mem_tracker.sv ksc_mem_queue.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_ldbuf.sv ksc_mem_pipe.sv ksc_mem_tags_props.sv ksc_mem_tags_bind.sv ksc_mem_tags_formal.sv
+credit: read_slang -DFORMAL -DKSC_FORMAL_CREDIT -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_first.sv ksc_mem_tracker.sv ksc_mem_queue.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_ldbuf.sv ksc_mem_pipe.sv ksc_mem_credit_props.sv ksc_mem_credit_bind.sv ksc_mem_tags_formal.sv
 tally: read_slang -DFORMAL -DKSC_FORMAL_TALLY -DSYNTHESIS -I include --top ksc_mem_tally_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_mem_tags_props.sv ksc_mem_tally_formal.sv
-counts: read_slang -DFORMAL -DKSC_FORMAL_COUNTS -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_pipe.sv ksc_mem_tags_props.sv ksc_mem_tags_bind.sv ksc_mem_tags_formal.sv
+counts: read_slang -DFORMAL -DKSC_FORMAL_COUNTS -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_first.sv ksc_mem_tracker.sv ksc_mem_queue.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_ldbuf.sv ksc_mem_pipe.sv ksc_mem_tags_props.sv ksc_mem_tags_bind.sv ksc_mem_tags_formal.sv
 pipe: prep -top ksc_mem_tags_formal
 pipe: flatten
 pipe: cutpoint w:u_mem.u_coalescer.ctx_lanes w:u_mem.u_coalescer.gen_misaligned
@@ -38,8 +38,12 @@ include/ksc_assert.svh ../../rtl/include/ksc_assert.svh
 ../../rtl/common/ksc_age_matrix.sv
 ../../rtl/common/ksc_ram_1r1w.sv
 ../../rtl/macros/fakeregfile_128x64.sv
+../../rtl/mem/ksc_mem_first.sv
+../../rtl/mem/ksc_mem_tracker.sv
+../../rtl/mem/ksc_mem_queue.sv
 ../../rtl/mem/ksc_mem_coalescer.sv
 ../../rtl/mem/ksc_mem_table.sv
+../../rtl/mem/ksc_mem_ldbuf.sv
 ../../rtl/mem/ksc_mem_pipe.sv
 ksc_mem_tags_props.sv
 ksc_mem_tags_bind.sv

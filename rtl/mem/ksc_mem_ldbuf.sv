@@ -70,13 +70,16 @@ module ksc_mem_ldbuf
     end
   end
 
-  // Places per bank in the writeback arbiter
+  // Places per bank in the writeback arbiter. A load picked in the cycle before takes its place
+  // only now, so while it is on its way every bank keeps one place back for it, which keeps the
+  // picked load's bank off the search.
   logic [NumBanks-1:0][LdWrSlotW-1:0] places_q, places_d;
   logic [NumBanks-1:0] place_free;
+  logic pick_q;
 
   always_comb begin
     for (int k = 0; k < NumBanks; k++) begin
-      place_free[k] = (places_q[k] > LdWrSlotW'(pick_q && (pick_bank == BankW'(k))));
+      place_free[k] = (places_q[k] > LdWrSlotW'(pick_q));
     end
   end
 
@@ -197,7 +200,6 @@ module ksc_mem_ldbuf
   // Read the picked load and note what its write needs
   localparam int unsigned ZeroW = BufW;
   logic [BufW-1:0] buf_rd;
-  logic pick_q;
   logic [MemTagW-1:0] pick_tag_q;
   logic [BankW-1:0] pick_bank;
   logic [RowW-1:0] pick_row;

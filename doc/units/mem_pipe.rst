@@ -247,8 +247,9 @@ The buffer is a ``ksc_ram_1r1w`` of one entry per tag holding the unpacked data 
 the sender picks one buffered load whose bank has a free place, by ``rank_key`` of the load's partition and
 reclaimed bit, round robin among the tags of the winning key. Each bank has ``LdWrSlots`` = 2 places, full
 after reset. A place is taken when the write is loaded into ``ld_wr_o`` and returned by the pulse on
-``ld_wr_free_i[k]``. A load picked in the cycle before counts against its bank's places in the pick, so the
-pick never finds a place that the write ahead of it is about to take. The sender works from the flush of the
+``ld_wr_free_i[k]``. A load picked in the cycle before takes its place only in the cycle after its pick, so
+in that cycle the sender picks only for a bank with both places free. This keeps the bank of the picked load
+out of the next pick, at the cost of a pick every other cycle for a bank with one place left. The sender works from the flush of the
 cycle before, and a load of a partition whose flush starts in the cycle of its pick is dropped in the next
 cycle instead of sent. The writeback arbiter returns the places of a bank in the order the writes were sent,
 so the pipe keeps a record per bank of the tracker entry and signature of every write it sent.

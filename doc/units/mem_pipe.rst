@@ -166,7 +166,9 @@ in the bank. An entry is finished when coalescing is over and its count is zero.
 per cycle, the lowest entry first and entries of flushed partitions last. An entry is noted as finished or
 killed in a register, picked in the next cycle and retired in the one after. The retire and the scoreboard
 release (``WR_REG``, ``rd``, for every load, killed ones included) leave together on ``retire_o`` and
-``sb_clr_o``.
+``sb_clr_o``. Because the note is one cycle old when the entry is picked, an entry that was noted finished in
+the cycle before a flush can be picked in the first cycle of the flush, and it then leaves ``retire_o`` with
+its own cause in the second cycle of the flush.
 
 .. list-table::
    :header-rows: 1
@@ -230,10 +232,10 @@ Responses and the load-data buffer
      - store or error line: tag freed, line counted done. Load line: data unpacked to its lanes and written
        with the lane mask into the buffer entry of its tag
    * - *s* ≥ *r* + 2
-     - the sender picks the load and frees the tag. The entry is read
+     - the sender picks the load and reads its entry
    * - *s* + 1
-     - the signature of the lanes is formed, and ``ld_wr_o`` is loaded and a place of the bank taken, unless
-       the owner is flushed
+     - the tag is freed. The signature of the lanes is formed, and ``ld_wr_o`` is loaded and a place of the
+       bank taken, unless the owner is flushed
    * - *s* + 2
      - ``ld_wr_o`` is valid for this one cycle
    * - *f*
@@ -269,7 +271,7 @@ Tags
 
 A tag is taken in stage B, in the cycle the line moves into the request register, so a tag is never held by a
 line that is not presented. A tag becomes outstanding when the request is accepted. A store or error tag is
-freed by its response, and a load tag when the sender picks its data or drops it. ``tags_held_o[p]`` counts
+freed by its response, and a load tag in the cycle after the sender picks its data or drops it. ``tags_held_o[p]`` counts
 the tags of partition *p* that are presented, outstanding or buffered.
 
 Reset and kill
@@ -288,7 +290,8 @@ While ``part_flush_i[p]`` is high:
 * buffered loads of *p* are dropped one per cycle from the second cycle of the flush, and their tags freed. A
   load of *p* that was picked in the cycle before is dropped instead of sent;
 * a place returned for a write of *p* whose tracker entry has already retired is ignored;
-* every tracker entry of *p*, with or without its operands, retires once as ``TRAP_KILLED``.
+* every other tracker entry of *p*, with or without its operands, retires once as ``TRAP_KILLED`` (see
+  Trackers for an entry that finished just before the flush).
 
 A load write of *p* sent in the first cycle of the flush can still be written. It lands in a row of *p*'s own
 region, which the region clear of the next enable zeroes.

@@ -76,10 +76,12 @@ module ksc_mem_ldbuf
   logic [NumBanks-1:0][LdWrSlotW-1:0] places_q, places_d;
   logic [NumBanks-1:0] place_free;
   logic pick_q;
+  logic pick_dead_q;
+  logic [MemTagW-1:0] pick_tag_q;
 
   always_comb begin
     for (int k = 0; k < NumBanks; k++) begin
-      place_free[k] = (places_q[k] > LdWrSlotW'(pick_q));
+      place_free[k] = (places_q[k] > LdWrSlotW'(pick_q && !pick_dead_q));
     end
   end
 
@@ -91,8 +93,10 @@ module ksc_mem_ldbuf
 
   always_comb begin
     for (int t = 0; t < NumMemTags; t++) begin
-      dead[t] = tag_buffered_i[t] && flush_q[tag_part_i[t]];
-      ready[t] = tag_buffered_i[t] && !flush_q[tag_part_i[t]] && place_free[tag_bank_i[t]];
+      logic waiting;
+      waiting = tag_buffered_i[t] && !(pick_q && (pick_tag_q == MemTagW'(t)));
+      dead[t] = waiting && flush_q[tag_part_i[t]];
+      ready[t] = waiting && !flush_q[tag_part_i[t]] && place_free[tag_bank_i[t]];
       tag_class[t] = {tag_part_i[t], tag_reclaimed_i[t]};
     end
     for (int c = 0; c < NumClass; c++) begin
@@ -193,14 +197,14 @@ module ksc_mem_ldbuf
     end
   end
 
-  // Free the tag as its data leaves the buffer or is dropped
-  assign release_valid_o = drop_valid || send_valid;
-  assign release_tag_o   = drop_valid ? drop_tag : send_tag;
+  // Free the tag in the cycle after its data left the buffer or was dropped. It stays buffered in
+  // the table until then and is kept out of the search by the pick register.
+  assign release_valid_o = pick_q;
+  assign release_tag_o   = pick_tag_q;
 
   // Read the picked load and note what its write needs
   localparam int unsigned ZeroW = BufW;
   logic [BufW-1:0] buf_rd;
-  logic [MemTagW-1:0] pick_tag_q;
   logic [BankW-1:0] pick_bank;
   logic [RowW-1:0] pick_row;
   part_t pick_part;
@@ -225,19 +229,20 @@ module ksc_mem_ldbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_q <= 1'b0;
+      pick_dead_q <= 1'b0;
     end else begin
-      pick_q <= send_valid;
+      pick_q <= send_valid || drop_valid;
+      pick_dead_q <= drop_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (send_valid) begin
-      pick_tag_q <= send_tag;
+    if (send_valid || drop_valid) begin
+      pick_tag_q <= drop_valid ? drop_tag : send_tag;
     end
   end
 
-  // Look the picked tag up in the cycle after, because the table keeps its facts until the tag is
-  // taken again, which is in this cycle at the earliest
+  // Look the picked tag up in the cycle after, while the table still holds it as buffered
   assign pick_bank = tag_bank_i[pick_tag_q];
   assign pick_row = tag_row_i[pick_tag_q];
   assign pick_part = tag_part_i[pick_tag_q];
@@ -253,7 +258,7 @@ module ksc_mem_ldbuf
 
   assign pick_mask = buf_rd[BufW-1-:WarpSize];
   assign pick_data = buf_rd[WarpSize*DataW-1:0];
-  assign pick_send = pick_q && !part_flush_i[pick_part];
+  assign pick_send = pick_q && !pick_dead_q && !part_flush_i[pick_part];
 
   always_comb begin
     pick_sig = '0;

@@ -12,6 +12,8 @@ bind ksc_mem_pipe ksc_mem_credit_props u_credit_props (
     .issue_part_i (issue_i.part),
     .part_flush_i (part_flush_i),
     .places_i     (u_ldbuf.places_q),
+    .send_i       (u_ldbuf.pick_q && !u_ldbuf.pick_dead_q),
+    .send_bank_i  (u_ldbuf.pick_bank),
     .rec_used_i   (u_ldbuf.rec_used_q),
     .rec_head_i   (u_ldbuf.rec_head_q),
     .rec_tail_i   (u_ldbuf.rec_tail_q)

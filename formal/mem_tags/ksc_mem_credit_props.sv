@@ -18,6 +18,8 @@ module ksc_mem_credit_props
     input part_t                                         issue_part_i,
     input logic  [NumParts-1:0]                          part_flush_i,
     input logic  [NumBanks-1:0][ LdWrSlotW-1:0]          places_i,
+    input logic                                          send_i,
+    input logic  [   BankW-1:0]                          send_bank_i,
     input logic  [NumBanks-1:0][ LdWrSlots-1:0]          rec_used_i,
     input logic  [NumBanks-1:0][   RecordW-1:0]          rec_head_i,
     input logic  [NumBanks-1:0][   RecordW-1:0]          rec_tail_i
@@ -48,7 +50,12 @@ module ksc_mem_credit_props
     end
   end
 
-  // Add up the places of each bank: free, or sent and not yet returned
+  // Add up the places of each bank: free, or sent and not yet returned. A write on its way has a
+  // place left in its bank.
+  logic send_has_place;
+
+  assign send_has_place = !send_i || (places_i[send_bank_i] != '0);
+
   logic [NumBanks-1:0][SumW-1:0] bank_places;
   logic [NumBanks-1:0] record_shape;
 
@@ -80,6 +87,7 @@ module ksc_mem_credit_props
         assert (bank_places[k] == SumW'(LdWrSlots));
         assert (record_shape[k]);
       end
+      assert (send_has_place);
     end
   end
 `else
@@ -101,6 +109,8 @@ module ksc_mem_credit_props
     RecordsInOrder :
     assert property (@(posedge clk_i) disable iff (!rst_ni) record_shape[k]);
   end
+  SendFindsPlace :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send_has_place);
 `endif
 
 endmodule

@@ -187,12 +187,14 @@ module ksc_mem_ldbuf
   assign send_valid = first_any && !drop_valid;
   assign send_tag   = above_any ? above_tag : first_tag;
 
+  // Move the pointer past a sent tag one cycle late, from the pick register, to keep the
+  // comparison off the search. The picked tag is out of the search in that cycle anyway.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rr_mask_q <= '1;
-    end else if (send_valid) begin
+    end else if (pick_q && !pick_dead_q) begin
       for (int t = 0; t < NumMemTags; t++) begin
-        rr_mask_q[t] <= (t > int'(send_tag));
+        rr_mask_q[t] <= (t > int'(pick_tag_q));
       end
     end
   end

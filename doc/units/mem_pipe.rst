@@ -246,8 +246,9 @@ Responses and the load-data buffer
      - ``retire_o`` and ``sb_clr_o``, when that was the last line
 
 The buffer is a ``ksc_ram_1r1w`` of one entry per tag holding the unpacked data and the lane mask. Each cycle
-the sender picks one buffered load whose bank has a free place, by ``rank_key`` of the load's partition and
-reclaimed bit, round robin among the tags of the winning key. Each bank has ``LdWrSlots`` = 2 places, full
+the sender picks one buffered load whose bank has a free place. It takes the class (partition and reclaimed
+bit) with the largest ``rank_key`` among the ready loads of the cycle before, round robin among the tags of
+that class, and the lowest ready tag of any class when that class has no ready load left. Each bank has ``LdWrSlots`` = 2 places, full
 after reset. A place is taken when the write is loaded into ``ld_wr_o`` and returned by the pulse on
 ``ld_wr_free_i[k]``. A load picked in the cycle before takes its place only in the cycle after its pick, so
 in that cycle the sender picks only for a bank with both places free. This keeps the bank of the picked load
@@ -356,4 +357,5 @@ for the register arrays that synthesis accepts inside ``ksc_ram_1r1w``, so they 
 A store of a killed partition whose request was presented before the kill is still performed by the
 memory, because the request stays presented until accepted.
 
-Within one rank key the sender serves the buffered tags round robin, not in response order.
+Within one rank key the sender serves the buffered tags round robin, not in response order. Its class order
+is one cycle old, so a load of a better class that became ready in this cycle waits one cycle.

@@ -122,8 +122,10 @@ module ksc_mem_ldbuf
     end
   end
 
-  // Take the class that no other ready class beats
+  // Take the class that no other ready class beats, for the pick of the next cycle, because the
+  // search for a tag cannot wait for the class
   logic [NumClass-1:0] class_best;
+  logic [NumClass-1:0] class_best_q;
 
   always_comb begin
     for (int c = 0; c < NumClass; c++) begin
@@ -136,13 +138,24 @@ module ksc_mem_ldbuf
     end
   end
 
-  // Serve the tags of the best class round robin: the first at or after the pointer, else the first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_best_q <= '0;
+    end else begin
+      class_best_q <= class_best;
+    end
+  end
+
+  // Serve the tags of the best class round robin: the first at or after the pointer, else the first.
+  // When that class has no ready load left, take the first ready load of any class.
   logic [NumMemTags-1:0] send_req;
   logic [NumMemTags-1:0] rr_mask_q;
   logic above_any;
   logic [MemTagW-1:0] above_tag;
   logic first_any;
   logic [MemTagW-1:0] first_tag;
+  logic other_any;
+  logic [MemTagW-1:0] other_tag;
   logic drop_valid;
   logic [MemTagW-1:0] drop_tag;
   logic send_valid;
@@ -150,7 +163,7 @@ module ksc_mem_ldbuf
 
   always_comb begin
     for (int t = 0; t < NumMemTags; t++) begin
-      send_req[t] = ready[t] && class_best[tag_class[t]];
+      send_req[t] = ready[t] && class_best_q[tag_class[t]];
     end
   end
 
@@ -176,6 +189,16 @@ module ksc_mem_ldbuf
 
   ksc_mem_first #(
       .N(NumMemTags)
+  ) u_first_other (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .bits_i(ready),
+      .any_o (other_any),
+      .idx_o (other_tag)
+  );
+
+  ksc_mem_first #(
+      .N(NumMemTags)
   ) u_first_dead (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -184,8 +207,8 @@ module ksc_mem_ldbuf
       .idx_o (drop_tag)
   );
 
-  assign send_valid = first_any && !drop_valid;
-  assign send_tag   = above_any ? above_tag : first_tag;
+  assign send_valid = other_any && !drop_valid;
+  assign send_tag   = above_any ? above_tag : (first_any ? first_tag : other_tag);
 
   // Move the pointer past a sent tag one cycle late, from the pick register, to keep the
   // comparison off the search. The picked tag is out of the search in that cycle anyway.
@@ -448,7 +471,7 @@ module ksc_mem_ldbuf
   `KSC_ASSERT_IF(SendOnlyBuffered, send_valid, tag_buffered_i[send_tag])
   `KSC_ASSERT_IF(SendHasPlace, send_valid, place_free[tag_bank_i[send_tag]])
   `KSC_ASSERT_IF(SentHasPlace, pick_send, places_q[pick_bank] != '0)
-  `KSC_ASSERT_IF(SendReady, send_valid, send_req[send_tag])
+  `KSC_ASSERT_IF(SendReady, send_valid, ready[send_tag])
   for (genvar k = 0; k < NumBanks; k++) begin : g_bank
     `KSC_ASSERT(BankPlacesConserved, 32'(places_q[k]) + count_bits(rec_used_q[k]) == LdWrSlots)
     `KSC_ASSERT_IF(FreeHasRecord, ld_wr_free_i[k], rec_used_q[k][rec_head_q[k]])

@@ -14,7 +14,8 @@ module tb_ksc_writeback;
   pipe_rsp_t [NumPools-1:0] rsp;
   logic [NumPools-1:0] credit;
   ld_wr_t ld_wr;
-  logic ld_wr_ready;
+  logic [NumBanks-1:0] ld_wr_free;
+  ld_lend_t [NumBanks-1:0] ld_lend;
   clr_req_t [NumBanks-1:0] clr_req;
   logic [NumBanks-1:0] clr_ready;
   logic [NumBanks-1:0] wr_blocked;
@@ -35,7 +36,8 @@ module tb_ksc_writeback;
       .int_pool_credit_o(credit[0]),
       .fma_pool_credit_o(credit[1]),
       .ld_wr_i          (ld_wr),
-      .ld_wr_ready_o    (ld_wr_ready),
+      .ld_wr_free_o     (ld_wr_free),
+      .ld_lend_i        (ld_lend),
       .clr_req_i        (clr_req),
       .clr_ready_o      (clr_ready),
       .wr_blocked_i     (wr_blocked),
@@ -76,7 +78,6 @@ module tb_ksc_writeback;
   inst_t pending[NumPools][$];
   inst_t second_half[NumPools][$];
   int retire_cycle[string];
-  int load_grant_cycle = -1;
 
   function automatic string key_of(int pool, slot_t slot, logic [SeqW-1:0] seq);
     return $sformatf("%0d/%0d/%0d", pool, slot, seq);
@@ -119,6 +120,7 @@ module tb_ksc_writeback;
     next_seq[slot]++;
     inst.meta.pc = $urandom() & ~32'h7;
     inst.meta.reclaimed = ($urandom_range(0, 7) == 0);
+    inst.meta.win = win_t'($urandom());
     inst.meta.wr_kind = kind;
     inst.meta.rd = 6'($urandom());
     inst.meta.dst_bank = bank;
@@ -184,28 +186,97 @@ module tb_ksc_writeback;
     end
   endtask
 
-  // Check the outputs of one cycle against the expectations. The load handshake answers in the
-  // cycle of the request, and the writes, releases and retires that it grants leave one cycle later.
-  // A clear is granted one cycle and acknowledged in the next, together with its write.
+  // Load write as the memory pipe sent it
+  typedef struct {
+    ld_wr_t wr;
+    int     id;
+    int     sent;
+  } sent_t;
+
+  sent_t load_q[$];
+  sent_t held[NumBanks][$];
+  int bank_credit[NumBanks];
+  int next_load_id = 0;
+  int load_done[int];
+  int loads_dropped = 0;
+  logic [NumParts-1:0] flush_hist[2];
+
+  // Outputs as they left the last clock edge
+  typedef struct packed {
+    logic [NumPools-1:0]              credit;
+    logic [NumBanks-1:0]              ld_wr_free;
+    logic [NumBanks-1:0]              clr_ready;
+    rf_wr_t [NumBanks-1:0]            rf_wr;
+    pred_wr_t [NumPredWr-1:0]         pred_wr;
+    sb_clr_t [NumPools-1:0]           sb_clr;
+    retire_t [NumPools-1:0]           retire;
+    logic [NumParts-1:0]              part_busy;
+  } outputs_t;
+
+  outputs_t edge_outputs;
+  logic edge_valid = 1'b0;
+
+  function automatic outputs_t sample_outputs();
+    return '{credit, ld_wr_free, clr_ready, rf_wr, pred_wr, sb_clr, retire, part_busy};
+  endfunction
+
+  // Queue a load write for the memory pipe model, which sends it once its bank has a place
+  function automatic int queue_load(part_t owner, logic [BankW-1:0] bank, logic reclaimed);
+    sent_t load;
+    load.wr = '0;
+    load.wr.valid = 1'b1;
+    load.wr.bank = bank;
+    load.wr.row = 7'($urandom());
+    load.wr.mask = $urandom();
+    for (int l = 0; l < WarpSize; l++) load.wr.data[l] = $urandom();
+    load.wr.owner = owner;
+    load.wr.part = owner;
+    load.wr.reclaimed = reclaimed;
+    load.id = next_load_id++;
+    load.sent = -1;
+    load_q.push_back(load);
+    return load.id;
+  endfunction
+
+  // Send the oldest queued load write whose bank has a place
+  task automatic drive_load();
+    ld_wr = '0;
+    foreach (load_q[i]) begin
+      if (bank_credit[load_q[i].wr.bank] > 0) begin
+        sent_t load;
+        load = load_q[i];
+        load_q.delete(i);
+        load.sent = cycle;
+        ld_wr = load.wr;
+        bank_credit[load.wr.bank]--;
+        held[load.wr.bank].push_back(load);
+        break;
+      end
+    end
+  endtask
+
+  // Check the outputs of one cycle against the expectations. Writes, releases and retires leave
+  // one cycle after their grant. A clear is granted one cycle and acknowledged in the next,
+  // together with its write. A held load write pulses its place back in the cycle of its write.
   int phase;
   int clr_phase[NumBanks];
   logic [NumBanks-1:0] clr_waited = '0;
   logic [NumBanks-1:0] clr_due = '0;
   int last_phase = -1;
-  ld_wr_t last_ld = '0;
   logic [NumPools-1:0] credit_seen;
-  logic ld_taken;
   logic [NumBanks-1:0] clr_taken;
-  ld_wr_t ld_granted;
-  logic ld_granted_valid = 1'b0;
+  logic [NumBanks-1:0] free_seen;
   logic [NumBanks-1:0] blocked_granted = '0;
   logic [NumParts-1:0] flush_granted = '0;
 
   task automatic check_cycle();
     int pool_writes[NumBanks];
+    if (edge_valid && sample_outputs() != edge_outputs) begin
+      fail("an output changed after the inputs of the cycle were driven");
+    end
     credit_seen = credit;
-    ld_taken = ld_wr_ready;
     clr_taken = clr_ready;
+    free_seen = ld_wr_free;
     for (int b = 0; b < NumBanks; b++) begin
       pool_writes[b] = 0;
       if (rf_wr[b].valid && blocked_granted[b]) fail($sformatf("write to blocked bank %0d", b));
@@ -214,28 +285,12 @@ module tb_ksc_writeback;
       end
       if (clr_ready[b]) begin
         if (!clr_req[b].valid) fail("clear ready without request");
-        if (last_phase != 0 && last_ld.valid && last_ld.bank == b) begin
-          fail("clear took a non-reserved cycle from a waiting load write");
-        end
-        if (ld_granted_valid && ld_granted.bank == b) fail("load and clear on one bank");
         if (!(rf_wr[b].valid && rf_wr[b].row == clr_req[b].row && rf_wr[b].mask == '1 &&
               rf_wr[b].data == '0))
           fail($sformatf("clear write wrong on bank %0d", b));
         clr_phase[b] = last_phase;
         clears_written++;
       end
-    end
-    if (ld_wr_ready) begin
-      load_grant_cycle = cycle;
-      if (!ld_wr.valid) fail("load ready without valid");
-    end
-    if (ld_granted_valid) begin
-      if (!(rf_wr[ld_granted.bank].valid && rf_wr[ld_granted.bank].row == ld_granted.row &&
-            rf_wr[ld_granted.bank].mask == ld_granted.mask &&
-            rf_wr[ld_granted.bank].data == ld_granted.data)) begin
-        fail("load write wrong");
-      end
-      loads_written++;
     end
     for (int k = 0; k < NumPools; k++) begin
       if (retire[k].valid) begin
@@ -257,6 +312,10 @@ module tb_ksc_writeback;
             retire[k].launch_id != slot_info[inst.meta.slot].launch_id) begin
           fail($sformatf("retire fields wrong for %s", key));
         end
+        if (retire[k].win != inst.meta.win) begin
+          fail($sformatf("retire win %0d for %s, dispatched with %0d", retire[k].win, key,
+                         inst.meta.win));
+        end
         if (retire[k].cause != (killed ? TRAP_KILLED : inst.meta.trap)) begin
           fail($sformatf("retire cause %s for %s", retire[k].cause.name(), key));
         end
@@ -275,8 +334,7 @@ module tb_ksc_writeback;
           logic [BankW-1:0] b;
           b = inst.meta.dst_bank;
           if (!(rf_wr[b].valid && rf_wr[b].row == inst.meta.dst_row && rf_wr[b].mask == inst.mask &&
-                rf_wr[b].data == inst.data) || clr_ready[b] ||
-              (ld_granted_valid && ld_granted.bank == b)) begin
+                rf_wr[b].data == inst.data) || clr_ready[b]) begin
             fail($sformatf("register write wrong for %s", key));
           end
           pool_writes[b]++;
@@ -296,18 +354,55 @@ module tb_ksc_writeback;
         if (sb_clr[k].valid || pred_wr[k].valid) fail("release or predicate write without retire");
       end
     end
+
+    // Match each returned place with the oldest write held for its bank
     for (int b = 0; b < NumBanks; b++) begin
-      if (rf_wr[b].valid && !clr_ready[b] && !(ld_granted_valid && ld_granted.bank == b) &&
-          pool_writes[b] != 1) begin
-        fail($sformatf("bank %0d written by no retiring result", b));
+      logic load_wrote;
+      load_wrote = 1'b0;
+      if (ld_wr_free[b]) begin
+        if (held[b].size() == 0) begin
+          fail($sformatf("place of bank %0d returned with no load write held", b));
+        end else begin
+          sent_t head;
+          head = held[b].pop_front();
+          if (cycle < head.sent + 2) begin
+            fail($sformatf("place of bank %0d returned %0d cycles after its write arrived", b,
+                           cycle - head.sent));
+          end
+          if (rf_wr[b].valid && !clr_ready[b] && pool_writes[b] == 0) begin
+            load_wrote = 1'b1;
+            if (!(rf_wr[b].row == head.wr.row && rf_wr[b].mask == head.wr.mask &&
+                  rf_wr[b].data == head.wr.data)) begin
+              fail($sformatf("bank %0d written out of order or wrong for load %0d", b, head.id));
+            end
+            if (flush_hist[1][head.wr.owner]) begin
+              fail($sformatf("load %0d of flushed partition %0d written after the first cycle of the flush",
+                             head.id, head.wr.owner));
+            end
+            loads_written++;
+          end else begin
+            if (!(flush_hist[0][head.wr.owner] || flush_hist[1][head.wr.owner])) begin
+              fail($sformatf("load %0d for bank %0d returned its place unwritten without a flush",
+                             head.id, b));
+            end
+            loads_dropped++;
+          end
+          load_done[head.id] = cycle;
+        end
+      end
+      if (rf_wr[b].valid && !clr_ready[b] && !load_wrote && pool_writes[b] != 1) begin
+        fail($sformatf("bank %0d written by no retiring result or returned place", b));
+      end
+
+      // A clear outside the reserved cycle must not take the bank from a held load write
+      if (clr_ready[b] && last_phase != 0 && !blocked_granted[b] && held[b].size() != 0 &&
+          held[b][0].sent <= cycle - 2 && !flush_hist[1][held[b][0].wr.owner]) begin
+        fail($sformatf("clear took a non-reserved cycle of bank %0d from a held load write", b));
       end
     end
 
     // Keep what this cycle granted for the outputs of the next
-    ld_granted = ld_wr;
-    ld_granted_valid = ld_wr_ready;
     last_phase = phase;
-    last_ld = ld_wr;
     // A clear that waited since the cycle before must win the reserved cycle
     for (int b = 0; b < NumBanks; b++) begin
       clr_due[b] = phase == 0 && clr_waited[b] && clr_req[b].valid && !clr_ready[b] && !wr_blocked[b];
@@ -315,24 +410,28 @@ module tb_ksc_writeback;
     end
     blocked_granted = wr_blocked;
     flush_granted   = part_flush;
+    flush_hist[1]   = flush_hist[0];
+    flush_hist[0]   = part_flush;
   endtask
 
   // Run one clock: inputs were set after the last edge, check before the next
   task automatic step();
     drive_pipes();
+    drive_load();
     @(negedge clk);
     check_cycle();
     @(posedge clk);
-    #0.1;
+    #0.05;
+    edge_outputs = sample_outputs();
+    edge_valid = 1'b1;
+    #0.05;
     cycle++;
     phase = (phase + 1) % ReservedPeriod;
     for (int k = 0; k < NumPools; k++) begin
       if (credit_seen[k]) credits[k]++;
     end
-    if (ld_taken) begin
-      ld_wr.valid = 1'b0;
-    end
     for (int b = 0; b < NumBanks; b++) begin
+      if (free_seen[b]) bank_credit[b]++;
       if (clr_taken[b]) clr_req[b].valid = 1'b0;
     end
   endtask
@@ -344,26 +443,25 @@ module tb_ksc_writeback;
     return 1'b0;
   endfunction
 
+  function automatic int loads_left();
+    int count;
+    count = load_q.size();
+    for (int b = 0; b < NumBanks; b++) count += held[b].size();
+    return count;
+  endfunction
+
   task automatic drain(int limit);
     int start;
     start = cycle;
     while ((expect_q.size() != 0 || pending[0].size() != 0 || pending[1].size() != 0 ||
-            ld_wr.valid) && cycle - start < limit) begin
+            loads_left() != 0) && cycle - start < limit) begin
       step();
     end
     if (expect_q.size() != 0 || pending[0].size() != 0 || pending[1].size() != 0) begin
       fail($sformatf("%0d results not retired after %0d cycles", expect_q.size(), limit));
     end
-  endtask
-
-  task automatic start_load(part_t part, logic [BankW-1:0] bank);
-    ld_wr = '0;
-    ld_wr.valid = 1'b1;
-    ld_wr.bank = bank;
-    ld_wr.row = 7'($urandom());
-    ld_wr.mask = $urandom();
-    for (int l = 0; l < WarpSize; l++) ld_wr.data[l] = $urandom();
-    ld_wr.part = part;
+    if (loads_left() != 0) fail($sformatf("%0d load writes not written after %0d cycles",
+                                          loads_left(), limit));
   endtask
 
   // Order requests by the common rule, larger first: in-budget before reclaimed, then rank
@@ -419,6 +517,7 @@ module tb_ksc_writeback;
   initial begin
     rsp = '0;
     ld_wr = '0;
+    ld_lend = '0;
     clr_req = '0;
     wr_blocked = '0;
     part_flush = '0;
@@ -433,6 +532,9 @@ module tb_ksc_writeback;
       credits[k] = PoolEntries;
       retired[k] = 0;
     end
+    for (int b = 0; b < NumBanks; b++) bank_credit[b] = LdWrSlots;
+    flush_hist[0] = '0;
+    flush_hist[1] = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.1;
@@ -479,8 +581,13 @@ module tb_ksc_writeback;
     for (int i = 0; i < 300; i++) begin
       if (i % 2 == 0) send(random_inst(0, 2));
       if (i % 2 == 1) send(random_inst(1, 2));
-      if (!ld_wr.valid && $urandom_range(0, 2) == 0)
-        start_load(part_t'($urandom()), 2'($urandom()));
+      if (load_q.size() < 3 && $urandom_range(0, 1) == 0)
+        void'(queue_load(part_t'($urandom()), 2'($urandom()), 1'($urandom_range(0, 4) == 0)));
+      for (int b = 0; b < NumBanks; b++) begin
+        ld_lend[b].valid = 1'($urandom());
+        ld_lend[b].part = part_t'($urandom());
+        ld_lend[b].reclaimed = 1'($urandom());
+      end
       for (int b = 0; b < NumBanks; b++) begin
         if (!clr_req[b].valid && $urandom_range(0, 9) == 0) begin
           clr_req[b].valid = 1'b1;
@@ -492,28 +599,34 @@ module tb_ksc_writeback;
       step();
     end
     wr_blocked = '0;
+    ld_lend = '0;
     set_rank(0, 1, 2, 3);
     drain(3000);
     for (int i = 0; i < 40 && clears_waiting(); i++) step();
     if (clears_waiting()) fail("clears not served");
-    $display("[wb]   loads written %0d, clears written %0d", loads_written, clears_written);
+    $display("[wb]   loads written %0d in the order sent, clears written %0d", loads_written,
+             clears_written);
 
     // A clear waits for the reserved cycle while the bank is busy
     $display("[wb] clear in the reserved cycle under full load");
     begin
       int served;
       served = -1;
-      clr_req[3].valid = 1'b1;
-      clr_req[3].row = 7'd5;
-      for (int i = 0; i < 40 && served < 0; i++) begin
-        if (!ld_wr.valid) start_load(2'd0, 2'd3);
+      for (int i = 0; i < 70 && served < 0; i++) begin
+        if (i == 30) begin
+          clr_req[3].valid = 1'b1;
+          clr_req[3].row = 7'd5;
+        end
+        if (load_q.size() < 2) void'(queue_load(2'd0, 2'd3, 1'b0));
+        for (int k = 0; k < NumPools; k++) begin
+          if (pending[k].size() < 2) send(make_inst(k, 2'd0, WR_REG, 2'd3, TRAP_NONE));
+        end
         clr_phase[3] = -1;
         step();
-        if (clr_phase[3] >= 0) served = clr_phase[3];
+        if (i >= 30 && clr_phase[3] >= 0) served = clr_phase[3];
       end
       if (served != 0) fail($sformatf("clear under load served in phase %0d", served));
-      ld_wr.valid = 1'b0;
-      drain(100);
+      drain(200);
     end
 
     // Kill a partition with results in both pools
@@ -524,8 +637,12 @@ module tb_ksc_writeback;
       end
       for (int i = 0; i < 8; i++) send(make_inst(i % 2, 2'd3, WR_REG, 2'($urandom()), TRAP_NONE));
       wr_blocked = '1;
+      for (int b = 0; b < NumBanks; b++) begin
+        void'(queue_load(2'd2, 2'(b), 1'b0));
+        void'(queue_load((b < 2) ? 2'd2 : 2'd3, 2'(b), 1'b0));
+      end
       repeat (12) step();
-      if (!part_busy[2] || part_busy[3]) begin
+      if (!part_busy[2] || !part_busy[3]) begin
         fail($sformatf(
              "part_busy %b low with results held, credits %0d %0d pending %0d %0d",
              part_busy,
@@ -540,6 +657,14 @@ module tb_ksc_writeback;
       foreach (expect_q[key]) begin
         if (expect_q[key].meta.part == 2'd2) fail($sformatf("flushed result %s not retired", key));
       end
+      for (int b = 0; b < NumBanks; b++) begin
+        for (int i = 0; i < held[b].size(); i++) begin
+          if (held[b][i].wr.owner == 2'd2) fail($sformatf("flushed load write held in bank %0d", b));
+        end
+      end
+      if (!part_busy[3]) fail("part_busy low for a partition with load writes held");
+      $display("[wb]   %0d flushed load writes dropped, %0d still held for partition 3",
+               loads_dropped, loads_left());
       foreach (pending[k, i]) begin
         if (pending[k][i].meta.part == 2'd2) fail("flushed result not dispatched");
       end
@@ -564,7 +689,7 @@ module tb_ksc_writeback;
       p0_key = key_of(0, p0.meta.slot, p0.meta.seq);
       for (int i = 0; i < 200; i++) begin
         if (pending[1].size() < 2) send(make_inst(1, 2'd2, WR_REG, 2'd0, TRAP_NONE));
-        if (!ld_wr.valid) start_load(2'd3, 2'd0);
+        if (load_q.size() < 2) void'(queue_load(2'd3, 2'd0, 1'b0));
         if (i == 0) begin
           send(p0);
           queued = cycle;
@@ -579,7 +704,6 @@ module tb_ksc_writeback;
                  retire_cycle[p0_key] - queued);
         if (retire_cycle[p0_key] - queued > 24) fail("partition 0 result delayed past 24 cycles");
       end
-      ld_wr.valid = 1'b0;
       drain(400);
       set_rank(0, 1, 2, 3);
     end
@@ -591,24 +715,21 @@ module tb_ksc_writeback;
       int load_standing;
       int pool_standing;
       int load_write;
+      int load_id;
 
-      // Offer a partition 1 load in the first cycle the pool offers its partition 3 result
+      // Send a partition 1 load for bank 0 as the bank opens, so that it first competes in the
+      // cycle of the pool's first offer
       set_rank(0, 1, 2, 3);
       hold_behind_freed_entry(low_key);
-      wr_blocked[0] = 1'b0;
-
-      // Lend the load's rank one cycle ahead, as the memory pipe does
-      ld_wr.part = 2'd1;
-      ld_wr.reclaimed = 1'b0;
-      step();
-      start_load(2'd1, 2'd0);
-      load_standing = standing(ld_wr.part, ld_wr.reclaimed);
+      load_standing = standing(2'd1, 1'b0);
       pool_standing = lent_standing(0);
-      load_grant_cycle = -1;
-      for (int i = 0; i < 20 && (ld_wr.valid || !retire_cycle.exists(low_key)); i++) step();
+      wr_blocked[0] = 1'b0;
+      load_id = queue_load(2'd1, 2'd0, 1'b0);
+      for (int i = 0; i < 20 && !(load_done.exists(load_id) && retire_cycle.exists(low_key)); i++)
+        step();
 
       // Check the order of the two writes to bank 0
-      load_write = (load_grant_cycle < 0) ? -1 : load_grant_cycle + 1;
+      load_write = load_done.exists(load_id) ? load_done[load_id] : -1;
       if (load_write < 0 || !retire_cycle.exists(low_key)) begin
         fail("load write or pool result not written to bank 0 within 20 cycles");
       end else if (load_standing > pool_standing) begin
@@ -659,9 +780,48 @@ module tb_ksc_writeback;
       drain(100);
     end
 
+    // A held partition 3 load write takes the rank lent by the loads waiting behind it
+    $display("[wb] lent rank of waiting loads at the bank port");
+    for (int variant = 0; variant < 2; variant++) begin
+      inst_t rival;
+      string rival_key;
+      int load_id;
+      set_rank(0, 1, 2, 3);
+      wr_blocked[0] = 1'b1;
+      rival = make_inst(0, 2'd2, WR_REG, 2'd0, TRAP_NONE);
+      rival.meta.reclaimed = 1'b0;
+      rival_key = key_of(0, rival.meta.slot, rival.meta.seq);
+      send(rival);
+      ld_lend = '0;
+      if (variant == 1) begin
+        ld_lend[0].valid = 1'b1;
+        ld_lend[0].part = 2'd0;
+        ld_lend[0].reclaimed = 1'b0;
+      end
+      repeat (10) step();
+      wr_blocked[0] = 1'b0;
+      load_id = queue_load(2'd3, 2'd0, 1'b0);
+      for (int i = 0; i < 20 && !(load_done.exists(load_id) && retire_cycle.exists(rival_key)); i++)
+        step();
+      if (!load_done.exists(load_id) || !retire_cycle.exists(rival_key)) begin
+        fail("load write or pool result not written to bank 0 within 20 cycles");
+      end else begin
+        $display("[wb]   %s: load written in cycle %0d, partition 2 result in cycle %0d",
+                 variant == 1 ? "partition 0 lent" : "no lend", load_done[load_id],
+                 retire_cycle[rival_key]);
+        if (variant == 1 && retire_cycle[rival_key] != load_done[load_id] + 1)
+          fail("held load write did not take the lent rank of partition 0");
+        if (variant == 0 && load_done[load_id] != retire_cycle[rival_key] + 1)
+          fail("held load write of partition 3 beat partition 2 without a lend");
+      end
+      ld_lend = '0;
+      drain(100);
+    end
+
     repeat (4) step();
     if (errors == 0)
-      $display("[wb] PASS: %0d INT and %0d FMA results retired", retired[0], retired[1]);
+      $display("[wb] PASS: %0d INT and %0d FMA results retired, %0d load writes written and %0d dropped",
+               retired[0], retired[1], loads_written, loads_dropped);
     else $fatal(1, "[wb] FAIL: %0d errors", errors);
     $finish;
   end

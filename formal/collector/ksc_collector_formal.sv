@@ -16,7 +16,6 @@ module ksc_collector_formal
     input logic         [NumBanks-1:0] rf_rd_blocked_i,
     input logic                        int_pool_credit_i,
     input logic                        fma_pool_credit_i,
-    input logic         [NumParts-1:0] mem_ctx_ready_i,
     input logic         [NumParts-1:0] part_flush_i
 );
 
@@ -49,7 +48,6 @@ module ksc_collector_formal
       .int_pool_credit_i(int_pool_credit_i),
       .fma_pool_credit_i(fma_pool_credit_i),
       .mem_in_o         (mem_in),
-      .mem_ctx_ready_i  (mem_ctx_ready_i),
       .ctrl_in_o        (ctrl_in),
       .part_flush_i     (part_flush_i),
       .part_busy_o      (part_busy),

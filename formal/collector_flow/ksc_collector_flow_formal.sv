@@ -16,7 +16,6 @@ module ksc_collector_flow_formal
     input logic         [NumBanks-1:0] rf_rd_blocked_i,
     input logic                        int_pool_credit_i,
     input logic                        fma_pool_credit_i,
-    input logic         [NumParts-1:0] mem_ctx_ready_i,
     input logic         [NumParts-1:0] part_flush_i
 );
 
@@ -52,7 +51,6 @@ module ksc_collector_flow_formal
       .int_pool_credit_i(int_pool_credit_i),
       .fma_pool_credit_i(fma_pool_credit_i),
       .mem_in_o         (mem_in),
-      .mem_ctx_ready_i  (mem_ctx_ready_i),
       .ctrl_in_o        (ctrl_in),
       .part_flush_i     (part_flush_i),
       .part_busy_o      (part_busy),
@@ -107,18 +105,18 @@ module ksc_collector_flow_formal
       for (int u = 0; u < NumCu; u++) begin
         held[p] += 5'(u_cu.busy_q[u] && (u_cu.info_q[u].part == part_t'(p)));
       end
-      held[p] += 5'(u_cu.ctrl_q.valid && (u_cu.ctrl_q.meta.part == part_t'(p)));
-      held[p] += 5'(u_cu.u_int_staging.req_valid_q && !u_cu.u_int_staging.req_q.half &&
-                    (u_cu.u_int_staging.req_part_q == part_t'(p)));
-      held[p] += 5'(u_cu.u_fma_staging.req_valid_q && !u_cu.u_fma_staging.req_q.half &&
-                    (u_cu.u_fma_staging.req_part_q == part_t'(p)));
+      held[p] += 5'(u_cu.u_handoff.ctrl_q.valid && (u_cu.u_handoff.ctrl_q.meta.part == part_t'(p)));
+      held[p] += 5'(u_cu.u_handoff.g_staging[0].u_staging.req_valid_q && !u_cu.u_handoff.g_staging[0].u_staging.req_q.half &&
+                    (u_cu.u_handoff.g_staging[0].u_staging.req_part_q == part_t'(p)));
+      held[p] += 5'(u_cu.u_handoff.g_staging[1].u_staging.req_valid_q && !u_cu.u_handoff.g_staging[1].u_staging.req_q.half &&
+                    (u_cu.u_handoff.g_staging[1].u_staging.req_part_q == part_t'(p)));
       for (int e = 0; e < StageDepth; e++) begin
-        held[p] += 5'(u_cu.u_int_staging.valid_q[e] &&
-                      !(u_cu.u_int_staging.second_q && (u_cu.u_int_staging.index_q == 1'(e))) &&
-                      (u_cu.u_int_staging.entry_q[e].meta.part == part_t'(p)));
-        held[p] += 5'(u_cu.u_fma_staging.valid_q[e] &&
-                      !(u_cu.u_fma_staging.second_q && (u_cu.u_fma_staging.index_q == 1'(e))) &&
-                      (u_cu.u_fma_staging.entry_q[e].meta.part == part_t'(p)));
+        held[p] += 5'(u_cu.u_handoff.g_staging[0].u_staging.valid_q[e] &&
+                      !(u_cu.u_handoff.g_staging[0].u_staging.second_q && (u_cu.u_handoff.g_staging[0].u_staging.index_q == 1'(e))) &&
+                      (u_cu.u_handoff.g_staging[0].u_staging.entry_q[e].meta.part == part_t'(p)));
+        held[p] += 5'(u_cu.u_handoff.g_staging[1].u_staging.valid_q[e] &&
+                      !(u_cu.u_handoff.g_staging[1].u_staging.second_q && (u_cu.u_handoff.g_staging[1].u_staging.index_q == 1'(e))) &&
+                      (u_cu.u_handoff.g_staging[1].u_staging.entry_q[e].meta.part == part_t'(p)));
       end
     end
   end
@@ -130,13 +128,13 @@ module ksc_collector_flow_formal
       assert (held == u_cu.u_flow_props.inside_q);
 `endif
       for (int u = 0; u < NumCu; u++) begin
-        assert (!u_cu.u_age.older_q[u][u]);
+        assert (!u_cu.u_order.u_age.older_q[u][u]);
         for (int v = 0; v < NumCu; v++) begin
           if (u != v && u_cu.busy_q[u] && u_cu.busy_q[v]) begin
-            assert (u_cu.u_age.older_q[u][v] != u_cu.u_age.older_q[v][u]);
+            assert (u_cu.u_order.u_age.older_q[u][v] != u_cu.u_order.u_age.older_q[v][u]);
             for (int w = 0; w < NumCu; w++) begin
-              if (u_cu.busy_q[w] && u_cu.u_age.older_q[u][v] && u_cu.u_age.older_q[v][w]) begin
-                assert (u_cu.u_age.older_q[u][w]);
+              if (u_cu.busy_q[w] && u_cu.u_order.u_age.older_q[u][v] && u_cu.u_order.u_age.older_q[v][w]) begin
+                assert (u_cu.u_order.u_age.older_q[u][w]);
               end
             end
           end
@@ -155,42 +153,54 @@ module ksc_collector_flow_formal
 `endif
       end
 `ifndef FLOW_HANDOFF
-      assert (!u_cu.u_int_staging.second_q ||
-              u_cu.u_int_staging.valid_q[u_cu.u_int_staging.index_q]);
-      assert (!u_cu.u_fma_staging.second_q ||
-              u_cu.u_fma_staging.valid_q[u_cu.u_fma_staging.index_q]);
-      if (u_cu.u_int_staging.req_valid_q && (u_cu.u_int_staging.req_q.meta.trap == TRAP_NONE) &&
-          (u_cu.u_int_staging.req_q.meta.wr_kind == WR_REG)) begin
-        assert (in_region(u_cu.u_int_staging.req_q.meta.dst_row,
-                          part_cfg_i[u_cu.u_int_staging.req_part_q]));
+      assert (!u_cu.u_handoff.g_staging[0].u_staging.second_q ||
+              u_cu.u_handoff.g_staging[0].u_staging.valid_q[u_cu.u_handoff.g_staging[0].u_staging.index_q]);
+      assert (!u_cu.u_handoff.g_staging[1].u_staging.second_q ||
+              u_cu.u_handoff.g_staging[1].u_staging.valid_q[u_cu.u_handoff.g_staging[1].u_staging.index_q]);
+      if (u_cu.u_handoff.g_staging[0].u_staging.req_valid_q && (u_cu.u_handoff.g_staging[0].u_staging.req_q.meta.trap == TRAP_NONE) &&
+          (u_cu.u_handoff.g_staging[0].u_staging.req_q.meta.wr_kind == WR_REG)) begin
+        assert (in_region(
+            u_cu.u_handoff.g_staging[0].u_staging.req_q.meta.dst_row,
+            part_cfg_i[u_cu.u_handoff.g_staging[0].u_staging.req_part_q]
+        ));
       end
-      if (u_cu.u_fma_staging.req_valid_q && (u_cu.u_fma_staging.req_q.meta.trap == TRAP_NONE) &&
-          (u_cu.u_fma_staging.req_q.meta.wr_kind == WR_REG)) begin
-        assert (in_region(u_cu.u_fma_staging.req_q.meta.dst_row,
-                          part_cfg_i[u_cu.u_fma_staging.req_part_q]));
+      if (u_cu.u_handoff.g_staging[1].u_staging.req_valid_q && (u_cu.u_handoff.g_staging[1].u_staging.req_q.meta.trap == TRAP_NONE) &&
+          (u_cu.u_handoff.g_staging[1].u_staging.req_q.meta.wr_kind == WR_REG)) begin
+        assert (in_region(
+            u_cu.u_handoff.g_staging[1].u_staging.req_q.meta.dst_row,
+            part_cfg_i[u_cu.u_handoff.g_staging[1].u_staging.req_part_q]
+        ));
       end
-      if (u_cu.u_int_staging.second_q && (u_cu.u_int_staging.trap_q == TRAP_NONE) &&
-          (u_cu.u_int_staging.entry_q[u_cu.u_int_staging.index_q].meta.wr_kind == WR_REG)) begin
-        assert (in_region(u_cu.u_int_staging.entry_q[u_cu.u_int_staging.index_q].meta.dst_row,
-                          part_cfg_i[u_cu.u_int_staging.entry_q[u_cu.u_int_staging.index_q].meta.part]));
+      if (u_cu.u_handoff.g_staging[0].u_staging.second_q && (u_cu.u_handoff.g_staging[0].u_staging.trap_q == TRAP_NONE) &&
+          (u_cu.u_handoff.g_staging[0].u_staging.entry_q[u_cu.u_handoff.g_staging[0].u_staging.index_q].meta.wr_kind == WR_REG)) begin
+        assert (in_region(
+            u_cu.u_handoff.g_staging[0].u_staging.entry_q[u_cu.u_handoff.g_staging[0].u_staging.index_q].meta.dst_row,
+            part_cfg_i[u_cu.u_handoff.g_staging[0].u_staging.entry_q[u_cu.u_handoff.g_staging[0].u_staging.index_q].meta.part]
+        ));
       end
-      if (u_cu.u_fma_staging.second_q && (u_cu.u_fma_staging.trap_q == TRAP_NONE) &&
-          (u_cu.u_fma_staging.entry_q[u_cu.u_fma_staging.index_q].meta.wr_kind == WR_REG)) begin
-        assert (in_region(u_cu.u_fma_staging.entry_q[u_cu.u_fma_staging.index_q].meta.dst_row,
-                          part_cfg_i[u_cu.u_fma_staging.entry_q[u_cu.u_fma_staging.index_q].meta.part]));
+      if (u_cu.u_handoff.g_staging[1].u_staging.second_q && (u_cu.u_handoff.g_staging[1].u_staging.trap_q == TRAP_NONE) &&
+          (u_cu.u_handoff.g_staging[1].u_staging.entry_q[u_cu.u_handoff.g_staging[1].u_staging.index_q].meta.wr_kind == WR_REG)) begin
+        assert (in_region(
+            u_cu.u_handoff.g_staging[1].u_staging.entry_q[u_cu.u_handoff.g_staging[1].u_staging.index_q].meta.dst_row,
+            part_cfg_i[u_cu.u_handoff.g_staging[1].u_staging.entry_q[u_cu.u_handoff.g_staging[1].u_staging.index_q].meta.part]
+        ));
       end
       for (int e = 0; e < StageDepth; e++) begin
-        if (u_cu.u_int_staging.valid_q[e] &&
-            (u_cu.u_int_staging.entry_q[e].meta.trap == TRAP_NONE) &&
-            (u_cu.u_int_staging.entry_q[e].meta.wr_kind == WR_REG)) begin
-          assert (in_region(u_cu.u_int_staging.entry_q[e].meta.dst_row,
-                            part_cfg_i[u_cu.u_int_staging.entry_q[e].meta.part]));
+        if (u_cu.u_handoff.g_staging[0].u_staging.valid_q[e] &&
+            (u_cu.u_handoff.g_staging[0].u_staging.entry_q[e].meta.trap == TRAP_NONE) &&
+            (u_cu.u_handoff.g_staging[0].u_staging.entry_q[e].meta.wr_kind == WR_REG)) begin
+          assert (in_region(
+              u_cu.u_handoff.g_staging[0].u_staging.entry_q[e].meta.dst_row,
+              part_cfg_i[u_cu.u_handoff.g_staging[0].u_staging.entry_q[e].meta.part]
+          ));
         end
-        if (u_cu.u_fma_staging.valid_q[e] &&
-            (u_cu.u_fma_staging.entry_q[e].meta.trap == TRAP_NONE) &&
-            (u_cu.u_fma_staging.entry_q[e].meta.wr_kind == WR_REG)) begin
-          assert (in_region(u_cu.u_fma_staging.entry_q[e].meta.dst_row,
-                            part_cfg_i[u_cu.u_fma_staging.entry_q[e].meta.part]));
+        if (u_cu.u_handoff.g_staging[1].u_staging.valid_q[e] &&
+            (u_cu.u_handoff.g_staging[1].u_staging.entry_q[e].meta.trap == TRAP_NONE) &&
+            (u_cu.u_handoff.g_staging[1].u_staging.entry_q[e].meta.wr_kind == WR_REG)) begin
+          assert (in_region(
+              u_cu.u_handoff.g_staging[1].u_staging.entry_q[e].meta.dst_row,
+              part_cfg_i[u_cu.u_handoff.g_staging[1].u_staging.entry_q[e].meta.part]
+          ));
         end
       end
 `endif

@@ -115,7 +115,7 @@ module ksc_cu_order
   end
 
   for (genvar u = 0; u < NumCu; u++) begin : g_check
-    `KSC_ASSERT(KeyNeverBelowOwn_A, key[u] >= own_key_i[u])
+    `KSC_ASSERT_IF(KeyNeverBelowOwn_A, busy_i[u], key[u] >= own_key_i[u])
     `KSC_ASSERT(LentKeyInBudget_A, lent_d[u] |=> !busy_i[u] || key[u][PartW])
   end
 

@@ -103,7 +103,7 @@ module ksc_collector_flow_formal
     for (int p = 0; p < NumParts; p++) begin
       held[p] = '0;
       for (int u = 0; u < NumCu; u++) begin
-        held[p] += 5'(u_cu.busy_q[u] && (u_cu.info_q[u].part == part_t'(p)));
+        held[p] += 5'(u_cu.busy_q[u] && (u_cu.info_q[u].meta.part == part_t'(p)));
       end
       held[p] += 5'(u_cu.u_handoff.ctrl_q.valid && (u_cu.u_handoff.ctrl_q.meta.part == part_t'(p)));
       held[p] += 5'(u_cu.u_handoff.g_staging[0].u_staging.req_valid_q && !u_cu.u_handoff.g_staging[0].u_staging.req_q.half &&
@@ -142,13 +142,13 @@ module ksc_collector_flow_formal
 `ifndef FLOW_HANDOFF
         for (int k = 0; k < NumOperands; k++) begin
           if (u_cu.busy_q[u] && u_cu.need_q[u][k] && !u_cu.fresh_bad[u]) begin
-            assert (in_region(u_cu.row_q[u][k], part_cfg_i[u_cu.info_q[u].part]));
+            assert (in_region(u_cu.row_q[u][k], part_cfg_i[u_cu.info_q[u].meta.part]));
           end
         end
         if (u_cu.busy_q[u] && !u_cu.killed_q[u] && !u_cu.fresh_bad[u] &&
             (u_cu.trap_q[u] == TRAP_NONE) &&
-            (u_cu.info_q[u].wr_kind == WR_REG)) begin
-          assert (in_region(u_cu.info_q[u].dst_row, part_cfg_i[u_cu.info_q[u].part]));
+            (u_cu.info_q[u].meta.wr_kind == WR_REG)) begin
+          assert (in_region(u_cu.info_q[u].meta.dst_row, part_cfg_i[u_cu.info_q[u].meta.part]));
         end
 `endif
       end

@@ -137,7 +137,7 @@ module ksc_collector
         unit_reclaimed_d[u] = issue_i.reclaimed;
       end else begin
         unit_part_d[u] = owner_q[u];
-        unit_reclaimed_d[u] = info_q[u].reclaimed;
+        unit_reclaimed_d[u] = info_q[u].meta.reclaimed;
       end
     end
   end
@@ -362,7 +362,7 @@ module ksc_collector
     part_busy_o = handoff_part_busy;
     for (int u = 0; u < NumCu; u++) begin
       if (busy_q[u]) begin
-        part_busy_o[info_q[u].part] = 1'b1;
+        part_busy_o[info_q[u].meta.part] = 1'b1;
       end
     end
   end
@@ -385,7 +385,7 @@ module ksc_collector
     for (int u = 0; u < NumCu; u++) begin
       for (int v = 0; v < NumCu; v++) begin
         if (mem_pick[u] && (v != u) && busy_q[v] && older[v][u] &&
-            (info_q[v].pipe == PIPE_MEM) && (info_q[v].part == info_q[u].part)) begin
+            (info_q[v].pipe == PIPE_MEM) && (info_q[v].meta.part == info_q[u].meta.part)) begin
           mem_passes_older = 1'b1;
         end
       end
@@ -400,7 +400,6 @@ module ksc_collector
   `KSC_ASSERT(FreshUnitHoldsOn_A, (released & fresh) == '0)
   `KSC_ASSERT_IF(MemInIssueOrder_A, mem_in_o.valid, !mem_passes_older)
   `KSC_ASSERT_IF(MemInPipeMem_A, mem_in_o.valid, info_q[index_of(mem_pick)].pipe == PIPE_MEM)
-  `KSC_ASSERT_IF(MemInWindow_A, mem_in_o.valid, mem_in_o.meta.win == info_q[index_of(mem_pick)].win)
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_check
     `KSC_ASSERT(NoReadOnBlockedBank_A, $past(rf_rd_blocked_i[b]) |-> !rf_rd_req_o[b].valid)
@@ -411,9 +410,9 @@ module ksc_collector
     `KSC_ASSERT(KilledRequestsNothing_A, killed_q[u] |-> need_q[u] == '0)
     `KSC_ASSERT(ReleaseWithoutReads_A, released[u] |-> wait_q[u] == '0)
     `KSC_ASSERT(PendingOnlyWhenBusy_A, !busy_q[u] |-> (need_q[u] == '0) && (wait_q[u] == '0))
-    `KSC_ASSERT_IF(UnitFlushCopy_A, busy_q[u], unit_flush_q[u] == flush_q[info_q[u].part])
+    `KSC_ASSERT_IF(UnitFlushCopy_A, busy_q[u], unit_flush_q[u] == flush_q[info_q[u].meta.part])
     `KSC_ASSERT_IF(UnitKeyCopy_A, busy_q[u], key_q[u] == rank_key(
-                   rank_q, info_q[u].part, info_q[u].reclaimed))
+                   rank_q, info_q[u].meta.part, info_q[u].meta.reclaimed))
   end
 
   `KSC_COVER(

@@ -45,16 +45,7 @@ module ksc_cu_handoff
 
   always_comb begin
     for (int u = 0; u < NumCu; u++) begin
-      unit_meta[u].slot = info_i[u].slot;
-      unit_meta[u].part = info_i[u].part;
-      unit_meta[u].seq = info_i[u].seq;
-      unit_meta[u].pc = info_i[u].pc;
-      unit_meta[u].reclaimed = info_i[u].reclaimed;
-      unit_meta[u].win = info_i[u].win;
-      unit_meta[u].wr_kind = info_i[u].wr_kind;
-      unit_meta[u].rd = info_i[u].rd;
-      unit_meta[u].dst_bank = info_i[u].dst_bank;
-      unit_meta[u].dst_row = info_i[u].dst_row;
+      unit_meta[u] = info_i[u].meta;
       unit_meta[u].trap = killed_i[u] ? TRAP_KILLED : trap_i[u];
     end
   end

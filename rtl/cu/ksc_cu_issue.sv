@@ -133,17 +133,20 @@ module ksc_cu_issue
   // Gather the facts a unit keeps
   always_comb begin
     alloc_info_o = '{
-        slot: issue_i.slot,
-        part: issue_i.part,
-        seq: issue_i.seq,
-        pc: inst.pc,
-        reclaimed: issue_i.reclaimed,
-        win: issue_i.win,
+        meta: '{
+            slot: issue_i.slot,
+            part: issue_i.part,
+            seq: issue_i.seq,
+            pc: inst.pc,
+            reclaimed: issue_i.reclaimed,
+            win: issue_i.win,
+            wr_kind: inst.wr_kind,
+            rd: inst.rd,
+            dst_bank: dst_bank,
+            dst_row: dst_row,
+            trap: TRAP_NONE
+        },
         pipe: inst.pipe,
-        wr_kind: inst.wr_kind,
-        rd: inst.rd,
-        dst_bank: dst_bank,
-        dst_row: dst_row,
         opcode: inst.opcode,
         func: inst.func,
         rm: inst.rm,

@@ -39,10 +39,10 @@ module ksc_cu_order
     for (int u = 0; u < NumCu; u++) begin
       for (int v = 0; v < NumCu; v++) begin
         same_warp[u][v] = (v != u) && busy_i[u] && busy_i[v] && older_o[u][v] &&
-                          (info_i[v].slot == info_i[u].slot);
+                          (info_i[v].meta.slot == info_i[u].meta.slot);
         same_mem[u][v] = (v != u) && busy_i[u] && busy_i[v] && older_o[u][v] &&
                          (info_i[u].pipe == PIPE_MEM) && (info_i[v].pipe == PIPE_MEM) &&
-                         (info_i[v].part == info_i[u].part);
+                         (info_i[v].meta.part == info_i[u].meta.part);
       end
     end
   end
@@ -57,7 +57,7 @@ module ksc_cu_order
     for (int u = 0; u < NumCu; u++) begin
       behind_o[u] = 1'b0;
       for (int v = 0; v < NumCu; v++) begin
-        if ((v != u) && reads_open[v] && older_o[v][u] && (info_i[v].slot == info_i[u].slot)) begin
+        if ((v != u) && reads_open[v] && older_o[v][u] && (info_i[v].meta.slot == info_i[u].meta.slot)) begin
           behind_o[u] = 1'b1;
         end
       end
@@ -85,7 +85,7 @@ module ksc_cu_order
     for (int u = 0; u < NumCu; u++) begin
       lent_d[u] = 1'b0;
       for (int v = 0; v < NumCu; v++) begin
-        if ((same_warp[u][v] || same_mem[u][v]) && !info_i[v].reclaimed) begin
+        if ((same_warp[u][v] || same_mem[u][v]) && !info_i[v].meta.reclaimed) begin
           lent_d[u] = 1'b1;
         end
       end

@@ -17,25 +17,17 @@ package ksc_cu_pkg;
   typedef logic [NumOperands-1:0] operands_t;
 
   // Instruction facts held by a unit from issue to hand-off
+  // The trap field of meta is not used here, because the unit keeps its trap in its own register.
   typedef struct packed {
-    slot_t              slot;
-    part_t              part;
-    logic [SeqW-1:0]    seq;
-    logic [PcW-1:0]     pc;
-    logic               reclaimed;
-    win_t               win;
-    pipe_e              pipe;
-    wr_kind_e           wr_kind;
-    logic [RegIdxW-1:0] rd;
-    logic [BankW-1:0]   dst_bank;
-    logic [RowW-1:0]    dst_row;
-    opcode_e            opcode;
-    logic [FuncW-1:0]   func;
-    logic [RmW-1:0]     rm;
-    logic               neg_a;
-    logic               neg_c;
-    logic [ImmW-1:0]    imm;
-    mask_t              active;
+    meta_t            meta;
+    pipe_e            pipe;
+    opcode_e          opcode;
+    logic [FuncW-1:0] func;
+    logic [RmW-1:0]   rm;
+    logic             neg_a;
+    logic             neg_c;
+    logic [ImmW-1:0]  imm;
+    mask_t            active;
   } unit_info_t;
 
   // Bank read in flight

@@ -167,7 +167,6 @@ module ksc_core
   logic                                     int_pool_credit;
   logic                                     fma_pool_credit;
   mem_in_t                                  mem_in;
-  logic         [NumParts-1:0]              mem_ctx_ready;
   ctrl_in_t                                 ctrl_in;
   ld_wr_t                                   ld_wr;
   logic                                     ld_wr_ready;

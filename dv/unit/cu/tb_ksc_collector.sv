@@ -13,7 +13,6 @@ module tb_ksc_collector;
   localparam int unsigned FlushCycles = 80;
   localparam int unsigned FlushLimit = 1000;
   localparam int unsigned FlushPart = 3;
-  localparam int unsigned StallCycles = 60;
   localparam int unsigned MaxUnitsPerPart = 4;
 
   logic clk, rst_n;
@@ -36,7 +35,6 @@ module tb_ksc_collector;
   pipe_req_t int_req, fma_req;
   logic int_pool_credit, fma_pool_credit;
   mem_in_t mem_in;
-  logic [NumParts-1:0] mem_ctx_ready;
   ctrl_in_t ctrl_in;
   logic [NumParts-1:0] part_flush;
   logic [NumParts-1:0] part_busy;
@@ -62,7 +60,6 @@ module tb_ksc_collector;
       .int_pool_credit_i(int_pool_credit),
       .fma_pool_credit_i(fma_pool_credit),
       .mem_in_o         (mem_in),
-      .mem_ctx_ready_i  (mem_ctx_ready),
       .ctrl_in_o        (ctrl_in),
       .part_flush_i     (part_flush),
       .part_busy_o      (part_busy),
@@ -161,23 +158,37 @@ module tb_ksc_collector;
     blocked_now <= rf_rd_blocked;
   end
 
-  // Model the memory contexts' ready flags. A flag rises at random unless the sequence stalls the
-  // partition, and falls only in the cycle after an instruction was sent or a flush was lifted.
-  logic [NumParts-1:0] mem_stall = '0;
-  logic [NumParts-1:0] mem_flush_last = '0;
+  // Outputs as they left the last clock edge, compared once the inputs of the cycle are driven
+  typedef struct packed {
+    rf_rd_req_t [NumBanks-1:0] rf_rd_req;
+    logic [NumCu-1:0]          cu_busy;
+    part_t [NumCu-1:0]         cu_part;
+    pipe_req_t                 int_req;
+    pipe_req_t                 fma_req;
+    mem_in_t                   mem_in;
+    ctrl_in_t                  ctrl_in;
+    logic [NumParts-1:0]       part_busy;
+    fault_evt_t                region_fault;
+  } outputs_t;
+
+  outputs_t edge_outputs;
+  bit edge_valid = 0;
+
+  function automatic outputs_t sample_outputs();
+    return '{rf_rd_req, cu_busy, cu_part, int_req, fma_req, mem_in, ctrl_in, part_busy,
+             region_fault};
+  endfunction
 
   always @(posedge clk) begin
-    mem_flush_last <= part_flush;
-    for (int p = 0; p < NumParts; p++) begin
-      if (!rst_n) begin
-        mem_ctx_ready[p] <= 1'b0;
-      end else if (part_flush[p]) begin
-        mem_ctx_ready[p] <= 1'b1;
-      end else if (mem_in.valid || mem_flush_last[p]) begin
-        mem_ctx_ready[p] <= 1'b0;
-      end else if (!mem_ctx_ready[p]) begin
-        mem_ctx_ready[p] <= !mem_stall[p] && ($urandom_range(0, 99) < 50);
-      end
+    #0.5;
+    edge_outputs = sample_outputs();
+    edge_valid = rst_n;
+  end
+
+  always @(negedge clk) begin
+    if (edge_valid && sample_outputs() != edge_outputs) begin
+      $error("cycle %0d: an output changed after the inputs of the cycle were driven", cycle);
+      errors++;
     end
   end
 
@@ -288,6 +299,7 @@ module tb_ksc_collector;
     want_trap = killed ? TRAP_KILLED : item.meta.trap;
     if (meta.slot !== item.meta.slot || meta.part !== item.meta.part ||
         meta.pc !== item.meta.pc || meta.reclaimed !== item.meta.reclaimed ||
+        meta.win !== item.meta.win ||
         meta.wr_kind !== item.meta.wr_kind || meta.rd !== item.meta.rd ||
         meta.dst_bank !== item.meta.dst_bank || meta.dst_row !== item.meta.dst_row ||
         meta.trap !== want_trap || opcode !== item.opcode) begin
@@ -469,6 +481,11 @@ module tb_ksc_collector;
 
   // Sample outputs and run the writeback model
   int unsigned region_expect[$];
+  int last_mem_cycle = -2;
+  int last_mem_part = -1;
+  int unsigned mem_sent = 0;
+  int unsigned mem_back_to_back = 0;
+  int unsigned mem_same_part_back_to_back = 0;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -488,10 +505,13 @@ module tb_ksc_collector;
       collect("int", PIPE_INT, int_req);
       collect("fma", PIPE_FMA, fma_req);
       if (mem_in.valid) begin
-        if (!mem_ctx_ready[mem_in.meta.part]) begin
-          $error("cycle %0d: mem_in without a ready context", cycle);
-          errors++;
+        if (last_mem_cycle == cycle - 1) begin
+          mem_back_to_back++;
+          if (last_mem_part == int'(mem_in.meta.part)) mem_same_part_back_to_back++;
         end
+        last_mem_cycle = cycle;
+        last_mem_part  = int'(mem_in.meta.part);
+        mem_sent++;
         check_mem_order(mem_in.meta);
         check_out("mem", PIPE_MEM, mem_in.meta, mem_in.opcode, mem_in.mask, mem_in.addr,
                   mem_in.data, '0, '0, '0, 1'b0, flush_seen[mem_in.meta.part]);
@@ -703,6 +723,7 @@ module tb_ksc_collector;
     issue.part = part_t'(part);
     issue.seq = next_seq[slot];
     issue.reclaimed = reclaimed;
+    issue.win = win_t'($urandom());
     issue.active = ($urandom_range(0, 2) == 0) ? mask_t'($urandom()) : '1;
     issue.inst = d;
     issue_pred_err = pred_err;
@@ -717,6 +738,7 @@ module tb_ksc_collector;
     item.meta.seq = next_seq[slot];
     item.meta.pc = d.pc;
     item.meta.reclaimed = reclaimed;
+    item.meta.win = issue.win;
     item.meta.wr_kind = d.wr_kind;
     item.meta.rd = d.rd;
     item.meta.dst_bank = bank_of(slot, d.rd);
@@ -1000,6 +1022,67 @@ module tb_ksc_collector;
     block_percent = 25;
   endtask
 
+  // An older reclaimed unit inherits the in-budget class of a younger unit of its warp, so it wins
+  // a bank read against a worse-ranked in-budget unit of another partition. Without the younger
+  // unit the other partition's read goes first.
+  bit inherit_armed = 0;
+  int inherit_first = -1;
+
+  always @(negedge clk) begin
+    if (inherit_armed && rf_rd_req[2].valid) begin
+      inherit_first = int'(rf_rd_req[2].part);
+      inherit_armed = 0;
+    end
+  end
+
+  task automatic directed_inherit();
+    dec_t older, younger, rival;
+    $display("tb_ksc_collector: directed case, rank inheritance at a bank read");
+    block_percent = 0;
+    rank.pos = '{2'd3, 2'd2, 2'd1, 2'd0};
+    rank.in_budget = '1;
+    older = make_inst(K_IADDI, 4, 2, 0, 0);
+    older.guard_en = 0;
+    younger = make_inst(K_MOVI, 3, 0, 0, 0);
+    younger.guard_en = 0;
+    rival = make_inst(K_IADDI, 5, 1, 0, 0);
+    rival.guard_en = 0;
+    for (int variant = 0; variant < 2; variant++) begin
+      int wait_cycles;
+      int expected;
+      block_hold[bank_of(0, 2)] = 1;
+      repeat (3) @(posedge clk);
+      #1;
+      issue_one(0, older, 1, 0);
+      if (variant == 1) issue_one(0, younger, 0, 0);
+      issue_one(1, rival, 0, 0);
+      repeat (4) @(posedge clk);
+      #1;
+      inherit_first = -1;
+      inherit_armed = 1;
+      block_hold[bank_of(0, 2)] = 0;
+      wait_cycles = 0;
+      while (inherit_first < 0 && wait_cycles < 20) begin
+        @(posedge clk);
+        #1;
+        wait_cycles++;
+      end
+      inherit_armed = 0;
+      expected = (variant == 1) ? 0 : 1;
+      $display("tb_ksc_collector:   %s: first read of bank %0d by partition %0d",
+               variant == 1 ? "younger in-budget unit behind" : "reclaimed unit alone",
+               bank_of(0, 2), inherit_first);
+      if (inherit_first != expected) begin
+        $error("inheritance: partition %0d read bank %0d first, expected partition %0d",
+               inherit_first, bank_of(0, 2), expected);
+        errors++;
+      end
+      drain(500);
+    end
+    block_percent = 25;
+    shuffle_rank();
+  endtask
+
   // Note the first dispatch after credits are released
   always @(negedge clk) begin
     if (first_dispatch_part < 0 && int_req.valid && !int_req.half) begin
@@ -1015,7 +1098,6 @@ module tb_ksc_collector;
     issue = '0;
     pred_rd_err = 1'b0;
     part_flush = '0;
-    mem_stall = '0;
     rank = '0;
     for (int p = 0; p < NumParts; p++) begin
       part_cfg[p] = '0;
@@ -1062,16 +1144,12 @@ module tb_ksc_collector;
     directed_war();
     directed_rank_pass();
     directed_flush();
+    directed_inherit();
 
     $display("tb_ksc_collector: %0d random issues over %0d warps", RandomIssues,
              WarpsPerPart * NumParts);
     for (int i = 0; i < RandomIssues; i++) begin
       if (i % 16 == 0) shuffle_rank();
-      mem_stall = NumParts'($urandom()) & NumParts'($urandom());
-      // Let memory work of the flushed partition pile up killed_before the flush
-      if (i >= FlushStart - StallCycles && i < FlushStart) begin
-        mem_stall[FlushPart] = 1'b1;
-      end
       if (i == FlushStart) begin
         $display("tb_ksc_collector: flushing partition %0d", FlushPart);
         part_flush[FlushPart] = 1'b1;
@@ -1098,12 +1176,17 @@ module tb_ksc_collector;
                  issued_count, retired_count, killed_count, fault_count, errors);
       end
     end
-    mem_stall = '0;
     drain(5000);
     repeat (10) @(posedge clk);
     #1;
     if (part_busy != '0 || cu_busy != '0) begin
       $error("busy after drain: part_busy %b cu_busy %b", part_busy, cu_busy);
+      errors++;
+    end
+    $display("tb_ksc_collector: %0d memory hand-offs, %0d in the cycle after another, %0d of them from one partition",
+             mem_sent, mem_back_to_back, mem_same_part_back_to_back);
+    if (mem_back_to_back == 0) begin
+      $error("no memory hand-off followed another in the next cycle");
       errors++;
     end
     if (issued_count != retired_count) begin

@@ -80,6 +80,7 @@ module tb_ksc_scheduler;
   int warp_len[NumSlots];  // instructions in the warp's program
   int retire_lag;  // cycles from a unit's release to the retire of its INT or FMA instruction
   int mem_hold_max;  // a memory place stays taken 0 to this many cycles after the issue
+  int mem_hold_fixed;  // or exactly this many, when not negative
 
   // Model state
   int cyc;
@@ -124,6 +125,8 @@ module tb_ksc_scheduler;
   int mem_return_at[NumParts][$];
   int mem_issues[NumParts];
   int mem_violations;
+  int max_mem_out[NumParts];
+  int win_issues[16];
 
   // Build instruction i of warp w
   function automatic dec_t inst_of(int w, int i);
@@ -256,6 +259,14 @@ module tb_ksc_scheduler;
           errors++;
         end
 
+        // Check the window number against a counter that starts at 0 after reset
+        if (issue.win !== win_t'(cyc / WindowCycles)) begin
+          $error("cycle %0d: issue in window %0d carries win %0d", cyc, cyc / WindowCycles,
+                 issue.win);
+          errors++;
+        end
+        win_issues[issue.win]++;
+
         // Check the collector rule on the state the units show now
         free_units = 0;
         unmet_sum  = 0;
@@ -343,10 +354,12 @@ module tb_ksc_scheduler;
             mem_violations++;
           end
           mem_issues[p]++;
-          mem_return_at[p].push_back(cyc + 1 + $urandom_range(0, mem_hold_max));
+          mem_return_at[p].push_back(cyc + 1 + ((mem_hold_fixed >= 0) ? mem_hold_fixed :
+                                                 $urandom_range(0, mem_hold_max)));
           taken++;
         end
         mem_out[p] <= taken;
+        if (taken > max_mem_out[p]) max_mem_out[p] = taken;
       end
 
       // Release control instructions
@@ -459,6 +472,7 @@ module tb_ksc_scheduler;
     retire_every = 0;
     retire_lag = 0;
     mem_hold_max = 0;
+    mem_hold_fixed = -1;
   endtask
 
   // Reset, launch the used warps in slot order and run a number of cycles
@@ -498,8 +512,10 @@ module tb_ksc_scheduler;
       max_in_flight[k] = 0;
       pipe_issues[k] = 0;
     end
+    for (int w = 0; w < 16; w++) win_issues[w] = 0;
     for (int p = 0; p < NumParts; p++) begin
       mem_out[p] = 0;
+      max_mem_out[p] = 0;
       mem_return_at[p].delete();
       mem_issues[p] = 0;
       win_count[p] = 0;
@@ -989,6 +1005,79 @@ module tb_ksc_scheduler;
     end
   endtask
 
+  // Places that come back a fixed time after the issue, so that the returns fall on every cycle
+  // position against the grants of four memory warps issuing back to back
+  task automatic test_mem_places();
+    $display("[sched] memory places returned at every cycle position");
+    for (int hold = 0; hold <= 12; hold++) begin
+      int back_to_back;
+      clear_setup();
+      mem_hold_fixed = hold;
+      part_cfg[0].level = 3;
+      part_cfg[0].budget = 1000;
+      for (int w = 0; w < 12; w++) begin
+        warp_used[w] = 1'b1;
+        slot_info[w].part = (w < 4 || w >= 8) ? 2'd0 : 2'd1;
+        warp_pipe[w] = (w < 4) ? PIPE_MEM : PIPE_INT;
+      end
+      mem_violations = 0;
+      run_trial(600);
+      back_to_back = 0;
+      for (int i = 1; i < issue_cycles.size(); i++) begin
+        if (issue_cycles[i] == issue_cycles[i-1] + 1 && issue_slots[i] < 4 && issue_slots[i-1] < 4)
+          back_to_back++;
+      end
+      $display("[sched]   places back %2d cycles after the issue: %0d memory issues, %0d back to back, at most %0d places taken",
+               hold + 1, mem_issues[0], back_to_back, max_mem_out[0]);
+      check(mem_violations == 0, $sformatf("hold %0d: %0d memory issues without a place", hold,
+                                           mem_violations));
+      check(mem_issues[0] > 0, $sformatf("hold %0d: no memory issue", hold));
+      check(max_mem_out[0] <= int'(MemCredits), "more places taken than the queue holds");
+      if (hold >= 4) check(max_mem_out[0] == int'(MemCredits), $sformatf(
+                           "hold %0d: partition 0 never used all %0d places", hold, MemCredits));
+      if (hold >= 4) check(back_to_back > 0, $sformatf(
+                           "hold %0d: no memory issues back to back", hold));
+    end
+  endtask
+
+  // Issues near every window end, through the wrap of the window number from 15 to 0
+  task automatic test_window_number();
+    int near_end[4];
+    int after_wrap;
+    $display("[sched] window number through its wrap");
+    clear_setup();
+    for (int w = 0; w < 4; w++) begin
+      warp_used[w] = 1'b1;
+      slot_info[w].part = 2'd0;
+      warp_pipe[w] = PIPE_INT;
+    end
+    part_cfg[0].budget = 1024;
+    warp_len[0] = 8 * ProgLen;
+    warp_len[1] = 8 * ProgLen;
+    warp_len[2] = 8 * ProgLen;
+    warp_len[3] = 8 * ProgLen;
+    run_trial(18 * WindowCycles);
+    near_end = '{0, 0, 0, 0};
+    after_wrap = 0;
+    foreach (issue_cycles[i]) begin
+      int pos;
+      pos = issue_cycles[i] % WindowCycles;
+      if (issue_cycles[i] / WindowCycles == 16) after_wrap++;
+      if (issue_cycles[i] >= WindowCycles) begin
+        if (pos == WindowCycles - 2) near_end[0]++;
+        if (pos == WindowCycles - 1) near_end[1]++;
+        if (pos == 0) near_end[2]++;
+        if (pos == 1) near_end[3]++;
+      end
+    end
+    $display("[sched]   %0d issues in window 15, %0d in window 16 (win 0), issues at positions 1022, 1023, 0 and 1 of later windows: %0d %0d %0d %0d",
+             win_issues[15], after_wrap, near_end[0], near_end[1], near_end[2], near_end[3]);
+    check(win_issues[15] > 0 && after_wrap > 0, "no issue on one side of the wrap");
+    check(total_issues > 16 * WindowCycles / 2, "too few issues to pass the wrap");
+    check(near_end[0] > 0 && near_end[1] > 0 && near_end[2] > 0 && near_end[3] > 0,
+          "no issue at one of the positions around a window end");
+  endtask
+
   // Watch for a hang
   initial begin
     #50_000_000;
@@ -1010,6 +1099,8 @@ module tb_ksc_scheduler;
     test_watchdogs();
     test_starve_reset();
     test_mem_credit();
+    test_mem_places();
+    test_window_number();
     if (errors != 0) begin
       $fatal(1, "[sched] FAILED with %0d errors", errors);
     end

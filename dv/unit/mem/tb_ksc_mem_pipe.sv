@@ -902,8 +902,8 @@ module tb_ksc_mem_pipe;
         if (held[b][i].owner == part)
           fail($sformatf("partition %0d idle with a load write held for bank %0d", part, b));
       end
-      if (ld_wr_free[b] && pulse_rec[b].owner == part)
-        fail($sformatf("partition %0d idle while the place of its write to bank %0d returns",
+      if (free_next[b] && free_rec[b].owner == part)
+        fail($sformatf("partition %0d idle before the place of its write to bank %0d returned",
                        part, b));
     end
     if (ld_wr.valid && ld_wr.owner == part) fail("partition idle while sending a load write");
@@ -1015,6 +1015,8 @@ module tb_ksc_mem_pipe;
   // Run one kind of traffic and count retires per cycle over the rate window
   task automatic measure_rate(int parts, output real rate);
     int start_retired;
+    int start_requests;
+    int start_issued;
     int start;
     rate_mode = 1'b1;
     min_latency = 1;
@@ -1026,8 +1028,14 @@ module tb_ksc_mem_pipe;
     repeat (300) step();
     start = cycle;
     start_retired = retired;
+    start_requests = requests;
+    start_issued = 0;
+    for (int p = 0; p < NumParts; p++) start_issued += issued_count[p];
     while (cycle - start < RateWindow) step();
     rate = real'(retired - start_retired) / real'(RateWindow);
+    for (int p = 0; p < NumParts; p++) start_issued -= issued_count[p];
+    $display("[mem]   %0d retired, %0d issued and %0d lines requested in %0d cycles",
+             retired - start_retired, -start_issued, requests - start_requests, RateWindow);
     stop_streams();
     drain(4000);
     rate_mode = 1'b0;

@@ -676,6 +676,50 @@ module tb_ksc_writeback;
       if (part_busy != '0) fail("part_busy high with empty pools");
     end
 
+    // Flush a partition while its load writes and results stream into open banks
+    $display("[wb] flush in the middle of load and result traffic");
+    for (int round = 0; round < 4; round++) begin
+      int dropped_before;
+      int start;
+      dropped_before = loads_dropped;
+      for (int i = 0; i < 40 + 7 * round; i++) begin
+        if (load_q.size() < 4) void'(queue_load(part_t'(1 + i % 2), 2'($urandom()), 1'b0));
+        if (pending[i % 2].size() < 2) send(random_inst(i % 2, NumBanks));
+        step();
+      end
+
+      // Stop sending the partition's loads after the first cycle of its flush, as the memory
+      // pipe does, and lift the flush once the partition is idle
+      part_flush[2] = 1'b1;
+      step();
+      for (int i = load_q.size() - 1; i >= 0; i--) begin
+        if (load_q[i].wr.owner == 2'd2) load_q.delete(i);
+      end
+      for (int k = 0; k < NumPools; k++) begin
+        for (int i = pending[k].size() - 1; i >= 0; i--) begin
+          if (pending[k][i].meta.part == 2'd2) pending[k].delete(i);
+        end
+      end
+      start = cycle;
+      while (part_busy[2] && cycle - start < 100) begin
+        if (load_q.size() < 4) void'(queue_load(2'd1, 2'($urandom()), 1'b0));
+        step();
+      end
+      if (part_busy[2]) fail("partition 2 still busy 100 cycles into its flush");
+
+      // Take the free pulses of the cycle in which the flag fell before looking at the places
+      step();
+      for (int b = 0; b < NumBanks; b++) begin
+        for (int i = 0; i < held[b].size(); i++) begin
+          if (held[b][i].wr.owner == 2'd2) fail("partition 2 idle with a load write held");
+        end
+      end
+      part_flush[2] = 1'b0;
+      drain(400);
+      $display("[wb]   flush %0d: %0d load writes dropped, partition 2 idle after %0d cycles", round,
+               loads_dropped - dropped_before, cycle - start);
+    end
+
     // Low-ranked results fill the INT pool while higher ranks hold the bank
     $display("[wb] rank inheritance: partition 0 behind a full pool");
     begin

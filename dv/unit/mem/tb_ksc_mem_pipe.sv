@@ -354,12 +354,16 @@ module tb_ksc_mem_pipe;
     );
   endfunction
 
-  // One-line load or store with a full mask
+  // One-line load or store with a full mask, from the partition's warps in turn
+  int line_warp[NumParts];
+
   function automatic int line_inst(part_t part);
     int id;
     full_mask = 1'b1;
     id = make_inst(part, 1'($urandom()), PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE);
     full_mask = 1'b0;
+    insts[id].slot = slot_t'({3'(line_warp[part]), part});
+    line_warp[part] = (line_warp[part] + 1) % (NumSlots / NumParts);
     return id;
   endfunction
 
@@ -959,6 +963,13 @@ module tb_ksc_mem_pipe;
     part_cfg[3].tag_quota = 7'(q3);
   endtask
 
+  // Set the memory model's latency range and the chance of accepting a request
+  task automatic set_memory(int min_cycles, int max_cycles, int ready_pct);
+    min_latency = min_cycles;
+    max_latency = max_cycles;
+    req_ready_pct = ready_pct;
+  endtask
+
   task automatic set_rank(part_t first, part_t second, part_t third, part_t fourth);
     rank.pos[first] = 2'd0;
     rank.pos[second] = 2'd1;
@@ -1019,9 +1030,7 @@ module tb_ksc_mem_pipe;
     int start_issued;
     int start;
     rate_mode = 1'b1;
-    min_latency = 1;
-    max_latency = 4;
-    req_ready_pct = 100;
+    set_memory(1, 4, 100);
     wb_min = 2;
     wb_max = 3;
     topup = NumParts'((1 << parts) - 1);
@@ -1057,6 +1066,7 @@ module tb_ksc_mem_pipe;
     for (int p = 0; p < NumParts; p++) begin
       last_req_id[p] = 0;
       outstanding[p] = 0;
+      line_warp[p] = 0;
     end
     for (int s = 0; s < NumSlots; s++) begin
       slot_info[s] = '0;
@@ -1142,9 +1152,7 @@ module tb_ksc_mem_pipe;
       int  held_cycles;
       real rate;
       set_quota(16, 16, 16, 16);
-      min_latency = 1;
-      max_latency = 4;
-      req_ready_pct = 100;
+      set_memory(1, 4, 100);
       wb_min = 2;
       wb_max = (pass == 0) ? 12 : 2;
       full_mask = 1'b1;
@@ -1245,9 +1253,7 @@ module tb_ksc_mem_pipe;
     for (int kind = 0; kind < 2; kind++) begin
       int seen_before;
       pend_rsp_t first;
-      min_latency = 1;
-      max_latency = 1;
-      req_ready_pct = 100;
+      set_memory(1, 1, 100);
       model_on = 1'b0;
       mem_rsp_valid = 1'b0;
       void'(make_inst(2'd2, 1'(kind == 0), PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE));
@@ -1274,9 +1280,7 @@ module tb_ksc_mem_pipe;
     // Issue into the last free place, back to back from several warps of one partition, with
     // the place of the queue head freed at every cycle position around the burst
     $display("[mem] back-to-back issue into the last free place");
-    min_latency = 1;
-    max_latency = 4;
-    req_ready_pct = 100;
+    set_memory(1, 4, 100);
     for (int offset = -3; offset <= 10; offset++) begin
       int freed_at;
       int first_issue;
@@ -1318,9 +1322,7 @@ module tb_ksc_mem_pipe;
     $display("[mem] kill with a request presented under backpressure");
     begin
       int presented_for;
-      min_latency   = 30;
-      max_latency   = 60;
-      req_ready_pct = 0;
+      set_memory(30, 60, 0);
       for (int i = 0; i < 4; i++)
       void'(make_inst(2'd1, 1'b0, PAT_FEW_LINES, 1'b0, 1'b0, TRAP_NONE));
       presented_for = 0;
@@ -1351,9 +1353,7 @@ module tb_ksc_mem_pipe;
     // Kill a partition in the middle of random traffic
     $display("[mem] kill in mid-traffic");
     set_quota(8, 16, 16, 24);
-    min_latency   = 1;
-    max_latency   = 400;
-    req_ready_pct = 70;
+    set_memory(1, 400, 70);
     for (int i = 0; i < 120; i++) void'(random_inst(part_t'($urandom())));
     repeat (300) step();
     kill_partition(2'd2, 3000);
@@ -1369,9 +1369,7 @@ module tb_ksc_mem_pipe;
       int ids[$];
       ids.delete();
       set_quota(16, 16, 2, 16);
-      min_latency = 150;
-      max_latency = 200;
-      req_ready_pct = 100;
+      set_memory(150, 200, 100);
       killed_before = killed_count;
       for (int i = 0; i < 10; i++) begin
         int id;
@@ -1426,9 +1424,7 @@ module tb_ksc_mem_pipe;
       int alone_id;
       int start;
       set_rank(1, 2, 3, 0);
-      min_latency = 1;
-      max_latency = 4;
-      req_ready_pct = 100;
+      set_memory(1, 4, 100);
       rate_mode = 1'b1;
       wb_max = 3;
       force_reclaimed = 1;
@@ -1485,9 +1481,7 @@ module tb_ksc_mem_pipe;
       int done;
       held_ids.delete();
       flow_ids.delete();
-      min_latency = 1;
-      max_latency = 10;
-      req_ready_pct = 100;
+      set_memory(1, 10, 100);
       bank_hold[0] = 1'b1;
       force_bank = 0;
       for (int i = 0; i < 12; i++) begin
@@ -1525,9 +1519,7 @@ module tb_ksc_mem_pipe;
       int lent;
       logic reclaimed;
       reclaimed = (variant == 1);
-      min_latency = 1;
-      max_latency = 5;
-      req_ready_pct = 100;
+      set_memory(1, 5, 100);
       bank_hold[2] = 1'b1;
       force_bank = 2;
       force_reclaimed = reclaimed;

@@ -245,10 +245,14 @@ issue, 25% random blocked cycles given a cycle ahead, poisoned rows, a memory si
 every operand, mask, predicate and ``meta_t`` field (``win`` included) against values worked out from the
 register model at issue, that each instruction leaves exactly once on its route, that no instruction
 requests a read while an older one of its warp still has a read to request, that memory instructions of a
-partition leave in issue order and at most one a cycle, pool credits, region fault events and a flush of
-one partition in mid-traffic, lifted only once ``part_busy_o`` has fallen. Three directed cases cover a
-read-less younger writer behind a blocked bank, a better-ranked staging entry passing a worse-ranked one,
-and a flush of a partition that holds staging entries, units waiting on a bank and pool credits held back.
+partition leave in issue order, pool credits, region fault events and a flush of
+one partition in mid-traffic, lifted only once ``part_busy_o`` has fallen, and it fails if no two memory
+instructions leave in consecutive cycles. Four directed cases cover a read-less younger writer behind a
+blocked bank, a better-ranked staging entry passing a worse-ranked one, a flush of a partition that holds
+staging entries, units waiting on a bank and pool credits held back, and rank inheritance at a bank read.
+In the last case a reclaimed unit of partition 0 and an in-budget unit of partition 1 wait for one bank.
+Partition 1 must read first, and partition 0 must read first once an in-budget unit of the same warp
+waits behind its reclaimed unit.
 
 The collector's own assertions check the rules that the testbench sees only in part: a memory hand-off
 never passes an older memory unit of its partition, a unit whose younger unit of the same warp was in
@@ -257,7 +261,8 @@ budget in the cycle before arbitrates in budget, and an inherited key is never b
 Limitations
 -----------
 
-- The order in which bank reads are granted between units of different partitions is not checked by the
-  testbench beyond the directed staging case. The inherited keys are checked by assertions only.
+- The order in which bank reads are granted between units of different partitions is checked by the
+  testbench only in the directed staging and inheritance cases. The inherited key of a memory unit that
+  an in-budget memory unit of another warp of its partition waits behind is checked by assertions only.
 - A memory instruction can leave in every cycle, so the rate into the memory pipe is set by the scheduler's
   credits and the memory pipe's own rate, not by the collector.

@@ -275,11 +275,12 @@ position 0.
      - a level-3 partition takes the first 100 issues, and equal levels share half a window by budget
        within six issues
    * - memory places
-     - four warps of one partition with memory heads, whose places come back 1 or 20 cycles after their
-       issue, fill all three places and never take a fourth
+     - four memory warps of partition 0 beside INT warps, with each place returned 1 to 13 cycles after
+       its issue, never issue without a place and never take a fourth. From a return after 5 cycles on,
+       the partition fills all three places and issues memory instructions back to back
    * - window number
-     - issues in positions 1,022, 1,023, 0 and 1 carry the window numbers of their issue cycles, through
-       the wrap from 15 to 0
+     - over 18 windows, every issue carries the number of the window of its issue cycle, including
+       issues in positions 1,022, 1,023, 0 and 1 and the wrap from 15 to 0
    * - watchdogs
      - a starved partition and a partition without retires (memory instructions, so nothing retires) each
        pulse once at their limit; regular retires keep the progress watchdog quiet
@@ -290,7 +291,3 @@ Limits
 A single warp issues at most once every three cycles. The rank and the budget sample follow the window by
 one and two cycles as described above. ``FlightCap`` is fixed for the pipe depths, staging depth and pool
 size of this build.
-
-The memory places and window number cases of the testbench table are new with the window field, and this
-chapter was written before the testbench had them. Until they are in ``tb_ksc_scheduler`` and pass, treat
-them as not run.

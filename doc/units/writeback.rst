@@ -272,8 +272,8 @@ Testbench
 ``make test-wb`` runs ``dv/unit/wb/tb_ksc_writeback.sv``. It drives both pipes with credits as the
 collector would, and sends load writes as the memory pipe would, with two credits per bank that come back
 on ``ld_wr_free_o``. It computes every expected write and signature from the dispatched values, and checks
-each retire, scoreboard release, bank write, predicate write, load write, free pulse and clear. It should
-cover:
+each retire, scoreboard release, bank write, predicate write, load write, free pulse and clear. It
+covers:
 
 * pool assembly with a mix of register, predicate, no-write and trapping results, and an out-of-order drain
   past a blocked bank;
@@ -307,7 +307,3 @@ The reserved cycle is counted locally. It is not aligned with the register file'
 clear can lose a reserved cycle to a scrub write and then waits for an idle cycle or the next period.
 The testbench runs the unit alone. The top-level isolation test with partitions 1 to 3 writing one bank
 has not been run.
-
-This chapter was written before the testbench was changed from the load-write ready to the held load
-writes. Until ``tb_ksc_writeback`` drives ``ld_wr_free_o`` and ``ld_lend_i`` and passes, treat the load-write
-cases above as not run.

@@ -26,6 +26,8 @@ instruction retires on the memory retire lane once every line is written or answ
      - tag states and quotas, the response register, the lane-offset RAM, unpacking and ``unowned_o``
    * - ``ksc_mem_ldbuf``
      - the load-data buffer, the load-write sender, the bank places and the lent ranks
+   * - ``ksc_mem_first``
+     - the lowest set bit of a vector in a balanced tree, for the retire pick and the sender
 
 Ports
 -----
@@ -80,7 +82,7 @@ Ports
      - response with a tag that is not outstanding
 
 Every output leaves a register except ``mem_rsp_ready_o``, which is the constant 1, and ``part_busy_o``,
-which is the OR of registered flags of the sub-modules. Every input ends in a register of the unit before it
+which is formed from registers of the sub-modules only. Every input ends in a register of the unit before it
 reaches an output (``mem_in_i`` in the queue RAM, ``ld_wr_free_i`` in the bank places, ``mem_req_ready_i`` in
 the request register and the tag table, ``part_flush_i`` and ``rank_i`` in the state they gate), so no path
 runs from an input port to an output port.
@@ -97,13 +99,15 @@ credit does not show yet.
 
 The collector hands each memory instruction over on ``mem_in_i`` exactly once, killed ones included, in issue
 order per partition and at most one per cycle. ``mem_in_i`` has no ready, because an instruction in a
-collector unit holds a place, so its queue always has room. The three queues share one RAM of
-``NumParts`` × ``MemCredits`` entries behind ``ksc_ram_1r1w``, with the tracker entry of each instruction
-beside its payload.
+collector unit holds a place, so its queue always has room. The queues of all partitions are one bank of
+``NumParts`` × ``MemCredits`` registers, each holding the ``mem_in_t`` payload with the tracker entry of the
+instruction beside it, and the picked place is read into a register.
 
 The pipe takes an instruction from a queue every two cycles at most, because the 16 adders serve one
-instruction for two cycles. A queue can be taken when it holds an instruction and its partition's context was
-idle at the start of the cycle. Among those, the queue with the largest ``rank_key(rank, p, reclaimed)`` wins,
+instruction for two cycles. A queue can be taken when it holds an instruction, its partition was not flushed
+in the cycle before, and its partition's context is free in the next cycle. The context is free when it is idle, or when its whole
+instruction falls in one 128-byte line and it is the only context that stage A can serve in this cycle, so
+that stage A is certain to gather that line now. Among the queues that can be taken, the queue with the largest ``rank_key(rank, p, reclaimed)`` wins,
 where ``reclaimed`` is 0 when any instruction in the queue issued in budget. A reclaimed instruction at the
 head therefore never holds an in-budget instruction behind it below another partition's in-budget work. The
 rank is the one of the cycle before. Partitions of equal key, which only occur while the rank is reset,
@@ -129,17 +133,20 @@ Cycle budget
      - lanes 16 to 31: address plus ``imm``, alignment check. A trap, a misaligned lane or an empty mask
        ends the instruction here
    * - *q* + 3
-     - stage A picks the context and gathers its line. A one-line instruction leaves the context here
+     - stage A picks the context and gathers its line. A one-line instruction leaves the context here, and
+       when no other context can send a line, the queue of *p* can be taken again in this cycle
    * - *q* + 4
-     - the context is idle, and the queue of *p* can be taken again
+     - the context is idle, and the queue of *p* can be taken in any case
 
-One partition alone can therefore take an instruction every four cycles, which is 0.25 instructions per cycle,
-as long as its queue is never empty at *q* + 4. The returned place is seen by the scheduler's first stage in
-*q* + 1, the issue follows in *q* + 2, and the collector hands the instruction over about four cycles later,
-so it can be taken from the queue from about *q* + 7. That is one more turn of four cycles, so two places keep
-a partition at four cycles per instruction, and the third place covers bank conflicts in the collector and
-scheduler turns spent on other warps. ``MemCredits`` = 3 is therefore kept. With four partitions the adders
-limit the pipe to 0.5 instructions per cycle, and each partition needs an instruction only every eight cycles.
+One partition alone can therefore take a one-line instruction every three cycles (0.33 instructions per
+cycle), and every four cycles while other contexts compete in stage A, as long as its queue is not empty at
+that time. The returned place is seen by the scheduler's first stage in *q* + 1, the issue follows in *q* + 2,
+and the collector hands the instruction over about four cycles later, so it can be taken from the queue from
+about *q* + 7. A place is therefore away for about seven cycles per instruction, and at three cycles per
+instruction a partition needs ceil(7 / 3) = 3 places to stay busy, so ``MemCredits`` = 3 is kept. At the
+required 0.25 instructions per cycle two places would do, and the third covers bank conflicts in the collector
+and scheduler turns spent on other warps. With four partitions the adders limit the pipe to 0.5 instructions
+per cycle, and each partition needs an instruction only every eight cycles.
 
 Trackers
 --------
@@ -223,9 +230,10 @@ Responses and the load-data buffer
      - store or error line: tag freed, line counted done. Load line: data unpacked to its lanes and written
        with the lane mask into the buffer entry of its tag
    * - *s* ≥ *r* + 2
-     - the sender picks the load, takes a place of its bank and frees the tag. The entry is read
+     - the sender picks the load and frees the tag. The entry is read
    * - *s* + 1
-     - the signature of the lanes is formed and ``ld_wr_o`` is loaded, unless the owner is flushed
+     - the signature of the lanes is formed, and ``ld_wr_o`` is loaded and a place of the bank taken, unless
+       the owner is flushed
    * - *s* + 2
      - ``ld_wr_o`` is valid for this one cycle
    * - *f*
@@ -238,8 +246,11 @@ Responses and the load-data buffer
 The buffer is a ``ksc_ram_1r1w`` of one entry per tag holding the unpacked data and the lane mask. Each cycle
 the sender picks one buffered load whose bank has a free place, by ``rank_key`` of the load's partition and
 reclaimed bit, round robin among the tags of the winning key. Each bank has ``LdWrSlots`` = 2 places, full
-after reset. A place is taken when the sender picks a load for the bank and returned by the pulse on
-``ld_wr_free_i[k]``. The writeback arbiter returns the places of a bank in the order the writes were sent,
+after reset. A place is taken when the write is loaded into ``ld_wr_o`` and returned by the pulse on
+``ld_wr_free_i[k]``. A load picked in the cycle before counts against its bank's places in the pick, so the
+pick never finds a place that the write ahead of it is about to take. The sender works from the flush of the
+cycle before, and a load of a partition whose flush starts in the cycle of its pick is dropped in the next
+cycle instead of sent. The writeback arbiter returns the places of a bank in the order the writes were sent,
 so the pipe keeps a record per bank of the tracker entry and signature of every write it sent.
 
 ``ld_wr_o.owner`` is the instruction's partition. ``ld_wr_o.part`` and ``ld_wr_o.reclaimed`` are the better
@@ -268,12 +279,13 @@ Trackers, queues and contexts work as usual in that time, and the first request 
 
 While ``part_flush_i[p]`` is high:
 
-* every queued instruction of *p*, and every ``mem_in_i`` of *p*, is dropped and its place returned;
+* every queued instruction of *p*, and every ``mem_in_i`` of *p*, is dropped and its place returned. An
+  instruction of *p* taken from its queue in the first cycle of the flush is dropped at the adders;
 * the context of *p* and a line of *p* in stage B are dropped;
 * a presented request of *p* stays presented until accepted, and its tag is then orphaned;
 * every outstanding tag of *p* is orphaned, and is freed by its response, whose data is dropped;
-* buffered loads of *p* are dropped one per cycle, and their tags freed. A load of *p* that was picked in the
-  cycle before is dropped instead of sent;
+* buffered loads of *p* are dropped one per cycle from the second cycle of the flush, and their tags freed. A
+  load of *p* that was picked in the cycle before is dropped instead of sent;
 * a place returned for a write of *p* whose tracker entry has already retired is ignored;
 * every tracker entry of *p*, with or without its operands, retires once as ``TRAP_KILLED``.
 
@@ -298,8 +310,6 @@ Assertions
      - ``CreditConserved``
    * - an issue finds a free place
      - ``IssueHasCredit``
-   * - the response port is ready in every cycle
-     - ``RspAlwaysReady``
    * - a buffered load never overwrites a load not yet sent
      - ``BufferEntryFree``
    * - a tag is taken only when free
@@ -312,14 +322,18 @@ Assertions
      - ``RequestStable``
    * - no request before ``mem_idle_i``
      - ``NoRequestBeforeIdle``
-   * - free bank places, picked loads and unreturned writes add up to ``LdWrSlots`` per bank
+   * - free bank places and unreturned writes add up to ``LdWrSlots`` per bank
      - ``BankPlacesConserved``
-   * - a load write is sent only with a place, and a place returns only for a write sent
-     - ``SendHasPlace``, ``FreeHasRecord``
+   * - a load write is picked and sent only with a place, and a place returns only for a write sent
+     - ``SendHasPlace``, ``SentHasPlace``, ``FreeHasRecord``
    * - no load retires before its places came back
      - ``RetireAfterPlaces``
    * - operands meet the entry issued for them
      - ``InHasEntry``, ``InMatchesEntry``
+   * - a context reported free while still busy gathers its last line in that cycle
+     - ``OneLineFinishes``
+
+The response port needs no assertion, because ``mem_rsp_ready_o`` is the constant 1.
 
 Testbench
 ---------
@@ -331,8 +345,9 @@ memory that answers in 1 to 4 cycles.
 Limits
 ------
 
-Each queue place holds a whole warp instruction (addresses and store data), so the queue RAM holds 12 entries
-of about 2,100 bits in flops.
+Each queue place holds a whole warp instruction (addresses and store data), so the queues take 12 registers
+of about 2,200 bits. They are too few for a macro, whose 128 words would stay mostly empty, and too large
+for the register arrays that synthesis accepts inside ``ksc_ram_1r1w``, so they are plain registers.
 
 A store of a killed partition whose request was presented before the kill is still performed by the
 memory, because the request stays presented until accepted.

@@ -15,7 +15,7 @@ module ksc_mem_queue
     input  logic    [    TrkW-1:0]                 mem_in_entry_i,
     input  rank_t                                  rank_i,
     input  logic    [NumParts-1:0]                 part_flush_i,
-    input  logic    [NumParts-1:0]                 ctx_idle_i,
+    input  logic    [NumParts-1:0]                 ctx_free_i,
     output logic    [NumParts-1:0][MemCreditW-1:0] mem_credit_o,
     output logic                                   inst_valid_o,
     output mem_in_t                                inst_o,
@@ -59,18 +59,23 @@ module ksc_mem_queue
   assign in_write = mem_in_i.valid && !part_flush_i[in_part];
   assign in_drop  = mem_in_i.valid && part_flush_i[in_part];
 
-  // Rank the queues by the rank of the cycle before, each by the best class it holds
+  // Rank the queues by the rank of the cycle before, each by the best class it holds, and skip
+  // partitions by the flush of the cycle before. Both arrive late, and an instruction taken in the
+  // first cycle of a flush is dropped by the coalescer.
   rank_t rank_q;
+  logic [NumParts-1:0] flush_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rank_q <= '0;
+      rank_q  <= '0;
+      flush_q <= '0;
     end else begin
-      rank_q <= rank_i;
+      rank_q  <= rank_i;
+      flush_q <= part_flush_i;
     end
   end
 
-  // Take one queue every two cycles, while its context is idle
+  // Take one queue every two cycles, while its context is free for the cycle after
   logic  pick_q;
   logic  pick_valid;
   part_t pick;
@@ -79,7 +84,7 @@ module ksc_mem_queue
     logic [NumParts-1:0] eligible;
     logic [NumParts-1:0][PartW:0] key;
     for (int p = 0; p < NumParts; p++) begin
-      eligible[p] = (used_q[p] != '0) && ctx_idle_i[p] && !part_flush_i[p] && !pick_q;
+      eligible[p] = (used_q[p] != '0) && ctx_free_i[p] && !flush_q[p] && !pick_q;
       key[p] = rank_key(rank_q, PartW'(p), ((used_q[p] & ~reclaimed_q[p]) == '0));
     end
     pick_valid = 1'b0;
@@ -107,14 +112,16 @@ module ksc_mem_queue
       logic take;
       logic handed;
       logic leave;
+      logic [Places-1:0] staying;
       logic [CountW-1:0] dropped;
-      take = issue_i.valid && (issue_i.inst.pipe == PIPE_MEM) && (issue_i.part == PartW'(p));
+      take   = issue_i.valid && (issue_i.inst.pipe == PIPE_MEM) && (issue_i.part == PartW'(p));
       handed = mem_in_i.valid && (in_part == PartW'(p));
-      leave = pick_valid && (pick == PartW'(p));
-      dropped = part_flush_i[p] ? count_used(used_q[p]) : '0;
+      leave  = pick_valid && (pick == PartW'(p));
       if (leave) begin
         used_d[p][head_q[p]] = 1'b0;
       end
+      staying = used_d[p];
+      dropped = part_flush_i[p] ? count_used(staying) : '0;
       if (in_write && (in_part == PartW'(p))) begin
         used_d[p][tail_q[p]] = 1'b1;
       end
@@ -159,36 +166,33 @@ module ksc_mem_queue
 
   assign mem_credit_o = credit_q;
 
-  // Hold whole instructions in one RAM, the queue of partition p at p * Places
+  // Hold whole instructions in registers, the queue of partition p at p * Places. The twelve places
+  // are too few for a macro and too wide for a register array of the wrapper.
+  logic [Depth-1:0][WordW-1:0] place_q;
   logic [AddrW-1:0] wr_addr;
   logic [AddrW-1:0] rd_addr;
-  logic [WordW-1:0] rd_word;
+  logic [WordW-1:0] read_q;
 
   assign wr_addr = AddrW'(in_part) * AddrW'(Places) + AddrW'(tail_q[in_part]);
   assign rd_addr = AddrW'(pick) * AddrW'(Places) + AddrW'(head_q[pick]);
 
-  ksc_ram_1r1w #(
-      .Width(WordW),
-      .Depth(Depth)
-  ) u_places (
-      .clk_i    (clk_i),
-      .rd_en_i  (pick_valid),
-      .rd_addr_i(rd_addr),
-      .rd_data_o(rd_word),
-      .wr_en_i  (in_write),
-      .wr_addr_i(wr_addr),
-      .wr_data_i({mem_in_entry_i, mem_in_i}),
-      .wr_mask_i('1)
-  );
+  always_ff @(posedge clk_i) begin
+    if (in_write) begin
+      place_q[wr_addr] <= {mem_in_entry_i, mem_in_i};
+    end
+    if (pick_valid) begin
+      read_q <= place_q[rd_addr];
+    end
+  end
 
   // Present the instruction read in the cycle before
   always_comb begin
-    inst_o = rd_word[$bits(mem_in_t)-1:0];
+    inst_o = read_q[$bits(mem_in_t)-1:0];
     inst_o.valid = pick_q;
   end
 
   assign inst_valid_o = pick_q;
-  assign inst_entry_o = rd_word[WordW-1-:TrkW];
+  assign inst_entry_o = read_q[WordW-1-:TrkW];
 
   // Report partitions with a place not free
   always_comb begin
@@ -200,6 +204,8 @@ module ksc_mem_queue
   // Check the places
   `KSC_ASSERT_IF(QueueWriteHasRoom, in_write, !used_q[in_part][tail_q[in_part]])
   `KSC_ASSERT_IF(PickHasInstruction, pick_valid, used_q[pick][head_q[pick]])
+  `KSC_ASSERT_IF(PlaceReadInRange, pick_valid, 32'(rd_addr) < Depth)
+  `KSC_ASSERT_IF(PlaceWriteInRange, in_write, 32'(wr_addr) < Depth)
   for (genvar p = 0; p < NumParts; p++) begin : g_part
     `KSC_ASSERT(CreditConserved, 32'(credit_q[p]) + 32'(count_used(used_q[p]
                 )) + 32'(handing_q[p]) == MemCredits)

@@ -645,8 +645,10 @@ module tb_ksc_mem_pipe;
     inst = insts[id];
     if (ld_wr.owner != inst.part) fail($sformatf("load write of instruction %0d names owner %0d",
                                                  id, ld_wr.owner));
-    if (inst.flushed && cycle != flush_start[inst.part])
-      fail($sformatf("load write for killed instruction %0d after the first cycle of the flush", id));
+    // The sender takes the flush a cycle late, so a write can still leave in the second cycle of
+    // the flush. The writeback drops it, because its own copy of the flush is set by then.
+    if (inst.flushed && cycle > flush_start[inst.part] + 1)
+      fail($sformatf("load write for killed instruction %0d after the second cycle of the flush", id));
     if ((ld_wr.mask & ~inst.mask) != '0) fail("load write outside the execution mask");
     if ((ld_wr.mask & inst.written) != '0) fail("lane written twice");
     for (int l = 0; l < WarpSize; l++) begin

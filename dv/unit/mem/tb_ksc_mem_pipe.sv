@@ -219,6 +219,8 @@ module tb_ksc_mem_pipe;
   int wait_lines[int];
   int lend_miss[int];
   int lend_hist[NumBanks][LendLag+1];
+  ld_lend_t [NumBanks-1:0] lend_prev1 = '0;
+  ld_lend_t [NumBanks-1:0] lend_prev2 = '0;
 
   function automatic logic [DataW-1:0] rotl(logic [DataW-1:0] value, int amount);
     if (amount == 0) return value;
@@ -667,6 +669,16 @@ module tb_ksc_mem_pipe;
     if (!inst.flushed && key_of(ld_wr.part, ld_wr.reclaimed) < key_of(inst.part, inst.reclaimed)) begin
       fail("load write ranked below its own partition");
     end
+
+    // Take the lend of the bank at send time, which is one or two cycles old here
+    if (lend_prev1[ld_wr.bank].valid && lend_prev2[ld_wr.bank].valid) begin
+      int lent_before;
+      lent_before = key_of(lend_prev1[ld_wr.bank].part, lend_prev1[ld_wr.bank].reclaimed);
+      if (key_of(lend_prev2[ld_wr.bank].part, lend_prev2[ld_wr.bank].reclaimed) < lent_before)
+        lent_before = key_of(lend_prev2[ld_wr.bank].part, lend_prev2[ld_wr.bank].reclaimed);
+      if (key_of(ld_wr.part, ld_wr.reclaimed) < lent_before)
+        fail($sformatf("load write to bank %0d ranked below the lend of its bank", ld_wr.bank));
+    end
     inst.written |= ld_wr.mask;
     insts[id] = inst;
     line_left(id);
@@ -851,6 +863,8 @@ module tb_ksc_mem_pipe;
     end
     check_lend();
     writeback_model();
+    lend_prev2 = lend_prev1;
+    lend_prev1 = ld_lend;
   endtask
 
   // Run one clock
@@ -994,6 +1008,8 @@ module tb_ksc_mem_pipe;
     end
     free_next = '0;
     wb_flush_q = '0;
+    lend_prev1 = '0;
+    lend_prev2 = '0;
     grant_q.delete();
     wait_lines.delete();
     lend_miss.delete();
@@ -1361,6 +1377,23 @@ module tb_ksc_mem_pipe;
     kill_partition(2'd2, 3000);
     drain(100000);
     $display("[mem]   %0d killed instructions retired", killed_count);
+
+    // Kill each partition in turn at random points of continuous traffic
+    $display("[mem] repeated kills under traffic");
+    begin
+      int killed_before;
+      killed_before = killed_count;
+      set_memory(1, 60, 80);
+      wb_max = 10;
+      for (int round = 0; round < 8; round++) begin
+        for (int i = 0; i < 40; i++) void'(random_inst(part_t'($urandom())));
+        repeat ($urandom_range(5, 150)) step();
+        kill_partition(part_t'(round % NumParts), 3000);
+      end
+      drain(100000);
+      wb_max = 6;
+      $display("[mem]   8 kills, %0d instructions retired killed", killed_count - killed_before);
+    end
 
     // Kill, and a halt whose first flush cycle still sees a live hand-off, with instructions
     // queued, in the collector and in flight. The partition then runs loads again.

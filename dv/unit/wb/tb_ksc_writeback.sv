@@ -269,6 +269,14 @@ module tb_ksc_writeback;
   logic [NumBanks-1:0] blocked_granted = '0;
   logic [NumParts-1:0] flush_granted = '0;
 
+  // Keys at the bank ports in the cycle before, -1 where no held load write competed. They are
+  // only kept while the rank and the lends have been steady for three cycles.
+  int port_load_key[NumBanks];
+  int port_pool_key[NumPools];
+  rank_t rank_before = '0;
+  int steady_since = 0;
+  int port_checks = 0;
+
   task automatic check_cycle();
     int pool_writes[NumBanks];
     if (edge_valid && sample_outputs() != edge_outputs) begin
@@ -336,6 +344,13 @@ module tb_ksc_writeback;
           if (!(rf_wr[b].valid && rf_wr[b].row == inst.meta.dst_row && rf_wr[b].mask == inst.mask &&
                 rf_wr[b].data == inst.data) || clr_ready[b]) begin
             fail($sformatf("register write wrong for %s", key));
+          end
+          if (port_load_key[b] >= 0) begin
+            port_checks++;
+            if (port_load_key[b] > port_pool_key[k]) begin
+              fail($sformatf("%s won bank %0d at standing %0d over a held load write at %0d", key, b,
+                             port_pool_key[k], port_load_key[b]));
+            end
           end
           pool_writes[b]++;
           writes_checked++;
@@ -408,6 +423,21 @@ module tb_ksc_writeback;
       clr_due[b] = phase == 0 && clr_waited[b] && clr_req[b].valid && !clr_ready[b] && !wr_blocked[b];
       clr_waited[b] = clr_req[b].valid && !clr_ready[b];
     end
+    // Note the keys of this cycle's arbitration, which takes the rank of the cycle before
+    for (int b = 0; b < NumBanks; b++) begin
+      port_load_key[b] = -1;
+      if (cycle - steady_since >= 3 && held[b].size() != 0 && held[b][0].sent <= cycle - 1 &&
+          !flush_hist[0][held[b][0].wr.owner] && !wr_blocked[b]) begin
+        port_load_key[b] = standing_in(rank_before, held[b][0].wr.part, held[b][0].wr.reclaimed);
+        if (ld_lend[b].valid &&
+            standing_in(rank_before, ld_lend[b].part, ld_lend[b].reclaimed) > port_load_key[b]) begin
+          port_load_key[b] = standing_in(rank_before, ld_lend[b].part, ld_lend[b].reclaimed);
+        end
+      end
+    end
+    for (int k = 0; k < NumPools; k++) port_pool_key[k] = lent_standing_in(rank_before, k);
+    rank_before = rank;
+
     blocked_granted = wr_blocked;
     flush_granted   = part_flush;
     flush_hist[1]   = flush_hist[0];
@@ -465,25 +495,33 @@ module tb_ksc_writeback;
   endtask
 
   // Order requests by the common rule, larger first: in-budget before reclaimed, then rank
+  function automatic int standing_in(rank_t order, part_t part, logic reclaimed);
+    return (reclaimed ? 0 : NumParts) + NumParts - 1 - int'(order.pos[part]);
+  endfunction
+
   function automatic int standing(part_t part, logic reclaimed);
-    return (reclaimed ? 0 : NumParts) + NumParts - 1 - int'(rank.pos[part]);
+    return standing_in(rank, part, reclaimed);
   endfunction
 
   // Lend a pool the best standing of its occupied entries, or the top one when it is full
-  function automatic int lent_standing(int pool);
+  function automatic int lent_standing_in(rank_t order, int pool);
     int best;
-    int held;
+    int occupied;
     best = -1;
-    held = 0;
+    occupied = 0;
     foreach (expect_q[key]) begin
       if (expect_q[key].pool == pool) begin
-        held++;
-        if (standing(expect_q[key].meta.part, expect_q[key].meta.reclaimed) > best) begin
-          best = standing(expect_q[key].meta.part, expect_q[key].meta.reclaimed);
+        occupied++;
+        if (standing_in(order, expect_q[key].meta.part, expect_q[key].meta.reclaimed) > best) begin
+          best = standing_in(order, expect_q[key].meta.part, expect_q[key].meta.reclaimed);
         end
       end
     end
-    return (held == PoolEntries) ? 2 * NumParts - 1 : best;
+    return (occupied == PoolEntries) ? 2 * NumParts - 1 : best;
+  endfunction
+
+  function automatic int lent_standing(int pool);
+    return lent_standing_in(rank, pool);
   endfunction
 
   // Leave a partition 3 result for bank 0 in the INT pool behind a drained partition 0 result
@@ -512,6 +550,7 @@ module tb_ksc_writeback;
     rank.pos[third] = 2'd2;
     rank.pos[fourth] = 2'd3;
     rank.in_budget = '1;
+    steady_since = cycle;
   endtask
 
   initial begin
@@ -578,15 +617,18 @@ module tb_ksc_writeback;
 
     // Contend for one bank from both pools, load data, clears and blocked cycles
     $display("[wb] bank conflicts with loads, clears and blocked cycles");
-    for (int i = 0; i < 300; i++) begin
+    for (int i = 0; i < 1200; i++) begin
       if (i % 2 == 0) send(random_inst(0, 2));
       if (i % 2 == 1) send(random_inst(1, 2));
       if (load_q.size() < 3 && $urandom_range(0, 1) == 0)
         void'(queue_load(part_t'($urandom()), 2'($urandom()), 1'($urandom_range(0, 4) == 0)));
-      for (int b = 0; b < NumBanks; b++) begin
-        ld_lend[b].valid = 1'($urandom());
-        ld_lend[b].part = part_t'($urandom());
-        ld_lend[b].reclaimed = 1'($urandom());
+      if (i % 6 == 0) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          ld_lend[b].valid = 1'($urandom());
+          ld_lend[b].part = part_t'($urandom());
+          ld_lend[b].reclaimed = 1'($urandom());
+        end
+        set_rank(part_t'($urandom()), part_t'($urandom()), part_t'($urandom()), part_t'($urandom()));
       end
       for (int b = 0; b < NumBanks; b++) begin
         if (!clr_req[b].valid && $urandom_range(0, 9) == 0) begin
@@ -595,7 +637,6 @@ module tb_ksc_writeback;
         end
       end
       wr_blocked = ($urandom_range(0, 7) == 0) ? 4'($urandom()) : '0;
-      set_rank(part_t'($urandom()), part_t'($urandom()), part_t'($urandom()), part_t'($urandom()));
       step();
     end
     wr_blocked = '0;
@@ -604,8 +645,8 @@ module tb_ksc_writeback;
     drain(3000);
     for (int i = 0; i < 40 && clears_waiting(); i++) step();
     if (clears_waiting()) fail("clears not served");
-    $display("[wb]   loads written %0d in the order sent, clears written %0d", loads_written,
-             clears_written);
+    $display("[wb]   loads written %0d in the order sent, clears written %0d, %0d pool wins checked against held loads",
+             loads_written, clears_written, port_checks);
 
     // A clear waits for the reserved cycle while the bank is busy
     $display("[wb] clear in the reserved cycle under full load");
@@ -842,6 +883,7 @@ module tb_ksc_writeback;
         ld_lend[0].part = 2'd0;
         ld_lend[0].reclaimed = 1'b0;
       end
+      steady_since = cycle;
       repeat (10) step();
       wr_blocked[0] = 1'b0;
       load_id = queue_load(2'd3, 2'd0, 1'b0);
@@ -864,8 +906,8 @@ module tb_ksc_writeback;
 
     repeat (4) step();
     if (errors == 0)
-      $display("[wb] PASS: %0d INT and %0d FMA results retired, %0d load writes written and %0d dropped",
-               retired[0], retired[1], loads_written, loads_dropped);
+      $display("[wb] PASS: %0d INT and %0d FMA results retired, %0d load writes written and %0d dropped, %0d pool wins checked against held loads",
+               retired[0], retired[1], loads_written, loads_dropped, port_checks);
     else $fatal(1, "[wb] FAIL: %0d errors", errors);
     $finish;
   end

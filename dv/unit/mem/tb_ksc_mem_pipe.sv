@@ -784,8 +784,11 @@ module tb_ksc_mem_pipe;
       if (!inst.flushed) fail($sformatf("instruction %0d killed without a flush", id));
     end else begin
       if (inst.flushed && cycle != flush_start[inst.part]) begin
-        fail($sformatf("instruction %0d of a flushed partition retired with %s", id,
-                       retire.cause.name()));
+        fail($sformatf("instruction %0d of partition %0d retired with %s %0d cycles into its flush (issued %0d, handed over %0d, first request %0d)",
+                       id, inst.part, retire.cause.name(), cycle - flush_start[inst.part],
+                       inst.issue_cycle - flush_start[inst.part],
+                       inst.handoff_cycle - flush_start[inst.part],
+                       inst.first_req_cycle - flush_start[inst.part]));
       end
       if (inst.pre_trap != TRAP_NONE) cause = inst.pre_trap;
       else if (inst.misaligned) cause = TRAP_MISALIGNED;

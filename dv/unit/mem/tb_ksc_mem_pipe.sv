@@ -1405,6 +1405,7 @@ module tb_ksc_mem_pipe;
       int killed_before;
       int retired_before;
       int ids[$];
+      int live_id;
       ids.delete();
       set_quota(16, 16, 2, 16);
       set_memory(150, 200, 100);
@@ -1427,10 +1428,19 @@ module tb_ksc_mem_pipe;
         end
       end
       repeat (10) step();
-      if (variant == 1 && handoff_q[2].size() != 0) insts[handoff_q[2][0]].ready_cycle = cycle;
+      live_id = -1;
+      if (variant == 1 && handoff_q[2].size() != 0) begin
+        live_id = handoff_q[2][0];
+        insts[live_id].ready_cycle = cycle;
+      end
       $display("[mem]   %s: %0d places free, %0d tags held, %0d in the collector",
                variant == 0 ? "kill" : "halt", mem_credit[2], tags_held[2], handoff_q[2].size());
       kill_partition(2'd2, 3000);
+      if (variant == 1) begin
+        if (live_id < 0 || !insts.exists(live_id)) fail("halt case found no unit to hand over");
+        else if (insts[live_id].handoff_cycle != flush_start[2])
+          fail("halt case did not hand over a live instruction in the first cycle of the flush");
+      end
       foreach (ids[i]) begin
         if (insts.exists(ids[i]) && insts[ids[i]].issue_cycle >= 0 &&
             insts[ids[i]].retire_cycle < 0) begin

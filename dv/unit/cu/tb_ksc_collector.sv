@@ -1036,7 +1036,7 @@ module tb_ksc_collector;
   end
 
   task automatic directed_inherit();
-    dec_t older, younger, rival;
+    dec_t older, younger, rival, older_mem, younger_mem;
     $display("tb_ksc_collector: directed case, rank inheritance at a bank read");
     block_percent = 0;
     rank.pos = '{2'd3, 2'd2, 2'd1, 2'd0};
@@ -1047,14 +1047,24 @@ module tb_ksc_collector;
     younger.guard_en = 0;
     rival = make_inst(K_IADDI, 5, 1, 0, 0);
     rival.guard_en = 0;
-    for (int variant = 0; variant < 2; variant++) begin
+    older_mem = make_inst(K_LDG, 6, 2, 0, 0);
+    older_mem.guard_en = 0;
+    younger_mem = make_inst(K_LDG, 7, 5, 0, 0);
+    younger_mem.guard_en = 0;
+    for (int variant = 0; variant < 3; variant++) begin
       int wait_cycles;
       int expected;
       block_hold[bank_of(0, 2)] = 1;
       repeat (3) @(posedge clk);
       #1;
-      issue_one(0, older, 1, 0);
-      if (variant == 1) issue_one(0, younger, 0, 0);
+      if (variant < 2) begin
+        issue_one(0, older, 1, 0);
+        if (variant == 1) issue_one(0, younger, 0, 0);
+      end else begin
+        // A younger in-budget load of another warp of the partition, held behind the older load
+        issue_one(0, older_mem, 1, 0);
+        issue_one(4, younger_mem, 0, 0);
+      end
       issue_one(1, rival, 0, 0);
       repeat (4) @(posedge clk);
       #1;
@@ -1068,10 +1078,11 @@ module tb_ksc_collector;
         wait_cycles++;
       end
       inherit_armed = 0;
-      expected = (variant == 1) ? 0 : 1;
+      expected = (variant == 0) ? 1 : 0;
       $display("tb_ksc_collector:   %s: first read of bank %0d by partition %0d",
-               variant == 1 ? "younger in-budget unit behind" : "reclaimed unit alone",
-               bank_of(0, 2), inherit_first);
+               variant == 0 ? "reclaimed unit alone" :
+               variant == 1 ? "younger in-budget unit of the warp behind" :
+               "younger in-budget load of the partition behind", bank_of(0, 2), inherit_first);
       if (inherit_first != expected) begin
         $error("inheritance: partition %0d read bank %0d first, expected partition %0d",
                inherit_first, bank_of(0, 2), expected);

@@ -1,5 +1,7 @@
 // Operand collector testbench
 
+`timescale 1ns / 1ps
+
 module tb_ksc_collector;
 
   import ksc_pkg::*;

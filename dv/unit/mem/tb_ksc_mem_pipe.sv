@@ -109,6 +109,7 @@ module tb_ksc_mem_pipe;
     int                 handoff_cycle;
     int                 first_req_cycle;
     int                 retire_cycle;
+    trap_cause_e        retire_cause;
   } minst_t;
 
   // One response waiting in the memory model
@@ -325,6 +326,7 @@ module tb_ksc_mem_pipe;
     inst.handoff_cycle = -1;
     inst.first_req_cycle = -1;
     inst.retire_cycle = -1;
+    inst.retire_cause = TRAP_NONE;
     inst.lines_expected = 0;
     begin
       bit lines[logic [24:0]];
@@ -832,6 +834,7 @@ module tb_ksc_mem_pipe;
       fail("scoreboard release for a store");
     end
     inst.retire_cycle = cycle;
+    inst.retire_cause = retire.cause;
     if (!inst.flushed) begin
       insts.delete(id);
       wait_lines.delete(id);
@@ -1442,9 +1445,12 @@ module tb_ksc_mem_pipe;
           fail("halt case did not hand over a live instruction in the first cycle of the flush");
       end
       foreach (ids[i]) begin
-        if (insts.exists(ids[i]) && insts[ids[i]].issue_cycle >= 0 &&
-            insts[ids[i]].retire_cycle < 0) begin
-          fail($sformatf("instruction %0d of the flushed partition never retired", ids[i]));
+        if (insts.exists(ids[i]) && insts[ids[i]].issue_cycle >= 0) begin
+          if (insts[ids[i]].retire_cycle < 0)
+            fail($sformatf("instruction %0d of the flushed partition never retired", ids[i]));
+          else if (insts[ids[i]].retire_cause != TRAP_KILLED)
+            fail($sformatf("instruction %0d queued or in flight at the flush retired with %s", ids[i],
+                           insts[ids[i]].retire_cause.name()));
         end
       end
       $display("[mem]   %0d instructions retired killed", killed_count - killed_before);

@@ -251,8 +251,8 @@ instructions leave in consecutive cycles. Four directed cases cover a read-less 
 blocked bank, a better-ranked staging entry passing a worse-ranked one, a flush of a partition that holds
 staging entries, units waiting on a bank and pool credits held back, and rank inheritance at a bank read.
 In the last case a reclaimed unit of partition 0 and an in-budget unit of partition 1 wait for one bank.
-Partition 1 must read first, and partition 0 must read first once an in-budget unit of the same warp
-waits behind its reclaimed unit.
+Partition 1 must read first, and partition 0 must read first once an in-budget unit of the same warp,
+or an in-budget load of another warp of partition 0 behind a reclaimed load, waits behind it.
 
 The collector's own assertions check the rules that the testbench sees only in part: a memory hand-off
 never passes an older memory unit of its partition, a unit whose younger unit of the same warp was in
@@ -262,7 +262,7 @@ Limitations
 -----------
 
 - The order in which bank reads are granted between units of different partitions is checked by the
-  testbench only in the directed staging and inheritance cases. The inherited key of a memory unit that
-  an in-budget memory unit of another warp of its partition waits behind is checked by assertions only.
+  testbench only in the directed staging and inheritance cases, and the inherited key at a hand-off is
+  checked by the collector's assertions only.
 - A memory instruction can leave in every cycle, so the rate into the memory pipe is set by the scheduler's
   credits and the memory pipe's own rate, not by the collector.

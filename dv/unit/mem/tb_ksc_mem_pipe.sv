@@ -785,7 +785,9 @@ module tb_ksc_mem_pipe;
       killed_count++;
       if (!inst.flushed) fail($sformatf("instruction %0d killed without a flush", id));
     end else begin
-      if (inst.flushed && cycle != flush_start[inst.part]) begin
+      // An entry noted finished just before the flush can still retire with its own cause in the
+      // first or second cycle of the flush
+      if (inst.flushed && cycle > flush_start[inst.part] + 1) begin
         fail($sformatf("instruction %0d of partition %0d retired with %s %0d cycles into its flush (issued %0d, handed over %0d, first request %0d)",
                        id, inst.part, retire.cause.name(), cycle - flush_start[inst.part],
                        inst.issue_cycle - flush_start[inst.part],

@@ -109,6 +109,7 @@ module tb_ksc_mem_pipe;
     int                 handoff_cycle;
     int                 first_req_cycle;
     int                 retire_cycle;
+    trap_cause_e        retire_cause;
   } minst_t;
 
   // One response waiting in the memory model
@@ -219,6 +220,8 @@ module tb_ksc_mem_pipe;
   int wait_lines[int];
   int lend_miss[int];
   int lend_hist[NumBanks][LendLag+1];
+  ld_lend_t [NumBanks-1:0] lend_prev1 = '0;
+  ld_lend_t [NumBanks-1:0] lend_prev2 = '0;
 
   function automatic logic [DataW-1:0] rotl(logic [DataW-1:0] value, int amount);
     if (amount == 0) return value;
@@ -323,6 +326,7 @@ module tb_ksc_mem_pipe;
     inst.handoff_cycle = -1;
     inst.first_req_cycle = -1;
     inst.retire_cycle = -1;
+    inst.retire_cause = TRAP_NONE;
     inst.lines_expected = 0;
     begin
       bit lines[logic [24:0]];
@@ -354,12 +358,16 @@ module tb_ksc_mem_pipe;
     );
   endfunction
 
-  // One-line load or store with a full mask
+  // One-line load or store with a full mask, from the partition's warps in turn
+  int line_warp[NumParts];
+
   function automatic int line_inst(part_t part);
     int id;
     full_mask = 1'b1;
     id = make_inst(part, 1'($urandom()), PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE);
     full_mask = 1'b0;
+    insts[id].slot = slot_t'({3'(line_warp[part]), part});
+    line_warp[part] = (line_warp[part] + 1) % (NumSlots / NumParts);
     return id;
   endfunction
 
@@ -641,8 +649,10 @@ module tb_ksc_mem_pipe;
     inst = insts[id];
     if (ld_wr.owner != inst.part) fail($sformatf("load write of instruction %0d names owner %0d",
                                                  id, ld_wr.owner));
-    if (inst.flushed && cycle != flush_start[inst.part])
-      fail($sformatf("load write for killed instruction %0d after the first cycle of the flush", id));
+    // The sender takes the flush a cycle late, so a write can still leave in the second cycle of
+    // the flush. The writeback drops it, because its own copy of the flush is set by then.
+    if (inst.flushed && cycle > flush_start[inst.part] + 1)
+      fail($sformatf("load write for killed instruction %0d after the second cycle of the flush", id));
     if ((ld_wr.mask & ~inst.mask) != '0) fail("load write outside the execution mask");
     if ((ld_wr.mask & inst.written) != '0) fail("lane written twice");
     for (int l = 0; l < WarpSize; l++) begin
@@ -660,6 +670,16 @@ module tb_ksc_mem_pipe;
     end
     if (!inst.flushed && key_of(ld_wr.part, ld_wr.reclaimed) < key_of(inst.part, inst.reclaimed)) begin
       fail("load write ranked below its own partition");
+    end
+
+    // Take the lend of the bank at send time, which is one or two cycles old here
+    if (lend_prev1[ld_wr.bank].valid && lend_prev2[ld_wr.bank].valid) begin
+      int lent_before;
+      lent_before = key_of(lend_prev1[ld_wr.bank].part, lend_prev1[ld_wr.bank].reclaimed);
+      if (key_of(lend_prev2[ld_wr.bank].part, lend_prev2[ld_wr.bank].reclaimed) < lent_before)
+        lent_before = key_of(lend_prev2[ld_wr.bank].part, lend_prev2[ld_wr.bank].reclaimed);
+      if (key_of(ld_wr.part, ld_wr.reclaimed) < lent_before)
+        fail($sformatf("load write to bank %0d ranked below the lend of its bank", ld_wr.bank));
     end
     inst.written |= ld_wr.mask;
     insts[id] = inst;
@@ -765,9 +785,14 @@ module tb_ksc_mem_pipe;
       killed_count++;
       if (!inst.flushed) fail($sformatf("instruction %0d killed without a flush", id));
     end else begin
-      if (inst.flushed && cycle != flush_start[inst.part]) begin
-        fail($sformatf("instruction %0d of a flushed partition retired with %s", id,
-                       retire.cause.name()));
+      // An entry noted finished just before the flush can still retire with its own cause in the
+      // first or second cycle of the flush
+      if (inst.flushed && cycle > flush_start[inst.part] + 1) begin
+        fail($sformatf("instruction %0d of partition %0d retired with %s %0d cycles into its flush (issued %0d, handed over %0d, first request %0d)",
+                       id, inst.part, retire.cause.name(), cycle - flush_start[inst.part],
+                       inst.issue_cycle - flush_start[inst.part],
+                       inst.handoff_cycle - flush_start[inst.part],
+                       inst.first_req_cycle - flush_start[inst.part]));
       end
       if (inst.pre_trap != TRAP_NONE) cause = inst.pre_trap;
       else if (inst.misaligned) cause = TRAP_MISALIGNED;
@@ -811,6 +836,7 @@ module tb_ksc_mem_pipe;
       fail("scoreboard release for a store");
     end
     inst.retire_cycle = cycle;
+    inst.retire_cause = retire.cause;
     if (!inst.flushed) begin
       insts.delete(id);
       wait_lines.delete(id);
@@ -845,6 +871,8 @@ module tb_ksc_mem_pipe;
     end
     check_lend();
     writeback_model();
+    lend_prev2 = lend_prev1;
+    lend_prev1 = ld_lend;
   endtask
 
   // Run one clock
@@ -902,8 +930,8 @@ module tb_ksc_mem_pipe;
         if (held[b][i].owner == part)
           fail($sformatf("partition %0d idle with a load write held for bank %0d", part, b));
       end
-      if (ld_wr_free[b] && pulse_rec[b].owner == part)
-        fail($sformatf("partition %0d idle while the place of its write to bank %0d returns",
+      if (free_next[b] && free_rec[b].owner == part)
+        fail($sformatf("partition %0d idle before the place of its write to bank %0d returned",
                        part, b));
     end
     if (ld_wr.valid && ld_wr.owner == part) fail("partition idle while sending a load write");
@@ -959,6 +987,13 @@ module tb_ksc_mem_pipe;
     part_cfg[3].tag_quota = 7'(q3);
   endtask
 
+  // Set the memory model's latency range and the chance of accepting a request
+  task automatic set_memory(int min_cycles, int max_cycles, int ready_pct);
+    min_latency = min_cycles;
+    max_latency = max_cycles;
+    req_ready_pct = ready_pct;
+  endtask
+
   task automatic set_rank(part_t first, part_t second, part_t third, part_t fourth);
     rank.pos[first] = 2'd0;
     rank.pos[second] = 2'd1;
@@ -981,6 +1016,8 @@ module tb_ksc_mem_pipe;
     end
     free_next = '0;
     wb_flush_q = '0;
+    lend_prev1 = '0;
+    lend_prev2 = '0;
     grant_q.delete();
     wait_lines.delete();
     lend_miss.delete();
@@ -1015,19 +1052,25 @@ module tb_ksc_mem_pipe;
   // Run one kind of traffic and count retires per cycle over the rate window
   task automatic measure_rate(int parts, output real rate);
     int start_retired;
+    int start_requests;
+    int start_issued;
     int start;
     rate_mode = 1'b1;
-    min_latency = 1;
-    max_latency = 4;
-    req_ready_pct = 100;
+    set_memory(1, 4, 100);
     wb_min = 2;
     wb_max = 3;
     topup = NumParts'((1 << parts) - 1);
     repeat (300) step();
     start = cycle;
     start_retired = retired;
+    start_requests = requests;
+    start_issued = 0;
+    for (int p = 0; p < NumParts; p++) start_issued += issued_count[p];
     while (cycle - start < RateWindow) step();
     rate = real'(retired - start_retired) / real'(RateWindow);
+    for (int p = 0; p < NumParts; p++) start_issued -= issued_count[p];
+    $display("[mem]   %0d retired, %0d issued and %0d lines requested in %0d cycles",
+             retired - start_retired, -start_issued, requests - start_requests, RateWindow);
     stop_streams();
     drain(4000);
     rate_mode = 1'b0;
@@ -1049,6 +1092,7 @@ module tb_ksc_mem_pipe;
     for (int p = 0; p < NumParts; p++) begin
       last_req_id[p] = 0;
       outstanding[p] = 0;
+      line_warp[p] = 0;
     end
     for (int s = 0; s < NumSlots; s++) begin
       slot_info[s] = '0;
@@ -1134,9 +1178,7 @@ module tb_ksc_mem_pipe;
       int  held_cycles;
       real rate;
       set_quota(16, 16, 16, 16);
-      min_latency = 1;
-      max_latency = 4;
-      req_ready_pct = 100;
+      set_memory(1, 4, 100);
       wb_min = 2;
       wb_max = (pass == 0) ? 12 : 2;
       full_mask = 1'b1;
@@ -1237,9 +1279,7 @@ module tb_ksc_mem_pipe;
     for (int kind = 0; kind < 2; kind++) begin
       int seen_before;
       pend_rsp_t first;
-      min_latency = 1;
-      max_latency = 1;
-      req_ready_pct = 100;
+      set_memory(1, 1, 100);
       model_on = 1'b0;
       mem_rsp_valid = 1'b0;
       void'(make_inst(2'd2, 1'(kind == 0), PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE));
@@ -1266,9 +1306,7 @@ module tb_ksc_mem_pipe;
     // Issue into the last free place, back to back from several warps of one partition, with
     // the place of the queue head freed at every cycle position around the burst
     $display("[mem] back-to-back issue into the last free place");
-    min_latency = 1;
-    max_latency = 4;
-    req_ready_pct = 100;
+    set_memory(1, 4, 100);
     for (int offset = -3; offset <= 10; offset++) begin
       int freed_at;
       int first_issue;
@@ -1310,9 +1348,7 @@ module tb_ksc_mem_pipe;
     $display("[mem] kill with a request presented under backpressure");
     begin
       int presented_for;
-      min_latency   = 30;
-      max_latency   = 60;
-      req_ready_pct = 0;
+      set_memory(30, 60, 0);
       for (int i = 0; i < 4; i++)
       void'(make_inst(2'd1, 1'b0, PAT_FEW_LINES, 1'b0, 1'b0, TRAP_NONE));
       presented_for = 0;
@@ -1343,14 +1379,29 @@ module tb_ksc_mem_pipe;
     // Kill a partition in the middle of random traffic
     $display("[mem] kill in mid-traffic");
     set_quota(8, 16, 16, 24);
-    min_latency   = 1;
-    max_latency   = 400;
-    req_ready_pct = 70;
+    set_memory(1, 400, 70);
     for (int i = 0; i < 120; i++) void'(random_inst(part_t'($urandom())));
     repeat (300) step();
     kill_partition(2'd2, 3000);
     drain(100000);
     $display("[mem]   %0d killed instructions retired", killed_count);
+
+    // Kill each partition in turn at random points of continuous traffic
+    $display("[mem] repeated kills under traffic");
+    begin
+      int killed_before;
+      killed_before = killed_count;
+      set_memory(1, 60, 80);
+      wb_max = 10;
+      for (int round = 0; round < 8; round++) begin
+        for (int i = 0; i < 40; i++) void'(random_inst(part_t'($urandom())));
+        repeat ($urandom_range(5, 150)) step();
+        kill_partition(part_t'(round % NumParts), 3000);
+      end
+      drain(100000);
+      wb_max = 6;
+      $display("[mem]   8 kills, %0d instructions retired killed", killed_count - killed_before);
+    end
 
     // Kill, and a halt whose first flush cycle still sees a live hand-off, with instructions
     // queued, in the collector and in flight. The partition then runs loads again.
@@ -1359,11 +1410,10 @@ module tb_ksc_mem_pipe;
       int killed_before;
       int retired_before;
       int ids[$];
+      int live_id;
       ids.delete();
       set_quota(16, 16, 2, 16);
-      min_latency = 150;
-      max_latency = 200;
-      req_ready_pct = 100;
+      set_memory(150, 200, 100);
       killed_before = killed_count;
       for (int i = 0; i < 10; i++) begin
         int id;
@@ -1383,14 +1433,26 @@ module tb_ksc_mem_pipe;
         end
       end
       repeat (10) step();
-      if (variant == 1 && handoff_q[2].size() != 0) insts[handoff_q[2][0]].ready_cycle = cycle;
+      live_id = -1;
+      if (variant == 1 && handoff_q[2].size() != 0) begin
+        live_id = handoff_q[2][0];
+        insts[live_id].ready_cycle = cycle;
+      end
       $display("[mem]   %s: %0d places free, %0d tags held, %0d in the collector",
                variant == 0 ? "kill" : "halt", mem_credit[2], tags_held[2], handoff_q[2].size());
       kill_partition(2'd2, 3000);
+      if (variant == 1) begin
+        if (live_id < 0 || !insts.exists(live_id)) fail("halt case found no unit to hand over");
+        else if (insts[live_id].handoff_cycle != flush_start[2])
+          fail("halt case did not hand over a live instruction in the first cycle of the flush");
+      end
       foreach (ids[i]) begin
-        if (insts.exists(ids[i]) && insts[ids[i]].issue_cycle >= 0 &&
-            insts[ids[i]].retire_cycle < 0) begin
-          fail($sformatf("instruction %0d of the flushed partition never retired", ids[i]));
+        if (insts.exists(ids[i]) && insts[ids[i]].issue_cycle >= 0) begin
+          if (insts[ids[i]].retire_cycle < 0)
+            fail($sformatf("instruction %0d of the flushed partition never retired", ids[i]));
+          else if (insts[ids[i]].retire_cause != TRAP_KILLED)
+            fail($sformatf("instruction %0d queued or in flight at the flush retired with %s", ids[i],
+                           insts[ids[i]].retire_cause.name()));
         end
       end
       $display("[mem]   %0d instructions retired killed", killed_count - killed_before);
@@ -1418,9 +1480,7 @@ module tb_ksc_mem_pipe;
       int alone_id;
       int start;
       set_rank(1, 2, 3, 0);
-      min_latency = 1;
-      max_latency = 4;
-      req_ready_pct = 100;
+      set_memory(1, 4, 100);
       rate_mode = 1'b1;
       wb_max = 3;
       force_reclaimed = 1;
@@ -1477,9 +1537,7 @@ module tb_ksc_mem_pipe;
       int done;
       held_ids.delete();
       flow_ids.delete();
-      min_latency = 1;
-      max_latency = 10;
-      req_ready_pct = 100;
+      set_memory(1, 10, 100);
       bank_hold[0] = 1'b1;
       force_bank = 0;
       for (int i = 0; i < 12; i++) begin
@@ -1517,9 +1575,7 @@ module tb_ksc_mem_pipe;
       int lent;
       logic reclaimed;
       reclaimed = (variant == 1);
-      min_latency = 1;
-      max_latency = 5;
-      req_ready_pct = 100;
+      set_memory(1, 5, 100);
       bank_hold[2] = 1'b1;
       force_bank = 2;
       force_reclaimed = reclaimed;

@@ -74,8 +74,9 @@ Proofs
      - ownership: prove, k-induction, k = 2. Counts and quota: BMC, 16 cycles
      - a tag is taken only when free; a request is accepted only with a presented tag; ``tag_free_o``
        follows each tag's life, so a tag is freed exactly once, by the response that arrives while it is
-       outstanding; ``tags_held_o`` equals the number of presented or outstanding tags of the partition and
-       never exceeds ``tag_quota``
+       outstanding or, for load data taken into the buffer, by its release from the buffer; ``tags_held_o``
+       equals the number of presented, outstanding or buffered tags of the partition and never exceeds
+       ``tag_quota``
    * - ``divergence``
      - ``ksc_divergence`` with ``Slots`` = 2 (stack and command storage of two warps), two warps of four
        lanes
@@ -86,9 +87,10 @@ Proofs
    * - ``mem_tags:credit``
      - ``ksc_mem_pipe``, full size (32 slots, 4 partitions)
      - prove, k-induction, k = 2
-     - for every partition, the free credit, the issued instructions still waiting for their operands and the
-       instruction in the coalescing context add up to ``MemCredits``, so a credit is never lost or counted
-       twice, through issues, hand-offs, returns and flushes
+     - for every partition, the free places, the queued instructions and the instructions issued but not yet
+       handed over add up to ``MemCredits``, and the queued places run in order from head to tail, through
+       issues, hand-offs, takes and flushes; for every bank, the free load-write places and the writes sent and
+       not yet returned add up to ``LdWrSlots``
 
 The parameters of ``ksc_mem_pipe``, ``ksc_scheduler`` and ``ksc_collector`` come from ``ksc_pkg`` and cannot be
 reduced, so these blocks are proved at full size. Logic that does not reach a property (operand data, load
@@ -115,8 +117,9 @@ cycles after reset, so this bounded run covers roughly the first ten takes and q
 cycles only, as explained next.
 
 An unbounded proof of the counts is split in two, because a single sum over all 64 tags did not finish in
-any solver. The property module keeps a ghost count per partition, raised at a take and lowered two cycles
-after the answering response, and the same count per group of eight tags.
+any solver. The property module keeps a ghost count per partition, raised at a take and lowered when the tag
+is free again (two cycles after the answering response, or at the release of buffered load data), and the
+same count per group of eight tags.
 
 * ``mem_tags:counts`` takes the ownership properties and the tally below as given, and proves that
   ``tags_held_o`` equals the ghost count and that the quota holds, by k-induction with k = 2. It passes in

@@ -27,52 +27,54 @@ module ksc_mem_credit_props
 
   localparam int unsigned SumW = 8;
 
+  localparam int unsigned RingMax = 8;
+
+  // Count the used places of a ring and check that they run in order from the head to the tail
+  function automatic logic [SumW:0] ring_count(input logic [RingMax-1:0] used,
+                                              input int unsigned head, input int unsigned tail,
+                                              input int unsigned depth);
+    logic [SumW-1:0] count;
+    logic in_order;
+    count = '0;
+    for (int i = 0; i < depth; i++) begin
+      count += SumW'(used[i]);
+    end
+    in_order = (head < depth) && (tail < depth) && (tail == (head + 32'(count)) % depth);
+    for (int i = 0; i < depth; i++) begin
+      if (used[i] != (((i + depth - head) % depth) < 32'(count))) begin
+        in_order = 1'b0;
+      end
+    end
+    return {in_order, count};
+  endfunction
+
   // Add up the places of each partition: free, queued, or issued and not yet handed over
   logic [NumParts-1:0][SumW-1:0] places;
   logic [NumParts-1:0] queue_shape;
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
-      logic [SumW-1:0] queued;
-      queued = '0;
-      for (int i = 0; i < MemCredits; i++) begin
-        queued += SumW'(used_i[p][i]);
-      end
-      places[p] = SumW'(credit_i[p]) + queued + SumW'(handing_i[p]);
-      // The used places run from the head to the tail
-      queue_shape[p] = (32'(head_i[p]) < MemCredits) && (32'(tail_i[p]) < MemCredits) &&
-                       (32'(tail_i[p]) == (32'(head_i[p]) + 32'(queued)) % MemCredits);
-      for (int i = 0; i < MemCredits; i++) begin
-        if (used_i[p][i] != (((i + MemCredits - 32'(head_i[p])) % MemCredits) < 32'(queued))) begin
-          queue_shape[p] = 1'b0;
-        end
-      end
+      logic [SumW:0] queued;
+      queued = ring_count(RingMax'(used_i[p]), head_i[p], tail_i[p], MemCredits);
+      places[p] = SumW'(credit_i[p]) + queued[SumW-1:0] + SumW'(handing_i[p]);
+      queue_shape[p] = queued[SumW];
     end
   end
 
   // Add up the places of each bank: free, or sent and not yet returned. A write on its way has a
   // place left in its bank.
   logic send_has_place;
-
-  assign send_has_place = !send_i || (places_i[send_bank_i] != '0);
-
   logic [NumBanks-1:0][SumW-1:0] bank_places;
   logic [NumBanks-1:0] record_shape;
 
+  assign send_has_place = !send_i || (places_i[send_bank_i] != '0);
+
   always_comb begin
     for (int k = 0; k < NumBanks; k++) begin
-      logic [SumW-1:0] sent;
-      sent = '0;
-      for (int i = 0; i < LdWrSlots; i++) begin
-        sent += SumW'(rec_used_i[k][i]);
-      end
-      bank_places[k] = SumW'(places_i[k]) + sent;
-      record_shape[k] = (32'(rec_tail_i[k]) == (32'(rec_head_i[k]) + 32'(sent)) % LdWrSlots);
-      for (int i = 0; i < LdWrSlots; i++) begin
-        if (rec_used_i[k][i] != (((i + LdWrSlots - 32'(rec_head_i[k])) % LdWrSlots) < 32'(sent))) begin
-          record_shape[k] = 1'b0;
-        end
-      end
+      logic [SumW:0] sent;
+      sent = ring_count(RingMax'(rec_used_i[k]), rec_head_i[k], rec_tail_i[k], LdWrSlots);
+      bank_places[k] = SumW'(places_i[k]) + sent[SumW-1:0];
+      record_shape[k] = sent[SumW];
     end
   end
 

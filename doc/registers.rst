@@ -85,7 +85,7 @@ Global registers
      - ``UNOWNED``
      - RW1C
      - 0
-     - [0] unowned memory response seen, [1] unowned double-bit ECC error (scrub of a row in no region)
+     - [0] unowned memory response seen, [1] unowned double-bit ECC error (see Faults and interrupts)
    * - 0x020
      - ``WINDOW``
      - RO
@@ -261,7 +261,29 @@ Injection
      - ``entry``: stack entry index
 
 An accepted write to either register gives a one-cycle pulse on ``rf_inject_o`` or ``mask_inject_o`` in
-the cycle after the access phase.
+the cycle after the access phase. Both kinds of injection are read back at once, ahead of ordinary
+traffic, so the error is reported without waiting for an instruction to meet it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Injection
+     - Reported in ``FAULT`` or ``UNOWNED`` and on ``irq_o``, counted from the access phase *a* of the write
+   * - ``INJECT_RF`` with ``verify``, two flipped bits
+     - by *a* + 14 (*a* + 10 when no earlier injection is in progress), ``ecc_double``
+   * - ``INJECT_RF`` with ``verify``, one flipped bit
+     - ``ECC_CORRECTED`` counts it by *a* + 14 (the row is not corrected)
+   * - ``INJECT_MASK``, ``stack`` = 0
+     - by *a* + 4, ``mask_parity``
+   * - ``INJECT_MASK``, ``stack`` = 1, ``entry`` below the warp's stack depth
+     - by *a* + 5, ``mask_parity``, and the entry traps at its pop
+
+The limit for all of them is 16 cycles. A mask-parity report is delayed by one cycle for each execution
+fault that the divergence unit reports in the same cycle. An injection that flips two bits of an ``INJECT_RF`` row, or one
+bit of a stack entry, is reported once more when an instruction reads the entry. An ``INJECT_MASK`` write
+to a slot that has not been launched since reset, or with ``stack`` = 1 to an entry at or above the warp's
+stack depth, is reported nowhere, because no instruction can read that entry before a push rewrites it.
+Without ``verify`` an ``INJECT_RF`` error is reported only when a collector or scrub read finds it.
 
 Partition states
 ~~~~~~~~~~~~~~~~
@@ -333,11 +355,12 @@ last of these writes has been made. A latent double-bit error left in an unused 
 earlier fault therefore cannot halt the partition again after recovery. With no write-port contention the
 clear of a 16-block region takes about 35 cycles.
 
-Until the clear is done, every double-bit report of a scrub read for the partition is dropped, because the
-clear zeroes every row of the region. A report that reaches the safety manager while the partition is still
-DISABLED is recorded as usual. The verify read of an ``INJECT_RF`` write is always reported, so a verified
-double-bit injection into the region halts the partition even while the clear runs, and even when the clear
-zeroes the row afterwards.
+A partition owns the rows of its region only while it runs. A double-bit error that the scrubber, or the
+verify read of an ``INJECT_RF`` write, finds in the region of a DISABLED partition, or of a RUNNING one
+whose clear is not yet done, is reported in ``UNOWNED[1]`` and never sets a flag of that partition. So a
+latent error that the clear removes cannot halt the partition, and a verified injection into the region
+during the clear is reported but does not halt it. The rule holds for the whole path of a scrub read,
+including reads made before the enable and reported during the clear.
 
 While a partition is DRAINING, ``launch_ready_o[p]`` stays high whenever its launch queue has room. A
 launch whose CTA index already has a launched or completed warp in the partition is launched as usual, so
@@ -347,7 +370,9 @@ is completed REJECTED. The partition becomes DISABLED once nothing of it is resi
 Faults and interrupts
 ~~~~~~~~~~~~~~~~~~~~~
 
-A fatal fault event is an event on ``fault_evt_i`` with ``unowned`` = 0 and a class other than NONE. It
+A fatal fault event is an event on ``fault_evt_i`` with ``unowned`` = 0 and a class other than NONE, except
+a scrub or verify event of the register file for a partition that is DISABLED or still clearing its region,
+which counts as unowned. It
 sets the ``FAULT`` flag of its class (``fault_class`` - 1) for its partition, records the class in
 ``STATE.fault_class`` if none is recorded yet, and moves the partition to HALTING as in the state table.
 Of several fatal events for one partition in one cycle, the one on the lowest source index gives the
@@ -355,7 +380,9 @@ recorded class. A fatal event for a DISABLED, HALTING or HALTED partition sets i
 unchanged. ``STATE.fault_class`` returns to 0 when all fatal flags are clear.
 
 Watchdog pulses set ``FAULT.starve`` or ``FAULT.progress`` and change no state. An unowned event sets
-``UNOWNED[0]`` when it comes from the memory pipe and ``UNOWNED[1]`` otherwise. A flag that is set by an
+``UNOWNED[0]`` when it comes from the memory pipe and ``UNOWNED[1]`` otherwise. ``UNOWNED[1]`` is thus set
+by a double-bit error of a scrub or verify read in a row of no region, in the region of a DISABLED or
+still-clearing partition, or in a row that a write of every lane replaced right after its scrub read. A flag that is set by an
 event and cleared by a write in the same cycle stays set.
 
 ``irq_o[p]`` is ``CTRL.irq_en`` AND any ``FAULT`` flag of partition p. ``irq_o`` and ``fault_status_o``

@@ -196,7 +196,8 @@ In the table, A is the active mask, T the execution mask from ``ctrl_in_i.exec``
 
 The guard of ``SSY``, ``SYNC`` and ``BAR`` has no effect, because only ``BRA`` and ``EXIT`` use T.
 ``retire_o`` carries ``launch_id`` from ``slot_info_i``, ``sig`` = 0 and ``cause`` = ``TRAP_NONE`` for the
-cases above.
+cases above. Every control retire, killed and trapped ones included, carries in ``retire_o.win`` the issue
+window of its instruction, which arrives in ``ctrl_in_i.meta.win`` and is kept in the command store.
 
 Traps
 -----
@@ -261,11 +262,34 @@ reported first and the parity error in a following cycle.
 Parity injection
 ----------------
 
-``mask_inject_i`` with ``stack`` = 0 flips the parity bit of the warp's active mask. With ``stack`` = 1 it
-flips the parity of stack entry ``entry`` of the warp. The stack flip is kept in a flop per entry (512 in
-all) that is XORed into the check at the pop and cleared when a push rewrites the entry, which has the same
-effect as flipping the stored bit without a read-modify-write of the RAM. An injection into a slot that has
-never been launched since reset is ignored.
+``mask_inject_i`` with ``stack`` = 0 flips the parity bit of the warp's active mask, which the check of
+every cycle finds. With ``stack`` = 1 it flips the parity of stack entry ``entry`` of the warp. The stack
+flip is kept in a flop per entry (512 in all) that is XORed into the check at the pop and cleared when a
+push rewrites the entry, which has the same effect as flipping the stored bit without a read-modify-write
+of the RAM. An injection into a slot that has never been launched since reset is ignored.
+
+A stack injection is read back at once through the stack's read port, ahead of the pops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - *k*
+     - ``mask_inject_i`` pulses with ``stack`` = 1, the flip is stored, and the pick of this cycle is held
+   * - *k* + 1
+     - the decide stage is empty, and the entry is read with its flip bit
+   * - *k* + 2
+     - the parity of the entry is checked, and an error is reported when the entry is below the warp's stack
+       depth in this cycle
+   * - *k* + 3
+     - ``fault_o`` with ``FAULT_MASK_PARITY`` for the warp's partition
+
+The held pick delays the queued instructions and barrier completions by one cycle and changes no result. An
+entry at or above the stack depth is not reported, because no pop can read it before a push rewrites it
+and clears the flip. A pop of the entry that is decided in cycle *k* or later also traps with
+``TRAP_FAULT``, so the error can be reported twice. Verify errors wait in a flag per partition and are sent
+after an execution fault of the same cycle and before a new active-mask parity error.
 
 Testbench
 ---------
@@ -294,8 +318,9 @@ to 6 cycles after they arrive, and the partition rank rotates every 32 cycles as
    * - exits on 32 paths
      - a five-level binary tree where every thread exits alone on its own path, on two warps at once
    * - planted faults
-     - an active-mask parity flip is reported once within three cycles; a flipped stack entry traps at its
-       pop; a flip on an entry that a push rewrites is gone; a branch mask outside the active mask traps
+     - an active-mask parity flip is reported once within three cycles; a flipped stack entry below the
+       stack depth is reported three cycles after the injection and traps at its pop; a flip on an entry
+       that a push rewrites is gone; a branch mask outside the active mask traps
    * - planted corrupt masks
      - stack entries with good parity but an overlapping sibling mask, a narrow reconvergence mask or a
        mask outside the launch mask, written into the RAM by the testbench, are caught as subset faults

@@ -73,7 +73,8 @@ writeback arbiter through ``rd_blocked_o[b]`` and ``wr_blocked_o[b]``. Both are 
 the register file only, and both cover the next cycle, because the collector and the writeback arbiter
 register them before any logic uses them. You must not present a read or a write in cycle *c* when the
 flag of that port was high in *c* - 1. Assertions check both rules, and the read rule also against the
-bank's own blocking in cycle *c*.
+bank's own blocking in cycle *c*. A collector read that finds the flag high is presented one cycle later, so
+an injection moves ordinary traffic by a cycle but changes no result.
 
 .. list-table::
    :header-rows: 1
@@ -91,8 +92,8 @@ bank's own blocking in cycle *c*.
      -
      - every cycle in which a correction waits in the write-back buffer
    * - error injection
-     - from the second cycle after ``inject_i.valid`` until the write-back, or until the verify read
-     - one cycle ahead of the read port
+     - from the injection read until the write-back, or until the verify read
+     - the same cycles
 
 The slot counter starts at zero when reset is released. Each bank has its own reserved read slot, four
 cycles apart from the next bank's, so a single write-back buffer serves all four banks and at most one
@@ -116,7 +117,8 @@ value of zero stops the scrubber. Each request marks one row as due in every ban
 row in its next reserved read slot and then moves its own row counter on by one, wrapping after row 127.
 At the reset value a full pass takes 128 x 256 = 32,768 cycles. Because a bank has one slot in 16 cycles,
 an interval below 16 scrubs no faster than one row per 16 cycles. A scrub read is skipped for one slot
-while an injection is in progress, and stays due for the next slot.
+while an injection is in progress or a correction still waits in the write-back buffer, and stays due for
+the next slot. The scrubber never takes a read cycle from the collector outside its reserved slots.
 
 The scrub read is decoded in *c* + 2 like a collector read, but nothing is returned on ``rd_rsp_o``.
 
@@ -127,34 +129,37 @@ The scrub read is decoded in *c* + 2 like a collector read, but nothing is retur
   was known, so it takes the port and the write-back is done in *c* + 4. From *c* + 3 ``wr_blocked_o``
   stays high until the write-back is done.
 - When an injection holds the bank in *c* + 3, or starts in that cycle, the write-back waits in the buffer
-  and is done in the first cycle after the injection's last held cycle. The only write that can reach the
-  row meanwhile is the injection's own. When the injection writes the buffered row, the write-back is
-  dropped, because the buffered data would undo the injected flip. Because a scrub read needs an idle
-  injection engine, the buffer is always empty again before the next scrub read is decoded.
+  and is done in the first cycle after the last injection that holds the bank. The only writes that can
+  reach the row meanwhile are the injections' own. When an injection writes the buffered row, the
+  write-back is dropped, because the buffered data would undo the injected flip. A scrub read needs an
+  idle injection engine and an empty buffer, so the buffer is always empty when the next correction is
+  loaded.
 - A row with an uncorrectable lane raises a ``scrub_fault_o`` event of class ``FAULT_ECC_DOUBLE`` for the
-  partition whose register region holds the row, or with ``unowned`` set when no region holds it. No event
-  is raised when a write of every lane reached the row in cycles *c* to *c* + 2, because the row no longer
-  holds the word that was read. Launch clears and the region clear after an enable are such writes, and the
-  safety manager relies on this rule for the last rows of a region clear (``doc/units/safety.rst``). A
-  verify read has no such exception, so an injection is always reported.
+  partition whose register region holds the row, or with ``unowned`` set when no region holds it. When a
+  write of every lane reached the row in cycles *c* to *c* + 2, the event is raised with ``unowned`` set,
+  whatever the owner. The row no longer holds the word that was read, so the error must not halt the
+  partition, but it may point to a hard fault of the RAM and is still reported. Launch clears and the
+  region clear after an enable are such writes. A verify read has no such exception, and its event names
+  the owner by region.
 
 A partition's region is blocks [``reg_base``, ``reg_limit``) of ``part_cfg_i``, which is rows
 [2 x ``reg_base``, 2 x ``reg_limit``) of every bank. The owner is taken from the configuration at the
-time of the read, whatever the partition's state, so a row of a partition that was just killed is still
-reported against it. The safety manager drops the scrub reports of a partition whose region clear after
-an enable is not yet done, and keeps every verify report.
+time of the read, whatever the partition's state. The register file does not see the state, so the safety
+manager turns a scrub or verify event of a partition that is DISABLED, or RUNNING with its region clear
+after an enable not yet done, into an unowned report (``doc/units/safety.rst``).
 
 Error injection
 ---------------
 
 An injection enters the two-entry queue when ``inject_i.valid`` pulses and starts in the next cycle when
-the engine is idle, without waiting for a reserved slot. Every injection passes the queue, so the write
-ports know a cycle ahead which bank it will hold. It reads the chosen row, flips ``bit0`` (and ``bit1`` when ``two_bits`` is set) of the chosen lane's 39-bit code
-word, and writes that one lane back as a raw code word that bypasses the encoder. Bits 32 to 38 are check
-bits. With ``verify`` set the row is read once more and the result is reported on ``verify_fault_o``.
-Both ports of the bank are held from the first read until the write-back, or until the verify read, so no
-other access can meet the injection on that bank. A write presented up to the cycle before the injection
-read reaches the macro first, so an injection never undoes it.
+the engine is free, without waiting for a reserved slot. Every injection passes the queue, so both ports
+know a cycle ahead which bank it will hold. It reads the chosen row ahead of any collector read, flips
+``bit0`` (and ``bit1`` when ``two_bits`` is set) of the chosen lane's 39-bit code word, and writes that one
+lane back as a raw code word that bypasses the encoder. Bits 32 to 38 are check bits. With ``verify`` set
+the row is read again in the cycle after the write-back and the result is reported on ``verify_fault_o``.
+Both ports of the bank are held from the injection read until the write-back, or until the verify read, so
+no other access can meet the injection on that bank. A write presented up to the cycle before the
+injection read reaches the macro first, so an injection never undoes it.
 
 .. list-table::
    :header-rows: 1
@@ -179,9 +184,9 @@ read reaches the macro first, so an injection never undoes it.
 
 A verified injection that finds the engine idle is reported eight cycles after ``inject_i.valid``. The
 verify read reports but does not correct, so an injected single-bit error stays in the row until a
-collector read or the scrubber finds it. An injection that arrives while another is in progress, or before
-``init_done_o``, waits in the queue and starts in the cycle in which the engine returns to idle.
-One injection takes four cycles of the engine, or five with ``verify``.
+collector read or the scrubber finds it. An injection takes three cycles of the engine, or four with
+``verify``, and the next injection in the queue starts in the last of them, so the engine never idles
+while the queue holds an injection. An injection that arrives before ``init_done_o`` waits in the queue.
 
 ``inject_busy_o`` tells the safety manager that the next injection could not be taken. It is high
 while one or more injections wait in the queue, and it is formed from the queue's count register alone.
@@ -203,9 +208,29 @@ with PSLVERR when it is high. An accepted write pulses ``inject_i.valid`` in the
 Because the flag is registered, the pulse of the write accepted in cycle *a* is not yet counted in *a* + 1,
 so one queue entry is kept free for it. An injection is therefore never dropped when ``inject_busy_o``
 was low in the access phase of its write, even for writes in consecutive cycles, and an assertion checks
-that no ``inject_i.valid`` pulse is dropped. With APB writes, which are at least two cycles apart, an
-accepted injection waits for at most the one in the engine, so a verified one is reported at most 11
-cycles after the access phase of its write.
+that no ``inject_i.valid`` pulse is dropped.
+
+APB writes are at least two cycles apart, so an accepted injection finds at most two earlier ones ahead of
+it. In the worst case the engine has just started one, which was accepted four cycles earlier, and the
+write two cycles earlier was taken on the free entry. The verify read of the new injection is then made
+in cycle *a* + 10 and reported on ``verify_fault_o`` in *a* + 13.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Limit
+   * - verified double-bit injection, access phase of the ``INJECT_RF`` write (*a*) to ``verify_fault_o``
+     - *a* + 9 with the engine idle, *a* + 13 at most, after ``init_done_o`` and whatever the collector,
+       writeback and scrub traffic
+   * - the same, to the ``FAULT`` (or ``UNOWNED``) register and ``irq_o`` of the safety manager
+     - *a* + 10 with the engine idle, *a* + 14 at most, against the limit of 16
+   * - injection at the head of the queue to its injection read
+     - at most 4 cycles
+   * - write-back to the verify read
+     - the next cycle
+
+The last two rules are assertions of the register file.
 
 Faults and corrections
 ----------------------
@@ -325,9 +350,9 @@ Verification
        refused), scrub correction, the write-back dropped after a write 0, 1 or 2 cycles after the scrub
        read, the write-back held behind an injection of another row and then done, the held write-back
        dropped when the injection writes the scrubbed row, a row zeroed by a write of every lane 0 to 3
-       cycles after its scrub read (it stays zero, and a double error is reported only at 3), a verify
-       report kept when the row is zeroed right after the verify read, predicate parity, and a reset in
-       mid-traffic
+       cycles after its scrub read (it stays zero, and the double error is reported unowned at 0 to 2 and
+       against the owner at 3), a verify report kept when the row is zeroed right after the verify read,
+       predicate parity, and a reset in mid-traffic
 
 The register-file testbench runs once from reset values and once from a random initial state.
 
@@ -335,6 +360,6 @@ Limits of this build
 --------------------
 
 - A scrub read uses only its reserved slot and does not take an idle read cycle before it.
-- The injection engine leaves one idle cycle between two injections.
+- The engine runs one injection at a time, also when the queued injections are for different banks.
 - A verify read reports a single-bit error but does not write the correction back.
 - Corrections are counted per read of a row, not per corrected lane.

@@ -75,38 +75,57 @@ that receive it see no decode of the state.
 Region clear after enable
 -------------------------
 
-A partition that enters RUNNING from DISABLED has its region zeroed by the slot manager, and until then a
-double-bit report of a scrub read for it must not halt it (``doc/registers.rst``, Partition states). The
-safety manager therefore keeps a clear-pending flag per partition, which is set in the cycle in which the
-state becomes RUNNING. It falls in the cycle after ``region_zeroed_i[p]`` is seen high, or after the
-partition reaches DISABLED or HALTED, which a kill or halt during the clear leads to. While the flag is
-high, a scrub-read event of the partition on ``fault_evt_i[FaultSrcRfScrub]`` sets no flag and moves no
-state. Verify reads of injections arrive on ``fault_evt_i[FaultSrcRfVerify]`` and are never dropped, so an
-injection is reported within its limit.
+A partition owns the rows of its region only while it runs. When it enters RUNNING from DISABLED, the slot
+manager first zeroes its region, so a latent double-bit error left there by an earlier fault must not halt
+it. The safety manager therefore keeps a clear-pending flag per partition, which is set in the cycle in
+which the state becomes RUNNING. It falls in the cycle after ``region_zeroed_i[p]`` is seen high, or after
+the partition reaches DISABLED or HALTED, which a kill or halt during the clear leads to.
+
+A double-bit event of a register-file maintenance read, on ``fault_evt_i[FaultSrcRfScrub]`` or
+``fault_evt_i[FaultSrcRfVerify]``, is treated as unowned when its partition is DISABLED or its
+clear-pending flag is high in the cycle the event arrives. It sets ``UNOWNED[1]`` and nothing else, so
+the partition records no fatal flag and its state does not change. Both flags are read from registers in
+that cycle. A scrub find in such a region is thus reported, because it may point to a hard fault of the
+RAM, and a verified injection into the region is reported within its limit in ``UNOWNED`` instead of in
+``FAULT``. Collector read errors and every other source are handled as before.
+
+The outcome depends only on the cycle in which the event arrives, and a scrub read is reported three
+cycles after the read (``doc/units/regfile.rst``, Scrubber). The table gives the outcome for a scrub
+double-bit error in a row of the region against every cycle of the enable.
 
 .. list-table::
    :header-rows: 1
 
    * - Cycle
      - Event
-   * - e
-     - access phase of ``CMD.enable``
+     - Outcome of a scrub event arriving in this cycle
+   * - up to e
+     - partition DISABLED, e is the access phase of ``CMD.enable``
+     - unowned
    * - e + 1
-     - state RUNNING, clear-pending flag high. The report of a scrub read made up to two cycles before the
-       enable can arrive from here on, and it is dropped.
+     - state RUNNING, clear-pending flag high
+     - unowned
+   * - s
+     - the first write of the clear reaches the register file
+     - unowned
    * - w
      - the last write of the clear reaches the register file
+     - unowned
    * - w + 1
      - ``region_zeroed_i[p]`` high
-   * - w + 2
+     - unowned
+   * - w + 2 and later
      - clear-pending flag low
+     - against the partition, fatal
 
-A scrub read is reported three cycles after it. A read of a row that the clear writes three or more cycles
-later is therefore reported by cycle w at the latest and dropped here. A read of a row that the clear writes
-in the same cycle or in one of the next two raises no event at all, because the register file drops the
-report of a row that a write of every lane reached after the read (``doc/units/regfile.rst``, Scrubber).
-An assertion checks that the flag is high whenever the partition is RUNNING or DRAINING and
-``region_zeroed_i[p]`` is low.
+An event that arrives in cycle w + 2 or later comes from a read made in cycle w - 1 or later. The clear
+wrote every row of the region by cycle w. A row written in the three cycles from its read on is reported
+unowned by the register file itself, and a row written earlier was read after its clear. An event counted
+against the partition is therefore an error in the zeroed row, which is a new fault.
+
+Assertions check that the clear-pending flag is high whenever the partition is RUNNING or DRAINING and
+``region_zeroed_i[p]`` is low, and that a maintenance event of a partition that is DISABLED or
+clear-pending sets ``UNOWNED[1]`` and no fatal flag of that partition.
 
 Other state
 -----------
@@ -126,13 +145,13 @@ registers, and no update by an unprivileged write.
 ``make test-safety`` runs ``dv/unit/safety/tb_ksc_safety.sv``, which reads every reset value, checks
 unmapped, read-only and unprivileged accesses, byte strobes, every refusal rule on both sides of its limit,
 every state transition and refused command, fatal and report-only fault reporting with the interrupt
-latency, the watchdog and unowned flags, scrub reports dropped from the first cycle of RUNNING until the
-region clear is done or a kill during it has ended while verify reports still halt, the corrected-error
-counter and both injection pulses.
+latency, the watchdog and unowned flags, scrub and verify events of a DISABLED or clear-pending partition
+reported unowned in every cycle from before the enable's access phase until the region clear is done or a
+kill during it has ended, the corrected-error counter and both injection pulses.
 
 Not built
 ---------
 
-Nothing of the register map is left out. The register map does not say what a fatal event for a DISABLED
-partition does. The safety manager records its flag and class and leaves the partition DISABLED, and
-``CMD.enable`` is not refused while fatal flags are set.
+Nothing of the register map is left out. A fatal event for a DISABLED partition from a source other than
+the register file's scrub and verify reads records its flag and class and leaves the partition DISABLED,
+and ``CMD.enable`` is not refused while fatal flags are set.

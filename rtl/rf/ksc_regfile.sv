@@ -181,10 +181,11 @@ module ksc_regfile
   end
 
   // Give each bank its own reserved read slot, four cycles apart, so one write-back buffer
-  // serves all banks and at most one maintenance read is decoded per cycle
+  // serves all banks and at most one maintenance read is decoded per cycle. Skip the slot while a
+  // correction waits, because back-to-back injections can hold it past the next decode.
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      scrub_rd_d[b] = scrub_pend_q[b] && init_done && (inj_state_d == INJ_IDLE) &&
+      scrub_rd_d[b] = scrub_pend_q[b] && init_done && (inj_state_d == INJ_IDLE) && !wb_valid_q &&
                       (slot_d == ReservedPeriodW'(b * ScrubStride));
       scrub_pend_d[b] = (scrub_pend_q[b] && !scrub_rd_d[b]) || scrub_tick;
     end
@@ -229,9 +230,13 @@ module ksc_regfile
     .count_o     (inj_fifo_count)
   );
 
-  // Start only from the queue, so the write ports' blocked flags are known a cycle ahead
+  // Start only from the queue, so the blocked flags are known a cycle ahead, and start the next
+  // injection in the last cycle of the one before
+  logic inj_last;
+
+  assign inj_last = (inj_state_q == INJ_VERIFY) || ((inj_state_q == INJ_WRITE) && !inj_q.verify);
   assign inj_src = inj_fifo_head;
-  assign inj_start = (inj_state_q == INJ_IDLE) && init_done && inj_fifo_valid;
+  assign inj_start = ((inj_state_q == INJ_IDLE) || inj_last) && init_done && inj_fifo_valid;
   assign inj_drop = inject_i.valid && !inj_fifo_ready;
 
   // Refuse the next write while one more pulse could fill the queue. A pulse of the previous
@@ -245,8 +250,8 @@ module ksc_regfile
       INJ_IDLE:   inj_state_d = inj_start ? INJ_READ : INJ_IDLE;
       INJ_READ:   inj_state_d = INJ_WAIT;
       INJ_WAIT:   inj_state_d = INJ_WRITE;
-      INJ_WRITE:  inj_state_d = inj_q.verify ? INJ_VERIFY : INJ_IDLE;
-      INJ_VERIFY: inj_state_d = INJ_IDLE;
+      INJ_WRITE:  inj_state_d = inj_q.verify ? INJ_VERIFY : (inj_start ? INJ_READ : INJ_IDLE);
+      INJ_VERIFY: inj_state_d = inj_start ? INJ_READ : INJ_IDLE;
       default:    inj_state_d = INJ_IDLE;
     endcase
   end
@@ -475,18 +480,21 @@ module ksc_regfile
 
   assign rd_fault_pend_d = rd_fault_req & ~rd_fault_gnt;
 
-  // Report a scrub or verify double error for the row's owner. A scrub read reports nothing when
-  // a write of every lane has replaced the row since the read. A verify read always reports, on its
-  // own port, because an injection must be reported even when a clear overwrites the row next.
+  // Report a scrub or verify double error for the row's owner. A scrub read of a row that a write
+  // of every lane has replaced since the read reports it unowned, because the word is gone but the
+  // RAM may have a hard fault. A verify read always names the owner, on its own port.
+  logic maint_owned;
+
   assign maint_verify = (maint_dec_q.kind == MAINT_VERIFY);
+  assign maint_owned = rsp_owned[maint_dec_q.bank] &&
+                       (maint_verify || !rsp_replaced[maint_dec_q.bank]);
 
   always_comb begin
     scrub_fault_d = '0;
-    if (maint_report && (|rsp_double[maint_dec_q.bank]) &&
-        (maint_verify || !rsp_replaced[maint_dec_q.bank])) begin
+    if (maint_report && (|rsp_double[maint_dec_q.bank])) begin
       scrub_fault_d.valid = 1'b1;
-      scrub_fault_d.part = rsp_owned[maint_dec_q.bank] ? rsp_owner[maint_dec_q.bank] : '0;
-      scrub_fault_d.unowned = !rsp_owned[maint_dec_q.bank];
+      scrub_fault_d.part = maint_owned ? rsp_owner[maint_dec_q.bank] : '0;
+      scrub_fault_d.unowned = !maint_owned;
       scrub_fault_d.fault = FAULT_ECC_DOUBLE;
     end
   end
@@ -598,6 +606,15 @@ module ksc_regfile
                  (inject_i.bit0 <= MaxBit) && (!inject_i.two_bits || (inject_i.bit1 <= MaxBit)))
   `KSC_ASSERT(InitDoneStays, init_done |=> init_done)
   `KSC_ASSERT(InjectQueueBounded, 32'(inj_fifo_count) <= InjectDepth)
+  `KSC_ASSERT(InjectStartsWithinFour,
+              inj_fifo_valid && init_done |-> inj_start || $past(inj_start, 1) ||
+                                              $past(inj_start, 2) || $past(inj_start, 3))
+  `KSC_ASSERT(InjectReadAfterStart, inj_start |=> inj_state_q == INJ_READ)
+  `KSC_ASSERT(VerifyAfterWriteBack,
+              (inj_state_q == INJ_WRITE) && inj_q.verify |=>
+              maint_req.valid && (maint_req.kind == MAINT_VERIFY) &&
+              (maint_req.bank == $past(inj_q.bank)) && (maint_row == $past(inj_q.row)))
+  `KSC_ASSERT(WriteBackEmptyAtScrubRead, (|scrub_rd_q) |-> !wb_valid_q)
   `KSC_COVER(InjectBusy, inject_busy_o)
   `KSC_COVER(InjectQueueFull, 32'(inj_fifo_count) == InjectDepth)
   `KSC_COVER(ScrubWriteBack, wb_issue)

@@ -519,12 +519,21 @@ module ksc_safety
   logic [NumParts-1:0] fatal_evt;
   fault_class_e [NumParts-1:0] first_class;
   logic [1:0] unowned_set;
-  logic scrub_dropped;
+  logic [NumParts-1:0] region_idle;
+  logic [NumFaultSrc-1:0] maint_src;
+  logic [NumFaultSrc-1:0] evt_unowned;
 
-  // Drop a scrub report of a region that the clear after an enable has not finished, but never a
-  // verify report
-  assign scrub_dropped = !fault_evt_i[FaultSrcRfScrub].unowned &&
-                         clear_pend_q[fault_evt_i[FaultSrcRfScrub].part];
+  // Treat a scrub or verify report of a partition that does not run yet, or still clears its
+  // region, as a report of an unowned row
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      region_idle[p] = (part_q[p].state == PART_DISABLED) || clear_pend_q[p];
+    end
+    for (int i = 0; i < NumFaultSrc; i++) begin
+      maint_src[i] = (i == FaultSrcRfScrub) || (i == FaultSrcRfVerify);
+      evt_unowned[i] = fault_evt_i[i].unowned || (maint_src[i] && region_idle[fault_evt_i[i].part]);
+    end
+  end
 
   always_comb begin
     fault_set   = '0;
@@ -532,8 +541,8 @@ module ksc_safety
     first_class = '{default: FAULT_NONE};
     unowned_set = '0;
     for (int i = NumFaultSrc - 1; i >= 0; i--) begin
-      if (fault_evt_i[i].valid && !((i == FaultSrcRfScrub) && scrub_dropped)) begin
-        if (fault_evt_i[i].unowned) begin
+      if (fault_evt_i[i].valid) begin
+        if (evt_unowned[i]) begin
           if (i == FaultSrcMem) begin
             unowned_set[UnownedMem] = 1'b1;
           end else begin
@@ -783,6 +792,30 @@ module ksc_safety
     end
   end
 
+  // Events of the maintenance reads per partition
+  logic [NumFaultSrc-1:0] evt_valid;
+  logic [NumParts-1:0][NumFaultSrc-1:0] maint_hit;
+  logic [NumParts-1:0] fatal_unchanged;
+  logic scrub_turned;
+  logic verify_turned;
+
+  always_comb begin
+    for (int i = 0; i < NumFaultSrc; i++) begin
+      evt_valid[i] = fault_evt_i[i].valid;
+      for (int p = 0; p < NumParts; p++) begin
+        maint_hit[p][i] = maint_src[i] && evt_valid[i] && (fault_evt_i[i].part == PartW'(p));
+      end
+    end
+    for (int p = 0; p < NumParts; p++) begin
+      fatal_unchanged[p] = (part_d[p].fault[NumFatal-1:0] & ~part_q[p].fault[NumFatal-1:0]) == '0;
+    end
+  end
+
+  assign scrub_turned = evt_valid[FaultSrcRfScrub] && !fault_evt_i[FaultSrcRfScrub].unowned &&
+                        evt_unowned[FaultSrcRfScrub];
+  assign verify_turned = evt_valid[FaultSrcRfVerify] && !fault_evt_i[FaultSrcRfVerify].unowned &&
+                         evt_unowned[FaultSrcRfVerify];
+
   // Invariants of the register map
   `KSC_ASSERT(BudgetSumInRange, budget_held <= BudgetSumW'(BudgetTotal))
   `KSC_ASSERT(InjectFollowsWrite, rf_inject_q.valid == $past
@@ -790,7 +823,8 @@ module ksc_safety
   `KSC_ASSERT(NoWriteWhileUnprivileged, write && !pprot_i[0] |-> !write_ok)
   `KSC_ASSERT(AccessHeldAddress, access |-> (addr_q == addr) && (pwrite_q == pwrite_i))
   `KSC_ASSERT_KNOWN(PslverrKnown, pslverr_o)
-  `KSC_COVER(ScrubReportDropped, fault_evt_i[FaultSrcRfScrub].valid && scrub_dropped)
+  `KSC_COVER(ScrubReportUnowned, scrub_turned)
+  `KSC_COVER(VerifyReportUnowned, verify_turned)
 
   for (genvar p = 0; p < NumParts; p++) begin : g_part_check
     `KSC_ASSERT(StateLegal,
@@ -808,6 +842,9 @@ module ksc_safety
     `KSC_ASSERT(IrqFollowsFlags, irq_q[p] == (part_q[p].irq_en && (part_q[p].fault != '0)))
     `KSC_ASSERT(FlushFollowsState,
                 flush_q[p] == (part_q[p].state inside {PART_KILLING, PART_HALTING}))
+    `KSC_ASSERT_IF(IdleRegionNotFatal,
+                   region_idle[p] && ((evt_valid & ~maint_src) == '0) && (maint_hit[p] != '0),
+                   fatal_unchanged[p] && (part_d[p].state != PART_HALTING) && unowned_d[UnownedEcc])
     `KSC_ASSERT(ClearPendingUntilZeroed,
                 (part_q[p].state inside {PART_RUNNING, PART_DRAINING}) && !region_zeroed_i[p]
                 |-> clear_pend_q[p])

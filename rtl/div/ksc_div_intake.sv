@@ -18,6 +18,7 @@ module ksc_div_intake
   input  part_t                    walk_part_i,
   input  logic                     walk_reclaimed_i,
   input  logic      [NumSlots-1:0] bar_done_i,
+  input  logic                     hold_i,
   output logic                     bar_take_o,
   output slot_t                    bar_take_slot_o,
   output div_pick_t                pick_o,
@@ -41,6 +42,7 @@ module ksc_div_intake
     in_cmd.seq = ctrl_in_i.meta.seq;
     in_cmd.pc = ctrl_in_i.meta.pc;
     in_cmd.reclaimed = ctrl_in_i.meta.reclaimed;
+    in_cmd.win = ctrl_in_i.meta.win;
     in_cmd.trap = ctrl_in_i.meta.trap;
     in_cmd.opcode = ctrl_in_i.opcode;
     in_cmd.imm = ctrl_in_i.imm;
@@ -128,7 +130,8 @@ module ksc_div_intake
     end
   end
 
-  // Give a barrier completion the cycle, else pop the winning queue
+  // Give a barrier completion the cycle, else pop the winning queue, unless the stack read port
+  // is wanted in the next cycle
   div_pick_t pick_d;
   div_pick_t pick_q;
 
@@ -137,7 +140,9 @@ module ksc_div_intake
     pop = '0;
     store_rd_en = 1'b0;
     store_rd_slot = '0;
-    if (bar_any) begin
+    if (hold_i) begin
+      pick_d = '0;
+    end else if (bar_any) begin
       pick_d.valid = 1'b1;
       pick_d.bar_done = 1'b1;
       pick_d.slot = bar_slot;
@@ -154,7 +159,7 @@ module ksc_div_intake
     end
   end
 
-  assign bar_take_o = bar_any;
+  assign bar_take_o = bar_any && !hold_i;
   assign bar_take_slot_o = bar_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -181,6 +186,7 @@ module ksc_div_intake
   `KSC_ASSERT(OneWinner, $onehot0(win))
   `KSC_ASSERT_IF(WinnerWhenWaiting, head_valid != '0, win != '0)
   `KSC_ASSERT(OnePop, $onehot0(pop))
+  `KSC_ASSERT_IF(NothingPickedOnHold, hold_i, !pick_d.valid && (pop == '0) && !bar_take_o)
   `KSC_ASSERT_IF(WalkNotWithArrival, walk_valid_i && ctrl_in_i.valid,
                  walk_slot_i != ctrl_in_i.meta.slot)
 

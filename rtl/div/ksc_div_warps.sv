@@ -22,6 +22,8 @@ module ksc_div_warps
   input  mask_inject_t                                 mask_inject_i,
   input  logic         [ NumParts-1:0]                 part_flush_i,
   input  fault_evt_t                                   exec_fault_i,
+  input  logic                                         stack_bad_i,
+  input  slot_t                                        stack_bad_slot_i,
   output mask_t        [ NumSlots-1:0]                 active_o,
   output mask_t        [ NumSlots-1:0]                 launch_o,
   output mask_t        [ NumSlots-1:0]                 exited_o,
@@ -153,12 +155,36 @@ module ksc_div_warps
     end
   end
 
-  // Report an execution fault first, else the lowest warp with a new parity error
+  // Keep a bad stack entry found by an injection read-back per partition until it is sent
+  logic [NumParts-1:0] stack_pend_q, stack_pend_d;
+  logic [NumParts-1:0] stack_wait;
+  logic [NumParts-1:0] stack_sent;
+
+  always_comb begin
+    stack_wait = stack_pend_q;
+    if (stack_bad_i) begin
+      stack_wait[part_q[stack_bad_slot_i]] = 1'b1;
+    end
+  end
+
+  // Report an execution fault first, else a bad stack entry, else the lowest warp with a new
+  // parity error
   always_comb begin
     fault_d = '0;
     report_now = '0;
+    stack_sent = '0;
     if (exec_fault_i.valid) begin
       fault_d = exec_fault_i;
+    end else if (stack_wait != '0) begin
+      for (int p = NumParts - 1; p >= 0; p--) begin
+        if (stack_wait[p]) begin
+          fault_d.valid = 1'b1;
+          fault_d.part = part_t'(p);
+          fault_d.fault = FAULT_MASK_PARITY;
+          stack_sent = '0;
+          stack_sent[p] = 1'b1;
+        end
+      end
     end else begin
       for (int s = NumSlots - 1; s >= 0; s--) begin
         if (parity_bad[s]) begin
@@ -169,6 +195,16 @@ module ksc_div_warps
           report_now[s] = 1'b1;
         end
       end
+    end
+  end
+
+  assign stack_pend_d = stack_wait & ~stack_sent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stack_pend_q <= '0;
+    end else begin
+      stack_pend_q <= stack_pend_d;
     end
   end
 

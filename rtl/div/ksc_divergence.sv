@@ -57,6 +57,7 @@ module ksc_divergence
     logic [SeqW-1:0]      seq;
     logic [PcW-1:0]       pc;
     logic                 reclaimed;
+    win_t                 win;
     trap_cause_e          cause;
     logic                 send_done;
     logic                 redirect;
@@ -118,6 +119,25 @@ module ksc_divergence
   logic [StackAddrW-1:0] ram_wr_addr;
   entry_t ram_wr_data;
 
+  // Read-back of injected stack entries
+  typedef struct packed {
+    logic                 valid;
+    slot_t                slot;
+    logic [EntryIdxW-1:0] entry;
+  } stack_read_t;
+
+  typedef struct packed {
+    logic                 valid;
+    slot_t                slot;
+    logic [EntryIdxW-1:0] entry;
+    logic                 flip;
+  } stack_check_t;
+
+  logic stack_hold;
+  stack_read_t stack_read_q;
+  stack_check_t stack_check_d, stack_check_q;
+  logic stack_bad;
+
   // Outputs
   ctrl_done_t done_d, done_q;
   retire_t retire_d, retire_q;
@@ -139,6 +159,7 @@ module ksc_divergence
     .walk_part_i     (stage_q.part),
     .walk_reclaimed_i(stage_q.reclaimed),
     .bar_done_i      (bar_done),
+    .hold_i          (stack_hold),
     .bar_take_o      (bar_take),
     .bar_take_slot_o (bar_take_slot),
     .pick_o          (pick),
@@ -164,6 +185,8 @@ module ksc_divergence
     .mask_inject_i  (mask_inject_i),
     .part_flush_i   (part_flush_i),
     .exec_fault_i   (exec_fault),
+    .stack_bad_i    (stack_bad),
+    .stack_bad_slot_i(stack_check_q.slot),
     .active_o       (active),
     .launch_o       (launch),
     .exited_o       (exited),
@@ -238,6 +261,7 @@ module ksc_divergence
     stage_d.seq = cmd.seq;
     stage_d.pc = cmd.pc;
     stage_d.reclaimed = cmd.reclaimed;
+    stage_d.win = cmd.win;
     stage_d.cause = TRAP_NONE;
     stage_d.send_done = 1'b1;
     stage_d.redirect = 1'b1;
@@ -254,6 +278,12 @@ module ksc_divergence
     stage_d.flip = flip[pick.slot][stage_d.ptr] ^
                    (mask_inject_i.valid && mask_inject_i.on_stack &&
                     (mask_inject_i.slot == pick.slot) && (mask_inject_i.entry == stage_d.ptr));
+
+    // Read back an injected entry, which the held pick leaves the port for
+    if (stack_read_q.valid && !pick.valid) begin
+      ram_rd_en = 1'b1;
+      ram_rd_addr = {stack_read_q.slot[SlotAddrW-1:0], stack_read_q.entry};
+    end
 
     if (pick.valid && !pick.bar_done) begin
       if (flush_q[cmd.part]) begin
@@ -349,6 +379,39 @@ module ksc_divergence
       end
     end
   end
+
+  // ------------------------------------------------------------------
+  // Stack injection read-back
+  // ------------------------------------------------------------------
+
+  // Hold the pick when a stack entry is injected, so the entry can be read back in the next cycle
+  // while the decide stage is empty
+  assign stack_hold = mask_inject_i.valid && mask_inject_i.on_stack;
+
+  always_comb begin
+    stack_check_d = '0;
+    stack_check_d.valid = stack_read_q.valid && !pick.valid;
+    stack_check_d.slot = stack_read_q.slot;
+    stack_check_d.entry = stack_read_q.entry;
+    stack_check_d.flip = flip[stack_read_q.slot][stack_read_q.entry];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stack_read_q  <= '0;
+      stack_check_q <= '0;
+    end else begin
+      stack_read_q.valid <= stack_hold && (32'(mask_inject_i.slot) < Slots);
+      stack_read_q.slot  <= mask_inject_i.slot;
+      stack_read_q.entry <= mask_inject_i.entry;
+      stack_check_q      <= stack_check_d;
+    end
+  end
+
+  // Report the entry only while it lies below the warp's stack depth
+  assign stack_bad = stack_check_q.valid &&
+                     (32'(stack_check_q.entry) < 32'(depth[stack_check_q.slot])) &&
+                     ((^ram_rd_data.mask) != (ram_rd_data.parity ^ stack_check_q.flip));
 
   // Keep the next pointer of a walk until the warp comes round again
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -471,6 +534,7 @@ module ksc_divergence
       retire_d.seq = stage_q.seq;
       retire_d.pc = stage_q.pc;
       retire_d.reclaimed = stage_q.reclaimed;
+      retire_d.win = stage_q.win;
       retire_d.cause = result.cause;
       done_d.valid = result.send_done;
       done_d.slot = stage_q.slot;
@@ -539,6 +603,11 @@ module ksc_divergence
                  update.active == (ram_rd_data.mask & ~update.exited))
   `KSC_ASSERT_KNOWN(DoneValidKnown, done_q.valid)
   `KSC_ASSERT_KNOWN(RetireValidKnown, retire_q.valid)
+  `KSC_ASSERT_IF(StackReadBack, stack_read_q.valid,
+                 !pick.valid && ram_rd_en &&
+                 (ram_rd_addr == {stack_read_q.slot[SlotAddrW-1:0], stack_read_q.entry}))
+  `KSC_ASSERT_IF(StackCheckAfterRead, stack_check_q.valid, !stage_q.valid)
   `KSC_COVER(WalkTaken, walk_valid)
+  `KSC_COVER(StackInjectReported, stack_bad)
 
 endmodule

@@ -127,10 +127,8 @@ module ksc_divergence
   } stack_read_t;
 
   typedef struct packed {
-    logic                 valid;
-    slot_t                slot;
-    logic [EntryIdxW-1:0] entry;
-    logic                 flip;
+    stack_read_t read;
+    logic        flip;
   } stack_check_t;
 
   logic stack_hold;
@@ -171,30 +169,30 @@ module ksc_divergence
   // ------------------------------------------------------------------
 
   ksc_div_warps u_warps (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .warp_init_i    (warp_init_i),
-    .update_i       (update),
-    .push_valid_i   (ram_wr_en),
-    .push_slot_i    (pick.slot),
-    .push_entry_i   (ram_wr_addr[EntryIdxW-1:0]),
-    .bar_arrive_i   (bar_arrive_d),
-    .bar_release_i  (bar_release_i),
-    .bar_take_i     (bar_take),
-    .bar_take_slot_i(bar_take_slot),
-    .mask_inject_i  (mask_inject_i),
-    .part_flush_i   (part_flush_i),
-    .exec_fault_i   (exec_fault),
-    .stack_bad_i    (stack_bad),
-    .stack_bad_slot_i(stack_check_q.slot),
-    .active_o       (active),
-    .launch_o       (launch),
-    .exited_o       (exited),
-    .depth_o        (depth),
-    .flip_o         (flip),
-    .bar_done_o     (bar_done),
-    .exited_all_o   (exited_all),
-    .fault_o        (fault_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .warp_init_i     (warp_init_i),
+    .update_i        (update),
+    .push_valid_i    (ram_wr_en),
+    .push_slot_i     (pick.slot),
+    .push_entry_i    (ram_wr_addr[EntryIdxW-1:0]),
+    .bar_arrive_i    (bar_arrive_d),
+    .bar_release_i   (bar_release_i),
+    .bar_take_i      (bar_take),
+    .bar_take_slot_i (bar_take_slot),
+    .mask_inject_i   (mask_inject_i),
+    .part_flush_i    (part_flush_i),
+    .exec_fault_i    (exec_fault),
+    .stack_bad_i     (stack_bad),
+    .stack_bad_slot_i(stack_check_q.read.slot),
+    .active_o        (active),
+    .launch_o        (launch),
+    .exited_o        (exited),
+    .depth_o         (depth),
+    .flip_o          (flip),
+    .bar_done_o      (bar_done),
+    .exited_all_o    (exited_all),
+    .fault_o         (fault_o)
   );
 
   // ------------------------------------------------------------------
@@ -389,10 +387,8 @@ module ksc_divergence
   assign stack_hold = mask_inject_i.valid && mask_inject_i.on_stack;
 
   always_comb begin
-    stack_check_d = '0;
-    stack_check_d.valid = stack_read_q.valid && !pick.valid;
-    stack_check_d.slot = stack_read_q.slot;
-    stack_check_d.entry = stack_read_q.entry;
+    stack_check_d.read = stack_read_q;
+    stack_check_d.read.valid = stack_read_q.valid && !pick.valid;
     stack_check_d.flip = flip[stack_read_q.slot][stack_read_q.entry];
   end
 
@@ -409,8 +405,8 @@ module ksc_divergence
   end
 
   // Report the entry only while it lies below the warp's stack depth
-  assign stack_bad = stack_check_q.valid &&
-                     (32'(stack_check_q.entry) < 32'(depth[stack_check_q.slot])) &&
+  assign stack_bad = stack_check_q.read.valid &&
+                     (32'(stack_check_q.read.entry) < 32'(depth[stack_check_q.read.slot])) &&
                      ((^ram_rd_data.mask) != (ram_rd_data.parity ^ stack_check_q.flip));
 
   // Keep the next pointer of a walk until the warp comes round again
@@ -606,7 +602,7 @@ module ksc_divergence
   `KSC_ASSERT_IF(StackReadBack, stack_read_q.valid,
                  !pick.valid && ram_rd_en &&
                  (ram_rd_addr == {stack_read_q.slot[SlotAddrW-1:0], stack_read_q.entry}))
-  `KSC_ASSERT_IF(StackCheckAfterRead, stack_check_q.valid, !stage_q.valid)
+  `KSC_ASSERT_IF(StackCheckAfterRead, stack_check_q.read.valid, !stage_q.valid)
   `KSC_COVER(WalkTaken, walk_valid)
   `KSC_COVER(StackInjectReported, stack_bad)
 

@@ -98,8 +98,10 @@ edge that raises ``ctrl_done_o``, so ``active_mask_o`` is current when the sched
 ``warp_exited_o[s]`` is registered and is high from that edge on when the exited mask equals the launch mask
 of a launched warp.
 
-The command store is a flop ``ksc_ram_1r1w`` of 32 entries of 125 bits. It holds one instruction per warp,
-so it and the four queues of 32 entries each can never overflow.
+The command store is a flop ``ksc_ram_1r1w`` of 32 entries of 127 bits, which keeps it within the limit of
+4,096 bits for a flop array. It holds every field of ``div_cmd_t`` except the partition, which the pick takes
+from the queue that the instruction leaves. It holds one instruction per warp, so it and the four queues of
+32 entries each can never overflow.
 
 Rank intake
 -----------

@@ -28,12 +28,15 @@ module ksc_div_intake
   `include "ksc_assert.svh"
 
   localparam int unsigned CmdW = $bits(div_cmd_t);
+  localparam int unsigned StoreW = CmdW - PartW;
   localparam int unsigned SlotAddrW = (Slots > 1) ? $clog2(Slots) : 1;
   localparam int unsigned CountW = $clog2(Slots + 1);
 
-  // Command store
+  // Command store, whose partition field is not stored
+  /* verilator lint_off UNUSEDSIGNAL */
   div_cmd_t in_cmd;
-  div_cmd_t store_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [StoreW-1:0] store_data;
   logic store_rd_en;
   slot_t store_rd_slot;
 
@@ -49,9 +52,10 @@ module ksc_div_intake
     in_cmd.exec = ctrl_in_i.exec;
   end
 
-  // Hold each warp's one control instruction at the warp's own address
+  // Hold each warp's one control instruction at the warp's own address. Leave out the partition,
+  // the first field, which the queue gives, so the store stays within the flop array limit.
   ksc_ram_1r1w #(
-    .Width(CmdW),
+    .Width(StoreW),
     .Depth(Slots)
   ) u_store (
     .clk_i    (clk_i),
@@ -60,11 +64,10 @@ module ksc_div_intake
     .rd_data_o(store_data),
     .wr_en_i  (ctrl_in_i.valid),
     .wr_addr_i(ctrl_in_i.meta.slot[SlotAddrW-1:0]),
-    .wr_data_i(in_cmd),
+    .wr_data_i(in_cmd[StoreW-1:0]),
     .wr_mask_i('1)
   );
 
-  assign cmd_o = store_data;
 
   // Partition queues
   logic [NumParts-1:0] head_valid;
@@ -134,9 +137,11 @@ module ksc_div_intake
   // is wanted in the next cycle
   div_pick_t pick_d;
   div_pick_t pick_q;
+  part_t pick_part_d, pick_part_q;
 
   always_comb begin
     pick_d = '0;
+    pick_part_d = '0;
     pop = '0;
     store_rd_en = 1'b0;
     store_rd_slot = '0;
@@ -151,6 +156,7 @@ module ksc_div_intake
         if (win[p]) begin
           pick_d.valid = 1'b1;
           pick_d.slot = head[p].slot;
+          pick_part_d = part_t'(p);
           pop[p] = 1'b1;
         end
       end
@@ -165,12 +171,15 @@ module ksc_div_intake
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_q <= '0;
+      pick_part_q <= '0;
     end else begin
       pick_q <= pick_d;
+      pick_part_q <= pick_part_d;
     end
   end
 
   assign pick_o = pick_q;
+  assign cmd_o = {pick_part_q, store_data};
 
   // Check the queues never hold more than one ticket per warp
   logic [CountW+1:0] queued;

@@ -57,6 +57,11 @@ SCHED_TESTS := isolation_control isolation_control_equal isolation_mixed reclaim
 TOP_TESTS += $(SCHED_TESTS)
 $(foreach t,$(SCHED_TESTS),$(eval ARGS_$(t) := --seed 51 +TEST=$(t)))
 
+# Injection latency under bank load and the starvation watchdog at a limit of 64
+LOAD_TESTS := inject_load watchdog_starve_64
+TOP_TESTS += $(LOAD_TESTS)
+$(foreach t,$(LOAD_TESTS),$(eval ARGS_$(t) := --seed 61 +TEST=$(t)))
+
 # Deep random tests: the CI seeds, and more seeds outside CI with `make regress SEEDS=N` (from SEED_FIRST,
 # or SEED_LIST).
 # CI checks 40,000 retires a seed, because 40 seeds of 75,000 took 14 of CI's 30 minutes on two cores

@@ -5,6 +5,7 @@ dv/model/ksc_model_pkg.sv
 dv/tb/ksc_core_if.sv
 dv/tb/ksc_tb_pkg.sv
 dv/tb/ksc_tb.sv
+dv/tests/ksc_rf_load_probe.sv
 formal/collector_flow/ksc_collector_flow_props.sv
 formal/collector_flow/ksc_collector_flow_bind.sv
 formal/writeback/ksc_writeback_flow_props.sv

@@ -8,8 +8,17 @@ localparam bit [11:0] PartTags = 12'h34;
 localparam word_t CmdDrain = 32'h2;
 localparam word_t CmdKill = 32'h4;
 localparam word_t CtrlIrqEnable = 32'h100;
+localparam word_t CtrlSlackEnable = 32'h10;
 localparam word_t FaultClearAll = 32'h3FF;
 localparam int FaultLimit = 16;
+
+// Collector reads per register bank, counted by the probe bound into the register file
+class ksc_bank_load;
+  static longint unsigned cycles;
+  static longint unsigned reads[NumBanks];
+  static longint unsigned blocked[NumBanks];
+  static int unsigned     busy_run[NumBanks];
+endclass
 
 // Scoreboard that also accepts warps that may be killed or halted
 class ksc_review_scoreboard extends ksc_scoreboard;
@@ -140,7 +149,8 @@ typedef enum {
   SHAPE_LOSSY,
   SHAPE_BANK0_MIX,
   SHAPE_BANK0_LOAD,
-  SHAPE_BANK0_INT
+  SHAPE_BANK0_INT,
+  SHAPE_BANK_FLOOD
 } review_shape_e;
 
 class ksc_review_test extends ksc_test;
@@ -148,6 +158,7 @@ class ksc_review_test extends ksc_test;
   ksc_kernel_gen        body_gen;
   word_t                code_next = 32'h0400_0000;
   bit                   stop_feed;
+  int                   flood_bank;
   bit                   watch_part[NumParts];
   int unsigned          watch_hits[NumParts];
   int unsigned          accepted_by_part[NumParts];
@@ -209,6 +220,7 @@ class ksc_review_test extends ksc_test;
           else void'(k.add(ksc_asm::ldg(g.pick_dest(), ksc_kernel_gen::RegStrided,
                                         4 * $urandom_range(0, 63))));
         end
+        SHAPE_BANK_FLOOD: flood_ops(k, g, part, 12);
         default: void'(k.add(bank0_op(g, shape, part)));
       endcase
     end
@@ -240,6 +252,25 @@ class ksc_review_test extends ksc_test;
     rd = g.pick_dest();
     if ($urandom_range(0, 3) == 0) return ksc_asm::imad(rd, r, r + 4, r + 8);
     return ksc_asm::ffma(rd, r, r + 4, r + 8, g.pick_rm());
+  endfunction
+
+  // Read three registers of flood_bank, given slots of partition p with slot mod 4 equal to p, into
+  // registers that no flood op reads. Then push and pop one stack entry, so the divergence unit is busy
+  // too.
+  function void flood_ops(ksc_kernel k, ksc_kernel_gen g, int part, int count);
+    int first = 4 + (flood_bank - part + NumBanks) % NumBanks;
+    int dests[$];
+    int push;
+    for (int r = ksc_kernel_gen::FirstFree; r < 16; r++)
+      if (!(r inside {first, first + 4, first + 8})) dests.push_back(r);
+    for (int n = 0; n < count; n++) begin
+      int rd = dests[$urandom_range(0, dests.size() - 1)];
+      if (n % 2 == 0) void'(k.add(ksc_asm::imad(rd, first, first + 4, first + 8)));
+      else void'(k.add(ksc_asm::ffma(rd, first, first + 4, first + 8, g.pick_rm())));
+    end
+    push = k.add(ksc_asm::ssy(0));
+    void'(k.add(ksc_asm::sync()));
+    k.patch(push, k.here());
   endfunction
 
   // Write only registers in bank 0, given slots of partition p with slot mod 4 equal to p - 1
@@ -348,32 +379,47 @@ class ksc_review_test extends ksc_test;
   // Write a register and count cycles from its access phase until a fault shows at the ports
   task timed_fault_write(bit [11:0] addr, word_t data, int part, fault_class_e cls,
                          output int latency);
+    longint access;
+    int to_status;
+    int to_irq;
+    timed_fault_split(addr, data, part, cls, access, to_status, to_irq);
+    latency = (to_irq < 0 || to_status < 0) ? -1 : (to_irq > to_status ? to_irq : to_status);
+  endtask
+
+  // Give the cycle of the access phase, and the cycles from it to the class on fault_status_o and to
+  // irq_o, each -1 when not seen within the limit
+  task timed_fault_split(bit [11:0] addr, word_t data, int part, fault_class_e cls,
+                         output longint access, output int to_status, output int to_irq,
+                         input int limit = 400);
     bit written = 0;
     int edge_count = 0;
-    int access = -1;
+    int access_edge = -1;
     int irq_seen = -1;
     int class_seen = -1;
+    access = -1;
     fork
       begin
         env.apb.write(addr, data);
         written = 1;
       end
     join_none
-    while ((irq_seen < 0 || class_seen < 0) && edge_count < 400) begin
+    while ((irq_seen < 0 || class_seen < 0) && edge_count < limit) begin
       @(posedge env.vif.clk);
       edge_count++;
-      if (access < 0 && env.vif.psel && env.vif.penable && env.vif.pwrite && env.vif.paddr == addr)
-        access = edge_count;
-      if (access >= 0 && irq_seen < 0 && env.vif.irq[part] === 1'b1) irq_seen = edge_count;
-      if (access >= 0 && class_seen < 0 && env.vif.fault_status[part].fault === cls)
+      if (access_edge < 0 && env.vif.psel && env.vif.penable && env.vif.pwrite && env.vif.paddr == addr)
+      begin
+        access_edge = edge_count;
+        access = ksc_clock::cycle;
+      end
+      if (access_edge >= 0 && irq_seen < 0 && env.vif.irq[part] === 1'b1) irq_seen = edge_count;
+      if (access_edge >= 0 && class_seen < 0 && env.vif.fault_status[part].fault === cls)
         class_seen = edge_count;
     end
     wait (written);
-    latency = (irq_seen < 0 || class_seen < 0) ? -1 :
-              (irq_seen > class_seen ? irq_seen : class_seen) - access;
+    to_status = class_seen < 0 ? -1 : class_seen - access_edge;
+    to_irq = irq_seen < 0 ? -1 : irq_seen - access_edge;
     $display("[test] %s: write %03h = %08h, irq_o[%0d] after %0d cycles, class %s after %0d cycles",
-             name, addr, data, part, irq_seen < 0 ? -1 : irq_seen - access,
-             cls.name(), class_seen < 0 ? -1 : class_seen - access);
+             name, addr, data, part, to_irq, cls.name(), to_status);
   endtask
 
   function word_t inject_rf(int bank, int row, int word, int bit0, int bit1, bit two_bits,
@@ -1415,6 +1461,228 @@ class ksc_dead_row_test extends ksc_review_test;
   endfunction
 endclass
 
+// Injection latency under full bank traffic, at every phase of the reserved read slots
+class ksc_inject_load_test extends ksc_review_test;
+  localparam int Victim = 3;
+  localparam int SlotPeriod = 16;
+  localparam int FloodLength = 240;
+  localparam int RegionFirstRow = 96;
+  localparam int PositionFirst = 64;
+  localparam int PositionLast = 900;
+  localparam int SaturationWait = 20000;
+  int double_count = 64;
+  int mask_count = 16;
+  int worst_status[string];
+  int worst_irq[string];
+  int injections[string];
+  int saturated[string];
+  bit phase_seen[string][int];
+  longint unsigned reads_start[NumBanks];
+  longint unsigned cycles_start;
+
+  function new(ksc_env env);
+    string kinds[$] = '{"double_bit", "active_mask", "stack_entry"};
+    super.new("inject_load", env);
+    rsb.expect_no_reclaim = 0;
+    void'($value$plusargs("DOUBLE_INJECTIONS=%d", double_count));
+    void'($value$plusargs("MASK_INJECTIONS=%d", mask_count));
+    foreach (kinds[i]) begin
+      worst_status[kinds[i]] = 0;
+      worst_irq[kinds[i]] = 0;
+      injections[kinds[i]] = 0;
+      saturated[kinds[i]] = 0;
+    end
+  endfunction
+
+  virtual task configure();
+    bit [1:0] owner[NumSlots];
+
+    // Give partition p the slots of residue p, so flood ops on R4, R8 and R12 read bank p
+    foreach (owner[s]) owner[s] = s % NumParts;
+    env.set_slot_owners(owner);
+
+    // Let the flooders reclaim past their budgets, since a bank takes a third of an issue per cycle
+    env.apb.write(part_reg(Victim, PartBudget), 64);
+    for (int p = 0; p < Victim; p++) env.apb.write(part_reg(p, PartBudget), 320);
+    env.apb.write(part_reg(Victim, PartCuMin), 1);
+    env.apb.write(part_reg(Victim, PartCtrl), CtrlIrqEnable);
+    for (int p = 0; p < Victim; p++) begin
+      env.apb.write(part_reg(p, PartCtrl), CtrlSlackEnable);
+      env.enable(p);
+      watch_part[p] = 1;
+    end
+    env.enable(Victim);
+    expect_faults(Victim);
+  endtask
+
+  // Loop for ever inside one reconvergence entry, so entry 0 stays below the stack depth
+  function ksc_kernel victim_kernel();
+    ksc_kernel k = build($sformatf("victim_%0d", rsb.launched_by_part[Victim]), SHAPE_ALU, 16, 0, 0,
+                         Victim);
+    int push;
+    int top;
+    void'(k.words.pop_back());
+    void'(k.add(ksc_asm::mov(6, 0)));
+    push = k.add(ksc_asm::ssy(0));
+    top = k.words.size();
+    void'(k.add(ksc_asm::iaddi(6, 6, 1)));
+    void'(k.add(ksc_asm::isetpi(2, 6, 32'h7FFF_FFFF, CMP_LT)));
+    void'(k.add(ksc_asm::guard(ksc_asm::bra(k.base + 8 * top), 2)));
+    void'(k.add(ksc_asm::sync()));
+    k.patch(push, k.here());
+    void'(k.add(ksc_asm::exit_warp()));
+    return k;
+  endfunction
+
+  // Launch the victim's warp and wait until it runs inside its loop
+  task start_victim(output int slot);
+    ksc_launch_item item;
+    ksc_kernel k = victim_kernel();
+    int id;
+    launch_kernel(k, Victim, 16, 1, item);
+    id = item.launch.launch_id;
+    while (!rsb.records.exists(id) || rsb.records[id].retired < k.words.size() - 1) wait_cycles(4);
+    slot = rsb.records[id].model.slot;
+  endtask
+
+  // Wait for an edge from which a write's access phase lands on the phase, inside the window and with
+  // the bank's read port taken in each of the last SlotPeriod cycles, and give the window position of
+  // that edge
+  task wait_phase(int phase, int bank, output int position, output longint at);
+    longint limit = ksc_clock::cycle + SaturationWait;
+    do begin
+      @(posedge env.vif.clk);
+      position = env.window.current_position();
+      at = ksc_clock::cycle;
+    end while ((position + 2 < PositionFirst || position + 2 > PositionLast ||
+                (position + 2) % SlotPeriod != phase ||
+                (bank >= 0 && ksc_bank_load::busy_run[bank] < SlotPeriod)) && at < limit);
+    if (at >= limit)
+      env.sb.fail($sformatf("bank %0d never had its read port busy for %0d cycles at phase %0d within %0d cycles",
+                            bank, SlotPeriod, phase, SaturationWait));
+  endtask
+
+  // Halt the victim through the injection, then clear it and enable it again
+  task recover_victim(string kind, bit reported);
+    int waited;
+    done_status_e ends[$] = '{DONE_FAULTED, DONE_KILLED};
+    if (!reported) begin
+      env.apb.write(part_reg(Victim, PartCmd), CmdKill);
+      wait_state(Victim, PART_DISABLED, 3000, waited);
+    end else begin
+      wait_state(Victim, PART_HALTED, 3000, waited);
+    end
+    while (rsb.done_by_part[Victim] < rsb.launched_by_part[Victim]) wait_cycles(4);
+    check_completions(Victim, ends, kind);
+    env.apb.write(part_reg(Victim, PartFault), FaultClearAll);
+    wait_state(Victim, PART_DISABLED, 200, waited);
+    env.enable(Victim);
+
+    // Wait until the region clear is done, so the rows belong to the victim again
+    while (env.vif.launch_ready[Victim] !== 1'b1) @(posedge env.vif.clk);
+    wait_cycles(4);
+  endtask
+
+  // Write one injection at a phase and note its latencies and the load of its bank
+  task inject_at(string kind, bit [11:0] addr, word_t value, fault_class_e cls, int phase, int bank);
+    longint access;
+    int to_status;
+    int to_irq;
+    int run;
+    int position;
+    longint start;
+    bit reported;
+    if (env.vif.irq[Victim] !== 1'b0 || env.vif.fault_status[Victim].fault !== FAULT_NONE)
+      env.sb.fail($sformatf("%s: partition %0d shows a fault before the injection", kind, Victim));
+    wait_phase(phase, bank, position, start);
+    run = bank >= 0 ? int'(ksc_bank_load::busy_run[bank]) : 0;
+    timed_fault_split(addr, value, Victim, cls, access, to_status, to_irq, 200);
+    position += int'(access - start);
+    reported = to_status >= 0 && to_irq >= 0;
+    injections[kind]++;
+    phase_seen[kind][position % SlotPeriod] = 1;
+    if (run >= SlotPeriod) saturated[kind]++;
+    if (!reported || to_status > worst_status[kind]) worst_status[kind] = reported ? to_status : 9999;
+    if (!reported || to_irq > worst_irq[kind]) worst_irq[kind] = reported ? to_irq : 9999;
+    if (!reported || to_status > FaultLimit || to_irq > FaultLimit)
+      env.sb.fail($sformatf("%s injection at phase %0d (bank %0d, read port busy for the last %0d cycles): status after %0d, irq_o after %0d cycles, limit %0d",
+                            kind, position % SlotPeriod, bank, run, to_status, to_irq, FaultLimit));
+    recover_victim(kind, reported);
+  endtask
+
+  task snapshot_load();
+    cycles_start = ksc_bank_load::cycles;
+    foreach (reads_start[b]) reads_start[b] = ksc_bank_load::reads[b];
+  endtask
+
+  function string load_figures();
+    string line = "";
+    longint unsigned span = ksc_bank_load::cycles - cycles_start;
+    for (int b = 0; b < NumBanks; b++)
+      line = {line, $sformatf(" bank%0d=%0.3f", b,
+                              span == 0 ? 0.0 : real'(ksc_bank_load::reads[b] - reads_start[b]) / span)};
+    return line;
+  endfunction
+
+  virtual task stimulus();
+    int slot;
+    for (int p = 0; p < Victim; p++) begin
+      automatic int part = p;
+      fork
+        keep_fed(part, SHAPE_BANK_FLOOD, 16, FloodLength, 8);
+      join_none
+    end
+    wait_cycles(3000);
+    snapshot_load();
+    $display("[test] %s: flood running, read ports of banks 0 to 2 taken by partitions 0 to 2", name);
+
+    // Verified double-bit errors in rows of the victim at every phase, into each bank while the flood
+    // reads it
+    for (int n = 0; n < double_count; n++) begin
+      int bank = n / SlotPeriod % NumBanks;
+      word_t value = inject_rf(bank, RegionFirstRow + n % 32, n % 32, n % 32, 32 + n % 7, 1, 1);
+      if (flood_bank != bank) $display("[test] %s: flooding bank %0d", name, bank);
+      flood_bank = bank;
+      inject_at("double_bit", RegInjectRf, value, FAULT_ECC_DOUBLE, n % SlotPeriod, bank);
+    end
+
+    // Active-mask parity of the victim's running warp
+    for (int n = 0; n < mask_count; n++) begin
+      start_victim(slot);
+      inject_at("active_mask", RegInjectMask, word_t'(slot), FAULT_MASK_PARITY, n % SlotPeriod, -1);
+    end
+
+    // Parity of stack entry 0, which the warp's loop keeps below its stack depth
+    for (int n = 0; n < mask_count; n++) begin
+      start_victim(slot);
+      inject_at("stack_entry", RegInjectMask, word_t'(slot) | (word_t'(1) << 5), FAULT_MASK_PARITY,
+                n % SlotPeriod, -1);
+    end
+    $display("[test] %s: collector reads per cycle during the injections:%s", name, load_figures());
+    stop_feed = 1;
+  endtask
+
+  virtual task run();
+    string kinds[$] = '{"double_bit", "active_mask", "stack_entry"};
+    super.run();
+    foreach (kinds[i]) begin
+      string kind = kinds[i];
+      int phases = phase_seen.exists(kind) ? phase_seen[kind].num() : 0;
+      bit met = injections[kind] >= SlotPeriod && phases == SlotPeriod &&
+                worst_status[kind] <= FaultLimit && worst_irq[kind] <= FaultLimit;
+      $display("INJECT_LOAD kind=%s injections=%0d phases=%0d/%0d saturated=%0d worst_status=%0d worst_irq=%0d limit=%0d result=%s",
+               kind, injections[kind], phases, SlotPeriod, saturated[kind], worst_status[kind],
+               worst_irq[kind], FaultLimit, met ? "MET" : "MISSED");
+      if (injections[kind] < SlotPeriod || phases != SlotPeriod)
+        env.sb.fail($sformatf("%s: %0d injections over %0d of %0d phases", kind, injections[kind], phases,
+                              SlotPeriod));
+    end
+    if (saturated["double_bit"] != injections["double_bit"])
+      env.sb.fail($sformatf("only %0d of %0d double-bit injections met a read port busy for %0d cycles",
+                            saturated["double_bit"], injections["double_bit"], SlotPeriod));
+  endtask
+endclass
+
 // Build a review test by name, or return null
 function automatic ksc_test review_test(string name, ksc_env env);
   case (name)
@@ -1453,6 +1721,10 @@ function automatic ksc_test review_test(string name, ksc_env env);
     end
     "inject": begin
       automatic ksc_inject_test t = new(env);
+      return t;
+    end
+    "inject_load": begin
+      automatic ksc_inject_load_test t = new(env);
       return t;
     end
     "war_readless": begin

@@ -12,12 +12,41 @@ localparam word_t CtrlSlackEnable = 32'h10;
 localparam word_t FaultClearAll = 32'h3FF;
 localparam int FaultLimit = 16;
 
-// Collector reads per register bank, counted by the probe bound into the register file
+// Port use of the register banks, noted by the probe bound into the register file. Cycles count from
+// the first cycle out of reset.
 class ksc_bank_load;
-  static longint unsigned cycles;
+  static longint          cycles;
   static longint unsigned reads[NumBanks];
   static longint unsigned blocked[NumBanks];
   static int unsigned     busy_run[NumBanks];
+  static longint          scrub_reads[NumBanks][$];
+  static longint          row_written[NumBanks][128];
+
+  static function void note_scrub_read(int bank);
+    scrub_reads[bank].push_back(cycles);
+    if (scrub_reads[bank].size() > 256) void'(scrub_reads[bank].pop_front());
+  endfunction
+
+  // Give the latest scrub read of a bank at or before a cycle, or -1
+  static function longint scrub_read_before(int bank, longint at);
+    for (int i = scrub_reads[bank].size() - 1; i >= 0; i--)
+      if (scrub_reads[bank][i] <= at) return scrub_reads[bank][i];
+    return -1;
+  endfunction
+
+  static function bit scrub_read_at(int bank, longint at);
+    foreach (scrub_reads[bank][i]) if (scrub_reads[bank][i] == at) return 1;
+    return 0;
+  endfunction
+
+  // Give the last write of every lane to rows [first, last) of any bank after a cycle, or -1
+  static function longint last_row_write(int first, int last, longint after);
+    longint found = -1;
+    for (int b = 0; b < NumBanks; b++)
+      for (int r = first; r < last; r++)
+        if (row_written[b][r] > after && row_written[b][r] > found) found = row_written[b][r];
+    return found;
+  endfunction
 endclass
 
 // Scoreboard that also accepts warps that may be killed or halted
@@ -792,32 +821,49 @@ class ksc_latent_error_test extends ksc_review_test;
   endtask
 endclass
 
-// Latent double-bit error reached by the scrubber while the region clear after an enable is under way
+// Latent double-bit error reached by the scrubber at every cycle around an enable, and verified
+// injections into the region while it is cleared
 class ksc_latent_enable_test extends ksc_review_test;
+  localparam int Part = 1;
   localparam int Bank = 0;
   localparam int Row = 63;
+  localparam int RegionFirst = 32;
+  localparam int RegionLast = 64;
   localparam int Pass = 2048;
-  localparam int LeadFirst = 2;
-  localparam int LeadLast = 46;
-  localparam int LeadStep = 1;
+  localparam int SlotPeriod = 16;
+  localparam int ScrubReport = 3;
+  int lead_first = -8;
+  int lead_last = 44;
+  int trials;
+  int unowned_seen;
+  int cleared_first;
+  int verify_trials;
+  int worst_unowned = -1;
+  int clear_span;
+  longint scrub_read;
 
   function new(ksc_env env);
     super.new("latent_enable", env);
+    env.watchdog_cycles = 400_000;
+    void'($value$plusargs("LEAD_FIRST=%d", lead_first));
+    void'($value$plusargs("LEAD_LAST=%d", lead_last));
   endfunction
 
   virtual task configure();
     env.apb.write(RegScrubInterval, 16);
-    env.apb.write(part_reg(1, PartCtrl), CtrlIrqEnable);
-    expect_faults(1);
+    env.apb.write(part_reg(Part, PartCtrl), CtrlIrqEnable);
+    expect_faults(Part);
   endtask
 
-  // Give the cycle in which irq_o[1] is first seen high, or -1 after a limit
-  task wait_irq(int limit, output longint seen);
-    seen = -1;
-    for (int n = 0; n < limit && seen < 0; n++) begin
-      @(posedge env.vif.clk);
-      if (env.vif.irq[1] === 1'b1) seen = ksc_clock::cycle;
-    end
+  function string signed_text(longint value);
+    return $sformatf("%s%0d", value < 0 ? "-" : "+", value < 0 ? -value : value);
+  endfunction
+
+  // Read a register at the next edge, and give the cycle of its access phase
+  task read_at(bit [11:0] addr, output word_t data, output longint access);
+    @(posedge env.vif.clk);
+    access = ksc_bank_load::cycles + 2;
+    env.apb.read(addr, data);
   endtask
 
   // Write CMD.enable and give the cycle of its access phase
@@ -826,79 +872,200 @@ class ksc_latent_enable_test extends ksc_review_test;
     access = -1;
     fork
       begin
-        env.apb.write(part_reg(1, PartCmd), CmdEnable);
+        env.apb.write(part_reg(Part, PartCmd), CmdEnable);
         written = 1;
       end
     join_none
     while (!written) begin
       @(posedge env.vif.clk);
       if (access < 0 && env.vif.psel && env.vif.penable && env.vif.pwrite &&
-          env.vif.paddr == part_reg(1, PartCmd))
-        access = ksc_clock::cycle;
+          env.vif.paddr == part_reg(Part, PartCmd))
+        access = ksc_bank_load::cycles;
     end
   endtask
 
-  virtual task stimulus();
-    int waited;
-    int trial = 0;
-    int halts = 0;
+  // Wait for the rising edge that ends a cycle
+  task wait_until(longint at);
+    while (ksc_bank_load::cycles < at) @(posedge env.vif.clk);
+  endtask
+
+  // Watch irq_o and fault_status_o of the partition for some cycles, and give the cycle in which
+  // launch_ready_o rose
+  task watch_partition(int span, string what, output longint ready);
+    bit shown = 0;
+    ready = -1;
+    repeat (span) begin
+      @(posedge env.vif.clk);
+      if (ready < 0 && env.vif.launch_ready[Part] === 1'b1) ready = ksc_bank_load::cycles;
+      if (!shown && (env.vif.irq[Part] !== 1'b0 || env.vif.fault_status[Part].fault !== FAULT_NONE ||
+                     env.vif.fault_status[Part].halted !== 1'b0)) begin
+        shown = 1;
+        env.sb.fail($sformatf("%s: partition %0d shows a fault in cycle %0d (class %s, irq %b)", what,
+                              Part, ksc_bank_load::cycles, env.vif.fault_status[Part].fault.name(),
+                              env.vif.irq[Part]));
+      end
+    end
+  endtask
+
+  // Check the outcome registers and clear UNOWNED
+  task expect_registers(string what, part_state_e want, bit unowned);
+    word_t data;
     part_state_e state;
     word_t fault;
+    read_state(Part, state, fault);
+    env.apb.read(RegUnowned, data);
+    if (state != want || fault != 0 || data[1] != unowned)
+      env.sb.fail($sformatf("%s: state %s FAULT %08h UNOWNED %0h, expected %s, no flag and UNOWNED[1] %0d",
+                            what, state.name(), fault, data, want.name(), unowned));
+    env.apb.write(RegUnowned, 32'h3);
+  endtask
 
-    for (int lead = LeadFirst; lead <= LeadLast; lead += LeadStep) begin
-      longint found;
-      longint due;
-      longint access;
-      longint irq_at = -1;
-      longint ready_at = -1;
-
-      // Leave a latent error in the last row of the DISABLED partition and time the scrubber's visit
-      write_inject(inject_rf(Bank, Row, trial, 3, 17, 1, 0));
-      wait_irq(Pass + 200, found);
-      if (found < 0) begin
-        env.sb.fail($sformatf("lead %0d: the scrubber never reported the latent error in row %0d", lead,
-                              Row));
-        return;
-      end
-      read_state(1, state, fault);
-      if (state != PART_DISABLED || !fault[0])
-        env.sb.fail($sformatf("lead %0d: scrub of the DISABLED partition left state %s FAULT %08h", lead,
-                              state.name(), fault));
-      env.apb.write(part_reg(1, PartFault), FaultClearAll);
-      wait_cycles(2);
-      if (env.vif.irq[1] !== 1'b0) env.sb.fail($sformatf("lead %0d: irq_o[1] high after the clear", lead));
-
-      // Enable so that the next visit of the row falls inside the region clear
-      due = found + Pass;
-      while (ksc_clock::cycle < due - lead - 2) wait_cycles(1);
-      enable_timed(access);
-      for (int n = 0; n < 300; n++) begin
-        @(posedge env.vif.clk);
-        if (irq_at < 0 && env.vif.irq[1] === 1'b1) irq_at = ksc_clock::cycle;
-        if (ready_at < 0 && env.vif.launch_ready[1] === 1'b1) ready_at = ksc_clock::cycle;
-      end
-      read_state(1, state, fault);
-      $display("[test] %s: enable at cycle %0d with the scrub report of row %0d due %0d cycles later, launch_ready_o[1] after %0d, irq_o[1] after %0d, state %s, FAULT %08h",
-               name, access, Row, due - access, ready_at < 0 ? -1 : ready_at - access,
-               irq_at < 0 ? -1 : irq_at - access, state.name(), fault);
-      if (irq_at >= 0 || state != PART_RUNNING || ready_at < 0) begin
-        halts++;
-        env.sb.fail($sformatf("lead %0d: the latent error halted partition 1 after its enable (state %s, FAULT %08h)",
-                              due - access, state.name(), fault));
-      end
-
-      // Return to DISABLED for the next trial
-      if (state == PART_RUNNING) env.apb.write(part_reg(1, PartCmd), CmdDrain);
-      else env.apb.write(part_reg(1, PartFault), FaultClearAll);
-      wait_state(1, PART_DISABLED, 500, waited);
-      env.apb.write(part_reg(1, PartFault), FaultClearAll);
-      trial++;
+  // Wait until the scrubber reports the latent error, and give the cycle of that scrub read
+  task find_latent(output longint read);
+    word_t data;
+    longint access;
+    longint start = ksc_bank_load::cycles;
+    read = -1;
+    do read_at(RegUnowned, data, access);
+    while (!data[1] && access - start < Pass + 200);
+    if (!data[1]) begin
+      env.sb.fail($sformatf("the scrubber never reported the latent error in row %0d", Row));
+      return;
     end
-    $display("[test] %s: %0d of %0d enables halted by the latent error", name, halts, trial);
+    read = ksc_bank_load::scrub_read_before(Bank, access - ScrubReport - 1);
+    $display("[test] %s: latent error of row %0d found by the scrub read in cycle %0d, UNOWNED[1] read in cycle %0d",
+             name, Row, read, access);
+  endtask
 
-    // Run a warp on the partition once more
-    env.enable(1);
-    launch_shape(1, SHAPE_ALU, 8, 200, 1);
+  // Flip two bits of the row without verify, clear of every scrub read slot of the bank
+  task plant_latent(longint read);
+    while ((ksc_bank_load::cycles - read) % SlotPeriod != 3) @(posedge env.vif.clk);
+    write_inject(inject_rf(Bank, Row, trials % 32, 3, 17, 1, 0));
+  endtask
+
+  task disable_partition();
+    int waited;
+    env.apb.write(part_reg(Part, PartCmd), CmdDrain);
+    wait_state(Part, PART_DISABLED, 500, waited);
+  endtask
+
+  // Enable the partition so that the next scrub read of the row falls lead cycles after the access phase
+  task enable_around_scrub(int lead);
+    longint due = scrub_read + Pass;
+    longint access;
+    longint ready;
+    longint written;
+    longint cleared;
+    bit seen;
+    string what = $sformatf("lead %0d", lead);
+    while (due - lead - 2 <= ksc_bank_load::cycles + 4) due += Pass;
+    wait_until(due - lead - 2);
+    enable_timed(access);
+    if (access != due - lead)
+      env.sb.fail($sformatf("%s: enable in cycle %0d, planned %0d", what, access, due - lead));
+    watch_partition(300, what, ready);
+    if (!ksc_bank_load::scrub_read_at(Bank, due))
+      env.sb.fail($sformatf("%s: no scrub read of bank %0d in cycle %0d", what, Bank, due));
+    written = ksc_bank_load::row_written[Bank][Row] > access ? ksc_bank_load::row_written[Bank][Row] : -1;
+    cleared = ksc_bank_load::last_row_write(RegionFirst, RegionLast, access);
+    if (written < 0) env.sb.fail($sformatf("%s: the region clear never wrote row %0d of bank %0d", what, Row,
+                                           Bank));
+    if (ready < 0) env.sb.fail($sformatf("%s: launch_ready_o[%0d] never rose", what, Part));
+
+    // The read finds the error unless the clear wrote the row in an earlier cycle
+    seen = written < 0 || due <= written;
+    $display("[test] %s: %s, scrub read at e%s reported at e%s, row written at e%s, clear done at e%s, launch_ready_o at e%s, error %s",
+             name, what, signed_text(due - access), signed_text(due + ScrubReport - access),
+             signed_text(written - access), signed_text(cleared - access), signed_text(ready - access),
+             seen ? "read before its clear" : "cleared before the read");
+    expect_registers(what, PART_RUNNING, seen);
+    if (cleared - access > clear_span) clear_span = cleared - access;
+    if (seen) unowned_seen++;
+    else cleared_first++;
+    scrub_read = due;
+    disable_partition();
+  endtask
+
+  // Inject with verify into the region at an offset from the enable's access phase
+  task verify_during_clear(int offset, bit after_clear);
+    longint access;
+    longint ready;
+    longint injected;
+    longint cleared;
+    longint seen_at;
+    word_t data;
+    int waited;
+    string what = $sformatf("verified injection at e+%0d", offset);
+    enable_timed(access);
+    wait_until(access + offset - 2);
+    injected = ksc_bank_load::cycles + 2;
+    write_inject(inject_rf(offset % NumBanks, RegionFirst + offset % 32, offset % 32, 3, 17, 1, 1));
+    if (!after_clear) begin
+      do read_at(RegUnowned, data, seen_at);
+      while (!data[1] && seen_at - injected < 40);
+      if (!data[1] || seen_at - injected > FaultLimit)
+        env.sb.fail($sformatf("%s: UNOWNED[1] %0d after %0d cycles, limit %0d", what, data[1],
+                              seen_at - injected, FaultLimit));
+      if (data[1] && seen_at - injected > worst_unowned) worst_unowned = seen_at - injected;
+      watch_partition(100, what, ready);
+    end else begin
+      repeat (100) @(posedge env.vif.clk);
+    end
+    cleared = ksc_bank_load::last_row_write(RegionFirst, RegionLast, access);
+    $display("[test] %s: %s, access in cycle %0d, clear done at e%s, %s", name, what, injected,
+             signed_text(cleared - access), after_clear ? "the partition must halt" : "UNOWNED[1] expected");
+    if (!after_clear && injected + 9 > cleared - 1)
+      env.sb.fail($sformatf("%s: the injection was not made during the clear (done at e%s)", what,
+                            signed_text(cleared - access)));
+    if (after_clear) begin
+      part_state_e state;
+      word_t fault;
+      read_state(Part, state, fault);
+      if (!(state inside {PART_HALTING, PART_HALTED}) || !fault[0])
+        env.sb.fail($sformatf("%s: state %s FAULT %08h, expected a halt on ecc_double", what, state.name(),
+                              fault));
+      wait_state(Part, PART_HALTED, 500, waited);
+      env.apb.write(part_reg(Part, PartFault), FaultClearAll);
+      wait_state(Part, PART_DISABLED, 100, waited);
+      env.apb.write(RegUnowned, 32'h3);
+    end else begin
+      expect_registers(what, PART_RUNNING, 1);
+      disable_partition();
+    end
+    verify_trials++;
+  endtask
+
+  virtual task stimulus();
+    // A latent error in a row of the DISABLED partition is reported unowned
+    write_inject(inject_rf(Bank, Row, 0, 3, 17, 1, 0));
+    find_latent(scrub_read);
+    if (scrub_read < 0) return;
+    expect_registers("scrub of the DISABLED partition", PART_DISABLED, 1);
+    if (env.vif.irq[Part] !== 1'b0) env.sb.fail("irq_o[1] high after the scrub of the DISABLED partition");
+
+    // Step the enable over every cycle of the next scrub read's path, planting the error again each time
+    for (int lead = lead_first; lead <= lead_last; lead++) begin
+      if (trials > 0) plant_latent(scrub_read);
+      enable_around_scrub(lead);
+      trials++;
+    end
+    $display("[test] %s: %0d enables, the error read before its clear and reported unowned in %0d, cleared first in %0d",
+             name, trials, unowned_seen, cleared_first);
+
+    // Verified injections into the region at each cycle of its clear, with the scrubber off so that the
+    // rows they leave behind stay silent, then one after the clear
+    env.apb.write(RegScrubInterval, 0);
+    env.apb.write(RegUnowned, 32'h3);
+    for (int offset = 1; offset <= clear_span - 10; offset++) verify_during_clear(offset, 0);
+    verify_during_clear(clear_span + 8, 1);
+    $display("[test] %s: %0d verified injections during the clear, UNOWNED[1] at most %0d cycles after the access phase",
+             name, verify_trials - 1, worst_unowned);
+
+    // Run a warp on the partition once more, with the scrubber on
+    env.apb.write(RegScrubInterval, 16);
+    env.enable(Part);
+    watch_part[Part] = 1;
+    launch_shape(Part, SHAPE_ALU, 8, 200, 1);
   endtask
 endclass
 

@@ -1,4 +1,4 @@
-// Bank read load of the register file
+// Bank port probe of the register file
 
 module ksc_rf_load_probe
   import ksc_pkg::*;
@@ -6,24 +6,32 @@ module ksc_rf_load_probe
   input logic                       clk_i,
   input logic                       rst_ni,
   input rf_rd_req_t [NumBanks-1:0] rd_req_i,
+  input rf_wr_t     [NumBanks-1:0] wr_i,
   input logic       [NumBanks-1:0] rd_blocked_i
 );
 
   logic [NumBanks-1:0] blocked_q;
+  logic [NumBanks-1:0] blocked_qq;
 
-  // Count collector reads, blocked cycles and the current run of cycles in which the read port was
-  // taken, by the collector or because the flag of the cycle before blocked it
-  always @(posedge clk_i) begin
-    if (rst_ni) begin
+  // Sample at the falling edge, so a test that reads the counts at a rising edge sees the cycle that
+  // the edge ends. A read port blocked for one cycle alone is a scrub read, a longer run an injection.
+  always @(negedge clk_i) begin
+    if (rst_ni === 1'b1) begin
       ksc_tb_pkg::ksc_bank_load::cycles++;
       for (int b = 0; b < NumBanks; b++) begin
         if (rd_req_i[b].valid === 1'b1) ksc_tb_pkg::ksc_bank_load::reads[b]++;
         if (rd_blocked_i[b] === 1'b1) ksc_tb_pkg::ksc_bank_load::blocked[b]++;
-        if (rd_req_i[b].valid === 1'b1 || blocked_q[b] === 1'b1) ksc_tb_pkg::ksc_bank_load::busy_run[b]++;
+        if (rd_req_i[b].valid === 1'b1 || blocked_q[b] === 1'b1)
+          ksc_tb_pkg::ksc_bank_load::busy_run[b]++;
         else ksc_tb_pkg::ksc_bank_load::busy_run[b] = 0;
+        if (blocked_qq[b] !== 1'b1 && blocked_q[b] === 1'b1 && rd_blocked_i[b] !== 1'b1)
+          ksc_tb_pkg::ksc_bank_load::note_scrub_read(b);
+        if (wr_i[b].valid === 1'b1 && wr_i[b].mask === '1)
+          ksc_tb_pkg::ksc_bank_load::row_written[b][wr_i[b].row] = ksc_tb_pkg::ksc_bank_load::cycles;
       end
     end
-    blocked_q <= rd_blocked_i;
+    blocked_qq = blocked_q;
+    blocked_q = rd_blocked_i;
   end
 
 endmodule
@@ -32,5 +40,6 @@ bind ksc_regfile ksc_rf_load_probe u_load_probe (
   .clk_i       (clk_i),
   .rst_ni      (rst_ni),
   .rd_req_i    (rd_req_i),
+  .wr_i        (wr_i),
   .rd_blocked_i(rd_blocked_o)
 );

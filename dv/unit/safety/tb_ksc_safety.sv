@@ -580,87 +580,131 @@ module tb_ksc_safety;
     rd(part_reg(3, RegState), StDisabled);
   endtask
 
-  // Scrub reports of a partition are dropped from its enable until its region clear is done
+  // Enable partition p with its clear held, release the clear so that region_zeroed_i rises in cycle
+  // e + hold + 1, and raise one double-bit event of a source in cycle e + offset, where e is the access
+  // phase of the enable. Give the UNOWNED, FAULT and STATE values and whether irq_o rose.
+  task automatic enable_with_event(input int p, input int src, input int offset, input int hold,
+                                   output logic [31:0] unowned, output logic [31:0] fault,
+                                   output logic [31:0] state, output logic irq_seen);
+    int access = 2;
+    int last = access + (offset > hold + 4 ? offset : hold + 4) + 2;
+    irq_seen = 1'b0;
+    clear_held[p] = 1'b1;
+    for (int c = 0; c <= last; c++) begin
+      @(posedge clk);
+      #InputDelay;
+      if (irq[p] === 1'b1) irq_seen = 1'b1;
+      psel = c == access - 1 || c == access;
+      penable = c == access;
+      pwrite = 1'b1;
+      paddr = part_reg(p, RegCmd);
+      pwdata = 32'h1;
+      pstrb = 4'hF;
+      pprot = 3'b001;
+      fault_evt = '0;
+      if (c == access + offset) fault_evt[src] = '{valid: 1'b1, part: part_t'(p), unowned: 1'b0,
+                                                   fault: FAULT_ECC_DOUBLE};
+      if (c == access + hold) clear_held[p] = 1'b0;
+    end
+    @(posedge clk);
+    #InputDelay;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    fault_evt = '0;
+    if (irq[p] === 1'b1) irq_seen = 1'b1;
+    rd_value(RegUnowned, unowned);
+    rd_value(part_reg(p, RegFault), fault);
+    rd_value(part_reg(p, RegState), state);
+    if (irq[p] === 1'b1) irq_seen = 1'b1;
+  endtask
+
+  // Return partition p to DISABLED and clear every flag
+  task automatic recover(int p);
+    logic [31:0] state;
+    part_resident[p] = 1'b0;
+    rd_value(part_reg(p, RegState), state);
+    if (state[2:0] == StRunning) wr(part_reg(p, RegCmd), 32'h2);
+    idle(2);
+    wr(part_reg(p, RegFault), 32'h3FF);
+    wr(RegUnowned, 32'h3);
+    idle(1);
+    rd(part_reg(p, RegState), StDisabled);
+  endtask
+
+  // Scrub and verify events of a DISABLED or clearing partition are unowned, at every cycle from before
+  // the enable until the clear is done, and fatal from the second cycle after region_zeroed_i
   task automatic test_region_clear();
-    logic [11:0] cmd;
-    $display("[%0t] scrub reports during the region clear", $time);
-    cmd = part_reg(1, RegCmd);
-    clear_held[1] = 1'b1;
+    localparam int Hold = 6;
+    int sources[2] = '{FaultSrcRfScrub, FaultSrcRfVerify};
+    logic [31:0] unowned;
+    logic [31:0] fault;
+    logic [31:0] state;
+    logic irq_seen;
+    int trials = 0;
+    $display("[%0t] scrub and verify events around an enable", $time);
     wr(part_reg(1, RegCtrl), 32'h100);
 
-    // Record a report of the DISABLED partition
-    pulse_fault(FaultSrcRfScrub, 1, 1'b0, FAULT_ECC_DOUBLE);
-    rd(part_reg(1, RegState), {25'b0, 3'(FAULT_ECC_DOUBLE), 1'b0, 3'(StDisabled)});
-    check("irq of a DISABLED partition", 32'(irq[1]), 1);
-    wr(part_reg(1, RegFault), 32'h1);
-    idle(1);
-    check("irq cleared before the enable", 32'(irq[1]), 0);
+    // A DISABLED partition's maintenance events are unowned
+    foreach (sources[i]) begin
+      pulse_fault(sources[i], 1, 1'b0, FAULT_ECC_DOUBLE);
+      rd(RegUnowned, 32'h2);
+      rd(part_reg(1, RegFault), 32'h0);
+      rd(part_reg(1, RegState), StDisabled);
+      check("no irq for a DISABLED partition's scrub or verify event", 32'(irq[1]), 0);
+      wr(RegUnowned, 32'h3);
+    end
 
-    // Drop a report that arrives in the first cycle of RUNNING
-    fork
-      wr(cmd, 32'h1);
-      begin
-        @(posedge clk iff (psel && penable && pwrite && (paddr == cmd)));
-        #InputDelay;
-        fault_evt[FaultSrcRfScrub] = '{
-            valid: 1'b1,
-            part: 2'd1,
-            unowned: 1'b0,
-            fault: FAULT_ECC_DOUBLE
-        };
-        @(posedge clk);
-        #InputDelay;
-        fault_evt = '0;
+    // Step the event over every cycle of the enable and the clear. region_zeroed_i is high from
+    // e + Hold + 1, so the flag falls in e + Hold + 2.
+    foreach (sources[i]) begin
+      for (int offset = -2; offset <= Hold + 5; offset++) begin
+        bit fatal = offset >= Hold + 2;
+        string what = $sformatf("source %0d event at e%s%0d", sources[i], offset < 0 ? "-" : "+",
+                                offset < 0 ? -offset : offset);
+        enable_with_event(1, sources[i], offset, Hold, unowned, fault, state, irq_seen);
+        check({what, ": UNOWNED"}, unowned, fatal ? 32'h0 : 32'h2);
+        check({what, ": FAULT"}, fault, fatal ? 32'h1 : 32'h0);
+        check({what, ": state"}, 32'(state[2:0]), fatal ? StHalted : StRunning);
+        check({what, ": irq_o"}, 32'(irq_seen), 32'(fatal));
+        recover(1);
+        trials++;
       end
-    join
-    part_resident[1] = 1'b1;
-    check("scrub report dropped in the first cycle of RUNNING", 32'(part_cfg[1].state), StRunning);
+    end
+    $display("[%0t] %0d enables with an event at every cycle from e-2 to e+%0d", $time, trials, Hold + 5);
 
-    // Drop reports while the clear is held, but not a collector read
-    idle(20);
-    pulse_fault(FaultSrcRfScrub, 1, 1'b0, FAULT_ECC_DOUBLE);
-    rd(part_reg(1, RegState), StRunning);
-    rd(part_reg(1, RegFault), 32'h0);
-    check("no irq for a dropped report", 32'(irq[1]), 0);
-    pulse_fault(FaultSrcRfScrub, 2, 1'b0, FAULT_ECC_DOUBLE);
-    rd(part_reg(2, RegFault), 32'h1);
-    wr(part_reg(2, RegFault), 32'h1);
+    // A collector read error halts the partition during the clear
+    enable_with_event(1, FaultSrcRfRead, 2, Hold, unowned, fault, state, irq_seen);
+    check("collector read error during the clear: UNOWNED", unowned, 32'h0);
+    check("collector read error during the clear: FAULT", fault, 32'h1);
+    check("collector read error during the clear: state", 32'(state[2:0]), StHalted);
+    recover(1);
 
-    // Never drop a verify report, so an injection is reported within its limit
-    pulse_fault(FaultSrcRfVerify, 1, 1'b0, FAULT_ECC_DOUBLE);
-    rd(part_reg(1, RegState), {25'b0, 3'(FAULT_ECC_DOUBLE), 1'b1, 3'(StHalting)});
-    part_resident[1] = 1'b0;
-    idle(1);
-    wr(part_reg(1, RegFault), 32'h1);
-    idle(1);
-    rd(part_reg(1, RegState), StDisabled);
-
-    // Report once the clear is done
-    clear_held[1] = 1'b0;
-    wr(cmd, 32'h1);
-    part_resident[1] = 1'b1;
-    idle(3);
-    pulse_fault(FaultSrcRfScrub, 1, 1'b0, FAULT_ECC_DOUBLE);
-    rd(part_reg(1, RegState), {25'b0, 3'(FAULT_ECC_DOUBLE), 1'b1, 3'(StHalting)});
-    part_resident[1] = 1'b0;
-    idle(1);
-    wr(part_reg(1, RegFault), 32'h1);
-    idle(1);
-    rd(part_reg(1, RegState), StDisabled);
-
-    // A kill during the clear keeps the drop until the partition is DISABLED
+    // A kill during the clear keeps the events unowned until the partition is DISABLED
     clear_held[1] = 1'b1;
-    wr(cmd, 32'h1);
+    wr(part_reg(1, RegCmd), 32'h1);
     part_resident[1] = 1'b1;
-    wr(cmd, 32'h4);
-    pulse_fault(FaultSrcRfScrub, 1, 1'b0, FAULT_ECC_DOUBLE);
+    wr(part_reg(1, RegCmd), 32'h4);
+    foreach (sources[i]) pulse_fault(sources[i], 1, 1'b0, FAULT_ECC_DOUBLE);
     rd(part_reg(1, RegState), StKilling);
+    rd(part_reg(1, RegFault), 32'h0);
+    rd(RegUnowned, 32'h2);
+    wr(RegUnowned, 32'h2);
     part_resident[1] = 1'b0;
     idle(2);
     rd(part_reg(1, RegState), StDisabled);
-    pulse_fault(FaultSrcRfScrub, 1, 1'b0, FAULT_ECC_DOUBLE);
-    rd(part_reg(1, RegState), {25'b0, 3'(FAULT_ECC_DOUBLE), 1'b0, 3'(StDisabled)});
-    wr(part_reg(1, RegFault), 32'h1);
+    foreach (sources[i]) pulse_fault(sources[i], 1, 1'b0, FAULT_ECC_DOUBLE);
+    rd(part_reg(1, RegFault), 32'h0);
+    rd(RegUnowned, 32'h2);
+    wr(RegUnowned, 32'h2);
+    check("no irq after the kill", 32'(irq[1]), 0);
+
+    // Another partition's scrub event while partition 1 clears still counts against it
+    wr(part_reg(2, RegCmd), 32'h1);
+    idle(4);
+    pulse_fault(FaultSrcRfScrub, 2, 1'b0, FAULT_ECC_DOUBLE);
+    rd(part_reg(2, RegFault), 32'h1);
+    recover(2);
     clear_held[1] = 1'b0;
     wr(part_reg(1, RegCtrl), 32'h0);
   endtask

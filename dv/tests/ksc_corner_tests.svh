@@ -843,6 +843,119 @@ class ksc_cover_corners_test extends ksc_corner_test;
   endtask
 endclass
 
+// Starvation watchdog at a limit of 64: higher levels hold the issue port from a partition in budget
+class ksc_watchdog_starve_64_test extends ksc_corner_test;
+  localparam int Victim = 1;
+  localparam int BodyLength = 600;
+  localparam int WaitWindows = 12;
+  int     starve_limit = 64;
+  int     level[NumParts] = '{3, 0, 2, 1};
+  longint fired = -1;
+  int     fired_position = -1;
+  longint victim_retires;
+
+  function new(ksc_env env);
+    super.new("watchdog_starve_64", env);
+    env.icache.latency_max = 2;
+    env.icache.stall_percent = 0;
+    env.monitor.done_stall_percent = 0;
+    void'($value$plusargs("STARVE_LIMIT=%d", starve_limit));
+    expect_faults(Victim);
+  endfunction
+
+  virtual task configure();
+    // Keep no unit for the victim, so it is eligible only when a unit is left over after the higher
+    // levels' minimums, and they can always take that unit too
+    env.apb.write(part_reg(Victim, PartCuMin), 0);
+    env.apb.write(part_reg(Victim, PartBudget), 64);
+    for (int p = 0; p < NumParts; p++) begin
+      if (p != Victim) env.apb.write(part_reg(p, PartBudget), 320);
+      env.apb.write(part_reg(p, PartCtrl), level[p] | CtrlIrqEnable);
+    end
+    env.apb.write(part_reg(Victim, PartStarveLimit), starve_limit);
+    env.apb.write(part_reg(0, PartStarveLimit), starve_limit);
+    for (int p = 0; p < NumParts; p++) env.enable(p);
+    for (int p = 0; p < NumParts; p++) watch_part[p] = p != Victim;
+    $display("[test] %s: levels %0d %0d %0d %0d, budgets 320 64 320 320, CU_MIN of partition %0d 0, WD_STARVE %0d on partitions 0 and %0d",
+             name, level[0], level[1], level[2], level[3], Victim, starve_limit, Victim);
+  endtask
+
+  // Note the first rise of the victim's interrupt and its retires
+  task watch_victim();
+    forever begin
+      @(posedge env.vif.clk);
+      for (int l = 0; l < NumRetire; l++)
+        if (env.vif.retire[l].valid === 1'b1 && env.vif.retire[l].part == Victim) victim_retires++;
+      if (fired < 0 && env.vif.irq[Victim] === 1'b1) begin
+        fired = ksc_clock::cycle;
+        fired_position = env.window.current_position();
+      end
+    end
+  endtask
+
+  task check_starve(int part, bit want, string when);
+    word_t fault;
+    env.apb.read(part_reg(part, PartFault), fault);
+    if ((fault & (FaultStarveBit | 32'h1F)) != (want ? FaultStarveBit : 0))
+      env.sb.fail($sformatf("%s: FAULT of partition %0d is %08h, expected starve %0d only", when, part,
+                            fault, want));
+    if (env.vif.irq[part] !== want)
+      env.sb.fail($sformatf("%s: irq_o[%0d] is %b", when, part, env.vif.irq[part]));
+  endtask
+
+  virtual task stimulus();
+    int waited = 0;
+    fork
+      watch_victim();
+    join_none
+    for (int p = 0; p < NumParts; p++) begin
+      automatic int part = p;
+      if (p == Victim) continue;
+      fork
+        keep_fed(part, SHAPE_ALU, 16, BodyLength, 8);
+      join_none
+    end
+    wait_cycles(300);
+    launch_shape(Victim, SHAPE_ALU, 16, 200, 4);
+
+    // Wait for the victim's interrupt
+    while (fired < 0 && waited < WaitWindows * 1024) begin
+      wait_cycles(16);
+      waited += 16;
+    end
+    if (fired < 0) begin
+      env.sb.fail($sformatf("starvation watchdog of partition %0d at %0d never raised irq_o in %0d windows",
+                            Victim, starve_limit, WaitWindows));
+    end else begin
+      $display("[test] %s: irq_o[%0d] rose in cycle %0d at window position %0d, %0d retires of partition %0d before it",
+               name, Victim, fired, fired_position, victim_retires, Victim);
+      if (fired_position < starve_limit)
+        env.sb.fail($sformatf("the watchdog tripped at window position %0d, before %0d cycles of the window had passed",
+                              fired_position, starve_limit));
+    end
+    check_starve(Victim, 1, "after the trip");
+    expect_state(Victim, PART_RUNNING, "after the trip");
+    for (int p = 0; p < NumParts; p++) if (p != Victim) check_starve(p, 0, "after the trip");
+
+    // Turn the watchdog off, clear the flag, stop the higher levels' launches and let the victim finish
+    env.apb.write(part_reg(Victim, PartStarveLimit), 0);
+    env.apb.write(part_reg(Victim, PartFault), FaultClearAll);
+    check_starve(Victim, 0, "after the clear");
+    stop_feed = 1;
+  endtask
+
+  virtual task run();
+    super.run();
+    for (int p = 0; p < NumParts; p++) check_starve(p, 0, "at the end");
+    foreach (rsb.records[id])
+      if (rsb.records[id].item.launch.part == Victim && rsb.final_status[id] != DONE_OK)
+        env.sb.fail($sformatf("launch %0d of partition %0d completed %s", id, Victim,
+                              rsb.final_status[id].name()));
+    $display("WATCHDOG_STARVE limit=%0d tripped=%0d position=%0d result=%s", starve_limit, fired,
+             fired_position, fired >= 0 ? "MET" : "MISSED");
+  endtask
+endclass
+
 // Build a corner test by name, or return null
 function automatic ksc_test corner_test(string name, ksc_env env);
   case (name)
@@ -864,6 +977,10 @@ function automatic ksc_test corner_test(string name, ksc_env env);
     end
     "cover_corners": begin
       automatic ksc_cover_corners_test t = new(env);
+      return t;
+    end
+    "watchdog_starve_64": begin
+      automatic ksc_watchdog_starve_64_test t = new(env);
       return t;
     end
     default: return null;

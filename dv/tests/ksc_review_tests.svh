@@ -9,6 +9,8 @@ localparam word_t CmdDrain = 32'h2;
 localparam word_t CmdKill = 32'h4;
 localparam word_t CtrlIrqEnable = 32'h100;
 localparam word_t CtrlSlackEnable = 32'h10;
+localparam bit [11:0] PartStarveLimit = 12'h20;
+localparam word_t FaultStarveBit = 32'h100;
 localparam word_t FaultClearAll = 32'h3FF;
 localparam int FaultLimit = 16;
 
@@ -548,6 +550,7 @@ class ksc_isolation_test extends ksc_review_test;
   bit            bank0_slots;
   bit            solo_only_part0 = 1;
   int            level[NumParts] = '{3, 0, 0, 0};
+  int            starve_limit = 64;
 
   function new(ksc_env env, string name, string variant);
     super.new(name, env);
@@ -592,7 +595,11 @@ class ksc_isolation_test extends ksc_review_test;
     endcase
     void'($value$plusargs("NOISE_DEPTH=%d", noise_depth));
     void'($value$plusargs("BUSY_DEPTH=%d", busy_depth));
+    void'($value$plusargs("ISOLATION_STARVE=%d", starve_limit));
     if ($test$plusargs("MIXED_ROLES")) split_roles = 0;
+
+    // Partition 0 may be passed over at equal levels, so only a partition 0 above the others is armed
+    if (level[0] <= level[1] || level[0] <= level[2] || level[0] <= level[3]) starve_limit = 0;
   endfunction
 
   virtual task configure();
@@ -600,6 +607,13 @@ class ksc_isolation_test extends ksc_review_test;
     for (int p = 1; p < NumParts; p++) env.apb.write(part_reg(p, PartCuMin), 1);
     env.apb.write(part_reg(0, PartCuMin), 3);
     for (int p = 0; p < NumParts; p++) env.apb.write(part_reg(p, PartCtrl), level[p]);
+
+    // Arm the starvation watchdog of partition 0 with its interrupt, which must never rise
+    if (starve_limit > 0) begin
+      env.apb.write(part_reg(0, PartCtrl), level[0] | CtrlIrqEnable);
+      env.apb.write(part_reg(0, PartStarveLimit), starve_limit);
+      watch_part[0] = 1;
+    end
 
     // Give partition p the slots with slot mod 4 equal to p - 1, so each can aim at bank 0
     if (bank0_slots) begin
@@ -669,6 +683,12 @@ class ksc_isolation_test extends ksc_review_test;
     $display("[test] %s: interference retires by partition 1 %0d, 2 %0d, 3 %0d; memory up to %0d outstanding",
              name, rsb.part_retires[1], rsb.part_retires[2], rsb.part_retires[3],
              env.memory.max_outstanding);
+    if (starve_limit > 0) begin
+      word_t fault;
+      env.apb.read(part_reg(0, PartFault), fault);
+      $display("[test] %s: partition 0 FAULT %08h with WD_STARVE %0d", name, fault, starve_limit);
+      if (fault != 0) env.sb.fail($sformatf("partition 0 FAULT %08h with WD_STARVE %0d", fault, starve_limit));
+    end
   endtask
 
   // Judge the target on the own count, once every instruction of the measured windows has retired
@@ -833,8 +853,10 @@ class ksc_latent_enable_test extends ksc_review_test;
   localparam int SlotPeriod = 16;
   localparam int ScrubReport = 3;
   int lead_first = -8;
-  int lead_last = 44;
+  int lead_last = 12;
+  int lead_around = 8;
   int trials;
+  int row_span;
   int unowned_seen;
   int cleared_first;
   int verify_trials;
@@ -847,6 +869,7 @@ class ksc_latent_enable_test extends ksc_review_test;
     env.watchdog_cycles = 400_000;
     void'($value$plusargs("LEAD_FIRST=%d", lead_first));
     void'($value$plusargs("LEAD_LAST=%d", lead_last));
+    void'($value$plusargs("LEAD_AROUND=%d", lead_around));
   endfunction
 
   virtual task configure();
@@ -980,6 +1003,7 @@ class ksc_latent_enable_test extends ksc_review_test;
              seen ? "read before its clear" : "cleared before the read");
     expect_registers(what, PART_RUNNING, seen);
     if (cleared - access > clear_span) clear_span = cleared - access;
+    if (written - access > row_span) row_span = written - access;
     if (seen) unowned_seen++;
     else cleared_first++;
     scrub_read = due;
@@ -1043,12 +1067,20 @@ class ksc_latent_enable_test extends ksc_review_test;
     expect_registers("scrub of the DISABLED partition", PART_DISABLED, 1);
     if (env.vif.irq[Part] !== 1'b0) env.sb.fail("irq_o[1] high after the scrub of the DISABLED partition");
 
-    // Step the enable over every cycle of the next scrub read's path, planting the error again each time
+    // Step the enable over every cycle of the next scrub read's path, planting the error again each
+    // time, first around the enable and then around the clear's write of the row
     for (int lead = lead_first; lead <= lead_last; lead++) begin
       if (trials > 0) plant_latent(scrub_read);
       enable_around_scrub(lead);
       trials++;
     end
+    for (int lead = row_span - lead_around; lead <= row_span + lead_around; lead++) begin
+      plant_latent(scrub_read);
+      enable_around_scrub(lead);
+      trials++;
+    end
+    if (cleared_first == 0 || unowned_seen == 0)
+      env.sb.fail("the leads never reached both a read before the clear and a read after it");
     $display("[test] %s: %0d enables, the error read before its clear and reported unowned in %0d, cleared first in %0d",
              name, trials, unowned_seen, cleared_first);
 
@@ -1907,7 +1939,7 @@ function automatic ksc_test review_test(string name, ksc_env env);
       return t;
     end
     "scrub_loss", "scrub_visit", "scrub_visit_spaced": return target_test(name, env);
-    "nest16", "exit32", "budget_rollover", "kill_holding", "cover_corners":
+    "nest16", "exit32", "budget_rollover", "kill_holding", "cover_corners", "watchdog_starve_64":
       return corner_test(name, env);
     default: return sched_test(name, env);
   endcase

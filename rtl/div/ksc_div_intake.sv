@@ -68,7 +68,6 @@ module ksc_div_intake
     .wr_mask_i('1)
   );
 
-
   // Partition queues
   logic [NumParts-1:0] head_valid;
   div_ticket_t [NumParts-1:0] head;
@@ -145,13 +144,11 @@ module ksc_div_intake
     pop = '0;
     store_rd_en = 1'b0;
     store_rd_slot = '0;
-    if (hold_i) begin
-      pick_d = '0;
-    end else if (bar_any) begin
+    if (!hold_i && bar_any) begin
       pick_d.valid = 1'b1;
       pick_d.bar_done = 1'b1;
       pick_d.slot = bar_slot;
-    end else begin
+    end else if (!hold_i) begin
       for (int p = 0; p < NumParts; p++) begin
         if (win[p]) begin
           pick_d.valid = 1'b1;

@@ -352,8 +352,10 @@ It is busy while a fetch tag, collector unit, pipe entry or memory tag of it rem
 When a partition enters RUNNING from DISABLED, the core first writes zero to every row of its region
 (rows 2 x ``base`` to 2 x ``limit`` - 1 in all four banks), and ``launch_ready_o[p]`` rises only when the
 last of these writes has been made. A latent double-bit error left in an unused row of the region by an
-earlier fault therefore cannot halt the partition again after recovery. With no write-port contention the
-clear of a 16-block region takes about 35 cycles.
+earlier fault therefore cannot halt the partition again after recovery. A bank takes one clear row every
+other cycle, so with no write-port contention the clear of a 16-block region (32 rows of each bank) takes
+about 65 cycles. ``make test-top-latent_enable`` saw the last clear write 66 cycles and ``launch_ready_o``
+69 cycles after the access phase of the enable.
 
 A partition owns the rows of its region only while it runs. A double-bit error that the scrubber, or the
 verify read of an ``INJECT_RF`` write, finds in the region of a DISABLED partition, or of a RUNNING one

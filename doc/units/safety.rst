@@ -84,10 +84,10 @@ the partition reaches DISABLED or HALTED, which a kill or halt during the clear 
 A double-bit event of a register-file maintenance read, on ``fault_evt_i[FaultSrcRfScrub]`` or
 ``fault_evt_i[FaultSrcRfVerify]``, is treated as unowned when its partition is DISABLED or its
 clear-pending flag is high in the cycle the event arrives. It sets ``UNOWNED[1]`` and nothing else, so
-the partition records no fatal flag and its state does not change. Both flags are read from registers in
+the partition records no fatal flag and the event moves no state. Both flags are read from registers in
 that cycle. A scrub find in such a region is thus reported, because it may point to a hard fault of the
 RAM, and a verified injection into the region is reported within its limit in ``UNOWNED`` instead of in
-``FAULT``. Collector read errors and every other source are handled as before.
+``FAULT``. Collector read errors and the other sources are not affected.
 
 The outcome depends only on the cycle in which the event arrives, and a scrub read is reported three
 cycles after the read (``doc/units/regfile.rst``, Scrubber). The table gives the outcome for a scrub

@@ -7,7 +7,7 @@ module tb_ksc_regfile;
   localparam int unsigned RandomCycles = 3000;
   localparam int unsigned InjectReportMax = 8;
   localparam int unsigned RsvPeriod = 16;
-  localparam int unsigned InjectApbLimit = 16;
+  localparam int unsigned InjectApbLimit = 13;
 
   typedef struct {
     logic       valid;
@@ -136,6 +136,7 @@ module tb_ksc_regfile;
   fault_evt_t last_scrub_fault;
   int last_scrub_fault_cyc;
   int scrub_fault_cycs[$];
+  logic scrub_fault_unowned[$];
   int verify_fault_seen;
   int last_rd_fault_cyc[NumParts];
   int rd_blocked_cycles[NumBanks];
@@ -146,6 +147,8 @@ module tb_ksc_regfile;
   int hold_from[$];
   int hold_until[$];
   int inj_engine_free;
+  rf_inject_t flip_pending[$];
+  int flip_at[$];
   int reset_cyc;
   logic check_phase;
 
@@ -196,6 +199,16 @@ module tb_ksc_regfile;
   endtask
 
   task automatic commit();
+    // Flip the code word in the cycle of the injection's write-back, which reads after it see
+    for (int i = flip_at.size() - 1; i >= 0; i--) begin
+      if (flip_at[i] == cyc) begin
+        rf_inject_t f = flip_pending[i];
+        model[f.bank][f.row][f.word][f.bit0] ^= 1'b1;
+        if (f.two_bits) model[f.bank][f.row][f.word][f.bit1] ^= 1'b1;
+        flip_pending.delete(i);
+        flip_at.delete(i);
+      end
+    end
     for (int b = 0; b < NumBanks; b++) begin
       expect_q[b][(cyc+2)%4].valid = 1'b0;
       if (rd_req[b].valid) begin
@@ -225,16 +238,17 @@ module tb_ksc_regfile;
       pred_known[warp_init.slot] = 1'b1;
     end
     if (inject.valid) begin
-      model[inject.bank][inject.row][inject.word][inject.bit0] ^= 1'b1;
-      if (inject.two_bits) model[inject.bank][inject.row][inject.word][inject.bit1] ^= 1'b1;
       begin
         int start;
-        // Every injection passes the queue, so it starts a cycle after its pulse at the earliest
+        // Every injection passes the queue, so it starts a cycle after its pulse at the earliest, and
+        // the next one leaves the queue in the last held cycle of the one before
         start = (cyc + 1 > inj_engine_free) ? cyc + 1 : inj_engine_free;
         hold_bank.push_back(inject.bank);
         hold_from.push_back(start + 1);
         hold_until.push_back(start + (inject.verify ? 4 : 3));
-        inj_engine_free = start + (inject.verify ? 5 : 4);
+        inj_engine_free = start + (inject.verify ? 4 : 3);
+        flip_pending.push_back(inject);
+        flip_at.push_back(start + 3);
       end
     end
   endtask
@@ -334,6 +348,7 @@ module tb_ksc_regfile;
       last_scrub_fault = scrub_fault.valid ? scrub_fault : verify_fault;
       last_scrub_fault_cyc = cyc;
       scrub_fault_cycs.push_back(cyc);
+      scrub_fault_unowned.push_back(scrub_fault.valid ? scrub_fault.unowned : verify_fault.unowned);
     end
     verify_fault_seen += verify_fault.valid;
 
@@ -381,6 +396,7 @@ module tb_ksc_regfile;
     end
     scrub_fault_seen = 0;
     scrub_fault_cycs.delete();
+    scrub_fault_unowned.delete();
     verify_fault_seen = 0;
     for (int b = 0; b < NumBanks; b++) begin
       rd_blocked_cycles[b] = 0;
@@ -453,6 +469,8 @@ module tb_ksc_regfile;
     hold_from.delete();
     hold_until.delete();
     inj_engine_free = 0;
+    flip_pending.delete();
+    flip_at.delete();
     for (int s = 0; s < NumSlots; s++) begin
       for (int i = 0; i < NumPreds; i++) pred_model[s][i] = '0;
       pred_known[s] = 1'b0;
@@ -727,6 +745,67 @@ module tb_ksc_regfile;
     $display("inject: live writes kept, owned, unowned and latent cases checked");
   endtask
 
+  // Keep a read of one bank wanted in every cycle, as a collector with a backlog does, and inject into
+  // that bank. The injection takes the port at once, each displaced read is presented in the next free
+  // cycle with correct data, and a verified injection is still reported 8 cycles after its pulse.
+  task automatic test_inject_ahead_of_reads();
+    localparam int Bank = 2;
+    localparam int Row = 90;
+    localparam int Span = 24;
+    localparam int PulseAt = 6;
+    int presented;
+    int slipped;
+    int pulse_cyc;
+    logic owned;
+    int owner;
+    idle(20);
+    owner = owner_of(Row, owned);
+    for (int verify = 0; verify < 2; verify++) begin
+      for (int same_row = 0; same_row < 2; same_row++) begin
+        write_row(Bank, Row, random_row());
+        write_row(Bank, Row + 1, random_row());
+        idle(4);
+        reset_counters();
+        presented = 0;
+        slipped = 0;
+        pulse_cyc = -1;
+        for (int n = 0; n < Span; n++) begin
+          // Present the wanted read unless the flag of the cycle before blocks it
+          if (rd_blocked[Bank]) begin
+            slipped++;
+          end else begin
+            rd_req[Bank].valid = 1'b1;
+            rd_req[Bank].row = RowW'(same_row && n % 2 == 0 ? Row : Row + 1);
+            rd_req[Bank].part = part_t'(owner);
+            presented++;
+          end
+          if (n == PulseAt) begin
+            start_inject(Bank, Row, 5, 2, 33, 1'b1, 1'(verify));
+            pulse_cyc = cyc;
+          end
+          cycle();
+        end
+        idle(RsvPeriod);
+        expect_count($sformatf("reads displaced by an injection with verify %0d", verify), slipped,
+                     verify ? 4 : 3);
+        expect_count("reads presented", presented, Span - (verify ? 4 : 3));
+        expect_count("verify reports", verify_fault_seen, verify);
+        if (verify && verify_fault_seen == 1 && last_scrub_fault_cyc - pulse_cyc != InjectReportMax) begin
+          $error("verified injection under reads reported %0d cycles after its pulse, expected %0d",
+                 last_scrub_fault_cyc - pulse_cyc, InjectReportMax);
+          errors++;
+        end
+        if ((rd_fault_seen[owner] > 0) != same_row) begin
+          $error("%0d read faults with reads of the injected row %0d", rd_fault_seen[owner], same_row);
+          errors++;
+        end
+        write_row(Bank, Row, random_row());
+      end
+    end
+    $display("inject: reads of the injected bank slip by the held cycles, verify reported %0d cycles after the pulse",
+             InjectReportMax);
+  endtask
+
   // Offer verified double flips on distinct rows as fast as writes can come, honouring the
   // busy flag in each write's access phase, and check every accepted one is reported in time
   task automatic test_inject_back_to_back(input int period, input int count);
@@ -947,15 +1026,19 @@ module tb_ksc_regfile;
     $display("scrub: held write-back dropped when the injection writes the scrubbed row");
 
     // Zero the scrubbed row with a write of every lane, as a region clear does, 0 to 3 cycles after
-    // the read. The write-back must not restore the old word, and a double error read before a
-    // write of the next 3 cycles must not be reported. Other banks hold double errors of earlier
-    // steps, so only reports within 5 cycles of the read are counted, before the next bank's slot.
+    // the read. The write-back must not restore the old word. A double error read before a write of
+    // the next 3 cycles is reported unowned, and one zeroed 3 cycles late against the row's owner.
+    // Other banks hold double errors of earlier steps, so only reports within 5 cycles of the read
+    // are counted, before the next bank's slot.
     for (int two = 0; two < 2; two++) begin
       for (int delay = 0; delay < 4; delay++) begin
         int want_reports;
         int reports;
         int read_cyc;
+        logic owned;
+        int owner;
         row = (scrub_reads[b] + 3) % BankRows;
+        owner = owner_of(row, owned);
         write_row(b, row, random_row());
         idle(2);
         start_inject(b, row, 9, 4, 25, two[0], 1'b0);
@@ -973,11 +1056,19 @@ module tb_ksc_regfile;
         wr[b].data  = '0;
         cycle();
         idle(RsvPeriod);
-        want_reports = (two == 1) && (delay == 3);
+        want_reports = two;
         reports = 0;
         foreach (scrub_fault_cycs[i]) begin
           if (scrub_fault_cycs[i] > read_cyc && scrub_fault_cycs[i] <= read_cyc + 5) begin
-            $display("scrub: report %0d cycles after the read", scrub_fault_cycs[i] - read_cyc);
+            logic want_unowned;
+            want_unowned = delay < 3 || !owned;
+            $display("scrub: report %0d cycles after the read, unowned %b, row %0d owned %b",
+                     scrub_fault_cycs[i] - read_cyc, scrub_fault_unowned[i], row, owned);
+            if (scrub_fault_unowned[i] !== want_unowned) begin
+              $error("row zeroed %0d cycles after the scrub read: report unowned %b, expected %b", delay,
+                     scrub_fault_unowned[i], want_unowned);
+              errors++;
+            end
             reports++;
           end
         end
@@ -990,7 +1081,7 @@ module tb_ksc_regfile;
         read_row(b, row, 2'd0);
       end
     end
-    $display("scrub: zeroed row stays zero, double error reported only when zeroed 3 cycles late");
+    $display("scrub: zeroed row stays zero, double error reported unowned when zeroed 0 to 2 cycles after the read");
 
     // A verify read reports even when a write of every lane reaches the row in the next free cycle
     reset_counters();
@@ -1107,6 +1198,7 @@ module tb_ksc_regfile;
     test_injection();
     test_inject_back_to_back(2, 24);
     test_inject_back_to_back(1, 24);
+    test_inject_ahead_of_reads();
     test_scrubber();
     test_pred_parity();
     test_reset_mid_traffic();

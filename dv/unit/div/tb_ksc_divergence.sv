@@ -146,6 +146,7 @@ module tb_ksc_divergence;
   bit    m_flip [NumSlots][StackDepth];
   bit    m_reported [NumSlots];
   bit    m_stack_injected [NumSlots];
+  int    readbacks_expected;
   int    m_seq [NumSlots];
 
   // Model statistics
@@ -472,8 +473,13 @@ module tb_ksc_divergence;
 
   // Flip the active-mask parity or a stack entry's parity of an idle warp
   task automatic inject_random(int s);
+    int first_fault;
+    int pulse_cycle;
+    bit readback = 1'b0;
     while (inject_busy) @(negedge clk);
     inject_busy = 1'b1;
+    first_fault = faults_seen.size();
+    pulse_cycle = cyc;
     mask_inject = '0;
     mask_inject.valid = 1'b1;
     mask_inject.slot = slot_t'(s);
@@ -487,6 +493,13 @@ module tb_ksc_divergence;
       mask_inject.entry = 4'($urandom_range(StackDepth - 1, 0));
       m_stack_injected[s] = 1'b1;
       m_flip[s][mask_inject.entry] = !m_flip[s][mask_inject.entry];
+
+      // The entry is read back at once, and a bad one below the stack depth is reported
+      if (m_flip[s][mask_inject.entry] && mask_inject.entry < m_depth[s]) begin
+        parity_expected[slot_info[s].part]++;
+        readbacks_expected++;
+        readback = 1'b1;
+      end
     end
     @(negedge clk);
     mask_inject = '0;
@@ -494,6 +507,16 @@ module tb_ksc_divergence;
 
     // Let the report go out before the warp's next update rewrites the parity
     repeat (4) @(negedge clk);
+
+    // Find the read-back report three cycles after the pulse, or four behind an execution fault
+    if (readback) begin
+      bit found = 1'b0;
+      for (int i = first_fault; i < faults_seen.size(); i++)
+        if (faults_seen[i].part == slot_info[s].part && fault_cycle[i] - pulse_cycle inside {[3:4]})
+          found = 1'b1;
+      check(found, $sformatf("slot %0d: stack-entry read-back under load not reported 3 or 4 cycles after the injection",
+                             s));
+    end
   endtask
 
   // Run a program on one warp with the model alongside; returns the final cause
@@ -757,8 +780,10 @@ module tb_ksc_divergence;
           faults_seen[0].part == 2'd2 && fault_cycle[0] - inject_cycle <= 3,
         "active-mask parity error not reported once within 3 cycles");
 
-    // Flip the parity of stack entry 1 of warp 13 and pop it
+    // Flip the parity of stack entry 1 of warp 13: the read-back reports it three cycles later, and
+    // the pop traps and reports it again
     faults_seen.delete();
+    fault_cycle.delete();
     send_ctrl(13, OP_SSY, 32'h100, 32'h800, '1, TRAP_NONE, done, ret);
     send_ctrl(13, OP_SSY, 32'h108, 32'h900, '1, TRAP_NONE, done, ret);
     mask_inject = '0;
@@ -766,15 +791,37 @@ module tb_ksc_divergence;
     mask_inject.slot = 5'd13;
     mask_inject.on_stack = 1'b1;
     mask_inject.entry = 4'd1;
+    inject_cycle = cyc;
     @(negedge clk);
     mask_inject = '0;
+    repeat (5) @(negedge clk);
+    check(
+        faults_seen.size() == 1 && faults_seen[0].fault == FAULT_MASK_PARITY &&
+          faults_seen[0].part == slot_info[13].part && fault_cycle[0] - inject_cycle == 3,
+        "stack-entry read-back not reported once, three cycles after the injection");
+    if (fault_cycle.size() > 0)
+      $display("[div]   stack-entry read-back reported %0d cycles after the injection",
+               fault_cycle[0] - inject_cycle);
     send_ctrl(13, OP_SYNC, 32'h110, 0, '1, TRAP_NONE, done, ret);
     repeat (2) @(negedge clk);
     check(ret.cause == TRAP_FAULT && !done.redirect, "pop of a bad entry did not trap");
     check(
-        faults_seen.size() == 1 && faults_seen[0].fault == FAULT_MASK_PARITY &&
-          faults_seen[0].part == slot_info[13].part,
-        "stack parity error not reported");
+        faults_seen.size() == 2 && faults_seen[1].fault == FAULT_MASK_PARITY &&
+          faults_seen[1].part == slot_info[13].part,
+        "stack parity error not reported again at the pop");
+
+    // Flip entry 1 of a warp whose depth is 1: nothing can read it before a push, so no report
+    faults_seen.delete();
+    launch(16, '1);
+    send_ctrl(16, OP_SSY, 32'h100, 32'h800, '1, TRAP_NONE, done, ret);
+    mask_inject.valid = 1'b1;
+    mask_inject.slot = 5'd16;
+    mask_inject.on_stack = 1'b1;
+    mask_inject.entry = 4'd1;
+    @(negedge clk);
+    mask_inject = '0;
+    repeat (6) @(negedge clk);
+    check(faults_seen.size() == 0, "a flip at the stack depth was reported");
 
     // Flip an entry that a later push rewrites: no fault
     faults_seen.delete();
@@ -1055,6 +1102,7 @@ module tb_ksc_divergence;
     auto_release = 1'b1;
     rank_rotate  = 1'b1;
     inject_rate  = 48;
+    readbacks_expected = 0;
     for (int p = 0; p < NumParts; p++) flushed_part[p] = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
       gen_nested(s, 0, $urandom_range(6, 3), 1'b1, 1'b1, 12);
@@ -1108,8 +1156,8 @@ module tb_ksc_divergence;
             ));
     end
     $display(
-        "[div]   %0d warps killed, %0d trapped at a flipped entry, %0d parity reports, %0d multi-entry pops",
-        killed, trapped, faults_seen.size(), pops_multi);
+        "[div]   %0d warps killed, %0d trapped at a flipped entry, %0d parity reports (%0d from stack read-backs), %0d multi-entry pops",
+        killed, trapped, faults_seen.size(), readbacks_expected, pops_multi);
   endtask
 
   // Queued instructions leave by rank once a burst of barrier completions has passed

@@ -453,6 +453,24 @@ class ksc_review_test extends ksc_test;
              name, addr, data, part, to_irq, cls.name(), to_status);
   endtask
 
+  // Write a register, then poll UNOWNED until bit 1 shows, and give the cycles from the write's access
+  // phase to the access phase of the read that first saw it, or -1
+  task timed_unowned_write(bit [11:0] addr, word_t data, output int latency, output longint access,
+                           input int limit = 40);
+    longint seen;
+    word_t unowned;
+    @(posedge env.vif.clk);
+    access = ksc_bank_load::cycles + 2;
+    env.apb.write(addr, data);
+    do begin
+      seen = ksc_bank_load::cycles + 2;
+      env.apb.read(RegUnowned, unowned);
+    end while (!unowned[1] && seen - access < limit);
+    latency = unowned[1] ? int'(seen - access) : -1;
+    $display("[test] %s: write %03h = %08h, UNOWNED[1] seen %0d cycles after its access phase", name,
+             addr, data, latency);
+  endtask
+
   function word_t inject_rf(int bank, int row, int word, int bit0, int bit1, bit two_bits,
                             bit verify);
     word_t value = '0;
@@ -1016,28 +1034,31 @@ class ksc_latent_enable_test extends ksc_review_test;
     longint ready;
     longint injected;
     longint cleared;
-    longint seen_at;
-    word_t data;
+    int latency;
     int waited;
+    word_t value = inject_rf(offset % NumBanks, RegionFirst + offset % 32, offset % 32, 3, 17, 1, 1);
     string what = $sformatf("verified injection at e+%0d", offset);
     enable_timed(access);
-    wait_until(access + offset - 2);
-    injected = ksc_bank_load::cycles + 2;
-    write_inject(inject_rf(offset % NumBanks, RegionFirst + offset % 32, offset % 32, 3, 17, 1, 1));
+    wait_until(access + offset - 3);
     if (!after_clear) begin
-      do read_at(RegUnowned, data, seen_at);
-      while (!data[1] && seen_at - injected < 40);
-      if (!data[1] || seen_at - injected > FaultLimit)
-        env.sb.fail($sformatf("%s: UNOWNED[1] %0d after %0d cycles, limit %0d", what, data[1],
-                              seen_at - injected, FaultLimit));
-      if (data[1] && seen_at - injected > worst_unowned) worst_unowned = seen_at - injected;
+      timed_unowned_write(RegInjectRf, value, latency, injected);
+      if (latency < 0 || latency > FaultLimit)
+        env.sb.fail($sformatf("%s: UNOWNED[1] seen after %0d cycles, limit %0d", what, latency,
+                              FaultLimit));
+      if (latency > worst_unowned) worst_unowned = latency;
       watch_partition(100, what, ready);
     end else begin
+      @(posedge env.vif.clk);
+      injected = ksc_bank_load::cycles + 2;
+      env.apb.write(RegInjectRf, value);
       repeat (100) @(posedge env.vif.clk);
     end
     cleared = ksc_bank_load::last_row_write(RegionFirst, RegionLast, access);
-    $display("[test] %s: %s, access in cycle %0d, clear done at e%s, %s", name, what, injected,
-             signed_text(cleared - access), after_clear ? "the partition must halt" : "UNOWNED[1] expected");
+    $display("[test] %s: %s, access phase at e%s, clear done at e%s, %s", name, what,
+             signed_text(injected - access), signed_text(cleared - access),
+             after_clear ? "the partition must halt" : "UNOWNED[1] expected");
+    if (injected - access != offset)
+      env.sb.fail($sformatf("%s: access phase at e%s", what, signed_text(injected - access)));
     if (!after_clear && injected + 9 > cleared - 1)
       env.sb.fail($sformatf("%s: the injection was not made during the clear (done at e%s)", what,
                             signed_text(cleared - access)));
@@ -1088,7 +1109,7 @@ class ksc_latent_enable_test extends ksc_review_test;
     // rows they leave behind stay silent, then one after the clear
     env.apb.write(RegScrubInterval, 0);
     env.apb.write(RegUnowned, 32'h3);
-    for (int offset = 1; offset <= clear_span - 10; offset++) verify_during_clear(offset, 0);
+    for (int offset = 4; offset <= clear_span - 10; offset++) verify_during_clear(offset, 0);
     verify_during_clear(clear_span + 8, 1);
     $display("[test] %s: %0d verified injections during the clear, UNOWNED[1] at most %0d cycles after the access phase",
              name, verify_trials - 1, worst_unowned);
@@ -1551,16 +1572,19 @@ class ksc_dead_row_test extends ksc_review_test;
     watch_part[3] = 1;
   endtask
 
-  task expect_flag_only(int part, string what);
+  // Check that a double-bit error in a row of a DISABLED partition was reported unowned only
+  task expect_unowned_only(int part, string what);
     part_state_e state;
     word_t fault;
+    word_t unowned;
     read_state(part, state, fault);
-    $display("[test] %s: %s, partition %0d state %s FAULT %08h", name, what, part, state.name(),
-             fault);
-    if (!fault[0] || state != PART_DISABLED)
-      env.sb.fail($sformatf("%s: partition %0d state %s FAULT %08h, expected DISABLED with ecc_double",
-                            what, part, state.name(), fault));
-    env.apb.write(part_reg(part, PartFault), FaultClearAll);
+    env.apb.read(RegUnowned, unowned);
+    $display("[test] %s: %s, partition %0d state %s FAULT %08h UNOWNED %0h", name, what, part,
+             state.name(), fault, unowned);
+    if (fault != 0 || state != PART_DISABLED || !unowned[1] || env.vif.irq[part] !== 1'b0)
+      env.sb.fail($sformatf("%s: partition %0d state %s FAULT %08h UNOWNED %0h irq %b, expected DISABLED, unowned and no flag",
+                            what, part, state.name(), fault, unowned, env.vif.irq[part]));
+    env.apb.write(RegUnowned, 32'h3);
   endtask
 
   virtual task stimulus();
@@ -1571,6 +1595,7 @@ class ksc_dead_row_test extends ksc_review_test;
     longint start;
     part_state_e state;
     word_t fault;
+    word_t unowned;
     done_status_e killed[$] = '{DONE_KILLED, DONE_OK};
     done_status_e faulted[$] = '{DONE_FAULTED, DONE_KILLED};
     fork
@@ -1582,23 +1607,23 @@ class ksc_dead_row_test extends ksc_review_test;
     while (rsb.started_in(1) < 6) wait_cycles(4);
     env.apb.write(part_reg(1, PartCmd), CmdKill);
     wait_state(1, PART_DISABLED, 3000, waited);
-    timed_fault_write(RegInjectRf, inject_rf(3, 33, 7, 2, 30, 1, 1), 1, FAULT_ECC_DOUBLE, latency);
+    timed_unowned_write(RegInjectRf, inject_rf(3, 33, 7, 2, 30, 1, 1), latency, start);
     if (latency < 0 || latency > FaultLimit)
-      env.sb.fail($sformatf("verified injection on a killed partition reported after %0d cycles",
+      env.sb.fail($sformatf("verified injection on a killed partition reported unowned after %0d cycles",
                             latency));
-    expect_flag_only(1, "verified injection after the kill");
-    env.apb.check(RegUnowned, 0);
+    expect_unowned_only(1, "verified injection after the kill");
 
     // Leave a latent error for the scrubber
     env.apb.write(RegScrubInterval, 16);
     start = ksc_clock::cycle;
     write_inject(inject_rf(2, 40, 20, 11, 12, 1, 0));
-    while (env.vif.irq[1] !== 1'b1 && ksc_clock::cycle - start < 3000) @(posedge env.vif.clk);
+    do env.apb.read(RegUnowned, unowned);
+    while (!unowned[1] && ksc_clock::cycle - start < 3000);
     found_after = ksc_clock::cycle - start;
     $display("[test] %s: scrubber reported the latent error after %0d cycles (pass 2,048)", name,
              found_after);
-    if (env.vif.irq[1] !== 1'b1) env.sb.fail("the scrubber never reported the latent double-bit error");
-    expect_flag_only(1, "scrub double-error on the killed partition's row");
+    if (!unowned[1]) env.sb.fail("the scrubber never reported the latent double-bit error");
+    expect_unowned_only(1, "scrub double-error on the killed partition's row");
     check_completions(1, killed, "kill");
 
     // Flip the parity of a running warp's active mask

@@ -49,6 +49,16 @@ class ksc_bank_load;
         if (row_written[b][r] > after && row_written[b][r] > found) found = row_written[b][r];
     return found;
   endfunction
+
+  // Give the first write of every lane to rows [first, last) after a cycle, counting only each row's
+  // latest write, or -1
+  static function longint first_row_write(int first, int last, longint after);
+    longint found = -1;
+    for (int b = 0; b < NumBanks; b++)
+      for (int r = first; r < last; r++)
+        if (row_written[b][r] > after && (found < 0 || row_written[b][r] < found)) found = row_written[b][r];
+    return found;
+  endfunction
 endclass
 
 // Scoreboard that also accepts warps that may be killed or halted
@@ -997,6 +1007,7 @@ class ksc_latent_enable_test extends ksc_review_test;
     longint ready;
     longint written;
     longint cleared;
+    longint started;
     bit seen;
     string what = $sformatf("lead %0d", lead);
     while (due - lead - 2 <= ksc_bank_load::cycles + 4) due += Pass;
@@ -1009,15 +1020,17 @@ class ksc_latent_enable_test extends ksc_review_test;
       env.sb.fail($sformatf("%s: no scrub read of bank %0d in cycle %0d", what, Bank, due));
     written = ksc_bank_load::row_written[Bank][Row] > access ? ksc_bank_load::row_written[Bank][Row] : -1;
     cleared = ksc_bank_load::last_row_write(RegionFirst, RegionLast, access);
+    started = ksc_bank_load::first_row_write(RegionFirst, RegionLast, access);
     if (written < 0) env.sb.fail($sformatf("%s: the region clear never wrote row %0d of bank %0d", what, Row,
                                            Bank));
     if (ready < 0) env.sb.fail($sformatf("%s: launch_ready_o[%0d] never rose", what, Part));
 
     // The read finds the error unless the clear wrote the row in an earlier cycle
     seen = written < 0 || due <= written;
-    $display("[test] %s: %s, scrub read at e%s reported at e%s, row written at e%s, clear done at e%s, launch_ready_o at e%s, error %s",
+    $display("[test] %s: %s, scrub read at e%s reported at e%s, clear from e%s to e%s, row written at e%s, launch_ready_o at e%s, error %s",
              name, what, signed_text(due - access), signed_text(due + ScrubReport - access),
-             signed_text(written - access), signed_text(cleared - access), signed_text(ready - access),
+             signed_text(started - access), signed_text(cleared - access), signed_text(written - access),
+             signed_text(ready - access),
              seen ? "read before its clear" : "cleared before the read");
     expect_registers(what, PART_RUNNING, seen);
     if (cleared - access > clear_span) clear_span = cleared - access;

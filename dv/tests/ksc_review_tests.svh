@@ -1718,7 +1718,7 @@ class ksc_inject_load_test extends ksc_review_test;
   longint unsigned cycles_start;
 
   function new(ksc_env env);
-    string kinds[$] = '{"double_bit", "active_mask", "stack_entry"};
+    string kinds[$] = '{"double_bit", "double_bit_queued", "active_mask", "stack_entry"};
     super.new("inject_load", env);
     rsb.expect_no_reclaim = 0;
     void'($value$plusargs("DOUBLE_INJECTIONS=%d", double_count));
@@ -1821,7 +1821,8 @@ class ksc_inject_load_test extends ksc_review_test;
   endtask
 
   // Write one injection at a phase and note its latencies and the load of its bank
-  task inject_at(string kind, bit [11:0] addr, word_t value, fault_class_e cls, int phase, int bank);
+  task inject_at(string kind, bit [11:0] addr, word_t value, fault_class_e cls, int phase, int bank,
+                 int ahead = 0);
     longint access;
     int to_status;
     int to_irq;
@@ -1831,8 +1832,13 @@ class ksc_inject_load_test extends ksc_review_test;
     bit reported;
     if (env.vif.irq[Victim] !== 1'b0 || env.vif.fault_status[Victim].fault !== FAULT_NONE)
       env.sb.fail($sformatf("%s: partition %0d shows a fault before the injection", kind, Victim));
-    wait_phase(phase, bank, position, start);
+    wait_phase((phase - 2 * ahead + SlotPeriod) % SlotPeriod, bank, position, start);
     run = bank >= 0 ? int'(ksc_bank_load::busy_run[bank]) : 0;
+
+    // Queue verified single-bit injections into other rows of the bank ahead of the measured one, in
+    // back-to-back writes
+    for (int n = 0; n < ahead; n++)
+      env.apb.write(RegInjectRf, inject_rf(bank, RegionFirstRow + 32 - 1 - n, n, 7, 0, 0, 1));
     timed_fault_split(addr, value, Victim, cls, access, to_status, to_irq, 200);
     position += int'(access - start);
     reported = to_status >= 0 && to_irq >= 0;
@@ -1883,6 +1889,16 @@ class ksc_inject_load_test extends ksc_review_test;
       inject_at("double_bit", RegInjectRf, value, FAULT_ECC_DOUBLE, n % SlotPeriod, bank);
     end
 
+    // The same behind two verified single-bit injections written just before, the worst case of the
+    // queue
+    for (int n = 0; n < double_count; n++) begin
+      int bank = n / SlotPeriod % NumBanks;
+      word_t value = inject_rf(bank, RegionFirstRow + n % 24, n % 32, n % 32, 32 + n % 7, 1, 1);
+      if (flood_bank != bank) $display("[test] %s: flooding bank %0d", name, bank);
+      flood_bank = bank;
+      inject_at("double_bit_queued", RegInjectRf, value, FAULT_ECC_DOUBLE, n % SlotPeriod, bank, 2);
+    end
+
     // Active-mask parity of the victim's running warp
     for (int n = 0; n < mask_count; n++) begin
       start_victim(slot);
@@ -1900,7 +1916,7 @@ class ksc_inject_load_test extends ksc_review_test;
   endtask
 
   virtual task run();
-    string kinds[$] = '{"double_bit", "active_mask", "stack_entry"};
+    string kinds[$] = '{"double_bit", "double_bit_queued", "active_mask", "stack_entry"};
     super.run();
     foreach (kinds[i]) begin
       string kind = kinds[i];
@@ -1914,9 +1930,10 @@ class ksc_inject_load_test extends ksc_review_test;
         env.sb.fail($sformatf("%s: %0d injections over %0d of %0d phases", kind, injections[kind], phases,
                               SlotPeriod));
     end
-    if (saturated["double_bit"] != injections["double_bit"])
-      env.sb.fail($sformatf("only %0d of %0d double-bit injections met a read port busy for %0d cycles",
-                            saturated["double_bit"], injections["double_bit"], SlotPeriod));
+    foreach (kinds[i])
+      if (kinds[i].substr(0, 9) == "double_bit" && saturated[kinds[i]] != injections[kinds[i]])
+        env.sb.fail($sformatf("%s: only %0d of %0d injections met a read port busy for %0d cycles",
+                              kinds[i], saturated[kinds[i]], injections[kinds[i]], SlotPeriod));
   endtask
 endclass
 

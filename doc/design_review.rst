@@ -108,6 +108,20 @@ First review
      - Result pools that drain in any order, one masked row write per instruction, the common rank at
        each bank write port.
      - ``make test-wb``, ``make test-top-isolation_onebank``
+   * - DR-18
+     - A verified injection could miss its 16 cycles under load. The injection read waited for the
+       bank's reserved slot and the verify read for the next one, so with no idle reads the report
+       landed 20 to 35 cycles after the APB write. A flipped stack entry was reported only at its next
+       pop.
+     - high
+     - An injection takes its bank's read ahead of collector reads, which slip by a cycle, and the row is
+       read again in the cycle after the write-back, so a verified double-bit error reaches ``FAULT`` and
+       ``irq_o`` within 14 cycles of the APB write. A stack-entry injection is read back at once through
+       the stack's read port and reported within 5 cycles.
+     - ``make test-top-inject_load`` (64 double-bit injections at every slot phase with the bank's read
+       port busy: 10 cycles, 14 behind two queued injections; active mask 4, stack entry 5),
+       ``make test-rf`` (reads displaced by an injection, verify report 8 cycles after the pulse),
+       ``make test-div`` (stack read-back reported 3 cycles after the injection)
 
 Second review
 -------------

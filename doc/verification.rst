@@ -598,11 +598,8 @@ model as usual. All of them run from seed 21 and are part of ``make test-top``.
        partition enabled, it must run a kernel through more than one scrub pass (``SCRUB_INTERVAL`` 16)
        without halting again
    * - ``latent_enable``
-     - an unverified double-bit injection into row 63 of the DISABLED partition 1, found by the scrubber
-       (``SCRUB_INTERVAL`` 16), which must set ``ecc_double`` and leave the partition DISABLED. The fault
-       is cleared and the partition enabled 2 to 46 cycles before the scrubber's next visit of the row, in
-       45 steps one cycle apart. The region clear must remove the error, so the partition must reach
-       RUNNING with ``launch_ready_o[1]`` and no fault at every step
+     - a latent double-bit error in a row of the DISABLED partition 1 and verified injections into its
+       region during the clear, see Injection and enable tests below
    * - ``done_stall``
      - ``done_ready_i`` low for 4,000 cycles while eight warps of partition 0 finish and 24 launches of
        64 registers are offered to a one-block partition 3. At most two launches may be taken while
@@ -632,8 +629,9 @@ model as usual. All of them run from seed 21 and are part of ``make test-top``.
        new warps in the same slots must run their own code
    * - ``dead_row``
      - a verified double-bit injection and a scrub-found one (``SCRUB_INTERVAL`` 16) in rows of a just
-       killed partition 1, then ``INJECT_MASK`` on the active mask of a warp of partition 2 (latency
-       measured) and on the bottom stack entry of a warp that pops it later
+       killed partition 1, each of which must set ``UNOWNED[1]`` and no flag of the DISABLED partition
+       (the verified one within 16 cycles), then ``INJECT_MASK`` on the active mask of a warp of
+       partition 2 (latency measured) and on the bottom stack entry of a warp that pops it later
    * - ``barrier_trap``
      - a CTA of four warps in which warp 2 traps on a misaligned store before ``BAR``. The other three
        must pass the barrier and complete OK
@@ -644,16 +642,18 @@ at which both ``irq_o`` and the fault class on ``fault_status_o`` show the fault
 
 These tests read the specification as follows where it leaves a choice:
 
-* A double-bit error in a row of a DISABLED partition sets that partition's ``FAULT.ecc_double`` and
-  leaves it DISABLED. It is not reported as unowned.
 * An ECC error in a read that a kill discards may or may not be reported, so a killed partition may end
   in DISABLED or HALTED. Other partitions must not see it.
-* ``INJECT_MASK.entry`` counts from the bottom of the warp's stack, and a stack-entry error has no
-  latency bound from the write because it is found when the entry is popped.
+* ``INJECT_MASK.entry`` counts from the bottom of the warp's stack.
 * A warp resident at a kill may still complete OK if its last instruction retired before the kill took
   effect.
 * The isolation target is met when every loaded window has at least 250 issues and the smallest is at
   least 98% of the mean solo window. With all levels equal the figure is printed and not checked.
+
+In ``isolation`` and every variant in which partition 0 has the highest level, its ``WD_STARVE`` is
+64 with its interrupt enabled (``+ISOLATION_STARVE=<n>`` sets another limit, 0 none). ``irq_o[0]`` must
+stay low and ``FAULT`` of partition 0 must read 0 at the end. The variants with equal levels arm no
+limit, because there the specification lets partition 0 be passed over.
 
 Measured with ``make test-top-isolation*``, partition 0 issued 256 in every loaded window in every
 variant, judged on the window checker's estimate, except ``isolation_saturate_equal``, whose worst window
@@ -662,6 +662,108 @@ least 230 and at most 282 issues of partition 0 by the checker's bounds. In the 
 scenario partitions 1, 2 and 3 retired about 10, 130 and 110 instructions per window. Partition 1 is
 held by its memory, because each of its loads needs 32 lines and it has 16 tags on a 400-cycle memory.
 The whole ``make test-top`` takes about six minutes of wall time with two jobs.
+
+Injection and enable tests
+--------------------------
+
+These tests check the injection latency under bank load, the scrub and verify reports around an enable
+and the starvation watchdog at a limit of 64. ``inject_load`` and ``latent_enable`` are in
+``dv/tests/ksc_review_tests.svh``, ``watchdog_starve_64`` in ``dv/tests/ksc_corner_tests.svh``. Every
+retire, completion and the final memory are checked against the model, and all three are part of
+``make test-top``. ``inject_load`` and ``watchdog_starve_64`` run from seed 61, ``latent_enable`` from
+seed 21.
+
+The tests see the register banks through a probe (``dv/tests/ksc_rf_load_probe.sv``) that is bound into
+``ksc_regfile`` and reads only its ports. It samples ``rd_req_i``, ``wr_i`` and ``rd_blocked_o`` at the
+falling edge and keeps, for each bank, the run of cycles in which the read port was taken (by a
+collector read, or blocked by the flag of the cycle before), the cycles of the scrub reads (a read port
+blocked for one cycle alone) and the last write of every lane to each row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it does
+   * - ``inject_load``
+     - partition p owns the slots with slot mod 4 equal to p, so a register of a warp names the same bank
+       in every slot of its partition. Partitions 0 to 2 (budget 320, slack reclaim on) each keep eight
+       warps of IMAD and FFMA instructions that read three registers of one bank, with an ``SSY`` and
+       ``SYNC`` pair after every 12 of them, and all three aim at the bank that the next injections
+       target. Partition 3 (budget 64, ``CU_MIN`` 1, ``irq_en``) takes the injections, and each one
+       halts it, after which it is cleared, enabled and given a new warp. The test writes 64 verified
+       double-bit ``INJECT_RF`` errors into rows of partition 3, 16 per bank at the 16 window positions
+       modulo 16, then the same 64 each behind two verified single-bit injections written back to back
+       just before it, then 16 active-mask and 16 stack-entry ``INJECT_MASK`` writes (entry 0 of a warp
+       that loops inside one ``SSY``). A double-bit write is made only when the probe shows the bank's
+       read port taken in each of the 16 cycles before it. The cycles from the access phase to the class
+       on ``fault_status_o`` and to ``irq_o`` are measured apart, and each must be at most 16. Every kind
+       must cover all 16 phases, and partitions 0 to 2 must run bit-exact and show no fault
+   * - ``latent_enable``
+     - an unverified double-bit error in row 63 of the DISABLED partition 1 (``SCRUB_INTERVAL`` 16) must
+       set ``UNOWNED[1]`` and no flag. Then the error is planted again and the partition enabled 38
+       times, so that the scrubber's next read of the row falls L cycles after the access phase e of
+       ``CMD.enable``, for L from -8 to 12 and from 8 cycles before to 8 cycles after the clear's write of
+       the row. The planting write avoids the bank's scrub slot, so the read is due at a known cycle, and
+       the probe must show it there. Each time the partition must reach RUNNING with
+       ``launch_ready_o[1]``, never show a fault class or ``irq_o[1]``, end with ``FAULT`` 0, and
+       ``UNOWNED[1]`` must be set exactly when the read came no later than the clear's write of the row.
+       Then, with the scrubber off, a verified double-bit injection into the region is written at every
+       cycle from e + 4 to 10 cycles before the clear's last write. Each must set ``UNOWNED[1]`` within 16
+       cycles and no flag, and one written 8 cycles after the clear must halt the partition
+   * - ``watchdog_starve_64``
+     - levels 3, 0, 2 and 1, budgets 320, 64, 320 and 320, ``CU_MIN`` 0 for partition 1, ``WD_STARVE`` 64
+       on partitions 0 and 1 with their interrupts enabled, and an I-cache of 1 to 2 cycles without
+       stalls. Partitions 0, 2 and 3 keep eight ALU warps each, and partition 1 runs four.
+       ``FAULT.starve`` and ``irq_o[1]`` must rise with partition 1 RUNNING and in budget, no earlier than
+       window position 64, and no other partition may show a flag. Then the limit is written 0, the flag
+       is cleared, the other partitions stop launching, and every warp of partition 1 must complete OK
+
+Partition 1 has no collector minimum in ``watchdog_starve_64``. With a reserved minimum it is the only
+partition that may take the last free unit, so it is granted whenever the units run short, and its count
+never reaches the limit (``watchdog_starve`` does not trip at 8 or 16 for that reason). Without one it is
+eligible only when a partition at a higher level could take the same unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Result
+   * - ``make test-top-inject_load``
+     - worst to the status and ``irq_o``: double-bit 10 cycles (all 64, at every phase, with the bank's
+       read port busy before each), double-bit behind two queued injections 14 cycles, active mask 4,
+       stack entry 5, limit 16, met
+   * - ``make test-top-latent_enable``
+     - 38 enables, 30 reads before the clear's write of the row reported unowned, 8 after it found
+       nothing, no fault and ``launch_ready_o[1]`` at every step. The clear wrote the region from e + 4 to
+       e + 66. 53 verified injections during the clear each set ``UNOWNED[1]`` (seen at most 10 cycles
+       after the access phase, by APB reads every two cycles), and the one at e + 74 halted the partition
+   * - ``make test-top-watchdog_starve_64``
+     - ``irq_o[1]`` rose in cycle 1,151, at window position 113, met
+   * - ``make test-top-isolation``
+     - ``FAULT`` of partition 0 read 0 with ``WD_STARVE`` 64, and ``irq_o[0]`` stayed low
+
+On the RTL before the register-file and divergence changes (main at commit 1cf2cae, run in a scratch
+copy), ``inject_load`` measured 10 cycles for every single double-bit injection, with the bank's read
+port busy, and no stack-entry injection was reported within 200 cycles of its write at any of the 16
+phases, because the flipped entry was found only at its next pop. In the merged tree of these runs the
+simulator also reported assertion failures of the collector's staging queue (``PushKnown_A``) and of the
+writeback pool (``HalfOneSameInst``) in every top-level test, so each make target above exited non-zero
+although the test printed its pass line. The results are the tests' own checks.
+
+The tests read the specification as follows:
+
+* At most one instruction issues per cycle and it reads at most three registers, so no traffic keeps all
+  four read ports busy in one cycle. ``inject_load`` keeps the injected bank's port busy in every cycle
+  before each double-bit write, and moves the flood from bank to bank.
+* The phase of an injection is the window position of its access phase modulo 16. ``WINDOW`` and the
+  reserved-slot counter both start when the units leave reset, so the 16 positions cover every slot
+  phase whatever the offset between them.
+* A latent error is not lost when it is reported in ``UNOWNED[1]``, or when the clear writes its row
+  before any read finds it.
+* A verify event arrives 9 cycles after the access phase with the engine idle. ``latent_enable`` expects
+  ``UNOWNED[1]`` only for writes at least 10 cycles before the clear's last write, and a halt for one 8
+  cycles after it.
 
 Target tests
 ------------

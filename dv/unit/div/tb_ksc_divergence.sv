@@ -755,6 +755,17 @@ module tb_ksc_divergence;
     $display("[div]   both warps finished, max depth %0d", m_max_depth[8]);
   endtask
 
+  // Pulse a stack-entry parity injection for one cycle
+  task automatic pulse_stack_inject(int s, int entry);
+    mask_inject = '0;
+    mask_inject.valid = 1'b1;
+    mask_inject.slot = slot_t'(s);
+    mask_inject.on_stack = 1'b1;
+    mask_inject.entry = 4'(entry);
+    @(negedge clk);
+    mask_inject = '0;
+  endtask
+
   // Planted parity and subset faults
   task automatic test_faults();
     ctrl_done_t done;
@@ -786,14 +797,8 @@ module tb_ksc_divergence;
     fault_cycle.delete();
     send_ctrl(13, OP_SSY, 32'h100, 32'h800, '1, TRAP_NONE, done, ret);
     send_ctrl(13, OP_SSY, 32'h108, 32'h900, '1, TRAP_NONE, done, ret);
-    mask_inject = '0;
-    mask_inject.valid = 1'b1;
-    mask_inject.slot = 5'd13;
-    mask_inject.on_stack = 1'b1;
-    mask_inject.entry = 4'd1;
     inject_cycle = cyc;
-    @(negedge clk);
-    mask_inject = '0;
+    pulse_stack_inject(13, 1);
     repeat (5) @(negedge clk);
     check(
         faults_seen.size() == 1 && faults_seen[0].fault == FAULT_MASK_PARITY &&
@@ -814,23 +819,13 @@ module tb_ksc_divergence;
     faults_seen.delete();
     launch(16, '1);
     send_ctrl(16, OP_SSY, 32'h100, 32'h800, '1, TRAP_NONE, done, ret);
-    mask_inject.valid = 1'b1;
-    mask_inject.slot = 5'd16;
-    mask_inject.on_stack = 1'b1;
-    mask_inject.entry = 4'd1;
-    @(negedge clk);
-    mask_inject = '0;
+    pulse_stack_inject(16, 1);
     repeat (6) @(negedge clk);
     check(faults_seen.size() == 0, "a flip at the stack depth was reported");
 
     // Flip an entry that a later push rewrites: no fault
     faults_seen.delete();
-    mask_inject.valid = 1'b1;
-    mask_inject.slot = 5'd13;
-    mask_inject.on_stack = 1'b1;
-    mask_inject.entry = 4'd2;
-    @(negedge clk);
-    mask_inject = '0;
+    pulse_stack_inject(13, 2);
     send_ctrl(13, OP_SSY, 32'h118, 32'hA00, '1, TRAP_NONE, done, ret);
     send_ctrl(13, OP_SYNC, 32'h120, 0, '1, TRAP_NONE, done, ret);
     check(ret.cause == TRAP_NONE && done.pc == 32'hA00 && faults_seen.size() == 0,

@@ -409,6 +409,11 @@ module tb_ksc_safety;
     if (!write1 && !err1) begin
       check($sformatf("back-to-back read %03h", addr1), prdata, want1);
     end
+    end_transfer();
+  endtask
+
+  // Close an APB transfer at the next edge
+  task automatic end_transfer();
     @(posedge clk);
     #InputDelay;
     psel = 1'b0;
@@ -606,11 +611,7 @@ module tb_ksc_safety;
                                                    fault: FAULT_ECC_DOUBLE};
       if (c == access + hold) clear_held[p] = 1'b0;
     end
-    @(posedge clk);
-    #InputDelay;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
+    end_transfer();
     fault_evt = '0;
     if (irq[p] === 1'b1) irq_seen = 1'b1;
     rd_value(RegUnowned, unowned);

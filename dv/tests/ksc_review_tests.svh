@@ -8,8 +8,58 @@ localparam bit [11:0] PartTags = 12'h34;
 localparam word_t CmdDrain = 32'h2;
 localparam word_t CmdKill = 32'h4;
 localparam word_t CtrlIrqEnable = 32'h100;
+localparam word_t CtrlSlackEnable = 32'h10;
+localparam bit [11:0] PartStarveLimit = 12'h20;
+localparam word_t FaultStarveBit = 32'h100;
 localparam word_t FaultClearAll = 32'h3FF;
 localparam int FaultLimit = 16;
+
+// Port use of the register banks, noted by the probe bound into the register file. Cycles count from
+// the first cycle out of reset.
+class ksc_bank_load;
+  static longint          cycles;
+  static longint unsigned reads[NumBanks];
+  static longint unsigned blocked[NumBanks];
+  static int unsigned     busy_run[NumBanks];
+  static longint          scrub_reads[NumBanks][$];
+  static longint          row_written[NumBanks][128];
+
+  static function void note_scrub_read(int bank);
+    scrub_reads[bank].push_back(cycles);
+    if (scrub_reads[bank].size() > 256) void'(scrub_reads[bank].pop_front());
+  endfunction
+
+  // Give the latest scrub read of a bank at or before a cycle, or -1
+  static function longint scrub_read_before(int bank, longint at);
+    for (int i = scrub_reads[bank].size() - 1; i >= 0; i--)
+      if (scrub_reads[bank][i] <= at) return scrub_reads[bank][i];
+    return -1;
+  endfunction
+
+  static function bit scrub_read_at(int bank, longint at);
+    foreach (scrub_reads[bank][i]) if (scrub_reads[bank][i] == at) return 1;
+    return 0;
+  endfunction
+
+  // Give the last write of every lane to rows [first, last) of any bank after a cycle, or -1
+  static function longint last_row_write(int first, int last, longint after);
+    longint found = -1;
+    for (int b = 0; b < NumBanks; b++)
+      for (int r = first; r < last; r++)
+        if (row_written[b][r] > after && row_written[b][r] > found) found = row_written[b][r];
+    return found;
+  endfunction
+
+  // Give the first write of every lane to rows [first, last) after a cycle, counting only each row's
+  // latest write, or -1
+  static function longint first_row_write(int first, int last, longint after);
+    longint found = -1;
+    for (int b = 0; b < NumBanks; b++)
+      for (int r = first; r < last; r++)
+        if (row_written[b][r] > after && (found < 0 || row_written[b][r] < found)) found = row_written[b][r];
+    return found;
+  endfunction
+endclass
 
 // Scoreboard that also accepts warps that may be killed or halted
 class ksc_review_scoreboard extends ksc_scoreboard;
@@ -140,7 +190,8 @@ typedef enum {
   SHAPE_LOSSY,
   SHAPE_BANK0_MIX,
   SHAPE_BANK0_LOAD,
-  SHAPE_BANK0_INT
+  SHAPE_BANK0_INT,
+  SHAPE_BANK_FLOOD
 } review_shape_e;
 
 class ksc_review_test extends ksc_test;
@@ -148,6 +199,7 @@ class ksc_review_test extends ksc_test;
   ksc_kernel_gen        body_gen;
   word_t                code_next = 32'h0400_0000;
   bit                   stop_feed;
+  int                   flood_bank;
   bit                   watch_part[NumParts];
   int unsigned          watch_hits[NumParts];
   int unsigned          accepted_by_part[NumParts];
@@ -209,6 +261,7 @@ class ksc_review_test extends ksc_test;
           else void'(k.add(ksc_asm::ldg(g.pick_dest(), ksc_kernel_gen::RegStrided,
                                         4 * $urandom_range(0, 63))));
         end
+        SHAPE_BANK_FLOOD: flood_ops(k, g, part, 12);
         default: void'(k.add(bank0_op(g, shape, part)));
       endcase
     end
@@ -240,6 +293,25 @@ class ksc_review_test extends ksc_test;
     rd = g.pick_dest();
     if ($urandom_range(0, 3) == 0) return ksc_asm::imad(rd, r, r + 4, r + 8);
     return ksc_asm::ffma(rd, r, r + 4, r + 8, g.pick_rm());
+  endfunction
+
+  // Read three registers of flood_bank, given slots of partition p with slot mod 4 equal to p, into
+  // registers that no flood op reads. Then push and pop one stack entry, so the divergence unit is busy
+  // too.
+  function void flood_ops(ksc_kernel k, ksc_kernel_gen g, int part, int count);
+    int first = 4 + (flood_bank - part + NumBanks) % NumBanks;
+    int dests[$];
+    int push;
+    for (int r = ksc_kernel_gen::FirstFree; r < 16; r++)
+      if (!(r inside {first, first + 4, first + 8})) dests.push_back(r);
+    for (int n = 0; n < count; n++) begin
+      int rd = dests[$urandom_range(0, dests.size() - 1)];
+      if (n % 2 == 0) void'(k.add(ksc_asm::imad(rd, first, first + 4, first + 8)));
+      else void'(k.add(ksc_asm::ffma(rd, first, first + 4, first + 8, g.pick_rm())));
+    end
+    push = k.add(ksc_asm::ssy(0));
+    void'(k.add(ksc_asm::sync()));
+    k.patch(push, k.here());
   endfunction
 
   // Write only registers in bank 0, given slots of partition p with slot mod 4 equal to p - 1
@@ -348,32 +420,65 @@ class ksc_review_test extends ksc_test;
   // Write a register and count cycles from its access phase until a fault shows at the ports
   task timed_fault_write(bit [11:0] addr, word_t data, int part, fault_class_e cls,
                          output int latency);
+    longint access;
+    int to_status;
+    int to_irq;
+    timed_fault_split(addr, data, part, cls, access, to_status, to_irq);
+    latency = (to_irq < 0 || to_status < 0) ? -1 : (to_irq > to_status ? to_irq : to_status);
+  endtask
+
+  // Give the cycle of the access phase, and the cycles from it to the class on fault_status_o and to
+  // irq_o, each -1 when not seen within the limit
+  task timed_fault_split(bit [11:0] addr, word_t data, int part, fault_class_e cls,
+                         output longint access, output int to_status, output int to_irq,
+                         input int limit = 400);
     bit written = 0;
     int edge_count = 0;
-    int access = -1;
+    int access_edge = -1;
     int irq_seen = -1;
     int class_seen = -1;
+    access = -1;
     fork
       begin
         env.apb.write(addr, data);
         written = 1;
       end
     join_none
-    while ((irq_seen < 0 || class_seen < 0) && edge_count < 400) begin
+    while ((irq_seen < 0 || class_seen < 0) && edge_count < limit) begin
       @(posedge env.vif.clk);
       edge_count++;
-      if (access < 0 && env.vif.psel && env.vif.penable && env.vif.pwrite && env.vif.paddr == addr)
-        access = edge_count;
-      if (access >= 0 && irq_seen < 0 && env.vif.irq[part] === 1'b1) irq_seen = edge_count;
-      if (access >= 0 && class_seen < 0 && env.vif.fault_status[part].fault === cls)
+      if (access_edge < 0 && env.vif.psel && env.vif.penable && env.vif.pwrite && env.vif.paddr == addr)
+      begin
+        access_edge = edge_count;
+        access = ksc_clock::cycle;
+      end
+      if (access_edge >= 0 && irq_seen < 0 && env.vif.irq[part] === 1'b1) irq_seen = edge_count;
+      if (access_edge >= 0 && class_seen < 0 && env.vif.fault_status[part].fault === cls)
         class_seen = edge_count;
     end
     wait (written);
-    latency = (irq_seen < 0 || class_seen < 0) ? -1 :
-              (irq_seen > class_seen ? irq_seen : class_seen) - access;
+    to_status = class_seen < 0 ? -1 : class_seen - access_edge;
+    to_irq = irq_seen < 0 ? -1 : irq_seen - access_edge;
     $display("[test] %s: write %03h = %08h, irq_o[%0d] after %0d cycles, class %s after %0d cycles",
-             name, addr, data, part, irq_seen < 0 ? -1 : irq_seen - access,
-             cls.name(), class_seen < 0 ? -1 : class_seen - access);
+             name, addr, data, part, to_irq, cls.name(), to_status);
+  endtask
+
+  // Write a register, then poll UNOWNED until bit 1 shows, and give the cycles from the write's access
+  // phase to the access phase of the read that first saw it, or -1
+  task timed_unowned_write(bit [11:0] addr, word_t data, output int latency, output longint access,
+                           input int limit = 40);
+    longint seen;
+    word_t unowned;
+    @(posedge env.vif.clk);
+    access = ksc_bank_load::cycles + 2;
+    env.apb.write(addr, data);
+    do begin
+      seen = ksc_bank_load::cycles + 2;
+      env.apb.read(RegUnowned, unowned);
+    end while (!unowned[1] && seen - access < limit);
+    latency = unowned[1] ? int'(seen - access) : -1;
+    $display("[test] %s: write %03h = %08h, UNOWNED[1] seen %0d cycles after its access phase", name,
+             addr, data, latency);
   endtask
 
   function word_t inject_rf(int bank, int row, int word, int bit0, int bit1, bit two_bits,
@@ -473,6 +578,7 @@ class ksc_isolation_test extends ksc_review_test;
   bit            bank0_slots;
   bit            solo_only_part0 = 1;
   int            level[NumParts] = '{3, 0, 0, 0};
+  int            starve_limit = 64;
 
   function new(ksc_env env, string name, string variant);
     super.new(name, env);
@@ -517,7 +623,11 @@ class ksc_isolation_test extends ksc_review_test;
     endcase
     void'($value$plusargs("NOISE_DEPTH=%d", noise_depth));
     void'($value$plusargs("BUSY_DEPTH=%d", busy_depth));
+    void'($value$plusargs("ISOLATION_STARVE=%d", starve_limit));
     if ($test$plusargs("MIXED_ROLES")) split_roles = 0;
+
+    // Partition 0 may be passed over at equal levels, so only a partition 0 above the others is armed
+    if (level[0] <= level[1] || level[0] <= level[2] || level[0] <= level[3]) starve_limit = 0;
   endfunction
 
   virtual task configure();
@@ -525,6 +635,13 @@ class ksc_isolation_test extends ksc_review_test;
     for (int p = 1; p < NumParts; p++) env.apb.write(part_reg(p, PartCuMin), 1);
     env.apb.write(part_reg(0, PartCuMin), 3);
     for (int p = 0; p < NumParts; p++) env.apb.write(part_reg(p, PartCtrl), level[p]);
+
+    // Arm the starvation watchdog of partition 0 with its interrupt, which must never rise
+    if (starve_limit > 0) begin
+      env.apb.write(part_reg(0, PartCtrl), level[0] | CtrlIrqEnable);
+      env.apb.write(part_reg(0, PartStarveLimit), starve_limit);
+      watch_part[0] = 1;
+    end
 
     // Give partition p the slots with slot mod 4 equal to p - 1, so each can aim at bank 0
     if (bank0_slots) begin
@@ -594,6 +711,12 @@ class ksc_isolation_test extends ksc_review_test;
     $display("[test] %s: interference retires by partition 1 %0d, 2 %0d, 3 %0d; memory up to %0d outstanding",
              name, rsb.part_retires[1], rsb.part_retires[2], rsb.part_retires[3],
              env.memory.max_outstanding);
+    if (starve_limit > 0) begin
+      word_t fault;
+      env.apb.read(part_reg(0, PartFault), fault);
+      $display("[test] %s: partition 0 FAULT %08h with WD_STARVE %0d", name, fault, starve_limit);
+      if (fault != 0) env.sb.fail($sformatf("partition 0 FAULT %08h with WD_STARVE %0d", fault, starve_limit));
+    end
   endtask
 
   // Judge the target on the own count, once every instruction of the measured windows has retired
@@ -746,32 +869,52 @@ class ksc_latent_error_test extends ksc_review_test;
   endtask
 endclass
 
-// Latent double-bit error reached by the scrubber while the region clear after an enable is under way
+// Latent double-bit error reached by the scrubber at every cycle around an enable, and verified
+// injections into the region while it is cleared
 class ksc_latent_enable_test extends ksc_review_test;
+  localparam int Part = 1;
   localparam int Bank = 0;
   localparam int Row = 63;
+  localparam int RegionFirst = 32;
+  localparam int RegionLast = 64;
   localparam int Pass = 2048;
-  localparam int LeadFirst = 2;
-  localparam int LeadLast = 46;
-  localparam int LeadStep = 1;
+  localparam int SlotPeriod = 16;
+  localparam int ScrubReport = 3;
+  int lead_first = -8;
+  int lead_last = 12;
+  int lead_around = 8;
+  int trials;
+  int row_span;
+  int unowned_seen;
+  int cleared_first;
+  int verify_trials;
+  int worst_unowned = -1;
+  int clear_span;
+  longint scrub_read;
 
   function new(ksc_env env);
     super.new("latent_enable", env);
+    env.watchdog_cycles = 400_000;
+    void'($value$plusargs("LEAD_FIRST=%d", lead_first));
+    void'($value$plusargs("LEAD_LAST=%d", lead_last));
+    void'($value$plusargs("LEAD_AROUND=%d", lead_around));
   endfunction
 
   virtual task configure();
     env.apb.write(RegScrubInterval, 16);
-    env.apb.write(part_reg(1, PartCtrl), CtrlIrqEnable);
-    expect_faults(1);
+    env.apb.write(part_reg(Part, PartCtrl), CtrlIrqEnable);
+    expect_faults(Part);
   endtask
 
-  // Give the cycle in which irq_o[1] is first seen high, or -1 after a limit
-  task wait_irq(int limit, output longint seen);
-    seen = -1;
-    for (int n = 0; n < limit && seen < 0; n++) begin
-      @(posedge env.vif.clk);
-      if (env.vif.irq[1] === 1'b1) seen = ksc_clock::cycle;
-    end
+  function string signed_text(longint value);
+    return $sformatf("%s%0d", value < 0 ? "-" : "+", value < 0 ? -value : value);
+  endfunction
+
+  // Read a register at the next edge, and give the cycle of its access phase
+  task read_at(bit [11:0] addr, output word_t data, output longint access);
+    @(posedge env.vif.clk);
+    access = ksc_bank_load::cycles + 2;
+    env.apb.read(addr, data);
   endtask
 
   // Write CMD.enable and give the cycle of its access phase
@@ -780,79 +923,215 @@ class ksc_latent_enable_test extends ksc_review_test;
     access = -1;
     fork
       begin
-        env.apb.write(part_reg(1, PartCmd), CmdEnable);
+        env.apb.write(part_reg(Part, PartCmd), CmdEnable);
         written = 1;
       end
     join_none
     while (!written) begin
       @(posedge env.vif.clk);
       if (access < 0 && env.vif.psel && env.vif.penable && env.vif.pwrite &&
-          env.vif.paddr == part_reg(1, PartCmd))
-        access = ksc_clock::cycle;
+          env.vif.paddr == part_reg(Part, PartCmd))
+        access = ksc_bank_load::cycles;
     end
   endtask
 
-  virtual task stimulus();
-    int waited;
-    int trial = 0;
-    int halts = 0;
+  // Wait for the rising edge that ends a cycle
+  task wait_until(longint at);
+    while (ksc_bank_load::cycles < at) @(posedge env.vif.clk);
+  endtask
+
+  // Watch irq_o and fault_status_o of the partition for some cycles, and give the cycle in which
+  // launch_ready_o rose
+  task watch_partition(int span, string what, output longint ready);
+    bit shown = 0;
+    ready = -1;
+    repeat (span) begin
+      @(posedge env.vif.clk);
+      if (ready < 0 && env.vif.launch_ready[Part] === 1'b1) ready = ksc_bank_load::cycles;
+      if (!shown && (env.vif.irq[Part] !== 1'b0 || env.vif.fault_status[Part].fault !== FAULT_NONE ||
+                     env.vif.fault_status[Part].halted !== 1'b0)) begin
+        shown = 1;
+        env.sb.fail($sformatf("%s: partition %0d shows a fault in cycle %0d (class %s, irq %b)", what,
+                              Part, ksc_bank_load::cycles, env.vif.fault_status[Part].fault.name(),
+                              env.vif.irq[Part]));
+      end
+    end
+  endtask
+
+  // Check the outcome registers and clear UNOWNED
+  task expect_registers(string what, part_state_e want, bit unowned);
+    word_t data;
     part_state_e state;
     word_t fault;
+    read_state(Part, state, fault);
+    env.apb.read(RegUnowned, data);
+    if (state != want || fault != 0 || data[1] != unowned)
+      env.sb.fail($sformatf("%s: state %s FAULT %08h UNOWNED %0h, expected %s, no flag and UNOWNED[1] %0d",
+                            what, state.name(), fault, data, want.name(), unowned));
+    env.apb.write(RegUnowned, 32'h3);
+  endtask
 
-    for (int lead = LeadFirst; lead <= LeadLast; lead += LeadStep) begin
-      longint found;
-      longint due;
-      longint access;
-      longint irq_at = -1;
-      longint ready_at = -1;
-
-      // Leave a latent error in the last row of the DISABLED partition and time the scrubber's visit
-      write_inject(inject_rf(Bank, Row, trial, 3, 17, 1, 0));
-      wait_irq(Pass + 200, found);
-      if (found < 0) begin
-        env.sb.fail($sformatf("lead %0d: the scrubber never reported the latent error in row %0d", lead,
-                              Row));
-        return;
-      end
-      read_state(1, state, fault);
-      if (state != PART_DISABLED || !fault[0])
-        env.sb.fail($sformatf("lead %0d: scrub of the DISABLED partition left state %s FAULT %08h", lead,
-                              state.name(), fault));
-      env.apb.write(part_reg(1, PartFault), FaultClearAll);
-      wait_cycles(2);
-      if (env.vif.irq[1] !== 1'b0) env.sb.fail($sformatf("lead %0d: irq_o[1] high after the clear", lead));
-
-      // Enable so that the next visit of the row falls inside the region clear
-      due = found + Pass;
-      while (ksc_clock::cycle < due - lead - 2) wait_cycles(1);
-      enable_timed(access);
-      for (int n = 0; n < 300; n++) begin
-        @(posedge env.vif.clk);
-        if (irq_at < 0 && env.vif.irq[1] === 1'b1) irq_at = ksc_clock::cycle;
-        if (ready_at < 0 && env.vif.launch_ready[1] === 1'b1) ready_at = ksc_clock::cycle;
-      end
-      read_state(1, state, fault);
-      $display("[test] %s: enable at cycle %0d with the scrub report of row %0d due %0d cycles later, launch_ready_o[1] after %0d, irq_o[1] after %0d, state %s, FAULT %08h",
-               name, access, Row, due - access, ready_at < 0 ? -1 : ready_at - access,
-               irq_at < 0 ? -1 : irq_at - access, state.name(), fault);
-      if (irq_at >= 0 || state != PART_RUNNING || ready_at < 0) begin
-        halts++;
-        env.sb.fail($sformatf("lead %0d: the latent error halted partition 1 after its enable (state %s, FAULT %08h)",
-                              due - access, state.name(), fault));
-      end
-
-      // Return to DISABLED for the next trial
-      if (state == PART_RUNNING) env.apb.write(part_reg(1, PartCmd), CmdDrain);
-      else env.apb.write(part_reg(1, PartFault), FaultClearAll);
-      wait_state(1, PART_DISABLED, 500, waited);
-      env.apb.write(part_reg(1, PartFault), FaultClearAll);
-      trial++;
+  // Wait until the scrubber reports the latent error, and give the cycle of that scrub read
+  task find_latent(output longint read);
+    word_t data;
+    longint access;
+    longint start = ksc_bank_load::cycles;
+    read = -1;
+    do read_at(RegUnowned, data, access);
+    while (!data[1] && access - start < Pass + 200);
+    if (!data[1]) begin
+      env.sb.fail($sformatf("the scrubber never reported the latent error in row %0d", Row));
+      return;
     end
-    $display("[test] %s: %0d of %0d enables halted by the latent error", name, halts, trial);
+    read = ksc_bank_load::scrub_read_before(Bank, access - ScrubReport - 1);
+    $display("[test] %s: latent error of row %0d found by the scrub read in cycle %0d, UNOWNED[1] read in cycle %0d",
+             name, Row, read, access);
+  endtask
 
-    // Run a warp on the partition once more
-    env.enable(1);
-    launch_shape(1, SHAPE_ALU, 8, 200, 1);
+  // Flip two bits of the row without verify, clear of every scrub read slot of the bank
+  task plant_latent(longint read);
+    while ((ksc_bank_load::cycles - read) % SlotPeriod != 3) @(posedge env.vif.clk);
+    write_inject(inject_rf(Bank, Row, trials % 32, 3, 17, 1, 0));
+  endtask
+
+  task disable_partition();
+    int waited;
+    env.apb.write(part_reg(Part, PartCmd), CmdDrain);
+    wait_state(Part, PART_DISABLED, 500, waited);
+  endtask
+
+  // Enable the partition so that the next scrub read of the row falls lead cycles after the access phase
+  task enable_around_scrub(int lead);
+    longint due = scrub_read + Pass;
+    longint access;
+    longint ready;
+    longint written;
+    longint cleared;
+    longint started;
+    bit seen;
+    string what = $sformatf("lead %0d", lead);
+    while (due - lead - 2 <= ksc_bank_load::cycles + 4) due += Pass;
+    wait_until(due - lead - 2);
+    enable_timed(access);
+    if (access != due - lead)
+      env.sb.fail($sformatf("%s: enable in cycle %0d, planned %0d", what, access, due - lead));
+    watch_partition(300, what, ready);
+    if (!ksc_bank_load::scrub_read_at(Bank, due))
+      env.sb.fail($sformatf("%s: no scrub read of bank %0d in cycle %0d", what, Bank, due));
+    written = ksc_bank_load::row_written[Bank][Row] > access ? ksc_bank_load::row_written[Bank][Row] : -1;
+    cleared = ksc_bank_load::last_row_write(RegionFirst, RegionLast, access);
+    started = ksc_bank_load::first_row_write(RegionFirst, RegionLast, access);
+    if (written < 0) env.sb.fail($sformatf("%s: the region clear never wrote row %0d of bank %0d", what, Row,
+                                           Bank));
+    if (ready < 0) env.sb.fail($sformatf("%s: launch_ready_o[%0d] never rose", what, Part));
+
+    // The read finds the error unless the clear wrote the row in an earlier cycle
+    seen = written < 0 || due <= written;
+    $display("[test] %s: %s, scrub read at e%s reported at e%s, clear from e%s to e%s, row written at e%s, launch_ready_o at e%s, error %s",
+             name, what, signed_text(due - access), signed_text(due + ScrubReport - access),
+             signed_text(started - access), signed_text(cleared - access), signed_text(written - access),
+             signed_text(ready - access),
+             seen ? "read before its clear" : "cleared before the read");
+    expect_registers(what, PART_RUNNING, seen);
+    if (cleared - access > clear_span) clear_span = cleared - access;
+    if (written - access > row_span) row_span = written - access;
+    if (seen) unowned_seen++;
+    else cleared_first++;
+    scrub_read = due;
+    disable_partition();
+  endtask
+
+  // Inject with verify into the region at an offset from the enable's access phase
+  task verify_during_clear(int offset, bit after_clear);
+    longint access;
+    longint ready;
+    longint injected;
+    longint cleared;
+    int latency;
+    int waited;
+    word_t value = inject_rf(offset % NumBanks, RegionFirst + offset % 32, offset % 32, 3, 17, 1, 1);
+    string what = $sformatf("verified injection at e+%0d", offset);
+    enable_timed(access);
+    wait_until(access + offset - 3);
+    if (!after_clear) begin
+      timed_unowned_write(RegInjectRf, value, latency, injected);
+      if (latency < 0 || latency > FaultLimit)
+        env.sb.fail($sformatf("%s: UNOWNED[1] seen after %0d cycles, limit %0d", what, latency,
+                              FaultLimit));
+      if (latency > worst_unowned) worst_unowned = latency;
+      watch_partition(100, what, ready);
+    end else begin
+      @(posedge env.vif.clk);
+      injected = ksc_bank_load::cycles + 2;
+      env.apb.write(RegInjectRf, value);
+      repeat (100) @(posedge env.vif.clk);
+    end
+    cleared = ksc_bank_load::last_row_write(RegionFirst, RegionLast, access);
+    $display("[test] %s: %s, access phase at e%s, clear done at e%s, %s", name, what,
+             signed_text(injected - access), signed_text(cleared - access),
+             after_clear ? "the partition must halt" : "UNOWNED[1] expected");
+    if (injected - access != offset)
+      env.sb.fail($sformatf("%s: access phase at e%s", what, signed_text(injected - access)));
+    if (!after_clear && injected + 9 > cleared - 1)
+      env.sb.fail($sformatf("%s: the injection was not made during the clear (done at e%s)", what,
+                            signed_text(cleared - access)));
+    if (after_clear) begin
+      part_state_e state;
+      word_t fault;
+      read_state(Part, state, fault);
+      if (!(state inside {PART_HALTING, PART_HALTED}) || !fault[0])
+        env.sb.fail($sformatf("%s: state %s FAULT %08h, expected a halt on ecc_double", what, state.name(),
+                              fault));
+      wait_state(Part, PART_HALTED, 500, waited);
+      env.apb.write(part_reg(Part, PartFault), FaultClearAll);
+      wait_state(Part, PART_DISABLED, 100, waited);
+      env.apb.write(RegUnowned, 32'h3);
+    end else begin
+      expect_registers(what, PART_RUNNING, 1);
+      disable_partition();
+    end
+    verify_trials++;
+  endtask
+
+  virtual task stimulus();
+    // A latent error in a row of the DISABLED partition is reported unowned
+    write_inject(inject_rf(Bank, Row, 0, 3, 17, 1, 0));
+    find_latent(scrub_read);
+    if (scrub_read < 0) return;
+    expect_registers("scrub of the DISABLED partition", PART_DISABLED, 1);
+    if (env.vif.irq[Part] !== 1'b0) env.sb.fail("irq_o[1] high after the scrub of the DISABLED partition");
+
+    // Step the enable over every cycle of the next scrub read's path, planting the error again each
+    // time, first around the enable and then around the clear's write of the row
+    for (int lead = lead_first; lead <= lead_last; lead++) begin
+      if (trials > 0) plant_latent(scrub_read);
+      enable_around_scrub(lead);
+      trials++;
+    end
+    for (int lead = row_span - lead_around; lead <= row_span + lead_around; lead++) begin
+      plant_latent(scrub_read);
+      enable_around_scrub(lead);
+      trials++;
+    end
+    if (cleared_first == 0 || unowned_seen == 0)
+      env.sb.fail("the leads never reached both a read before the clear and a read after it");
+    $display("[test] %s: %0d enables, the error read before its clear and reported unowned in %0d, cleared first in %0d",
+             name, trials, unowned_seen, cleared_first);
+
+    // Verified injections into the region at each cycle of its clear, with the scrubber off so that the
+    // rows they leave behind stay silent, then one after the clear
+    env.apb.write(RegScrubInterval, 0);
+    env.apb.write(RegUnowned, 32'h3);
+    for (int offset = 4; offset <= clear_span - 10; offset++) verify_during_clear(offset, 0);
+    verify_during_clear(clear_span + 8, 1);
+    $display("[test] %s: %0d verified injections during the clear, UNOWNED[1] at most %0d cycles after the access phase",
+             name, verify_trials - 1, worst_unowned);
+
+    // Run a warp on the partition once more, with the scrubber on
+    env.apb.write(RegScrubInterval, 16);
+    env.enable(Part);
+    watch_part[Part] = 1;
+    launch_shape(Part, SHAPE_ALU, 8, 200, 1);
   endtask
 endclass
 
@@ -1306,16 +1585,19 @@ class ksc_dead_row_test extends ksc_review_test;
     watch_part[3] = 1;
   endtask
 
-  task expect_flag_only(int part, string what);
+  // Check that a double-bit error in a row of a DISABLED partition was reported unowned only
+  task expect_unowned_only(int part, string what);
     part_state_e state;
     word_t fault;
+    word_t unowned;
     read_state(part, state, fault);
-    $display("[test] %s: %s, partition %0d state %s FAULT %08h", name, what, part, state.name(),
-             fault);
-    if (!fault[0] || state != PART_DISABLED)
-      env.sb.fail($sformatf("%s: partition %0d state %s FAULT %08h, expected DISABLED with ecc_double",
-                            what, part, state.name(), fault));
-    env.apb.write(part_reg(part, PartFault), FaultClearAll);
+    env.apb.read(RegUnowned, unowned);
+    $display("[test] %s: %s, partition %0d state %s FAULT %08h UNOWNED %0h", name, what, part,
+             state.name(), fault, unowned);
+    if (fault != 0 || state != PART_DISABLED || !unowned[1] || env.vif.irq[part] !== 1'b0)
+      env.sb.fail($sformatf("%s: partition %0d state %s FAULT %08h UNOWNED %0h irq %b, expected DISABLED, unowned and no flag",
+                            what, part, state.name(), fault, unowned, env.vif.irq[part]));
+    env.apb.write(RegUnowned, 32'h3);
   endtask
 
   virtual task stimulus();
@@ -1326,6 +1608,7 @@ class ksc_dead_row_test extends ksc_review_test;
     longint start;
     part_state_e state;
     word_t fault;
+    word_t unowned;
     done_status_e killed[$] = '{DONE_KILLED, DONE_OK};
     done_status_e faulted[$] = '{DONE_FAULTED, DONE_KILLED};
     fork
@@ -1337,23 +1620,23 @@ class ksc_dead_row_test extends ksc_review_test;
     while (rsb.started_in(1) < 6) wait_cycles(4);
     env.apb.write(part_reg(1, PartCmd), CmdKill);
     wait_state(1, PART_DISABLED, 3000, waited);
-    timed_fault_write(RegInjectRf, inject_rf(3, 33, 7, 2, 30, 1, 1), 1, FAULT_ECC_DOUBLE, latency);
+    timed_unowned_write(RegInjectRf, inject_rf(3, 33, 7, 2, 30, 1, 1), latency, start);
     if (latency < 0 || latency > FaultLimit)
-      env.sb.fail($sformatf("verified injection on a killed partition reported after %0d cycles",
+      env.sb.fail($sformatf("verified injection on a killed partition reported unowned after %0d cycles",
                             latency));
-    expect_flag_only(1, "verified injection after the kill");
-    env.apb.check(RegUnowned, 0);
+    expect_unowned_only(1, "verified injection after the kill");
 
     // Leave a latent error for the scrubber
     env.apb.write(RegScrubInterval, 16);
     start = ksc_clock::cycle;
     write_inject(inject_rf(2, 40, 20, 11, 12, 1, 0));
-    while (env.vif.irq[1] !== 1'b1 && ksc_clock::cycle - start < 3000) @(posedge env.vif.clk);
+    do env.apb.read(RegUnowned, unowned);
+    while (!unowned[1] && ksc_clock::cycle - start < 3000);
     found_after = ksc_clock::cycle - start;
     $display("[test] %s: scrubber reported the latent error after %0d cycles (pass 2,048)", name,
              found_after);
-    if (env.vif.irq[1] !== 1'b1) env.sb.fail("the scrubber never reported the latent double-bit error");
-    expect_flag_only(1, "scrub double-error on the killed partition's row");
+    if (!unowned[1]) env.sb.fail("the scrubber never reported the latent double-bit error");
+    expect_unowned_only(1, "scrub double-error on the killed partition's row");
     check_completions(1, killed, "kill");
 
     // Flip the parity of a running warp's active mask
@@ -1415,6 +1698,245 @@ class ksc_dead_row_test extends ksc_review_test;
   endfunction
 endclass
 
+// Injection latency under full bank traffic, at every phase of the reserved read slots
+class ksc_inject_load_test extends ksc_review_test;
+  localparam int Victim = 3;
+  localparam int SlotPeriod = 16;
+  localparam int FloodLength = 240;
+  localparam int RegionFirstRow = 96;
+  localparam int PositionFirst = 64;
+  localparam int PositionLast = 900;
+  localparam int SaturationWait = 20000;
+  int double_count = 64;
+  int mask_count = 16;
+  int worst_status[string];
+  int worst_irq[string];
+  int injections[string];
+  int saturated[string];
+  bit phase_seen[string][int];
+  longint unsigned reads_start[NumBanks];
+  longint unsigned cycles_start;
+
+  function new(ksc_env env);
+    string kinds[$] = '{"double_bit", "double_bit_queued", "active_mask", "stack_entry"};
+    super.new("inject_load", env);
+    rsb.expect_no_reclaim = 0;
+    void'($value$plusargs("DOUBLE_INJECTIONS=%d", double_count));
+    void'($value$plusargs("MASK_INJECTIONS=%d", mask_count));
+    foreach (kinds[i]) begin
+      worst_status[kinds[i]] = 0;
+      worst_irq[kinds[i]] = 0;
+      injections[kinds[i]] = 0;
+      saturated[kinds[i]] = 0;
+    end
+  endfunction
+
+  virtual task configure();
+    bit [1:0] owner[NumSlots];
+
+    // Give partition p the slots of residue p, so flood ops on R4, R8 and R12 read bank p
+    foreach (owner[s]) owner[s] = s % NumParts;
+    env.set_slot_owners(owner);
+
+    // Let the flooders reclaim past their budgets, since a bank takes a third of an issue per cycle
+    env.apb.write(part_reg(Victim, PartBudget), 64);
+    for (int p = 0; p < Victim; p++) env.apb.write(part_reg(p, PartBudget), 320);
+    env.apb.write(part_reg(Victim, PartCuMin), 1);
+    env.apb.write(part_reg(Victim, PartCtrl), CtrlIrqEnable);
+    for (int p = 0; p < Victim; p++) begin
+      env.apb.write(part_reg(p, PartCtrl), CtrlSlackEnable);
+      env.enable(p);
+      watch_part[p] = 1;
+    end
+    env.enable(Victim);
+    expect_faults(Victim);
+  endtask
+
+  // Loop for ever inside one reconvergence entry, so entry 0 stays below the stack depth
+  function ksc_kernel victim_kernel();
+    ksc_kernel k = build($sformatf("victim_%0d", rsb.launched_by_part[Victim]), SHAPE_ALU, 16, 0, 0,
+                         Victim);
+    int push;
+    int top;
+    void'(k.words.pop_back());
+    void'(k.add(ksc_asm::mov(6, 0)));
+    push = k.add(ksc_asm::ssy(0));
+    top = k.words.size();
+    void'(k.add(ksc_asm::iaddi(6, 6, 1)));
+    void'(k.add(ksc_asm::isetpi(2, 6, 32'h7FFF_FFFF, CMP_LT)));
+    void'(k.add(ksc_asm::guard(ksc_asm::bra(k.base + 8 * top), 2)));
+    void'(k.add(ksc_asm::sync()));
+    k.patch(push, k.here());
+    void'(k.add(ksc_asm::exit_warp()));
+    return k;
+  endfunction
+
+  // Launch the victim's warp and wait until it runs inside its loop
+  task start_victim(output int slot);
+    ksc_launch_item item;
+    ksc_kernel k = victim_kernel();
+    int id;
+    launch_kernel(k, Victim, 16, 1, item);
+    id = item.launch.launch_id;
+    while (!rsb.records.exists(id) || rsb.records[id].retired < k.words.size() - 1) wait_cycles(4);
+    slot = rsb.records[id].model.slot;
+  endtask
+
+  // Wait for an edge from which a write's access phase lands on the phase, inside the window and with
+  // the bank's read port taken in each of the last SlotPeriod cycles, and give the window position of
+  // that edge
+  task wait_phase(int phase, int bank, output int position, output longint at);
+    longint limit = ksc_clock::cycle + SaturationWait;
+    do begin
+      @(posedge env.vif.clk);
+      position = env.window.current_position();
+      at = ksc_clock::cycle;
+    end while ((position + 2 < PositionFirst || position + 2 > PositionLast ||
+                (position + 2) % SlotPeriod != phase ||
+                (bank >= 0 && ksc_bank_load::busy_run[bank] < SlotPeriod)) && at < limit);
+    if (at >= limit)
+      env.sb.fail($sformatf("bank %0d never had its read port busy for %0d cycles at phase %0d within %0d cycles",
+                            bank, SlotPeriod, phase, SaturationWait));
+  endtask
+
+  // Halt the victim through the injection, then clear it and enable it again
+  task recover_victim(string kind, bit reported);
+    int waited;
+    done_status_e ends[$] = '{DONE_FAULTED, DONE_KILLED};
+    if (!reported) begin
+      env.apb.write(part_reg(Victim, PartCmd), CmdKill);
+      wait_state(Victim, PART_DISABLED, 3000, waited);
+    end else begin
+      wait_state(Victim, PART_HALTED, 3000, waited);
+    end
+    while (rsb.done_by_part[Victim] < rsb.launched_by_part[Victim]) wait_cycles(4);
+    check_completions(Victim, ends, kind);
+    env.apb.write(part_reg(Victim, PartFault), FaultClearAll);
+    wait_state(Victim, PART_DISABLED, 200, waited);
+    env.enable(Victim);
+
+    // Wait until the region clear is done, so the rows belong to the victim again
+    while (env.vif.launch_ready[Victim] !== 1'b1) @(posedge env.vif.clk);
+    wait_cycles(4);
+  endtask
+
+  // Write one injection at a phase and note its latencies and the load of its bank
+  task inject_at(string kind, bit [11:0] addr, word_t value, fault_class_e cls, int phase, int bank,
+                 int ahead = 0);
+    longint access;
+    int to_status;
+    int to_irq;
+    int run;
+    int position;
+    longint start;
+    bit reported;
+    if (env.vif.irq[Victim] !== 1'b0 || env.vif.fault_status[Victim].fault !== FAULT_NONE)
+      env.sb.fail($sformatf("%s: partition %0d shows a fault before the injection", kind, Victim));
+    wait_phase((phase - 2 * ahead + SlotPeriod) % SlotPeriod, bank, position, start);
+    run = bank >= 0 ? int'(ksc_bank_load::busy_run[bank]) : 0;
+
+    // Queue verified single-bit injections into other rows of the bank ahead of the measured one, in
+    // back-to-back writes
+    for (int n = 0; n < ahead; n++)
+      env.apb.write(RegInjectRf, inject_rf(bank, RegionFirstRow + 32 - 1 - n, n, 7, 0, 0, 1));
+    timed_fault_split(addr, value, Victim, cls, access, to_status, to_irq, 200);
+    position += int'(access - start);
+    reported = to_status >= 0 && to_irq >= 0;
+    injections[kind]++;
+    phase_seen[kind][position % SlotPeriod] = 1;
+    if (run >= SlotPeriod) saturated[kind]++;
+    if (!reported || to_status > worst_status[kind]) worst_status[kind] = reported ? to_status : 9999;
+    if (!reported || to_irq > worst_irq[kind]) worst_irq[kind] = reported ? to_irq : 9999;
+    if (!reported || to_status > FaultLimit || to_irq > FaultLimit)
+      env.sb.fail($sformatf("%s injection at phase %0d (bank %0d, read port busy for the last %0d cycles): status after %0d, irq_o after %0d cycles, limit %0d",
+                            kind, position % SlotPeriod, bank, run, to_status, to_irq, FaultLimit));
+    recover_victim(kind, reported);
+  endtask
+
+  task snapshot_load();
+    cycles_start = ksc_bank_load::cycles;
+    foreach (reads_start[b]) reads_start[b] = ksc_bank_load::reads[b];
+  endtask
+
+  function string load_figures();
+    string line = "";
+    longint unsigned span = ksc_bank_load::cycles - cycles_start;
+    for (int b = 0; b < NumBanks; b++)
+      line = {line, $sformatf(" bank%0d=%0.3f", b,
+                              span == 0 ? 0.0 : real'(ksc_bank_load::reads[b] - reads_start[b]) / span)};
+    return line;
+  endfunction
+
+  virtual task stimulus();
+    int slot;
+    for (int p = 0; p < Victim; p++) begin
+      automatic int part = p;
+      fork
+        keep_fed(part, SHAPE_BANK_FLOOD, 16, FloodLength, 8);
+      join_none
+    end
+    wait_cycles(3000);
+    snapshot_load();
+    $display("[test] %s: flood running, read ports of banks 0 to 2 taken by partitions 0 to 2", name);
+
+    // Verified double-bit errors in rows of the victim at every phase, into each bank while the flood
+    // reads it
+    for (int n = 0; n < double_count; n++) begin
+      int bank = n / SlotPeriod % NumBanks;
+      word_t value = inject_rf(bank, RegionFirstRow + n % 32, n % 32, n % 32, 32 + n % 7, 1, 1);
+      if (flood_bank != bank) $display("[test] %s: flooding bank %0d", name, bank);
+      flood_bank = bank;
+      inject_at("double_bit", RegInjectRf, value, FAULT_ECC_DOUBLE, n % SlotPeriod, bank);
+    end
+
+    // The same behind two verified single-bit injections written just before, the worst case of the
+    // queue
+    for (int n = 0; n < double_count; n++) begin
+      int bank = n / SlotPeriod % NumBanks;
+      word_t value = inject_rf(bank, RegionFirstRow + n % 24, n % 32, n % 32, 32 + n % 7, 1, 1);
+      if (flood_bank != bank) $display("[test] %s: flooding bank %0d", name, bank);
+      flood_bank = bank;
+      inject_at("double_bit_queued", RegInjectRf, value, FAULT_ECC_DOUBLE, n % SlotPeriod, bank, 2);
+    end
+
+    // Active-mask parity of the victim's running warp
+    for (int n = 0; n < mask_count; n++) begin
+      start_victim(slot);
+      inject_at("active_mask", RegInjectMask, word_t'(slot), FAULT_MASK_PARITY, n % SlotPeriod, -1);
+    end
+
+    // Parity of stack entry 0, which the warp's loop keeps below its stack depth
+    for (int n = 0; n < mask_count; n++) begin
+      start_victim(slot);
+      inject_at("stack_entry", RegInjectMask, word_t'(slot) | (word_t'(1) << 5), FAULT_MASK_PARITY,
+                n % SlotPeriod, -1);
+    end
+    $display("[test] %s: collector reads per cycle during the injections:%s", name, load_figures());
+    stop_feed = 1;
+  endtask
+
+  virtual task run();
+    string kinds[$] = '{"double_bit", "double_bit_queued", "active_mask", "stack_entry"};
+    super.run();
+    foreach (kinds[i]) begin
+      string kind = kinds[i];
+      int phases = phase_seen.exists(kind) ? phase_seen[kind].num() : 0;
+      bit met = injections[kind] >= SlotPeriod && phases == SlotPeriod &&
+                worst_status[kind] <= FaultLimit && worst_irq[kind] <= FaultLimit;
+      $display("INJECT_LOAD kind=%s injections=%0d phases=%0d/%0d saturated=%0d worst_status=%0d worst_irq=%0d limit=%0d result=%s",
+               kind, injections[kind], phases, SlotPeriod, saturated[kind], worst_status[kind],
+               worst_irq[kind], FaultLimit, met ? "MET" : "MISSED");
+      if (injections[kind] < SlotPeriod || phases != SlotPeriod)
+        env.sb.fail($sformatf("%s: %0d injections over %0d of %0d phases", kind, injections[kind], phases,
+                              SlotPeriod));
+    end
+    foreach (kinds[i])
+      if (kinds[i].substr(0, 9) == "double_bit" && saturated[kinds[i]] != injections[kinds[i]])
+        env.sb.fail($sformatf("%s: only %0d of %0d injections met a read port busy for %0d cycles",
+                              kinds[i], saturated[kinds[i]], injections[kinds[i]], SlotPeriod));
+  endtask
+endclass
+
 // Build a review test by name, or return null
 function automatic ksc_test review_test(string name, ksc_env env);
   case (name)
@@ -1455,6 +1977,10 @@ function automatic ksc_test review_test(string name, ksc_env env);
       automatic ksc_inject_test t = new(env);
       return t;
     end
+    "inject_load": begin
+      automatic ksc_inject_load_test t = new(env);
+      return t;
+    end
     "war_readless": begin
       automatic ksc_war_test t = new(env);
       return t;
@@ -1468,7 +1994,7 @@ function automatic ksc_test review_test(string name, ksc_env env);
       return t;
     end
     "scrub_loss", "scrub_visit", "scrub_visit_spaced": return target_test(name, env);
-    "nest16", "exit32", "budget_rollover", "kill_holding", "cover_corners":
+    "nest16", "exit32", "budget_rollover", "kill_holding", "cover_corners", "watchdog_starve_64":
       return corner_test(name, env);
     default: return sched_test(name, env);
   endcase

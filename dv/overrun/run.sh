@@ -39,7 +39,7 @@ for t in $tests; do
   log=$copy/build/tb/$t.log
   rc=$(cat "$copy/build/tb/$t.rc" 2>/dev/null || echo none)
   budget=$(grep -c "issues within budget" "$log" 2>/dev/null)
-  if [ ! -f "$log" ] || ! grep -q "^TEST \|watchdog expired" "$log"; then
+  if [ ! -f "$log" ] || ! grep -q "^TEST \|^FATAL" "$log"; then
     echo "  MISSED $t: no test result (build error or crash, see $log)"; missed=1
   elif [ "$rc" != 0 ] && [ "${budget:-0}" -gt 0 ]; then
     echo "  CAUGHT $t: exit $rc, $budget budget errors, first: $(grep -m1 "issues within budget" "$log" | sed 's/^.*ERROR: [^ ]* //')"

@@ -556,6 +556,10 @@ class ksc_deep_random_test extends ksc_review_test;
     int unsigned killed_before = xsb.killed_memory[part];
     feed_paused[part] = 1;
     withdraw(part, 0);
+
+    // Wait for the region clear of a recent enable to end, since a verified error found during the
+    // clear is reported unowned and does not halt the partition
+    for (int n = 0; n < 2000 && env.vif.launch_ready[part] !== 1'b1; n++) wait_cycles(1);
     fault_allowed[part] = 1;
     xsb.open_window(part, 0);
     $display("[test] %s: %s injection %03h = %08h into partition %0d at cycle %0d", name, cls.name(),

@@ -15,6 +15,9 @@ SYNTH_RUN := gatesyn
 SYNTH_SCRIPT := tools/synth.tcl
 SYNTH_CMD = $(SYNTH_RUN) $(SYNTH_SCRIPT)
 
+# Static timing of a unit netlist alone, for the boundary check
+STA_RUN := sta -no_splash -exit
+
 # Place and route under OpenROAD-flow-scripts, with the router in place of openroad. Every step that
 # times the design first splits it into one mode per corner, whose virtual clock follows that corner's
 # clock tree (align_port_clock.tcl). Routing that comes back as DEF is mended by the router's own

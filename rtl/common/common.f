@@ -1,4 +1,5 @@
 rtl/common/ksc_age_matrix.sv
+rtl/common/ksc_csa_tree.sv
 rtl/common/ksc_fifo.sv
 rtl/common/ksc_pipe_envelope.sv
 rtl/common/ksc_ram_1r1w.sv

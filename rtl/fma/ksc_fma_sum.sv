@@ -29,45 +29,23 @@ module ksc_fma_sum
   // Product rows: one per significand bit of b and the integer source of a conversion
   localparam int unsigned Rows = SigW + 1;
 
-  // Rows left after each level of 3:2 counters, down to the two words
-  // Each level turns every three rows into two and passes the rest on.
-  localparam int unsigned Levels = 7;
-  localparam int unsigned RowsAt[Levels+1] = '{25, 17, 12, 8, 6, 4, 3, 2};
-
+  logic [Rows-1:0][WideW-1:0] rows;
   logic [WideW-1:0] prod_sum, prod_carry;
 
-  // Form the product rows in the sum field, then reduce three rows to two at each level
-  for (genvar l = 0; l <= Levels; l++) begin : g_level
-    logic [WideW-1:0] rows[Rows];
-
-    if (l == 0) begin : g_form
-      for (genvar r = 0; r < SigW; r++) begin : g_row
-        assign rows[r] = WideW'(sig_a_i & {SigW{sig_b_i[r]}}) << (r + ProdLsb);
-      end
-      assign rows[SigW] = WideW'(int_i) << ProdLsb;
-    end else begin : g_reduce
-      localparam int unsigned In = RowsAt[l-1];
-      localparam int unsigned Triples = In / 3;
-
-      for (genvar g = 0; g < Triples; g++) begin : g_count
-        logic [WideW-1:0] x, y, z;
-        assign x = g_level[l-1].rows[3*g];
-        assign y = g_level[l-1].rows[3*g+1];
-        assign z = g_level[l-1].rows[3*g+2];
-        assign rows[2*g] = x ^ y ^ z;
-        assign rows[2*g+1] = ((x & y) | (x & z) | (y & z)) << 1;
-      end
-      for (genvar r = 3 * Triples; r < In; r++) begin : g_pass
-        assign rows[r-Triples] = g_level[l-1].rows[r];
-      end
-      for (genvar r = RowsAt[l]; r < Rows; r++) begin : g_idle
-        assign rows[r] = '0;
-      end
-    end
+  // Form the product rows in the sum field, then reduce them to two words
+  for (genvar r = 0; r < SigW; r++) begin : g_row
+    assign rows[r] = WideW'(sig_a_i & {SigW{sig_b_i[r]}}) << (r + ProdLsb);
   end
+  assign rows[SigW] = WideW'(int_i) << ProdLsb;
 
-  assign prod_sum   = g_level[Levels].rows[0];
-  assign prod_carry = g_level[Levels].rows[1];
+  ksc_csa_tree #(
+      .Width(WideW),
+      .Rows (Rows)
+  ) u_tree (
+      .rows_i (rows),
+      .sum_o  (prod_sum),
+      .carry_o(prod_carry)
+  );
 
   // Shift the addend or the converted significand right
   logic [AlignW-1:0] aligned;

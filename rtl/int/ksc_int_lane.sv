@@ -122,11 +122,6 @@ module ksc_int_lane
   localparam int unsigned ProdW = 2 * DataW;
   localparam int unsigned Rows = DataW + 4;
 
-  // Rows left after each level of 3:2 counters, down to the two words
-  // Each level turns every three rows into two and passes the rest on.
-  localparam int unsigned Levels = 8;
-  localparam int unsigned RowsAt[Levels+1] = '{36, 24, 16, 11, 8, 6, 4, 3, 2};
-
   logic signed_hi;
   logic [DataW-1:0] fix_a, fix_b, addend;
   res_sel_e res_sel;
@@ -140,38 +135,26 @@ module ksc_int_lane
   assign fix_b = (signed_hi && b1_q[DataW-1]) ? a1_q : '0;
   assign addend = (opcode1_q == OP_IMAD) ? c1_q : '0;
 
-  // Form the rows, then reduce three rows to two at each level
-  for (genvar l = 0; l <= Levels; l++) begin : g_level
-    logic [ProdW-1:0] rows[Rows];
+  // Form the rows, then reduce them to two words
+  logic [Rows-1:0][ProdW-1:0] rows;
+  logic [ProdW-1:0] prod_sum, prod_carry;
 
-    if (l == 0) begin : g_form
-      for (genvar r = 0; r < DataW; r++) begin : g_row
-        assign rows[r] = ProdW'(a1_q & {DataW{b1_q[r]}}) << r;
-      end
-      assign rows[DataW]   = ProdW'(addend);
-      assign rows[DataW+1] = {~fix_a, DataW'(0)};
-      assign rows[DataW+2] = {~fix_b, DataW'(0)};
-      assign rows[DataW+3] = ProdW'(2) << DataW;
-    end else begin : g_reduce
-      localparam int unsigned In = RowsAt[l-1];
-      localparam int unsigned Groups = In / 3;
-
-      for (genvar g = 0; g < Groups; g++) begin : g_count
-        logic [ProdW-1:0] x, y, z;
-        assign x = g_level[l-1].rows[3*g];
-        assign y = g_level[l-1].rows[3*g+1];
-        assign z = g_level[l-1].rows[3*g+2];
-        assign rows[2*g] = x ^ y ^ z;
-        assign rows[2*g+1] = ((x & y) | (x & z) | (y & z)) << 1;
-      end
-      for (genvar r = 3 * Groups; r < In; r++) begin : g_pass
-        assign rows[r-Groups] = g_level[l-1].rows[r];
-      end
-      for (genvar r = RowsAt[l]; r < Rows; r++) begin : g_idle
-        assign rows[r] = '0;
-      end
-    end
+  for (genvar r = 0; r < DataW; r++) begin : g_row
+    assign rows[r] = ProdW'(a1_q & {DataW{b1_q[r]}}) << r;
   end
+  assign rows[DataW]   = ProdW'(addend);
+  assign rows[DataW+1] = {~fix_a, DataW'(0)};
+  assign rows[DataW+2] = {~fix_b, DataW'(0)};
+  assign rows[DataW+3] = ProdW'(2) << DataW;
+
+  ksc_csa_tree #(
+      .Width(ProdW),
+      .Rows (Rows)
+  ) u_tree (
+      .rows_i (rows),
+      .sum_o  (prod_sum),
+      .carry_o(prod_carry)
+  );
 
   // Decode the result source
   always_comb begin
@@ -228,8 +211,8 @@ module ksc_int_lane
 
   always_ff @(posedge clk_i) begin
     res_sel2_q    <= res_sel;
-    prod_sum2_q   <= g_level[Levels].rows[0];
-    prod_carry2_q <= g_level[Levels].rows[1];
+    prod_sum2_q   <= prod_sum;
+    prod_carry2_q <= prod_carry;
     add_a2_q      <= a1_q;
     add_b2_q      <= subtract ? ~b1_q : b1_q;
     add_carry2_q  <= subtract;

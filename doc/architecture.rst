@@ -293,6 +293,26 @@ The signals that fan out to most units follow the rule as follows.
 The paths that still cross two boundaries are listed as known issues in the README, each with the unit
 that owns it.
 
+You check the rule with ``make boundary``. It synthesizes each of the twelve units alone and lists every
+path from an input port to an output port that passes through combinational cells only. The target fails
+on a path that the table below does not list, and on two listed paths where the output of the first
+drives the input of the second in ``ksc_core``, because together they would cross a third boundary. The
+clock and reset ports are not data paths and are left out. A listed path is kept on purpose.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 56
+
+   * - Unit
+     - Input
+     - Output
+     - Reason
+   * - ``ksc_safety``
+     - ``psel_i``, ``penable_i``
+     - ``prdata_o``, ``pslverr_o``
+     - The read data and the error leave registers and are gated by the access phase of the same cycle.
+       Both ends are ports of the core, so the path enters no other unit.
+
 Reset
 -----
 

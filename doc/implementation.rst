@@ -56,6 +56,36 @@ them replaces the timing after routing.
 
 Hold is not timed by synthesis. It is checked and repaired in layout, at both corners.
 
+Unit boundary check
+-------------------
+
+You check the rule of ``doc/architecture.rst`` (Unit boundaries) that no combinational path passes
+through a unit from an input port to an output port with::
+
+    make boundary
+
+It synthesizes each of the twelve units alone, as ``make synth-unit`` does, and reuses a unit's netlist
+while its sources and the synthesis script are unchanged. Static timing then walks back from every output
+bit of the netlist to its startpoints and keeps those that are input ports, so a listed path has only
+combinational cells between its ends. The clock and reset ports are left out. Each path is compared with
+the table in ``doc/architecture.rst``, and the connections of ``rtl/core/ksc_core.sv`` show whether the
+output of one listed path drives the input of another. The target prints one line per unit and fails on
+an unlisted path, on two listed paths that chain, and on a unit that does not synthesize or whose report
+is incomplete. Like ``make synth``, it is not run in CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File in ``build/boundary/``
+     - Contents
+   * - ``boundary.txt``
+     - one line per unit with its paths, listed and unlisted, each path by its ports, and every failure
+   * - ``<unit>.paths``
+     - the paths of one unit as input bus, output bus, bit pairs and an example pair
+   * - ``<unit>.log``
+     - the log of static timing
+
 Constraints
 -----------
 

@@ -96,6 +96,35 @@ synth-units:
 	cat $(SYN_BUILD)/units.txt; \
 	test -z "$$failed" || { echo "synthesis failed for:$$failed"; exit 1; }
 
+# Combinational paths from input to output ports of every unit, checked against doc/architecture.rst
+BOUNDARY_BUILD := $(BUILD)/boundary
+BOUNDARY_JOBS ?= 1
+
+# Unit netlists for the boundary check, synthesized again only when a source or the script changes
+define syn_unit_rule
+$(SYN_BUILD)/$(1)/$(1).v: $(call syn_unit_files,$(1)) $(SYN_SCRIPT_DEPS)
+	@echo "== synth: $(1) alone, log in $(SYN_BUILD)/$(1)/synth.log"
+	@$$(call syn_cmd,$(1),$(call syn_unit_files,$(1)),$(SYN_BUILD)/$(1)) > /dev/null
+
+# Paths of one unit from its netlist
+$(BOUNDARY_BUILD)/$(1).paths: $(SYN_BUILD)/$(1)/$(1).v syn/boundary_paths.tcl
+	@echo "== boundary: paths through $(1), log in $(BOUNDARY_BUILD)/$(1).log"
+	@BOUNDARY_TOP=$(1) BOUNDARY_NETLIST=$$< BOUNDARY_OUT=$$@.new BOUNDARY_LIBS="$(SYN_SLOW_LIBS)" \
+	  $(STA_RUN) syn/boundary_paths.tcl > $(BOUNDARY_BUILD)/$(1).log 2>&1 \
+	  || { tail -5 $(BOUNDARY_BUILD)/$(1).log; exit 1; }
+	@mv $$@.new $$@
+endef
+$(foreach unit,$(SYN_UNITS),$(eval $(call syn_unit_rule,$(unit))))
+.PHONY: boundary
+
+boundary:
+	@mkdir -p $(BOUNDARY_BUILD)
+	@rm -f $(addprefix $(BOUNDARY_BUILD)/,$(addsuffix .paths,$(SYN_UNITS)))
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(BOUNDARY_JOBS) \
+	  $(addprefix $(BOUNDARY_BUILD)/,$(addsuffix .paths,$(SYN_UNITS)))
+	@$(PYTHON) syn/boundary.py --core rtl/core/ksc_core.sv --doc doc/architecture.rst \
+	  --build $(BOUNDARY_BUILD) --units $(SYN_UNITS)
+
 # Registers behind each reset driver in the netlist of the last whole-core synthesis
 synth-resets:
 	@test -f $(SYN_BUILD)/$(TOP)/$(TOP).v || { echo "synth-resets: no netlist, run make synth first"; exit 1; }

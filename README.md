@@ -74,6 +74,7 @@ which `.ci/run` installs.
 | `make formal` | the formal proofs of `formal/` (`make formal-extra` adds two bounded collector proofs) |
 | `make ci` | all of the above; this is the test command that CI runs |
 | `make synth` | synthesis of the full core at 2.5 ns (not run in CI) |
+| `make boundary` | synthesis of each unit alone, failing on a path through a unit that `doc/architecture.rst` does not list (not run in CI) |
 | `make pnr-unit PNR_DESIGN=<unit>`, `make pnr-units` | place and route unit by unit, one line per unit (not run in CI) |
 | `make eq-unit PNR_DESIGN=<unit>` | equivalence of a routed unit with its RTL (not run in CI) |
 | `make gl-smoke`, `make gl-reset-x` | the smoke test and a reset from unknown values on the synthesized core (not run in CI) |

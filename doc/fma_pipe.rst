@@ -86,7 +86,8 @@ minus the product, and the result takes the addend's sign.
 Synthesis builds a written sum or a leading-zero count only as fast as its estimate of the finished layout
 needs, and a netlist timed before layout buffers its wide nets then misses the clock. The product rows, the
 carry groups and the split leading-zero count are therefore written out and cut by registers, so each stage
-holds at most a short carry chain. The reduction of stage 2 is the module ``ksc_fma_sum`` inside each lane.
+holds at most a short carry chain. The reduction of stage 2 is the module ``ksc_fma_sum`` inside each lane,
+whose 3:2 counters are the module ``ksc_csa_tree`` (``rtl/common``) that the INT32 pipe uses too.
 
 Operations
 ----------

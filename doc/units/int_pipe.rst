@@ -4,7 +4,8 @@ INT32 pipe
 The INT32 pipe (``ksc_int_pipe``) executes every integer and predicate instruction of the instruction set
 on one half-warp of 16 lanes per cycle. It has four stages and never stalls. A request on ``req_i`` in
 cycle *d* gives its response on ``rsp_o`` in cycle *d* + 4, with ``half``, ``mask`` and ``meta`` passed
-through unchanged. Each lane is one ``ksc_int_lane``, and the file list is ``rtl/int/int.f``.
+through unchanged. Each lane is one ``ksc_int_lane``, and the file list is ``rtl/int/int.f`` beside
+``rtl/common/ksc_csa_tree.sv``.
 
 Stages
 ------
@@ -28,8 +29,8 @@ Stages
    * - 4
      - add the low-half carry into the high word, select the result, clear masked lanes
 
-The product rows are written out as gates and reduced by 3:2 counters, so stage 2 has no carry
-propagation. A signed ``IMULHI`` subtracts ``b`` from the unsigned high word when ``a`` is negative and
+The product rows are written out as gates and reduced by 3:2 counters in ``ksc_csa_tree``
+(``rtl/common``), the same reduction that the FMA pipe uses, so stage 2 has no carry propagation. A signed ``IMULHI`` subtracts ``b`` from the unsigned high word when ``a`` is negative and
 ``a`` when ``b`` is negative. Each weight ``w`` enters the rows as ``~w`` at bit 32 plus a constant 1 there,
 so an unsigned product adds two all-ones rows and the constant, which wrap to zero. A subtraction enters
 stage 3 as ``a + ~b + 1``.

@@ -2,7 +2,7 @@
 
 # Simulator
 SIM_RUN := poppy sim
-SIM_FLAGS := --threads 1
+SIM_FLAGS := --threads 1 --build-threads 1
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 SIM_DPI_LIB := -sv_lib
 

@@ -56,8 +56,9 @@ elab:
 
 test-units: $(UNIT_TESTS)
 
+# Unit tests side by side, each in its own build folder, with the output of each kept together
 test:
-	@$(MAKE) --no-print-directory test-units
+	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target test-units
 	@$(MAKE) --no-print-directory test-top
 
 mutants:

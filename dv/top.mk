@@ -109,6 +109,9 @@ regress-seed-%: $(FP_LIB).so $(TB_CORE_F)
 
 TOP_JOBS ?= $(or $(JOBS),2)
 
+# Start the deep random seeds, the longest runs, first, so no long run is left alone at the end
+TOP_ORDER = $(RANDOM_TESTS) $(filter-out $(RANDOM_TESTS),$(TOP_TESTS))
+
 # Known issues, reported on every run without failing it
 TOP_KNOWN_ISSUES ?=
 
@@ -116,8 +119,8 @@ TOP_KNOWN_ISSUES ?=
 
 # Run every test, then pass only if each exited 0 and printed its pass line
 test-top:
-	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(TOP_JOBS) test-fp-model test-model \
-	  $(addprefix test-top-,$(TOP_TESTS))
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(TOP_JOBS) \
+	  $(addprefix test-top-,$(TOP_ORDER)) test-fp-model test-model
 	@echo "== top-level results"
 	@fail=0; for t in test-fp-model test-model $(TOP_TESTS); do \
 	  known=0; for k in $(TOP_KNOWN_ISSUES); do [ "$$k" = "$$t" ] && known=1; done; \
@@ -135,6 +138,8 @@ test-top:
 	retired=$$(for t in $(RANDOM_TESTS); do sed -n 's/^RANDOM deep_random retires=\([0-9]*\) .*/\1/p' $(TB_BUILD)/$$t.log 2>/dev/null; done | awk '{n += $$1} END {print n + 0}'); \
 	seen=$$(echo "$$depths" | grep -c .); deepest=$$(echo "$$depths" | sort -n | tail -1); \
 	echo "RANDOM_SEEDS seeds=$$seen of $(words $(RANDOM_TESTS)) retires=$$retired deepest_stack=$$deepest"; \
+	cat $(addprefix $(TB_BUILD)/,$(addsuffix .time,$(TOP_TESTS))) 2>/dev/null | awk '{t += $$1 + $$2; n++} \
+	  END {printf "  processor time of the simulator %.0f s over %d tests\n", t, n}'; \
 	if [ "$$seen" != "$(words $(RANDOM_TESTS))" ] || [ "$$deepest" != 16 ]; then \
 	  echo "  FAIL deep random seeds: a seed printed no totals, or no seed reached a stack of 16"; fail=1; fi; \
 	exit $$fail
@@ -168,8 +173,9 @@ test-model: $(FP_LIB).so
 
 $(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(FP_LIB).so $(TB_CORE_F)
 	@echo "== top-level test $*"
-	@$(SIM_RUN) $(SIM_FLAGS) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
-	  $(ARGS_$*) > $(TB_BUILD)/$*.log 2>&1; rc=$$?; echo $$rc > $(TB_BUILD)/$*.rc; \
+	@rm -f $(TB_BUILD)/$*.time; TIMEFORMAT="%U %S"; \
+	{ time $(SIM_RUN) $(SIM_FLAGS) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
+	  $(ARGS_$*) > $(TB_BUILD)/$*.log 2>&1; } 2> $(TB_BUILD)/$*.time; rc=$$?; echo $$rc > $(TB_BUILD)/$*.rc; \
 	  grep -h "^TEST \|^THROUGHPUT\|^ISOLATION\|^SCRUB\|^MEM_RATE\|^RECLAIM" $(TB_BUILD)/$*.log; exit $$rc
 
 # Build the same testbench in Verilator, for line and branch coverage runs

@@ -72,6 +72,8 @@ coverage:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-build
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-build-units
 	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(COV_JOBS) coverage-run
+	@cat $(COV_BUILD)/*.time 2>/dev/null | awk '{t += $$1 + $$2; n++} \
+	  END {printf "== coverage: processor time %.0f s over %d builds and runs\n", t, n}'
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report
 
 # Build the testbench once with the cover points bound in
@@ -81,9 +83,9 @@ coverage-build:
 	@for test in $(filter-out $(RANDOM_TESTS),$(TOP_TESTS)); do \
 	  case " $(COV_TESTS) " in *" $$test "*) ;; *) echo "no coverage run for top-level test $$test"; exit 1;; esac; \
 	done
-	@start=$$(date +%s); \
-	verilator $(COV_VERILATOR_FLAGS) -Mdir $(COV_OBJ) -f $(CORE_F) -f dv/tb/tb.f -f dv/coverage/cover.f \
-	  dv/coverage/coverage.vlt dv/model/ksc_fp32.c > $(COV_BUILD)/build.log 2>&1 \
+	@rm -f $(COV_BUILD)/*.time; start=$$(date +%s); TIMEFORMAT="%U %S"; \
+	{ time verilator $(COV_VERILATOR_FLAGS) -Mdir $(COV_OBJ) -f $(CORE_F) -f dv/tb/tb.f -f dv/coverage/cover.f \
+	  dv/coverage/coverage.vlt dv/model/ksc_fp32.c > $(COV_BUILD)/build.log 2>&1; } 2> $(COV_BUILD)/build.time \
 	  || { tail -20 $(COV_BUILD)/build.log; exit 1; }; \
 	echo "   built in $$(( $$(date +%s) - start )) s"
 
@@ -92,29 +94,31 @@ coverage-build-units:
 	@mkdir -p $(COV_BUILD)
 	@$(foreach unit,$(COV_UNITS), \
 	  echo "== coverage: Verilator build of the $(unit) unit testbench"; \
-	  start=$$(date +%s); \
-	  verilator $(COV_UNIT_FLAGS) --top-module $(COV_UNIT_TOP_$(unit)) -Mdir $(COV_BUILD)/unit-$(unit) \
-	    dv/coverage/coverage.vlt $(COV_UNIT_FILES_$(unit)) > $(COV_BUILD)/unit-$(unit).build.log 2>&1 \
-	    || { tail -20 $(COV_BUILD)/unit-$(unit).build.log; exit 1; }; \
+	  start=$$(date +%s); TIMEFORMAT="%U %S"; \
+	  { time verilator $(COV_UNIT_FLAGS) --top-module $(COV_UNIT_TOP_$(unit)) -Mdir $(COV_BUILD)/unit-$(unit) \
+	    dv/coverage/coverage.vlt $(COV_UNIT_FILES_$(unit)) > $(COV_BUILD)/unit-$(unit).build.log 2>&1; } \
+	    2> $(COV_BUILD)/unit-$(unit).build.time || { tail -20 $(COV_BUILD)/unit-$(unit).build.log; exit 1; }; \
 	  echo "   built in $$(( $$(date +%s) - start )) s";)
 
-coverage-run: $(addprefix coverage-run-,$(COV_TESTS) $(addprefix unit-,$(COV_UNITS)))
+# Start the deep random seeds, the longest runs, first
+coverage-run: $(addprefix coverage-run-,$(COV_RANDOM_TESTS) $(filter-out $(COV_RANDOM_TESTS),$(COV_TESTS)) \
+  $(addprefix unit-,$(COV_UNITS)))
 
 # Run one unit testbench
 coverage-run-unit-%:
 	@rm -f $(COV_BUILD)/unit-$*.dat $(COV_BUILD)/unit-$*.rc
-	@start=$$(date +%s); \
-	$(COV_BUILD)/unit-$*/V$(COV_UNIT_TOP_$*) +verilator+seed+1 +verilator+coverage+file+$(COV_BUILD)/unit-$*.dat \
-	  > $(COV_BUILD)/unit-$*.log 2>&1; rc=$$?; echo $$rc > $(COV_BUILD)/unit-$*.rc; \
+	@start=$$(date +%s); TIMEFORMAT="%U %S"; \
+	{ time $(COV_BUILD)/unit-$*/V$(COV_UNIT_TOP_$*) +verilator+seed+1 +verilator+coverage+file+$(COV_BUILD)/unit-$*.dat \
+	  > $(COV_BUILD)/unit-$*.log 2>&1; } 2> $(COV_BUILD)/unit-$*.time; rc=$$?; echo $$rc > $(COV_BUILD)/unit-$*.rc; \
 	echo "== coverage run unit-$*: exit $$rc, $$(( $$(date +%s) - start )) s, $$(grep -h ' PASSED$$' $(COV_BUILD)/unit-$*.log)"
 
 # Run one test, keeping its exit code and coverage data
 coverage-run-%:
 	@rm -f $(COV_BUILD)/$*.dat $(COV_BUILD)/$*.rc
 	@if [ -z "$(call COV_ARGS_OF,$*)" ]; then echo "no coverage arguments for $*"; echo 1 > $(COV_BUILD)/$*.rc; exit 1; fi
-	@start=$$(date +%s); \
-	$(COV_BIN) $(call COV_ARGS_OF,$*) +verilator+error+limit+1000 +verilator+coverage+file+$(COV_BUILD)/$*.dat \
-	  > $(COV_BUILD)/$*.log 2>&1; rc=$$?; echo $$rc > $(COV_BUILD)/$*.rc; \
+	@start=$$(date +%s); TIMEFORMAT="%U %S"; \
+	{ time $(COV_BIN) $(call COV_ARGS_OF,$*) +verilator+error+limit+1000 +verilator+coverage+file+$(COV_BUILD)/$*.dat \
+	  > $(COV_BUILD)/$*.log 2>&1; } 2> $(COV_BUILD)/$*.time; rc=$$?; echo $$rc > $(COV_BUILD)/$*.rc; \
 	echo "== coverage run $*: exit $$rc, $$(( $$(date +%s) - start )) s, $$(grep -h '^TEST ' $(COV_BUILD)/$*.log)"
 
 # Merge, annotate and check against the targets

@@ -31,21 +31,21 @@ bind ksc_fma_lane ksc_cover_fma #(
   .opcode_i            (opcode_i),
   .live_o              (live_o),
   .result_o            (result_o),
-  .tie_i               (live_q[Stages-2] && stage4_q.src == SRC_FMA && stage4_q.guard &&
+  .tie_i               (live_q[Stages-2] && stage4_q.carried.src == SRC_FMA && stage4_q.guard &&
                         !stage4_q.sticky && !stage4_q.zero && !stage4_q.overflow),
   .f2i_signed_high_i   ((live_i && is_f2i && !func_i[0] && f2i_is_special && !op_a.is_nan &&
                          !op_a.sign) ||
-                        (live_q[2] && stage3_q.src == SRC_F2I && !stage3_q.is_unsigned &&
+                        (live_q[2] && stage3_q.carried.src == SRC_F2I && !stage3_q.is_unsigned &&
                          !stage3_q.sign && stage3_q.int_mag > IntMax)),
   .f2i_signed_low_i    ((live_i && is_f2i && !func_i[0] && f2i_is_special && !op_a.is_nan &&
                          op_a.sign) ||
-                        (live_q[2] && stage3_q.src == SRC_F2I && !stage3_q.is_unsigned &&
+                        (live_q[2] && stage3_q.carried.src == SRC_F2I && !stage3_q.is_unsigned &&
                          stage3_q.sign && stage3_q.int_mag > IntMin)),
   .f2i_unsigned_high_i (live_i && is_f2i && func_i[0] && f2i_is_special && !op_a.is_nan &&
                         !op_a.sign),
   .f2i_unsigned_low_i  ((live_i && is_f2i && func_i[0] && f2i_is_special && !op_a.is_nan &&
                          op_a.sign) ||
-                        (live_q[2] && stage3_q.src == SRC_F2I && stage3_q.is_unsigned &&
+                        (live_q[2] && stage3_q.carried.src == SRC_F2I && stage3_q.is_unsigned &&
                          stage3_q.sign && stage3_q.int_mag != '0))
 );
 

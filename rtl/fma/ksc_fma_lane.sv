@@ -113,35 +113,37 @@ module ksc_fma_lane
     logic            is_nan;
   } unpacked_t;
 
+  // Result source, rounding mode, early result and predicate, carried to the last stage
   typedef struct packed {
     src_e             src;
     logic [RmW-1:0]   rm;
     logic [DataW-1:0] early;
     logic             pred;
-    logic             is_unsigned;
-    logic [SigW-1:0]  sig_a;
-    logic [SigW-1:0]  sig_b;
-    logic [SigW-1:0]  shift_sig;
-    place_e           place_sel;
-    placement_t       place_add;
-    placement_t       place_fma;
-    placement_t       place_mul;
-    placement_t       place_fixed;
-    exp_calc_t        exp_prod_add;
-    exp_calc_t        exp_prod_mul;
-    exp_calc_t        exp_b;
-    exp_calc_t        exp_c;
-    exp_calc_t        exp_fixed;
-    logic             sign_prod;
-    logic             sign_add;
-    logic             sub;
+  } carried_t;
+
+  typedef struct packed {
+    carried_t        carried;
+    logic            is_unsigned;
+    logic [SigW-1:0] sig_a;
+    logic [SigW-1:0] sig_b;
+    logic [SigW-1:0] shift_sig;
+    place_e          place_sel;
+    placement_t      place_add;
+    placement_t      place_fma;
+    placement_t      place_mul;
+    placement_t      place_fixed;
+    exp_calc_t       exp_prod_add;
+    exp_calc_t       exp_prod_mul;
+    exp_calc_t       exp_b;
+    exp_calc_t       exp_c;
+    exp_calc_t       exp_fixed;
+    logic            sign_prod;
+    logic            sign_add;
+    logic            sub;
   } stage1_t;
 
   typedef struct packed {
-    src_e              src;
-    logic [RmW-1:0]    rm;
-    logic [DataW-1:0]  early;
-    logic              pred;
+    carried_t          carried;
     logic              is_unsigned;
     logic [WideW-1:0]  half_sum;
     logic [WideW-1:0]  carry_gen;
@@ -154,10 +156,7 @@ module ksc_fma_lane
   } stage2_t;
 
   typedef struct packed {
-    src_e                                       src;
-    logic [RmW-1:0]                             rm;
-    logic [DataW-1:0]                           early;
-    logic                                       pred;
+    carried_t                                   carried;
     logic [SumW-1:0]                            mag;
     logic [ZeroGroups-1:0]                      group_nonzero;
     logic [ZeroGroups-1:0][ZeroGroupCountW-1:0] group_zeros;
@@ -170,10 +169,7 @@ module ksc_fma_lane
   } stage3_t;
 
   typedef struct packed {
-    src_e                    src;
-    logic [RmW-1:0]          rm;
-    logic [DataW-1:0]        early;
-    logic                    pred;
+    carried_t                carried;
     logic [SigW-1:0]         sig;
     logic                    guard;
     logic [StickyGroups-1:0] sticky;
@@ -418,45 +414,45 @@ module ksc_fma_lane
   // Assemble stage 1
   // A conversion from integer carries its magnitude in early, which joins the product rows.
   always_comb begin
-    stage1_d              = '0;
-    stage1_d.rm           = rm_i;
-    stage1_d.is_unsigned  = func_i[0];
-    stage1_d.pred         = is_fsetp & cmp_pred;
-    stage1_d.sign_prod    = sign_prod;
-    stage1_d.sign_add     = use_add ? op_c.sign ^ neg_c_i : sign_prod;
-    stage1_d.sig_a        = '0;
-    stage1_d.sig_b        = op_b.sig;
-    stage1_d.shift_sig    = use_add ? op_c.sig : '0;
-    stage1_d.place_sel    = PLACE_FIXED;
-    stage1_d.place_add    = place_add;
-    stage1_d.place_fma    = place_fma;
-    stage1_d.place_mul    = place_mul;
-    stage1_d.place_fixed  = '0;
-    stage1_d.exp_prod_add = exp_prod_add;
-    stage1_d.exp_prod_mul = exp_prod_mul;
-    stage1_d.exp_b        = exp_b;
-    stage1_d.exp_c        = exp_c;
-    stage1_d.exp_fixed    = '0;
-    stage1_d.src          = SRC_EARLY;
-    stage1_d.early        = '0;
+    stage1_d               = '0;
+    stage1_d.carried.rm    = rm_i;
+    stage1_d.is_unsigned   = func_i[0];
+    stage1_d.carried.pred  = is_fsetp & cmp_pred;
+    stage1_d.sign_prod     = sign_prod;
+    stage1_d.sign_add      = use_add ? op_c.sign ^ neg_c_i : sign_prod;
+    stage1_d.sig_a         = '0;
+    stage1_d.sig_b         = op_b.sig;
+    stage1_d.shift_sig     = use_add ? op_c.sig : '0;
+    stage1_d.place_sel     = PLACE_FIXED;
+    stage1_d.place_add     = place_add;
+    stage1_d.place_fma     = place_fma;
+    stage1_d.place_mul     = place_mul;
+    stage1_d.place_fixed   = '0;
+    stage1_d.exp_prod_add  = exp_prod_add;
+    stage1_d.exp_prod_mul  = exp_prod_mul;
+    stage1_d.exp_b         = exp_b;
+    stage1_d.exp_c         = exp_c;
+    stage1_d.exp_fixed     = '0;
+    stage1_d.carried.src   = SRC_EARLY;
+    stage1_d.carried.early = '0;
 
     if (is_fadd || is_fmul || is_ffma) begin
-      stage1_d.src       = fma_is_special ? SRC_EARLY : SRC_FMA;
-      stage1_d.early     = fma_special;
-      stage1_d.sig_a     = op_a.sig;
-      stage1_d.place_sel = is_fadd ? PLACE_ADD : (is_ffma ? PLACE_FMA : PLACE_MUL);
+      stage1_d.carried.src   = fma_is_special ? SRC_EARLY : SRC_FMA;
+      stage1_d.carried.early = fma_special;
+      stage1_d.sig_a         = op_a.sig;
+      stage1_d.place_sel     = is_fadd ? PLACE_ADD : (is_ffma ? PLACE_FMA : PLACE_MUL);
     end else if (is_fmin || is_fmax) begin
-      stage1_d.early = minmax;
+      stage1_d.carried.early = minmax;
     end else if (is_i2f) begin
-      stage1_d.src       = SRC_FMA;
-      stage1_d.early     = i2f_mag;
-      stage1_d.sign_prod = i2f_sign;
-      stage1_d.sign_add  = i2f_sign;
-      stage1_d.shift_sig = '0;
-      stage1_d.exp_fixed = IntTopExp;
+      stage1_d.carried.src   = SRC_FMA;
+      stage1_d.carried.early = i2f_mag;
+      stage1_d.sign_prod     = i2f_sign;
+      stage1_d.sign_add      = i2f_sign;
+      stage1_d.shift_sig     = '0;
+      stage1_d.exp_fixed     = IntTopExp;
     end else if (is_f2i) begin
-      stage1_d.src               = f2i_is_special ? SRC_EARLY : SRC_F2I;
-      stage1_d.early             = f2i_special;
+      stage1_d.carried.src       = f2i_is_special ? SRC_EARLY : SRC_F2I;
+      stage1_d.carried.early     = f2i_special;
       stage1_d.sign_prod         = op_a.sign;
       stage1_d.sign_add          = op_a.sign;
       stage1_d.shift_sig         = op_a.sig;
@@ -505,7 +501,7 @@ module ksc_fma_lane
   ksc_fma_sum u_sum (
       .sig_a_i     (stage1_q.sig_a),
       .sig_b_i     (stage1_q.sig_b),
-      .int_i       ((stage1_q.src == SRC_FMA) ? stage1_q.early : '0),
+      .int_i       ((stage1_q.carried.src == SRC_FMA) ? stage1_q.carried.early : '0),
       .shift_sig_i (stage1_q.shift_sig),
       .shift_i     (placement.shift),
       .sub_i       (stage1_q.sub),
@@ -517,10 +513,7 @@ module ksc_fma_lane
 
   always_comb begin
     stage2_d             = '0;
-    stage2_d.src         = stage1_q.src;
-    stage2_d.rm          = stage1_q.rm;
-    stage2_d.early       = stage1_q.early;
-    stage2_d.pred        = stage1_q.pred;
+    stage2_d.carried     = stage1_q.carried;
     stage2_d.is_unsigned = stage1_q.is_unsigned;
     stage2_d.half_sum    = half_sum;
     stage2_d.carry_gen   = carry_gen;
@@ -587,7 +580,7 @@ module ksc_fma_lane
   assign int_sticky = |stage2_q.half_sum[IntLsb-SigW-2:0];
 
   always_comb begin
-    int_inc = round_up(stage2_q.rm, stage2_q.sign_prod, int_part[0], int_guard, int_sticky);
+    int_inc = round_up(stage2_q.carried.rm, stage2_q.sign_prod, int_part[0], int_guard, int_sticky);
   end
 
   // Limit the normalizing shift at the minimum exponent
@@ -602,10 +595,7 @@ module ksc_fma_lane
 
   always_comb begin
     stage3_d             = '0;
-    stage3_d.src         = stage2_q.src;
-    stage3_d.rm          = stage2_q.rm;
-    stage3_d.early       = stage2_q.early;
-    stage3_d.pred        = stage2_q.pred;
+    stage3_d.carried     = stage2_q.carried;
     stage3_d.sub         = stage2_q.sub;
     stage3_d.exp_top     = stage2_q.exp_top;
     stage3_d.shift_limit = shift_limit[ShiftW-1:0];
@@ -675,13 +665,11 @@ module ksc_fma_lane
   end
 
   always_comb begin
-    stage4_d       = '0;
-    stage4_d.src   = stage3_q.src;
-    stage4_d.rm    = stage3_q.rm;
-    stage4_d.early = stage3_q.src == SRC_F2I ? int_result : stage3_q.early;
-    stage4_d.pred  = stage3_q.pred;
-    stage4_d.sig   = normalized[SumW-1-:SigW];
-    stage4_d.guard = normalized[AddendLsb-1];
+    stage4_d               = '0;
+    stage4_d.carried       = stage3_q.carried;
+    stage4_d.carried.early = stage3_q.carried.src == SRC_F2I ? int_result : stage3_q.carried.early;
+    stage4_d.sig           = normalized[SumW-1-:SigW];
+    stage4_d.guard         = normalized[AddendLsb-1];
     for (int unsigned k = 0; k < StickyGroups; k++) begin
       stage4_d.sticky[k] = |normalized[k*StickyGroupW+:StickyGroupW];
     end
@@ -692,7 +680,7 @@ module ksc_fma_lane
 
     // Give an exact zero sum its sign
     if (stage4_d.zero && stage3_q.sub) begin
-      stage4_d.sign = stage3_q.rm == RM_RDN;
+      stage4_d.sign = stage3_q.carried.rm == RM_RDN;
     end
   end
 
@@ -705,14 +693,14 @@ module ksc_fma_lane
   logic rnd_inc, ovf_to_inf;
 
   always_comb begin
-    rnd_inc =
-        round_up(stage4_q.rm, stage4_q.sign, stage4_q.sig[0], stage4_q.guard, |stage4_q.sticky);
+    rnd_inc = round_up(stage4_q.carried.rm, stage4_q.sign, stage4_q.sig[0], stage4_q.guard,
+                       |stage4_q.sticky);
   end
   assign rounded = {stage4_q.exp, stage4_q.sig[FracW-1:0]} + MagW'(rnd_inc);
 
   // Choose infinity or the largest finite value on overflow
   always_comb begin
-    unique case (stage4_q.rm)
+    unique case (stage4_q.carried.rm)
       RM_RTZ:  ovf_to_inf = 1'b0;
       RM_RDN:  ovf_to_inf = stage4_q.sign;
       RM_RUP:  ovf_to_inf = ~stage4_q.sign;
@@ -732,7 +720,7 @@ module ksc_fma_lane
     end
   end
 
-  assign result_d = stage4_q.src == SRC_FMA ? fma_result : stage4_q.early;
+  assign result_d = stage4_q.carried.src == SRC_FMA ? fma_result : stage4_q.carried.early;
 
   // ------------------------------------------------------------------
   // Registers
@@ -756,7 +744,7 @@ module ksc_fma_lane
     stage3_q <= stage3_d;
     stage4_q <= stage4_d;
     result_q <= result_d;
-    pred_q   <= stage4_q.pred;
+    pred_q   <= stage4_q.carried.pred;
   end
 
   // Drive zero for idle lanes
@@ -772,7 +760,9 @@ module ksc_fma_lane
   `KSC_ASSERT_IF(OpcodeKnown_A, live_i, !$isunknown({opcode_i, rm_i, func_i, neg_a_i, neg_c_i}))
   `KSC_ASSERT_IF(ResultKnown_A, live_o, !$isunknown({result_o, pred_o}))
   `KSC_ASSERT_IF(PredOnlyCompare_A, live_i && opcode_i != OP_FSETP, ##Stages !pred_o)
-  `KSC_ASSERT_IF(ExpTopPositive_A, live_q[2] && stage3_q.src == SRC_FMA, stage3_q.exp_top >= 1)
-  `KSC_ASSERT_IF(NoSumCarry_A, live_q[1] && stage2_q.src == SRC_FMA && !stage2_q.sub, !total[SumW])
+  `KSC_ASSERT_IF(ExpTopPositive_A, live_q[2] && stage3_q.carried.src == SRC_FMA,
+                 stage3_q.exp_top >= 1)
+  `KSC_ASSERT_IF(NoSumCarry_A, live_q[1] && stage2_q.carried.src == SRC_FMA && !stage2_q.sub,
+                 !total[SumW])
 
 endmodule

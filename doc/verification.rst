@@ -473,7 +473,15 @@ the core's file list ``rtl/ksc_core.f`` and fall back to every source under ``rt
 missing. Logs go to ``build/tb/<name>.log``. A test passes only if the simulator exits 0 and the log holds
 its ``TEST <name> PASSED`` line. ``make test-top`` runs one test per core of the machine at a time (``JOBS``) and prints a pass or fail line
 per test and the ``THROUGHPUT`` line. The 40 deep random seeds take most of its time (see Deep random
-tests).
+tests), so they are started first. The processor time of each test is written to ``build/tb/<name>.time``
+and the summary gives the total.
+
+Each test compiles the core and the testbench again, which takes about 3 s of processor time, because the
+simulator keeps no build of a testbench with a DPI library (``tools/README.rst``). On the RTL of commit
+242d657, ``make JOBS=2 test-top`` took 5,712 s of processor time and 3,160 s of wall time on the shared
+development machine at a load average of about 45. Seven deep random seeds measured under the same load
+took 82 to 111 s each. On that RTL 85 of the 91 runs failed on two assertions, whose messages fill the
+logs, so the figure is not that of a passing suite.
 
 For line, branch and cover-point coverage you run ``make coverage``. It builds the same testbench once in
 Verilator, runs every top-level test and three unit testbenches from that build, merges the data and checks

@@ -480,8 +480,10 @@ Each test compiles the core and the testbench again, which takes about 3 s of pr
 simulator keeps no build of a testbench with a DPI library (``tools/README.rst``). On the RTL of commit
 242d657, ``make JOBS=2 test-top`` took 5,712 s of processor time and 3,160 s of wall time on the shared
 development machine at a load average of about 45. Seven deep random seeds measured under the same load
-took 82 to 111 s each. On that RTL 85 of the 91 runs failed on two assertions, whose messages fill the
-logs, so the figure is not that of a passing suite.
+took 82 to 111 s each. ``make JOBS=2 coverage`` on the same RTL and under the same load took 1,502 s of
+processor time and 2,921 s of wall time, 2,295 s of it in the Verilator build of the top-level testbench.
+On that RTL 85 of the 91 top-level runs failed on two assertions, whose messages fill the logs, so neither
+figure is that of a passing suite.
 
 For line, branch and cover-point coverage you run ``make coverage``. It builds the same testbench once in
 Verilator, runs every top-level test and three unit testbenches from that build, merges the data and checks

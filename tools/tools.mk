@@ -2,7 +2,7 @@
 
 # Simulator
 SIM_RUN := poppy sim
-SIM_FLAGS := --threads 1
+SIM_FLAGS := --threads 1 --build-threads 1
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 SIM_DPI_LIB := -sv_lib
 
@@ -14,6 +14,9 @@ ELAB_FLAGS := --rules chip --no-latches --portable
 SYNTH_RUN := gatesyn
 SYNTH_SCRIPT := tools/synth.tcl
 SYNTH_CMD = $(SYNTH_RUN) $(SYNTH_SCRIPT)
+
+# Static timing of a unit netlist alone, for the boundary check
+STA_RUN := sta -no_splash -exit
 
 # Place and route under OpenROAD-flow-scripts, with the router in place of openroad. Every step that
 # times the design first splits it into one mode per corner, whose virtual clock follows that corner's

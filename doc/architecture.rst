@@ -150,7 +150,8 @@ requests by in-budget before reclaimed, then by this rank, then by age within a 
        the unmet minimums of the other partitions that are RUNNING or DRAINING need. A disabled partition
        reserves nothing. An older unit takes the best class of the younger units of its warp behind it
    * - Bank read ports
-     - the common rule. Scrub and injection take the reserved slot
+     - the common rule. Scrub reads take the reserved slot. A pending injection takes its bank's next read
+       ahead of ordinary traffic, which slips by a cycle
    * - Staging queues and dispatch
      - the common rule. Memory instructions of one partition hand off in issue order
    * - Memory instruction queues
@@ -282,8 +283,7 @@ The signals that fan out to most units follow the rule as follows.
    * - partition configuration
      - driven from the safety manager's registers
    * - result pool pick
-     - registered in each pool, and every output of the writeback arbiter but the ready of the load write
-       leaves from a register
+     - registered in each pool, and every output of the writeback arbiter leaves from a register
    * - dispatch to the INT and FMA pipes
      - driven from a register of each staging queue
    * - bank read and write blocked flags
@@ -292,14 +292,13 @@ The signals that fan out to most units follow the rule as follows.
    * - predicate read and parity check
      - the issue slot registered in the register file, and the predicates and parity check of that slot
        returned from registers in the next cycle
-   * - memory context ready flag
-     - registered in the coalescer and again by the collector, which trusts it only when no instruction
-       left and no flush ended in the cycle before
+   * - memory hand-off
+     - driven from the collector's registered state, with no ready. The memory credit keeps a place free
+   * - load writes
+     - driven from a register of the memory pipe, with places returned by a registered pulse of the
+       writeback arbiter, and the lent rank of each bank registered in the memory pipe
    * - hand-off to the divergence unit
      - driven from the collector's control register
-
-The paths that still cross two boundaries are listed as known issues in the README, each with the unit
-that owns it.
 
 You check the rule with ``make boundary``. It synthesizes each of the twelve units alone and lists every
 path from an input port to an output port that passes through combinational cells only. The target fails

@@ -61,6 +61,7 @@ $(foreach t,$(SCHED_TESTS),$(eval ARGS_$(t) := --seed 51 +TEST=$(t)))
 LOAD_TESTS := inject_load watchdog_starve_64
 TOP_TESTS += $(LOAD_TESTS)
 $(foreach t,$(LOAD_TESTS),$(eval ARGS_$(t) := --seed 61 +TEST=$(t)))
+$(foreach t,$(LOAD_TESTS),$(eval COV_ARGS_$(t) := +verilator+seed+61 +TEST=$(t)))
 
 # Deep random tests: the CI seeds, and more seeds outside CI with `make regress SEEDS=N` (from SEED_FIRST,
 # or SEED_LIST).

@@ -303,7 +303,7 @@ class ksc_review_test extends ksc_test;
     int dests[$];
     int push;
     for (int r = ksc_kernel_gen::FirstFree; r < 16; r++)
-      if (!(r inside {first, first + 4, first + 8})) dests.push_back(r);
+      if (r != first && r != first + 4 && r != first + 8) dests.push_back(r);
     for (int n = 0; n < count; n++) begin
       int rd = dests[$urandom_range(0, dests.size() - 1)];
       if (n % 2 == 0) void'(k.add(ksc_asm::imad(rd, first, first + 4, first + 8)));
@@ -1718,8 +1718,9 @@ class ksc_inject_load_test extends ksc_review_test;
   longint unsigned cycles_start;
 
   function new(ksc_env env);
-    string kinds[$] = '{"double_bit", "double_bit_queued", "active_mask", "stack_entry"};
+    string kinds[$];
     super.new("inject_load", env);
+    kinds = '{"double_bit", "double_bit_queued", "active_mask", "stack_entry"};
     rsb.expect_no_reclaim = 0;
     void'($value$plusargs("DOUBLE_INJECTIONS=%d", double_count));
     void'($value$plusargs("MASK_INJECTIONS=%d", mask_count));

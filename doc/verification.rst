@@ -740,8 +740,8 @@ eligible only when a partition at a higher level could take the same unit.
        after the access phase, by APB reads every two cycles), and the one at e + 74 halted the partition
    * - ``make test-top-watchdog_starve_64``
      - ``irq_o[1]`` rose in cycle 1,151, at window position 113, met
-   * - ``make test-top-isolation``
-     - ``FAULT`` of partition 0 read 0 with ``WD_STARVE`` 64, and ``irq_o[0]`` stayed low
+   * - ``make test-top-isolation``, ``_fma``, ``_samebank``, ``_onebank``, ``_case1``, ``_saturate``
+     - ``FAULT`` of partition 0 read 0 with ``WD_STARVE`` 64, and ``irq_o[0]`` stayed low, in all six
 
 On the RTL before the register-file and divergence changes (main at commit 1cf2cae, run in a scratch
 copy), ``inject_load`` measured 10 cycles for every single double-bit injection with the bank's read

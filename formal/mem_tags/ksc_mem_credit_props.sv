@@ -1,34 +1,80 @@
-// Memory credit properties
+// Memory credit and bank place properties
 
 module ksc_mem_credit_props
   import ksc_pkg::*;
 #(
-    parameter int unsigned PendCountW = 3
+    parameter int unsigned CountW = 2,
+    parameter int unsigned PlaceW = 2,
+    parameter int unsigned RecordW = 1
 ) (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input logic  [NumParts-1:0][MemCreditW-1:0] credit_i,
-    input logic  [NumParts-1:0]                 hold_i,
-    input logic  [NumSlots-1:0][PendCountW-1:0] pend_count_i,
-    input part_t [NumSlots-1:0]                 warp_part_i,
-    input logic                                 issue_mem_i,
-    input part_t                                issue_part_i,
-    input logic  [NumParts-1:0]                 part_flush_i
+    input logic                                          clk_i,
+    input logic                                          rst_ni,
+    input logic  [NumParts-1:0][MemCreditW-1:0]          credit_i,
+    input logic  [NumParts-1:0][MemCredits-1:0]          used_i,
+    input logic  [NumParts-1:0][    PlaceW-1:0]          head_i,
+    input logic  [NumParts-1:0][    PlaceW-1:0]          tail_i,
+    input logic  [NumParts-1:0][    CountW-1:0]          handing_i,
+    input logic                                          issue_mem_i,
+    input part_t                                         issue_part_i,
+    input logic  [NumParts-1:0]                          part_flush_i,
+    input logic  [NumBanks-1:0][ LdWrSlotW-1:0]          places_i,
+    input logic                                          send_i,
+    input logic  [   BankW-1:0]                          send_bank_i,
+    input logic  [NumBanks-1:0][ LdWrSlots-1:0]          rec_used_i,
+    input logic  [NumBanks-1:0][   RecordW-1:0]          rec_head_i,
+    input logic  [NumBanks-1:0][   RecordW-1:0]          rec_tail_i
 );
 
   localparam int unsigned SumW = 8;
 
-  // Add up the places of each partition: free, waiting for operands, or coalescing
+  localparam int unsigned RingMax = 8;
+
+  // Count the used places of a ring and check that they run in order from the head to the tail
+  function automatic logic [SumW:0] ring_count(input logic [RingMax-1:0] used,
+                                              input int unsigned head, input int unsigned tail,
+                                              input int unsigned depth);
+    logic [SumW-1:0] count;
+    logic in_order;
+    count = '0;
+    for (int i = 0; i < depth; i++) begin
+      count += SumW'(used[i]);
+    end
+    in_order = (head < depth) && (tail < depth) && (tail == (head + 32'(count)) % depth);
+    for (int i = 0; i < depth; i++) begin
+      if (used[i] != (((i + depth - head) % depth) < 32'(count))) begin
+        in_order = 1'b0;
+      end
+    end
+    return {in_order, count};
+  endfunction
+
+  // Add up the places of each partition: free, queued, or issued and not yet handed over
   logic [NumParts-1:0][SumW-1:0] places;
+  logic [NumParts-1:0] queue_shape;
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
-      places[p] = SumW'(credit_i[p]) + SumW'(hold_i[p]);
-      for (int w = 0; w < NumSlots; w++) begin
-        if (warp_part_i[w] == part_t'(p)) begin
-          places[p] = places[p] + SumW'(pend_count_i[w]);
-        end
-      end
+      logic [SumW:0] queued;
+      queued = ring_count(RingMax'(used_i[p]), head_i[p], tail_i[p], MemCredits);
+      places[p] = SumW'(credit_i[p]) + queued[SumW-1:0] + SumW'(handing_i[p]);
+      queue_shape[p] = queued[SumW];
+    end
+  end
+
+  // Add up the places of each bank: free, or sent and not yet returned. A write on its way has a
+  // place left in its bank.
+  logic send_has_place;
+  logic [NumBanks-1:0][SumW-1:0] bank_places;
+  logic [NumBanks-1:0] record_shape;
+
+  assign send_has_place = !send_i || (places_i[send_bank_i] != '0);
+
+  always_comb begin
+    for (int k = 0; k < NumBanks; k++) begin
+      logic [SumW:0] sent;
+      sent = ring_count(RingMax'(rec_used_i[k]), rec_head_i[k], rec_tail_i[k], LdWrSlots);
+      bank_places[k] = SumW'(places_i[k]) + sent[SumW-1:0];
+      record_shape[k] = sent[SumW];
     end
   end
 
@@ -37,20 +83,36 @@ module ksc_mem_credit_props
     if (rst_ni) begin
       for (int p = 0; p < NumParts; p++) begin
         assert (places[p] == SumW'(MemCredits));
+        assert (queue_shape[p]);
       end
+      for (int k = 0; k < NumBanks; k++) begin
+        assert (bank_places[k] == SumW'(LdWrSlots));
+        assert (record_shape[k]);
+      end
+      assert (send_has_place);
     end
   end
 `else
   for (genvar p = 0; p < NumParts; p++) begin : g_part
     CreditsNeverLost :
     assert property (@(posedge clk_i) disable iff (!rst_ni) places[p] == SumW'(MemCredits));
+    QueueInOrder :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) queue_shape[p]);
     MemIssueWithinCredit :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_mem_i && (issue_part_i == part_t'(p)) |-> credit_i[p] != '0);
-    FlushReturnsCredit :
+    FlushEmptiesQueue :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      part_flush_i[p] |=> credit_i[p] == MemCreditW'(MemCredits));
+      part_flush_i[p] |=> used_i[p] == '0);
   end
+  for (genvar k = 0; k < NumBanks; k++) begin : g_bank
+    BankPlacesNeverLost :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bank_places[k] == SumW'(LdWrSlots));
+    RecordsInOrder :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) record_shape[k]);
+  end
+  SendFindsPlace :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send_has_place);
 `endif
 
 endmodule

@@ -1,0 +1,480 @@
+// Memory load-data buffer and load-write sender
+
+`include "ksc_assert.svh"
+
+module ksc_mem_ldbuf
+  import ksc_pkg::*;
+(
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  rank_t                                  rank_i,
+    input  logic       [  NumParts-1:0]            part_flush_i,
+    input  logic                                   buf_wr_valid_i,
+    input  logic       [   MemTagW-1:0]            buf_wr_tag_i,
+    input  mask_t                                  buf_wr_mask_i,
+    input  warp_data_t                             buf_wr_data_i,
+    output logic                                   release_valid_o,
+    output logic       [   MemTagW-1:0]            release_tag_o,
+    input  logic       [NumMemTags-1:0]            tag_buffered_i,
+    input  logic       [NumMemTags-1:0]            tag_waiting_i,
+    input  part_t      [NumMemTags-1:0]            tag_part_i,
+    input  slot_t      [NumMemTags-1:0]            tag_slot_i,
+    input  logic       [NumMemTags-1:0][ TrkW-1:0] tag_entry_i,
+    input  logic       [NumMemTags-1:0][BankW-1:0] tag_bank_i,
+    input  logic       [NumMemTags-1:0][ RowW-1:0] tag_row_i,
+    input  logic       [NumMemTags-1:0]            tag_reclaimed_i,
+    output ld_wr_t                                 ld_wr_o,
+    input  logic       [  NumBanks-1:0]            ld_wr_free_i,
+    output ld_lend_t   [  NumBanks-1:0]            ld_lend_o,
+    output logic       [  NumBanks-1:0]            ld_done_valid_o,
+    output slot_t      [  NumBanks-1:0]            ld_done_slot_o,
+    output logic       [  NumBanks-1:0][ TrkW-1:0] ld_done_entry_o,
+    output logic       [  NumBanks-1:0][DataW-1:0] ld_done_sig_o,
+    output logic       [  NumParts-1:0]            part_busy_o
+);
+
+  localparam int unsigned NumClass = 2 * NumParts;
+  localparam int unsigned ClassW = PartW + 1;
+  localparam int unsigned BufW = WarpSize * DataW + WarpSize;
+  // The wrapper builds only whole 128-word macros, so the buffer is made that deep and the tags
+  // use its lower half.
+  localparam int unsigned BufDepth = 2 * NumMemTags;
+  localparam int unsigned BufAddrW = $clog2(BufDepth);
+  localparam int unsigned RecordW = (LdWrSlots > 1) ? $clog2(LdWrSlots) : 1;
+
+  function automatic logic [DataW-1:0] rotate_left(input logic [DataW-1:0] value,
+                                                   input logic [LaneW-1:0] amount);
+    return DataW'({value, value} >> (DataW - int'(amount)));
+  endfunction
+
+  // Rank by the rank of the cycle before, as the other arbiters of the pipe do
+  rank_t rank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_q <= '0;
+    end else begin
+      rank_q <= rank_i;
+    end
+  end
+
+  // Pick from the flush of the cycle before, because the flush arrives late. A load picked in the
+  // first cycle of a flush is dropped in the next cycle instead of sent.
+  logic [NumParts-1:0] flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= '0;
+    end else begin
+      flush_q <= part_flush_i;
+    end
+  end
+
+  // Places per bank in the writeback arbiter. A load picked in the cycle before takes its place
+  // only now, so while it is on its way every bank keeps one place back for it, which keeps the
+  // picked load's bank off the search.
+  logic [NumBanks-1:0][LdWrSlotW-1:0] places_q, places_d;
+  logic [NumBanks-1:0] place_free;
+  logic pick_q;
+  logic pick_dead_q;
+  logic [MemTagW-1:0] pick_tag_q;
+
+  always_comb begin
+    for (int k = 0; k < NumBanks; k++) begin
+      place_free[k] = (places_q[k] > LdWrSlotW'(pick_q && !pick_dead_q));
+    end
+  end
+
+  // Sort the buffered loads into dead ones and ones whose bank has a place, by class
+  logic [NumMemTags-1:0] dead;
+  logic [NumMemTags-1:0] ready;
+  logic [NumMemTags-1:0][ClassW-1:0] tag_class;
+  logic [NumClass-1:0] class_any;
+
+  always_comb begin
+    for (int t = 0; t < NumMemTags; t++) begin
+      logic waiting;
+      waiting = tag_buffered_i[t] && !(pick_q && (pick_tag_q == MemTagW'(t)));
+      dead[t] = waiting && flush_q[tag_part_i[t]];
+      ready[t] = waiting && !flush_q[tag_part_i[t]] && place_free[tag_bank_i[t]];
+      tag_class[t] = {tag_part_i[t], tag_reclaimed_i[t]};
+    end
+    for (int c = 0; c < NumClass; c++) begin
+      logic [NumMemTags-1:0] member;
+      for (int t = 0; t < NumMemTags; t++) begin
+        member[t] = ready[t] && (tag_class[t] == ClassW'(c));
+      end
+      class_any[c] = |member;
+    end
+  end
+
+  // Order the classes by the registered rank, beside the search for loads
+  logic [NumClass-1:0][NumClass-1:0] class_beats;
+
+  always_comb begin
+    for (int c = 0; c < NumClass; c++) begin
+      for (int d = 0; d < NumClass; d++) begin
+        class_beats[c][d] = (rank_key(rank_q, part_t'(c >> 1), c[0]) >
+                             rank_key(rank_q, part_t'(d >> 1), d[0])) ||
+            ((rank_key(rank_q, part_t'(c >> 1), c[0]) == rank_key(rank_q, part_t'(d >> 1), d[0])) &&
+             (c < d));
+      end
+    end
+  end
+
+  // Take the class that no other ready class beats, for the pick of the next cycle, because the
+  // search for a tag cannot wait for the class
+  logic [NumClass-1:0] class_best;
+  logic [NumClass-1:0] class_best_q;
+
+  always_comb begin
+    for (int c = 0; c < NumClass; c++) begin
+      class_best[c] = class_any[c];
+      for (int d = 0; d < NumClass; d++) begin
+        if ((d != c) && class_any[d] && class_beats[d][c]) begin
+          class_best[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_best_q <= '0;
+    end else begin
+      class_best_q <= class_best;
+    end
+  end
+
+  // Serve the tags of the best class round robin: the first at or after the pointer, else the first.
+  // When that class has no ready load left, take the first ready load of any class.
+  logic [NumMemTags-1:0] send_req;
+  logic [NumMemTags-1:0] rr_mask_q;
+  logic above_any;
+  logic [MemTagW-1:0] above_tag;
+  logic first_any;
+  logic [MemTagW-1:0] first_tag;
+  logic other_any;
+  logic [MemTagW-1:0] other_tag;
+  logic drop_valid;
+  logic [MemTagW-1:0] drop_tag;
+  logic send_valid;
+  logic [MemTagW-1:0] send_tag;
+
+  always_comb begin
+    for (int t = 0; t < NumMemTags; t++) begin
+      send_req[t] = ready[t] && class_best_q[tag_class[t]];
+    end
+  end
+
+  ksc_mem_first #(
+      .N(NumMemTags)
+  ) u_first_above (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .bits_i(send_req & rr_mask_q),
+      .any_o (above_any),
+      .idx_o (above_tag)
+  );
+
+  ksc_mem_first #(
+      .N(NumMemTags)
+  ) u_first_send (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .bits_i(send_req),
+      .any_o (first_any),
+      .idx_o (first_tag)
+  );
+
+  ksc_mem_first #(
+      .N(NumMemTags)
+  ) u_first_other (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .bits_i(ready),
+      .any_o (other_any),
+      .idx_o (other_tag)
+  );
+
+  ksc_mem_first #(
+      .N(NumMemTags)
+  ) u_first_dead (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .bits_i(dead),
+      .any_o (drop_valid),
+      .idx_o (drop_tag)
+  );
+
+  assign send_valid = other_any && !drop_valid;
+  assign send_tag   = above_any ? above_tag : (first_any ? first_tag : other_tag);
+
+  // Move the pointer past a sent tag one cycle late, from the pick register, to keep the
+  // comparison off the search. The picked tag is out of the search in that cycle anyway.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_mask_q <= '1;
+    end else if (pick_q && !pick_dead_q) begin
+      for (int t = 0; t < NumMemTags; t++) begin
+        rr_mask_q[t] <= (t > int'(pick_tag_q));
+      end
+    end
+  end
+
+  // Free the tag in the cycle after its data left the buffer or was dropped. It stays buffered in
+  // the table until then and is kept out of the search by the pick register.
+  assign release_valid_o = pick_q;
+  assign release_tag_o   = pick_tag_q;
+
+  // Read the picked load and note what its write needs
+  localparam int unsigned ZeroW = BufW;
+  logic [BufW-1:0] buf_rd;
+  logic [BankW-1:0] pick_bank;
+  logic [RowW-1:0] pick_row;
+  part_t pick_part;
+  slot_t pick_slot;
+  logic [TrkW-1:0] pick_entry;
+  logic pick_reclaimed;
+
+  ksc_ram_1r1w #(
+      .Width(BufW),
+      .Depth(BufDepth)
+  ) u_buffer (
+      .clk_i    (clk_i),
+      .rd_en_i  (send_valid),
+      .rd_addr_i(BufAddrW'(send_tag)),
+      .rd_data_o(buf_rd),
+      .wr_en_i  (buf_wr_valid_i),
+      .wr_addr_i(BufAddrW'(buf_wr_tag_i)),
+      .wr_data_i({buf_wr_mask_i, buf_wr_data_i}),
+      .wr_mask_i({ZeroW{1'b1}})
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q <= 1'b0;
+      pick_dead_q <= 1'b0;
+    end else begin
+      pick_q <= send_valid || drop_valid;
+      pick_dead_q <= drop_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send_valid || drop_valid) begin
+      pick_tag_q <= drop_valid ? drop_tag : send_tag;
+    end
+  end
+
+  // Look the picked tag up in the cycle after, while the table still holds it as buffered
+  assign pick_bank = tag_bank_i[pick_tag_q];
+  assign pick_row = tag_row_i[pick_tag_q];
+  assign pick_part = tag_part_i[pick_tag_q];
+  assign pick_slot = tag_slot_i[pick_tag_q];
+  assign pick_entry = tag_entry_i[pick_tag_q];
+  assign pick_reclaimed = tag_reclaimed_i[pick_tag_q];
+
+  // Send the load unless its partition was flushed meanwhile, and sign its lanes
+  mask_t pick_mask;
+  warp_data_t pick_data;
+  logic pick_send;
+  logic [DataW-1:0] pick_sig;
+
+  assign pick_mask = buf_rd[BufW-1-:WarpSize];
+  assign pick_data = buf_rd[WarpSize*DataW-1:0];
+  assign pick_send = pick_q && !pick_dead_q && !part_flush_i[pick_part];
+
+  always_comb begin
+    pick_sig = '0;
+    for (int l = 0; l < WarpSize; l++) begin
+      if (pick_mask[l]) begin
+        pick_sig ^= rotate_left(pick_data[l], LaneW'(l));
+      end
+    end
+  end
+
+  // Lend each bank the best rank of the loads still waiting for it
+  ld_lend_t [NumBanks-1:0] lend_q, lend_d;
+
+  always_comb begin
+    for (int k = 0; k < NumBanks; k++) begin
+      logic [NumClass-1:0] want;
+      for (int c = 0; c < NumClass; c++) begin
+        logic [NumMemTags-1:0] member;
+        for (int t = 0; t < NumMemTags; t++) begin
+          member[t] = (tag_buffered_i[t] || tag_waiting_i[t]) && (tag_bank_i[t] == BankW'(k)) &&
+                      (tag_class[t] == ClassW'(c));
+        end
+        want[c] = |member;
+      end
+      lend_d[k] = '0;
+      for (int c = 0; c < NumClass; c++) begin
+        logic best;
+        best = want[c];
+        for (int d = 0; d < NumClass; d++) begin
+          if ((d != c) && want[d] && class_beats[d][c]) begin
+            best = 1'b0;
+          end
+        end
+        if (best) begin
+          lend_d[k].valid = 1'b1;
+          lend_d[k].part = part_t'(c >> 1);
+          lend_d[k].reclaimed = c[0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lend_q <= '0;
+    end else begin
+      lend_q <= lend_d;
+    end
+  end
+
+  assign ld_lend_o = lend_q;
+
+  // Present the load write for one cycle, at the better of its own rank and the lent one
+  ld_wr_t ld_wr_q;
+  ld_lend_t pick_lend;
+  logic pick_lend_better;
+
+  assign pick_lend = lend_q[pick_bank];
+  assign pick_lend_better = pick_lend.valid && (rank_key(
+      rank_q, pick_lend.part, pick_lend.reclaimed
+  ) > rank_key(
+      rank_q, pick_part, pick_reclaimed
+  ));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_wr_q <= '0;
+    end else begin
+      ld_wr_q.valid <= pick_send;
+      if (pick_send) begin
+        ld_wr_q.bank <= pick_bank;
+        ld_wr_q.row <= pick_row;
+        ld_wr_q.mask <= pick_mask;
+        ld_wr_q.data <= pick_data;
+        ld_wr_q.owner <= pick_part;
+        ld_wr_q.part <= pick_lend_better ? pick_lend.part : pick_part;
+        ld_wr_q.reclaimed <= pick_lend_better ? pick_lend.reclaimed : pick_reclaimed;
+      end
+    end
+  end
+
+  assign ld_wr_o = ld_wr_q;
+
+  // Keep a record of the writes sent to each bank, in the order their places come back
+  logic [NumBanks-1:0][LdWrSlots-1:0] rec_used_q;
+  logic [NumBanks-1:0][RecordW-1:0] rec_head_q, rec_tail_q;
+  part_t [NumBanks-1:0][LdWrSlots-1:0] rec_part_q;
+  slot_t [NumBanks-1:0][LdWrSlots-1:0] rec_slot_q;
+  logic [NumBanks-1:0][LdWrSlots-1:0][TrkW-1:0] rec_entry_q;
+  logic [NumBanks-1:0][LdWrSlots-1:0][DataW-1:0] rec_sig_q;
+
+  function automatic logic [RecordW-1:0] next_record(input logic [RecordW-1:0] index);
+    return (index == RecordW'(LdWrSlots - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_used_q <= '0;
+      rec_head_q <= '0;
+      rec_tail_q <= '0;
+      rec_part_q <= '0;
+    end else begin
+      for (int k = 0; k < NumBanks; k++) begin
+        if (ld_wr_free_i[k]) begin
+          rec_used_q[k][rec_head_q[k]] <= 1'b0;
+          rec_head_q[k] <= next_record(rec_head_q[k]);
+        end
+        if (pick_send && (pick_bank == BankW'(k))) begin
+          rec_used_q[k][rec_tail_q[k]] <= 1'b1;
+          rec_part_q[k][rec_tail_q[k]] <= pick_part;
+          rec_tail_q[k] <= next_record(rec_tail_q[k]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_send) begin
+      rec_slot_q[pick_bank][rec_tail_q[pick_bank]]  <= pick_slot;
+      rec_entry_q[pick_bank][rec_tail_q[pick_bank]] <= pick_entry;
+      rec_sig_q[pick_bank][rec_tail_q[pick_bank]]   <= pick_sig;
+    end
+  end
+
+  // Count a line done when its place comes back
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_done_valid_o <= '0;
+      ld_done_slot_o  <= '0;
+      ld_done_entry_o <= '0;
+      ld_done_sig_o   <= '0;
+    end else begin
+      for (int k = 0; k < NumBanks; k++) begin
+        ld_done_valid_o[k] <= ld_wr_free_i[k];
+        ld_done_slot_o[k]  <= rec_slot_q[k][rec_head_q[k]];
+        ld_done_entry_o[k] <= rec_entry_q[k][rec_head_q[k]];
+        ld_done_sig_o[k]   <= rec_sig_q[k][rec_head_q[k]];
+      end
+    end
+  end
+
+  // Take a place as the write is sent and give it back when returned. A pick holds the place of its
+  // bank in the free check until then, so the search does not wait for the picked bank.
+  always_comb begin
+    for (int k = 0; k < NumBanks; k++) begin
+      places_d[k] = places_q[k] + LdWrSlotW'(ld_wr_free_i[k]) -
+                    LdWrSlotW'(pick_send && (pick_bank == BankW'(k)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      places_q <= '{default: LdWrSlotW'(LdWrSlots)};
+    end else begin
+      places_q <= places_d;
+    end
+  end
+
+  // Report partitions with a picked load or a write whose place has not come back
+  always_comb begin
+    part_busy_o = '0;
+    if (pick_q) begin
+      part_busy_o[pick_part] = 1'b1;
+    end
+    for (int k = 0; k < NumBanks; k++) begin
+      for (int i = 0; i < LdWrSlots; i++) begin
+        if (rec_used_q[k][i]) begin
+          part_busy_o[rec_part_q[k][i]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Check the bank places and the buffer
+  function automatic int unsigned count_bits(input logic [LdWrSlots-1:0] bits);
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < LdWrSlots; i++) begin
+      count += int'(bits[i]);
+    end
+    return count;
+  endfunction
+
+  `KSC_ASSERT_IF(BufferEntryFree, buf_wr_valid_i, !tag_buffered_i[buf_wr_tag_i])
+  `KSC_ASSERT_IF(SendOnlyBuffered, send_valid, tag_buffered_i[send_tag])
+  `KSC_ASSERT_IF(SendHasPlace, send_valid, place_free[tag_bank_i[send_tag]])
+  `KSC_ASSERT_IF(SentHasPlace, pick_send, places_q[pick_bank] != '0)
+  `KSC_ASSERT_IF(SendReady, send_valid, ready[send_tag])
+  for (genvar k = 0; k < NumBanks; k++) begin : g_bank
+    `KSC_ASSERT(BankPlacesConserved, 32'(places_q[k]) + count_bits(rec_used_q[k]) == LdWrSlots)
+    `KSC_ASSERT_IF(FreeHasRecord, ld_wr_free_i[k], rec_used_q[k][rec_head_q[k]])
+  end
+
+endmodule

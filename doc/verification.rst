@@ -1056,20 +1056,21 @@ partition's region.
    * - ``make test-top-isolation_control_equal``
      - 256 in every loaded window, ratio 1.000 (reported)
    * - ``make test-top-isolation_mixed``
-     - 255 at least by the estimate, ``ISSUED`` 256 in every window, met
+     - 256 in every window by the exact count, equal to ``ISSUED``, met
    * - ``make test-top-reclaim``
-     - partition 0 reclaimed 261 to 263 slots per window after its 128, partitions 1 and 2 got 256 and 128,
-       and 128 with no reclaim once it was off, met
+     - partition 0 reclaimed 261 to 265 slots per window after its 128, partitions 1 and 2 got 256 and 128,
+       and 128 with no reclaim once it was off, every count equal to ``ISSUED`` and ``RECLAIMED``, met
    * - ``make test-top-watchdog_starve``
      - tripped in cycle 587, met
    * - ``make test-top-watchdog_progress``
      - tripped 2,002 cycles after the last retire, met
    * - ``make test-top-mem_rate``
-     - 4,093 responses in 4,096 cycles, 0.999 per cycle, met
+     - 3,720 responses in 4,096 cycles, 0.908 per cycle, met
 
-Before the pipelined memory response path and the memory credit were merged, ``mem_rate`` measured 0.333
-responses per cycle and ``isolation_mixed`` 1 to 15 issues per window (at most 47 by the checker's
-bounds).
+The figures of ``isolation_mixed``, ``reclaim`` and ``mem_rate`` were measured on the memory queues and
+the load-data buffer (branch ``vtop17`` with main merged at 054b57a). With the single memory credit before
+them, ``mem_rate`` measured 0.999 responses per cycle. Before the pipelined memory response path and that
+credit were merged, it measured 0.333 and ``isolation_mixed`` 1 to 15 issues per window.
 
 The tests read the specification as follows:
 
@@ -1141,3 +1142,30 @@ memory instructions per pass of its loop, each at a different line of the warp's
 The response port is checked in every top-level test by the assertion in ``dv/tb/ksc_core_if.sv``:
 ``mem_rsp_ready_o`` must be high at every sampling edge from the fourth edge after ``rst_ni`` rises,
 which samples the first cycle after the units leave reset.
+
+The results below were measured on branch ``vtop17`` with main merged at 054b57a, the first main with the
+memory queues, the load-data buffer and the window tag. Each failing test is listed in
+``TOP_KNOWN_ISSUES`` of ``dv/top.mk``, so ``make test-top`` reports it without failing, and in the known
+issues of the README.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Result
+   * - ``make test-top-mem_issue_rate``
+     - 0.239 memory instructions per cycle alone and 0.377 with four partitions, targets 0.25 and 0.45,
+       missed
+   * - ``make test-top-mem_credit_b2b``
+     - 1,274 loads of partition 0 and 526 memory instructions of partition 1 bit-exact over 16 port
+       periods, passed
+   * - ``make test-top-kill_queued``
+     - 18 memory instructions retired killed in four rounds (4 to 6 a round), every warp of partition 1
+       completed OK after each enable, partitions 0 and 2 bit-exact, passed
+   * - ``make test-top-isolation_reclaim_mem``
+     - partition 0 at 436 to 449 issues in each of eight windows (180 to 193 reclaimed), but a stream warp
+       of partition 3 never completed and the 200,000-cycle watchdog stopped the test, failed
+   * - ``make test-top-isolation_bank_load``
+     - partition 0 at 256 in every window, solo 256, ratio 1.000; probe load latency 31.1 cycles solo and
+       31.5 loaded (worst 32 and 33), but a load of partition 2 retired 13 windows after its issue, past
+       the checker's range of 8, failed

@@ -934,7 +934,8 @@ Instructions that were in flight at a core reset never retire, so the count of t
 reset can be short. For each partition the checker takes the first window from which a lost instruction
 can have issued: the window of the last retire of a warp that never completed, or of its launch if it
 retired nothing. From that window on it leaves out the reclaim-after-budget check and the register
-compare, and prints how many it left out.
+compare, and prints how many it left out. When the cycle watchdog stops a test, the checker closes its
+count in the same way and runs its checks before the stop, so a hang does not hide a budget error.
 
 Configuration
 ~~~~~~~~~~~~~

@@ -82,6 +82,10 @@ class ksc_env;
                  sb.completed, sb.expected);
         show_ports();
         sb.check_all_done();
+
+        // Check the windows up to here, treating what is still in flight as lost at a reset
+        window.close();
+        window.evaluate();
         $fatal(1, "watchdog expired after %0d cycles", watchdog_cycles);
       end
     end

@@ -170,6 +170,11 @@ class ksc_window_checker;
     end
   endtask
 
+  // End the current count, as a reset would
+  function void close();
+    if (now != null && now.last < 0) now.last = edge_count;
+  endfunction
+
   // Place a retire in the window of its issue, from its tag and the window of the retire
   function void record_retire(int lane, retire_t r);
     ksc_warp_trace warp;

@@ -990,6 +990,33 @@ in a window. It then runs ``isolation``, ``isolation_control``, ``isolation_mixe
 caught only when it fails with a budget error of the window checker. A build error or a missing result is
 reported as missed.
 
+These are deliberate test bugs, applied to a copy and never to the product. The runs below were made with
+``make overrun`` on branch ``vtop17``, with main merged at 054b57a for the first five tests and
+``deep_random_1`` and at e6dcd65 for ``reclaim`` and ``isolation_reclaim_mem`` (``OVERRUN_TESTS`` names
+the tests of a run). Every run was caught.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test on the copy
+     - Outcome
+   * - ``isolation``
+     - caught: partition 0 made 257 issues within budget in window 0, 20 budget errors
+   * - ``isolation_control``
+     - caught: 257 within budget in window 0, 20 budget errors
+   * - ``isolation_mixed``
+     - caught: 257 within budget in window 1, 15 budget errors
+   * - ``reclaim``
+     - caught: partition 0 made 129 issues within budget of 128 in window 1, 35 budget errors (the test's
+       own judgement of every window adds to the checker's)
+   * - ``isolation_reclaim_mem``
+     - caught: 257 within budget in window 1, 18 budget errors, found by the checks run at the cycle
+       watchdog, because the test hangs on the design as well (see below)
+   * - ``isolation_bank_load``
+     - caught: 257 within budget in window 0, 20 budget errors
+   * - ``deep_random_1``
+     - caught: partition 1 made 203 issues within budget of 202 in window 8, 20 budget errors
+
 Scheduler tests
 ---------------
 
@@ -1170,3 +1197,10 @@ issues of the README.
      - partition 0 at 256 in every window, solo 256, ratio 1.000; probe load latency 31.1 cycles solo and
        31.5 loaded (worst 32 and 33), but a load of partition 2 retired 13 windows after its issue, past
        the checker's range of 8, failed
+
+The deep random test was run on the same merge for two seeds. ``make test-top-deep_random_1`` passed with
+41,068 retires: 1,292 reclaimed retires, two kills and halts that met memory instructions in flight,
+156 loads into a bank just written by another partition, and a longest lag of 5 windows from issue to
+retire. ``make test-top-deep_random_5`` (no events) reached 42,189 retires, 689 reclaimed retires and 152
+loads into a busy bank, but held at most 63 memory tags at once, with every partition at its quota, and
+failed the range of 64. The other 38 CI seeds were not run on this merge.

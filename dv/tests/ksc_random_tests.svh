@@ -518,6 +518,9 @@ class ksc_deep_random_test extends ksc_review_test;
     word_t data;
     feed_paused[part] = 1;
     withdraw(part, 0);
+
+    // Wait for the region clear of a recent enable, during which the error would be reported unowned
+    for (int n = 0; n < 2000 && env.vif.launch_ready[part] !== 1'b1; n++) wait_cycles(1);
     fault_allowed[part] = 1;
     xsb.open_window(part, 0);
     $display("[test] %s: %s injection %03h = %08h into partition %0d at cycle %0d", name, cls.name(),

@@ -115,15 +115,16 @@ First review
      - Each partition has three queue places. The scheduler's first stage charges the grants and issues
        that the registered credit does not show yet, so an issue always finds its place.
      - ``make test-top-mem_credit_b2b`` (back-to-back loads of eight warps, one place freed at a time
-       at every position, results bit-exact)
+       at every position: 1,274 loads bit-exact)
    * - DR-15
      - Credits were lost on a kill, so after the partition was enabled again every warp stopped at its
        first load.
      - high
      - A flush drops the partition's queued instructions and every one that arrives during the flush,
        returning each place, and the partition stays KILLING or HALTING until all its places are back.
-     - ``make test-top-kill_queued`` (two kills and two halts with the request port held, then loads run
-       to completion), the deep random test (kills with the request port held)
+     - ``make test-top-kill_queued`` (two kills and two halts with the request port held, 4 to 6 memory
+       instructions retired killed in each, then loads run to completion), the deep random test (kills
+       with the request port held)
    * - DR-16
      - An in-order memory queue with a reclaimed instruction at its head, or an older collector unit
        holding a reclaimed instruction, kept in-budget work of the same partition behind it below other
@@ -132,15 +133,17 @@ First review
      - Each memory queue is ranked by the best class it holds, and an older collector unit takes the best
        class of the younger units of its warp waiting behind it.
      - ``make test-top-isolation_reclaim_mem`` (partition 0 with slack reclaim against memory and
-       same-bank floods)
+       same-bank floods: 436 to 449 issues per window, but the test fails because a stream warp of
+       partition 3 never completes)
    * - DR-17
      - One full load-write queue, waiting for a busy bank, held the response port for every partition.
      - high
      - Every response is taken into a load-data buffer of one entry per tag, ``mem_rsp_ready_o`` is high
        in every cycle after reset, and load writes go to the writeback on two places per bank, each
        ranked by the best waiting load of its bank.
-     - ``make test-top-isolation_bank_load`` (bank 0 kept busy while partition 2's loads return to it),
-       the response-port assertion of every top-level test
+     - ``make test-top-isolation_bank_load`` (bank 0 kept busy while partition 2's loads return to it:
+       partition 0 at 256 in every window, ratio 1.000, but the test fails because a load of partition 2
+       retires 13 windows after its issue), the response-port assertion of every top-level test
    * - DR-18
      - A verified injection could miss its 16 cycles under load. The injection read waited for the
        bank's reserved slot and the verify read for the next one, so with no idle reads the report

@@ -1122,8 +1122,8 @@ These tests in ``dv/tests/ksc_mem_tests.svh`` drive the memory instruction queue
 and the load writes at the top level. They run from seed 61 and are part of ``make test-top``. Their
 kernels are built with the assembler, and every retire, completion and the final memory are checked
 against the model. A one-line kernel points every lane at its own word of one 128-byte line and runs 16
-memory instructions per pass of its loop, each at a different line of the warp's slice, with loads into
-16 registers of their own.
+memory instructions per pass of its loop, each at a different line of the warp's slice, and each load of
+a pass writes a register of its own.
 
 .. list-table::
    :header-rows: 1

@@ -177,14 +177,23 @@ module tb_ksc_collector;
   bit edge_valid = 0;
 
   function automatic outputs_t sample_outputs();
-    return '{rf_rd_req, cu_busy, cu_part, int_req, fma_req, mem_in, ctrl_in, part_busy,
-             region_fault};
+    outputs_t now;
+    now.rf_rd_req = rf_rd_req;
+    now.cu_busy = cu_busy;
+    now.cu_part = cu_part;
+    now.int_req = int_req;
+    now.fma_req = fma_req;
+    now.mem_in = mem_in;
+    now.ctrl_in = ctrl_in;
+    now.part_busy = part_busy;
+    now.region_fault = region_fault;
+    return now;
   endfunction
 
   always @(posedge clk) begin
     #0.5;
     edge_outputs = sample_outputs();
-    edge_valid = rst_n;
+    edge_valid   = rst_n;
   end
 
   always @(negedge clk) begin
@@ -1056,6 +1065,7 @@ module tb_ksc_collector;
     for (int variant = 0; variant < 3; variant++) begin
       int wait_cycles;
       int expected;
+      string label;
       block_hold[bank_of(0, 2)] = 1;
       repeat (3) @(posedge clk);
       #1;
@@ -1081,10 +1091,13 @@ module tb_ksc_collector;
       end
       inherit_armed = 0;
       expected = (variant == 0) ? 1 : 0;
-      $display("tb_ksc_collector:   %s: first read of bank %0d by partition %0d",
-               variant == 0 ? "reclaimed unit alone" :
-               variant == 1 ? "younger in-budget unit of the warp behind" :
-               "younger in-budget load of the partition behind", bank_of(0, 2), inherit_first);
+      case (variant)
+        0: label = "reclaimed unit alone";
+        1: label = "younger in-budget unit of the warp behind";
+        default: label = "younger in-budget load of the partition behind";
+      endcase
+      $display("tb_ksc_collector:   %s: first read of bank %0d by partition %0d", label, bank_of(
+               0, 2), inherit_first);
       if (inherit_first != expected) begin
         $error("inheritance: partition %0d read bank %0d first, expected partition %0d",
                inherit_first, bank_of(0, 2), expected);
@@ -1196,8 +1209,9 @@ module tb_ksc_collector;
       $error("busy after drain: part_busy %b cu_busy %b", part_busy, cu_busy);
       errors++;
     end
-    $display("tb_ksc_collector: %0d memory hand-offs, %0d in the cycle after another, %0d of them from one partition",
-             mem_sent, mem_back_to_back, mem_same_part_back_to_back);
+    $display(
+        "tb_ksc_collector: %0d memory hand-offs, %0d in the cycle after another, %0d of them from one partition",
+        mem_sent, mem_back_to_back, mem_same_part_back_to_back);
     if (mem_back_to_back == 0) begin
       $error("no memory hand-off followed another in the next cycle");
       errors++;

@@ -212,8 +212,21 @@ module tb_ksc_mem_pipe;
   logic edge_valid = 1'b0;
 
   function automatic outputs_t sample_outputs();
-    return '{mem_req_valid, mem_req, mem_rsp_ready, trk_avail, store_pending, mem_credit, ld_wr,
-             ld_lend, sb_clr, retire, part_busy, tags_held, unowned};
+    outputs_t now;
+    now.mem_req_valid = mem_req_valid;
+    now.mem_req = mem_req;
+    now.mem_rsp_ready = mem_rsp_ready;
+    now.trk_avail = trk_avail;
+    now.store_pending = store_pending;
+    now.mem_credit = mem_credit;
+    now.ld_wr = ld_wr;
+    now.ld_lend = ld_lend;
+    now.sb_clr = sb_clr;
+    now.retire = retire;
+    now.part_busy = part_busy;
+    now.tags_held = tags_held;
+    now.unowned = unowned;
+    return now;
   endfunction
 
   // Lent rank model: load lines accepted and not yet written, per instruction
@@ -640,19 +653,21 @@ module tb_ksc_mem_pipe;
     int taken;
     loads_written++;
     taken = held[ld_wr.bank].size() + (ld_wr_free[ld_wr.bank] ? 1 : 0);
-    if (taken >= LdWrSlots) fail($sformatf("load write to bank %0d with no free place", ld_wr.bank));
+    if (taken >= LdWrSlots)
+      fail($sformatf("load write to bank %0d with no free place", ld_wr.bank));
     if (!by_dst.exists({ld_wr.bank, ld_wr.row})) begin
       fail("load write to a row no load targets");
       return;
     end
     id   = by_dst[{ld_wr.bank, ld_wr.row}];
     inst = insts[id];
-    if (ld_wr.owner != inst.part) fail($sformatf("load write of instruction %0d names owner %0d",
-                                                 id, ld_wr.owner));
+    if (ld_wr.owner != inst.part)
+      fail($sformatf("load write of instruction %0d names owner %0d", id, ld_wr.owner));
     // The sender takes the flush a cycle late, so a write can still leave in the second cycle of
     // the flush. The writeback drops it, because its own copy of the flush is set by then.
     if (inst.flushed && cycle > flush_start[inst.part] + 1)
-      fail($sformatf("load write for killed instruction %0d after the second cycle of the flush", id));
+      fail($sformatf("load write for killed instruction %0d after the second cycle of the flush", id
+           ));
     if ((ld_wr.mask & ~inst.mask) != '0) fail("load write outside the execution mask");
     if ((ld_wr.mask & inst.written) != '0) fail("lane written twice");
     for (int l = 0; l < WarpSize; l++) begin
@@ -668,7 +683,11 @@ module tb_ksc_mem_pipe;
              ));
       end
     end
-    if (!inst.flushed && key_of(ld_wr.part, ld_wr.reclaimed) < key_of(inst.part, inst.reclaimed)) begin
+    if (!inst.flushed && key_of(
+            ld_wr.part, ld_wr.reclaimed
+        ) < key_of(
+            inst.part, inst.reclaimed
+        )) begin
       fail("load write ranked below its own partition");
     end
 
@@ -718,16 +737,22 @@ module tb_ksc_mem_pipe;
       key  = key_of(inst.part, inst.reclaimed);
       if (key > best_now[inst.bank]) best_now[inst.bank] = key;
       if (!inst.flushed) begin
-        if (!ld_lend[inst.bank].valid ||
-            key_of(ld_lend[inst.bank].part, ld_lend[inst.bank].reclaimed) < key) begin
+        if (!ld_lend[inst.bank].valid || key_of(
+                ld_lend[inst.bank].part, ld_lend[inst.bank].reclaimed
+            ) < key) begin
           lend_miss[id]++;
         end else begin
           lend_miss[id] = 0;
         end
         if (lend_miss[id] == LendLag) begin
-          fail($sformatf("bank %0d lends %0d/%0d while instruction %0d of partition %0d waits",
-                         inst.bank, ld_lend[inst.bank].valid, ld_lend[inst.bank].part, id,
-                         inst.part));
+          fail($sformatf(
+               "bank %0d lends %0d/%0d while instruction %0d of partition %0d waits",
+               inst.bank,
+               ld_lend[inst.bank].valid,
+               ld_lend[inst.bank].part,
+               id,
+               inst.part
+               ));
         end
       end
     end
@@ -749,8 +774,8 @@ module tb_ksc_mem_pipe;
       if (ld_lend[b].valid) begin
         if (best < 0) fail($sformatf("bank %0d lends a rank with no load waiting", b));
         else if (key_of(ld_lend[b].part, ld_lend[b].reclaimed) > best) begin
-          fail($sformatf("bank %0d lends partition %0d above every load waiting for it", b,
-                         ld_lend[b].part));
+          fail($sformatf(
+               "bank %0d lends partition %0d above every load waiting for it", b, ld_lend[b].part));
         end
       end
     end
@@ -778,8 +803,8 @@ module tb_ksc_mem_pipe;
       fail($sformatf("retire fields wrong for instruction %0d", id));
     end
     if (retire.win != inst.win) begin
-      fail($sformatf("instruction %0d retired with win %0d, issued with %0d", id, retire.win,
-                     inst.win));
+      fail($sformatf(
+           "instruction %0d retired with win %0d, issued with %0d", id, retire.win, inst.win));
     end
     if (retire.cause == TRAP_KILLED) begin
       killed_count++;
@@ -788,11 +813,16 @@ module tb_ksc_mem_pipe;
       // An entry noted finished just before the flush can still retire with its own cause in the
       // first or second cycle of the flush
       if (inst.flushed && cycle > flush_start[inst.part] + 1) begin
-        fail($sformatf("instruction %0d of partition %0d retired with %s %0d cycles into its flush (issued %0d, handed over %0d, first request %0d)",
-                       id, inst.part, retire.cause.name(), cycle - flush_start[inst.part],
-                       inst.issue_cycle - flush_start[inst.part],
-                       inst.handoff_cycle - flush_start[inst.part],
-                       inst.first_req_cycle - flush_start[inst.part]));
+        fail($sformatf(
+             "instruction %0d of partition %0d retired with %s %0d cycles into its flush (issued %0d, handed over %0d, first request %0d)",
+             id,
+             inst.part,
+             retire.cause.name(),
+             cycle - flush_start[inst.part],
+             inst.issue_cycle - flush_start[inst.part],
+             inst.handoff_cycle - flush_start[inst.part],
+             inst.first_req_cycle - flush_start[inst.part]
+             ));
       end
       if (inst.pre_trap != TRAP_NONE) cause = inst.pre_trap;
       else if (inst.misaligned) cause = TRAP_MISALIGNED;
@@ -865,8 +895,12 @@ module tb_ksc_mem_pipe;
       if (tags_held[p] > part_cfg[p].tag_quota)
         fail($sformatf("partition %0d holds %0d tags", p, tags_held[p]));
       if (int'(mem_credit[p]) + issued_before[p] - handed_before[p] > int'(MemCredits)) begin
-        fail($sformatf("partition %0d shows %0d free places with %0d instructions not handed over",
-                       p, mem_credit[p], issued_before[p] - handed_before[p]));
+        fail($sformatf(
+             "partition %0d shows %0d free places with %0d instructions not handed over",
+             p,
+             mem_credit[p],
+             issued_before[p] - handed_before[p]
+             ));
       end
     end
     check_lend();
@@ -886,7 +920,7 @@ module tb_ksc_mem_pipe;
     @(posedge clk);
     #0.05;
     edge_outputs = sample_outputs();
-    edge_valid = 1'b1;
+    edge_valid   = 1'b1;
     #0.05;
     flush_seen = part_flush;
     cycle++;
@@ -931,19 +965,22 @@ module tb_ksc_mem_pipe;
           fail($sformatf("partition %0d idle with a load write held for bank %0d", part, b));
       end
       if (free_next[b] && free_rec[b].owner == part)
-        fail($sformatf("partition %0d idle before the place of its write to bank %0d returned",
-                       part, b));
+        fail($sformatf(
+             "partition %0d idle before the place of its write to bank %0d returned", part, b));
     end
     if (ld_wr.valid && ld_wr.owner == part) fail("partition idle while sending a load write");
     if (issued_count[part] != handed_count[part])
-      fail($sformatf("partition %0d idle with %0d instructions not handed over", part,
-                     issued_count[part] - handed_count[part]));
+      fail($sformatf(
+           "partition %0d idle with %0d instructions not handed over",
+           part,
+           issued_count[part] - handed_count[part]
+           ));
   endtask
 
   // Flush a partition until it holds nothing, the collector handing its units over killed
   task automatic kill_partition(part_t part, int limit);
     int start;
-    part_flush[part] = 1'b1;
+    part_flush[part]  = 1'b1;
     flush_start[part] = cycle;
     foreach (insts[id]) begin
       if (insts[id].part == part) insts[id].flushed = 1'b1;
@@ -989,32 +1026,32 @@ module tb_ksc_mem_pipe;
 
   // Set the memory model's latency range and the chance of accepting a request
   task automatic set_memory(int min_cycles, int max_cycles, int ready_pct);
-    min_latency = min_cycles;
-    max_latency = max_cycles;
+    min_latency   = min_cycles;
+    max_latency   = max_cycles;
     req_ready_pct = ready_pct;
   endtask
 
   task automatic set_rank(part_t first, part_t second, part_t third, part_t fourth);
-    rank.pos[first] = 2'd0;
+    rank.pos[first]  = 2'd0;
     rank.pos[second] = 2'd1;
-    rank.pos[third] = 2'd2;
+    rank.pos[third]  = 2'd2;
     rank.pos[fourth] = 2'd3;
-    rank.in_budget = '1;
+    rank.in_budget   = '1;
   endtask
 
   task automatic clear_models();
     for (int p = 0; p < NumParts; p++) begin
-      issued_count[p] = 0;
-      handed_count[p] = 0;
+      issued_count[p]  = 0;
+      handed_count[p]  = 0;
       issued_before[p] = 0;
       handed_before[p] = 0;
-      flush_start[p] = -1;
+      flush_start[p]   = -1;
     end
     for (int b = 0; b < NumBanks; b++) begin
       held[b].delete();
       for (int i = 0; i <= LendLag; i++) lend_hist[b][i] = -1;
     end
-    free_next = '0;
+    free_next  = '0;
     wb_flush_q = '0;
     lend_prev1 = '0;
     lend_prev2 = '0;
@@ -1024,8 +1061,8 @@ module tb_ksc_mem_pipe;
   endtask
 
   task automatic do_reset();
-    rst_n  = 1'b0;
-    issue  = '0;
+    rst_n = 1'b0;
+    issue = '0;
     mem_in = '0;
     ld_wr_free = '0;
     clear_models();
@@ -1059,7 +1096,7 @@ module tb_ksc_mem_pipe;
     set_memory(1, 4, 100);
     wb_min = 2;
     wb_max = 3;
-    topup = NumParts'((1 << parts) - 1);
+    topup  = NumParts'((1 << parts) - 1);
     repeat (300) step();
     start = cycle;
     start_retired = retired;
@@ -1092,7 +1129,7 @@ module tb_ksc_mem_pipe;
     for (int p = 0; p < NumParts; p++) begin
       last_req_id[p] = 0;
       outstanding[p] = 0;
-      line_warp[p] = 0;
+      line_warp[p]   = 0;
     end
     for (int s = 0; s < NumSlots; s++) begin
       slot_info[s] = '0;
@@ -1187,7 +1224,7 @@ module tb_ksc_mem_pipe;
         void'(make_inst(part_t'(i % 4), 1'b0, PAT_SCATTERED, 1'b0, 1'b0, TRAP_NONE));
       end
       force_bank = -1;
-      full_mask = 1'b0;
+      full_mask  = 1'b0;
       repeat (200) step();
       start = cycle;
       taken_before = responses;
@@ -1197,8 +1234,9 @@ module tb_ksc_mem_pipe;
         if (mem_rsp_valid && !rsp_consumed) held_cycles++;
       end
       rate = real'(responses - taken_before) / 2048.0;
-      $display("[mem]   places back after %0d to %0d cycles: %0d responses in 2048 cycles (%.3f per cycle), port held %0d cycles",
-               wb_min, wb_max, responses - taken_before, rate, held_cycles);
+      $display(
+          "[mem]   places back after %0d to %0d cycles: %0d responses in 2048 cycles (%.3f per cycle), port held %0d cycles",
+          wb_min, wb_max, responses - taken_before, rate, held_cycles);
       if (pass == 1 && rate < 0.9) begin
         fail($sformatf("%.3f responses accepted per cycle, at least 0.9 required", rate));
       end
@@ -1216,11 +1254,13 @@ module tb_ksc_mem_pipe;
       measure_rate(1, alone);
       $display("[mem]   partition 0 alone: %.3f instructions per cycle over %0d cycles", alone,
                RateWindow);
-      if (alone < 0.25) fail($sformatf("one partition reached %.3f, at least 0.25 required", alone));
+      if (alone < 0.25)
+        fail($sformatf("one partition reached %.3f, at least 0.25 required", alone));
       measure_rate(4, four);
       $display("[mem]   four partitions: %.3f instructions per cycle over %0d cycles", four,
                RateWindow);
-      if (four < 0.45) fail($sformatf("four partitions reached %.3f, at least 0.45 required", four));
+      if (four < 0.45)
+        fail($sformatf("four partitions reached %.3f, at least 0.45 required", four));
     end
 
     // Misaligned lanes, collector traps and empty masks
@@ -1249,8 +1289,9 @@ module tb_ksc_mem_pipe;
     drain(100000);
     err_pct = 0;
     wb_max  = 6;
-    $display("[mem]   %0d requests, %0d responses, %0d load writes, %0d retired, %0d writes held in one bank at most",
-             requests, responses, loads_written, retired, max_held_seen);
+    $display(
+        "[mem]   %0d requests, %0d responses, %0d load writes, %0d retired, %0d writes held in one bank at most",
+        requests, responses, loads_written, retired, max_held_seen);
 
     // Responses with tags that are not outstanding
     $display("[mem] unknown tags");
@@ -1271,7 +1312,8 @@ module tb_ksc_mem_pipe;
       model_on = 1'b1;
       repeat (4) step();
       if (unowned_seen - seen_before != sent)
-        fail($sformatf("%0d unowned events for %0d unknown tags", unowned_seen - seen_before, sent));
+        fail($sformatf("%0d unowned events for %0d unknown tags", unowned_seen - seen_before, sent
+             ));
     end
 
     // A second response with the tag of the one just taken is unowned, for a store and a load
@@ -1296,8 +1338,11 @@ module tb_ksc_mem_pipe;
       model_on = 1'b1;
       repeat (4) step();
       if (unowned_seen != seen_before + 1) begin
-        fail($sformatf("%0d unowned events for one duplicate %s response",
-                       unowned_seen - seen_before, kind == 0 ? "store" : "load"));
+        fail($sformatf(
+             "%0d unowned events for one duplicate %s response",
+             unowned_seen - seen_before,
+             kind == 0 ? "store" : "load"
+             ));
       end
       drain(2000);
       req_ready_pct = 80;
@@ -1321,8 +1366,11 @@ module tb_ksc_mem_pipe;
       end
       repeat (20) step();
       if (mem_credit[1] != MemCreditW'(1)) begin
-        fail($sformatf("offset %0d: %0d free places with one instruction in the context and two queued",
-                       offset, mem_credit[1]));
+        fail($sformatf(
+             "offset %0d: %0d free places with one instruction in the context and two queued",
+             offset,
+             mem_credit[1]
+             ));
       end
       for (int i = 0; i < 4; i++) begin
         int id;
@@ -1333,12 +1381,15 @@ module tb_ksc_mem_pipe;
       freed_at = cycle + offset + 2;
       while (cycle < freed_at) step();
       part_cfg[1].tag_quota = 7'd16;
-      while (cycle - freed_at < 300 && insts.exists(burst[3]) && insts[burst[3]].issue_cycle < 0)
-        step();
+      while (cycle - freed_at < 300 && insts.exists(
+          burst[3]
+      ) && insts[burst[3]].issue_cycle < 0)
+      step();
       first_issue = insts.exists(burst[0]) ? insts[burst[0]].issue_cycle : -1;
-      last_issue = insts.exists(burst[3]) ? insts[burst[3]].issue_cycle : -1;
-      $display("[mem]   quota back %0d cycles after the first grant: burst issued from %0d to %0d cycles after it",
-               offset + 2, first_issue - freed_at, last_issue - freed_at);
+      last_issue  = insts.exists(burst[3]) ? insts[burst[3]].issue_cycle : -1;
+      $display(
+          "[mem]   quota back %0d cycles after the first grant: burst issued from %0d to %0d cycles after it",
+          offset + 2, first_issue - freed_at, last_issue - freed_at);
       drain(2000);
     end
     set_quota(16, 16, 16, 16);
@@ -1420,7 +1471,7 @@ module tb_ksc_mem_pipe;
         force_pattern = int'(PAT_FEW_LINES);
         id = make_inst(2'd2, 1'($urandom()), PAT_FEW_LINES, 1'b0, 1'b0, TRAP_NONE);
         force_pattern = -1;
-        if (i == 5) insts[id].extra_delay = (variant == 0) ? 60 : 1000;
+        if (i == 2) insts[id].extra_delay = (variant == 0) ? 60 : 1000;
         ids.push_back(id);
       end
       for (int i = 0; i < 10; i++) void'(random_inst(part_t'(i % 2 == 0 ? 0 : 3)));
@@ -1440,6 +1491,8 @@ module tb_ksc_mem_pipe;
       end
       $display("[mem]   %s: %0d places free, %0d tags held, %0d in the collector",
                variant == 0 ? "kill" : "halt", mem_credit[2], tags_held[2], handoff_q[2].size());
+      if (!(mem_credit[2] == '0 && tags_held[2] != '0 && handoff_q[2].size() != 0))
+        fail("flush case did not reach instructions queued, in the collector and in flight");
       kill_partition(2'd2, 3000);
       if (variant == 1) begin
         if (live_id < 0 || !insts.exists(live_id)) fail("halt case found no unit to hand over");
@@ -1451,8 +1504,11 @@ module tb_ksc_mem_pipe;
           if (insts[ids[i]].retire_cycle < 0)
             fail($sformatf("instruction %0d of the flushed partition never retired", ids[i]));
           else if (insts[ids[i]].retire_cause != TRAP_KILLED)
-            fail($sformatf("instruction %0d queued or in flight at the flush retired with %s", ids[i],
-                           insts[ids[i]].retire_cause.name()));
+            fail($sformatf(
+                 "instruction %0d queued or in flight at the flush retired with %s",
+                 ids[i],
+                 insts[ids[i]].retire_cause.name()
+                 ));
         end
       end
       $display("[mem]   %0d instructions retired killed", killed_count - killed_before);
@@ -1490,8 +1546,10 @@ module tb_ksc_mem_pipe;
       // A reclaimed instruction alone, for comparison
       alone_id = line_inst(2'd0);
       start = cycle;
-      while (insts.exists(alone_id) && insts[alone_id].first_req_cycle < 0 && cycle - start < 400)
-        step();
+      while (insts.exists(
+          alone_id
+      ) && insts[alone_id].first_req_cycle < 0 && cycle - start < 400)
+      step();
       if (insts.exists(alone_id) && insts[alone_id].first_req_cycle >= 0) begin
         $display("[mem]   reclaimed instruction alone: first request %0d cycles after its hand-off",
                  insts[alone_id].first_req_cycle - insts[alone_id].handoff_cycle);
@@ -1513,9 +1571,10 @@ module tb_ksc_mem_pipe;
       if (!insts.exists(next) || insts[next].first_req_cycle < 0) begin
         fail("in-budget instruction behind a reclaimed head not served within 200 cycles");
       end else begin
-        $display("[mem]   reclaimed head: first request %0d cycles after the in-budget hand-off, in-budget instruction %0d cycles",
-                 insts[head_id].first_req_cycle - insts[next].handoff_cycle,
-                 insts[next].first_req_cycle - insts[next].handoff_cycle);
+        $display(
+            "[mem]   reclaimed head: first request %0d cycles after the in-budget hand-off, in-budget instruction %0d cycles",
+            insts[head_id].first_req_cycle - insts[next].handoff_cycle,
+            insts[next].first_req_cycle - insts[next].handoff_cycle);
         if (insts[next].first_req_cycle - insts[next].handoff_cycle > 40)
           fail("in-budget instruction behind a reclaimed head waited more than 40 cycles");
       end
@@ -1539,7 +1598,7 @@ module tb_ksc_mem_pipe;
       flow_ids.delete();
       set_memory(1, 10, 100);
       bank_hold[0] = 1'b1;
-      force_bank = 0;
+      force_bank   = 0;
       for (int i = 0; i < 12; i++) begin
         held_ids.push_back(make_inst(2'd1, 1'b0, pattern_e'(i % 3), 1'b0, 1'b0, TRAP_NONE));
       end
@@ -1556,8 +1615,9 @@ module tb_ksc_mem_pipe;
         done = 0;
         foreach (flow_ids[i]) if (!insts.exists(flow_ids[i])) done++;
       end
-      $display("[mem]   %0d of %0d partition 2 loads retired in %0d cycles, bank 0 holding %0d writes",
-               done, flow_ids.size(), cycle - start, held[0].size());
+      $display(
+          "[mem]   %0d of %0d partition 2 loads retired in %0d cycles, bank 0 holding %0d writes",
+          done, flow_ids.size(), cycle - start, held[0].size());
       if (done != flow_ids.size()) fail("loads to a free bank stalled behind a held bank");
       foreach (held_ids[i]) begin
         if (!insts.exists(held_ids[i])) begin
@@ -1572,14 +1632,15 @@ module tb_ksc_mem_pipe;
     // Loads waiting for a held bank lend the rank of partition 0 to it
     $display("[mem] rank lent to held load data");
     for (int variant = 0; variant < 2; variant++) begin
-      int lent;
+      int   lent;
       logic reclaimed;
       reclaimed = (variant == 1);
       set_memory(1, 5, 100);
       bank_hold[2] = 1'b1;
       force_bank = 2;
       force_reclaimed = reclaimed;
-      for (int i = 0; i < 4; i++) void'(make_inst(2'd3, 1'b0, PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE));
+      for (int i = 0; i < 4; i++)
+      void'(make_inst(2'd3, 1'b0, PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE));
       for (int i = 0; i < 200 && held[2].size() < LdWrSlots; i++) step();
       repeat (20) step();
       if (!(ld_lend[2].valid && ld_lend[2].part == 2'd3))
@@ -1597,7 +1658,10 @@ module tb_ksc_mem_pipe;
       end
       if (lent < 0) fail("bank 2 did not lend the rank of the partition 0 load");
       else if (ld_lend[2].reclaimed != reclaimed) fail("lent reclaimed bit wrong");
-      else $display("[mem]   %s partition 0 load lent to bank 2", reclaimed ? "reclaimed" : "in-budget");
+      else
+        $display(
+            "[mem]   %s partition 0 load lent to bank 2", reclaimed ? "reclaimed" : "in-budget"
+        );
       bank_hold[2] = 1'b0;
       drain(2000);
     end

@@ -203,21 +203,30 @@ module tb_ksc_writeback;
 
   // Outputs as they left the last clock edge
   typedef struct packed {
-    logic [NumPools-1:0]              credit;
-    logic [NumBanks-1:0]              ld_wr_free;
-    logic [NumBanks-1:0]              clr_ready;
-    rf_wr_t [NumBanks-1:0]            rf_wr;
-    pred_wr_t [NumPredWr-1:0]         pred_wr;
-    sb_clr_t [NumPools-1:0]           sb_clr;
-    retire_t [NumPools-1:0]           retire;
-    logic [NumParts-1:0]              part_busy;
+    logic [NumPools-1:0]      credit;
+    logic [NumBanks-1:0]      ld_wr_free;
+    logic [NumBanks-1:0]      clr_ready;
+    rf_wr_t [NumBanks-1:0]    rf_wr;
+    pred_wr_t [NumPredWr-1:0] pred_wr;
+    sb_clr_t [NumPools-1:0]   sb_clr;
+    retire_t [NumPools-1:0]   retire;
+    logic [NumParts-1:0]      part_busy;
   } outputs_t;
 
   outputs_t edge_outputs;
   logic edge_valid = 1'b0;
 
   function automatic outputs_t sample_outputs();
-    return '{credit, ld_wr_free, clr_ready, rf_wr, pred_wr, sb_clr, retire, part_busy};
+    outputs_t now;
+    now.credit = credit;
+    now.ld_wr_free = ld_wr_free;
+    now.clr_ready = clr_ready;
+    now.rf_wr = rf_wr;
+    now.pred_wr = pred_wr;
+    now.sb_clr = sb_clr;
+    now.retire = retire;
+    now.part_busy = part_busy;
+    return now;
   endfunction
 
   // Queue a load write for the memory pipe model, which sends it once its bank has a place
@@ -283,8 +292,8 @@ module tb_ksc_writeback;
       fail("an output changed after the inputs of the cycle were driven");
     end
     credit_seen = credit;
-    clr_taken = clr_ready;
-    free_seen = ld_wr_free;
+    clr_taken   = clr_ready;
+    free_seen   = ld_wr_free;
     for (int b = 0; b < NumBanks; b++) begin
       pool_writes[b] = 0;
       if (rf_wr[b].valid && blocked_granted[b]) fail($sformatf("write to blocked bank %0d", b));
@@ -321,8 +330,8 @@ module tb_ksc_writeback;
           fail($sformatf("retire fields wrong for %s", key));
         end
         if (retire[k].win != inst.meta.win) begin
-          fail($sformatf("retire win %0d for %s, dispatched with %0d", retire[k].win, key,
-                         inst.meta.win));
+          fail($sformatf(
+               "retire win %0d for %s, dispatched with %0d", retire[k].win, key, inst.meta.win));
         end
         if (retire[k].cause != (killed ? TRAP_KILLED : inst.meta.trap)) begin
           fail($sformatf("retire cause %s for %s", retire[k].cause.name(), key));
@@ -348,8 +357,13 @@ module tb_ksc_writeback;
           if (port_load_key[b] >= 0) begin
             port_checks++;
             if (port_load_key[b] > port_pool_key[k]) begin
-              fail($sformatf("%s won bank %0d at standing %0d over a held load write at %0d", key, b,
-                             port_pool_key[k], port_load_key[b]));
+              fail($sformatf(
+                   "%s won bank %0d at standing %0d over a held load write at %0d",
+                   key,
+                   b,
+                   port_pool_key[k],
+                   port_load_key[b]
+                   ));
             end
           end
           pool_writes[b]++;
@@ -381,8 +395,11 @@ module tb_ksc_writeback;
           sent_t head;
           head = held[b].pop_front();
           if (cycle < head.sent + 2) begin
-            fail($sformatf("place of bank %0d returned %0d cycles after its write arrived", b,
-                           cycle - head.sent));
+            fail($sformatf(
+                 "place of bank %0d returned %0d cycles after its write arrived",
+                 b,
+                 cycle - head.sent
+                 ));
           end
           if (rf_wr[b].valid && !clr_ready[b] && pool_writes[b] == 0) begin
             load_wrote = 1'b1;
@@ -391,14 +408,18 @@ module tb_ksc_writeback;
               fail($sformatf("bank %0d written out of order or wrong for load %0d", b, head.id));
             end
             if (flush_hist[1][head.wr.owner]) begin
-              fail($sformatf("load %0d of flushed partition %0d written after the first cycle of the flush",
-                             head.id, head.wr.owner));
+              fail($sformatf(
+                   "load %0d of flushed partition %0d written after the first cycle of the flush",
+                   head.id,
+                   head.wr.owner
+                   ));
             end
             loads_written++;
           end else begin
             if (!(flush_hist[0][head.wr.owner] || flush_hist[1][head.wr.owner])) begin
-              fail($sformatf("load %0d for bank %0d returned its place unwritten without a flush",
-                             head.id, b));
+              fail($sformatf(
+                   "load %0d for bank %0d returned its place unwritten without a flush", head.id, b
+                   ));
             end
             loads_dropped++;
           end
@@ -429,8 +450,9 @@ module tb_ksc_writeback;
       if (cycle - steady_since >= 3 && held[b].size() != 0 && held[b][0].sent <= cycle - 1 &&
           !flush_hist[0][held[b][0].wr.owner] && !wr_blocked[b]) begin
         port_load_key[b] = standing_in(rank_before, held[b][0].wr.part, held[b][0].wr.reclaimed);
-        if (ld_lend[b].valid &&
-            standing_in(rank_before, ld_lend[b].part, ld_lend[b].reclaimed) > port_load_key[b]) begin
+        if (ld_lend[b].valid && standing_in(
+                rank_before, ld_lend[b].part, ld_lend[b].reclaimed
+            ) > port_load_key[b]) begin
           port_load_key[b] = standing_in(rank_before, ld_lend[b].part, ld_lend[b].reclaimed);
         end
       end
@@ -439,9 +461,9 @@ module tb_ksc_writeback;
     rank_before = rank;
 
     blocked_granted = wr_blocked;
-    flush_granted   = part_flush;
-    flush_hist[1]   = flush_hist[0];
-    flush_hist[0]   = part_flush;
+    flush_granted = part_flush;
+    flush_hist[1] = flush_hist[0];
+    flush_hist[0] = part_flush;
   endtask
 
   // Run one clock: inputs were set after the last edge, check before the next
@@ -453,7 +475,7 @@ module tb_ksc_writeback;
     @(posedge clk);
     #0.05;
     edge_outputs = sample_outputs();
-    edge_valid = 1'b1;
+    edge_valid   = 1'b1;
     #0.05;
     cycle++;
     phase = (phase + 1) % ReservedPeriod;
@@ -490,8 +512,8 @@ module tb_ksc_writeback;
     if (expect_q.size() != 0 || pending[0].size() != 0 || pending[1].size() != 0) begin
       fail($sformatf("%0d results not retired after %0d cycles", expect_q.size(), limit));
     end
-    if (loads_left() != 0) fail($sformatf("%0d load writes not written after %0d cycles",
-                                          loads_left(), limit));
+    if (loads_left() != 0)
+      fail($sformatf("%0d load writes not written after %0d cycles", loads_left(), limit));
   endtask
 
   // Order requests by the common rule, larger first: in-budget before reclaimed, then rank
@@ -539,7 +561,8 @@ module tb_ksc_writeback;
     send(low);
     send(high);
     repeat (12) step();
-    if (!retire_cycle.exists(high_key)) fail("partition 0 result did not drain past a blocked bank");
+    if (!retire_cycle.exists(high_key))
+      fail("partition 0 result did not drain past a blocked bank");
     if (retire_cycle.exists(low_key)) fail("result written to a blocked bank");
   endtask
 
@@ -628,7 +651,8 @@ module tb_ksc_writeback;
           ld_lend[b].part = part_t'($urandom());
           ld_lend[b].reclaimed = 1'($urandom());
         end
-        set_rank(part_t'($urandom()), part_t'($urandom()), part_t'($urandom()), part_t'($urandom()));
+        set_rank(part_t'($urandom()), part_t'($urandom()), part_t'($urandom()),
+                 part_t'($urandom()));
       end
       for (int b = 0; b < NumBanks; b++) begin
         if (!clr_req[b].valid && $urandom_range(0, 9) == 0) begin
@@ -645,8 +669,9 @@ module tb_ksc_writeback;
     drain(3000);
     for (int i = 0; i < 40 && clears_waiting(); i++) step();
     if (clears_waiting()) fail("clears not served");
-    $display("[wb]   loads written %0d in the order sent, clears written %0d, %0d pool wins checked against held loads",
-             loads_written, clears_written, port_checks);
+    $display(
+        "[wb]   loads written %0d in the order sent, clears written %0d, %0d pool wins checked against held loads",
+        loads_written, clears_written, port_checks);
 
     // A clear waits for the reserved cycle while the bank is busy
     $display("[wb] clear in the reserved cycle under full load");
@@ -656,7 +681,7 @@ module tb_ksc_writeback;
       for (int i = 0; i < 70 && served < 0; i++) begin
         if (i == 30) begin
           clr_req[3].valid = 1'b1;
-          clr_req[3].row = 7'd5;
+          clr_req[3].row   = 7'd5;
         end
         if (load_q.size() < 2) void'(queue_load(2'd0, 2'd3, 1'b0));
         for (int k = 0; k < NumPools; k++) begin
@@ -700,7 +725,8 @@ module tb_ksc_writeback;
       end
       for (int b = 0; b < NumBanks; b++) begin
         for (int i = 0; i < held[b].size(); i++) begin
-          if (held[b][i].wr.owner == 2'd2) fail($sformatf("flushed load write held in bank %0d", b));
+          if (held[b][i].wr.owner == 2'd2)
+            fail($sformatf("flushed load write held in bank %0d", b));
         end
       end
       if (!part_busy[3]) fail("part_busy low for a partition with load writes held");
@@ -725,7 +751,7 @@ module tb_ksc_writeback;
       dropped_before = loads_dropped;
       for (int i = 0; i < 40 + 7 * round; i++) begin
         if (load_q.size() < 4) void'(queue_load(part_t'(1 + i % 2), 2'($urandom()), 1'b0));
-        if (pending[i % 2].size() < 2) send(random_inst(i % 2, NumBanks));
+        if (pending[i%2].size() < 2) send(random_inst(i % 2, NumBanks));
         step();
       end
 
@@ -757,8 +783,8 @@ module tb_ksc_writeback;
       end
       part_flush[2] = 1'b0;
       drain(400);
-      $display("[wb]   flush %0d: %0d load writes dropped, partition 2 idle after %0d cycles", round,
-               loads_dropped - dropped_before, cycle - start);
+      $display("[wb]   flush %0d: %0d load writes dropped, partition 2 idle after %0d cycles",
+               round, loads_dropped - dropped_before, cycle - start);
     end
 
     // Low-ranked results fill the INT pool while higher ranks hold the bank
@@ -811,7 +837,7 @@ module tb_ksc_writeback;
       wr_blocked[0] = 1'b0;
       load_id = queue_load(2'd1, 2'd0, 1'b0);
       for (int i = 0; i < 20 && !(load_done.exists(load_id) && retire_cycle.exists(low_key)); i++)
-        step();
+      step();
 
       // Check the order of the two writes to bank 0
       load_write = load_done.exists(load_id) ? load_done[load_id] : -1;
@@ -833,7 +859,7 @@ module tb_ksc_writeback;
       string low_key;
       string rival_key;
       inst_t rival;
-      logic fma_first;
+      logic  fma_first;
 
       // Offer a younger partition 2 result from the FMA pool against the INT pool's partition 3
       hold_behind_freed_entry(low_key);
@@ -844,8 +870,11 @@ module tb_ksc_writeback;
       repeat (8) step();
       fma_first = lent_standing(1) > lent_standing(0);
       wr_blocked[0] = 1'b0;
-      for (int i = 0; i < 20 && !(retire_cycle.exists(low_key) && retire_cycle.exists(rival_key));
-           i++) begin
+      for (
+          int i = 0;
+          i < 20 && !(retire_cycle.exists(low_key) && retire_cycle.exists(rival_key));
+          i++
+      ) begin
         step();
       end
 
@@ -888,7 +917,7 @@ module tb_ksc_writeback;
       wr_blocked[0] = 1'b0;
       load_id = queue_load(2'd3, 2'd0, 1'b0);
       for (int i = 0; i < 20 && !(load_done.exists(load_id) && retire_cycle.exists(rival_key)); i++)
-        step();
+      step();
       if (!load_done.exists(load_id) || !retire_cycle.exists(rival_key)) begin
         fail("load write or pool result not written to bank 0 within 20 cycles");
       end else begin
@@ -906,8 +935,14 @@ module tb_ksc_writeback;
 
     repeat (4) step();
     if (errors == 0)
-      $display("[wb] PASS: %0d INT and %0d FMA results retired, %0d load writes written and %0d dropped, %0d pool wins checked against held loads",
-               retired[0], retired[1], loads_written, loads_dropped, port_checks);
+      $display(
+          "[wb] PASS: %0d INT and %0d FMA results retired, %0d load writes written and %0d dropped, %0d pool wins checked against held loads",
+          retired[0],
+          retired[1],
+          loads_written,
+          loads_dropped,
+          port_checks
+      );
     else $fatal(1, "[wb] FAIL: %0d errors", errors);
     $finish;
   end

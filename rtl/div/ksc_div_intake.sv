@@ -18,6 +18,7 @@ module ksc_div_intake
   input  part_t                    walk_part_i,
   input  logic                     walk_reclaimed_i,
   input  logic      [NumSlots-1:0] bar_done_i,
+  input  logic                     hold_i,
   output logic                     bar_take_o,
   output slot_t                    bar_take_slot_o,
   output div_pick_t                pick_o,
@@ -27,12 +28,15 @@ module ksc_div_intake
   `include "ksc_assert.svh"
 
   localparam int unsigned CmdW = $bits(div_cmd_t);
+  localparam int unsigned StoreW = CmdW - PartW;
   localparam int unsigned SlotAddrW = (Slots > 1) ? $clog2(Slots) : 1;
   localparam int unsigned CountW = $clog2(Slots + 1);
 
-  // Command store
+  // Command store, whose partition field is not stored
+  /* verilator lint_off UNUSEDSIGNAL */
   div_cmd_t in_cmd;
-  div_cmd_t store_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [StoreW-1:0] store_data;
   logic store_rd_en;
   slot_t store_rd_slot;
 
@@ -41,15 +45,17 @@ module ksc_div_intake
     in_cmd.seq = ctrl_in_i.meta.seq;
     in_cmd.pc = ctrl_in_i.meta.pc;
     in_cmd.reclaimed = ctrl_in_i.meta.reclaimed;
+    in_cmd.win = ctrl_in_i.meta.win;
     in_cmd.trap = ctrl_in_i.meta.trap;
     in_cmd.opcode = ctrl_in_i.opcode;
     in_cmd.imm = ctrl_in_i.imm;
     in_cmd.exec = ctrl_in_i.exec;
   end
 
-  // Hold each warp's one control instruction at the warp's own address
+  // Hold each warp's one control instruction at the warp's own address. Leave out the partition,
+  // the first field, which the queue gives, so the store stays within the flop array limit.
   ksc_ram_1r1w #(
-    .Width(CmdW),
+    .Width(StoreW),
     .Depth(Slots)
   ) u_store (
     .clk_i    (clk_i),
@@ -58,11 +64,9 @@ module ksc_div_intake
     .rd_data_o(store_data),
     .wr_en_i  (ctrl_in_i.valid),
     .wr_addr_i(ctrl_in_i.meta.slot[SlotAddrW-1:0]),
-    .wr_data_i(in_cmd),
+    .wr_data_i(in_cmd[StoreW-1:0]),
     .wr_mask_i('1)
   );
-
-  assign cmd_o = store_data;
 
   // Partition queues
   logic [NumParts-1:0] head_valid;
@@ -128,24 +132,28 @@ module ksc_div_intake
     end
   end
 
-  // Give a barrier completion the cycle, else pop the winning queue
+  // Give a barrier completion the cycle, else pop the winning queue, unless the stack read port
+  // is wanted in the next cycle
   div_pick_t pick_d;
   div_pick_t pick_q;
+  part_t pick_part_d, pick_part_q;
 
   always_comb begin
     pick_d = '0;
+    pick_part_d = '0;
     pop = '0;
     store_rd_en = 1'b0;
     store_rd_slot = '0;
-    if (bar_any) begin
+    if (!hold_i && bar_any) begin
       pick_d.valid = 1'b1;
       pick_d.bar_done = 1'b1;
       pick_d.slot = bar_slot;
-    end else begin
+    end else if (!hold_i) begin
       for (int p = 0; p < NumParts; p++) begin
         if (win[p]) begin
           pick_d.valid = 1'b1;
           pick_d.slot = head[p].slot;
+          pick_part_d = part_t'(p);
           pop[p] = 1'b1;
         end
       end
@@ -154,18 +162,21 @@ module ksc_div_intake
     end
   end
 
-  assign bar_take_o = bar_any;
+  assign bar_take_o = bar_any && !hold_i;
   assign bar_take_slot_o = bar_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_q <= '0;
+      pick_part_q <= '0;
     end else begin
       pick_q <= pick_d;
+      pick_part_q <= pick_part_d;
     end
   end
 
   assign pick_o = pick_q;
+  assign cmd_o = {pick_part_q, store_data};
 
   // Check the queues never hold more than one ticket per warp
   logic [CountW+1:0] queued;
@@ -181,6 +192,7 @@ module ksc_div_intake
   `KSC_ASSERT(OneWinner, $onehot0(win))
   `KSC_ASSERT_IF(WinnerWhenWaiting, head_valid != '0, win != '0)
   `KSC_ASSERT(OnePop, $onehot0(pop))
+  `KSC_ASSERT_IF(NothingPickedOnHold, hold_i, !pick_d.valid && (pop == '0) && !bar_take_o)
   `KSC_ASSERT_IF(WalkNotWithArrival, walk_valid_i && ctrl_in_i.valid,
                  walk_slot_i != ctrl_in_i.meta.slot)
 

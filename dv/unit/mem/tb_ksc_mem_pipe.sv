@@ -167,6 +167,7 @@ module tb_ksc_mem_pipe;
   logic hold_grants = 1'b0;
   logic rate_mode = 1'b0;
   logic [NumParts-1:0] topup = '0;
+  int handoff_first = -1;
   int force_bank = -1;
   int force_reclaimed = -1;
   int force_pattern = -1;
@@ -462,7 +463,7 @@ module tb_ksc_mem_pipe;
   task automatic drive_handoff();
     int first;
     mem_in = '0;
-    first  = $urandom_range(0, NumParts - 1);
+    first  = (handoff_first >= 0) ? handoff_first : $urandom_range(0, NumParts - 1);
     for (int k = 0; k < NumParts; k++) begin
       int p;
       p = (first + k) % NumParts;
@@ -1488,12 +1489,14 @@ module tb_ksc_mem_pipe;
       if (variant == 1 && handoff_q[2].size() != 0) begin
         live_id = handoff_q[2][0];
         insts[live_id].ready_cycle = cycle;
+        handoff_first = 2;
       end
       $display("[mem]   %s: %0d places free, %0d tags held, %0d in the collector",
                variant == 0 ? "kill" : "halt", mem_credit[2], tags_held[2], handoff_q[2].size());
       if (!(mem_credit[2] == '0 && tags_held[2] != '0 && handoff_q[2].size() != 0))
         fail("flush case did not reach instructions queued, in the collector and in flight");
       kill_partition(2'd2, 3000);
+      handoff_first = -1;
       if (variant == 1) begin
         if (live_id < 0 || !insts.exists(live_id)) fail("halt case found no unit to hand over");
         else if (insts[live_id].handoff_cycle != flush_start[2])

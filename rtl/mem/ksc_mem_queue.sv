@@ -25,8 +25,6 @@ module ksc_mem_queue
 
   localparam int unsigned Places = MemCredits;
   localparam int unsigned PlaceW = (Places > 1) ? $clog2(Places) : 1;
-  localparam int unsigned Depth = NumParts * Places;
-  localparam int unsigned AddrW = $clog2(Depth);
   localparam int unsigned WordW = TrkW + $bits(mem_in_t);
   localparam int unsigned CountW = $clog2(Places + 1);
 
@@ -166,22 +164,30 @@ module ksc_mem_queue
 
   assign mem_credit_o = credit_q;
 
-  // Hold whole instructions in registers, the queue of partition p at p * Places. The twelve places
-  // are too few for a macro and too wide for a register array of the wrapper.
-  logic [Depth-1:0][WordW-1:0] place_q;
-  logic [AddrW-1:0] wr_addr;
-  logic [AddrW-1:0] rd_addr;
+  // Hold whole instructions in registers, one row of places per partition. The twelve places are
+  // too few for a macro and too wide for a register array of the wrapper. The place is chosen by
+  // comparing with each index, because a place number past the last place must select nothing.
+  logic [NumParts-1:0][Places-1:0][WordW-1:0] place_q;
+  logic [WordW-1:0] place_rd;
   logic [WordW-1:0] read_q;
 
-  assign wr_addr = AddrW'(in_part) * AddrW'(Places) + AddrW'(tail_q[in_part]);
-  assign rd_addr = AddrW'(pick) * AddrW'(Places) + AddrW'(head_q[pick]);
+  always_comb begin
+    place_rd = '0;
+    for (int i = 0; i < Places; i++) begin
+      if (head_q[pick] == PlaceW'(i)) begin
+        place_rd = place_q[pick][i];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (in_write) begin
-      place_q[wr_addr] <= {mem_in_entry_i, mem_in_i};
+    for (int i = 0; i < Places; i++) begin
+      if (in_write && (tail_q[in_part] == PlaceW'(i))) begin
+        place_q[in_part][i] <= {mem_in_entry_i, mem_in_i};
+      end
     end
     if (pick_valid) begin
-      read_q <= place_q[rd_addr];
+      read_q <= place_rd;
     end
   end
 
@@ -204,8 +210,8 @@ module ksc_mem_queue
   // Check the places
   `KSC_ASSERT_IF(QueueWriteHasRoom, in_write, !used_q[in_part][tail_q[in_part]])
   `KSC_ASSERT_IF(PickHasInstruction, pick_valid, used_q[pick][head_q[pick]])
-  `KSC_ASSERT_IF(PlaceReadInRange, pick_valid, 32'(rd_addr) < Depth)
-  `KSC_ASSERT_IF(PlaceWriteInRange, in_write, 32'(wr_addr) < Depth)
+  `KSC_ASSERT_IF(PlaceReadInRange, pick_valid, 32'(head_q[pick]) < Places)
+  `KSC_ASSERT_IF(PlaceWriteInRange, in_write, 32'(tail_q[in_part]) < Places)
   for (genvar p = 0; p < NumParts; p++) begin : g_part
     `KSC_ASSERT(CreditConserved, 32'(credit_q[p]) + 32'(count_used(used_q[p]
                 )) + 32'(handing_q[p]) == MemCredits)

@@ -72,18 +72,13 @@ module ksc_mem_ldbuf
 
   // Places per bank in the writeback arbiter. A load picked in the cycle before takes its place
   // only now, so while it is on its way every bank keeps one place back for it, which keeps the
-  // picked load's bank off the search.
+  // picked load's bank off the search. The free check is registered from the next place count and
+  // the pick, because the pick register fans out too widely to start the search.
   logic [NumBanks-1:0][LdWrSlotW-1:0] places_q, places_d;
-  logic [NumBanks-1:0] place_free;
+  logic [NumBanks-1:0] place_free_q;
   logic pick_q;
   logic pick_dead_q;
   logic [MemTagW-1:0] pick_tag_q;
-
-  always_comb begin
-    for (int k = 0; k < NumBanks; k++) begin
-      place_free[k] = (places_q[k] > LdWrSlotW'(pick_q && !pick_dead_q));
-    end
-  end
 
   // Sort the buffered loads into dead ones and ones whose bank has a place, by class
   logic [NumMemTags-1:0] dead;
@@ -96,7 +91,7 @@ module ksc_mem_ldbuf
       logic waiting;
       waiting = tag_buffered_i[t] && !(pick_q && (pick_tag_q == MemTagW'(t)));
       dead[t] = waiting && flush_q[tag_part_i[t]];
-      ready[t] = waiting && !flush_q[tag_part_i[t]] && place_free[tag_bank_i[t]];
+      ready[t] = waiting && !flush_q[tag_part_i[t]] && place_free_q[tag_bank_i[t]];
       tag_class[t] = {tag_part_i[t], tag_reclaimed_i[t]};
     end
     for (int c = 0; c < NumClass; c++) begin
@@ -437,8 +432,12 @@ module ksc_mem_ldbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       places_q <= '{default: LdWrSlotW'(LdWrSlots)};
+      place_free_q <= '1;
     end else begin
       places_q <= places_d;
+      for (int k = 0; k < NumBanks; k++) begin
+        place_free_q[k] <= (places_d[k] > LdWrSlotW'(send_valid));
+      end
     end
   end
 
@@ -469,10 +468,12 @@ module ksc_mem_ldbuf
 
   `KSC_ASSERT_IF(BufferEntryFree, buf_wr_valid_i, !tag_buffered_i[buf_wr_tag_i])
   `KSC_ASSERT_IF(SendOnlyBuffered, send_valid, tag_buffered_i[send_tag])
-  `KSC_ASSERT_IF(SendHasPlace, send_valid, place_free[tag_bank_i[send_tag]])
+  `KSC_ASSERT_IF(SendHasPlace, send_valid, place_free_q[tag_bank_i[send_tag]])
   `KSC_ASSERT_IF(SentHasPlace, pick_send, places_q[pick_bank] != '0)
   `KSC_ASSERT_IF(SendReady, send_valid, ready[send_tag])
   for (genvar k = 0; k < NumBanks; k++) begin : g_bank
+    `KSC_ASSERT(PlaceFreeMatchesCount,
+                place_free_q[k] == (places_q[k] > LdWrSlotW'(pick_q && !pick_dead_q)))
     `KSC_ASSERT(BankPlacesConserved, 32'(places_q[k]) + count_bits(rec_used_q[k]) == LdWrSlots)
     `KSC_ASSERT_IF(FreeHasRecord, ld_wr_free_i[k], rec_used_q[k][rec_head_q[k]])
   end

@@ -252,9 +252,11 @@ that class, and the lowest ready tag of any class when that class has no ready l
 after reset. A place is taken when the write is loaded into ``ld_wr_o`` and returned by the pulse on
 ``ld_wr_free_i[k]``. A load picked in the cycle before takes its place only in the cycle after its pick, so
 in that cycle the sender picks only for a bank with both places free. This keeps the bank of the picked load
-out of the next pick, at the cost of a pick every other cycle for a bank with one place left. The sender works from the flush of the
-cycle before, and a load of a partition whose flush starts in the cycle of its pick is dropped in the next
-cycle instead of sent. The writeback arbiter returns the places of a bank in the order the writes were sent,
+out of the next pick, at the cost of a pick every other cycle for a bank with one place left. The free check
+of each bank is a register loaded from the next place count and the pick of the cycle. It gives the same
+answer one cycle earlier, so no cycle moves, and keeps the widely spread pick register off the start of the
+search. The sender works from the flush of the cycle before, and a load of a partition whose flush starts in
+the cycle of its pick is dropped in the next cycle instead of sent. The writeback arbiter returns the places of a bank in the order the writes were sent,
 so the pipe keeps a record per bank of the tracker entry and signature of every write it sent.
 
 ``ld_wr_o.owner`` is the instruction's partition. ``ld_wr_o.part`` and ``ld_wr_o.reclaimed`` are the better
@@ -331,6 +333,8 @@ Assertions
      - ``BankPlacesConserved``
    * - a load write is picked and sent only with a place, and a place returns only for a write sent
      - ``SendHasPlace``, ``SentHasPlace``, ``FreeHasRecord``
+   * - the registered free check of a bank agrees with its place count and the pick in flight
+     - ``PlaceFreeMatchesCount``
    * - no load retires before its places came back
      - ``RetireAfterPlaces``
    * - operands meet the entry issued for them

@@ -1198,9 +1198,25 @@ issues of the README.
        31.5 loaded (worst 32 and 33), but a load of partition 2 retired 13 windows after its issue, past
        the checker's range of 8, failed
 
-The deep random test was run on the same merge for two seeds. ``make test-top-deep_random_1`` passed with
-41,068 retires: 1,292 reclaimed retires, two kills and halts that met memory instructions in flight,
-156 loads into a bank just written by another partition, and a longest lag of 5 windows from issue to
-retire. ``make test-top-deep_random_5`` (no events) reached 42,189 retires, 689 reclaimed retires and 152
-loads into a busy bank, but held at most 63 memory tags at once, with every partition at its quota, and
-failed the range of 64. The other 38 CI seeds were not run on this merge.
+The deep random test was run for four of its CI seeds, at 40,000 retires, with main merged at e6dcd65 or
+later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Result
+   * - ``make test-top-deep_random_1``
+     - passed: 41,068 retires, 1,292 reclaimed, 2 kills and halts that met memory instructions in flight,
+       156 loads into a busy bank, longest lag from issue to retire 5 windows
+   * - ``make test-top-deep_random_2``
+     - passed: 58,883 retires, 968 reclaimed, 6 kills and halts with memory instructions, 228 loads into a
+       busy bank, longest lag 4 windows
+   * - ``make test-top-deep_random_3``
+     - passed: 55,461 retires, 1,180 reclaimed, 4 kills and halts with memory instructions, 220 loads into
+       a busy bank, longest lag 6 windows
+   * - ``make test-top-deep_random_5``
+     - failed: 42,189 retires, 689 reclaimed, 152 loads into a busy bank (no events), but at most 63
+       memory tags held at once, with every partition at its quota, against the range of 64
+
+The other 36 CI seeds and the 100,000-retire regression were not run on the memory queues.

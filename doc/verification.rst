@@ -51,11 +51,12 @@ inputs with nonblocking assignments just after the edge.
      - random kernels from the seed, and one encoder function per instruction form
    * - Interface checks
      - ``dv/tb/ksc_core_if.sv``
-     - concurrent assertions on the handshakes and on reset behaviour
+     - concurrent assertions on the handshakes, on reset behaviour and on ``mem_rsp_ready_o``, which must
+       be high in every cycle after the units leave reset
    * - Window checker
      - ``dv/tb/ksc_window_checker.svh``
-     - counts each partition's issues per scheduler window from the retire trace and checks budgets, slack
-       reclaim and the ``ISSUED``, ``RECLAIMED`` and ``WINDOW`` registers (see below)
+     - counts each partition's issues per scheduler window exactly from the retire records' ``win`` and
+       checks budgets, slack reclaim and the ``ISSUED``, ``RECLAIMED`` and ``WINDOW`` registers (see below)
    * - Tests
      - ``dv/tests/ksc_top_tests.svh``, ``dv/tests/ksc_random_tests.svh``
      - one class per test

@@ -1173,7 +1173,7 @@ The response port is checked in every top-level test by the assertion in ``dv/tb
 which samples the first cycle after the units leave reset.
 
 The results below were measured on branch ``vtop17`` with main merged at 054b57a, the first main with the
-memory queues, the load-data buffer and the window tag. Each failing test is listed in
+memory queues, the load-data buffer and the window tag, and again with the same figures at 34ff96a. Each failing test is listed in
 ``TOP_KNOWN_ISSUES`` of ``dv/top.mk``, so ``make test-top`` reports it without failing, and in the known
 issues of the README.
 

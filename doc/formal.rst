@@ -71,7 +71,7 @@ Proofs
        window's budget, and every such issue leaves fewer than ``budget`` issues of its partition before it
    * - ``mem_tags``
      - ``ksc_mem_pipe`` (coalescer and table), full size (64 tags, 4 partitions)
-     - ownership: prove, k-induction, k = 2. Counts and quota: BMC, 16 cycles
+     - ownership: prove, k-induction, k = 2. Counts and quota: BMC, 15 cycles
      - a tag is taken only when free; a request is accepted only with a presented tag; ``tag_free_o``
        follows each tag's life, so a tag is freed exactly once, by the response that arrives while it is
        outstanding or, for load data taken into the buffer, by its release from the buffer; ``tags_held_o``
@@ -111,10 +111,19 @@ run in the collector testbench and in every top-level test.
 The memory tag proof has five tasks, and ``make formal`` runs three of them. ``mem_tags:owner`` proves the
 ownership properties (taken only when free, accepted only while presented, freed once by its response) by
 k-induction with k = 2, so they hold in every reachable state. ``mem_tags:bmc`` checks every property, the
-held counts and the quota included, from reset to a depth of 16 cycles. A tag is first taken about seven
-cycles after reset, so this bounded run covers roughly the first ten takes and quotas of that size.
-``mem_tags:credit`` proves the memory credits. The held counts and the quota are proved to a depth of 16
+held counts and the quota included, from reset to a depth of 15 cycles. A tag is first taken about seven
+cycles after reset, so this bounded run covers roughly the first nine takes and quotas of that size.
+``mem_tags:credit`` proves the memory credits. The held counts and the quota are proved to a depth of 15
 cycles only, as explained next.
+
+The depth was 16 cycles until the run took 929 seconds with Yices, over the 600-second limit of
+``make formal``. The solver time grows about threefold per step from step 13 on. With wide registers split
+into their bits (``splitcells``), Yices reached step 15 after 222 seconds and was still in it 195 seconds
+later, when it was stopped, so the depth is 15. ABC ``bmc3`` was no faster (88 seconds through step 13,
+against 87 for Yices) and Bitwuzla was slower at every step. The front end runs the steps of ``prep``
+without its ``check``, which took one to two minutes per call on this model and is run once more by
+SymbiYosys. At 15 cycles ``mem_tags:bmc`` passed in 314 seconds, run by ``formal/run.py`` (the runner of
+``make formal``) beside one other proof on a shared eight-core machine.
 
 An unbounded proof of the counts is split in two, because a single sum over all 64 tags did not finish in
 any solver. The property module keeps a ghost count per partition, raised at a take and lowered when the tag
@@ -305,7 +314,7 @@ Limits
   proof, so the hand-off and the retire are proved separately. The memory pipe's and the divergence
   unit's retires, load writes and launch clears are not covered by the region proofs. The scheduler proof covers the budget and single grant only, not eligibility, the
   collector rule, the rank or the watchdogs.
-* In the memory proof the held counts and the quota are bounded to 16 cycles from reset. It does not
+* In the memory proof the held counts and the quota are bounded to 15 cycles from reset. It does not
   cover a quota that changes while tags are held, the data path or request contents, and the orphan marks
   are covered only as far as they free tags.
 * The divergence proof is bounded to 14 cycles from reset, with two warps of four lanes, and covers the

@@ -11,7 +11,7 @@ owner: depth 2
 counts: mode prove
 counts: depth 2
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 15
 credit: mode prove
 credit: depth 2
 tally: mode prove
@@ -26,9 +26,23 @@ bmc: read_slang -DFORMAL -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_is
 credit: read_slang -DFORMAL -DKSC_FORMAL_CREDIT -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_first.sv ksc_mem_tracker.sv ksc_mem_queue.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_ldbuf.sv ksc_mem_pipe.sv ksc_mem_credit_props.sv ksc_mem_credit_bind.sv ksc_mem_tags_formal.sv
 tally: read_slang -DFORMAL -DKSC_FORMAL_TALLY -DSYNTHESIS -I include --top ksc_mem_tally_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_mem_tags_props.sv ksc_mem_tally_formal.sv
 counts: read_slang -DFORMAL -DKSC_FORMAL_COUNTS -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_first.sv ksc_mem_tracker.sv ksc_mem_queue.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_ldbuf.sv ksc_mem_pipe.sv ksc_mem_tags_props.sv ksc_mem_tags_bind.sv ksc_mem_tags_formal.sv
-pipe: prep -top ksc_mem_tags_formal
+# The steps of prep without its check, because each check of this model takes one to two minutes and
+# the model is checked once more before the proof
+pipe: hierarchy -check -top ksc_mem_tags_formal
+pipe: proc
+pipe: future
 pipe: flatten
+pipe: opt_expr -keepdc
+pipe: opt_clean
+pipe: opt -noff -keepdc
+pipe: wreduce -keepdc
+pipe: opt_clean
+pipe: memory_collect
+pipe: opt -noff -keepdc -fast
 pipe: cutpoint w:u_mem.u_coalescer.ctx_lanes w:u_mem.u_coalescer.gen_misaligned
+# Split wide registers so that the bits no property reads are removed
+pipe: splitcells
+pipe: opt_clean -purge
 tally: prep -top ksc_mem_tally_formal
 
 [files]

@@ -90,7 +90,8 @@ Proofs
      - for every partition, the free places, the queued instructions and the instructions issued but not yet
        handed over add up to ``MemCredits``, and the queued places run in order from head to tail, through
        issues, hand-offs, takes and flushes; for every bank, the free load-write places and the writes sent and
-       not yet returned add up to ``LdWrSlots``
+       not yet returned add up to ``LdWrSlots``, and the sender's registered free check of the bank agrees
+       with them
 
 The parameters of ``ksc_mem_pipe``, ``ksc_scheduler`` and ``ksc_collector`` come from ``ksc_pkg`` and cannot be
 reduced, so these blocks are proved at full size. Logic that does not reach a property (operand data, load
@@ -251,8 +252,8 @@ Simulator runs
        ``QuotaKept`` and ``HeldMatchesTags``
    * - ``mem_tags:credit``
      - bound into ``tb_ksc_mem_pipe``
-     - ``CreditsNeverLost``, ``MemIssueWithinCredit``, ``FlushReturnsCredit``; in the RTL,
-       ``CreditConserved``, ``IssueHasCredit`` and ``HandOffToFreeContext``
+     - ``CreditsNeverLost``, ``MemIssueWithinCredit``, ``FlushReturnsCredit``, ``PlaceFreeFollowsPlaces``; in
+       the RTL, ``CreditConserved``, ``IssueHasCredit``, ``HandOffToFreeContext`` and ``PlaceFreeMatchesCount``
 
    * - ``divergence``
      - bound into ``tb_ksc_divergence`` at full size (``make formal-sim-div``)

@@ -3,26 +3,27 @@
 module ksc_mem_credit_props
   import ksc_pkg::*;
 #(
-    parameter int unsigned CountW = 2,
-    parameter int unsigned PlaceW = 2,
+    parameter int unsigned CountW  = 2,
+    parameter int unsigned PlaceW  = 2,
     parameter int unsigned RecordW = 1
 ) (
-    input logic                                          clk_i,
-    input logic                                          rst_ni,
-    input logic  [NumParts-1:0][MemCreditW-1:0]          credit_i,
-    input logic  [NumParts-1:0][MemCredits-1:0]          used_i,
-    input logic  [NumParts-1:0][    PlaceW-1:0]          head_i,
-    input logic  [NumParts-1:0][    PlaceW-1:0]          tail_i,
-    input logic  [NumParts-1:0][    CountW-1:0]          handing_i,
-    input logic                                          issue_mem_i,
-    input part_t                                         issue_part_i,
-    input logic  [NumParts-1:0]                          part_flush_i,
-    input logic  [NumBanks-1:0][ LdWrSlotW-1:0]          places_i,
-    input logic                                          send_i,
-    input logic  [   BankW-1:0]                          send_bank_i,
-    input logic  [NumBanks-1:0][ LdWrSlots-1:0]          rec_used_i,
-    input logic  [NumBanks-1:0][   RecordW-1:0]          rec_head_i,
-    input logic  [NumBanks-1:0][   RecordW-1:0]          rec_tail_i
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic  [NumParts-1:0][MemCreditW-1:0] credit_i,
+    input logic  [NumParts-1:0][MemCredits-1:0] used_i,
+    input logic  [NumParts-1:0][    PlaceW-1:0] head_i,
+    input logic  [NumParts-1:0][    PlaceW-1:0] tail_i,
+    input logic  [NumParts-1:0][    CountW-1:0] handing_i,
+    input logic                                 issue_mem_i,
+    input part_t                                issue_part_i,
+    input logic  [NumParts-1:0]                 part_flush_i,
+    input logic  [NumBanks-1:0][ LdWrSlotW-1:0] places_i,
+    input logic  [NumBanks-1:0]                 place_free_i,
+    input logic                                 send_i,
+    input logic  [   BankW-1:0]                 send_bank_i,
+    input logic  [NumBanks-1:0][ LdWrSlots-1:0] rec_used_i,
+    input logic  [NumBanks-1:0][   RecordW-1:0] rec_head_i,
+    input logic  [NumBanks-1:0][   RecordW-1:0] rec_tail_i
 );
 
   localparam int unsigned SumW = 8;
@@ -31,8 +32,8 @@ module ksc_mem_credit_props
 
   // Count the used places of a ring and check that they run in order from the head to the tail
   function automatic logic [SumW:0] ring_count(input logic [RingMax-1:0] used,
-                                              input int unsigned head, input int unsigned tail,
-                                              input int unsigned depth);
+                                               input int unsigned head, input int unsigned tail,
+                                               input int unsigned depth);
     logic [SumW-1:0] count;
     logic in_order;
     count = '0;
@@ -69,6 +70,15 @@ module ksc_mem_credit_props
 
   assign send_has_place = !send_i || (places_i[send_bank_i] != '0);
 
+  // Check the registered free check of each bank against its places and the write on its way
+  logic [NumBanks-1:0] free_follows;
+
+  always_comb begin
+    for (int k = 0; k < NumBanks; k++) begin
+      free_follows[k] = (place_free_i[k] == (places_i[k] > LdWrSlotW'(send_i)));
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < NumBanks; k++) begin
       logic [SumW:0] sent;
@@ -88,6 +98,7 @@ module ksc_mem_credit_props
       for (int k = 0; k < NumBanks; k++) begin
         assert (bank_places[k] == SumW'(LdWrSlots));
         assert (record_shape[k]);
+        assert (free_follows[k]);
       end
       assert (send_has_place);
     end
@@ -102,14 +113,15 @@ module ksc_mem_credit_props
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_mem_i && (issue_part_i == part_t'(p)) |-> credit_i[p] != '0);
     FlushEmptiesQueue :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      part_flush_i[p] |=> used_i[p] == '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) part_flush_i[p] |=> used_i[p] == '0);
   end
   for (genvar k = 0; k < NumBanks; k++) begin : g_bank
     BankPlacesNeverLost :
     assert property (@(posedge clk_i) disable iff (!rst_ni) bank_places[k] == SumW'(LdWrSlots));
     RecordsInOrder :
     assert property (@(posedge clk_i) disable iff (!rst_ni) record_shape[k]);
+    PlaceFreeFollowsPlaces :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) free_follows[k]);
   end
   SendFindsPlace :
   assert property (@(posedge clk_i) disable iff (!rst_ni) send_has_place);

@@ -19,7 +19,8 @@ instruction retires on the memory retire lane once every line is written or answ
      - tracker entries per warp, the retire pick, ``retire_o``, ``sb_clr_o``, ``trk_avail_o`` and
        ``store_pending_o``
    * - ``ksc_mem_queue``
-     - the instruction queues of all partitions in one RAM, the memory credits and the pick into the adders
+     - the instruction queues of all partitions (one row of registers each), the memory credits and the pick
+       into the adders
    * - ``ksc_mem_coalescer``
      - the adders, one coalescing context per partition, stages A and B and the request register
    * - ``ksc_mem_table``

@@ -123,8 +123,8 @@ into their bits (``splitcells``), Yices reached step 15 after 222 seconds and wa
 later, when it was stopped, so the depth is 15. ABC ``bmc3`` was no faster (88 seconds through step 13,
 against 87 for Yices) and Bitwuzla was slower at every step. The front end runs the steps of ``prep``
 without its ``check``, which took one to two minutes per call on this model and is run once more by
-SymbiYosys. At 15 cycles ``mem_tags:bmc`` passed in 314 seconds, run by ``formal/run.py`` (the runner of
-``make formal``) beside one other proof on a shared eight-core machine.
+SymbiYosys. At 15 cycles ``mem_tags:bmc`` passed in 314 and 246 seconds in two runs by ``formal/run.py`` (the
+runner of ``make formal``), each beside one other proof on a shared eight-core machine.
 
 An unbounded proof of the counts is split in two, because a single sum over all 64 tags did not finish in
 any solver. The property module keeps a ghost count per partition, raised at a take and lowered when the tag

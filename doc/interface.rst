@@ -267,7 +267,7 @@ trapped. The trace has no handshake.
    * - ``reclaimed``
      - the instruction issued by slack reclaim
    * - ``win``
-     - the low four bits of the number of the scheduler window in which the instruction issued and was
+     - the low eight bits of the number of the scheduler window in which the instruction issued and was
        counted against its partition's budget (the window counter starts at 0 when the core leaves reset)
    * - ``cause``
      - 0 when the instruction completed, or its trap cause (see the instruction set)

@@ -915,13 +915,15 @@ the next release starts a new one, so no window spans a reset.
 Window of an issue
 ~~~~~~~~~~~~~~~~~~
 
-Every retire record carries in ``win`` the low four bits of the window that counted its issue. The
+Every retire record carries in ``win`` the low eight bits of the window that counted its issue. The
 checker takes the window k of the retire cycle and places the issue in the latest window at or before k
-whose low four bits equal ``win``, that is k less ((k - ``win``) mod 16). The count is therefore exact
+whose low eight bits equal ``win``, that is k less ((k - ``win``) mod 256). The count is therefore exact
 for every retired instruction, killed and trapped ones included, and no timing of the units enters it.
 
-A retire fails the test when its tag is unknown, when it stands for a window more than 8 windows before
-the retire (half the range of the tag, far beyond any latency the tests produce), when the window lies
+A retire fails the test when its tag is unknown, when it stands for a window more than 128 windows before
+the retire (half the range of the tag). The tag was widened from four to eight bits because deep random
+seeds 7 and 26, with a quota of 4 tags, loads of 32 lines and a 400-cycle memory, retired loads 9 windows
+after their issue, which a four-bit tag can only just tell apart and a smaller quota could alias, when the window lies
 before the window counter started or before the launch handshake of its warp, or when a ``seq`` is
 retired twice. Within a warp the windows must not fall as ``seq`` rises, and an issue within budget must
 not follow a reclaimed issue of the same warp in the same window, because once a partition reclaims it

@@ -162,7 +162,7 @@ position 0.
 Window number
 -------------
 
-The scheduler numbers its windows with a counter of ``WinTagW`` (4) bits that is 0 in the first window
+The scheduler numbers its windows with a counter of ``WinTagW`` (8) bits that is 0 in the first window
 after reset and steps at the start of every position 0, wrapping from 15 to 0. All units leave reset on the
 same edge, so window 0 holds the first 1,024 cycles after the core leaves reset.
 
@@ -279,8 +279,8 @@ position 0.
        its issue, never issue without a place and never take a fourth. From a return after 5 cycles on,
        the partition fills all three places and issues memory instructions back to back
    * - window number
-     - over 18 windows, every issue carries the number of the window of its issue cycle, including
-       issues in positions 1,022, 1,023, 0 and 1 and the wrap from 15 to 0
+     - over 258 windows, every issue carries the number of the window of its issue cycle, including
+       issues in positions 1,022, 1,023, 0 and 1 and the wrap from 255 to 0
    * - watchdogs
      - a starved partition and a partition without retires (memory instructions, so nothing retires) each
        pulse once at their limit; regular retires keep the progress watchdog quiet

@@ -3,8 +3,8 @@
 typedef virtual ksc_core_if ksc_vif_t;
 
 // A retire comes at most this many windows after its issue, half the range of its window tag
-localparam int MaxWindowLag = 8;
 localparam int WinTags = 1 << WinTagW;
+localparam int MaxWindowLag = WinTags / 2;
 
 // Give the window of an issue from its tag and the window of its retire
 function automatic int issue_window(win_t tag, int retire_window);

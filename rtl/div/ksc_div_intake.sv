@@ -28,7 +28,7 @@ module ksc_div_intake
   `include "ksc_assert.svh"
 
   localparam int unsigned CmdW = $bits(div_cmd_t);
-  localparam int unsigned StoreW = CmdW - PartW;
+  localparam int unsigned StoreW = CmdW - PartW - WinTagW;
   localparam int unsigned SlotAddrW = (Slots > 1) ? $clog2(Slots) : 1;
   localparam int unsigned CountW = $clog2(Slots + 1);
 
@@ -37,6 +37,7 @@ module ksc_div_intake
   div_cmd_t in_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [StoreW-1:0] store_data;
+  win_t store_win;
   logic store_rd_en;
   slot_t store_rd_slot;
 
@@ -53,7 +54,8 @@ module ksc_div_intake
   end
 
   // Hold each warp's one control instruction at the warp's own address. Leave out the partition,
-  // the first field, which the queue gives, so the store stays within the flop array limit.
+  // the first field, which the queue gives, and keep the issue window, the second, in a store of
+  // its own, so each store stays within the flop array limit.
   ksc_ram_1r1w #(
     .Width(StoreW),
     .Depth(Slots)
@@ -65,6 +67,20 @@ module ksc_div_intake
     .wr_en_i  (ctrl_in_i.valid),
     .wr_addr_i(ctrl_in_i.meta.slot[SlotAddrW-1:0]),
     .wr_data_i(in_cmd[StoreW-1:0]),
+    .wr_mask_i('1)
+  );
+
+  ksc_ram_1r1w #(
+    .Width(WinTagW),
+    .Depth(Slots)
+  ) u_win_store (
+    .clk_i    (clk_i),
+    .rd_en_i  (store_rd_en),
+    .rd_addr_i(store_rd_slot[SlotAddrW-1:0]),
+    .rd_data_o(store_win),
+    .wr_en_i  (ctrl_in_i.valid),
+    .wr_addr_i(ctrl_in_i.meta.slot[SlotAddrW-1:0]),
+    .wr_data_i(in_cmd.win),
     .wr_mask_i('1)
   );
 
@@ -176,7 +192,7 @@ module ksc_div_intake
   end
 
   assign pick_o = pick_q;
-  assign cmd_o = {pick_part_q, store_data};
+  assign cmd_o = {pick_part_q, store_win, store_data};
 
   // Check the queues never hold more than one ticket per warp
   logic [CountW+1:0] queued;

@@ -91,7 +91,7 @@ package ksc_pkg;
   localparam int unsigned BudgetW = 11;
   localparam int unsigned WatchdogW = 16;
   // Low bits of the window number that travel with an instruction to its retire record
-  localparam int unsigned WinTagW = 4;
+  localparam int unsigned WinTagW = 8;
 
   // APB
   localparam int unsigned ApbAddrW = 12;
@@ -550,10 +550,10 @@ package ksc_pkg;
   // Control instruction held by the divergence unit while it waits for its turn
   typedef struct packed {
     part_t           part;
+    win_t            win;
     logic [SeqW-1:0] seq;
     logic [PcW-1:0]  pc;
     logic            reclaimed;
-    win_t            win;
     trap_cause_e     trap;
     opcode_e         opcode;
     logic [ImmW-1:0] imm;

@@ -126,7 +126,7 @@ module tb_ksc_scheduler;
   int mem_issues[NumParts];
   int mem_violations;
   int max_mem_out[NumParts];
-  int win_issues[16];
+  int win_issues[1 << WinTagW];
 
   // Build instruction i of warp w
   function automatic dec_t inst_of(int w, int i);
@@ -512,7 +512,7 @@ module tb_ksc_scheduler;
       max_in_flight[k] = 0;
       pipe_issues[k] = 0;
     end
-    for (int w = 0; w < 16; w++) win_issues[w] = 0;
+    for (int w = 0; w < (1 << WinTagW); w++) win_issues[w] = 0;
     for (int p = 0; p < NumParts; p++) begin
       mem_out[p] = 0;
       max_mem_out[p] = 0;
@@ -1040,29 +1040,29 @@ module tb_ksc_scheduler;
     end
   endtask
 
-  // Issues near every window end, through the wrap of the window number from 15 to 0
+  // Issues near every window end, through the wrap of the window number to 0
   task automatic test_window_number();
     int near_end[4];
     int after_wrap;
+    int last = (1 << WinTagW) - 1;
     $display("[sched] window number through its wrap");
     clear_setup();
-    for (int w = 0; w < 4; w++) begin
+
+    // Give each warp as many instructions as its sequence number can count
+    for (int w = 0; w < 8; w++) begin
       warp_used[w] = 1'b1;
       slot_info[w].part = 2'd0;
       warp_pipe[w] = PIPE_INT;
+      warp_len[w] = (1 << SeqW) - 1;
     end
     part_cfg[0].budget = 1024;
-    warp_len[0] = 8 * ProgLen;
-    warp_len[1] = 8 * ProgLen;
-    warp_len[2] = 8 * ProgLen;
-    warp_len[3] = 8 * ProgLen;
-    run_trial(18 * WindowCycles);
+    run_trial((last + 3) * WindowCycles);
     near_end = '{0, 0, 0, 0};
     after_wrap = 0;
     foreach (issue_cycles[i]) begin
       int pos;
       pos = issue_cycles[i] % WindowCycles;
-      if (issue_cycles[i] / WindowCycles == 16) after_wrap++;
+      if (issue_cycles[i] / WindowCycles == last + 1) after_wrap++;
       if (issue_cycles[i] >= WindowCycles) begin
         if (pos == WindowCycles - 2) near_end[0]++;
         if (pos == WindowCycles - 1) near_end[1]++;
@@ -1070,10 +1070,10 @@ module tb_ksc_scheduler;
         if (pos == 1) near_end[3]++;
       end
     end
-    $display("[sched]   %0d issues in window 15, %0d in window 16 (win 0), issues at positions 1022, 1023, 0 and 1 of later windows: %0d %0d %0d %0d",
-             win_issues[15], after_wrap, near_end[0], near_end[1], near_end[2], near_end[3]);
-    check(win_issues[15] > 0 && after_wrap > 0, "no issue on one side of the wrap");
-    check(total_issues > 16 * WindowCycles / 2, "too few issues to pass the wrap");
+    $display("[sched]   %0d issues in window %0d, %0d in window %0d (win 0), issues at positions 1022, 1023, 0 and 1 of later windows: %0d %0d %0d %0d",
+             win_issues[last], last, after_wrap, last + 1, near_end[0], near_end[1], near_end[2], near_end[3]);
+    check(win_issues[last] > 0 && after_wrap > 0, "no issue on one side of the wrap");
+    check(total_issues > (last + 1) * WindowCycles / 2, "too few issues to pass the wrap");
     check(near_end[0] > 0 && near_end[1] > 0 && near_end[2] > 0 && near_end[3] > 0,
           "no issue at one of the positions around a window end");
   endtask

@@ -158,11 +158,12 @@ test-top:
 	depths=$$(for t in $(RANDOM_TESTS); do sed -n 's/^RANDOM deep_random .* depth=\([0-9]*\) .*/\1/p' $(TB_BUILD)/$$t.log 2>/dev/null; done); \
 	retired=$$(for t in $(RANDOM_TESTS); do sed -n 's/^RANDOM deep_random retires=\([0-9]*\) .*/\1/p' $(TB_BUILD)/$$t.log 2>/dev/null; done | awk '{n += $$1} END {print n + 0}'); \
 	seen=$$(echo "$$depths" | grep -c .); deepest=$$(echo "$$depths" | sort -n | tail -1); \
-	echo "RANDOM_SEEDS seeds=$$seen of $(words $(RANDOM_TESTS)) retires=$$retired deepest_stack=$$deepest"; \
+	stops=$$(for t in $(RANDOM_TESTS); do sed -n 's/^RANDOM deep_random .* stops_mem=\([0-9]*\) .*/\1/p' $(TB_BUILD)/$$t.log 2>/dev/null; done | awk '{n += $$1} END {print n + 0}'); \
+	echo "RANDOM_SEEDS seeds=$$seen of $(words $(RANDOM_TESTS)) retires=$$retired deepest_stack=$$deepest stops_with_memory=$$stops"; \
 	cat $(addprefix $(TB_BUILD)/,$(addsuffix .time,$(TOP_TESTS))) 2>/dev/null | awk '{t += $$1 + $$2; n++} \
 	  END {printf "  processor time of the simulator %.0f s over %d tests\n", t, n}'; \
-	if [ "$$seen" != "$(words $(RANDOM_TESTS))" ] || [ "$$deepest" != 16 ]; then \
-	  echo "  FAIL deep random seeds: a seed printed no totals, or no seed reached a stack of 16"; fail=1; fi; \
+	if [ "$$seen" != "$(words $(RANDOM_TESTS))" ] || [ "$$deepest" != 16 ] || [ "$$stops" = 0 ]; then \
+	  echo "  FAIL deep random seeds: a seed printed no totals, or no seed reached a stack of 16 or met memory instructions at a kill or halt"; fail=1; fi; \
 	exit $$fail
 
 $(FP_LIB).so: $(FP_SOURCE)

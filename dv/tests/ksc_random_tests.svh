@@ -903,7 +903,10 @@ class ksc_deep_random_test extends ksc_review_test;
     if (reset_on) need(resets > 0, "core reset");
     need(xsb.reclaimed_retires > 0, "reclaimed issues");
     need(xsb.busy_bank_loads > 0, "loads into a bank busy with another partition's writes");
-    if (events_on) need(stops_with_memory > 0, "a kill or halt with memory instructions in flight");
+    // A short CI seed may meet no memory instruction at its kills, so make test-top checks this
+    // across its seeds, as it does the deepest stack
+    if (events_on && retire_target >= FullRetires)
+      need(stops_with_memory > 0, "a kill or halt with memory instructions in flight");
   endfunction
 endclass
 

@@ -450,11 +450,13 @@ to ``build/regress/deep_random_<seed>.log`` (``REGRESS_BUILD``) and the ``RANDOM
 ``totals.txt`` in the same folder. Each seed reports its wall and processor
 time, and the run ends with the processor time of all seeds.
 
-Every seed must reach each range that it was built to reach, with one exception. A seed of fewer than
+Every seed must reach each range that it was built to reach, with two exceptions. A seed of fewer than
 100,000 retires can stop one nest short of a full stack (seeds 7 and 24 reached 15 entries at 40,000
-retires), so it is not required to reach 16 entries on its own. ``make test-top`` then prints a
-``RANDOM_SEEDS`` line and fails unless every CI seed printed its totals and at least one of them reached a
-stack of 16 entries. At 100,000 retires every seed must reach 16 entries.
+retires), and its few kills and halts can all find the partition without a memory instruction in flight
+(seeds 17 and 32 at 40,000 retires), so neither is required of it on its own. ``make test-top`` then
+prints a ``RANDOM_SEEDS`` line and fails unless every CI seed printed its totals, at least one of them
+reached a stack of 16 entries and at least one kill or halt met memory instructions in flight. At 100,000
+retires every seed must reach both.
 
 ``make coverage`` runs the test in Verilator only on seeds 1 and 2 with 40,000 retires
 (``deep_random_cov1`` and ``deep_random_cov2``), to keep the coverage run short. The 40 CI seeds run in the

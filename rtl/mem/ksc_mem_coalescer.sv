@@ -203,6 +203,40 @@ module ksc_mem_coalescer
     end
   end
 
+  // Note from the raw addresses, while the low half is summed, that the active lanes share one
+  // line. A lane's line is its own line plus the line of imm plus the carry out of the offset, so
+  // equal lines and equal carries suffice. Lanes that only meet after the add are not noted.
+  logic [LineAddrW-1:0] raw_and;
+  logic [LineAddrW-1:0] raw_or;
+  logic carry_and;
+  logic carry_or;
+  logic early_one_q;
+
+  always_comb begin
+    raw_and = '1;
+    raw_or = '0;
+    carry_and = 1'b1;
+    carry_or = 1'b0;
+    for (int l = 0; l < WarpSize; l++) begin
+      logic [LineOffW:0] offset_sum;
+      offset_sum = {1'b0, inst_i.addr[l][LineOffW-1:0]} + {1'b0, inst_i.imm[LineOffW-1:0]};
+      if (inst_i.mask[l]) begin
+        raw_and &= inst_i.addr[l][DataW-1:LineOffW];
+        raw_or |= inst_i.addr[l][DataW-1:LineOffW];
+        carry_and &= offset_sum[LineOffW];
+        carry_or |= offset_sum[LineOffW];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_one_q <= 1'b0;
+    end else if (gen_lo_any) begin
+      early_one_q <= (raw_and == raw_or) && (carry_and == carry_or);
+    end
+  end
+
   // Pick one context for the next line, by rank then age
   logic [NumParts-1:0][NumParts-1:0] ctx_older;
   logic [NumParts-1:0] eligible;
@@ -266,6 +300,8 @@ module ksc_mem_coalescer
   // queue has room at the start of the cycle. Two entries still give one line per cycle.
   // The pick also ignores part_flush_i, which arrives late. A flushed context is idle from
   // the next cycle, and a line picked in the first cycle of a flush is dropped at the end.
+  logic [NumParts-1:0] tag_room;
+
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
       logic [TagCountW:0] claimed;
@@ -273,8 +309,9 @@ module ksc_mem_coalescer
       for (int i = 0; i < BDepth; i++) begin
         claimed += (TagCountW + 1)'(bq_valid_q[i] && (bq_q[i].ctx == PartW'(p)));
       end
-      eligible[p] = (state_q[p] == CTX_COAL) && (remaining_q[p] != '0) &&
-                    (claimed < {1'b0, quota_q[p]}) && !bq_valid_q[BDepth-1];
+      tag_room[p] = (claimed < {1'b0, quota_q[p]});
+      eligible[p] = (state_q[p] == CTX_COAL) && (remaining_q[p] != '0) && tag_room[p] &&
+                    !bq_valid_q[BDepth-1];
       ctx_key[p] = rank_key(rank_q, PartW'(p), info_q[p].reclaimed);
     end
   end
@@ -377,11 +414,6 @@ module ksc_mem_coalescer
     done_entry_o = info_q[gen_ctx].entry;
     done_cause_o = TRAP_NONE;
 
-    if (gen_lo_any) begin
-      state_d[gen_ctx] = CTX_GEN_HI;
-      misaligned_d[gen_ctx] = |gen_misaligned;
-    end
-
     // Finish without a request on a trap, a misaligned lane or an empty mask
     if (gen_hi_any) begin
       if ((info_q[gen_ctx].trap != TRAP_NONE) || misaligned_q[gen_ctx] || (|gen_misaligned) ||
@@ -406,6 +438,12 @@ module ksc_mem_coalescer
           state_d[p] = CTX_IDLE;
         end
       end
+    end
+
+    // Start the next instruction, which may enter as the last line of the one before leaves
+    if (gen_lo_any) begin
+      state_d[gen_ctx] = CTX_GEN_HI;
+      misaligned_d[gen_ctx] = |gen_misaligned;
     end
 
     // Drop the work of a flushed partition
@@ -579,10 +617,21 @@ module ksc_mem_coalescer
   // Report contexts free for the next instruction in the cycle after. A context whose whole
   // instruction is one line and that alone can send a line this cycle is certain to finish, so
   // its partition's next instruction can overlap the gather.
+  // A one-line instruction in its high half is free one cycle earlier when no other context has
+  // lines, stage B has room and the partition has a tag in its quota. Stage A then has no other
+  // choice in the next cycle, so the line leaves as the next instruction's low half enters.
+  logic [NumParts-1:0] ctx_coal;
+  logic [NumParts-1:0] ends_next;
+
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
+      ctx_coal[p] = (state_q[p] == CTX_COAL);
+    end
+    for (int p = 0; p < NumParts; p++) begin
+      ends_next[p] = agu_hi_q && (gen_ctx == PartW'(p)) && early_one_q && (ctx_coal == '0) &&
+                     !bq_valid_q[BDepth-1] && tag_room[p];
       ctx_free_o[p] = (state_q[p] == CTX_IDLE) ||
-                      (one_line_q[p] && (eligible == NumParts'(1 << p)));
+                      (one_line_q[p] && (eligible == NumParts'(1 << p))) || ends_next[p];
     end
   end
 
@@ -597,10 +646,18 @@ module ksc_mem_coalescer
   end
 
   // Check the context protocol
-  `KSC_ASSERT_IF(InToIdleContext, gen_lo_any, state_q[gen_ctx] == CTX_IDLE)
+  logic gen_into_last;
+
+  assign gen_into_last = (state_q[gen_ctx] == CTX_COAL) && pick_valid && (pick == gen_ctx) &&
+                         ctx_last[gen_ctx];
+
+  `KSC_ASSERT_IF(InToIdleContext, gen_lo_any && !part_flush_i[gen_ctx],
+                 (state_q[gen_ctx] == CTX_IDLE) || gen_into_last)
   for (genvar p = 0; p < NumParts; p++) begin : g_ctx
-    `KSC_ASSERT_IF(OneLineFinishes, ctx_free_o[p] && (state_q[p] != CTX_IDLE),
+    `KSC_ASSERT_IF(OneLineFinishes, ctx_free_o[p] && (state_q[p] == CTX_COAL),
                    pick_valid && (pick == PartW'(p)) && ctx_last[p])
+    `KSC_ASSERT_IF(EarlyOneLine, ends_next[p] && gen_hi_any && !part_flush_i[p],
+                   (lo_and_q & half_and) == (lo_or_q | half_or))
   end
   `KSC_ASSERT_IF(AdderHighMatchesState, gen_hi_any && !part_flush_i[gen_ctx],
                  state_q[gen_ctx] == CTX_GEN_HI)

@@ -91,7 +91,7 @@ runs from an input port to an output port.
 Instruction queues and credits
 ------------------------------
 
-Each partition has ``MemCredits`` = 3 places in a queue of whole memory instructions ahead of its coalescing
+Each partition has ``MemCredits`` = 4 places in a queue of whole memory instructions ahead of its coalescing
 context. ``mem_credit_o[p]`` is a register that gives the free places of partition *p*. A place is taken in
 the issue cycle of a memory instruction (``issue_i`` with ``inst.pipe`` = ``PIPE_MEM``) and shows on
 ``mem_credit_o`` one cycle later. The place is returned in the cycle in which the instruction leaves the
@@ -106,9 +106,19 @@ instruction beside it, and the picked place is read into a register.
 
 The pipe takes an instruction from a queue every two cycles at most, because the 16 adders serve one
 instruction for two cycles. A queue can be taken when it holds an instruction, its partition was not flushed
-in the cycle before, and its partition's context is free in the next cycle. The context is free when it is idle, or when its whole
-instruction falls in one 128-byte line and it is the only context that stage A can serve in this cycle, so
-that stage A is certain to gather that line now. Among the queues that can be taken, the queue with the largest ``rank_key(rank, p, reclaimed)`` wins,
+in the cycle before, and its partition's context is free in the next cycle. The context is free in three cases:
+
+* it is idle;
+* its whole instruction falls in one 128-byte line and it is the only context that stage A can serve in this
+  cycle, so that stage A is certain to gather that line now;
+* its instruction is in its high half at the adders, the active lanes share one line by their raw addresses
+  (equal line bits and an equal carry out of the line offset when ``imm`` is added), no other context has
+  lines to gather, stage B has room and the partition is below its tag quota. Stage A then has no other
+  choice in the next cycle, so the line is gathered in the cycle in which the next instruction's low half
+  enters the context.
+
+The raw-address check is taken in the cycle of the low half, so it adds nothing to the adder path. It misses
+lanes whose lines only meet after the add, and such an instruction waits for the second case. Among the queues that can be taken, the queue with the largest ``rank_key(rank, p, reclaimed)`` wins,
 where ``reclaimed`` is 0 when any instruction in the queue issued in budget. A reclaimed instruction at the
 head therefore never holds an in-budget instruction behind it below another partition's in-budget work. The
 rank is the one of the cycle before. Partitions of equal key, which only occur while the rank is reset,
@@ -133,21 +143,26 @@ Cycle budget
    * - *q* + 2
      - lanes 16 to 31: address plus ``imm``, alignment check. A trap, a misaligned lane or an empty mask
        ends the instruction here
+   * - *q* + 2
+     - (continued) a one-line instruction with no other context holding lines frees the context for the
+       next cycle, and the queue of *p* can be taken again
    * - *q* + 3
      - stage A picks the context and gathers its line. A one-line instruction leaves the context here, and
-       when no other context can send a line, the queue of *p* can be taken again in this cycle
+       the low half of the next instruction of *p* can enter in the same cycle. When only this context can
+       send a line, the queue of *p* can be taken in this cycle
    * - *q* + 4
      - the context is idle, and the queue of *p* can be taken in any case
 
-One partition alone can therefore take a one-line instruction every three cycles (0.33 instructions per
-cycle), and every four cycles while other contexts compete in stage A, as long as its queue is not empty at
-that time. The returned place is seen by the scheduler's first stage in *q* + 1, the issue follows in *q* + 2,
-and the collector hands the instruction over about four cycles later, so it can be taken from the queue from
-about *q* + 7. A place is therefore away for about seven cycles per instruction, and at three cycles per
-instruction a partition needs ceil(7 / 3) = 3 places to stay busy, so ``MemCredits`` = 3 is kept. At the
-required 0.25 instructions per cycle two places would do, and the third covers bank conflicts in the collector
-and scheduler turns spent on other warps. With four partitions the adders limit the pipe to 0.5 instructions
-per cycle, and each partition needs an instruction only every eight cycles.
+One partition alone can therefore take a one-line instruction every two cycles (0.5 instructions per cycle),
+the rate of the adders, and every four cycles while other contexts compete in stage A, as long as its queue is
+not empty at that time. The returned place is seen by the scheduler's first stage in *q* + 1, the grant
+follows in *q* + 2 and the issue in *q* + 3, and the collector hands the instruction over four cycles after
+its issue, so it can be taken from the queue from *q* + 8. A place is therefore away for about eight cycles
+per instruction, and at two cycles per instruction a partition needs ceil(8 / 2) = 4 places to keep the
+adders busy, so ``MemCredits`` = 4. With three places, one partition alone measured 0.247 instructions per
+cycle on ``make test-top-mem_issue_rate``, with four 0.260. With
+four partitions the adders limit the pipe to 0.5 instructions per cycle, and each partition needs an
+instruction only every eight cycles.
 
 Trackers
 --------
@@ -342,6 +357,9 @@ Assertions
      - ``InHasEntry``, ``InMatchesEntry``
    * - a context reported free while still busy gathers its last line in that cycle
      - ``OneLineFinishes``
+   * - an instruction enters only an idle context or one whose last line is gathered in that cycle, and the
+       raw-address one-line check agrees with the summed lines
+     - ``InToIdleContext``, ``EarlyOneLine``
 
 The response port needs no assertion, because ``mem_rsp_ready_o`` is the constant 1.
 
@@ -355,7 +373,7 @@ memory that answers in 1 to 4 cycles.
 Limits
 ------
 
-Each queue place holds a whole warp instruction (addresses and store data), so the queues take 12 registers
+Each queue place holds a whole warp instruction (addresses and store data), so the queues take 16 registers
 of about 2,200 bits. They are too few for a macro, whose 128 words would stay mostly empty, and too large
 for the register arrays that synthesis accepts inside ``ksc_ram_1r1w``, so they are plain registers.
 

@@ -112,7 +112,7 @@ rate from 0.30 to 0.89 warp instructions per cycle, and to 0.95 once all 24 warp
 Memory places
 -------------
 
-``mem_credit_i[p]`` is the number of free places (0 to 3) in partition *p*'s memory instruction queue,
+``mem_credit_i[p]`` is the number of free places (0 to 4) in partition *p*'s memory instruction queue,
 registered in the memory pipe. A place is taken in the issue cycle of a memory instruction, so the credit
 shows an issue from the cycle after it. When stage 1 decides in cycle *c*, two memory issues of *p* may
 not be shown yet: ``issue_o`` of cycle *c* and the grant of cycle *c*, which issues in cycle *c* + 1. Stage
@@ -123,7 +123,7 @@ not be shown yet: ``issue_o`` of cycle *c* and the grant of cycle *c*, which iss
 
 so the issue in cycle *c* + 2 always finds a free place. Places returned after the decision only add room.
 Warps of one partition can thus issue memory instructions back to back while places remain, and never
-more than three are held.
+more than four are held.
 
 Window and budget
 -----------------
@@ -240,7 +240,7 @@ all from the contract. It checks every issue against that model
 (the head of the warp, its sequence number, no pending source or destination, no pending control
 instruction, a free unit and the collector rule, budget and reclaim rules), compares ``rank_o`` with a
 model of the rank in every cycle and compares ``issued_o`` and ``reclaimed_o`` at every window end.
-It models the memory queue places as the memory pipe keeps them, three per partition taken at issue and
+It models the memory queue places as the memory pipe keeps them, four per partition taken at issue and
 returned a chosen time later, and fails a memory issue that finds no free place. It compares
 ``issue_o.win`` of every issue with a window counter that starts at 0 after reset and steps at every
 position 0.
@@ -276,8 +276,8 @@ position 0.
        within six issues
    * - memory places
      - four memory warps of partition 0 beside INT warps, with each place returned 1 to 13 cycles after
-       its issue, never issue without a place and never take a fourth. From a return after 5 cycles on,
-       the partition fills all three places and issues memory instructions back to back
+       its issue, never issue without a place and never take a fifth. From a return after 5 cycles on,
+       the partition fills all four places and issues memory instructions back to back
    * - window number
      - over 18 windows, every issue carries the number of the window of its issue cycle, including
        issues in positions 1,022, 1,023, 0 and 1 and the wrap from 15 to 0

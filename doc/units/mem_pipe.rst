@@ -382,8 +382,9 @@ memory, because the request stays presented until accepted.
 
 With four partitions, ``make test-top-mem_issue_rate`` measures 0.374 instructions per cycle against the
 0.45 required. The pipe does not set that figure. In the measured windows each partition that has warps
-resident issues its whole budget of 256, and the others have none, because the test's launches wait in
-order behind a partition whose register region (16 blocks, four warps of 32 registers) is full. At 98
+resident for the whole window issues its whole budget of 256, and one or two partitions have no warp at
+all, because the test's launches wait in order behind a partition whose register region (16 blocks, four
+warps of 32 registers) is full. At 98
 memory instructions in 141 per warp, 0.45 needs 0.45 × 1,024 / 0.695 = 663 issues a window, which is more
 than two partitions at their budget can give (512).
 

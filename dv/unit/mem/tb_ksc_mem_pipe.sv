@@ -1360,7 +1360,7 @@ module tb_ksc_mem_pipe;
       int burst[$];
       burst.delete();
       part_cfg[1].tag_quota = '0;
-      for (int i = 0; i < 3; i++) begin
+      for (int i = 0; i < MemCredits; i++) begin
         int id;
         id = line_inst(2'd1);
         insts[id].slot = slot_t'({3'(i), 2'd1});
@@ -1368,7 +1368,7 @@ module tb_ksc_mem_pipe;
       repeat (20) step();
       if (mem_credit[1] != MemCreditW'(1)) begin
         fail($sformatf(
-             "offset %0d: %0d free places with one instruction in the context and two queued",
+             "offset %0d: %0d free places with one instruction in the context and the rest queued",
              offset,
              mem_credit[1]
              ));

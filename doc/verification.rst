@@ -1154,7 +1154,7 @@ a pass writes a register of its own.
        port is closed for 150 cycles, and the partition is killed (rounds 0 and 2) or halted by a verified
        double-bit injection into its region (rounds 1 and 3). Then the port opens, the partition must reach DISABLED with
        ``TAGS`` 0, its warps must complete KILLED or FAULTED with every ``seq`` retired exactly once, and at
-       least four of its memory instructions (the three queue places and the one being sent) must retire
+       least four of its memory instructions (three of its queue places and the one being sent) must retire
        killed. It is enabled again and eight warps of loads must complete OK within 30,000 cycles
        (DR-15). Partitions 0 and 2 run loads, stores and INT and FMA work bit-exact throughout
    * - ``isolation_reclaim_mem``

@@ -249,8 +249,10 @@ Responses and the load-data buffer
 The buffer is a ``ksc_ram_1r1w`` of one entry per tag holding the unpacked data and the lane mask. Each cycle
 the sender picks one buffered load whose bank has a free place. It takes the class (partition and reclaimed
 bit) with the largest ``rank_key`` among the ready loads of the cycle before, round robin among the tags of
-that class, and the lowest ready tag of any class when that class has no ready load left. Each bank has ``LdWrSlots`` = 2 places, full
-after reset. A place is taken when the write is loaded into ``ld_wr_o`` and returned by the pulse on
+that class, and the lowest ready tag of any class when that class has no ready load left. In a cycle with no
+ready load the class of the cycle before is kept. A bank with one place left is searched only every other
+cycle, and without this rule every pick of such a bank would go to its lowest ready tag. Each bank has
+``LdWrSlots`` = 2 places, full after reset. A place is taken when the write is loaded into ``ld_wr_o`` and returned by the pulse on
 ``ld_wr_free_i[k]``. A load picked in the cycle before takes its place only in the cycle after its pick, so
 in that cycle the sender picks only for a bank with both places free. This keeps the bank of the picked load
 out of the next pick, at the cost of a pick every other cycle for a bank with one place left. The free check
@@ -363,4 +365,6 @@ A store of a killed partition whose request was presented before the kill is sti
 memory, because the request stays presented until accepted.
 
 Within one rank key the sender serves the buffered tags round robin, not in response order. Its class order
-is one cycle old, so a load of a better class that became ready in this cycle waits one cycle.
+is one cycle old, so a load of a better class that became ready in this cycle waits one cycle. A class that is
+not the best is served lowest tag first, so while a better class keeps the sender busy, a high tag of a worse
+class waits until the lower tags of its class are gone or its class comes first in the rank.

@@ -118,7 +118,9 @@ module ksc_mem_ldbuf
   end
 
   // Take the class that no other ready class beats, for the pick of the next cycle, because the
-  // search for a tag cannot wait for the class
+  // search for a tag cannot wait for the class. Hold the class through cycles without a ready
+  // load, because a bank with one place left is searched only every other cycle. Clearing it in
+  // the cycles between would send every pick to the lowest ready tag and starve the higher tags.
   logic [NumClass-1:0] class_best;
   logic [NumClass-1:0] class_best_q;
 
@@ -136,7 +138,7 @@ module ksc_mem_ldbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       class_best_q <= '0;
-    end else begin
+    end else if (|class_any) begin
       class_best_q <= class_best;
     end
   end

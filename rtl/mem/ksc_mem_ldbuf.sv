@@ -138,8 +138,8 @@ module ksc_mem_ldbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       class_best_q <= '0;
-    end else if (|class_any) begin
-      class_best_q <= class_best;
+    end else begin
+      class_best_q <= class_best | (class_best_q & {NumClass{~|class_any}});
     end
   end
 

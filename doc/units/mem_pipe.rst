@@ -252,8 +252,8 @@ bit) with the largest ``rank_key`` among the ready loads of the cycle before, ro
 that class, and the lowest ready tag of any class when that class has no ready load left. In a cycle with no
 ready load the class of the cycle before is kept. A bank with one place left is searched only every other
 cycle, and without this rule every pick of such a bank would go to its lowest ready tag. Each bank has
-``LdWrSlots`` = 2 places, full after reset. A place is taken when the write is loaded into ``ld_wr_o`` and returned by the pulse on
-``ld_wr_free_i[k]``. A load picked in the cycle before takes its place only in the cycle after its pick, so
+``LdWrSlots`` = 2 places, full after reset. A place is taken when the write is loaded into ``ld_wr_o`` and
+returned by the pulse on ``ld_wr_free_i[k]``. A load picked in the cycle before takes its place only in the cycle after its pick, so
 in that cycle the sender picks only for a bank with both places free. This keeps the bank of the picked load
 out of the next pick, at the cost of a pick every other cycle for a bank with one place left. The free check
 of each bank is a register loaded from the next place count and the pick of the cycle. It gives the same

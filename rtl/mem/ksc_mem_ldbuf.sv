@@ -118,7 +118,9 @@ module ksc_mem_ldbuf
   end
 
   // Take the class that no other ready class beats, for the pick of the next cycle, because the
-  // search for a tag cannot wait for the class
+  // search for a tag cannot wait for the class. Hold the class through cycles without a ready
+  // load, because a bank with one place left is searched only every other cycle. Clearing it in
+  // the cycles between would send every pick to the lowest ready tag and starve the higher tags.
   logic [NumClass-1:0] class_best;
   logic [NumClass-1:0] class_best_q;
 
@@ -137,7 +139,7 @@ module ksc_mem_ldbuf
     if (!rst_ni) begin
       class_best_q <= '0;
     end else begin
-      class_best_q <= class_best;
+      class_best_q <= class_best | (class_best_q & {NumClass{~|class_any}});
     end
   end
 

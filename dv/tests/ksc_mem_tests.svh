@@ -324,6 +324,10 @@ class ksc_isolation_reclaim_mem_test extends ksc_sched_test;
 
   function new(ksc_env env);
     super.new("isolation_reclaim_mem", env);
+
+    // Allow the stream warps of partition 3 to finish: about 8,200 lines at 16 tags and 400 cycles
+    // take some 212,000 cycles after the measured windows
+    env.watchdog_cycles = 400_000;
     rsb.expect_no_reclaim = 0;
     env.memory.latency_min = 400;
     env.memory.latency_max = 400;

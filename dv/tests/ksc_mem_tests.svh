@@ -4,13 +4,16 @@ typedef enum {
   MEM_KERNEL_MIXED,
   MEM_KERNEL_LOADS,
   MEM_KERNEL_LOSSY,
-  MEM_KERNEL_PROBE
+  MEM_KERNEL_PROBE,
+  MEM_KERNEL_RATE
 } mem_kernel_e;
 
 class ksc_mem_path_test extends ksc_sched_test;
   localparam int FirstLoadReg = 12;
   localparam int LoadRegs = 16;
   localparam int KernelRegs = 32;
+  localparam int RateRegs = 16;
+  localparam int RateLoadRegs = 8;
 
   int     iterations = 6;
   int     launched_mem[mem_kernel_e];
@@ -48,6 +51,29 @@ class ksc_mem_path_test extends ksc_sched_test;
     return k;
   endfunction
 
+  // Load registers of the rate kernel, R4 to R7 and R12 to R15, so a warp fits in 16 registers
+  function int rate_load_reg(int n);
+    return n < 4 ? 4 + n : 8 + n;
+  endfunction
+
+  // Sixteen one-line loads and sixteen one-line stores per pass, then every load register stored
+  function ksc_kernel rate_kernel(string name);
+    ksc_kernel k = start_kernel(name);
+    int top;
+    void'(k.add(ksc_asm::mov(RegStep, 0)));
+    top = k.words.size();
+    for (int n = 0; n < 16; n++) begin
+      void'(k.add(ksc_asm::ldg(rate_load_reg(n % RateLoadRegs), RegOut, 128 * n)));
+      void'(k.add(ksc_asm::stg(RegOut, 32'h800 + 128 * n, RegAcc)));
+    end
+    loop_end(k, top, iterations);
+    for (int n = 0; n < RateLoadRegs; n++)
+      void'(k.add(ksc_asm::stg(RegOut, 32'h1000 + 128 * n, rate_load_reg(n))));
+    store_results(k);
+    void'(k.add(ksc_asm::exit_warp()));
+    return k;
+  endfunction
+
   // One load at a time, each waited for, so the time from its request to its retire is its latency
   function ksc_kernel probe_kernel(string name, int load_reg);
     ksc_kernel k = start_kernel(name);
@@ -67,6 +93,7 @@ class ksc_mem_path_test extends ksc_sched_test;
   task launch_mem(int part, mem_kernel_e kind, output ksc_launch_item item, input int load_reg = 15);
     string label = $sformatf("p%0d_%s_%0d", part, kind.name(), launched_mem[kind]++);
     if (kind == MEM_KERNEL_PROBE) launch_warp(probe_kernel(label, load_reg), part, 16, '1, item);
+    else if (kind == MEM_KERNEL_RATE) launch_warp(rate_kernel(label), part, RateRegs, '1, item);
     else launch_warp(one_line_kernel(label, kind), part, KernelRegs, '1, item);
     if (kind == MEM_KERNEL_LOSSY) rsb.lossy[item.launch.launch_id] = 1;
   endtask
@@ -121,16 +148,22 @@ class ksc_mem_path_test extends ksc_sched_test;
   endtask
 endclass
 
-// Memory instructions per cycle with one-line loads and stores, four partitions and then one alone
+// Memory instructions per cycle with one-line loads and stores, one partition alone and then four
 class ksc_mem_issue_rate_test extends ksc_mem_path_test;
   localparam int Span = 4096;
+  localparam int Quarter = Span / 4;
   localparam real TargetAll = 0.45;
   localparam real TargetAlone = 0.25;
+  localparam int Resident = 8;
+  localparam int LaunchQueue = 2;
   real rate_all;
   real rate_alone;
 
+  // Launch per partition, so a partition whose slots are all taken holds back no other partition
   function new(ksc_env env);
     super.new("mem_issue_rate", env);
+    iterations = 8;
+    env.launcher.spread = 1;
   endfunction
 
   // Start with partition 0 alone, the others DISABLED so they reserve no collector unit, and the whole
@@ -141,19 +174,30 @@ class ksc_mem_issue_rate_test extends ksc_mem_path_test;
     env.enable(0);
   endtask
 
-  // Count memory instructions of the given partitions that complete over the span
+  // Count memory instructions that complete over the span, per partition and quarter of the span
   task measure_rate(bit [NumParts-1:0] parts, output real rate);
     longint start[NumParts];
     longint total = 0;
-    start = mem_retired;
-    wait_cycles(Span);
-    for (int p = 0; p < NumParts; p++) if (parts[p]) total += mem_retired[p] - start[p];
+    for (int q = 0; q < 4; q++) begin
+      string line = "";
+      start = mem_retired;
+      wait_cycles(Quarter);
+      for (int p = 0; p < NumParts; p++) begin
+        if (!parts[p]) continue;
+        total += mem_retired[p] - start[p];
+        line = {line, $sformatf(" p%0d=%0d", p, mem_retired[p] - start[p])};
+        if (mem_retired[p] == start[p])
+          env.sb.fail($sformatf("partition %0d completed no memory instruction in cycles %0d to %0d of the span",
+                                p, q * Quarter, (q + 1) * Quarter));
+      end
+      $display("[test] %s: memory instructions in quarter %0d:%s", name, q, line);
+    end
     rate = real'(total) / Span;
   endtask
 
   virtual task stimulus();
     fork
-      keep_mem(0, MEM_KERNEL_MIXED, 8);
+      keep_mem(0, MEM_KERNEL_RATE, Resident + LaunchQueue);
     join_none
     wait_cycles(2048);
     measure_rate(4'b0001, rate_alone);
@@ -170,7 +214,7 @@ class ksc_mem_issue_rate_test extends ksc_mem_path_test;
     for (int p = 0; p < NumParts; p++) begin
       automatic int part = p;
       fork
-        keep_mem(part, MEM_KERNEL_MIXED, 8);
+        keep_mem(part, MEM_KERNEL_RATE, Resident + LaunchQueue);
       join_none
     end
     wait_cycles(2048);

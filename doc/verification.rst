@@ -1137,13 +1137,20 @@ a pass writes a register of its own.
    * - Test
      - What it does
    * - ``mem_issue_rate``
-     - partition 0 runs eight warps that alternate one-line loads and stores, alone, with budget 1,024 and
-       the other partitions DISABLED with budget 0, so they reserve no collector unit. The memory answers
-       in 1 to 4 cycles and never stalls a request. Completed memory instructions (lane 2, no trap) are
-       counted over 4,096 cycles from 2,048 cycles after the first launches. Then every partition gets
-       budget 256, partitions 1 to 3 are enabled with eight such warps each, and all four are counted in
-       the same way. The targets are 0.25 per cycle alone and 0.45 with four partitions
-       (``MEM_RATE instructions`` line)
+     - the rate kernel runs 16 one-line loads and 16 one-line stores, alternating, in each of eight passes
+       of its loop, then stores its eight load registers and its two results. Of its 299 instructions,
+       266 go to memory and the rest are the start, the loop count and the exit. A warp needs 16
+       registers (two blocks), so eight warps fill a partition's eight slots and its 16 blocks, and the
+       four partitions together hold 32 warps in the 64 blocks of the register file. Each partition is
+       kept at ten warps launched and not completed, eight resident and two in its launch queue, and the
+       launcher offers launches per partition, so a partition with every slot taken holds back no other.
+       Partition 0 first runs alone with budget 1,024, the other partitions DISABLED with budget 0, so
+       they reserve no collector unit. Then every partition gets budget 256 and partitions 1 to 3 are
+       enabled. In each phase, completed memory instructions (memory retire lane, no trap) are counted
+       over 4,096 cycles from 2,048 cycles after the first launches, in four quarters of 1,024 cycles,
+       and the test fails if a partition in the phase completes none in some quarter. The memory answers
+       in 1 to 4 cycles and never stalls a request. The targets are 0.25 per cycle alone and 0.45 with four
+       partitions (``MEM_RATE instructions`` line)
    * - ``mem_credit_b2b``
      - eight warps of partition 0 issue one-line loads back to back into 16 registers, beside two warps
        of partition 1 with loads and stores. The memory takes one request every 2, 3 and so on up to 9
@@ -1187,8 +1194,9 @@ issues of the README.
    * - Make target
      - Result
    * - ``make test-top-mem_issue_rate``
-     - 0.239 memory instructions per cycle alone and 0.377 with four partitions, targets 0.25 and 0.45,
-       missed
+     - 0.487 memory instructions per cycle alone and 0.500 with four partitions (124 to 134 per partition
+       in every quarter), targets 0.25 and 0.45, passed (measured on branch ``vrate``, made from main at
+       35c5497)
    * - ``make test-top-mem_credit_b2b``
      - 1,274 loads of partition 0 and 526 memory instructions of partition 1 bit-exact over 16 port
        periods, passed

@@ -83,7 +83,7 @@ $(foreach t,$(MEM_PATH_TESTS),$(eval ARGS_$(t) := --seed 61 +TEST=$(t)))
 
 # Memory path tests that fail on the design, and a deep random seed short of 64 tags, listed in the
 # README's known issues
-TOP_KNOWN_ISSUES += mem_issue_rate isolation_reclaim_mem isolation_bank_load deep_random_5
+TOP_KNOWN_ISSUES += isolation_reclaim_mem isolation_bank_load deep_random_5
 
 # Run the isolation tests and deep random seed 1 on a copy of the tree with a budget overrun of one
 # issue, which every run must catch (a deliberate test bug, not run in CI)

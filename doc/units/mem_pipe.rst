@@ -159,10 +159,13 @@ not empty at that time. The returned place is seen by the scheduler's first stag
 follows in *q* + 2 and the issue in *q* + 3, and the collector hands the instruction over four cycles after
 its issue, so it can be taken from the queue from *q* + 8. A place is therefore away for about eight cycles
 per instruction, and at two cycles per instruction a partition needs ceil(8 / 2) = 4 places to keep the
-adders busy, so ``MemCredits`` = 4. On ``make test-top-mem_issue_rate`` one partition alone measured 0.260
-instructions per cycle with four places, and 0.247 on a build with three. With
+adders busy, so ``MemCredits`` = 4. On an earlier stimulus of ``make test-top-mem_issue_rate``, with four
+warps resident, one partition alone measured 0.260 instructions per cycle with four places, and 0.247 on a
+build with three. With
 four partitions the adders limit the pipe to 0.5 instructions per cycle, and each partition needs an
-instruction only every eight cycles.
+instruction only every eight cycles. With eight warps of a mostly-memory kernel resident in every partition,
+``make test-top-mem_issue_rate`` measures 0.487 instructions per cycle with one partition alone and 0.500
+with four.
 
 Trackers
 --------
@@ -379,14 +382,6 @@ for the register arrays that synthesis accepts inside ``ksc_ram_1r1w``, so they 
 
 A store of a killed partition whose request was presented before the kill is still performed by the
 memory, because the request stays presented until accepted.
-
-With four partitions, ``make test-top-mem_issue_rate`` measures 0.374 instructions per cycle against the
-0.45 required. The pipe does not set that figure. In the measured windows each partition that has warps
-resident for the whole window issues its whole budget of 256, and one or two partitions have no warp at
-all, because the test's launches wait in order behind a partition whose register region (16 blocks, four
-warps of 32 registers) is full. At 98
-memory instructions in 141 per warp, 0.45 needs 0.45 × 1,024 / 0.695 = 663 issues a window, which is more
-than two partitions at their budget can give (512).
 
 Within one rank key the sender serves the buffered tags round robin, not in response order. Its class order
 is one cycle old, so a load of a better class that became ready in this cycle waits one cycle.

@@ -182,10 +182,9 @@ This is the project's one list of known issues. Each line gives the issue and it
   idle in some cycles (`ISSUED` 256, 201, 256 and 250 in a window, 963 of 1,024 slots), while partition 1
   is granted 201 times a window, so a run of 16 counted cycles between two grants need not occur. The
   ports show neither stage-2 candidates nor grant cycles, so the test cannot check the count directly.
-- Memory path: `make test-top-mem_issue_rate` measures 0.239 memory instructions per cycle alone and 0.377
-  with four partitions (targets 0.25 and 0.45). In `make test-top-isolation_reclaim_mem` a stream warp of
-  partition 3 never completes, and in `make test-top-isolation_bank_load` a load of partition 2 retires 13
-  windows after its issue beside bank-0 writes. Deep random seed 5 holds at most 63 memory tags at once,
+- Memory path: in `make test-top-isolation_reclaim_mem` a stream warp of partition 3 never completes, and
+  in `make test-top-isolation_bank_load` a load of partition 2 retires 13 windows after its issue beside
+  bank-0 writes. Deep random seed 5 holds at most 63 memory tags at once,
   with every partition at its quota, and misses the range of 64 (`doc/verification.rst`, Memory path tests).
 - Formal: the collector's hand-off bookkeeping and register region properties are proved only to 8 and 10
   cycles from reset, and only by `make formal-extra`, not in CI. Their k-induction on the full collector ran for

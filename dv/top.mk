@@ -80,6 +80,7 @@ $(foreach s,$(RANDOM_CI_SEEDS),$(eval ARGS_deep_random_$(s) = $(call RANDOM_ARGS
 MEM_PATH_TESTS := mem_issue_rate mem_credit_b2b kill_queued isolation_reclaim_mem isolation_bank_load
 TOP_TESTS += $(MEM_PATH_TESTS)
 $(foreach t,$(MEM_PATH_TESTS),$(eval ARGS_$(t) := --seed 61 +TEST=$(t)))
+$(foreach t,$(MEM_PATH_TESTS),$(eval COV_ARGS_$(t) := +verilator+seed+61 +TEST=$(t)))
 
 # A deep random seed short of 64 tags, listed in the README's known issues
 TOP_KNOWN_ISSUES += deep_random_5

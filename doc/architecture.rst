@@ -155,7 +155,7 @@ requests by in-budget before reclaimed, then by this rank, then by age within a 
    * - Staging queues and dispatch
      - the common rule. Memory instructions of one partition hand off in issue order
    * - Memory instruction queues
-     - one queue of four places per partition, each place a memory credit taken at issue. The pipe takes
+     - one queue of three places per partition, each place a memory credit taken at issue. The pipe takes
        from the queues by the common rule, each queue ranked by the best class it holds
    * - Memory coalescer
      - one context per partition, served by the common rule, skipping a partition with no free tag
@@ -211,7 +211,7 @@ Memory pipe
 -----------
 
 A memory instruction hands its addresses and store data to its partition's instruction queue, which holds
-four whole warp instructions. A place in the queue is the partition's memory credit: the scheduler issues a
+three whole warp instructions. A place in the queue is the partition's memory credit: the scheduler issues a
 memory instruction only while its partition has a free place, counting the grants and issues that the credit
 does not show yet, and the place comes back when the instruction leaves the queue for the partition's
 coalescing context. A collector unit can therefore always hand off a memory instruction, and the operand

@@ -112,7 +112,7 @@ First review
      - The memory credit was not charged for a grant still in flight, so a memory instruction could be
        issued into a queue with no free place, and its queue write found the queue full.
      - high
-     - Each partition has four queue places. The scheduler's first stage charges the grants and issues
+     - Each partition has three queue places. The scheduler's first stage charges the grants and issues
        that the registered credit does not show yet, so an issue always finds its place.
      - ``make test-top-mem_credit_b2b`` (back-to-back loads of eight warps, one place freed at a time
        at every position: 1,274 loads bit-exact)

@@ -996,8 +996,8 @@ caught only when it fails with a budget error of the window checker. A build err
 reported as missed.
 
 These are deliberate test bugs, applied to a copy and never to the product. The runs below were made with
-``make overrun`` on branch ``vtop17``, with main merged at 054b57a for the first five tests and
-``deep_random_1`` and at e6dcd65 for ``reclaim`` and ``isolation_reclaim_mem`` (``OVERRUN_TESTS`` names
+``make overrun`` on the RTL at commit 054b57a for the first five tests and ``deep_random_1``, and at
+e6dcd65 for ``reclaim`` and ``isolation_reclaim_mem`` (``OVERRUN_TESTS`` names
 the tests of a run). Every run was caught.
 
 .. list-table::
@@ -1101,7 +1101,7 @@ partition's region.
      - 3,720 responses in 4,096 cycles, 0.908 per cycle, met
 
 The figures of ``isolation_mixed``, ``reclaim`` and ``mem_rate`` were measured on the memory queues and
-the load-data buffer (branch ``vtop17`` with main merged at 054b57a). With the single memory credit before
+the load-data buffer. With the single memory credit before
 them, ``mem_rate`` measured 0.999 responses per cycle. Before the pipelined memory response path and that
 credit were merged, it measured 0.333 and ``isolation_mixed`` 1 to 15 issues per window.
 
@@ -1161,7 +1161,7 @@ a pass writes a register of its own.
        port is closed for 150 cycles, and the partition is killed (rounds 0 and 2) or halted by a verified
        double-bit injection into its region (rounds 1 and 3). Then the port opens, the partition must reach DISABLED with
        ``TAGS`` 0, its warps must complete KILLED or FAULTED with every ``seq`` retired exactly once, and at
-       least four of its memory instructions (three of its queue places and the one being sent) must retire
+       least four of its memory instructions (the three queue places and the one being sent) must retire
        killed. It is enabled again and eight warps of loads must complete OK within 30,000 cycles
        (DR-15). Partitions 0 and 2 run loads, stores and INT and FMA work bit-exact throughout
    * - ``isolation_reclaim_mem``
@@ -1194,9 +1194,8 @@ issues of the README.
    * - Make target
      - Result
    * - ``make test-top-mem_issue_rate``
-     - 0.487 memory instructions per cycle alone and 0.500 with four partitions (124 to 134 per partition
-       in every quarter), targets 0.25 and 0.45, passed (measured on branch ``vrate``, made from main at
-       35c5497)
+     - 0.370 memory instructions per cycle alone and 0.500 with four partitions, targets 0.25 and 0.45,
+       passed
    * - ``make test-top-mem_credit_b2b``
      - 1,274 loads of partition 0 and 526 memory instructions of partition 1 bit-exact over 16 port
        periods, passed

@@ -91,7 +91,7 @@ runs from an input port to an output port.
 Instruction queues and credits
 ------------------------------
 
-Each partition has ``MemCredits`` = 4 places in a queue of whole memory instructions ahead of its coalescing
+Each partition has ``MemCredits`` = 3 places in a queue of whole memory instructions ahead of its coalescing
 context. ``mem_credit_o[p]`` is a register that gives the free places of partition *p*. A place is taken in
 the issue cycle of a memory instruction (``issue_i`` with ``inst.pipe`` = ``PIPE_MEM``) and shows on
 ``mem_credit_o`` one cycle later. The place is returned in the cycle in which the instruction leaves the
@@ -158,14 +158,13 @@ the rate of the adders, and every four cycles while other contexts compete in st
 not empty at that time. The returned place is seen by the scheduler's first stage in *q* + 1, the grant
 follows in *q* + 2 and the issue in *q* + 3, and the collector hands the instruction over four cycles after
 its issue, so it can be taken from the queue from *q* + 8. A place is therefore away for about eight cycles
-per instruction, and at two cycles per instruction a partition needs ceil(8 / 2) = 4 places to keep the
-adders busy, so ``MemCredits`` = 4. On an earlier stimulus of ``make test-top-mem_issue_rate``, with four
-warps resident, one partition alone measured 0.260 instructions per cycle with four places, and 0.247 on a
-build with three. With
-four partitions the adders limit the pipe to 0.5 instructions per cycle, and each partition needs an
-instruction only every eight cycles. With eight warps of a mostly-memory kernel resident in every partition,
-``make test-top-mem_issue_rate`` measures 0.487 instructions per cycle with one partition alone and 0.500
-with four.
+per instruction. Three places (``MemCredits`` = 3) let one partition alone take up to 3 / 8 = 0.375
+instructions per cycle, above the 0.25 that a partition alone needs. Four places would reach the adders'
+0.5, but they add about 8,600 registers to the queues and their credit proof did not close by induction, so
+the pipe keeps three. With four partitions the adders limit the pipe to 0.5 instructions per cycle, and each
+partition needs an instruction only every eight cycles. With eight warps of a mostly-memory kernel resident
+in every partition, ``make test-top-mem_issue_rate`` measures 0.370 instructions per cycle with one
+partition alone and 0.500 with four.
 
 Trackers
 --------

@@ -112,7 +112,7 @@ rate from 0.30 to 0.89 warp instructions per cycle, and to 0.95 once all 24 warp
 Memory places
 -------------
 
-``mem_credit_i[p]`` is the number of free places (0 to 4) in partition *p*'s memory instruction queue,
+``mem_credit_i[p]`` is the number of free places (0 to 3) in partition *p*'s memory instruction queue,
 registered in the memory pipe. A place is taken in the issue cycle of a memory instruction, so the credit
 shows an issue from the cycle after it. When stage 1 decides in cycle *c*, two memory issues of *p* may
 not be shown yet: ``issue_o`` of cycle *c* and the grant of cycle *c*, which issues in cycle *c* + 1. Stage
@@ -276,8 +276,8 @@ position 0.
        within six issues
    * - memory places
      - four memory warps of partition 0 beside INT warps, with each place returned 1 to 13 cycles after
-       its issue, never issue without a place and never take a fifth. From a return after 5 cycles on,
-       the partition fills all four places and issues memory instructions back to back
+       its issue, never issue without a place and never take a fourth. From a return after 5 cycles on,
+       the partition fills all three places and issues memory instructions back to back
    * - window number
      - over 258 windows, every issue carries the number of the window of its issue cycle, including
        issues in positions 1,022, 1,023, 0 and 1 and the wrap from 255 to 0

@@ -67,8 +67,8 @@ package ksc_pkg;
   localparam int unsigned TrkW = 2;
   // Places of a partition's memory instruction queue, held from issue until the instruction
   // leaves the queue for its coalescing context
-  localparam int unsigned MemCredits = 4;
-  localparam int unsigned MemCreditW = 3;
+  localparam int unsigned MemCredits = 3;
+  localparam int unsigned MemCreditW = 2;
   // Load writes that the writeback arbiter can hold for each bank
   localparam int unsigned LdWrSlots = 2;
   localparam int unsigned LdWrSlotW = 2;

@@ -4,7 +4,7 @@ bind ksc_core ksc_cover_core u_cover (
   .clk_i              (clk_i),
   .rst_ni             (rst_ni),
   .issue_i            (issue),
-  .exec_i             (u_collector.exec),
+  .exec_i             (u_collector.u_issue.exec),
   .retire_i           (retire),
   .done_valid_i       (done_valid_o),
   .done_ready_i       (done_ready_i),
@@ -120,8 +120,8 @@ bind ksc_safety ksc_cover_apb u_cover (
 bind ksc_mem_coalescer ksc_cover_coalescer u_cover (
   .clk_i       (clk_i),
   .rst_ni      (rst_ni),
-  .start_i     (mem_in_i.valid),
-  .start_ctx_i (mem_in_i.meta.part),
+  .start_i     (inst_valid_i),
+  .start_ctx_i (inst_i.meta.part),
   .line_i      (pick_valid),
   .line_ctx_i  (pick),
   .last_line_i ((remaining_q[pick] & ~pick_lanes) == '0)

@@ -133,8 +133,7 @@ First review
      - Each memory queue is ranked by the best class it holds, and an older collector unit takes the best
        class of the younger units of its warp waiting behind it.
      - ``make test-top-isolation_reclaim_mem`` (partition 0 with slack reclaim against memory and
-       same-bank floods: 436 to 449 issues per window, but the test fails because a stream warp of
-       partition 3 never completes)
+       same-bank floods: 436 or more issues in every window)
    * - DR-17
      - One full load-write queue, waiting for a busy bank, held the response port for every partition.
      - high
@@ -142,8 +141,9 @@ First review
        in every cycle after reset, and load writes go to the writeback on two places per bank, each
        ranked by the best waiting load of its bank.
      - ``make test-top-isolation_bank_load`` (bank 0 kept busy while partition 2's loads return to it:
-       partition 0 at 256 in every window, ratio 1.000, but the test fails because a load of partition 2
-       retires 13 windows after its issue), the response-port assertion of every top-level test
+       partition 0 at 256 in every window, ratio 1.000, partition 2's loads retired within a window of
+       their issue once the load-write sender kept its class through cycles without a ready load), the
+       response-port assertion of every top-level test
    * - DR-18
      - A verified injection could miss its 16 cycles under load. The injection read waited for the
        bank's reserved slot and the verify read for the next one, so with no idle reads the report

@@ -439,6 +439,15 @@ the row says otherwise. Rerun the named target to refresh a figure.
 Synthesis
 ~~~~~~~~~
 
+On the RTL of this release, with the memory instruction queues, the load-data buffer and the issue window,
+``make synth`` gives 1,036,374 cells, 193,214 registers, 182,221 um2 and 104 macros, and misses 2.5 ns by
+54.4 ps on one endpoint, in the search of the memory pipe's load-write sender
+(``u_mem_pipe.u_ldbuf.pick_tag_q`` back to itself). Its layout estimate meets with 15.6 ps, on the
+coalescer's one-line check. ``make synth-unit UNIT=ksc_mem_pipe`` meets that path with 142.2 ps between
+registers (layout estimate 63.5 ps), and misses by 75.2 ps only on a port path from ``issue_i`` to a
+tracker count under the 450 ps port budget. The table and the worst paths below are of the earlier RTL and
+have not been measured again.
+
 The units were measured by ``make synth-unit UNIT=<module>``, most of them as the first step of ``make
 pnr-unit``, and the whole core by ``make synth``. Slacks are in picoseconds. A unit's port paths carry the
 core's port budgets, so a path from an input to an output of a unit has 450 ps, and its slack says little

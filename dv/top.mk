@@ -82,8 +82,6 @@ TOP_TESTS += $(MEM_PATH_TESTS)
 $(foreach t,$(MEM_PATH_TESTS),$(eval ARGS_$(t) := --seed 61 +TEST=$(t)))
 $(foreach t,$(MEM_PATH_TESTS),$(eval COV_ARGS_$(t) := +verilator+seed+61 +TEST=$(t)))
 
-# A deep random seed short of 64 tags, listed in the README's known issues
-TOP_KNOWN_ISSUES += deep_random_5
 
 # Run the isolation tests and deep random seed 1 on a copy of the tree with a budget overrun of one
 # issue, which every run must catch (a deliberate test bug, not run in CI)

@@ -95,16 +95,16 @@ retire trace and agree with the `ISSUED`, `RECLAIMED` and `WINDOW` registers whe
 | Partition 0 issues per window with divergent nests, loops, exits, loads and stores, against nests, exits, bank conflicts and memory floods | at least 250 in every window, within 2% of its solo run | 256 in every window, 100% of solo | `make test-top-isolation_control` |
 | The same with all priority levels equal | reported | 256 in every window, 100% of solo | `make test-top-isolation_control_equal` |
 | Issues per window of a partition with four memory-flooding and four compute warps, budget 256, while the others flood | at least 250 in every window | 256 in every window | `make test-top-isolation_mixed` |
-| Partition 0 with slack reclaim on, partitions 1 to 3 flooding memory and one bank within their budgets | at least 250 in every window | RECLAIM_MEM_FIGURE | `make test-top-isolation_reclaim_mem` |
-| Partition 0 while partitions 1 to 3 keep one bank busy and partition 2's loads return to it | at least 250 in every window, within 2% of its solo run | BANK_LOAD_FIGURE | `make test-top-isolation_bank_load` |
-| Memory instructions per cycle, one-line loads and stores, memory answering in 1 to 4 cycles | at least 0.45 with four partitions, 0.25 with one | ISSUE_RATE_FIGURE | `make test-top-mem_issue_rate` |
-| Memory responses taken per cycle, memory answering in 1 to 4 cycles, loads of 32 lines | at least 0.9 over 4,096 cycles | MEM_RATE_FIGURE (the response port is ready in every cycle after reset, asserted in every test) | `make test-top-mem_rate` |
+| Partition 0 with slack reclaim on, partitions 1 to 3 flooding memory and one bank within their budgets | at least 250 in every window | 436 or more in every window (reclaimed issues included) | `make test-top-isolation_reclaim_mem` |
+| Partition 0 while partitions 1 to 3 keep one bank busy and partition 2's loads return to it | at least 250 in every window, within 2% of its solo run | 256 in every window, 100% of solo; probe load latency 31.4 cycles against 31.1 solo | `make test-top-isolation_bank_load` |
+| Memory instructions per cycle, one-line loads and stores, memory answering in 1 to 4 cycles | at least 0.45 with four partitions, 0.25 with one | 0.500 with four partitions, 0.370 with one | `make test-top-mem_issue_rate` |
+| Memory responses taken per cycle, memory answering in 1 to 4 cycles, loads of 32 lines | at least 0.9 over 4,096 cycles | 0.946 (the response port is ready in every cycle after reset, asserted in every test) | `make test-top-mem_rate` |
 | Control instructions per cycle through the divergence unit, single-pop streams on 32 warps | at least 0.9 | 0.989 while all 32 warps run | `make test-div` |
-| Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | RECLAIM_FIGURE | `make test-top-reclaim` |
-| Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | THROUGHPUT_FIGURE | `make test-top-throughput` |
-| Scrub loss on that mix | at most 2% | SCRUB_LOSS_FIGURE | `make test-top-scrub_loss` |
-| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, slack reclaim, kills with memory instructions queued, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | DEEP_RANDOM_FIGURE | `make test-top` |
-| Register file visited by the scrubber | every 65,536 cycles | 71 of 71 latent errors spread over all banks found and corrected once within SCRUB_VISIT_FIGURE cycles | `make test-top-scrub_visit` |
+| Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 261 to 265 slots per window, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
+| Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.880 (0.906 once all 24 warps run) | `make test-top-throughput` |
+| Scrub loss on that mix | at most 2% | -0.13%, within noise (0.8796 without scrubbing, 0.8808 with it) | `make test-top-scrub_loss` |
+| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, slack reclaim, kills with memory instructions queued, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | 40 of 40 CI seeds pass at 40,000 retires (2,158,412 retires, every seed holding 64 tags at once, 38 reaching a stack of 16, 118 kills and halts that met memory instructions, longest issue-to-retire lag 10 windows). The 100,000-retire regression has not been run on this RTL | `make test-top` |
+| Register file visited by the scrubber | every 65,536 cycles | 71 of 71 latent errors spread over all banks found and corrected once within 32,970 cycles | `make test-top-scrub_visit` |
 | Verified double-bit injection to status and `irq_o`, with the injected bank read in every cycle, at every phase of the reserved slot | 16 cycles | 10 cycles, 14 behind two queued injections | `make test-top-inject_load` |
 | Mask-parity injection to status and `irq_o` under the same traffic | 16 cycles | 4 cycles for an active mask, 5 for a verified stack entry | `make test-top-inject_load` |
 | Starvation watchdog at a limit of 64 | trips when higher levels hold the issue port | trips in cycle 1,151 with its status bit and interrupt; silent at 64 in the isolation tests | `make test-top-watchdog_starve_64` |
@@ -113,7 +113,7 @@ retire trace and agree with the `ISSUED`, `RECLAIMED` and `WINDOW` registers whe
 | Mutants killed | 30, two waived at most | MUTANTS_FIGURE | `make mutants` |
 | Formal proofs | all decided | FORMAL_FIGURE | `make formal`, `make formal-extra` |
 | Combinational paths through a unit from an input to an output | only those listed with a reason | none but the four listed APB read paths of the safety manager | `make boundary` |
-| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | SYNTH_FIGURE | `make synth` |
+| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | -54.4 ps in the netlist, missed (total negative slack -54.4 ps, one endpoint), 15.6 ps in the synthesis tool's layout estimate; 1,036,374 cells, 193,214 registers, 104 macros | `make synth` |
 
 The layout, equivalence and gate-level figures in `doc/implementation.rst` were measured on the RTL before
 the memory path, the collector, the writeback arbiter, the scheduler, the register file, the divergence unit
@@ -134,7 +134,14 @@ This is the project's one list of known issues. Each line gives the issue and it
   the layers below metal). OpenROAD's check ran on `ksc_rf_bank` and `ksc_divergence` only, and none of
   its markers was found again in a check of its own box (`make pnr-drc`). The other units rely on the
   flow's final check alone.
-- Timing: SYNTH_TIMING_ISSUE
+- Timing: `make synth` of the whole core misses 2.5 ns by 54.4 ps on one path, the search of the memory
+  pipe's load-write sender over its 64 buffered tags (`u_mem_pipe.u_ldbuf.pick_tag_q` back to itself).
+  The unit alone meets that path with 142.2 ps (`make synth-unit UNIT=ksc_mem_pipe`), where its worst
+  slack, -75.2 ps, is on a port path from `issue_i` to a tracker count under the 450 ps port budget. A
+  per-tag copy of each bank's free check took the path to 17.3 ps in a trial, but the credit proof of the
+  memory pipe did not close by induction on it, so it was not kept. The layout estimate of the whole core
+  meets with 15.6 ps, on the coalescer's one-line check. The writeback arbiter's and the scheduler's layout
+  estimates meet by only 5.4 and 2.9 ps alone (`make synth-unit`).
 - CI time: `make test-top` takes about 3,900 s of simulator processor time (96 tests, most of it the 40
   deep random seeds at 80 to 110 s each), so `.ci/run` cannot finish in about half an hour on two cores.
   The simulator keeps no compiled build for a testbench with a DPI import, so each test compiles the core
@@ -143,14 +150,14 @@ This is the project's one list of known issues. Each line gives the issue and it
   the requirements ask of a random test. `make regress SEEDS=40` checks 100,000 a seed, and has not been
   run on this RTL.
 - A CI deep random seed is not required to reach a stack of 16 or a kill that meets memory instructions
-  on its own, only one of the 40 seeds (`doc/verification.rst`). Deep random seed 5 holds at most 63
-  memory tags at once, with every partition at its quota, and misses the range of 64, and with
-  `make regress REGRESS_ARGS="+LEVEL=3 +SLACK=1"` so does seed 5001 on the earlier RTL. Both are counted
-  as gaps of the stimulus, which has not been changed for them.
+  on its own, only one of the 40 seeds (`doc/verification.rst`). With
+  `make regress REGRESS_ARGS="+LEVEL=3 +SLACK=1"`, seed 5001 held at most 63 memory tags at once on the
+  earlier RTL and missed the range of 64. This is counted as a gap of the stimulus, and it has not been
+  run again.
 - The load-write sender of the memory pipe takes the lowest ready tag when the best class has no ready
   load, so a lower class's later tags can wait behind its earlier ones while a better class keeps the
   sender busy. While a load is on its way to a bank with one place left, that bank is not picked again,
-  which is why `make test-top-mem_rate` measures MEM_RATE_SHORT where the earlier write queue gave 0.999.
+  which is why `make test-top-mem_rate` measures 0.946 where the earlier write queue gave 0.999.
 - The memory credits rely on the collector handing every issued memory instruction to the memory pipe
   exactly once, killed ones included. A lost hand-off would keep the partition busy, so a kill could not
   end. Assertions in both units check the count in every test.

@@ -66,17 +66,26 @@ def run_one(root, build, row, timeout, table):
     problem = prepare(root, work, row)
     if problem:
         return row["id"], "error", problem
+    # Write the test's output straight to its log, because a mutant that trips an assertion in every
+    # cycle prints gigabytes
+    log_path = os.path.join(work, "mutant.log")
     try:
-        result = subprocess.run(["make", "--no-print-directory", "-C", work, row["test"]],
-                                capture_output=True, text=True, timeout=timeout)
+        with open(log_path, "w", encoding="utf-8") as handle:
+            result = subprocess.run(["make", "--no-print-directory", "-C", work, row["test"]],
+                                    stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row["id"], "survived", f"wall-clock time-out after {timeout} s (not a kill)"
-    log = result.stdout + result.stderr
-    with open(os.path.join(work, "mutant.log"), "w", encoding="utf-8") as handle:
-        handle.write(log)
-    if result.returncode != 0 and KILL_MARKERS.search(log):
+    killed = False
+    build_error = False
+    with open(log_path, encoding="utf-8", errors="replace") as handle:
+        for line in handle:
+            killed = killed or bool(KILL_MARKERS.search(line))
+            build_error = build_error or bool(BUILD_ERROR.search(line))
+            if killed:
+                break
+    if result.returncode != 0 and killed:
         return row["id"], "killed", ""
-    if result.returncode != 0 and BUILD_ERROR.search(log):
+    if result.returncode != 0 and build_error:
         return row["id"], "error", "does not build"
     if result.returncode != 0:
         return row["id"], "error", "test failed without a testbench report"

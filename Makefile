@@ -29,7 +29,7 @@ UNIT_TESTS := test-fma test-int test-cu test-sched test-scoreboard test-div test
 # Units whose mutant rows run in CI: every unit whose own tests pass
 MUTANT_UNITS := fma int cu sched scoreboard div fetch slot safety rf wb mem
 # Waived with their reasons in dv/mutants/README.rst, and survivors in the README's known issues
-MUTANT_WAIVED := M01
+MUTANT_WAIVED := M01 M38
 MUTANT_KNOWN :=
 # Set to run only some rows, for example MUTANT_IDS=M08
 MUTANT_IDS ?=

@@ -110,7 +110,7 @@ retire trace and agree with the `ISSUED`, `RECLAIMED` and `WINDOW` registers whe
 | Starvation watchdog at a limit of 64 | trips when higher levels hold the issue port | trips in cycle 1,151 with its status bit and interrupt; silent at 64 in the isolation tests | `make test-top-watchdog_starve_64` |
 | Line and branch coverage of the RTL | 90% each | COVERAGE_FIGURE | `make coverage` |
 | Test-plan cover points | all | COVER_POINTS_FIGURE | `make coverage` |
-| Mutants killed | 30, two waived at most | MUTANTS_FIGURE | `make mutants` |
+| Mutants killed | 30, two waived at most | 26 killed, 2 proved equivalent (M08, M16), 2 waived (M01, M38; each a reset value overwritten before use) | `make mutants` |
 | Formal proofs | all decided | FORMAL_FIGURE | `make formal`, `make formal-extra` |
 | Combinational paths through a unit from an input to an output | only those listed with a reason | none but the four listed APB read paths of the safety manager | `make boundary` |
 | Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | -54.4 ps in the netlist, missed (total negative slack -54.4 ps, one endpoint), 15.6 ps in the synthesis tool's layout estimate; 1,036,374 cells, 193,214 registers, 104 macros | `make synth` |

@@ -108,10 +108,10 @@ retire trace and agree with the `ISSUED`, `RECLAIMED` and `WINDOW` registers whe
 | Verified double-bit injection to status and `irq_o`, with the injected bank read in every cycle, at every phase of the reserved slot | 16 cycles | 10 cycles, 14 behind two queued injections | `make test-top-inject_load` |
 | Mask-parity injection to status and `irq_o` under the same traffic | 16 cycles | 4 cycles for an active mask, 5 for a verified stack entry | `make test-top-inject_load` |
 | Starvation watchdog at a limit of 64 | trips when higher levels hold the issue port | trips in cycle 1,151 with its status bit and interrupt; silent at 64 in the isolation tests | `make test-top-watchdog_starve_64` |
-| Line and branch coverage of the RTL | 90% each | COVERAGE_FIGURE | `make coverage` |
-| Test-plan cover points | all | COVER_POINTS_FIGURE | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 99.4% lines, 98.9% branches | `make coverage` |
+| Test-plan cover points | all | 261 of 261, with 4 more excluded as unreachable, each with its reason | `make coverage` |
 | Mutants killed | 30, two waived at most | 26 killed, 2 proved equivalent (M08, M16), 2 waived (M01, M38; each a reset value overwritten before use) | `make mutants` |
-| Formal proofs | all decided | FORMAL_FIGURE | `make formal`, `make formal-extra` |
+| Formal proofs | all decided | 12 of 12 tasks passed: two bounded (15 and 14 cycles), one cover, the rest unbounded; the two bounded collector tasks of `make formal-extra` (8 and 10 cycles) passed on the split collector and were not run again after the last package change | `make formal`, `make formal-extra` |
 | Combinational paths through a unit from an input to an output | only those listed with a reason | none but the four listed APB read paths of the safety manager | `make boundary` |
 | Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | -54.4 ps in the netlist, missed (total negative slack -54.4 ps, one endpoint), 15.6 ps in the synthesis tool's layout estimate; 1,036,374 cells, 193,214 registers, 104 macros | `make synth` |
 

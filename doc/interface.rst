@@ -279,6 +279,60 @@ Lane 0 carries INT pipe results, lane 1 FMA pipe results, lane 2 loads and store
 instructions and the traps that decode raises (illegal instruction, register range, fetch error). Instructions
 of one warp may retire out of order across lanes. Use ``seq`` to put them back in order.
 
+Fault reports
+-------------
+
+Every unit that checks for faults reports them to the safety manager on sources of its own, and the safety
+manager takes all sources in every cycle. A source that serves several partitions has a lane per partition
+or grants them in a rotation with a fixed bound. The first fault of a partition therefore reaches its
+``FAULT`` flags, ``fault_status_o`` and, with ``CTRL.irq_en`` set, ``irq_o`` within the cycles below,
+whatever the other partitions report. The count starts in the cycle in which the unit's check finds the
+error, and the limit is 16 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 36 28 18
+
+   * - Source
+     - Detection
+     - Sharing between partitions
+     - Cycles to status and ``irq_o``
+   * - register file, collector reads
+     - double-bit error in a bank's response to a collector read
+     - a pending flag per partition, granted in rotation, one grant per cycle
+     - 5 (2, plus up to 3 while the other partitions are granted)
+   * - register file, scrub and verify reads
+     - double-bit error in the one maintenance read decoded per cycle
+     - none
+     - 2
+   * - register file, predicate read
+     - parity error of the one predicate read per cycle
+     - none
+     - 2
+   * - collector, region check
+     - an operand register outside the partition's region, at issue (one issue per cycle)
+     - none
+     - 2
+   * - divergence unit, execution
+     - a failed subset check or a popped stack entry with bad parity (one instruction per cycle)
+     - none
+     - 2
+   * - divergence unit, masks
+     - a bad stack entry read back after an injection, or a new parity error of a warp's active, launch or
+       exited mask
+     - a lane per partition, further errors of one partition one per cycle
+     - 2
+   * - memory pipe
+     - a response whose tag is not outstanding
+     - none. It sets ``UNOWNED[0]``, which belongs to no partition and raises no interrupt
+     - 2, in ``UNOWNED``
+
+``make test-div`` measures the first cycle of the divergence rows for every partition under bursts and
+streams of faults in all four partitions, and ``make test-safety`` the second cycle for events of all
+partitions and sources in one cycle. The other rows are bounds taken from the pipelines of their units and
+are not measured by these targets. The cycles from the APB write of an injection are given in the section
+Registers.
+
 Where requests meet
 -------------------
 

@@ -278,8 +278,8 @@ traffic, so the error is reported without waiting for an instruction to meet it.
    * - ``INJECT_MASK``, ``stack`` = 1, ``entry`` below the warp's stack depth
      - by *a* + 5, ``mask_parity``, and the entry traps at its pop
 
-The limit for all of them is 16 cycles. A mask-parity report is delayed by one cycle for each execution
-fault that the divergence unit reports in the same cycle. An injection that flips two bits of an ``INJECT_RF`` row, or one
+The limit for all of them is 16 cycles. A mask-parity report can wait only for mask reports of its own
+partition, never for those of another partition or for an execution fault (section Fault reports). An injection that flips two bits of an ``INJECT_RF`` row, or one
 bit of a stack entry, is reported once more when an instruction reads the entry. An ``INJECT_MASK`` write
 to a slot that has not been launched since reset, or with ``stack`` = 1 to an entry at or above the warp's
 stack depth, is reported nowhere, because no instruction can read that entry before a push rewrites it.

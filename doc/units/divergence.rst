@@ -20,7 +20,7 @@ cycle. The file list is ``rtl/div/div.f``.
    * - ``ksc_div_queue.sv``
      - one partition queue of warp numbers, with two writes per cycle
    * - ``ksc_div_warps.sv``
-     - the per-warp masks, depths, parity flips, barrier state and the fault report
+     - the per-warp masks, depths, parity flips, barrier state and the fault report lanes
 
 Warp state
 ----------
@@ -90,7 +90,8 @@ Pipeline
        pointer
    * - resolve
      - a popped entry is checked and either ends the pop or sends the warp round again. The masks and depth
-       are written, and ``ctrl_done_o``, ``retire_o``, ``bar_arrive_o`` and ``fault_o`` are registered
+       are written, and ``ctrl_done_o``, ``retire_o``, ``bar_arrive_o`` and ``exec_fault_o`` are
+       registered
 
 With ``ctrl_in_i`` in cycle *t* and its queue empty, ``ctrl_done_o`` and ``retire_o`` are valid in cycle
 *t* + 4, whether the instruction pops or not. The active mask, exited mask and depth change in the clock
@@ -234,7 +235,7 @@ instruction.
 Mask checks
 -----------
 
-Each mask is checked against its parent. A failure raises ``fault_o`` with ``FAULT_SUBSET`` for the
+Each mask is checked against its parent. A failure raises ``exec_fault_o`` with ``FAULT_SUBSET`` for the
 instruction's partition. None of the checks needs a second stack read.
 
 .. list-table::
@@ -255,11 +256,43 @@ The arriving mask is A for ``SYNC`` and empty for a pop after ``EXIT``. The entr
 no arriving threads.
 
 The parity of the active, launch and exited masks of every launched warp is checked in every cycle. A new
-error raises ``fault_o`` with ``FAULT_MASK_PARITY`` for the warp's partition in the second cycle after the
-bit was flipped, and once per warp until its next ``warp_init_i``. The parity of a stack entry is checked in
-every walk round that reads it, and a bad entry makes the instruction retire with ``TRAP_FAULT`` and raises
-``FAULT_MASK_PARITY``. When an execution fault and a parity error fall in one cycle, the execution fault is
-reported first and the parity error in a following cycle.
+error raises ``fault_o[p]`` with ``FAULT_MASK_PARITY`` for the warp's partition p in the second cycle after
+the bit was flipped, and once per warp until its next ``warp_init_i``. The parity of a stack entry is
+checked in every walk round that reads it, and a bad entry makes the instruction retire with ``TRAP_FAULT``
+and raises ``exec_fault_o`` with ``FAULT_MASK_PARITY``.
+
+Fault reports
+-------------
+
+The unit reports faults on registered lanes of type ``fault_evt_t``: ``exec_fault_o`` and one lane per
+partition, ``fault_o[p]``. The safety manager takes each lane as a source of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Lane
+     - Carries
+     - Events per cycle
+   * - ``exec_fault_o``
+     - a failed subset check (``FAULT_SUBSET``) or a popped entry with bad parity
+       (``FAULT_MASK_PARITY``) of the instruction in the resolve stage
+     - at most one, because one instruction resolves per cycle
+   * - ``fault_o[p]``
+     - a bad stack entry read back for an injection into a warp of partition p, else the lowest warp of
+       partition p with a new mask parity error. Always ``FAULT_MASK_PARITY`` with ``part`` = p
+     - one
+
+An execution fault needs no lane per partition, because the resolve stage finishes one instruction per
+cycle. The masks of many warps can fail in one cycle, as under a multi-bit upset of the mask registers, so
+their reports are split by partition. An execution fault and the first mask error of every partition are
+therefore sent in the cycle after they are detected, whatever the other partitions report in the same
+cycles. Further errors of one
+partition follow one per cycle, lowest warp first, so each warp's error is reported exactly once. A read-back
+goes ahead of a parity error of its own partition and never meets an execution fault, because it uses the
+empty decide stage (assertion ``StackCheckAfterRead``). The assertions ``LaneOwnPartition`` and
+``LaneReportsAtOnce`` check that each lane carries only its own partition and reports in the cycle after a
+new error.
 
 Parity injection
 ----------------
@@ -285,13 +318,12 @@ A stack injection is read back at once through the stack's read port, ahead of t
      - the parity of the entry is checked, and an error is reported when the entry is below the warp's stack
        depth in this cycle
    * - *k* + 3
-     - ``fault_o`` with ``FAULT_MASK_PARITY`` for the warp's partition
+     - ``fault_o[p]`` with ``FAULT_MASK_PARITY`` for the warp's partition p
 
 The held pick delays the queued instructions and barrier completions by one cycle and changes no result. An
 entry at or above the stack depth is not reported, because no pop can read it before a push rewrites it
 and clears the flip. A pop of the entry that is decided in cycle *k* or later also traps with
-``TRAP_FAULT``, so the error can be reported twice. Verify errors wait in a flag per partition and are sent
-after an execution fault of the same cycle and before a new active-mask parity error.
+``TRAP_FAULT``, so the error can be reported twice. The read-back report waits for no other report.
 
 Testbench
 ---------
@@ -342,11 +374,30 @@ to 6 cycles after they arrive, and the partition rank rotates every 32 cycles as
      - four rounds of all 32 warps with exits and barriers, a flush of a different partition in each round
        and parity injections at random into idle warps; a killed instruction must have met the flush and
        changes nothing, a warp ends only by finishing, by a kill of its partition or at a flipped entry,
-       and each partition reports exactly the parity errors the model expects
+       and each partition reports exactly the parity errors the model expects; every read-back is
+       reported three cycles after its injection
+   * - faults in one cycle
+     - in one cycle, an execution fault of partition 2 (or, in a second run, a bad read-back of partition 1)
+       and an upset of the parity bits of all 32 warps' active masks and of some launch and exited masks;
+       every partition's first report comes in the cycle after detection, and every warp is reported once
+   * - fault streams
+     - for each partition as the victim and each kind of its fault (active-mask parity injection, stack
+       read-back, execution fault, and a stack read-back while the victim's other seven warps send subset
+       faults), the other three partitions send a subset fault from each of their 24 warps and have the
+       active parity of all 24 upset at once. The victim uses its highest warp and its fault arises while
+       the other lanes report. Every partition's first report must come in the cycle after its detection,
+       another partition must report in the victim's cycle, a read-back must be reported three cycles
+       after its injection, and the report counts must match
+
+The monitor checks that every event on ``fault_o[p]`` names partition p. In the last two tests the
+testbench takes the detection cycle from the unit's own checks (the resolve stage's execution fault, the
+read-back check and the per-warp parity check), and forces the parity registers for the upset.
+``make test-div`` measured a first-report latency of one cycle for every partition in all 18 runs of
+these two tests.
 
 The rate is the number of retired control instructions over the cycles from the first instruction sent
 until the first warp finishes its program, while all 32 warps still have work. ``make test-div`` measured
-0.989 on single-pop streams (0.953 over the whole stream, with its ramp-down), and 0.865 on the walk mix,
+0.989 on single-pop streams (0.941 over the whole stream, with its ramp-down), and 0.876 on the walk mix,
 where walk rounds take slots without retiring.
 
 The property that a reconvergence pop restores the mask pushed by its ``SSY`` less the exited threads is

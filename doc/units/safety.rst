@@ -57,6 +57,49 @@ A fault is thus visible one cycle after its event, against a limit of 16 (``make
 it). A state change caused by ``part_resident_i`` or ``part_busy_i`` falling in cycle t is seen in cycle
 t + 1 as well.
 
+Fault sources
+-------------
+
+``fault_evt_i`` has ``NumFaultSrc`` = 7 + ``NumParts`` entries, indexed by the ``FaultSrc`` constants of
+``ksc_pkg``. All entries are taken in every cycle, and each valid event sets the flags of the partition it
+names, so events of every partition and every source in one cycle all reach ``FAULT``, ``fault_status_o``
+and ``irq_o`` in the next cycle. No source waits for another.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - Index
+     - Constant
+     - Source
+   * - 0
+     - ``FaultSrcRfRead``
+     - register file, double-bit error of a collector read, one partition granted per cycle in rotation
+   * - 1
+     - ``FaultSrcRfScrub``
+     - register file, double-bit error of a scrub read
+   * - 2
+     - ``FaultSrcPred``
+     - register file, parity error of the predicate read
+   * - 3
+     - ``FaultSrcDivExec``
+     - divergence unit, execution fault of the resolve stage
+   * - 4
+     - ``FaultSrcRegion``
+     - collector, register read outside the partition's region
+   * - 5
+     - ``FaultSrcMem``
+     - memory pipe, response whose tag is not outstanding (unowned)
+   * - 6
+     - ``FaultSrcRfVerify``
+     - register file, double-bit error of the verify read of an injection
+   * - 7 to 10
+     - ``FaultSrcDivMask`` + p
+     - divergence unit, bad stack entry read back or mask parity error of a warp of partition p
+
+The interface document gives the cycles from detection in each unit to ``irq_o`` (section Fault reports)
+and the class that is recorded when events of one partition meet (section Faults and interrupts).
+
 Partition state machine
 -----------------------
 
@@ -145,7 +188,9 @@ registers, and no update by an unprivileged write.
 ``make test-safety`` runs ``dv/unit/safety/tb_ksc_safety.sv``, which reads every reset value, checks
 unmapped, read-only and unprivileged accesses, byte strobes, every refusal rule on both sides of its limit,
 every state transition and refused command, fatal and report-only fault reporting with the interrupt
-latency, the watchdog and unowned flags, scrub and verify events of a DISABLED or clear-pending partition
+latency, the watchdog and unowned flags, events of all partitions in one cycle (the four divergence mask
+lanes together, every source together, and 24 random sets of sources and partitions), each of which must
+reach its partition's ``FAULT`` flags, class, state and ``irq_o`` in the next cycle, scrub and verify events of a DISABLED or clear-pending partition
 reported unowned in every cycle from before the enable's access phase until the region clear is done or a
 kill during it has ended, the corrected-error counter and both injection pulses.
 

@@ -377,7 +377,8 @@ module ksc_core
     .bar_release_i (bar_release),
     .mask_inject_i (mask_inject),
     .part_flush_i  (part_flush),
-    .fault_o       (fault_evt[FaultSrcDiv])
+    .exec_fault_o  (fault_evt[FaultSrcDivExec]),
+    .fault_o       (fault_evt[FaultSrcDivMask+:NumParts])
   );
 
   // INT32 pipe

@@ -3,7 +3,8 @@
 module ksc_div_warps
   import ksc_pkg::*;
 #(
-    localparam int unsigned EntryIdxW = $clog2(StackDepth)
+    parameter  int unsigned Depth     = StackDepth,
+    localparam int unsigned EntryIdxW = $clog2(Depth)
 ) (
   input  logic                                         clk_i,
   input  logic                                         rst_ni,
@@ -28,10 +29,11 @@ module ksc_div_warps
   output mask_t        [ NumSlots-1:0]                 launch_o,
   output mask_t        [ NumSlots-1:0]                 exited_o,
   output logic         [ NumSlots-1:0][ StackPtrW-1:0] depth_o,
-  output logic         [ NumSlots-1:0][StackDepth-1:0] flip_o,
+  output logic         [ NumSlots-1:0][     Depth-1:0] flip_o,
   output logic         [ NumSlots-1:0]                 bar_done_o,
   output logic         [ NumSlots-1:0]                 exited_all_o,
-  output fault_evt_t                                   fault_o
+  output fault_evt_t                                   exec_fault_o,
+  output fault_evt_t   [ NumParts-1:0]                 fault_o
 );
 
   `include "ksc_assert.svh"
@@ -49,9 +51,10 @@ module ksc_div_warps
   logic [NumSlots-1:0] reported_q;
   logic [NumSlots-1:0] bar_wait_q, bar_wait_d;
   logic [NumSlots-1:0] bar_done_q, bar_done_d;
-  logic [NumSlots-1:0][StackDepth-1:0] flip_q, flip_d;
+  logic [NumSlots-1:0][Depth-1:0] flip_q, flip_d;
   logic [NumSlots-1:0] exited_all_q;
-  fault_evt_t fault_q, fault_d;
+  fault_evt_t exec_fault_q;
+  fault_evt_t [NumParts-1:0] fault_q, fault_d;
 
   always_comb begin
     active_d = active_q;
@@ -115,7 +118,7 @@ module ksc_div_warps
     for (int s = 0; s < NumSlots; s++) begin
       if (mask_inject_i.valid && mask_inject_i.slot == slot_t'(s) && launched_q[s]) begin
         if (mask_inject_i.on_stack) begin
-          for (int e = 0; e < StackDepth; e++) begin
+          for (int e = 0; e < Depth; e++) begin
             if (mask_inject_i.entry == EntryIdxW'(e)) begin
               flip_d[s][e] = !flip_d[s][e];
             end
@@ -155,56 +158,48 @@ module ksc_div_warps
     end
   end
 
-  // Keep a bad stack entry found by an injection read-back per partition until it is sent
-  logic [NumParts-1:0] stack_pend_q, stack_pend_d;
-  logic [NumParts-1:0] stack_wait;
-  logic [NumParts-1:0] stack_sent;
+  // Find the partition of a bad stack entry from an injection read-back
+  logic [NumParts-1:0] stack_bad_part;
 
   always_comb begin
-    stack_wait = stack_pend_q;
+    stack_bad_part = '0;
     if (stack_bad_i) begin
-      stack_wait[part_q[stack_bad_slot_i]] = 1'b1;
+      stack_bad_part[part_q[stack_bad_slot_i]] = 1'b1;
     end
   end
 
-  // Report an execution fault first, else a bad stack entry, else the lowest warp with a new
-  // parity error
+  // Split the new parity errors by partition and pick the lowest warp of each
+  logic [NumParts-1:0][NumSlots-1:0] parity_part;
+  logic [NumParts-1:0][NumSlots-1:0] parity_pick;
+
+  always_comb begin
+    parity_pick = '0;
+    for (int p = 0; p < NumParts; p++) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        parity_part[p][s] = parity_bad[s] && (part_q[s] == part_t'(p));
+      end
+      for (int s = NumSlots - 1; s >= 0; s--) begin
+        if (parity_part[p][s]) begin
+          parity_pick[p] = '0;
+          parity_pick[p][s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Give every partition a report lane of its own, so a burst of errors in other partitions
+  // never delays its first report. A lane sends a bad stack entry first, else its lowest warp
+  // with a new parity error.
   always_comb begin
     fault_d = '0;
     report_now = '0;
-    stack_sent = '0;
-    if (exec_fault_i.valid) begin
-      fault_d = exec_fault_i;
-    end else if (stack_wait != '0) begin
-      for (int p = NumParts - 1; p >= 0; p--) begin
-        if (stack_wait[p]) begin
-          fault_d.valid = 1'b1;
-          fault_d.part = part_t'(p);
-          fault_d.fault = FAULT_MASK_PARITY;
-          stack_sent = '0;
-          stack_sent[p] = 1'b1;
-        end
+    for (int p = 0; p < NumParts; p++) begin
+      if (stack_bad_part[p] || (parity_part[p] != '0)) begin
+        fault_d[p] = '{valid: 1'b1, part: part_t'(p), unowned: 1'b0, fault: FAULT_MASK_PARITY};
       end
-    end else begin
-      for (int s = NumSlots - 1; s >= 0; s--) begin
-        if (parity_bad[s]) begin
-          fault_d.valid = 1'b1;
-          fault_d.part = part_q[s];
-          fault_d.fault = FAULT_MASK_PARITY;
-          report_now = '0;
-          report_now[s] = 1'b1;
-        end
+      if (!stack_bad_part[p]) begin
+        report_now = report_now | parity_pick[p];
       end
-    end
-  end
-
-  assign stack_pend_d = stack_wait & ~stack_sent;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stack_pend_q <= '0;
-    end else begin
-      stack_pend_q <= stack_pend_d;
     end
   end
 
@@ -224,6 +219,7 @@ module ksc_div_warps
       bar_done_q <= '0;
       flip_q <= '0;
       exited_all_q <= '0;
+      exec_fault_q <= '0;
       fault_q <= '0;
     end else begin
       active_q <= active_d;
@@ -252,6 +248,7 @@ module ksc_div_warps
           exited_all_q[s] <= launched_q[s] && (update_hit[s] ? update_same : exited_same[s]);
         end
       end
+      exec_fault_q <= exec_fault_i;
       fault_q <= fault_d;
     end
   end
@@ -263,14 +260,22 @@ module ksc_div_warps
   assign flip_o = flip_q;
   assign bar_done_o = bar_done_q;
   assign exited_all_o = exited_all_q;
+  assign exec_fault_o = exec_fault_q;
   assign fault_o = fault_q;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_check
-    `KSC_ASSERT(DepthInRange, depth_q[s] <= StackPtrW'(StackDepth))
+    `KSC_ASSERT(DepthInRange, depth_q[s] <= StackPtrW'(Depth))
     `KSC_ASSERT(ActiveWithinLaunch, (active_q[s] & ~launch_q[s]) == '0)
     `KSC_ASSERT(ActiveNotExited, (active_q[s] & exited_q[s]) == '0)
     `KSC_ASSERT(WaitOrDone, !(bar_wait_q[s] && bar_done_q[s]))
   end
   `KSC_ASSERT_IF(TakeOnlyDone, bar_take_i, bar_done_q[bar_take_slot_i])
+
+  // Check every lane carries its own partition and reports in the cycle after a new error
+  for (genvar p = 0; p < NumParts; p++) begin : g_lane_check
+    `KSC_ASSERT_IF(LaneOwnPartition, fault_q[p].valid, fault_q[p].part == part_t'(p))
+    `KSC_ASSERT(LaneReportsAtOnce,
+                stack_bad_part[p] || (parity_part[p] != '0) |=> fault_q[p].valid)
+  end
 
 endmodule

@@ -4,8 +4,10 @@ module ksc_divergence
   import ksc_pkg::*;
   import ksc_isa_pkg::*;
 #(
-    // Warps that hold stack and command storage; fewer than NumSlots only for the formal proof
-    parameter int unsigned Slots = NumSlots
+    // Warps that hold stack and command storage, and stack entries per warp (a power of two).
+    // Both are smaller than the package's sizes only for the formal proof.
+    parameter int unsigned Slots = NumSlots,
+    parameter int unsigned Depth = StackDepth
 ) (
   input  logic                        clk_i,
   input  logic                        rst_ni,
@@ -21,15 +23,16 @@ module ksc_divergence
   input  logic         [NumSlots-1:0] bar_release_i,
   input  mask_inject_t                mask_inject_i,
   input  logic         [NumParts-1:0] part_flush_i,
-  output fault_evt_t                  fault_o
+  output fault_evt_t                  exec_fault_o,
+  output fault_evt_t   [NumParts-1:0] fault_o
 );
 
   `include "ksc_assert.svh"
 
-  localparam int unsigned EntryIdxW = $clog2(StackDepth);
+  localparam int unsigned EntryIdxW = $clog2(Depth);
   localparam int unsigned SlotAddrW = (Slots > 1) ? $clog2(Slots) : 1;
   localparam int unsigned StackAddrW = SlotAddrW + EntryIdxW;
-  localparam int unsigned StackEntries = Slots * StackDepth;
+  localparam int unsigned StackEntries = Slots * Depth;
   localparam int unsigned EntryW = 64;
   localparam int unsigned EntryPcW = PcW - 2;
   localparam logic [PcW-1:0] InstStep = PcW'(InstBytes);
@@ -93,7 +96,7 @@ module ksc_divergence
   mask_t [NumSlots-1:0] launch;
   mask_t [NumSlots-1:0] exited;
   logic [NumSlots-1:0][StackPtrW-1:0] depth;
-  logic [NumSlots-1:0][StackDepth-1:0] flip;
+  logic [NumSlots-1:0][Depth-1:0] flip;
   logic [NumSlots-1:0] bar_done;
   logic [NumSlots-1:0] exited_all;
   logic [NumSlots-1:0] walking_q;
@@ -168,7 +171,9 @@ module ksc_divergence
   // Per-warp state
   // ------------------------------------------------------------------
 
-  ksc_div_warps u_warps (
+  ksc_div_warps #(
+    .Depth(Depth)
+  ) u_warps (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .warp_init_i     (warp_init_i),
@@ -192,6 +197,7 @@ module ksc_divergence
     .flip_o          (flip),
     .bar_done_o      (bar_done),
     .exited_all_o    (exited_all),
+    .exec_fault_o    (exec_fault_o),
     .fault_o         (fault_o)
   );
 
@@ -293,7 +299,7 @@ module ksc_divergence
       end else begin
         unique case (cmd.opcode)
           OP_SSY: begin
-            if (top == StackPtrW'(StackDepth)) begin
+            if (top == StackPtrW'(Depth)) begin
               stage_d.cause = TRAP_STACK_OVF;
               stage_d.redirect = 1'b0;
             end else begin
@@ -313,7 +319,7 @@ module ksc_divergence
               stage_d.target = cmd.imm;
             end else if (exec == '0) begin
               stage_d.target = next_pc;
-            end else if (top == StackPtrW'(StackDepth)) begin
+            end else if (top == StackPtrW'(Depth)) begin
               stage_d.cause = TRAP_STACK_OVF;
               stage_d.redirect = 1'b0;
             end else begin
@@ -397,7 +403,8 @@ module ksc_divergence
       stack_read_q  <= '0;
       stack_check_q <= '0;
     end else begin
-      stack_read_q.valid <= stack_hold && (32'(mask_inject_i.slot) < Slots);
+      stack_read_q.valid <= stack_hold && (32'(mask_inject_i.slot) < Slots) &&
+                            (32'(mask_inject_i.entry) < Depth);
       stack_read_q.slot  <= mask_inject_i.slot;
       stack_read_q.entry <= mask_inject_i.entry;
       stack_check_q      <= stack_check_d;
@@ -583,7 +590,7 @@ module ksc_divergence
   `KSC_ASSERT_IF(DoneForBusyWarp, done_d.valid, busy_q[done_d.slot])
   `KSC_ASSERT_IF(PickedWarpBusy, pick.valid, busy_q[pick.slot])
   `KSC_ASSERT_IF(StagesDifferentWarps, pick.valid && stage_q.valid, pick.slot != stage_q.slot)
-  `KSC_ASSERT_IF(PushWithinDepth, ram_wr_en, depth[pick.slot] < StackPtrW'(StackDepth))
+  `KSC_ASSERT_IF(PushWithinDepth, ram_wr_en, depth[pick.slot] < StackPtrW'(Depth))
   `KSC_ASSERT_IF(PopWithinDepth, stage_q.valid && stage_q.pop,
                  32'(stage_q.ptr) < 32'(depth[stage_q.slot]))
   `KSC_ASSERT_IF(WalkBelowTop, stage_q.valid && stage_q.pop && !stage_q.first,

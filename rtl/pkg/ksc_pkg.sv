@@ -284,15 +284,16 @@ package ksc_pkg;
     logic [3:0]           entry;
   } mask_inject_t;
 
-  // Fault event sources
-  localparam int unsigned NumFaultSrc = 7;
+  // Fault event sources, the divergence unit's mask lanes last with one per partition
+  localparam int unsigned NumFaultSrc = 7 + NumParts;
   localparam int unsigned FaultSrcRfRead = 0;
   localparam int unsigned FaultSrcRfScrub = 1;
   localparam int unsigned FaultSrcPred = 2;
-  localparam int unsigned FaultSrcDiv = 3;
+  localparam int unsigned FaultSrcDivExec = 3;
   localparam int unsigned FaultSrcRegion = 4;
   localparam int unsigned FaultSrcMem = 5;
   localparam int unsigned FaultSrcRfVerify = 6;
+  localparam int unsigned FaultSrcDivMask = 7;
 
   // Fault event toward the safety manager
   typedef struct packed {

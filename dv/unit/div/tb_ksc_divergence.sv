@@ -23,7 +23,8 @@ module tb_ksc_divergence;
   logic         [NumSlots-1:0] bar_release;
   mask_inject_t                mask_inject;
   logic         [NumParts-1:0] part_flush;
-  fault_evt_t                  fault;
+  fault_evt_t                  exec_fault;
+  fault_evt_t   [NumParts-1:0] fault;
 
   ksc_divergence dut (
     .clk_i        (clk),
@@ -40,6 +41,7 @@ module tb_ksc_divergence;
     .bar_release_i(bar_release),
     .mask_inject_i(mask_inject),
     .part_flush_i (part_flush),
+    .exec_fault_o (exec_fault),
     .fault_o      (fault)
   );
 
@@ -316,9 +318,20 @@ module tb_ksc_divergence;
         retire_order.push_back(retire.slot);
         retire_count++;
       end
-      if (fault.valid) begin
-        faults_seen.push_back(fault);
+      if (exec_fault.valid) begin
+        faults_seen.push_back(exec_fault);
         fault_cycle.push_back(cyc);
+      end
+      for (int p = 0; p < NumParts; p++) begin
+        if (fault[p].valid) begin
+          if (fault[p].part != part_t'(p) || fault[p].fault != FAULT_MASK_PARITY) begin
+            $error("fault lane %0d carried partition %0d class %0d", p, fault[p].part,
+                   fault[p].fault);
+            errors++;
+          end
+          faults_seen.push_back(fault[p]);
+          fault_cycle.push_back(cyc);
+        end
       end
       if (bar_arrive.valid) begin
         arrivals.push_back(bar_arrive);
@@ -363,6 +376,7 @@ module tb_ksc_divergence;
       parity_expected[p] = 0;
     end
     rank.in_budget = '1;
+    watch_reports = 1'b0;
     send_q.delete();
     faults_seen.delete();
     fault_cycle.delete();
@@ -508,13 +522,13 @@ module tb_ksc_divergence;
     // Let the report go out before the warp's next update rewrites the parity
     repeat (4) @(negedge clk);
 
-    // Find the read-back report three cycles after the pulse, or four behind an execution fault
+    // Find the read-back report three cycles after the pulse, on the partition's own lane
     if (readback) begin
       bit found = 1'b0;
       for (int i = first_fault; i < faults_seen.size(); i++)
-        if (faults_seen[i].part == slot_info[s].part && fault_cycle[i] - pulse_cycle inside {[3:4]})
+        if (faults_seen[i].part == slot_info[s].part && fault_cycle[i] - pulse_cycle == 3)
           found = 1'b1;
-      check(found, $sformatf("slot %0d: stack-entry read-back under load not reported 3 or 4 cycles after the injection",
+      check(found, $sformatf("slot %0d: stack-entry read-back under load not reported 3 cycles after the injection",
                              s));
     end
   endtask
@@ -1220,6 +1234,314 @@ module tb_ksc_divergence;
     $display("[div]   retire order %p", order);
   endtask
 
+  // ------------------------------------------------------------------
+  // Fault reports of all partitions at once
+  // ------------------------------------------------------------------
+
+  // Cycles from a partition's first detected fault to its first report at the unit's outputs: the
+  // interface chapter gives 2 cycles to status and irq_o, one of them in the safety manager
+  localparam int FirstReportCycles = 1;
+
+  // First detection and first report of each partition since the last mark
+  int det_cycle[NumParts];
+  int rep_cycle[NumParts];
+  bit watch_reports;
+
+  task automatic mark_reports();
+    for (int p = 0; p < NumParts; p++) begin
+      det_cycle[p] = -1;
+      rep_cycle[p] = -1;
+    end
+    watch_reports = 1'b1;
+  endtask
+
+  // Record the cycle of each partition's first detection: an execution fault in the resolve stage,
+  // a bad stack entry read back, or a new mask parity error. Sample after the testbench's own
+  // negedge writes, so an upset forced at this edge counts in this cycle.
+  always @(negedge clk) begin
+    if (rst_n && watch_reports) begin
+      #1;
+      for (int p = 0; p < NumParts; p++) begin
+        bit hit;
+        hit = (dut.u_warps.exec_fault_i.valid && dut.u_warps.exec_fault_i.part == part_t'(p)) ||
+              (dut.u_warps.stack_bad_i &&
+               dut.u_warps.part_q[dut.u_warps.stack_bad_slot_i] == part_t'(p));
+        for (int s = 0; s < NumSlots; s++) begin
+          hit = hit || (dut.u_warps.parity_bad[s] && dut.u_warps.part_q[s] == part_t'(p));
+        end
+        if (hit && det_cycle[p] < 0) det_cycle[p] = cyc;
+      end
+    end
+  end
+
+  // Record the cycle of each partition's first report on any lane
+  always @(posedge clk) begin
+    if (rst_n && watch_reports) begin
+      if (exec_fault.valid && rep_cycle[exec_fault.part] < 0) rep_cycle[exec_fault.part] = cyc;
+      for (int p = 0; p < NumParts; p++) begin
+        if (fault[p].valid && rep_cycle[p] < 0) rep_cycle[p] = cyc;
+      end
+    end
+  end
+
+  // Check every partition's first report came in the cycle after its first detection
+  task automatic check_first_reports(string what);
+    int latency[NumParts];
+    for (int p = 0; p < NumParts; p++) begin
+      latency[p] = rep_cycle[p] - det_cycle[p];
+      check(det_cycle[p] >= 0, $sformatf("%s: no fault of partition %0d detected", what, p));
+      check(rep_cycle[p] >= 0 && latency[p] == FirstReportCycles, $sformatf(
+            "%s: partition %0d first reported %0d cycles after detection, expected %0d", what, p,
+            latency[p], FirstReportCycles));
+    end
+    $display("[div]   %s: first-report latency of partitions 0 to 3: %0d %0d %0d %0d cycles", what,
+             latency[0], latency[1], latency[2], latency[3]);
+    watch_reports = 1'b0;
+  endtask
+
+  // Count the reports of one partition and class
+  function automatic int count_reports(int p, fault_class_e fault_class);
+    int n;
+    n = 0;
+    foreach (faults_seen[i]) begin
+      if (faults_seen[i].part == part_t'(p) && faults_seen[i].fault == fault_class) n++;
+    end
+    return n;
+  endfunction
+
+  // Queue a branch whose mask leaves the active mask, a subset fault, without waiting for it
+  task automatic queue_subset_fault(int s, bit first = 1'b0);
+    ctrl_in_t c;
+    c = '0;
+    c.valid = 1'b1;
+    c.meta.slot = slot_t'(s);
+    c.meta.part = slot_info[s].part;
+    c.meta.seq = SeqW'(m_seq[s]);
+    c.meta.pc = PcW'(32'h200 + 8 * s);
+    c.opcode = OP_BRA;
+    c.imm = ImmW'(32'h800);
+    c.exec = ~m_active[s];
+    c.active = m_active[s];
+    m_seq[s]++;
+    if (first) send_q.push_front(c);
+    else send_q.push_back(c);
+  endtask
+
+  // Wait for the negedge of a cycle with an execution fault or a bad read-back in the unit
+  task automatic wait_detection(bit stack, string what);
+    int waited;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!(stack ? dut.u_warps.stack_bad_i : dut.u_warps.exec_fault_i.valid) &&
+               waited < 200);
+    check(stack ? dut.u_warps.stack_bad_i : dut.u_warps.exec_fault_i.valid, $sformatf(
+          "%s not seen within 200 cycles", what));
+  endtask
+
+  // Flip stored parity bits of many warps in one cycle, as a multi-bit upset of the mask registers
+  // does. The forced value stays in the registers after the release.
+  logic [NumSlots-1:0] upset_active;
+  logic [NumSlots-1:0] upset_launch;
+  logic [NumSlots-1:0] upset_exited;
+
+  task automatic upset_masks(logic [NumSlots-1:0] active_bits, logic [NumSlots-1:0] launch_bits,
+                             logic [NumSlots-1:0] exited_bits);
+    upset_active = dut.u_warps.active_par_q ^ active_bits;
+    upset_launch = dut.u_warps.launch_par_q ^ launch_bits;
+    upset_exited = dut.u_warps.exited_par_q ^ exited_bits;
+    force dut.u_warps.active_par_q = upset_active;
+    force dut.u_warps.launch_par_q = upset_launch;
+    force dut.u_warps.exited_par_q = upset_exited;
+    @(negedge clk);
+    release dut.u_warps.active_par_q;
+    release dut.u_warps.launch_par_q;
+    release dut.u_warps.exited_par_q;
+  endtask
+
+  // An execution fault or a bad read-back, and mask parity errors of every warp, in one cycle
+  task automatic test_fault_burst();
+    ctrl_done_t done;
+    retire_t ret;
+    $display("[div] faults of every kind from all four partitions in one cycle");
+    for (int variant = 0; variant < 2; variant++) begin
+      string what;
+      int other;
+      do_reset();
+      for (int s = 0; s < NumSlots; s++) launch(s, 32'h0000_FFFF);
+
+      // Give warp 5 of partition 1 two stack entries to read back
+      send_ctrl(5, OP_SSY, 32'h100, 32'h800, '1, TRAP_NONE, done, ret);
+      send_ctrl(5, OP_SSY, 32'h108, 32'h900, '1, TRAP_NONE, done, ret);
+      faults_seen.delete();
+      fault_cycle.delete();
+      mark_reports();
+
+      // Raise the execution fault of warp 2 or the bad entry of warp 5, then upset every warp's
+      // active parity and some launch and exited parities in that cycle. The read-back uses the
+      // empty decide stage, so it never meets an execution fault in one cycle.
+      if (variant == 0) begin
+        what = "execution fault and 32 parity errors";
+        queue_subset_fault(2);
+        wait_detection(1'b0, "execution fault");
+      end else begin
+        what = "bad stack entry and 32 parity errors";
+        pulse_stack_inject(5, 1);
+        wait_detection(1'b1, "bad stack entry");
+      end
+      upset_masks('1, 32'h0000_000F, 32'h0000_00F0);
+      repeat (NumSlots + 8) @(negedge clk);
+      check_first_reports(what);
+
+      // Check one report per warp and one for the execution fault or the entry
+      other = (variant == 0) ? 2 : 1;
+      for (int p = 0; p < NumParts; p++) begin
+        int parity;
+        parity = NumSlots / NumParts + ((variant == 1 && p == other) ? 1 : 0);
+        check(count_reports(p, FAULT_MASK_PARITY) == parity, $sformatf(
+              "%s: partition %0d sent %0d parity reports, expected %0d", what, p,
+              count_reports(p, FAULT_MASK_PARITY), parity));
+        check(count_reports(p, FAULT_SUBSET) == ((variant == 0 && p == other) ? 1 : 0),
+              $sformatf("%s: partition %0d sent %0d subset reports", what, p,
+                        count_reports(p, FAULT_SUBSET)));
+      end
+    end
+  endtask
+
+  // Fault streams from three partitions when a fourth partition's fault arises
+  task automatic test_fault_stream();
+    string kinds[4] = '{"active-mask parity", "stack read-back", "execution fault",
+                        "stack read-back among its own execution faults"};
+    $display("[div] fault streams of three partitions against a fourth partition's fault");
+    for (int v = 0; v < NumParts; v++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        ctrl_done_t done;
+        retire_t ret;
+        int pulse_cycle;
+        bit readback_seen;
+        logic [NumSlots-1:0] stream_warps;
+        int victim;
+        int next_pos;
+        int overlap;
+        string what;
+        what = $sformatf("partition %0d %s", v, kinds[kind]);
+        do_reset();
+
+        // Rank the victim's partition first, so its instruction is taken while the stream runs
+        rank.pos[v] = '0;
+        next_pos = 1;
+        for (int p = 0; p < NumParts; p++) begin
+          if (p != v) begin
+            rank.pos[p] = PartW'(next_pos);
+            next_pos++;
+          end
+        end
+        for (int s = 0; s < NumSlots; s++) launch(s, 32'h0000_FFFF);
+
+        // Take the victim's highest warp, which a lowest-slot-first report would serve last
+        victim = NumSlots - NumParts + v;
+        if (kind == 1 || kind == 3) begin
+          send_ctrl(victim, OP_SSY, 32'h100, 32'h800, '1, TRAP_NONE, done, ret);
+          send_ctrl(victim, OP_SSY, 32'h108, 32'h900, '1, TRAP_NONE, done, ret);
+        end
+        faults_seen.delete();
+        fault_cycle.delete();
+
+        // Start the streams: a subset fault from every warp of the other partitions, one
+        // instruction per cycle, and an upset of all their active parities at the first of them.
+        // In the last kind the victim's other warps send subset faults among them.
+        stream_warps = '0;
+        for (int s = 0; s < NumSlots; s++) begin
+          if (slot_info[s].part != part_t'(v)) begin
+            stream_warps[s] = 1'b1;
+            queue_subset_fault(s);
+          end else if (kind == 3 && s != victim) begin
+            queue_subset_fault(s);
+          end
+        end
+        wait_detection(1'b0, "first execution fault of the stream");
+        mark_reports();
+
+        // Raise the fourth partition's fault: send its branch next, or inject two cycles later
+        if (kind == 2) queue_subset_fault(victim, 1'b1);
+        upset_masks(stream_warps, '0, '0);
+        repeat (2) @(negedge clk);
+        case (kind)
+          0: begin
+            mask_inject = '0;
+            mask_inject.valid = 1'b1;
+            mask_inject.slot = slot_t'(victim);
+            @(negedge clk);
+            mask_inject = '0;
+          end
+          1, 3: begin
+            pulse_cycle = cyc;
+            pulse_stack_inject(victim, 1);
+          end
+          default: ;
+        endcase
+        repeat (3 * NumSlots) @(negedge clk);
+        check_first_reports(what);
+
+        // Check another partition reported in the victim's first report cycle
+        overlap = 0;
+        foreach (faults_seen[i]) begin
+          if (fault_cycle[i] == rep_cycle[v] && faults_seen[i].part != part_t'(v)) overlap++;
+        end
+        check(overlap > 0, $sformatf("%s: no other partition reported in the same cycle", what));
+
+        // Check the read-back went out three cycles after its injection, as on an idle unit
+        if (kind == 1 || kind == 3) begin
+          readback_seen = 1'b0;
+          foreach (faults_seen[i]) begin
+            if (faults_seen[i].part == part_t'(v) && faults_seen[i].fault == FAULT_MASK_PARITY &&
+                fault_cycle[i] - pulse_cycle == 3) begin
+              readback_seen = 1'b1;
+            end
+          end
+          check(readback_seen, $sformatf("%s: read-back not reported 3 cycles after the injection",
+                                         what));
+        end
+
+        // Check the victim's own execution faults were reported both before and after the read-back
+        if (kind == 3) begin
+          int earlier;
+          int later;
+          earlier = 0;
+          later = 0;
+          foreach (faults_seen[i]) begin
+            if (faults_seen[i].part == part_t'(v) && faults_seen[i].fault == FAULT_SUBSET) begin
+              if (fault_cycle[i] < pulse_cycle + 3) earlier++;
+              if (fault_cycle[i] > pulse_cycle + 3) later++;
+            end
+          end
+          check(earlier > 0 && later > 0, $sformatf(
+                "%s: %0d own execution faults before the read-back and %0d after", what, earlier,
+                later));
+        end
+
+        // Check every stream warp reported twice and the victim's faults once each
+        for (int p = 0; p < NumParts; p++) begin
+          int warps;
+          warps = NumSlots / NumParts;
+          if (p == v) begin
+            check(count_reports(p, FAULT_MASK_PARITY) == ((kind == 2) ? 0 : 1) &&
+                  count_reports(p, FAULT_SUBSET) == ((kind == 2) ? 1 : (kind == 3) ? warps - 1 : 0),
+                  $sformatf("%s: victim partition sent %0d parity and %0d subset reports", what,
+                            count_reports(p, FAULT_MASK_PARITY), count_reports(p, FAULT_SUBSET)));
+          end else begin
+            check(count_reports(p, FAULT_MASK_PARITY) == warps &&
+                  count_reports(p, FAULT_SUBSET) == warps, $sformatf(
+                  "%s: partition %0d sent %0d parity and %0d subset reports, expected %0d each",
+                  what, p, count_reports(p, FAULT_MASK_PARITY), count_reports(p, FAULT_SUBSET),
+                  warps));
+          end
+        end
+      end
+    end
+  endtask
+
   // Watch for a hang
   initial begin
     #20_000_000;
@@ -1240,6 +1562,8 @@ module tb_ksc_divergence;
     test_faults();
     test_planted_subset();
     test_misc();
+    test_fault_burst();
+    test_fault_stream();
     test_rank();
     test_rate();
     test_walk_mix();

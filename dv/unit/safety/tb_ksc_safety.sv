@@ -390,7 +390,7 @@ module tb_ksc_safety;
     paddr = addr1;
     pwdata = data1;
     if (fault_part >= 0) begin
-      fault_evt[FaultSrcDiv] = '{
+      fault_evt[FaultSrcDivExec] = '{
           valid: 1'b1,
           part: part_t'(fault_part),
           unowned: 1'b0,
@@ -536,7 +536,7 @@ module tb_ksc_safety;
         unowned: 1'b0,
         fault: FAULT_ECC_DOUBLE
     };
-    fault_evt[FaultSrcDiv] = '{valid: 1'b1, part: 2'd1, unowned: 1'b0, fault: FAULT_SUBSET};
+    fault_evt[FaultSrcDivExec] = '{valid: 1'b1, part: 2'd1, unowned: 1'b0, fault: FAULT_SUBSET};
     latency = 0;
     @(posedge clk);
     #InputDelay;
@@ -758,6 +758,138 @@ module tb_ksc_safety;
     rd(part_reg(0, RegEcc), 32'd0);
   endtask
 
+  // Class a source reports, from the source list of the package
+  function automatic fault_class_e source_class(int src, bit alt);
+    if (src >= FaultSrcDivMask) return FAULT_MASK_PARITY;
+    case (src)
+      FaultSrcRfRead, FaultSrcRfScrub, FaultSrcRfVerify: return FAULT_ECC_DOUBLE;
+      FaultSrcPred: return FAULT_PRED_PARITY;
+      FaultSrcDivExec: return alt ? FAULT_MASK_PARITY : FAULT_SUBSET;
+      FaultSrcRegion: return FAULT_REGION;
+      default: return FAULT_NONE;
+    endcase
+  endfunction
+
+  // Events of every partition in one cycle: each partition's flags, class, state and interrupt in
+  // the next cycle, from the register rules (the lowest source index gives the class)
+  task automatic all_parts_one_cycle(string what, fault_evt_t [NumFaultSrc-1:0] events);
+    logic [NumParts-1:0][31:0] want_fault;
+    fault_class_e want_class[NumParts];
+    bit want_mem;
+    int latency[NumParts];
+    logic [31:0] value;
+
+    // Expect the flags from the events
+    want_mem = 1'b0;
+    for (int p = 0; p < NumParts; p++) begin
+      want_fault[p] = '0;
+      want_class[p] = FAULT_NONE;
+      latency[p] = -1;
+    end
+    for (int i = NumFaultSrc - 1; i >= 0; i--) begin
+      if (events[i].valid && events[i].unowned) begin
+        want_mem = want_mem || (i == FaultSrcMem);
+      end else if (events[i].valid && events[i].fault != FAULT_NONE) begin
+        want_fault[events[i].part][int'(events[i].fault)-1] = 1'b1;
+        want_class[events[i].part] = events[i].fault;
+      end
+    end
+
+    // Enable every partition with its interrupt and let the region clears finish
+    for (int p = 0; p < NumParts; p++) begin
+      wr(part_reg(p, RegCtrl), 32'h100);
+      wr(part_reg(p, RegCmd), 32'h1);
+    end
+    part_resident = '1;
+    idle(4);
+
+    // Raise all events in one cycle and wait for every partition's status and interrupt
+    @(posedge clk);
+    #InputDelay;
+    fault_evt = events;
+    for (int c = 1; c <= ReportLimit; c++) begin
+      @(posedge clk);
+      #InputDelay;
+      fault_evt = '0;
+      for (int p = 0; p < NumParts; p++) begin
+        if (latency[p] < 0 && want_fault[p] != '0 && irq[p] === 1'b1 &&
+            fault_status[p].fault == want_class[p] && fault_status[p].state == PART_HALTING) begin
+          latency[p] = c;
+        end
+      end
+    end
+    $display("[%0t] %s: cycles to status and irq_o of partitions 0 to 3: %0d %0d %0d %0d",
+             $time, what, latency[0], latency[1], latency[2], latency[3]);
+    for (int p = 0; p < NumParts; p++) begin
+      if (want_fault[p] != '0) begin
+        check($sformatf("%s: partition %0d reported in the next cycle", what, p), 32'(latency[p]),
+              1);
+      end else begin
+        check($sformatf("%s: partition %0d without events keeps running", what, p),
+              32'(fault_status[p].state), StRunning);
+        check($sformatf("%s: partition %0d without events has no irq", what, p), 32'(irq[p]), 0);
+      end
+      rd(part_reg(p, RegFault), want_fault[p]);
+    end
+    rd_value(RegUnowned, value);
+    check($sformatf("%s: UNOWNED[0]", what), 32'(value[0]), 32'(want_mem));
+
+    // Return every partition to DISABLED
+    part_resident = '0;
+    for (int p = 0; p < NumParts; p++) begin
+      rd_value(part_reg(p, RegState), value);
+      if (value[2:0] == StRunning) wr(part_reg(p, RegCmd), 32'h4);
+    end
+    idle(2);
+    for (int p = 0; p < NumParts; p++) begin
+      wr(part_reg(p, RegFault), 32'h3FF);
+      wr(part_reg(p, RegCtrl), 32'h0);
+    end
+    wr(RegUnowned, 32'h3);
+    idle(1);
+    for (int p = 0; p < NumParts; p++) rd(part_reg(p, RegState), StDisabled);
+  endtask
+
+  // Every partition's events in one cycle reach status and irq_o together
+  task automatic test_all_partitions();
+    localparam int Trials = 24;
+    fault_evt_t [NumFaultSrc-1:0] events;
+    $display("[%0t] events of all partitions in one cycle", $time);
+
+    // Mask parity of every partition at once on the divergence lanes
+    events = '0;
+    for (int p = 0; p < NumParts; p++) begin
+      events[FaultSrcDivMask+p] = '{valid: 1'b1, part: part_t'(p), unowned: 1'b0,
+                                    fault: FAULT_MASK_PARITY};
+    end
+    all_parts_one_cycle("mask lanes of all partitions", events);
+
+    // Every source at once, each partition named by several
+    events[FaultSrcRfRead] = '{valid: 1'b1, part: 2'd3, unowned: 1'b0, fault: FAULT_ECC_DOUBLE};
+    events[FaultSrcRfScrub] = '{valid: 1'b1, part: 2'd2, unowned: 1'b0, fault: FAULT_ECC_DOUBLE};
+    events[FaultSrcPred] = '{valid: 1'b1, part: 2'd1, unowned: 1'b0, fault: FAULT_PRED_PARITY};
+    events[FaultSrcDivExec] = '{valid: 1'b1, part: 2'd0, unowned: 1'b0, fault: FAULT_SUBSET};
+    events[FaultSrcRegion] = '{valid: 1'b1, part: 2'd3, unowned: 1'b0, fault: FAULT_REGION};
+    events[FaultSrcMem] = '{valid: 1'b1, part: 2'd0, unowned: 1'b1, fault: FAULT_NONE};
+    events[FaultSrcRfVerify] = '{valid: 1'b1, part: 2'd1, unowned: 1'b0, fault: FAULT_ECC_DOUBLE};
+    all_parts_one_cycle("every source", events);
+
+    // Random sets of sources and partitions
+    for (int t = 0; t < Trials; t++) begin
+      events = '0;
+      for (int i = 0; i < NumFaultSrc; i++) begin
+        if ($urandom_range(1, 0) == 1) begin
+          events[i].valid = 1'b1;
+          events[i].part = (i >= FaultSrcDivMask) ? part_t'(i - FaultSrcDivMask) :
+                                                    part_t'($urandom_range(NumParts - 1, 0));
+          events[i].unowned = (i == FaultSrcMem);
+          events[i].fault = source_class(i, 1'($urandom_range(1, 0)));
+        end
+      end
+      all_parts_one_cycle($sformatf("random set %0d", t), events);
+    end
+  endtask
+
   // Injection pulses
   task automatic test_injection();
     logic [31:0] value;
@@ -843,6 +975,7 @@ module tb_ksc_safety;
     test_fatal();
     test_region_clear();
     test_report_only();
+    test_all_partitions();
     test_injection();
 
     $display("[%0t] flush checked on every edge, high for %0d partition-cycles, %0d mismatches", $time,
@@ -862,7 +995,7 @@ module tb_ksc_safety;
 
   // Cycle watchdog
   initial begin
-    repeat (20000) @(posedge clk);
+    repeat (60000) @(posedge clk);
     $fatal(1, "tb_ksc_safety timed out");
   end
 

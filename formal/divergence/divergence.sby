@@ -1,12 +1,15 @@
 [tasks]
+prove
 bmc
 reach
 
 [options]
+prove: mode prove
+prove: depth 2
 bmc: mode bmc
 bmc: depth 14
 reach: mode cover
-reach: depth 14
+reach: depth 20
 
 [engines]
 smtbmc yices

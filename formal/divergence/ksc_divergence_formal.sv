@@ -29,7 +29,8 @@ module ksc_divergence_formal
   mask_t [NumSlots-1:0] active_mask;
   logic [NumSlots-1:0] warp_exited;
   bar_arrive_t bar_arrive;
-  fault_evt_t fault;
+  fault_evt_t exec_fault;
+  fault_evt_t [NumParts-1:0] fault;
 
   // Widen the two-warp, four-lane stimulus to the unit's ports with constant upper bits. The
   // intake's pick and command are cut in the proof script and driven freely, so ctrl_in is unused.
@@ -50,7 +51,8 @@ module ksc_divergence_formal
   end
 
   ksc_divergence #(
-      .Slots(2)
+      .Slots(2),
+      .Depth(4)
   ) u_div (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -66,6 +68,7 @@ module ksc_divergence_formal
       .bar_release_i(NumSlots'(bar_release_i)),
       .mask_inject_i(mask_inject),
       .part_flush_i (part_flush_i),
+      .exec_fault_o (exec_fault),
       .fault_o      (fault)
   );
 

@@ -7,6 +7,12 @@ conversions included. It takes one half-warp of 16 lanes per cycle and returns i
 16 lanes are identical instances of ``ksc_fma_lane``, and the opcode, rounding mode, ``func`` and negate
 bits are shared by all lanes of a half-warp.
 
+``ksc_fma_pipe`` is the shared pipe module ``ksc_lane_pipe`` (``rtl/common``) with ``Kind`` set to
+``PIPE_FMA``, which gives it five stages and the FMA lanes. That module also builds the INT32 pipe. It
+delays valid, ``half``, ``meta`` and ``mask`` beside the lanes in ``ksc_pipe_envelope`` and drives the
+response. ``ksc_fma_pipe`` adds the request checks of floating-point operations and stays a unit of its
+own for testing, synthesis and layout. The file list is ``rtl/fma/fma.f``.
+
 Every rounding operation goes through one fused multiply-add datapath with a single rounding. An add is
 executed as ``a * 1.0 + b``, a multiply as ``a * b`` with no addend, and a conversion from integer places
 the integer magnitude where the product would be. Minimum, maximum and compare are resolved in the first

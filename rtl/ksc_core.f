@@ -10,6 +10,7 @@ rtl/pkg/ksc_pkg.sv
 -f rtl/cu/cu.f
 -f rtl/div/div.f
 -f rtl/int/int.f
+rtl/common/ksc_lane_pipe.sv
 rtl/fma/ksc_fma_sum.sv
 rtl/fma/ksc_fma_lane.sv
 rtl/fma/ksc_fma_pipe.sv

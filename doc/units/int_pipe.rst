@@ -5,7 +5,13 @@ The INT32 pipe (``ksc_int_pipe``) executes every integer and predicate instructi
 on one half-warp of 16 lanes per cycle. It has four stages and never stalls. A request on ``req_i`` in
 cycle *d* gives its response on ``rsp_o`` in cycle *d* + 4, with ``half``, ``mask`` and ``meta`` passed
 through unchanged. Each lane is one ``ksc_int_lane``, and the file list is ``rtl/int/int.f`` beside
-``rtl/common/ksc_csa_tree.sv``.
+``rtl/common/ksc_pipe_envelope.sv``, ``rtl/common/ksc_lane_pipe.sv`` and ``rtl/common/ksc_csa_tree.sv``.
+
+The INT32 pipe and the FMA pipe share one pipe module, ``ksc_lane_pipe`` (``rtl/common``). Its parameter
+``Kind`` (``PIPE_INT`` or ``PIPE_FMA``) selects the lane module and the number of stages. It delays valid,
+``half``, ``meta`` and ``mask`` beside the lanes in ``ksc_pipe_envelope``, places 16 lanes and drives the
+response. ``ksc_int_pipe`` is that module with ``Kind`` set to ``PIPE_INT`` and the request checks of
+integer operations, and it stays a unit of its own for testing, synthesis and layout.
 
 Stages
 ------
@@ -80,7 +86,8 @@ Operations
 
 The collector supplies ``pa`` and ``pb`` as the raw predicate bits of each lane, the immediate in ``b``
 when ``b_imm`` applies, and the special register in ``b`` for ``S2R``. A lane whose mask bit is 0, and
-every lane of a request without ``valid``, gives result 0 and predicate 0. ``rm`` is ignored.
+every lane of a request without ``valid``, gives result 0 and predicate 0. ``rm`` is ignored and does not
+reach the lanes.
 
 Verification
 ------------

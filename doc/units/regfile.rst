@@ -9,6 +9,29 @@ row holds one 32-bit word for each of the 32 lanes, and each word is stored as a
 and the check bits above them. Every bank serves one read and one write per cycle. The file list is
 ``rtl/rf/rf.f``, and the unit also needs the common blocks of ``rtl/common/common.f``.
 
+``ksc_regfile`` holds no logic of its own. It connects the four banks to the control block
+(``ksc_rf_ctrl``) and carries two assertions on the port rules of its users. Each bank contains its
+macros, its 32 encoders and 32 decoders, and the region lookup that names the owner of a row. The control
+block contains everything else, so it can be synthesized and laid out as a unit without the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+     - Cells (``make synth-unit UNIT=<module>``)
+   * - ``ksc_rf_bank``
+     - RAM wrapper of 20 macros, encoders, decoders and owner lookup of one bank
+     - 11,720
+   * - ``ksc_rf_ctrl``
+     - reset sweep, reserved-slot counter, scrubber, write-back buffer, injection queue and engine, port
+       sharing and blocked flags, maintenance decode, fault and correction reports, predicate read
+       registers and the predicate file (``ksc_rf_pred``)
+     - 38,144
+   * - ``ksc_regfile``
+     - four ``ksc_rf_bank`` and one ``ksc_rf_ctrl``
+     - 77,362
+
 Error-correcting code
 ---------------------
 

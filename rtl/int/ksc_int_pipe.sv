@@ -11,58 +11,16 @@ module ksc_int_pipe
     output pipe_rsp_t rsp_o
 );
 
-  // Valid, half, meta and mask beside the lanes
-  pipe_rsp_t envelope;
-
-  ksc_pipe_envelope #(
-    .Stages(IntStages)
-  ) u_envelope (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .req_i  (req_i),
-    .env_o  (envelope)
+  ksc_lane_pipe #(
+      .Kind(PIPE_INT)
+  ) u_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (req_i),
+      .rsp_o (rsp_o)
   );
-
-  // Lanes
-  half_mask_t lane_live;
-  half_mask_t lane_pred;
-  half_data_t lane_result;
-
-  for (genvar l = 0; l < HalfLanes; l++) begin : g_lane
-    ksc_int_lane u_lane (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .live_i  (req_i.valid & req_i.mask[l]),
-        .opcode_i(req_i.opcode),
-        .func_i  (req_i.func),
-        .neg_a_i (req_i.neg_a),
-        .neg_c_i (req_i.neg_c),
-        .a_i     (req_i.a[l]),
-        .b_i     (req_i.b[l]),
-        .c_i     (req_i.c[l]),
-        .pa_i    (req_i.pa[l]),
-        .pb_i    (req_i.pb[l]),
-        .live_o  (lane_live[l]),
-        .result_o(lane_result[l]),
-        .pred_o  (lane_pred[l])
-    );
-  end
-
-  // Drive the response
-  always_comb begin
-    rsp_o        = envelope;
-    rsp_o.result = lane_result;
-    rsp_o.pred   = lane_pred;
-  end
-
-  // Rounding mode has no meaning for integer operations
-  logic unused_rm;
-  assign unused_rm = ^req_i.rm;
 
   `KSC_ASSERT_IF(ReqKnown_A, req_i.valid, !$isunknown({req_i.opcode, req_i.func, req_i.mask,
                                                        req_i.half}))
-  `KSC_ASSERT_IF(RspKnown_A, rsp_o.valid, !$isunknown({rsp_o.half, rsp_o.mask, rsp_o.result,
-                                                       rsp_o.pred}))
-  `KSC_ASSERT(LiveInsideValid_A, (lane_live & ~(rsp_o.mask &{HalfLanes{rsp_o.valid}})) == '0)
 
 endmodule

@@ -353,9 +353,9 @@ module tb_ksc_regfile;
     verify_fault_seen += verify_fault.valid;
 
     // Check the read port's flag against the bank's own blocking in this cycle
-    if (rst_n && (rd_blocked !== dut.rd_blocked)) begin
+    if (rst_n && (rd_blocked !== dut.u_ctrl.rd_blocked)) begin
       $error("cycle %0d: read blocked flags %b given ahead, %b in the cycle", cyc, rd_blocked,
-             dut.rd_blocked);
+             dut.u_ctrl.rd_blocked);
       errors++;
     end
 
@@ -1115,7 +1115,7 @@ module tb_ksc_regfile;
     pred_wr[0].mask = '1;
     pred_wr[0].value = 32'h1234_5678;
     cycle();
-    dut.u_pred.pred_q[slot][2][9] = ~dut.u_pred.pred_q[slot][2][9];
+    dut.u_ctrl.u_pred.pred_q[slot][2][9] = ~dut.u_ctrl.u_pred.pred_q[slot][2][9];
     pred_rd_slot = slot;
     // The parity check of a read is reported in the next cycle
     cycle();

@@ -27,6 +27,23 @@ staging queue with half-warp dispatch for each of the INT and FMA pipes. The fil
    * - ``ksc_cu_staging.sv``
      - one staging queue with half-warp dispatch, used once for each of the INT and FMA pipes
 
+The collector's modules take their sizes as parameters, and the core uses the defaults. The hand-off
+proof sets ``Units`` to 4 (see ``doc/formal.rst``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Sizes
+   * - ``Units``
+     - ``NumCu`` (8)
+     - collector units, ``cu_busy_o`` and ``cu_part_o``, the age matrix and the arbiters
+   * - ``Parts``
+     - ``NumParts`` (4)
+     - ``part_cfg_i``, ``part_flush_i`` and ``part_busy_o``; every issue must name a partition below
+       ``Parts``
+
 Pipeline
 --------
 
@@ -258,11 +275,20 @@ The collector's own assertions check the rules that the testbench sees only in p
 never passes an older memory unit of its partition, a unit whose younger unit of the same warp was in
 budget in the cycle before arbitrates in budget, and an inherited key is never below the unit's own.
 
+``make formal`` proves four rules without a bound (``doc/formal.rst``, proofs ``collector`` and
+``collector_flow``). No unit reads or hands off while an older unit of its warp still has a read
+outstanding. The order that the bank read arbiters and the routes use is the inherited key, then age.
+Every bank read and every register written lies in the partition's region. Every hand-off is of an
+instruction that was issued and has not left, with its flush applied. The last rule is proved with
+``Units`` = 4, and at full size to 8 cycles from reset only.
+
 Limitations
 -----------
 
-- The order in which bank reads are granted between units of different partitions is checked by the
-  testbench only in the directed staging and inheritance cases, and the inherited key at a hand-off is
-  checked by the collector's assertions only.
+- The rank proof covers the order that the arbiters and the routes use, but not the grant that each
+  derives from it. The grant between units of different partitions is checked by the testbench only in
+  the directed staging and inheritance cases.
+- The testbench never starts a flush in the cycle in which an instruction waits in the control register,
+  so the kill applied on the way out of that register is checked by the hand-off proof only.
 - A memory instruction can leave in every cycle, so the rate into the memory pipe is set by the scheduler's
   credits and the memory pipe's own rate, not by the collector.

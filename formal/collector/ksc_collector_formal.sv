@@ -2,13 +2,16 @@
 
 module ksc_collector_formal
   import ksc_pkg::*;
-(
+#(
+    parameter int unsigned Units = NumCu,
+    parameter int unsigned Parts = NumParts
+) (
     input logic                        clk_i,
     input logic                        rst_ni,
     input issue_t                      issue_i,
     input block_table_t [NumSlots-1:0] block_table_i,
     input slot_info_t   [NumSlots-1:0] slot_info_i,
-    input part_cfg_t    [NumParts-1:0] part_cfg_i,
+    input part_cfg_t    [   Parts-1:0] part_cfg_i,
     input rank_t                       rank_i,
     input mask_t        [NumPreds-1:0] pred_rd_data_i,
     input logic                        pred_rd_err_i,
@@ -16,19 +19,22 @@ module ksc_collector_formal
     input logic         [NumBanks-1:0] rf_rd_blocked_i,
     input logic                        int_pool_credit_i,
     input logic                        fma_pool_credit_i,
-    input logic         [NumParts-1:0] part_flush_i
+    input logic         [   Parts-1:0] part_flush_i
 );
 
   rf_rd_req_t [NumBanks-1:0] rf_rd_req;
-  logic [NumCu-1:0] cu_busy;
-  part_t [NumCu-1:0] cu_part;
+  logic [Units-1:0] cu_busy;
+  part_t [Units-1:0] cu_part;
   pipe_req_t int_req, fma_req;
   mem_in_t mem_in;
   ctrl_in_t ctrl_in;
-  logic [NumParts-1:0] part_busy;
+  logic [Parts-1:0] part_busy;
   fault_evt_t region_fault;
 
-  ksc_collector u_cu (
+  ksc_collector #(
+      .Units(Units),
+      .Parts(Parts)
+  ) u_cu (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .issue_i          (issue_i),
@@ -67,6 +73,7 @@ module ksc_collector_formal
       assume (!rst_ni);
       else assume (rst_ni);
     if (issue_i.valid) assume (!(&cu_busy));
+    assume (int'(issue_i.part) < Parts);
   end
 
 endmodule

@@ -2,22 +2,25 @@
 
 module ksc_collector_props
   import ksc_pkg::*;
-(
+#(
+    parameter  int unsigned Units = Units,
+    localparam int unsigned UnitW = $clog2(Units)
+) (
     input logic              clk_i,
     input logic              rst_ni,
     input logic              alloc_i,
-    input logic  [  CuW-1:0] alloc_unit_i,
+    input logic  [UnitW-1:0] alloc_unit_i,
     input part_t             alloc_part_i,
-    input logic  [NumCu-1:0] busy_i,
-    input logic  [NumCu-1:0] released_i,
-    input part_t [NumCu-1:0] owner_i
+    input logic  [Units-1:0] busy_i,
+    input logic  [Units-1:0] released_i,
+    input part_t [Units-1:0] owner_i
 );
 
   // Remember the last cycle
   logic last_alloc_q;
   part_t last_part_q;
-  logic [NumCu-1:0] last_busy_q;
-  logic [NumCu-1:0] taken;
+  logic [Units-1:0] last_busy_q;
+  logic [Units-1:0] taken;
   logic taken_one;
   logic new_owner_ok;
 
@@ -39,7 +42,7 @@ module ksc_collector_props
 
   always_comb begin
     new_owner_ok = 1'b1;
-    for (int u = 0; u < NumCu; u++) begin
+    for (int u = 0; u < Units; u++) begin
       if (taken[u] && (owner_i[u] != last_part_q)) begin
         new_owner_ok = 1'b0;
       end

@@ -1,12 +1,16 @@
 [tasks]
-handoff: handoff_set
-region: region_set
-handoff_bmc: handoff_set
-region_bmc: region_set
+handoff: small_handoff
+handoff_full handoff_bmc: full_handoff
+handoff_parts2: parts2_handoff
+region region_bmc: full_region
 
 [options]
 handoff: mode prove
 handoff: depth 2
+handoff_full: mode prove
+handoff_full: depth 2
+handoff_parts2: mode prove
+handoff_parts2: depth 2
 region: mode prove
 region: depth 2
 handoff_bmc: mode bmc
@@ -18,8 +22,11 @@ region_bmc: depth 10
 smtbmc bitwuzla
 
 [script]
-handoff_set: read_slang -DFORMAL -DSYNTHESIS -DFLOW_HANDOFF -I include --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv
-region_set: read_slang -DFORMAL -DSYNTHESIS -DFLOW_REGION -I include --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv
+# Four units for the hand-off, whose induction gives no answer with eight units and four partitions
+small_handoff: read_slang -DFORMAL -DSYNTHESIS -DFLOW_HANDOFF -I include -G Units=4 --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv
+full_handoff: read_slang -DFORMAL -DSYNTHESIS -DFLOW_HANDOFF -I include --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv
+parts2_handoff: read_slang -DFORMAL -DSYNTHESIS -DFLOW_HANDOFF -I include -G Parts=2 --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv
+full_region: read_slang -DFORMAL -DSYNTHESIS -DFLOW_REGION -I include --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv
 prep -top ksc_collector_flow_formal
 # Split wide registers so that the bits no property reads are removed
 splitcells

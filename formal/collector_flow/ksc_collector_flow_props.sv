@@ -3,25 +3,53 @@
 module ksc_collector_flow_props
   import ksc_pkg::*;
   import ksc_isa_pkg::*;
-(
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input issue_t                      issue_i,
-    input block_table_t [NumSlots-1:0] block_table_i,
-    input part_cfg_t    [NumParts-1:0] part_cfg_i,
-    input logic         [NumParts-1:0] part_flush_i,
-    input rf_rd_req_t   [NumBanks-1:0] rf_rd_req_i,
-    input pipe_req_t                   int_req_i,
-    input pipe_req_t                   fma_req_i,
-    input mem_in_t                     mem_in_i,
-    input ctrl_in_t                    ctrl_in_i,
-    input logic         [NumParts-1:0] part_busy_i,
-    input fault_evt_t                  region_fault_i
+  import ksc_cu_pkg::*;
+#(
+    parameter int unsigned Units = NumCu,
+    parameter int unsigned Parts = NumParts,
+    localparam int unsigned StageCount = 2,
+    localparam int unsigned StageDepth = 2
+) (
+    input logic                                                     clk_i,
+    input logic                                                     rst_ni,
+    input issue_t                                                   issue_i,
+    input block_table_t [  NumSlots-1:0]                            block_table_i,
+    input part_cfg_t    [     Parts-1:0]                            part_cfg_i,
+    input logic         [     Parts-1:0]                            part_flush_i,
+    input rf_rd_req_t   [  NumBanks-1:0]                            rf_rd_req_i,
+    input pipe_req_t                                                int_req_i,
+    input pipe_req_t                                                fma_req_i,
+    input mem_in_t                                                  mem_in_i,
+    input ctrl_in_t                                                 ctrl_in_i,
+    input logic         [     Parts-1:0]                            part_busy_i,
+    input fault_evt_t                                               region_fault_i,
+    // Unit state, for the supporting invariants
+    input logic         [     Units-1:0]                            busy_i,
+    input logic         [     Units-1:0][      Units-1:0]           older_i,
+    input logic         [     Units-1:0]                            killed_i,
+    input trap_cause_e  [     Units-1:0]                            trap_i,
+    input unit_info_t   [     Units-1:0]                            info_i,
+    input part_t        [     Units-1:0]                            owner_i,
+    input operands_t    [     Units-1:0]                            need_i,
+    input logic         [     Units-1:0][NumOperands-1:0][RowW-1:0] row_i,
+    input logic         [     Units-1:0]                            fresh_bad_i,
+    input logic         [     Parts-1:0]                            flush_q_i,
+    input logic         [     Units-1:0]                            unit_flush_i,
+    input ctrl_in_t                                                 ctrl_q_i,
+    // Staging queue state, INT queue first
+    input logic         [StageCount-1:0][ StageDepth-1:0]           stage_valid_i,
+    input meta_t        [StageCount-1:0][ StageDepth-1:0]           stage_meta_i,
+    input logic         [StageCount-1:0]                            stage_second_i,
+    input logic         [StageCount-1:0]                            stage_index_i,
+    input trap_cause_e  [StageCount-1:0]                            stage_trap_i,
+    input logic         [StageCount-1:0]                            stage_req_valid_i,
+    input part_t        [StageCount-1:0]                            stage_req_part_i,
+    input pipe_req_t    [StageCount-1:0]                            stage_req_i
 );
 
   localparam int unsigned RouteCount = 4;
   localparam int unsigned CountW = 5;
-  localparam int unsigned MaxInside = NumCu + 4;
+  localparam int unsigned MaxInside = Units + 4;
   localparam int unsigned RegionW = RowW + 1;
 
   typedef logic [CountW-1:0] count_t;
@@ -36,9 +64,9 @@ module ksc_collector_flow_props
   endfunction
 
   // Instructions that leave the collector this cycle, one per route
-  logic [RouteCount-1:0] leave;
+  logic  [RouteCount-1:0] leave;
   meta_t [RouteCount-1:0] leave_meta;
-  logic [RouteCount-1:0] leave_masked;
+  logic  [RouteCount-1:0] leave_masked;
 
   assign leave[0] = int_req_i.valid && !int_req_i.half;
   assign leave[1] = fma_req_i.valid && !fma_req_i.half;
@@ -54,11 +82,11 @@ module ksc_collector_flow_props
   assign leave_masked[3] = (ctrl_in_i.exec == '0);
 
   // Count the instructions of each partition between issue and hand-off
-  count_t [NumParts-1:0] inside_q, inside_d;
-  count_t [NumParts-1:0] leaving;
+  count_t [Parts-1:0] inside_q, inside_d;
+  count_t [Parts-1:0] leaving;
 
   always_comb begin
-    for (int p = 0; p < NumParts; p++) begin
+    for (int p = 0; p < Parts; p++) begin
       leaving[p] = '0;
       for (int r = 0; r < RouteCount; r++) begin
         leaving[p] += count_t'(leave[r] && (leave_meta[r].part == part_t'(p)));
@@ -78,8 +106,8 @@ module ksc_collector_flow_props
 
   // Delay the flush as the collector sees it. A unit hands off with the flush of the last cycle,
   // and a staging queue's half reaches its port one cycle after it was formed.
-  logic [NumParts-1:0] flush1_q, flush2_q;
-  logic [RouteCount-1:0][NumParts-1:0] route_flush;
+  logic [Parts-1:0] flush1_q, flush2_q;
+  logic [RouteCount-1:0][Parts-1:0] route_flush;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,8 +128,8 @@ module ksc_collector_flow_props
   logic [RouteCount-1:0] killed_ok;
   logic [RouteCount-1:0] trapped_ok;
   logic [RouteCount-1:0] dest_ok;
-  logic [NumParts-1:0] leave_ok;
-  logic [NumParts-1:0] lost_ok;
+  logic [Parts-1:0] leave_ok;
+  logic [Parts-1:0] lost_ok;
   logic [NumBanks-1:0] read_ok;
   logic [NumBanks-1:0] read_owner_ok;
   logic half_one_ok;
@@ -115,24 +143,28 @@ module ksc_collector_flow_props
                    (leave_meta[r].wr_kind != WR_REG) ||
                    in_region(leave_meta[r].dst_row, part_cfg_i[leave_meta[r].part]);
     end
-    for (int p = 0; p < NumParts; p++) begin
+    for (int p = 0; p < Parts; p++) begin
       leave_ok[p] = (leaving[p] <= inside_q[p]) && (inside_q[p] <= count_t'(MaxInside));
       lost_ok[p]  = part_busy_i[p] || (inside_q[p] == '0);
     end
     for (int b = 0; b < NumBanks; b++) begin
       read_ok[b] = !rf_rd_req_i[b].valid ||
-                   in_region(rf_rd_req_i[b].row, part_cfg_i[rf_rd_req_i[b].part]);
+          in_region(rf_rd_req_i[b].row, part_cfg_i[rf_rd_req_i[b].part]);
       read_owner_ok[b] = !rf_rd_req_i[b].valid || (inside_q[rf_rd_req_i[b].part] != '0);
     end
     half_one_ok = 1'b1;
     if (int_req_i.valid && int_req_i.half && (int_req_i.meta.trap == TRAP_NONE) &&
         (int_req_i.meta.wr_kind == WR_REG) &&
-        !in_region(int_req_i.meta.dst_row, part_cfg_i[int_req_i.meta.part])) begin
+        !in_region(
+            int_req_i.meta.dst_row, part_cfg_i[int_req_i.meta.part]
+        )) begin
       half_one_ok = 1'b0;
     end
     if (fma_req_i.valid && fma_req_i.half && (fma_req_i.meta.trap == TRAP_NONE) &&
         (fma_req_i.meta.wr_kind == WR_REG) &&
-        !in_region(fma_req_i.meta.dst_row, part_cfg_i[fma_req_i.meta.part])) begin
+        !in_region(
+            fma_req_i.meta.dst_row, part_cfg_i[fma_req_i.meta.part]
+        )) begin
       half_one_ok = 1'b0;
     end
   end
@@ -147,17 +179,17 @@ module ksc_collector_flow_props
 
   always_comb begin
     issue_outside = (issue_i.inst.wr_kind == WR_REG) &&
-                    !in_region(row_of(issue_i.inst.rd, block_table_i[issue_i.slot]),
-                               part_cfg_i[issue_i.part]);
+        !in_region(row_of(issue_i.inst.rd, block_table_i[issue_i.slot]), part_cfg_i[issue_i.part]);
     for (int k = 0; k < NumOperands; k++) begin
-      if (src_read[k] && !in_region(row_of(src_reg[k], block_table_i[issue_i.slot]),
-                                    part_cfg_i[issue_i.part])) begin
+      if (src_read[k] && !in_region(
+              row_of(src_reg[k], block_table_i[issue_i.slot]), part_cfg_i[issue_i.part]
+          )) begin
         issue_outside = 1'b1;
       end
     end
   end
 
-  logic fault_due_q;
+  logic  fault_due_q;
   part_t fault_part_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -176,6 +208,128 @@ module ksc_collector_flow_props
                     (!fault_due_q || ((region_fault_i.part == fault_part_q) &&
                                       (region_fault_i.fault == FAULT_REGION)));
 
+  // Count what the units, the control register and the staging queues hold per partition. A
+  // staging entry whose half 0 sits in the output register is counted there and not twice.
+  count_t [Parts-1:0] held;
+
+  always_comb begin
+    for (int p = 0; p < Parts; p++) begin
+      held[p] = '0;
+      for (int u = 0; u < Units; u++) begin
+        held[p] += count_t'(busy_i[u] && (info_i[u].meta.part == part_t'(p)));
+      end
+      held[p] += count_t'(ctrl_q_i.valid && (ctrl_q_i.meta.part == part_t'(p)));
+      for (int s = 0; s < StageCount; s++) begin
+        held[p] += count_t'(stage_req_valid_i[s] && !stage_req_i[s].half &&
+                            (stage_req_part_i[s] == part_t'(p)));
+        for (int e = 0; e < StageDepth; e++) begin
+          held[p] += count_t'(stage_valid_i[s][e] &&
+                              !(stage_second_i[s] && (stage_index_i[s] == 1'(e))) &&
+                              (stage_meta_i[s][e].part == part_t'(p)));
+        end
+      end
+    end
+  end
+
+  // Check the supporting invariants of the hand-off count
+  logic held_ok;
+  logic owner_ok;
+  logic part_range_ok;
+  logic flush_copy_ok;
+  logic ctrl_slot_ok;
+  logic [StageCount-1:0] halves_ok;
+  logic [StageCount-1:0] stage_killed_ok;
+  logic [StageCount-1:0] stage_masked_ok;
+
+  always_comb begin
+    held_ok = (held == inside_q);
+    owner_ok = 1'b1;
+    part_range_ok = 1'b1;
+    flush_copy_ok = (flush1_q == flush_q_i);
+    for (int u = 0; u < Units; u++) begin
+      if (busy_i[u]) begin
+        if (owner_i[u] != info_i[u].meta.part) owner_ok = 1'b0;
+        if (int'(info_i[u].meta.part) >= Parts) part_range_ok = 1'b0;
+        else if (unit_flush_i[u] != flush_q_i[info_i[u].meta.part]) flush_copy_ok = 1'b0;
+      end
+    end
+    if (ctrl_q_i.valid && (int'(ctrl_q_i.meta.part) >= Parts)) part_range_ok = 1'b0;
+    ctrl_slot_ok = !ctrl_q_i.valid || (busy_i != '1);
+    for (int s = 0; s < StageCount; s++) begin
+      if (stage_req_valid_i[s] && (int'(stage_req_part_i[s]) >= Parts)) part_range_ok = 1'b0;
+      for (int e = 0; e < StageDepth; e++) begin
+        if (stage_valid_i[s][e] && (int'(stage_meta_i[s][e].part) >= Parts)) part_range_ok = 1'b0;
+      end
+      halves_ok[s] = (!stage_second_i[s] ||
+                      (stage_valid_i[s][stage_index_i[s]] && stage_req_valid_i[s] &&
+                       !stage_req_i[s].half &&
+                       (stage_req_part_i[s] == stage_meta_i[s][stage_index_i[s]].part))) &&
+                     (!(stage_req_valid_i[s] && !stage_req_i[s].half) || stage_second_i[s]);
+      stage_killed_ok[s] = !(stage_req_valid_i[s] && !stage_req_i[s].half) ||
+                           (int'(stage_req_part_i[s]) >= Parts) ||
+                           !flush2_q[stage_req_part_i[s]] ||
+                           (stage_req_i[s].meta.trap == TRAP_KILLED);
+      stage_masked_ok[s] = !stage_req_valid_i[s] || (stage_req_i[s].meta.trap == TRAP_NONE) ||
+                           (stage_req_i[s].mask == '0);
+    end
+  end
+
+  // Check that the age order of the busy units is strict and total, so every route picks a unit
+  logic age_ok;
+
+  always_comb begin
+    age_ok = 1'b1;
+    for (int u = 0; u < Units; u++) begin
+      for (int v = 0; v < Units; v++) begin
+        if ((u != v) && busy_i[u] && busy_i[v]) begin
+          if (older_i[u][v] == older_i[v][u]) age_ok = 1'b0;
+          for (int w = 0; w < Units; w++) begin
+            if (busy_i[w] && older_i[u][v] && older_i[v][w] && !older_i[u][w]) age_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Check that every row a unit, the control register or a staging entry still holds lies in
+  // the region of its partition
+  logic [Units-1:0] unit_rows_ok;
+  logic ctrl_dest_ok;
+  logic [StageCount-1:0] stage_dest_ok;
+
+  function automatic logic writes_inside(input logic valid, input trap_cause_e trap,
+                                         input meta_t meta, input part_cfg_t [Parts-1:0] cfg);
+    return !valid || (trap != TRAP_NONE) || (meta.wr_kind != WR_REG) ||
+        in_region(meta.dst_row, cfg[meta.part]);
+  endfunction
+
+  always_comb begin
+    for (int u = 0; u < Units; u++) begin
+      unit_rows_ok[u] = writes_inside(busy_i[u] && !killed_i[u] && !fresh_bad_i[u], trap_i[u],
+                                      info_i[u].meta, part_cfg_i);
+      for (int k = 0; k < NumOperands; k++) begin
+        if (busy_i[u] && need_i[u][k] && !fresh_bad_i[u] && !in_region(
+                row_i[u][k], part_cfg_i[info_i[u].meta.part]
+            )) begin
+          unit_rows_ok[u] = 1'b0;
+        end
+      end
+    end
+    ctrl_dest_ok = writes_inside(ctrl_q_i.valid, ctrl_q_i.meta.trap, ctrl_q_i.meta, part_cfg_i);
+    for (int s = 0; s < StageCount; s++) begin
+      stage_dest_ok[s] = writes_inside(stage_req_valid_i[s], stage_req_i[s].meta.trap,
+                                       stage_req_i[s].meta, part_cfg_i) && writes_inside(
+          stage_second_i[s], stage_trap_i[s], stage_meta_i[s][stage_index_i[s]], part_cfg_i);
+      for (int e = 0; e < StageDepth; e++) begin
+        if (!writes_inside(
+                stage_valid_i[s][e], stage_meta_i[s][e].trap, stage_meta_i[s][e], part_cfg_i
+            )) begin
+          stage_dest_ok[s] = 1'b0;
+        end
+      end
+    end
+  end
+
 `ifdef FORMAL
   // The proof takes the hand-off and the region properties as two tasks
   always @(posedge clk_i) begin
@@ -186,12 +340,25 @@ module ksc_collector_flow_props
       assert (killed_ok == '1);
       assert (trapped_ok == '1);
       assert (read_owner_ok == '1);
+      assert (held_ok);
+      assert (flush_copy_ok);
+      assert (ctrl_slot_ok);
+      assert (halves_ok == '1);
+      assert (stage_killed_ok == '1);
+      assert (stage_masked_ok == '1);
 `endif
+      assert (owner_ok);
+      assert (part_range_ok);
+      assert (age_ok);
 `ifndef FLOW_HANDOFF
       assert (dest_ok == '1);
       assert (half_one_ok);
       assert (read_ok == '1);
       assert (fault_ok);
+      assert (unit_rows_ok == '1);
+      assert (ctrl_dest_ok);
+      assert (stage_dest_ok == '1);
+      assert (halves_ok == '1);
 `endif
     end
   end
@@ -211,8 +378,30 @@ module ksc_collector_flow_props
   RegionFaultFollowsIssue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_i.valid && (issue_i.inst.trap == TRAP_NONE) && issue_outside |=>
-      region_fault_i.valid && (region_fault_i.part == $past(issue_i.part)) &&
-      (region_fault_i.fault == FAULT_REGION));
+      region_fault_i.valid && (region_fault_i.part == $past(
+      issue_i.part
+  )) && (region_fault_i.fault == FAULT_REGION));
+  HeldMatchesInside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_ok);
+  OwnerMatchesUnit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owner_ok);
+  AgeOrderTotal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) age_ok);
+  PartitionInRange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) part_range_ok);
+  FlushCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_copy_ok);
+  ControlFreesUnit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_slot_ok);
+  StagingHalvesPaired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halves_ok == '1);
+  StagingHalfKilled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_killed_ok == '1);
+  StagingHalfMasked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_masked_ok == '1);
+  HeldRowsInRegion :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (unit_rows_ok == '1) && ctrl_dest_ok && (stage_dest_ok == '1));
   NoRegionFaultOtherwise :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(issue_i.valid && (issue_i.inst.trap == TRAP_NONE) && issue_outside) |=>

@@ -5,48 +5,55 @@
 module ksc_collector
   import ksc_pkg::*;
   import ksc_cu_pkg::*;
-(
+#(
+    parameter  int unsigned Units = NumCu,
+    parameter  int unsigned Parts = NumParts,
+    localparam int unsigned UnitW = $clog2(Units)
+) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  issue_t                      issue_i,
     input  block_table_t [NumSlots-1:0] block_table_i,
     input  slot_info_t   [NumSlots-1:0] slot_info_i,
-    input  part_cfg_t    [NumParts-1:0] part_cfg_i,
+    input  part_cfg_t    [   Parts-1:0] part_cfg_i,
     input  rank_t                       rank_i,
     input  mask_t        [NumPreds-1:0] pred_rd_data_i,
     input  logic                        pred_rd_err_i,
     output rf_rd_req_t   [NumBanks-1:0] rf_rd_req_o,
     input  rf_rd_rsp_t   [NumBanks-1:0] rf_rd_rsp_i,
     input  logic         [NumBanks-1:0] rf_rd_blocked_i,
-    output logic         [   NumCu-1:0] cu_busy_o,
-    output part_t        [   NumCu-1:0] cu_part_o,
+    output logic         [   Units-1:0] cu_busy_o,
+    output part_t        [   Units-1:0] cu_part_o,
     output pipe_req_t                   int_req_o,
     output pipe_req_t                   fma_req_o,
     input  logic                        int_pool_credit_i,
     input  logic                        fma_pool_credit_i,
     output mem_in_t                     mem_in_o,
     output ctrl_in_t                    ctrl_in_o,
-    input  logic         [NumParts-1:0] part_flush_i,
-    output logic         [NumParts-1:0] part_busy_o,
+    input  logic         [   Parts-1:0] part_flush_i,
+    output logic         [   Parts-1:0] part_busy_o,
     output fault_evt_t                  region_fault_o
 );
 
+  typedef logic [Units-1:0] unit_set_t;
+  typedef logic [Units-1:0][Units-1:0] unit_order_t;
+
   unit_set_t busy_q, busy_d;
   unit_set_t killed_q, killed_d;
-  logic [NumCu-1:0][GenW-1:0] gen_q, gen_d;
-  trap_cause_e [NumCu-1:0] trap_q, trap_d;
-  unit_info_t [NumCu-1:0] info_q;
-  operands_t [NumCu-1:0] need_q, need_d;
-  operands_t [NumCu-1:0] wait_q, wait_d;
-  logic [NumCu-1:0][NumOperands-1:0][BankW-1:0] bank_q;
-  logic [NumCu-1:0][NumOperands-1:0][RowW-1:0] row_q;
-  warp_data_t [NumCu-1:0][NumOperands-1:0] data_q;
+  logic [Units-1:0][GenW-1:0] gen_q, gen_d;
+  trap_cause_e [Units-1:0] trap_q, trap_d;
+  unit_info_t [Units-1:0] info_q;
+  operands_t [Units-1:0] need_q, need_d;
+  operands_t [Units-1:0] wait_q, wait_d;
+  logic [Units-1:0][NumOperands-1:0][BankW-1:0] bank_q;
+  logic [Units-1:0][NumOperands-1:0][RowW-1:0] row_q;
+  warp_data_t [Units-1:0][NumOperands-1:0] data_q;
 
   // Register the rank, the partition flush and the bank-blocked flags where they enter, so that no
   // path from another unit runs through the collector into a third. The blocked flags arrive a
   // cycle ahead and so cover the cycle in which they are used.
   rank_t rank_q;
-  logic [NumParts-1:0] flush_q;
+  logic [Parts-1:0] flush_q;
   logic [NumBanks-1:0] blocked_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -63,7 +70,7 @@ module ksc_collector
 
   // Allocate and translate
   logic alloc;
-  logic [CuW-1:0] alloc_unit;
+  logic [UnitW-1:0] alloc_unit;
   unit_info_t alloc_info;
   logic [NumOperands-1:0][BankW-1:0] alloc_bank;
   logic [NumOperands-1:0][RowW-1:0] alloc_row;
@@ -72,9 +79,12 @@ module ksc_collector
   logic alloc_killed;
   warp_data_t alloc_fill_b;
   unit_set_t fresh, fresh_bad, fresh_fault;
-  mask_t [NumCu-1:0] exec_q, pa_q, pb_q;
+  mask_t [Units-1:0] exec_q, pa_q, pb_q;
 
-  ksc_cu_issue u_issue (
+  ksc_cu_issue #(
+      .Units(Units),
+      .Parts(Parts)
+  ) u_issue (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .issue_i       (issue_i),
@@ -104,7 +114,7 @@ module ksc_collector
   );
 
   // Keep the owner of every unit known from reset
-  part_t [NumCu-1:0] owner_q;
+  part_t [Units-1:0] owner_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,14 +135,14 @@ module ksc_collector
 
   // Give every unit its own registered copy of its partition's rank key and flush, so the
   // arbitration and the hand-off start from registers and not from a select by partition
-  part_t [NumCu-1:0] unit_part_d;
-  logic [NumCu-1:0] unit_reclaimed_d;
-  key_t [NumCu-1:0] key_q;
+  part_t [Units-1:0] unit_part_d;
+  logic [Units-1:0] unit_reclaimed_d;
+  key_t [Units-1:0] key_q;
   unit_set_t unit_flush_q;
 
   always_comb begin
-    for (int u = 0; u < NumCu; u++) begin
-      if (alloc && (alloc_unit == CuW'(u))) begin
+    for (int u = 0; u < Units; u++) begin
+      if (alloc && (alloc_unit == UnitW'(u))) begin
         unit_part_d[u] = issue_i.part;
         unit_reclaimed_d[u] = issue_i.reclaimed;
       end else begin
@@ -147,7 +157,7 @@ module ksc_collector
       key_q <= '0;
       unit_flush_q <= '0;
     end else begin
-      for (int u = 0; u < NumCu; u++) begin
+      for (int u = 0; u < Units; u++) begin
         key_q[u] <= rank_key(rank_i, unit_part_d[u], unit_reclaimed_d[u]);
         unit_flush_q[u] <= part_flush_i[unit_part_d[u]];
       end
@@ -160,7 +170,9 @@ module ksc_collector
   unit_set_t   mem_behind;
   unit_order_t beats;
 
-  ksc_cu_order u_order (
+  ksc_cu_order #(
+      .Units(Units)
+  ) u_order (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .alloc_i     (alloc),
@@ -181,12 +193,14 @@ module ksc_collector
   read_tag_t [NumBanks-1:0] granted;
   read_tag_t [NumBanks-1:0] returning;
   logic [NumBanks-1:0] read_hit;
-  operands_t [NumCu-1:0] fill_q;
-  logic [NumCu-1:0][NumOperands-1:0][BankW-1:0] fill_bank_q;
+  operands_t [Units-1:0] fill_q;
+  logic [Units-1:0][NumOperands-1:0][BankW-1:0] fill_bank_q;
 
   assign read_hold = killed_q | unit_flush_q | behind | fresh_bad;
 
-  ksc_cu_bank_read u_bank_read (
+  ksc_cu_bank_read #(
+      .Units(Units)
+  ) u_bank_read (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .busy_i     (busy_q),
@@ -210,15 +224,18 @@ module ksc_collector
   unit_set_t ready;
   unit_set_t released;
   unit_set_t mem_pick;
-  logic [NumParts-1:0] handoff_part_busy;
+  logic [Parts-1:0] handoff_part_busy;
 
   always_comb begin
-    for (int u = 0; u < NumCu; u++) begin
+    for (int u = 0; u < Units; u++) begin
       ready[u] = busy_q[u] && !fresh[u] && (need_q[u] == '0) && (wait_q[u] == '0) && !behind[u];
     end
   end
 
-  ksc_cu_handoff u_handoff (
+  ksc_cu_handoff #(
+      .Units(Units),
+      .Parts(Parts)
+  ) u_handoff (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .rank_i           (rank_q),
@@ -253,7 +270,7 @@ module ksc_collector
     wait_d = wait_q;
 
     // Apply the late checks of the unit issued in the cycle before
-    for (int u = 0; u < NumCu; u++) begin
+    for (int u = 0; u < Units; u++) begin
       trap_d[u] = (fresh_fault[u] && (trap_q[u] == TRAP_NONE)) ? TRAP_FAULT : trap_q[u];
     end
 
@@ -261,7 +278,7 @@ module ksc_collector
     busy_d = busy_q & ~released;
 
     // Mark units of a flushed partition and drop their unrequested reads
-    for (int u = 0; u < NumCu; u++) begin
+    for (int u = 0; u < Units; u++) begin
       if (busy_q[u] && unit_flush_q[u]) begin
         killed_d[u] = 1'b1;
         need_d[u]   = '0;
@@ -269,7 +286,7 @@ module ksc_collector
     end
 
     // Drop the reads of a unit that failed its region check
-    for (int u = 0; u < NumCu; u++) begin
+    for (int u = 0; u < Units; u++) begin
       if (fresh_bad[u]) begin
         need_d[u] = '0;
       end
@@ -309,7 +326,7 @@ module ksc_collector
       busy_q <= '0;
       killed_q <= '0;
       gen_q <= '0;
-      trap_q <= {NumCu{TRAP_NONE}};
+      trap_q <= {Units{TRAP_NONE}};
       need_q <= '0;
       wait_q <= '0;
     end else begin
@@ -324,15 +341,15 @@ module ksc_collector
 
   // Write operand slots from the immediate fill or a bank return
   // Returns for a killed unit are dropped.
-  logic [NumCu-1:0][NumOperands-1:0] data_we;
-  warp_data_t [NumCu-1:0][NumOperands-1:0] data_d;
+  logic [Units-1:0][NumOperands-1:0] data_we;
+  warp_data_t [Units-1:0][NumOperands-1:0] data_d;
 
   always_comb begin
-    for (int u = 0; u < NumCu; u++) begin
+    for (int u = 0; u < Units; u++) begin
       for (int k = 0; k < NumOperands; k++) begin
         data_we[u][k] = 1'b0;
         data_d[u][k]  = '0;
-        if (alloc && (alloc_unit == CuW'(u))) begin
+        if (alloc && (alloc_unit == UnitW'(u))) begin
           data_we[u][k] = 1'b1;
           data_d[u][k]  = (k == OpB) ? alloc_fill_b : '0;
         end
@@ -345,7 +362,7 @@ module ksc_collector
   end
 
   always_ff @(posedge clk_i) begin
-    for (int u = 0; u < NumCu; u++) begin
+    for (int u = 0; u < Units; u++) begin
       for (int k = 0; k < NumOperands; k++) begin
         if (data_we[u][k]) begin
           data_q[u][k] <= data_d[u][k];
@@ -360,7 +377,7 @@ module ksc_collector
 
   always_comb begin
     part_busy_o = handoff_part_busy;
-    for (int u = 0; u < NumCu; u++) begin
+    for (int u = 0; u < Units; u++) begin
       if (busy_q[u]) begin
         part_busy_o[info_q[u].meta.part] = 1'b1;
       end
@@ -379,11 +396,18 @@ module ksc_collector
 
   // Find an older memory unit of the partition of each memory hand-off
   logic mem_passes_older;
+  logic [UnitW-1:0] mem_unit;
 
   always_comb begin
     mem_passes_older = 1'b0;
-    for (int u = 0; u < NumCu; u++) begin
-      for (int v = 0; v < NumCu; v++) begin
+    mem_unit = '0;
+    for (int u = 0; u < Units; u++) begin
+      if (mem_pick[u]) begin
+        mem_unit = UnitW'(u);
+      end
+    end
+    for (int u = 0; u < Units; u++) begin
+      for (int v = 0; v < Units; v++) begin
         if (mem_pick[u] && (v != u) && busy_q[v] && older[v][u] &&
             (info_q[v].pipe == PIPE_MEM) && (info_q[v].meta.part == info_q[u].meta.part)) begin
           mem_passes_older = 1'b1;
@@ -399,14 +423,14 @@ module ksc_collector
   `KSC_ASSERT(ReleaseOnlyBusy_A, (released & ~busy_q) == '0)
   `KSC_ASSERT(FreshUnitHoldsOn_A, (released & fresh) == '0)
   `KSC_ASSERT_IF(MemInIssueOrder_A, mem_in_o.valid, !mem_passes_older)
-  `KSC_ASSERT_IF(MemInPipeMem_A, mem_in_o.valid, info_q[index_of(mem_pick)].pipe == PIPE_MEM)
+  `KSC_ASSERT_IF(MemInPipeMem_A, mem_in_o.valid, info_q[mem_unit].pipe == PIPE_MEM)
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_check
     `KSC_ASSERT(NoReadOnBlockedBank_A, $past(rf_rd_blocked_i[b]) |-> !rf_rd_req_o[b].valid)
     `KSC_ASSERT(ReturnMatchesRead_A, rf_rd_rsp_i[b].valid == returning[b].valid)
   end
 
-  for (genvar u = 0; u < NumCu; u++) begin : g_unit_check
+  for (genvar u = 0; u < Units; u++) begin : g_unit_check
     `KSC_ASSERT(KilledRequestsNothing_A, killed_q[u] |-> need_q[u] == '0)
     `KSC_ASSERT(ReleaseWithoutReads_A, released[u] |-> wait_q[u] == '0)
     `KSC_ASSERT(PendingOnlyWhenBusy_A, !busy_q[u] |-> (need_q[u] == '0) && (wait_q[u] == '0))

@@ -5,36 +5,53 @@
 module ksc_cu_bank_read
   import ksc_pkg::*;
   import ksc_cu_pkg::*;
-(
-    input  logic                                                   clk_i,
-    input  logic                                                   rst_ni,
-    input  unit_set_t                                              busy_i,
-    input  unit_set_t                                              hold_i,
-    input  logic        [NumBanks-1:0]                             blocked_i,
-    input  part_t       [   NumCu-1:0]                             part_i,
-    input  logic        [   NumCu-1:0][       GenW-1:0]            gen_i,
-    input  operands_t   [   NumCu-1:0]                             need_i,
-    input  logic        [   NumCu-1:0][NumOperands-1:0][BankW-1:0] bank_i,
-    input  logic        [   NumCu-1:0][NumOperands-1:0][ RowW-1:0] row_i,
-    input  unit_order_t                                            beats_i,
-    output rf_rd_req_t  [NumBanks-1:0]                             rf_rd_req_o,
-    output read_tag_t   [NumBanks-1:0]                             granted_o,
-    output read_tag_t   [NumBanks-1:0]                             returning_o,
-    output logic        [NumBanks-1:0]                             read_hit_o,
-    output operands_t   [   NumCu-1:0]                             fill_o,
-    output logic        [   NumCu-1:0][NumOperands-1:0][BankW-1:0] fill_bank_o
+#(
+    parameter int unsigned Units = NumCu
+) (
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  logic       [   Units-1:0]                             busy_i,
+    input  logic       [   Units-1:0]                             hold_i,
+    input  logic       [NumBanks-1:0]                             blocked_i,
+    input  part_t      [   Units-1:0]                             part_i,
+    input  logic       [   Units-1:0][       GenW-1:0]            gen_i,
+    input  operands_t  [   Units-1:0]                             need_i,
+    input  logic       [   Units-1:0][NumOperands-1:0][BankW-1:0] bank_i,
+    input  logic       [   Units-1:0][NumOperands-1:0][ RowW-1:0] row_i,
+    input  logic       [   Units-1:0][      Units-1:0]            beats_i,
+    output rf_rd_req_t [NumBanks-1:0]                             rf_rd_req_o,
+    output read_tag_t  [NumBanks-1:0]                             granted_o,
+    output read_tag_t  [NumBanks-1:0]                             returning_o,
+    output logic       [NumBanks-1:0]                             read_hit_o,
+    output operands_t  [   Units-1:0]                             fill_o,
+    output logic       [   Units-1:0][NumOperands-1:0][BankW-1:0] fill_bank_o
 );
 
-  logic [NumBanks-1:0][NumCu-1:0] bank_req;
-  logic [NumBanks-1:0][NumCu-1:0][RowW-1:0] bank_row;
-  logic [NumBanks-1:0][NumCu-1:0][NumOperands-1:0] bank_operands;
-  logic [NumBanks-1:0][NumCu-1:0] bank_grant;
+  // Grant the best-ranked requester of a set
+  function automatic logic [Units-1:0] choose(input logic [Units-1:0] req,
+                                              input logic [Units-1:0][Units-1:0] wins);
+    logic [Units-1:0] grant;
+    for (int u = 0; u < Units; u++) begin
+      grant[u] = req[u];
+      for (int v = 0; v < Units; v++) begin
+        if ((v != u) && req[v] && !wins[u][v]) begin
+          grant[u] = 1'b0;
+        end
+      end
+    end
+    return grant;
+  endfunction
+
+  logic [NumBanks-1:0][Units-1:0] bank_req;
+  logic [NumBanks-1:0][Units-1:0][RowW-1:0] bank_row;
+  logic [NumBanks-1:0][Units-1:0][NumOperands-1:0] bank_operands;
+  logic [NumBanks-1:0][Units-1:0] bank_grant;
 
   // Pick the first pending operand of each unit in each bank
   // Operands naming the same row ride on one read.
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      for (int u = 0; u < NumCu; u++) begin
+      for (int u = 0; u < Units; u++) begin
         bank_req[b][u] = 1'b0;
         bank_row[b][u] = '0;
         bank_operands[b][u] = '0;
@@ -58,7 +75,7 @@ module ksc_cu_bank_read
     for (int b = 0; b < NumBanks; b++) begin
       rf_rd_req_o[b] = '0;
       granted_o[b]   = '0;
-      for (int u = 0; u < NumCu; u++) begin
+      for (int u = 0; u < Units; u++) begin
         if (bank_grant[b][u]) begin
           rf_rd_req_o[b].valid = 1'b1;
           rf_rd_req_o[b].row = bank_row[b][u];
@@ -79,15 +96,15 @@ module ksc_cu_bank_read
   // a kill race. It is made a cycle before the return to keep it off the operand write.
   read_tag_t [NumBanks-1:0] read1_q, read2_q;
   logic [NumBanks-1:0] read_hit_d;
-  operands_t [NumCu-1:0] fill_d;
-  logic [NumCu-1:0][NumOperands-1:0][BankW-1:0] fill_bank_d;
+  operands_t [Units-1:0] fill_d;
+  logic [Units-1:0][NumOperands-1:0][BankW-1:0] fill_bank_d;
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       read_hit_d[b] = read1_q[b].valid && busy_i[read1_q[b].unit] &&
                       (gen_i[read1_q[b].unit] == read1_q[b].gen);
     end
-    for (int u = 0; u < NumCu; u++) begin
+    for (int u = 0; u < Units; u++) begin
       for (int k = 0; k < NumOperands; k++) begin
         fill_d[u][k] = 1'b0;
         fill_bank_d[u][k] = '0;

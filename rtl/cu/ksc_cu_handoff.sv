@@ -6,30 +6,34 @@ module ksc_cu_handoff
   import ksc_pkg::*;
   import ksc_isa_pkg::*;
   import ksc_cu_pkg::*;
-(
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  rank_t                                       rank_i,
-    input  logic        [NumParts-1:0]                  flush_i,
-    input  unit_set_t                                   ready_i,
-    input  unit_set_t                                   mem_behind_i,
-    input  unit_order_t                                 beats_i,
-    input  unit_info_t  [   NumCu-1:0]                  info_i,
-    input  unit_set_t                                   killed_i,
-    input  trap_cause_e [   NumCu-1:0]                  trap_i,
-    input  mask_t       [   NumCu-1:0]                  exec_i,
-    input  mask_t       [   NumCu-1:0]                  pa_i,
-    input  mask_t       [   NumCu-1:0]                  pb_i,
-    input  warp_data_t  [   NumCu-1:0][NumOperands-1:0] data_i,
-    output unit_set_t                                   released_o,
-    output unit_set_t                                   mem_pick_o,
-    output pipe_req_t                                   int_req_o,
-    output pipe_req_t                                   fma_req_o,
-    input  logic                                        int_pool_credit_i,
-    input  logic                                        fma_pool_credit_i,
-    output mem_in_t                                     mem_in_o,
-    output ctrl_in_t                                    ctrl_in_o,
-    output logic        [NumParts-1:0]                  part_busy_o
+#(
+    parameter  int unsigned Units = NumCu,
+    parameter  int unsigned Parts = NumParts,
+    localparam int unsigned UnitW = $clog2(Units)
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  rank_t                                    rank_i,
+    input  logic        [Parts-1:0]                  flush_i,
+    input  logic        [Units-1:0]                  ready_i,
+    input  logic        [Units-1:0]                  mem_behind_i,
+    input  logic        [Units-1:0][      Units-1:0] beats_i,
+    input  unit_info_t  [Units-1:0]                  info_i,
+    input  logic        [Units-1:0]                  killed_i,
+    input  trap_cause_e [Units-1:0]                  trap_i,
+    input  mask_t       [Units-1:0]                  exec_i,
+    input  mask_t       [Units-1:0]                  pa_i,
+    input  mask_t       [Units-1:0]                  pb_i,
+    input  warp_data_t  [Units-1:0][NumOperands-1:0] data_i,
+    output logic        [Units-1:0]                  released_o,
+    output logic        [Units-1:0]                  mem_pick_o,
+    output pipe_req_t                                int_req_o,
+    output pipe_req_t                                fma_req_o,
+    input  logic                                     int_pool_credit_i,
+    input  logic                                     fma_pool_credit_i,
+    output mem_in_t                                  mem_in_o,
+    output ctrl_in_t                                 ctrl_in_o,
+    output logic        [Parts-1:0]                  part_busy_o
 );
 
   localparam int unsigned NumStaging = 2;
@@ -38,13 +42,42 @@ module ksc_cu_handoff
   localparam pipe_e StagingPipe[NumStaging] = '{PIPE_INT, PIPE_FMA};
   localparam int unsigned StagingStages[NumStaging] = '{IntStages, FmaStages};
 
+  typedef logic [Units-1:0] unit_set_t;
+
+  // Grant the best-ranked requester of a set
+  function automatic unit_set_t choose(input unit_set_t req,
+                                       input logic [Units-1:0][Units-1:0] wins);
+    unit_set_t grant;
+    for (int u = 0; u < Units; u++) begin
+      grant[u] = req[u];
+      for (int v = 0; v < Units; v++) begin
+        if ((v != u) && req[v] && !wins[u][v]) begin
+          grant[u] = 1'b0;
+        end
+      end
+    end
+    return grant;
+  endfunction
+
+  // Encode a one-hot unit set
+  function automatic logic [UnitW-1:0] index_of(input unit_set_t onehot);
+    logic [UnitW-1:0] index;
+    index = '0;
+    for (int u = 0; u < Units; u++) begin
+      if (onehot[u]) begin
+        index = UnitW'(u);
+      end
+    end
+    return index;
+  endfunction
+
   // Build the facts that travel to retirement
   // A unit hands off no earlier than two cycles after issue, so its late checks are in trap_i by
   // then and the parity input stays off the hand-off ports.
-  meta_t [NumCu-1:0] unit_meta;
+  meta_t [Units-1:0] unit_meta;
 
   always_comb begin
-    for (int u = 0; u < NumCu; u++) begin
+    for (int u = 0; u < Units; u++) begin
       unit_meta[u] = info_i[u].meta;
       unit_meta[u].trap = killed_i[u] ? TRAP_KILLED : trap_i[u];
     end
@@ -56,7 +89,7 @@ module ksc_cu_handoff
   logic [NumStaging-1:0] stage_ready;
 
   always_comb begin
-    for (int u = 0; u < NumCu; u++) begin
+    for (int u = 0; u < Units; u++) begin
       for (int s = 0; s < NumStaging; s++) begin
         stage_req[s][u] = ready_i[u] && (info_i[u].pipe == StagingPipe[s]);
       end
@@ -64,7 +97,7 @@ module ksc_cu_handoff
       ctrl_req[u] = ready_i[u] && (info_i[u].pipe == PIPE_CTRL);
     end
     for (int s = 0; s < NumStaging; s++) begin
-      stage_pick[s] = choose(stage_req[s], beats_i) & {NumCu{stage_ready[s]}};
+      stage_pick[s] = choose(stage_req[s], beats_i) & {Units{stage_ready[s]}};
     end
     mem_pick   = choose(mem_req, beats_i);
     ctrl_pick  = choose(ctrl_req, beats_i);
@@ -76,17 +109,18 @@ module ksc_cu_handoff
   // Push into the staging queue of each pipe
   pipe_req_t [NumStaging-1:0] stage_out;
   logic [NumStaging-1:0] pool_credit;
-  logic [NumStaging-1:0][NumParts-1:0] stage_part_busy;
+  logic [NumStaging-1:0][Parts-1:0] stage_part_busy;
 
   assign pool_credit = {fma_pool_credit_i, int_pool_credit_i};
 
   for (genvar s = 0; s < NumStaging; s++) begin : g_staging
-    logic [CuW-1:0] unit;
+    logic [UnitW-1:0] unit;
 
     assign unit = index_of(stage_pick[s]);
 
     ksc_cu_staging #(
-        .Stages(StagingStages[s])
+        .Stages(StagingStages[s]),
+        .Parts (Parts)
     ) u_staging (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -117,7 +151,7 @@ module ksc_cu_handoff
 
   // Hand memory instructions to the partition's memory queue
   // A trapped instruction leaves with an empty mask so nothing downstream acts on it.
-  logic [CuW-1:0] mem_unit;
+  logic [UnitW-1:0] mem_unit;
   meta_t mem_meta;
 
   assign mem_unit = index_of(mem_pick);
@@ -135,7 +169,7 @@ module ksc_cu_handoff
   end
 
   // Hand control and trapping instructions to the divergence unit through a register
-  logic [CuW-1:0] ctrl_unit;
+  logic [UnitW-1:0] ctrl_unit;
   ctrl_in_t ctrl_q, ctrl_d;
 
   assign ctrl_unit = index_of(ctrl_pick);

@@ -6,20 +6,24 @@ module ksc_cu_issue
   import ksc_pkg::*;
   import ksc_isa_pkg::*;
   import ksc_cu_pkg::*;
-(
+#(
+    parameter  int unsigned Units = NumCu,
+    parameter  int unsigned Parts = NumParts,
+    localparam int unsigned UnitW = $clog2(Units)
+) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     input  issue_t                                    issue_i,
     input  block_table_t [   NumSlots-1:0]            block_table_i,
     input  slot_info_t   [   NumSlots-1:0]            slot_info_i,
-    input  part_cfg_t    [   NumParts-1:0]            part_cfg_i,
+    input  part_cfg_t    [      Parts-1:0]            part_cfg_i,
     input  mask_t        [   NumPreds-1:0]            pred_rd_data_i,
     input  logic                                      pred_rd_err_i,
-    input  logic         [   NumParts-1:0]            flush_i,
-    input  unit_set_t                                 busy_i,
+    input  logic         [      Parts-1:0]            flush_i,
+    input  logic         [      Units-1:0]            busy_i,
     // New instruction
     output logic                                      alloc_o,
-    output logic         [        CuW-1:0]            alloc_unit_o,
+    output logic         [      UnitW-1:0]            alloc_unit_o,
     output unit_info_t                                alloc_info_o,
     output logic         [NumOperands-1:0][BankW-1:0] alloc_bank_o,
     output logic         [NumOperands-1:0][ RowW-1:0] alloc_row_o,
@@ -28,12 +32,12 @@ module ksc_cu_issue
     output logic                                      alloc_killed_o,
     output warp_data_t                                alloc_fill_b_o,
     // Checks and masks of the last issue
-    output unit_set_t                                 fresh_o,
-    output unit_set_t                                 fresh_bad_o,
-    output unit_set_t                                 fresh_fault_o,
-    output mask_t        [      NumCu-1:0]            exec_o,
-    output mask_t        [      NumCu-1:0]            pa_o,
-    output mask_t        [      NumCu-1:0]            pb_o,
+    output logic         [      Units-1:0]            fresh_o,
+    output logic         [      Units-1:0]            fresh_bad_o,
+    output logic         [      Units-1:0]            fresh_fault_o,
+    output mask_t        [      Units-1:0]            exec_o,
+    output mask_t        [      Units-1:0]            pa_o,
+    output mask_t        [      Units-1:0]            pb_o,
     output fault_evt_t                                region_fault_o
 );
 
@@ -52,15 +56,15 @@ module ksc_cu_issue
 
   // Take the lowest free unit
   logic alloc_found;
-  logic [CuW-1:0] alloc_unit;
+  logic [UnitW-1:0] alloc_unit;
 
   always_comb begin
     alloc_found = 1'b0;
     alloc_unit  = '0;
-    for (int u = NumCu - 1; u >= 0; u--) begin
+    for (int u = Units - 1; u >= 0; u--) begin
       if (!busy_i[u]) begin
         alloc_found = 1'b1;
-        alloc_unit  = CuW'(u);
+        alloc_unit  = UnitW'(u);
       end
     end
   end
@@ -183,7 +187,7 @@ module ksc_cu_issue
 
   // Keep the last issue's unit, region check and predicate fields for the next cycle
   logic alloc_q;
-  logic [CuW-1:0] alloc_unit_q;
+  logic [UnitW-1:0] alloc_unit_q;
   logic region_bad_q;
   pred_use_t pred_use_q;
 
@@ -216,8 +220,8 @@ module ksc_cu_issue
   // outside its region requests no read in that cycle, and one with a parity error reads its
   // operands and then leaves with a fault.
   always_comb begin
-    for (int u = 0; u < NumCu; u++) begin
-      fresh_o[u] = alloc_q && (alloc_unit_q == CuW'(u));
+    for (int u = 0; u < Units; u++) begin
+      fresh_o[u] = alloc_q && (alloc_unit_q == UnitW'(u));
       fresh_bad_o[u] = fresh_o[u] && region_bad_q;
       fresh_fault_o[u] = fresh_o[u] && (region_bad_q || pred_rd_err_i);
     end
@@ -261,7 +265,7 @@ module ksc_cu_issue
     for (int s = 0; s < NumSlots; s++) begin
       unused_inputs ^= ^slot_info_i[s].reg_count;
     end
-    for (int p = 0; p < NumParts; p++) begin
+    for (int p = 0; p < Parts; p++) begin
       unused_inputs ^= ^{part_cfg_i[p].state, part_cfg_i[p].level, part_cfg_i[p].budget,
                          part_cfg_i[p].slack_en, part_cfg_i[p].cu_min, part_cfg_i[p].tag_quota,
                          part_cfg_i[p].starve_limit, part_cfg_i[p].progress_limit};

@@ -12,8 +12,6 @@ package ksc_cu_pkg;
   localparam int unsigned KeyW = PartW + 1;
 
   typedef logic [KeyW-1:0] key_t;
-  typedef logic [NumCu-1:0] unit_set_t;
-  typedef logic [NumCu-1:0][NumCu-1:0] unit_order_t;
   typedef logic [NumOperands-1:0] operands_t;
 
   // Instruction facts held by a unit from issue to hand-off
@@ -37,31 +35,5 @@ package ksc_cu_pkg;
     logic [GenW-1:0] gen;
     operands_t       operands;
   } read_tag_t;
-
-  // Grant the best-ranked requester of a set
-  function automatic unit_set_t choose(input unit_set_t req, input unit_order_t wins);
-    unit_set_t grant;
-    for (int u = 0; u < NumCu; u++) begin
-      grant[u] = req[u];
-      for (int v = 0; v < NumCu; v++) begin
-        if ((v != u) && req[v] && !wins[u][v]) begin
-          grant[u] = 1'b0;
-        end
-      end
-    end
-    return grant;
-  endfunction
-
-  // Encode a one-hot unit set
-  function automatic logic [CuW-1:0] index_of(input unit_set_t onehot);
-    logic [CuW-1:0] index;
-    index = '0;
-    for (int u = 0; u < NumCu; u++) begin
-      if (onehot[u]) begin
-        index = CuW'(u);
-      end
-    end
-    return index;
-  endfunction
 
 endpackage

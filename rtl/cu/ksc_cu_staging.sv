@@ -6,31 +6,32 @@ module ksc_cu_staging
   import ksc_pkg::*;
   import ksc_isa_pkg::*;
 #(
-    parameter int unsigned Stages = IntStages
+    parameter int unsigned Stages = IntStages,
+    parameter int unsigned Parts  = NumParts
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  rank_t                     rank_i,
-    input  logic       [NumParts-1:0] part_flush_i,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  rank_t                  rank_i,
+    input  logic       [Parts-1:0] part_flush_i,
     // Hand-off from a collector unit
-    input  logic                      push_valid_i,
-    output logic                      push_ready_o,
-    input  meta_t                     push_meta_i,
-    input  opcode_e                   push_opcode_i,
-    input  logic       [   FuncW-1:0] push_func_i,
-    input  logic       [     RmW-1:0] push_rm_i,
-    input  logic                      push_neg_a_i,
-    input  logic                      push_neg_c_i,
-    input  mask_t                     push_exec_i,
-    input  mask_t                     push_pa_i,
-    input  mask_t                     push_pb_i,
-    input  warp_data_t                push_a_i,
-    input  warp_data_t                push_b_i,
-    input  warp_data_t                push_c_i,
+    input  logic                   push_valid_i,
+    output logic                   push_ready_o,
+    input  meta_t                  push_meta_i,
+    input  opcode_e                push_opcode_i,
+    input  logic       [FuncW-1:0] push_func_i,
+    input  logic       [  RmW-1:0] push_rm_i,
+    input  logic                   push_neg_a_i,
+    input  logic                   push_neg_c_i,
+    input  mask_t                  push_exec_i,
+    input  mask_t                  push_pa_i,
+    input  mask_t                  push_pb_i,
+    input  warp_data_t             push_a_i,
+    input  warp_data_t             push_b_i,
+    input  warp_data_t             push_c_i,
     // Pipe side
-    output pipe_req_t                 req_o,
-    input  logic                      pool_credit_i,
-    output logic       [NumParts-1:0] part_busy_o
+    output pipe_req_t              req_o,
+    input  logic                   pool_credit_i,
+    output logic       [Parts-1:0] part_busy_o
 );
 
   localparam int unsigned Depth = 2;

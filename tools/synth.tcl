@@ -20,7 +20,7 @@ set macros [setting SYN_MACROS none]
 file mkdir $out
 
 # Remove the results of an earlier run, so a failed run leaves none behind
-file delete -force $out/$top.v $out/summary.txt
+file delete -force $out/$top.v $out/summary.txt $out/stages
 
 puts "== synthesis of $top into $out ($threads threads)"
 set_thread_count $threads
@@ -57,8 +57,13 @@ read_sdc [setting SYN_SDC]
 # Aim at 88% of the period, because gatesyn's full aim left register paths of the core up to 394 ps short
 set_layout_estimate -figures {aim 0.88}
 
+# Write the inner stages beside the netlist when asked, as hints for the equivalence check of a large unit
 puts "-- synthesizing"
-synthesize
+if {[setting SYN_STAGES 0]} {
+  synthesize -stages $out/stages
+} else {
+  synthesize
+}
 
 # Netlist
 write_netlist $out/$top.v

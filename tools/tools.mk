@@ -42,12 +42,14 @@ GL_SIM_FLAGS := -nospecify --threads 2
 
 # Equivalence of a netlist with its RTL. The checker refuses paths through links and inputs in its own
 # folder, so it runs in the real work folder with the reference and the netlist one folder below.
-# Arguments: top, RTL sources, netlist, work folder, Liberty files, clock
+# Arguments: top, RTL sources, netlist, work folder, Liberty files, clock, and the stages folder of the
+# synthesis that wrote the netlist, if any, which the checker takes as hints
 EQ_WALL_S ?= 3600
 eq_cmd = rm -rf $(4) && mkdir -p $(4)/in && \
   gatesyn ref --top $(1) -I rtl/include --ignore-assertions $(addprefix --lib ,$(5)) \
     --findings $(4)/in/findings.txt -o $(4)/in/ref.v $(2) > $(4)/ref.log 2>&1 && \
   cp $(3) $(4)/in/net.v && \
+  $(if $(7),cp -r $(7) $(4)/in/st && )\
   { echo "input_paths:"; \
     echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
     echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
@@ -60,6 +62,7 @@ eq_cmd = rm -rf $(4) && mkdir -p $(4)/in && \
     echo "clock: ['$(6)']"; \
     echo "report_json: 'report.json'"; \
     echo "budget_wall_s: $(EQ_WALL_S)"; \
+    $(if $(7),echo "hints: ['in/st']";) \
     echo "threads: 2"; } > $(4)/job.yaml && \
   cd $$(realpath $(4)) && eqcheck --config job.yaml > eq.log 2>&1; \
   rc=$$?; tail -1 $(4)/eq.log 2>/dev/null; exit $$rc

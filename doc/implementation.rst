@@ -219,7 +219,8 @@ The config reads the cell area from the unit's ``summary.txt`` and counts the po
 (``syn/port_bits.awk``). The core is a square at 40 % utilization (``PNR_UTILIZATION``). Where the edges of
 that die cannot hold every pin at 0.08 um of edge each (``PNR_PIN_EDGE``), the die grows until they can.
 Two layers at two tracks apart give about 0.055 um per pin, so a third of the places stay free for the
-corners and for access. The side is rounded up to a whole number of rows.
+corners and for access. The side is rounded up to a whole number of rows. The table gives the figures of
+the layouts in the Results section below, each on the RTL that its row there names.
 
 .. list-table::
    :header-rows: 1
@@ -231,14 +232,14 @@ corners and for access. The side is rounded up to a whole number of rows.
      - Die side (um)
      - Set by
    * - ``ksc_scoreboard``
-     - 8,265
-     - 3,561
+     - 8,273
+     - 3,563
      - 165.5
      - port bits
    * - ``ksc_scheduler``
-     - 9,226
-     - 2,376
-     - 184.7
+     - 9,270
+     - 2,416
+     - 185.5
      - port bits
    * - ``ksc_safety``
      - 733
@@ -256,9 +257,9 @@ corners and for access. The side is rounded up to a whole number of rows.
      - 174.2
      - cell area
    * - ``ksc_fetch``
-     - 15,436
+     - 15,444
      - 8,042
-     - 308.9
+     - 309.2
      - port bits
    * - ``ksc_divergence``
      - 3,450
@@ -271,13 +272,13 @@ corners and for access. The side is rounded up to a whole number of rows.
      - 288.1
      - cell area
    * - ``ksc_writeback``
-     - 8,946
-     - 9,434
-     - 179.0
-     - port bits
+     - 8,999
+     - 14,003
+     - 191.2
+     - cell area
    * - ``ksc_slot_manager``
-     - 4,933
-     - 10,819
+     - 4,973
+     - 10,820
      - 168.5
      - cell area
    * - ``ksc_rf_bank``
@@ -338,11 +339,13 @@ hold repair stops at a buffer count of 20 % of the instances, which ``ksc_rf_ban
 clock tree and after global routing. ``syn/repair_hold.tcl`` repairs hold once more after the clock tree
 with a cap of ``PNR_HOLD_BUFFER_PERCENT`` and legalizes the new buffers.
 
-``ksc_writeback`` reaches the same limit without macros. Its hold repair found 19,943 endpoints missing
-hold after the clock tree, most of them enabled registers that feed themselves and pool registers loaded
-from the ports. Without the second repair its layout missed hold at the fast corner by 6.5 ps
-(``make pnr-unit PNR_DESIGN=ksc_writeback``). With it, 22,013 buffers were added after the clock tree, and
-global routing was left with 3,786 endpoints, which it repaired within the limit.
+``ksc_writeback`` reaches the same limit without macros. On the RTL of this release of the documents its
+hold repair found 25,924 endpoints missing hold after the clock tree and stopped at its limit after 22,655
+buffers. The second repair found 19,119 endpoints and added 32,515 buffers, and the repair after global
+routing added 11,092 for 10,181 endpoints within its limit. These 66,262 hold buffers stand beside 175,732
+cells in the final layout. The worst hold path at the fast corner runs from the port ``int_rsp_i`` into a
+pool entry. An earlier layout without the second repair, on earlier RTL, missed hold at the fast corner by
+6.5 ps (``make pnr-unit PNR_DESIGN=ksc_writeback``).
 
 Checks of the layout
 ~~~~~~~~~~~~~~~~~~~~
@@ -411,6 +414,15 @@ macros are compared at their pins. Registers may be merged, copied or moved (mod
 unknown value of the reference may take any value. Only a proof passes. A difference, an undecided proof and
 a run that ends on its time limit (``EQ_WALL_S``, one hour) all fail the target.
 
+``make pnr-unit`` has synthesis write the inner stages of its run beside the netlist (``SYN_STAGES=1``,
+folder ``build/synth/<unit>/stages``). ``make eq-unit`` gives them to the check as hints, but only while the
+synthesized netlist is the same file that layout read, and it prints whether it used them. The hints guide
+the search and do not weaken the proof. Without them the check of ``ksc_slot_manager`` ended on its time
+limit with 32 compare points undecided, the next states of the barrier's ``wait_q``, each a cone of about
+111,000 gates over 1,728 inputs and registers. With them the same routed netlist was proved in 87 seconds.
+A stage folder takes about 250 MB for that unit, so ``make synth`` and ``make synth-unit`` write none unless
+you give ``SYN_STAGES=1``.
+
 Gate-level simulation
 ---------------------
 
@@ -432,9 +444,10 @@ checked are ``launch_ready_o``, ``done_valid_o``, ``icache_req_valid_o``, ``icac
 Results
 -------
 
-Every figure below is at the slow corner unless a corner is named. Every unit row was measured on RTL that
-is unchanged in the RTL of commit cc464fe, which is the RTL of this release of the documents, except where
-the row says otherwise. Rerun the named target to refresh a figure.
+Every figure below is at the slow corner unless a corner is named. The unit tables have a column that names
+the RTL of each row. A row of "this release" was measured on the RTL of this release of the documents. A row
+of a commit (cc464fe, affa5b5) was measured on the unit's RTL as it stands in that commit, and has not been
+measured again on the RTL of this release. Rerun the named target to refresh a figure.
 
 Synthesis
 ~~~~~~~~~
@@ -445,19 +458,21 @@ On the RTL of this release, with the memory instruction queues, the load-data bu
 (``u_mem_pipe.u_ldbuf.pick_tag_q`` back to itself). Its layout estimate meets with 15.6 ps, on the
 coalescer's one-line check. ``make synth-unit UNIT=ksc_mem_pipe`` meets that path with 142.2 ps between
 registers (layout estimate 63.5 ps), and misses by 75.2 ps only on a port path from ``issue_i`` to a
-tracker count under the 450 ps port budget. The table and the worst paths below are of the earlier RTL and
-have not been measured again.
+tracker count under the 450 ps port budget. In the table below, the rows of ``ksc_fetch``,
+``ksc_scheduler``, ``ksc_scoreboard``, ``ksc_slot_manager`` and ``ksc_writeback`` were measured on the RTL of
+this release, as the first step of ``make pnr-unit``. The other rows, the ``ksc_core`` row and the worst
+paths below are of earlier RTL and have not been measured again.
 
 The units were measured by ``make synth-unit UNIT=<module>``, most of them as the first step of ``make
 pnr-unit``, and the whole core by ``make synth``. Slacks are in picoseconds. A unit's port paths carry the
 core's port budgets, so a path from an input to an output of a unit has 450 ps, and its slack says little
-about that path inside the core. Every unit and the whole core meet 2.5 ns in the netlist and between
+about that path inside the core. Every row of the table meets 2.5 ns in the netlist and between
 registers. The layout estimate of ``ksc_int_pipe`` is negative on one path, from a carry register that
 synthesis merged across the 16 lanes, and the layout of the unit met that path with 335.8 ps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 12 12 12 14 14 14
+   :widths: 20 10 10 8 12 12 12 16
 
    * - Module
      - Cells
@@ -466,6 +481,7 @@ synthesis merged across the 16 lanes, and the layout of the unit met that path w
      - Worst slack
      - Between registers
      - Layout estimate
+     - RTL
    * - ``ksc_fma_pipe``
      - 86,650
      - 11,573
@@ -473,6 +489,7 @@ synthesis merged across the 16 lanes, and the layout of the unit met that path w
      - 152.7
      - 616.6
      - 7.3
+     - earlier
    * - ``ksc_int_pipe``
      - 69,671
      - 9,750
@@ -480,6 +497,7 @@ synthesis merged across the 16 lanes, and the layout of the unit met that path w
      - 240.3
      - 240.3
      - -26.1
+     - earlier
    * - ``ksc_collector``
      - 213,631
      - 32,230
@@ -487,6 +505,7 @@ synthesis merged across the 16 lanes, and the layout of the unit met that path w
      - 260.0
      - 288.0
      - 49.8
+     - earlier
    * - ``ksc_divergence``
      - 40,171
      - 7,512
@@ -494,13 +513,15 @@ synthesis merged across the 16 lanes, and the layout of the unit met that path w
      - 316.4
      - 407.7
      - 1.8
+     - earlier
    * - ``ksc_fetch``
-     - 51,861
+     - 51,845
      - 8,042
      - 0
-     - 260.6
-     - 631.0
-     - 3.3
+     - 249.5
+     - 643.4
+     - 6.8
+     - this release
    * - ``ksc_mem_pipe``
      - 170,482
      - 25,817
@@ -508,6 +529,7 @@ synthesis merged across the 16 lanes, and the layout of the unit met that path w
      - 156.2
      - 236.9
      - 8.3
+     - earlier
    * - ``ksc_regfile``
      - 77,359
      - 33,250
@@ -515,6 +537,7 @@ synthesis merged across the 16 lanes, and the layout of the unit met that path w
      - 117.3
      - 188.4
      - 14.3
+     - earlier
    * - ``ksc_rf_bank``
      - 11,720
      - 7,119
@@ -522,6 +545,7 @@ synthesis merged across the 16 lanes, and the layout of the unit met that path w
      - 258.5
      - 674.1
      - 48.2
+     - earlier
    * - ``ksc_safety``
      - 4,292
      - 630
@@ -529,34 +553,39 @@ synthesis merged across the 16 lanes, and the layout of the unit met that path w
      - 223.5
      - 864.0
      - 22.8
+     - earlier
    * - ``ksc_scheduler``
-     - 16,380
-     - 2,376
+     - 16,697
+     - 2,416
      - 0
-     - 241.0
-     - 907.6
+     - 214.3
+     - 848.8
      - 3.2
+     - this release
    * - ``ksc_scoreboard``
-     - 27,387
-     - 3,561
+     - 27,423
+     - 3,563
      - 0
-     - 432.0
-     - 1778.5
-     - 48.1
+     - 413.1
+     - 1773.6
+     - 67.5
+     - this release
    * - ``ksc_slot_manager``
-     - 79,240
-     - 10,819
+     - 79,420
+     - 10,820
      - 0
-     - 122.9
-     - 261.5
-     - 0.7
+     - 254.8
+     - 354.5
+     - 7.4
+     - this release
    * - ``ksc_writeback``
-     - 63,626
-     - 9,434
+     - 94,875
+     - 14,003
      - 0
-     - 229.7
-     - 639.8
-     - 34.2
+     - 256.0
+     - 337.8
+     - 6.1
+     - this release
    * - ``ksc_core``
      - 893,323
      - 154,217
@@ -564,6 +593,7 @@ synthesis merged across the 16 lanes, and the layout of the unit met that path w
      - 65.0
      - 65.0
      - 21.4
+     - earlier
 
 The whole core has 156,066 registers. On the RTL before the collector, register file, writeback and slot
 manager paths were registered (commit affa5b5) it met with 74.2 ps. One intermediate merge missed by
@@ -682,7 +712,7 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 8 8 8 8 8 8 8 6 6 16
+   :widths: 14 8 8 7 7 7 7 6 6 6 14 10
 
    * - Unit
      - Cells
@@ -695,28 +725,31 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - DRC
      - Unrouted
      - Equivalence
+     - RTL
    * - ``ksc_scoreboard``
-     - 32,413
-     - 4,001
-     - 505.9
-     - 81.1
-     - 989.0
-     - 20.4
+     - 32,563
+     - 4,025
+     - 474.9
+     - 84.1
+     - 965.3
+     - 20.3
      - 166
      - 0
      - 0
      - proved
+     - this release
    * - ``ksc_scheduler``
-     - 28,718
-     - 3,326
-     - 78.4
-     - 54.9
-     - 766.6
-     - 14.1
+     - 29,940
+     - 3,471
+     - 112.3
+     - 70.4
+     - 771.6
+     - 15.7
      - 185
      - 0
      - 0
      - proved
+     - this release
    * - ``ksc_safety``
      - 6,474
      - 798
@@ -728,6 +761,7 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - 0
      - 0
      - proved
+     - cc464fe
    * - ``ksc_int_pipe``
      - 92,383
      - 11,703
@@ -739,6 +773,7 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - 0
      - 0
      - proved
+     - cc464fe
    * - ``ksc_fma_pipe``
      - 109,568
      - 13,526
@@ -750,17 +785,19 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - 0
      - 0
      - proved
+     - cc464fe
    * - ``ksc_fetch``
-     - 93,971
-     - 11,333
-     - 237.3
-     - 60.1
-     - 848.7
-     - 12.3
+     - 94,033
+     - 11,380
+     - 291.8
+     - 84.7
+     - 792.8
+     - 16.2
      - 309
      - 0
      - 0
      - proved
+     - this release
    * - ``ksc_divergence``
      - 60,859
      - 9,268
@@ -772,6 +809,7 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - 0
      - 0
      - proved, 4 macros at their pins
+     - affa5b5
    * - ``ksc_collector``
      - 349,090
      - 42,832
@@ -783,28 +821,31 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - 0
      - 0
      - proved
+     - cc464fe
    * - ``ksc_writeback``
-     - 119,058
-     - 14,156
-     - 206.6
-     - 71.1
-     - 316.1
-     - 12.2
-     - 179
+     - 175,732
+     - 20,966
+     - 410.2
+     - 65.7
+     - 934.0
+     - 13.2
+     - 191
      - 0
      - 0
      - proved
+     - this release
    * - ``ksc_slot_manager``
-     - 105,156
-     - 12,923
-     - 260.9
-     - 69.9
-     - 877.5
-     - 17.4
+     - 106,043
+     - 12,976
+     - 283.2
+     - 79.2
+     - 882.4
+     - 16.4
      - 168
      - 0
      - 0
      - proved
+     - this release
    * - ``ksc_rf_bank``
      - 26,427
      - 8,376
@@ -816,6 +857,7 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - 0
      - 0
      - proved, 20 macros at their pins
+     - cc464fe
    * - ``ksc_mem_pipe``
      - not finished
      -
@@ -827,21 +869,27 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - 1,104 left by the router
      - not checked
      - proved on the unfinished layout
+     - cc464fe
 
-Eleven of the twelve laid-out designs meet every layout target. Their worst setup paths are port paths
-with the core's budgets, except in ``ksc_int_pipe`` and ``ksc_fma_pipe``. The worst hold slack at the fast
-corner lies between 12.1 and 20.4 ps, below the 20 ps margin at which hold repair aims, because the repair
-of the flow stops at its buffer limit after the clock tree and ``syn/repair_hold.tcl`` then closes what is
-left. Hold buffers are a large share of the cells (about 19 % of ``ksc_int_pipe`` and 17 % of
-``ksc_fma_pipe``), because the port clock of each corner carries the whole spread of that corner's tree.
+The five units laid out on the RTL of this release meet every layout target, and so do six of the seven
+designs laid out on earlier RTL. In the final constraints that ``make pnr-unit`` wrote for the five
+(``6_final.sdc``), every port bit but ``clk_i`` has a minimum and a maximum delay of its own. Each of the
+five took 3 to 13 minutes on two threads, synthesis included, and each proof under three minutes. The
+proof of ``ksc_slot_manager`` needed the stages of synthesis as hints (Equivalence). The worst setup paths
+of the five are port paths with the core's budgets, and so are those of the earlier rows except in
+``ksc_int_pipe`` and ``ksc_fma_pipe``. The worst hold slack at the fast corner lies between 12.1 and 20.3
+ps, mostly below the 20 ps margin at which hold repair aims, because the repair of the flow stops at its
+buffer limit after the clock tree and ``syn/repair_hold.tcl`` then closes what is left. Hold buffers are a large share of the cells (about 38 % of
+``ksc_writeback``, 23 % of ``ksc_fetch``, 19 % of ``ksc_int_pipe`` and 17 % of ``ksc_fma_pipe``), because the
+port clock of each corner carries the whole spread of that corner's tree.
 
 ``ksc_divergence`` was laid out on the RTL of commit affa5b5 and routed by the flow's own router
 (``PNR_MACRO_STANDIN=0``). Its RTL changed afterwards, in ``ksc_div_warps``, only in how the exited-all
 compare is formed, and ``make eq-unit`` proved the routed netlist of that layout equal to the RTL of
 commit cc464fe. ``ksc_rf_bank`` was routed by the stand-in. Its detailed routing took about 45 minutes on
-two threads, and the router's mending pass left no violation. The proof of ``ksc_slot_manager`` took 36 minutes.
-An earlier layout of it, on earlier RTL, used the whole hour of ``make eq-unit`` and left 64 compare points
-undecided, among them the barrier's ``release_q`` with a cone of about 88,000 gates.
+two threads, and the router's mending pass left no violation. An earlier layout of ``ksc_slot_manager``, on
+earlier RTL, used the whole hour of ``make eq-unit`` and left 64 compare points undecided, among them the
+barrier's ``release_q`` with a cone of about 88,000 gates.
 
 ``ksc_mem_pipe`` does not lay out. Two attempts were made, both on its present RTL. The stand-in router was
 stopped after 12.5 minutes of pin access, in which it had not reached 10,000 of about 131,000 pin groups,
@@ -866,10 +914,13 @@ Design rules by the other checkers
 found 75 markers on ``ksc_rf_bank`` and 420 on ``ksc_divergence``, and the check of each marker in its
 own box found none of them again (``7_drc_openroad_confirmed.rpt``). On an earlier layout of
 ``ksc_rf_bank`` every marker lay on the margin lines of the check's tiles, and a violation planted in a copy
-was found again. KLayout's deck did not finish on any unit. It spent 41 minutes on the final ``ksc_rf_bank``, 30 on
-``ksc_divergence`` and 23 on ``ksc_safety`` in the rules of the layers below metal and was stopped, so no design rule of the GDS has
-been checked by it. ``make pnr-drc`` was not run on the other units. Its first form, a check of the whole
-die, was stopped for lack of memory on ``ksc_scoreboard``, ``ksc_scheduler`` and ``ksc_collector``.
+was found again. On the RTL of this release it was run on ``ksc_scheduler``, where OpenROAD's check found
+205 markers in 25 boxes, mostly end-of-line keep-out and corner spacing on M2 to M6, and the check of each
+marker in its own box found none of them again. KLayout's deck did not finish on any unit. It spent 41
+minutes on the final ``ksc_rf_bank``, 30 on ``ksc_divergence``, 23 on ``ksc_safety`` and 15 on
+``ksc_scheduler`` (holding 4.5 GB) in the rules of the layers below metal and was stopped, so no design
+rule of the GDS has been checked by it. ``make pnr-drc`` was not run on the other units. Its first form,
+a check of the whole die, was stopped for lack of memory on ``ksc_scoreboard``, ``ksc_scheduler`` and ``ksc_collector``.
 
 Gate level
 ~~~~~~~~~~
@@ -903,9 +954,11 @@ Not run
 
 The following steps of a release have not been run or did not finish:
 
+- layout of ``ksc_collector``, ``ksc_divergence``, ``ksc_safety``, ``ksc_int_pipe``, ``ksc_fma_pipe``,
+  ``ksc_rf_bank`` and ``ksc_mem_pipe`` on the RTL of this release, whose rows are of earlier RTL;
 - layout of ``ksc_mem_pipe`` to a routed result, and of ``ksc_regfile`` as a whole (above);
 - KLayout's design-rule deck to its end on any unit, and OpenROAD's check on units other than
-  ``ksc_rf_bank`` and ``ksc_divergence``;
+  ``ksc_rf_bank``, ``ksc_divergence`` and ``ksc_scheduler``;
 - layout of the whole core, whose global placement ran out of memory in an earlier trial (604 um square
   floorplan, 87 macros, stopped at a peak of 7.4 GB), and so recovery and removal of the reset after a
   clock tree of the core;

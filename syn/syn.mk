@@ -10,6 +10,9 @@ SYN_THREADS ?= 4
 SYN_SDC := syn/ksc_core.sdc
 SYN_MACROS := fakeregfile_128x64
 
+# Inner stages of synthesis beside the netlist, 1 to write them (hints for the equivalence check)
+SYN_STAGES ?= 0
+
 # Arrays above this many bits must be macros; a larger value is for trial runs only
 SYN_MEMORY_MAX_BITS ?= 4096
 
@@ -55,6 +58,7 @@ syn_cmd = mkdir -p $(3) && set -o pipefail && \
   SYN_MACROS="$(SYN_MACROS)" \
   SYN_THREADS=$(SYN_THREADS) \
   SYN_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) \
+  SYN_STAGES=$(SYN_STAGES) \
   SYN_OUT=$(3) \
   $(SYNTH_CMD) 2>&1 | tee $(3)/synth.log
 
@@ -224,7 +228,7 @@ pnr-drc:
 # Synthesize and lay out one unit
 pnr-unit:
 	@test -n "$(filter-out $(TOP),$(PNR_DESIGN))" || { echo "pnr-unit: give PNR_DESIGN=<module>"; exit 1; }
-	@$(MAKE) --no-print-directory synth-unit UNIT=$(PNR_DESIGN) > /dev/null
+	@$(MAKE) --no-print-directory synth-unit UNIT=$(PNR_DESIGN) SYN_STAGES=1 > /dev/null
 	@rm -rf $(PNR_RESULTS) $(PNR_REPORTS) $(PNR_LOGS) $(PNR_OBJECTS)
 	@$(MAKE) --no-print-directory pnr PNR_DESIGN=$(PNR_DESIGN)
 
@@ -240,9 +244,13 @@ pnr-units:
 pnr-report:
 	@$(PYTHON) syn/pnr_report.py --work $(PNR_BUILD) $(PNR_UNITS)
 
-# Equivalence of a routed unit netlist with its RTL
+# Equivalence of a routed unit netlist with its RTL. The stages of synthesis guide the check only while the
+# unit's synthesized netlist is still the one that layout read.
 EQ_BUILD := $(BUILD)/eq
 EQ_DESIGN ?= $(PNR_DESIGN)
+EQ_STAGES = $(abspath $(SYN_BUILD)/$(EQ_DESIGN)/stages)
+eq_hints = $(shell test -d $(EQ_STAGES) && cmp -s $(SYN_BUILD)/$(EQ_DESIGN)/$(EQ_DESIGN).v \
+  $(PNR_RESULTS)/1_2_yosys.v && echo $(EQ_STAGES))
 
 .PHONY: eq-unit gl-smoke gl-reset-x
 
@@ -250,7 +258,8 @@ eq-unit:
 	@test -n "$(filter-out $(TOP),$(EQ_DESIGN))" || { echo "eq-unit: give PNR_DESIGN=<module>"; exit 1; }
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "eq-unit: no routed netlist $(PNR_RESULTS)/6_final.v"; exit 1; }
 	@echo "== eq: routed $(EQ_DESIGN) against its RTL, outputs in $(EQ_BUILD)/$(EQ_DESIGN)"
-	@$(call eq_cmd,$(EQ_DESIGN),$(abspath $(call syn_unit_files,$(EQ_DESIGN))),$(PNR_RESULTS)/6_final.v,$(abspath $(EQ_BUILD)/$(EQ_DESIGN)),$(SYN_SLOW_LIBS),clk_i)
+	@echo "-- $(if $(eq_hints),with the stages of synthesis as hints,without hints: no stages of the netlist that layout read)"
+	@$(call eq_cmd,$(EQ_DESIGN),$(abspath $(call syn_unit_files,$(EQ_DESIGN))),$(PNR_RESULTS)/6_final.v,$(abspath $(EQ_BUILD)/$(EQ_DESIGN)),$(SYN_SLOW_LIBS),clk_i,$(eq_hints))
 
 # Gate-level runs of the synthesized core with the PDK's cell models and the macro model
 GL_BUILD := $(BUILD)/gl

@@ -8,27 +8,58 @@ tags, within the partition's tag quota, until its response has been handled. Loa
 with one entry per tag until the writeback arbiter has a place for it at the destination bank, and the
 instruction retires on the memory retire lane once every line is written or answered.
 
-``ksc_mem_pipe`` only connects its sub-modules. The file list is ``rtl/mem/mem.f``.
+``ksc_mem_pipe`` only connects its sub-modules and holds no logic of its own, so each sub-module can be
+synthesized and laid out on its own. The file list is ``rtl/mem/mem.f``.
 
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Contents
+     - Cells
    * - ``ksc_mem_tracker``
-     - tracker entries per warp, the retire pick, ``retire_o``, ``sb_clr_o``, ``trk_avail_o`` and
-       ``store_pending_o``
+     - tracker entries per warp, the retire pick, ``retire_o``, ``sb_clr_o``, ``trk_avail_o``,
+       ``store_pending_o`` and ``part_busy_o``, which also takes the busy flags of the other sub-modules
+     - 82,023
    * - ``ksc_mem_queue``
      - the instruction queues of all partitions (one row of registers each), the memory credits and the pick
        into the adders
+     - 98,250
    * - ``ksc_mem_coalescer``
      - the adders, one coalescing context per partition, stages A and B and the request register
+     - 74,684
    * - ``ksc_mem_table``
      - tag states and quotas, the response register, the lane-offset RAM, unpacking and ``unowned_o``
+     - 27,443
    * - ``ksc_mem_ldbuf``
      - the load-data buffer, the load-write sender, the bank places and the lent ranks
+     - 12,953
    * - ``ksc_mem_first``
-     - the lowest set bit of a vector in a balanced tree, for the retire pick and the sender
+     - the lowest set bit of a vector in a balanced tree, as an index and as one bit per position, inside
+       the tracker and the sender
+     - (in its users)
+
+The cell counts are those of ``make synth-unit UNIT=<module>``, which also reports 3 RAM macros in the
+table and 17 in the sender. The whole pipe has 292,986 cells and 20 macros by the same target
+(``UNIT=ksc_mem_pipe``).
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Use
+   * - ``Tags``
+     - ``NumMemTags`` (64)
+     - number of tags in the tag table, the load-data buffer and the sender's search. Tag numbers keep
+       their ``MemTagW`` bits on the ports, and a response with a tag number of ``Tags`` or above is
+       unowned
+
+The core uses the default. The proof of the held-tag counts in ``make formal`` runs the pipe with
+``Tags`` = 8 (see ``doc/formal.rst``).
 
 Ports
 -----
@@ -272,10 +303,15 @@ cycle, and without this rule every pick of such a bank would go to its lowest re
 ``LdWrSlots`` = 2 places, full after reset. A place is taken when the write is loaded into ``ld_wr_o`` and
 returned by the pulse on ``ld_wr_free_i[k]``. A load picked in the cycle before takes its place only in the cycle after its pick, so
 in that cycle the sender picks only for a bank with both places free. This keeps the bank of the picked load
-out of the next pick, at the cost of a pick every other cycle for a bank with one place left. The free check
-of each bank is a register loaded from the next place count and the pick of the cycle. It gives the same
-answer one cycle earlier, so no cycle moves, and keeps the widely spread pick register off the start of the
-search. The sender works from the flush of the cycle before, and a load of a partition whose flush starts in
+out of the next pick, at the cost of a pick every other cycle for a bank with one place left. Every tag has
+its own copy of the place count of its bank, as two registers that say whether one and whether two places are
+free (``tag_one_q``, ``tag_two_q``). They are loaded from the next place count of the bank that the tag names,
+and the pick register only chooses between them. The search therefore starts from registers of its own tag,
+without a bank select behind the widely spread pick register. The copy follows the tag's bank of the cycle
+before. A tag's bank changes only when the tag is taken, and a tag is buffered only several cycles after
+that, so the copy of every buffered tag is current. The picked tag is held twice, as a number for the
+look-ups of the next cycle and as one bit per tag (``pick_hot_q``), which leaves it out of the next search
+without a decode at the start of that search. The sender works from the flush of the cycle before, and a load of a partition whose flush starts in
 the cycle of its pick is dropped in the next cycle instead of sent. The writeback arbiter returns the places of a bank in the order the writes were sent,
 so the pipe keeps a record per bank of the tracker entry and signature of every write it sent.
 
@@ -353,8 +389,10 @@ Assertions
      - ``BankPlacesConserved``
    * - a load write is picked and sent only with a place, and a place returns only for a write sent
      - ``SendHasPlace``, ``SentHasPlace``, ``FreeHasRecord``
-   * - the registered free check of a bank agrees with its place count and the pick in flight
+   * - the copy of the place count of a buffered tag agrees with the place count of its bank
      - ``PlaceFreeMatchesCount``
+   * - the picked tag held as one bit per tag agrees with its number
+     - ``PickHotMatchesTag``
    * - no load retires before its places came back
      - ``RetireAfterPlaces``
    * - operands meet the entry issued for them
@@ -373,6 +411,29 @@ Testbench
 ``make test-mem`` runs ``dv/unit/mem/tb_ksc_mem_pipe.sv``. A partition alone must reach at least 0.25 memory
 instructions per cycle, and four partitions together at least 0.45, with one-line loads and stores and a
 memory that answers in 1 to 4 cycles.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Worst setup slack at 2.5 ns
+     - Worst path
+   * - ``make synth`` (whole core)
+     - +103.9 ps, layout estimate +68.6 ps
+     - outside the pipe (``u_divergence``). The estimate's worst path is
+       ``u_mem_pipe.u_coalescer.agu_hi_q`` to ``one_line_q[3]``, and the sender's paths are not among the ten
+       worst endpoints (all +103.9 to +119.8 ps)
+   * - ``make synth-unit UNIT=ksc_mem_pipe``
+     - +20.1 ps
+     - ``u_ldbuf.pick_q`` to ``u_ldbuf.pick_tag_q[1]``
+
+Run alone, ``ksc_mem_coalescer`` (-36.7 ps, ``inst_i`` to ``done_valid_o``) and ``ksc_mem_ldbuf`` (-422.9
+ps, ``tag_part_i`` to ``pick_tag_q``) miss the clock, because the unit script gives their inputs and outputs
+the budget of a port of the core. Inside the pipe these nets run between registers of neighbouring
+sub-modules, so a layout of one sub-module needs port budgets taken from the whole pipe.
 
 Limits
 ------

@@ -1,6 +1,8 @@
 // Memory credit property binding
 
-bind ksc_mem_pipe ksc_mem_credit_props u_credit_props (
+bind ksc_mem_pipe ksc_mem_credit_props #(
+    .Tags(Tags)
+) u_credit_props (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .credit_i    (u_queue.credit_q),
@@ -12,7 +14,18 @@ bind ksc_mem_pipe ksc_mem_credit_props u_credit_props (
     .issue_part_i(issue_i.part),
     .part_flush_i(part_flush_i),
     .places_i    (u_ldbuf.places_q),
-    .place_free_i(u_ldbuf.place_free_q),
+    .tag_state_i (u_table.state_q),
+    .tag_bank_i  (tag_bank),
+    .tag_one_i   (u_ldbuf.tag_one_q),
+    .tag_two_i   (u_ldbuf.tag_two_q),
+    .req_valid_i (mem_req_valid_o),
+    .req_tag_i   (mem_req_o.tag),
+    .r_valid_i   (u_table.r_valid_q),
+    .r_owned_i   (u_table.r_owned),
+    .r_tag_i     (u_table.r_tag_q),
+    .pick_i      (u_ldbuf.pick_q),
+    .pick_tag_i  (MemTagW'(u_ldbuf.pick_tag_q)),
+    .pick_hot_i  (u_ldbuf.pick_hot_q),
     .send_i      (u_ldbuf.pick_q && !u_ldbuf.pick_dead_q),
     .send_bank_i (u_ldbuf.pick_bank),
     .rec_used_i  (u_ldbuf.rec_used_q),

@@ -5,7 +5,8 @@ module ksc_mem_credit_props
 #(
     parameter int unsigned CountW  = 2,
     parameter int unsigned PlaceW  = 2,
-    parameter int unsigned RecordW = 1
+    parameter int unsigned RecordW = 1,
+    parameter int unsigned Tags    = NumMemTags
 ) (
     input logic                                 clk_i,
     input logic                                 rst_ni,
@@ -18,7 +19,18 @@ module ksc_mem_credit_props
     input part_t                                issue_part_i,
     input logic  [NumParts-1:0]                 part_flush_i,
     input logic  [NumBanks-1:0][ LdWrSlotW-1:0] places_i,
-    input logic  [NumBanks-1:0]                 place_free_i,
+    input logic  [    Tags-1:0][           1:0] tag_state_i,
+    input logic  [    Tags-1:0][     BankW-1:0] tag_bank_i,
+    input logic  [    Tags-1:0]                 tag_one_i,
+    input logic  [    Tags-1:0]                 tag_two_i,
+    input logic                                 req_valid_i,
+    input logic  [ MemTagW-1:0]                 req_tag_i,
+    input logic                                 r_valid_i,
+    input logic                                 r_owned_i,
+    input logic  [ MemTagW-1:0]                 r_tag_i,
+    input logic                                 pick_i,
+    input logic  [ MemTagW-1:0]                 pick_tag_i,
+    input logic  [    Tags-1:0]                 pick_hot_i,
     input logic                                 send_i,
     input logic  [   BankW-1:0]                 send_bank_i,
     input logic  [NumBanks-1:0][ LdWrSlots-1:0] rec_used_i,
@@ -70,12 +82,34 @@ module ksc_mem_credit_props
 
   assign send_has_place = !send_i || (places_i[send_bank_i] != '0);
 
-  // Check the registered free check of each bank against its places and the write on its way
-  logic [NumBanks-1:0] free_follows;
+  // Check the registered copy of each tag's bank places against the bank, for every tag accepted
+  // by the memory. Such a tag kept its bank in the cycle before.
+  // A tag keeps its bank while it is not free. Keep the states of the tags that the request
+  // register, the response register and the sender hold, because only those tags change state.
+  localparam logic [1:0] TablePresented = 2'd1;
+  localparam logic [1:0] TableOutstanding = 2'd2;
+  localparam logic [1:0] TableBuffered = 2'd3;
+
+  logic [Tags-1:0] free_follows;
+  logic req_held, rsp_held, pick_held;
+
+  assign req_held = !req_valid_i ||
+                    ((32'(req_tag_i) < Tags) && (tag_state_i[req_tag_i] == TablePresented));
+  assign rsp_held = !(r_valid_i && r_owned_i) ||
+                    ((32'(r_tag_i) < Tags) && (tag_state_i[r_tag_i] == TableOutstanding));
+  assign pick_held = !pick_i ||
+                     ((32'(pick_tag_i) < Tags) && (tag_state_i[pick_tag_i] == TableBuffered));
+
+  // The sender keeps its pick as one bit per tag as well
+  logic hot_follows;
+
+  assign hot_follows = (pick_hot_i == (pick_i ? (Tags'(1) << pick_tag_i) : '0));
 
   always_comb begin
-    for (int k = 0; k < NumBanks; k++) begin
-      free_follows[k] = (place_free_i[k] == (places_i[k] > LdWrSlotW'(send_i)));
+    for (int t = 0; t < Tags; t++) begin
+      free_follows[t] = ((tag_state_i[t] != TableOutstanding) && (tag_state_i[t] != TableBuffered)) ||
+                        ((tag_one_i[t] == (places_i[tag_bank_i[t]] > LdWrSlotW'(0))) &&
+                         (tag_two_i[t] == (places_i[tag_bank_i[t]] > LdWrSlotW'(1))));
     end
   end
 
@@ -98,8 +132,12 @@ module ksc_mem_credit_props
       for (int k = 0; k < NumBanks; k++) begin
         assert (bank_places[k] == SumW'(LdWrSlots));
         assert (record_shape[k]);
-        assert (free_follows[k]);
       end
+      assert (req_held);
+      assert (rsp_held);
+      assert (pick_held);
+      assert (hot_follows);
+      assert (&free_follows);
       assert (send_has_place);
     end
   end
@@ -120,9 +158,17 @@ module ksc_mem_credit_props
     assert property (@(posedge clk_i) disable iff (!rst_ni) bank_places[k] == SumW'(LdWrSlots));
     RecordsInOrder :
     assert property (@(posedge clk_i) disable iff (!rst_ni) record_shape[k]);
-    PlaceFreeFollowsPlaces :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) free_follows[k]);
   end
+  RequestTagPresented :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_held);
+  ResponseTagOutstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_held);
+  PickedTagBuffered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_held);
+  PickedTagOneHot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hot_follows);
+  PlaceFreeFollowsPlaces :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &free_follows);
   SendFindsPlace :
   assert property (@(posedge clk_i) disable iff (!rst_ni) send_has_place);
 `endif

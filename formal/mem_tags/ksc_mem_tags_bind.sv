@@ -1,6 +1,8 @@
 // Memory tag property binding
 
-bind ksc_mem_pipe ksc_mem_tags_props u_tag_props (
+bind ksc_mem_pipe ksc_mem_tags_props #(
+    .Tags(Tags)
+) u_tag_props (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .part_cfg_i   (part_cfg_i),
@@ -18,7 +20,7 @@ bind ksc_mem_pipe ksc_mem_tags_props u_tag_props (
     .release_valid_i(release_valid),
     .release_tag_i(release_tag),
     .tag_free_i   (tag_free),
-    .held_i       (held),
+    .held_i       (tags_held_o),
     .idle_seen_i  (u_table.idle_seen_q),
     .table_state_i(u_table.state_q),
     .table_info_i (u_table.info_q),
@@ -28,5 +30,8 @@ bind ksc_mem_pipe ksc_mem_tags_props u_tag_props (
     .r_info_i     (u_table.r_info),
     .b_valid_i    (u_coalescer.bq_valid_q),
     .b_ctx_i      ({u_coalescer.bq_q[1].ctx, u_coalescer.bq_q[0].ctx}),
-    .quota_i      (u_coalescer.quota_q)
+    .quota_i      (u_coalescer.quota_q),
+    .pick_i       (u_ldbuf.pick_q),
+    .pick_tag_i   (MemTagW'(u_ldbuf.pick_tag_q)),
+    .pick_hot_i   (u_ldbuf.pick_hot_q)
 );

@@ -2,7 +2,9 @@
 
 module ksc_mem_tags_formal
   import ksc_pkg::*;
-(
+#(
+    parameter int unsigned Tags = NumMemTags
+) (
     input logic                      clk_i,
     input logic                      rst_ni,
     input logic                      mem_req_ready_i,
@@ -31,7 +33,9 @@ module ksc_mem_tags_formal
   logic [NumParts-1:0][TagCountW-1:0] tags_held;
   fault_evt_t unowned;
 
-  ksc_mem_pipe u_mem (
+  ksc_mem_pipe #(
+      .Tags(Tags)
+  ) u_mem (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .mem_req_valid_o(mem_req_valid),

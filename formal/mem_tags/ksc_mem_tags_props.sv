@@ -3,37 +3,41 @@
 module ksc_mem_tags_props
   import ksc_pkg::*;
 #(
-    parameter int unsigned InfoW = 20
+    parameter int unsigned InfoW = 20,
+    parameter int unsigned Tags  = NumMemTags
 ) (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input part_cfg_t [  NumParts-1:0]                part_cfg_i,
-    input logic                                      take_valid_i,
-    input logic      [   MemTagW-1:0]                take_tag_i,
-    input part_t                                     take_part_i,
-    input logic                                      req_valid_i,
-    input logic                                      req_ready_i,
-    input logic      [   MemTagW-1:0]                req_tag_i,
-    input logic                                      rsp_valid_i,
-    input logic                                      rsp_ready_i,
-    input logic      [   MemTagW-1:0]                rsp_tag_i,
-    input logic                                      buf_wr_valid_i,
-    input logic      [   MemTagW-1:0]                buf_wr_tag_i,
-    input logic                                      release_valid_i,
-    input logic      [   MemTagW-1:0]                release_tag_i,
-    input logic      [NumMemTags-1:0]                tag_free_i,
-    input logic      [  NumParts-1:0][TagCountW-1:0] held_i,
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input part_cfg_t [NumParts-1:0]                part_cfg_i,
+    input logic                                    take_valid_i,
+    input logic      [ MemTagW-1:0]                take_tag_i,
+    input part_t                                   take_part_i,
+    input logic                                    req_valid_i,
+    input logic                                    req_ready_i,
+    input logic      [ MemTagW-1:0]                req_tag_i,
+    input logic                                    rsp_valid_i,
+    input logic                                    rsp_ready_i,
+    input logic      [ MemTagW-1:0]                rsp_tag_i,
+    input logic                                    buf_wr_valid_i,
+    input logic      [ MemTagW-1:0]                buf_wr_tag_i,
+    input logic                                    release_valid_i,
+    input logic      [ MemTagW-1:0]                release_tag_i,
+    input logic      [    Tags-1:0]                tag_free_i,
+    input logic      [NumParts-1:0][TagCountW-1:0] held_i,
     // Internal state, for the invariants that make the proof inductive
-    input logic                                      idle_seen_i,
-    input logic      [NumMemTags-1:0][          1:0] table_state_i,
-    input logic      [NumMemTags-1:0][    InfoW-1:0] table_info_i,
-    input logic                                      r_valid_i,
-    input logic      [   MemTagW-1:0]                r_tag_i,
-    input logic                                      r_owned_i,
-    input logic      [     InfoW-1:0]                r_info_i,
-    input logic      [           1:0]                b_valid_i,
-    input part_t     [           1:0]                b_ctx_i,
-    input logic      [  NumParts-1:0][TagCountW-1:0] quota_i
+    input logic                                    idle_seen_i,
+    input logic      [    Tags-1:0][          1:0] table_state_i,
+    input logic      [    Tags-1:0][    InfoW-1:0] table_info_i,
+    input logic                                    r_valid_i,
+    input logic      [ MemTagW-1:0]                r_tag_i,
+    input logic                                    r_owned_i,
+    input logic      [   InfoW-1:0]                r_info_i,
+    input logic      [         1:0]                b_valid_i,
+    input part_t     [         1:0]                b_ctx_i,
+    input logic      [NumParts-1:0][TagCountW-1:0] quota_i,
+    input logic                                    pick_i,
+    input logic      [ MemTagW-1:0]                pick_tag_i,
+    input logic      [    Tags-1:0]                pick_hot_i
 );
 
   // Tag life as the memory pipe guide states it
@@ -61,19 +65,20 @@ module ksc_mem_tags_props
     end
   end
 
-  shadow_e [NumMemTags-1:0] shadow_q;
-  part_t   [NumMemTags-1:0] owner_q;
+  shadow_e [Tags-1:0] shadow_q;
+  part_t   [Tags-1:0] owner_q;
   logic accept, answer;
 
   assign accept = req_valid_i && req_ready_i;
-  assign answer = rsp_valid_i && rsp_ready_i && (shadow_q[rsp_tag_i] == SH_OUTSTANDING);
+  assign answer = rsp_valid_i && rsp_ready_i && (32'(rsp_tag_i) < Tags) &&
+                  (shadow_q[rsp_tag_i] == SH_OUTSTANDING);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_q <= '{default: SH_FREE};
       owner_q  <= '0;
     end else begin
-      for (int t = 0; t < NumMemTags; t++) begin
+      for (int t = 0; t < Tags; t++) begin
         if (shadow_q[t] == SH_RETURNED) begin
           shadow_q[t] <= (buf_wr_valid_i && (buf_wr_tag_i == MemTagW'(t))) ? SH_BUFFERED : SH_FREE;
         end
@@ -95,20 +100,15 @@ module ksc_mem_tags_props
   end
 
   // Count held tags per partition as the table should: up at a take, and down when the shadow tag
-  // is free again, two cycles after the answering response or at the release of buffered load data
-  // Keep the same count per group of eight tags too. The tally proof checks each group against its
-  // tags and the partition count against the groups, because one sum over all 64 tags was too
-  // hard for the solvers.
-  localparam int unsigned GroupTags = 8;
-  localparam int unsigned NumGroups = NumMemTags / GroupTags;
-  localparam int unsigned GroupW = $clog2(NumGroups);
-  localparam int unsigned GroupCountW = $clog2(GroupTags + 1);
-
+  // is free again, two cycles after the answering response or at the release of buffered load data.
+  // Keep the same count for the tags up to each tag number too. A solver cannot count the held
+  // tags of one sum in an induction step, but each prefix count differs from the one before by
+  // one tag, so the step needs no more than one tag at a time.
   logic answer_q;
   part_t answer_part_q;
   logic [MemTagW-1:0] answer_tag_q;
   logic [NumParts-1:0][TagCountW-1:0] ghost_q;
-  logic [NumGroups-1:0][NumParts-1:0][GroupCountW-1:0] group_ghost_q;
+  logic [Tags-1:0][NumParts-1:0][TagCountW-1:0] prefix_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -116,7 +116,7 @@ module ksc_mem_tags_props
       answer_part_q <= '0;
       answer_tag_q <= '0;
       ghost_q <= '0;
-      group_ghost_q <= '0;
+      prefix_q <= '0;
     end else begin
       answer_q <= answer;
       answer_part_q <= owner_q[rsp_tag_i];
@@ -131,11 +131,11 @@ module ksc_mem_tags_props
         release_here = release_valid_i && (owner_q[release_tag_i] == part_t'(p));
         ghost_q[p] <= ghost_q[p] + TagCountW'(take_here) - TagCountW'(free_here) -
                       TagCountW'(release_here);
-        for (int g = 0; g < NumGroups; g++) begin
-          group_ghost_q[g][p] <= group_ghost_q[g][p] +
-              GroupCountW'(take_here && (take_tag_i[MemTagW-1-:GroupW] == GroupW'(g))) -
-              GroupCountW'(free_here && (answer_tag_q[MemTagW-1-:GroupW] == GroupW'(g))) -
-              GroupCountW'(release_here && (release_tag_i[MemTagW-1-:GroupW] == GroupW'(g)));
+        for (int k = 0; k < Tags; k++) begin
+          prefix_q[k][p] <= prefix_q[k][p] +
+                            TagCountW'(take_here && (32'(take_tag_i) <= k)) -
+                            TagCountW'(free_here && (32'(answer_tag_q) <= k)) -
+                            TagCountW'(release_here && (32'(release_tag_i) <= k));
         end
       end
     end
@@ -144,10 +144,12 @@ module ksc_mem_tags_props
   // Count the tags each partition holds
   logic [NumParts-1:0][TagCountW-1:0] shadow_held;
   logic [NumParts-1:0][  TagCountW:0] claimed;
-  logic [NumParts-1:0] quota_kept, held_match, claim_kept, ghost_match, tally_match, sum_match;
-  logic [NumMemTags-1:0] returned_match;
-  logic [NumGroups-1:0][NumParts-1:0] group_match;
-  logic [NumMemTags-1:0] free_match, table_match, shadow_legal;
+  logic [NumParts-1:0] quota_kept, held_match, claim_kept, copy_kept, ghost_match, tally_match;
+  logic [Tags-1:0] returned_match;
+  logic answer_returned;
+  logic hot_follows;
+  logic [Tags-1:0][NumParts-1:0] prefix_match;
+  logic [Tags-1:0] free_match, table_match, shadow_legal;
   logic [MemTagW:0] presented;
   logic r_match;
   logic answer_match;
@@ -157,13 +159,13 @@ module ksc_mem_tags_props
     shadow_held = '0;
     presented = '0;
     all_free = 1'b1;
-    for (int t = 0; t < NumMemTags; t++) begin
+    for (int t = 0; t < Tags; t++) begin
       for (int p = 0; p < NumParts; p++) begin
         shadow_held[p] += TagCountW'((shadow_q[t] != SH_FREE) && (owner_q[t] == part_t'(p)));
       end
       presented = presented + (MemTagW + 1)'(shadow_q[t] == SH_PRESENTED);
       all_free &= (shadow_q[t] == SH_FREE);
-      free_match[t] = tag_free_i[t] == (shadow_q[t] == SH_FREE);
+      free_match[t]   = tag_free_i[t] == (shadow_q[t] == SH_FREE);
       shadow_legal[t] = (shadow_q[t] <= SH_BUFFERED);
       case (shadow_q[t])
         SH_FREE:      table_match[t] = (table_state_i[t] == TableFree);
@@ -180,109 +182,76 @@ module ksc_mem_tags_props
       for (int i = 0; i < 2; i++) begin
         claimed[p] += (TagCountW + 1)'(b_valid_i[i] && (b_ctx_i[i] == part_t'(p)));
       end
-      quota_kept[p] = held_i[p] <= part_cfg_i[p].tag_quota;
-      held_match[p] = held_i[p] == shadow_held[p];
+      quota_kept[p]  = held_i[p] <= part_cfg_i[p].tag_quota;
+      held_match[p]  = held_i[p] == shadow_held[p];
       ghost_match[p] = held_i[p] == ghost_q[p];
-      tally_match[p] = ghost_q[p] == shadow_held[p];
-      // The quota copy is zero in the first cycle out of reset, then follows the setting
-      claim_kept[p] = (claimed[p] <= {1'b0, quota_i[p]}) &&
-                      (run_q ? (quota_i[p] == part_cfg_i[p].tag_quota) : (quota_i[p] == '0));
+      tally_match[p] = (ghost_q[p] == shadow_held[p]) && (prefix_q[Tags-1][p] == ghost_q[p]);
+      for (int k = 0; k < Tags; k++) begin
+        prefix_match[k][p] = (prefix_q[k][p] == ((k == 0) ? '0 : prefix_q[(k == 0) ? 0 : k-1][p]) +
+                              TagCountW'((shadow_q[k] != SH_FREE) && (owner_q[k] == part_t'(p))));
+      end
+      claim_kept[p] = (claimed[p] <= {1'b0, quota_i[p]});
+      // The quota copy is zero in the first cycle out of reset, then follows the fixed setting
+      copy_kept[p]  = run_q ? (quota_i[p] == part_cfg_i[p].tag_quota) : (quota_i[p] == '0);
     end
-    for (int t = 0; t < NumMemTags; t++) begin
+    for (int t = 0; t < Tags; t++) begin
       returned_match[t] = (shadow_q[t] != SH_RETURNED) ||
                           (answer_q && (answer_part_q == owner_q[t]) &&
                            (answer_tag_q == MemTagW'(t)));
     end
-    for (int p = 0; p < NumParts; p++) begin
-      logic [TagCountW-1:0] group_sum;
-      group_sum = '0;
-      for (int g = 0; g < NumGroups; g++) begin
-        logic [GroupCountW-1:0] group_held;
-        group_held = '0;
-        for (int i = 0; i < GroupTags; i++) begin
-          group_held += GroupCountW'((shadow_q[g*GroupTags+i] != SH_FREE) &&
-                                     (owner_q[g*GroupTags+i] == part_t'(p)));
-        end
-        group_match[g][p] = (group_held == group_ghost_q[g][p]);
-        group_sum += TagCountW'(group_ghost_q[g][p]);
-      end
-      sum_match[p] = (group_sum == ghost_q[p]);
-    end
+    answer_returned = !answer_q ||
+                      ((32'(answer_tag_q) < Tags) && (shadow_q[answer_tag_q] == SH_RETURNED));
+    // The sender releases the tag it picked in the cycle before and keeps it as one bit per tag too
+    hot_follows = (release_valid_i == pick_i) && (!pick_i || (release_tag_i == pick_tag_i)) &&
+                  (pick_hot_i == (pick_i ? (Tags'(1) << pick_tag_i) : '0));
     answer_match = (answer_q == (r_valid_i && r_owned_i)) &&
                    (!answer_q || ((answer_part_q == r_info_i[InfoW-1-:PartW]) &&
                                   (answer_tag_q == r_tag_i)));
     r_match = 1'b1;
-    for (int t = 0; t < NumMemTags; t++) begin
+    for (int t = 0; t < Tags; t++) begin
       if ((shadow_q[t] == SH_RETURNED) != (r_valid_i && r_owned_i && (r_tag_i == MemTagW'(t)))) begin
         r_match = 1'b0;
       end
     end
-    if (r_valid_i && r_owned_i &&
-        (r_info_i[InfoW-1-:PartW] != owner_q[r_tag_i] || table_state_i[r_tag_i] != TableOutstanding)) begin
+    if (r_valid_i && r_owned_i && ((32'(r_tag_i) >= Tags) ||
+        (r_info_i[InfoW-1-:PartW] != owner_q[r_tag_i]) ||
+        (table_state_i[r_tag_i] != TableOutstanding))) begin
       r_match = 1'b0;
     end
   end
 
 `ifdef FORMAL
-  // Check tag ownership, and the invariants that make it inductive. The count proof takes
-  // these as proved and checks the counts on top of them.
-`ifdef KSC_FORMAL_COUNTS
-  `define KSC_OWNERSHIP_CHECK assume
-`else
-  `define KSC_OWNERSHIP_CHECK assert
-`endif
-
-`ifdef KSC_FORMAL_TALLY
-  // Check the shadow tally alone. The inputs of this module are cut free, and only the order
-  // of a tag's life is assumed, which the ownership proof shows for the design.
+  // Check tag ownership and the invariants that make it inductive. Unless only the ownership is
+  // asked for, check the tally, the held counts and the quota too.
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      assume (!take_valid_i || (shadow_q[take_tag_i] == SH_FREE));
-      assume (!accept || (shadow_q[req_tag_i] == SH_PRESENTED));
-      assume (!buf_wr_valid_i || (shadow_q[buf_wr_tag_i] == SH_RETURNED));
-      assume (!release_valid_i || (shadow_q[release_tag_i] == SH_BUFFERED));
-      assert (&group_match);
-      assert (&sum_match);
-      assert (&returned_match);
-      assert (!answer_q || (shadow_q[answer_tag_q] == SH_RETURNED));
-    end
-  end
-`else
-  always @(posedge clk_i) begin
-    if (rst_ni) begin
-      `KSC_OWNERSHIP_CHECK(!take_valid_i || (shadow_q[take_tag_i] == SH_FREE));
-      `KSC_OWNERSHIP_CHECK(!accept || (shadow_q[req_tag_i] == SH_PRESENTED));
-      `KSC_OWNERSHIP_CHECK(!buf_wr_valid_i || (shadow_q[buf_wr_tag_i] == SH_RETURNED));
-      `KSC_OWNERSHIP_CHECK(!release_valid_i || (shadow_q[release_tag_i] == SH_BUFFERED));
-      `KSC_OWNERSHIP_CHECK(&shadow_legal);
-      `KSC_OWNERSHIP_CHECK(&free_match);
-      `KSC_OWNERSHIP_CHECK(&table_match);
-      `KSC_OWNERSHIP_CHECK(r_match);
-      `KSC_OWNERSHIP_CHECK(presented == (MemTagW + 1)'(req_valid_i));
-      `KSC_OWNERSHIP_CHECK(!req_valid_i || (shadow_q[req_tag_i] == SH_PRESENTED));
-      `KSC_OWNERSHIP_CHECK(idle_seen_i || all_free);
-`ifdef KSC_FORMAL_COUNTS
-      // Take the tally, which the tally proof shows, as given
-      assume (&group_match);
-      assume (&sum_match);
-      assume (&returned_match);
-      assume (!answer_q || (shadow_q[answer_tag_q] == SH_RETURNED));
-`endif
+      assert (!take_valid_i || (shadow_q[take_tag_i] == SH_FREE));
+      assert (!accept || (shadow_q[req_tag_i] == SH_PRESENTED));
+      assert (!buf_wr_valid_i || (shadow_q[buf_wr_tag_i] == SH_RETURNED));
+      assert (!release_valid_i || (shadow_q[release_tag_i] == SH_BUFFERED));
+      assert (&shadow_legal);
+      assert (&free_match);
+      assert (&table_match);
+      assert (r_match);
+      assert (presented == (MemTagW + 1)'(req_valid_i));
+      assert (!req_valid_i || (32'(req_tag_i) < Tags));
+      assert (!req_valid_i || (shadow_q[req_tag_i] == SH_PRESENTED));
+      assert (idle_seen_i || all_free);
+      assert (hot_follows);
 `ifndef KSC_FORMAL_OWNERSHIP
+      assert (&returned_match);
+      assert (answer_returned);
       assert (answer_match);
+      assert (&prefix_match);
+      assert (&tally_match);
       assert (&ghost_match);
+      assert (&held_match);
       assert (&quota_kept);
       assert (&claim_kept);
-`ifndef KSC_FORMAL_COUNTS
-      assert (&held_match);
-      assert (&tally_match);
-`endif
+      assert (&copy_kept);
 `endif
     end
   end
-`endif
-
-  `undef KSC_OWNERSHIP_CHECK
 `else
   NoTagTakenTwice :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -306,12 +275,37 @@ module ksc_mem_tags_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) &ghost_match);
   TallyCountsTags :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &tally_match);
+  PrefixCountsTags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &prefix_match);
   QuotaNeverExceeded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &quota_kept);
   NoTagBeforeIdle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) idle_seen_i || all_free);
   OnePresentedTag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) presented == (MemTagW + 1)'(req_valid_i));
+  PresentedTagShadowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i |-> (32'(req_tag_i) < Tags) && (shadow_q[req_tag_i] == SH_PRESENTED));
+  PickedTagOneHot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hot_follows);
+  ShadowStateLegal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &shadow_legal);
+  TableFollowsShadow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &table_match);
+  ResponseStageFollowsShadow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_match);
+  ReturnedOnlyAnswered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &returned_match);
+  AnswerLeavesReturned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_returned);
+  ClaimWithinQuota :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &claim_kept);
+  for (genvar p = 0; p < NumParts; p++) begin : g_quota_copy
+    QuotaCopyLoaded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) run_q |-> quota_i[p] == $past(
+        part_cfg_i[p].tag_quota
+    ));
+  end
 `endif
 
 endmodule

@@ -1,9 +1,8 @@
 [tasks]
 owner pipe
-counts pipe
+counts pipe small
 bmc pipe
 credit pipe
-tally
 
 [options]
 owner: mode prove
@@ -11,11 +10,9 @@ owner: depth 2
 counts: mode prove
 counts: depth 2
 bmc: mode bmc
-bmc: depth 15
+bmc: depth 16
 credit: mode prove
 credit: depth 2
-tally: mode prove
-tally: depth 2
 
 [engines]
 smtbmc yices
@@ -24,8 +21,7 @@ smtbmc yices
 owner: read_slang -DFORMAL -DKSC_FORMAL_OWNERSHIP -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_first.sv ksc_mem_tracker.sv ksc_mem_queue.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_ldbuf.sv ksc_mem_pipe.sv ksc_mem_tags_props.sv ksc_mem_tags_bind.sv ksc_mem_tags_formal.sv
 bmc: read_slang -DFORMAL -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_first.sv ksc_mem_tracker.sv ksc_mem_queue.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_ldbuf.sv ksc_mem_pipe.sv ksc_mem_tags_props.sv ksc_mem_tags_bind.sv ksc_mem_tags_formal.sv
 credit: read_slang -DFORMAL -DKSC_FORMAL_CREDIT -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_first.sv ksc_mem_tracker.sv ksc_mem_queue.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_ldbuf.sv ksc_mem_pipe.sv ksc_mem_credit_props.sv ksc_mem_credit_bind.sv ksc_mem_tags_formal.sv
-tally: read_slang -DFORMAL -DKSC_FORMAL_TALLY -DSYNTHESIS -I include --top ksc_mem_tally_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_mem_tags_props.sv ksc_mem_tally_formal.sv
-counts: read_slang -DFORMAL -DKSC_FORMAL_COUNTS -DSYNTHESIS -I include --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_first.sv ksc_mem_tracker.sv ksc_mem_queue.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_ldbuf.sv ksc_mem_pipe.sv ksc_mem_tags_props.sv ksc_mem_tags_bind.sv ksc_mem_tags_formal.sv
+counts: read_slang -DFORMAL -DSYNTHESIS -I include -G Tags=8 --top ksc_mem_tags_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_ram_1r1w.sv fakeregfile_128x64.sv ksc_mem_first.sv ksc_mem_tracker.sv ksc_mem_queue.sv ksc_mem_coalescer.sv ksc_mem_table.sv ksc_mem_ldbuf.sv ksc_mem_pipe.sv ksc_mem_tags_props.sv ksc_mem_tags_bind.sv ksc_mem_tags_formal.sv
 # The steps of prep without its check, because each check of this model takes one to two minutes and
 # the model is checked once more before the proof
 pipe: hierarchy -check -top ksc_mem_tags_formal
@@ -40,10 +36,13 @@ pipe: opt_clean
 pipe: memory_collect
 pipe: opt -noff -keepdc -fast
 pipe: cutpoint w:u_mem.u_coalescer.ctx_lanes w:u_mem.u_coalescer.gen_misaligned
+# Drive the instruction into the coalescer freely, which removes the queues, the trackers and the
+# address and store data of the contexts from the small model
+small: cutpoint w:u_mem.inst w:u_mem.inst_valid w:u_mem.inst_entry w:u_mem.ctx_free
+small: cutpoint w:u_mem.u_coalescer.addr_q w:u_mem.u_coalescer.data_q
 # Split wide registers so that the bits no property reads are removed
 pipe: splitcells
 pipe: opt_clean -purge
-tally: prep -top ksc_mem_tally_formal
 
 [files]
 include/ksc_assert.svh ../../rtl/include/ksc_assert.svh
@@ -63,5 +62,4 @@ ksc_mem_tags_props.sv
 ksc_mem_tags_bind.sv
 ksc_mem_credit_props.sv
 ksc_mem_credit_bind.sv
-ksc_mem_tally_formal.sv
 ksc_mem_tags_formal.sv

@@ -4,48 +4,50 @@
 
 module ksc_mem_coalescer
   import ksc_pkg::*;
-(
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        inst_valid_i,
+#(
+    parameter int unsigned Tags = NumMemTags
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      inst_valid_i,
     // The valid bit of the instruction is carried by inst_valid_i
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mem_in_t                                     inst_i,
+    input  mem_in_t                                   inst_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [      TrkW-1:0]                inst_entry_i,
-    input  rank_t                                       rank_i,
-    input  part_cfg_t   [  NumParts-1:0]                part_cfg_i,
-    input  logic        [  NumParts-1:0]                part_flush_i,
-    input  logic        [  NumParts-1:0][TagCountW-1:0] held_i,
-    input  logic        [NumMemTags-1:0]                tag_free_i,
-    input  logic                                        req_enable_i,
-    output logic                                        mem_req_valid_o,
-    output mem_req_t                                    mem_req_o,
-    input  logic                                        mem_req_ready_i,
-    output logic                                        done_valid_o,
-    output slot_t                                       done_slot_o,
-    output logic        [      TrkW-1:0]                done_entry_o,
-    output trap_cause_e                                 done_cause_o,
-    output logic                                        line_valid_o,
-    output slot_t                                       line_slot_o,
-    output logic        [      TrkW-1:0]                line_entry_o,
-    output logic                                        line_last_o,
-    output logic                                        take_valid_o,
-    output logic        [   MemTagW-1:0]                take_tag_o,
-    output part_t                                       take_part_o,
-    output slot_t                                       take_slot_o,
-    output logic        [      TrkW-1:0]                take_entry_o,
-    output logic                                        take_load_o,
-    output logic        [     BankW-1:0]                take_bank_o,
-    output logic        [      RowW-1:0]                take_row_o,
-    output logic                                        take_reclaimed_o,
-    output mask_t                                       take_lanes_o,
-    output logic        [  WarpSize-1:0][    LaneW-1:0] take_offsets_o,
-    output logic                                        accept_valid_o,
-    output logic        [   MemTagW-1:0]                accept_tag_o,
-    output logic                                        accept_orphan_o,
-    output logic        [  NumParts-1:0]                ctx_free_o,
-    output logic        [  NumParts-1:0]                part_busy_o
+    input  logic        [    TrkW-1:0]                inst_entry_i,
+    input  rank_t                                     rank_i,
+    input  part_cfg_t   [NumParts-1:0]                part_cfg_i,
+    input  logic        [NumParts-1:0]                part_flush_i,
+    input  logic        [NumParts-1:0][TagCountW-1:0] held_i,
+    input  logic        [    Tags-1:0]                tag_free_i,
+    input  logic                                      req_enable_i,
+    output logic                                      mem_req_valid_o,
+    output mem_req_t                                  mem_req_o,
+    input  logic                                      mem_req_ready_i,
+    output logic                                      done_valid_o,
+    output slot_t                                     done_slot_o,
+    output logic        [    TrkW-1:0]                done_entry_o,
+    output trap_cause_e                               done_cause_o,
+    output logic                                      line_valid_o,
+    output slot_t                                     line_slot_o,
+    output logic        [    TrkW-1:0]                line_entry_o,
+    output logic                                      line_last_o,
+    output logic                                      take_valid_o,
+    output logic        [ MemTagW-1:0]                take_tag_o,
+    output part_t                                     take_part_o,
+    output slot_t                                     take_slot_o,
+    output logic        [    TrkW-1:0]                take_entry_o,
+    output logic                                      take_load_o,
+    output logic        [   BankW-1:0]                take_bank_o,
+    output logic        [    RowW-1:0]                take_row_o,
+    output logic                                      take_reclaimed_o,
+    output mask_t                                     take_lanes_o,
+    output logic        [WarpSize-1:0][    LaneW-1:0] take_offsets_o,
+    output logic                                      accept_valid_o,
+    output logic        [ MemTagW-1:0]                accept_tag_o,
+    output logic                                      accept_orphan_o,
+    output logic        [NumParts-1:0]                ctx_free_o,
+    output logic        [NumParts-1:0]                part_busy_o
 );
 
   import ksc_isa_pkg::*;
@@ -252,7 +254,7 @@ module ksc_mem_coalescer
   always_comb begin
     tag_any  = 1'b0;
     tag_pick = '0;
-    for (int t = NumMemTags - 1; t >= 0; t--) begin
+    for (int t = Tags - 1; t >= 0; t--) begin
       if (tag_free_i[t]) begin
         tag_any  = 1'b1;
         tag_pick = MemTagW'(t);

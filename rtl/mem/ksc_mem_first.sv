@@ -10,7 +10,8 @@ module ksc_mem_first #(
     input  logic            rst_ni,
     input  logic [   N-1:0] bits_i,
     output logic            any_o,
-    output logic [IdxW-1:0] idx_o
+    output logic [IdxW-1:0] idx_o,
+    output logic [   N-1:0] hot_o
 );
 
   // Reduce in a balanced tree, because a priority chain over many bits is too slow
@@ -34,7 +35,32 @@ module ksc_mem_first #(
     idx_o = index[0];
   end
 
+  // Mark the lowest set bit too: a bit is the first when no lower sibling subtree on its path
+  // holds a set bit
+  logic [Levels:0][Leaves-1:0] level_any;
+
+  always_comb begin
+    level_any = '0;
+    level_any[0] = Leaves'(bits_i);
+    for (int level = 0; level < Levels; level++) begin
+      for (int i = 0; i < (Leaves >> (level + 1)); i++) begin
+        level_any[level+1][i] = level_any[level][2*i] || level_any[level][2*i+1];
+      end
+    end
+    for (int i = 0; i < N; i++) begin
+      logic blocked;
+      blocked = 1'b0;
+      for (int level = 0; level < Levels; level++) begin
+        if (((i >> level) & 1) != 0) begin
+          blocked = blocked || level_any[level][(i>>level)-1];
+        end
+      end
+      hot_o[i] = bits_i[i] && !blocked;
+    end
+  end
+
   `KSC_ASSERT_IF(FirstIsSet, any_o, bits_i[idx_o])
   `KSC_ASSERT_IF(NoneBelowFirst, any_o, (bits_i & ((N'(1) << idx_o) - N'(1))) == '0)
+  `KSC_ASSERT(HotIsFirst, hot_o == (any_o ? (N'(1) << idx_o) : '0))
 
 endmodule

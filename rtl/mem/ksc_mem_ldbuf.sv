@@ -4,41 +4,44 @@
 
 module ksc_mem_ldbuf
   import ksc_pkg::*;
-(
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  rank_t                                  rank_i,
-    input  logic       [  NumParts-1:0]            part_flush_i,
-    input  logic                                   buf_wr_valid_i,
-    input  logic       [   MemTagW-1:0]            buf_wr_tag_i,
-    input  mask_t                                  buf_wr_mask_i,
-    input  warp_data_t                             buf_wr_data_i,
-    output logic                                   release_valid_o,
-    output logic       [   MemTagW-1:0]            release_tag_o,
-    input  logic       [NumMemTags-1:0]            tag_buffered_i,
-    input  logic       [NumMemTags-1:0]            tag_waiting_i,
-    input  part_t      [NumMemTags-1:0]            tag_part_i,
-    input  slot_t      [NumMemTags-1:0]            tag_slot_i,
-    input  logic       [NumMemTags-1:0][ TrkW-1:0] tag_entry_i,
-    input  logic       [NumMemTags-1:0][BankW-1:0] tag_bank_i,
-    input  logic       [NumMemTags-1:0][ RowW-1:0] tag_row_i,
-    input  logic       [NumMemTags-1:0]            tag_reclaimed_i,
-    output ld_wr_t                                 ld_wr_o,
-    input  logic       [  NumBanks-1:0]            ld_wr_free_i,
-    output ld_lend_t   [  NumBanks-1:0]            ld_lend_o,
-    output logic       [  NumBanks-1:0]            ld_done_valid_o,
-    output slot_t      [  NumBanks-1:0]            ld_done_slot_o,
-    output logic       [  NumBanks-1:0][ TrkW-1:0] ld_done_entry_o,
-    output logic       [  NumBanks-1:0][DataW-1:0] ld_done_sig_o,
-    output logic       [  NumParts-1:0]            part_busy_o
+#(
+    parameter int unsigned Tags = NumMemTags
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  rank_t                                rank_i,
+    input  logic       [NumParts-1:0]            part_flush_i,
+    input  logic                                 buf_wr_valid_i,
+    input  logic       [ MemTagW-1:0]            buf_wr_tag_i,
+    input  mask_t                                buf_wr_mask_i,
+    input  warp_data_t                           buf_wr_data_i,
+    output logic                                 release_valid_o,
+    output logic       [ MemTagW-1:0]            release_tag_o,
+    input  logic       [    Tags-1:0]            tag_buffered_i,
+    input  logic       [    Tags-1:0]            tag_waiting_i,
+    input  part_t      [    Tags-1:0]            tag_part_i,
+    input  slot_t      [    Tags-1:0]            tag_slot_i,
+    input  logic       [    Tags-1:0][ TrkW-1:0] tag_entry_i,
+    input  logic       [    Tags-1:0][BankW-1:0] tag_bank_i,
+    input  logic       [    Tags-1:0][ RowW-1:0] tag_row_i,
+    input  logic       [    Tags-1:0]            tag_reclaimed_i,
+    output ld_wr_t                               ld_wr_o,
+    input  logic       [NumBanks-1:0]            ld_wr_free_i,
+    output ld_lend_t   [NumBanks-1:0]            ld_lend_o,
+    output logic       [NumBanks-1:0]            ld_done_valid_o,
+    output slot_t      [NumBanks-1:0]            ld_done_slot_o,
+    output logic       [NumBanks-1:0][ TrkW-1:0] ld_done_entry_o,
+    output logic       [NumBanks-1:0][DataW-1:0] ld_done_sig_o,
+    output logic       [NumParts-1:0]            part_busy_o
 );
 
+  localparam int unsigned TagW = (Tags > 1) ? $clog2(Tags) : 1;
   localparam int unsigned NumClass = 2 * NumParts;
   localparam int unsigned ClassW = PartW + 1;
   localparam int unsigned BufW = WarpSize * DataW + WarpSize;
   // The wrapper builds only whole 128-word macros, so the buffer is made that deep and the tags
   // use its lower half.
-  localparam int unsigned BufDepth = 2 * NumMemTags;
+  localparam int unsigned BufDepth = 2 * Tags;
   localparam int unsigned BufAddrW = $clog2(BufDepth);
   localparam int unsigned RecordW = (LdWrSlots > 1) ? $clog2(LdWrSlots) : 1;
 
@@ -72,31 +75,38 @@ module ksc_mem_ldbuf
 
   // Places per bank in the writeback arbiter. A load picked in the cycle before takes its place
   // only now, so while it is on its way every bank keeps one place back for it, which keeps the
-  // picked load's bank off the search. The free check is registered from the next place count and
-  // the pick, because the pick register fans out too widely to start the search.
+  // picked load's bank off the search. Each tag keeps its own registered copy of the place count
+  // of its bank, as one and two places free, so the search starts without a bank select and the
+  // pick register only chooses between the two. The copy follows the bank the tag had in the cycle
+  // before, which is its bank from the cycle after its take.
   logic [NumBanks-1:0][LdWrSlotW-1:0] places_q, places_d;
-  logic [NumBanks-1:0] place_free_q;
+  logic [Tags-1:0] tag_one_q;
+  logic [Tags-1:0] tag_two_q;
+  logic [Tags-1:0] tag_place;
   logic pick_q;
   logic pick_dead_q;
-  logic [MemTagW-1:0] pick_tag_q;
+  logic [TagW-1:0] pick_tag_q;
+  logic [Tags-1:0] pick_hot_q;
+
+  assign tag_place = (pick_q && !pick_dead_q) ? tag_two_q : tag_one_q;
 
   // Sort the buffered loads into dead ones and ones whose bank has a place, by class
-  logic [NumMemTags-1:0] dead;
-  logic [NumMemTags-1:0] ready;
-  logic [NumMemTags-1:0][ClassW-1:0] tag_class;
+  logic [Tags-1:0] dead;
+  logic [Tags-1:0] ready;
+  logic [Tags-1:0][ClassW-1:0] tag_class;
   logic [NumClass-1:0] class_any;
 
   always_comb begin
-    for (int t = 0; t < NumMemTags; t++) begin
+    for (int t = 0; t < Tags; t++) begin
       logic waiting;
-      waiting = tag_buffered_i[t] && !(pick_q && (pick_tag_q == MemTagW'(t)));
+      waiting = tag_buffered_i[t] && !pick_hot_q[t];
       dead[t] = waiting && flush_q[tag_part_i[t]];
-      ready[t] = waiting && !flush_q[tag_part_i[t]] && place_free_q[tag_bank_i[t]];
+      ready[t] = waiting && !flush_q[tag_part_i[t]] && tag_place[t];
       tag_class[t] = {tag_part_i[t], tag_reclaimed_i[t]};
     end
     for (int c = 0; c < NumClass; c++) begin
-      logic [NumMemTags-1:0] member;
-      for (int t = 0; t < NumMemTags; t++) begin
+      logic [Tags-1:0] member;
+      for (int t = 0; t < Tags; t++) begin
         member[t] = ready[t] && (tag_class[t] == ClassW'(c));
       end
       class_any[c] = |member;
@@ -145,63 +155,71 @@ module ksc_mem_ldbuf
 
   // Serve the tags of the best class round robin: the first at or after the pointer, else the first.
   // When that class has no ready load left, take the first ready load of any class.
-  logic [NumMemTags-1:0] send_req;
-  logic [NumMemTags-1:0] rr_mask_q;
+  logic [Tags-1:0] send_req;
+  logic [Tags-1:0] rr_mask_q;
   logic above_any;
-  logic [MemTagW-1:0] above_tag;
+  logic [TagW-1:0] above_tag;
   logic first_any;
-  logic [MemTagW-1:0] first_tag;
+  logic [TagW-1:0] first_tag;
   logic other_any;
-  logic [MemTagW-1:0] other_tag;
+  logic [TagW-1:0] other_tag;
   logic drop_valid;
-  logic [MemTagW-1:0] drop_tag;
+  logic [TagW-1:0] drop_tag;
   logic send_valid;
-  logic [MemTagW-1:0] send_tag;
+  logic [TagW-1:0] send_tag;
+  logic [Tags-1:0] above_hot;
+  logic [Tags-1:0] first_hot;
+  logic [Tags-1:0] other_hot;
+  logic [Tags-1:0] drop_hot;
 
   always_comb begin
-    for (int t = 0; t < NumMemTags; t++) begin
+    for (int t = 0; t < Tags; t++) begin
       send_req[t] = ready[t] && class_best_q[tag_class[t]];
     end
   end
 
   ksc_mem_first #(
-      .N(NumMemTags)
+      .N(Tags)
   ) u_first_above (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .bits_i(send_req & rr_mask_q),
       .any_o (above_any),
-      .idx_o (above_tag)
+      .idx_o (above_tag),
+      .hot_o (above_hot)
   );
 
   ksc_mem_first #(
-      .N(NumMemTags)
+      .N(Tags)
   ) u_first_send (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .bits_i(send_req),
       .any_o (first_any),
-      .idx_o (first_tag)
+      .idx_o (first_tag),
+      .hot_o (first_hot)
   );
 
   ksc_mem_first #(
-      .N(NumMemTags)
+      .N(Tags)
   ) u_first_other (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .bits_i(ready),
       .any_o (other_any),
-      .idx_o (other_tag)
+      .idx_o (other_tag),
+      .hot_o (other_hot)
   );
 
   ksc_mem_first #(
-      .N(NumMemTags)
+      .N(Tags)
   ) u_first_dead (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .bits_i(dead),
       .any_o (drop_valid),
-      .idx_o (drop_tag)
+      .idx_o (drop_tag),
+      .hot_o (drop_hot)
   );
 
   assign send_valid = other_any && !drop_valid;
@@ -213,7 +231,7 @@ module ksc_mem_ldbuf
     if (!rst_ni) begin
       rr_mask_q <= '1;
     end else if (pick_q && !pick_dead_q) begin
-      for (int t = 0; t < NumMemTags; t++) begin
+      for (int t = 0; t < Tags; t++) begin
         rr_mask_q[t] <= (t > int'(pick_tag_q));
       end
     end
@@ -222,7 +240,7 @@ module ksc_mem_ldbuf
   // Free the tag in the cycle after its data left the buffer or was dropped. It stays buffered in
   // the table until then and is kept out of the search by the pick register.
   assign release_valid_o = pick_q;
-  assign release_tag_o   = pick_tag_q;
+  assign release_tag_o   = MemTagW'(pick_tag_q);
 
   // Read the picked load and note what its write needs
   localparam int unsigned ZeroW = BufW;
@@ -264,6 +282,22 @@ module ksc_mem_ldbuf
     end
   end
 
+  // Keep the picked tag as one bit per tag as well, so the search leaves it out without a decode
+  // of the pick register at its start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_hot_q <= '0;
+    end else if (drop_valid) begin
+      pick_hot_q <= drop_hot;
+    end else if (above_any) begin
+      pick_hot_q <= above_hot;
+    end else if (first_any) begin
+      pick_hot_q <= first_hot;
+    end else begin
+      pick_hot_q <= other_hot;
+    end
+  end
+
   // Look the picked tag up in the cycle after, while the table still holds it as buffered
   assign pick_bank = tag_bank_i[pick_tag_q];
   assign pick_row = tag_row_i[pick_tag_q];
@@ -298,8 +332,8 @@ module ksc_mem_ldbuf
     for (int k = 0; k < NumBanks; k++) begin
       logic [NumClass-1:0] want;
       for (int c = 0; c < NumClass; c++) begin
-        logic [NumMemTags-1:0] member;
-        for (int t = 0; t < NumMemTags; t++) begin
+        logic [Tags-1:0] member;
+        for (int t = 0; t < Tags; t++) begin
           member[t] = (tag_buffered_i[t] || tag_waiting_i[t]) && (tag_bank_i[t] == BankW'(k)) &&
                       (tag_class[t] == ClassW'(c));
         end
@@ -431,14 +465,27 @@ module ksc_mem_ldbuf
     end
   end
 
+  // Copy the next place count of its bank to every tag
+  logic [NumBanks-1:0] one_free;
+  logic [NumBanks-1:0] two_free;
+
+  always_comb begin
+    for (int k = 0; k < NumBanks; k++) begin
+      one_free[k] = (places_d[k] > LdWrSlotW'(0));
+      two_free[k] = (places_d[k] > LdWrSlotW'(1));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      places_q <= '{default: LdWrSlotW'(LdWrSlots)};
-      place_free_q <= '1;
+      places_q  <= '{default: LdWrSlotW'(LdWrSlots)};
+      tag_one_q <= '1;
+      tag_two_q <= '1;
     end else begin
       places_q <= places_d;
-      for (int k = 0; k < NumBanks; k++) begin
-        place_free_q[k] <= (places_d[k] > LdWrSlotW'(send_valid));
+      for (int t = 0; t < Tags; t++) begin
+        tag_one_q[t] <= one_free[tag_bank_i[t]];
+        tag_two_q[t] <= two_free[tag_bank_i[t]];
       end
     end
   end
@@ -470,12 +517,17 @@ module ksc_mem_ldbuf
 
   `KSC_ASSERT_IF(BufferEntryFree, buf_wr_valid_i, !tag_buffered_i[buf_wr_tag_i])
   `KSC_ASSERT_IF(SendOnlyBuffered, send_valid, tag_buffered_i[send_tag])
-  `KSC_ASSERT_IF(SendHasPlace, send_valid, place_free_q[tag_bank_i[send_tag]])
+  `KSC_ASSERT_IF(SendHasPlace, send_valid,
+                 places_q[tag_bank_i[send_tag]] > LdWrSlotW'(pick_q && !pick_dead_q))
   `KSC_ASSERT_IF(SentHasPlace, pick_send, places_q[pick_bank] != '0)
   `KSC_ASSERT_IF(SendReady, send_valid, ready[send_tag])
+  `KSC_ASSERT(PickHotMatchesTag, pick_hot_q == (pick_q ? (Tags'(1) << pick_tag_q) : '0))
+  for (genvar t = 0; t < Tags; t++) begin : g_tag
+    `KSC_ASSERT_IF(PlaceFreeMatchesCount, tag_buffered_i[t],
+                   (tag_one_q[t] == (places_q[tag_bank_i[t]] > LdWrSlotW'(0))) &&
+                   (tag_two_q[t] == (places_q[tag_bank_i[t]] > LdWrSlotW'(1))))
+  end
   for (genvar k = 0; k < NumBanks; k++) begin : g_bank
-    `KSC_ASSERT(PlaceFreeMatchesCount,
-                place_free_q[k] == (places_q[k] > LdWrSlotW'(pick_q && !pick_dead_q)))
     `KSC_ASSERT(BankPlacesConserved, 32'(places_q[k]) + count_bits(rec_used_q[k]) == LdWrSlots)
     `KSC_ASSERT_IF(FreeHasRecord, ld_wr_free_i[k], rec_used_q[k][rec_head_q[k]])
   end

@@ -4,7 +4,9 @@
 
 module ksc_mem_pipe
   import ksc_pkg::*;
-(
+#(
+    parameter int unsigned Tags = NumMemTags
+) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     output logic                                      mem_req_valid_o,
@@ -51,7 +53,10 @@ module ksc_mem_pipe
   slot_t [NumBanks-1:0] ld_done_slot;
   logic [NumBanks-1:0][TrkW-1:0] ld_done_entry;
   logic [NumBanks-1:0][DataW-1:0] ld_done_sig;
-  logic [NumParts-1:0] tracker_busy;
+  logic [NumParts-1:0] queue_busy;
+  logic [NumParts-1:0] coal_busy;
+  logic [NumParts-1:0] table_busy;
+  logic [NumParts-1:0] ldbuf_busy;
 
   ksc_mem_tracker u_tracker (
       .clk_i           (clk_i),
@@ -81,7 +86,11 @@ module ksc_mem_pipe
       .sb_clr_o        (sb_clr_o),
       .trk_avail_o     (trk_avail_o),
       .store_pending_o (store_pending_o),
-      .part_busy_o     (tracker_busy)
+      .queue_busy_i    (queue_busy),
+      .coal_busy_i     (coal_busy),
+      .table_busy_i    (table_busy),
+      .ldbuf_busy_i    (ldbuf_busy),
+      .part_busy_o     (part_busy_o)
   );
 
   // Instruction queues and credits
@@ -89,7 +98,6 @@ module ksc_mem_pipe
   logic inst_valid;
   mem_in_t inst;
   logic [TrkW-1:0] inst_entry;
-  logic [NumParts-1:0] queue_busy;
 
   ksc_mem_queue u_queue (
       .clk_i         (clk_i),
@@ -122,12 +130,12 @@ module ksc_mem_pipe
   logic accept_valid;
   logic [MemTagW-1:0] accept_tag;
   logic accept_orphan;
-  logic [NumMemTags-1:0] tag_free;
-  logic [NumParts-1:0][TagCountW-1:0] held;
+  logic [Tags-1:0] tag_free;
   logic req_enable;
-  logic [NumParts-1:0] coal_busy;
 
-  ksc_mem_coalescer u_coalescer (
+  ksc_mem_coalescer #(
+      .Tags(Tags)
+  ) u_coalescer (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .inst_valid_i    (inst_valid),
@@ -136,7 +144,7 @@ module ksc_mem_pipe
       .rank_i          (rank_i),
       .part_cfg_i      (part_cfg_i),
       .part_flush_i    (part_flush_i),
-      .held_i          (held),
+      .held_i          (tags_held_o),
       .tag_free_i      (tag_free),
       .req_enable_i    (req_enable),
       .mem_req_valid_o (mem_req_valid_o),
@@ -175,17 +183,18 @@ module ksc_mem_pipe
   warp_data_t buf_wr_data;
   logic release_valid;
   logic [MemTagW-1:0] release_tag;
-  logic [NumMemTags-1:0] tag_buffered;
-  logic [NumMemTags-1:0] tag_waiting;
-  part_t [NumMemTags-1:0] tag_part;
-  slot_t [NumMemTags-1:0] tag_slot;
-  logic [NumMemTags-1:0][TrkW-1:0] tag_entry;
-  logic [NumMemTags-1:0][BankW-1:0] tag_bank;
-  logic [NumMemTags-1:0][RowW-1:0] tag_row;
-  logic [NumMemTags-1:0] tag_reclaimed;
-  logic [NumParts-1:0] table_busy;
+  logic [Tags-1:0] tag_buffered;
+  logic [Tags-1:0] tag_waiting;
+  part_t [Tags-1:0] tag_part;
+  slot_t [Tags-1:0] tag_slot;
+  logic [Tags-1:0][TrkW-1:0] tag_entry;
+  logic [Tags-1:0][BankW-1:0] tag_bank;
+  logic [Tags-1:0][RowW-1:0] tag_row;
+  logic [Tags-1:0] tag_reclaimed;
 
-  ksc_mem_table u_table (
+  ksc_mem_table #(
+      .Tags(Tags)
+  ) u_table (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .take_valid_i    (take_valid),
@@ -228,17 +237,15 @@ module ksc_mem_pipe
       .rsp_done_entry_o(rsp_done_entry),
       .rsp_done_err_o  (rsp_done_err),
       .tag_free_o      (tag_free),
-      .held_o          (held),
+      .held_o          (tags_held_o),
       .part_busy_o     (table_busy),
       .unowned_o       (unowned_o)
   );
 
-  assign tags_held_o = held;
-
   // Load-data buffer and load writes
-  logic [NumParts-1:0] ldbuf_busy;
-
-  ksc_mem_ldbuf u_ldbuf (
+  ksc_mem_ldbuf #(
+      .Tags(Tags)
+  ) u_ldbuf (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .rank_i         (rank_i),
@@ -266,7 +273,5 @@ module ksc_mem_pipe
       .ld_done_sig_o  (ld_done_sig),
       .part_busy_o    (ldbuf_busy)
   );
-
-  assign part_busy_o = tracker_busy | queue_busy | coal_busy | table_busy | ldbuf_busy;
 
 endmodule

@@ -4,58 +4,60 @@
 
 module ksc_mem_table
   import ksc_pkg::*;
-(
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic                                       take_valid_i,
-    input  logic       [   MemTagW-1:0]                take_tag_i,
-    input  part_t                                      take_part_i,
-    input  slot_t                                      take_slot_i,
-    input  logic       [      TrkW-1:0]                take_entry_i,
-    input  logic                                       take_load_i,
-    input  logic       [     BankW-1:0]                take_bank_i,
-    input  logic       [      RowW-1:0]                take_row_i,
-    input  logic                                       take_reclaimed_i,
-    input  mask_t                                      take_lanes_i,
-    input  logic       [  WarpSize-1:0][    LaneW-1:0] take_offsets_i,
-    input  logic                                       accept_valid_i,
-    input  logic       [   MemTagW-1:0]                accept_tag_i,
-    input  logic                                       accept_orphan_i,
-    input  logic                                       mem_rsp_valid_i,
-    input  mem_rsp_t                                   mem_rsp_i,
-    output logic                                       mem_rsp_ready_o,
-    input  logic                                       mem_idle_i,
-    output logic                                       req_enable_o,
-    input  part_cfg_t  [  NumParts-1:0]                part_cfg_i,
-    input  logic       [  NumParts-1:0]                part_flush_i,
-    output logic                                       buf_wr_valid_o,
-    output logic       [   MemTagW-1:0]                buf_wr_tag_o,
-    output mask_t                                      buf_wr_mask_o,
-    output warp_data_t                                 buf_wr_data_o,
-    input  logic                                       release_valid_i,
-    input  logic       [   MemTagW-1:0]                release_tag_i,
-    output logic       [NumMemTags-1:0]                tag_buffered_o,
-    output logic       [NumMemTags-1:0]                tag_waiting_o,
-    output part_t      [NumMemTags-1:0]                tag_part_o,
-    output slot_t      [NumMemTags-1:0]                tag_slot_o,
-    output logic       [NumMemTags-1:0][     TrkW-1:0] tag_entry_o,
-    output logic       [NumMemTags-1:0][    BankW-1:0] tag_bank_o,
-    output logic       [NumMemTags-1:0][     RowW-1:0] tag_row_o,
-    output logic       [NumMemTags-1:0]                tag_reclaimed_o,
-    output logic                                       rsp_done_valid_o,
-    output slot_t                                      rsp_done_slot_o,
-    output logic       [      TrkW-1:0]                rsp_done_entry_o,
-    output logic                                       rsp_done_err_o,
-    output logic       [NumMemTags-1:0]                tag_free_o,
-    output logic       [  NumParts-1:0][TagCountW-1:0] held_o,
-    output logic       [  NumParts-1:0]                part_busy_o,
-    output fault_evt_t                                 unowned_o
+#(
+    parameter int unsigned Tags = NumMemTags
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     take_valid_i,
+    input  logic       [ MemTagW-1:0]                take_tag_i,
+    input  part_t                                    take_part_i,
+    input  slot_t                                    take_slot_i,
+    input  logic       [    TrkW-1:0]                take_entry_i,
+    input  logic                                     take_load_i,
+    input  logic       [   BankW-1:0]                take_bank_i,
+    input  logic       [    RowW-1:0]                take_row_i,
+    input  logic                                     take_reclaimed_i,
+    input  mask_t                                    take_lanes_i,
+    input  logic       [WarpSize-1:0][    LaneW-1:0] take_offsets_i,
+    input  logic                                     accept_valid_i,
+    input  logic       [ MemTagW-1:0]                accept_tag_i,
+    input  logic                                     accept_orphan_i,
+    input  logic                                     mem_rsp_valid_i,
+    input  mem_rsp_t                                 mem_rsp_i,
+    output logic                                     mem_rsp_ready_o,
+    input  logic                                     mem_idle_i,
+    output logic                                     req_enable_o,
+    input  part_cfg_t  [NumParts-1:0]                part_cfg_i,
+    input  logic       [NumParts-1:0]                part_flush_i,
+    output logic                                     buf_wr_valid_o,
+    output logic       [ MemTagW-1:0]                buf_wr_tag_o,
+    output mask_t                                    buf_wr_mask_o,
+    output warp_data_t                               buf_wr_data_o,
+    input  logic                                     release_valid_i,
+    input  logic       [ MemTagW-1:0]                release_tag_i,
+    output logic       [    Tags-1:0]                tag_buffered_o,
+    output logic       [    Tags-1:0]                tag_waiting_o,
+    output part_t      [    Tags-1:0]                tag_part_o,
+    output slot_t      [    Tags-1:0]                tag_slot_o,
+    output logic       [    Tags-1:0][     TrkW-1:0] tag_entry_o,
+    output logic       [    Tags-1:0][    BankW-1:0] tag_bank_o,
+    output logic       [    Tags-1:0][     RowW-1:0] tag_row_o,
+    output logic       [    Tags-1:0]                tag_reclaimed_o,
+    output logic                                     rsp_done_valid_o,
+    output slot_t                                    rsp_done_slot_o,
+    output logic       [    TrkW-1:0]                rsp_done_entry_o,
+    output logic                                     rsp_done_err_o,
+    output logic       [    Tags-1:0]                tag_free_o,
+    output logic       [NumParts-1:0][TagCountW-1:0] held_o,
+    output logic       [NumParts-1:0]                part_busy_o,
+    output fault_evt_t                               unowned_o
 );
 
   localparam int unsigned OffsetsW = WarpSize * (LaneW + 1);
   // The wrapper builds only whole 128-word macros, so the RAM is made that deep and the tags
   // use its lower half.
-  localparam int unsigned OffsetsDepth = 2 * NumMemTags;
+  localparam int unsigned OffsetsDepth = 2 * Tags;
   localparam int unsigned OffsetsAddrW = $clog2(OffsetsDepth);
 
   // Tag states
@@ -77,9 +79,9 @@ module ksc_mem_table
     logic             reclaimed;
   } tag_info_t;
 
-  tag_state_e [NumMemTags-1:0] state_q, state_d;
-  logic [NumMemTags-1:0] orphan_q, orphan_d;
-  tag_info_t [NumMemTags-1:0] info_q;
+  tag_state_e [Tags-1:0] state_q, state_d;
+  logic [Tags-1:0] orphan_q, orphan_d;
+  tag_info_t [Tags-1:0] info_q;
   logic [NumParts-1:0][TagCountW-1:0] held_q, held_d;
 
   // Wait for the memory side to drain after reset
@@ -100,6 +102,15 @@ module ksc_mem_table
 
   assign mem_rsp_ready_o = 1'b1;
   assign rsp_take = mem_rsp_valid_i && idle_seen_q;
+
+  // Treat a tag number above the table as not outstanding
+  logic rsp_known;
+
+  if (Tags < (1 << MemTagW)) begin : g_tag_range
+    assign rsp_known = (mem_rsp_i.tag < MemTagW'(Tags));
+  end else begin : g_tag_all
+    assign rsp_known = 1'b1;
+  end
 
   // Response register
   logic r_valid_q;
@@ -133,7 +144,7 @@ module ksc_mem_table
       if (rsp_take) begin
         r_tag_q  <= mem_rsp_i.tag;
         r_err_q  <= mem_rsp_i.err;
-        r_owned  <= (state_q[mem_rsp_i.tag] == TAG_OUTSTANDING) && !r_frees_tag;
+        r_owned  <= rsp_known && (state_q[mem_rsp_i.tag] == TAG_OUTSTANDING) && !r_frees_tag;
         r_orphan <= orphan_q[mem_rsp_i.tag];
       end
     end
@@ -214,7 +225,7 @@ module ksc_mem_table
     if (release_valid_i) begin
       state_d[release_tag_i] = TAG_FREE;
     end
-    for (int t = 0; t < NumMemTags; t++) begin
+    for (int t = 0; t < Tags; t++) begin
       if (part_flush_i[info_q[t].part] && (state_q[t] == TAG_OUTSTANDING)) begin
         orphan_d[t] = 1'b1;
       end
@@ -266,7 +277,7 @@ module ksc_mem_table
 
   // Report tag states and facts to the sender
   always_comb begin
-    for (int t = 0; t < NumMemTags; t++) begin
+    for (int t = 0; t < Tags; t++) begin
       tag_free_o[t] = (state_q[t] == TAG_FREE);
       tag_buffered_o[t] = (state_q[t] == TAG_BUFFERED);
       tag_waiting_o[t] = info_q[t].load && !orphan_q[t] &&
@@ -301,12 +312,11 @@ module ksc_mem_table
   end
 
   // Count tags held per partition from the state
-  function automatic logic [TagCountW-1:0] tags_of(input tag_state_e [NumMemTags-1:0] state,
-                                                   input tag_info_t [NumMemTags-1:0] info,
-                                                   input part_t part);
+  function automatic logic [TagCountW-1:0] tags_of(
+      input tag_state_e [Tags-1:0] state, input tag_info_t [Tags-1:0] info, input part_t part);
     logic [TagCountW-1:0] count;
     count = '0;
-    for (int t = 0; t < NumMemTags; t++) begin
+    for (int t = 0; t < Tags; t++) begin
       if ((state[t] != TAG_FREE) && (info[t].part == part)) begin
         count = count + 1'b1;
       end

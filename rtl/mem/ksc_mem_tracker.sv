@@ -36,6 +36,10 @@ module ksc_mem_tracker
     output sb_clr_t                               sb_clr_o,
     output logic        [NumSlots-1:0]            trk_avail_o,
     output logic        [NumSlots-1:0]            store_pending_o,
+    input  logic        [NumParts-1:0]            queue_busy_i,
+    input  logic        [NumParts-1:0]            coal_busy_i,
+    input  logic        [NumParts-1:0]            table_busy_i,
+    input  logic        [NumParts-1:0]            ldbuf_busy_i,
     output logic        [NumParts-1:0]            part_busy_o
 );
 
@@ -166,6 +170,12 @@ module ksc_mem_tracker
   logic pick_valid;
   logic [TrkIdW-1:0] pick;
 
+  // The retire pick needs the index only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumTrk-1:0] finished_hot;
+  logic [NumTrk-1:0] killed_hot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign finished = finished_q & trk_valid_q;
   assign killed   = killed_q & trk_valid_q;
 
@@ -176,7 +186,8 @@ module ksc_mem_tracker
       .rst_ni(rst_ni),
       .bits_i(finished),
       .any_o (finished_any),
-      .idx_o (finished_pick)
+      .idx_o (finished_pick),
+      .hot_o (finished_hot)
   );
 
   ksc_mem_first #(
@@ -186,7 +197,8 @@ module ksc_mem_tracker
       .rst_ni(rst_ni),
       .bits_i(killed),
       .any_o (killed_any),
-      .idx_o (killed_pick)
+      .idx_o (killed_pick),
+      .hot_o (killed_hot)
   );
 
   assign pick_valid = finished_any || killed_any;
@@ -380,9 +392,9 @@ module ksc_mem_tracker
   assign trk_avail_o = trk_avail_q;
   assign store_pending_o = store_pending_q;
 
-  // Report partitions holding entries
+  // Report partitions holding entries, or holding anything elsewhere in the pipe
   always_comb begin
-    part_busy_o = '0;
+    part_busy_o = queue_busy_i | coal_busy_i | table_busy_i | ldbuf_busy_i;
     for (int i = 0; i < NumTrk; i++) begin
       if (trk_valid_q[i]) begin
         part_busy_o[trk_part_q[i]] = 1'b1;

@@ -35,14 +35,21 @@ Proofs
      - the relation is irreflexive and antisymmetric, and on allocated entries total and transitive; an
        allocated entry becomes younger than every other; no other pair changes
    * - ``collector``
-     - ``ksc_collector``, full size (8 units)
-     - prove, k-induction, k = 4
-     - a unit is allocated only while free; each issue makes exactly one unit busy, owned by the issuing
-       partition; no unit becomes busy without an issue; a unit is released only while busy
+     - ``ksc_collector``, full size (8 units, 4 partitions)
+     - three tasks, k-induction: ``prove`` with k = 4, ``order`` and ``rank`` with k = 2
+     - ``prove``: a unit is allocated only while free; each issue makes exactly one unit busy, owned by the
+       issuing partition; no unit becomes busy without an issue; a unit is released only while busy.
+       ``order``: no unit is granted a bank read or hands off on any route while an older unit of its warp
+       has a read that is unrequested or in flight. ``rank``: for every two busy units, the order used by
+       the bank read arbiters and by every route (``beats``) is the inherited key, then age. The inherited
+       key of a unit is ``rank_key`` of the rank one cycle before, with the reclaimed bit cleared when, one
+       cycle before, a younger busy unit of its warp, or a younger memory unit of its partition while it
+       is a memory unit too, was not reclaimed. Age is the issue order kept by the property module
    * - ``collector_flow``
-     - ``ksc_collector``, full size (8 units, both staging queues)
-     - two tasks, BMC from reset: ``handoff_bmc`` 8 cycles, ``region_bmc`` 10 cycles, run by
-       ``make formal-extra`` only
+     - ``ksc_collector``, both staging queues. ``region`` and ``handoff_bmc`` at full size (8 units,
+       4 partitions), ``handoff`` with ``Units`` = 4
+     - three tasks: ``region`` and ``handoff``, k-induction with k = 2; ``handoff_bmc``, BMC from reset,
+       8 cycles
      - ``handoff``: per partition, every hand-off (half 0 on ``int_req_o`` or ``fma_req_o``, ``mem_in_o``,
        ``ctrl_in_o``) is of an instruction that was issued and has not left yet, and while
        ``part_busy_o[p]`` is low every issued instruction of *p* has left; a hand-off carries
@@ -70,90 +77,457 @@ Proofs
      - at most one warp is granted per cycle; in every window, issues without ``reclaimed`` never exceed the
        window's budget, and every such issue leaves fewer than ``budget`` issues of its partition before it
    * - ``mem_tags``
-     - ``ksc_mem_pipe`` (coalescer and table), full size (64 tags, 4 partitions)
-     - ownership: prove, k-induction, k = 2. Counts and quota: BMC, 15 cycles
+     - ``ksc_mem_pipe`` (coalescer, table and sender). Ownership at full size (64 tags, 4 partitions),
+       counts and quota with ``Tags`` = 8 and 4 partitions
+     - prove, k-induction, k = 2, for both sizes
      - a tag is taken only when free; a request is accepted only with a presented tag; ``tag_free_o``
        follows each tag's life, so a tag is freed exactly once, by the response that arrives while it is
        outstanding or, for load data taken into the buffer, by its release from the buffer; ``tags_held_o``
        equals the number of presented, outstanding or buffered tags of the partition and never exceeds
        ``tag_quota``
    * - ``divergence``
-     - ``ksc_divergence`` with ``Slots`` = 2 (stack and command storage of two warps), two warps of four
-       lanes
-     - BMC, 14 cycles, and a cover run of the same depth
+     - ``ksc_divergence`` with ``Slots`` = 2 and ``Depth`` = 4 (stack and command storage of two warps,
+       four stack entries each), two warps of four lanes
+     - prove, k-induction, k = 2, and a cover run of 20 cycles
      - after a pop that lands on a reconvergence entry, the active mask equals the active mask at the
-       ``SSY`` that pushed the entry, less the exited threads; the cover run reaches such a landing, once
-       directly and once after passing an empty entry
+       ``SSY`` that pushed the entry, less the exited threads. The cover run reaches such a landing
+       directly, after passing an empty entry, and on the bottom entry of a stack that was full
    * - ``mem_tags:credit``
      - ``ksc_mem_pipe``, full size (32 slots, 4 partitions)
      - prove, k-induction, k = 2
      - for every partition, the free places, the queued instructions and the instructions issued but not yet
        handed over add up to ``MemCredits``, and the queued places run in order from head to tail, through
        issues, hand-offs, takes and flushes; for every bank, the free load-write places and the writes sent and
-       not yet returned add up to ``LdWrSlots``, and the sender's registered free check of the bank agrees
-       with them
+       not yet returned add up to ``LdWrSlots``, and every tag accepted by the memory holds a copy of its
+       bank's place count that agrees with the bank
 
-The parameters of ``ksc_mem_pipe``, ``ksc_scheduler`` and ``ksc_collector`` come from ``ksc_pkg`` and cannot be
-reduced, so these blocks are proved at full size. Logic that does not reach a property (operand data, load
+The parameters of ``ksc_scheduler`` come from ``ksc_pkg`` and cannot be reduced, so it is proved at full
+size. ``ksc_mem_pipe`` takes the number of tags as its parameter ``Tags`` (``NumMemTags`` = 64 by default),
+which ``mem_tags:counts`` sets to 8, and its other sizes from ``ksc_pkg``. Logic that does not reach a property (operand data, load
 data, trackers, watchdogs) is removed by Yosys before the proof. ``collector_flow`` and ``writeback`` use Bitwuzla, which
 finished the writeback proof in about a minute where Yices took six, and first split wide registers into their bits (``splitcells``), because a packed entry that is read in part
 otherwise keeps its data bits in the model.
 
-The collector hand-off and region proofs are bounded. Their k-induction tasks (``collector_flow:handoff``
-and ``collector_flow:region``, k = 2, with the supporting invariants of the wrapper) ran for more than ten
-minutes on the full collector without an answer, with Yices and with Bitwuzla, and are not part of any
-target. The BMC steps of the full collector grow from seconds to minutes (step 9 of ``handoff_bmc`` ran
-for more than eight minutes), so the bounded tasks stop at 8 and 10 cycles and run only in
-``make formal-extra``, to keep ``make formal`` within CI's time. An instruction issued in the first cycle
-after reset reaches the staging queue's output in about seven cycles, so these runs cover the first
-instructions through every route, but not a full unit set or a long flush. The properties themselves
-run in the collector testbench and in every top-level test.
+``ksc_collector`` and its modules take the number of collector units (``Units``) and of partitions
+(``Parts``) as parameters, with ``NumCu`` (8) and ``NumParts`` (4) as defaults, so the core is built as
+before. The wrappers pass the values on from ``read_slang -G`` and assume that every issue names a
+partition below ``Parts``. Every collector task runs at full size except ``collector_flow:handoff``,
+which runs with four units and four partitions.
 
-The memory tag proof has five tasks, and ``make formal`` runs three of them. ``mem_tags:owner`` proves the
-ownership properties (taken only when free, accepted only while presented, freed once by its response) by
-k-induction with k = 2, so they hold in every reachable state. ``mem_tags:bmc`` checks every property, the
-held counts and the quota included, from reset to a depth of 15 cycles. A tag is first taken about seven
-cycles after reset, so this bounded run covers roughly the first nine takes and quotas of that size.
-``mem_tags:credit`` proves the memory credits. The held counts and the quota are proved to a depth of 15
-cycles only, as explained next.
+The collector proofs need the supporting invariants below. Each is proved in the tasks that use it and
+runs in the simulator as a concurrent assertion of the property module, like the properties.
 
-The depth was 16 cycles until the run took 929 seconds with Yices, over the 600-second limit of
-``make formal``. The solver time grows about threefold per step from step 13 on. With wide registers split
-into their bits (``splitcells``), Yices reached step 15 after 222 seconds and was still in it 195 seconds
-later, when it was stopped, so the depth is 15. ABC ``bmc3`` was no faster (88 seconds through step 13,
-against 87 for Yices) and Bitwuzla was slower at every step. The front end runs the steps of ``prep``
-without its ``check``, which took one to two minutes per call on this model and is run once more by
-SymbiYosys. At 15 cycles ``mem_tags:bmc`` passed in 314 and 246 seconds in two runs by ``formal/run.py`` (the
-runner of ``make formal``), each beside one other proof on a shared eight-core machine.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
 
-An unbounded proof of the counts is split in two, because a single sum over all 64 tags did not finish in
-any solver. The property module keeps a ghost count per partition, raised at a take and lowered when the tag
-is free again (two cycles after the answering response, or at the release of buffered load data), and the
-same count per group of eight tags.
+   * - Invariant
+     - Tasks
+     - Holds in every cycle
+   * - ``AgeIsIssueOrder``
+     - ``order``, ``rank``
+     - the collector's age matrix equals the issue order kept by the property module
+   * - ``OwnerIsPartition``, ``OwnerMatchesUnit``
+     - ``rank``, ``handoff``, ``region``
+     - the registered owner of a busy unit is the partition of its instruction
+   * - ``KeysFollowRank``
+     - ``rank``
+     - the own key of a busy unit is ``rank_key`` of the rank one cycle before, and its lent bit equals the
+       one the property module works out
+   * - ``AgeOrderTotal``
+     - ``handoff``, ``region``
+     - the age matrix orders the busy units strictly and totally, so every route with a request picks a
+       unit
+   * - ``PartitionInRange``
+     - ``handoff``, ``region``
+     - every held instruction names a partition below ``Parts``
+   * - ``HeldMatchesInside``
+     - ``handoff``
+     - per partition, the count of issued instructions that have not left equals the instructions in the
+       busy units, the control register, the staging entries and the output registers of the staging
+       queues, an entry whose half 0 is in the output register counted once
+   * - ``FlushCopiesAgree``
+     - ``handoff``
+     - the flush delayed by the property module equals the collector's registered flush, and the flush copy
+       of every busy unit equals that of its partition
+   * - ``ControlFreesUnit``
+     - ``handoff``
+     - while the control register holds an instruction, some unit is free
+   * - ``StagingHalvesPaired``
+     - ``handoff``, ``region``
+     - a staging queue forms half 1 exactly while its output register holds half 0, of a valid entry of
+       the same partition
+   * - ``StagingHalfKilled``, ``StagingHalfMasked``
+     - ``handoff``
+     - a half 0 in an output register carries ``TRAP_KILLED`` when its partition's flush was set two cycles
+       before, and a trapped half there has an empty mask
+   * - ``HeldRowsInRegion``
+     - ``region``
+     - every row that a busy unit has still to read, and every destination row of an instruction without a
+       trap in a unit, the control register, a staging entry or an output register, lies in its
+       partition's region. A unit in the cycle after a failed region check is the exception
+   * - ``RegionHeldInUse``
+     - ``handoff``, ``region``
+     - a partition that holds an instruction was in use in the cycle before, so the region assumption
+       covers the start state of the induction. It reads the wrapper's own register and is checked in the
+       proofs only
 
-* ``mem_tags:counts`` takes the ownership properties and the tally below as given, and proves that
-  ``tags_held_o`` equals the ghost count and that the quota holds, by k-induction with k = 2. It passes in
-  one to six minutes.
-* ``mem_tags:tally`` proves, on the property module alone with its inputs free except for the order of a
-  tag's life, that the ghost count of each group equals the group's held tags and that the groups add up to
-  the ghost count. It does not finish. With groups of eight tags the induction step gave no answer within
-  400 seconds with Yices or Boolector, nor within two minutes with Bitwuzla, and ABC PDR did not converge
-  within 400 seconds. Yices gave no answer within 400 seconds with groups of two either.
+The hand-off induction does not close at full size. Before the invariants above, the k-induction tasks of
+both properties gave no answer within ten minutes on the full collector, with Yices and with Bitwuzla, and
+only bounded runs of 8 and 10 cycles were kept, outside ``make formal``. With the invariants,
+``collector_flow:region`` passes at full size. ``collector_flow:handoff_full`` (eight units, four
+partitions, k = 2) passed its base case within seconds, but the last step of its induction gave no
+answer before the 900-second limit of ``formal/run.py`` stopped it, with Bitwuzla in a first run and with
+Yices in a second. ABC PDR on the same model did not converge within 600 seconds. With eight units and
+two partitions (``collector_flow:handoff_parts2``) it passed in 206 and 161 seconds in two runs, too long
+for ``make formal``. With six units and four partitions the induction step gave no answer within about
+100 seconds, when it was stopped. With four units and four partitions it passes in under a minute, so
+``make formal`` runs it at that size.
 
-Neither task is part of ``make formal``, because ``mem_tags:counts`` is only as strong as the tally it
-assumes. You can run them with ``python3 formal/run.py --build build/formal mem_tags:counts
-mem_tags:tally``.
+In ``make formal`` the hand-off properties are therefore proved without a bound for four units. The
+unit logic is the same for every unit, but a fault that needs more than four busy units (such as a count
+that is too narrow) is outside that proof, and ``handoff_parts2`` covers eight units only with two
+partitions. ``make formal`` also runs ``collector_flow:handoff_bmc``, which checks the
+hand-off properties at full size from reset to 8 cycles. An instruction issued in the first cycle after
+reset reaches the staging queue's output in about seven cycles, so this bounded run covers the first
+instructions through every route, but not a full unit set or a long flush. The properties also run at full
+size in the collector testbench and in every top-level test. ``collector_flow:region_bmc`` (10 cycles) is
+in no target and serves to find a counterexample from reset when the region induction fails.
 
-The divergence proof runs the unit with its ``Slots`` parameter at 2, which sizes the stack RAM and the
-command store for two warps (32 stack entries, so the RAM is built from flops), and drives two warps whose
-launch masks use four lanes. The per-warp state of the other 30 warps is constant and removed by Yosys. The
-intake's pick and command outputs are cut and driven freely, so any of the two warps can be picked with any
-control instruction in any cycle, as long as the warp is not in the resolve stage. A warp can therefore run
-an instruction every two cycles. ``divergence:reach`` shows that a pop lands on a reconvergence entry at
-cycle 6 and that a pop which passes an empty entry first lands on one at cycle 12, so the bounded run
-covers both. ``divergence:bmc`` stops at 14 cycles because each further step roughly doubles the solver
-time (step 13 alone took about two minutes). The same property runs in the simulator over the whole unit
-testbench at full size.
+The collector tasks of ``make formal`` took the times below through ``formal/run.py`` (the runner of
+``make formal``) in two runs, with two tasks run at once on the shared eight-core machine. Together
+they took 188 and 151 seconds of task time, and about 100 seconds from start to end in each run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Size
+     - Engine
+     - Times
+   * - ``collector:prove``
+     - full
+     - Yices, k = 4
+     - 11 s, 11 s
+   * - ``collector:order``
+     - full
+     - Yices, k = 2
+     - 11 s, 9 s
+   * - ``collector:rank``
+     - full
+     - Yices, k = 2
+     - 15 s, 12 s
+   * - ``collector_flow:region``
+     - full
+     - Bitwuzla, k = 2
+     - 43 s, 35 s
+   * - ``collector_flow:handoff``
+     - four units
+     - Bitwuzla, k = 2
+     - 45 s, 35 s
+   * - ``collector_flow:handoff_bmc``
+     - full, 8 cycles
+     - Bitwuzla
+     - 64 s, 51 s
+
+Every property of the collector proofs that is new or now proved without a bound was shown to fail on a
+deliberate test bug. Each bug below is applied by ``formal/collector/mutants.py`` to its own copy of the
+tree, never to the product, and the copy runs the proof task of the property, its bounded task and
+``make formal-sim-cu``. On every bug the proof task ends ``UNKNOWN``, because its two-cycle base case is
+too short to reach the bug, and its induction fails on the property or on one of its supporting
+invariants. The bounded task gives a counterexample from reset on the named property. The proofs check
+``RegionFaultFollowsIssue`` and ``NoRegionFaultOtherwise`` as one assertion, so FC9 stands for both, and
+the supporting invariants have no bugs of their own, although several of them fail with the bugs below.
+The simulator column lists the bound properties that failed. The collector testbench misses FC5, because
+its flush never starts in the one cycle in which an instruction of the partition waits in the control
+register, and an instruction that reaches the register later is already killed in its unit.
+
+.. list-table:: Deliberate test bugs of the collector proofs (``python3 formal/collector/mutants.py``)
+   :header-rows: 1
+   :widths: 6 20 32 22 20
+
+   * - Bug
+     - Property
+     - Change
+     - Bounded task
+     - ``make formal-sim-cu``
+   * - FC1
+     - ``ReadInRegion``
+     - a unit whose region check failed is not held back from its first read
+     - ``region_bmc`` fails at step 3
+     - ``ReadInRegion``
+   * - FC2
+     - ``NoneLostWhenIdle``
+     - the control register does not mark its partition busy
+     - ``handoff_bmc`` fails at step 5
+     - ``NoneLostWhenIdle``
+   * - FC3
+     - ``IssueOrderInWarp``
+     - a unit behind an older unit of its warp is not held back from its reads
+     - ``order_bmc`` fails at step 4
+     - ``IssueOrderInWarp``
+   * - FC4
+     - ``RankInherited``
+     - an older unit takes the class of the younger reclaimed units instead of the in-budget ones
+     - ``rank_bmc`` fails at step 5 (with ``KeysFollowRank``)
+     - ``KeysFollowRank``, ``RankInherited``
+   * - FC5
+     - ``KilledWhenFlushed``
+     - the control register does not apply the flush on its way out
+     - ``handoff_bmc`` fails at step 5
+     - passed
+   * - FC6
+     - ``TrappedLeavesEmpty``
+     - a trapped memory hand-off keeps its execution mask
+     - ``handoff_bmc`` fails at step 4
+     - ``TrappedLeavesEmpty``
+   * - FC7
+     - ``LeaveOnlyInside``
+     - ``ctrl_in_o`` names the next partition
+     - ``handoff_bmc`` fails at step 5 (with ``KilledWhenFlushed``)
+     - ``LeaveOnlyInside`` and four more
+   * - FC8
+     - ``DestInRegion``
+     - a failed region check does not set ``TRAP_FAULT``
+     - ``region_bmc`` fails at step 4 (with ``HeldRowsInRegion``)
+     - ``DestInRegion``, ``HeldRowsInRegion``
+   * - FC9
+     - ``RegionFaultFollowsIssue``
+     - ``region_fault_o`` is raised only for a source row outside the region
+     - ``region_bmc`` fails at step 3
+     - ``RegionFaultFollowsIssue``
+
+The memory tag proof has four tasks, and ``make formal`` runs three of them. ``mem_tags:owner`` proves the
+ownership properties (taken only when free, accepted only while presented, freed once by its response) at
+full size. ``mem_tags:counts`` proves every property of the tag proof, the ownership, the held counts and the
+quota included, on the pipe with ``Tags`` = 8 and four partitions. ``mem_tags:credit`` proves the memory
+credits and the bank places at full size. All three use k-induction with k = 2, so the properties hold in
+every reachable state of their model. ``mem_tags:bmc`` checks every property at full size from reset to a
+depth of 16 cycles. It passed in 871.6 seconds with Yices (run by ``formal/run.py`` alone, on the shared
+machine), which is too long for ``make formal``, and you can run it with
+``python3 formal/run.py --build build/formal mem_tags:bmc``.
+
+To count the held tags, the property module keeps a ghost count per partition, raised at a take and lowered
+when the tag is free again (two cycles after the answering response, or at the release of buffered load
+data). It also keeps the same count for the tags up to each tag number, the prefix counts. The induction
+step then compares each prefix count with the one below it plus a single tag, and never a sum over many
+tags, which took the solvers too long. With the prefix counts, the tally of the shadow tags alone (on
+the property module with free inputs) passed in 20 seconds, where it gave no answer within two minutes
+without them. In ``mem_tags:counts`` the instruction into the coalescer, the free signal of each context
+toward the queues and the addresses and store data of the contexts are cut as well (see Environment),
+which removes the queues and the trackers from the model.
+
+The following attempts did not close, and the proof of the counts stays at eight tags:
+
+* one sum over all 64 tags, and groups of eight or two tags per ghost count, at full size with the
+  ownership assumed (gave no answer within 400 seconds with Yices, Boolector or Bitwuzla, and ABC PDR did
+  not converge);
+* every property at eight tags without prefix counts, by k-induction with Yices (no answer after seven
+  minutes on the whole pipe, and after ten with the cuts above) and with ABC PDR (still refining after
+  four minutes);
+* every property at full size with the prefix counts and the cuts above, by k-induction with Yices (no
+  answer after 15 minutes).
+
+Deliberate test bugs of the memory proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table lists deliberate test bugs, one for each property that the counts proof added or changed. They
+are never switches in the product: ``make formal-bugs-mem`` (``formal/mem_tags/test_bugs.py``) copies
+``rtl/`` and ``formal/mem_tags/`` into ``build/formal/bugs/mem_tags/``, applies one bug to the copy and runs
+its task as a bounded check from reset to 20 cycles with ``Tags`` = 8 and every property asserted. A bug
+counts as caught only when the check fails on the assertion of its property. For ``QuotaNeverExceeded``
+the copy also drops ``ClaimWithinQuota``, which otherwise fails one step earlier on the same bug.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 24 50 20
+
+   * - Bug
+     - Property
+     - Deliberate test bug, in the copy
+     - Outcome
+   * - B01
+     - ``PresentedTagShadowed``
+     - the request register takes the tag number plus ``Tags``
+     - caught, step 6
+   * - B02
+     - ``ShadowStateLegal``
+     - the shadow marks a taken tag with an unused state (in the property module)
+     - caught, step 6
+   * - B03
+     - ``TableFollowsShadow``
+     - the table leaves a released tag buffered
+     - caught, step 11
+   * - B04
+     - ``ResponseStageFollowsShadow``
+     - a second response right behind the first with the same tag is taken as owned
+     - caught, step 9
+   * - B05
+     - ``ReturnedOnlyAnswered``
+     - the answer register misses answers of odd tags (in the property module)
+     - caught, step 9
+   * - B06
+     - ``AnswerLeavesReturned``
+     - the shadow keeps an answered tag outstanding (in the property module)
+     - caught, step 8
+   * - B07
+     - ``TallyCountsTags``
+     - the ghost count lowers a release on the partition of the take in the same cycle (in the property
+       module)
+     - caught, step 11
+   * - B18
+     - ``PrefixCountsTags``
+     - a take is counted only in the prefix counts above its own tag (in the property module)
+     - caught, step 6
+   * - B08
+     - ``HeldFollowsTakesAndFrees``
+     - the table counts store takes only
+     - caught, step 6
+   * - B09
+     - ``HeldCountsTags``
+     - the table also counts a buffered load as freed by its response
+     - caught, step 9
+   * - B10
+     - ``QuotaNeverExceeded``
+     - stage A picks a context while its claimed tags equal its quota
+     - caught, step 6
+   * - B11
+     - ``ClaimWithinQuota``
+     - the quota check of stage A misses the line at the head of stage B
+     - caught, step 6
+   * - B12
+     - ``QuotaCopyLoaded``
+     - every partition's quota copy is loaded from partition 0
+     - caught, step 3
+   * - B13
+     - ``RequestTagPresented``
+     - the table marks a taken tag outstanding at once
+     - caught, step 9
+   * - B14
+     - ``ResponseTagOutstanding``
+     - a response to any tag that is not free is taken as owned
+     - caught, step 10
+   * - B15
+     - ``PickedTagBuffered``
+     - the sender's search no longer leaves out the tag picked in the cycle before
+     - caught, step 14
+   * - B16
+     - ``PlaceFreeFollowsPlaces``
+     - each tag's two-place copy is loaded from the one-place check of its bank
+     - caught, step 14
+   * - B17
+     - ``PickedTagOneHot``
+     - a pick from the ready loads of any class is held with the bits of the search of the best class
+     - caught, step 13
+
+The divergence proof runs the unit with ``Slots`` at 2 and ``Depth`` at 4, which size the stack RAM and the
+command store for two warps of four stack entries each (eight entries, so the RAM is built from flops),
+and drives two warps whose launch masks use four lanes. ``Depth`` is a parameter of ``ksc_divergence`` and
+``ksc_div_warps`` with ``StackDepth`` (16) as its default, so the core is built as before. The registers of
+the other 30 warps stay in the model, but no launch, pick or update reaches them. The intake's pick and
+command outputs are cut and driven freely, so either warp can be picked with any control instruction in
+any cycle, as long as it is not in the resolve stage. A warp can therefore run an instruction every two
+cycles.
+
+``divergence:prove`` proves the property without a bound, by k-induction with k = 2 and Yices. The
+property module keeps a shadow stack per warp, which records the active mask and the kind of every push
+at the warp's depth, and reads the words of the stack RAM through the bind. The induction needs the
+invariants below, which are proved with the property. Because a clocked assertion checks the values of
+the cycle before, k = 2 is the smallest depth at which they close, and the induction fails with k = 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Invariant
+     - Holds in every cycle
+   * - ``StackMatchesShadow``
+     - every entry below the warp's depth, and an entry pushed in the cycle before, has the kind of its
+       push, and a reconvergence entry holds the mask of the shadow
+   * - ``DepthBounded``
+     - no warp's depth exceeds ``Depth``
+   * - ``StageDepthFollows``
+     - the depth carried by the instruction in the resolve stage equals its warp's depth, plus one if it
+       pushed
+   * - ``PushStaged``
+     - after a push, the resolve stage holds an instruction that updates the warp, is no pop, and pushed
+       below ``Depth``
+   * - ``PopBelowTop``
+     - a pop in the resolve stage reads an entry below its warp's depth and carries no update of its own
+   * - ``WalkBelowTop``
+     - the next pointer of a warp that walks down the stack lies at least two entries below its depth
+   * - ``WalkNotStaged``
+     - a warp that walks has no instruction in the resolve stage
+
+``divergence:reach`` shows that a pop lands on a reconvergence entry at cycle 6, that a pop which passes an
+empty entry first lands on one at cycle 12, and that a warp whose stack was full pops back to the
+reconvergence entry at the bottom at cycle 18, so the assumptions leave the nest of four entries
+reachable. The bounded task ``divergence:bmc`` (14 cycles) is not part of ``make formal``. You can run it
+to find a counterexample from reset when the induction fails.
+
+Through ``formal/run.py`` (the runner of ``make formal``), with both tasks run at once on the shared
+eight-core machine, ``divergence:prove`` passed in 5 to 8 seconds and ``divergence:reach`` in 98 to 101
+seconds in three runs. ``divergence:bmc`` passed in 87 and 119 seconds. Bitwuzla and Boolector took 70 to 80 seconds for the cover run, run side by side
+outside ``make formal``, which is no clear gain over Yices.
+
+Every property of the divergence proof was shown to fail on a deliberate test bug. Each bug below is
+applied by ``formal/divergence/mutants.py`` to its own copy of the tree, never to the product, and the
+copy runs ``divergence:prove``, ``divergence:bmc`` and ``make formal-sim-div``, in 15 to 65 seconds per
+bug. On every bug the induction fails on the named property, while its two-cycle base case passes, and
+``divergence:bmc`` gives a counterexample from reset at the step shown. The results were the same in two
+runs. The simulator run lists the bound properties that failed, first one first.
+
+.. list-table:: Deliberate test bugs of the divergence proof (``python3 formal/divergence/mutants.py``)
+   :header-rows: 1
+   :widths: 6 20 30 18 26
+
+   * - Bug
+     - Property
+     - Change
+     - ``divergence:bmc``
+     - ``make formal-sim-div``
+   * - FD1
+     - ``ReconvergenceMask``
+     - a landing pop restores the stored mask without removing the exited threads
+     - fails at step 8
+     - ``ReconvergenceMask``
+   * - FD2
+     - ``DepthBounded``
+     - a launch sets the depth to ``Depth`` + 1
+     - fails at step 3
+     - ``DepthBounded``, ``PushStaged``, ``StageDepthFollows``, ``StackMatchesShadow``
+   * - FD3
+     - ``StageDepthFollows``
+     - an ``EXIT`` of part of the threads raises the depth by one
+     - fails at step 4
+     - ``StageDepthFollows``, ``StackMatchesShadow``
+   * - FD4
+     - ``PushStaged``
+     - ``SSY`` on a full stack pushes instead of trapping
+     - fails at step 11
+     - ``PushStaged``, ``DepthBounded``
+   * - FD5
+     - ``PopBelowTop``
+     - the first pop reads at the depth instead of one below
+     - fails at step 5
+     - ``PopBelowTop``, ``WalkBelowTop``
+   * - FD6
+     - ``WalkBelowTop``
+     - a walk keeps its pointer instead of stepping down
+     - fails at step 8
+     - ``WalkBelowTop``
+   * - FD7
+     - ``WalkNotStaged``
+     - a new pick of a walking warp does not end its walk
+     - fails at step 9
+     - ``WalkNotStaged``, ``WalkBelowTop``, ``PopBelowTop``
+   * - FD8
+     - ``StackMatchesShadow``
+     - ``SSY`` pushes the launch mask instead of the active mask
+     - fails at step 6
+     - ``StackMatchesShadow``, ``ReconvergenceMask``
+
+The properties run in the simulator over the whole unit testbench at full size.
 
 Environment
 -----------
@@ -167,11 +541,12 @@ contracts of the neighbouring units.
    * - Proof
      - Assumption
    * - ``collector``
-     - ``issue_i.valid`` only while some unit is free, as the scheduler guarantees
+     - ``issue_i.valid`` only while some unit is free, as the scheduler guarantees; ``issue_i.part`` below
+       ``Parts``, which holds for every value at full size
    * - ``collector_flow``
-     - ``issue_i.valid`` only while some unit is free; the region of a partition changes only after a
-       cycle in which its ``part_busy_o`` was low and it made no issue, because ``REGION`` can be written
-       only while the partition is DISABLED
+     - ``issue_i.valid`` only while some unit is free; ``issue_i.part`` below ``Parts``; the region of a
+       partition changes only after a cycle in which its ``part_busy_o`` was low and it made no issue,
+       because ``REGION`` can be written only while the partition is DISABLED
    * - ``writeback``
      - on each pipe, half 1 comes in the cycle after half 0 with the same ``meta`` and at no other time;
        half 0 comes only while fewer than four results of that pool are held, as the collector's credit
@@ -182,7 +557,9 @@ contracts of the neighbouring units.
      - ``tag_quota`` of every partition is constant after reset, because quotas change only while a
        partition is disabled
    * - ``mem_tags``
-     - ``mem_in_i.valid`` only while ``ctx_ready_o`` of its partition is high
+     - a memory issue only while ``mem_credit_o`` of its partition is not zero; ``mem_in_i`` only while
+       its partition has an issued instruction not yet handed over; ``ld_wr_free_i[k]`` only while bank *k*
+       has a load write sent and not yet returned, as the writeback arbiter returns only places it holds
    * - ``divergence``
      - a picked warp is one of the two warps and is neither in the resolve stage nor being launched, as the
        intake guarantees by holding one control instruction per warp; a launch does not hit the warp in the
@@ -202,9 +579,15 @@ unknown and duplicate responses are all covered.
 
 Three abstractions are used, and all can only add behaviour, so a proof holds for the real design. In
 ``mem_tags``, the lanes gathered into a line by each context (``ctx_lanes``) and the alignment result
-(``gen_misaligned``) of the coalescer are cut and driven with free values in every cycle. In ``mem_tags:counts``, the
-ownership invariants are assumed, and they are proved separately by ``mem_tags:owner``. In ``divergence``,
-the pick and command of the intake are cut as described above.
+(``gen_misaligned``) of the coalescer are cut and driven with free values in every cycle. In
+``mem_tags:counts``, the instruction from the queues into the coalescer (``inst``, ``inst_valid``,
+``inst_entry``), the free signal of each context toward the queues (``ctx_free``) and the addresses and
+store data of the contexts (``addr_q``, ``data_q``) are cut too, so any instruction can enter any context in
+any cycle. In ``divergence``, the pick and command of the intake are cut as described above.
+
+In the divergence proof the stack RAM has no writer but the unit, so the property module ties its marks of
+planted entries to zero. In the simulator, the unit testbench plants corrupt entries by forcing the RAM's
+write port, and ``StackMatchesShadow`` leaves such an entry out until the unit pushes it again.
 
 The property modules also assert supporting invariants that make induction succeed, such as the window position
 equal to the cycle count since reset, the latched budget equal to the guide's rule, and the table's tag
@@ -228,12 +611,18 @@ Simulator runs
      - ``OrderIrreflexive``, ``OrderAntisymmetric``, ``OrderTotal``, ``OrderTransitive``, ``NewestYoungest``,
        ``OthersUnchanged``; in the RTL, ``Antisymmetric`` of ``ksc_age_matrix``
    * - ``collector``
-     - bound into ``tb_ksc_collector``
-     - ``AllocOnlyFree``, ``OneUnitPerIssue``, ``NoUnitWithoutIssue``; in the RTL, ``ReleaseOnlyBusy_A``
+     - bound into ``tb_ksc_collector`` (``make formal-sim-cu``) only, because ``dv/tb/tb.f`` does not list
+       ``formal/collector/``
+     - ``AllocOnlyFree``, ``OneUnitPerIssue``, ``NoUnitWithoutIssue``, ``IssueOrderInWarp``,
+       ``RankInherited``, ``AgeIsIssueOrder``, ``OwnerIsPartition``, ``KeysFollowRank``; in the RTL,
+       ``ReleaseOnlyBusy_A``
    * - ``collector_flow``
      - bound into ``tb_ksc_collector``, and into every top-level test through ``dv/tb/tb.f``
      - ``LeaveOnlyInside``, ``NoneLostWhenIdle``, ``KilledWhenFlushed``, ``TrappedLeavesEmpty``,
-       ``DestInRegion``, ``ReadInRegion``, ``RegionFaultFollowsIssue``, ``NoRegionFaultOtherwise``
+       ``DestInRegion``, ``ReadInRegion``, ``RegionFaultFollowsIssue``, ``NoRegionFaultOtherwise``,
+       ``HeldMatchesInside``, ``OwnerMatchesUnit``, ``AgeOrderTotal``, ``PartitionInRange``,
+       ``FlushCopiesAgree``, ``ControlFreesUnit``, ``StagingHalvesPaired``, ``StagingHalfKilled``,
+       ``StagingHalfMasked``, ``HeldRowsInRegion``
    * - ``writeback``
      - bound into ``tb_ksc_writeback`` without the region check, because that bench has no regions, and
        with the core's partition configuration into every top-level test through ``dv/tb/tb.f``
@@ -246,19 +635,26 @@ Simulator runs
        ``OneGrantPerCycle`` and ``BudgetNotExceeded``
    * - ``mem_tags``
      - bound into ``tb_ksc_mem_pipe``
-     - ``NoTagTakenTwice``, ``AcceptedTagPresented``, ``FreedOnceByResponse``, ``HeldCountsTags``,
-       ``QuotaNeverExceeded``, ``NoTagBeforeIdle``, ``OnePresentedTag``, ``AnswerInResponseStage``,
-       ``HeldFollowsTakesAndFrees``, ``TallyCountsTags``; in the RTL, ``TakeOnlyFree``, ``TakeFreeTag``,
-       ``QuotaKept`` and ``HeldMatchesTags``
+     - ``NoTagTakenTwice``, ``AcceptedTagPresented``, ``BufferedOnlyAnswered``, ``ReleasedOnlyBuffered``,
+       ``FreedOnceByResponse``, ``HeldCountsTags``, ``QuotaNeverExceeded``, ``NoTagBeforeIdle``,
+       ``OnePresentedTag``, ``AnswerInResponseStage``, ``HeldFollowsTakesAndFrees``, ``TallyCountsTags``,
+       ``PrefixCountsTags``, ``PresentedTagShadowed``, ``PickedTagOneHot``, ``ShadowStateLegal``,
+       ``TableFollowsShadow``, ``ResponseStageFollowsShadow``, ``ReturnedOnlyAnswered``,
+       ``AnswerLeavesReturned``, ``ClaimWithinQuota``, ``QuotaCopyLoaded``; in the RTL, ``TakeOnlyFree``,
+       ``TakeFreeTag``, ``QuotaKept``, ``HeldMatchesTags`` and ``PickHotMatchesTag``
    * - ``mem_tags:credit``
      - bound into ``tb_ksc_mem_pipe``
-     - ``CreditsNeverLost``, ``MemIssueWithinCredit``, ``FlushReturnsCredit``, ``PlaceFreeFollowsPlaces``; in
+     - ``CreditsNeverLost``, ``QueueInOrder``, ``MemIssueWithinCredit``, ``FlushEmptiesQueue``,
+       ``BankPlacesNeverLost``, ``RecordsInOrder``, ``SendFindsPlace``, ``PlaceFreeFollowsPlaces``,
+       ``RequestTagPresented``, ``ResponseTagOutstanding``, ``PickedTagBuffered``, ``PickedTagOneHot``; in
        the RTL, ``CreditConserved``, ``IssueHasCredit``, ``HandOffToFreeContext`` and ``PlaceFreeMatchesCount``
 
    * - ``divergence``
-     - bound into ``tb_ksc_divergence`` at full size (``make formal-sim-div``)
-     - ``ReconvergenceMask``; in the RTL, ``ReconvergedMask``, ``OneControlPerWarp`` and
-       ``StagesDifferentWarps``
+     - bound into ``tb_ksc_divergence`` at full size (``make formal-sim-div``), where the stack is read
+       from its four 128-word macros
+     - ``ReconvergenceMask``, ``StackMatchesShadow``, ``DepthBounded``, ``StageDepthFollows``,
+       ``PushStaged``, ``PopBelowTop``, ``WalkBelowTop``, ``WalkNotStaged``; in the RTL,
+       ``ReconvergedMask``, ``OneControlPerWarp`` and ``StagesDifferentWarps``
 
 The bound runs use the unit testbenches unchanged, with a ``bind`` file added to the file list, so their
 stimulus keeps to every unit contract. ``make formal-sim`` runs the unit testbenches only. The top-level
@@ -277,20 +673,29 @@ Running
        time; it fails when a run fails or a proof fails, times out or ends undecided
    * - ``make formal-sim``
      - runs the simulator runs only
-   * - ``make formal-extra``
-     - runs the bounded ``collector_flow`` tasks, which are not part of ``make formal``
+   * - ``make formal-bugs-mem``
+     - runs the memory tag and credit properties against their deliberate test bugs, each in a copy of
+       the tree, and fails when a bug is not caught by its property
    * - ``make formal-proofs``
      - runs the proofs only; ``FORMAL_TIMEOUT`` sets the limit per proof in seconds (600) and
        ``FORMAL_JOBS`` the number of proofs run at once (every core of the machine)
 
 On two cores ``make formal`` took about six minutes before ``writeback`` was added, most of it in
 ``divergence:bmc`` and the memory tag proofs. ``writeback:prove`` took about a minute on an eight-core
-machine shared with other runs, and the total on two cores has not been measured since.
+machine shared with other runs, and the total on two cores has not been measured since. The two
+divergence tasks that replaced ``divergence:bmc`` take under two minutes together. The three memory tasks, run at
+once by ``formal/run.py --jobs 3`` on the shared eight-core machine at a load of about ten, passed in
+182.9 seconds (``mem_tags:owner``), 143.4 seconds (``mem_tags:credit``) and 105.4 seconds
+(``mem_tags:counts``), about three minutes together. At a load of about seventeen the same runs of
+``mem_tags:owner`` and ``mem_tags:credit`` took 580.5 and 465.1 seconds, half or more of it in the front
+end. The six collector tasks
+take two and a half to three minutes of task time together (see the collector times above).
 
 Each proof writes its log to ``build/formal/<proof>/<task>.log`` and its SymbiYosys folder beside it. A
 counterexample is in ``engine_0/trace.vcd`` of that folder. An induction failure (``UNKNOWN``) is not a
 pass: the trace in ``engine_0/trace_induct.vcd`` starts from a state that may be unreachable, and it shows
-which invariant is missing. The ``bmc`` tasks of ``collector`` and ``scheduler`` then look for a real
+which invariant is missing. The ``bmc`` tasks of ``collector``, ``scheduler`` and ``divergence``, and
+``order_bmc``, ``rank_bmc``, ``handoff_bmc`` and ``region_bmc`` of the collector, then look for a real
 counterexample from reset (``python3 formal/run.py --build build/formal scheduler:bmc``).
 
 Limits
@@ -302,25 +707,36 @@ Limits
   a partition is eventually granted.
 * The FIFO is proved at a data width of 2 only and the age matrix at ``N`` = 4 only. The scheduler's
   32-entry age matrix is proved antisymmetric as a supporting invariant, which is what the single grant needs.
-* The collector ownership proof covers unit allocation and release only. ``collector_flow`` adds the
-  hand-off bookkeeping and the region, but not operand data or hand-off order.
+* The collector ownership proof covers unit allocation and release only. ``collector:order`` and
+  ``collector:rank`` add the order within a warp and the order that the arbiters use, and
+  ``collector_flow`` the hand-off bookkeeping and the region. Operand data, the grant that each arbiter
+  derives from its order, and the memory order within a partition (the RTL assertion
+  ``MemInIssueOrder_A``, in simulation) are in no proof.
 * "Exactly once" is proved as two safety properties per partition: an instruction never leaves (or
   retires) more often than it was issued (or arrived), and none is missing while the unit reports the
   partition idle. That an instruction eventually leaves is not proved. The counts do not tell apart two
   instructions of one partition, so a swap of two of them is not caught, and a flush that starts while an
   instruction waits is checked only in the cycle in which it leaves.
-* ``collector_flow`` is bounded to 8 (hand-off) and 10 (region) cycles from reset and is not run by
-  ``make formal``.
+* The collector hand-off properties are proved without a bound for four units only, and at full size to
+  8 cycles from reset.
 * The pipes between the collector and the writeback, the memory pipe and the divergence unit are in no
   proof, so the hand-off and the retire are proved separately. The memory pipe's and the divergence
   unit's retires, load writes and launch clears are not covered by the region proofs. The scheduler proof covers the budget and single grant only, not eligibility, the
   collector rule, the rank or the watchdogs.
-* In the memory proof the held counts and the quota are bounded to 15 cycles from reset. It does not
-  cover a quota that changes while tags are held, the data path or request contents, and the orphan marks
-  are covered only as far as they free tags.
-* The divergence proof is bounded to 14 cycles from reset, with two warps of four lanes, and covers the
-  reconvergence property only. The rank pick, the queues and the command store are not part of it, and the
-  assumption that a picked warp is not in the resolve stage is checked only by the RTL assertion
+* In the memory proof the held counts and the quota are proved without a bound for eight tags only, and
+  at the full 64 tags only to 16 cycles from reset by ``mem_tags:bmc``, which ``make formal`` does not run.
+  Only the widths of the tag numbers and the length of the tag vectors change with ``Tags``, and at full
+  size the same properties run in the simulator. The proof does not cover a quota that changes while tags
+  are held, the data path or request contents, and the orphan marks are covered only as far as they free
+  tags.
+* The divergence proof is unbounded, but only for ``Slots`` = 2 and ``Depth`` = 4 with two warps of four
+  lanes. That it holds for 32 warps of 16 entries and 32 lanes is not proved. Only the widths of the
+  stack index change with ``Depth`` and every warp has the same logic, and at full size the same
+  properties run in the simulator only. A nest of 16 entries is reached by the unit testbench, not by the
+  cover run.
+* The divergence proof covers the reconvergence property and its supporting invariants only. The rank
+  pick, the queues, the command store, the parity and subset checks and the barriers are not part of it,
+  and the assumption that a picked warp is not in the resolve stage is checked only by the RTL assertion
   ``StagesDifferentWarps`` in simulation.
 * The credit proof assumes that the scheduler issues a memory instruction only with a credit, that a warp
   keeps its partition while it waits for operands, and that operands arrive only for an issued instruction.

@@ -4,11 +4,10 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= $(or $(JOBS),2)
 # Longest first, so that the short proofs fill the other job
-FORMAL_PROOFS := mem_tags:bmc mem_tags:owner writeback:prove mem_tags:credit divergence:bmc \
-                 scheduler:prove collector:prove age_matrix:prove divergence:reach fifo:depth1 fifo:depth3 \
-                 fifo:depth4
-# Bounded collector proofs that take too long for CI, run by formal-extra
-FORMAL_EXTRA := collector_flow:handoff_bmc collector_flow:region_bmc
+FORMAL_PROOFS := mem_tags:credit mem_tags:counts mem_tags:owner writeback:prove divergence:reach \
+                 collector_flow:region collector_flow:handoff_bmc collector_flow:handoff scheduler:prove \
+                 collector:rank collector:prove collector:order age_matrix:prove divergence:prove fifo:depth1 \
+                 fifo:depth3 fifo:depth4
 
 FORMAL_PKG := rtl/pkg/ksc_isa_pkg.sv rtl/pkg/ksc_pkg.sv
 FORMAL_SIM_FIFO := rtl/common/ksc_fifo.sv formal/fifo/ksc_fifo_formal.sv \
@@ -16,7 +15,8 @@ FORMAL_SIM_FIFO := rtl/common/ksc_fifo.sv formal/fifo/ksc_fifo_formal.sv \
 FORMAL_SIM_AGE := rtl/common/ksc_age_matrix.sv formal/age_matrix/ksc_age_matrix_formal.sv \
                   formal/age_matrix/tb_ksc_age_matrix_formal.sv
 FORMAL_SIM_CU := $(FORMAL_PKG) rtl/common/ksc_age_matrix.sv $(shell cat rtl/cu/cu.f) \
-                 formal/collector/ksc_collector_props.sv formal/collector/ksc_collector_bind.sv \
+                 formal/collector/ksc_collector_props.sv formal/collector/ksc_collector_order_props.sv \
+                 formal/collector/ksc_collector_bind.sv \
                  formal/collector_flow/ksc_collector_flow_props.sv \
                  formal/collector_flow/ksc_collector_flow_bind.sv dv/unit/cu/tb_ksc_collector.sv
 FORMAL_SIM_WB := $(FORMAL_PKG) $(shell cat rtl/wb/wb.f) formal/writeback/ksc_writeback_flow_props.sv \
@@ -33,8 +33,8 @@ FORMAL_SIM_MEM := $(FORMAL_PKG) rtl/common/ksc_age_matrix.sv rtl/common/ksc_ram_
                   formal/mem_tags/ksc_mem_credit_props.sv formal/mem_tags/ksc_mem_credit_bind.sv \
                   dv/unit/mem/tb_ksc_mem_pipe.sv
 
-.PHONY: formal formal-proofs formal-extra formal-sim formal-sim-fifo formal-sim-age formal-sim-cu \
-        formal-sim-sched formal-sim-mem formal-sim-div formal-sim-wb
+.PHONY: formal formal-proofs formal-sim formal-sim-fifo formal-sim-age formal-sim-cu \
+        formal-sim-sched formal-sim-mem formal-sim-div formal-sim-wb formal-bugs-mem
 
 FORMAL_RUN = $(PYTHON) formal/run.py --build $(FORMAL_BUILD) --timeout $(FORMAL_TIMEOUT) \
              --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
@@ -49,12 +49,6 @@ formal-proofs:
 	@echo "== formal: proofs"
 	@mkdir -p $(FORMAL_BUILD)
 	$(FORMAL_RUN)
-
-formal-extra:
-	@echo "== formal: bounded collector hand-off and region proofs"
-	@mkdir -p $(FORMAL_BUILD)
-	$(PYTHON) formal/run.py --build $(FORMAL_BUILD) --timeout $(FORMAL_TIMEOUT) --jobs $(FORMAL_JOBS) \
-	  $(FORMAL_EXTRA)
 
 formal-sim: formal-sim-fifo formal-sim-age formal-sim-cu formal-sim-sched formal-sim-mem formal-sim-div formal-sim-wb
 
@@ -71,7 +65,7 @@ formal-sim-age:
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_AGE)) --top tb_ksc_age_matrix_formal --seed 1
 
 formal-sim-cu:
-	@echo "== formal-sim: collector ownership, hand-off and region properties bound into the collector testbench"
+	@echo "== formal-sim: collector ownership, order, rank, hand-off and region properties bound into the collector testbench"
 	@mkdir -p $(FORMAL_BUILD)/sim/collector
 	cd $(FORMAL_BUILD)/sim/collector && $(SIM_RUN) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_CU)) --top tb_ksc_collector --seed 3
@@ -88,8 +82,14 @@ formal-sim-mem:
 	cd $(FORMAL_BUILD)/sim/mem_tags && $(SIM_RUN) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_MEM)) --top tb_ksc_mem_pipe --seed 3
 
+# Deliberate test bugs for the memory tag and credit properties, each in a copy of the tree
+formal-bugs-mem:
+	@echo "== formal: memory tag and credit properties against deliberate test bugs"
+	@mkdir -p $(FORMAL_BUILD)/bugs/mem_tags
+	$(PYTHON) formal/mem_tags/test_bugs.py --build $(FORMAL_BUILD)/bugs/mem_tags --jobs $(FORMAL_JOBS)
+
 formal-sim-div:
-	@echo "== formal-sim: divergence reconvergence property bound into the divergence testbench"
+	@echo "== formal-sim: divergence reconvergence property and its invariants bound into the divergence testbench"
 	@mkdir -p $(FORMAL_BUILD)/sim/divergence
 	cd $(FORMAL_BUILD)/sim/divergence && $(SIM_RUN) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_DIV)) --top tb_ksc_divergence --seed 1

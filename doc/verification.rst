@@ -1210,3 +1210,121 @@ The results below were measured by ``make test-top`` in ``.ci/run`` on the RTL o
        windows
 
 The 100,000-retire regression (``make regress SEEDS=40``) was not run on this RTL.
+
+Fault containment tests
+-----------------------
+
+These tests in ``dv/tests/ksc_fault_tests.svh`` check the containment rule with injections into several
+partitions a few cycles apart. They are part of ``make test-top`` and run from seed 71, except
+``fault_burst_pops``. Every partition that takes injections is filled with eight warps, one in each of its
+slots, that push stack entry 0 with ``SSY``, meet at a CTA barrier and then loop on a guarded ``BRA`` for
+ever. Each warp thus keeps the divergence unit busy and holds entry 0 below its stack depth.
+``CTRL.irq_en`` is set in every partition.
+
+In each round the test writes one injection per partition, back to back, so an APB transfer ends every
+two cycles. An injection is one of these:
+
+* ``INJECT_MASK`` on the active mask of a warp (``mask``);
+* ``INJECT_MASK`` with ``stack`` = 1 on entry 0 of a warp (``stack``);
+* a verified two-bit ``INJECT_RF`` into a row of the partition's region above the rows of its warps
+  (``rf``).
+
+The targeted warp sits in the lowest or the highest slot of its partition, alternating over partitions
+and rounds. Every partition must then reach HALTED with only its own flag in ``FAULT`` (``mask_parity`` or
+``ecc_double``) and its warps completed FAULTED or KILLED. After the flags are cleared it is enabled and
+filled again for the next round. The write order rotates every round, so each injected partition is
+written last once in each pass, and the kinds move over the write positions from pass to pass, so each
+partition is also written last with each kind. A partition that takes no injection runs divergent kernels
+with loads throughout. Its warps are checked against the model retire by retire and by their final
+registers and memory, and it must never show a fault class or ``irq_o``.
+
+A partition's latency is counted as in the review-case tests, from the edge that samples the access phase
+of its own write to the first edge at which its class shows on ``fault_status_o``, and to the first edge
+with ``irq_o[p]`` high. Both must be at most 16, and at most the cycles of the injection table in the
+register map with no earlier injection in progress: 4 for ``mask``, 5 for ``stack`` and 10 for ``rf``. A
+partition that shows a fault before its own write fails the test, and so does a class other than that of
+its injection. Each measured partition prints a line per round, for example
+
+.. code-block:: text
+
+   FAULT_LATENCY test=fault_burst round=2 part=3 source=stack slot=31 order=3/3 writes=3 exec_faults=0 exec_same_cycle=0 status=5 irq=5 cycles=5 table=5 limit=16 result=MET
+
+and a ``FAULT_LATENCY_WORST`` line at the end. ``order`` is the place of the partition's write among the
+measured writes. ``exec_faults`` counts the control retires with cause fault between the write and the
+report, and ``exec_same_cycle`` those retired in the cycle in which the report leaves the divergence unit
+when it waits for nothing (one edge before the table's figure). After a run, ``make fault-latency``
+prints the ``FAULT_LATENCY_WORST`` lines of all five logs and fails when a log is missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it does
+   * - ``fault_burst``
+     - partitions 1 to 3 take a ``stack`` and two ``mask`` injections in each round, with the reset slot
+       owners (partition 3 in slots 24 to 31). Partition 0 runs the clean work. Three passes of three
+       rounds
+   * - ``fault_burst_swap``
+     - as ``fault_burst`` with the owner map reversed (partition p owns slots 24 - 8p to 31 - 8p), so that
+       partition 0 holds the highest slots. Partitions 0 to 2 take the injections and partition 3 runs
+       the clean work
+   * - ``fault_burst_rf``
+     - as ``fault_burst`` with an ``rf``, a ``stack`` and a ``mask`` injection in each round, so that a
+       register-file report falls among the divergence unit's reports
+   * - ``fault_burst_all``
+     - all four partitions take an ``rf``, a ``stack`` and two ``mask`` injections in each round, so every
+       partition is written last once in each pass. No partition runs clean work. Four passes of four
+       rounds
+   * - ``fault_burst_pops``
+     - every second warp also pushes and pops entry 1 in each turn of its loop. In each round two of
+       partitions 1 to 3 take a ``stack`` and a ``mask`` injection. The third takes a flip of entry 1 of
+       a random popping warp ahead of each of these writes and after the last, so that a pop of a flipped
+       entry can raise an execution fault among their reports. It is not measured, and if no flip was
+       found it is halted through entry 0 after the burst. Partition 0 runs the clean work. Six passes of three rounds, then further
+       passes, up to 20 in all, until an execution fault has retired in the cycle in which a measured
+       report is due. The test fails if none has. It runs from seed 77, because seed 71 met no such
+       cycle in 60 rounds
+
+The tests read the specification as follows:
+
+* The bound applies to the first fault of each partition. A second report of a halting partition, from a
+  later flip or from a pop, is not timed.
+* The partition written last is the one whose measured write comes last. In ``fault_burst_pops`` the
+  entry-1 flips of the unmeasured partition fall between the measured writes.
+* With one transfer every two cycles and the report times of the injection table (*a* + 4 for the
+  active mask, *a* + 5 for a stack entry), no two injection reports leave the divergence unit in the
+  same cycle. A report can therefore wait only behind an execution fault of the same cycle,
+  which the ports cannot place at a chosen cycle. ``fault_burst_pops`` offers such faults, and the
+  ``exec_faults`` count shows how many fell between a write and its report. A flipped entry traps only
+  when its pop is decided before the flush of its halting partition reaches the divergence unit, which
+  leaves a window of a few cycles.
+
+The results below were measured with each test's make target on the RTL of this release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Result
+   * - ``make test-top-fault_burst``
+     - worst cycles to the class and ``irq_o`` over 27 measured reports: active mask 4, stack entry 5.
+       Partition 0 bit-exact over 33 warps. Passed
+   * - ``make test-top-fault_burst_swap``
+     - worst cycles to the class and ``irq_o`` over 27 measured reports: active mask 4, stack entry 5.
+       Partition 3 bit-exact over 44 warps. Passed
+   * - ``make test-top-fault_burst_rf``
+     - worst cycles to the class and ``irq_o`` over 27 measured reports: active mask 4, stack entry 5,
+       register file 10. Partition 0 bit-exact over 44 warps. Passed
+   * - ``make test-top-fault_burst_all``
+     - worst cycles to the class and ``irq_o`` over 64 measured reports: active mask 4, stack entry 5,
+       register file 10. Passed
+   * - ``make test-top-fault_burst_pops``
+     - worst cycles to the class and ``irq_o`` over 36 measured reports: active mask 4, stack entry 5.
+       Execution faults: 2 in 18 rounds, 1 of them in the cycle of a report. Partition 0 bit-exact over 56
+       warps. Passed
+
+On the RTL of commit 5a1ea35, before the divergence unit reported faults on a lane per partition (run in a
+scratch copy), ``make test-top-fault_burst_pops`` failed in round 4. The active-mask report of partition 3,
+written last, came 5 cycles after its write instead of 4, because an execution fault of partition 2
+retired in the same cycle. The other four tests passed there with the figures above.

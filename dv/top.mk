@@ -82,6 +82,21 @@ TOP_TESTS += $(MEM_PATH_TESTS)
 $(foreach t,$(MEM_PATH_TESTS),$(eval ARGS_$(t) := --seed 61 +TEST=$(t)))
 $(foreach t,$(MEM_PATH_TESTS),$(eval COV_ARGS_$(t) := +verilator+seed+61 +TEST=$(t)))
 
+# Fault containment: back-to-back injections into several partitions, each written last in turn
+FAULT_TESTS := fault_burst fault_burst_swap fault_burst_rf fault_burst_pops fault_burst_all
+TOP_TESTS += $(FAULT_TESTS)
+$(foreach t,$(FAULT_TESTS),$(eval ARGS_$(t) := --seed 71 +TEST=$(t)))
+$(foreach t,$(FAULT_TESTS),$(eval COV_ARGS_$(t) := +verilator+seed+71 +TEST=$(t)))
+
+# Seed 71 met no execution fault in the cycle of a report in 60 rounds, seed 77 did within 18
+ARGS_fault_burst_pops := --seed 77 +TEST=fault_burst_pops
+COV_ARGS_fault_burst_pops := +verilator+seed+77 +TEST=fault_burst_pops
+
+# Print the worst latency of every injected partition from the logs of the last run
+.PHONY: fault-latency
+fault-latency:
+	@grep -h "^FAULT_LATENCY_WORST" $(addprefix $(TB_BUILD)/,$(addsuffix .log,$(FAULT_TESTS)))
+
 
 # Run the isolation tests and deep random seed 1 on a copy of the tree with a budget overrun of one
 # issue, which every run must catch (a deliberate test bug, not run in CI)
@@ -196,7 +211,7 @@ $(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(FP_LIB).so $(TB_CORE_F)
 	@rm -f $(TB_BUILD)/$*.time; TIMEFORMAT="%U %S"; \
 	{ time $(SIM_RUN) $(SIM_FLAGS) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
 	  $(ARGS_$*) > $(TB_BUILD)/$*.log 2>&1; } 2> $(TB_BUILD)/$*.time; rc=$$?; echo $$rc > $(TB_BUILD)/$*.rc; \
-	  grep -h "^TEST \|^THROUGHPUT\|^ISOLATION\|^SCRUB\|^MEM_RATE\|^RECLAIM" $(TB_BUILD)/$*.log; exit $$rc
+	  grep -h "^TEST \|^THROUGHPUT\|^ISOLATION\|^SCRUB\|^MEM_RATE\|^RECLAIM\|^FAULT_LATENCY_WORST" $(TB_BUILD)/$*.log; exit $$rc
 
 # Build the same testbench in Verilator, for line and branch coverage runs
 VERILATOR_TB_FLAGS ?=

@@ -93,6 +93,7 @@ module ksc_tb;
       end
       default: begin
         test = review_test(name, env);
+        if (test == null) test = fault_test(name, env);
         if (test == null) test = random_test(name, env);
         if (test == null) $fatal(1, "unknown test %s", name);
       end

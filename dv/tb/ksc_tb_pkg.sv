@@ -19,5 +19,6 @@ package ksc_tb_pkg;
   `include "ksc_isolation_tests.svh"
   `include "ksc_mem_tests.svh"
   `include "ksc_random_tests.svh"
+  `include "ksc_fault_tests.svh"
 
 endpackage

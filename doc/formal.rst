@@ -231,7 +231,7 @@ they took 188 and 151 seconds of task time, and about 100 seconds from start to 
      - 64 s, 51 s
 
 Every property of the collector proofs that is new or now proved without a bound was shown to fail on a
-deliberate test bug. Each bug below is applied by ``formal/collector/mutants.py`` to its own copy of the
+deliberate test bug. Each bug below is applied by ``make formal-bugs-cu`` (``formal/test_bugs.py`` with the table ``formal/collector/bugs.py``) to its own copy of the
 tree, never to the product, and the copy runs the proof task of the property, its bounded task and
 ``make formal-sim-cu``. On every bug the proof task ends ``UNKNOWN``, because its two-cycle base case is
 too short to reach the bug, and its induction fails on the property or on one of its supporting
@@ -242,7 +242,7 @@ The simulator column lists the bound properties that failed. The collector testb
 its flush never starts in the one cycle in which an instruction of the partition waits in the control
 register, and an instruction that reaches the register later is already killed in its unit.
 
-.. list-table:: Deliberate test bugs of the collector proofs (``python3 formal/collector/mutants.py``)
+.. list-table:: Deliberate test bugs of the collector proofs (``make formal-bugs-cu``)
    :header-rows: 1
    :widths: 6 20 32 22 20
 
@@ -471,13 +471,13 @@ seconds in three runs. ``divergence:bmc`` passed in 87 and 119 seconds. Bitwuzla
 outside ``make formal``, which is no clear gain over Yices.
 
 Every property of the divergence proof was shown to fail on a deliberate test bug. Each bug below is
-applied by ``formal/divergence/mutants.py`` to its own copy of the tree, never to the product, and the
+applied by ``make formal-bugs-div`` (``formal/test_bugs.py`` with the table ``formal/divergence/bugs.py``) to its own copy of the tree, never to the product, and the
 copy runs ``divergence:prove``, ``divergence:bmc`` and ``make formal-sim-div``, in 15 to 65 seconds per
 bug. On every bug the induction fails on the named property, while its two-cycle base case passes, and
 ``divergence:bmc`` gives a counterexample from reset at the step shown. The results were the same in two
 runs. The simulator run lists the bound properties that failed, first one first.
 
-.. list-table:: Deliberate test bugs of the divergence proof (``python3 formal/divergence/mutants.py``)
+.. list-table:: Deliberate test bugs of the divergence proof (``make formal-bugs-div``)
    :header-rows: 1
    :widths: 6 20 30 18 26
 
@@ -673,9 +673,10 @@ Running
        time; it fails when a run fails or a proof fails, times out or ends undecided
    * - ``make formal-sim``
      - runs the simulator runs only
-   * - ``make formal-bugs-mem``
-     - runs the memory tag and credit properties against their deliberate test bugs, each in a copy of
-       the tree, and fails when a bug is not caught by its property
+   * - ``make formal-bugs``
+     - runs every proof's deliberate test bugs, each in a copy of the tree, and fails when a bug is not
+       caught by its property (``make formal-bugs-cu``, ``make formal-bugs-div`` and
+       ``make formal-bugs-mem`` run one table each); it is not run in CI
    * - ``make formal-proofs``
      - runs the proofs only; ``FORMAL_TIMEOUT`` sets the limit per proof in seconds (600) and
        ``FORMAL_JOBS`` the number of proofs run at once (every core of the machine)

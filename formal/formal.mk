@@ -34,7 +34,8 @@ FORMAL_SIM_MEM := $(FORMAL_PKG) rtl/common/ksc_age_matrix.sv rtl/common/ksc_ram_
                   dv/unit/mem/tb_ksc_mem_pipe.sv
 
 .PHONY: formal formal-proofs formal-sim formal-sim-fifo formal-sim-age formal-sim-cu \
-        formal-sim-sched formal-sim-mem formal-sim-div formal-sim-wb formal-bugs-mem
+        formal-sim-sched formal-sim-mem formal-sim-div formal-sim-wb formal-bugs formal-bugs-cu \
+        formal-bugs-div formal-bugs-mem
 
 FORMAL_RUN = $(PYTHON) formal/run.py --build $(FORMAL_BUILD) --timeout $(FORMAL_TIMEOUT) \
              --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
@@ -82,7 +83,15 @@ formal-sim-mem:
 	cd $(FORMAL_BUILD)/sim/mem_tags && $(SIM_RUN) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_MEM)) --top tb_ksc_mem_pipe --seed 3
 
-# Deliberate test bugs for the memory tag and credit properties, each in a copy of the tree
+# Deliberate test bugs of the proofs, each in a copy of the tree (not run in CI)
+formal-bugs: formal-bugs-cu formal-bugs-div formal-bugs-mem
+
+formal-bugs-cu formal-bugs-div: formal-bugs-%:
+	@echo "== formal: $* properties against deliberate test bugs"
+	@mkdir -p $(FORMAL_BUILD)/bugs/$*
+	$(PYTHON) formal/test_bugs.py --table formal/$(if $(filter cu,$*),collector,divergence)/bugs.py \
+	  --build $(FORMAL_BUILD)/bugs/$* --jobs $(FORMAL_JOBS)
+
 formal-bugs-mem:
 	@echo "== formal: memory tag and credit properties against deliberate test bugs"
 	@mkdir -p $(FORMAL_BUILD)/bugs/mem_tags

@@ -247,14 +247,14 @@ the layouts in the Results section below, each on the RTL that its row there nam
      - 43.7
      - cell area
    * - ``ksc_int_pipe``
-     - 2,302
-     - 9,750
+     - 2,318
+     - 9,761
      - 160.4
      - cell area
    * - ``ksc_fma_pipe``
-     - 2,302
-     - 11,573
-     - 174.2
+     - 2,318
+     - 11,583
+     - 174.4
      - cell area
    * - ``ksc_fetch``
      - 15,444
@@ -267,9 +267,9 @@ the layouts in the Results section below, each on the RTL that its row there nam
      - 142.3
      - cell area
    * - ``ksc_collector``
-     - 14,003
-     - 32,230
-     - 288.1
+     - 14,039
+     - 32,394
+     - 288.6
      - cell area
    * - ``ksc_writeback``
      - 8,999
@@ -458,17 +458,21 @@ On the RTL of this release, with the memory instruction queues, the load-data bu
 (``u_mem_pipe.u_ldbuf.pick_tag_q`` back to itself). Its layout estimate meets with 15.6 ps, on the
 coalescer's one-line check. ``make synth-unit UNIT=ksc_mem_pipe`` meets that path with 142.2 ps between
 registers (layout estimate 63.5 ps), and misses by 75.2 ps only on a port path from ``issue_i`` to a
-tracker count under the 450 ps port budget. In the table below, the rows of ``ksc_fetch``,
-``ksc_scheduler``, ``ksc_scoreboard``, ``ksc_slot_manager`` and ``ksc_writeback`` were measured on the RTL of
-this release, as the first step of ``make pnr-unit``. The other rows, the ``ksc_core`` row and the worst
-paths below are of earlier RTL and have not been measured again.
+tracker count under the 450 ps port budget. In the table below, the rows of ``ksc_collector``,
+``ksc_fetch``, ``ksc_fma_pipe``, ``ksc_int_pipe``, ``ksc_scheduler``, ``ksc_scoreboard``, ``ksc_slot_manager``
+and ``ksc_writeback`` were measured on the RTL of this release, as the first step of ``make pnr-unit``.
+The other rows, the ``ksc_core`` row and the worst paths below are of earlier RTL and have not been
+measured again.
 
 The units were measured by ``make synth-unit UNIT=<module>``, most of them as the first step of ``make
 pnr-unit``, and the whole core by ``make synth``. Slacks are in picoseconds. A unit's port paths carry the
 core's port budgets, so a path from an input to an output of a unit has 450 ps, and its slack says little
 about that path inside the core. Every row of the table meets 2.5 ns in the netlist and between
-registers. The layout estimate of ``ksc_int_pipe`` is negative on one path, from a carry register that
-synthesis merged across the 16 lanes, and the layout of the unit met that path with 335.8 ps.
+registers. The layout estimate of ``ksc_int_pipe`` is negative by 5.0 ps on one path, from a carry
+register that synthesis merged across the 16 lanes. The worst path of the unit's layout starts at the
+same register and meets with 304.1 ps at WC. The worst slack of ``ksc_collector`` lies on the port path
+from a unit's operand information through the pick of the oldest ready memory instruction to ``mem_in_o``.
+Its layout meets ``mem_in_o`` with 226.7 ps at WC.
 
 .. list-table::
    :header-rows: 1
@@ -483,29 +487,29 @@ synthesis merged across the 16 lanes, and the layout of the unit met that path w
      - Layout estimate
      - RTL
    * - ``ksc_fma_pipe``
-     - 86,650
-     - 11,573
+     - 86,689
+     - 11,583
      - 0
-     - 152.7
+     - 216.3
      - 616.6
-     - 7.3
-     - earlier
+     - 13.3
+     - this release
    * - ``ksc_int_pipe``
-     - 69,671
-     - 9,750
+     - 69,746
+     - 9,761
      - 0
      - 240.3
      - 240.3
-     - -26.1
-     - earlier
+     - -5.0
+     - this release
    * - ``ksc_collector``
-     - 213,631
-     - 32,230
+     - 216,832
+     - 32,394
      - 0
-     - 260.0
-     - 288.0
-     - 49.8
-     - earlier
+     - 37.8
+     - 324.5
+     - 48.2
+     - this release
    * - ``ksc_divergence``
      - 40,171
      - 7,512
@@ -763,29 +767,29 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved
      - cc464fe
    * - ``ksc_int_pipe``
-     - 92,383
-     - 11,703
-     - 335.8
-     - 80.6
-     - 987.9
-     - 13.0
+     - 91,432
+     - 11,652
+     - 304.1
+     - 75.5
+     - 963.4
+     - 12.3
      - 160
      - 0
      - 0
      - proved
-     - cc464fe
+     - this release
    * - ``ksc_fma_pipe``
-     - 109,568
-     - 13,526
-     - 124.0
-     - 70.4
-     - 786.6
-     - 12.1
+     - 109,400
+     - 13,534
+     - 119.9
+     - 71.3
+     - 791.8
+     - 13.6
      - 174
      - 0
      - 0
      - proved
-     - cc464fe
+     - this release
    * - ``ksc_fetch``
      - 94,033
      - 11,380
@@ -811,17 +815,17 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved, 4 macros at their pins
      - affa5b5
    * - ``ksc_collector``
-     - 349,090
-     - 42,832
-     - 232.0
-     - 67.0
-     - 836.8
-     - 14.9
-     - 288
+     - 351,766
+     - 42,985
+     - 226.7
+     - 62.1
+     - 833.7
+     - 12.8
+     - 289
      - 0
      - 0
      - proved
-     - cc464fe
+     - this release
    * - ``ksc_writeback``
      - 175,732
      - 20,966
@@ -871,17 +875,18 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved on the unfinished layout
      - cc464fe
 
-The five units laid out on the RTL of this release meet every layout target, and so do six of the seven
-designs laid out on earlier RTL. In the final constraints that ``make pnr-unit`` wrote for the five
+The eight units laid out on the RTL of this release meet every layout target, and so do three of the four
+designs laid out on earlier RTL. In the final constraints that ``make pnr-unit`` wrote for the eight
 (``6_final.sdc``), every port bit but ``clk_i`` has a minimum and a maximum delay of its own. Each of the
-five took 3 to 13 minutes on two threads, synthesis included, and each proof under three minutes. The
-proof of ``ksc_slot_manager`` needed the stages of synthesis as hints (Equivalence). The worst setup paths
-of the five are port paths with the core's budgets, and so are those of the earlier rows except in
-``ksc_int_pipe`` and ``ksc_fma_pipe``. The worst hold slack at the fast corner lies between 12.1 and 20.3
-ps, mostly below the 20 ps margin at which hold repair aims, because the repair of the flow stops at its
-buffer limit after the clock tree and ``syn/repair_hold.tcl`` then closes what is left. Hold buffers are a large share of the cells (about 38 % of
-``ksc_writeback``, 23 % of ``ksc_fetch``, 19 % of ``ksc_int_pipe`` and 17 % of ``ksc_fma_pipe``), because the
-port clock of each corner carries the whole spread of that corner's tree.
+eight took 3 to 18 minutes on two threads, synthesis included, the longest being ``ksc_collector``, and
+each proof under four minutes. The proof of ``ksc_slot_manager`` needed the stages of synthesis as hints
+(Equivalence). The worst setup path of every routed unit is a port path with the core's budgets, except
+in ``ksc_int_pipe``, where it runs from the merged carry register to a lane's sum. The worst hold slack at
+the fast corner lies between 12.3 and 20.3 ps, mostly below the 20 ps margin at which hold repair aims,
+because the repair of the flow stops at its buffer limit after the clock tree and ``syn/repair_hold.tcl``
+then closes what is left. Hold buffers are a large share of the cells (about 38 % of ``ksc_writeback``,
+24 % of ``ksc_collector``, 23 % of ``ksc_fetch``, 18 % of ``ksc_int_pipe`` and 17 % of ``ksc_fma_pipe``),
+because the port clock of each corner carries the whole spread of that corner's tree.
 
 ``ksc_divergence`` was laid out on the RTL of commit affa5b5 and routed by the flow's own router
 (``PNR_MACRO_STANDIN=0``). Its RTL changed afterwards, in ``ksc_div_warps``, only in how the exited-all
@@ -954,8 +959,8 @@ Not run
 
 The following steps of a release have not been run or did not finish:
 
-- layout of ``ksc_collector``, ``ksc_divergence``, ``ksc_safety``, ``ksc_int_pipe``, ``ksc_fma_pipe``,
-  ``ksc_rf_bank`` and ``ksc_mem_pipe`` on the RTL of this release, whose rows are of earlier RTL;
+- layout of ``ksc_divergence``, ``ksc_safety``, ``ksc_rf_bank`` and ``ksc_mem_pipe`` on the RTL of this
+  release, whose rows are of earlier RTL;
 - layout of ``ksc_mem_pipe`` to a routed result, and of ``ksc_regfile`` as a whole (above);
 - KLayout's design-rule deck to its end on any unit, and OpenROAD's check on units other than
   ``ksc_rf_bank``, ``ksc_divergence`` and ``ksc_scheduler``;

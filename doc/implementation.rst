@@ -755,17 +755,29 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved
      - this release
    * - ``ksc_safety``
-     - 6,474
-     - 798
-     - 237.6
-     - 64.3
-     - 341.9
-     - 19.7
-     - 44
+     - 6,605
+     - 816
+     - 133.1
+     - 74.7
+     - 297.9
+     - 18.5
+     - 45
      - 0
      - 0
      - proved
-     - cc464fe
+     - this release
+   * - ``ksc_rf_ctrl``
+     - 95,255
+     - 10,065
+     - -339.8
+     - 72.7
+     - -12.4
+     - 12.8
+     - 453
+     - 0
+     - 0
+     - not run
+     - this release
    * - ``ksc_int_pipe``
      - 91,432
      - 11,652
@@ -875,8 +887,9 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved on the unfinished layout
      - cc464fe
 
-The eight units laid out on the RTL of this release meet every layout target, and so do three of the four
-designs laid out on earlier RTL. In the final constraints that ``make pnr-unit`` wrote for the eight
+Nine of the ten designs laid out on the RTL of this release meet every layout target (``ksc_safety`` was
+laid out and proved by the same targets), and ``ksc_rf_ctrl`` misses setup (below). Two of the three
+designs laid out on earlier RTL meet every target. In the final constraints that ``make pnr-unit`` wrote for the eight
 (``6_final.sdc``), every port bit but ``clk_i`` has a minimum and a maximum delay of its own. Each of the
 eight took 3 to 18 minutes on two threads, synthesis included, the longest being ``ksc_collector``, and
 each proof under four minutes. The proof of ``ksc_slot_manager`` needed the stages of synthesis as hints
@@ -905,12 +918,26 @@ host has. The flow's own router ran for five minutes and stopped with 1,104 viol
 global routing, with estimated wires, the worst setup slack was 120.9 ps at WC and the worst hold 18.96 ps
 at BC, and the partition-flush path to ``ld_wr_o`` had 122.1 ps of setup and 56.8 ps of hold at BC.
 ``make eq-unit`` proved the routed netlist of the unfinished layout equal to the RTL, which says nothing
-about its routing. The unit has no parameters of its own from which a reduced size could be taken.
+about its routing. Its top level is now wiring only, over the tracker (82,023 cells after synthesis), the
+instruction queues (98,250), the coalescer (74,684), the outstanding table (27,443, three macros) and the
+load-data buffer (12,953, 17 macros), so it can be laid out sub-module by sub-module. That has not been
+tried. Synthesized alone under the core's port budgets, ``ksc_mem_coalescer`` misses by 36.7 ps and
+``ksc_mem_ldbuf`` by 422.9 ps, both on paths between the ports that join the sub-modules, so those layouts
+need port budgets taken from the whole pipe. The tag count is a parameter of the pipe (``Tags``) for the
+formal proofs.
 
-``ksc_regfile`` as a whole (four banks, 80 macros, the scrubber, the injector, the predicate file and the
-port arbitration) has not been laid out. One bank holds a quarter of its macros and cells, and the
-detailed routing of one bank took 45 minutes, so the whole unit was estimated at more than three hours of
-routing, and the bank count is a package constant, not a parameter of the unit.
+``ksc_regfile`` as a whole (four banks and 80 macros) has not been laid out. It is now wiring only, so it is
+laid out as its bank (``ksc_rf_bank``, which stands for the four identical banks and whose RTL has not
+changed since its layout) and its control block (``ksc_rf_ctrl``: the scrubber, the injector, port sharing,
+the write-back buffer, fault reports, the init sweep and the predicate file). ``ksc_rf_ctrl`` routes with no
+violation and no unrouted net, but misses setup by 339.8 ps at WC and 12.4 ps at BC
+(``make pnr-unit PNR_DESIGN=ksc_rf_ctrl``). The failing paths run from the port ``wr_i`` through the
+selection of write data to the port ``bank_wr_data_o``, so they pass through the block from port to port
+and get 450 ps under the core's port budgets, and its 22,664 port bits set a die of 453 um, over which
+those wires run. A path from ``pred_wr_i`` to the parity registers misses by 29.1 ps for the same reason.
+Its paths between registers meet with 615.6 ps. The remedy is in the RTL: the write-data selection belongs
+beside the bank's write port, inside ``ksc_rf_bank``, which would then have to be laid out again. Its
+equivalence check has not been run.
 
 Design rules by the other checkers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -930,8 +957,8 @@ a check of the whole die, was stopped for lack of memory on ``ksc_scoreboard``, 
 Gate level
 ~~~~~~~~~~
 
-The whole core was synthesized by ``make synth`` (893,323 cells, 156,066 registers, 87 macros) and
-simulated at gate level.
+The whole core of this release was synthesized by ``make synth`` (1,039,479 cells, 193,402 registers, 104
+macros) and simulated at gate level.
 
 .. list-table::
    :header-rows: 1
@@ -942,13 +969,13 @@ simulated at gate level.
      - Outcome
    * - Smoke test
      - ``make gl-smoke``
-     - Passed: 3 s of wall time.
+     - Passed: 6 s of wall time.
    * - Random test ``random_1``
      - ``make gl-smoke GL_TEST=random_1``
-     - Passed: 920 retires checked, 43 s of wall time.
+     - Passed: 920 retires checked, 34 s of wall time.
    * - Reset from unknown values
      - ``make gl-reset-x``
-     - Passed: no control output held an unknown bit in the 200 cycles after reset (2 s of wall time).
+     - Passed: no control output held an unknown bit in the 200 cycles after reset (3 s of wall time).
 
 As a probe of the reset check, the same testbench with the reset never asserted was run once on a copy
 of an earlier netlist. It failed with 2,200 unknown samples (``irq_o`` and the ``retire_o`` valid bits
@@ -959,9 +986,10 @@ Not run
 
 The following steps of a release have not been run or did not finish:
 
-- layout of ``ksc_divergence``, ``ksc_safety``, ``ksc_rf_bank`` and ``ksc_mem_pipe`` on the RTL of this
-  release, whose rows are of earlier RTL;
-- layout of ``ksc_mem_pipe`` to a routed result, and of ``ksc_regfile`` as a whole (above);
+- layout of ``ksc_divergence`` and ``ksc_mem_pipe`` on the RTL of this release, whose rows are of earlier
+  RTL, and a layout of ``ksc_rf_ctrl`` that meets setup (above);
+- layout of ``ksc_mem_pipe`` to a routed result, either whole or as its sub-modules, and of ``ksc_regfile``
+  as a whole (above);
 - KLayout's design-rule deck to its end on any unit, and OpenROAD's check on units other than
   ``ksc_rf_bank``, ``ksc_divergence`` and ``ksc_scheduler``;
 - layout of the whole core, whose global placement ran out of memory in an earlier trial (604 um square

@@ -211,3 +211,33 @@ Second review
        verify read.
      - ``make test-top-inject`` (9 cycles; 80 single-bit injections into rows being written leave the
        results bit-exact), ``make test-rf``
+
+Later findings
+--------------
+
+This finding came from the design itself rather than from the plan. It is kept here with the same columns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LF-1
+     - The divergence unit sent one fault event per cycle to the safety manager: an execution fault first,
+       else a bad stack entry, else the lowest warp slot with a new mask-parity error. An upset of the
+       mask registers of many warps at once reported the partition whose warps sit in the highest slots
+       after all the others, and a verified stack-entry report waited behind a stream of execution
+       faults. A report path shared by partitions lets one partition delay another's containment.
+     - high
+     - The unit reports on one lane per partition and one execution lane, and the safety manager takes
+       every lane in every cycle. Every other fault source was checked for the same sharing. The bound of
+       each source is given in the interface's section on fault reports.
+     - ``make test-div`` (faults of every kind from all four partitions in one cycle, and streams from
+       three partitions when a fourth partition's fault arises: every first report 1 cycle after
+       detection), ``make test-safety``, ``make test-top-fault_burst``, ``make test-top-fault_burst_swap``,
+       ``make test-top-fault_burst_rf``, ``make test-top-fault_burst_all``,
+       ``make test-top-fault_burst_pops``

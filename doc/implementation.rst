@@ -815,17 +815,17 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved
      - this release
    * - ``ksc_divergence``
-     - 60,859
-     - 9,268
-     - 488.1
-     - 62.7
-     - 975.7
-     - 12.6
-     - 142
+     - 63,834
+     - 9,509
+     - 453.5
+     - 69.9
+     - 918.3
+     - 16.3
+     - 143
      - 0
      - 0
      - proved, 4 macros at their pins
-     - affa5b5
+     - this release
    * - ``ksc_collector``
      - 351,766
      - 42,985
@@ -887,9 +887,10 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved on the unfinished layout
      - cc464fe
 
-Nine of the ten designs laid out on the RTL of this release meet every layout target (``ksc_safety`` was
-laid out and proved by the same targets), and ``ksc_rf_ctrl`` misses setup (below). Two of the three
-designs laid out on earlier RTL meet every target. In the final constraints that ``make pnr-unit`` wrote for the eight
+Ten of the eleven designs laid out on the RTL of this release meet every layout target (``ksc_safety``
+and ``ksc_divergence`` were laid out and proved by the same targets), and ``ksc_rf_ctrl`` misses setup
+(below). Of the two designs whose rows are of earlier RTL, ``ksc_rf_bank`` meets every target and its RTL
+has not changed since, and ``ksc_mem_pipe`` does not lay out. In the final constraints that ``make pnr-unit`` wrote for the eight
 (``6_final.sdc``), every port bit but ``clk_i`` has a minimum and a maximum delay of its own. Each of the
 eight took 3 to 18 minutes on two threads, synthesis included, the longest being ``ksc_collector``, and
 each proof under four minutes. The proof of ``ksc_slot_manager`` needed the stages of synthesis as hints
@@ -901,10 +902,11 @@ then closes what is left. Hold buffers are a large share of the cells (about 38 
 24 % of ``ksc_collector``, 23 % of ``ksc_fetch``, 18 % of ``ksc_int_pipe`` and 17 % of ``ksc_fma_pipe``),
 because the port clock of each corner carries the whole spread of that corner's tree.
 
-``ksc_divergence`` was laid out on the RTL of commit affa5b5 and routed by the flow's own router
-(``PNR_MACRO_STANDIN=0``). Its RTL changed afterwards, in ``ksc_div_warps``, only in how the exited-all
-compare is formed, and ``make eq-unit`` proved the routed netlist of that layout equal to the RTL of
-commit cc464fe. ``ksc_rf_bank`` was routed by the stand-in. Its detailed routing took about 45 minutes on
+``ksc_divergence`` was routed on earlier RTL by the flow's own router (``PNR_MACRO_STANDIN=0``), but on
+the RTL of this release that router left 597 violations after four rounds, all at the pin edges of the two
+macro columns, and 866 with a macro halo of 6 um instead of 2 um. The layout in the table was routed by the
+stand-in (``make pnr-unit PNR_DESIGN=ksc_divergence``), whose detailed routing went from 17,710 violations
+in its first round to none in its eighth, in 1 hour 39 minutes on two threads with a peak of 9.0 GB. ``ksc_rf_bank`` was routed by the stand-in. Its detailed routing took about 45 minutes on
 two threads, and the router's mending pass left no violation. An earlier layout of ``ksc_slot_manager``, on
 earlier RTL, used the whole hour of ``make eq-unit`` and left 64 compare points undecided, among them the
 barrier's ``release_q`` with a cone of about 88,000 gates.
@@ -986,8 +988,8 @@ Not run
 
 The following steps of a release have not been run or did not finish:
 
-- layout of ``ksc_divergence`` and ``ksc_mem_pipe`` on the RTL of this release, whose rows are of earlier
-  RTL, and a layout of ``ksc_rf_ctrl`` that meets setup (above);
+- layout of ``ksc_mem_pipe`` on the RTL of this release, whose row is of earlier RTL, and a layout of
+  ``ksc_rf_ctrl`` that meets setup (above);
 - layout of ``ksc_mem_pipe`` to a routed result, either whole or as its sub-modules, and of ``ksc_regfile``
   as a whole (above);
 - KLayout's design-rule deck to its end on any unit, and OpenROAD's check on units other than

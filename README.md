@@ -48,7 +48,8 @@ clock in ASAP7.
   outstanding table with quotas, and a load-data buffer of one entry per tag behind an always-ready
   response port.
 - A reconvergence stack of 16 entries per warp with parity and subset checks on every mask.
-- Partition drain, kill and halt while the other partitions run, fault status and interrupts, an APB4
+- Partition drain, kill and halt while the other partitions run, and fault reports on lanes of their
+  own, so that no partition's faults delay another partition's status and interrupt, an APB4
   register map (`doc/registers.rst`) and a C register header (`include/ksc_regs.h`).
 
 ## Using it
@@ -59,7 +60,9 @@ one address or resource. `doc/architecture.rst` describes the design and `doc/un
 
 The RTL file list of the core is `rtl/ksc_core.f`, and `include/ksc_regs.h` is the register header for
 software. `doc/implementation.rst` describes synthesis and layout, which take the whole core from one
-configuration and constraint file in `syn/`. The tools that run each step are listed in `tools/README.rst`.
+configuration and constraint file in `syn/`. The register file is laid out as one bank (`ksc_rf_bank`,
+which stands for its four identical banks and holds 20 macros) and its control block (`ksc_rf_ctrl`), and
+`ksc_regfile` only connects them. The tools that run each step are listed in `tools/README.rst`.
 The FMA testbench takes its expected values from Berkeley SoftFloat through the `softfloatpy` package,
 which `.ci/run` installs.
 
@@ -73,8 +76,9 @@ which `.ci/run` installs.
 | `make mutants` | the 30 deliberate test bugs, each on a copy of the tree, and the equivalence proofs of two of them |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the top-level tests |
 | `make regress SEEDS=N` | the deep random test on seeds 1 to N (from `SEED_FIRST` if given, or on `SEED_LIST`), beyond the 40 seeds of `make test` (not run in CI) |
-| `make formal` | the formal proofs of `formal/` (`make formal-extra` adds two bounded collector proofs) |
-| `make ci` | all of the above; this is the test command that CI runs |
+| `make formal` | the formal proofs of `formal/`, after the simulator runs of their properties |
+| `make formal-bugs` | the deliberate test bugs of the proofs, each on a copy of the tree, which their properties must catch (not run in CI) |
+| `make ci` | lint, elab, test, mutants, coverage and formal; this is the test command that CI runs |
 | `make synth` | synthesis of the full core at 2.5 ns (not run in CI) |
 | `make boundary` | synthesis of each unit alone, failing on a path through a unit that `doc/architecture.rst` does not list (not run in CI) |
 | `make overrun` | the isolation tests and a deep random seed on a copy of the tree with a deliberate budget overrun of one issue, which every run must catch (not run in CI) |
@@ -107,42 +111,46 @@ retire trace and agree with the `ISSUED`, `RECLAIMED` and `WINDOW` registers whe
 | Register file visited by the scrubber | every 65,536 cycles | 71 of 71 latent errors spread over all banks found and corrected once within 32,970 cycles | `make test-top-scrub_visit` |
 | Verified double-bit injection to status and `irq_o`, with the injected bank read in every cycle, at every phase of the reserved slot | 16 cycles | 10 cycles, 14 behind two queued injections | `make test-top-inject_load` |
 | Mask-parity injection to status and `irq_o` under the same traffic | 16 cycles | 4 cycles for an active mask, 5 for a verified stack entry | `make test-top-inject_load` |
+| Each partition's report latency from its own APB write, with active-mask, verified stack-entry and verified double-bit injections into three or four partitions written back to back, each partition written last in turn, the injected warps in the highest and the lowest slots, and execution faults of another partition in the same cycle | 16 cycles for every partition, the partitions not injected bit-exact | 4 cycles for an active mask, 5 for a stack entry and 10 for a register-file row, for every partition in every round (181 reports) | `make test-top-fault_burst`, `make test-top-fault_burst_swap`, `make test-top-fault_burst_rf`, `make test-top-fault_burst_all`, `make test-top-fault_burst_pops` |
+| First fault report of every partition from detection in the divergence unit, with mask-parity errors of all 32 warps, an execution fault and a bad stack entry in one cycle, and with fault streams from three partitions when a fourth partition's fault arises | 16 cycles | 1 cycle to the divergence unit's output for every partition in all 18 runs, and 1 more cycle to status and `irq_o` for events of every partition and source in one cycle (26 sets) | `make test-div`, `make test-safety` |
 | Starvation watchdog at a limit of 64 | trips when higher levels hold the issue port | trips in cycle 1,151 with its status bit and interrupt; silent at 64 in the isolation tests | `make test-top-watchdog_starve_64` |
-| Line and branch coverage of the RTL | 90% each | 99.4% lines, 98.9% branches | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 99.3% lines, 98.9% branches | `make coverage` |
 | Test-plan cover points | all | 261 of 261, with 4 more excluded as unreachable, each with its reason | `make coverage` |
 | Mutants killed | 30, two waived at most | 26 killed, 2 proved equivalent (M08, M16), 2 waived (M01, M38; each a reset value overwritten before use) | `make mutants` |
-| Formal proofs | all decided | 12 of 12 tasks passed: two bounded (15 and 14 cycles), one cover, the rest unbounded; the two bounded collector tasks of `make formal-extra` (8 and 10 cycles) passed on the split collector and were not run again after the last package change | `make formal`, `make formal-extra` |
+| Formal proofs | all decided, the isolation invariants without a bound | 17 of 17 tasks passed in about 4 minutes on eight cores: the collector's register region, issue order and rank inheritance, the memory tags' ownership and credits, the writeback and the scheduler budget unbounded at full size; the memory held-tag counts and quota unbounded with 8 tags, the collector hand-off unbounded with 4 units and bounded to 8 cycles at full size, the reconvergence mask unbounded with two warps of four-entry stacks, and one cover run | `make formal` |
+| Deliberate test bugs of the proofs, one per new or changed property | each caught by its property | 35 of 35 caught (9 collector, 8 divergence, 18 memory), in 9.4 minutes with three at once | `make formal-bugs` |
 | Combinational paths through a unit from an input to an output | only those listed with a reason | none but the four listed APB read paths of the safety manager | `make boundary` |
-| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | -54.4 ps in the netlist, missed (total negative slack -54.4 ps, one endpoint), 15.6 ps in the synthesis tool's layout estimate; 1,036,374 cells, 193,214 registers, 104 macros | `make synth` |
+| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 103.9 ps in the netlist (total negative slack 0), 68.6 ps in the synthesis tool's layout estimate; 1,039,479 cells, 193,402 registers, 104 macros | `make synth` |
+| Gate-level runs of that netlist | pass | the smoke test, `random_1` (920 retires) and a reset from unknown values with every control output known in the 200 cycles after it all pass | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
+| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | ten of eleven met: `ksc_scheduler`, `ksc_scoreboard`, `ksc_writeback`, `ksc_slot_manager`, `ksc_fetch`, `ksc_int_pipe`, `ksc_fma_pipe`, `ksc_collector`, `ksc_safety` and `ksc_divergence`, worst setup 112.3 ps at WC and worst hold 12.3 ps at BC, each proved equal to its RTL. `ksc_rf_ctrl` misses setup by 339.8 ps, and `ksc_mem_pipe` has no layout (known issues) | `make pnr-unit`, `make pnr-report`, `make eq-unit` |
 
-The layout, equivalence and gate-level figures in `doc/implementation.rst` were measured on the RTL before
-the memory path, the collector, the writeback arbiter, the scheduler, the register file, the divergence unit
-and the safety manager were changed, and have not been run again on this RTL. This is not a release: the known
-issues below list what is missing.
+`doc/implementation.rst` gives the layout of each unit, the RTL it was measured on, and what was not run.
+This is not a release: the known issues below list what is missing.
 
 ## Known issues
 
 This is the project's one list of known issues. Each line gives the issue and its reason.
 
-- Layout: no unit changed since its layout has been laid out again, and the routed netlists proved equal
-  to their RTL are those of the earlier RTL. `ksc_mem_pipe` did not lay out on the earlier RTL (1,104
-  router violations, extraction refused), and `ksc_regfile` as a whole (80 macros) has been laid out only
-  as one of its four banks (`ksc_rf_bank`). The whole core has not been laid out, so recovery and removal
-  of the per-unit reset stages after the clock tree are not measured. The gate-level runs have not been
-  repeated on this RTL (`doc/implementation.rst`).
-- Design rules: KLayout's deck did not finish on any unit (stopped after 23 to 41 minutes in the rules of
-  the layers below metal). OpenROAD's check ran on `ksc_rf_bank` and `ksc_divergence` only, and none of
-  its markers was found again in a check of its own box (`make pnr-drc`). The other units rely on the
-  flow's final check alone.
-- Timing: `make synth` of the whole core misses 2.5 ns by 54.4 ps on one path, the search of the memory
-  pipe's load-write sender over its 64 buffered tags (`u_mem_pipe.u_ldbuf.pick_tag_q` back to itself).
-  The unit alone meets that path with 142.2 ps (`make synth-unit UNIT=ksc_mem_pipe`), where its worst
-  slack, -75.2 ps, is on a port path from `issue_i` to a tracker count under the 450 ps port budget. A
-  per-tag copy of each bank's free check took the path to 17.3 ps in a trial, but the credit proof of the
-  memory pipe did not close by induction on it, so it was not kept. The layout estimate of the whole core
-  meets with 15.6 ps, on the coalescer's one-line check. The writeback arbiter's and the scheduler's layout
-  estimates meet by only 5.4 and 2.9 ps alone (`make synth-unit`).
-- CI time: `make test-top` takes about 3,900 s of simulator processor time (96 tests, most of it the 40
+- Layout: `ksc_mem_pipe` has no routed layout. It did not lay out whole on earlier RTL (1,104 router
+  violations, extraction refused), and its top level is now wiring only, but its sub-modules have not been
+  laid out. Synthesized alone under the core's port budgets, `ksc_mem_coalescer` misses by 36.7 ps and
+  `ksc_mem_ldbuf` by 422.9 ps on paths between the ports that join them, so their layouts need port
+  budgets taken from the whole pipe. `ksc_regfile` as a whole (80 macros) has not been laid out. Its
+  control block `ksc_rf_ctrl` routes clean but misses setup by 339.8 ps at WC and 12.4 ps at BC on the
+  write data that passes through it from `wr_i` to `bank_wr_data_o` under the 450 ps port-to-port budget
+  (`make pnr-unit PNR_DESIGN=ksc_rf_ctrl`), and its equivalence has not been checked. The write-data
+  selection belongs in `ksc_rf_bank`, which would then have to be laid out again. `ksc_rf_bank` keeps its layout of earlier RTL, which is unchanged in it. The whole core has
+  not been laid out, so recovery and removal of the per-unit reset stages after the clock tree are not
+  measured (`doc/implementation.rst`).
+- Design rules: KLayout's deck did not finish on any unit (stopped after 15 to 41 minutes in the rules of
+  the layers below metal). OpenROAD's check ran on `ksc_rf_bank`, `ksc_divergence` (both on earlier RTL)
+  and `ksc_scheduler` only, and none of its markers was found again in a check of its own box
+  (`make pnr-drc`). The other units rely on the flow's final check alone.
+- Timing margins: `make synth` of the whole core meets 2.5 ns with 103.9 ps, but the memory pipe alone meets
+  with only 20.1 ps (`make synth-unit UNIT=ksc_mem_pipe`, from the sender's pick to `pick_tag_q`). The
+  layout estimates of the writeback arbiter, the scheduler, the slot manager and fetch alone meet by only
+  6.1, 3.2, 7.4 and 6.8 ps (`make synth-unit`). After layout each of these meets with 112 ps or more.
+- CI time: `make test-top` takes about 3,500 s of simulator processor time (101 tests, most of it the 40
   deep random seeds at 80 to 110 s each), so `.ci/run` cannot finish in about half an hour on two cores.
   The simulator keeps no compiled build for a testbench with a DPI import, so each test compiles the core
   again (about 3 s), and its Verilator-compatible mode gives other stimulus and reports no assertion
@@ -161,12 +169,16 @@ This is the project's one list of known issues. Each line gives the issue and it
 - The memory credits rely on the collector handing every issued memory instruction to the memory pipe
   exactly once, killed ones included. A lost hand-off would keep the partition busy, so a kill could not
   end. Assertions in both units check the count in every test.
-- Formal: the memory pipe's held-tag counts and quota are proved only to a depth of 15 cycles from reset
-  (16 took more than seven minutes). The unbounded split into counts and tally did not finish with any
-  solver (`make formal`, `doc/formal.rst`). The collector's hand-off bookkeeping and register region
-  properties are proved only to 8 and 10 cycles, and only by `make formal-extra`, not in CI, and the new
-  issue-order and rank-inheritance rules of the collector are checked only by simulation assertions. The
-  divergence unit's reconvergence property is proved only to 14 cycles, with two warps of four lanes.
+- Formal, reduced sizes: the memory pipe's held-tag counts and quota are proved without a bound only with
+  8 tags (`mem_tags:counts`). At 64 tags an induction with prefix counts gave no answer within 15 minutes,
+  so at full size they are checked only to 16 cycles from reset by `mem_tags:bmc` (871.6 s), which
+  `make formal` does not run. The collector's hand-off bookkeeping is proved without a bound only with four
+  collector units. With eight units and four partitions the induction step gave no answer within 900 s with
+  Bitwuzla or Yices, nor ABC PDR within 600 s, so at full size it is proved to 8 cycles from reset, in
+  `make formal`. The reconvergence property is proved without a bound only for two warps with four-entry
+  stacks and four lanes. At full size these properties run in the simulator only (`doc/formal.rst`).
+- The collector testbench does not catch a control register that ignores a flush starting while it holds
+  an instruction (deliberate test bug FC5). Only the hand-off proof catches it.
 - `make test-top-watchdog_starve_64` trips the starvation watchdog at 64 only with the starved partition's
   collector minimum at 0. With a minimum of 1 the partition always gets the last free unit, so its count
   never reaches 64. The ports show neither stage-2 candidates nor grants, so the test cannot check the
@@ -174,9 +186,16 @@ This is the project's one list of known issues. Each line gives the issue and it
 - `make test-top-latent_enable` does not judge verified injections from 9 cycles before the last clear
   write to 7 after it, because the cycle in which the clear-pending flag falls is known there only to a
   couple of cycles.
-- A verified stack-entry injection is reported 5 cycles after the APB write, but its report waits behind
-  any execution fault of the divergence unit reported in the same cycle, so under a run of such faults it
-  can come later.
+- The top-level fault tests cannot make two injection reports meet in one cycle, because the APB port
+  takes one write every two cycles and the reports follow at fixed delays. A partition's report meets
+  another partition's execution fault only by chance, so `make test-top-fault_burst_pops` keeps injecting
+  until that has happened at least once (seed 77) and fails if it never does. The per-partition lanes are
+  tested with every partition's faults in one cycle only in the unit testbenches (`make test-div`,
+  `make test-safety`). The bound of 5 cycles for collector-read reports of the register file is taken from
+  its pipeline and is not measured, because the detection cycle is not visible at the ports.
+- House rules: the collector's `choose` function (grant the best-ranked of a set of units) is written out
+  in both `ksc_cu_bank_read.sv` and `ksc_cu_handoff.sv`, because the unit count became a module parameter
+  for the proofs and a package function cannot take it. It has not been moved into a shared module.
 - The window checker places a retire in the latest window whose low eight bits match its window field, so
   it assumes that no instruction retires more than 128 windows after its issue. The longest lag seen was
   9 windows, with a quota of 4 tags and a 400-cycle memory.
@@ -184,5 +203,3 @@ This is the project's one list of known issues. Each line gives the issue and it
   back of its queue for each entry. Only walk rounds and barrier completions can push its load above one
   instruction per cycle, and while they do, a low-ranked partition's control instructions wait until the
   rank turns (`doc/units/divergence.rst`).
-- House rules: `rtl/fma/ksc_fma_pipe.sv` and `rtl/int/ksc_int_pipe.sv` repeat the same 36 lines of pipe
-  envelope around different lane modules, and have not been merged into one module.

@@ -242,9 +242,9 @@ the layouts in the Results section below, each on the RTL that its row there nam
      - 185.5
      - port bits
    * - ``ksc_safety``
-     - 733
-     - 630
-     - 43.7
+     - 761
+     - 650
+     - 44.6
      - cell area
    * - ``ksc_int_pipe``
      - 2,318
@@ -262,9 +262,9 @@ the layouts in the Results section below, each on the RTL that its row there nam
      - 309.2
      - port bits
    * - ``ksc_divergence``
-     - 3,450
-     - 7,635
-     - 142.3
+     - 3,494
+     - 7,745
+     - 143.4
      - cell area
    * - ``ksc_collector``
      - 14,039
@@ -286,6 +286,11 @@ the layouts in the Results section below, each on the RTL that its row there nam
      - 7,119
      - 137.4
      - cell area
+   * - ``ksc_rf_ctrl``
+     - 22,664
+     - 5,265
+     - 453.3
+     - port bits
    * - ``ksc_mem_pipe``
      - 8,138
      - 25,817

@@ -139,9 +139,10 @@ PNR_DESIGN ?= $(TOP)
 PNR_NETLIST = $(SYN_BUILD)/$(PNR_DESIGN)/$(PNR_DESIGN).v
 PNR_CORES ?= 2
 
-# Units laid out one by one. The register file is laid out as one of its four banks.
-PNR_UNITS ?= ksc_scoreboard ksc_scheduler ksc_rf_bank ksc_fma_pipe ksc_int_pipe ksc_collector \
-  ksc_divergence ksc_fetch ksc_mem_pipe ksc_safety ksc_slot_manager ksc_writeback
+# Units laid out one by one. The register file is laid out as one of its four banks and its control
+# block.
+PNR_UNITS ?= ksc_scoreboard ksc_scheduler ksc_rf_bank ksc_rf_ctrl ksc_fma_pipe ksc_int_pipe \
+  ksc_collector ksc_divergence ksc_fetch ksc_mem_pipe ksc_safety ksc_slot_manager ksc_writeback
 
 # Clock tree insertion delay that the port constraints assume, in ps (see syn/ksc_core.sdc)
 PNR_CLOCK_INSERTION ?= $(if $(filter $(TOP),$(PNR_DESIGN)),700,250)

@@ -5,9 +5,12 @@ import argparse
 import csv
 import os
 import re
+import selectors
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -18,6 +21,10 @@ EQUIV_TEST = "equiv"
 KILL_MARKERS = re.compile(r"^ERROR: |^FATAL: |TEST FAILED|WATCHDOG", re.M)
 BUILD_ERROR = re.compile(r": error: |%Error", re.M)
 COPY_ITEMS = ["Makefile", "rtl", "dv", "tools", "syn", "formal"]
+# Characters of a test's output kept in its log
+LOG_LIMIT = 20 * 1024 * 1024
+# Memory taken by one run at its peak, with margin: a unit test build, or a miter proof (1.1 GB)
+JOB_MEMORY_GB = 2.5
 
 
 def prepare(root, work, row):
@@ -50,13 +57,68 @@ def prepare(root, work, row):
 
 def prove_one(build, row, table):
     """Run the equivalence proof of one row. Only a finished proof counts."""
-    proof = subprocess.run([sys.executable, os.path.join(HERE, "equiv", "prove.py"), row["id"],
-                            "--table", table, "--build", os.path.join(build, "equiv")],
-                           capture_output=True, text=True, check=False)
-    print(proof.stdout.rstrip(), flush=True)
-    if proof.returncode == 0:
-        return row["id"], "equivalent", "proved by its miter"
+    for attempt in (1, 2):
+        proof = subprocess.run([sys.executable, os.path.join(HERE, "equiv", "prove.py"), row["id"],
+                                "--table", table, "--build", os.path.join(build, "equiv")],
+                               capture_output=True, text=True, check=False)
+        print(proof.stdout.rstrip(), flush=True)
+        if proof.returncode == 0:
+            return row["id"], "equivalent", "proved by its miter" + (" in its second run" if attempt == 2 else "")
+        # Run a proof again once when it stopped without a verdict, for example when its solver was killed
+        if proof.returncode != 2:
+            break
+        print(f"{row['id']}: the proof stopped without a verdict, running it once more", flush=True)
     return row["id"], "error", "equivalence not proved"
+
+
+def run_capped(command, log_path, timeout):
+    """Run a test in its own process group, writing at most LOG_LIMIT bytes of its output to the log.
+
+    Returns the exit code, whether the testbench reported a failure, whether the output shows a build
+    error, and whether the wall-clock limit was reached. Once the testbench has reported a failure and
+    the log is full, the test is stopped, because the rest of its output is not kept anyway."""
+    killed = False
+    build_error = False
+    timed_out = False
+    written = 0
+    carry = ""
+    deadline = time.monotonic() + timeout
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               start_new_session=True)
+    selector = selectors.DefaultSelector()
+    selector.register(process.stdout, selectors.EVENT_READ)
+    with open(log_path, "w", encoding="utf-8") as handle:
+        while True:
+            left = deadline - time.monotonic()
+            if left <= 0:
+                timed_out = True
+                break
+            if not selector.select(timeout=min(left, 5.0)):
+                continue
+            chunk = os.read(process.stdout.fileno(), 1 << 16)
+            if not chunk:
+                break
+            text = chunk.decode("utf-8", errors="replace")
+            # Scan whole lines, carrying a partial last line over to the next chunk
+            lines = (carry + text).split("\n")
+            carry = lines.pop()[-4096:]
+            for line in lines:
+                killed = killed or bool(KILL_MARKERS.search(line))
+                build_error = build_error or bool(BUILD_ERROR.search(line))
+            if written < LOG_LIMIT:
+                handle.write(text[:LOG_LIMIT - written])
+                written += len(text)
+                if written >= LOG_LIMIT:
+                    handle.write(f"\n[log cut after {LOG_LIMIT} characters]\n")
+            elif killed:
+                break
+        killed = killed or bool(KILL_MARKERS.search(carry))
+    selector.close()
+    if process.poll() is None:
+        os.killpg(process.pid, signal.SIGKILL)
+    returncode = process.wait()
+    process.stdout.close()
+    return returncode, killed, build_error, timed_out
 
 
 def run_one(root, build, row, timeout, table):
@@ -66,30 +128,31 @@ def run_one(root, build, row, timeout, table):
     problem = prepare(root, work, row)
     if problem:
         return row["id"], "error", problem
-    # Write the test's output straight to its log, because a mutant that trips an assertion in every
-    # cycle prints gigabytes
+    # Keep only the head of the test's output, because a mutant that trips an assertion in every cycle
+    # prints gigabytes
     log_path = os.path.join(work, "mutant.log")
-    try:
-        with open(log_path, "w", encoding="utf-8") as handle:
-            result = subprocess.run(["make", "--no-print-directory", "-C", work, row["test"]],
-                                    stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
-    except subprocess.TimeoutExpired:
+    returncode, killed, build_error, timed_out = run_capped(
+        ["make", "--no-print-directory", "-C", work, row["test"]], log_path, timeout)
+    if timed_out and not killed:
         return row["id"], "survived", f"wall-clock time-out after {timeout} s (not a kill)"
-    killed = False
-    build_error = False
-    with open(log_path, encoding="utf-8", errors="replace") as handle:
-        for line in handle:
-            killed = killed or bool(KILL_MARKERS.search(line))
-            build_error = build_error or bool(BUILD_ERROR.search(line))
-            if killed:
-                break
-    if result.returncode != 0 and killed:
+    if returncode != 0 and killed:
         return row["id"], "killed", ""
-    if result.returncode != 0 and build_error:
+    if returncode != 0 and build_error:
         return row["id"], "error", "does not build"
-    if result.returncode != 0:
+    if returncode != 0:
         return row["id"], "error", "test failed without a testbench report"
     return row["id"], "survived", "test passed"
+
+
+def memory_jobs():
+    """Runs that fit in the memory available now, at JOB_MEMORY_GB each."""
+    try:
+        with open("/proc/meminfo", encoding="utf-8") as handle:
+            fields = dict(line.split(":", 1) for line in handle)
+        available_gb = int(fields["MemAvailable"].split()[0]) / (1024 * 1024)
+    except (OSError, KeyError, ValueError):
+        return 1
+    return int(available_gb // JOB_MEMORY_GB)
 
 
 def main():
@@ -112,9 +175,12 @@ def main():
     if not rows:
         print("no mutant rows selected")
         return 1
-    print(f"running {len(rows)} mutants of units {' '.join(args.units)}")
+    # Start the equivalence proofs first, because they take the longest
+    rows.sort(key=lambda row: row["test"] != EQUIV_TEST)
+    jobs = max(1, min(args.jobs, memory_jobs()))
+    print(f"running {len(rows)} mutants of units {' '.join(args.units)}, {jobs} at a time")
     os.makedirs(args.build, exist_ok=True)
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(lambda row: run_one(root, os.path.abspath(args.build), row,
                                                     args.timeout, args.table), rows))
     waived = set(args.waived)
@@ -123,6 +189,7 @@ def main():
         print("more than two mutants waived")
         return 1
     failed = 0
+    results.sort(key=lambda result: result[0])
     for ident, outcome, note in results:
         if outcome in ("killed", "equivalent"):
             tag = ""

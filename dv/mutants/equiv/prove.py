@@ -83,13 +83,19 @@ def main():
     status = ""
     if os.path.exists(status_path):
         with open(status_path, encoding="utf-8") as handle:
-            status = handle.read().split()[0] if handle.read else ""
+            words = handle.read().split()
+        status = words[0] if words else ""
     if code == 0 and status == "PASS":
         print(f"{args.ident}: proved equivalent in {elapsed:.0f} s")
         return 0
-    outcome = "timed out" if code is None else f"ended {status or 'without a status'}"
+    outcome = "timed out" if code is None else f"ended {status or 'without a status'} (exit {code})"
     print(f"{args.ident}: not proved, the proof {outcome} after {elapsed:.0f} s, see {log_path}")
-    return 1
+    # Show the end of the log, because a CI run keeps nothing but what is printed
+    with open(log_path, encoding="utf-8", errors="replace") as log:
+        for line in log.readlines()[-15:]:
+            print(f"{args.ident}:   {line.rstrip()}")
+    # A counterexample or a time-out is an answer; a proof that stopped without one may be run again
+    return 1 if code is None or status in ("FAIL", "TIMEOUT") else 2
 
 
 if __name__ == "__main__":

@@ -238,9 +238,8 @@ too short to reach the bug, and its induction fails on the property or on one of
 invariants. The bounded task gives a counterexample from reset on the named property. The proofs check
 ``RegionFaultFollowsIssue`` and ``NoRegionFaultOtherwise`` as one assertion, so FC9 stands for both, and
 the supporting invariants have no bugs of their own, although several of them fail with the bugs below.
-The simulator column lists the bound properties that failed. The collector testbench misses FC5, because
-its flush never starts in the one cycle in which an instruction of the partition waits in the control
-register, and an instruction that reaches the register later is already killed in its unit.
+The simulator column lists the bound properties that failed. The collector testbench (``make test-cu``)
+fails on every one of these bugs, FC5 included.
 
 .. list-table:: Deliberate test bugs of the collector proofs (``make formal-bugs-cu``)
    :header-rows: 1

@@ -508,6 +508,15 @@ the figures and the cover points, as ``dv/coverage/README.rst`` describes.
 To repeat a failure by hand, take the command from the make fragment and add ``+VERBOSE`` for a line per
 warp launch and completion. A failing compare prints the warp's launch and the listing of its kernel.
 
+The unit testbenches are described in the unit chapters. The collector testbench (``make test-cu``) also
+starts partition flushes a few cycles after a control instruction issues, in a directed sweep and at random,
+and requires an instruction that leaves the control register in the first cycle of its partition's flush to
+carry ``TRAP_KILLED`` and an empty execution mask. The partition's bit of ``part_busy_o`` must be set
+while an instruction leaves on ``ctrl_in_o`` or ``mem_in_o``. With each of the nine deliberate test bugs
+of ``formal/collector/bugs.py`` applied to a copy of the tree, ``make test-cu`` fails on a check of the
+testbench, FC5 (a control register that ignores that flush) and FC2 (a control register that leaves
+``part_busy_o`` low) included.
+
 Readings of the specification
 -----------------------------
 

@@ -264,7 +264,11 @@ register model at issue, that each instruction leaves exactly once on its route,
 requests a read while an older one of its warp still has a read to request, that memory instructions of a
 partition leave in issue order, pool credits, region fault events and a flush of
 one partition in mid-traffic, lifted only once ``part_busy_o`` has fallen, and it fails if no two memory
-instructions leave in consecutive cycles. Four directed cases cover a read-less younger writer behind a
+instructions leave in consecutive cycles. Every 100 random issues a control instruction goes to a partition
+that is flushed 1 to 5 cycles later, and an instruction that leaves the control register in the first cycle
+of its partition's flush must carry ``TRAP_KILLED`` and an empty execution mask. The partition's bit of
+``part_busy_o`` must be set while an instruction leaves on ``ctrl_in_o`` or ``mem_in_o``. Five directed
+cases cover a control instruction flushed 1 to 8 cycles after its issue, alone and behind an older FFMA, a read-less younger writer behind a
 blocked bank, a better-ranked staging entry passing a worse-ranked one, a flush of a partition that holds
 staging entries, units waiting on a bank and pool credits held back, and rank inheritance at a bank read.
 In the last case a reclaimed unit of partition 0 and an in-budget unit of partition 1 wait for one bank.
@@ -288,7 +292,7 @@ Limitations
 - The rank proof covers the order that the arbiters and the routes use, but not the grant that each
   derives from it. The grant between units of different partitions is checked by the testbench only in
   the directed staging and inheritance cases.
-- The testbench never starts a flush in the cycle in which an instruction waits in the control register,
-  so the kill applied on the way out of that register is checked by the hand-off proof only.
+- The testbench never lifts a flush while ``part_busy_o`` is high, so an instruction whose flush ends
+  before it leaves is not checked. It does not check ``ctrl_in_o.active`` of a killed instruction.
 - A memory instruction can leave in every cycle, so the rate into the memory pipe is set by the scheduler's
   credits and the memory pipe's own rate, not by the collector.

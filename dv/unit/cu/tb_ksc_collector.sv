@@ -16,6 +16,9 @@ module tb_ksc_collector;
   localparam int unsigned FlushLimit = 1000;
   localparam int unsigned FlushPart = 3;
   localparam int unsigned MaxUnitsPerPart = 4;
+  localparam int unsigned CtrlFlushEvery = 100;
+  localparam int unsigned CtrlFlushDelay = 5;
+  localparam int unsigned CtrlFlushLimit = 1000;
 
   logic clk, rst_n;
   int unsigned cycle = 0;
@@ -241,12 +244,14 @@ module tb_ksc_collector;
   // parity check of an issue in the next cycle
   logic [NumParts-1:0] flush_seen = '0;
   logic [NumParts-1:0] flush_at_dispatch = '0;
+  logic [NumParts-1:0] flush_before = '0;
   bit issue_pred_err = 1'b0;
 
   // A half on int_req_o or fma_req_o was formed one cycle before it is seen, with the flush of then
   always @(posedge clk) begin
     flush_seen <= part_flush;
     flush_at_dispatch <= flush_seen;
+    flush_before <= flush_seen;
     pred_rd_err <= issue.valid && issue_pred_err;
   end
 
@@ -490,6 +495,41 @@ module tb_ksc_collector;
     end
   endtask
 
+  // Check a control hand-off against the flush of its partition
+  // The control register holds an instruction only in the cycle it drives ctrl_in_o, so a flush set
+  // in that cycle and not in the one before began while the register held it.
+  int unsigned ctrl_flush_first = 0;
+  int ctrl_leave_cycle[int];
+  bit ctrl_leave_killed[int];
+
+  task automatic check_ctrl_flush();
+    int key;
+    bit killed;
+    key = key_of(ctrl_in.meta.slot, ctrl_in.meta.seq);
+    killed = (ctrl_in.meta.trap == TRAP_KILLED);
+    ctrl_leave_cycle[key] = cycle;
+    ctrl_leave_killed[key] = killed;
+    check_held_busy("ctrl", ctrl_in.meta);
+    if (flush_seen[ctrl_in.meta.part] && !flush_before[ctrl_in.meta.part]) begin
+      ctrl_flush_first++;
+      if (!killed || ctrl_in.exec !== '0) begin
+        $error(
+            "cycle %0d ctrl: slot %0d seq %0d left in the flush's first cycle with trap %0d mask %h",
+            cycle, ctrl_in.meta.slot, ctrl_in.meta.seq, ctrl_in.meta.trap, ctrl_in.exec);
+        errors++;
+      end
+    end
+  endtask
+
+  // Check the partition of an instruction on its way out is busy
+  task automatic check_held_busy(input string route, input meta_t meta);
+    if (!part_busy[meta.part]) begin
+      $error("cycle %0d %s: slot %0d seq %0d leaves while part_busy_o[%0d] is low", cycle, route,
+             meta.slot, meta.seq, meta.part);
+      errors++;
+    end
+  endtask
+
   // Sample outputs and run the writeback model
   int unsigned region_expect[$];
   int last_mem_cycle = -2;
@@ -524,10 +564,12 @@ module tb_ksc_collector;
         last_mem_part  = int'(mem_in.meta.part);
         mem_sent++;
         check_mem_order(mem_in.meta);
+        check_held_busy("mem", mem_in.meta);
         check_out("mem", PIPE_MEM, mem_in.meta, mem_in.opcode, mem_in.mask, mem_in.addr,
                   mem_in.data, '0, '0, '0, 1'b0, flush_seen[mem_in.meta.part]);
       end
       if (ctrl_in.valid) begin
+        check_ctrl_flush();
         check_out("ctrl", PIPE_CTRL, ctrl_in.meta, ctrl_in.opcode, ctrl_in.exec, '0, '0, '0, '0, '0,
                   1'b0, flush_seen[ctrl_in.meta.part]);
       end
@@ -1033,6 +1075,90 @@ module tb_ksc_collector;
     block_percent = 25;
   endtask
 
+  // Start a flush 1 to 8 cycles after a control instruction issues, alone or behind an older FFMA
+  // of its warp, and check it leaves killed exactly when the flush is set in the cycle it leaves
+  task automatic directed_ctrl_flush();
+    dec_t older, ctrl;
+    int unsigned part, slot, key, issued, flush_set, first_before, wait_cycles;
+    int unsigned hits[2];
+    bit expect_killed;
+    string label;
+    $display("tb_ksc_collector: directed case, flush starting while a control instruction leaves");
+    block_percent = 0;
+    first_before  = ctrl_flush_first;
+    for (int variant = 0; variant < 2; variant++) begin
+      hits[variant] = 0;
+      label = (variant == 0) ? "alone" : "behind an FFMA";
+      for (int delay = 1; delay <= 8; delay++) begin
+        part = 1 + variant;
+        slot = part + NumParts * (delay % WarpsPerPart);
+        ctrl = make_inst((delay % 2) ? K_ILLEGAL : K_BRA, 0, 0, 0, 0);
+        ctrl.guard_en = 1'(delay % 3 == 0);
+
+        // Issue the control instruction, after the FFMA in the second variant
+        if (variant == 1) begin
+          older = make_inst(K_FFMA, 12, 1, 6, 10);
+          older.guard_en = 0;
+          issue_one(slot, older, 0, 0);
+        end
+        key = key_of(slot_t'(slot), next_seq[slot]);
+        issued = cycle;
+        issue_one(slot, ctrl, 0, 0);
+
+        // Raise the flush in cycle issue + delay, so it is set from the cycle after
+        while (cycle < issued + delay) begin
+          @(posedge clk);
+          #1;
+        end
+        part_flush[part] = 1'b1;
+        flushing[part] = 1;
+        flush_set = cycle + 1;
+        wait_cycles = 0;
+        while ((part_busy[part] || wait_cycles < 4) && wait_cycles < 200) begin
+          @(posedge clk);
+          #1;
+          wait_cycles++;
+        end
+        if (part_busy[part]) begin
+          $error("ctrl flush: partition %0d still busy 200 cycles into its flush", part);
+          errors++;
+        end
+        part_flush[part] = 1'b0;
+        flushing[part]   = 0;
+        drain(200);
+        repeat (2) @(posedge clk);
+        #1;
+
+        // Judge the outcome against the cycle the flush was set
+        if (!ctrl_leave_cycle.exists(key)) begin
+          $error("ctrl flush: slot %0d seq %0d never left on ctrl_in_o", slot, key % 65536);
+          errors++;
+          continue;
+        end
+        expect_killed = (ctrl_leave_cycle[key] >= flush_set);
+        $display("tb_ksc_collector:   %s, flush set at issue + %0d: left at issue + %0d, %s",
+                 label, flush_set - issued, ctrl_leave_cycle[key] - issued,
+                 ctrl_leave_killed[key] ? "killed" : "not killed");
+        if (ctrl_leave_cycle[key] == flush_set) hits[variant]++;
+        if (ctrl_leave_killed[key] != expect_killed) begin
+          $error("ctrl flush: slot %0d left at issue + %0d with the flush set from issue + %0d, %s",
+                 slot, ctrl_leave_cycle[key] - issued, flush_set - issued,
+                 expect_killed ? "expected TRAP_KILLED" : "expected no kill");
+          errors++;
+        end
+      end
+      if (hits[variant] == 0) begin
+        $error("ctrl flush: no flush %s began in the cycle the instruction left", label);
+        errors++;
+      end
+    end
+    if (ctrl_flush_first == first_before) begin
+      $error("ctrl flush: the monitor saw no flush begin as a control instruction left");
+      errors++;
+    end
+    block_percent = 25;
+  endtask
+
   // An older reclaimed unit inherits the in-budget class of a younger unit of its warp, so it wins
   // a bank read against a worse-ranked in-budget unit of another partition. Without the younger
   // unit the other partition's read goes first.
@@ -1109,6 +1235,55 @@ module tb_ksc_collector;
     shuffle_rank();
   endtask
 
+  // Raise a pending random flush in its cycle
+  int ctrl_flush_part = -1;
+  int unsigned ctrl_flush_due = 0;
+  int unsigned ctrl_flush_began[NumParts];
+  int unsigned ctrl_flush_count = 0;
+
+  always @(posedge clk) begin
+    #1;
+    if (ctrl_flush_part >= 0 && cycle >= ctrl_flush_due) begin
+      part_flush[ctrl_flush_part] = 1'b1;
+      flushing[ctrl_flush_part] = 1;
+      ctrl_flush_began[ctrl_flush_part] = cycle;
+      ctrl_flush_count++;
+      ctrl_flush_part = -1;
+    end
+  end
+
+  // Issue a random control instruction to a partition and flush it a few cycles later
+  task automatic random_ctrl_flush();
+    int unsigned part, slot, delay;
+    dec_t d;
+    part = $urandom_range(0, NumParts - 1);
+    if (part == FlushPart || flushing[part] || ctrl_flush_part >= 0) return;
+    slot = part + NumParts * $urandom_range(0, WarpsPerPart - 1);
+    d = make_inst(($urandom_range(0, 3) == 0) ? K_ILLEGAL : K_BRA, 0, 0, 0, 0);
+    issue_one(slot, d, 1'($urandom_range(0, 9) == 0), 1'b0);
+
+    // Aim half the flushes at issue + 3, the earliest cycle a read-less instruction leaves
+    delay = ($urandom_range(0, 1) == 0) ? 2 : $urandom_range(1, CtrlFlushDelay);
+    ctrl_flush_due = cycle - 1 + delay;
+    ctrl_flush_part = part;
+  endtask
+
+  // Lift each random flush once its partition is empty
+  task automatic lift_ctrl_flushes();
+    for (int p = 0; p < NumParts; p++) begin
+      if (p == FlushPart || !flushing[p] || cycle < ctrl_flush_began[p] + 4) continue;
+      if (!part_busy[p]) begin
+        part_flush[p] = 1'b0;
+        flushing[p]   = 0;
+      end else if (cycle >= ctrl_flush_began[p] + CtrlFlushLimit) begin
+        $error("partition %0d still busy %0d cycles after its flush began", p, CtrlFlushLimit);
+        errors++;
+        part_flush[p] = 1'b0;
+        flushing[p]   = 0;
+      end
+    end
+  endtask
+
   // Note the first dispatch after credits are released
   always @(negedge clk) begin
     if (first_dispatch_part < 0 && int_req.valid && !int_req.half) begin
@@ -1121,6 +1296,7 @@ module tb_ksc_collector;
   // ------------------------------------------------------------------
 
   initial begin
+    int unsigned ctrl_first_before;
     issue = '0;
     pred_rd_err = 1'b0;
     part_flush = '0;
@@ -1170,12 +1346,16 @@ module tb_ksc_collector;
     directed_war();
     directed_rank_pass();
     directed_flush();
+    directed_ctrl_flush();
     directed_inherit();
 
     $display("tb_ksc_collector: %0d random issues over %0d warps", RandomIssues,
              WarpsPerPart * NumParts);
+    ctrl_first_before = ctrl_flush_first;
     for (int i = 0; i < RandomIssues; i++) begin
       if (i % 16 == 0) shuffle_rank();
+      if (i % CtrlFlushEvery == CtrlFlushEvery / 2) random_ctrl_flush();
+      lift_ctrl_flushes();
       if (i == FlushStart) begin
         $display("tb_ksc_collector: flushing partition %0d", FlushPart);
         part_flush[FlushPart] = 1'b1;
@@ -1202,9 +1382,24 @@ module tb_ksc_collector;
                  issued_count, retired_count, killed_count, fault_count, errors);
       end
     end
+    // Let the last random flush run its course
+    repeat (CtrlFlushDelay + 1) @(posedge clk);
+    #1;
+    for (int wait_cycles = 0; wait_cycles <= CtrlFlushLimit; wait_cycles++) begin
+      lift_ctrl_flushes();
+      if (flushing.or() == 0) break;
+      @(posedge clk);
+      #1;
+    end
     drain(5000);
     repeat (10) @(posedge clk);
     #1;
+    $display("tb_ksc_collector: %0d random flushes, %0d begun as a control instruction left",
+             ctrl_flush_count, ctrl_flush_first - ctrl_first_before);
+    if (ctrl_flush_first == ctrl_first_before) begin
+      $error("no random flush began in the cycle a control instruction left");
+      errors++;
+    end
     if (part_busy != '0 || cu_busy != '0) begin
       $error("busy after drain: part_busy %b cu_busy %b", part_busy, cu_busy);
       errors++;

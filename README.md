@@ -177,8 +177,6 @@ This is the project's one list of known issues. Each line gives the issue and it
   Bitwuzla or Yices, nor ABC PDR within 600 s, so at full size it is proved to 8 cycles from reset, in
   `make formal`. The reconvergence property is proved without a bound only for two warps with four-entry
   stacks and four lanes. At full size these properties run in the simulator only (`doc/formal.rst`).
-- The collector testbench does not catch a control register that ignores a flush starting while it holds
-  an instruction (deliberate test bug FC5). Only the hand-off proof catches it.
 - `make test-top-watchdog_starve_64` trips the starvation watchdog at 64 only with the starved partition's
   collector minimum at 0. With a minimum of 1 the partition always gets the last free unit, so its count
   never reaches 64. The ports show neither stage-2 candidates nor grants, so the test cannot check the

@@ -9,10 +9,12 @@ row holds one 32-bit word for each of the 32 lanes, and each word is stored as a
 and the check bits above them. Every bank serves one read and one write per cycle. The file list is
 ``rtl/rf/rf.f``, and the unit also needs the common blocks of ``rtl/common/common.f``.
 
-``ksc_regfile`` holds no logic of its own. It connects the four banks to the control block
-(``ksc_rf_ctrl``) and carries two assertions on the port rules of its users. Each bank contains its
-macros, its 32 encoders and 32 decoders, and the region lookup that names the owner of a row. The control
-block contains everything else, so it can be synthesized and laid out as a unit without the macros.
+``ksc_regfile`` holds no logic of its own. It connects the four banks to its ports and to the control
+block (``ksc_rf_ctrl``), joins each collector response from the bank's data and the control block's
+flags, and carries two assertions on the port rules of its users. Each bank contains its macros, its 32
+encoders and 32 decoders, the region lookup that names the owner of a row, and the choice of its read and
+write sources (Read and write sources). The control block contains everything else, so it can be
+synthesized and laid out as a unit without the macros.
 
 .. list-table::
    :header-rows: 1
@@ -21,12 +23,12 @@ block contains everything else, so it can be synthesized and laid out as a unit 
      - Contents
      - Cells (``make synth-unit UNIT=<module>``)
    * - ``ksc_rf_bank``
-     - RAM wrapper of 20 macros, encoders, decoders and owner lookup of one bank
+     - RAM wrapper of 20 macros, encoders, decoders, owner lookup and source choice of one bank
      - 11,720
    * - ``ksc_rf_ctrl``
      - reset sweep, reserved-slot counter, scrubber, write-back buffer, injection queue and engine, port
-       sharing and blocked flags, maintenance decode, fault and correction reports, predicate read
-       registers and the predicate file (``ksc_rf_pred``)
+       sharing and blocked flags, maintenance decode, response flags, fault and correction reports,
+       predicate registers and the predicate file (``ksc_rf_pred``)
      - 38,144
    * - ``ksc_regfile``
      - four ``ksc_rf_bank`` and one ``ksc_rf_ctrl``
@@ -122,6 +124,56 @@ The slot counter starts at zero when reset is released. Each bank has its own re
 cycles apart from the next bank's, so a single write-back buffer serves all four banks and at most one
 maintenance read is decoded in any cycle. Launch clears are ordinary writes on ``wr_i`` and are arbitrated
 by the writeback arbiter.
+
+Read and write sources
+----------------------
+
+Each bank chooses the source of its read and of its write itself, so no read request, write data or read
+data passes through the control block. The bank takes ``rd_req_i[b]`` and ``wr_i[b]`` straight from the
+ports of ``ksc_regfile``. The control block sends it only signals that it forms from its own registers:
+which sources are open, the row and mask of each maintenance access, and the contents of its write-back
+buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of ``ksc_rf_bank``
+     - Meaning
+   * - ``rd_req_i``, ``wr_i``
+     - collector read and writeback write of this bank, from the ports of ``ksc_regfile``
+   * - ``rd_allow_i``
+     - the collector may use the read port (the inverse of the bank's own blocking)
+   * - ``maint_rd_i``, ``maint_row_i``
+     - scrub, injection or verify read of a row
+   * - ``wr_allow_i``
+     - the write port is open to ``wr_i``
+   * - ``clear_i``, ``clear_row_i``
+     - reset sweep write of an all-zero row
+   * - ``raw_i``, ``raw_row_i``, ``raw_word_i``, ``raw_flip_i``
+     - injection write of one lane, with the bits to flip in its code word
+   * - ``held_i``, ``held_row_i``, ``held_mask_i``, ``held_data_i``
+     - scrub write-back that waits in the buffer
+   * - ``rsp_*_o``
+     - decode stage of every read to the control block: row, partition, owner, corrected data, lanes
+       corrected (``rsp_single_o``) and uncorrectable (``rsp_double_o``), and whether the row was written
+       since the read
+
+A read takes the maintenance read when ``maint_rd_i`` is high and the collector read otherwise. A write
+takes exactly one source, in this order: the reset sweep, the injection write, a write on ``wr_i`` while the
+port is open, and the held write-back. The sweep and the injection close the port. The held write-back is
+offered only while the port is open and gives way to a write on ``wr_i`` in the same cycle. Assertions in
+the bank check that a write has exactly one source and that no read or write reaches a closed port.
+
+For an injection the bank flips the bits of ``raw_flip_i`` in the code word that the injection read left
+at its RAM output. The bank is held from that read to the write, so no other read replaces the word, and
+an assertion checks that no read is started in the cycle of the injection write.
+
+``rsp_dirty_o`` and ``rsp_replaced_o`` cover writes in the cycle of the read request and the cycle after.
+The control block adds the write of the decode cycle itself, which it follows from the valid bit, row and
+mask of ``wr_i`` and from its own offers, so no path runs from a write input of the bank to its outputs. It
+follows the same choice to tell whether the held write-back was done or overwritten. The collector
+response on ``rd_rsp_o[b]`` is the bank's corrected data with the valid bit and the two error flags that
+the control block forms from ``rsp_valid_o``, ``rsp_maint_o``, ``rsp_single_o`` and ``rsp_double_o``.
 
 Reset sweep
 -----------
@@ -300,6 +352,12 @@ slot and predicate in one cycle. The parity bit is updated by the lanes that cha
 already been upset stays detectable after a partial write. ``warp_init_i`` clears all four predicates of
 its slot and their parity, and wins over a write to the same slot. A read requested in cycle *c* returns
 the predicates with the writes of cycle *c* applied and those of *c* + 1 not yet applied.
+
+The register file also registers ``pred_wr_i`` and the clear of ``warp_init_i`` where they enter, because
+the parity update reads the old predicate and would not fit behind the input budget of the port. The
+predicate file applies them one cycle later and passes them to a read of that cycle through a bypass. A
+write leaves the parity check of its predicate as it was, so the bypass only replaces the data and clears
+the check on a launch clear. The timing at the ports is the one given above.
 
 Note that ``pred_fault_o`` follows the parity check whether or not an instruction issues, because the
 register file does not see the issue. The collector presents the issuing slot, and a parity error in any

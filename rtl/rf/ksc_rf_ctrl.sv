@@ -3,54 +3,59 @@
 module ksc_rf_ctrl
   import ksc_pkg::*;
 (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  rf_rd_req_t [ NumBanks-1:0]                    rd_req_i,
-    output rf_rd_rsp_t [ NumBanks-1:0]                    rd_rsp_o,
-    input  rf_wr_t     [ NumBanks-1:0]                    wr_i,
-    output logic       [ NumBanks-1:0]                    rd_blocked_o,
-    output logic       [ NumBanks-1:0]                    wr_blocked_o,
-    input  logic                                          pred_rd_valid_i,
-    input  slot_t                                         pred_rd_slot_i,
-    output mask_t      [ NumPreds-1:0]                    pred_rd_data_o,
-    output logic                                          pred_rd_err_o,
-    input  pred_wr_t   [NumPredWr-1:0]                    pred_wr_i,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic       [ NumBanks-1:0]           wr_valid_i,
+    input  logic       [ NumBanks-1:0][RowW-1:0] wr_row_i,
+    input  mask_t      [ NumBanks-1:0]           wr_mask_i,
+    output logic       [ NumBanks-1:0]           rd_rsp_valid_o,
+    output logic       [ NumBanks-1:0]           rd_rsp_err_single_o,
+    output logic       [ NumBanks-1:0]           rd_rsp_err_double_o,
+    output logic       [ NumBanks-1:0]           rd_blocked_o,
+    output logic       [ NumBanks-1:0]           wr_blocked_o,
+    input  logic                                 pred_rd_valid_i,
+    input  slot_t                                pred_rd_slot_i,
+    output mask_t      [ NumPreds-1:0]           pred_rd_data_o,
+    output logic                                 pred_rd_err_o,
+    input  pred_wr_t   [NumPredWr-1:0]           pred_wr_i,
     // Only the valid bit and slot of a warp launch are used here
     // verilator lint_off UNUSEDSIGNAL
-    input  warp_init_t                                    warp_init_i,
+    input  warp_init_t                           warp_init_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  core_cfg_t                                     core_cfg_i,
-    input  rf_inject_t                                    inject_i,
-    output logic                                          inject_busy_o,
-    output logic                                          init_done_o,
-    output fault_evt_t                                    rd_fault_o,
-    output fault_evt_t                                    scrub_fault_o,
-    output fault_evt_t                                    verify_fault_o,
-    output fault_evt_t                                    pred_fault_o,
-    output logic       [ NumParts-1:0]                    ecc_corrected_o,
-    output logic       [ NumBanks-1:0]                    bank_rd_valid_o,
-    output logic       [ NumBanks-1:0][         RowW-1:0] bank_rd_row_o,
-    output part_t      [ NumBanks-1:0]                    bank_rd_part_o,
-    output logic       [ NumBanks-1:0]                    bank_rd_maint_o,
-    output logic       [ NumBanks-1:0]                    bank_wr_valid_o,
-    output logic       [ NumBanks-1:0][         RowW-1:0] bank_wr_row_o,
-    output mask_t      [ NumBanks-1:0]                    bank_wr_mask_o,
-    output warp_data_t [ NumBanks-1:0]                    bank_wr_data_o,
-    output logic       [ NumBanks-1:0]                    bank_wr_raw_o,
-    output logic       [    LaneW-1:0]                    bank_wr_raw_word_o,
-    output logic       [     EccW-1:0]                    bank_wr_raw_code_o,
-    input  logic       [ NumBanks-1:0]                    rsp_valid_i,
-    input  logic       [ NumBanks-1:0]                    rsp_maint_i,
-    input  logic       [ NumBanks-1:0][         RowW-1:0] rsp_row_i,
-    input  part_t      [ NumBanks-1:0]                    rsp_part_i,
-    input  logic       [ NumBanks-1:0]                    rsp_owned_i,
-    input  part_t      [ NumBanks-1:0]                    rsp_owner_i,
-    input  logic       [ NumBanks-1:0]                    rsp_dirty_i,
-    input  logic       [ NumBanks-1:0]                    rsp_replaced_i,
-    input  warp_data_t [ NumBanks-1:0]                    rsp_data_i,
-    input  mask_t      [ NumBanks-1:0]                    rsp_single_i,
-    input  mask_t      [ NumBanks-1:0]                    rsp_double_i,
-    input  logic       [ NumBanks-1:0][WarpSize*EccW-1:0] rsp_code_i
+    input  core_cfg_t                            core_cfg_i,
+    input  rf_inject_t                           inject_i,
+    output logic                                 inject_busy_o,
+    output logic                                 init_done_o,
+    output fault_evt_t                           rd_fault_o,
+    output fault_evt_t                           scrub_fault_o,
+    output fault_evt_t                           verify_fault_o,
+    output fault_evt_t                           pred_fault_o,
+    output logic       [ NumParts-1:0]           ecc_corrected_o,
+    output logic       [ NumBanks-1:0]           bank_rd_allow_o,
+    output logic       [ NumBanks-1:0]           bank_maint_rd_o,
+    output logic       [     RowW-1:0]           bank_maint_row_o,
+    output logic       [ NumBanks-1:0]           bank_wr_allow_o,
+    output logic                                 bank_clear_o,
+    output logic       [     RowW-1:0]           bank_clear_row_o,
+    output logic       [ NumBanks-1:0]           bank_raw_o,
+    output logic       [     RowW-1:0]           bank_raw_row_o,
+    output logic       [    LaneW-1:0]           bank_raw_word_o,
+    output logic       [     EccW-1:0]           bank_raw_flip_o,
+    output logic       [ NumBanks-1:0]           bank_held_o,
+    output logic       [     RowW-1:0]           bank_held_row_o,
+    output mask_t                                bank_held_mask_o,
+    output warp_data_t                           bank_held_data_o,
+    input  logic       [ NumBanks-1:0]           rsp_valid_i,
+    input  logic       [ NumBanks-1:0]           rsp_maint_i,
+    input  logic       [ NumBanks-1:0][RowW-1:0] rsp_row_i,
+    input  part_t      [ NumBanks-1:0]           rsp_part_i,
+    input  logic       [ NumBanks-1:0]           rsp_owned_i,
+    input  part_t      [ NumBanks-1:0]           rsp_owner_i,
+    input  logic       [ NumBanks-1:0]           rsp_dirty_i,
+    input  logic       [ NumBanks-1:0]           rsp_replaced_i,
+    input  warp_data_t [ NumBanks-1:0]           rsp_data_i,
+    input  mask_t      [ NumBanks-1:0]           rsp_single_i,
+    input  mask_t      [ NumBanks-1:0]           rsp_double_i
 );
 
   `include "ksc_assert.svh"
@@ -98,6 +103,7 @@ module ksc_rf_ctrl
 
   // Scrub write-back buffer
   logic wb_valid_q, wb_valid_d, wb_load;
+  logic wb_offer;
   logic wb_issue;
   logic wb_overwritten;
   logic [BankW-1:0] wb_bank_q;
@@ -125,10 +131,18 @@ module ksc_rf_ctrl
   maint_t maint_req, maint_addr_q, maint_dec_q;
   logic [RowW-1:0] maint_row;
 
+  // Writes that each bank takes in this cycle
+  logic [NumBanks-1:0] wr_now_valid;
+  logic [NumBanks-1:0][RowW-1:0] wr_now_row;
+  logic [NumBanks-1:0] wr_now_full;
+
   // Fault and correction reporting
   logic pred_err;
   logic pred_rd_valid_q;
   slot_t pred_rd_slot_q;
+  pred_wr_t [NumPredWr-1:0] pred_wr_q;
+  logic pred_init_valid_q;
+  slot_t pred_init_slot_q;
   logic maint_report;
   logic [NumParts-1:0] rd_fault_new;
   logic [NumParts-1:0] rd_fault_pend_q, rd_fault_pend_d;
@@ -270,10 +284,8 @@ module ksc_rf_ctrl
     end
   end
 
-  // Flip the chosen bits of the stored code word
+  // Choose the bits to flip in the stored code word, which the bank reads back itself
   assign inj_flip = (EccW'(1) << inj_q.bit0) | (inj_q.two_bits ? (EccW'(1) << inj_q.bit1) : '0);
-  assign bank_wr_raw_code_o = rsp_code_i[inj_q.bank][inj_q.word*EccW+:EccW] ^ inj_flip;
-  assign bank_wr_raw_word_o = inj_q.word;
 
   // ------------------------------------------------------------------
   // Port sharing
@@ -320,44 +332,57 @@ module ksc_rf_ctrl
     end
   end
 
-  // Route reads and writes into each bank
+  // Open each bank's ports and offer the maintenance reads and writes. Every signal here comes from
+  // registers, and each bank picks between its own ports and these in the bank itself.
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      bank_rd_maint_o[b] = maint_req.valid && (maint_req.bank == BankW'(b));
-      bank_rd_valid_o[b] = bank_rd_maint_o[b] || (rd_req_i[b].valid && !rd_blocked[b]);
-      bank_rd_row_o[b]   = bank_rd_maint_o[b] ? maint_row : rd_req_i[b].row;
-      bank_rd_part_o[b]  = bank_rd_maint_o[b] ? '0 : rd_req_i[b].part;
-
-      bank_wr_valid_o[b] = wr_i[b].valid && init_done && !inj_hold[b];
-      bank_wr_row_o[b]   = wr_i[b].row;
-      bank_wr_mask_o[b]  = wr_i[b].mask;
-      bank_wr_data_o[b]  = wr_i[b].data;
-      bank_wr_raw_o[b]   = 1'b0;
-      if (!init_done) begin
-        bank_wr_valid_o[b] = 1'b1;
-        bank_wr_row_o[b]   = init_row_q[RowW-1:0];
-        bank_wr_mask_o[b]  = '1;
-        bank_wr_data_o[b]  = '0;
-      end else if ((inj_state_q == INJ_WRITE) && inj_hold[b]) begin
-        bank_wr_valid_o[b] = 1'b1;
-        bank_wr_row_o[b]   = inj_q.row;
-        bank_wr_mask_o[b]  = mask_t'(1) << inj_q.word;
-        bank_wr_raw_o[b]   = 1'b1;
-      end else if (wb_issue && (wb_bank_q == BankW'(b))) begin
-        bank_wr_valid_o[b] = 1'b1;
-        bank_wr_row_o[b]   = wb_row_q;
-        bank_wr_mask_o[b]  = wb_mask_q;
-        bank_wr_data_o[b]  = wb_data_q;
-      end
+      bank_maint_rd_o[b] = maint_req.valid && (maint_req.bank == BankW'(b));
+      bank_rd_allow_o[b] = !rd_blocked[b];
+      bank_wr_allow_o[b] = init_done && !inj_hold[b];
+      bank_raw_o[b] = (inj_state_q == INJ_WRITE) && inj_hold[b];
+      bank_held_o[b] = wb_offer && (wb_bank_q == BankW'(b));
     end
   end
 
-  // Return collector reads in the decode cycle, unregistered
-  for (genvar b = 0; b < NumBanks; b++) begin : g_rsp
-    assign rd_rsp_o[b].valid = rsp_valid_i[b] && !rsp_maint_i[b];
-    assign rd_rsp_o[b].data = rsp_data_i[b];
-    assign rd_rsp_o[b].err_single = |rsp_single_i[b];
-    assign rd_rsp_o[b].err_double = |rsp_double_i[b];
+  assign bank_maint_row_o = maint_row;
+  assign bank_clear_o = !init_done;
+  assign bank_clear_row_o = init_row_q[RowW-1:0];
+  assign bank_raw_row_o = inj_q.row;
+  assign bank_raw_word_o = inj_q.word;
+  assign bank_raw_flip_o = inj_flip;
+  assign bank_held_row_o = wb_row_q;
+  assign bank_held_mask_o = wb_mask_q;
+  assign bank_held_data_o = wb_data_q;
+
+  // Flag collector reads in the decode cycle, unregistered. The data goes from the bank straight to
+  // the port.
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      rd_rsp_valid_o[b] = rsp_valid_i[b] && !rsp_maint_i[b];
+      rd_rsp_err_single_o[b] = |rsp_single_i[b];
+      rd_rsp_err_double_o[b] = |rsp_double_i[b];
+    end
+  end
+
+  // Follow the choice of each bank, in the same order: sweep, injection, port, held write-back
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      logic take_port;
+      take_port = bank_wr_allow_o[b] && wr_valid_i[b];
+      wr_now_valid[b] = bank_clear_o || bank_raw_o[b] || take_port || bank_held_o[b];
+      wr_now_row[b] = wb_row_q;
+      wr_now_full[b] = bank_held_o[b] && (wb_mask_q == '1);
+      if (bank_clear_o) begin
+        wr_now_row[b]  = init_row_q[RowW-1:0];
+        wr_now_full[b] = 1'b1;
+      end else if (bank_raw_o[b]) begin
+        wr_now_row[b]  = inj_q.row;
+        wr_now_full[b] = ((mask_t'(1) << inj_q.word) == '1);
+      end else if (take_port) begin
+        wr_now_row[b]  = wr_row_i[b];
+        wr_now_full[b] = (wr_mask_i[b] == '1);
+      end
+    end
   end
 
   // ------------------------------------------------------------------
@@ -376,16 +401,25 @@ module ksc_rf_ctrl
 
   assign maint_report = maint_dec_q.valid && (maint_dec_q.kind != MAINT_INJECT);
 
+  // Add the write of the decode cycle to what the bank saw of the row since the read
+  logic dec_wr_hit;
+  logic dec_dirty;
+  logic dec_replaced;
+
+  assign dec_wr_hit = (wr_now_row[maint_dec_q.bank] == rsp_row_i[maint_dec_q.bank]);
+  assign dec_dirty = rsp_dirty_i[maint_dec_q.bank] || (wr_now_valid[maint_dec_q.bank] && dec_wr_hit);
+  assign dec_replaced = rsp_replaced_i[maint_dec_q.bank] ||
+                        (wr_now_full[maint_dec_q.bank] && dec_wr_hit);
+
   // Keep a scrub correction unless the row was written since the read
   assign wb_load = maint_dec_q.valid && (maint_dec_q.kind == MAINT_SCRUB) &&
-                   (|rsp_single_i[maint_dec_q.bank]) && !rsp_dirty_i[maint_dec_q.bank];
+                   (|rsp_single_i[maint_dec_q.bank]) && !dec_dirty;
 
   // Hold the write-back while an injection owns the bank or is about to, or while a write takes the
   // port, and drop it when any write reaches the row first
-  assign wb_issue = wb_valid_q && !inj_hold[wb_bank_q] && !inj_hold_next[wb_bank_q] &&
-                    !wr_i[wb_bank_q].valid;
-  assign wb_overwritten = !wb_issue && bank_wr_valid_o[wb_bank_q] &&
-                          (bank_wr_row_o[wb_bank_q] == wb_row_q);
+  assign wb_offer = wb_valid_q && !inj_hold[wb_bank_q] && !inj_hold_next[wb_bank_q];
+  assign wb_issue = wb_offer && !wr_valid_i[wb_bank_q];
+  assign wb_overwritten = !wb_issue && wr_now_valid[wb_bank_q] && (wr_now_row[wb_bank_q] == wb_row_q);
   assign wb_valid_d = wb_load || (wb_valid_q && !wb_issue && !wb_overwritten);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -441,8 +475,7 @@ module ksc_rf_ctrl
   logic maint_owned;
 
   assign maint_verify = (maint_dec_q.kind == MAINT_VERIFY);
-  assign maint_owned = rsp_owned_i[maint_dec_q.bank] &&
-                       (maint_verify || !rsp_replaced_i[maint_dec_q.bank]);
+  assign maint_owned  = rsp_owned_i[maint_dec_q.bank] && (maint_verify || !dec_replaced);
 
   always_comb begin
     scrub_fault_d = '0;
@@ -515,14 +548,22 @@ module ksc_rf_ctrl
   // ------------------------------------------------------------------
 
   // Register the predicate read where it enters and return the data in the next cycle, so the
-  // issue path ends here and the collector forms the execution mask from registers
+  // issue path ends here and the collector forms the execution mask from registers. Register the
+  // writes and launch clears as well, because a parity update reads the old predicate and does not
+  // fit behind the input budget. The file applies them a cycle later and forwards them to the read.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pred_rd_valid_q <= 1'b0;
-      pred_rd_slot_q  <= '0;
+      pred_rd_valid_q   <= 1'b0;
+      pred_rd_slot_q    <= '0;
+      pred_wr_q         <= '0;
+      pred_init_valid_q <= 1'b0;
+      pred_init_slot_q  <= '0;
     end else begin
-      pred_rd_valid_q <= pred_rd_valid_i;
-      pred_rd_slot_q  <= pred_rd_slot_i;
+      pred_rd_valid_q   <= pred_rd_valid_i;
+      pred_rd_slot_q    <= pred_rd_slot_i;
+      pred_wr_q         <= pred_wr_i;
+      pred_init_valid_q <= warp_init_i.valid;
+      pred_init_slot_q  <= warp_init_i.slot;
     end
   end
 
@@ -533,9 +574,9 @@ module ksc_rf_ctrl
       .rd_slot_i   (pred_rd_slot_q),
       .rd_data_o   (pred_rd_data_o),
       .rd_err_o    (pred_err),
-      .wr_i        (pred_wr_i),
-      .init_valid_i(warp_init_i.valid),
-      .init_slot_i (warp_init_i.slot)
+      .wr_i        (pred_wr_q),
+      .init_valid_i(pred_init_valid_q),
+      .init_slot_i (pred_init_slot_q)
   );
 
   assign pred_rd_err_o = pred_err;
@@ -545,8 +586,8 @@ module ksc_rf_ctrl
   // ------------------------------------------------------------------
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_assert
-    `KSC_ASSERT(ReadNotBlocked, !(rd_req_i[b].valid && rd_blocked[b]))
-    `KSC_ASSERT(WriteNotHeld, wr_i[b].valid |-> init_done && !inj_hold[b])
+    `KSC_ASSERT(WriteNotHeld, wr_valid_i[b] |-> init_done && !inj_hold[b])
+    `KSC_ASSERT(OneMaintenanceWrite, $onehot0({bank_clear_o, bank_raw_o[b], bank_held_o[b]}))
   end
 
   `KSC_ASSERT(OneScrubRead, $onehot0(scrub_rd_q))

@@ -24,15 +24,15 @@ synthesized and laid out as a unit without the macros.
      - Cells (``make synth-unit UNIT=<module>``)
    * - ``ksc_rf_bank``
      - RAM wrapper of 20 macros, encoders, decoders, owner lookup and source choice of one bank
-     - 11,720
+     - 13,972
    * - ``ksc_rf_ctrl``
      - reset sweep, reserved-slot counter, scrubber, write-back buffer, injection queue and engine, port
        sharing and blocked flags, maintenance decode, response flags, fault and correction reports,
        predicate registers and the predicate file (``ksc_rf_pred``)
-     - 38,144
+     - 26,396
    * - ``ksc_regfile``
      - four ``ksc_rf_bank`` and one ``ksc_rf_ctrl``
-     - 77,362
+     - 84,653
 
 Error-correcting code
 ---------------------

@@ -130,6 +130,7 @@ module ksc_mem_coalescer
   logic gen_lo_any;
   logic gen_hi_any;
   part_t gen_ctx;
+  part_t hi_ctx_q;
   logic [ImmW-1:0] agu_imm;
   half_data_t agu_addr;
   half_mask_t agu_mask;
@@ -142,20 +143,41 @@ module ksc_mem_coalescer
     end
   end
 
+  // Keep the context and operands of the high half from the low half's cycle, so that the high
+  // half starts from registers instead of the instruction port
+  half_data_t hi_addr_q;
+  half_mask_t hi_mask_q;
+  logic [ImmW-1:0] imm_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hi_ctx_q <= '0;
+    end else if (gen_lo_any) begin
+      hi_ctx_q <= gen_ctx;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gen_lo_any) begin
+      hi_addr_q <= inst_i.addr[WarpSize-1:HalfLanes];
+      hi_mask_q <= inst_i.mask[WarpSize-1:HalfLanes];
+      imm_q <= inst_i.imm;
+    end
+  end
+
   assign gen_lo_any = inst_valid_i;
   assign gen_hi_any = agu_hi_q;
   assign gen_ctx = inst_i.meta.part;
-  assign agu_imm = inst_i.imm;
-  assign agu_addr = agu_hi_q ? inst_i.addr[WarpSize-1:HalfLanes] : inst_i.addr[HalfLanes-1:0];
-  assign agu_mask = agu_hi_q ? inst_i.mask[WarpSize-1:HalfLanes] : inst_i.mask[HalfLanes-1:0];
+  assign agu_imm = agu_hi_q ? imm_q : inst_i.imm;
+  assign agu_addr = agu_hi_q ? hi_addr_q : inst_i.addr[HalfLanes-1:0];
+  assign agu_mask = agu_hi_q ? hi_mask_q : inst_i.mask[HalfLanes-1:0];
 
-  // Add the offset and check word alignment
+  // Add the offset
   // Each sum is built from two half-width adders with the upper half computed for both carries,
   // because a full-width ripple adder was mapped too slow.
   localparam int unsigned SumHalfW = DataW / 2;
 
   half_data_t gen_sum;
-  half_mask_t gen_misaligned;
 
   always_comb begin
     for (int l = 0; l < HalfLanes; l++) begin
@@ -166,7 +188,18 @@ module ksc_mem_coalescer
       high_plain = agu_addr[l][DataW-1:SumHalfW] + agu_imm[ImmW-1:SumHalfW];
       high_carry = agu_addr[l][DataW-1:SumHalfW] + agu_imm[ImmW-1:SumHalfW] + 1'b1;
       gen_sum[l] = {low[SumHalfW] ? high_carry : high_plain, low[SumHalfW-1:0]};
-      gen_misaligned[l] = agu_mask[l] && (gen_sum[l][ByteOffW-1:0] != '0);
+    end
+  end
+
+  // Check the alignment of every lane while the low half is summed. Only the byte offset of the
+  // sum decides it, so the high half's finish does not wait for its adders.
+  mask_t gen_misaligned;
+
+  always_comb begin
+    for (int l = 0; l < WarpSize; l++) begin
+      logic [ByteOffW-1:0] byte_sum;
+      byte_sum = inst_i.addr[l][ByteOffW-1:0] + inst_i.imm[ByteOffW-1:0];
+      gen_misaligned[l] = inst_i.mask[l] && (byte_sum != '0);
     end
   end
 
@@ -201,7 +234,7 @@ module ksc_mem_coalescer
     if (!rst_ni) begin
       one_line_q <= '0;
     end else if (gen_hi_any) begin
-      one_line_q[gen_ctx] <= ((lo_and_q & half_and) == (lo_or_q | half_or));
+      one_line_q[hi_ctx_q] <= ((lo_and_q & half_and) == (lo_or_q | half_or));
     end
   end
 
@@ -412,24 +445,24 @@ module ksc_mem_coalescer
     remaining_d = remaining_q;
     misaligned_d = misaligned_q;
     done_valid_o = 1'b0;
-    done_slot_o = info_q[gen_ctx].slot;
-    done_entry_o = info_q[gen_ctx].entry;
+    done_slot_o = info_q[hi_ctx_q].slot;
+    done_entry_o = info_q[hi_ctx_q].entry;
     done_cause_o = TRAP_NONE;
 
     // Finish without a request on a trap, a misaligned lane or an empty mask
     if (gen_hi_any) begin
-      if ((info_q[gen_ctx].trap != TRAP_NONE) || misaligned_q[gen_ctx] || (|gen_misaligned) ||
-          (info_q[gen_ctx].mask == '0)) begin
-        state_d[gen_ctx] = CTX_IDLE;
+      if ((info_q[hi_ctx_q].trap != TRAP_NONE) || misaligned_q[hi_ctx_q] ||
+          (info_q[hi_ctx_q].mask == '0)) begin
+        state_d[hi_ctx_q] = CTX_IDLE;
         done_valid_o = 1'b1;
-        if (info_q[gen_ctx].trap != TRAP_NONE) begin
-          done_cause_o = info_q[gen_ctx].trap;
-        end else if (misaligned_q[gen_ctx] || (|gen_misaligned)) begin
+        if (info_q[hi_ctx_q].trap != TRAP_NONE) begin
+          done_cause_o = info_q[hi_ctx_q].trap;
+        end else if (misaligned_q[hi_ctx_q]) begin
           done_cause_o = TRAP_MISALIGNED;
         end
       end else begin
-        state_d[gen_ctx] = CTX_COAL;
-        remaining_d[gen_ctx] = info_q[gen_ctx].mask;
+        state_d[hi_ctx_q] = CTX_COAL;
+        remaining_d[hi_ctx_q] = info_q[hi_ctx_q].mask;
       end
     end
 
@@ -454,7 +487,7 @@ module ksc_mem_coalescer
         state_d[p] = CTX_IDLE;
       end
     end
-    if (gen_hi_any && part_flush_i[gen_ctx]) begin
+    if (gen_hi_any && part_flush_i[hi_ctx_q]) begin
       done_valid_o = 1'b0;
     end
   end
@@ -477,7 +510,7 @@ module ksc_mem_coalescer
       addr_q[gen_ctx][HalfLanes-1:0] <= gen_sum;
     end
     if (gen_hi_any) begin
-      addr_q[gen_ctx][WarpSize-1:HalfLanes] <= gen_sum;
+      addr_q[hi_ctx_q][WarpSize-1:HalfLanes] <= gen_sum;
     end
     if (gen_lo_any && !part_flush_i[gen_ctx]) begin
       info_q[gen_ctx] <= '{
@@ -630,7 +663,7 @@ module ksc_mem_coalescer
       ctx_coal[p] = (state_q[p] == CTX_COAL);
     end
     for (int p = 0; p < NumParts; p++) begin
-      ends_next[p] = agu_hi_q && (gen_ctx == PartW'(p)) && early_one_q && (ctx_coal == '0) &&
+      ends_next[p] = agu_hi_q && (hi_ctx_q == PartW'(p)) && early_one_q && (ctx_coal == '0) &&
                      !bq_valid_q[BDepth-1] && tag_room[p];
       ctx_free_o[p] = (state_q[p] == CTX_IDLE) ||
                       (one_line_q[p] && (eligible == NumParts'(1 << p))) || ends_next[p];
@@ -664,6 +697,8 @@ module ksc_mem_coalescer
   `KSC_ASSERT_IF(AdderHighMatchesState, gen_hi_any && !part_flush_i[gen_ctx],
                  state_q[gen_ctx] == CTX_GEN_HI)
   `KSC_ASSERT_IF(InWhileAddersFree, gen_lo_any, !gen_hi_any)
+  `KSC_ASSERT_IF(HighHalfSameInstruction, gen_hi_any, (gen_ctx == hi_ctx_q) && $stable(inst_i.addr)
+                 && $stable(inst_i.mask) && $stable(inst_i.imm))
   `KSC_ASSERT_HANDSHAKE(RequestStable, mem_req_valid_o, mem_req_ready_i, mem_req_o)
   `KSC_ASSERT_IF(RequestHasLanes, b_advance, b_lanes != '0)
   `KSC_ASSERT_IF(TakeFreeTag, b_advance, tag_free_i[tag_pick])

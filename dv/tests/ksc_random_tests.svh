@@ -512,8 +512,9 @@ class ksc_deep_random_test extends ksc_review_test;
     withdraw(part, 0);
     xsb.open_window(part, 1);
 
-    // Close the request port for a while in half the kills, so memory instructions queue up
-    if ($urandom_range(0, 1)) begin
+    // Close the request port for a while in half the kills, and in every kill until one has met
+    // memory instructions, so memory instructions queue up
+    if ($urandom_range(0, 1) || (stops_with_memory == 0)) begin
       env.memory.hold_cycles = $urandom_range(40, 200);
       wait_cycles($urandom_range(20, 40));
     end

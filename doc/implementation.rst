@@ -370,23 +370,33 @@ reason on the unit's line.
 
 Two more checkers judge the design rules of a finished unit::
 
-    make pnr-drc PNR_DESIGN=ksc_rf_bank
+    make pnr-drc PNR_DESIGN=ksc_safety
 
-OpenROAD's ``drt::check_drc`` reads the final layout as DEF (``syn/final_drc.tcl``, report
-``7_drc_openroad.rpt``), and KLayout runs the platform's deck ``asap7.lydrc`` on the final GDS (report
-``7_drc_klayout.lyrdb``). The GDS holds no layout of the register-file macros, so KLayout sees their pins
-only where the routing draws them. The target fails when either checker leaves no report, and is not part
-of ``make pnr-report``.
+``make pnr-drc-openroad`` and ``make pnr-drc-klayout`` run each checker alone, and ``make pnr-drc`` runs
+both. OpenROAD's ``drt::check_drc`` reads the final layout as DEF (``syn/final_drc.tcl``, report
+``7_drc_openroad_confirmed.rpt``). KLayout runs the platform's deck ``asap7.lydrc`` on a copy of the final
+GDS (report ``7_drc_klayout.lyrdb``). The flow writes some port pins on the pin datatype (251) alone, which
+the deck does not read, so ``syn/drc_gds.py`` copies the port pins of the top cell to the drawing datatype
+first. The GDS holds no layout of the register-file macros, so KLayout sees their pins only where the
+routing draws them. Each target fails when its checker fails, leaves no report or a report line that it
+cannot parse, or finds a violation, and the KLayout target also fails when the deck has not ended after
+``PNR_KLAYOUT_TIMEOUT`` seconds (three hours). Neither is part of ``make pnr-report``.
 
-``syn/final_drc.tcl`` checks the die in boxes of ``PNR_DRC_BOX`` um (40 by default), because a check
-of the whole die at once held more than 10 GB for ``ksc_rf_bank`` and was stopped for lack of memory. Each
-check splits its box into tiles of 7 by 7 routing cells and reads the shapes of each tile only 2 um beyond
-its edges. A wire that leaves that margin is cut there, and its
-cut end can be reported as a spacing, end-of-line or width violation, which no tile that holds the place
-in full finds. On ``ksc_rf_bank`` every one of the 123 violations of an earlier layout lay on such a
-margin, on lines about 4 um apart. The script therefore checks each reported place again in a box of its
-own, which runs only the tiles that hold it, and counts a violation only when that check finds it again.
-It prints these counts:
+The deck runs in deep (hierarchical) mode, which its own settings choose, and its latch-up rule
+``ACTIVE.LUP.1`` sizes the active area of every transistor by 30 um and merges the result. That rule has
+not ended on any unit (below). ``PNR_DRC_LEAVE_OUT=11/0`` deletes the ACTIVE layer from the copy, so that
+the latch-up rule and every other rule on ACTIVE check nothing and the rest of the deck can end.
+``PNR_DRC_FLAT=1`` flattens the copy. Both are off by default, and the target prints what it left out.
+
+``syn/final_drc.tcl`` checks the die in boxes of ``PNR_DRC_BOX`` um (20 by default), because a check holds
+every tile of its box in memory until it ends. A check of a whole die of 137 um held more than 10 GB, and
+on ``ksc_safety`` a box of 40 um held 2.8 GB and one of 15 um 0.9 GB. Each check splits its box into tiles
+of 7 by 7 routing cells and reads the shapes of each tile only 2 um beyond its edges. A wire that leaves
+that margin is cut there, and its cut end can be reported as a spacing, end-of-line or width violation,
+which no tile that holds the place in full finds. On ``ksc_rf_bank`` every one of the 123 violations of an
+earlier layout lay on such a margin, on lines about 4 um apart. The script therefore checks each reported
+place again in a box of its own, which runs only the tiles that hold it, and counts a violation only when
+that check finds it again. It prints these counts:
 
 .. list-table::
    :header-rows: 1
@@ -398,13 +408,17 @@ It prints these counts:
      - boxes checked
    * - ``drc_markers_whole``
      - violations found in the boxes, each counted once
+   * - ``drc_check_boxes_again``
+     - boxes of the second check, one for each place
    * - ``drc_markers_unconfirmed``
-     - of these, the ones that the check of their own box does not find
+     - violations that the second check does not find
    * - ``drc_violations``
      - the ones found again, the figure that counts
 
-``7_drc_openroad_confirmed.rpt`` lists every violation of the whole check with its outcome. A violation
-that was placed on purpose in a copy of a routed layout was found again by the box check.
+``7_drc_openroad_confirmed.rpt`` lists every violation of the whole check with its outcome. Two shorts
+placed on purpose on M2 in a copy of the routed ``ksc_safety``, one inside a tile and one across a tile
+edge, were both found again with their end-of-line markers (11 violations), while the 66 markers of the
+unchanged layout stayed unconfirmed.
 
 Equivalence
 -----------
@@ -949,17 +963,126 @@ equivalence check has not been run.
 Design rules by the other checkers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr-drc`` was run on ``ksc_rf_bank`` and ``ksc_divergence``. OpenROAD's check in boxes of 40 um
-found 75 markers on ``ksc_rf_bank`` and 420 on ``ksc_divergence``, and the check of each marker in its
-own box found none of them again (``7_drc_openroad_confirmed.rpt``). On an earlier layout of
-``ksc_rf_bank`` every marker lay on the margin lines of the check's tiles, and a violation planted in a copy
-was found again. On the RTL of this release it was run on ``ksc_scheduler``, where OpenROAD's check found
-205 markers in 25 boxes, mostly end-of-line keep-out and corner spacing on M2 to M6, and the check of each
-marker in its own box found none of them again. KLayout's deck did not finish on any unit. It spent 41
-minutes on the final ``ksc_rf_bank``, 30 on ``ksc_divergence``, 23 on ``ksc_safety`` and 15 on
-``ksc_scheduler`` (holding 4.5 GB) in the rules of the layers below metal and was stopped, so no design
-rule of the GDS has been checked by it. ``make pnr-drc`` was not run on the other units. Its first form,
-a check of the whole die, was stopped for lack of memory on ``ksc_scoreboard``, ``ksc_scheduler`` and ``ksc_collector``.
+OpenROAD's check (``make pnr-drc-openroad PNR_DESIGN=<unit> PNR_CORES=1``) has confirmed no violation on
+any layout of this release where it ran. Every marker of its boxes lay within 0.1 um of a line 2 um beyond
+a tile edge, where the check cuts wires. The flow's own check (``7_drc.rpt``) also reports none on these
+layouts. Except on ``ksc_safety``, the second check of these runs gathered the markers of one tile into
+one box. That found 9 markers again on ``ksc_fma_pipe``, at three places, and 27 on
+``ksc_slot_manager``, at 21 places, all on such lines. A box of its own for each of these places, as the
+script now uses, found nothing there, and at the first place of ``ksc_fma_pipe`` the M3 wire of
+``net3662`` runs unbroken across the 8 nm gap that the marker reports. A box that holds another runs every
+tile that the smaller one runs, so the units where the gathered boxes found nothing have nothing in boxes of
+their own either. The table gives the figures of each run, in boxes of 20 um unless a size is named, on
+one core:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 12 12 16 16
+
+   * - Unit
+     - Boxes
+     - Markers
+     - Found again
+     - Time (min)
+     - Peak memory (GB)
+     - Box (um)
+   * - ``ksc_safety``
+     - 9
+     - 66
+     - 0
+     - 2.4
+     - 1.4
+     - 20
+   * - ``ksc_divergence``
+     - 25
+     - 467
+     - 0
+     - 16.5
+     - 3.3
+     - 30
+   * - ``ksc_scoreboard``
+     - 81
+     - 384
+     - 0
+     - 16.6
+     - 2.2
+     - 20
+   * - ``ksc_int_pipe``
+     - 81
+     - 378
+     - 0
+     - 27.4
+     - 2.3
+     - 20
+   * - ``ksc_fma_pipe``
+     - 81
+     - 638
+     - 0 (9 in gathered boxes)
+     - 38.2
+     - 2.5
+     - 20
+   * - ``ksc_slot_manager``
+     - 81
+     - 1,185
+     - 0 (27 in gathered boxes)
+     - 46.0
+     - 2.9
+     - 20
+
+On ``ksc_scheduler`` an earlier form of the script, with boxes of 40 um, found 205 markers and none of them
+again. The check has not been run to its end on ``ksc_writeback`` (100 boxes, stopped after 7 for lack
+of time), ``ksc_fetch`` (256 boxes) and ``ksc_collector`` (225 boxes). On the earlier layout of
+``ksc_rf_bank`` it found 75 markers in boxes of 40 um and none of them again.
+
+The platform's KLayout deck has not run to its end on any unit. Its latch-up rule ``ACTIVE.LUP.1`` sizes
+the active area of every transistor by 30 um and merges the result, and on a small die each of these
+shapes overlaps nearly all the others. On ``ksc_safety`` (14,011 instances, 14,248 shapes of n-type
+transistors) the deck reached that rule after about 1.5 minutes and was stopped after 8 more minutes in it,
+at 3.3 GB. On a flattened copy it was stopped after 3 minutes in that rule at 4.8 GB, still growing by
+about 1 GB a minute. The deck itself sets deep mode, 8 threads and tiles of 1 mm, and deep mode switches the
+tiles off. It reads no variable but its input and report files, so neither the mode nor the rule can be
+changed from KLayout's command line. On the larger units the deck was stopped in earlier runs after 15 to
+41 minutes in the rules of the layers below metal, on ``ksc_scheduler`` in ``GATE.AUX.2``, which sizes
+every gate by 1 mm.
+
+With ACTIVE left out, the rest of the deck ran to its end on ``ksc_safety`` (``make pnr-drc-klayout
+PNR_DESIGN=ksc_safety PNR_DRC_LEAVE_OUT=11/0``) in 20.5 minutes on one core, with a peak of 1.5 GB, and
+reported 677 violations in 13 of its 258 rules. Three rules on V1 (``V1.M1.EN.1`` twice and
+``V1.M2.AUX.2``) took 10 of those minutes. A flattened copy was no faster up to those rules, and the deck
+has not been run on the larger units (130,000 to 700,000 instances). Every rule on ACTIVE, among them ``ACTIVE.*``, ``GATE.ACTIVE.*``,
+``GCUT.ACTIVE.S.1``, the enclosures of ACTIVE by NSELECT and PSELECT and the latch-up rule, checked
+nothing in this run. Each place was matched to the cells and shapes that lie there, and one place of each
+kind was looked at in the GDS:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Rule
+     - Count
+     - Place and judgement
+   * - ``GATE.S.1``
+     - 77
+     - At fillers ``FILLERxp5``, every one. The gates there stand on the 54 nm pitch, and the marker spans
+       the 88 nm between the gates on either side of the filler's gate. That gate ends 0.5 nm short of
+       the gates of the logic cells, the likely cause. Not a fault of the layout.
+   * - ``LIG.LISD.S.7``, ``LIG.S.4-5``, ``LIG.SDT.S.8``, ``V0.S.1``, ``V1.S.4``
+     - 16, 4, 4, 8, 12
+     - Inside the library cells ``DFFHQNx1``, ``DFFASRHQNx1`` and ``TIEHIx1``, once for each orientation.
+       These lie in the PDK's own cell layouts, which the layout cannot change.
+   * - ``M4.S.5``, ``M5.S.5``
+     - 478, 58
+     - Routed wires on adjacent tracks that run side by side for less than 44 nm, for example a wire that
+       ends at a via where the next track's wire begins. Real under the deck. The rule is not in the
+       technology LEF, so the router does not know it.
+   * - ``M4.S.3``, ``M4.S.4``
+     - 10, 4
+     - A wire end less than 40 nm from the M4 pad of a power-grid via on the adjacent track. Real under the
+       deck, and also not in the technology LEF.
+   * - ``V2.M3.AUX.2``, ``V4.M5.AUX.2``, ``V5.M6.AUX.2``
+     - 1, 2, 3
+     - Inside via cells: five in the power grid's via arrays, whose cuts are narrower than the straps they
+       join, and one in the router's ``VIA56``, not traced to its instances.
 
 Gate level
 ~~~~~~~~~~
@@ -997,8 +1120,9 @@ The following steps of a release have not been run or did not finish:
   ``ksc_rf_ctrl`` that meets setup (above);
 - layout of ``ksc_mem_pipe`` to a routed result, either whole or as its sub-modules, and of ``ksc_regfile``
   as a whole (above);
-- KLayout's design-rule deck to its end on any unit, and OpenROAD's check on units other than
-  ``ksc_rf_bank``, ``ksc_divergence`` and ``ksc_scheduler``;
+- KLayout's design-rule deck to its end on any unit, because its latch-up rule does not end, and the deck
+  without ACTIVE on any unit but ``ksc_safety``, and OpenROAD's check on ``ksc_writeback``, ``ksc_fetch``
+  and ``ksc_collector`` (Design rules by the other checkers);
 - layout of the whole core, whose global placement ran out of memory in an earlier trial (604 um square
   floorplan, 87 macros, stopped at a peak of 7.4 GB), and so recovery and removal of the reset after a
   clock tree of the core;

@@ -43,11 +43,11 @@ proc boxes_touch {a b} {
   expr {$ax0 <= $bx1 && $bx0 <= $ax1 && $ay0 <= $by1 && $by0 <= $ay1}
 }
 
-# Check the layout in boxes of PNR_DRC_BOX um, because a check of the whole die at once holds every tile
-# in memory (over 10 GB for a die of 137 um)
+# Check the layout in boxes of PNR_DRC_BOX um, because a check holds every tile of its box in memory until
+# it ends (over 10 GB for a whole die of 137 um, 2.8 GB for a box of 40 um and 0.9 GB for one of 15 um)
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 set die [[ord::get_db_block] getDieArea]
-set step [expr {round([expr {[info exists ::env(PNR_DRC_BOX)] ? $::env(PNR_DRC_BOX) : 40}] * $dbu)}]
+set step [expr {round([expr {[info exists ::env(PNR_DRC_BOX)] ? $::env(PNR_DRC_BOX) : 20}] * $dbu)}]
 set drc_file $::env(REPORTS_DIR)/7_drc_openroad.rpt
 set box_file $::env(OBJECTS_DIR)/7_drc_openroad_box.rpt
 set markers {}
@@ -80,9 +80,17 @@ puts "drc_markers_whole [llength $markers]"
 
 # Check each marker again in a box of its own, and count it only when found again. Every check reads the
 # shapes of a tile only 2 um beyond its edges and keeps the markers of that margin, where wires are cut
-# short, while a small box around a marker runs only the tiles that hold it.
+# short, while a small box around a marker runs only the tiles that hold it. A box around several markers
+# of one tile found margin markers again on ksc_fma_pipe, because it ran the neighbouring tiles as well.
 set confirmed_file $::env(REPORTS_DIR)/7_drc_openroad_confirmed.rpt
 set confirmed 0
+foreach marker $markers {
+  lassign $marker type layer box
+  lassign $box x0 y0 x1 y1
+  set own_box([list [expr {$x0 - 1}] [expr {$y0 - 1}] [expr {$x1 + 1}] [expr {$y1 + 1}]]) 1
+}
+puts "drc_check_boxes_again [array size own_box]"
+
 set channel [open $confirmed_file w]
 foreach marker $markers {
   lassign $marker type layer box

@@ -209,22 +209,60 @@ pnr-checks:
 	@$(PYTHON) syn/pnr_report.py --work $(PNR_BUILD) $(PNR_DESIGN)
 
 # Design rules of a finished layout by two more checkers: OpenROAD's on the final DEF and the platform's
-# KLayout deck on the final GDS
+# KLayout deck on the final GDS. Each part can be run alone, and pnr-drc runs both and fails when either
+# fails, leaves no report or finds a violation.
 PNR_KLAYOUT_DRC := $(ASAP7_DIR)/drc/asap7.lydrc
+PNR_KLAYOUT_TIMEOUT ?= 10800
+PNR_DRC_GDS = $(PNR_OBJECTS)/7_drc_klayout.gds
+
+# The deck's latch-up rule, which sizes the active area of every transistor by 30 um, has not ended on any
+# unit. PNR_DRC_LEAVE_OUT names layers to delete from the copy that the deck reads (11/0 takes out ACTIVE and
+# so every rule on it), and PNR_DRC_FLAT=1 flattens that copy. Both are off by default, so the full deck runs.
+PNR_DRC_LEAVE_OUT ?=
+PNR_DRC_FLAT ?= 0
+
+.PHONY: pnr-drc-openroad pnr-drc-klayout
 
 pnr-drc:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-drc-openroad PNR_DESIGN=$(PNR_DESIGN) || status=1; \
+	$(MAKE) --no-print-directory pnr-drc-klayout PNR_DESIGN=$(PNR_DESIGN) || status=1; \
+	exit $$status
+
+pnr-drc-openroad:
 	@test -f $(PNR_RESULTS)/6_final.def || { echo "pnr-drc: no final layout $(PNR_RESULTS)/6_final.def"; exit 1; }
 	@test -x "$(PNR_MACRO_ROUTER)" || { echo "pnr-drc: OpenROAD is not installed"; exit 1; }
-	@echo "-- $(PNR_DESIGN): design rules by OpenROAD, report in $(PNR_REPORTS)/7_drc_openroad.rpt"
-	@$(pnr_flow) run OPENROAD_EXE=$(PNR_MACRO_ROUTER) RUN_SCRIPT=$(CURDIR)/syn/final_drc.tcl \
-	  RUN_LOG_NAME_STEM=7_drc_openroad > /dev/null
-	@grep -h "^drc_" $(PNR_LOGS)/7_drc_openroad.log
+	@echo "-- $(PNR_DESIGN): design rules by OpenROAD, report in $(PNR_REPORTS)/7_drc_openroad_confirmed.rpt"
+	@rm -f $(PNR_LOGS)/7_drc_openroad.log $(PNR_REPORTS)/7_drc_openroad.rpt $(PNR_REPORTS)/7_drc_openroad_confirmed.rpt
+	@start=$$(date +%s); \
+	$(pnr_flow) run OPENROAD_EXE=$(PNR_MACRO_ROUTER) RUN_SCRIPT=$(CURDIR)/syn/final_drc.tcl \
+	  RUN_LOG_NAME_STEM=7_drc_openroad > /dev/null; rc=$$?; \
+	echo "   exit $$rc after $$(( $$(date +%s) - start )) s"; \
+	test $$rc = 0 || { echo "pnr-drc: OpenROAD's check failed, see $(PNR_LOGS)/7_drc_openroad.log"; exit 1; }
+	@$(PYTHON) syn/drc_summary.py openroad $(PNR_LOGS)/7_drc_openroad.log \
+	  $(PNR_REPORTS)/7_drc_openroad_confirmed.rpt
+
+# The flow writes some port pins on the pin datatype alone, which the deck does not read, so the deck runs on
+# a copy with the pins on the drawing layers. A run that ends on its time limit fails.
+pnr-drc-klayout:
+	@test -f $(PNR_RESULTS)/6_final.gds || { echo "pnr-drc: no final layout $(PNR_RESULTS)/6_final.gds"; exit 1; }
+	@command -v klayout > /dev/null || { echo "pnr-drc: KLayout is not installed"; exit 1; }
+	@test -x /usr/bin/time || { echo "pnr-drc: /usr/bin/time is not installed"; exit 1; }
+	@mkdir -p $(PNR_OBJECTS) $(PNR_LOGS) $(PNR_REPORTS)
+	@rm -f $(PNR_REPORTS)/7_drc_klayout.lyrdb $(PNR_DRC_GDS)
+	@$(PYTHON) syn/drc_gds.py $(PNR_RESULTS)/6_final.gds $(PNR_DRC_GDS) $(if $(filter 1,$(PNR_DRC_FLAT)),--flatten) \
+	  $(if $(strip $(PNR_DRC_LEAVE_OUT)),--leave-out $(PNR_DRC_LEAVE_OUT)) > $(PNR_LOGS)/7_drc_gds.log 2>&1 \
+	  || { tail -3 $(PNR_LOGS)/7_drc_gds.log; exit 1; }
+	@grep -h "^pin_\|^layer_left_out\|^flattened" $(PNR_LOGS)/7_drc_gds.log
 	@echo "-- $(PNR_DESIGN): design rules by KLayout, report in $(PNR_REPORTS)/7_drc_klayout.lyrdb"
-	@rm -f $(PNR_REPORTS)/7_drc_klayout.lyrdb
-	@klayout -zz -rd in_gds=$(PNR_RESULTS)/6_final.gds -rd report_file=$(PNR_REPORTS)/7_drc_klayout.lyrdb \
-	  -r $(PNR_KLAYOUT_DRC) > $(PNR_LOGS)/7_drc_klayout.log 2>&1
-	@test -f $(PNR_REPORTS)/7_drc_klayout.lyrdb || { echo "pnr-drc: KLayout wrote no report"; exit 1; }
-	@echo "drc_violations_klayout $$(grep -c '<item>' $(PNR_REPORTS)/7_drc_klayout.lyrdb)"
+	@start=$$(date +%s); \
+	/usr/bin/time -f "peak_memory_kb %M" timeout -k 60 $(PNR_KLAYOUT_TIMEOUT) \
+	  klayout -zz -rd in_gds=$(PNR_DRC_GDS) -rd report_file=$(PNR_REPORTS)/7_drc_klayout.lyrdb \
+	  -r $(PNR_KLAYOUT_DRC) > $(PNR_LOGS)/7_drc_klayout.log 2>&1; rc=$$?; \
+	echo "   exit $$rc after $$(( $$(date +%s) - start )) s, $$(grep -h '^peak_memory_kb' $(PNR_LOGS)/7_drc_klayout.log)"; \
+	rm -f $(PNR_DRC_GDS); \
+	test $$rc = 0 || { echo "pnr-drc: KLayout's deck did not finish, see $(PNR_LOGS)/7_drc_klayout.log"; exit 1; }
+	@$(PYTHON) syn/drc_summary.py klayout $(PNR_REPORTS)/7_drc_klayout.lyrdb
 
 # Synthesize and lay out one unit
 pnr-unit:

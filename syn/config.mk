@@ -39,6 +39,11 @@ export IO_PLACER_V = M5 M7
 # of edge exist on two layers at two tracks apart, so 0.08 um leaves a third of them free for the corners
 # and for access.
 PNR_UTILIZATION ?= 40
+# The load-data buffer's 17 macros are three quarters of its cell area, and the hold buffers in front of
+# their pins need room in the rows beside them
+ifeq ($(DESIGN_NAME),ksc_mem_ldbuf)
+  PNR_UTILIZATION := 35
+endif
 PNR_MARGIN ?= 2
 PNR_PIN_EDGE ?= 0.08
 PNR_SUMMARY = $(dir $(SYNTH_NETLIST_FILES))summary.txt

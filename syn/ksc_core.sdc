@@ -42,3 +42,29 @@ set_input_delay -min $input_min -clock core_clk_io [get_ports rst_ni]
 if {[llength [get_cells -quiet u_reset_sync*]] > 0} {
   set_false_path -from [get_ports rst_ni]
 }
+
+# Port budgets of a sub-module laid out on its own, where syn/budgets holds a table for the design.
+# They replace the core's budgets on the ports that join other sub-modules of the same block.
+# KSC_PORT_BUDGETS=0 leaves them out, for the netlists from which the tables are generated.
+set budget_design ""
+foreach name {DESIGN_NAME SYN_TOP} {
+  if {$budget_design eq "" && [info exists ::env($name)]} {
+    set budget_design $::env($name)
+  }
+}
+if {[info exists ::env(KSC_PORT_BUDGETS)] && $::env(KSC_PORT_BUDGETS) eq "0"} {
+  set budget_design ""
+}
+set budget_dirs [list [file join [file dirname [file normalize [info script]]] budgets]]
+foreach name {SDC_FILE SYN_SDC} {
+  if {[info exists ::env($name)]} {
+    lappend budget_dirs [file join [file dirname [file normalize $::env($name)]] budgets]
+  }
+}
+foreach budget_dir $budget_dirs {
+  set budget_file [file join $budget_dir $budget_design.tcl]
+  if {$budget_design ne "" && [file exists $budget_file]} {
+    source $budget_file
+    break
+  }
+}

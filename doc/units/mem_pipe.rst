@@ -27,7 +27,7 @@ synthesized and laid out on its own. The file list is ``rtl/mem/mem.f``.
      - 98,250
    * - ``ksc_mem_coalescer``
      - the adders, one coalescing context per partition, stages A and B and the request register
-     - 74,684
+     - 76,067
    * - ``ksc_mem_table``
      - tag states and quotas, the response register, the lane-offset RAM, unpacking and ``unowned_o``
      - 27,443
@@ -169,11 +169,12 @@ Cycle budget
    * - *q*
      - the queue of *p* is taken and its head read from the RAM. The place is returned
    * - *q* + 1
-     - lanes 0 to 15: address plus ``imm``, alignment check. The context of *p* takes the mask, the store data
-       and the meta. ``mem_credit_o[p]`` shows the returned place
+     - lanes 0 to 15: address plus ``imm``. Alignment check of all 32 lanes. The context of *p* takes the
+       mask, the store data and the meta, and the adders keep the addresses and mask of lanes 16 to 31 and
+       ``imm``. ``mem_credit_o[p]`` shows the returned place
    * - *q* + 2
-     - lanes 16 to 31: address plus ``imm``, alignment check. A trap, a misaligned lane or an empty mask
-       ends the instruction here
+     - lanes 16 to 31: address plus ``imm``, from the registers of *q* + 1. A trap, a misaligned lane or an
+       empty mask ends the instruction here
    * - *q* + 2
      - (continued) a one-line instruction with no other context holding lines frees the context for the
        next cycle, and the queue of *p* can be taken again
@@ -427,13 +428,115 @@ Timing
        ``u_mem_pipe.u_coalescer.agu_hi_q`` to ``one_line_q[3]``, and the sender's paths are not among the ten
        worst endpoints (all +103.9 to +119.8 ps)
    * - ``make synth-unit UNIT=ksc_mem_pipe``
-     - +20.1 ps
-     - ``u_ldbuf.pick_q`` to ``u_ldbuf.pick_tag_q[1]``
+     - -47.0 ps, layout estimate +33.8 ps
+     - ``u_ldbuf.pick_q`` to ``u_ldbuf.pick_tag_q[1]``. The estimate's worst path runs from ``issue_i`` into
+       a tracker count
 
-Run alone, ``ksc_mem_coalescer`` (-36.7 ps, ``inst_i`` to ``done_valid_o``) and ``ksc_mem_ldbuf`` (-422.9
-ps, ``tag_part_i`` to ``pick_tag_q``) miss the clock, because the unit script gives their inputs and outputs
-the budget of a port of the core. Inside the pipe these nets run between registers of neighbouring
-sub-modules, so a layout of one sub-module needs port budgets taken from the whole pipe.
+Layout of the sub-modules
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each sub-module is laid out on its own with ``make pnr-unit PNR_DESIGN=<module>``, from ``syn/config.mk``
+and ``syn/ksc_core.sdc``. Under the core's port budgets (40 % of the period on every input and output),
+``ksc_mem_ldbuf`` misses by 422.9 ps from ``tag_part_i`` into its pick and ``ksc_mem_table`` has a layout
+estimate of -6.6 ps from ``part_flush_i`` to ``buf_wr_valid_o`` (``KSC_PORT_BUDGETS=0 make synth-unit``),
+although these nets run between registers of neighbouring sub-modules. The tracker and the instruction
+queues keep the core's budgets. For the coalescer, the tag table and the load-data buffer,
+``syn/ksc_core.sdc`` sources the table ``syn/budgets/<module>.tcl``, which sets the largest delay of every
+port that joins another of these three sub-modules or the tracker and the queues. The ports of
+``ksc_mem_pipe`` itself keep the core's budgets, and every minimum delay stays the core's 20 ps.
+
+``syn/port_budgets.py`` generates the tables from the wiring in ``rtl/mem/ksc_mem_pipe.sv`` and the
+netlists of ``make synth-unit`` under the core's budgets, which ``KSC_PORT_BUDGETS=0`` in the environment
+gives::
+
+    KSC_PORT_BUDGETS=0 make synth-unit UNIT=ksc_mem_coalescer
+    python3 syn/port_budgets.py --top ksc_mem_pipe --rtl rtl/mem/ksc_mem_pipe.sv \
+      --units ksc_mem_ldbuf ksc_mem_coalescer ksc_mem_table --synth build/synth \
+      --work build/budgets --libs <the slow corner Liberty files of SYN_SLOW_LIBS in syn/syn.mk>
+
+The first line is repeated for the table and the load-data buffer. The script times each port at the slow
+corner with ideal clocks (``syn/budget_ports.tcl``), scales every path by 1.2 for wires and adds 250 ps for
+the spread of the clock tree and the port buffers of a layout. The arrival of each net between two budgeted
+sub-modules is placed in the middle of the time that is left, so the driver's output delay and the receiver's
+input delay add up to the period less the uncertainty (2,450 ps), and two layouts that meet their budgets also
+meet from register to register. A port that reaches a register or a macro within 200 ps is first given 800 ps
+of its own where the net has room, because hold buffers in front of it take the setup time of that path (the
+buffer macros ask 50 ps of hold).
+
+A port toward the tracker or the queues gets 1,450 ps, which adds up with their 1,000 ps, wherever the
+sub-module's own paths leave 100 ps beyond it. The following ports cannot, so they keep the core's budget
+and their nets are met only by the whole pipe's synthesis (``make synth-unit UNIT=ksc_mem_pipe``), not by
+the two layouts together:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-module
+     - Ports
+     - Reason
+   * - ``ksc_mem_coalescer``
+     - ``line_valid_o``, ``line_slot_o``, ``line_entry_o``, ``line_last_o``, ``ctx_free_o``
+     - stage A's pick of a context, with the tag count from ``held_i``
+   * - ``ksc_mem_coalescer``
+     - ``done_valid_o``
+     - masked by ``part_flush_i``, which arrives at the core's budget
+   * - ``ksc_mem_coalescer``
+     - ``inst_i``, ``inst_valid_i``
+     - the low half's adders and the line check
+   * - ``ksc_mem_table``
+     - ``rsp_done_valid_o``
+     - masked by ``part_flush_i``
+   * - ``ksc_mem_ldbuf``
+     - ``part_busy_o``
+     - the picked tag's partition
+
+The high half of an instruction at the adders works from registers that the low half loads, and its
+alignment is checked with the low half, so no output of the coalescer waits for the adders.
+
+``ksc_mem_ldbuf`` is laid out at 35 % utilization instead of 40 % (``syn/config.mk``), so that the hold
+buffers in front of its 17 macros find room in the rows beside them.
+
+The layouts with these budgets gave the following lines of ``make pnr-report`` (slacks in ps, cells with
+the hold buffers). Each routed netlist was proved equal to its RTL by ``make eq-unit``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-module
+     - Cells
+     - Die (um)
+     - Setup WC
+     - Hold BC
+     - Violations
+     - Unrouted nets
+   * - ``ksc_mem_coalescer``
+     - 123,111
+     - 169 × 169
+     - +149.0
+     - +16.2
+     - 0
+     - 0
+   * - ``ksc_mem_ldbuf``
+     - 31,720
+     - 140 × 140
+     - +465.4
+     - +12.5
+     - 0
+     - 0
+
+The coalescer was routed by the flow's own router and the load-data buffer by the stand-in router
+(``doc/implementation.rst``), whose detailed routing took 47 minutes on two threads with a peak of 5.6 GB.
+The worst hold paths at the fast corner run between registers of the same sub-module, from
+``bq_q[1133]`` in the coalescer and from ``rec_sig_q[174]`` to ``ld_done_sig_o`` in the load-data buffer.
+
+The tag table has no finished layout yet. On its global routing the worst setup slack was +23.6 ps at WC
+(``tag_part_o``, whose budget leaves the table 329 ps) and the worst hold slack +20.0 ps at BC. The flow's
+own router (``PNR_MACRO_STANDIN=0``) left 4 violations at about (100, 100) um, where global routing had
+found 6.3 % of the die above its capacity, and extraction then refused the layout.
+
+Before the high half's operands were kept in registers, the whole pipe synthesized to +20.1 ps by the same
+target, on the same path. The sender's pick path is unchanged, so the difference is the synthesis's own
+spread, and the row of the whole core above was measured before that change.
 
 Limits
 ------

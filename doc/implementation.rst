@@ -471,13 +471,14 @@ measured again on the RTL of this release. Rerun the named target to refresh a f
 Synthesis
 ~~~~~~~~~
 
-On the RTL of this release, with the memory instruction queues, the load-data buffer and the issue window,
-``make synth`` gives 1,036,374 cells, 193,214 registers, 182,221 um2 and 104 macros, and misses 2.5 ns by
-54.4 ps on one endpoint, in the search of the memory pipe's load-write sender
-(``u_mem_pipe.u_ldbuf.pick_tag_q`` back to itself). Its layout estimate meets with 15.6 ps, on the
-coalescer's one-line check. ``make synth-unit UNIT=ksc_mem_pipe`` meets that path with 142.2 ps between
-registers (layout estimate 63.5 ps), and misses by 75.2 ps only on a port path from ``issue_i`` to a
-tracker count under the 450 ps port budget. In the table below, the rows of ``ksc_collector``,
+On the RTL of this release ``make synth`` gives 1,037,291 cells, 194,094 registers, 182,174 um2 and 104
+macros, and meets 2.5 ns with 122.3 ps (total negative slack 0), on a path from the safety manager's status
+register to the scheduler's eligibility register. Its layout estimate meets with 58.6 ps, on a carry of
+the INT32 pipe. The netlist passed ``make gl-smoke`` (12 retires), ``make gl-smoke GL_TEST=random_1`` (920
+retires) and ``make gl-reset-x``. ``make synth-unit UNIT=ksc_mem_pipe`` alone misses by 47.0 ps from the
+load-write sender's pick to ``pick_tag_q`` (layout estimate 33.8 ps), where it met with 20.1 ps before the
+coalescer change, which did not touch that logic. The path meets in the whole core, and in the layout of
+``ksc_mem_ldbuf`` with 465.4 ps at WC. In the table below, the rows of ``ksc_collector``,
 ``ksc_fetch``, ``ksc_fma_pipe``, ``ksc_int_pipe``, ``ksc_scheduler``, ``ksc_scoreboard``, ``ksc_slot_manager``
 and ``ksc_writeback`` were measured on the RTL of this release, as the first step of ``make pnr-unit``.
 The other rows, the ``ksc_core`` row and the worst paths below are of earlier RTL and have not been
@@ -786,16 +787,16 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved
      - this release
    * - ``ksc_rf_ctrl``
-     - 95,255
-     - 10,065
-     - -339.8
-     - 72.7
-     - -12.4
-     - 12.8
-     - 453
+     - 45,880
+     - 5,730
+     - 182.0
+     - 54.2
+     - 325.2
+     - 16.1
+     - 125
      - 0
      - 0
-     - not run
+     - proved
      - this release
    * - ``ksc_int_pipe``
      - 91,432
@@ -882,34 +883,84 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved
      - this release
    * - ``ksc_rf_bank``
-     - 26,427
-     - 8,376
-     - 18.7
-     - 74.5
-     - 230.4
-     - 12.3
-     - 137
+     - 28,964
+     - 8,645
+     - 367.1
+     - 68.7
+     - 802.5
+     - 16.5
+     - 140
      - 0
      - 0
      - proved, 20 macros at their pins
-     - cc464fe
-   * - ``ksc_mem_pipe``
+     - this release
+   * - ``ksc_mem_tracker``
+     - 111,319
+     - 14,713
+     - 187.9
+     - 67.7
+     - 313.3
+     - 15.2
+     - 179
+     - 0
+     - 0
+     - proved
+     - this release
+   * - ``ksc_mem_queue``
+     - 180,578
+     - 21,917
+     - 526.7
+     - 71.2
+     - 989.1
+     - 12.7
+     - 196
+     - 0
+     - 0
+     - proved
+     - this release
+   * - ``ksc_mem_coalescer``
+     - 123,111
+     - 14,542
+     - 149.0
+     - 72.7
+     - 308.6
+     - 16.2
+     - 169
+     - 0
+     - 0
+     - proved
+     - this release
+   * - ``ksc_mem_ldbuf``
+     - 31,720
+     - 8,048
+     - 465.4
+     - 76.0
+     - 647.2
+     - 12.5
+     - 140
+     - 0
+     - 0
+     - proved, 17 macros at their pins
+     - this release
+   * - ``ksc_mem_table``
      - not finished
      -
      -
      -
      -
      -
-     - 258
-     - 1,104 left by the router
+     - 111
+     - 4 left by the flow's router
      - not checked
-     - proved on the unfinished layout
-     - cc464fe
+     - not run
+     - this release
 
-Ten of the eleven designs laid out on the RTL of this release meet every layout target (``ksc_safety``
-and ``ksc_divergence`` were laid out and proved by the same targets), and ``ksc_rf_ctrl`` misses setup
-(below). Of the two designs whose rows are of earlier RTL, ``ksc_rf_bank`` meets every target and its RTL
-has not changed since, and ``ksc_mem_pipe`` does not lay out. In the final constraints that ``make pnr-unit`` wrote for the eight
+Sixteen of the seventeen designs laid out on the RTL of this release meet every layout target and are
+proved equal to their RTL (``ksc_safety`` and ``ksc_divergence`` were laid out and proved by the same
+targets). ``ksc_mem_table`` has no finished layout (below). The memory pipe is laid out as its five
+sub-modules and the register file as its bank and its control block, so that every gate of the core but
+those of ``ksc_mem_table`` lies in a routed layout that meets the targets (``ksc_rf_bank`` stands for the
+four identical banks). In the final constraints that ``make pnr-unit`` wrote for the eight
 (``6_final.sdc``), every port bit but ``clk_i`` has a minimum and a maximum delay of its own. Each of the
 eight took 3 to 18 minutes on two threads, synthesis included, the longest being ``ksc_collector``, and
 each proof under four minutes. The proof of ``ksc_slot_manager`` needed the stages of synthesis as hints
@@ -930,35 +981,37 @@ two threads, and the router's mending pass left no violation. An earlier layout 
 earlier RTL, used the whole hour of ``make eq-unit`` and left 64 compare points undecided, among them the
 barrier's ``release_q`` with a cone of about 88,000 gates.
 
-``ksc_mem_pipe`` does not lay out. Two attempts were made, both on its present RTL. The stand-in router was
-stopped after 12.5 minutes of pin access, in which it had not reached 10,000 of about 131,000 pin groups,
-so that pin access alone would have taken about three hours and its memory would have passed what the
-host has. The flow's own router ran for five minutes and stopped with 1,104 violations after five rounds,
-588 of them within 0.5 um of two macro columns and 516 in a congested area, where global routing had left
-764 tracks of overflow. Extraction then refused the layout, so it has no timing after routing. On the
-global routing, with estimated wires, the worst setup slack was 120.9 ps at WC and the worst hold 18.96 ps
-at BC, and the partition-flush path to ``ld_wr_o`` had 122.1 ps of setup and 56.8 ps of hold at BC.
-``make eq-unit`` proved the routed netlist of the unfinished layout equal to the RTL, which says nothing
-about its routing. Its top level is now wiring only, over the tracker (82,023 cells after synthesis), the
-instruction queues (98,250), the coalescer (74,684), the outstanding table (27,443, three macros) and the
-load-data buffer (12,953, 17 macros), so it can be laid out sub-module by sub-module. That has not been
-tried. Synthesized alone under the core's port budgets, ``ksc_mem_coalescer`` misses by 36.7 ps and
-``ksc_mem_ldbuf`` by 422.9 ps, both on paths between the ports that join the sub-modules, so those layouts
-need port budgets taken from the whole pipe. The tag count is a parameter of the pipe (``Tags``) for the
-formal proofs.
+The memory pipe is wiring only over its tracker, instruction queues, coalescer, tag table and load-data
+buffer, and each is laid out as a design of its own from the same configuration and constraints. As a whole
+it did not lay out on earlier RTL: the stand-in router's pin access alone would have taken about three
+hours, and the flow's router left 1,104 violations at two macro columns and in a congested area. The
+tracker and the queues carry the core's port budgets. The coalescer, the load-data buffer and the tag table
+carry budgets on the ports that join them, generated from the whole pipe's timing by
+``syn/port_budgets.py`` into ``syn/budgets`` and read by ``syn/ksc_core.sdc`` (``doc/units/mem_pipe.rst``,
+Layout of the sub-modules). Eleven of their ports toward the tracker and the queues keep the core's budgets,
+because the split budget would not fit, and those nets are covered only by the timing of the whole core.
+The coalescer was changed so that its high half takes the instruction from registers loaded with the low
+half, which removed its port-to-port paths (it missed by 36.7 ps alone before). The load-data buffer
+needed 35 % utilization for the hold buffers in front of its 17 macros (``syn/config.mk``), and the stand-in
+routed it in 47 minutes to no violation. ``ksc_mem_table`` did not finish. The flow's own
+router (``PNR_MACRO_STANDIN=0``) left 4 violations near (100, 100) um, where global routing had 6.3 % of
+the die over capacity, and extraction refused the layout, so it has no timing after routing. Its global
+routing met with 23.6 ps of setup at WC and 20.0 ps of hold at BC. The stand-in router had 39,969
+violations at 90 % of its first round after 37 minutes and was stopped. A third run by the flow's router
+with 30 % utilization instead of 40 % left 393 violations, 323 of them on M4 at the macros' pins, and
+unrouted nets, so the utilization was left at 40 %. The violations gather at the macro pins, which the
+flow's router does not reach cleanly on this platform (Routing at the macros), and the stand-in router
+would need more time than was given. The layout of ``ksc_mem_table`` is therefore listed as a miss, with
+the best figures of the first run.
 
-``ksc_regfile`` as a whole (four banks and 80 macros) has not been laid out. It is now wiring only, so it is
-laid out as its bank (``ksc_rf_bank``, which stands for the four identical banks and whose RTL has not
-changed since its layout) and its control block (``ksc_rf_ctrl``: the scrubber, the injector, port sharing,
-the write-back buffer, fault reports, the init sweep and the predicate file). ``ksc_rf_ctrl`` routes with no
-violation and no unrouted net, but misses setup by 339.8 ps at WC and 12.4 ps at BC
-(``make pnr-unit PNR_DESIGN=ksc_rf_ctrl``). The failing paths run from the port ``wr_i`` through the
-selection of write data to the port ``bank_wr_data_o``, so they pass through the block from port to port
-and get 450 ps under the core's port budgets, and its 22,664 port bits set a die of 453 um, over which
-those wires run. A path from ``pred_wr_i`` to the parity registers misses by 29.1 ps for the same reason.
-Its paths between registers meet with 615.6 ps. The remedy is in the RTL: the write-data selection belongs
-beside the bank's write port, inside ``ksc_rf_bank``, which would then have to be laid out again. Its
-equivalence check has not been run.
+``ksc_regfile`` as a whole (four banks and 80 macros) has not been laid out. It is wiring only, so it is laid
+out as its bank (``ksc_rf_bank``, which stands for the four identical banks) and its control block
+(``ksc_rf_ctrl``: the scrubber, the injector, port sharing, the write-back buffer, fault reports, the init
+sweep and the predicate file). Each bank now chooses its own read and write sources, so no request, write
+data or read data passes through the control block, whose die fell from 453 um to 125 um
+(``doc/units/regfile.rst``). Before that change the control block missed setup by 339.8 ps at WC on the
+write data that passed from ``wr_i`` to the bank under the 450 ps port-to-port budget. The bank's detailed
+routing by the stand-in took 51 minutes, from 8,673 violations to none.
 
 Design rules by the other checkers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1031,8 +1084,17 @@ one core:
 
 On ``ksc_scheduler`` an earlier form of the script, with boxes of 40 um, found 205 markers and none of them
 again. The check has not been run to its end on ``ksc_writeback`` (100 boxes, stopped after 7 for lack
-of time), ``ksc_fetch`` (256 boxes) and ``ksc_collector`` (225 boxes). On the earlier layout of
-``ksc_rf_bank`` it found 75 markers in boxes of 40 um and none of them again.
+of time), ``ksc_fetch`` (256 boxes) and ``ksc_collector`` (225 boxes), nor on the layouts of
+``ksc_mem_coalescer``, ``ksc_mem_ldbuf``, ``ksc_rf_bank`` and ``ksc_rf_ctrl`` of this release. On the
+earlier layout of ``ksc_rf_bank`` it found 75 markers in boxes of 40 um and none of them again.
+
+On ``ksc_mem_tracker`` (81 boxes, 689 markers, 29.6 minutes) and ``ksc_mem_queue`` (100 boxes, 833
+markers, 49.6 minutes) the check ran in the form that checked the markers of one tile again in one shared
+box, and that box confirmed 8 and 13 markers of M1 to M3 spacing, corner spacing and end-of-line keep-out.
+Each lies within 22 nm of a line about 2 um inside a tile edge, where the check cuts wires, a box of 1 um
+around each place finds none of them, and at one place the reported gap is covered by a wire of the same
+net. The flow's final check reports none. They have not been checked again with the final form of the
+script, so they remain open.
 
 The platform's KLayout deck has not run to its end on any unit. Its latch-up rule ``ACTIVE.LUP.1`` sizes
 the active area of every transistor by 30 um and merges the result, and on a small die each of these
@@ -1116,10 +1178,9 @@ Not run
 
 The following steps of a release have not been run or did not finish:
 
-- layout of ``ksc_mem_pipe`` on the RTL of this release, whose row is of earlier RTL, and a layout of
-  ``ksc_rf_ctrl`` that meets setup (above);
-- layout of ``ksc_mem_pipe`` to a routed result, either whole or as its sub-modules, and of ``ksc_regfile``
-  as a whole (above);
+- a finished layout of ``ksc_mem_table``, the one sub-module of the memory pipe without one, and layouts
+  of ``ksc_mem_pipe`` and ``ksc_regfile`` as a whole (above);
+- OpenROAD's design-rule check on the layouts of the memory pipe's and the register file's units;
 - KLayout's design-rule deck to its end on any unit, because its latch-up rule does not end, and the deck
   without ACTIVE on any unit but ``ksc_safety``, and OpenROAD's check on ``ksc_writeback``, ``ksc_fetch``
   and ``ksc_collector`` (Design rules by the other checkers);

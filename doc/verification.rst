@@ -462,10 +462,14 @@ retires every seed must reach both.
 (``deep_random_cov1`` and ``deep_random_cov2``), to keep the coverage run short. The 40 CI seeds run in the
 simulator only.
 
-With ``make regress SEEDS=40`` on the final RTL, seeds 1 to 40 passed with 100,000 retires. They checked
-4,149,350 retires in 10,174,476 cycles, at least 100,057 in each seed. Every seed reached a stack of 16
-entries and 64 tags held with each quota reached, every seed had 26 or more resident warps, and the seeds
-took 183,946 divergent branches in all. One seed of 100,000 retires takes about 26 s on one free core.
+Half of the kills close the memory request port for 40 to 200 cycles first, so that memory instructions
+queue up, and every kill does so until one kill of the seed has met memory instructions. Without that rule
+seed 17 missed the range at 100,000 retires, with one kill and one halt that found none.
+
+With ``make regress SEEDS=40`` on the RTL of this release, seeds 1 to 40 passed with 100,000 retires. They
+checked 4,164,532 retires. Every seed reached a stack of 16 entries and 64 tags held, and each of the 32
+seeds with events met memory instructions at a kill or halt. The 40 seeds took 3,112 s of processor time,
+78 s a seed on a loaded machine.
 
 Seeds 41 to 156 were run at 100,000 retires with ``make regress SEED_FIRST=41 SEEDS=116`` in batches.
 Of these, 115 passed, with 11,941,702 retires in 29,873,089 cycles, at least 100,065 in each seed and a

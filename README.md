@@ -62,7 +62,9 @@ The RTL file list of the core is `rtl/ksc_core.f`, and `include/ksc_regs.h` is t
 software. `doc/implementation.rst` describes synthesis and layout, which take the whole core from one
 configuration and constraint file in `syn/`. The register file is laid out as one bank (`ksc_rf_bank`,
 which stands for its four identical banks and holds 20 macros) and its control block (`ksc_rf_ctrl`), and
-`ksc_regfile` only connects them. The tools that run each step are listed in `tools/README.rst`.
+`ksc_regfile` only connects them. The memory pipe is laid out as its five sub-modules, with port budgets
+generated from the whole pipe where they join (`syn/budgets`). The tools that run each step are listed in
+`tools/README.rst`.
 The FMA testbench takes its expected values from Berkeley SoftFloat through the `softfloatpy` package,
 which `.ci/run` installs.
 
@@ -107,7 +109,7 @@ retire trace and agree with the `ISSUED`, `RECLAIMED` and `WINDOW` registers whe
 | Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 261 to 265 slots per window, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
 | Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.880 (0.906 once all 24 warps run) | `make test-top-throughput` |
 | Scrub loss on that mix | at most 2% | -0.13%, within noise (0.8796 without scrubbing, 0.8808 with it) | `make test-top-scrub_loss` |
-| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, slack reclaim, kills with memory instructions queued, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | 40 of 40 CI seeds pass at 40,000 retires (2,158,412 retires, every seed holding 64 tags at once, 38 reaching a stack of 16, 118 kills and halts that met memory instructions, longest issue-to-retire lag 10 windows). The 100,000-retire regression has not been run on this RTL | `make test-top` |
+| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, slack reclaim, kills with memory instructions queued, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | 40 of 40 CI seeds pass at 40,000 retires (2,120,980 retires, every seed holding 64 tags at once, 38 reaching a stack of 16, 123 kills and halts that met memory instructions, longest issue-to-retire lag 10 windows). The same 40 seeds pass at 100,000 retires (4,164,532 retires, every seed reaching a stack of 16 and 64 tags, each of the 32 seeds with events meeting memory instructions at a kill or halt) | `make test-top`, `make regress SEEDS=40` |
 | Register file visited by the scrubber | every 65,536 cycles | 71 of 71 latent errors spread over all banks found and corrected once within 32,970 cycles | `make test-top-scrub_visit` |
 | Verified double-bit injection to status and `irq_o`, with the injected bank read in every cycle, at every phase of the reserved slot | 16 cycles | 10 cycles, 14 behind two queued injections | `make test-top-inject_load` |
 | Mask-parity injection to status and `irq_o` under the same traffic | 16 cycles | 4 cycles for an active mask, 5 for a verified stack entry | `make test-top-inject_load` |
@@ -120,34 +122,49 @@ retire trace and agree with the `ISSUED`, `RECLAIMED` and `WINDOW` registers whe
 | Formal proofs | all decided, the isolation invariants without a bound | 17 of 17 tasks passed in about 4 minutes on eight cores: the collector's register region, issue order and rank inheritance, the memory tags' ownership and credits, the writeback and the scheduler budget unbounded at full size; the memory held-tag counts and quota unbounded with 8 tags, the collector hand-off unbounded with 4 units and bounded to 8 cycles at full size, the reconvergence mask unbounded with two warps of four-entry stacks, and one cover run | `make formal` |
 | Deliberate test bugs of the proofs, one per new or changed property | each caught by its property | 35 of 35 caught (9 collector, 8 divergence, 18 memory), in 9.4 minutes with three at once | `make formal-bugs` |
 | Combinational paths through a unit from an input to an output | only those listed with a reason | none but the four listed APB read paths of the safety manager | `make boundary` |
-| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 103.9 ps in the netlist (total negative slack 0), 68.6 ps in the synthesis tool's layout estimate; 1,039,479 cells, 193,402 registers, 104 macros | `make synth` |
+| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 122.3 ps in the netlist (total negative slack 0), 58.6 ps in the synthesis tool's layout estimate; 1,037,291 cells, 194,094 registers, 104 macros | `make synth` |
 | Gate-level runs of that netlist | pass | the smoke test, `random_1` (920 retires) and a reset from unknown values with every control output known in the 200 cycles after it all pass | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
-| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | ten of eleven met: `ksc_scheduler`, `ksc_scoreboard`, `ksc_writeback`, `ksc_slot_manager`, `ksc_fetch`, `ksc_int_pipe`, `ksc_fma_pipe`, `ksc_collector`, `ksc_safety` and `ksc_divergence`, worst setup 112.3 ps at WC and worst hold 12.3 ps at BC, each proved equal to its RTL. `ksc_rf_ctrl` misses setup by 339.8 ps, and `ksc_mem_pipe` has no layout (known issues) | `make pnr-unit`, `make pnr-report`, `make eq-unit` |
+| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | 16 of 17 met, each proved equal to its RTL: `ksc_scheduler`, `ksc_scoreboard`, `ksc_writeback`, `ksc_slot_manager`, `ksc_fetch`, `ksc_int_pipe`, `ksc_fma_pipe`, `ksc_collector`, `ksc_safety`, `ksc_divergence`, the register file's `ksc_rf_bank` and `ksc_rf_ctrl`, and the memory pipe's `ksc_mem_tracker`, `ksc_mem_queue`, `ksc_mem_coalescer` and `ksc_mem_ldbuf`, worst setup 112.3 ps at WC and worst hold 12.3 ps at BC. `ksc_mem_table` has no finished layout (known issues) | `make pnr-unit`, `make pnr-report`, `make eq-unit` |
 
 `doc/implementation.rst` gives the layout of each unit, the RTL it was measured on, and what was not run.
-This is not a release: the known issues below list what is missing.
+This is not a release. Of the checks that the requirements ask of a release, every one passed on this RTL
+but the layout of `ksc_mem_table`, which did not close after three attempts. The further design-rule
+checks listed in the known issues are also open.
 
 ## Known issues
 
 This is the project's one list of known issues. Each line gives the issue and its reason.
 
-- Layout: `ksc_mem_pipe` has no routed layout. It did not lay out whole on earlier RTL (1,104 router
-  violations, extraction refused), and its top level is now wiring only, but its sub-modules have not been
-  laid out. Synthesized alone under the core's port budgets, `ksc_mem_coalescer` misses by 36.7 ps and
-  `ksc_mem_ldbuf` by 422.9 ps on paths between the ports that join them, so their layouts need port
-  budgets taken from the whole pipe. `ksc_regfile` as a whole (80 macros) has not been laid out. Its
-  control block `ksc_rf_ctrl` routes clean but misses setup by 339.8 ps at WC and 12.4 ps at BC on the
-  write data that passes through it from `wr_i` to `bank_wr_data_o` under the 450 ps port-to-port budget
-  (`make pnr-unit PNR_DESIGN=ksc_rf_ctrl`), and its equivalence has not been checked. The write-data
-  selection belongs in `ksc_rf_bank`, which would then have to be laid out again. `ksc_rf_bank` keeps its layout of earlier RTL, which is unchanged in it. The whole core has
-  not been laid out, so recovery and removal of the per-unit reset stages after the clock tree are not
-  measured (`doc/implementation.rst`).
-- Design rules: KLayout's deck did not finish on any unit (stopped after 15 to 41 minutes in the rules of
-  the layers below metal). OpenROAD's check ran on `ksc_rf_bank`, `ksc_divergence` (both on earlier RTL)
-  and `ksc_scheduler` only, and none of its markers was found again in a check of its own box
-  (`make pnr-drc`). The other units rely on the flow's final check alone.
-- Timing margins: `make synth` of the whole core meets 2.5 ns with 103.9 ps, but the memory pipe alone meets
-  with only 20.1 ps (`make synth-unit UNIT=ksc_mem_pipe`, from the sender's pick to `pick_tag_q`). The
+- Layout: the memory pipe's tag table `ksc_mem_table` has no finished layout. The flow's router left 4
+  violations where global routing had 6.3 % of the die over capacity, and extraction refused the layout
+  (global routing met with 23.6 ps of setup at WC and 20.0 ps of hold at BC). The stand-in router had not
+  finished its first round after 37 minutes and was stopped, and a third run at 30 % utilization left 393
+  violations at the macros' pins. The first run's figures are the best of three attempts
+  (`make pnr-unit PNR_DESIGN=ksc_mem_table PNR_MACRO_STANDIN=0`). The memory pipe's other four
+  sub-modules are laid out, three of them under port budgets taken from the whole pipe (`syn/budgets`), and eleven of their ports toward
+  the tracker and the queues keep the core's budgets, whose sum on a net is 2,000 ps, so only the whole
+  core's timing covers those nets. The register file is laid out as one bank, which stands for the four
+  identical banks, and its control block. The whole core, the whole memory pipe and the whole register file
+  have not been laid out, so recovery and removal of the per-unit reset stages after the clock tree are
+  not measured (`doc/implementation.rst`).
+- Design rules: the platform's KLayout deck does not finish on any unit, because its latch-up rule
+  (`ACTIVE.LUP.1`) sizes every transistor's active area by 30 um and merges the result, and the deck sets
+  its own mode and reads no option that could change that. With the ACTIVE layer left out of a copy it
+  finished on `ksc_safety` only, with 677 violations: 536 are M4 and M5 wires on neighbouring tracks that
+  run side by side for less than 44 nm (`M4.S.5`, `M5.S.5`) and 14 wire ends near power-grid via pads,
+  which the deck counts but the technology rules that the router follows do not hold, and the rest lie
+  inside the PDK's cells and via arrays (`make pnr-drc-klayout PNR_DRC_LEAVE_OUT=11/0`,
+  `doc/implementation.rst`). OpenROAD's check found no violation again in its own box on seven units
+  (`make pnr-drc-openroad`). On `ksc_mem_tracker` and `ksc_mem_queue` an intermediate form of the check,
+  which checked the markers of one tile again in one shared box, confirmed 8 and 13 markers of M1 to M3
+  spacing within 22 nm of the lines where its tiles cut wires. A box of 1 um around each finds none of them
+  and the flow's final check reports none, but they have not been checked again with the final script, so
+  they stay open. The check has not run on `ksc_writeback`, `ksc_fetch`, `ksc_collector`, `ksc_mem_coalescer`,
+  `ksc_mem_ldbuf`, `ksc_rf_bank` and `ksc_rf_ctrl`, which rely on the flow's final check alone.
+- Timing margins: `make synth` of the whole core meets 2.5 ns with 122.3 ps, but the memory pipe alone
+  misses by 47.0 ps from the load-write sender's pick to `pick_tag_q` (`make synth-unit UNIT=ksc_mem_pipe`),
+  a path that met with 20.1 ps before an unrelated change to the coalescer, so synthesis places it either
+  side of the clock. It meets in the whole core and with 465.4 ps in the layout of `ksc_mem_ldbuf`. The
   layout estimates of the writeback arbiter, the scheduler, the slot manager and fetch alone meet by only
   6.1, 3.2, 7.4 and 6.8 ps (`make synth-unit`). After layout each of these meets with 112 ps or more.
 - CI time: `make test-top` takes about 3,500 s of simulator processor time (101 tests, most of it the 40
@@ -155,10 +172,12 @@ This is the project's one list of known issues. Each line gives the issue and it
   The simulator keeps no compiled build for a testbench with a DPI import, so each test compiles the core
   again (about 3 s), and its Verilator-compatible mode gives other stimulus and reports no assertion
   failures, so it was not used. Deep random tests in CI check 40,000 retires a seed, not the 100,000 that
-  the requirements ask of a random test. `make regress SEEDS=40` checks 100,000 a seed, and has not been
-  run on this RTL.
+  the requirements ask of a random test. `make regress SEEDS=40` checks 100,000 a seed on the same seeds
+  and runs outside CI.
 - A CI deep random seed is not required to reach a stack of 16 or a kill that meets memory instructions
-  on its own, only one of the 40 seeds (`doc/verification.rst`). With
+  on its own, only one of the 40 seeds (`doc/verification.rst`). At 100,000 retires every seed with
+  events must meet memory instructions at a kill or halt, and seed 17 missed that with the earlier
+  stimulus, so every kill now holds the memory request port until one kill has met them. With
   `make regress REGRESS_ARGS="+LEVEL=3 +SLACK=1"`, seed 5001 held at most 63 memory tags at once on the
   earlier RTL and missed the range of 64. This is counted as a gap of the stimulus, and it has not been
   run again.

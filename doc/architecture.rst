@@ -62,8 +62,8 @@ Units
 
 Shared types live in ``ksc_pkg`` and the instruction encoding in ``ksc_isa_pkg``. The common blocks are a
 FIFO, a round-robin arbiter, an age matrix, the SECDED encoder and decoder, the RAM wrappers
-``ksc_ram_1r1w`` and ``ksc_ram_1rw``, the reset synchronizer and the reset release stage. Each unit is described in its own chapter
-under ``doc/units``.
+``ksc_ram_1r1w`` and ``ksc_ram_1rw``, the reset synchronizer and the reset release stage. Each unit is
+described in a chapter of its own.
 
 Main path
 ---------
@@ -75,11 +75,12 @@ fetch. The fetch arbiter picks one warp per cycle whose instruction buffer is em
 then by age, and sends a 16-byte request with a free tag. The response is decoded into the buffer. A response
 whose warp epoch has moved on, because of a redirect or a relaunch, is dropped.
 
-The scheduler has two stages. Stage 1 computes from registered state which warps can issue and registers the
-result. A warp whose INT or FMA pipe already has eight instructions in flight is eligible only when no other
-warp of its partition is, so that the collector units are not all held by instructions queued for one pipe
-while the other pipe idles. Stage 2 takes the oldest eligible warp of each partition and then one partition by rank, and
-registers the issue packet. The issue cycle t is the cycle in which the packet is visible to the other units.
+The scheduler has two stages. Stage 1 computes from registered state which warps can issue and registers
+the result. A warp whose INT or FMA pipe already has eight instructions in flight is eligible only when no
+other warp of its partition is, so that the collector units are not all held by instructions queued for one
+pipe while the other pipe idles. Stage 2 takes the oldest eligible warp of each partition and then one
+partition by rank, and registers the issue packet. The issue cycle t is the cycle in which the packet is
+visible to the other units.
 
 .. list-table::
    :header-rows: 1
@@ -332,5 +333,5 @@ registers have no reset.
 
 Every unit leaves reset on the same edge, the third rising edge of ``clk_i`` after ``rst_ni`` rises, and
 works from the cycle after it. The number of registers behind each release stage is given in
-``doc/implementation.rst``. The register file then runs its init sweep of 128 cycles, and every port opens
-in the cycle given in the reset section of ``doc/interface.rst``.
+Implementation, Reset release. The register file then runs its init sweep of 128 cycles, and every port
+opens in the cycle given in Interface, Clock and reset.

@@ -1,11 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan. They
-worked concrete cases through it and reported only faults that they could show with a failing case. A second
-review of the plan added six more cases. This table keeps each finding, its severity, the fix taken in the
-design, and the tests that cover it. Where only a unit testbench is named, no top-level test aims at the
-case yet.
+Each finding below came with a failing case. The tables give the case, its severity, the fix taken in
+the design and the tests that aim at it. Where only a unit testbench is named, no top-level test aims at
+the case.
 
 First review
 ------------
@@ -54,7 +52,7 @@ First review
      - Eight collector units could not sustain 0.8 instructions per cycle when pipe queueing held units.
      - medium
      - A two-entry staging queue per pipe frees a unit at hand-off.
-     - ``make test-top-throughput`` (0.889 instructions per cycle)
+     - ``make test-top-throughput`` (0.880 instructions per cycle)
    * - DR-06
      - A killed partition's collector unit was freed with a bank read in flight, so another partition
        could receive its data or its double-bit error.
@@ -215,7 +213,7 @@ Second review
 Later findings
 --------------
 
-This finding came from the design itself rather than from the plan. It is kept here with the same columns.
+This failing case was found in the RTL. It is kept here with the same columns.
 
 .. list-table::
    :header-rows: 1
@@ -234,8 +232,9 @@ This finding came from the design itself rather than from the plan. It is kept h
        faults. A report path shared by partitions lets one partition delay another's containment.
      - high
      - The unit reports on one lane per partition and one execution lane, and the safety manager takes
-       every lane in every cycle. Every other fault source was checked for the same sharing. The bound of
-       each source is given in the interface's section on fault reports.
+       every lane in every cycle. That no other fault source shares its report path between partitions is
+       a design argument, made source by source in the table of the Interface document, Fault reports,
+       which also gives the bound of each source.
      - ``make test-div`` (faults of every kind from all four partitions in one cycle, and streams from
        three partitions when a fourth partition's fault arises: every first report 1 cycle after
        detection), ``make test-safety``, ``make test-top-fault_burst``, ``make test-top-fault_burst_swap``,

@@ -1,10 +1,6 @@
 Interface
 =========
 
-This chapter gives everything that you see at the ports of ``ksc_core``: the signals, their handshakes, what
-a reset does, the register map and the outcome wherever two requests meet on one address or resource. The
-struct and enum types named here are defined in ``rtl/pkg/ksc_pkg.sv``.
-
 Clock and reset
 ---------------
 
@@ -47,6 +43,8 @@ with the core may tie both idle inputs high.
 
 Ports
 -----
+
+The struct and enum types named in the table are defined in ``rtl/pkg/ksc_pkg.sv``.
 
 .. list-table::
    :header-rows: 1
@@ -174,12 +172,13 @@ with a stable payload until it is accepted. A launch transfers when ``launch_val
 Launch and completion
 ~~~~~~~~~~~~~~~~~~~~~
 
-``launch_ready_o[p]`` is high when partition p was RUNNING or DRAINING in the cycle before, its two-entry
-launch queue has room and the init sweep has finished. It leaves a register, so it rises and falls one cycle
-after the partition state and the end of the init sweep, and a queue place is offered one cycle after it
-is freed. A launch taken in the first cycle of a kill or halt
-is completed KILLED. A draining partition that holds no warp and no launch takes no launch, because each
-would be REJECTED. A launch is checked when it leaves the queue. It is completed at once with
+``launch_ready_o[p]`` is high when, in the cycle before, partition p was RUNNING, or DRAINING while it
+still held a warp or a launch, its region clear after enable had finished, its two-entry launch queue had
+room and the init sweep had finished. It leaves a register, so it rises and falls one cycle after the
+partition state, the end of the region clear and the end of the init sweep, and a queue place is offered
+one cycle after it is freed. A launch taken in the first cycle of a kill or halt is completed KILLED. A
+draining partition that holds no warp and no launch closes the port, because each of its launches would be
+REJECTED. A launch is checked when it leaves the queue. It is completed at once with
 status REJECTED, without taking a slot, when its register count is 0 or above 64, its thread mask is empty,
 its CTA warp count is 0, or it needs more register blocks (register count divided by 8, rounded up) than the
 partition's region holds. While a partition drains, a launch is REJECTED unless its CTA already has a
@@ -272,8 +271,9 @@ trapped. The trace has no handshake.
    * - ``cause``
      - 0 when the instruction completed, or its trap cause (see the instruction set)
    * - ``sig``
-     - XOR over the threads l of the execution mask of the value written rotated left by l bits; a predicate
-       result counts as the value 0 or 1; 0 for an instruction that writes nothing or traps
+     - XOR over the threads l of the execution mask of the value written rotated left by l bits. A
+       predicate result counts as the value 0 or 1. The field is 0 for an instruction that writes nothing
+       or traps
 
 Lane 0 carries INT pipe results, lane 1 FMA pipe results, lane 2 loads and stores, and lane 3 control
 instructions and the traps that decode raises (illegal instruction, register range, fetch error). Instructions

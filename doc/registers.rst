@@ -279,8 +279,9 @@ traffic, so the error is reported without waiting for an instruction to meet it.
      - by *a* + 5, ``mask_parity``, and the entry traps at its pop
 
 The limit for all of them is 16 cycles. A mask-parity report can wait only for mask reports of its own
-partition, never for those of another partition or for an execution fault (section Fault reports). An injection that flips two bits of an ``INJECT_RF`` row, or one
-bit of a stack entry, is reported once more when an instruction reads the entry. An ``INJECT_MASK`` write
+partition, never for those of another partition or for an execution fault (see Fault reports). An
+injection that flips two bits of an ``INJECT_RF`` row, or one bit of a stack entry, is reported once more
+when an instruction reads the entry. An ``INJECT_MASK`` write
 to a slot that has not been launched since reset, or with ``stack`` = 1 to an entry at or above the warp's
 stack depth, is reported nowhere, because no instruction can read that entry before a push rewrites it.
 Without ``verify`` an ``INJECT_RF`` error is reported only when a collector or scrub read finds it.
@@ -364,19 +365,21 @@ latent error that the clear removes cannot halt the partition, and a verified in
 during the clear is reported but does not halt it. The rule holds for the whole path of a scrub read,
 including reads made before the enable and reported during the clear.
 
-While a partition is DRAINING, ``launch_ready_o[p]`` stays high whenever its launch queue has room. A
-launch whose CTA index already has a launched or completed warp in the partition is launched as usual, so
-a CTA that was partly launched when the drain began can finish and pass its barriers. Every other launch
-is completed REJECTED. The partition becomes DISABLED once nothing of it is resident.
+While a partition is DRAINING and still holds a warp or a launch, ``launch_ready_o[p]`` stays high
+whenever its launch queue has room. A draining partition that holds nothing closes the port, because each
+of its launches would be REJECTED. A launch whose CTA index already has a launched or completed warp in
+the partition is launched as usual, so a CTA that was partly launched when the drain began can finish and
+pass its barriers. Every other launch is completed REJECTED. The partition becomes DISABLED once nothing
+of it is resident.
 
 Faults and interrupts
 ~~~~~~~~~~~~~~~~~~~~~
 
 A fatal fault event is an event on ``fault_evt_i`` with ``unowned`` = 0 and a class other than NONE, except
 a scrub or verify event of the register file for a partition that is DISABLED or still clearing its region,
-which counts as unowned. It
-sets the ``FAULT`` flag of its class (``fault_class`` - 1) for its partition, records the class in
-``STATE.fault_class`` if none is recorded yet, and moves the partition to HALTING as in the state table.
+which counts as unowned. It sets the ``FAULT`` flag of its class (``fault_class`` - 1) for its partition,
+records the class in ``STATE.fault_class`` if none is recorded yet, and moves the partition to HALTING as
+in the state table.
 Of several fatal events for one partition in one cycle, the one on the lowest source index gives the
 recorded class. A fatal event for a DISABLED, HALTING or HALTED partition sets its flag and leaves the state
 unchanged. ``STATE.fault_class`` returns to 0 when all fatal flags are clear.
@@ -384,8 +387,8 @@ unchanged. ``STATE.fault_class`` returns to 0 when all fatal flags are clear.
 Watchdog pulses set ``FAULT.starve`` or ``FAULT.progress`` and change no state. An unowned event sets
 ``UNOWNED[0]`` when it comes from the memory pipe and ``UNOWNED[1]`` otherwise. ``UNOWNED[1]`` is thus set
 by a double-bit error of a scrub or verify read in a row of no region, in the region of a DISABLED or
-still-clearing partition, or in a row that a write of every lane replaced right after its scrub read. A flag that is set by an
-event and cleared by a write in the same cycle stays set.
+still-clearing partition, or in a row that a write of every lane replaced right after its scrub read. A
+flag that is set by an event and cleared by a write in the same cycle stays set.
 
 ``irq_o[p]`` is ``CTRL.irq_en`` AND any ``FAULT`` flag of partition p. ``irq_o`` and ``fault_status_o``
 are registered. An event in cycle t is visible in ``FAULT``, ``STATE``, ``fault_status_o`` and ``irq_o`` in

@@ -160,9 +160,10 @@ Tests
        ``round()``
    * - ``test-model``
      - 1
-     - model self-test: directed kernels whose results were worked out by hand (integer corners, FP
-       rounding in all modes, NaN and zero signs, conversions, if/else reconvergence, partial exit, stack
-       overflow and underflow, memory, misaligned, error lines, decode traps, launch masks)
+     - model self-test: directed kernels with expected results written from the instruction set
+       (integer corners, FP rounding in all modes, NaN and zero signs, conversions, if/else
+       reconvergence, partial exit, stack overflow and underflow, memory, misaligned, error lines,
+       decode traps, launch masks)
    * - ``smoke``
      - 1
      - one warp, twelve instructions through every pipe
@@ -195,11 +196,12 @@ Tests
        commands and state changes, then a few warps
    * - ``reset``
      - 8
-     - reset asserted asynchronously with completions held back and requests outstanding; the I-cache and
-       memory models keep answering through the reset. Every port must stay closed until the units leave
-       reset, the APB and memory response ports must open in the first cycle after it and the I-cache
-       response port in the second. Then a launch held valid from the release and an enable in the first
-       cycle after the units leave reset; ``launch_ready_o`` must stay low for the 128-cycle sweep
+     - reset asserted asynchronously with completions held back and requests outstanding. The I-cache
+       and memory models keep answering through the reset. Every port must stay closed until the units
+       leave reset, the APB and memory response ports must open in the first cycle after it and the
+       I-cache response port in the second. Then a launch is held valid from the release and an enable
+       is written in the first cycle after the units leave reset, and ``launch_ready_o`` must stay low
+       for the 128-cycle sweep
    * - ``random_init_a``, ``random_init_b``
      - 7, 9
      - random straight-line test from a random two-state start of ``ksc_core``
@@ -439,16 +441,16 @@ Seeds and regression
 ~~~~~~~~~~~~~~~~~~~~
 
 ``make test-top`` runs seeds 1 to 40 as ``deep_random_<seed>`` with 40,000 retires each
-(``RANDOM_CI_RETIRES``), below the 100,000 that the requirements ask of a random test, so that CI keeps
-within its time (see the figures below). ``make regress`` checks the full 100,000 retires a seed
-(``RANDOM_RETIRES``). You run more seeds outside CI with
-``make regress SEEDS=<n>`` (seeds 1 to n), ``make regress SEED_FIRST=41 SEEDS=<n>`` (n seeds from 41) or
-``make regress SEED_LIST="7 21 300"``, on every core of the machine by default (``REGRESS_JOBS``).
-``REGRESS_ARGS`` adds plusargs to every seed ahead of its own, so that ``REGRESS_ARGS="+LEVEL=0"`` runs
-the seeds with equal levels and ``REGRESS_ARGS="+CORE_RESET=1"`` gives even seeds a core reset too. Logs go
-to ``build/regress/deep_random_<seed>.log`` (``REGRESS_BUILD``) and the ``RANDOM`` lines of all seeds to
-``totals.txt`` in the same folder. Each seed reports its wall and processor
-time, and the run ends with the processor time of all seeds.
+(``RANDOM_CI_RETIRES``), below the 100,000 of the deep random target (README, Measured results), so that
+CI keeps within its time (see the figures below). ``make regress`` checks the full 100,000 retires a seed
+(``RANDOM_RETIRES``). You run more seeds outside CI with ``make regress SEEDS=<n>`` (seeds 1 to n),
+``make regress SEED_FIRST=41 SEEDS=<n>`` (n seeds from 41) or ``make regress SEED_LIST="7 21 300"``, on
+every core of the machine by default (``REGRESS_JOBS``). ``REGRESS_ARGS`` adds plusargs to every seed
+ahead of its own, so that ``REGRESS_ARGS="+LEVEL=0"`` runs the seeds with equal levels and
+``REGRESS_ARGS="+CORE_RESET=1"`` gives even seeds a core reset too. Logs go to
+``build/regress/deep_random_<seed>.log`` (``REGRESS_BUILD``) and the ``RANDOM`` lines of all seeds to
+``totals.txt`` in the same folder. Each seed reports its wall and processor time, and the run ends with
+the processor time of all seeds.
 
 Every seed must reach each range that it was built to reach, with two exceptions. A seed of fewer than
 100,000 retires can stop one nest short of a full stack (seeds 7 and 24 reached 15 entries at 40,000
@@ -471,10 +473,11 @@ checked 4,164,532 retires. Every seed reached a stack of 16 entries and 64 tags 
 seeds with events met memory instructions at a kill or halt. The 40 seeds took 3,112 s of processor time,
 78 s a seed on a loaded machine.
 
-Seeds 41 to 156 were run at 100,000 retires with ``make regress SEED_FIRST=41 SEEDS=116`` in batches.
-Of these, 115 passed, with 11,941,702 retires in 29,873,089 cycles, at least 100,065 in each seed and a
-stack of 16 in every seed. Seed 56 fails on the known issue of a latent error that the scrubber reaches
-during the region clear after an enable (README). Further seeds ran with ``REGRESS_ARGS``: ``+LEVEL=0``
+On earlier RTL, seeds 41 to 156 were run at 100,000 retires with ``make regress SEED_FIRST=41 SEEDS=116``
+in batches. Of these, 115 passed, with 11,941,702 retires in 29,873,089 cycles, at least 100,065 in each
+seed and a stack of 16 in every seed. Seed 56 failed on a latent error that the scrubber reached during the
+region clear after an enable. Such errors are now reported in ``UNOWNED`` and never halt the partition,
+and seed 56 passes on the RTL of this release (``make regress SEED_LIST=56``). Further seeds ran with ``REGRESS_ARGS``: ``+LEVEL=0``
 on seeds 1001 to 1010, ``+SLACK=1`` on 2001 to 2006 (3,201 to 10,328 reclaimed retires a seed),
 ``+EXTRA_EVENTS=12 +CORE_RESET=1`` on 3001 to 3006 and ``+BODY_MIN=40 +BODY_MAX=120`` on 4001 to 4006,
 and all of them passed. With ``+LEVEL=3 +SLACK=1`` on 5001 to 5004, seed 5001 held at most 63 memory tags
@@ -491,25 +494,21 @@ You run every test with ``make test-top`` and one test with ``make test-top-<nam
 ``make test-top-traps``). ``make test-top`` also runs ``test-fp-model`` and ``test-model``. The tests read
 the core's file list ``rtl/ksc_core.f`` and fall back to every source under ``rtl/`` while that list is
 missing. Logs go to ``build/tb/<name>.log``. A test passes only if the simulator exits 0 and the log holds
-its ``TEST <name> PASSED`` line. ``make test-top`` runs one test per core of the machine at a time (``JOBS``) and prints a pass or fail line
-per test and the ``THROUGHPUT`` line. The 40 deep random seeds take most of its time (see Deep random
-tests), so they are started first. The processor time of each test is written to ``build/tb/<name>.time``
-and the summary gives the total.
+its ``TEST <name> PASSED`` line. ``make test-top`` runs one test per core of the machine at a time
+(``JOBS``) and prints a pass or fail line per test and the ``THROUGHPUT`` line. The 40 deep random seeds
+take most of its time (see Deep random tests), so they are started first. The processor time of each test
+is written to ``build/tb/<name>.time`` and the summary gives the total.
 
 Each test compiles the core and the testbench again, which takes about 3 s of processor time, because the
-simulator keeps no build of a testbench with a DPI library (``tools/README.rst``). On the RTL of commit
-242d657, ``make JOBS=2 test-top`` took 5,712 s of processor time and 3,160 s of wall time on the shared
-development machine at a load average of about 45. Seven deep random seeds measured under the same load
-took 82 to 111 s each. ``make JOBS=2 coverage`` on the same RTL and under the same load took 1,502 s of
-processor time and 2,921 s of wall time, 2,295 s of it in the Verilator build of the top-level testbench.
-On that RTL 85 of the 91 top-level runs failed on two assertions, whose messages fill the logs, so neither
-figure is that of a passing suite.
+simulator keeps no build of a testbench with a DPI library (Tools document). ``make test-top`` takes about
+3,500 s of processor time for its 101 tests, most of it in the 40 deep random seeds at 80 to 110 s each
+(README, Known issues).
 
 For line, branch and cover-point coverage you run ``make coverage``. It builds the same testbench once in
 Verilator, runs every top-level test and three unit testbenches from that build, merges the data and checks
-the figures and the cover points, as ``dv/coverage/README.rst`` describes.
+the figures and the cover points, as the Coverage document describes.
 
-To repeat a failure by hand, take the command from the make fragment and add ``+VERBOSE`` for a line per
+To repeat a failure, take the command from the make fragment and add ``+VERBOSE`` for a line per
 warp launch and completion. A failing compare prints the warp's launch and the listing of its kernel.
 
 The unit testbenches are described in the unit chapters. The collector testbench (``make test-cu``) also
@@ -706,12 +705,10 @@ stay low and ``FAULT`` of partition 0 must read 0 at the end. The variants with 
 limit, because there the specification lets partition 0 be passed over.
 
 Measured with ``make test-top-isolation*``, partition 0 issued 256 in every loaded window in every
-variant, judged on the window checker's estimate, except ``isolation_saturate_equal``, whose worst window
-was 255 (ratio 0.996) while ``ISSUED`` showed 256. In ``make test-top-isolation`` every window holds at
-least 230 and at most 282 issues of partition 0 by the checker's bounds. In the required
-scenario partitions 1, 2 and 3 retired about 10, 130 and 110 instructions per window. Partition 1 is
-held by its memory, because each of its loads needs 32 lines and it has 16 tags on a 400-cycle memory.
-The whole ``make test-top`` takes about six minutes of wall time with two jobs.
+variant, ``isolation_saturate_equal`` included, by the window checker's exact count. In the required
+scenario (``make test-top-isolation``) partitions 1, 2 and 3 retired about 10, 130 and 110 instructions
+per window. Partition 1 is held by its memory, because each of its loads needs 32 lines and it has 16 tags
+on a 400-cycle memory.
 
 Injection and enable tests
 --------------------------
@@ -793,12 +790,6 @@ eligible only when a partition at a higher level could take the same unit.
    * - ``make test-top-isolation``, ``_fma``, ``_samebank``, ``_onebank``, ``_case1``, ``_saturate``
      - ``FAULT`` of partition 0 read 0 with ``WD_STARVE`` 64, and ``irq_o[0]`` stayed low, in all six
 
-On the RTL before the register-file and divergence changes (main at commit 1cf2cae, run in a scratch
-copy), ``inject_load`` measured 10 cycles for every single double-bit injection with the bank's read
-port busy and 16 behind two queued ones, so the 20 to 35 cycles of DR-18 did not show there. No
-stack-entry injection was reported within 200 cycles of its write at any of the 16 phases, because the
-flipped entry was found only at its next pop.
-
 The tests read the specification as follows:
 
 * At most one instruction issues per cycle and it reads at most three registers, so no traffic keeps all
@@ -848,9 +839,6 @@ The tests read the specification as follows:
   Counting in a DISABLED partition is not tested.
 * ``ECC_CORRECTED`` counts one per corrected word, and a corrected error is written back, so it is
   counted once. The test puts one error in each row it uses.
-* An accepted ``INJECT_RF`` write injects its error also while an earlier injection to the same bank is
-  in progress, because no refusal rule covers it. The outcome of two injections that meet on one bank
-  is not stated under "Where requests meet".
 * The 65,536 cycles run from the first injection write, and the last read ends at that limit, so rows
   injected later get slightly less time.
 * The window boundary is found by reading ``WINDOW``, to within one cycle.
@@ -866,25 +854,18 @@ differ by 0.2%, which bounds the noise of the figure. With a scrub read every cy
    * - Make target
      - Result
    * - ``make test-top-scrub_loss``
-     - loss -0.09% (ipc 0.9409 off, 0.9418 on, ten windows), met
+     - loss -0.13%, within noise (ipc 0.8796 off, 0.8808 on), met
    * - ``make test-top-scrub_visit``
-     - 37 of 71 errors counted, missed (known issue)
+     - all 71 errors found and corrected once within 32,970 cycles, met
    * - ``make test-top-scrub_visit_spaced``
-     - all 71 errors counted by cycle 33,486, but partition 0 counted 20 for 19 errors, missed (known
-       issue)
-
-In ``scrub_visit`` every second injection of a burst is lost after the first few, so the scrubber never
-finds those errors. With 1 idle cycle between writes 55 errors are counted, and with 2, 4 or 8 all 71 are
-counted exactly once in 32,756 to 32,918 cycles. In ``scrub_visit_spaced`` one error of rows 1 to 3 is
-counted on both scrub passes. This shows with 12 and 16 idle cycles between writes (``+INJECT_GAP``) and
-not with 6, 10, 14, 18, 20, 24 or 32.
+     - every partition's ``ECC_CORRECTED`` equal to the errors in its rows, passed
 
 Corner tests
 ------------
 
-These directed tests reach the corner cases that the requirements name. Every retire, every completion and
-the final memory are checked against the model. All of them run from seed 41 and are part of
-``make test-top``.
+These directed tests reach the corner cases that the requirements name (Corner cases). Every retire,
+every completion and the final memory are checked against the model. All of them run from seed 41 and are
+part of ``make test-top``.
 
 .. list-table::
    :header-rows: 1
@@ -894,19 +875,19 @@ the final memory are checked against the model. All of them run from seed 41 and
      - What it does
    * - ``nest16``
      - if/else trees split by lane bits, then single-thread levels, down to one thread running at depth
-       16 with both sides of every branch taken; one more push at depth 16 (by ``SSY`` and by a divergent
+       16 with both sides of every branch taken. One more push at depth 16 (by ``SSY`` and by a divergent
        ``BRA``) traps with stack overflow at the PC the model predicts
    * - ``exit32``
      - 32 threads exiting on 32 different paths: a tree of 32 ``EXIT`` instructions, a chain that peels
        one lane per level, and loops in which lane l exits at step l or 31-l, with full and partial masks
    * - ``budget_rollover``
      - a burst of issues started at a chosen ``WINDOW`` position, moved cycle by cycle until the last
-       in-budget issue lands on cycle 1,023 of a window; ``ISSUED`` never exceeds the budget and the next
-       window issues the rest
+       in-budget issue lands on cycle 1,023 of a window. ``ISSUED`` never exceeds the budget, and the
+       next window issues the rest
    * - ``kill_holding``
      - three kills of a partition holding memory tags (up to its quota of 16) and likely collector units,
-       against a 400-cycle memory, while partition 0 runs bit-exact; each kill ends in DISABLED with
-       ``TAGS`` at 0 and every warp completes KILLED once
+       against a 400-cycle memory, while partition 0 runs bit-exact. Each kill ends in DISABLED with
+       ``TAGS`` at 0, and every warp completes KILLED once
    * - ``cover_corners``
      - an unguarded ``BRA`` with 32 active lanes, ``BAR`` with partial masks, an ``EXIT`` whose guard is
        false for every thread, and all 64 memory tags outstanding at once from four partitions
@@ -936,13 +917,14 @@ whose low eight bits equal ``win``, that is k less ((k - ``win``) mod 256). The 
 for every retired instruction, killed and trapped ones included, and no timing of the units enters it.
 
 A retire fails the test when its tag is unknown, when it stands for a window more than 128 windows before
-the retire (half the range of the tag). The tag was widened from four to eight bits because deep random
-seeds 7 and 26, with a quota of 4 tags, loads of 32 lines and a 400-cycle memory, retired loads 9 windows
-after their issue, which a four-bit tag can only just tell apart and a smaller quota could alias, when the window lies
-before the window counter started or before the launch handshake of its warp, or when a ``seq`` is
-retired twice. Within a warp the windows must not fall as ``seq`` rises, and an issue within budget must
-not follow a reclaimed issue of the same warp in the same window, because once a partition reclaims it
-has spent its budget for the rest of the window.
+the retire (half the range of the tag), when the window lies before the window counter started or before
+the launch handshake of its warp, or when a ``seq`` is retired twice. Within a warp the windows must not
+fall as ``seq`` rises, and an issue within budget must not follow a reclaimed issue of the same warp in
+the same window, because once a partition reclaims it has spent its budget for the rest of the window.
+
+The tag has eight bits because loads with a small tag quota, 32 lines each and a 400-cycle memory can
+retire many windows after their issue. The longest lag in the deep random seeds of ``make test-top`` is
+10 windows (Memory path tests), beyond the 8 that a four-bit tag could tell apart.
 
 The scoreboard places every retire in the same way, from a window count that the core monitor keeps on
 its own, and checks the same range and the order by ``seq``. It prints the longest lag from the window of
@@ -991,11 +973,11 @@ Checks
    * - ``WINDOW``
      - a read differs from the own window count
    * - window tag
-     - a tag is unknown, stands for a window more than 8 before its retire, or before the launch
+     - a tag is unknown, stands for a window more than 128 before its retire, or before the launch
 
 The isolation, reclaim and budget figures of the tests (``ISOLATION`` and ``RECLAIM`` lines, and the
-README's results) are these counts. Wherever a test reads ``ISSUED`` or ``RECLAIMED`` the register is
-equal to the count, and the reclaim test checks this once more for every window it judges.
+README, Measured results) are these counts. Wherever a test reads ``ISSUED`` or ``RECLAIMED`` the register
+is equal to the count, and the reclaim test checks this once more for every window it judges.
 
 Overrun test bug
 ~~~~~~~~~~~~~~~~
@@ -1009,9 +991,8 @@ caught only when it fails with a budget error of the window checker. A build err
 reported as missed.
 
 These are deliberate test bugs, applied to a copy and never to the product. The runs below were made with
-``make overrun`` on the RTL at commit 054b57a for the first five tests and ``deep_random_1``, and at
-e6dcd65 for ``reclaim`` and ``isolation_reclaim_mem`` (``OVERRUN_TESTS`` names
-the tests of a run). Every run was caught.
+``make overrun`` (``OVERRUN_TESTS`` names the tests of a run) on earlier RTL and have not been repeated on
+this release. Every run was caught.
 
 .. list-table::
    :header-rows: 1
@@ -1029,7 +1010,7 @@ the tests of a run). Every run was caught.
        own judgement of every window adds to the checker's)
    * - ``isolation_reclaim_mem``
      - caught: 257 within budget in window 1, 18 budget errors, found by the checks run at the cycle
-       watchdog, because the test hangs on the design as well (see below)
+       watchdog, because on that RTL the test also hung without the test bug
    * - ``isolation_bank_load``
      - caught: 257 within budget in window 0, 20 budget errors
    * - ``deep_random_1``
@@ -1076,11 +1057,11 @@ partition's region.
        within 128 with ``RECLAIMED`` 0. ``ISSUED`` and ``RECLAIMED`` of partitions 0 to 2 are read in
        every window
    * - ``watchdog_starve``
-     - partition 1 at level 0 with ``WD_STARVE`` 4 (``+STARVE_LIMIT``) runs four INT and FMA warps against partitions 0, 2 and
-       3 at levels 3, 2 and 1, whose warps mix INT, FMA and stores with an empty mask so they can fill
-       every issue cycle. ``FAULT.starve`` and ``irq_o[1]`` must rise with partition 1 still RUNNING, no
-       other partition may show a flag, and after the flag is cleared every warp of partition 1 completes
-       OK
+     - partition 1 at level 0 with ``WD_STARVE`` 4 (``+STARVE_LIMIT``) runs four INT and FMA warps
+       against partitions 0, 2 and 3 at levels 3, 2 and 1, whose warps mix INT, FMA and stores with an
+       empty mask so they can fill every issue cycle. ``FAULT.starve`` and ``irq_o[1]`` must rise with
+       partition 1 still RUNNING, no other partition may show a flag, and after the flag is cleared every
+       warp of partition 1 completes OK
    * - ``watchdog_progress``
      - the memory holds every response to partition 1 while its two warps wait on their loads, with
        ``WD_PROGRESS`` 2,000. ``irq_o[1]`` must rise 2,000 to 2,016 cycles after the last retire of
@@ -1111,12 +1092,7 @@ partition's region.
    * - ``make test-top-watchdog_progress``
      - tripped 2,002 cycles after the last retire, met
    * - ``make test-top-mem_rate``
-     - 3,720 responses in 4,096 cycles, 0.908 per cycle, met
-
-The figures of ``isolation_mixed``, ``reclaim`` and ``mem_rate`` were measured on the memory queues and
-the load-data buffer. With the single memory credit before
-them, ``mem_rate`` measured 0.999 responses per cycle. Before the pipelined memory response path and that
-credit were merged, it measured 0.333 and ``isolation_mixed`` 1 to 15 issues per window.
+     - 0.946 responses per cycle over 4,096 cycles, met
 
 The tests read the specification as follows:
 
@@ -1168,20 +1144,23 @@ a pass writes a register of its own.
      - eight warps of partition 0 issue one-line loads back to back into 16 registers, beside two warps
        of partition 1 with loads and stores. The memory takes one request every 2, 3 and so on up to 9
        cycles, 600 cycles per period, twice over, so the queue stays full and one place at a time comes
-       back at every position against the next issue (DR-14). Every load is checked bit-exact
+       back at every position against the next issue (Design review, DR-14). Every load is checked
+       bit-exact
    * - ``kill_queued``
      - partition 1 starts four warps of back-to-back one-line loads, which fill its region, the request
        port is closed for 150 cycles, and the partition is killed (rounds 0 and 2) or halted by a verified
-       double-bit injection into its region (rounds 1 and 3). Then the port opens, the partition must reach DISABLED with
-       ``TAGS`` 0, its warps must complete KILLED or FAULTED with every ``seq`` retired exactly once, and at
-       least four of its memory instructions (the three queue places and the one being sent) must retire
-       killed. It is enabled again and eight warps of loads must complete OK within 30,000 cycles
-       (DR-15). Partitions 0 and 2 run loads, stores and INT and FMA work bit-exact throughout
+       double-bit injection into its region (rounds 1 and 3). Then the port opens, the partition must
+       reach DISABLED with ``TAGS`` 0, its warps must complete KILLED or FAULTED with every ``seq``
+       retired exactly once, and at least four of its memory instructions (the three queue places and
+       the one being sent) must retire killed. It is enabled again and eight warps of loads must complete
+       OK within 30,000 cycles (Design review, DR-15). Partitions 0 and 2 run loads, stores and INT and
+       FMA work bit-exact throughout
    * - ``isolation_reclaim_mem``
      - partition 0 at level 3 with slack reclaim and ``CU_MIN`` 3 runs four control-flow warps with loads
        and stores and four compute warps. Partitions 1 and 2 run loads of 32 lines and same-bank reads,
        partition 3 streams loads and same-bank reads, all at level 0 within their budgets of 256, with a
-       400-cycle memory. Partition 0 must get at least 250 issues in each of eight windows (DR-16)
+       400-cycle memory. Partition 0 must get at least 250 issues in each of eight windows (Design
+       review, DR-16)
    * - ``isolation_bank_load``
      - slots are given so that partitions 1 to 3 can aim at bank 0. Partitions 1 and 3 write INT results to
        bank 0 and partition 2 loads into bank 0, from six warps each, against partition 0 at level 3 with a
@@ -1190,7 +1169,7 @@ a pass writes a register of its own.
        four solo windows on the same configuration. The probe's mean and worst latency from request to
        retire are printed for both phases (``ISOLATION load_latency`` line). The specification sets no
        limit on the latency, so it is reported, and the test fails only if a phase measured no load
-       (DR-17)
+       (Design review, DR-17)
 
 The response port is checked in every top-level test by the assertion in ``dv/tb/ksc_core_if.sv``:
 ``mem_rsp_ready_o`` must be high at every sampling edge from the fourth edge after ``rst_ni`` rises,
@@ -1222,7 +1201,8 @@ The results below were measured by ``make test-top`` in ``.ci/run`` on the RTL o
        16, 118 kills and halts that met memory instructions in flight, longest issue-to-retire lag 10
        windows
 
-The 100,000-retire regression (``make regress SEEDS=40``) was not run on this RTL.
+The 100,000-retire regression of the same seeds (``make regress SEEDS=40``) passed on this RTL, with
+the figures given in Seeds and regression.
 
 Fault containment tests
 -----------------------
@@ -1294,10 +1274,10 @@ prints the ``FAULT_LATENCY_WORST`` lines of all five logs and fails when a log i
        partitions 1 to 3 take a ``stack`` and a ``mask`` injection. The third takes a flip of entry 1 of
        a random popping warp ahead of each of these writes and after the last, so that a pop of a flipped
        entry can raise an execution fault among their reports. It is not measured, and if no flip was
-       found it is halted through entry 0 after the burst. Partition 0 runs the clean work. Six passes of three rounds, then further
-       passes, up to 20 in all, until an execution fault has retired in the cycle in which a measured
-       report is due. The test fails if none has. It runs from seed 77, because seed 71 met no such
-       cycle in 60 rounds
+       found it is halted through entry 0 after the burst. Partition 0 runs the clean work. Six passes
+       of three rounds, then further passes, up to 20 in all, until an execution fault has retired in the
+       cycle in which a measured report is due. The test fails if none has. It runs from seed 77, because
+       seed 71 met no such cycle in 60 rounds
 
 The tests read the specification as follows:
 
@@ -1337,7 +1317,70 @@ The results below were measured with each test's make target on the RTL of this 
        Execution faults: 2 in 18 rounds, 1 of them in the cycle of a report. Partition 0 bit-exact over 56
        warps. Passed
 
-On the RTL of commit 5a1ea35, before the divergence unit reported faults on a lane per partition (run in a
-scratch copy), ``make test-top-fault_burst_pops`` failed in round 4. The active-mask report of partition 3,
-written last, came 5 cycles after its write instead of 4, because an execution fault of partition 2
-retired in the same cycle. The other four tests passed there with the figures above.
+Reset, kill and register-map tests
+----------------------------------
+
+These tests in ``dv/tests/ksc_release_tests.svh`` check the reset rules and the register map of the
+interface chapter (sections Clock and reset, Handshakes and Registers) from the ports alone. They are part
+of ``make test-top`` and run from seed 91. In all of them the I-cache and memory models keep answering
+through a reset, as in ``reset``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What it checks
+   * - ``release_reset``
+     - three resets: the first reset, released at a clock edge; a reset of five cycles that cuts traffic
+       on all four partitions, asserted and released between edges; and a reset that covers one edge and
+       falls in the access phase of an APB read. Before each, a memory and a fetch response are offered
+       through the reset and an APB access is started. While ``rst_ni`` is low, and up to the third edge
+       after it rises, every ready and valid output must be low, and ``pready_o`` and both response
+       readies must fall within 1 ns of the fall of ``rst_ni``. The held APB access and the memory
+       response must then complete in the first cycle after that edge and the fetch response in the
+       second, a ``WINDOW`` read held from reset must return 0 and the read after it 2. A held write of
+       ``CTRL`` must take effect. The enable of partition 0 follows at once, ``STATUS.init_done`` must
+       first read set 128 to 131 cycles after the units' release, and a launch held valid from the release
+       must be taken in the first cycle in which ``launch_ready_o[0]`` is high, not before the sweep has
+       ended. No completion of a warp cut by the reset may appear, and every register but those written
+       after the release must read its reset value
+   * - ``release_kill``
+     - two kills of partition 1, the second one from DRAINING, while it holds warps and memory tags and
+       completions are held back, with traffic on the other partitions throughout. A launch offered in the
+       first cycle of the kill must be taken and completed KILLED. From the cycle after, ``launch_ready_o[1]``
+       must stay low, every command and set-up write must be refused (``drain``, ``enable`` and ``kill`` in
+       KILLING, ``drain`` and ``enable`` in DRAINING, ``REGION``, ``CU_MIN``, ``TAG_QUOTA`` and a slot owner
+       change in both) and change nothing. An enable whose setup phase falls in the first cycle in which
+       ``fault_status_o`` shows DISABLED must be accepted, and a launch held valid through the kill must be
+       taken in the first cycle of ``launch_ready_o[1]``, at least 62 cycles later because of the region
+       clear of 32 rows a bank
+   * - ``release_apb``
+     - every register's reset value; all 1,024 word addresses, of which the 959 unmapped ones must refuse
+       reads and writes and leave every register unchanged; ``paddr[1:0]`` ignored; writes of all ones that
+       land only in the listed fields; unprivileged writes refused for any ``pprot[2:1]`` while reads are
+       allowed; writes to every read-only register refused and write-only registers read as 0; two
+       ``WINDOW`` reads back to back two cycles apart; strobe merges, refusals judged on the merged value,
+       the sum rules at and one past their limits, an empty region that overlaps another and command bytes
+       with strobe 0; ``UNOWNED[0]`` from a response on a tag that is not outstanding, ``UNOWNED[1]`` from a
+       verified double-bit injection into a DISABLED partition, ``ECC_CORRECTED`` from a verified single-bit
+       injection and ``FAULT``, ``STATE`` and ``irq_o`` after a halt, each cleared only by an accepted
+       write of one (``ECC_CORRECTED`` by any accepted write). Every write of the test is followed at once by
+       a read of the same register
+
+The tests read the specification as follows:
+
+* The first cycle after a reset is the cycle after the third rising edge that follows the rise of
+  ``rst_ni``, whether it rises at an edge or between edges.
+* ``icache_rsp_ready_o`` must be low in the first cycle, because the table of Clock and reset gives the
+  second cycle as the first in which the port can take a response.
+* A memory response taken in the first cycle, before ``mem_idle_i`` has been seen high, must be dropped.
+  Whether it also sets ``UNOWNED[0]`` is not specified, and the test does not check it.
+* The kill ends in the first cycle in which ``fault_status_o`` shows DISABLED. The memory response, I-cache
+  response, APB and completion ports serve all partitions and do not close for a kill.
+
+``make test-top-release_reset`` saw ``STATUS.init_done`` first set at edge 134 after the rise of ``rst_ni``
+(reads every two cycles) and ``launch_ready_o[0]`` rise at edge 200 after all three resets. The enable
+came during the sweep, so the region clear of partition 0 seems to start only when the sweep ends, which
+the interface chapter allows. ``make test-top-release_kill`` saw
+``launch_ready_o[1]`` rise 70 and 73 cycles after the enable.

@@ -287,12 +287,11 @@ An execution fault needs no lane per partition, because the resolve stage finish
 cycle. The masks of many warps can fail in one cycle, as under a multi-bit upset of the mask registers, so
 their reports are split by partition. An execution fault and the first mask error of every partition are
 therefore sent in the cycle after they are detected, whatever the other partitions report in the same
-cycles. Further errors of one
-partition follow one per cycle, lowest warp first, so each warp's error is reported exactly once. A read-back
-goes ahead of a parity error of its own partition and never meets an execution fault, because it uses the
-empty decide stage (assertion ``StackCheckAfterRead``). The assertions ``LaneOwnPartition`` and
-``LaneReportsAtOnce`` check that each lane carries only its own partition and reports in the cycle after a
-new error.
+cycles. Further errors of one partition follow one per cycle, lowest warp first, so each warp's error is
+reported exactly once. A read-back goes ahead of a parity error of its own partition and never meets an
+execution fault, because it uses the empty decide stage (assertion ``StackCheckAfterRead``). The assertions
+``LaneOwnPartition`` and ``LaneReportsAtOnce`` check that each lane carries only its own partition and
+reports in the cycle after a new error.
 
 Parity injection
 ----------------

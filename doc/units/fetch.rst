@@ -147,11 +147,11 @@ already presented stay presented until accepted, and their tags stay busy until 
 A fetch in flight is never cancelled, and the warp makes no new request until its response has returned,
 even across a flush, an exit or a relaunch. The unit expects ``warp_ready_i`` of a slot to be low in the
 cycle before its ``warp_init_i``. If it is high, one request at the old PC can leave in the launch cycle,
-and its response is dropped by the epoch before the new warp fetches. ``fetch_busy_o[s]`` is high from the loading of the request
-of slot *s* until its response is processed, so the slot manager does not relaunch the slot while an old
-response can still arrive. If a slot is relaunched while its fetch is still in flight, the new warp waits
-for the old response, which is dropped because the launch moved the epoch. ``part_busy_o[p]`` is high while
-any busy tag was requested for a warp of partition *p*.
+and its response is dropped by the epoch before the new warp fetches. ``fetch_busy_o[s]`` is high from the
+loading of the request of slot *s* until its response is processed, so the slot manager does not relaunch
+the slot while an old response can still arrive. If a slot is relaunched while its fetch is still in
+flight, the new warp waits for the old response, which is dropped because the launch moved the epoch.
+``part_busy_o[p]`` is high while any busy tag was requested for a warp of partition *p*.
 
 The epoch is two bits. Because a warp has one fetch in flight at most and that fetch can see at most one
 partition flush and one launch before it returns, the epoch cannot wrap onto the value of the request.
@@ -211,10 +211,10 @@ Tests
 -----
 
 ``make test-fetch`` runs two testbenches in ``dv/unit/fetch``. ``tb_ksc_decode`` applies 400 random words
-for each of the 64 opcode values, with random register counts and fetch errors, and compares every field
-of ``dec_t`` with a reference decoder written from the instruction-set tables. It then applies 37 directed
-words with causes stated by hand, among them illegal opcodes, out-of-range ``func`` and ``rm`` values,
-``b_imm`` on ``IMAD``, register counts at the boundary and the trap priority.
+for each of the 64 opcode values, with random register counts and fetch errors, and compares every field of
+``dec_t`` with a reference decoder written from the instruction-set tables. It then applies 37 directed
+words with expected causes written from the instruction set, among them illegal opcodes, out-of-range
+``func`` and ``rm`` values, ``b_imm`` on ``IMAD``, register counts at the boundary and the trap priority.
 
 ``tb_ksc_fetch`` drives the unit from an I-cache model with random latency, out-of-order responses, random
 request backpressure and fetch errors, and acts as scheduler, divergence unit and slot manager. It checks
@@ -245,10 +245,10 @@ mid-traffic follows. The target runs once from reset values and once from a rand
 Timing and limits
 -----------------
 
-Synthesized alone at the slow corner with the core's constraints (``make -f Makefile -f syn/syn.mk
-synth-unit UNIT=ksc_fetch``), the unit meets 2.5 ns with 85 ps of setup slack, in 7,493 um\ :sup:`2` and
-10,949 flops, of which 7,936 hold the buffer entries. The tightest paths start at ``warp_init_i`` and the
-response port, whose constraints assume 40% of the period outside the unit.
+The unit is synthesized alone at the slow corner with the core's constraints (``make synth-unit
+UNIT=ksc_fetch``), and its figures are given in Implementation, Results. Most of its flops hold the buffer
+entries. The tightest paths start at ``warp_init_i`` and the response port, whose constraints assume 40%
+of the period outside the unit.
 
 A warp refills only an empty buffer, so each warp fetches one line per I-cache round trip. The response
 register adds one cycle to the fetch latency in exchange for a registered I-cache input.

@@ -36,10 +36,11 @@ Stages
      - add the low-half carry into the high word, select the result, clear masked lanes
 
 The product rows are written out as gates and reduced by 3:2 counters in ``ksc_csa_tree``
-(``rtl/common``), the same reduction that the FMA pipe uses, so stage 2 has no carry propagation. A signed ``IMULHI`` subtracts ``b`` from the unsigned high word when ``a`` is negative and
-``a`` when ``b`` is negative. Each weight ``w`` enters the rows as ``~w`` at bit 32 plus a constant 1 there,
-so an unsigned product adds two all-ones rows and the constant, which wrap to zero. A subtraction enters
-stage 3 as ``a + ~b + 1``.
+(``rtl/common``), the same reduction that the FMA pipe uses, so stage 2 has no carry propagation. A
+signed ``IMULHI`` subtracts ``b`` from the unsigned high word when ``a`` is negative and ``a`` when ``b``
+is negative. Each weight ``w`` enters the rows as ``~w`` at bit 32 plus a constant 1 there, so an
+unsigned product adds two all-ones rows and the constant, which wrap to zero. A subtraction enters stage
+3 as ``a + ~b + 1``.
 
 Operations
 ----------

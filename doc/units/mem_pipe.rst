@@ -16,32 +16,23 @@ synthesized and laid out on its own. The file list is ``rtl/mem/mem.f``.
 
    * - Module
      - Contents
-     - Cells
    * - ``ksc_mem_tracker``
      - tracker entries per warp, the retire pick, ``retire_o``, ``sb_clr_o``, ``trk_avail_o``,
        ``store_pending_o`` and ``part_busy_o``, which also takes the busy flags of the other sub-modules
-     - 82,023
    * - ``ksc_mem_queue``
      - the instruction queues of all partitions (one row of registers each), the memory credits and the pick
        into the adders
-     - 98,250
    * - ``ksc_mem_coalescer``
      - the adders, one coalescing context per partition, stages A and B and the request register
-     - 76,067
    * - ``ksc_mem_table``
      - tag states and quotas, the response register, the lane-offset RAM, unpacking and ``unowned_o``
-     - 27,443
    * - ``ksc_mem_ldbuf``
      - the load-data buffer, the load-write sender, the bank places and the lent ranks
-     - 12,953
    * - ``ksc_mem_first``
      - the lowest set bit of a vector in a balanced tree, as an index and as one bit per position, inside
        the tracker and the sender
-     - (in its users)
 
-The cell counts are those of ``make synth-unit UNIT=<module>``, which also reports 3 RAM macros in the
-table and 17 in the sender. The whole pipe has 292,986 cells and 20 macros by the same target
-(``UNIT=ksc_mem_pipe``).
+The synthesis and layout figures of the sub-modules are given in Implementation, Results.
 
 Parameters
 ----------
@@ -59,7 +50,7 @@ Parameters
        unowned
 
 The core uses the default. The proof of the held-tag counts in ``make formal`` runs the pipe with
-``Tags`` = 8 (see ``doc/formal.rst``).
+``Tags`` = 8 (see Formal proofs).
 
 Ports
 -----
@@ -149,11 +140,13 @@ in the cycle before, and its partition's context is free in the next cycle. The 
   enters the context.
 
 The raw-address check is taken in the cycle of the low half, so it adds nothing to the adder path. It misses
-lanes whose lines only meet after the add, and such an instruction waits for the second case. Among the queues that can be taken, the queue with the largest ``rank_key(rank, p, reclaimed)`` wins,
-where ``reclaimed`` is 0 when any instruction in the queue issued in budget. A reclaimed instruction at the
-head therefore never holds an in-budget instruction behind it below another partition's in-budget work. The
-rank is the one of the cycle before. Partitions of equal key, which only occur while the rank is reset,
-are taken lowest first.
+lanes whose lines only meet after the add, and such an instruction waits for the second case.
+
+Among the queues that can be taken, the queue with the largest ``rank_key(rank, p, reclaimed)`` wins, where
+``reclaimed`` is 0 when any instruction in the queue issued in budget. A reclaimed instruction at the head
+therefore never holds an in-budget instruction behind it below another partition's in-budget work. The rank
+is the one of the cycle before. Partitions of equal key, which only occur while the rank is reset, are taken
+lowest first.
 
 The credits of partition *p* are conserved: free places, queued instructions and instructions issued but not
 yet handed over always add up to ``MemCredits``.
@@ -302,19 +295,22 @@ that class, and the lowest ready tag of any class when that class has no ready l
 ready load the class of the cycle before is kept. A bank with one place left is searched only every other
 cycle, and without this rule every pick of such a bank would go to its lowest ready tag. Each bank has
 ``LdWrSlots`` = 2 places, full after reset. A place is taken when the write is loaded into ``ld_wr_o`` and
-returned by the pulse on ``ld_wr_free_i[k]``. A load picked in the cycle before takes its place only in the cycle after its pick, so
-in that cycle the sender picks only for a bank with both places free. This keeps the bank of the picked load
-out of the next pick, at the cost of a pick every other cycle for a bank with one place left. Every tag has
-its own copy of the place count of its bank, as two registers that say whether one and whether two places are
-free (``tag_one_q``, ``tag_two_q``). They are loaded from the next place count of the bank that the tag names,
-and the pick register only chooses between them. The search therefore starts from registers of its own tag,
-without a bank select behind the widely spread pick register. The copy follows the tag's bank of the cycle
-before. A tag's bank changes only when the tag is taken, and a tag is buffered only several cycles after
-that, so the copy of every buffered tag is current. The picked tag is held twice, as a number for the
-look-ups of the next cycle and as one bit per tag (``pick_hot_q``), which leaves it out of the next search
-without a decode at the start of that search. The sender works from the flush of the cycle before, and a load of a partition whose flush starts in
-the cycle of its pick is dropped in the next cycle instead of sent. The writeback arbiter returns the places of a bank in the order the writes were sent,
-so the pipe keeps a record per bank of the tracker entry and signature of every write it sent.
+returned by the pulse on ``ld_wr_free_i[k]``. A load picked in the cycle before takes its place only in the
+cycle after its pick, so in that cycle the sender picks only for a bank with both places free. This keeps the
+bank of the picked load out of the next pick, at the cost of a pick every other cycle for a bank with one
+place left. Every tag has its own copy of the place count of its bank, as two registers that say whether one
+and whether two places are free (``tag_one_q``, ``tag_two_q``). They are loaded from the next place count of
+the bank that the tag names, and the pick register only chooses between them. The search therefore starts from
+registers of its own tag, without a bank select behind the widely spread pick register. The copy follows the
+tag's bank of the cycle before. A tag's bank changes only when the tag is taken, and a tag is buffered only
+several cycles after that, so the copy of every buffered tag is current. The picked tag is held twice, as a
+number for the look-ups of the next cycle and as one bit per tag (``pick_hot_q``), which leaves it out of the
+next search without a decode at the start of that search.
+
+The sender works from the flush of the cycle before, and a load of a partition whose flush starts in the
+cycle of its pick is dropped in the next cycle instead of sent. The writeback arbiter returns the places of
+a bank in the order the writes were sent, so the pipe keeps a record per bank of the tracker entry and
+signature of every write it sent.
 
 ``ld_wr_o.owner`` is the instruction's partition. ``ld_wr_o.part`` and ``ld_wr_o.reclaimed`` are the better
 of the load's own rank and ``ld_lend_o`` of its bank at send time. ``ld_lend_o[k]`` is a register with the
@@ -331,8 +327,8 @@ Tags
 
 A tag is taken in stage B, in the cycle the line moves into the request register, so a tag is never held by a
 line that is not presented. A tag becomes outstanding when the request is accepted. A store or error tag is
-freed by its response, and a load tag in the cycle after the sender picks its data or drops it. ``tags_held_o[p]`` counts
-the tags of partition *p* that are presented, outstanding or buffered.
+freed by its response, and a load tag in the cycle after the sender picks its data or drops it.
+``tags_held_o[p]`` counts the tags of partition *p* that are presented, outstanding or buffered.
 
 Reset and kill
 --------------
@@ -423,10 +419,9 @@ Timing
      - Worst setup slack at 2.5 ns
      - Worst path
    * - ``make synth`` (whole core)
-     - +103.9 ps, layout estimate +68.6 ps
-     - outside the pipe (``u_divergence``). The estimate's worst path is
-       ``u_mem_pipe.u_coalescer.agu_hi_q`` to ``one_line_q[3]``, and the sender's paths are not among the ten
-       worst endpoints (all +103.9 to +119.8 ps)
+     - +122.3 ps, layout estimate +58.6 ps
+     - outside the pipe, from the safety manager's status register to the scheduler's eligibility
+       register. The estimate's worst path is a carry of the INT32 pipe
    * - ``make synth-unit UNIT=ksc_mem_pipe``
      - -47.0 ps, layout estimate +33.8 ps
      - ``u_ldbuf.pick_q`` to ``u_ldbuf.pick_tag_q[1]``. The estimate's worst path runs from ``issue_i`` into
@@ -525,8 +520,8 @@ the hold buffers). Each routed netlist was proved equal to its RTL by ``make eq-
      - 0
 
 The coalescer was routed by the flow's own router and the load-data buffer by the stand-in router
-(``doc/implementation.rst``), whose detailed routing took 47 minutes on two threads with a peak of 5.6 GB.
-The worst hold paths at the fast corner run between registers of the same sub-module, from
+(Implementation, Routing at the macros), whose detailed routing took 47 minutes on two threads with a
+peak of 5.6 GB. The worst hold paths at the fast corner run between registers of the same sub-module, from
 ``bq_q[1133]`` in the coalescer and from ``rec_sig_q[174]`` to ``ld_done_sig_o`` in the load-data buffer.
 
 The tag table has no finished layout yet. On its global routing the worst setup slack was +23.6 ps at WC
@@ -534,16 +529,17 @@ The tag table has no finished layout yet. On its global routing the worst setup 
 own router (``PNR_MACRO_STANDIN=0``) left 4 violations at about (100, 100) um, where global routing had
 found 6.3 % of the die above its capacity, and extraction then refused the layout.
 
-Before the high half's operands were kept in registers, the whole pipe synthesized to +20.1 ps by the same
-target, on the same path. The sender's pick path is unchanged, so the difference is the synthesis's own
-spread, and the row of the whole core above was measured before that change.
+The pick path met with +20.1 ps by the same target before a change to the coalescer that did not touch
+it, so synthesis places it either side of the clock. It meets in the whole core and in the layout of
+``ksc_mem_ldbuf``.
 
 Limits
 ------
 
-Each queue place holds a whole warp instruction (addresses and store data), so the queues take 16 registers
-of about 2,200 bits. They are too few for a macro, whose 128 words would stay mostly empty, and too large
-for the register arrays that synthesis accepts inside ``ksc_ram_1r1w``, so they are plain registers.
+Each queue place holds a whole warp instruction (addresses and store data), so the queues take 12 registers
+(``NumParts`` × ``MemCredits``) of about 2,200 bits. They are too few for a macro, whose 128 words would stay
+mostly empty, and too large for the register arrays that synthesis accepts inside ``ksc_ram_1r1w``, so they
+are plain registers.
 
 A store of a killed partition whose request was presented before the kill is still performed by the
 memory, because the request stays presented until accepted.

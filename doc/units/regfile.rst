@@ -21,18 +21,16 @@ synthesized and laid out as a unit without the macros.
 
    * - Module
      - Contents
-     - Cells (``make synth-unit UNIT=<module>``)
    * - ``ksc_rf_bank``
      - RAM wrapper of 20 macros, encoders, decoders, owner lookup and source choice of one bank
-     - 13,972
    * - ``ksc_rf_ctrl``
      - reset sweep, reserved-slot counter, scrubber, write-back buffer, injection queue and engine, port
        sharing and blocked flags, maintenance decode, response flags, fault and correction reports,
        predicate registers and the predicate file (``ksc_rf_pred``)
-     - 26,396
    * - ``ksc_regfile``
      - four ``ksc_rf_bank`` and one ``ksc_rf_ctrl``
-     - 84,653
+
+The synthesis and layout figures of these modules are given in Implementation, Results.
 
 Error-correcting code
 ---------------------
@@ -221,7 +219,7 @@ A partition's region is blocks [``reg_base``, ``reg_limit``) of ``part_cfg_i``, 
 [2 x ``reg_base``, 2 x ``reg_limit``) of every bank. The owner is taken from the configuration at the
 time of the read, whatever the partition's state. The register file does not see the state, so the safety
 manager turns a scrub or verify event of a partition that is DISABLED, or RUNNING with its region clear
-after an enable not yet done, into an unowned report (``doc/units/safety.rst``).
+after an enable not yet done, into an unowned report (Safety manager, Region clear after enable).
 
 Error injection
 ---------------
@@ -265,16 +263,19 @@ while the queue holds an injection. An injection that arrives before ``init_done
 
 ``inject_busy_o`` tells the safety manager that the next injection could not be taken. It is high
 while one or more injections wait in the queue, and it is formed from the queue's count register alone.
-The safety manager samples it in the access phase of an APB write to ``INJECT_RF`` and refuses the write
-with PSLVERR when it is high. An accepted write pulses ``inject_i.valid`` in the next cycle.
+The safety manager registers it in the setup phase of an APB write to ``INJECT_RF`` and refuses the
+write with PSLVERR in the access phase when it was high. An accepted write pulses ``inject_i.valid`` in
+the next cycle.
 
 .. list-table::
    :header-rows: 1
 
    * - Cycle
      - Step
+   * - *a* - 1
+     - setup phase of the APB write, ``inject_busy_o`` low and registered
    * - *a*
-     - access phase of the APB write, ``inject_busy_o`` low
+     - access phase of the APB write, the write accepted
    * - *a* + 1
      - ``inject_i.valid`` pulses, the injection enters the queue
    * - *a* + 2
@@ -282,7 +283,7 @@ with PSLVERR when it is high. An accepted write pulses ``inject_i.valid`` in the
 
 Because the flag is registered, the pulse of the write accepted in cycle *a* is not yet counted in *a* + 1,
 so one queue entry is kept free for it. An injection is therefore never dropped when ``inject_busy_o``
-was low in the access phase of its write, even for writes in consecutive cycles, and an assertion checks
+was low in the setup phase of its write, even for writes in consecutive cycles, and an assertion checks
 that no ``inject_i.valid`` pulse is dropped.
 
 APB writes are at least two cycles apart, so an accepted injection finds at most two earlier ones ahead of
@@ -346,11 +347,11 @@ The predicate file (``ksc_rf_pred``) holds four 32-lane predicates for each of t
 with one parity bit per predicate. The register file registers ``pred_rd_valid_i`` and ``pred_rd_slot_i``,
 which the scheduler's issue register drives, and in the next cycle returns the four predicates of that slot
 on ``pred_rd_data_o``, with ``pred_rd_err_o`` high when any of the four failed its parity check. Both are
-formed from registers only, so the issue path ends in the register file. The two write
-ports of ``pred_wr_i`` replace the lanes whose mask bit is set, and the two ports must never write the same
-slot and predicate in one cycle. The parity bit is updated by the lanes that change, so a bit that has
-already been upset stays detectable after a partial write. ``warp_init_i`` clears all four predicates of
-its slot and their parity, and wins over a write to the same slot. A read requested in cycle *c* returns
+formed from registers only, so the issue path ends in the register file. The two write ports of
+``pred_wr_i`` replace the lanes whose mask bit is set, and the two ports must never write the same slot
+and predicate in one cycle. The parity bit is updated by the lanes that change, so a bit that has already
+been upset stays detectable after a partial write. ``warp_init_i`` clears all four predicates of its slot
+and their parity, and wins over a write to the same slot. A read requested in cycle *c* returns
 the predicates with the writes of cycle *c* applied and those of *c* + 1 not yet applied.
 
 The register file also registers ``pred_wr_i`` and the clear of ``warp_init_i`` where they enter, because
@@ -360,8 +361,8 @@ write leaves the parity check of its predicate as it was, so the bypass only rep
 the check on a launch clear. The timing at the ports is the one given above.
 
 Note that ``pred_fault_o`` follows the parity check whether or not an instruction issues, because the
-register file does not see the issue. The collector presents the issuing slot, and a parity error in any
-slot it presents is a real fault of that slot's owner.
+register file does not see the issue. The scheduler's issue register presents the issuing slot, and a
+parity error in any slot it presents is a real fault of that slot's owner.
 
 RAM wrappers
 ------------

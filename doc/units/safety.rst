@@ -17,9 +17,8 @@ are merged with the current register value into a candidate value. The refusal c
 configuration registers are made then and registered: the budget, collector-minimum and tag-quota sums,
 the region order, range and overlap checks, the injection bit range and ``pprot_i[0]``. A write to
 ``INJECT_RF`` also registers ``inject_busy_i`` of the register file, so that flag never reaches
-``pslverr_o`` in the cycle it changes. The slave also
-registers the address, ``pwrite_i``, the candidate, the command bits and the set of partitions that a
-slot-owner write moves slots between.
+``pslverr_o`` in the cycle it changes. The slave also registers the address, ``pwrite_i``, the
+candidate, the command bits and the set of partitions that a slot-owner write moves slots between.
 
 In the access phase ``pslverr_o`` is an AND-OR of these registers with the partition states of that
 cycle. The rules that name a state (command legality, DISABLED for the collector minimum, tag quota and
@@ -28,15 +27,15 @@ the held address over the register values of the access phase. An accepted write
 the end of the access phase.
 
 The outcome of every transfer is the same as if the whole check ran in the access phase, except for the
-injection busy flag. Configuration
-registers change only by APB writes, and the write of a transfer is in place before the setup phase of the
-next one, so a back-to-back transfer sees it. A fault event or a change of residency between the two phases
-moves only the state, which is read in the access phase. The busy flag of the setup phase can miss the
-pulse of an injection accepted in the cycle before, which is still on its way to the register file's queue.
-The register file keeps one queue entry free for exactly that pulse (``inject_busy_o`` is high from one free
-entry), so an injection accepted on the older flag always finds room. A busy flag that falls between the
-two phases still refuses the write, as it would have one cycle earlier. The setup registers have no reset, because the
-core's reset ends a few cycles after that of the port and a setup phase may fall in between.
+injection busy flag. Configuration registers change only by APB writes, and the write of a transfer is in
+place before the setup phase of the next one, so a back-to-back transfer sees it. A fault event or a
+change of residency between the two phases moves only the state, which is read in the access phase. The
+busy flag of the setup phase can miss the pulse of an injection accepted in the cycle before, which is
+still on its way to the register file's queue. The register file keeps one queue entry free for exactly
+that pulse (``inject_busy_o`` is high from one free entry), so an injection accepted on the older flag
+always finds room. A busy flag that falls between the two phases still refuses the write, as it would have
+one cycle earlier. The setup registers have no reset, because the core's reset ends a few cycles after
+that of the port and a setup phase may fall in between.
 
 Cycle timing
 ------------
@@ -133,7 +132,7 @@ RAM, and a verified injection into the region is reported within its limit in ``
 ``FAULT``. Collector read errors and the other sources are not affected.
 
 The outcome depends only on the cycle in which the event arrives, and a scrub read is reported three
-cycles after the read (``doc/units/regfile.rst``, Scrubber). The table gives the outcome for a scrub
+cycles after the read (Register file, Scrubber). The table gives the outcome for a scrub
 double-bit error in a row of the region against every cycle of the enable.
 
 .. list-table::
@@ -190,9 +189,10 @@ unmapped, read-only and unprivileged accesses, byte strobes, every refusal rule 
 every state transition and refused command, fatal and report-only fault reporting with the interrupt
 latency, the watchdog and unowned flags, events of all partitions in one cycle (the four divergence mask
 lanes together, every source together, and 24 random sets of sources and partitions), each of which must
-reach its partition's ``FAULT`` flags, class, state and ``irq_o`` in the next cycle, scrub and verify events of a DISABLED or clear-pending partition
-reported unowned in every cycle from before the enable's access phase until the region clear is done or a
-kill during it has ended, the corrected-error counter and both injection pulses.
+reach its partition's ``FAULT`` flags, class, state and ``irq_o`` in the next cycle, scrub and verify
+events of a DISABLED or clear-pending partition reported unowned in every cycle from before the enable's
+access phase until the region clear is done or a kill during it has ended, the corrected-error counter and
+both injection pulses.
 
 Not built
 ---------

@@ -106,8 +106,9 @@ this keeps collector units from filling with instructions that wait for it while
 A younger warp can therefore issue ahead of an older warp of its partition whose pipe is full. The rule
 never removes a partition's last candidate, so it only reorders a partition's own warps.
 
-On the throughput mix (``make test-top-throughput``, seed 1) the two rules together raise the measured
-rate from 0.30 to 0.89 warp instructions per cycle, and to 0.95 once all 24 warps are running.
+On the throughput mix (``make test-top-throughput``, seed 1) the measured rate is 0.880 warp instructions
+per cycle, and 0.906 once all 24 warps are running (README, Measured results). Without the two rules the
+same test measured 0.30 on earlier RTL.
 
 Memory places
 -------------
@@ -123,7 +124,7 @@ not be shown yet: ``issue_o`` of cycle *c* and the grant of cycle *c*, which iss
 
 so the issue in cycle *c* + 2 always finds a free place. Places returned after the decision only add room.
 Warps of one partition can thus issue memory instructions back to back while places remain, and never
-more than four are held.
+more than ``MemCredits`` (3) are held.
 
 Window and budget
 -----------------
@@ -163,7 +164,7 @@ Window number
 -------------
 
 The scheduler numbers its windows with a counter of ``WinTagW`` (8) bits that is 0 in the first window
-after reset and steps at the start of every position 0, wrapping from 15 to 0. All units leave reset on the
+after reset and steps at the start of every position 0, wrapping from 255 to 0. All units leave reset on the
 same edge, so window 0 holds the first 1,024 cycles after the core leaves reset.
 
 ``issue_o.win`` is the number of the window that holds the issue cycle, the cycle in which
@@ -223,12 +224,11 @@ The module asserts that at most one warp is granted per cycle, that the grant wa
 an issued warp was ready with a valid head and no hazard two cycles before its issue, that no warp issues
 while its control instruction is pending or twice within three cycles, that no issue without ``reclaimed``
 exceeds the window's budget, that a reclaimed grant happens only when no in-budget partition has a
-candidate, that a unit is free at every issue, that a memory issue of a partition always finds a place by the credit
-of two cycles before less the memory issues of that partition in the two cycles before, that
-``issue_o.win`` is the window number of the issue cycle, that the pending count never
-oversubscribes the collector,
-that the rank positions are distinct, and that no INT or FMA retire arrives with nothing of its pipe in
-flight and no pipe count overflows.
+candidate, that a unit is free at every issue, that a memory issue of a partition always finds a place by
+the credit of two cycles before less the memory issues of that partition in the two cycles before, that
+``issue_o.win`` is the window number of the issue cycle, that the pending count never oversubscribes the
+collector, that the rank positions are distinct, and that no INT or FMA retire arrives with nothing of its
+pipe in flight and no pipe count overflows.
 
 Testbench
 ---------
@@ -240,8 +240,8 @@ all from the contract. It checks every issue against that model
 (the head of the warp, its sequence number, no pending source or destination, no pending control
 instruction, a free unit and the collector rule, budget and reclaim rules), compares ``rank_o`` with a
 model of the rank in every cycle and compares ``issued_o`` and ``reclaimed_o`` at every window end.
-It models the memory queue places as the memory pipe keeps them, four per partition taken at issue and
-returned a chosen time later, and fails a memory issue that finds no free place. It compares
+It models the memory queue places as the memory pipe keeps them, ``MemCredits`` (3) per partition taken
+at issue and returned a chosen time later, and fails a memory issue that finds no free place. It compares
 ``issue_o.win`` of every issue with a window counter that starts at 0 after reset and steps at every
 position 0.
 

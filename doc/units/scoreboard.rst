@@ -68,8 +68,8 @@ Timing
 
 Every path through the scoreboard starts at a register of a neighbouring unit (the issue packet, the
 releases, the launch and the next head of fetch) and ends in the scoreboard's own registers, and the output
-leaves a register. Synthesized alone (``make synth-unit UNIT=ksc_scoreboard``), the unit's figures are in
-``doc/implementation.rst``.
+leaves a register. The figures of the unit synthesized alone (``make synth-unit UNIT=ksc_scoreboard``) are
+given in Implementation, Results.
 
 Assertions
 ----------

@@ -30,8 +30,8 @@ while it still holds anything (see ``part_resident_o`` below), its region clear 
 its launch queue still has room after this cycle's push, and ``rf_init_done_i`` is high. The partition
 state, the end of the region clear and ``rf_init_done_i`` therefore reach the port one cycle late, and no
 input passes through the slot manager to the port or to the safety manager in the same cycle. A pop of the
-queue opens it one cycle late too, because the launch checks that decide the pop are left off this path. The launch source may withdraw or
-change a launch whose ready bit is low.
+queue opens it one cycle late too, because the launch checks that decide the pop are left off this path.
+The launch source may withdraw or change a launch whose ready bit is low.
 
 Because of the extra cycle, a launch can be taken in the first cycle of KILLING or HALTING. It is then
 completed KILLED like any queued launch. A draining partition that holds nothing closes its port, because
@@ -106,7 +106,8 @@ partition again after recovery.
 ``region_zeroed_o[p]`` is a register that rises in the cycle after the last write of the clear reaches the
 register file, or two cycles after the enable at the earliest when the region is empty. It stays high while
 the partition is RUNNING or DRAINING and falls in the cycle after the partition leaves both states. The
-safety manager stops dropping the partition's scrub reports when it sees the flag (``doc/units/safety.rst``).
+safety manager stops dropping the partition's scrub reports when it sees the flag (Safety manager, Region
+clear after enable).
 
 Running warps
 -------------
@@ -201,11 +202,11 @@ the cycle after ``warp_exited_i`` rises, until its completion is accepted, and a
 entry after that. When arrived plus finished plus completed warps reach the CTA warp count, ``bar_release_o``
 pulses for every arrived warp of the CTA in the next cycle. The release is registered.
 
-The exits, the traps and ``store_pending_i`` reach the counts through a register, so that no input of
-the unit and no trap lane drives the adders. The counts use ``store_pending_i`` of the cycle before, and a waiting warp that is not finished and has
-``store_pending_i`` high in this cycle holds its whole entry closed. No warp is released in a cycle in
-which a waiting, unfinished warp of its CTA has a store pending, and a release that waits only for a store
-comes two cycles after the store's flag falls.
+The exits, the traps and ``store_pending_i`` reach the counts through a register, so that no input of the
+unit and no trap lane drives the adders. The counts use ``store_pending_i`` of the cycle before, and a
+waiting warp that is not finished and has ``store_pending_i`` high in this cycle holds its whole entry
+closed. No warp is released in a cycle in which a waiting, unfinished warp of its CTA has a store pending,
+and a release that waits only for a store comes two cycles after the store's flag falls.
 
 Checks
 ------

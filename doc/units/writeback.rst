@@ -236,7 +236,7 @@ Port timing
 -----------
 
 Every output is driven from a register, so no path runs from an input of the writeback to one of its
-outputs (``doc/architecture.rst``, Unit boundaries). Inputs end in registers as follows.
+outputs (Architecture, Unit boundaries). Inputs end in registers as follows.
 
 .. list-table::
    :header-rows: 1
@@ -296,14 +296,14 @@ Limits
 
 A load write spends at least one cycle in its place before it can win the bank, so each place is reused at
 most once every three cycles when the memory pipe sends again in the cycle of the pulse, and one bank takes
-at most two load writes in three cycles. Loads spread over the four banks are needed to reach the memory response rate.
+at most two load writes in three cycles. Loads spread over the four banks are needed to reach the memory
+response rate.
 
-The places hold whole rows in flip-flops, 8,544 of them in all, which brings the unit to 25,413 registers
-and 13,920 um² with a setup slack of 312.1 ps at 2.5 ns (``make synth-unit UNIT=ksc_writeback``). The
-layout estimate of that run leaves 5.4 ps on the path from ``ld_lend_i`` through the bank arbitration into
-the write data register.
+The places hold whole rows in flip-flops, 8,544 of them in all, which makes them the larger part of the
+unit's registers. The synthesis figures of the unit (``make synth-unit UNIT=ksc_writeback``) are given in
+Implementation, Results.
 
 The reserved cycle is counted locally. It is not aligned with the register file's own reserved slot, so a
 clear can lose a reserved cycle to a scrub write and then waits for an idle cycle or the next period.
-The testbench runs the unit alone. The top-level isolation test with partitions 1 to 3 writing one bank
-has not been run.
+The testbench runs the unit alone. At the top level, partitions 1 to 3 aim every result and load at one
+bank in ``make test-top-isolation_onebank``.

@@ -35,7 +35,7 @@ clock in ASAP7.
 
 - 32 warp slots owned by four partitions, a two-entry launch queue and a ready bit per partition.
 - A 64-bit SIMT instruction set with integer, FP32, predicate, branch, reconvergence, barrier, load/store
-  and exit instructions (see `doc/isa.rst`).
+  and exit instructions (see the Instruction set document).
 - A two-stage scheduler with a per-partition budget per 1,024-cycle window, a partition rank used by every
   shared arbiter, slack reclaim and starvation and progress watchdogs.
 - A 64 KB register file in four banks with (39,32) SECDED, a scrubber, immediate error injection and an
@@ -50,21 +50,36 @@ clock in ASAP7.
 - A reconvergence stack of 16 entries per warp with parity and subset checks on every mask.
 - Partition drain, kill and halt while the other partitions run, and fault reports on lanes of their
   own, so that no partition's faults delay another partition's status and interrupt, an APB4
-  register map (`doc/registers.rst`) and a C register header (`include/ksc_regs.h`).
+  register map (Interface, Registers) and a C register header (`include/ksc_regs.h`).
 
 ## Using it
 
-`doc/interface.rst` specifies the ports, the register map and the outcome wherever two requests meet on
-one address or resource. `doc/architecture.rst` describes the design and `doc/units/` each unit.
-`doc/verification.rst` is the test plan and `doc/design_review.rst` the review table.
+The Interface document specifies the ports, the register map and the outcome wherever two requests meet
+on one address or resource. The Architecture document describes the design, and each unit has a chapter
+of its own. The Verification document is the test plan, and the Design review document is a table of
+failing cases, each with its fix and its test. The documents are kept in these files:
+
+| Document | File |
+|---|---|
+| Architecture | `doc/architecture.rst` |
+| Interface, with the register map (Registers) | `doc/interface.rst`, `doc/registers.rst` |
+| Instruction set | `doc/isa.rst` |
+| Slot manager, Fetch and decode, Scoreboard, Partitioned scheduler, Operand collector, Register file, INT32 pipe, Memory pipe, Divergence unit, Writeback arbiter, Safety manager | `doc/units/slot.rst`, `fetch.rst`, `scoreboard.rst`, `scheduler.rst`, `collector.rst`, `regfile.rst`, `int_pipe.rst`, `mem_pipe.rst`, `divergence.rst`, `writeback.rst`, `safety.rst` |
+| FP32 FMA Pipe | `doc/fma_pipe.rst` |
+| Verification | `doc/verification.rst` |
+| Coverage | `dv/coverage/README.rst` |
+| Formal proofs | `doc/formal.rst` |
+| Design review | `doc/design_review.rst` |
+| Implementation | `doc/implementation.rst` |
+| Tools | `tools/README.rst` |
 
 The RTL file list of the core is `rtl/ksc_core.f`, and `include/ksc_regs.h` is the register header for
-software. `doc/implementation.rst` describes synthesis and layout, which take the whole core from one
+software. The Implementation document describes synthesis and layout, which take the whole core from one
 configuration and constraint file in `syn/`. The register file is laid out as one bank (`ksc_rf_bank`,
 which stands for its four identical banks and holds 20 macros) and its control block (`ksc_rf_ctrl`), and
 `ksc_regfile` only connects them. The memory pipe is laid out as its five sub-modules, with port budgets
-generated from the whole pipe where they join (`syn/budgets`). The tools that run each step are listed in
-`tools/README.rst`.
+generated from the whole pipe where they join (`syn/budgets`). The tools that run each step, and
+everything that names them, are kept in `tools/` and listed in the Tools document.
 The FMA testbench takes its expected values from Berkeley SoftFloat through the `softfloatpy` package,
 which `.ci/run` installs.
 
@@ -82,7 +97,7 @@ which `.ci/run` installs.
 | `make formal-bugs` | the deliberate test bugs of the proofs, each on a copy of the tree, which their properties must catch (not run in CI) |
 | `make ci` | lint, elab, test, mutants, coverage and formal; this is the test command that CI runs |
 | `make synth` | synthesis of the full core at 2.5 ns (not run in CI) |
-| `make boundary` | synthesis of each unit alone, failing on a path through a unit that `doc/architecture.rst` does not list (not run in CI) |
+| `make boundary` | synthesis of each unit alone, failing on a path through a unit that Architecture, Unit boundaries does not list (not run in CI) |
 | `make overrun` | the isolation tests and a deep random seed on a copy of the tree with a deliberate budget overrun of one issue, which every run must catch (not run in CI) |
 | `make pnr-unit PNR_DESIGN=<unit>`, `make pnr-units` | place and route unit by unit, one line per unit (not run in CI) |
 | `make eq-unit PNR_DESIGN=<unit>` | equivalence of a routed unit with its RTL (not run in CI) |
@@ -91,8 +106,9 @@ which `.ci/run` installs.
 ## Measured results
 
 Each figure was measured by the make target named beside it, on the fixed seeds of the test suite. The
-targets are the requirements' figures. Issues per window are counted exactly from the window field of the
-retire trace and agree with the `ISSUED`, `RECLAIMED` and `WINDOW` registers wherever a test reads them.
+targets are the figures of the requirements (Targets, and Verification and sign-off). Issues per window
+are counted exactly from the window field of the retire trace and agree with the `ISSUED`, `RECLAIMED`
+and `WINDOW` registers wherever a test reads them.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|

@@ -331,6 +331,11 @@ of violations left. Metal patched into the layout does not serve here. A patch t
 the macro comes too near the power stripes, and one that lengthens the stub beyond its via was blocked by a
 neighbouring wire at four of the seven pins.
 
+The same hook mends the routing of the flow's own router when you give ``PNR_MEND_FLOW_ROUTE=1``. ``make
+pnr`` then stops the flow after detailed routing, mends ``5_2_route.odb`` in place
+(``syn/mend_flow_route.tcl``) and lets the flow go on. ``5_2_mend_route.log`` names the nets routed again
+and gives the count of violations left. ``ksc_mem_table`` is laid out this way (``PNR_MACRO_STANDIN=0``).
+
 Detailed routing of ``ksc_rf_bank`` takes about 40 minutes on three threads, and the steps after it take
 about one. ``make pnr`` keeps a ``5_2_route.def`` that is newer than the global routing, so after a change
 of the later steps you rerun them alone with::
@@ -978,16 +983,29 @@ because the split budget would not fit, and those nets are covered only by the t
 The coalescer was changed so that its high half takes the instruction from registers loaded with the low
 half, which removed its port-to-port paths (it missed by 36.7 ps alone before). The load-data buffer
 needed 35 % utilization for the hold buffers in front of its 17 macros (``syn/config.mk``), and the stand-in
-routed it in 47 minutes to no violation. ``ksc_mem_table`` did not finish. The flow's own
-router (``PNR_MACRO_STANDIN=0``) left 4 violations near (100, 100) um, where global routing had 6.3 % of
-the die over capacity, and extraction refused the layout, so it has no timing after routing. Its global
-routing met with 23.6 ps of setup at WC and 20.0 ps of hold at BC. The stand-in router had 39,969
-violations at 90 % of its first round after 37 minutes and was stopped. A third run by the flow's router
-with 30 % utilization instead of 40 % left 393 violations, 323 of them on M4 at the macros' pins, and
-unrouted nets, so the utilization was left at 40 %. The violations gather at the macro pins, which the
-flow's router does not reach cleanly on this platform (Routing at the macros), and the stand-in router
-would need more time than was given. The layout of ``ksc_mem_table`` is therefore listed as a miss, with
-the best figures of the first run.
+routed it in 47 minutes to no violation.
+
+The tag table is routed by the flow's own router, and that routing is then mended in place (Routing at
+the macros). Its three macros stand at the bottom, left and right edges of the core. Detailed routing
+left 4 violations after 4 rounds, all at the left pin edge of the right-hand macro near (100, 100) um:
+spacing and end-of-line spacing on M4 between the wire of one pin, the macro and its ground stripe, and a
+short on M5 between the wires of two neighbouring pins. The tightest area of global routing lay about
+15 um to the left of them and 10 um lower, with 6.3 % of the die over capacity, and held none. The first
+pass of the mend left all 4, and routing the three nets again cleared them. The layout took 5.1 minutes
+on three threads with a peak of 1.1 GB::
+
+    make pnr-unit PNR_DESIGN=ksc_mem_table PNR_MACRO_STANDIN=0 PNR_MEND_FLOW_ROUTE=1 PNR_CORES=3
+
+``make eq-unit PNR_DESIGN=ksc_mem_table`` proved the routed netlist equal to its RTL in 22 s. A second run
+of the same command on two threads took 7.0 minutes and wrote the same netlist and DEF. The worst setup
+path at WC runs from the stored facts of a tag (``info_q``) to ``tag_part_o``, whose budget from the
+whole pipe is 2,120.6 ps.
+
+Without the mend, the same 4 violations made extraction refuse the layout, so it had no timing after
+routing, although its global routing met with 23.6 ps of setup at WC and 20.0 ps of hold at BC. The
+stand-in router had 39,969 violations at 90 % of its first round after 37 minutes and was stopped. The
+flow's router with 30 % utilization instead of 40 % left 393 violations, 323 of them on M4 at the macros'
+pins, and unrouted nets, so the utilization stays at 40 %.
 
 ``ksc_regfile`` as a whole (four banks and 80 macros) has not been laid out. It is wiring only, so it is
 laid out as its bank (``ksc_rf_bank``, which stands for the four identical banks) and its control block
@@ -1066,6 +1084,16 @@ run, in boxes of 20 um unless a size is named, on one core:
      - 46.0
      - 2.9
      - 20
+   * - ``ksc_mem_table``
+     - 36
+     - 863
+     - 0
+     - 24.1
+     - 2.5
+     - 20
+
+``ksc_mem_table`` was checked on two threads (``PNR_CORES=2``) in the final form of the script, with a box
+of its own around each place (650 boxes).
 
 On ``ksc_scheduler`` an earlier form of the script, with boxes of 40 um, found 205 markers and none of them
 again. The check has not been run to its end on ``ksc_writeback`` (100 boxes, stopped after 7 for lack
@@ -1164,8 +1192,7 @@ Not run
 
 The following steps of a release have not been run or did not finish:
 
-- a finished layout of ``ksc_mem_table``, the one sub-module of the memory pipe without one, and layouts
-  of ``ksc_mem_pipe`` and ``ksc_regfile`` as a whole (above);
+- layouts of ``ksc_mem_pipe`` and ``ksc_regfile`` as a whole (above);
 - OpenROAD's design-rule check on the layouts of ``ksc_mem_coalescer``, ``ksc_mem_ldbuf``, ``ksc_rf_bank``
   and ``ksc_rf_ctrl``, and in its final form on ``ksc_mem_tracker`` and ``ksc_mem_queue``, whose 8 and 13
   confirmed markers stay open;

@@ -140,9 +140,10 @@ PNR_NETLIST = $(SYN_BUILD)/$(PNR_DESIGN)/$(PNR_DESIGN).v
 PNR_CORES ?= 2
 
 # Units laid out one by one. The register file is laid out as one of its four banks and its control
-# block.
+# block, and the memory pipe as its five sub-modules.
 PNR_UNITS ?= ksc_scoreboard ksc_scheduler ksc_rf_bank ksc_rf_ctrl ksc_fma_pipe ksc_int_pipe \
-  ksc_collector ksc_divergence ksc_fetch ksc_mem_pipe ksc_safety ksc_slot_manager ksc_writeback
+  ksc_collector ksc_divergence ksc_fetch ksc_mem_tracker ksc_mem_queue ksc_mem_coalescer ksc_mem_ldbuf \
+  ksc_mem_table ksc_safety ksc_slot_manager ksc_writeback
 
 # Clock tree insertion delay that the port constraints assume, in ps (see syn/ksc_core.sdc)
 PNR_CLOCK_INSERTION ?= $(if $(filter $(TOP),$(PNR_DESIGN)),700,250)
@@ -155,9 +156,20 @@ PNR_OBJECTS = $(abspath $(PNR_BUILD))/objects/asap7/$(PNR_DESIGN)/base
 # Detailed routing of designs with macros is done by OpenROAD's router (see tools/README.rst).
 # PNR_MACRO_STANDIN=0 routes them like any other design.
 PNR_MACRO_ROUTER ?= $(shell command -v openroad)
+
+# Route the tag table by the flow's own router and mend what it leaves at the macro pins, because the
+# stand-in had not finished its first round after 37 minutes there
+ifeq ($(PNR_DESIGN),ksc_mem_table)
+  PNR_MACRO_STANDIN ?= 0
+  PNR_MEND_FLOW_ROUTE ?= 1
+endif
 PNR_MACRO_STANDIN ?= 1
 pnr_has_macros = $(if $(filter 1,$(PNR_MACRO_STANDIN)),$(shell grep -qE '^ *($(subst $(space),|,$(SYN_MACROS))) ' \
   $(PNR_NETLIST) 2>/dev/null && echo yes))
+
+# PNR_MEND_FLOW_ROUTE=1 mends the flow's own detailed routing in 5_2_route.odb before the steps after it,
+# as the stand-in's routing is mended once it is read back
+PNR_MEND_FLOW_ROUTE ?= 0
 
 pnr_flow = KSC_CLOCK_INSERTION=$(PNR_CLOCK_INSERTION) TMPDIR=/tmp $(PNR_FLOW) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -168,7 +180,7 @@ pnr_flow = KSC_CLOCK_INSERTION=$(PNR_CLOCK_INSERTION) TMPDIR=/tmp $(PNR_FLOW) \
   NUM_CORES=$(PNR_CORES) \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-.PHONY: pnr-unit pnr-units pnr-route-macros pnr-report pnr-checks pnr-drc
+.PHONY: pnr-unit pnr-units pnr-route-macros pnr-mend-route pnr-report pnr-checks pnr-drc
 
 pnr:
 	@command -v $(PNR_RUN) > /dev/null || { echo "pnr: the router is not installed"; exit 1; }
@@ -180,6 +192,9 @@ pnr:
 	@if [ "$(pnr_has_macros)" = yes ]; then \
 	  echo "-- $(PNR_DESIGN) has macros: global routing, then detailed routing by OpenROAD"; \
 	  $(pnr_flow) grt && $(MAKE) --no-print-directory pnr-route-macros PNR_DESIGN=$(PNR_DESIGN) && \
+	  $(pnr_flow) finish; \
+	elif [ "$(PNR_MEND_FLOW_ROUTE)" = 1 ]; then \
+	  $(pnr_flow) 5_2_route && $(MAKE) --no-print-directory pnr-mend-route PNR_DESIGN=$(PNR_DESIGN) && \
 	  $(pnr_flow) finish; \
 	else \
 	  $(pnr_flow) finish; \
@@ -201,6 +216,14 @@ pnr-route-macros:
 	@echo "-- $(PNR_DESIGN): routed DEF back to the database and mended, log in $(PNR_LOGS)/5_2_read_route.log"
 	@$(pnr_flow) run RUN_SCRIPT=$(CURDIR)/syn/read_route.tcl RUN_LOG_NAME_STEM=5_2_read_route > /dev/null
 	@test -f $(PNR_RESULTS)/5_2_route.odb || { echo "pnr: detailed routing left no 5_2_route.odb"; exit 1; }
+
+# Mend the flow's detailed routing in its own database
+pnr-mend-route:
+	@test -f $(PNR_RESULTS)/5_2_route.odb || { echo "pnr: no 5_2_route.odb to mend"; exit 1; }
+	@echo "-- $(PNR_DESIGN): detailed routing mended in 5_2_route.odb, log in $(PNR_LOGS)/5_2_mend_route.log"
+	@$(pnr_flow) run RUN_SCRIPT=$(CURDIR)/syn/mend_flow_route.tcl RUN_LOG_NAME_STEM=5_2_mend_route > /dev/null
+	@grep -h "route markers left" $(PNR_LOGS)/5_2_mend_route.log
+	@grep -q "^wrote .*5_2_route.odb" $(PNR_LOGS)/5_2_mend_route.log || { echo "pnr: the mend wrote no database"; exit 1; }
 
 # Per-corner timing, router DRC and unrouted nets of the finished layout
 pnr-checks:

@@ -20,8 +20,8 @@ STA_RUN := sta -no_splash -exit
 
 # Place and route under OpenROAD-flow-scripts, with the router in place of openroad. Every step that
 # times the design first splits it into one mode per corner, whose virtual clock follows that corner's
-# clock tree (align_port_clock.tcl). Routing that comes back as DEF is mended by the router's own
-# finish_route (mend_route.tcl).
+# clock tree (align_port_clock.tcl). Routing that comes back as DEF, and the router's own routing with
+# PNR_MEND_FLOW_ROUTE=1, is mended by the router's finish_route (mend_route.tcl).
 PNR_RUN := laypnr
 PNR_TIMED_STEPS := FLOORPLAN GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE \
   FINAL_REPORT

@@ -518,16 +518,23 @@ the hold buffers). Each routed netlist was proved equal to its RTL by ``make eq-
      - +12.5
      - 0
      - 0
+   * - ``ksc_mem_table``
+     - 52,155
+     - 111 × 111
+     - +35.4
+     - +16.7
+     - 0
+     - 0
 
 The coalescer was routed by the flow's own router and the load-data buffer by the stand-in router
 (Implementation, Routing at the macros), whose detailed routing took 47 minutes on two threads with a
 peak of 5.6 GB. The worst hold paths at the fast corner run between registers of the same sub-module, from
 ``bq_q[1133]`` in the coalescer and from ``rec_sig_q[174]`` to ``ld_done_sig_o`` in the load-data buffer.
 
-The tag table has no finished layout yet. On its global routing the worst setup slack was +23.6 ps at WC
-(``tag_part_o``, whose budget leaves the table 329 ps) and the worst hold slack +20.0 ps at BC. The flow's
-own router (``PNR_MACRO_STANDIN=0``) left 4 violations at about (100, 100) um, where global routing had
-found 6.3 % of the die above its capacity, and extraction then refused the layout.
+The tag table was routed by the flow's own router, which left 4 violations at the pins of one macro, and
+its routing was then mended in place (``PNR_MEND_FLOW_ROUTE=1``, which ``syn/syn.mk`` sets for this
+sub-module). Its worst setup path at WC runs from ``info_q`` to ``tag_part_o``, and its worst hold path at
+BC from ``take_tag_i`` to a write address of the offsets macro.
 
 The pick path met with +20.1 ps by the same target before a change to the coalescer that did not touch
 it, so synthesis places it either side of the clock. It meets in the whole core and in the layout of

@@ -178,9 +178,10 @@ only bounded runs of 8 and 10 cycles were kept, outside ``make formal``. With th
 ``collector_flow:region`` passes at full size. ``collector_flow:handoff_full`` (eight units, four
 partitions, k = 2) passed its base case within seconds, but the last step of its induction gave no
 answer before the 900-second limit of ``formal/run.py`` stopped it, with Bitwuzla in a first run and with
-Yices in a second. ABC PDR on the same model did not converge within 600 seconds. With eight units and
-two partitions (``collector_flow:handoff_parts2``) it passed in 206 and 161 seconds in two runs, too long
-for ``make formal``. With six units and four partitions the induction step gave no answer within about
+Yices in a second. A third run with Bitwuzla (``--timeout 900``, beside two other tasks) passed its base
+case in 2 seconds and timed out in the same step. ABC PDR on the same model did not converge within
+600 seconds. With eight units and two partitions (``collector_flow:handoff_parts2``) it passed in 206,
+161 and 226 seconds in three runs, too long for ``make formal``. With six units and four partitions the induction step gave no answer within about
 100 seconds, when it was stopped. With four units and four partitions it passes in under a minute, so
 ``make formal`` runs it at that size.
 
@@ -195,8 +196,10 @@ size in the collector testbench and in every top-level test. ``collector_flow:re
 in no target and serves to find a counterexample from reset when the region induction fails.
 
 The collector tasks of ``make formal`` took the times below through ``formal/run.py`` (the runner of
-``make formal``) in two runs, with two tasks run at once on the shared eight-core machine. Together
-they took 188 and 151 seconds of task time, and about 100 seconds from start to end in each run.
+``make formal``) in four runs on the shared eight-core machine. In the first two, two tasks were run at
+once, and together they took 188 and 151 seconds of task time, about 100 seconds from start to end in
+each run. The last two were whole runs of ``make formal`` with ``FORMAL_JOBS=3``, with the collector's
+grant logic in ``ksc_cu_choose``, and the six tasks took 142 and 140 seconds of task time.
 
 .. list-table::
    :header-rows: 1
@@ -208,27 +211,27 @@ they took 188 and 151 seconds of task time, and about 100 seconds from start to 
    * - ``collector:prove``
      - full
      - Yices, k = 4
-     - 11 s, 11 s
+     - 11 s, 11 s, 7 s, 8 s
    * - ``collector:order``
      - full
      - Yices, k = 2
-     - 11 s, 9 s
+     - 11 s, 9 s, 7 s, 8 s
    * - ``collector:rank``
      - full
      - Yices, k = 2
-     - 15 s, 12 s
+     - 15 s, 12 s, 9 s, 9 s
    * - ``collector_flow:region``
      - full
      - Bitwuzla, k = 2
-     - 43 s, 35 s
+     - 43 s, 35 s, 35 s, 34 s
    * - ``collector_flow:handoff``
      - four units
      - Bitwuzla, k = 2
-     - 45 s, 35 s
+     - 45 s, 35 s, 33 s, 30 s
    * - ``collector_flow:handoff_bmc``
      - full, 8 cycles
      - Bitwuzla
-     - 64 s, 51 s
+     - 64 s, 51 s, 51 s, 51 s
 
 Every property of the collector proofs that is new or now proved without a bound was shown to fail on a
 deliberate test bug. Each bug below is applied by ``make formal-bugs-cu`` (``formal/test_bugs.py`` with the table ``formal/collector/bugs.py``) to its own copy of the
@@ -239,7 +242,9 @@ invariants. The bounded task gives a counterexample from reset on the named prop
 ``RegionFaultFollowsIssue`` and ``NoRegionFaultOtherwise`` as one assertion, so FC9 stands for both, and
 the supporting invariants have no bugs of their own, although several of them fail with the bugs below.
 The simulator column lists the bound properties that failed. The collector testbench (``make test-cu``)
-fails on every one of these bugs, FC5 included.
+fails on every one of these bugs. In the last run of ``make formal-bugs`` with ``FORMAL_JOBS=3``, every
+bug was caught with the outcomes below, in 30 to 113 seconds per bug. FC5 passed ``make formal-sim-cu``
+in an earlier run, and failed it on ``KilledWhenFlushed`` in that last run.
 
 .. list-table:: Deliberate test bugs of the collector proofs (``make formal-bugs-cu``)
    :header-rows: 1
@@ -274,7 +279,7 @@ fails on every one of these bugs, FC5 included.
      - ``KilledWhenFlushed``
      - the control register does not apply the flush on its way out
      - ``handoff_bmc`` fails at step 5
-     - passed
+     - ``KilledWhenFlushed``
    * - FC6
      - ``TrappedLeavesEmpty``
      - a trapped memory hand-off keeps its execution mask
@@ -303,7 +308,8 @@ quota included, on the pipe with ``Tags`` = 8 and four partitions. ``mem_tags:cr
 credits and the bank places at full size. All three use k-induction with k = 2, so the properties hold in
 every reachable state of their model. ``mem_tags:bmc`` checks every property at full size from reset to a
 depth of 16 cycles. It passed in 871.6 seconds with Yices (run by ``formal/run.py`` alone, on the shared
-machine), which is too long for ``make formal``, and you can run it with
+machine) and in 890.5 seconds in a later run beside two collector tasks, which is too long for
+``make formal``, and you can run it with
 ``python3 formal/run.py --build build/formal mem_tags:bmc``.
 
 To count the held tags, the property module keeps a ghost count per partition, raised at a take and lowered
@@ -336,6 +342,9 @@ are never switches in the product: ``make formal-bugs-mem`` (``formal/mem_tags/t
 its task as a bounded check from reset to 20 cycles with ``Tags`` = 8 and every property asserted. A bug
 counts as caught only when the check fails on the assertion of its property. For ``QuotaNeverExceeded``
 the copy also drops ``ClaimWithinQuota``, which otherwise fails one step earlier on the same bug.
+B13 to B17 are bugs of properties of the credit proof and run ``mem_tags:credit`` in the same way. In the
+last run of ``make formal-bugs`` with ``FORMAL_JOBS=3``, every bug was caught at the step shown, in 32 to
+167 seconds per bug.
 
 .. list-table::
    :header-rows: 1
@@ -461,20 +470,23 @@ the cycle before, k = 2 is the smallest depth at which they close, and the induc
 ``divergence:reach`` shows that a pop lands on a reconvergence entry at cycle 6, that a pop which passes an
 empty entry first lands on one at cycle 12, and that a warp whose stack was full pops back to the
 reconvergence entry at the bottom at cycle 18, so the assumptions leave the nest of four entries
-reachable. The bounded task ``divergence:bmc`` (14 cycles) is not part of ``make formal``. You can run it
-to find a counterexample from reset when the induction fails.
+reachable. In the trace of that last cover, the warp's depth reaches 4 at cycle 10. The bounded task
+``divergence:bmc`` (14 cycles) is not part of ``make formal``. You can run it to find a counterexample
+from reset when the induction fails.
 
 Through ``formal/run.py`` (the runner of ``make formal``), with both tasks run at once on the shared
 eight-core machine, ``divergence:prove`` passed in 5 to 8 seconds and ``divergence:reach`` in 98 to 101
-seconds in three runs. ``divergence:bmc`` passed in 87 and 119 seconds. Bitwuzla and Boolector took 70 to 80 seconds for the cover run, run side by side
+seconds in three runs. In two later runs of ``make formal`` with ``FORMAL_JOBS=3`` they passed in 3.7 and
+4.5 seconds and in 88.1 and 76.5 seconds. ``divergence:bmc`` passed in 87 and 119 seconds. Bitwuzla and Boolector took 70 to 80 seconds for the cover run, run side by side
 outside ``make formal``, which is no clear gain over Yices.
 
 Every property of the divergence proof was shown to fail on a deliberate test bug. Each bug below is
 applied by ``make formal-bugs-div`` (``formal/test_bugs.py`` with the table ``formal/divergence/bugs.py``) to its own copy of the tree, never to the product, and the
-copy runs ``divergence:prove``, ``divergence:bmc`` and ``make formal-sim-div``, in 15 to 65 seconds per
+copy runs ``divergence:prove``, ``divergence:bmc`` and ``make formal-sim-div``, in 11 to 65 seconds per
 bug. On every bug the induction fails on the named property, while its two-cycle base case passes, and
-``divergence:bmc`` gives a counterexample from reset at the step shown. The results were the same in two
-runs. The simulator run lists the bound properties that failed, first one first.
+``divergence:bmc`` gives a counterexample from reset at the step shown. The results were the same in three
+runs, the last of them ``make formal-bugs`` with ``FORMAL_JOBS=3``. The simulator run lists the bound
+properties that failed, first one first.
 
 .. list-table:: Deliberate test bugs of the divergence proof (``make formal-bugs-div``)
    :header-rows: 1
@@ -630,8 +642,8 @@ Simulator runs
    * - ``scheduler``
      - bound into ``tb_ksc_scheduler``
      - ``BudgetPerWindow``, ``InBudgetIssueUnderBudget``, ``OneIssuePerCycle``, ``WindowFromReset``,
-       ``WindowCountsMatch``, ``WindowBudgetLatched``, ``InBudgetFlagSound``; in the RTL,
-       ``OneGrantPerCycle`` and ``BudgetNotExceeded``
+       ``WindowCountsMatch``, ``WindowBudgetLatched``, ``InBudgetFlagSound``, ``IssueWindowFromReset``,
+       ``MemIssueFindsPlace``; in the RTL, ``OneGrantPerCycle`` and ``BudgetNotExceeded``
    * - ``mem_tags``
      - bound into ``tb_ksc_mem_pipe``
      - ``NoTagTakenTwice``, ``AcceptedTagPresented``, ``BufferedOnlyAnswered``, ``ReleasedOnlyBuffered``,
@@ -680,16 +692,21 @@ Running
      - runs the proofs only; ``FORMAL_TIMEOUT`` sets the limit per proof in seconds (600) and
        ``FORMAL_JOBS`` the number of proofs run at once (every core of the machine)
 
-On two cores ``make formal`` took about six minutes before ``writeback`` was added, most of it in
-``divergence:bmc`` and the memory tag proofs. ``writeback:prove`` took about a minute on an eight-core
-machine shared with other runs, and the total on two cores has not been measured since. The two
-divergence tasks that replaced ``divergence:bmc`` take under two minutes together. The three memory tasks, run at
-once by ``formal/run.py --jobs 3`` on the shared eight-core machine at a load of about ten, passed in
-182.9 seconds (``mem_tags:owner``), 143.4 seconds (``mem_tags:credit``) and 105.4 seconds
-(``mem_tags:counts``), about three minutes together. At a load of about seventeen the same runs of
-``mem_tags:owner`` and ``mem_tags:credit`` took 580.5 and 465.1 seconds, half or more of it in the front
-end. The six collector tasks
-take two and a half to three minutes of task time together (see the collector times above).
+``make formal`` with ``FORMAL_JOBS=3`` took 241 and 236 seconds from start to end in two runs on the
+shared eight-core machine, at a load of up to about eight, and the simulator runs took about 20 seconds
+of that. Every one of the 17 tasks passed in both runs. The longest were ``mem_tags:owner`` (160.0 and
+162.8 seconds), ``writeback:prove`` (114.5 and 86.6 seconds), ``mem_tags:credit`` (94.7 and 107.7
+seconds), ``divergence:reach`` (88.1 and 76.5 seconds) and ``mem_tags:counts`` (64.6 and 82.3 seconds).
+The six collector tasks took 140 to 188 seconds of task time together in four runs (see the collector
+times above). ``make formal-bugs`` with ``FORMAL_JOBS=3`` took 755 seconds at a load of ten to fourteen
+and caught all 35 bugs (9 of the collector, 8 of the divergence unit and 18 of the memory pipe).
+
+On two cores ``make formal`` took about six minutes before ``writeback`` was added, and the total on two
+cores has not been measured since. In an earlier run of the three memory tasks at once by
+``formal/run.py --jobs 3`` at a load of about ten, they passed in 182.9 seconds (``mem_tags:owner``),
+143.4 seconds (``mem_tags:credit``) and 105.4 seconds (``mem_tags:counts``). At a load of about
+seventeen the same runs of ``mem_tags:owner`` and ``mem_tags:credit`` took 580.5 and 465.1 seconds, half
+or more of it in the front end.
 
 Each proof writes its log to ``build/formal/<proof>/<task>.log`` and its SymbiYosys folder beside it. A
 counterexample is in ``engine_0/trace.vcd`` of that folder. An induction failure (``UNKNOWN``) is not a

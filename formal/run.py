@@ -3,8 +3,10 @@
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -67,14 +69,16 @@ def main():
         print(f"formal: {name} {task} ({mode}, {engine}) started", flush=True)
         start = time.monotonic()
         log_path = build / name / f"{task}.log"
+        # Start each proof in a session of its own, so that a time-out stops its solvers too
         with open(log_path, "w") as log:
+            proc = subprocess.Popen(
+                ["sby", "-f", "--prefix", str(prefix), sby_file.name, task],
+                cwd=folder, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
             try:
-                proc = subprocess.run(
-                    ["sby", "-f", "--prefix", str(prefix), sby_file.name, task],
-                    cwd=folder, stdout=log, stderr=subprocess.STDOUT,
-                    timeout=args.timeout, check=False)
-                code = proc.returncode
+                code = proc.wait(timeout=args.timeout)
             except subprocess.TimeoutExpired:
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.wait()
                 code = None
         elapsed = time.monotonic() - start
         status_file = workdir / "status"

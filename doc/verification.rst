@@ -1332,19 +1332,19 @@ through a reset, as in ``reset``.
    * - Test
      - What it checks
    * - ``release_reset``
-     - three resets: the first reset, released at a clock edge; a reset of five cycles that cuts traffic
-       on all four partitions, asserted and released between edges; and a reset that covers one edge and
-       falls in the access phase of an APB read. Before each, a memory and a fetch response are offered
-       through the reset and an APB access is started. While ``rst_ni`` is low, and up to the third edge
-       after it rises, every ready and valid output must be low, and ``pready_o`` and both response
-       readies must fall within 1 ns of the fall of ``rst_ni``. The held APB access and the memory
-       response must then complete in the first cycle after that edge and the fetch response in the
-       second, a ``WINDOW`` read held from reset must return 0 and the read after it 2. A held write of
-       ``CTRL`` must take effect. The enable of partition 0 follows at once, ``STATUS.init_done`` must
-       first read set 128 to 131 cycles after the units' release, and a launch held valid from the release
-       must be taken in the first cycle in which ``launch_ready_o[0]`` is high, not before the sweep has
-       ended. No completion of a warp cut by the reset may appear, and every register but those written
-       after the release must read its reset value
+     - three resets: the first reset, released at a clock edge; a reset of five cycles that cuts traffic on
+       all four partitions, asserted and released between edges; and a reset that covers one edge and falls in
+       the access phase of an APB read. In each, a memory and a fetch response are offered through the reset
+       and an APB access waits in it. While ``rst_ni`` is low, and up to the third edge after it rises, every
+       ready and valid output must be low. In the second and third resets ``pready_o`` and both response
+       readies must also fall within 1 ns of the fall of ``rst_ni``. The held APB access and the memory
+       response must then complete in the first cycle after that edge and the fetch response in the second, a
+       ``WINDOW`` read held from reset must return 0 and the read after it 2. A held write of ``CTRL`` must
+       take effect. The enable of partition 0 follows at once, ``STATUS.init_done`` must first read set 128 to
+       131 cycles after the units' release, and a launch held valid from the release must be taken in the
+       first cycle in which ``launch_ready_o[0]`` is high, not before the sweep has ended. No completion of a
+       warp cut by the reset may appear, and every register but those written after the release must read its
+       reset value
    * - ``release_kill``
      - two kills of partition 1, the second one from DRAINING, while it holds warps and memory tags and
        completions are held back, with traffic on the other partitions throughout. A launch offered in the
@@ -1384,3 +1384,131 @@ The tests read the specification as follows:
 came during the sweep, so the region clear of partition 0 seems to start only when the sweep ends, which
 the interface chapter allows. ``make test-top-release_kill`` saw
 ``launch_ready_o[1]`` rise 70 and 73 cycles after the enable.
+
+Meeting-request tests
+---------------------
+
+These tests in ``dv/tests/ksc_meet_tests.svh`` make two requests meet on one address or resource, for the
+cases of the interface chapter's section Where requests meet that the tests above do not reach or do not
+check. They run from seed 81 and are part of ``make test-top``. Every retire, completion and the final
+memory are checked against the model. Each test also counts how often the two requests met, at the
+ports or, in ``meet_store_word``, from the launch masks and guards. It prints the count in a ``MEET`` line
+and fails below its minimum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it does
+   * - ``meet_store_word``
+     - 16 warps of partitions 0 and 1, with full, sparse and random launch masks, store to one global or
+       shared word from every active thread, under lane-bit guards and twice in a row, and read the word
+       back in every thread. The model stores the threads in lane order, so the highest active thread must
+       win. At least 100 stores must have two or more threads on the word
+   * - ``meet_store_load``
+     - one warp per partition at a time stores a word and loads it back with 0 to 3 instructions between,
+       over 16 lines, in three rounds (one with random masks), against a memory of 1 to 80 cycles with 40%
+       request stalls. On the request port the store to a line must be taken before the load behind it,
+       and that load before the next store to the line. At least 40 loads must leave while their store is
+       outstanding
+   * - ``meet_part_line``
+     - four warps in each partition store to and load their own eight words of one of four global lines
+       that every partition uses, and load a fifth line that no warp writes. A request taken while a
+       request of another partition to the same line is outstanding must carry a tag of its own. At least
+       200 requests, loads and stores among them, must meet such a request
+   * - ``meet_scrub_write``
+     - ``SCRUB_INTERVAL`` 16 and a one-block region, so R5 of the only warp lies in row 1 of one bank. The
+       test times the scrubber's visits to that row from ``ECC_CORRECTED`` after a flipped bit. In each of
+       28 trials it flips a bit of the row 60 cycles before the predicted count and has the load into R5
+       answered from 14 cycles before to 13 cycles after it, one cycle later in each trial. R5 is read
+       right after the load and eight instructions later. The count shows from which offset on the scrubber
+       read the row before the load wrote it. The sweep must cross that offset, and it and the three
+       offsets after it count as meetings
+   * - ``meet_inject_pair``
+     - on rows of partition 3, RUNNING without warps and with the scrubber off, writes 0 to 3 idle cycles
+       apart: an unverified flip, then a verified flip of another bit of the word, whose verify read must
+       show ``ecc_double`` within 16 cycles; and a verified flip, an unverified flip of a second bit and a
+       verified flip of that bit again, which must count 2 in ``ECC_CORRECTED`` and show no fault. A
+       refused write is written again. Partition 0 runs checked work meanwhile
+   * - ``meet_kill_response``
+     - two warps of partition 1 each wait on one load, which the memory holds. Partition 1 is killed, and
+       one response is taken from 6 edges before to 5 edges after the edge that samples the kill's access
+       phase, the other about 30 cycles after it. A load answered after that edge must retire with cause
+       killed and its warp complete KILLED. The partition must reach DISABLED with ``TAGS`` 0, and a new
+       warp in the same slots must read R5 and R6 as 0
+   * - ``meet_slot_relaunch``
+     - partition 3 owns only slot 31 and runs 14 warps through it, with an I-cache of 1 to 150 cycles and
+       completions held for 1 to 60 cycles when offered. A third of the warps trap on a misaligned load
+       ahead of straight code, the others branch over filler to their ``EXIT``. The first retire and the
+       first fetch of a warp must come after the completion of the warp before it was accepted, and its
+       first fetch must find no fetch of another warp outstanding. At least 3 relaunches must follow a
+       completion held with the next launch already taken, and at least 3 a warp with a fetch outstanding
+       at its last retire
+   * - ``meet_done_order``
+     - 40 warps each in partitions 0 and 1, of 20 to 160 ALU instructions, with 80% completion stalls and
+       holds of 40 to 200 cycles. Within a partition every completion must come from a warp whose last
+       retire is no earlier than that of the one before it. At least 20 completions must have waited
+       behind another of their partition
+
+The other cases are checked elsewhere. ``budget_rollover`` moves the last in-budget issue onto the last
+cycle of a window and one cycle past it, ``kill_memory`` kills and halts a partition while its request is
+presented and not accepted, and ``inject`` writes single-bit injections into rows that an instruction
+writes. A read and a write of one row in one cycle cannot be placed from the ports, so the RAM
+testbench of ``make test-rf`` checks it, with every fifth operation reading the row it writes.
+
+The results below were measured with each test's make target on the RTL of commit c9cddf4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Result
+   * - ``make test-top-meet_store_word``
+     - 609 stores with two or more threads on one word, every load and the memory bit-exact, passed
+   * - ``make test-top-meet_store_load``
+     - 383 loads sent with their store outstanding, no order error on the request port, passed
+   * - ``make test-top-meet_part_line``
+     - 516 loads and 365 stores sent while another partition held the line, each on its own tag, passed
+   * - ``make test-top-meet_scrub_write``
+     - scrub visits 2,048 cycles apart, the scrubber found the error from offset -10 on, and every load
+       write stood at all 28 offsets, passed
+   * - ``make test-top-meet_inject_pair``
+     - failed at 0 idle cycles (known issue), met at 1 to 3 with ``ecc_double`` after 10 cycles, and the
+       three flips counted 2 at every gap
+   * - ``make test-top-meet_kill_response``
+     - every load answered from 6 edges before the kill's access phase to 39 after it retired with cause
+       killed, every warp completed KILLED, passed
+   * - ``make test-top-meet_slot_relaunch``
+     - 13 relaunches behind a held completion, 4 warps with a fetch outstanding at their last retire and
+       none at the acceptance of their completion, passed
+   * - ``make test-top-meet_done_order``
+     - 80 completions in order, 33 of them behind another of their partition, passed
+
+In ``meet_inject_pair`` an unverified flip followed by a verified flip of the same word in the next APB
+transfer, two cycles later, is accepted and reports nothing: no fault class, no ``irq_o`` and
+``ECC_CORRECTED`` 0 after 40 cycles. Verified flips of the two bits back then count one error and then
+none, so both flips took effect and the second injection's verify read was lost. With one idle cycle
+the second write is refused once and reported when written again.
+
+Each test was also run once on a scratch copy of the tree with a wrong expected value (the model
+storing the lowest thread last, a load expected ahead of its store, a tag expected to repeat, completions
+expected in reverse order, a relaunch expected before the completion, one correction expected in place of
+two, a load answered after the kill expected to retire without a trap, and the model loading a flipped
+bit in lane 3), and every one failed. The copies were not kept.
+
+The tests read the specification as follows:
+
+* An injection includes its verify read. The verify read must find every flip accepted before it and
+  none accepted after it.
+* A warp finishes at its last retire. Two warps of one partition whose last retires fall in one cycle may
+  complete in either order.
+* A load whose response is taken after the edge that samples the kill's access phase was in flight at
+  the kill. A load answered earlier may retire OK or killed.
+* The testbench cannot see a scrub read or a bank write, so ``meet_scrub_write`` places them from
+  ``ECC_CORRECTED`` and the response handshake. The offsets that it counts as meetings are those at and
+  just after the change in the count, not measured write cycles.
+* In ``meet_slot_relaunch`` no warp that ended by ``EXIT`` had a fetch outstanding at its last retire,
+  and no warp had one when its completion was accepted. The four warps that trapped on a misaligned load
+  and had a successor in the slot each had one, so only they reach the fetch half of the case at the
+  ports.

@@ -92,6 +92,23 @@ $(foreach t,$(FAULT_TESTS),$(eval COV_ARGS_$(t) := +verilator+seed+71 +TEST=$(t)
 ARGS_fault_burst_pops := --seed 77 +TEST=fault_burst_pops
 COV_ARGS_fault_burst_pops := +verilator+seed+77 +TEST=fault_burst_pops
 
+# Requests that meet on one address or resource
+MEET_TESTS := meet_store_word meet_store_load meet_part_line meet_done_order meet_slot_relaunch \
+              meet_inject_pair meet_kill_response meet_scrub_write
+TOP_TESTS += $(MEET_TESTS)
+$(foreach t,$(MEET_TESTS),$(eval ARGS_$(t) := --seed 81 +TEST=$(t)))
+$(foreach t,$(MEET_TESTS),$(eval COV_ARGS_$(t) := +verilator+seed+81 +TEST=$(t)))
+
+# A verified injection accepted two cycles after an unverified one to the same word reports nothing
+TOP_KNOWN_ISSUES += meet_inject_pair
+COV_KNOWN_ISSUES += meet_inject_pair
+
+# Each reset alone and a kill, with an access on every port in the first cycle after, and the register map
+RELEASE_TESTS := release_reset release_kill release_apb
+TOP_TESTS += $(RELEASE_TESTS)
+$(foreach t,$(RELEASE_TESTS),$(eval ARGS_$(t) := --seed 91 +TEST=$(t)))
+$(foreach t,$(RELEASE_TESTS),$(eval COV_ARGS_$(t) := +verilator+seed+91 +TEST=$(t)))
+
 # Print the worst latency of every injected partition from the logs of the last run
 .PHONY: fault-latency
 fault-latency:

@@ -22,7 +22,8 @@ COV_VERILATOR_FLAGS := --binary --timing --coverage-line --coverage-user --x-ass
 # design-review cases of the top-level fragment
 COV_TESTS = smoke random_1 random_2 random_3 random_fp random_mem random_diverge traps barrier apb \
              reset random_init_a random_init_b throughput $(REVIEW_TESTS) $(CORNER_TESTS) \
-             $(TARGET_TESTS) $(SCHED_TESTS) $(LOAD_TESTS) $(MEM_PATH_TESTS) $(FAULT_TESTS)
+             $(TARGET_TESTS) $(SCHED_TESTS) $(LOAD_TESTS) $(MEM_PATH_TESTS) $(FAULT_TESTS) \
+             $(MEET_TESTS) $(RELEASE_TESTS)
 COV_ARGS_smoke := +verilator+seed+1 +TEST=smoke
 COV_ARGS_random_1 := +verilator+seed+1 +TEST=random
 COV_ARGS_random_2 := +verilator+seed+2 +TEST=random +WARPS=16

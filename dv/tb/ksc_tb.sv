@@ -94,6 +94,8 @@ module ksc_tb;
       default: begin
         test = review_test(name, env);
         if (test == null) test = fault_test(name, env);
+        if (test == null) test = meet_test(name, env);
+        if (test == null) test = release_test(name, env);
         if (test == null) test = random_test(name, env);
         if (test == null) $fatal(1, "unknown test %s", name);
       end

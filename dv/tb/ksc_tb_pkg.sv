@@ -20,5 +20,7 @@ package ksc_tb_pkg;
   `include "ksc_mem_tests.svh"
   `include "ksc_random_tests.svh"
   `include "ksc_fault_tests.svh"
+  `include "ksc_meet_tests.svh"
+  `include "ksc_release_tests.svh"
 
 endpackage

@@ -1457,7 +1457,7 @@ presented and not accepted, and ``inject`` writes single-bit injections into row
 writes. A read and a write of one row in one cycle cannot be placed from the ports, so the RAM
 testbench of ``make test-rf`` checks it, with every fifth operation reading the row it writes.
 
-The results below were measured with each test's make target on the RTL of commit c9cddf4.
+The results below were measured with each test's make target on the RTL of this release.
 
 .. list-table::
    :header-rows: 1
@@ -1474,8 +1474,8 @@ The results below were measured with each test's make target on the RTL of commi
      - scrub visits 2,048 cycles apart, the scrubber found the error from offset -10 on, and every load
        write stood at all 28 offsets, passed
    * - ``make test-top-meet_inject_pair``
-     - failed at 0 idle cycles (known issue), met at 1 to 3 with ``ecc_double`` after 10 cycles, and the
-       three flips counted 2 at every gap
+     - ``ecc_double`` after 10 or 11 cycles at every gap from 0 to 3 idle cycles, and the three flips counted 2
+       at every gap, passed
    * - ``make test-top-meet_kill_response``
      - every load answered from 6 edges before the kill's access phase to 39 after it retired with cause
        killed, every warp completed KILLED, passed
@@ -1485,11 +1485,10 @@ The results below were measured with each test's make target on the RTL of commi
    * - ``make test-top-meet_done_order``
      - 80 completions in order, 33 of them behind another of their partition, passed
 
-In ``meet_inject_pair`` an unverified flip followed by a verified flip of the same word in the next APB
-transfer, two cycles later, is accepted and reports nothing: no fault class, no ``irq_o`` and
-``ECC_CORRECTED`` 0 after 40 cycles. Verified flips of the two bits back then count one error and then
-none, so both flips took effect and the second injection's verify read was lost. With one idle cycle
-the second write is refused once and reported when written again.
+``meet_inject_pair`` first waits for ``launch_ready_o`` of partition 3, because a verified injection
+into a region that is still being cleared after the enable is reported in ``UNOWNED[1]`` and does not
+halt the partition (Registers, region clear). A first version of the test wrote its first pair during the
+clear and so saw no fault class.
 
 Each test was also run once on a scratch copy of the tree with a wrong expected value (the model
 storing the lowest thread last, a load expected ahead of its store, a tag expected to repeat, completions

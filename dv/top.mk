@@ -99,10 +99,6 @@ TOP_TESTS += $(MEET_TESTS)
 $(foreach t,$(MEET_TESTS),$(eval ARGS_$(t) := --seed 81 +TEST=$(t)))
 $(foreach t,$(MEET_TESTS),$(eval COV_ARGS_$(t) := +verilator+seed+81 +TEST=$(t)))
 
-# A verified injection accepted two cycles after an unverified one to the same word reports nothing
-TOP_KNOWN_ISSUES += meet_inject_pair
-COV_KNOWN_ISSUES += meet_inject_pair
-
 # Each reset alone and a kill, with an access on every port in the first cycle after, and the register map
 RELEASE_TESTS := release_reset release_kill release_apb
 TOP_TESTS += $(RELEASE_TESTS)

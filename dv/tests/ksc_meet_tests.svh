@@ -675,6 +675,9 @@ class ksc_meet_inject_pair_test extends ksc_meet_test;
 
     // Run clean work on partition 0 meanwhile
     launch_shape(0, SHAPE_ALU, 16, 600, 2);
+
+    // Wait for the region clear after the enable, during which a verify report goes to UNOWNED only
+    while (env.vif.launch_ready[Part] !== 1'b1) @(posedge env.vif.clk);
     for (int gap = 0; gap < Gaps; gap++) begin
       int bank = gap;
       int row = 96 + 2 * gap;

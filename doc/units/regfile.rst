@@ -291,6 +291,13 @@ it. In the worst case the engine has just started one, which was accepted four c
 write two cycles earlier was taken on the free entry. The verify read of the new injection is then made
 in cycle *a* + 10 and reported on ``verify_fault_o`` in *a* + 13.
 
+Injections into one word follow one another in the same way. The read of the next injection reaches the
+macro in the cycle after the write-back of the one before, so a verify read finds the flips of every
+earlier injection. ``make test-rf`` flips two bits of one lane with pulses one to four cycles apart, with
+the first, the second or both verified. With the pulses two cycles apart, as consecutive APB writes give
+them, the verify read of the second injection reported the double error 9 cycles after its pulse behind an
+unverified injection and 10 cycles after it behind a verified one.
+
 .. list-table::
    :header-rows: 1
 
@@ -306,7 +313,10 @@ in cycle *a* + 10 and reported on ``verify_fault_o`` in *a* + 13.
    * - write-back to the verify read
      - the next cycle
 
-The last two rules are assertions of the register file.
+The last two rules are assertions of the register file. Further assertions check that every injection
+that leaves the queue writes its lane once, three cycles later, that a verified one is decoded exactly
+once, on its own bank and row, six cycles later, and that a double error found by that decode is reported
+on ``verify_fault_o`` in the next cycle.
 
 Faults and corrections
 ----------------------

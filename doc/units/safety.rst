@@ -192,7 +192,10 @@ lanes together, every source together, and 24 random sets of sources and partiti
 reach its partition's ``FAULT`` flags, class, state and ``irq_o`` in the next cycle, scrub and verify
 events of a DISABLED or clear-pending partition reported unowned in every cycle from before the enable's
 access phase until the region clear is done or a kill during it has ended, the corrected-error counter and
-both injection pulses.
+both injection pulses. Two ``INJECT_RF`` writes in back-to-back transfers, with either or both verified,
+must give two pulses on ``rf_inject_o`` two cycles apart, each with its own fields. A busy flag that is
+high only in the setup phase of the second write refuses it, and one that rises only in its access phase
+does not.
 
 Not built
 ---------

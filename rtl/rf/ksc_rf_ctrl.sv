@@ -608,6 +608,17 @@ module ksc_rf_ctrl
       (inj_state_q == INJ_WRITE) && inj_q.verify |=> maint_req.valid && (maint_req.kind == MAINT_VERIFY) && (maint_req.bank == $past
       (inj_q.bank)) && (maint_row == $past(inj_q.row)))
   `KSC_ASSERT(WriteBackEmptyAtScrubRead, (|scrub_rd_q) |-> !wb_valid_q)
+
+  // Check that every started injection writes its word once and a verified one is decoded once.
+  // The sweep of 128 cycles keeps the history behind init_done clear of the reset.
+  `KSC_ASSERT_IF(RawWritePerStart, init_done, (|bank_raw_o) == $past(inj_start, 3))
+  `KSC_ASSERT_IF(VerifyDecodePerStart, init_done, (maint_dec_q.valid && maint_verify) == $past
+                 (inj_start && inj_src.verify, 6))
+  `KSC_ASSERT_IF(VerifyDecodeOfItsRow, maint_dec_q.valid && maint_verify, (maint_dec_q.bank == $past
+                 (inj_src.bank, 6)) && (rsp_row_i[maint_dec_q.bank] == $past(inj_src.row, 6)))
+  `KSC_ASSERT(
+      VerifyDoubleReported,
+      maint_dec_q.valid && maint_verify && (|rsp_double_i[maint_dec_q.bank]) |=> verify_fault_q.valid && (verify_fault_q.fault == FAULT_ECC_DOUBLE))
   `KSC_COVER(InjectBusy, inject_busy_o)
   `KSC_COVER(InjectQueueFull, 32'(inj_fifo_count) == InjectDepth)
   `KSC_COVER(ScrubWriteBack, wb_issue)

@@ -887,6 +887,70 @@ module tb_ksc_regfile;
     foreach (used_row[i]) write_row(used_bank[i], used_row[i], random_row());
   endtask
 
+  // Flip two bits of one word with two pulses `gap` cycles apart, as back-to-back register writes
+  // give them, in each order of verify. Every verify read must see every flip before it, so the
+  // second verify of two reports the double error, and a first verify counts one correction.
+  task automatic test_inject_pair_one_word();
+    localparam int Bank = 0;
+    localparam int Row = 44;
+    localparam int Word = 5;
+    int first_cyc;
+    int second_cyc;
+    int owner;
+    logic owned;
+    idle(20);
+    owner = owner_of(Row, owned);
+    for (int gap = 1; gap <= 4; gap++) begin
+      for (int order = 0; order < 3; order++) begin
+        logic verify_first;
+        logic verify_second;
+        int want_corr;
+        verify_first = (order != 0);
+        verify_second = (order != 1);
+        write_row(Bank, Row, random_row());
+        idle(4);
+        reset_counters();
+        start_inject(Bank, Row, Word, 3, 0, 1'b0, verify_first);
+        first_cyc = cyc;
+        cycle();
+        idle(gap - 1);
+        start_inject(Bank, Row, Word, 17, 0, 1'b0, verify_second);
+        second_cyc = cyc;
+        cycle();
+        while (scrub_fault_seen == 0 && cyc - second_cyc < 32) cycle();
+        idle(4);
+        want_corr = verify_first ? 1 : 0;
+        expect_count($sformatf("gap %0d verify %b%b: verify reports", gap, verify_first,
+                               verify_second), verify_fault_seen, verify_second ? 1 : 0);
+        expect_count($sformatf("gap %0d verify %b%b: corrections", gap, verify_first, verify_second),
+                     corr_seen[owner], want_corr);
+        if (verify_second && verify_fault_seen == 1) begin
+          $display("inject: pair %0d cycles apart, verify %b%b, double error reported %0d cycles after the second pulse",
+                   gap, verify_first, verify_second, last_scrub_fault_cyc - second_cyc);
+          if (last_scrub_fault_cyc - second_cyc > InjectApbLimit - 1) begin
+            $error("gap %0d verify %b%b: report %0d cycles after the second pulse, limit %0d", gap,
+                   verify_first, verify_second, last_scrub_fault_cyc - second_cyc,
+                   InjectApbLimit - 1);
+            errors++;
+          end
+          if (last_scrub_fault.unowned || last_scrub_fault.part != part_t'(owner)) begin
+            $error("gap %0d: pair reported for partition %0d unowned %b, expected %0d", gap,
+                   last_scrub_fault.part, last_scrub_fault.unowned, owner);
+            errors++;
+          end
+        end
+
+        // Both flips are in the word, so a read finds the double error
+        read_row(Bank, Row, part_t'(owner));
+        idle(4);
+        expect_count($sformatf("gap %0d verify %b%b: read faults", gap, verify_first,
+                               verify_second), rd_fault_seen[owner], 1);
+      end
+    end
+    write_row(Bank, Row, random_row());
+    $display("inject: pairs on one word 1 to 4 cycles apart, each verify sees the flips before it");
+  endtask
+
   // Step to the cycle of the scrub read of the row, outside any injection
   task automatic wait_scrub_read(input int b, input int row);
     logic found;
@@ -1198,6 +1262,7 @@ module tb_ksc_regfile;
     test_injection();
     test_inject_back_to_back(2, 24);
     test_inject_back_to_back(1, 24);
+    test_inject_pair_one_word();
     test_inject_ahead_of_reads();
     test_scrubber();
     test_pred_parity();

@@ -943,6 +943,83 @@ module tb_ksc_safety;
     check("mask inject seen", 32'(seen_mask), 1);
   endtask
 
+  // Two INJECT_RF writes in back-to-back transfers, with the busy flag raised in one phase of the
+  // second. Each accepted write gives one pulse with its own fields, two cycles after the pulse of
+  // the first, and the flag is taken in the setup phase only.
+  task automatic test_inject_pair();
+    logic [31:0] value[2];
+    rf_inject_t pulses[$];
+    int pulse_cycles[$];
+    int now;
+    $display("[%0t] injection writes in back-to-back transfers", $time);
+    for (int busy_phase = 0; busy_phase < 3; busy_phase++) begin
+      for (int order = 0; order < 3; order++) begin
+        logic refuse_second;
+        refuse_second = (busy_phase == 1);
+        value[0] = 32'd1 | (32'd96 << 2) | (32'd5 << 9) | (32'd3 << 14) | (32'(order != 0) << 27);
+        value[1] = 32'd1 | (32'd96 << 2) | (32'd5 << 9) | (32'd17 << 14) | (32'(order != 1) << 27);
+        pulses.delete();
+        pulse_cycles.delete();
+        now = 0;
+        fork
+          begin
+            @(posedge clk);
+            #InputDelay;
+            psel = 1'b1;
+            penable = 1'b0;
+            pwrite = 1'b1;
+            paddr = RegInjectRf;
+            pwdata = value[0];
+            pstrb = 4'hF;
+            pprot = 3'b001;
+            @(posedge clk);
+            #InputDelay;
+            penable = 1'b1;
+            #InputDelay;
+            check("PSLVERR of the first injection", 32'(pslverr), 0);
+            @(posedge clk);
+            #InputDelay;
+            penable = 1'b0;
+            pwdata = value[1];
+            inject_busy = (busy_phase == 1);
+            @(posedge clk);
+            #InputDelay;
+            inject_busy = (busy_phase == 2);
+            penable = 1'b1;
+            #InputDelay;
+            check($sformatf("PSLVERR of the second injection, busy in phase %0d", busy_phase),
+                  32'(pslverr), 32'(refuse_second));
+            end_transfer();
+            inject_busy = 1'b0;
+          end
+          begin
+            repeat (10) begin
+              @(posedge clk);
+              now++;
+              if (rf_inject.valid) begin
+                pulses.push_back(rf_inject);
+                pulse_cycles.push_back(now);
+              end
+            end
+          end
+        join
+        check($sformatf("pulses of two injection writes, order %0d, busy in phase %0d", order,
+                        busy_phase), 32'(pulses.size()), refuse_second ? 1 : 2);
+        foreach (pulses[i]) begin
+          check("pair pulse bank", 32'(pulses[i].bank), 1);
+          check("pair pulse row", 32'(pulses[i].row), 96);
+          check("pair pulse word", 32'(pulses[i].word), 5);
+          check("pair pulse bit0", 32'(pulses[i].bit0), i == 0 ? 3 : 17);
+          check("pair pulse verify", 32'(pulses[i].verify), 32'(value[i][27]));
+        end
+        if (pulses.size() == 2) begin
+          check("cycles between the pulses of back-to-back writes", 32'(pulse_cycles[1] -
+                                                                       pulse_cycles[0]), 2);
+        end
+      end
+    end
+  endtask
+
   initial begin
     rst_n = 1'b0;
     psel = 1'b0;
@@ -977,6 +1054,7 @@ module tb_ksc_safety;
     test_report_only();
     test_all_partitions();
     test_injection();
+    test_inject_pair();
 
     $display("[%0t] flush checked on every edge, high for %0d partition-cycles, %0d mismatches", $time,
              flush_cycles, flush_errors);

@@ -20,6 +20,9 @@ staging queue with half-warp dispatch for each of the INT and FMA pipes. The fil
      - allocation, register translation, region check, operand fill and the execution mask
    * - ``ksc_cu_order.sv``
      - age order, read order within a warp, memory order within a partition and the inherited rank keys
+   * - ``ksc_cu_choose.sv``
+     - the grant to the best-ranked of a set of requesting units, used by every bank read arbiter and
+       every route
    * - ``ksc_cu_bank_read.sv``
      - bank read arbitration and the tags that follow each read to its return
    * - ``ksc_cu_handoff.sv``
@@ -278,6 +281,8 @@ or an in-budget load of another warp of partition 0 behind a reclaimed load, wai
 The collector's own assertions check the rules that the testbench sees only in part: a memory hand-off
 never passes an older memory unit of its partition, a unit whose younger unit of the same warp was in
 budget in the cycle before arbitrates in budget, and an inherited key is never below the unit's own.
+Every grant of a bank read or a route goes only to requesting units, and to one unit at most whenever no
+two units each beat the other.
 
 ``make formal`` proves four rules without a bound (``doc/formal.rst``, proofs ``collector`` and
 ``collector_flow``). No unit reads or hands off while an older unit of its warp still has a read

@@ -21,9 +21,9 @@ rank_bmc: depth 8
 smtbmc yices
 
 [script]
-ownership: read_slang -DFORMAL -DSYNTHESIS -I include --top ksc_collector_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_props.sv ksc_collector_order_props.sv ksc_collector_bind.sv ksc_collector_formal.sv
-order_set: read_slang -DFORMAL -DSYNTHESIS -DCU_ORDER -I include --top ksc_collector_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_props.sv ksc_collector_order_props.sv ksc_collector_bind.sv ksc_collector_formal.sv
-rank_set: read_slang -DFORMAL -DSYNTHESIS -DCU_RANK -I include --top ksc_collector_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_props.sv ksc_collector_order_props.sv ksc_collector_bind.sv ksc_collector_formal.sv
+ownership: read_slang -DFORMAL -DSYNTHESIS -I include --top ksc_collector_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_choose.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_props.sv ksc_collector_order_props.sv ksc_collector_bind.sv ksc_collector_formal.sv
+order_set: read_slang -DFORMAL -DSYNTHESIS -DCU_ORDER -I include --top ksc_collector_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_choose.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_props.sv ksc_collector_order_props.sv ksc_collector_bind.sv ksc_collector_formal.sv
+rank_set: read_slang -DFORMAL -DSYNTHESIS -DCU_RANK -I include --top ksc_collector_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_choose.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_props.sv ksc_collector_order_props.sv ksc_collector_bind.sv ksc_collector_formal.sv
 prep -top ksc_collector_formal
 
 [files]
@@ -35,6 +35,7 @@ include/ksc_assert.svh ../../rtl/include/ksc_assert.svh
 ../../rtl/cu/ksc_cu_staging.sv
 ../../rtl/cu/ksc_cu_issue.sv
 ../../rtl/cu/ksc_cu_order.sv
+../../rtl/cu/ksc_cu_choose.sv
 ../../rtl/cu/ksc_cu_bank_read.sv
 ../../rtl/cu/ksc_cu_handoff.sv
 ../../rtl/cu/ksc_collector.sv

@@ -23,10 +23,10 @@ smtbmc bitwuzla
 
 [script]
 # Four units for the hand-off, whose induction gives no answer with eight units and four partitions
-small_handoff: read_slang -DFORMAL -DSYNTHESIS -DFLOW_HANDOFF -I include -G Units=4 --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv
-full_handoff: read_slang -DFORMAL -DSYNTHESIS -DFLOW_HANDOFF -I include --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv
-parts2_handoff: read_slang -DFORMAL -DSYNTHESIS -DFLOW_HANDOFF -I include -G Parts=2 --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv
-full_region: read_slang -DFORMAL -DSYNTHESIS -DFLOW_REGION -I include --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv
+small_handoff: read_slang -DFORMAL -DSYNTHESIS -DFLOW_HANDOFF -I include -G Units=4 --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_choose.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv
+full_handoff: read_slang -DFORMAL -DSYNTHESIS -DFLOW_HANDOFF -I include --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_choose.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv
+parts2_handoff: read_slang -DFORMAL -DSYNTHESIS -DFLOW_HANDOFF -I include -G Parts=2 --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_choose.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv
+full_region: read_slang -DFORMAL -DSYNTHESIS -DFLOW_REGION -I include --top ksc_collector_flow_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_choose.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_flow_props.sv ksc_collector_flow_bind.sv ksc_collector_flow_formal.sv
 prep -top ksc_collector_flow_formal
 # Split wide registers so that the bits no property reads are removed
 splitcells
@@ -41,6 +41,7 @@ include/ksc_assert.svh ../../rtl/include/ksc_assert.svh
 ../../rtl/cu/ksc_cu_staging.sv
 ../../rtl/cu/ksc_cu_issue.sv
 ../../rtl/cu/ksc_cu_order.sv
+../../rtl/cu/ksc_cu_choose.sv
 ../../rtl/cu/ksc_cu_bank_read.sv
 ../../rtl/cu/ksc_cu_handoff.sv
 ../../rtl/cu/ksc_collector.sv

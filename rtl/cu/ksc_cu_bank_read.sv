@@ -27,21 +27,6 @@ module ksc_cu_bank_read
     output logic       [   Units-1:0][NumOperands-1:0][BankW-1:0] fill_bank_o
 );
 
-  // Grant the best-ranked requester of a set
-  function automatic logic [Units-1:0] choose(input logic [Units-1:0] req,
-                                              input logic [Units-1:0][Units-1:0] wins);
-    logic [Units-1:0] grant;
-    for (int u = 0; u < Units; u++) begin
-      grant[u] = req[u];
-      for (int v = 0; v < Units; v++) begin
-        if ((v != u) && req[v] && !wins[u][v]) begin
-          grant[u] = 1'b0;
-        end
-      end
-    end
-    return grant;
-  endfunction
-
   logic [NumBanks-1:0][Units-1:0] bank_req;
   logic [NumBanks-1:0][Units-1:0][RowW-1:0] bank_row;
   logic [NumBanks-1:0][Units-1:0][NumOperands-1:0] bank_operands;
@@ -66,8 +51,20 @@ module ksc_cu_bank_read
                                    (row_i[u][k] == bank_row[b][u]);
         end
       end
-      bank_grant[b] = choose(bank_req[b], beats_i);
     end
+  end
+
+  // Grant each bank to its best-ranked requester
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank_choose
+    ksc_cu_choose #(
+        .Units(Units)
+    ) u_choose (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (bank_req[b]),
+        .wins_i (beats_i),
+        .grant_o(bank_grant[b])
+    );
   end
 
   // Drive the bank requests

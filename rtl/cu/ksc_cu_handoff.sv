@@ -44,21 +44,6 @@ module ksc_cu_handoff
 
   typedef logic [Units-1:0] unit_set_t;
 
-  // Grant the best-ranked requester of a set
-  function automatic unit_set_t choose(input unit_set_t req,
-                                       input logic [Units-1:0][Units-1:0] wins);
-    unit_set_t grant;
-    for (int u = 0; u < Units; u++) begin
-      grant[u] = req[u];
-      for (int v = 0; v < Units; v++) begin
-        if ((v != u) && req[v] && !wins[u][v]) begin
-          grant[u] = 1'b0;
-        end
-      end
-    end
-    return grant;
-  endfunction
-
   // Encode a one-hot unit set
   function automatic logic [UnitW-1:0] index_of(input unit_set_t onehot);
     logic [UnitW-1:0] index;
@@ -85,7 +70,7 @@ module ksc_cu_handoff
 
   // Choose one unit per route
   unit_set_t mem_req, ctrl_req, mem_pick, ctrl_pick;
-  unit_set_t [NumStaging-1:0] stage_req, stage_pick;
+  unit_set_t [NumStaging-1:0] stage_req, stage_best, stage_pick;
   logic [NumStaging-1:0] stage_ready;
 
   always_comb begin
@@ -97,12 +82,43 @@ module ksc_cu_handoff
       ctrl_req[u] = ready_i[u] && (info_i[u].pipe == PIPE_CTRL);
     end
     for (int s = 0; s < NumStaging; s++) begin
-      stage_pick[s] = choose(stage_req[s], beats_i) & {Units{stage_ready[s]}};
+      stage_pick[s] = stage_best[s] & {Units{stage_ready[s]}};
     end
-    mem_pick   = choose(mem_req, beats_i);
-    ctrl_pick  = choose(ctrl_req, beats_i);
     released_o = stage_pick[StagingInt] | stage_pick[StagingFma] | mem_pick | ctrl_pick;
   end
+
+  // Grant each route to its best-ranked requester
+  for (genvar s = 0; s < NumStaging; s++) begin : g_stage_choose
+    ksc_cu_choose #(
+        .Units(Units)
+    ) u_choose (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (stage_req[s]),
+        .wins_i (beats_i),
+        .grant_o(stage_best[s])
+    );
+  end
+
+  ksc_cu_choose #(
+      .Units(Units)
+  ) u_mem_choose (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (mem_req),
+      .wins_i (beats_i),
+      .grant_o(mem_pick)
+  );
+
+  ksc_cu_choose #(
+      .Units(Units)
+  ) u_ctrl_choose (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (ctrl_req),
+      .wins_i (beats_i),
+      .grant_o(ctrl_pick)
+  );
 
   assign mem_pick_o = mem_pick;
 

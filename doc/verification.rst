@@ -1511,3 +1511,95 @@ The tests read the specification as follows:
   and no warp had one when its completion was accepted. The four warps that trapped on a misaligned load
   and had a successor in the slot each had one, so only they reach the fetch half of the case at the
   ports.
+
+Instruction-set tests
+---------------------
+
+Every other top-level test compares the RTL with the model, so a rule of the Instruction set that both
+read the same wrong way is found by none of them. The tests in ``dv/tests/ksc_isa_tests.svh`` therefore
+work out each expected value from the Instruction set alone and never call the model. They run from
+seed 101 and are part of ``make test-top``. The scoreboard still compares every retire, completion and
+the final memory with the model, so a result that differs from the document is reported against the RTL,
+the model or both, each with its instruction and operands.
+
+The test keeps its own binary32 arithmetic, which rounds exact values of up to 768 bits in each mode and
+applies the rules of the section FP32 arithmetic, and a one-thread interpreter of the encoding and the
+opcode table. Its expected values come from these, from the completion port (for the warp slot) and from
+the launch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``isa_edges``
+     - an operation kernel of 163 result rows run on nine sets of 32 operand triples (integer edges,
+       a set under a partial launch mask, FP32 specials in two pairings, chosen pairs of signed zeros,
+       NaN kinds, exact zeros and subnormal ties, rounding ties and overflow, conversion edges, and two
+       seeded sets). The rows cover every integer opcode in register and immediate form, shifts of 32 and
+       more, every compare condition, ``SEL`` and ``PSETP`` on all functions and inversions, guarded writes
+       of registers and predicates, every special register, and ``FADD``, ``FMUL``, ``FFMA``, ``F2I`` and
+       ``I2F`` in all five rounding modes with every negation. Small kernels check the register range on
+       the ``ra``, ``rb``, ``rc`` and ``rd`` fields of most opcodes at counts of 5, 8, 13, 57 and 64, and
+       on fields that the opcode does not read. They also check every undefined opcode, every ``func``
+       value outside the table, ``b_imm`` on ``IMAD`` and rounding modes 5 to 7 on the rounding opcodes.
+       Memory kernels check address wrap, misaligned threads (also guarded
+       off), store collisions, a guarded load, load and store order, the oldest of two traps and the
+       shared space of two partitions. Divergence kernels check the guard of ``SSY``, ``SYNC`` and ``BAR``,
+       uniform and empty branches at stack depth 16, pops of exited entries, partial ``EXIT``, stack
+       overflow and both underflow cases, a ``BAR`` of a CTA whose other warps trap or exit, and the zero
+       registers and predicates of ten warps launched into used slots
+   * - ``isa_rm_unused``
+     - ``FMIN``, ``FMAX`` and ``FSETP`` with rounding modes 5 to 7, which the Instruction set allows on
+       opcodes that do not round. Listed as a known issue
+   * - ``isa_mem_error_split``
+     - a store whose threads fall on two lines, the second answering with an error. The first line must
+       hold its store data (section Traps). Listed as a known issue
+   * - ``isa_open_branch``
+     - a branch to a PC that is not a multiple of 8, a case the Instruction set leaves open. Its outcome
+       is printed in an ``OPEN`` line and the scoreboard compares the RTL with the model. Listed as a known
+       issue
+
+Each test prints an ``ISA_EDGES`` line with the words and completions checked and the results that
+differ, and one line per group of differing results. ``make test-top-isa_edges`` checked 78,274 words and
+187 completions, and neither the RTL nor the model differed from the document in any. The known issues
+showed as follows:
+
+* ``make test-top-isa_rm_unused``: all 960 results agree with the document, but the FMA pipe's assertion
+  ``RmLegal_A`` fails 120 times for the 30 such instructions, so the simulator exits with status 1
+  after the ``TEST`` line has been printed.
+* ``make test-top-isa_mem_error_split``: the RTL stores the 16 words of the line without error and the
+  model stores none, so 16 model results differ from the document and the scoreboard reports the same
+  16 words against the model.
+* ``make test-top-isa_open_branch``: the RTL clears the low three bits of the target and runs the
+  ``NOP`` and ``EXIT`` below it, so the warp completes OK. The model traps with illegal instruction at
+  the unaligned PC.
+
+The test was also run once on a scratch copy of the tree with wrong expected values (round to nearest
+ties away from zero, a shift amount of six bits, the wrong trap cause, the lowest thread winning a store
+collision, ``F2I`` of a NaN giving the low end, nonzero start registers, the load ahead of the store
+seeing the new value, a ``BAR`` with a false guard passing early, the guard ignored on ``FSETP``,
+register count 13 allowing R13, the younger trap reported and an overflow at a uniform branch), and
+every one failed. The copy was not kept.
+
+The tests read the Instruction set as follows:
+
+* A register out of range and an illegal field trap even when the guard is false in every thread,
+  because the document gives no exception for an empty execution mask. The RTL and the model agree.
+* The sign of an exact zero sum follows IEEE 754: a sum of two zeros of the same sign keeps that sign in
+  every mode, so (-0) + (-0) is -0 in RNE. Read word for word, the section FP32 arithmetic makes every
+  exact zero sum positive outside RDN. The RTL and the model follow IEEE 754, and the literal reading
+  would differ from both in 99 results of ``isa_edges``.
+* A decode trap (illegal instruction, register range) is known before the next instruction issues, so
+  the store after it must not happen. After a stack or memory trap the test does not check the next
+  instruction, because the document does not say when such a trap becomes known.
+
+The document leaves these cases open, and the tests print the outcome without judging it:
+
+* A branch to a PC that is not a multiple of 8 (``isa_open_branch`` above).
+* An instruction with both an illegal field and a register out of range. The RTL and the model both
+  trap with illegal instruction (``IMAD`` with ``b_imm`` set and ``rc`` = 40 at a count of 8).
+
+Tininess after rounding changes no result, because no exception flags are kept, so no test can observe
+it.

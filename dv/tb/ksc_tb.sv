@@ -97,6 +97,7 @@ module ksc_tb;
         if (test == null) test = meet_test(name, env);
         if (test == null) test = release_test(name, env);
         if (test == null) test = random_test(name, env);
+        if (test == null) test = isa_test(name, env);
         if (test == null) $fatal(1, "unknown test %s", name);
       end
     endcase

@@ -22,5 +22,6 @@ package ksc_tb_pkg;
   `include "ksc_fault_tests.svh"
   `include "ksc_meet_tests.svh"
   `include "ksc_release_tests.svh"
+  `include "ksc_isa_tests.svh"
 
 endpackage

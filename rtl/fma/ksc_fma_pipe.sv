@@ -24,6 +24,14 @@ module ksc_fma_pipe
 
   `KSC_ASSERT_IF(ReqKnown_A, req_i.valid, !$isunknown({req_i.opcode, req_i.rm, req_i.mask,
                                                        req_i.half}))
-  `KSC_ASSERT_IF(RmLegal_A, req_i.valid, req_i.rm <= RM_RMM)
+`ifdef KSC_ASSERTIONS_ON
+  // Check the rounding mode only where the operation rounds, because the others ignore the field
+  logic rounds;
+
+  assign rounds = (req_i.opcode == OP_FADD) || (req_i.opcode == OP_FMUL) || (req_i.opcode == OP_FFMA) ||
+                  (req_i.opcode == OP_F2I) || (req_i.opcode == OP_I2F);
+
+  `KSC_ASSERT_IF(RmLegal_A, req_i.valid && rounds, req_i.rm <= RM_RMM)
+`endif
 
 endmodule

@@ -69,7 +69,7 @@ The struct and enum types named in the table are defined in ``rtl/pkg/ksc_pkg.sv
    * - ``launch_i``
      - in
      - ``launch_t``
-     - partition, launch ID, start PC, thread mask, register count (1 to 64), CTA index (0 to 7), warps in
+     - partition, launch ID, start PC (its low three bits are ignored), thread mask, register count (1 to 64), CTA index (0 to 7), warps in
        the CTA, one 32-bit argument
    * - ``launch_ready_o``
      - out

@@ -4,7 +4,9 @@ Instruction set
 Kapok-SC runs a SIMT instruction set of 64-bit instructions. A warp of 32 threads executes each instruction
 for every thread in its execution mask, which is the warp's active mask ANDed with the instruction's guard.
 Instructions are fetched two at a time in a 128-bit line of 16 bytes, with the instruction at the lower
-address in bits 63:0. A PC is a byte address and must be a multiple of 8.
+address in bits 63:0. A PC is a byte address and a multiple of 8. The low three bits of a ``BRA`` or
+``SSY`` target and of a launch's start PC are ignored, so the warp continues at the address rounded down to
+a multiple of 8, and every PC that it reports, at a retire or in its completion, has these bits clear.
 
 Each thread has 64 registers R0 to R63 of 32 bits and four predicates P0 to P3 of one bit. A warp launched
 with a register count of N may use R0 to R(N-1). All registers and predicates are zero when a warp starts.
@@ -430,8 +432,8 @@ Divergence
 Each warp has a PC, an active mask, the launch mask given at launch, an exited mask and a reconvergence stack
 of 16 entries. An entry holds a type (reconvergence or divergence), a PC and a mask.
 
-- ``SSY target`` pushes a reconvergence entry with ``target`` and the active mask, and continues at the next
-  instruction.
+- ``SSY target`` pushes a reconvergence entry with ``target`` (low three bits cleared) and the active mask,
+  and continues at the next instruction.
 - ``BRA target`` with taken mask T (the execution mask) and active mask A: when T equals A the warp jumps to
   ``target``, and when T is empty it continues at the next instruction. Otherwise it pushes a divergence entry
   with the next PC and the mask A & ~T, and continues at ``target`` with active mask T.

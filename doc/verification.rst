@@ -1552,29 +1552,22 @@ the launch.
        registers and predicates of ten warps launched into used slots
    * - ``isa_rm_unused``
      - ``FMIN``, ``FMAX`` and ``FSETP`` with rounding modes 5 to 7, which the Instruction set allows on
-       opcodes that do not round. Listed as a known issue
+       opcodes that do not round
    * - ``isa_mem_error_split``
      - a store whose threads fall on two lines, the second answering with an error. The first line must
-       hold its store data (section Traps). Listed as a known issue
+       hold its store data (section Traps)
    * - ``isa_open_branch``
-     - a branch to a PC that is not a multiple of 8, a case the Instruction set leaves open. Its outcome
-       is printed in an ``OPEN`` line and the scoreboard compares the RTL with the model. Listed as a known
-       issue
+     - ``BRA`` and ``SSY`` targets and launch start PCs with low bits 1 to 7, with uniform, divergent and
+       untaken branches, and an illegal instruction or a misaligned load at the target, whose trap PC
+       must have the low bits clear
 
 Each test prints an ``ISA_EDGES`` line with the words and completions checked and the results that
 differ, and one line per group of differing results. ``make test-top-isa_edges`` checked 78,274 words and
-187 completions, and neither the RTL nor the model differed from the document in any. The known issues
-showed as follows:
-
-* ``make test-top-isa_rm_unused``: all 960 results agree with the document, but the FMA pipe's assertion
-  ``RmLegal_A`` fails 120 times for the 30 such instructions, so the simulator exits with status 1
-  after the ``TEST`` line has been printed.
-* ``make test-top-isa_mem_error_split``: the RTL stores the 16 words of the line without error and the
-  model stores none, so 16 model results differ from the document and the scoreboard reports the same
-  16 words against the model.
-* ``make test-top-isa_open_branch``: the RTL clears the low three bits of the target and runs the
-  ``NOP`` and ``EXIT`` below it, so the warp completes OK. The model traps with illegal instruction at
-  the unaligned PC.
+187 completions, and neither the RTL nor the model differed from the document in any.
+``make test-top-isa_mem_error_split`` (16 words, 1 completion) and ``make test-top-isa_open_branch``
+(2,688 words, 78 completions) found no difference either. ``make test-top-isa_rm_unused`` gave all 960
+results as the document does. On earlier RTL the FMA pipe's assertion ``RmLegal_A`` checked the rounding
+mode of every operation and failed 120 times there. It now checks only the operations that round.
 
 The test was also run once on a scratch copy of the tree with wrong expected values (round to nearest
 ties away from zero, a shift amount of six bits, the wrong trap cause, the lowest thread winning a store
@@ -1595,11 +1588,9 @@ The tests read the Instruction set as follows:
   the store after it must not happen. After a stack or memory trap the test does not check the next
   instruction, because the document does not say when such a trap becomes known.
 
-The document leaves these cases open, and the tests print the outcome without judging it:
-
-* A branch to a PC that is not a multiple of 8 (``isa_open_branch`` above).
-* An instruction with both an illegal field and a register out of range. The RTL and the model both
-  trap with illegal instruction (``IMAD`` with ``b_imm`` set and ``rc`` = 40 at a count of 8).
+The document leaves one case open, and the tests print its outcome without judging it. An instruction
+with both an illegal field and a register out of range traps with illegal instruction in the RTL and the
+model (``IMAD`` with ``b_imm`` set and ``rc`` = 40 at a count of 8).
 
 Tininess after rounding changes no result, because no exception flags are kept, so no test can observe
 it.

@@ -105,13 +105,9 @@ TOP_TESTS += $(RELEASE_TESTS)
 $(foreach t,$(RELEASE_TESTS),$(eval ARGS_$(t) := --seed 91 +TEST=$(t)))
 $(foreach t,$(RELEASE_TESTS),$(eval COV_ARGS_$(t) := +verilator+seed+91 +TEST=$(t)))
 
-# Every instruction on edge operands, traps and divergence rules, checked against the instruction set.
-# Known issues: isa_rm_unused trips an FMA pipe assertion on rounding modes 5 to 7 of FMIN, FMAX and
-# FSETP, in isa_mem_error_split the model writes no line of a store that meets a memory error, and in
-# isa_open_branch the RTL and the model take a branch to a PC that is not a multiple of 8 differently.
+# Every instruction on edge operands, traps and divergence rules, checked against the instruction set
 ISA_TESTS := isa_edges isa_rm_unused isa_mem_error_split isa_open_branch
 TOP_TESTS += $(ISA_TESTS)
-TOP_KNOWN_ISSUES += isa_rm_unused isa_mem_error_split isa_open_branch
 $(foreach t,$(ISA_TESTS),$(eval ARGS_$(t) := --seed 101 +TEST=$(t)))
 
 # Print the worst latency of every injected partition from the logs of the last run

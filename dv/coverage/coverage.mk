@@ -46,7 +46,6 @@ COV_ARGS_isa_edges := +verilator+seed+101 +TEST=isa_edges
 COV_ARGS_isa_rm_unused := +verilator+seed+101 +TEST=isa_rm_unused
 COV_ARGS_isa_mem_error_split := +verilator+seed+101 +TEST=isa_mem_error_split
 COV_ARGS_isa_open_branch := +verilator+seed+101 +TEST=isa_open_branch
-COV_KNOWN_ISSUES += isa_rm_unused isa_mem_error_split isa_open_branch
 
 # The deep random seeds of CI run in the simulator only. Coverage runs two seeds of the same test with
 # fewer retires, to keep the coverage run short

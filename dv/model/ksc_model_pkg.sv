@@ -371,7 +371,7 @@ package ksc_model_pkg;
       this.part = part;
       this.slot = slot;
       this.launch_id = launch_id;
-      this.pc = pc;
+      this.pc = {pc[31:3], 3'b000};
       this.launch_mask = mask;
       this.active = mask;
       this.exited = '0;
@@ -509,6 +509,7 @@ package ksc_model_pkg;
       word_t       a;
       word_t       b;
       word_t       c;
+      lanes_t      bad_lanes;
       bit          is_shared;
       bit          is_load;
       bit          is_control;
@@ -543,8 +544,7 @@ package ksc_model_pkg;
 
       // Find decode-time traps
       cause = TRAP_NONE;
-      if (pc[2:0] != 3'd0) cause = TRAP_ILLEGAL;
-      else if (code.is_bad(pc)) cause = TRAP_FETCH_ERR;
+      if (code.is_bad(pc)) cause = TRAP_FETCH_ERR;
       else if (i.is_illegal()) cause = TRAP_ILLEGAL;
       else begin
         read_set = i.reads();
@@ -561,15 +561,21 @@ package ksc_model_pkg;
       exec = active & guard;
 
       // Check memory addresses
+      bad_lanes = '0;
       if (cause == TRAP_NONE && i.opcode inside {OP_LDG, OP_STG, OP_LDS, OP_STS}) begin
         is_shared = i.opcode inside {OP_LDS, OP_STS};
         for (int l = 0; l < WarpSize; l++)
           if (exec[l] && (regs[i.ra][l] + i.imm) % 4 != 0) cause = TRAP_MISALIGNED;
         if (cause == TRAP_NONE)
           for (int l = 0; l < WarpSize; l++)
-            if (exec[l] && mem.is_bad(is_shared, part, regs[i.ra][l] + i.imm))
+            if (exec[l] && mem.is_bad(is_shared, part, regs[i.ra][l] + i.imm)) begin
+              bad_lanes[l] = 1;
               cause = TRAP_MEM_ERR;
+            end
       end
+
+      // Lanes whose line answered with an error take no part in the access
+      exec &= ~bad_lanes;
 
       // Execute control flow
       if (cause == TRAP_NONE && is_control) begin
@@ -577,19 +583,19 @@ package ksc_model_pkg;
           OP_SSY: begin
             if (stack.size() >= StackDepth) cause = TRAP_STACK_OVF;
             else begin
-              stack.push_back('{ENTRY_RECONV, i.imm, active});
+              stack.push_back('{ENTRY_RECONV, {i.imm[31:3], 3'b000}, active});
               pc += 8;
             end
           end
           OP_BRA: begin
-            if (exec == active) pc = i.imm;
+            if (exec == active) pc = {i.imm[31:3], 3'b000};
             else if (exec == '0) pc += 8;
             else if (stack.size() >= StackDepth) cause = TRAP_STACK_OVF;
             else begin
               stack.push_back('{ENTRY_DIVERGE, pc + 8, active & ~exec});
               divergent_branches++;
               active = exec;
-              pc = i.imm;
+              pc = {i.imm[31:3], 3'b000};
             end
           end
           OP_SYNC: begin
@@ -611,8 +617,8 @@ package ksc_model_pkg;
         if (cause != TRAP_NONE) halted = 1;
       end
 
-      // Execute data instructions
-      if (cause == TRAP_NONE && !is_control) begin
+      // Execute data instructions, and the lines of a memory access that answered without error
+      if ((cause == TRAP_NONE || cause == TRAP_MEM_ERR) && !is_control) begin
         for (int l = 0; l < WarpSize; l++) begin
           values[l] = '0;
           pbits[l] = 0;

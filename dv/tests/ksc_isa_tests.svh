@@ -1601,13 +1601,15 @@ class ksc_isa_edges_test extends ksc_corner_test;
     expect_done(item, TRAP_MEM_ERR, k.base + 8 * at, "mem_error_half");
   endfunction
 
-  // Cases that the instruction set leaves open, where the RTL and the model differ
+  // Branch and SSY targets and start PCs with low bits set, which are ignored
   function void open_cases();
     ksc_kernel k;
     ksc_launch_item item;
     int branch;
+    int at;
+    string what;
 
-    // A branch to a PC that is not a multiple of 8
+    // Branch to a NOP four bytes below its target
     k = new_kernel("open_bra_unaligned");
     prologue(k);
     branch = k.add(ksc_asm::bra(0));
@@ -1616,7 +1618,135 @@ class ksc_isa_edges_test extends ksc_corner_test;
     void'(k.add(ksc_asm::exit_warp()));
     k.patch(branch, k.base + 8 * 6 + 4);
     item = place_launch(k, 0, 8);
-    expect_done(item, TRAP_ILLEGAL, k.base + 8 * 6 + 4, "open_bra_unaligned", 1);
+    expect_done(item, TRAP_NONE, 0, "open_bra_unaligned");
+
+    for (int low = 1; low < 8; low++) begin
+      // Take a uniform branch
+      what = $sformatf("open_bra_uniform_%0d", low);
+      k = new_kernel(what);
+      prologue(k);
+      branch = k.add(ksc_asm::bra(0));
+      mark(k, 1, 32'hE80);
+      void'(k.add(ksc_asm::exit_warp()));
+      k.patch(branch, k.here() + low);
+      mark(k, 0, 32'hE00);
+      void'(k.add(ksc_asm::exit_warp()));
+      item = place_launch(k, 0, 8);
+      expect_marks(item, 0, '1, 32'hE00, {what, " at the target"});
+      expect_marks(item, 1, '0, 32'hE80, {what, " after the branch"});
+      expect_done(item, TRAP_NONE, 0, what);
+
+      // Skip a branch whose guard is false everywhere
+      what = $sformatf("open_bra_not_taken_%0d", low);
+      k = new_kernel(what);
+      prologue(k);
+      void'(k.add(ksc_asm::isetpi(1, 1, 0, CMP_LT)));
+      branch = k.add(ksc_asm::guard(ksc_asm::bra(0), 1));
+      mark(k, 1, 32'hE80);
+      void'(k.add(ksc_asm::exit_warp()));
+      k.patch(branch, k.here() + low);
+      mark(k, 0, 32'hE00);
+      void'(k.add(ksc_asm::exit_warp()));
+      item = place_launch(k, 0, 8);
+      expect_marks(item, 0, '0, 32'hE00, {what, " at the target"});
+      expect_marks(item, 1, '1, 32'hE80, {what, " after the branch"});
+      expect_done(item, TRAP_NONE, 0, what);
+
+      // Split the warp, the low half at the target
+      what = $sformatf("open_bra_divergent_%0d", low);
+      k = new_kernel(what);
+      prologue(k);
+      void'(k.add(ksc_asm::isetpi(1, 1, 16, CMP_LT)));
+      branch = k.add(ksc_asm::guard(ksc_asm::bra(0), 1));
+      mark(k, 1, 32'hE80);
+      void'(k.add(ksc_asm::exit_warp()));
+      k.patch(branch, k.here() + low);
+      mark(k, 0, 32'hE00);
+      void'(k.add(ksc_asm::exit_warp()));
+      item = place_launch(k, 0, 8);
+      expect_marks(item, 0, 32'h0000_FFFF, 32'hE00, {what, " at the target"});
+      expect_marks(item, 1, 32'hFFFF_0000, 32'hE80, {what, " after the branch"});
+      expect_done(item, TRAP_NONE, 0, what);
+
+      // Reconverge a split warp at an SSY target
+      what = $sformatf("open_ssy_divergent_%0d", low);
+      k = new_kernel(what);
+      prologue(k);
+      void'(k.add(ksc_asm::isetpi(1, 1, 16, CMP_LT)));
+      at = k.add(ksc_asm::ssy(0));
+      branch = k.add(ksc_asm::guard(ksc_asm::bra(0), 1));
+      mark(k, 1, 32'hE80);
+      void'(k.add(ksc_asm::sync()));
+      k.patch(branch, k.here());
+      mark(k, 0, 32'hE00);
+      void'(k.add(ksc_asm::sync()));
+      k.patch(at, k.here() + low);
+      mark(k, 2, 32'hF00);
+      void'(k.add(ksc_asm::exit_warp()));
+      item = place_launch(k, 0, 8);
+      expect_marks(item, 0, 32'h0000_FFFF, 32'hE00, {what, " taken path"});
+      expect_marks(item, 1, 32'hFFFF_0000, 32'hE80, {what, " other path"});
+      expect_marks(item, 2, '1, 32'hF00, {what, " at the reconvergence point"});
+      expect_done(item, TRAP_NONE, 0, what);
+
+      // Pop a uniform SSY entry
+      what = $sformatf("open_ssy_uniform_%0d", low);
+      k = new_kernel(what);
+      prologue(k);
+      at = k.add(ksc_asm::ssy(0));
+      void'(k.add(ksc_asm::sync()));
+      mark(k, 1, 32'hE80);
+      void'(k.add(ksc_asm::exit_warp()));
+      k.patch(at, k.here() + low);
+      mark(k, 0, 32'hE00);
+      void'(k.add(ksc_asm::exit_warp()));
+      item = place_launch(k, 0, 8);
+      expect_marks(item, 0, '1, 32'hE00, {what, " at the reconvergence point"});
+      expect_marks(item, 1, '0, 32'hE80, {what, " after the SYNC"});
+      expect_done(item, TRAP_NONE, 0, what);
+
+      // Trap at the target of a uniform branch, a split branch and an SSY
+      for (int n = 0; n < 4; n++) begin
+        what = $sformatf("open_trap_%0d_%0d", n, low);
+        k = new_kernel(what);
+        prologue(k);
+        void'(k.add(ksc_asm::isetpi(1, 1, 16, CMP_LT)));
+        case (n)
+          0, 1: branch = k.add(ksc_asm::bra(0));
+          2: branch = k.add(ksc_asm::guard(ksc_asm::bra(0), 1));
+          default: begin
+            branch = k.add(ksc_asm::ssy(0));
+            void'(k.add(ksc_asm::sync()));
+          end
+        endcase
+        void'(k.add(ksc_asm::exit_warp()));
+        k.patch(branch, k.here() + low);
+        if (n == 1) at = k.add(ksc_asm::ldg(5, 2, 1));
+        else at = k.add(ksc_asm::encode(opcode_e'(6'h1E), 4, 1, 1));
+        void'(k.add(ksc_asm::exit_warp()));
+        item = place_launch(k, 0, 8);
+        expect_done(item, n == 1 ? TRAP_MISALIGNED : TRAP_ILLEGAL, k.base + 8 * at, what);
+      end
+
+      // Start a warp four bytes into its first instruction
+      what = $sformatf("open_start_%0d", low);
+      k = new_kernel(what);
+      prologue(k);
+      mark(k, 0, 32'hE00);
+      void'(k.add(ksc_asm::exit_warp()));
+      item = place_launch(k, 0, 8);
+      item.launch.pc = k.base + low;
+      expect_marks(item, 0, '1, 32'hE00, {what, " after the start"});
+      expect_done(item, TRAP_NONE, 0, what);
+
+      what = $sformatf("open_start_trap_%0d", low);
+      k = new_kernel(what);
+      at = k.add(ksc_asm::encode(opcode_e'(6'h1E), 4, 1, 1));
+      void'(k.add(ksc_asm::exit_warp()));
+      item = place_launch(k, 0, 8);
+      item.launch.pc = k.base + low;
+      expect_done(item, TRAP_ILLEGAL, k.base + 8 * at, what);
+    end
   endfunction
 
   // Registers and predicates are zero at the start, even in a slot that ran a warp before. A BAR
@@ -1871,11 +2001,10 @@ class ksc_isa_edges_test extends ksc_corner_test;
       $display(
           "[test] %s: %0d model results differ from the instruction set", g, model_by_group[g]
       );
-    if (mode == "isa_open_branch") verdict = "OPEN";
-    else verdict = rtl_wrong == 0 && model_wrong == 0 ? "MATCH" : "MISMATCH";
+    verdict = rtl_wrong == 0 && model_wrong == 0 ? "MATCH" : "MISMATCH";
     $display("ISA_EDGES test=%s words=%0d completions=%0d rtl_wrong=%0d model_wrong=%0d result=%s",
              name, word_checks, done_checked, rtl_wrong, model_wrong, verdict);
-    if (mode != "isa_open_branch" && (word_checks == 0 || done_checked == 0))
+    if (word_checks == 0 || done_checked == 0)
       env.sb.fail("no instruction-set check ran");
     if (rtl_wrong > 0)
       env.sb.fail($sformatf("%0d results of the RTL differ from the instruction set", rtl_wrong));

@@ -405,7 +405,8 @@ FP32 arithmetic
 ---------------
 
 FP32 follows IEEE 754 binary32. Subnormal inputs and results are kept, never flushed. Tininess is detected
-after rounding. The sign of an exact zero sum is positive in every mode but RDN, where it is negative. Every
+after rounding. An exact zero sum of two terms of opposite sign is +0 in every mode but RDN,
+where it is -0, and a sum of two zeros of the same sign keeps that sign. Every
 NaN result is the canonical quiet NaN ``0x7FC00000``, whatever the inputs. ``FMIN`` and ``FMAX`` return the
 other operand when exactly one operand is a NaN (quiet or signaling), the canonical NaN when both are, and
 order -0 below +0. No exception flags are kept.
@@ -496,3 +497,7 @@ the cause and PC of the oldest of them in issue order.
      - 9
      - an instruction that read a double-bit ECC error, a predicate with bad parity, or a row outside its
        partition's region
+
+Illegal instruction and register range are raised at decode, whatever the guard, so an instruction whose
+guard is false on every thread still traps. An instruction that is both illegal and names a register out
+of range traps with cause illegal instruction.

@@ -1576,21 +1576,11 @@ seeing the new value, a ``BAR`` with a false guard passing early, the guard igno
 register count 13 allowing R13, the younger trap reported and an overflow at a uniform branch), and
 every one failed. The copy was not kept.
 
-The tests read the Instruction set as follows:
-
-* A register out of range and an illegal field trap even when the guard is false in every thread,
-  because the document gives no exception for an empty execution mask. The RTL and the model agree.
-* The sign of an exact zero sum follows IEEE 754: a sum of two zeros of the same sign keeps that sign in
-  every mode, so (-0) + (-0) is -0 in RNE. Read word for word, the section FP32 arithmetic makes every
-  exact zero sum positive outside RDN. The RTL and the model follow IEEE 754, and the literal reading
-  would differ from both in 99 results of ``isa_edges``.
-* A decode trap (illegal instruction, register range) is known before the next instruction issues, so
-  the store after it must not happen. After a stack or memory trap the test does not check the next
-  instruction, because the document does not say when such a trap becomes known.
-
-The document leaves one case open, and the tests print its outcome without judging it. An instruction
-with both an illegal field and a register out of range traps with illegal instruction in the RTL and the
-model (``IMAD`` with ``b_imm`` set and ``rc`` = 40 at a count of 8).
+The tests follow the Instruction set's rules for decode traps (raised whatever the guard, illegal
+instruction ahead of register range) and for the sign of an exact zero sum (a sum of two zeros of the
+same sign keeps that sign). A decode trap is known before the next instruction issues, so the store after
+it must not happen. After a stack or memory trap the test does not check the next instruction, because
+the document does not say when such a trap becomes known.
 
 Tininess after rounding changes no result, because no exception flags are kept, so no test can observe
 it.

@@ -126,8 +126,9 @@ and `WINDOW` registers wherever a test reads them.
 | Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 261 to 265 slots per window, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
 | Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.880 (0.906 once all 24 warps run) | `make test-top-throughput` |
 | Scrub loss on that mix | at most 2% | -0.13%, within noise (0.8796 without scrubbing, 0.8808 with it) | `make test-top-scrub_loss` |
-| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, slack reclaim, kills with memory instructions queued, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | 40 of 40 CI seeds pass at 40,000 retires (2,120,980 retires, every seed holding 64 tags at once, 38 reaching a stack of 16, 123 kills and halts that met memory instructions, longest issue-to-retire lag 10 windows). The same 40 seeds pass at 100,000 retires (4,164,532 retires, every seed reaching a stack of 16 and 64 tags, each of the 32 seeds with events meeting memory instructions at a kill or halt). Seeds 101 to 116 pass at 100,000 retires (1,683,924 retires), and seeds 201 to 208 with every partition at the top level and slack reclaim on (852,947 retires) | `make test-top`, `make regress SEEDS=40`, `make regress SEED_FIRST=101 SEEDS=16`, `make regress SEED_FIRST=201 SEEDS=8 REGRESS_ARGS="+LEVEL=3 +SLACK=1"` |
+| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, slack reclaim, kills with memory instructions queued, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | 40 of 40 CI seeds pass at 40,000 retires (2,120,980 retires, every seed holding 64 tags at once, 38 reaching a stack of 16, 123 kills and halts that met memory instructions, longest issue-to-retire lag 10 windows). The same 40 seeds pass at 100,000 retires (4,164,532 retires, every seed reaching a stack of 16 and 64 tags, each of the 32 seeds with events meeting memory instructions at a kill or halt). Seeds 101 to 116 pass at 100,000 retires (1,683,924 retires), seeds 201 to 208 with every partition at the top level and slack reclaim on (852,947 retires), seeds 301 to 306 with 12 more events and core resets (610,361 retires) and seeds 401 to 406 with longer kernels (601,633 retires) | `make test-top`, `make regress SEEDS=40`, `make regress SEED_FIRST=101 SEEDS=16`, `make regress SEED_FIRST=201 SEEDS=8 REGRESS_ARGS="+LEVEL=3 +SLACK=1"`, `make regress SEED_FIRST=301 SEEDS=6 REGRESS_ARGS="+EXTRA_EVENTS=12 +CORE_RESET=1"`, `make regress SEED_FIRST=401 SEEDS=6 REGRESS_ARGS="+BODY_MIN=40 +BODY_MAX=120"` |
 | Requests that meet on one address or resource (Interface, Where requests meet): two threads of one store on one word, two partitions on one line, a load behind a store of its warp, a scrub write-back against a load write to the row, two injections into one word back to back, a kill against a taken response, a relaunch behind a held completion, completions of two partitions | the outcome that the Interface document gives | each outcome met at every cycle offset tried, against the reference model | `make test-top-meet_store_word`, `make test-top-meet_store_load`, `make test-top-meet_part_line`, `make test-top-meet_scrub_write`, `make test-top-meet_inject_pair`, `make test-top-meet_kill_response`, `make test-top-meet_slot_relaunch`, `make test-top-meet_done_order` |
+| Every instruction on edge operands (overflow, shifts of 32 and more, immediates, FP32 specials in every rounding mode, conversions), every decode trap, memory wrap, misalignment and a store split over a good and an erroring line, branch and reconvergence targets and start PCs with low bits set, divergence limits, with expected values written from the Instruction set alone | every result as the Instruction set gives it | every result as given, in the RTL and in the reference model (78,274 words and 187 completions in `isa_edges`) | `make test-top-isa_edges`, `make test-top-isa_rm_unused`, `make test-top-isa_mem_error_split`, `make test-top-isa_open_branch` |
 | Each reset alone and in mid-traffic, and a kill, with an access on every input port in the first cycle in which it accepts again; every register and address of the APB map | no transfer taken in reset, the first access after it taken, every register as the register map gives it | all met (three resets, two kills, all 1,024 word addresses) | `make test-top-release_reset`, `make test-top-release_kill`, `make test-top-release_apb` |
 | Register file visited by the scrubber | every 65,536 cycles | 71 of 71 latent errors spread over all banks found and corrected once within 32,970 cycles | `make test-top-scrub_visit` |
 | Verified double-bit injection to status and `irq_o`, with the injected bank read in every cycle, at every phase of the reserved slot | 16 cycles | 10 cycles, 14 behind two queued injections | `make test-top-inject_load` |
@@ -186,7 +187,7 @@ This is the project's one list of known issues. Each line gives the issue and it
   layout estimates of the writeback arbiter, the scheduler, the slot manager and fetch alone meet by only
   6.1, 3.2, 7.4 and 6.8 ps, and that of the INT32 pipe misses by 5.0 ps (`make synth-unit`). After layout
   each of these meets with 112 ps or more.
-- CI time: `make test-top` takes about 3,300 s of simulator processor time (112 tests, most of it the 40
+- CI time: `make test-top` takes about 3,300 s of simulator processor time (116 tests, most of it the 40
   deep random seeds at 80 to 110 s each), so `.ci/run` cannot finish in about half an hour on two cores.
   The simulator keeps no compiled build for a testbench with a DPI import, so each test compiles the core
   again (about 3 s), and its Verilator-compatible mode gives other stimulus and reports no assertion

@@ -1091,15 +1091,32 @@ run, in boxes of 20 um unless a size is named, on one core:
      - 24.1
      - 2.5
      - 20
+   * - ``ksc_writeback``
+     - 100
+     - 962
+     - 0
+     - 78.9
+     - 3.2
+     - 20
+   * - ``ksc_rf_ctrl``
+     - 49
+     - 503
+     - 0
+     - 18.7
+     - not measured
+     - 20
 
 ``ksc_mem_table`` was checked on two threads (``PNR_CORES=2``) in the final form of the script, with a box
 of its own around each place (650 boxes).
 
 On ``ksc_scheduler`` an earlier form of the script, with boxes of 40 um, found 205 markers and none of them
-again. The check has not been run to its end on ``ksc_writeback`` (100 boxes, stopped after 7 for lack
-of time), ``ksc_fetch`` (256 boxes) and ``ksc_collector`` (225 boxes), nor on the layouts of
-``ksc_mem_coalescer``, ``ksc_mem_ldbuf``, ``ksc_rf_bank`` and ``ksc_rf_ctrl`` of this release. On the
-earlier layout of ``ksc_rf_bank`` it found 75 markers in boxes of 40 um and none of them again.
+again. The check has not been run to its end on ``ksc_fetch`` (256 boxes, stopped after 101 for lack
+of time) and ``ksc_collector``, nor on the layouts of ``ksc_mem_coalescer``, ``ksc_mem_ldbuf`` and
+``ksc_rf_bank`` of this release. On ``ksc_collector`` the 225 boxes found 3,389 markers on two threads,
+every one of them within 0.1 um of a line 2 um beyond a tile edge. Their check again (2,693 boxes) was
+stopped after 42, because it ran at about 6 boxes a minute and would have taken about seven hours, so no
+marker of ``ksc_collector`` has been confirmed or cleared. On the earlier layout of ``ksc_rf_bank`` it
+found 75 markers in boxes of 40 um and none of them again.
 
 On ``ksc_mem_tracker`` (81 boxes, 689 markers, 29.6 minutes) and ``ksc_mem_queue`` (100 boxes, 833 markers,
 49.6 minutes) the check ran in the form that checked the markers of one tile again in one shared box, and

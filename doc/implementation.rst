@@ -1210,12 +1210,12 @@ Not run
 The following steps of a release have not been run or did not finish:
 
 - layouts of ``ksc_mem_pipe`` and ``ksc_regfile`` as a whole (above);
-- OpenROAD's design-rule check on the layouts of ``ksc_mem_coalescer``, ``ksc_mem_ldbuf``, ``ksc_rf_bank``
-  and ``ksc_rf_ctrl``, and in its final form on ``ksc_mem_tracker`` and ``ksc_mem_queue``, whose 8 and 13
-  confirmed markers stay open;
+- OpenROAD's design-rule check on the layouts of ``ksc_mem_coalescer``, ``ksc_mem_ldbuf`` and
+  ``ksc_rf_bank``, to its end on ``ksc_fetch`` and ``ksc_collector``, and in its final form on
+  ``ksc_mem_tracker`` and ``ksc_mem_queue``, whose 8 and 13 confirmed markers stay open (Design rules by
+  the other checkers);
 - KLayout's design-rule deck to its end on any unit, because its latch-up rule does not end, and the deck
-  without ACTIVE on any unit but ``ksc_safety``, and OpenROAD's check on ``ksc_writeback``, ``ksc_fetch``
-  and ``ksc_collector`` (Design rules by the other checkers);
+  without ACTIVE on any unit but ``ksc_safety``;
 - layout of the whole core, whose global placement ran out of memory in an earlier trial (604 um square
   floorplan, 87 macros, stopped at a peak of 7.4 GB), and so recovery and removal of the reset after a
   clock tree of the core;

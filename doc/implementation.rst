@@ -1019,8 +1019,8 @@ routing by the stand-in took 51 minutes, from 8,673 violations to none.
 Design rules by the other checkers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-OpenROAD's check (``make pnr-drc-openroad PNR_DESIGN=<unit> PNR_CORES=1``) has confirmed no violation on
-the six layouts in the table below. Every marker of its boxes lay within 0.1 um of a line 2 um beyond a
+OpenROAD's check (``make pnr-drc-openroad PNR_DESIGN=<unit>``) has confirmed no violation on the
+layouts in the table below. Every marker of its boxes lay within 0.1 um of a line 2 um beyond a
 tile edge, where the check cuts wires. The flow's own check (``7_drc.rpt``) also reports none on these
 layouts. Except on ``ksc_safety``, the second check of these runs gathered the markers of one tile into one
 box. That found 9 markers again on ``ksc_fma_pipe``, at three places, and 27 on ``ksc_slot_manager``, at 21
@@ -1029,7 +1029,9 @@ there. An inspection of the GDS at the first place of ``ksc_fma_pipe`` showed th
 running unbroken across the 8 nm gap that the marker reports. That inspection is not a check, and no target
 repeats it. A box that holds another runs every tile that the smaller one runs, so the units where the
 gathered boxes found nothing have nothing in boxes of their own either. The table gives the figures of each
-run, in boxes of 20 um unless a size is named, on one core:
+run, in boxes of 20 um unless a size is named. The first six rows ran on one core (``PNR_CORES=1``), and
+``ksc_mem_table`` and the last six rows on two threads (``PNR_CORES=2``) while other layouts shared the
+machine, so their times are longer than the check alone would take:
 
 .. list-table::
    :header-rows: 1
@@ -1105,26 +1107,67 @@ run, in boxes of 20 um unless a size is named, on one core:
      - 18.7
      - not measured
      - 20
+   * - ``ksc_rf_bank``
+     - 49
+     - 236
+     - 0
+     - 6.9
+     - 1.5
+     - 20
+   * - ``ksc_mem_ldbuf``
+     - 64
+     - 199
+     - 0
+     - 6.9
+     - 1.8
+     - 20
+   * - ``ksc_mem_coalescer``
+     - 81
+     - 1,245
+     - 0
+     - 80.9
+     - 3.2
+     - 20
+   * - ``ksc_mem_tracker``
+     - 81
+     - 689
+     - 0
+     - 50.8
+     - 2.9
+     - 20
+   * - ``ksc_fetch``
+     - 256
+     - 951
+     - 0
+     - 106.1
+     - 3.4
+     - 20
+   * - ``ksc_mem_queue``
+     - 100
+     - 833
+     - 0
+     - 75.7
+     - 3.3
+     - 20
 
 ``ksc_mem_table`` was checked on two threads (``PNR_CORES=2``) in the final form of the script, with a box
 of its own around each place (650 boxes).
 
+The layouts of the last six rows were made again from the final RTL for these runs
+(``make pnr-unit``), and each gave the same slacks as its row in Results, Layout. Every one of their
+4,153 markers lies within 42 nm of a line 2 um beyond a tile edge, measured from the coordinates of the
+reports with tiles of 7 routing cells (3.99 um) from the die origin. No GDS was inspected for these runs.
+
 On ``ksc_scheduler`` an earlier form of the script, with boxes of 40 um, found 205 markers and none of them
-again. The check has not been run to its end on ``ksc_fetch`` (256 boxes, stopped after 101 for lack
-of time) and ``ksc_collector``, nor on the layouts of ``ksc_mem_coalescer``, ``ksc_mem_ldbuf`` and
-``ksc_rf_bank`` of this release. On ``ksc_collector`` the 225 boxes found 3,389 markers on two threads,
+again. The check has not been run to its end on ``ksc_collector``. Its 225 boxes found 3,389 markers on two threads,
 every one of them within 0.1 um of a line 2 um beyond a tile edge. Their check again (2,693 boxes) was
 stopped after 42, because it ran at about 6 boxes a minute and would have taken about seven hours, so no
-marker of ``ksc_collector`` has been confirmed or cleared. On the earlier layout of ``ksc_rf_bank`` it
-found 75 markers in boxes of 40 um and none of them again.
+marker of ``ksc_collector`` has been confirmed or cleared.
 
-On ``ksc_mem_tracker`` (81 boxes, 689 markers, 29.6 minutes) and ``ksc_mem_queue`` (100 boxes, 833 markers,
-49.6 minutes) the check ran in the form that checked the markers of one tile again in one shared box, and
-that box confirmed 8 and 13 markers of M1 to M3 spacing, corner spacing and end-of-line keep-out. Each lies
-within 22 nm of a line about 2 um inside a tile edge, where the check cuts wires, a box of 1 um around each
-place finds none of them, and an inspection of the GDS at one place showed the reported gap covered by a
-wire of the same net, which is not a check. The flow's final check reports none. They have not been checked
-again with the final form of the script, so they remain open.
+On ``ksc_mem_tracker`` and ``ksc_mem_queue`` an earlier form of the check, which checked the markers of
+one tile again in one shared box, confirmed 8 and 13 markers of M1 to M3 spacing, corner spacing and
+end-of-line keep-out near the lines where its tiles cut wires. The final form, in the table above, found
+the same 689 and 833 markers in its first pass and none of them again in boxes of their own.
 
 The platform's KLayout deck has not run to its end on any unit. Its latch-up rule ``ACTIVE.LUP.1`` sizes
 the active area of every transistor by 30 um and merges the result, and on a small die each of these
@@ -1210,10 +1253,8 @@ Not run
 The following steps of a release have not been run or did not finish:
 
 - layouts of ``ksc_mem_pipe`` and ``ksc_regfile`` as a whole (above);
-- OpenROAD's design-rule check on the layouts of ``ksc_mem_coalescer``, ``ksc_mem_ldbuf`` and
-  ``ksc_rf_bank``, to its end on ``ksc_fetch`` and ``ksc_collector``, and in its final form on
-  ``ksc_mem_tracker`` and ``ksc_mem_queue``, whose 8 and 13 confirmed markers stay open (Design rules by
-  the other checkers);
+- OpenROAD's design-rule check to its end on ``ksc_collector`` and on ``ksc_scheduler`` in its final form
+  (Design rules by the other checkers);
 - KLayout's design-rule deck to its end on any unit, because its latch-up rule does not end, and the deck
   without ACTIVE on any unit but ``ksc_safety``;
 - layout of the whole core, whose global placement ran out of memory in an earlier trial (604 um square

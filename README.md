@@ -173,15 +173,12 @@ This is the project's one list of known issues. Each line gives the issue and it
   run side by side for less than 44 nm (`M4.S.5`, `M5.S.5`) and 14 wire ends near power-grid via pads,
   which the deck counts but the technology rules that the router follows do not hold, and the rest lie
   inside the PDK's cells and via arrays (`make pnr-drc-klayout PNR_DRC_LEAVE_OUT=11/0`,
-  Implementation, Design rules by the other checkers). OpenROAD's check found no violation again in its own box on nine units
-  (`make pnr-drc-openroad`). On `ksc_mem_tracker` and `ksc_mem_queue` an intermediate form of the check,
-  which checked the markers of one tile again in one shared box, confirmed 8 and 13 markers of M1 to M3
-  spacing within 22 nm of the lines where its tiles cut wires. A box of 1 um around each finds none of them
-  and the flow's final check reports none, but they have not been checked again with the final script, so
-  they stay open. The check has not run to its end on `ksc_fetch` (101 of 256 boxes) and `ksc_collector` (3,389 markers,
-  all within 0.1 um of a line beyond a tile edge, none checked again in its own box: that would take about
-  seven hours), and has not run on `ksc_mem_coalescer`, `ksc_mem_ldbuf` and `ksc_rf_bank`; these rely on
-  the flow's final check alone.
+  Implementation, Design rules by the other checkers). OpenROAD's check found no violation again in its own box on 15 of the
+  17 laid-out designs (`make pnr-drc-openroad`), the earlier markers of `ksc_mem_tracker` and
+  `ksc_mem_queue` included. On `ksc_scheduler` only an earlier form of the check ran (205 markers, none
+  found again), and on `ksc_collector` it has not run to its end (3,389 markers, all within 0.1 um of a
+  line beyond a tile edge, none checked again in its own box: that would take about seven hours), so
+  `ksc_collector` relies on the flow's final check alone.
 - Timing margins: `make synth` of the whole core meets 2.5 ns with 122.3 ps, but the memory pipe alone
   misses by 47.0 ps from the load-write sender's pick to `pick_tag_q` (`make synth-unit UNIT=ksc_mem_pipe`),
   a path that met with 20.1 ps before an unrelated change to the coalescer, so synthesis places it either

@@ -1,6 +1,45 @@
 Interface
 =========
 
+Sub-cores
+---------
+
+``ksc_core`` has one parameter, ``SubCores`` (1 or 2, default 2). A sub-core is everything that issues
+and executes: a slot manager with 32 warp slots, fetch and decode, scoreboard, scheduler, a 64 KB register
+file, the operand collector, the INT32 and FMA pipes, the divergence unit and the writeback arbiter. The
+memory pipe, the safety manager and the APB registers are shared. With two sub-cores a launch distributor
+sits ahead of the two slot managers and a completion merge behind them. With ``SubCores`` = 1 there is no
+distributor and no merge, and the core behaves as the single sub-core does, port for port except for the
+widened fields of the table below (the new fields are then 0).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - With two sub-cores
+   * - Warp slots, register file, barriers
+     - per sub-core. Slot owners are set per sub-core (``SLOT_OWNER0`` to ``SLOT_OWNER3``). A partition's
+       register region applies in both register files alike, and a warp's registers are in the register file
+       of its own sub-core.
+   * - Launch port
+     - one port, through the launch distributor (Launch distribution)
+   * - Completion port
+     - one port. ``done_o.subcore`` gives the sub-core of the warp slot ``done_o.slot``
+   * - I-cache port
+     - one port per sub-core, each with its own 64 tags: ``icache_*[s]`` serves sub-core s
+   * - Issue, budgets, windows, rank
+     - per sub-core. The two schedulers start their window counters together at reset, so window numbers
+       agree. A partition's level, budget and slack-reclaim setting apply to each sub-core alike: a budget
+       of 256 allows 256 issues per window in each sub-core.
+   * - Memory port, tags and quotas
+     - shared (Memory). A partition's ``TAG_QUOTA`` bounds the tags it holds for both sub-cores together
+   * - Partition state, faults, APB
+     - shared. A fatal fault in either sub-core halts the partition in both, and a kill or halt flushes it
+       in both sub-cores, the distributor and the memory pipe
+   * - Retire trace
+     - four lanes per sub-core: ``retire_o[s][lane]``
+
 Clock and reset
 ---------------
 
@@ -44,7 +83,8 @@ with the core may tie both idle inputs high.
 Ports
 -----
 
-The struct and enum types named in the table are defined in ``rtl/pkg/ksc_pkg.sv``.
+The struct and enum types named in the table are defined in ``rtl/pkg/ksc_pkg.sv``. S is ``SubCores``, and
+an array of S ports is indexed by the sub-core.
 
 .. list-table::
    :header-rows: 1
@@ -82,38 +122,38 @@ The struct and enum types named in the table are defined in ``rtl/pkg/ksc_pkg.sv
    * - ``done_o``
      - out
      - ``done_t``
-     - launch ID, partition, warp slot, status, trap cause, PC of the trapping instruction
+     - launch ID, partition, sub-core and warp slot, status, trap cause, PC of the trapping instruction
    * - ``done_ready_i``
      - in
      - 1
      - the distributor takes the completion
    * - ``icache_req_valid_o``
      - out
-     - 1
+     - S
      - instruction fetch request
    * - ``icache_req_o``
      - out
-     - ``icache_req_t``
+     - S x ``icache_req_t``
      - 16-byte aligned address and 6-bit tag
    * - ``icache_req_ready_i``
      - in
-     - 1
+     - S
      - the I-cache takes the request
    * - ``icache_rsp_valid_i``
      - in
-     - 1
+     - S
      - fetch response
    * - ``icache_rsp_i``
      - in
-     - ``icache_rsp_t``
+     - S x ``icache_rsp_t``
      - tag, 128 data bits (the instruction at the lower address in bits 63:0), error
    * - ``icache_rsp_ready_o``
      - out
-     - 1
+     - S
      - the core takes the response
    * - ``icache_idle_i``
      - in
-     - 1
+     - S
      - the I-cache holds no request of this core
    * - ``mem_req_valid_o``
      - out
@@ -152,15 +192,15 @@ The struct and enum types named in the table are defined in ``rtl/pkg/ksc_pkg.sv
    * - ``fault_status_o``
      - out
      - 4 x ``part_status_t``
-     - per partition: state, halted, class of the first fatal fault
+     - per partition: state, halted, class of the first fatal fault and the sub-core it came from
    * - ``irq_o``
      - out
      - 4
      - level interrupt per partition
    * - ``retire_o``
      - out
-     - 4 x ``retire_t``
-     - retire trace, one lane each for INT, FMA, memory, control and traps
+     - S x 4 x ``retire_t``
+     - retire trace of each sub-core, one lane each for INT, FMA, memory, control and traps
 
 Handshakes
 ----------
@@ -213,6 +253,39 @@ A warp slot and a launch-queue entry stay taken until their completion has been 
 wait in the core for as long as ``done_ready_i`` is low and are never lost. Completions leave in the order
 in which the warps finished. The order between partitions is free.
 
+Launch distribution
+~~~~~~~~~~~~~~~~~~~
+
+With two sub-cores every launch enters the distributor, which holds a two-entry queue per partition and
+places each CTA whole on one sub-core, because barriers are per sub-core. ``launch_ready_o[p]`` is then
+high when, in the cycle before, partition p was RUNNING, or DRAINING while it still held a warp or a launch
+anywhere in the core, the region clear of both sub-cores had finished, the distributor's queue of p had room
+and both init sweeps had finished. It depends on no sub-core's launch queue.
+
+The head of a partition's queue is placed as follows:
+
+* A launch whose CTA index has a CTA in progress in the partition follows that CTA to its sub-core. A CTA is
+  in progress from the placement of its first warp until as many of its warps as its first warp's
+  ``cta_warps`` have left the distributor, or until the partition is killed or halted.
+* Otherwise the launch is the first warp of a new CTA. A sub-core can take the CTA when the partition owns
+  at least ``cta_warps`` of its slots. Of the sub-cores that can, the one with more free slots of the
+  partition is chosen, sub-core 0 on a tie. The free slots of a partition in a sub-core are its owned slots
+  that hold no warp and no completion, less the launches of the partition in that sub-core's launch queue
+  and less the warps still to come of its CTAs in progress there.
+* A first warp that no sub-core can take completes REJECTED from the distributor, with ``subcore`` 0,
+  ``slot`` 0, cause TRAP_NONE and PC 0.
+
+A placed launch moves to the launch queue of its sub-core once that queue has room, and each sub-core takes
+one launch per cycle, from the partitions in rotation. So launches of one partition enter the sub-cores in
+the order in which they were accepted, and a launch waiting for room blocks the later launches of its own
+partition only. Every other check of a launch (register count, thread mask, ``cta_warps`` of 0, region
+size, a drain) is made by the slot manager of its sub-core, as with one sub-core. A kill or halt completes
+every launch in the partition's distributor queue KILLED, with ``subcore`` 0 and ``slot`` 0.
+
+The completions of sub-core 0, sub-core 1 and the distributor are merged in rotation onto ``done_o``. Those
+of one sub-core leave in the order in which its warps finished. The order between the sub-cores and the
+distributor is free. A distributor queue entry stays taken until its completion has been accepted.
+
 Instruction fetch
 ~~~~~~~~~~~~~~~~~
 
@@ -232,9 +305,18 @@ memory error, and the load data of that response is not written. A response whos
 accepted, dropped and reported in ``UNOWNED``.
 
 The memory must perform requests to the same address in the order in which it accepted them. Requests of one
-partition leave in the order of issue of their instructions, and the lines of one instruction in ascending
-order of their lowest lane. There is no ordering between partitions. A partition holds at most its
-``TAG_QUOTA`` of the 64 tags.
+partition from one sub-core leave in the order of issue of their instructions, and the lines of one
+instruction in ascending order of their lowest lane. There is no ordering between partitions, nor between
+the two sub-cores. A partition holds at most its ``TAG_QUOTA`` of the 64 tags, for both sub-cores together.
+
+With two sub-cores the memory pipe has an instruction queue and a credit for each pair of sub-core and
+partition, and takes one warp instruction every two cycles from all eight queues together. Of the queues
+whose partition's coalescing context is free, the one whose best instruction is in budget ranks above one
+holding only reclaimed instructions, then the partition that ranks higher in its own sub-core's rank wins,
+and a remaining tie between the two sub-cores goes to the sub-core that did not win the last such tie. Each
+tag records its sub-core. Load data is written to the register banks of the tag's sub-core, and the two
+sub-cores' load writes leave the load-data buffer in the same cycle, so a bank conflict in one sub-core
+never holds the other's. A kill or halt returns the partition's credits in both sub-cores.
 
 The core accepts one response in every cycle. ``mem_rsp_ready_o`` is high in every cycle from the one in
 which the memory pipe leaves reset, and depends on nothing else. Every response is taken into a load-data
@@ -278,6 +360,9 @@ trapped. The trace has no handshake.
 Lane 0 carries INT pipe results, lane 1 FMA pipe results, lane 2 loads and stores, and lane 3 control
 instructions and the traps that decode raises (illegal instruction, register range, fetch error). Instructions
 of one warp may retire out of order across lanes. Use ``seq`` to put them back in order.
+
+With two sub-cores each retire lane set carries the instructions of its own sub-core, and ``slot`` is a
+slot of that sub-core.
 
 Fault reports
 -------------
@@ -371,6 +456,17 @@ Where requests meet
        outstanding
    * - Completions of two partitions
      - leave in the order the warps finished. The order between partitions is free
+   * - Completions of two sub-cores, or of a sub-core and the distributor
+     - merged in rotation. The order between them is free
+   * - Heads of two partitions' distributor queues placed on one sub-core
+     - the sub-core takes one launch per cycle, the partitions in rotation
+   * - Memory instructions of one partition from both sub-cores
+     - the arbiter rule of Memory decides. Each sub-core's instructions keep their issue order, and the
+       order between the sub-cores is free
+   * - Load data for both sub-cores in one cycle
+     - both are written in that cycle, each in its own sub-core's banks
+   * - A kill while launches wait in the distributor
+     - each completes KILLED from the distributor
 
 Registers
 ---------

@@ -54,8 +54,9 @@ Global registers
    * - 0x004
      - ``STATUS``
      - RO
-     - 0
-     - [0] ``init_done``: the register init sweep has finished
+     - 0, [1] as below
+     - [0] ``init_done``: the register init sweep of every sub-core has finished, [1] ``subcore1``: 1
+       when the core has two sub-cores
    * - 0x008
      - ``SCRUB_INTERVAL``
      - RW
@@ -91,9 +92,19 @@ Global registers
      - RO
      - 0
      - [9:0] current cycle within the 1,024-cycle window
+   * - 0x024
+     - ``SLOT_OWNER2``
+     - RW
+     - 0x5555_0000
+     - owner partition of slots 0 to 15 of sub-core 1, as ``SLOT_OWNER0``. Unmapped with one sub-core
+   * - 0x028
+     - ``SLOT_OWNER3``
+     - RW
+     - 0xFFFF_AAAA
+     - owner partition of slots 16 to 31 of sub-core 1, as ``SLOT_OWNER1``. Unmapped with one sub-core
 
-With the reset owners, slots 0 to 7 belong to partition 0, 8 to 15 to partition 1, 16 to 23 to partition 2
-and 24 to 31 to partition 3. ``WINDOW`` counts core cycles from the end of reset, modulo 1,024, and so
+With the reset owners, slots 0 to 7 of each sub-core belong to partition 0, 8 to 15 to partition 1, 16 to
+23 to partition 2 and 24 to 31 to partition 3. ``WINDOW`` counts core cycles from the end of reset, modulo 1,024, and so
 matches the scheduler's window counter.
 
 Partition registers
@@ -123,7 +134,8 @@ Partition p (0 to 3) has its registers at 0x100 + 0x40 x p plus the offset below
      - ``STATE``
      - RO
      - 0
-     - [2:0] ``state``, [3] ``halted``, [6:4] ``fault_class`` of the first fatal fault
+     - [2:0] ``state``, [3] ``halted``, [6:4] ``fault_class`` of the first fatal fault, [7]
+       ``fault_subcore``: the sub-core in which it was found
    * - 0x0C
      - ``FAULT``
      - RW1C
@@ -164,24 +176,27 @@ Partition p (0 to 3) has its registers at 0x100 + 0x40 x p plus the offset below
      - ``ECC_CORRECTED``
      - RW1C-count
      - 0
-     - [15:0] single-bit errors corrected in rows of the partition, saturating at 0xFFFF
+     - [15:0] single-bit errors corrected in rows of the partition in every register file, saturating at
+       0xFFFF
    * - 0x2C
      - ``ISSUED``
      - RO
      - 0
-     - [10:0] issues of the partition in the last complete window
+     - [10:0] issues of the partition in the last complete window in sub-core 0, [26:16] in sub-core 1
    * - 0x30
      - ``RECLAIMED``
      - RO
      - 0
-     - [10:0] issues of the last complete window made by slack reclaim
+     - [10:0] issues of the last complete window made by slack reclaim in sub-core 0, [26:16] in sub-core 1
    * - 0x34
      - ``TAGS``
      - RO
      - 0
      - [6:0] memory tags held now
 
-Offsets 0x38 to 0x3F of each partition, 0x024 to 0x0FF and 0x200 to 0xFFF are unmapped.
+Offsets 0x38 to 0x3F of each partition, 0x02C to 0x0FF (0x024 to 0x0FF with one sub-core) and 0x200 to
+0xFFF are unmapped. A watchdog of either sub-core's scheduler sets the partition's ``FAULT.starve`` or
+``FAULT.progress`` flag.
 
 ``level``, ``budget`` and ``slack_en`` take effect at the next window boundary, where the scheduler latches
 them. ``ECC_CORRECTED`` is cleared by any accepted write, whatever the data and strobes. A correction that
@@ -198,12 +213,14 @@ current value.
 
    * - Register
      - The write is refused when
-   * - ``SLOT_OWNER0``, ``SLOT_OWNER1``
+   * - ``SLOT_OWNER0`` to ``SLOT_OWNER3``
      - for some slot whose owner changes, the old or the new owner partition is not DISABLED
    * - ``INJECT_RF``
      - ``bit0`` is above 38, or ``two_bits`` is set and ``bit1`` is above 38, or the register file is still
        busy with earlier injections and cannot take another one. Software retries a write refused for this
-       reason. An accepted injection is never dropped.
+       reason. An accepted injection is never dropped. With one sub-core, also when ``subcore`` is 1
+   * - ``INJECT_MASK``
+     - with one sub-core, ``subcore`` is 1
    * - ``CMD``
      - more than one command bit is set, or the command is not allowed in the current state (see the state
        table). A write with no command bit set is accepted and does nothing.
@@ -250,6 +267,9 @@ Injection
    * -
      - [27]
      - ``verify``: read the row again at once so the error is reported
+   * -
+     - [28]
+     - ``subcore``: the sub-core whose register file is injected
    * - ``INJECT_MASK``
      - [4:0]
      - ``slot``
@@ -259,6 +279,9 @@ Injection
    * -
      - [9:6]
      - ``entry``: stack entry index
+   * -
+     - [10]
+     - ``subcore``: the sub-core of the slot
 
 An accepted write to either register gives a one-cycle pulse on ``rf_inject_o`` or ``mask_inject_o`` in
 the cycle after the access phase. Both kinds of injection are read back at once, ahead of ordinary
@@ -347,8 +370,9 @@ Partition states
 
 A command in any other state is refused. A fatal fault event in the same cycle as an accepted
 ``CMD.drain`` or ``CMD.kill`` wins, and the partition goes to HALTING. A partition is resident while it has a
-resident warp, a queued launch, a completion that has not been accepted, or a register clear in progress.
-It is busy while a fetch tag, collector unit, pipe entry or memory tag of it remains.
+resident warp, a queued launch, a completion that has not been accepted, or a register clear in progress,
+in either sub-core or in the launch distributor. It is busy while a fetch tag, collector unit, pipe entry,
+memory queue place or memory tag of it remains in either sub-core or in the memory pipe.
 
 When a partition enters RUNNING from DISABLED, the core first writes zero to every row of its region
 (rows 2 x ``base`` to 2 x ``limit`` - 1 in all four banks), and ``launch_ready_o[p]`` rises only when the
@@ -381,7 +405,9 @@ which counts as unowned. It sets the ``FAULT`` flag of its class (``fault_class`
 records the class in ``STATE.fault_class`` if none is recorded yet, and moves the partition to HALTING as
 in the state table.
 Of several fatal events for one partition in one cycle, the one on the lowest source index gives the
-recorded class. A fatal event for a DISABLED, HALTING or HALTED partition sets its flag and leaves the state
+recorded class, sub-core 0's sources before sub-core 1's, and ``STATE.fault_subcore`` records the sub-core
+of that event. The register file of each sub-core counts the rows of its own four banks, and the region
+clear after an enable runs in both register files. A fatal event for a DISABLED, HALTING or HALTED partition sets its flag and leaves the state
 unchanged. ``STATE.fault_class`` returns to 0 when all fatal flags are clear.
 
 Watchdog pulses set ``FAULT.starve`` or ``FAULT.progress`` and change no state. An unowned event sets

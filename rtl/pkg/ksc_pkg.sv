@@ -7,11 +7,16 @@ package ksc_pkg;
 
   import ksc_isa_pkg::*;
 
+  // Sub-cores of one core, each with its own slots, register file, issue and execution
+  localparam int unsigned MaxSubCores = 2;
+  localparam int unsigned SubCoreW = 1;
+
   // Partitions and warps
   localparam int unsigned NumParts = 4;
   localparam int unsigned PartW = 2;
   localparam int unsigned NumSlots = 32;
   localparam int unsigned SlotW = 5;
+  localparam int unsigned SlotCountW = 6;
   localparam int unsigned WarpSize = 32;
   localparam int unsigned LaneW = 5;
   localparam int unsigned HalfLanes = 16;
@@ -105,6 +110,7 @@ package ksc_pkg;
   typedef logic [HalfLanes-1:0][DataW-1:0] half_data_t;
   typedef logic [PartW-1:0] part_t;
   typedef logic [SlotW-1:0] slot_t;
+  typedef logic [SubCoreW-1:0] subcore_t;
   typedef logic [WinTagW-1:0] win_t;
 
   // Partition states
@@ -180,9 +186,11 @@ package ksc_pkg;
     logic [DataW-1:0]       arg;
   } launch_t;
 
+  // The warp slot field of a completion is {subcore, slot}
   typedef struct packed {
     logic [LaunchIdW-1:0] launch_id;
     part_t                part;
+    subcore_t             subcore;
     slot_t                slot;
     done_status_e         status;
     trap_cause_e          cause;
@@ -240,6 +248,7 @@ package ksc_pkg;
     part_state_e  state;
     logic         halted;
     fault_class_e fault;
+    subcore_t     fault_subcore;
   } part_status_t;
 
   // ------------------------------------------------------------------

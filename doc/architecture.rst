@@ -1,7 +1,8 @@
 Architecture
 ============
 
-Kapok-SC is one SIMT shader sub-core. Warps of 32 threads are launched into 32 warp slots, which belong to
+Kapok-SC is a SIMT shader core of one or two sub-cores (see Two sub-cores), and this page first describes
+one sub-core. Warps of 32 threads are launched into 32 warp slots, which belong to
 four isolation partitions. At most one warp instruction issues per cycle. Its operands are read from a
 four-bank register file by one of eight operand collector units, and it executes as two half-warps of 16
 lanes in the INT32 pipe or the FP32 FMA pipe, or goes to the memory pipe or the divergence unit. Results
@@ -232,6 +233,51 @@ load is sent to the writeback arbiter for a bank that has a free place there (tw
 freed. The writeback arbiter writes a bank's held loads in order, each at the rank of the best load that
 waits for that bank in the memory pipe, and returns the place when the row is written. The memory pipe
 counts the line done only then, so a load never releases its destination before its data is in the bank.
+
+Two sub-cores
+-------------
+
+``ksc_core`` holds one or two sub-cores (parameter ``SubCores``, default 2). A sub-core (``ksc_subcore``)
+is the slot manager, fetch and decode, scoreboard, scheduler, register file, collector, INT32 and FMA
+pipes, divergence unit and writeback arbiter, wired as in the single sub-core. The memory pipe, the safety
+manager and, with two sub-cores, the launch distributor (``ksc_launch_dist``) and the completion merge
+(``ksc_done_merge``) are shared.
+
+.. code-block:: text
+
+        launch                 completion              APB4, fault status, irq
+          |                        ^                            |
+   +------v-------------+   +------+--------+        +----------v-----------+
+   | launch distributor |-->| completion    |        |    safety manager    |
+   +---+------------+---+   | merge         |        +----------+-----------+
+       |            |       +--^---------^--+                   | state, flush, configuration
+   +---v--------+ +-v----------+         |                       | (to both sub-cores)
+   | sub-core 0 | | sub-core 1 |---------+
+   +-+-------+--+ +-+-------+--+
+     |       |      |       |
+   I-cache 0 |    I-cache 1 |  memory instructions, load writes, retire
+           +-v--------------v-+
+           | memory pipe      |<--> memory port
+           +------------------+
+
+Each sub-core has its own 32 slots, register file, barriers, issue port and scheduler, so a budget
+applies to each sub-core on its own, and each sub-core has its own I-cache port because one port of two
+instructions per cycle could not feed two issue ports. The two schedulers leave reset in the same cycle, so
+their windows agree. Partition state is global: the safety manager drives one state per partition into both
+sub-cores, and a kill or fatal fault flushes the partition everywhere. A partition is resident or busy
+while anything of it remains in either sub-core, the distributor or the memory pipe.
+
+The distributor places each CTA whole on one sub-core, because a barrier lives in one slot manager. It
+holds two launches per partition, so a partition's launch ready bit does not depend on the sub-cores. The
+first warp of a CTA picks the sub-core with more free slots of its partition among those that own enough
+slots for the whole CTA, and the later warps follow. The completions of the two sub-cores and the
+distributor's own (REJECTED and KILLED) are merged in rotation.
+
+The memory pipe keeps a queue and a credit per pair of sub-core and partition and takes one instruction
+every two cycles from all of them, ranked by class, then by the partition's position in its own sub-core's
+rank, then alternating between sub-cores. Tags, quotas and coalescing contexts are shared, each tag records
+its sub-core, and the two sub-cores' load writes leave the load-data buffer in the same cycle, so a busy
+bank in one sub-core never holds load data of the other. The Memory pipe chapter gives the details.
 
 Faults and partition states
 ---------------------------

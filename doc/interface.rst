@@ -266,21 +266,33 @@ The head of a partition's queue is placed as follows:
 
 * A launch whose CTA index has a CTA in progress in the partition follows that CTA to its sub-core. A CTA is
   in progress from the placement of its first warp until as many of its warps as its first warp's
-  ``cta_warps`` have left the distributor, or until the partition is killed or halted.
-* Otherwise the launch is the first warp of a new CTA. A sub-core can take the CTA when the partition owns
-  at least ``cta_warps`` of its slots. Of the sub-cores that can, the one with more free slots of the
-  partition is chosen, sub-core 0 on a tie. The free slots of a partition in a sub-core are its owned slots
-  that hold no warp and no completion, less the launches of the partition in that sub-core's launch queue
-  and less the warps still to come of its CTAs in progress there.
-* A first warp that no sub-core can take completes REJECTED from the distributor, with ``subcore`` 0,
-  ``slot`` 0, cause TRAP_NONE and PC 0.
+  ``cta_warps`` have left the distributor, or until the partition is killed or halted or enters DISABLED.
+* Otherwise the launch is the first warp of a new CTA. A first warp whose partition is DRAINING completes
+  REJECTED from the distributor, as its sub-core would reject it. A sub-core can hold the CTA when the
+  partition owns at least ``cta_warps`` of its slots. A first warp that no sub-core can hold completes
+  REJECTED from the distributor, with ``subcore`` 0, ``slot`` 0, cause TRAP_NONE and PC 0.
+* A sub-core has room for the CTA when it has at least ``cta_warps`` free slots of the partition. The free
+  slots of a partition in a sub-core are its owned slots that hold no warp and no completion, less the
+  launches of the partition in that sub-core's launch queue or on their way to it, and less the warps still
+  to come of its CTAs in progress there. Of the sub-cores with room, the one with more free slots is chosen,
+  sub-core 0 on a tie. While no sub-core that can hold the CTA has room, the first warp waits at the head of
+  its queue.
+
+The placement counts slots only. As with one sub-core, the register blocks of a partition's region must
+hold the registers of every warp that its launcher keeps resident at once, or a CTA can wait at its barrier
+for a warp that waits for blocks. The warps of one CTA must be launched one after another, with no warp of
+another CTA of the same partition between them, because a first warp that waits for room holds back the
+later launches of its partition. A CTA index must not be reused in a partition before every warp of the
+previous CTA with that index has completed, as with one sub-core, because a launch whose index matches a
+CTA still resident in a sub-core joins its barrier.
 
 A placed launch moves to the launch queue of its sub-core once that queue has room, and each sub-core takes
 one launch per cycle, from the partitions in rotation. So launches of one partition enter the sub-cores in
 the order in which they were accepted, and a launch waiting for room blocks the later launches of its own
 partition only. Every other check of a launch (register count, thread mask, ``cta_warps`` of 0, region
-size, a drain) is made by the slot manager of its sub-core, as with one sub-core. A kill or halt completes
-every launch in the partition's distributor queue KILLED, with ``subcore`` 0 and ``slot`` 0.
+size, a drain of a CTA in progress) is made by the slot manager of its sub-core, as with one sub-core. A
+kill or halt completes every launch in the partition's distributor queue KILLED, with ``subcore`` 0 and
+``slot`` 0, except a launch whose REJECTED completion is already waiting, which keeps it.
 
 The completions of sub-core 0, sub-core 1 and the distributor are merged in rotation onto ``done_o``. Those
 of one sub-core leave in the order in which its warps finished. The order between the sub-cores and the
@@ -312,11 +324,13 @@ the two sub-cores. A partition holds at most its ``TAG_QUOTA`` of the 64 tags, f
 With two sub-cores the memory pipe has an instruction queue and a credit for each pair of sub-core and
 partition, and takes one warp instruction every two cycles from all eight queues together. Of the queues
 whose partition's coalescing context is free, the one whose best instruction is in budget ranks above one
-holding only reclaimed instructions, then the partition that ranks higher in its own sub-core's rank wins,
-and a remaining tie between the two sub-cores goes to the sub-core that did not win the last such tie. Each
-tag records its sub-core. Load data is written to the register banks of the tag's sub-core, and the two
-sub-cores' load writes leave the load-data buffer in the same cycle, so a bank conflict in one sub-core
-never holds the other's. A kill or halt returns the partition's credits in both sub-cores.
+holding only reclaimed instructions, then the partition that ranks higher in its own sub-core's rank wins.
+A tie between the two queues of one partition goes to the sub-core that did not win the partition's last
+such tie, and a tie between queues of different partitions to the sub-core that did not win the last tie
+of that kind. Each tag records its sub-core. Load data is written to the register banks of the tag's
+sub-core. Each sub-core has a load-data buffer of its own, written from the response port, so the two
+sub-cores' load writes leave in the same cycle and a bank conflict in one sub-core never holds the other's.
+A kill or halt returns the partition's credits in both sub-cores.
 
 The core accepts one response in every cycle. ``mem_rsp_ready_o`` is high in every cycle from the one in
 which the memory pipe leaves reset, and depends on nothing else. Every response is taken into a load-data

@@ -382,7 +382,7 @@ Fault reports
 -------------
 
 Every unit that checks for faults reports them to the safety manager on sources of its own, and the safety
-manager takes all sources in every cycle. A source that serves several partitions has a lane per partition
+manager takes all sources of both sub-cores in every cycle. A source that serves several partitions has a lane per partition
 or grants them in a rotation with a fixed bound. The first fault of a partition therefore reaches its
 ``FAULT`` flags, ``fault_status_o`` and, with ``CTRL.irq_en`` set, ``irq_o`` within the cycles below,
 whatever the other partitions report. The count starts in the cycle in which the unit's check finds the

@@ -177,7 +177,7 @@ Partition p (0 to 3) has its registers at 0x100 + 0x40 x p plus the offset below
      - RW1C-count
      - 0
      - [15:0] single-bit errors corrected in rows of the partition in every register file, saturating at
-       0xFFFF
+       0xFFFF. Corrections of both sub-cores in one cycle add 2
    * - 0x2C
      - ``ISSUED``
      - RO
@@ -217,7 +217,8 @@ current value.
      - for some slot whose owner changes, the old or the new owner partition is not DISABLED
    * - ``INJECT_RF``
      - ``bit0`` is above 38, or ``two_bits`` is set and ``bit1`` is above 38, or the register file is still
-       busy with earlier injections and cannot take another one. Software retries a write refused for this
+       busy with earlier injections and cannot take another one (the register file of the sub-core that
+       ``subcore`` names). Software retries a write refused for this
        reason. An accepted injection is never dropped. With one sub-core, also when ``subcore`` is 1
    * - ``INJECT_MASK``
      - with one sub-core, ``subcore`` is 1
@@ -400,15 +401,15 @@ Faults and interrupts
 ~~~~~~~~~~~~~~~~~~~~~
 
 A fatal fault event is an event on ``fault_evt_i`` with ``unowned`` = 0 and a class other than NONE, except
-a scrub or verify event of the register file for a partition that is DISABLED or still clearing its region,
-which counts as unowned. It sets the ``FAULT`` flag of its class (``fault_class`` - 1) for its partition,
+a scrub or verify event of the register file for a partition that is DISABLED or still clearing its region
+in the register file of the sub-core that reports the event, which counts as unowned. It sets the ``FAULT`` flag of its class (``fault_class`` - 1) for its partition,
 records the class in ``STATE.fault_class`` if none is recorded yet, and moves the partition to HALTING as
 in the state table.
 Of several fatal events for one partition in one cycle, the one on the lowest source index gives the
 recorded class, sub-core 0's sources before sub-core 1's, and ``STATE.fault_subcore`` records the sub-core
 of that event. The register file of each sub-core counts the rows of its own four banks, and the region
 clear after an enable runs in both register files. A fatal event for a DISABLED, HALTING or HALTED partition sets its flag and leaves the state
-unchanged. ``STATE.fault_class`` returns to 0 when all fatal flags are clear.
+unchanged. ``STATE.fault_class`` and ``STATE.fault_subcore`` return to 0 when all fatal flags are clear.
 
 Watchdog pulses set ``FAULT.starve`` or ``FAULT.progress`` and change no state. An unowned event sets
 ``UNOWNED[0]`` when it comes from the memory pipe and ``UNOWNED[1]`` otherwise. ``UNOWNED[1]`` is thus set

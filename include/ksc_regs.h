@@ -13,6 +13,8 @@
 #define KSC_INJECT_MASK             0x018u
 #define KSC_UNOWNED                 0x01Cu
 #define KSC_WINDOW                  0x020u
+#define KSC_SLOT_OWNER2             0x024u
+#define KSC_SLOT_OWNER3             0x028u
 
 /* Partition register block */
 #define KSC_NUM_PARTS               4u
@@ -42,19 +44,25 @@
 /* STATUS */
 #define KSC_STATUS_INIT_DONE_SHIFT  0u
 #define KSC_STATUS_INIT_DONE_MASK   0x00000001u
+#define KSC_STATUS_SUBCORE1_SHIFT   1u
+#define KSC_STATUS_SUBCORE1_MASK    0x00000002u
 
 /* SCRUB_INTERVAL */
 #define KSC_SCRUB_INTERVAL_SHIFT    0u
 #define KSC_SCRUB_INTERVAL_MASK     0x0000FFFFu
 #define KSC_SCRUB_INTERVAL_RESET    256u
 
-/* SLOT_OWNER0/1: two bits per slot, 16 slots per register */
+/* SLOT_OWNER0/1 (sub-core 0), SLOT_OWNER2/3 (sub-core 1): two bits per slot, 16 slots per register */
 #define KSC_SLOT_OWNER_BITS         2u
 #define KSC_SLOT_OWNER_MASK         0x3u
 #define KSC_SLOT_OWNER_REG(slot)    (((slot) < 16u) ? KSC_SLOT_OWNER0 : KSC_SLOT_OWNER1)
+#define KSC_SLOT_OWNER_SC_REG(sc, slot) \
+  ((sc) ? (((slot) < 16u) ? KSC_SLOT_OWNER2 : KSC_SLOT_OWNER3) : KSC_SLOT_OWNER_REG(slot))
 #define KSC_SLOT_OWNER_SHIFT(slot)  (KSC_SLOT_OWNER_BITS * ((slot) & 15u))
 #define KSC_SLOT_OWNER0_RESET       0x55550000u
 #define KSC_SLOT_OWNER1_RESET       0xFFFFAAAAu
+#define KSC_SLOT_OWNER2_RESET       0x55550000u
+#define KSC_SLOT_OWNER3_RESET       0xFFFFAAAAu
 
 /* INJECT_RF */
 #define KSC_INJECT_RF_BANK_SHIFT    0u
@@ -71,6 +79,8 @@
 #define KSC_INJECT_RF_TWO_BITS_MASK 0x04000000u
 #define KSC_INJECT_RF_VERIFY_SHIFT  27u
 #define KSC_INJECT_RF_VERIFY_MASK   0x08000000u
+#define KSC_INJECT_RF_SUBCORE_SHIFT 28u
+#define KSC_INJECT_RF_SUBCORE_MASK  0x10000000u
 #define KSC_INJECT_RF_MAX_BIT       38u
 
 /* INJECT_MASK */
@@ -80,6 +90,8 @@
 #define KSC_INJECT_MASK_STACK_MASK  0x00000020u
 #define KSC_INJECT_MASK_ENTRY_SHIFT 6u
 #define KSC_INJECT_MASK_ENTRY_MASK  0x000003C0u
+#define KSC_INJECT_MASK_SUBCORE_SHIFT 10u
+#define KSC_INJECT_MASK_SUBCORE_MASK 0x00000400u
 
 /* UNOWNED */
 #define KSC_UNOWNED_MEM_SHIFT       0u
@@ -114,6 +126,8 @@
 #define KSC_STATE_HALTED_MASK       0x00000008u
 #define KSC_STATE_CLASS_SHIFT       4u
 #define KSC_STATE_CLASS_MASK        0x00000070u
+#define KSC_STATE_SUBCORE_SHIFT     7u
+#define KSC_STATE_SUBCORE_MASK      0x00000080u
 
 /* Partition states */
 #define KSC_PART_DISABLED           0u
@@ -181,9 +195,12 @@
 #define KSC_ECC_CORRECTED_SHIFT     0u
 #define KSC_ECC_CORRECTED_MASK      0x0000FFFFu
 
-/* ISSUED, RECLAIMED */
+/* ISSUED, RECLAIMED: sub-core 0 in the low half, sub-core 1 in the high half */
 #define KSC_ISSUED_SHIFT            0u
 #define KSC_ISSUED_MASK             0x000007FFu
+#define KSC_ISSUED_SUBCORE1_SHIFT   16u
+#define KSC_ISSUED_SUBCORE1_MASK    0x07FF0000u
+#define KSC_ISSUED_SC_SHIFT(sc)     (16u * (sc))
 
 /* TAGS */
 #define KSC_TAGS_SHIFT              0u

@@ -2,41 +2,47 @@
 
 module ksc_safety
   import ksc_pkg::*;
-(
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic                                          psel_i,
-    input  logic                                          penable_i,
-    input  logic                                          pwrite_i,
-    input  logic         [   ApbAddrW-1:0]                paddr_i,
-    input  logic         [   ApbDataW-1:0]                pwdata_i,
-    input  logic         [   ApbStrbW-1:0]                pstrb_i,
-    input  logic         [            2:0]                pprot_i,
-    output logic         [   ApbDataW-1:0]                prdata_o,
-    output logic                                          pready_o,
-    output logic                                          pslverr_o,
-    output part_cfg_t    [   NumParts-1:0]                part_cfg_o,
-    output logic         [   NumParts-1:0]                part_flush_o,
-    output core_cfg_t                                     core_cfg_o,
-    output rf_inject_t                                    rf_inject_o,
-    output mask_inject_t                                  mask_inject_o,
-    input  logic                                          rf_init_done_i,
-    input  logic                                          inject_busy_i,
-    input  logic         [   NumParts-1:0]                part_resident_i,
-    input  logic         [   NumParts-1:0]                part_busy_i,
-    input  logic         [   NumParts-1:0]                region_zeroed_i,
-    input  fault_evt_t   [NumFaultSrc-1:0]                fault_evt_i,
-    input  logic         [   NumParts-1:0]                ecc_corrected_i,
-    input  logic         [   NumParts-1:0]                starve_wd_i,
-    input  logic         [   NumParts-1:0]                progress_wd_i,
-    input  logic         [   NumParts-1:0][  BudgetW-1:0] issued_i,
-    input  logic         [   NumParts-1:0][  BudgetW-1:0] reclaimed_i,
-    input  logic         [   NumParts-1:0][TagCountW-1:0] tags_held_i,
-    output part_status_t [   NumParts-1:0]                fault_status_o,
-    output logic         [   NumParts-1:0]                irq_o
+#(
+    parameter int unsigned SubCores = 1
+) (
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    input  logic                                                      psel_i,
+    input  logic                                                      penable_i,
+    input  logic                                                      pwrite_i,
+    input  logic         [ApbAddrW-1:0]                               paddr_i,
+    input  logic         [ApbDataW-1:0]                               pwdata_i,
+    input  logic         [ApbStrbW-1:0]                               pstrb_i,
+    input  logic         [         2:0]                               pprot_i,
+    output logic         [ApbDataW-1:0]                               prdata_o,
+    output logic                                                      pready_o,
+    output logic                                                      pslverr_o,
+    output part_cfg_t    [NumParts-1:0]                               part_cfg_o,
+    output logic         [NumParts-1:0]                               part_flush_o,
+    output core_cfg_t    [SubCores-1:0]                               core_cfg_o,
+    output rf_inject_t   [SubCores-1:0]                               rf_inject_o,
+    output mask_inject_t [SubCores-1:0]                               mask_inject_o,
+    input  logic         [SubCores-1:0]                               rf_init_done_i,
+    input  logic         [SubCores-1:0]                               inject_busy_i,
+    input  logic         [NumParts-1:0]                               part_resident_i,
+    input  logic         [NumParts-1:0]                               part_busy_i,
+    input  logic         [SubCores-1:0][   NumParts-1:0]              region_zeroed_i,
+    input  fault_evt_t   [SubCores-1:0][NumFaultSrc-1:0]              fault_evt_i,
+    input  logic         [SubCores-1:0][   NumParts-1:0]              ecc_corrected_i,
+    input  logic         [SubCores-1:0][   NumParts-1:0]              starve_wd_i,
+    input  logic         [SubCores-1:0][   NumParts-1:0]              progress_wd_i,
+    input  logic         [SubCores-1:0][   NumParts-1:0][BudgetW-1:0] issued_i,
+    input  logic         [SubCores-1:0][   NumParts-1:0][BudgetW-1:0] reclaimed_i,
+    input  logic         [NumParts-1:0][  TagCountW-1:0]              tags_held_i,
+    output part_status_t [NumParts-1:0]                               fault_status_o,
+    output logic         [NumParts-1:0]                               irq_o
 );
 
   `include "ksc_assert.svh"
+
+  if ((SubCores < 1) || (SubCores > MaxSubCores)) begin : g_bad_subcores
+    $error("ksc_safety: SubCores must be 1 to %0d", MaxSubCores);
+  end
 
   // Register offsets
   localparam logic [ApbAddrW-1:0] OffId = 12'h000;
@@ -48,6 +54,8 @@ module ksc_safety
   localparam logic [ApbAddrW-1:0] OffInjectMask = 12'h018;
   localparam logic [ApbAddrW-1:0] OffUnowned = 12'h01C;
   localparam logic [ApbAddrW-1:0] OffWindow = 12'h020;
+  localparam logic [ApbAddrW-1:0] OffOwner2 = 12'h024;
+  localparam logic [ApbAddrW-1:0] OffOwner3 = 12'h028;
 
   localparam logic [ApbAddrW-1:0] PartBase = 12'h100;
   localparam int unsigned PartStrideW = 6;
@@ -82,6 +90,11 @@ module ksc_safety
   localparam int unsigned TagTotal = NumMemTags;
   localparam int unsigned MaxEccBit = EccW - 1;
   localparam int unsigned EccCountW = 16;
+  localparam int unsigned EccStepW = $clog2(SubCores + 1);
+  localparam int unsigned OwnerWords = 2 * SubCores;
+  localparam int unsigned CounterStride = 16;
+  localparam int unsigned InjectRfSubcore = 28;
+  localparam int unsigned InjectMaskSubcore = 10;
 
   // Fault flag positions
   localparam int unsigned NumFatal = 5;
@@ -89,8 +102,6 @@ module ksc_safety
   localparam int unsigned FlagProgress = 9;
   localparam int unsigned FaultW = 10;
   localparam logic [FaultW-1:0] FaultMask = 10'b11_0001_1111;
-  localparam int unsigned UnownedMem = 0;
-  localparam int unsigned UnownedEcc = 1;
 
   // Command bits
   localparam int unsigned CmdEnable = 0;
@@ -112,24 +123,24 @@ module ksc_safety
     logic [EccCountW-1:0]   ecc_count;
     logic [FaultW-1:0]      fault;
     fault_class_e           fault_class;
+    subcore_t               fault_subcore;
     part_state_e            state;
   } part_reg_t;
 
   part_reg_t [NumParts-1:0] part_q, part_d;
   logic [15:0] scrub_q, scrub_d;
-  logic [2*NumSlots-1:0] owner_q, owner_d;
+  logic [OwnerWords-1:0][ApbDataW-1:0] owner_q, owner_d;
   logic [1:0] unowned_q, unowned_d;
   logic [WindowW-1:0] window_q;
-  rf_inject_t rf_inject_q, rf_inject_d;
-  mask_inject_t mask_inject_q, mask_inject_d;
+  rf_inject_t [SubCores-1:0] rf_inject_q, rf_inject_d;
+  mask_inject_t [SubCores-1:0] mask_inject_q, mask_inject_d;
   part_status_t [NumParts-1:0] status_q, status_d;
   logic [NumParts-1:0] irq_q, irq_d;
   logic [NumParts-1:0] flush_q, flush_d;
-  logic [NumParts-1:0] clear_pend_q, clear_pend_d;
 
   // Register the counters and status that the map only reads, so no input reaches prdata_o
-  logic [NumParts-1:0][BudgetW-1:0] issued_q;
-  logic [NumParts-1:0][BudgetW-1:0] reclaimed_q;
+  logic [SubCores-1:0][NumParts-1:0][BudgetW-1:0] issued_q;
+  logic [SubCores-1:0][NumParts-1:0][BudgetW-1:0] reclaimed_q;
   logic [NumParts-1:0][TagCountW-1:0] tags_held_q;
   logic init_done_q;
 
@@ -143,7 +154,7 @@ module ksc_safety
       issued_q <= issued_i;
       reclaimed_q <= reclaimed_i;
       tags_held_q <= tags_held_i;
-      init_done_q <= rf_init_done_i;
+      init_done_q <= &rf_init_done_i;
     end
   end
 
@@ -197,6 +208,8 @@ module ksc_safety
   logic [NumParts-1:0][ApbDataW-1:0] ctrl_view;
   logic [NumParts-1:0][ApbDataW-1:0] region_view;
   logic [NumParts-1:0][ApbDataW-1:0] state_view;
+  logic [NumParts-1:0][ApbDataW-1:0] issued_view;
+  logic [NumParts-1:0][ApbDataW-1:0] reclaimed_view;
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
@@ -211,29 +224,47 @@ module ksc_safety
       state_view[p][2:0] = part_q[p].state;
       state_view[p][3] = status_q[p].halted;
       state_view[p][6:4] = part_q[p].fault_class;
+      state_view[p][7] = part_q[p].fault_subcore;
+      issued_view[p] = '0;
+      reclaimed_view[p] = '0;
+      for (int s = 0; s < SubCores; s++) begin
+        issued_view[p][CounterStride*s+:BudgetW] = issued_q[s][p];
+        reclaimed_view[p][CounterStride*s+:BudgetW] = reclaimed_q[s][p];
+      end
     end
   end
+
+  // Slot owner words, those of a missing sub-core reading as zero
+  logic [2*MaxSubCores-1:0][ApbDataW-1:0] owner_view;
+
+  always_comb begin
+    owner_view = '0;
+    for (int w = 0; w < OwnerWords; w++) begin
+      owner_view[w] = owner_q[w];
+    end
+  end
+
+  // Slot owner word of an address
+  function automatic logic [1:0] owner_index(input logic [ApbAddrW-1:0] offset);
+    unique case (offset)
+      OffOwner1: return 2'd1;
+      OffOwner2: return 2'd2;
+      OffOwner3: return 2'd3;
+      default:   return 2'd0;
+    endcase
+  endfunction
 
   // Candidate value of the addressed register after the write
   logic [ApbDataW-1:0] rdata;
   logic [ApbDataW-1:0] cand;
-  logic [2*NumSlots-1:0] owner_cand;
+  logic [ApbDataW-1:0] owner_old;
   logic [BlockCountW-1:0] base_cand;
   logic [BlockCountW-1:0] limit_cand;
 
   assign cand = merge(rdata, pwdata_i, byte_mask);
   assign base_cand = cand[BlockCountW-1:0];
   assign limit_cand = cand[16+:BlockCountW];
-
-  always_comb begin
-    owner_cand = owner_q;
-    if (addr == OffOwner0) begin
-      owner_cand[ApbDataW-1:0] = cand;
-    end
-    if (addr == OffOwner1) begin
-      owner_cand[2*ApbDataW-1:ApbDataW] = cand;
-    end
-  end
+  assign owner_old = owner_view[owner_index(addr)];
 
   // Sums over partitions with the candidate in place
   logic [BudgetSumW-1:0] budget_sum;
@@ -276,10 +307,10 @@ module ksc_safety
 
   always_comb begin
     owner_parts = '0;
-    for (int s = 0; s < NumSlots; s++) begin
-      if (owner_cand[2*s+:PartW] != owner_q[2*s+:PartW]) begin
-        owner_parts[owner_q[2*s+:PartW]] = 1'b1;
-        owner_parts[owner_cand[2*s+:PartW]] = 1'b1;
+    for (int k = 0; k < ApbDataW / PartW; k++) begin
+      if (cand[PartW*k+:PartW] != owner_old[PartW*k+:PartW]) begin
+        owner_parts[owner_old[PartW*k+:PartW]] = 1'b1;
+        owner_parts[cand[PartW*k+:PartW]] = 1'b1;
       end
     end
   end
@@ -313,11 +344,24 @@ module ksc_safety
     endcase
   end
 
-  // Injection check
+  // Injection checks and the sub-core each injection is aimed at
   logic inject_refused;
+  logic rf_subcore_refused;
+  logic mask_subcore_refused;
+  logic [SubCores-1:0] rf_aim;
+  logic [SubCores-1:0] mask_aim;
 
   assign inject_refused = (wdata_masked[19:14] > 6'(MaxEccBit)) ||
                           (wdata_masked[26] && (wdata_masked[25:20] > 6'(MaxEccBit)));
+  assign rf_subcore_refused = (SubCores == 1) && wdata_masked[InjectRfSubcore];
+  assign mask_subcore_refused = (SubCores == 1) && wdata_masked[InjectMaskSubcore];
+
+  always_comb begin
+    for (int s = 0; s < SubCores; s++) begin
+      rf_aim[s]   = (wdata_masked[InjectRfSubcore] == 1'(s));
+      mask_aim[s] = (wdata_masked[InjectMaskSubcore] == 1'(s));
+    end
+  end
 
   // Read data and register kind
   logic mapped;
@@ -363,11 +407,11 @@ module ksc_safety
           OffWdProgress: mux_rdata[k] = ApbDataW'(part_q[mux_sel[k]].progress_limit);
           OffEccCorrected: mux_rdata[k] = ApbDataW'(part_q[mux_sel[k]].ecc_count);
           OffIssued: begin
-            mux_rdata[k] = ApbDataW'(issued_q[mux_sel[k]]);
+            mux_rdata[k] = issued_view[mux_sel[k]];
             mux_read_only[k] = 1'b1;
           end
           OffReclaimed: begin
-            mux_rdata[k] = ApbDataW'(reclaimed_q[mux_sel[k]]);
+            mux_rdata[k] = reclaimed_view[mux_sel[k]];
             mux_read_only[k] = 1'b1;
           end
           OffTags: begin
@@ -383,12 +427,15 @@ module ksc_safety
             mux_read_only[k] = 1'b1;
           end
           OffStatus: begin
-            mux_rdata[k] = ApbDataW'(init_done_q);
+            mux_rdata[k] = ApbDataW'({SubCores > 1, init_done_q});
             mux_read_only[k] = 1'b1;
           end
           OffScrub: mux_rdata[k] = ApbDataW'(scrub_q);
-          OffOwner0: mux_rdata[k] = owner_q[ApbDataW-1:0];
-          OffOwner1: mux_rdata[k] = owner_q[2*ApbDataW-1:ApbDataW];
+          OffOwner0, OffOwner1: mux_rdata[k] = owner_view[owner_index(mux_addr[k])];
+          OffOwner2, OffOwner3: begin
+            mux_rdata[k]  = owner_view[owner_index(mux_addr[k])];
+            mux_mapped[k] = (SubCores > 1);
+          end
           OffInjectRf: mux_rdata[k] = '0;
           OffInjectMask: mux_rdata[k] = '0;
           OffUnowned: mux_rdata[k] = ApbDataW'(unowned_q);
@@ -439,8 +486,9 @@ module ksc_safety
       endcase
     end else begin
       unique case (addr)
-        OffOwner0, OffOwner1: check_owner = 1'b1;
-        OffInjectRf: refused = inject_refused;
+        OffOwner0, OffOwner1, OffOwner2, OffOwner3: check_owner = 1'b1;
+        OffInjectRf: refused = inject_refused || rf_subcore_refused;
+        OffInjectMask: refused = mask_subcore_refused;
         default: ;
       endcase
     end
@@ -468,7 +516,7 @@ module ksc_safety
       need_disabled_q <= need_disabled;
       check_cmd_q <= check_cmd;
       check_owner_q <= check_owner;
-      inject_busy_q <= (addr == OffInjectRf) && inject_busy_i;
+      inject_busy_q <= (addr == OffInjectRf) && ((inject_busy_i & rf_aim) != '0);
       owner_parts_q <= owner_parts;
       cmd_q <= cmd;
       cand_q <= cand;
@@ -480,7 +528,6 @@ module ksc_safety
   logic write_ok;
   logic [BlockCountW-1:0] base_new;
   logic [BlockCountW-1:0] limit_new;
-  logic [2*NumSlots-1:0] owner_new;
 
   assign write_error = static_error_q || (need_disabled_q && !sel_disabled) ||
                        (check_cmd_q && cmd_refused) || (check_owner_q && owner_refused) ||
@@ -495,16 +542,6 @@ module ksc_safety
   assign base_new = cand_q[BlockCountW-1:0];
   assign limit_new = cand_q[16+:BlockCountW];
 
-  always_comb begin
-    owner_new = owner_q;
-    if (addr_q == OffOwner0) begin
-      owner_new[ApbDataW-1:0] = cand_q;
-    end
-    if (addr_q == OffOwner1) begin
-      owner_new[2*ApbDataW-1:ApbDataW] = cand_q;
-    end
-  end
-
   // Write strobes per register
   logic [NumParts-1:0] wr_part;
 
@@ -514,52 +551,48 @@ module ksc_safety
     end
   end
 
-  // Fault events per partition
+  // Fault events of every sub-core, sorted per partition
   logic [NumParts-1:0][FaultW-1:0] fault_set;
   logic [NumParts-1:0] fatal_evt;
   fault_class_e [NumParts-1:0] first_class;
+  subcore_t [NumParts-1:0] first_subcore;
   logic [1:0] unowned_set;
-  logic [NumParts-1:0] region_idle;
-  logic [NumFaultSrc-1:0] maint_src;
-  logic [NumFaultSrc-1:0] evt_unowned;
+  logic [NumParts-1:0][EccStepW-1:0] ecc_step;
+  logic [NumParts-1:0] enabled;
+  part_state_e [NumParts-1:0] state_q;
 
-  // Treat a scrub or verify report of a partition that does not run yet, or still clears its
-  // region, as a report of an unowned row
+  // Partitions that this write enables
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
-      region_idle[p] = (part_q[p].state == PART_DISABLED) || clear_pend_q[p];
-    end
-    for (int i = 0; i < NumFaultSrc; i++) begin
-      maint_src[i] = (i == FaultSrcRfScrub) || (i == FaultSrcRfVerify);
-      evt_unowned[i] = fault_evt_i[i].unowned || (maint_src[i] && region_idle[fault_evt_i[i].part]);
+      state_q[p] = part_q[p].state;
+      enabled[p] = (part_q[p].state == PART_DISABLED) && wr_part[p] && (acc_off == OffCmd) &&
+                   cmd_q[CmdEnable];
     end
   end
 
-  always_comb begin
-    fault_set   = '0;
-    fatal_evt   = '0;
-    first_class = '{default: FAULT_NONE};
-    unowned_set = '0;
-    for (int i = NumFaultSrc - 1; i >= 0; i--) begin
-      if (fault_evt_i[i].valid) begin
-        if (evt_unowned[i]) begin
-          if (i == FaultSrcMem) begin
-            unowned_set[UnownedMem] = 1'b1;
-          end else begin
-            unowned_set[UnownedEcc] = 1'b1;
-          end
-        end else if (fault_evt_i[i].fault != FAULT_NONE) begin
-          fault_set[fault_evt_i[i].part][int'(fault_evt_i[i].fault)-1] = 1'b1;
-          fatal_evt[fault_evt_i[i].part] = 1'b1;
-          first_class[fault_evt_i[i].part] = fault_evt_i[i].fault;
-        end
-      end
-    end
-    for (int p = 0; p < NumParts; p++) begin
-      fault_set[p][FlagStarve]   = starve_wd_i[p];
-      fault_set[p][FlagProgress] = progress_wd_i[p];
-    end
-  end
+  ksc_safety_faults #(
+      .SubCores    (SubCores),
+      .FaultW      (FaultW),
+      .NumFatal    (NumFatal),
+      .FlagStarve  (FlagStarve),
+      .FlagProgress(FlagProgress)
+  ) u_faults (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .state_i        (state_q),
+      .enable_i       (enabled),
+      .region_zeroed_i(region_zeroed_i),
+      .fault_evt_i    (fault_evt_i),
+      .ecc_corrected_i(ecc_corrected_i),
+      .starve_wd_i    (starve_wd_i),
+      .progress_wd_i  (progress_wd_i),
+      .fault_set_o    (fault_set),
+      .fatal_o        (fatal_evt),
+      .first_class_o  (first_class),
+      .first_subcore_o(first_subcore),
+      .unowned_set_o  (unowned_set),
+      .ecc_step_o     (ecc_step)
+  );
 
   // Next global register values
   always_comb begin
@@ -571,22 +604,36 @@ module ksc_safety
     if (write_ok && !acc_space) begin
       unique case (addr_q)
         OffScrub: scrub_d = cand_q[15:0];
-        OffOwner0, OffOwner1: owner_d = owner_new;
+        OffOwner0, OffOwner1, OffOwner2, OffOwner3: begin
+          for (int w = 0; w < OwnerWords; w++) begin
+            if (owner_index(addr_q) == 2'(w)) begin
+              owner_d[w] = cand_q;
+            end
+          end
+        end
         OffInjectRf: begin
-          rf_inject_d.valid = 1'b1;
-          rf_inject_d.bank = wdata_masked[1:0];
-          rf_inject_d.row = wdata_masked[8:2];
-          rf_inject_d.word = wdata_masked[13:9];
-          rf_inject_d.bit0 = wdata_masked[19:14];
-          rf_inject_d.bit1 = wdata_masked[25:20];
-          rf_inject_d.two_bits = wdata_masked[26];
-          rf_inject_d.verify = wdata_masked[27];
+          for (int s = 0; s < SubCores; s++) begin
+            if (rf_aim[s]) begin
+              rf_inject_d[s].valid = 1'b1;
+              rf_inject_d[s].bank = wdata_masked[1:0];
+              rf_inject_d[s].row = wdata_masked[8:2];
+              rf_inject_d[s].word = wdata_masked[13:9];
+              rf_inject_d[s].bit0 = wdata_masked[19:14];
+              rf_inject_d[s].bit1 = wdata_masked[25:20];
+              rf_inject_d[s].two_bits = wdata_masked[26];
+              rf_inject_d[s].verify = wdata_masked[27];
+            end
+          end
         end
         OffInjectMask: begin
-          mask_inject_d.valid = 1'b1;
-          mask_inject_d.slot = wdata_masked[4:0];
-          mask_inject_d.on_stack = wdata_masked[5];
-          mask_inject_d.entry = wdata_masked[9:6];
+          for (int s = 0; s < SubCores; s++) begin
+            if (mask_aim[s]) begin
+              mask_inject_d[s].valid = 1'b1;
+              mask_inject_d[s].slot = wdata_masked[4:0];
+              mask_inject_d[s].on_stack = wdata_masked[5];
+              mask_inject_d[s].entry = wdata_masked[9:6];
+            end
+          end
         end
         OffUnowned: unowned_d = unowned_q & ~wdata_masked[1:0];
         default: ;
@@ -596,6 +643,8 @@ module ksc_safety
   end
 
   // Next partition register values and state
+  logic [NumParts-1:0][EccCountW:0] ecc_sum;
+
   always_comb begin
     part_d = part_q;
     for (int p = 0; p < NumParts; p++) begin
@@ -622,18 +671,20 @@ module ksc_safety
         endcase
       end
 
-      // Count corrected errors, saturating
-      if (ecc_corrected_i[p] && !(wr_part[p] && (acc_off == OffEccCorrected)) &&
-          (part_q[p].ecc_count != '1)) begin
-        part_d[p].ecc_count = part_q[p].ecc_count + 1'b1;
+      // Count corrected errors of both sub-cores, saturating
+      ecc_sum[p] = {1'b0, part_q[p].ecc_count} + (EccCountW + 1)'(ecc_step[p]);
+      if ((ecc_step[p] != '0) && !(wr_part[p] && (acc_off == OffEccCorrected))) begin
+        part_d[p].ecc_count = ecc_sum[p][EccCountW] ? '1 : ecc_sum[p][EccCountW-1:0];
       end
 
       // Record faults, which win over a clear in the same cycle
       part_d[p].fault = part_d[p].fault | fault_set[p];
       if (fatal_evt[p] && (part_q[p].fault_class == FAULT_NONE)) begin
-        part_d[p].fault_class = first_class[p];
+        part_d[p].fault_class   = first_class[p];
+        part_d[p].fault_subcore = first_subcore[p];
       end else if (part_d[p].fault[NumFatal-1:0] == '0) begin
-        part_d[p].fault_class = FAULT_NONE;
+        part_d[p].fault_class   = FAULT_NONE;
+        part_d[p].fault_subcore = '0;
       end
 
       // Step the partition state
@@ -683,22 +734,13 @@ module ksc_safety
     end
   end
 
-  // Hold the clear-pending flag from the enable until the slot manager has cleared the region, or
-  // until a kill or halt during the clear has ended
-  always_comb begin
-    for (int p = 0; p < NumParts; p++) begin
-      clear_pend_d[p] = ((part_q[p].state == PART_DISABLED) && (part_d[p].state == PART_RUNNING)) ||
-                        (clear_pend_q[p] && !region_zeroed_i[p] &&
-                         (part_q[p].state != PART_DISABLED) && (part_q[p].state != PART_HALTED));
-    end
-  end
-
   // Registered status and interrupts
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
       status_d[p].state = part_d[p].state;
       status_d[p].halted = (part_d[p].state == PART_HALTING) || (part_d[p].state == PART_HALTED);
       status_d[p].fault = part_d[p].fault_class;
+      status_d[p].fault_subcore = part_d[p].fault_subcore;
       irq_d[p] = part_d[p].irq_en && (part_d[p].fault != '0);
       flush_d[p] = (part_d[p].state == PART_KILLING) || (part_d[p].state == PART_HALTING);
     end
@@ -722,11 +764,14 @@ module ksc_safety
             ecc_count: '0,
             fault: '0,
             fault_class: FAULT_NONE,
+            fault_subcore: '0,
             state: PART_DISABLED
         };
       end
       scrub_q <= ScrubReset;
-      owner_q <= {Owner1Reset, Owner0Reset};
+      for (int w = 0; w < OwnerWords; w++) begin
+        owner_q[w] <= (w % 2 == 0) ? Owner0Reset : Owner1Reset;
+      end
       unowned_q <= '0;
       window_q <= '0;
       rf_inject_q <= '0;
@@ -734,7 +779,6 @@ module ksc_safety
       status_q <= '0;
       irq_q <= '0;
       flush_q <= '0;
-      clear_pend_q <= '0;
     end else begin
       part_q <= part_d;
       scrub_q <= scrub_d;
@@ -746,7 +790,6 @@ module ksc_safety
       status_q <= status_d;
       irq_q <= irq_d;
       flush_q <= flush_d;
-      clear_pend_q <= clear_pend_d;
     end
   end
 
@@ -764,10 +807,12 @@ module ksc_safety
       part_cfg_o[p].starve_limit = part_q[p].starve_limit;
       part_cfg_o[p].progress_limit = part_q[p].progress_limit;
     end
-    for (int s = 0; s < NumSlots; s++) begin
-      core_cfg_o.slot_owner[s] = owner_q[2*s+:PartW];
+    for (int s = 0; s < SubCores; s++) begin
+      for (int k = 0; k < NumSlots; k++) begin
+        core_cfg_o[s].slot_owner[k] = owner_q[2*s+k/16][PartW*(k%16)+:PartW];
+      end
+      core_cfg_o[s].scrub_interval = scrub_q;
     end
-    core_cfg_o.scrub_interval = scrub_q;
   end
 
   assign rf_inject_o = rf_inject_q;
@@ -779,7 +824,7 @@ module ksc_safety
   // Word-aligned access ignores the low address bits, and only PPROT[0] is checked. The
   // register kind of the held address is already in the registered checks.
   logic unused_inputs;
-  assign unused_inputs = ^{paddr_i[1:0], pprot_i[2:1], wdata_masked[ApbDataW-1:28],
+  assign unused_inputs = ^{paddr_i[1:0], pprot_i[2:1], wdata_masked[ApbDataW-1:InjectRfSubcore+1],
                            mux_mapped[1], mux_read_only[1]};
 
   // Budgets held now
@@ -792,39 +837,40 @@ module ksc_safety
     end
   end
 
-  // Events of the maintenance reads per partition
-  logic [NumFaultSrc-1:0] evt_valid;
-  logic [NumParts-1:0][NumFaultSrc-1:0] maint_hit;
+  // Fatal flags that this cycle adds
   logic [NumParts-1:0] fatal_unchanged;
-  logic scrub_turned;
-  logic verify_turned;
 
   always_comb begin
-    for (int i = 0; i < NumFaultSrc; i++) begin
-      evt_valid[i] = fault_evt_i[i].valid;
-      for (int p = 0; p < NumParts; p++) begin
-        maint_hit[p][i] = maint_src[i] && evt_valid[i] && (fault_evt_i[i].part == PartW'(p));
-      end
-    end
     for (int p = 0; p < NumParts; p++) begin
       fatal_unchanged[p] = (part_d[p].fault[NumFatal-1:0] & ~part_q[p].fault[NumFatal-1:0]) == '0;
     end
   end
 
-  assign scrub_turned = evt_valid[FaultSrcRfScrub] && !fault_evt_i[FaultSrcRfScrub].unowned &&
-                        evt_unowned[FaultSrcRfScrub];
-  assign verify_turned = evt_valid[FaultSrcRfVerify] && !fault_evt_i[FaultSrcRfVerify].unowned &&
-                         evt_unowned[FaultSrcRfVerify];
+  // Injection pulses per sub-core
+  logic [SubCores-1:0] rf_pulse;
+  logic [SubCores-1:0] mask_pulse;
+
+  always_comb begin
+    for (int s = 0; s < SubCores; s++) begin
+      rf_pulse[s]   = rf_inject_q[s].valid;
+      mask_pulse[s] = mask_inject_q[s].valid;
+    end
+  end
 
   // Invariants of the register map
   `KSC_ASSERT(BudgetSumInRange, budget_held <= BudgetSumW'(BudgetTotal))
-  `KSC_ASSERT(InjectFollowsWrite, rf_inject_q.valid == $past
-              (write_ok && !acc_space && (addr_q == OffInjectRf)))
   `KSC_ASSERT(NoWriteWhileUnprivileged, write && !pprot_i[0] |-> !write_ok)
   `KSC_ASSERT(AccessHeldAddress, access |-> (addr_q == addr) && (pwrite_q == pwrite_i))
   `KSC_ASSERT_KNOWN(PslverrKnown, pslverr_o)
-  `KSC_COVER(ScrubReportUnowned, scrub_turned)
-  `KSC_COVER(VerifyReportUnowned, verify_turned)
+  `KSC_ASSERT(InjectOneSubcore, $onehot0(rf_pulse))
+  `KSC_ASSERT(MaskInjectOneSubcore, $onehot0(mask_pulse))
+
+  for (genvar s = 0; s < SubCores; s++) begin : g_subcore_check
+    `KSC_ASSERT(InjectFollowsWrite, rf_pulse[s] == $past(
+                write_ok && !acc_space && (addr_q == OffInjectRf) && rf_aim[s]))
+    `KSC_ASSERT(MaskInjectFollowsWrite, mask_pulse[s] == $past(
+                write_ok && !acc_space && (addr_q == OffInjectMask) && mask_aim[s]))
+  end
 
   for (genvar p = 0; p < NumParts; p++) begin : g_part_check
     `KSC_ASSERT(StateLegal,
@@ -838,16 +884,18 @@ module ksc_safety
     `KSC_ASSERT(
         FaultFlagsSeenNextCycle,
         fault_set[p] != '0 |=> (part_q[p].fault & $past(fault_set[p])) == $past(fault_set[p]))
+    `KSC_ASSERT_IF(NoFatalEventNoHalt, !fatal_evt[p],
+                   fatal_unchanged[p] &&
+                   ((part_d[p].state != PART_HALTING) || (part_q[p].state == PART_HALTING)))
     `KSC_ASSERT(StatusMatchesState, status_q[p].state == part_q[p].state)
+    `KSC_ASSERT(StatusMatchesClass,
+                (status_q[p].fault == part_q[p].fault_class) &&
+                                    (status_q[p].fault_subcore == part_q[p].fault_subcore))
+    `KSC_ASSERT_IF(SubcoreOnlyWithClass, part_q[p].fault_class == FAULT_NONE,
+                   part_q[p].fault_subcore == '0)
     `KSC_ASSERT(IrqFollowsFlags, irq_q[p] == (part_q[p].irq_en && (part_q[p].fault != '0)))
     `KSC_ASSERT(FlushFollowsState,
                 flush_q[p] == (part_q[p].state inside {PART_KILLING, PART_HALTING}))
-    `KSC_ASSERT_IF(IdleRegionNotFatal,
-                   region_idle[p] && ((evt_valid & ~maint_src) == '0) && (maint_hit[p] != '0),
-                   fatal_unchanged[p] && (part_d[p].state != PART_HALTING) && unowned_d[UnownedEcc])
-    `KSC_ASSERT(ClearPendingUntilZeroed,
-                (part_q[p].state inside {PART_RUNNING, PART_DRAINING}) && !region_zeroed_i[p]
-                |-> clear_pend_q[p])
   end
 
 endmodule

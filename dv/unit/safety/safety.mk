@@ -2,11 +2,15 @@
 
 
 SAFETY_SEED ?= 1
+SAFETY_SUBCORES := 1 2
 
 .PHONY: test-safety
 
-# Run the register map and partition state testbench in the simulator
+# Run the register map and partition state testbench in the simulator, once per sub-core count
 test-safety:
 	@mkdir -p build/safety
-	@echo "test-safety: register map, refusals, states, fault reporting"
-	$(SIM_RUN) $(SIM_FLAGS) -f dv/unit/safety/tb_safety.f --top tb_ksc_safety --seed $(SAFETY_SEED)
+	@set -e; for subcores in $(SAFETY_SUBCORES); do \
+	  echo "test-safety: register map, refusals, states, fault reporting, SubCores=$$subcores"; \
+	  $(SIM_RUN) $(SIM_FLAGS) -f dv/unit/safety/tb_safety.f --top tb_ksc_safety \
+	    -G SubCores=$$subcores --seed $(SAFETY_SEED); \
+	done

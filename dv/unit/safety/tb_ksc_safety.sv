@@ -1,6 +1,8 @@
 // Safety manager testbench
 
-module tb_ksc_safety;
+module tb_ksc_safety #(
+    parameter int unsigned SubCores = 1
+);
 
   import ksc_pkg::*;
 
@@ -17,6 +19,8 @@ module tb_ksc_safety;
   localparam logic [11:0] RegInjectMask = 12'h018;
   localparam logic [11:0] RegUnowned = 12'h01C;
   localparam logic [11:0] RegWindow = 12'h020;
+  localparam logic [11:0] RegOwner2 = 12'h024;
+  localparam logic [11:0] RegOwner3 = 12'h028;
   localparam logic [11:0] RegCtrl = 12'h00;
   localparam logic [11:0] RegCmd = 12'h04;
   localparam logic [11:0] RegState = 12'h08;
@@ -43,6 +47,12 @@ module tb_ksc_safety;
   localparam int unsigned ReportGoal = 2;
   localparam int unsigned ReportLimit = 16;
 
+  // Fields of the second sub-core
+  localparam logic [31:0] StatusSubcore1 = (SubCores > 1) ? 32'h2 : 32'h0;
+  localparam int unsigned InjectRfSubcore = 28;
+  localparam int unsigned InjectMaskSubcore = 10;
+  localparam int unsigned StateSubcore = 7;
+
   logic clk;
   logic rst_n;
   logic psel;
@@ -57,21 +67,21 @@ module tb_ksc_safety;
   logic pslverr;
   part_cfg_t [NumParts-1:0] part_cfg;
   logic [NumParts-1:0] part_flush;
-  core_cfg_t core_cfg;
-  rf_inject_t rf_inject;
-  mask_inject_t mask_inject;
-  logic rf_init_done;
-  logic inject_busy;
+  core_cfg_t [SubCores-1:0] core_cfg;
+  rf_inject_t [SubCores-1:0] rf_inject;
+  mask_inject_t [SubCores-1:0] mask_inject;
+  logic [SubCores-1:0] rf_init_done;
+  logic [SubCores-1:0] inject_busy;
   logic [NumParts-1:0] part_resident;
   logic [NumParts-1:0] part_busy;
-  logic [NumParts-1:0] region_zeroed;
-  logic [NumParts-1:0] clear_held;
-  fault_evt_t [NumFaultSrc-1:0] fault_evt;
-  logic [NumParts-1:0] ecc_corrected;
-  logic [NumParts-1:0] starve_wd;
-  logic [NumParts-1:0] progress_wd;
-  logic [NumParts-1:0][BudgetW-1:0] issued;
-  logic [NumParts-1:0][BudgetW-1:0] reclaimed;
+  logic [SubCores-1:0][NumParts-1:0] region_zeroed;
+  logic [SubCores-1:0][NumParts-1:0] clear_held;
+  fault_evt_t [SubCores-1:0][NumFaultSrc-1:0] fault_evt;
+  logic [SubCores-1:0][NumParts-1:0] ecc_corrected;
+  logic [SubCores-1:0][NumParts-1:0] starve_wd;
+  logic [SubCores-1:0][NumParts-1:0] progress_wd;
+  logic [SubCores-1:0][NumParts-1:0][BudgetW-1:0] issued;
+  logic [SubCores-1:0][NumParts-1:0][BudgetW-1:0] reclaimed;
   logic [NumParts-1:0][TagCountW-1:0] tags_held;
   part_status_t [NumParts-1:0] fault_status;
   logic [NumParts-1:0] irq;
@@ -79,7 +89,9 @@ module tb_ksc_safety;
   int errors = 0;
   int checks = 0;
 
-  ksc_safety dut (
+  ksc_safety #(
+      .SubCores(SubCores)
+  ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .psel_i         (psel),
@@ -118,15 +130,51 @@ module tb_ksc_safety;
     forever #(ClkPeriod / 2) clk = ~clk;
   end
 
-  // Model the slot manager's region clear, which ends in the second cycle of RUNNING unless the test
+  // Model each sub-core's region clear, which ends in the second cycle of RUNNING unless the test
   // holds it, and is forgotten once the partition is neither RUNNING nor DRAINING
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       region_zeroed <= '0;
     end else begin
-      for (int p = 0; p < NumParts; p++) begin
-        region_zeroed[p] <= (part_cfg[p].state inside {PART_RUNNING, PART_DRAINING}) &&
-                             (region_zeroed[p] || !clear_held[p]);
+      for (int sc = 0; sc < SubCores; sc++) begin
+        for (int p = 0; p < NumParts; p++) begin
+          region_zeroed[sc][p] <= (part_cfg[p].state inside {PART_RUNNING, PART_DRAINING}) &&
+                                  (region_zeroed[sc][p] || !clear_held[sc][p]);
+        end
+      end
+    end
+  end
+
+  // Count injection pulses per sub-core and keep the last payload. A pulse lasts one cycle.
+  int rf_pulses[SubCores];
+  int mask_pulses[SubCores];
+  rf_inject_t rf_last[SubCores];
+  mask_inject_t mask_last[SubCores];
+  rf_inject_t rf_got[SubCores];
+  mask_inject_t mask_got[SubCores];
+  int pulse_errors = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int sc = 0; sc < SubCores; sc++) begin
+        if (rf_inject[sc].valid === 1'b1) begin
+          if (rf_last[sc].valid === 1'b1) begin
+            pulse_errors++;
+            $error("register-file injection of sub-core %0d high for two cycles", sc);
+          end
+          rf_pulses[sc]++;
+          rf_got[sc] = rf_inject[sc];
+        end
+        if (mask_inject[sc].valid === 1'b1) begin
+          if (mask_last[sc].valid === 1'b1) begin
+            pulse_errors++;
+            $error("mask injection of sub-core %0d high for two cycles", sc);
+          end
+          mask_pulses[sc]++;
+          mask_got[sc] = mask_inject[sc];
+        end
+        rf_last[sc]   <= rf_inject[sc];
+        mask_last[sc] <= mask_inject[sc];
       end
     end
   end
@@ -218,14 +266,14 @@ module tb_ksc_safety;
     #InputDelay;
   endtask
 
-  // Raise one fault event for a cycle
-  task automatic pulse_fault(int src, int part, logic unowned, fault_class_e fault);
+  // Raise one fault event of a sub-core for a cycle
+  task automatic pulse_fault(int src, int part, logic unowned, fault_class_e fault, int sc = 0);
     @(posedge clk);
     #InputDelay;
-    fault_evt[src].valid = 1'b1;
-    fault_evt[src].part = part_t'(part);
-    fault_evt[src].unowned = unowned;
-    fault_evt[src].fault = fault;
+    fault_evt[sc][src].valid = 1'b1;
+    fault_evt[sc][src].part = part_t'(part);
+    fault_evt[sc][src].unowned = unowned;
+    fault_evt[sc][src].fault = fault;
     @(posedge clk);
     #InputDelay;
     fault_evt = '0;
@@ -235,10 +283,15 @@ module tb_ksc_safety;
   task automatic test_reset_values();
     $display("[%0t] reset values", $time);
     rd(RegId, 32'h4B53_4301);
-    rd(RegStatus, 32'h0);
-    rf_init_done = 1'b1;
-    inject_busy = 1'b0;
-    rd(RegStatus, 32'h1);
+    rd(RegStatus, StatusSubcore1);
+    for (int sc = 0; sc < SubCores; sc++) begin
+      rf_init_done = '1;
+      rf_init_done[sc] = 1'b0;
+      rd(RegStatus, StatusSubcore1);
+    end
+    rf_init_done = '1;
+    inject_busy  = '0;
+    rd(RegStatus, StatusSubcore1 | 32'h1);
     rd(RegScrub, 32'd256);
     rd(RegOwner0, 32'h5555_0000);
     rd(RegOwner1, 32'hFFFF_AAAA);
@@ -259,10 +312,13 @@ module tb_ksc_safety;
     end
     rd(RegInjectRf, 32'h0);
     rd(RegInjectMask, 32'h0);
-    check("slot 9 owner", 32'(core_cfg.slot_owner[9]), 1);
-    check("slot 20 owner", 32'(core_cfg.slot_owner[20]), 2);
-    check("slot 31 owner", 32'(core_cfg.slot_owner[31]), 3);
-    check("scrub interval", 32'(core_cfg.scrub_interval), 256);
+    for (int sc = 0; sc < SubCores; sc++) begin
+      for (int k = 0; k < NumSlots; k++) begin
+        check($sformatf("sub-core %0d slot %0d owner", sc, k), 32'(core_cfg[sc].slot_owner[k]),
+              k / 8);
+      end
+      check("scrub interval", 32'(core_cfg[sc].scrub_interval), 256);
+    end
   endtask
 
   // Address decode, privilege and strobes
@@ -270,7 +326,7 @@ module tb_ksc_safety;
     logic [31:0] first;
     logic [31:0] second;
     $display("[%0t] access rules", $time);
-    rd(12'h024, 0, 1'b1);
+    rd(12'h02C, 0, 1'b1);
     rd(12'h0FC, 0, 1'b1);
     rd(part_reg(1, 12'h38), 0, 1'b1);
     rd(12'h200, 0, 1'b1);
@@ -286,7 +342,9 @@ module tb_ksc_safety;
     rd(RegScrub, 32'h0112);
     wr(RegScrub, 32'hFFFF_34FF, 1'b0, 4'b0010);
     rd(RegScrub, 32'h3412);
-    check("scrub interval out", 32'(core_cfg.scrub_interval), 32'h3412);
+    for (int sc = 0; sc < SubCores; sc++) begin
+      check("scrub interval out", 32'(core_cfg[sc].scrub_interval), 32'h3412);
+    end
     wr(RegScrub, 32'd256);
     wr(part_reg(2, RegCtrl), 32'h0000_0113);
     rd(part_reg(2, RegCtrl), 32'h0000_0113);
@@ -300,8 +358,8 @@ module tb_ksc_safety;
     check("starve limit", 32'(part_cfg[3].starve_limit), 32'h1234);
     wr(part_reg(3, RegWdProgress), 32'h0000_0321);
     check("progress limit", 32'(part_cfg[3].progress_limit), 32'h0321);
-    issued[1] = 11'd300;
-    reclaimed[1] = 11'd12;
+    issued[0][1] = 11'd300;
+    reclaimed[0][1] = 11'd12;
     tags_held[2] = 7'd9;
     rd(part_reg(1, RegIssued), 32'd300);
     rd(part_reg(1, RegReclaimed), 32'd12);
@@ -352,15 +410,15 @@ module tb_ksc_safety;
     wr(part_reg(0, RegRegion), {16'd16, 16'd0});
     wr(part_reg(1, RegRegion), {16'd32, 16'd16});
     wr(RegInjectRf, 32'd39 << 14, 1'b1);
-    check("refused injection", 32'(rf_inject.valid), 0);
+    check("refused injection", 32'(rf_inject[0].valid), 0);
     wr(RegInjectRf, (32'd38 << 14) | (32'd40 << 20), 1'b0);
     wr(RegInjectRf, (32'd1 << 26) | (32'd40 << 20), 1'b1);
 
     // Refuse an injection while the register file cannot take one
-    inject_busy = 1'b1;
+    inject_busy = '1;
     wr(RegInjectRf, 32'd5 << 14, 1'b1);
-    check("injection refused while busy", 32'(rf_inject.valid), 0);
-    inject_busy = 1'b0;
+    check("injection refused while busy", 32'(rf_inject[0].valid), 0);
+    inject_busy = '0;
   endtask
 
   // Two transfers back to back, with an optional fatal fault or residency drop in the
@@ -386,11 +444,11 @@ module tb_ksc_safety;
     @(posedge clk);
     #InputDelay;
     penable = 1'b0;
-    pwrite = write1;
-    paddr = addr1;
-    pwdata = data1;
+    pwrite  = write1;
+    paddr   = addr1;
+    pwdata  = data1;
     if (fault_part >= 0) begin
-      fault_evt[FaultSrcDivExec] = '{
+      fault_evt[0][FaultSrcDivExec] = '{
           valid: 1'b1,
           part: part_t'(fault_part),
           unowned: 1'b0,
@@ -403,7 +461,7 @@ module tb_ksc_safety;
     @(posedge clk);
     #InputDelay;
     fault_evt = '0;
-    penable = 1'b1;
+    penable   = 1'b1;
     #InputDelay;
     check($sformatf("PSLVERR of second %03h", addr1), 32'(pslverr), 32'(err1));
     if (!write1 && !err1) begin
@@ -436,10 +494,10 @@ module tb_ksc_safety;
              32'd256);
 
     // Overlap sees the region written just before
-    apb_pair(1'b1, part_reg(0, RegRegion), {16'd12, 16'd0}, 1'b0, 1'b1, part_reg(1, RegRegion),
-             {16'd32, 16'd12}, 1'b0, '0);
-    apb_pair(1'b1, part_reg(1, RegRegion), {16'd32, 16'd16}, 1'b0, 1'b1, part_reg(0, RegRegion),
-             {16'd17, 16'd0}, 1'b1, '0);
+    apb_pair(1'b1, part_reg(0, RegRegion), {16'd12, 16'd0}, 1'b0, 1'b1, part_reg(1, RegRegion), {
+             16'd32, 16'd12}, 1'b0, '0);
+    apb_pair(1'b1, part_reg(1, RegRegion), {16'd32, 16'd16}, 1'b0, 1'b1, part_reg(0, RegRegion), {
+             16'd17, 16'd0}, 1'b1, '0);
     apb_pair(1'b1, part_reg(0, RegRegion), {16'd16, 16'd0}, 1'b0, 1'b0, part_reg(0, RegRegion), '0,
              1'b0, {16'd16, 16'd0});
 
@@ -485,7 +543,7 @@ module tb_ksc_safety;
     wr(part_reg(0, RegCmd), 32'h0);
     rd(part_reg(0, RegState), StDisabled);
     wr(RegOwner0, 32'h5555_0001);
-    check("slot 0 owner", 32'(core_cfg.slot_owner[0]), 1);
+    check("slot 0 owner", 32'(core_cfg[0].slot_owner[0]), 1);
     wr(part_reg(0, RegCmd), 32'h1);
     rd(part_reg(0, RegState), StRunning);
     check("cfg running", 32'(part_cfg[0].state), StRunning);
@@ -530,13 +588,18 @@ module tb_ksc_safety;
     part_resident[1] = 1'b1;
     @(posedge clk);
     #InputDelay;
-    fault_evt[FaultSrcRfRead] = '{
+    fault_evt[0][FaultSrcRfRead] = '{
         valid: 1'b1,
         part: 2'd1,
         unowned: 1'b0,
         fault: FAULT_ECC_DOUBLE
     };
-    fault_evt[FaultSrcDivExec] = '{valid: 1'b1, part: 2'd1, unowned: 1'b0, fault: FAULT_SUBSET};
+    fault_evt[0][FaultSrcDivExec] = '{
+        valid: 1'b1,
+        part: 2'd1,
+        unowned: 1'b0,
+        fault: FAULT_SUBSET
+    };
     latency = 0;
     @(posedge clk);
     #InputDelay;
@@ -552,6 +615,7 @@ module tb_ksc_safety;
     check("halting status", 32'(fault_status[1].state), StHalting);
     check("halted flag", 32'(fault_status[1].halted), 1);
     check("first class", 32'(fault_status[1].fault), FAULT_ECC_DOUBLE);
+    check("first class from sub-core 0", 32'(fault_status[1].fault_subcore), 0);
     check("other partition untouched", 32'(fault_status[0].state), StDisabled);
     check("no other irq", 32'(irq & 4'b1101), 0);
     rd(part_reg(1, RegState), {25'b0, 3'(FAULT_ECC_DOUBLE), 1'b1, 3'(StHalting)});
@@ -585,16 +649,26 @@ module tb_ksc_safety;
     rd(part_reg(3, RegState), StDisabled);
   endtask
 
-  // Enable partition p with its clear held, release the clear so that region_zeroed_i rises in cycle
-  // e + hold + 1, and raise one double-bit event of a source in cycle e + offset, where e is the access
-  // phase of the enable. Give the UNOWNED, FAULT and STATE values and whether irq_o rose.
+  // Enable partition p with its clear held, release the clear of sub-core sc so that its
+  // region_zeroed_i rises in cycle e + hold + 1 (the other sub-core's in e + other_hold + 1, or with
+  // sub-core sc when other_hold is negative), and raise one double-bit event of a source of sub-core
+  // sc in cycle e + offset, where e is the access phase of the enable. Give the UNOWNED, FAULT and
+  // STATE values and whether irq_o rose.
   task automatic enable_with_event(input int p, input int src, input int offset, input int hold,
                                    output logic [31:0] unowned, output logic [31:0] fault,
-                                   output logic [31:0] state, output logic irq_seen);
+                                   output logic [31:0] state, output logic irq_seen,
+                                   input int sc = 0, input int other_hold = -1);
     int access = 2;
-    int last = access + (offset > hold + 4 ? offset : hold + 4) + 2;
+    int holds[SubCores];
+    int max_hold = hold;
+    int last;
+    foreach (holds[k]) begin
+      holds[k] = (k == sc || other_hold < 0) ? hold : other_hold;
+      if (holds[k] > max_hold) max_hold = holds[k];
+    end
+    last = access + (offset > max_hold + 4 ? offset : max_hold + 4) + 2;
     irq_seen = 1'b0;
-    clear_held[p] = 1'b1;
+    for (int k = 0; k < SubCores; k++) clear_held[k][p] = 1'b1;
     for (int c = 0; c <= last; c++) begin
       @(posedge clk);
       #InputDelay;
@@ -607,9 +681,17 @@ module tb_ksc_safety;
       pstrb = 4'hF;
       pprot = 3'b001;
       fault_evt = '0;
-      if (c == access + offset) fault_evt[src] = '{valid: 1'b1, part: part_t'(p), unowned: 1'b0,
-                                                   fault: FAULT_ECC_DOUBLE};
-      if (c == access + hold) clear_held[p] = 1'b0;
+      if (c == access + offset) begin
+        fault_evt[sc][src] = '{
+            valid: 1'b1,
+            part: part_t'(p),
+            unowned: 1'b0,
+            fault: FAULT_ECC_DOUBLE
+        };
+      end
+      for (int k = 0; k < SubCores; k++) begin
+        if (c == access + holds[k]) clear_held[k][p] = 1'b0;
+      end
     end
     end_transfer();
     fault_evt = '0;
@@ -661,8 +743,12 @@ module tb_ksc_safety;
     foreach (sources[i]) begin
       for (int offset = -2; offset <= Hold + 5; offset++) begin
         bit fatal = offset >= Hold + 2;
-        string what = $sformatf("source %0d event at e%s%0d", sources[i], offset < 0 ? "-" : "+",
-                                offset < 0 ? -offset : offset);
+        string what = $sformatf(
+            "source %0d event at e%s%0d",
+            sources[i],
+            offset < 0 ? "-" : "+",
+            offset < 0 ? -offset : offset
+        );
         enable_with_event(1, sources[i], offset, Hold, unowned, fault, state, irq_seen);
         check({what, ": UNOWNED"}, unowned, fatal ? 32'h0 : 32'h2);
         check({what, ": FAULT"}, fault, fatal ? 32'h1 : 32'h0);
@@ -672,7 +758,8 @@ module tb_ksc_safety;
         trials++;
       end
     end
-    $display("[%0t] %0d enables with an event at every cycle from e-2 to e+%0d", $time, trials, Hold + 5);
+    $display("[%0t] %0d enables with an event at every cycle from e-2 to e+%0d", $time, trials,
+             Hold + 5);
 
     // A collector read error halts the partition during the clear
     enable_with_event(1, FaultSrcRfRead, 2, Hold, unowned, fault, state, irq_seen);
@@ -682,7 +769,7 @@ module tb_ksc_safety;
     recover(1);
 
     // A kill during the clear keeps the events unowned until the partition is DISABLED
-    clear_held[1] = 1'b1;
+    for (int k = 0; k < SubCores; k++) clear_held[k][1] = 1'b1;
     wr(part_reg(1, RegCmd), 32'h1);
     part_resident[1] = 1'b1;
     wr(part_reg(1, RegCmd), 32'h4);
@@ -706,7 +793,7 @@ module tb_ksc_safety;
     pulse_fault(FaultSrcRfScrub, 2, 1'b0, FAULT_ECC_DOUBLE);
     rd(part_reg(2, RegFault), 32'h1);
     recover(2);
-    clear_held[1] = 1'b0;
+    for (int k = 0; k < SubCores; k++) clear_held[k][1] = 1'b0;
     wr(part_reg(1, RegCtrl), 32'h0);
   endtask
 
@@ -726,14 +813,14 @@ module tb_ksc_safety;
     rd(RegUnowned, 32'h0);
     @(posedge clk);
     #InputDelay;
-    starve_wd[2] = 1'b1;
+    starve_wd[0][2] = 1'b1;
     @(posedge clk);
     #InputDelay;
-    starve_wd[2]   = 1'b0;
-    progress_wd[2] = 1'b1;
+    starve_wd[0][2]   = 1'b0;
+    progress_wd[0][2] = 1'b1;
     @(posedge clk);
     #InputDelay;
-    progress_wd[2] = 1'b0;
+    progress_wd[0][2] = 1'b0;
     @(posedge clk);
     #InputDelay;
     check("watchdog irq", 32'(irq[2]), 1);
@@ -747,7 +834,7 @@ module tb_ksc_safety;
     rd(part_reg(2, RegState), StDisabled);
     @(posedge clk);
     #InputDelay;
-    ecc_corrected = 4'b0101;
+    ecc_corrected[0] = 4'b0101;
     repeat (3) @(posedge clk);
     #InputDelay;
     ecc_corrected = '0;
@@ -770,28 +857,43 @@ module tb_ksc_safety;
     endcase
   endfunction
 
-  // Events of every partition in one cycle: each partition's flags, class, state and interrupt in
-  // the next cycle, from the register rules (the lowest source index gives the class)
-  task automatic all_parts_one_cycle(string what, fault_evt_t [NumFaultSrc-1:0] events);
+  typedef fault_evt_t [SubCores-1:0][NumFaultSrc-1:0] event_set_t;
+
+  // Events of every partition and sub-core in one cycle: each partition's flags, class, sub-core,
+  // state and interrupt in the next cycle, from the register rules. Every partition runs with its
+  // clear done, so only the unowned bit of an event makes it unowned. The first fatal event in the
+  // order sub-core 0's sources from index 0 up, then sub-core 1's, gives the class and sub-core.
+  task automatic all_parts_one_cycle(string what, event_set_t events);
     logic [NumParts-1:0][31:0] want_fault;
     fault_class_e want_class[NumParts];
+    int want_subcore[NumParts];
     bit want_mem;
+    bit want_ecc;
     int latency[NumParts];
     logic [31:0] value;
 
     // Expect the flags from the events
     want_mem = 1'b0;
+    want_ecc = 1'b0;
     for (int p = 0; p < NumParts; p++) begin
       want_fault[p] = '0;
       want_class[p] = FAULT_NONE;
+      want_subcore[p] = 0;
       latency[p] = -1;
     end
-    for (int i = NumFaultSrc - 1; i >= 0; i--) begin
-      if (events[i].valid && events[i].unowned) begin
-        want_mem = want_mem || (i == FaultSrcMem);
-      end else if (events[i].valid && events[i].fault != FAULT_NONE) begin
-        want_fault[events[i].part][int'(events[i].fault)-1] = 1'b1;
-        want_class[events[i].part] = events[i].fault;
+    for (int sc = 0; sc < SubCores; sc++) begin
+      for (int i = 0; i < NumFaultSrc; i++) begin
+        if (!events[sc][i].valid) continue;
+        if (events[sc][i].unowned) begin
+          if (i == FaultSrcMem) want_mem = 1'b1;
+          else want_ecc = 1'b1;
+        end else if (events[sc][i].fault != FAULT_NONE) begin
+          want_fault[events[sc][i].part][int'(events[sc][i].fault)-1] = 1'b1;
+          if (want_class[events[sc][i].part] == FAULT_NONE) begin
+            want_class[events[sc][i].part]   = events[sc][i].fault;
+            want_subcore[events[sc][i].part] = sc;
+          end
+        end
       end
     end
 
@@ -813,26 +915,30 @@ module tb_ksc_safety;
       fault_evt = '0;
       for (int p = 0; p < NumParts; p++) begin
         if (latency[p] < 0 && want_fault[p] != '0 && irq[p] === 1'b1 &&
-            fault_status[p].fault == want_class[p] && fault_status[p].state == PART_HALTING) begin
+            fault_status[p].fault == want_class[p] &&
+            fault_status[p].fault_subcore == subcore_t'(want_subcore[p]) &&
+            fault_status[p].state == PART_HALTING) begin
           latency[p] = c;
         end
       end
     end
-    $display("[%0t] %s: cycles to status and irq_o of partitions 0 to 3: %0d %0d %0d %0d",
-             $time, what, latency[0], latency[1], latency[2], latency[3]);
+    $display("[%0t] %s: cycles to status and irq_o of partitions 0 to 3: %0d %0d %0d %0d", $time,
+             what, latency[0], latency[1], latency[2], latency[3]);
     for (int p = 0; p < NumParts; p++) begin
       if (want_fault[p] != '0) begin
         check($sformatf("%s: partition %0d reported in the next cycle", what, p), 32'(latency[p]),
               1);
+        rd(part_reg(p, RegState),
+           (32'(want_subcore[p]) << StateSubcore) | (32'(want_class[p]) << 4) | 32'h8 | StHalting);
       end else begin
         check($sformatf("%s: partition %0d without events keeps running", what, p),
               32'(fault_status[p].state), StRunning);
         check($sformatf("%s: partition %0d without events has no irq", what, p), 32'(irq[p]), 0);
+        rd(part_reg(p, RegState), StRunning);
       end
       rd(part_reg(p, RegFault), want_fault[p]);
     end
-    rd_value(RegUnowned, value);
-    check($sformatf("%s: UNOWNED[0]", what), 32'(value[0]), 32'(want_mem));
+    rd(RegUnowned, {30'b0, want_ecc, want_mem});
 
     // Return every partition to DISABLED
     part_resident = '0;
@@ -850,44 +956,477 @@ module tb_ksc_safety;
     for (int p = 0; p < NumParts; p++) rd(part_reg(p, RegState), StDisabled);
   endtask
 
+  // One fatal event of a source of a sub-core
+  function automatic fault_evt_t fatal_event(int src, int part, bit alt = 1'b0);
+    return '{valid: 1'b1, part: part_t'(part), unowned: 1'b0, fault: source_class(src, alt)};
+  endfunction
+
+  // A random set of events over every sub-core. The memory pipe reports only on sub-core 0.
+  function automatic event_set_t random_events();
+    event_set_t events = '0;
+    for (int sc = 0; sc < SubCores; sc++) begin
+      for (int i = 0; i < NumFaultSrc; i++) begin
+        if (i == FaultSrcMem && sc != 0) continue;
+        if ($urandom_range(1, 0) == 1) begin
+          events[sc][i].valid = 1'b1;
+          events[sc][i].part = (i >= FaultSrcDivMask) ? part_t'(i - FaultSrcDivMask) :
+                                                        part_t'($urandom_range(NumParts - 1, 0));
+          events[sc][i].unowned = (i == FaultSrcMem);
+          events[sc][i].fault = source_class(i, 1'($urandom_range(1, 0)));
+        end
+      end
+    end
+    return events;
+  endfunction
+
   // Every partition's events in one cycle reach status and irq_o together
   task automatic test_all_partitions();
     localparam int Trials = 24;
-    fault_evt_t [NumFaultSrc-1:0] events;
+    event_set_t events;
     $display("[%0t] events of all partitions in one cycle", $time);
 
     // Mask parity of every partition at once on the divergence lanes
     events = '0;
     for (int p = 0; p < NumParts; p++) begin
-      events[FaultSrcDivMask+p] = '{valid: 1'b1, part: part_t'(p), unowned: 1'b0,
-                                    fault: FAULT_MASK_PARITY};
+      events[0][FaultSrcDivMask+p] = '{
+          valid: 1'b1,
+          part: part_t'(p),
+          unowned: 1'b0,
+          fault: FAULT_MASK_PARITY
+      };
     end
     all_parts_one_cycle("mask lanes of all partitions", events);
 
     // Every source at once, each partition named by several
-    events[FaultSrcRfRead] = '{valid: 1'b1, part: 2'd3, unowned: 1'b0, fault: FAULT_ECC_DOUBLE};
-    events[FaultSrcRfScrub] = '{valid: 1'b1, part: 2'd2, unowned: 1'b0, fault: FAULT_ECC_DOUBLE};
-    events[FaultSrcPred] = '{valid: 1'b1, part: 2'd1, unowned: 1'b0, fault: FAULT_PRED_PARITY};
-    events[FaultSrcDivExec] = '{valid: 1'b1, part: 2'd0, unowned: 1'b0, fault: FAULT_SUBSET};
-    events[FaultSrcRegion] = '{valid: 1'b1, part: 2'd3, unowned: 1'b0, fault: FAULT_REGION};
-    events[FaultSrcMem] = '{valid: 1'b1, part: 2'd0, unowned: 1'b1, fault: FAULT_NONE};
-    events[FaultSrcRfVerify] = '{valid: 1'b1, part: 2'd1, unowned: 1'b0, fault: FAULT_ECC_DOUBLE};
+    events[0][FaultSrcRfRead] = '{
+        valid: 1'b1,
+        part: 2'd3,
+        unowned: 1'b0,
+        fault: FAULT_ECC_DOUBLE
+    };
+    events[0][FaultSrcRfScrub] = '{
+        valid: 1'b1,
+        part: 2'd2,
+        unowned: 1'b0,
+        fault: FAULT_ECC_DOUBLE
+    };
+    events[0][FaultSrcPred] = '{
+        valid: 1'b1,
+        part: 2'd1,
+        unowned: 1'b0,
+        fault: FAULT_PRED_PARITY
+    };
+    events[0][FaultSrcDivExec] = '{valid: 1'b1, part: 2'd0, unowned: 1'b0, fault: FAULT_SUBSET};
+    events[0][FaultSrcRegion] = '{valid: 1'b1, part: 2'd3, unowned: 1'b0, fault: FAULT_REGION};
+    events[0][FaultSrcMem] = '{valid: 1'b1, part: 2'd0, unowned: 1'b1, fault: FAULT_NONE};
+    events[0][FaultSrcRfVerify] = '{
+        valid: 1'b1,
+        part: 2'd1,
+        unowned: 1'b0,
+        fault: FAULT_ECC_DOUBLE
+    };
     all_parts_one_cycle("every source", events);
 
     // Random sets of sources and partitions
     for (int t = 0; t < Trials; t++) begin
-      events = '0;
+      all_parts_one_cycle($sformatf("random set %0d", t), random_events());
+    end
+  endtask
+
+
+  // Registers and fields of the second sub-core, or their absence with one
+  task automatic test_subcore_registers();
+    logic [31:0] want_high;
+    int rf_before;
+    int mask_before;
+    $display("[%0t] sub-core registers and fields with %0d sub-cores", $time, SubCores);
+    rd(RegStatus, StatusSubcore1 | 32'h1);
+    wr(RegStatus, 32'h0, 1'b1);
+    if (SubCores == 1) begin
+      rd(RegOwner2, 0, 1'b1);
+      rd(RegOwner3, 0, 1'b1);
+      wr(RegOwner2, 32'h5555_0000, 1'b1);
+      wr(RegOwner3, 32'hFFFF_AAAA, 1'b1);
+    end else begin
+      rd(RegOwner2, 32'h5555_0000);
+      rd(RegOwner3, 32'hFFFF_AAAA);
+
+      // Move a slot of sub-core 1 between DISABLED partitions, leaving sub-core 0 alone
+      wr(RegOwner2, 32'h5555_0004);
+      rd(RegOwner2, 32'h5555_0004);
+      rd(RegOwner0, 32'h5555_0000);
+      check("sub-core 1 slot 1 owner", 32'(core_cfg[1].slot_owner[1]), 1);
+      check("sub-core 0 slot 1 owner", 32'(core_cfg[0].slot_owner[1]), 0);
+
+      // Strobe the top byte of SLOT_OWNER3 only
+      wr(RegOwner3, 32'h0000_0000, 1'b0, 4'b1000);
+      rd(RegOwner3, 32'h00FF_AAAA);
+      for (int k = 24; k < 32; k++) begin
+        check($sformatf("sub-core 1 slot %0d owner after a strobed write", k),
+              32'(core_cfg[1].slot_owner[k]), k >= 28 ? 0 : 3);
+        check($sformatf("sub-core 0 slot %0d owner after sub-core 1's write", k),
+              32'(core_cfg[0].slot_owner[k]), 3);
+      end
+      wr(RegOwner3, 32'hFFFF_AAAA);
+
+      // Refuse an owner change of sub-core 1 that touches a partition that is not DISABLED
+      wr(part_reg(1, RegCmd), 32'h1);
+      wr(RegOwner2, 32'h5554_0004, 1'b1);
+      wr(RegOwner2, 32'h5555_0000, 1'b1);
+      wr(RegOwner0, 32'h5555_0004, 1'b1);
+      rd(RegOwner2, 32'h5555_0004);
+      check("refused owner change of sub-core 1", 32'(core_cfg[1].slot_owner[8]), 1);
+      wr(RegOwner3, 32'hFFFF_AAAB);
+      check("owner change between DISABLED partitions", 32'(core_cfg[1].slot_owner[16]), 3);
+      wr(RegOwner2, 32'h5555_0004);
+      wr(part_reg(1, RegCmd), 32'h4);
+      idle(2);
+      rd(part_reg(1, RegState), StDisabled);
+      wr(RegOwner2, 32'h5555_0000);
+      wr(RegOwner3, 32'hFFFF_AAAA);
+      for (int k = 0; k < NumSlots; k++) begin
+        check($sformatf("sub-core 1 slot %0d owner restored", k), 32'(core_cfg[1].slot_owner[k]),
+              k / 8);
+      end
+    end
+
+    // Counters of the second sub-core in the upper half
+    issued[0][3] = 11'd17;
+    reclaimed[0][3] = 11'd5;
+    if (SubCores > 1) begin
+      issued[SubCores-1][3] = 11'h7FF;
+      reclaimed[SubCores-1][3] = 11'd300;
+    end
+    want_high = (SubCores > 1) ? 32'h7FF : 32'h0;
+    rd(part_reg(3, RegIssued), (want_high << 16) | 32'd17);
+    want_high = (SubCores > 1) ? 32'd300 : 32'h0;
+    rd(part_reg(3, RegReclaimed), (want_high << 16) | 32'd5);
+    issued = '0;
+    reclaimed = '0;
+    idle(1);
+    rd(part_reg(3, RegIssued), 32'h0);
+
+    // With one sub-core the subcore bits of the injection registers are refused, and a byte with
+    // strobe 0 counts as zero
+    rf_before   = rf_pulses[0];
+    mask_before = mask_pulses[0];
+    wr(RegInjectRf, (32'd1 << InjectRfSubcore) | (32'd5 << 14), SubCores == 1);
+    wr(RegInjectMask, (32'd1 << InjectMaskSubcore) | 32'd3, SubCores == 1);
+    wr(RegInjectRf, (32'd1 << InjectRfSubcore) | (32'd5 << 14), 1'b0, 4'b0111);
+    wr(RegInjectMask, (32'd1 << InjectMaskSubcore) | 32'd3, 1'b0, 4'b0001);
+    idle(2);
+    check("register-file pulses of sub-core 0", rf_pulses[0] - rf_before, 1);
+    check("mask pulses of sub-core 0", mask_pulses[0] - mask_before, 1);
+    if (SubCores > 1) begin
+      check("register-file pulses of sub-core 1", rf_pulses[1], 1);
+      check("mask pulses of sub-core 1", mask_pulses[1], 1);
+    end
+  endtask
+
+  // Each injection reaches only the sub-core it names, and only that sub-core's busy flag refuses it
+  task automatic test_inject_routing();
+    logic [31:0] rf_value;
+    logic [31:0] mask_value;
+    int rf_before[SubCores];
+    int mask_before[SubCores];
+    $display("[%0t] injection routing to %0d sub-cores", $time, SubCores);
+    for (int busy = -1; busy < int'(SubCores); busy++) begin
+      for (int target = 0; target < SubCores; target++) begin
+        bit refuse = (busy == target);
+        rf_value = 32'(target) << InjectRfSubcore | 32'd3 | (32'd101 << 2) | (32'(7 + target) << 9) |
+                   (32'(30 + busy + 1) << 14) | (32'd38 << 20) | (32'd1 << 26);
+        mask_value = 32'(target) << InjectMaskSubcore | 32'(29 - target) | (32'd1 << 5) |
+                     (32'(busy + 2) << 6);
+        foreach (rf_before[k]) begin
+          rf_before[k]   = rf_pulses[k];
+          mask_before[k] = mask_pulses[k];
+        end
+        inject_busy = '0;
+        if (busy >= 0) inject_busy[busy] = 1'b1;
+        wr(RegInjectRf, rf_value, refuse);
+        wr(RegInjectMask, mask_value);
+        inject_busy = '0;
+        idle(2);
+        for (int k = 0; k < SubCores; k++) begin
+          check($sformatf(
+                "busy %0d, target %0d: register-file pulses of sub-core %0d", busy, target, k),
+                rf_pulses[k] - rf_before[k], (k == target && !refuse) ? 1 : 0);
+          check($sformatf("busy %0d, target %0d: mask pulses of sub-core %0d", busy, target, k),
+                mask_pulses[k] - mask_before[k], (k == target) ? 1 : 0);
+        end
+        if (!refuse) begin
+          check("routed bank", 32'(rf_got[target].bank), 3);
+          check("routed row", 32'(rf_got[target].row), 101);
+          check("routed word", 32'(rf_got[target].word), 7 + target);
+          check("routed bit0", 32'(rf_got[target].bit0), 30 + busy + 1);
+          check("routed bit1", 32'(rf_got[target].bit1), 38);
+          check("routed two bits", 32'(rf_got[target].two_bits), 1);
+          check("routed verify", 32'(rf_got[target].verify), 0);
+        end
+        check("routed mask slot", 32'(mask_got[target].slot), 29 - target);
+        check("routed mask stack", 32'(mask_got[target].on_stack), 1);
+        check("routed mask entry", 32'(mask_got[target].entry), busy + 2);
+      end
+    end
+  endtask
+
+  // Events of both sub-cores in one cycle, with the class and sub-core of the first fatal event
+  task automatic test_subcore_faults();
+    event_set_t events;
+    $display("[%0t] events of both sub-cores in one cycle", $time);
+
+    // Sub-core 1 alone on every partition
+    events = '0;
+    for (int p = 0; p < NumParts; p++) begin
+      events[1][FaultSrcDivMask+p] = fatal_event(FaultSrcDivMask + p, p);
+    end
+    all_parts_one_cycle("mask lanes of sub-core 1", events);
+
+    // Mask lanes split between the sub-cores
+    events = '0;
+    for (int p = 0; p < NumParts; p++) begin
+      events[p/2][FaultSrcDivMask+p] = fatal_event(FaultSrcDivMask + p, p);
+    end
+    all_parts_one_cycle("mask lanes of partitions 0 and 1 in sub-core 0, 2 and 3 in 1", events);
+
+    // Sub-core 1 on lower sources than sub-core 0 for every partition: sub-core 0 still gives the class
+    events = '0;
+    for (int p = 0; p < NumParts; p++) begin
+      events[0][FaultSrcDivMask+p] = fatal_event(FaultSrcDivMask + p, p);
+    end
+    events[1][FaultSrcRfRead] = fatal_event(FaultSrcRfRead, 0);
+    events[1][FaultSrcPred] = fatal_event(FaultSrcPred, 1);
+    events[1][FaultSrcDivExec] = fatal_event(FaultSrcDivExec, 2);
+    events[1][FaultSrcRegion] = fatal_event(FaultSrcRegion, 3);
+    all_parts_one_cycle("sub-core 1 on lower sources", events);
+
+    // Every source of both sub-cores, the partitions turned between them
+    events = '0;
+    for (int sc = 0; sc < 2; sc++) begin
       for (int i = 0; i < NumFaultSrc; i++) begin
-        if ($urandom_range(1, 0) == 1) begin
-          events[i].valid = 1'b1;
-          events[i].part = (i >= FaultSrcDivMask) ? part_t'(i - FaultSrcDivMask) :
-                                                    part_t'($urandom_range(NumParts - 1, 0));
-          events[i].unowned = (i == FaultSrcMem);
-          events[i].fault = source_class(i, 1'($urandom_range(1, 0)));
+        if (i == FaultSrcMem) begin
+          if (sc == 0)
+            events[0][i] = '{valid: 1'b1, part: 2'd1, unowned: 1'b1, fault: FAULT_NONE};
+        end else begin
+          events[sc][i] = fatal_event(
+              i, (i >= FaultSrcDivMask) ? i - FaultSrcDivMask : (i + 3 * sc) % NumParts, 1'(sc));
         end
       end
-      all_parts_one_cycle($sformatf("random set %0d", t), events);
     end
+    all_parts_one_cycle("every source of both sub-cores", events);
+
+    // Sub-core 1 alone on partitions 1 and 3, sub-core 0 alone on partition 2
+    events = '0;
+    events[1][FaultSrcRfVerify] = fatal_event(FaultSrcRfVerify, 1);
+    events[1][FaultSrcRegion] = fatal_event(FaultSrcRegion, 3);
+    events[0][FaultSrcPred] = fatal_event(FaultSrcPred, 2);
+    events[1][FaultSrcRfRead] = fatal_event(FaultSrcRfRead, 2);
+    all_parts_one_cycle("sub-core 1 alone on two partitions", events);
+
+    for (int t = 0; t < 16; t++) begin
+      all_parts_one_cycle($sformatf("random set of both sub-cores %0d", t), random_events());
+    end
+  endtask
+
+  // The first fatal fault keeps its class and sub-core until every fatal flag is clear
+  task automatic test_subcore_first();
+    int last = SubCores - 1;
+    logic [31:0] last_bit = 32'(last) << StateSubcore;
+    $display("[%0t] class and sub-core of the first fatal fault", $time);
+    wr(part_reg(2, RegCtrl), 32'h100);
+    wr(part_reg(2, RegCmd), 32'h1);
+    part_resident[2] = 1'b1;
+    idle(4);
+    pulse_fault(FaultSrcRegion, 2, 1'b0, FAULT_REGION, last);
+    check("status sub-core of the first fault", 32'(fault_status[2].fault_subcore), last);
+    check("status class of the first fault", 32'(fault_status[2].fault), FAULT_REGION);
+    pulse_fault(FaultSrcRfRead, 2, 1'b0, FAULT_ECC_DOUBLE, 0);
+    rd(part_reg(2, RegState), last_bit | (32'(FAULT_REGION) << 4) | 32'h8 | StHalting);
+    rd(part_reg(2, RegFault), 32'h11);
+    part_resident[2] = 1'b0;
+    idle(1);
+    wr(part_reg(2, RegFault), 32'h10);
+    rd(part_reg(2, RegState), last_bit | (32'(FAULT_REGION) << 4) | 32'h8 | StHalted);
+    check("status sub-core held while a fatal flag is set", 32'(fault_status[2].fault_subcore),
+          last);
+    wr(part_reg(2, RegFault), 32'h1);
+    rd(part_reg(2, RegState), StDisabled);
+    check("status sub-core cleared with the class", 32'(fault_status[2].fault_subcore), 0);
+    check("status class cleared", 32'(fault_status[2].fault), FAULT_NONE);
+
+    // A DISABLED partition's fatal event records its class and sub-core
+    pulse_fault(FaultSrcDivExec, 2, 1'b0, FAULT_SUBSET, SubCores - 1);
+    rd(part_reg(2, RegState), (32'(SubCores - 1) << StateSubcore) | (32'(FAULT_SUBSET) << 4));
+    wr(part_reg(2, RegFault), 32'h8);
+    rd(part_reg(2, RegState), StDisabled);
+    wr(part_reg(2, RegCtrl), 32'h0);
+  endtask
+
+  // Each sub-core's clear of the region decides for its own scrub and verify events
+  task automatic test_subcore_clear();
+    localparam int Long = 6;
+    localparam int Short = 1;
+    int sources[2] = '{FaultSrcRfScrub, FaultSrcRfVerify};
+    logic [31:0] unowned;
+    logic [31:0] fault;
+    logic [31:0] state;
+    logic irq_seen;
+    int trials = 0;
+    $display("[%0t] region clear of each sub-core", $time);
+    wr(part_reg(3, RegCtrl), 32'h100);
+    for (int sc = 0; sc < SubCores; sc++) begin
+      foreach (sources[i]) begin
+        for (int order = 0; order < 2; order++) begin
+          int hold = order == 0 ? Long : Short;
+          int other = order == 0 ? Short : Long;
+          for (int offset = -1; offset <= Long + 4; offset++) begin
+            bit fatal = offset >= hold + 2;
+            string what = $sformatf(
+                "sub-core %0d source %0d, zeroed at e+%0d, other at e+%0d, %s%0d",
+                sc,
+                sources[i],
+                hold + 1,
+                other + 1,
+                offset < 0 ? "event at e-" : "event at e+",
+                offset < 0 ? -offset : offset
+            );
+            enable_with_event(3, sources[i], offset, hold, unowned, fault, state, irq_seen, sc,
+                              other);
+            check({what, ": UNOWNED"}, unowned, fatal ? 32'h0 : 32'h2);
+            check({what, ": FAULT"}, fault, fatal ? 32'h1 : 32'h0);
+            check({what, ": state"}, state,
+                  fatal ? ((32'(sc) << StateSubcore) |
+                                                     (32'(FAULT_ECC_DOUBLE) << 4) | 32'h8 |
+                                                     StHalted) : StRunning);
+            check({what, ": irq_o"}, 32'(irq_seen), 32'(fatal));
+            recover(3);
+            trials++;
+          end
+        end
+      end
+    end
+    $display("[%0t] %0d enables with one sub-core's clear longer than the other's", $time, trials);
+
+    // Scrub events of both sub-cores in one cycle while only sub-core 1 still clears
+    if (SubCores > 1) begin
+      clear_held[1][3] = 1'b1;
+      wr(part_reg(3, RegCmd), 32'h1);
+      part_resident[3] = 1'b1;
+      idle(4);
+      @(posedge clk);
+      #InputDelay;
+      fault_evt[0][FaultSrcRfScrub] = fatal_event(FaultSrcRfScrub, 3);
+      fault_evt[1][FaultSrcRfScrub] = fatal_event(FaultSrcRfScrub, 3);
+      @(posedge clk);
+      #InputDelay;
+      fault_evt = '0;
+      check("owned scrub event beside a clearing sub-core: status", 32'(fault_status[3].state),
+            StHalting);
+      check("owned scrub event beside a clearing sub-core: sub-core",
+            32'(fault_status[3].fault_subcore), 0);
+      rd(RegUnowned, 32'h2);
+      rd(part_reg(3, RegFault), 32'h1);
+      clear_held[1][3] = 1'b0;
+      recover(3);
+    end
+    wr(part_reg(3, RegCtrl), 32'h0);
+  endtask
+
+  // Corrected errors of both sub-cores, watchdogs of either
+  task automatic test_subcore_counters();
+    localparam int ToTop = 32767;
+    int per_cycle = SubCores;
+    $display("[%0t] corrected errors and watchdogs of %0d sub-cores", $time, SubCores);
+    for (int p = 0; p < NumParts; p++) wr(part_reg(p, RegEcc), 32'h0);
+
+    // Count every sub-core's correction, also two in one cycle
+    @(posedge clk);
+    #InputDelay;
+    for (int sc = 0; sc < SubCores; sc++) ecc_corrected[sc] = sc == 0 ? 4'b0011 : 4'b0110;
+    repeat (3) @(posedge clk);
+    #InputDelay;
+    ecc_corrected = '0;
+    rd(part_reg(0, RegEcc), 32'd3);
+    rd(part_reg(1, RegEcc), 32'(3 * per_cycle));
+    rd(part_reg(2, RegEcc), SubCores > 1 ? 32'd3 : 32'd0);
+    rd(part_reg(3, RegEcc), 32'd0);
+
+    // Lose the corrections of the cycle of a clearing write, and count those of the next
+    fork
+      wr(part_reg(1, RegEcc), 32'h0);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        #InputDelay;
+        ecc_corrected = '1;
+        @(posedge clk);
+        #InputDelay;
+        ecc_corrected = '0;
+        ecc_corrected[0][1] = 1'b1;
+        @(posedge clk);
+        #InputDelay;
+        ecc_corrected = '0;
+      end
+    join
+    rd(part_reg(1, RegEcc), 32'd1);
+    wr(part_reg(1, RegEcc), 32'h0);
+
+    // Saturate, with two corrections in the last cycle
+    for (int p = 0; p < NumParts; p++) wr(part_reg(p, RegEcc), 32'h0);
+    if (SubCores > 1) begin
+      @(posedge clk);
+      #InputDelay;
+      ecc_corrected[0][2] = 1'b1;
+      ecc_corrected[1][2] = 1'b1;
+      repeat (ToTop) @(posedge clk);
+      #InputDelay;
+      ecc_corrected = '0;
+      rd(part_reg(2, RegEcc), 32'hFFFE);
+      @(posedge clk);
+      #InputDelay;
+      ecc_corrected[0][2] = 1'b1;
+      ecc_corrected[1][2] = 1'b1;
+      @(posedge clk);
+      #InputDelay;
+      ecc_corrected = '0;
+      rd(part_reg(2, RegEcc), 32'hFFFF);
+      @(posedge clk);
+      #InputDelay;
+      ecc_corrected[1][2] = 1'b1;
+      @(posedge clk);
+      #InputDelay;
+      ecc_corrected = '0;
+      rd(part_reg(2, RegEcc), 32'hFFFF);
+    end
+    for (int p = 0; p < NumParts; p++) wr(part_reg(p, RegEcc), 32'h0);
+
+    // Watchdogs of the last sub-core, alone and with the first in the same cycle
+    wr(part_reg(1, RegCtrl), 32'h100);
+    @(posedge clk);
+    #InputDelay;
+    starve_wd[SubCores-1][1] = 1'b1;
+    @(posedge clk);
+    #InputDelay;
+    starve_wd = '0;
+    check("starve watchdog of the last sub-core: irq", 32'(irq[1]), 1);
+    rd(part_reg(1, RegFault), 32'h100);
+    rd(part_reg(1, RegState), StDisabled);
+    @(posedge clk);
+    #InputDelay;
+    progress_wd[0][1] = 1'b1;
+    progress_wd[SubCores-1][1] = 1'b1;
+    starve_wd[SubCores-1][0] = 1'b1;
+    @(posedge clk);
+    #InputDelay;
+    progress_wd = '0;
+    starve_wd   = '0;
+    rd(part_reg(1, RegFault), 32'h300);
+    rd(part_reg(0, RegFault), 32'h100);
+    wr(part_reg(1, RegFault), 32'h300);
+    wr(part_reg(0, RegFault), 32'h300);
+    wr(part_reg(1, RegCtrl), 32'h0);
+    idle(1);
+    check("watchdog irq cleared", 32'(irq), 0);
   endtask
 
   // Injection pulses
@@ -905,18 +1444,18 @@ module tb_ksc_safety;
         repeat (4) begin
           @(posedge clk);
           #InputDelay;
-          if (rf_inject.valid) begin
+          if (rf_inject[0].valid) begin
             seen_rf = 1'b1;
-            check("inject bank", 32'(rf_inject.bank), 2);
-            check("inject row", 32'(rf_inject.row), 77);
-            check("inject word", 32'(rf_inject.word), 19);
-            check("inject bit0", 32'(rf_inject.bit0), 33);
-            check("inject bit1", 32'(rf_inject.bit1), 5);
-            check("inject two", 32'(rf_inject.two_bits), 1);
-            check("inject verify", 32'(rf_inject.verify), 1);
+            check("inject bank", 32'(rf_inject[0].bank), 2);
+            check("inject row", 32'(rf_inject[0].row), 77);
+            check("inject word", 32'(rf_inject[0].word), 19);
+            check("inject bit0", 32'(rf_inject[0].bit0), 33);
+            check("inject bit1", 32'(rf_inject[0].bit1), 5);
+            check("inject two", 32'(rf_inject[0].two_bits), 1);
+            check("inject verify", 32'(rf_inject[0].verify), 1);
             @(posedge clk);
             #InputDelay;
-            check("inject one cycle", 32'(rf_inject.valid), 0);
+            check("inject one cycle", 32'(rf_inject[0].valid), 0);
             break;
           end
         end
@@ -930,11 +1469,11 @@ module tb_ksc_safety;
         repeat (4) begin
           @(posedge clk);
           #InputDelay;
-          if (mask_inject.valid) begin
+          if (mask_inject[0].valid) begin
             seen_mask = 1'b1;
-            check("mask slot", 32'(mask_inject.slot), 17);
-            check("mask stack", 32'(mask_inject.on_stack), 1);
-            check("mask entry", 32'(mask_inject.entry), 11);
+            check("mask slot", 32'(mask_inject[0].slot), 17);
+            check("mask stack", 32'(mask_inject[0].on_stack), 1);
+            check("mask entry", 32'(mask_inject[0].entry), 11);
             break;
           end
         end
@@ -981,30 +1520,31 @@ module tb_ksc_safety;
             #InputDelay;
             penable = 1'b0;
             pwdata = value[1];
-            inject_busy = (busy_phase == 1);
+            inject_busy[0] = (busy_phase == 1);
             @(posedge clk);
             #InputDelay;
-            inject_busy = (busy_phase == 2);
+            inject_busy[0] = (busy_phase == 2);
             penable = 1'b1;
             #InputDelay;
             check($sformatf("PSLVERR of the second injection, busy in phase %0d", busy_phase),
                   32'(pslverr), 32'(refuse_second));
             end_transfer();
-            inject_busy = 1'b0;
+            inject_busy = '0;
           end
           begin
             repeat (10) begin
               @(posedge clk);
               now++;
-              if (rf_inject.valid) begin
-                pulses.push_back(rf_inject);
+              if (rf_inject[0].valid) begin
+                pulses.push_back(rf_inject[0]);
                 pulse_cycles.push_back(now);
               end
             end
           end
         join
-        check($sformatf("pulses of two injection writes, order %0d, busy in phase %0d", order,
-                        busy_phase), 32'(pulses.size()), refuse_second ? 1 : 2);
+        check($sformatf(
+              "pulses of two injection writes, order %0d, busy in phase %0d", order, busy_phase),
+              32'(pulses.size()), refuse_second ? 1 : 2);
         foreach (pulses[i]) begin
           check("pair pulse bank", 32'(pulses[i].bank), 1);
           check("pair pulse row", 32'(pulses[i].row), 96);
@@ -1013,14 +1553,15 @@ module tb_ksc_safety;
           check("pair pulse verify", 32'(pulses[i].verify), 32'(value[i][27]));
         end
         if (pulses.size() == 2) begin
-          check("cycles between the pulses of back-to-back writes", 32'(pulse_cycles[1] -
-                                                                       pulse_cycles[0]), 2);
+          check("cycles between the pulses of back-to-back writes",
+                32'(pulse_cycles[1] - pulse_cycles[0]), 2);
         end
       end
     end
   endtask
 
   initial begin
+    $display("tb_ksc_safety with %0d sub-cores", SubCores);
     rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
@@ -1055,10 +1596,16 @@ module tb_ksc_safety;
     test_all_partitions();
     test_injection();
     test_inject_pair();
+    test_subcore_registers();
+    test_inject_routing();
+    if (SubCores > 1) test_subcore_faults();
+    test_subcore_first();
+    test_subcore_clear();
+    test_subcore_counters();
 
-    $display("[%0t] flush checked on every edge, high for %0d partition-cycles, %0d mismatches", $time,
-             flush_cycles, flush_errors);
-    errors += flush_errors;
+    $display("[%0t] flush checked on every edge, high for %0d partition-cycles, %0d mismatches",
+             $time, flush_cycles, flush_errors);
+    errors += flush_errors + pulse_errors;
     if (flush_cycles == 0) begin
       errors++;
       $error("no partition was ever flushed, so the flush check saw nothing");
@@ -1073,7 +1620,7 @@ module tb_ksc_safety;
 
   // Cycle watchdog
   initial begin
-    repeat (60000) @(posedge clk);
+    repeat (200000) @(posedge clk);
     $fatal(1, "tb_ksc_safety timed out");
   end
 

@@ -266,7 +266,8 @@ The head of a partition's queue is placed as follows:
 
 * A launch whose CTA index has a CTA in progress in the partition follows that CTA to its sub-core. A CTA is
   in progress from the placement of its first warp until as many of its warps as its first warp's
-  ``cta_warps`` have left the distributor, or until the partition is killed or halted or enters DISABLED.
+  ``cta_warps`` have left the distributor (a warp completed by the distributor counts as having left), or
+  until the partition leaves RUNNING and DRAINING. A first warp with ``cta_warps`` of 0 starts no CTA.
 * Otherwise the launch is the first warp of a new CTA. A first warp whose partition is DRAINING completes
   REJECTED from the distributor, as its sub-core would reject it. A sub-core can hold the CTA when the
   partition owns at least ``cta_warps`` of its slots. A first warp that no sub-core can hold completes
@@ -276,7 +277,9 @@ The head of a partition's queue is placed as follows:
   launches of the partition in that sub-core's launch queue or on their way to it, and less the warps still
   to come of its CTAs in progress there. Of the sub-cores with room, the one with more free slots is chosen,
   sub-core 0 on a tie. While no sub-core that can hold the CTA has room, the first warp waits at the head of
-  its queue.
+  its queue. The free slots less the warps to come are compared as signed numbers.
+* While the partition drains, a launch whose sub-core holds no warp or launch of the partition completes
+  REJECTED from the distributor, because that sub-core's launch port is closed for the partition.
 
 The placement counts slots only. As with one sub-core, the register blocks of a partition's region must
 hold the registers of every warp that its launcher keeps resident at once, or a CTA can wait at its barrier
@@ -292,7 +295,11 @@ the order in which they were accepted, and a launch waiting for room blocks the 
 partition only. Every other check of a launch (register count, thread mask, ``cta_warps`` of 0, region
 size, a drain of a CTA in progress) is made by the slot manager of its sub-core, as with one sub-core. A
 kill or halt completes every launch in the partition's distributor queue KILLED, with ``subcore`` 0 and
-``slot`` 0, except a launch whose REJECTED completion is already waiting, which keeps it.
+``slot`` 0, except a launch whose REJECTED completion is already waiting, which keeps it. A launch can
+still be handed to its sub-core in the first cycle of a kill or halt, and that sub-core completes it
+KILLED. After a kill or halt the launcher must not send the remaining warps of a CTA that the kill cut,
+because they would open a new CTA that never fills. A first warp placed before a drain began is handed
+off under the drain rule for later warps.
 
 The completions of sub-core 0, sub-core 1 and the distributor are merged in rotation onto ``done_o``. Those
 of one sub-core leave in the order in which its warps finished. The order between the sub-cores and the

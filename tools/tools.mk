@@ -9,6 +9,8 @@ SIM_DPI_LIB := -sv_lib
 # Design elaboration check (latches, loops, undriven and multiply driven nets)
 ELAB_RUN := gatesyn lint
 ELAB_FLAGS := --rules chip --no-latches --portable
+# A parameter of the top: name, then value
+ELAB_PARAM = -G $(1)=$(2)
 
 # Synthesis (settings reach the script through SYN_* variables of the environment)
 SYNTH_RUN := gatesyn

@@ -24,7 +24,7 @@ VERILATOR_WAIVERS := -Wno-SYNCASYNCNET
 .PHONY: all ci lint lint-verilator lint-slang elab test test-units mutants coverage formal clean
 
 UNIT_TESTS := test-fma test-int test-cu test-sched test-scoreboard test-div test-fetch test-slot \
-              test-safety test-rf test-wb test-mem
+              test-safety test-rf test-wb test-mem test-launch
 
 # Units whose mutant rows run in CI: every unit whose own tests pass
 MUTANT_UNITS := fma int cu sched scoreboard div fetch slot safety rf wb mem
@@ -39,20 +39,34 @@ all: lint elab test
 # What CI runs
 ci: lint elab test mutants coverage formal
 
+# Sub-core counts at which lint and elab read the core: the default first, then one sub-core
+CORE_SUBCORES := 2 1
+LINT_VERILATOR_RUNS := $(addprefix lint-verilator-,$(CORE_SUBCORES))
+LINT_SLANG_RUNS := $(addprefix lint-slang-,$(CORE_SUBCORES))
+ELAB_RUNS := $(addprefix elab-,$(CORE_SUBCORES))
+
+.PHONY: $(LINT_VERILATOR_RUNS) $(LINT_SLANG_RUNS) $(ELAB_RUNS)
+
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	@echo "== lint: Verilator -Wall on $(TOP)"
-	verilator --lint-only -Wall $(VERILATOR_WAIVERS) --top-module $(TOP) -f $(CORE_F)
+lint-verilator: $(LINT_VERILATOR_RUNS)
 
-lint-slang:
-	@echo "== lint: slang on $(TOP)"
-	slang --top $(TOP) -f $(CORE_F) --error-limit=50
+lint-slang: $(LINT_SLANG_RUNS)
 
-elab:
-	@echo "== elab: $(TOP) read whole for latches, loops and undriven or multiply driven nets"
+$(LINT_VERILATOR_RUNS): lint-verilator-%:
+	@echo "== lint: Verilator -Wall on $(TOP) with SubCores = $*"
+	verilator --lint-only -Wall $(VERILATOR_WAIVERS) --top-module $(TOP) -GSubCores=$* -f $(CORE_F)
+
+$(LINT_SLANG_RUNS): lint-slang-%:
+	@echo "== lint: slang on $(TOP) with SubCores = $*"
+	slang --top $(TOP) -G SubCores=$* -f $(CORE_F) --error-limit=50
+
+elab: $(ELAB_RUNS)
+
+$(ELAB_RUNS): elab-%:
+	@echo "== elab: $(TOP) with SubCores = $* read whole for latches, loops and undriven or multiply driven nets"
 	@mkdir -p $(BUILD)/elab
-	$(ELAB_RUN) --top $(TOP) $(ELAB_FLAGS) -f $(CORE_F)
+	$(ELAB_RUN) --top $(TOP) $(call ELAB_PARAM,SubCores,$*) $(ELAB_FLAGS) -f $(CORE_F)
 
 test-units: $(UNIT_TESTS)
 
@@ -83,6 +97,7 @@ include dv/unit/fetch/fetch.mk
 include dv/unit/scoreboard/scoreboard.mk
 include dv/unit/wb/wb.mk
 include dv/unit/mem/mem.mk
+include dv/unit/launch/launch.mk
 include dv/top.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk

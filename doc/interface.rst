@@ -126,7 +126,7 @@ an array of S ports is indexed by the sub-core.
    * - ``done_ready_i``
      - in
      - 1
-     - the distributor takes the completion
+     - the receiver takes the completion
    * - ``icache_req_valid_o``
      - out
      - S
@@ -275,7 +275,8 @@ The head of a partition's queue is placed as follows:
 * A sub-core has room for the CTA when it has at least ``cta_warps`` free slots of the partition. The free
   slots of a partition in a sub-core are its owned slots that hold no warp and no completion, less the
   launches of the partition in that sub-core's launch queue or on their way to it, and less the warps still
-  to come of its CTAs in progress there. Of the sub-cores with room, the one with more free slots is chosen,
+  to come of its CTAs in progress there. A sub-core's count before the warps to come are taken off is 0
+  when the launches queued for the partition exceed its free owned slots. Of the sub-cores with room, the one with more free slots is chosen,
   sub-core 0 on a tie. While no sub-core that can hold the CTA has room, the first warp waits at the head of
   its queue. The free slots less the warps to come are compared as signed numbers.
 * While the partition drains, a launch whose sub-core holds no warp or launch of the partition completes

@@ -3,6 +3,7 @@ rtl/pkg/ksc_isa_pkg.sv
 rtl/pkg/ksc_pkg.sv
 -f rtl/common/common.f
 -f rtl/safety/safety.f
+-f rtl/launch/launch.f
 -f rtl/slot/slot.f
 -f rtl/fetch/fetch.f
 -f rtl/sched/sched.f
@@ -16,4 +17,5 @@ rtl/fma/ksc_fma_lane.sv
 rtl/fma/ksc_fma_pipe.sv
 -f rtl/mem/mem.f
 -f rtl/wb/wb.f
+rtl/core/ksc_subcore.sv
 rtl/core/ksc_core.sv

@@ -188,6 +188,14 @@ draining partition from being disabled in the cycle a launch enters its queue, w
 ``launch_valid_i``. A drain therefore ends one cycle after the last warp or launch has left, where it
 ended in the same cycle when the handshake itself was counted.
 
+``free_slots_o[p]`` is a register read by the launch distributor of a core with two sub-cores. It holds the
+number of FREE slots that partition p owns, less the launches of p in its launch queue, both as they were in
+the cycle before. When the queue holds more launches than there are such slots, it is 0. A FREE slot whose
+fetch is still busy is counted, although it cannot be claimed until the fetch ends.
+
+The slot manager does not know its sub-core and leaves ``done_o.subcore`` at 0. The completion merge sets it
+(Sub-core wrapper).
+
 CTA barriers
 ------------
 

@@ -1,25 +1,27 @@
 // Binding of the test-plan cover points
 
-bind ksc_core ksc_cover_core u_cover (
+// Sample issue, retire and the I-cache port in each sub-core, and the shared completion and memory
+// ports at the enclosing core, so every sub-core's instance sees the same port events
+bind ksc_subcore ksc_cover_core u_cover (
   .clk_i              (clk_i),
   .rst_ni             (rst_ni),
   .issue_i            (issue),
   .exec_i             (u_collector.u_issue.exec),
   .retire_i           (retire),
-  .done_valid_i       (done_valid_o),
-  .done_ready_i       (done_ready_i),
-  .icache_req_valid_i (icache_req_valid_o),
+  .done_valid_i       (ksc_core.done_valid_o),
+  .done_ready_i       (ksc_core.done_ready_i),
+  .icache_req_valid_i (icache_req_valid_o && fetch_rst_no),
   .icache_req_ready_i (icache_req_ready_i),
   .icache_req_i       (icache_req_o),
   .icache_rsp_valid_i (icache_rsp_valid_i),
-  .icache_rsp_ready_i (icache_rsp_ready_o),
+  .icache_rsp_ready_i (icache_rsp_ready_o && fetch_rst_no),
   .icache_rsp_i       (icache_rsp_i),
-  .mem_req_valid_i    (mem_req_valid_o),
-  .mem_req_ready_i    (mem_req_ready_i),
-  .mem_req_i          (mem_req_o),
-  .mem_rsp_valid_i    (mem_rsp_valid_i),
-  .mem_rsp_ready_i    (mem_rsp_ready_o),
-  .mem_rsp_i          (mem_rsp_i)
+  .mem_req_valid_i    (ksc_core.mem_req_valid_o),
+  .mem_req_ready_i    (ksc_core.mem_req_ready_i),
+  .mem_req_i          (ksc_core.mem_req_o),
+  .mem_rsp_valid_i    (ksc_core.mem_rsp_valid_i),
+  .mem_rsp_ready_i    (ksc_core.mem_rsp_ready_o),
+  .mem_rsp_i          (ksc_core.mem_rsp_i)
 );
 
 bind ksc_fma_lane ksc_cover_fma #(

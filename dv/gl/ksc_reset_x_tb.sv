@@ -7,6 +7,9 @@ module ksc_reset_x_tb;
   localparam int unsigned ResetCycles = 16;
   localparam int unsigned CheckCycles = 200;
 
+  // The netlist is synthesized with the core's default sub-core count
+  localparam int unsigned SubCores = 2;
+
   logic clk = 1'b0;
   logic rst_n;
 
@@ -17,10 +20,10 @@ module ksc_reset_x_tb;
   logic                                launch_valid = 1'b0;
   launch_t                             launch = '0;
   logic                                done_ready = 1'b1;
-  logic                                icache_req_ready = 1'b1;
-  logic                                icache_rsp_valid = 1'b0;
-  icache_rsp_t                         icache_rsp = '0;
-  logic                                icache_idle = 1'b1;
+  logic         [SubCores-1:0]         icache_req_ready = '1;
+  logic         [SubCores-1:0]         icache_rsp_valid = '0;
+  icache_rsp_t  [SubCores-1:0]         icache_rsp = '0;
+  logic         [SubCores-1:0]         icache_idle = '1;
   logic                                mem_req_ready = 1'b1;
   logic                                mem_rsp_valid = 1'b0;
   mem_rsp_t                            mem_rsp = '0;
@@ -37,9 +40,9 @@ module ksc_reset_x_tb;
   logic         [NumParts-1:0]         launch_ready;
   logic                                done_valid;
   done_t                               done;
-  logic                                icache_req_valid;
-  icache_req_t                         icache_req;
-  logic                                icache_rsp_ready;
+  logic         [SubCores-1:0]         icache_req_valid;
+  icache_req_t  [SubCores-1:0]         icache_req;
+  logic         [SubCores-1:0]         icache_rsp_ready;
   logic                                mem_req_valid;
   mem_req_t                            mem_req;
   logic                                mem_rsp_ready;
@@ -48,7 +51,7 @@ module ksc_reset_x_tb;
   logic                                pslverr;
   part_status_t [NumParts-1:0]         fault_status;
   logic         [NumParts-1:0]         irq;
-  retire_t      [NumRetire-1:0]        retire;
+  retire_t      [SubCores-1:0][NumRetire-1:0] retire;
 
   ksc_core dut (
     .clk_i             (clk),
@@ -119,8 +122,10 @@ module ksc_reset_x_tb;
       check("pslverr_o", 1024'(pslverr), cycle);
       check("fault_status_o", 1024'(fault_status), cycle);
       check("irq_o", 1024'(irq), cycle);
-      for (int i = 0; i < NumRetire; i++) begin
-        check($sformatf("retire_o[%0d].valid", i), 1024'(retire[i].valid), cycle);
+      for (int s = 0; s < SubCores; s++) begin
+        for (int i = 0; i < NumRetire; i++) begin
+          check($sformatf("retire_o[%0d][%0d].valid", s, i), 1024'(retire[s][i].valid), cycle);
+        end
       end
       @(negedge clk);
     end

@@ -1,9 +1,9 @@
-// Writeback retire property binding, with the core's partition configuration
+// Writeback retire property binding, with the sub-core's partition configuration
 
-bind ksc_core ksc_writeback_flow_props u_writeback_flow_props (
+bind ksc_subcore ksc_writeback_flow_props u_writeback_flow_props (
     .clk_i            (clk_i),
     .rst_ni           (u_writeback.rst_ni),
-    .part_cfg_i       (part_cfg),
+    .part_cfg_i       (part_cfg_i),
     .int_rsp_i        (u_writeback.int_rsp_i),
     .fma_rsp_i        (u_writeback.fma_rsp_i),
     .int_pool_credit_i(u_writeback.int_pool_credit_o),

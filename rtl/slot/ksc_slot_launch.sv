@@ -51,7 +51,8 @@ module ksc_slot_launch
     output logic         [LaunchIdW-1:0] head_launch_id_o,
     input  logic                         head_ack_i,
 
-    output logic busy_o
+    output logic                  busy_o,
+    output logic [SlotCountW-1:0] queued_o
 );
 
   `include "ksc_assert.svh"
@@ -377,6 +378,7 @@ module ksc_slot_launch
   assign head_launch_id_o = head.launch_id;
 
   assign busy_o = (state_q != EngIdle) || head_valid;
+  assign queued_o = SlotCountW'(queue_count);
   assign region_zeroed_o = enabled_q;
 
   // Checks

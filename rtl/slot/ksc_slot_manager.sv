@@ -28,7 +28,8 @@ module ksc_slot_manager
     input  logic         [ NumSlots-1:0] store_pending_i,
     input  bar_arrive_t                  bar_arrive_i,
     output logic         [ NumSlots-1:0] bar_release_o,
-    output logic         [ NumParts-1:0] part_resident_o
+    output logic         [ NumParts-1:0] part_resident_o,
+    output logic         [ NumParts-1:0][SlotCountW-1:0] free_slots_o
 );
 
   `include "ksc_assert.svh"
@@ -122,6 +123,7 @@ module ksc_slot_manager
   logic [NumParts-1:0] launch_ready_d;
   logic [NumParts-1:0] part_held;
   logic [NumParts-1:0][NumCtas-1:0] cta_active;
+  logic [NumParts-1:0][SlotCountW-1:0] queued;
 
   for (genvar p = 0; p < NumParts; p++) begin : g_launch
     assign push[p] = launch_valid_i && (launch_i.part == PartW'(p)) && launch_ready_q[p];
@@ -159,7 +161,8 @@ module ksc_slot_manager
         .head_status_o   (head_status[p]),
         .head_launch_id_o(head_launch_id[p]),
         .head_ack_i      (head_ack[p]),
-        .busy_o          (launch_busy[p])
+        .busy_o          (launch_busy[p]),
+        .queued_o        (queued[p])
     );
   end
 
@@ -727,6 +730,31 @@ module ksc_slot_manager
 
   assign launch_ready_o  = launch_ready_q;
   assign part_resident_o = part_held | launch_ready_q;
+
+  // Owned slots without a warp or a completion, less the launches queued for them. A queue can hold more
+  // launches than there are such slots, so the count stops at zero.
+  logic [NumParts-1:0][SlotCountW-1:0] free_slots_q, free_slots_d;
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      logic [SlotCountW-1:0] idle;
+      idle = '0;
+      for (int s = 0; s < NumSlots; s++) begin
+        idle += SlotCountW'((state_q[s] == SlotFree) && (core_cfg_i.slot_owner[s] == PartW'(p)));
+      end
+      free_slots_d[p] = (idle > queued[p]) ? idle - queued[p] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_slots_q <= '0;
+    end else begin
+      free_slots_q <= free_slots_d;
+    end
+  end
+
+  assign free_slots_o = free_slots_q;
 
   // Records waiting at the completion port
   logic [SourceW:0] completion_count;

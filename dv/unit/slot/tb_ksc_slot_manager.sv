@@ -86,6 +86,7 @@ module tb_ksc_slot_manager;
   logic [NumSlots-1:0] bar_release;
   logic [NumParts-1:0] part_resident;
   logic [NumParts-1:0] region_zeroed;
+  logic [NumParts-1:0][SlotCountW-1:0] free_slots;
 
   ksc_slot_manager dut (
       .clk_i          (clk),
@@ -113,7 +114,8 @@ module tb_ksc_slot_manager;
       .bar_arrive_i   (bar_arrive),
       .bar_release_o  (bar_release),
       .part_resident_o(part_resident),
-      .region_zeroed_o(region_zeroed)
+      .region_zeroed_o(region_zeroed),
+      .free_slots_o   (free_slots)
   );
 
   initial begin
@@ -513,6 +515,53 @@ module tb_ksc_slot_manager;
     if (rst_n) begin
       cycle++;
       step();
+    end
+  end
+
+  // Free slots by the testbench's own count: the owned slots less every launch taken at the port and
+  // not yet completed, which sits either in the launch queue or in a slot
+  int outstanding[NumParts];
+  int free_expect[NumParts];
+  bit free_armed = 1'b0;
+  int free_checks = 0;
+  int free_zero_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_armed <= 1'b0;
+      for (int p = 0; p < NumParts; p++) begin
+        outstanding[p] = 0;
+      end
+    end else begin
+      // Compare the output with the count made at the previous edge
+      if (free_armed) begin
+        for (int p = 0; p < NumParts; p++) begin
+          check($sformatf("free_slots_o[%0d]", p), free_slots[p], free_expect[p]);
+          free_checks++;
+          if (free_expect[p] == 0) free_zero_seen++;
+        end
+      end
+
+      // Count what the slot manager registers at this edge
+      for (int p = 0; p < NumParts; p++) begin
+        int owned;
+        owned = 0;
+        for (int s = 0; s < NumSlots; s++) begin
+          if (int'(core_cfg.slot_owner[s]) == p) owned++;
+        end
+        free_expect[p] = (owned > outstanding[p]) ? owned - outstanding[p] : 0;
+      end
+      free_armed <= 1'b1;
+
+      // Take this edge's launches and completions into the count
+      if (launch_valid && launch_ready[launch.part]) begin
+        outstanding[launch.part]++;
+      end
+      if (done_valid && done_ready) begin
+        outstanding[done.part]--;
+        expect_true($sformatf("completion of partition %0d with nothing outstanding", done.part),
+                    outstanding[done.part] >= 0);
+      end
     end
   end
 
@@ -1000,6 +1049,9 @@ module tb_ksc_slot_manager;
 
     wait_cycles(10);
     check("nothing left in flight", flights.size(), 0);
+    $display("[%0d] free_slots_o checked %0d times, %0d of them at zero", cycle, free_checks,
+             free_zero_seen);
+    expect_true("free_slots_o checked at zero", free_zero_seen > 0);
     $display("[%0d] %0d completions, %0d checks, %0d errors", cycle, completions, checks, errors);
     if (errors != 0) begin
       $fatal(1, "tb_ksc_slot_manager FAILED");

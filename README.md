@@ -64,7 +64,7 @@ failing cases, each with its fix and its test. The documents are kept in these f
 | Architecture | `doc/architecture.rst` |
 | Interface, with the register map (Registers) | `doc/interface.rst`, `doc/registers.rst` |
 | Instruction set | `doc/isa.rst` |
-| Slot manager, Fetch and decode, Scoreboard, Partitioned scheduler, Operand collector, Register file, INT32 pipe, Memory pipe, Divergence unit, Writeback arbiter, Safety manager | `doc/units/slot.rst`, `fetch.rst`, `scoreboard.rst`, `scheduler.rst`, `collector.rst`, `regfile.rst`, `int_pipe.rst`, `mem_pipe.rst`, `divergence.rst`, `writeback.rst`, `safety.rst` |
+| Sub-core wrapper, Slot manager, Fetch and decode, Scoreboard, Partitioned scheduler, Operand collector, Register file, INT32 pipe, Memory pipe, Divergence unit, Writeback arbiter, Safety manager | `doc/units/subcore.rst`, `slot.rst`, `fetch.rst`, `scoreboard.rst`, `scheduler.rst`, `collector.rst`, `regfile.rst`, `int_pipe.rst`, `mem_pipe.rst`, `divergence.rst`, `writeback.rst`, `safety.rst` |
 | FP32 FMA Pipe | `doc/fma_pipe.rst` |
 | Verification | `doc/verification.rst` |
 | Coverage | `dv/coverage/README.rst` |
@@ -87,8 +87,8 @@ which `.ci/run` installs.
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `ksc_core` |
-| `make elab` | reads the whole design for latches, loops, undriven and multiply driven nets |
+| `make lint` | Verilator `-Wall` and slang on `ksc_core`, with two sub-cores and with one |
+| `make elab` | reads the whole design, with two sub-cores and with one, for latches, loops, undriven and multiply driven nets |
 | `make test` | every unit testbench, then every top-level test |
 | `make mutants` | the 30 deliberate test bugs, each on a copy of the tree, and the equivalence proofs of two of them |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the top-level tests |

@@ -100,10 +100,25 @@ Proofs
        issues, hand-offs, takes and flushes; for every bank, the free load-write places and the writes sent and
        not yet returned add up to ``LdWrSlots``, and every tag accepted by the memory holds a copy of its
        bank's place count that agrees with the bank
+   * - ``mem_tags:counts2``
+     - ``ksc_mem_pipe`` with ``SubCores`` = 2 (two trackers and two senders), ``Tags`` = 8, 4 partitions
+     - prove, k-induction, k = 2
+     - every property of ``mem_tags:counts``, with a release from each sub-core's sender in one cycle; and,
+       per tag, the sub-core that took it: it stays the same while the tag is held, the table and the
+       response stage hold it, load data is written only into that sub-core's buffer, the tag is released
+       only by that sub-core's sender, and a store or error response is counted only by that sub-core's
+       tracker
+   * - ``mem_tags:credit2``
+     - ``ksc_mem_pipe`` with ``SubCores`` = 2, full size
+     - prove, k-induction, k = 2
+     - the properties of ``mem_tags:credit`` for each of the eight pairs of sub-core and partition and for
+       each bank of each sub-core; in addition a sender's pick is a buffered tag of its own sub-core, and
+       each sender's copy of the place count of every accepted tag agrees with that sender's bank
 
 The parameters of ``ksc_scheduler`` come from ``ksc_pkg`` and cannot be reduced, so it is proved at full
 size. ``ksc_mem_pipe`` takes the number of tags as its parameter ``Tags`` (``NumMemTags`` = 64 by default),
-which ``mem_tags:counts`` sets to 8, and its other sizes from ``ksc_pkg``. Logic that does not reach a property (operand data, load
+which ``mem_tags:counts`` and ``mem_tags:counts2`` set to 8, and the number of sub-cores as ``SubCores``
+(1 by default), which the tasks ending in 2 set to 2. Its other sizes come from ``ksc_pkg``. Logic that does not reach a property (operand data, load
 data, trackers, watchdogs) is removed by Yosys before the proof. ``collector_flow`` and ``writeback`` use Bitwuzla, which
 finished the writeback proof in about a minute where Yices took six, and first split wide registers into their bits (``splitcells``), because a packed entry that is read in part
 otherwise keeps its data bits in the model.
@@ -301,12 +316,17 @@ in an earlier run, and failed it on ``KilledWhenFlushed`` in that last run.
      - ``region_bmc`` fails at step 3
      - ``RegionFaultFollowsIssue``
 
-The memory tag proof has four tasks, and ``make formal`` runs three of them. ``mem_tags:owner`` proves the
+The memory tag proof has seven tasks, and ``make formal`` runs five of them. ``mem_tags:owner`` proves the
 ownership properties (taken only when free, accepted only while presented, freed once by its response) at
 full size. ``mem_tags:counts`` proves every property of the tag proof, the ownership, the held counts and the
 quota included, on the pipe with ``Tags`` = 8 and four partitions. ``mem_tags:credit`` proves the memory
-credits and the bank places at full size. All three use k-induction with k = 2, so the properties hold in
-every reachable state of their model. ``mem_tags:bmc`` checks every property at full size from reset to a
+credits and the bank places at full size. ``mem_tags:counts2`` and ``mem_tags:credit2`` prove the same on
+the pipe with two sub-cores, with the properties of each tag's sub-core added, ``counts2`` with ``Tags`` =
+8 and ``credit2`` at full size. All five use k-induction with k = 2, so the properties hold in every
+reachable state of their model. ``mem_tags:owner2`` proves the ownership properties and the sub-core
+properties of ``counts2`` at full size with two sub-cores (k-induction, k = 2). It passed in 300 and 306
+seconds in two runs beside other proofs at a load of fifteen to twenty-five, too long for ``make formal``,
+and you can run it with ``python3 formal/run.py --build build/formal mem_tags:owner2``. ``mem_tags:bmc`` checks every property at full size from reset to a
 depth of 16 cycles. It passed in 871.6 seconds with Yices (run by ``formal/run.py`` alone, on the shared
 machine) and in 890.5 seconds in a later run beside two collector tasks, which is too long for
 ``make formal``, and you can run it with
@@ -318,9 +338,9 @@ data). It also keeps the same count for the tags up to each tag number, the pref
 step then compares each prefix count with the one below it plus a single tag, and never a sum over many
 tags, which took the solvers too long. With the prefix counts, the tally of the shadow tags alone (on
 the property module with free inputs) passed in 20 seconds, where it gave no answer within two minutes
-without them. In ``mem_tags:counts`` the instruction into the coalescer, the free signal of each context
-toward the queues and the addresses and store data of the contexts are cut as well (see Environment),
-which removes the queues and the trackers from the model.
+without them. In ``mem_tags:counts`` and ``mem_tags:counts2`` the instruction into the coalescer with its sub-core, the
+free signal of each context toward the queues and the addresses and store data of the contexts are cut as
+well (see Environment), which removes the queues and the trackers from the model.
 
 The following attempts did not close, and the proof of the counts stays at eight tags:
 
@@ -344,7 +364,11 @@ counts as caught only when the check fails on the assertion of its property. For
 the copy also drops ``ClaimWithinQuota``, which otherwise fails one step earlier on the same bug.
 B13 to B17 are bugs of properties of the credit proof and run ``mem_tags:credit`` in the same way. In the
 last run of ``make formal-bugs`` with ``FORMAL_JOBS=3``, every bug was caught at the step shown, in 32 to
-167 seconds per bug.
+167 seconds per bug. B19 to B24 are bugs of the two-sub-core properties and run ``mem_tags:counts2`` and
+``mem_tags:credit2`` in the same way, with ``Tags`` = 8 and ``SubCores`` = 2. They, and B03 and B07, whose
+text changed with the second release, were run by ``formal/mem_tags/test_bugs.py --jobs 3 B03 B07 B19 B20
+B21 B22 B23 B24`` at a load of about fifteen, and each was caught at the step shown, in 86 to 388 seconds
+per bug. The other rows were not run again on this RTL.
 
 .. list-table::
    :header-rows: 1
@@ -427,6 +451,30 @@ last run of ``make formal-bugs`` with ``FORMAL_JOBS=3``, every bug was caught at
      - ``PickedTagOneHot``
      - a pick from the ready loads of any class is held with the bits of the search of the best class
      - caught, step 13
+   * - B19
+     - ``BufferedToOwnSubCore``
+     - load data is written into the buffer of the other sub-core
+     - caught, step 8
+   * - B20
+     - ``ReleasedByOwnSubCore``
+     - each sender sees the buffered tags of both sub-cores
+     - caught, step 10
+   * - B21
+     - ``DoneToOwnSubCore``
+     - a store or error response is counted in the trackers of both sub-cores
+     - caught, step 8
+   * - B22
+     - ``SubCoreKeptWhileHeld``
+     - the table flips a tag's sub-core when the memory accepts its request
+     - caught, step 7
+   * - B23
+     - ``CreditsNeverLost``
+     - a take from a queue returns the place in both sub-cores
+     - caught, step 5 (``credit2``)
+   * - B24
+     - ``PickedTagBuffered``
+     - each sender sees the buffered tags of both sub-cores (as B20)
+     - caught, step 13 (``credit2``)
 
 The divergence proof runs the unit with ``Slots`` at 2 and ``Depth`` at 4, which size the stack RAM and the
 command store for two warps of four stack entries each (eight entries, so the RAM is built from flops),
@@ -568,9 +616,10 @@ contracts of the neighbouring units.
      - ``tag_quota`` of every partition is constant after reset, because quotas change only while a
        partition is disabled
    * - ``mem_tags``
-     - a memory issue only while ``mem_credit_o`` of its partition is not zero; ``mem_in_i`` only while
-       its partition has an issued instruction not yet handed over; ``ld_wr_free_i[k]`` only while bank *k*
-       has a load write sent and not yet returned, as the writeback arbiter returns only places it holds
+     - in each sub-core, a memory issue only while ``mem_credit_o`` of its partition is not zero;
+       ``mem_in_i`` only while its partition has an issued instruction not yet handed over;
+       ``ld_wr_free_i[k]`` only while bank *k* has a load write sent and not yet returned, as the writeback
+       arbiter returns only places it holds
    * - ``divergence``
      - a picked warp is one of the two warps and is neither in the resolve stage nor being launched, as the
        intake guarantees by holding one control instruction per warp; a launch does not hit the warp in the
@@ -591,10 +640,10 @@ unknown and duplicate responses are all covered.
 Three abstractions are used, and all can only add behaviour, so a proof holds for the real design. In
 ``mem_tags``, the lanes gathered into a line by each context (``ctx_lanes``) and the alignment result
 (``gen_misaligned``) of the coalescer are cut and driven with free values in every cycle. In
-``mem_tags:counts``, the instruction from the queues into the coalescer (``inst``, ``inst_valid``,
-``inst_entry``), the free signal of each context toward the queues (``ctx_free``) and the addresses and
-store data of the contexts (``addr_q``, ``data_q``) are cut too, so any instruction can enter any context in
-any cycle. In ``divergence``, the pick and command of the intake are cut as described above.
+``mem_tags:counts`` and ``mem_tags:counts2``, the instruction from the queues into the coalescer (``inst``,
+``inst_valid``, ``inst_entry``, ``inst_subcore``), the free signal of each context toward the queues
+(``ctx_free``) and the addresses and store data of the contexts (``addr_q``, ``data_q``) are cut too, so any
+instruction of either sub-core can enter any context in any cycle. In ``divergence``, the pick and command of the intake are cut as described above.
 
 In the divergence proof the stack RAM has no writer but the unit, so the property module ties its marks of
 planted entries to zero. In the simulator, the unit testbench plants corrupt entries by forcing the RAM's
@@ -645,16 +694,20 @@ Simulator runs
        ``WindowCountsMatch``, ``WindowBudgetLatched``, ``InBudgetFlagSound``, ``IssueWindowFromReset``,
        ``MemIssueFindsPlace``; in the RTL, ``OneGrantPerCycle`` and ``BudgetNotExceeded``
    * - ``mem_tags``
-     - bound into ``tb_ksc_mem_pipe``
+     - bound into ``tb_ksc_mem_pipe`` at ``SubCores`` = 1 and 2 (``make formal-sim-mem-1`` and
+       ``make formal-sim-mem-2``, with the bind files ``ksc_mem_tags_bind.sv`` and ``ksc_mem_tags_bind2.sv``)
      - ``NoTagTakenTwice``, ``AcceptedTagPresented``, ``BufferedOnlyAnswered``, ``ReleasedOnlyBuffered``,
+       ``BufferedToOwnSubCore``, ``ReleasedByOwnSubCore``, ``DoneToOwnSubCore``, ``SubCoreKeptWhileHeld``,
        ``FreedOnceByResponse``, ``HeldCountsTags``, ``QuotaNeverExceeded``, ``NoTagBeforeIdle``,
        ``OnePresentedTag``, ``AnswerInResponseStage``, ``HeldFollowsTakesAndFrees``, ``TallyCountsTags``,
        ``PrefixCountsTags``, ``PresentedTagShadowed``, ``PickedTagOneHot``, ``ShadowStateLegal``,
        ``TableFollowsShadow``, ``ResponseStageFollowsShadow``, ``ReturnedOnlyAnswered``,
        ``AnswerLeavesReturned``, ``ClaimWithinQuota``, ``QuotaCopyLoaded``; in the RTL, ``TakeOnlyFree``,
-       ``TakeFreeTag``, ``QuotaKept``, ``HeldMatchesTags`` and ``PickHotMatchesTag``
+       ``TakeFreeTag``, ``QuotaKept``, ``HeldMatchesTags``, ``PickHotMatchesTag``, ``TagSubCoreHeld``,
+       ``ReleaseOnlyBuffered`` and ``ReleasesDiffer``
    * - ``mem_tags:credit``
-     - bound into ``tb_ksc_mem_pipe``
+     - bound into ``tb_ksc_mem_pipe`` at ``SubCores`` = 1 and 2 (``ksc_mem_credit_bind.sv`` and
+       ``ksc_mem_credit_bind2.sv``), per sub-core and partition and per bank of each sub-core
      - ``CreditsNeverLost``, ``QueueInOrder``, ``MemIssueWithinCredit``, ``FlushEmptiesQueue``,
        ``BankPlacesNeverLost``, ``RecordsInOrder``, ``SendFindsPlace``, ``PlaceFreeFollowsPlaces``,
        ``RequestTagPresented``, ``ResponseTagOutstanding``, ``PickedTagBuffered``, ``PickedTagOneHot``; in
@@ -701,6 +754,12 @@ The six collector tasks took 140 to 188 seconds of task time together in four ru
 times above). ``make formal-bugs`` with ``FORMAL_JOBS=3`` took 755 seconds at a load of ten to fourteen
 and caught all 35 bugs (9 of the collector, 8 of the divergence unit and 18 of the memory pipe).
 
+These figures are of the 17 tasks before the two-sub-core tasks were added, and the whole target has not
+been run since. The six memory tasks were run by ``formal/run.py --jobs 3`` on the final RTL at a load of
+eighteen to twenty-seven, beside other work on the machine, and all passed: ``mem_tags:credit2`` in 181.8
+seconds, ``mem_tags:owner`` in 156.6, ``mem_tags:credit`` in 99.1, ``mem_tags:counts2`` in 89.5,
+``mem_tags:counts`` in 77.3 and ``mem_tags:owner2`` in 305.9.
+
 On two cores ``make formal`` took about six minutes before ``writeback`` was added, and the total on two
 cores has not been measured since. In an earlier run of the three memory tasks at once by
 ``formal/run.py --jobs 3`` at a load of about ten, they passed in 182.9 seconds (``mem_tags:owner``),
@@ -746,6 +805,10 @@ Limits
   size the same properties run in the simulator. The proof does not cover a quota that changes while tags
   are held, the data path or request contents, and the orphan marks are covered only as far as they free
   tags.
+* With two sub-cores the held counts are proved for eight tags only (``mem_tags:counts2``), and the
+  ownership at full size only by ``mem_tags:owner2``, which ``make formal`` does not run. The queue pick
+  between the sub-cores (rank and tie rule) and the routing of the coalescer's events to the trackers are
+  in no proof, and are checked by the two-sub-core run of ``make test-mem``.
 * The divergence proof is unbounded, but only for ``Slots`` = 2 and ``Depth`` = 4 with two warps of four
   lanes. That it holds for 32 warps of 16 entries and 32 lanes is not proved. Only the widths of the
   stack index change with ``Depth`` and every warp has the same logic, and at full size the same

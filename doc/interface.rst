@@ -335,7 +335,8 @@ whose partition's coalescing context is free, the one whose best instruction is 
 holding only reclaimed instructions, then the partition that ranks higher in its own sub-core's rank wins.
 A tie between the two queues of one partition goes to the sub-core that did not win the partition's last
 such tie, and a tie between queues of different partitions to the sub-core that did not win the last tie
-of that kind. Each tag records its sub-core. Load data is written to the register banks of the tag's
+of that kind. The coalescer ranks each partition's context by the rank of the sub-core whose instruction
+it holds, and equal keys go to the older context. Each tag records its sub-core. Load data is written to the register banks of the tag's
 sub-core. Each sub-core has a load-data buffer of its own, written from the response port, so the two
 sub-cores' load writes leave in the same cycle and a bank conflict in one sub-core never holds the other's.
 A kill or halt returns the partition's credits in both sub-cores.

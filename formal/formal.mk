@@ -4,7 +4,8 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= $(or $(JOBS),2)
 # Longest first, so that the short proofs fill the other job
-FORMAL_PROOFS := mem_tags:credit mem_tags:counts mem_tags:owner writeback:prove divergence:reach \
+FORMAL_PROOFS := mem_tags:credit2 mem_tags:owner mem_tags:counts2 mem_tags:credit mem_tags:counts \
+                 writeback:prove divergence:reach \
                  collector_flow:region collector_flow:handoff_bmc collector_flow:handoff scheduler:prove \
                  collector:rank collector:prove collector:order age_matrix:prove divergence:prove fifo:depth1 \
                  fifo:depth3 fifo:depth4
@@ -29,12 +30,15 @@ FORMAL_SIM_DIV := $(FORMAL_PKG) $(shell cat rtl/common/common.f) $(shell cat rtl
                   dv/unit/div/tb_ksc_divergence.sv
 FORMAL_SIM_MEM := $(FORMAL_PKG) rtl/common/ksc_age_matrix.sv rtl/common/ksc_ram_1r1w.sv \
                   rtl/macros/fakeregfile_128x64.sv $(shell cat rtl/mem/mem.f) \
-                  formal/mem_tags/ksc_mem_tags_props.sv formal/mem_tags/ksc_mem_tags_bind.sv \
-                  formal/mem_tags/ksc_mem_credit_props.sv formal/mem_tags/ksc_mem_credit_bind.sv \
+                  formal/mem_tags/ksc_mem_tags_props.sv formal/mem_tags/ksc_mem_credit_props.sv \
                   dv/unit/mem/tb_ksc_mem_pipe.sv
+# Bind files of the memory properties for one and for two sub-cores
+FORMAL_BIND_MEM1 := formal/mem_tags/ksc_mem_tags_bind.sv formal/mem_tags/ksc_mem_credit_bind.sv
+FORMAL_BIND_MEM2 := formal/mem_tags/ksc_mem_tags_bind2.sv formal/mem_tags/ksc_mem_credit_bind2.sv
 
 .PHONY: formal formal-proofs formal-sim formal-sim-fifo formal-sim-age formal-sim-cu \
-        formal-sim-sched formal-sim-mem formal-sim-div formal-sim-wb formal-bugs formal-bugs-cu \
+        formal-sim-sched formal-sim-mem formal-sim-mem-1 formal-sim-mem-2 formal-sim-div formal-sim-wb \
+        formal-bugs formal-bugs-cu \
         formal-bugs-div formal-bugs-mem
 
 FORMAL_RUN = $(PYTHON) formal/run.py --build $(FORMAL_BUILD) --timeout $(FORMAL_TIMEOUT) \
@@ -77,11 +81,14 @@ formal-sim-sched:
 	cd $(FORMAL_BUILD)/sim/scheduler && $(SIM_RUN) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_SCHED)) --top tb_ksc_scheduler --seed 3
 
-formal-sim-mem:
-	@echo "== formal-sim: memory tag properties bound into the memory pipe testbench"
-	@mkdir -p $(FORMAL_BUILD)/sim/mem_tags
-	cd $(FORMAL_BUILD)/sim/mem_tags && $(SIM_RUN) -I $(CURDIR)/rtl/include \
-	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_MEM)) --top tb_ksc_mem_pipe --seed 3
+formal-sim-mem: formal-sim-mem-1 formal-sim-mem-2
+
+formal-sim-mem-1 formal-sim-mem-2: formal-sim-mem-%:
+	@echo "== formal-sim: memory tag properties bound into the memory pipe testbench, SubCores = $*"
+	@mkdir -p $(FORMAL_BUILD)/sim/mem_tags$*
+	cd $(FORMAL_BUILD)/sim/mem_tags$* && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_MEM) $(FORMAL_BIND_MEM$*)) --top tb_ksc_mem_pipe \
+	  -G SubCores=$* --seed 3
 
 # Deliberate test bugs of the proofs, each in a copy of the tree (not run in CI)
 formal-bugs: formal-bugs-cu formal-bugs-div formal-bugs-mem

@@ -1,12 +1,18 @@
 Memory pipe
 ===========
 
-The memory pipe (``ksc_mem_pipe``) executes ``LDG``, ``STG``, ``LDS`` and ``STS``. A memory instruction
-waits for its turn in its partition's instruction queue, passes through 16 shared address adders into the
-partition's coalescing context, and leaves as one request per 128-byte line. Each line holds one of 64
-tags, within the partition's tag quota, until its response has been handled. Load data waits in a buffer
-with one entry per tag until the writeback arbiter has a place for it at the destination bank, and the
-instruction retires on the memory retire lane once every line is written or answered.
+The memory pipe (``ksc_mem_pipe``) executes ``LDG``, ``STG``, ``LDS`` and ``STS`` for one or two
+sub-cores. A memory instruction waits for its turn in the instruction queue of its sub-core and partition,
+passes through 16 shared address adders into the partition's coalescing context, and leaves as one request
+per 128-byte line. Each line holds one of 64 tags, within the partition's tag quota, until its response
+has been handled. Load data waits in the load-data buffer of the instruction's sub-core until that
+sub-core's writeback arbiter has a place for it at the destination bank, and the instruction retires on
+its sub-core's memory retire lane once every line is written or answered.
+
+The adders, the coalescing contexts (one per partition), the request port, the 64 tags and the quotas are
+shared by the sub-cores. The queues and credits, the trackers and the load-data buffers are kept per
+sub-core. Each tag records the sub-core that took it, and its slot and tracker entry are those of that
+sub-core.
 
 ``ksc_mem_pipe`` only connects its sub-modules and holds no logic of its own, so each sub-module can be
 synthesized and laid out on its own. The file list is ``rtl/mem/mem.f``.
@@ -17,17 +23,19 @@ synthesized and laid out on its own. The file list is ``rtl/mem/mem.f``.
    * - Module
      - Contents
    * - ``ksc_mem_tracker``
-     - tracker entries per warp, the retire pick, ``retire_o``, ``sb_clr_o``, ``trk_avail_o``,
-       ``store_pending_o`` and ``part_busy_o``, which also takes the busy flags of the other sub-modules
+     - one per sub-core: tracker entries per warp, the retire pick, ``retire_o``, ``sb_clr_o``,
+       ``trk_avail_o``, ``store_pending_o`` and ``part_busy_o``. The tracker of sub-core 0 also takes the
+       busy flags of the other sub-modules and of the tracker of sub-core 1
    * - ``ksc_mem_queue``
-     - the instruction queues of all partitions (one row of registers each), the memory credits and the pick
-       into the adders
+     - the instruction queues of every sub-core and partition (one row of registers each), the memory
+       credits and the pick into the adders
    * - ``ksc_mem_coalescer``
      - the adders, one coalescing context per partition, stages A and B and the request register
    * - ``ksc_mem_table``
      - tag states and quotas, the response register, the lane-offset RAM, unpacking and ``unowned_o``
    * - ``ksc_mem_ldbuf``
-     - the load-data buffer, the load-write sender, the bank places and the lent ranks
+     - one per sub-core: the load-data buffer, the load-write sender, the bank places and the lent ranks
+       of that sub-core's banks
    * - ``ksc_mem_first``
      - the lowest set bit of a vector in a balanced tree, as an index and as one bit per position, inside
        the tracker and the sender
@@ -45,15 +53,21 @@ Parameters
      - Use
    * - ``Tags``
      - ``NumMemTags`` (64)
-     - number of tags in the tag table, the load-data buffer and the sender's search. Tag numbers keep
+     - number of tags in the tag table, the load-data buffers and the senders' search. Tag numbers keep
        their ``MemTagW`` bits on the ports, and a response with a tag number of ``Tags`` or above is
        unowned
+   * - ``SubCores``
+     - 1
+     - number of sub-cores (1 or 2). With 1 the pipe behaves as the pipe of a single sub-core, and the
+       sub-core fields of its state are the constant 0
 
-The core uses the default. The proof of the held-tag counts in ``make formal`` runs the pipe with
-``Tags`` = 8 (see Formal proofs).
+The core sets ``SubCores`` and uses the default ``Tags``. The proofs of the held-tag counts in
+``make formal`` run the pipe with ``Tags`` = 8 (see Formal proofs).
 
 Ports
 -----
+
+S is ``SubCores``. A port of S elements is indexed by the sub-core, and element s serves sub-core s.
 
 .. list-table::
    :header-rows: 1
@@ -70,42 +84,48 @@ Ports
    * - ``mem_idle_i``
      - in
      - no response of an earlier run is left
-   * - ``part_cfg_i``, ``rank_i``, ``slot_info_i``
+   * - ``part_cfg_i``
      - in
-     - tag quotas, partition rank, launch ID for the retire
-   * - ``issue_i``
+     - tag quotas
+   * - ``rank_i[s]``, ``slot_info_i[s]``
      - in
-     - takes a credit and a tracker entry for every memory instruction
-   * - ``trk_avail_o``, ``store_pending_o``
-     - out
-     - per warp: a free tracker entry, a store in flight
-   * - ``mem_in_i``
+     - partition rank of sub-core s, launch IDs of its slots for the retire
+   * - ``issue_i[s]``
      - in
-     - addresses, store data, mask and meta of a memory instruction from the collector, without a ready
-   * - ``mem_credit_o``
+     - takes a credit and a tracker entry of sub-core s for every memory instruction it issues
+   * - ``trk_avail_o[s]``, ``store_pending_o[s]``
      - out
-     - free queue places per partition, toward the scheduler
-   * - ``ld_wr_o``
-     - out
-     - at most one load write per cycle toward the writeback arbiter
-   * - ``ld_wr_free_i``
+     - per warp of sub-core s: a free tracker entry, a store in flight
+   * - ``mem_in_i[s]``
      - in
-     - per bank, a one-cycle pulse for every load-write place that the writeback arbiter returns
-   * - ``ld_lend_o``
+     - addresses, store data, mask and meta of a memory instruction from the collector of sub-core s,
+       without a ready
+   * - ``mem_credit_o[s]``
      - out
-     - per bank, the best rank among the loads that still wait for that bank in the memory pipe
-   * - ``sb_clr_o``, ``retire_o``
+     - free queue places of sub-core s per partition, toward its scheduler
+   * - ``ld_wr_o[s]``
      - out
-     - scoreboard release and memory retire lane
+     - at most one load write per cycle toward the writeback arbiter of sub-core s
+   * - ``ld_wr_free_i[s]``
+     - in
+     - per bank of sub-core s, a one-cycle pulse for every load-write place that its writeback arbiter
+       returns
+   * - ``ld_lend_o[s]``
+     - out
+     - per bank of sub-core s, the best rank among the loads of sub-core s that still wait for that bank
+   * - ``sb_clr_o[s]``, ``retire_o[s]``
+     - out
+     - scoreboard release and memory retire lane of sub-core s
    * - ``part_flush_i``, ``part_busy_o``, ``tags_held_o``
      - in, out, out
-     - kill and fault flush, partition state, tags held per partition
+     - kill and fault flush of both sub-cores, partition state, tags held per partition (both sub-cores)
    * - ``unowned_o``
      - out
      - response with a tag that is not outstanding
 
 Every output leaves a register except ``mem_rsp_ready_o``, which is the constant 1, and ``part_busy_o``,
-which is formed from registers of the sub-modules only. Every input ends in a register of the unit before it
+which is formed from registers of the sub-modules only (through the tracker of sub-core 1 into that of
+sub-core 0). Every input ends in a register of the unit before it
 reaches an output (``mem_in_i`` in the queue RAM, ``ld_wr_free_i`` in the bank places, ``mem_req_ready_i`` in
 the request register and the tag table, ``part_flush_i`` and ``rank_i`` in the state they gate), so no path
 runs from an input port to an output port.
@@ -113,22 +133,25 @@ runs from an input port to an output port.
 Instruction queues and credits
 ------------------------------
 
-Each partition has ``MemCredits`` = 3 places in a queue of whole memory instructions ahead of its coalescing
-context. ``mem_credit_o[p]`` is a register that gives the free places of partition *p*. A place is taken in
-the issue cycle of a memory instruction (``issue_i`` with ``inst.pipe`` = ``PIPE_MEM``) and shows on
-``mem_credit_o`` one cycle later. The place is returned in the cycle in which the instruction leaves the
-queue for its context, and it shows one cycle later. The scheduler counts the grants and issues that the
-credit does not show yet.
+Each sub-core has, for each partition, ``MemCredits`` = 3 places in a queue of whole memory instructions
+ahead of the partition's coalescing context, so the pipe holds 4 queues with one sub-core and 8 with two.
+``mem_credit_o[s][p]`` is a register that gives the free places of partition *p* in sub-core *s*. A place
+is taken in the issue cycle of a memory instruction (``issue_i[s]`` with ``inst.pipe`` = ``PIPE_MEM``) and
+shows on ``mem_credit_o[s]`` one cycle later. The place is returned in the cycle in which the instruction
+leaves the queue for its context, and it shows one cycle later. Each scheduler counts the grants and
+issues that its credit does not show yet.
 
-The collector hands each memory instruction over on ``mem_in_i`` exactly once, killed ones included, in issue
-order per partition and at most one per cycle. ``mem_in_i`` has no ready, because an instruction in a
-collector unit holds a place, so its queue always has room. The queues of all partitions are one bank of
-``NumParts`` × ``MemCredits`` registers, each holding the ``mem_in_t`` payload with the tracker entry of the
-instruction beside it, and the picked place is read into a register.
+Each collector hands each memory instruction over on ``mem_in_i[s]`` exactly once, killed ones included,
+in issue order per partition and at most one per cycle, so two instructions can arrive in one cycle, one
+from each sub-core. ``mem_in_i`` has no ready, because an instruction in a collector unit holds a place, so
+its queue always has room. The queues are one bank of ``SubCores`` × ``NumParts`` × ``MemCredits``
+registers, each holding the ``mem_in_t`` payload with the tracker entry of the instruction beside it, and
+the picked place is read into a register together with its sub-core.
 
-The pipe takes an instruction from a queue every two cycles at most, because the 16 adders serve one
-instruction for two cycles. A queue can be taken when it holds an instruction, its partition was not flushed
-in the cycle before, and its partition's context is free in the next cycle. The context is free in three cases:
+The pipe takes an instruction from one of its queues every two cycles at most, because the 16 adders serve
+one instruction for two cycles. A queue can be taken when it holds an instruction, its partition was not
+flushed in the cycle before, and its partition's context is free in the next cycle. The queues of one
+partition in the two sub-cores share that context. The context is free in three cases:
 
 * it is idle;
 * its whole instruction falls in one 128-byte line and it is the only context that stage A can serve in this
@@ -142,14 +165,18 @@ in the cycle before, and its partition's context is free in the next cycle. The 
 The raw-address check is taken in the cycle of the low half, so it adds nothing to the adder path. It misses
 lanes whose lines only meet after the add, and such an instruction waits for the second case.
 
-Among the queues that can be taken, the queue with the largest ``rank_key(rank, p, reclaimed)`` wins, where
-``reclaimed`` is 0 when any instruction in the queue issued in budget. A reclaimed instruction at the head
-therefore never holds an in-budget instruction behind it below another partition's in-budget work. The rank
-is the one of the cycle before. Partitions of equal key, which only occur while the rank is reset, are taken
-lowest first.
+Among the queues that can be taken, the queue of sub-core *s* and partition *p* with the largest
+``rank_key(rank[s], p, reclaimed)`` wins, where ``reclaimed`` is 0 when any instruction in the queue issued in
+budget. So an in-budget queue ranks above a queue holding only reclaimed instructions, and then the
+partition that ranks higher in its own sub-core's rank wins. A reclaimed instruction at the head therefore
+never holds an in-budget instruction behind it below another partition's in-budget work. The ranks are
+those of the cycle before. Equal keys of the two sub-cores go to the sub-core that did not win the last
+such tie (a register that starts at sub-core 0 after reset), so two full queues of one partition are taken
+alternately. Partitions of equal key within one sub-core, which only occur while the rank is reset, are
+taken lowest first. With one sub-core the rule is the rank key alone.
 
-The credits of partition *p* are conserved: free places, queued instructions and instructions issued but not
-yet handed over always add up to ``MemCredits``.
+The credits of each sub-core and partition are conserved: free places, queued instructions and instructions
+issued but not yet handed over always add up to ``MemCredits``.
 
 Cycle budget
 ~~~~~~~~~~~~
@@ -179,20 +206,31 @@ Cycle budget
      - the context is idle, and the queue of *p* can be taken in any case
 
 One partition alone can therefore take a one-line instruction every two cycles (0.5 instructions per cycle),
-the rate of the adders, and every four cycles while other contexts compete in stage A, as long as its queue is
-not empty at that time. The returned place is seen by the scheduler's first stage in *q* + 1, the grant
-follows in *q* + 2 and the issue in *q* + 3, and the collector hands the instruction over four cycles after
-its issue, so it can be taken from the queue from *q* + 8. A place is therefore away for about eight cycles
-per instruction. Three places (``MemCredits`` = 3) let one partition alone take up to 3 / 8 = 0.375
-instructions per cycle, above the 0.25 that a partition alone needs. Four places would reach the adders'
-0.5, but they add about 8,600 registers to the queues and their credit proof did not close by induction, so
-the pipe keeps three. With four partitions the adders limit the pipe to 0.5 instructions per cycle, and each
-partition needs an instruction only every eight cycles. With eight warps of a mostly-memory kernel resident
-in every partition, ``make test-top-mem_issue_rate`` measures 0.370 instructions per cycle with one
-partition alone and 0.500 with four.
+the rate of the adders, and every four cycles while other contexts compete in stage A, as long as one of its
+queues is not empty at that time. The returned place is seen by the scheduler's first stage in *q* + 1, the
+grant follows in *q* + 2 and the issue in *q* + 3, and the collector hands the instruction over four cycles
+after its issue, so it can be taken from the queue from *q* + 8. A place is therefore away for about eight
+cycles per instruction. Three places (``MemCredits`` = 3) let one partition alone take up to 3 / 8 = 0.375
+instructions per cycle, above the 0.25 that a partition alone needs. Four places would reach the adders' 0.5,
+but they add about 8,600 registers to the queues and their credit proof did not close by induction, so the
+pipe keeps three. With four partitions the adders limit the pipe to 0.5 instructions per cycle, and each
+partition needs an instruction only every eight cycles. With eight warps of a mostly-memory kernel resident in
+every partition, ``make test-top-mem_issue_rate`` measures 0.370 instructions per cycle with one partition
+alone and 0.500 with four (one sub-core).
+
+With two sub-cores, one partition has six places in its two queues, and the adders stay the limit for the
+pipe as a whole. The two-sub-core run of ``make test-mem`` (one-line loads and stores, memory answering in
+1 to 4 cycles, 4,096 cycles) measures 0.446 instructions per cycle for partition 0 from both sub-cores
+(905 and 921 taken from sub-cores 0 and 1) and 0.500 for four partitions from both sub-cores (1,025 and
+1,023), against 0.371 and 0.500 for the same traffic from sub-core 0 alone.
 
 Trackers
 --------
+
+Each sub-core has a tracker of its own, which serves the warps of that sub-core. The coalescer, the tag
+table and the load-data buffers send every event of an instruction (its end at the adders, its lines, its
+store and error responses and its returned load places) to the tracker of the sub-core that the
+instruction, or its tag, came from.
 
 A tracker entry is allocated in the issue cycle of every memory instruction, the lowest free entry of the
 warp. It keeps what the retire reports (sequence number, PC, reclaimed bit, ``win``, ``wr_kind``, ``rd``), a
@@ -243,17 +281,21 @@ Coalescing
 ----------
 
 Stage A works only from registered state. It picks, among contexts with lines left, the one with the largest
-``rank_key(rank, part, reclaimed)`` of the cycle before, then the oldest, and skips a context while its
-partition holds its whole ``tag_quota``, counting its lines in stage B. It takes the lowest remaining lane and
+``rank_key(rank[s], part, reclaimed)`` of the cycle before, where *s* is the sub-core whose instruction the
+context holds, then the oldest, and skips a context while its partition holds its whole ``tag_quota``,
+counting its lines in stage B. So a partition that ranks first in both sub-cores wins whichever sub-core
+its instruction came from, and two contexts of equal key, from different sub-cores, are served oldest
+first. It takes the lowest remaining lane and
 every remaining lane in the same 128-byte line, and copies the lane offsets, the store data and the meta of
 the context into the stage B queue of two lines, so the context is free for the next instruction as soon as
 its last line is gathered. A line is queued only while stage B has room at the start of the cycle, so
 ``mem_req_ready_i`` reaches only stage B and the request register. Lines of one partition leave in issue
 order, and the lines of one instruction in ascending order of their lowest lane.
 
-Stage B routes lanes to line words, takes the lowest free tag, writes the tag table and the lane-offset RAM,
-and loads the request register one cycle later. The request is presented on ``mem_req_o`` and held,
-unchanged, until ``mem_req_ready_i``. A stream of accepted requests leaves at one line per cycle.
+Stage B routes lanes to line words, takes the lowest free tag, writes the tag table (with the line's sub-core)
+and the lane-offset RAM, and loads the request register one cycle later. The request is presented on
+``mem_req_o`` and held, unchanged, until ``mem_req_ready_i``. A stream of accepted requests leaves at one line
+per cycle.
 
 For a store, ``be`` has four bytes set for every word that an active lane of the line writes. When two lanes
 write the same word, the higher lane's data is sent. For a load, ``be`` marks the words read and ``data`` is
@@ -262,7 +304,10 @@ zero. The line address is ``addr[31:7]`` and word *w* of the line is ``data[32w+
 Responses and the load-data buffer
 ----------------------------------
 
-``mem_rsp_ready_o`` is 1 in every cycle, and every response is taken.
+``mem_rsp_ready_o`` is 1 in every cycle, and every response is taken. The response stage is shared. A load
+line is written into the buffer of its tag's sub-core, and each sub-core's sender then works on its own, so
+the load writes of both sub-cores leave in the same cycle and a bank conflict in one sub-core never holds
+the other's writes.
 
 .. list-table::
    :header-rows: 1
@@ -288,12 +333,18 @@ Responses and the load-data buffer
    * - *f* + 4
      - ``retire_o`` and ``sb_clr_o``, when that was the last line
 
-The buffer is a ``ksc_ram_1r1w`` of one entry per tag holding the unpacked data and the lane mask. Each cycle
-the sender picks one buffered load whose bank has a free place. It takes the class (partition and reclaimed
-bit) with the largest ``rank_key`` among the ready loads of the cycle before, round robin among the tags of
-that class, and the lowest ready tag of any class when that class has no ready load left. In a cycle with no
-ready load the class of the cycle before is kept. A bank with one place left is searched only every other
-cycle, and without this rule every pick of such a bank would go to its lowest ready tag. Each bank has
+Each sub-core has its own ``ksc_mem_ldbuf``. Its buffer is a ``ksc_ram_1r1w`` of one entry per tag holding the
+unpacked data and the lane mask, and it sees as buffered only the tags of its own sub-core. Each sender ranks
+by its own sub-core's rank, takes the places of its own sub-core's banks and lends ranks to them. The tag
+table takes a release from each sender in the same cycle. Two buffers are needed because each sub-core must
+read a load in the same cycle, and the buffer macro has one read port. Any tag can belong to either sub-core,
+so each buffer keeps an entry for all 64 tags, and the macros are 128 words deep anyway. With two sub-cores
+the buffers therefore hold 2 × 128 × 1,056 bits in 34 macros of 128 × 64 bits, 17 more than with one. Each
+cycle a sender picks one buffered load whose bank has a free place. It takes the class (partition and
+reclaimed bit) with the largest ``rank_key`` among the ready loads of the cycle before, round robin among the
+tags of that class, and the lowest ready tag of any class when that class has no ready load left. In a cycle
+with no ready load the class of the cycle before is kept. A bank with one place left is searched only every
+other cycle, and without this rule every pick of such a bank would go to its lowest ready tag. Each bank has
 ``LdWrSlots`` = 2 places, full after reset. A place is taken when the write is loaded into ``ld_wr_o`` and
 returned by the pulse on ``ld_wr_free_i[k]``. A load picked in the cycle before takes its place only in the
 cycle after its pick, so in that cycle the sender picks only for a bank with both places free. This keeps the
@@ -326,9 +377,11 @@ Tags
 ----
 
 A tag is taken in stage B, in the cycle the line moves into the request register, so a tag is never held by a
-line that is not presented. A tag becomes outstanding when the request is accepted. A store or error tag is
-freed by its response, and a load tag in the cycle after the sender picks its data or drops it.
-``tags_held_o[p]`` counts the tags of partition *p* that are presented, outstanding or buffered.
+line that is not presented. The tag records its partition and its sub-core, which stay fixed until the tag is
+free again, and its slot and tracker entry, which are those of its sub-core. A tag becomes outstanding when
+the request is accepted. A store or error tag is freed by its response, and a load tag in the cycle after the
+sender picks its data or drops it. ``tags_held_o[p]`` counts the tags of partition *p* that are presented,
+outstanding or buffered, for both sub-cores, and a quota bounds the tags of both sub-cores together.
 
 Reset and kill
 --------------
@@ -336,15 +389,15 @@ Reset and kill
 After reset the pipe sends no request and drops every response until it has seen ``mem_idle_i`` high once.
 Trackers, queues and contexts work as usual in that time, and the first request waits.
 
-While ``part_flush_i[p]`` is high:
+While ``part_flush_i[p]`` is high, in both sub-cores:
 
 * every queued instruction of *p*, and every ``mem_in_i`` of *p*, is dropped and its place returned. An
   instruction of *p* taken from its queue in the first cycle of the flush is dropped at the adders;
 * the context of *p* and a line of *p* in stage B are dropped;
 * a presented request of *p* stays presented until accepted, and its tag is then orphaned;
 * every outstanding tag of *p* is orphaned, and is freed by its response, whose data is dropped;
-* buffered loads of *p* are dropped one per cycle from the second cycle of the flush, and their tags freed. A
-  load of *p* that was picked in the cycle before is dropped instead of sent;
+* buffered loads of *p* are dropped one per cycle in each sub-core's buffer from the second cycle of the
+  flush, and their tags freed. A load of *p* that was picked in the cycle before is dropped instead of sent;
 * a place returned for a write of *p* whose tracker entry has already retired is ignored;
 * every other tracker entry of *p*, with or without its operands, retires once as ``TRAP_KILLED`` (see
   Trackers for an entry that finished just before the flush).
@@ -353,8 +406,8 @@ A load write of *p* sent in the first cycle of the flush can still be written. I
 region, which the region clear of the next enable zeroes.
 
 ``part_busy_o[p]`` is high while *p* has a place not free, a tracker entry, a context, a line in stage B or the
-request register, a tag, or a load write sent whose place has not come back. A kill or halt therefore ends
-only after every credit and every bank place of *p* is back.
+request register, a tag, or a load write sent whose place has not come back, in either sub-core. A kill or
+halt therefore ends only after every credit and every bank place of *p* is back in both sub-cores.
 
 Assertions
 ----------
@@ -364,12 +417,19 @@ Assertions
 
    * - Property
      - Assertion
-   * - a queue write finds a free place
+   * - a queue write finds a free place, in each sub-core
      - ``QueueWriteHasRoom``
-   * - free, queued and not yet handed over add up to ``MemCredits``
+   * - free, queued and not yet handed over add up to ``MemCredits``, per sub-core and partition
      - ``CreditConserved``
-   * - an issue finds a free place
+   * - an issue finds a free place, per sub-core and partition
      - ``IssueHasCredit``
+   * - the response port is ready in every cycle after reset
+     - ``RspAlwaysReady``
+   * - a tag's sub-core stays the same while the tag is held
+     - ``TagSubCoreHeld``
+   * - a release comes only for a buffered tag of the releasing sub-core, and two releases of one cycle
+       name different tags
+     - ``ReleaseOnlyBuffered``, ``ReleasesDiffer``
    * - a buffered load never overwrites a load not yet sent
      - ``BufferEntryFree``
    * - a tag is taken only when free
@@ -400,14 +460,24 @@ Assertions
        raw-address one-line check agrees with the summed lines
      - ``InToIdleContext``, ``EarlyOneLine``
 
-The response port needs no assertion, because ``mem_rsp_ready_o`` is the constant 1.
+``mem_rsp_ready_o`` is the constant 1, and ``RspAlwaysReady`` keeps it so through later changes.
 
 Testbench
 ---------
 
-``make test-mem`` runs ``dv/unit/mem/tb_ksc_mem_pipe.sv``. A partition alone must reach at least 0.25 memory
+``make test-mem`` runs ``dv/unit/mem/tb_ksc_mem_pipe.sv`` twice, at ``SubCores`` = 1 (``make test-mem-1``)
+and at ``SubCores`` = 2 (``make test-mem-2``). A partition alone must reach at least 0.25 memory
 instructions per cycle, and four partitions together at least 0.45, with one-line loads and stores and a
 memory that answers in 1 to 4 cycles.
+
+The two-sub-core run repeats every test of the one-sub-core run with each instruction from a random
+sub-core, or from a chosen one where a test needs one queue. It then runs random traffic of the same and
+different partitions from both sub-cores, checks every credit against the testbench's count per sub-core
+and partition while both queues of a partition fill behind a context without tag quota, kills that
+partition while both queues are full, holds every bank of sub-core 0 while the loads of sub-core 1 must all
+retire, releases the banks of both sub-cores in one cycle and requires load writes to both in one cycle,
+measures the memory rate from both sub-cores, and checks that two full queues of one partition at equal
+ranks are taken alternately.
 
 Timing
 ------
@@ -426,6 +496,39 @@ Timing
      - -47.0 ps, layout estimate +33.8 ps
      - ``u_ldbuf.pick_q`` to ``u_ldbuf.pick_tag_q[1]``. The estimate's worst path runs from ``issue_i`` into
        a tracker count
+
+These figures were measured on the pipe of one sub-core, before the sub-core ports were added. The whole
+pipe at ``SubCores`` = 2 has not been synthesized. Its new logic is the queue pick over eight queues (an
+8 × 8 compare of 3-bit keys and a tie bit, then a read of one of 24 places), the per-context rank select in
+the coalescer (one more 2:1 mux ahead of the key compare), the sub-core compare on the table's valid
+outputs and the second release in the held counts.
+
+The queues alone were synthesized with the script and constraints of ``make synth-unit`` (core port budgets),
+at one sub-core as ``ksc_mem_queue`` and at two through a small wrapper, kept outside the tree, that sets
+``SubCores`` = 2. Both runs read the queue before its row index was given a name of its own (``pick_row``),
+which changes no logic at two sub-cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ksc_mem_queue``
+     - Registers
+     - Area (um2)
+     - Worst setup slack
+     - Layout estimate
+     - Worst path
+   * - ``SubCores`` = 1
+     - 28,726
+     - 14,784
+     - +502.9 ps
+     - +16.1 ps
+     - ``ctx_free_i`` to ``read_q``
+   * - ``SubCores`` = 2
+     - 55,244
+     - 28,672
+     - +271.2 ps
+     - +2.4 ps
+     - ``ctx_free_i`` to ``read_q``; the estimate's from ``mem_in_i`` into ``place_q``
 
 Layout of the sub-modules
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -540,13 +643,26 @@ The pick path met with +20.1 ps by the same target before a change to the coales
 it, so synthesis places it either side of the clock. It meets in the whole core and in the layout of
 ``ksc_mem_ldbuf``.
 
+The port budgets of ``syn/budgets`` were generated from the wiring of the one-sub-core pipe. The
+coalescer, the table and the load-data buffer have new or wider ports (``inst_subcore_i``,
+``take_subcore_o``, ``done_valid_o``, ``line_valid_o``, ``buf_wr_valid_o``, ``release_valid_i``,
+``release_tag_i``, ``tag_buffered_o``, ``tag_waiting_o``, ``rsp_done_valid_o``), so the tables have to be
+generated again before the sub-modules are laid out at ``SubCores`` = 2. The layouts above are of the
+one-sub-core RTL.
+
 Limits
 ------
 
-Each queue place holds a whole warp instruction (addresses and store data), so the queues take 12 registers
-(``NumParts`` × ``MemCredits``) of about 2,200 bits. They are too few for a macro, whose 128 words would stay
-mostly empty, and too large for the register arrays that synthesis accepts inside ``ksc_ram_1r1w``, so they
-are plain registers.
+Each queue place holds a whole warp instruction (addresses and store data), so the queues take
+``SubCores`` × ``NumParts`` × ``MemCredits`` registers of about 2,200 bits (12 with one sub-core, 24 with
+two). They are too few for a macro, whose 128 words would stay mostly empty, and too large for the
+register arrays that synthesis accepts inside ``ksc_ram_1r1w``, so they are plain registers. The second
+sub-core's tracker doubles the tracker registers too.
+
+The tags and quotas are shared. A load whose sub-core's bank is blocked keeps its tag in that sub-core's
+buffer, and the tag counts against its partition's quota, so many blocked loads of a partition in one
+sub-core can leave few tags to the same partition in the other sub-core. The load writes of the other
+sub-core are never held, and other partitions keep their own quotas.
 
 A store of a killed partition whose request was presented before the kill is still performed by the
 memory, because the request stays presented until accepted.

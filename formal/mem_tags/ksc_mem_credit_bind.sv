@@ -1,7 +1,8 @@
-// Memory credit property binding
+// Memory credit property binding, one sub-core
 
 bind ksc_mem_pipe ksc_mem_credit_props #(
-    .Tags(Tags)
+    .Tags    (Tags),
+    .SubCores(1)
 ) u_credit_props (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -10,25 +11,26 @@ bind ksc_mem_pipe ksc_mem_credit_props #(
     .head_i      (u_queue.head_q),
     .tail_i      (u_queue.tail_q),
     .handing_i   (u_queue.handing_q),
-    .issue_mem_i (issue_i.valid && (issue_i.inst.pipe == PIPE_MEM)),
-    .issue_part_i(issue_i.part),
+    .issue_mem_i (issue_i[0].valid && (issue_i[0].inst.pipe == ksc_pkg::PIPE_MEM)),
+    .issue_part_i(issue_i[0].part),
     .part_flush_i(part_flush_i),
-    .places_i    (u_ldbuf.places_q),
+    .places_i    (g_sub[0].u_ldbuf.places_q),
     .tag_state_i (u_table.state_q),
     .tag_bank_i  (tag_bank),
-    .tag_one_i   (u_ldbuf.tag_one_q),
-    .tag_two_i   (u_ldbuf.tag_two_q),
+    .tag_sub_i   (u_table.tag_sub),
+    .tag_one_i   (g_sub[0].u_ldbuf.tag_one_q),
+    .tag_two_i   (g_sub[0].u_ldbuf.tag_two_q),
     .req_valid_i (mem_req_valid_o),
     .req_tag_i   (mem_req_o.tag),
     .r_valid_i   (u_table.r_valid_q),
     .r_owned_i   (u_table.r_owned),
     .r_tag_i     (u_table.r_tag_q),
-    .pick_i      (u_ldbuf.pick_q),
-    .pick_tag_i  (MemTagW'(u_ldbuf.pick_tag_q)),
-    .pick_hot_i  (u_ldbuf.pick_hot_q),
-    .send_i      (u_ldbuf.pick_q && !u_ldbuf.pick_dead_q),
-    .send_bank_i (u_ldbuf.pick_bank),
-    .rec_used_i  (u_ldbuf.rec_used_q),
-    .rec_head_i  (u_ldbuf.rec_head_q),
-    .rec_tail_i  (u_ldbuf.rec_tail_q)
+    .pick_i      (g_sub[0].u_ldbuf.pick_q),
+    .pick_tag_i  (MemTagW'(g_sub[0].u_ldbuf.pick_tag_q)),
+    .pick_hot_i  (g_sub[0].u_ldbuf.pick_hot_q),
+    .send_i      (g_sub[0].u_ldbuf.pick_q && !g_sub[0].u_ldbuf.pick_dead_q),
+    .send_bank_i (g_sub[0].u_ldbuf.pick_bank),
+    .rec_used_i  (g_sub[0].u_ldbuf.rec_used_q),
+    .rec_head_i  (g_sub[0].u_ldbuf.rec_head_q),
+    .rec_tail_i  (g_sub[0].u_ldbuf.rec_tail_q)
 );

@@ -3,39 +3,41 @@
 module ksc_mem_credit_props
   import ksc_pkg::*;
 #(
-    parameter int unsigned CountW  = 2,
-    parameter int unsigned PlaceW  = 2,
-    parameter int unsigned RecordW = 1,
-    parameter int unsigned Tags    = NumMemTags
+    parameter int unsigned CountW   = 2,
+    parameter int unsigned PlaceW   = 2,
+    parameter int unsigned RecordW  = 1,
+    parameter int unsigned Tags     = NumMemTags,
+    parameter int unsigned SubCores = 1
 ) (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input logic  [NumParts-1:0][MemCreditW-1:0] credit_i,
-    input logic  [NumParts-1:0][MemCredits-1:0] used_i,
-    input logic  [NumParts-1:0][    PlaceW-1:0] head_i,
-    input logic  [NumParts-1:0][    PlaceW-1:0] tail_i,
-    input logic  [NumParts-1:0][    CountW-1:0] handing_i,
-    input logic                                 issue_mem_i,
-    input part_t                                issue_part_i,
-    input logic  [NumParts-1:0]                 part_flush_i,
-    input logic  [NumBanks-1:0][ LdWrSlotW-1:0] places_i,
-    input logic  [    Tags-1:0][           1:0] tag_state_i,
-    input logic  [    Tags-1:0][     BankW-1:0] tag_bank_i,
-    input logic  [    Tags-1:0]                 tag_one_i,
-    input logic  [    Tags-1:0]                 tag_two_i,
-    input logic                                 req_valid_i,
-    input logic  [ MemTagW-1:0]                 req_tag_i,
-    input logic                                 r_valid_i,
-    input logic                                 r_owned_i,
-    input logic  [ MemTagW-1:0]                 r_tag_i,
-    input logic                                 pick_i,
-    input logic  [ MemTagW-1:0]                 pick_tag_i,
-    input logic  [    Tags-1:0]                 pick_hot_i,
-    input logic                                 send_i,
-    input logic  [   BankW-1:0]                 send_bank_i,
-    input logic  [NumBanks-1:0][ LdWrSlots-1:0] rec_used_i,
-    input logic  [NumBanks-1:0][   RecordW-1:0] rec_head_i,
-    input logic  [NumBanks-1:0][   RecordW-1:0] rec_tail_i
+    input logic                                               clk_i,
+    input logic                                               rst_ni,
+    input logic     [SubCores-1:0][NumParts-1:0][MemCreditW-1:0] credit_i,
+    input logic     [SubCores-1:0][NumParts-1:0][MemCredits-1:0] used_i,
+    input logic     [SubCores-1:0][NumParts-1:0][    PlaceW-1:0] head_i,
+    input logic     [SubCores-1:0][NumParts-1:0][    PlaceW-1:0] tail_i,
+    input logic     [SubCores-1:0][NumParts-1:0][    CountW-1:0] handing_i,
+    input logic     [SubCores-1:0]                            issue_mem_i,
+    input part_t    [SubCores-1:0]                            issue_part_i,
+    input logic     [NumParts-1:0]                            part_flush_i,
+    input logic     [SubCores-1:0][NumBanks-1:0][ LdWrSlotW-1:0] places_i,
+    input logic     [    Tags-1:0][           1:0]            tag_state_i,
+    input logic     [    Tags-1:0][     BankW-1:0]            tag_bank_i,
+    input subcore_t [    Tags-1:0]                            tag_sub_i,
+    input logic     [SubCores-1:0][    Tags-1:0]              tag_one_i,
+    input logic     [SubCores-1:0][    Tags-1:0]              tag_two_i,
+    input logic                                               req_valid_i,
+    input logic     [ MemTagW-1:0]                            req_tag_i,
+    input logic                                               r_valid_i,
+    input logic                                               r_owned_i,
+    input logic     [ MemTagW-1:0]                            r_tag_i,
+    input logic     [SubCores-1:0]                            pick_i,
+    input logic     [SubCores-1:0][ MemTagW-1:0]              pick_tag_i,
+    input logic     [SubCores-1:0][    Tags-1:0]              pick_hot_i,
+    input logic     [SubCores-1:0]                            send_i,
+    input logic     [SubCores-1:0][   BankW-1:0]              send_bank_i,
+    input logic     [SubCores-1:0][NumBanks-1:0][ LdWrSlots-1:0] rec_used_i,
+    input logic     [SubCores-1:0][NumBanks-1:0][   RecordW-1:0] rec_head_i,
+    input logic     [SubCores-1:0][NumBanks-1:0][   RecordW-1:0] rec_tail_i
 );
 
   localparam int unsigned SumW = 8;
@@ -61,26 +63,33 @@ module ksc_mem_credit_props
     return {in_order, count};
   endfunction
 
-  // Add up the places of each partition: free, queued, or issued and not yet handed over
-  logic [NumParts-1:0][SumW-1:0] places;
-  logic [NumParts-1:0] queue_shape;
+  // Add up the places of each sub-core and partition: free, queued, or issued and not yet handed
+  // over
+  logic [SubCores-1:0][NumParts-1:0][SumW-1:0] places;
+  logic [SubCores-1:0][NumParts-1:0] queue_shape;
 
   always_comb begin
-    for (int p = 0; p < NumParts; p++) begin
-      logic [SumW:0] queued;
-      queued = ring_count(RingMax'(used_i[p]), head_i[p], tail_i[p], MemCredits);
-      places[p] = SumW'(credit_i[p]) + queued[SumW-1:0] + SumW'(handing_i[p]);
-      queue_shape[p] = queued[SumW];
+    for (int s = 0; s < SubCores; s++) begin
+      for (int p = 0; p < NumParts; p++) begin
+        logic [SumW:0] queued;
+        queued = ring_count(RingMax'(used_i[s][p]), head_i[s][p], tail_i[s][p], MemCredits);
+        places[s][p] = SumW'(credit_i[s][p]) + queued[SumW-1:0] + SumW'(handing_i[s][p]);
+        queue_shape[s][p] = queued[SumW];
+      end
     end
   end
 
-  // Add up the places of each bank: free, or sent and not yet returned. A write on its way has a
-  // place left in its bank.
-  logic send_has_place;
-  logic [NumBanks-1:0][SumW-1:0] bank_places;
-  logic [NumBanks-1:0] record_shape;
+  // Add up the places of each bank of each sub-core: free, or sent and not yet returned. A write
+  // on its way has a place left in its bank.
+  logic [SubCores-1:0] send_has_place;
+  logic [SubCores-1:0][NumBanks-1:0][SumW-1:0] bank_places;
+  logic [SubCores-1:0][NumBanks-1:0] record_shape;
 
-  assign send_has_place = !send_i || (places_i[send_bank_i] != '0);
+  always_comb begin
+    for (int s = 0; s < SubCores; s++) begin
+      send_has_place[s] = !send_i[s] || (places_i[s][send_bank_i[s]] != '0);
+    end
+  end
 
   // Check the registered copy of each tag's bank places against the bank, for every tag accepted
   // by the memory. Such a tag kept its bank in the cycle before.
@@ -90,87 +99,100 @@ module ksc_mem_credit_props
   localparam logic [1:0] TableOutstanding = 2'd2;
   localparam logic [1:0] TableBuffered = 2'd3;
 
-  logic [Tags-1:0] free_follows;
-  logic req_held, rsp_held, pick_held;
+  logic [SubCores-1:0][Tags-1:0] free_follows;
+  logic req_held, rsp_held;
+  logic [SubCores-1:0] pick_held;
 
   assign req_held = !req_valid_i ||
                     ((32'(req_tag_i) < Tags) && (tag_state_i[req_tag_i] == TablePresented));
   assign rsp_held = !(r_valid_i && r_owned_i) ||
                     ((32'(r_tag_i) < Tags) && (tag_state_i[r_tag_i] == TableOutstanding));
-  assign pick_held = !pick_i ||
-                     ((32'(pick_tag_i) < Tags) && (tag_state_i[pick_tag_i] == TableBuffered));
-
-  // The sender keeps its pick as one bit per tag as well
-  logic hot_follows;
-
-  assign hot_follows = (pick_hot_i == (pick_i ? (Tags'(1) << pick_tag_i) : '0));
+  // Each sender's pick is a buffered tag of its own sub-core, also kept as one bit per tag. Every
+  // sender keeps a copy of the place count for every tag, whatever its sub-core.
+  logic [SubCores-1:0] hot_follows;
 
   always_comb begin
-    for (int t = 0; t < Tags; t++) begin
-      free_follows[t] = ((tag_state_i[t] != TableOutstanding) && (tag_state_i[t] != TableBuffered)) ||
-                        ((tag_one_i[t] == (places_i[tag_bank_i[t]] > LdWrSlotW'(0))) &&
-                         (tag_two_i[t] == (places_i[tag_bank_i[t]] > LdWrSlotW'(1))));
+    for (int s = 0; s < SubCores; s++) begin
+      pick_held[s] = !pick_i[s] ||
+                     ((32'(pick_tag_i[s]) < Tags) && (tag_state_i[pick_tag_i[s]] == TableBuffered) &&
+                      (tag_sub_i[pick_tag_i[s]] == subcore_t'(s)));
+      hot_follows[s] = (pick_hot_i[s] == (pick_i[s] ? (Tags'(1) << pick_tag_i[s]) : '0));
+      for (int t = 0; t < Tags; t++) begin
+        free_follows[s][t] =
+            ((tag_state_i[t] != TableOutstanding) && (tag_state_i[t] != TableBuffered)) ||
+            ((tag_one_i[s][t] == (places_i[s][tag_bank_i[t]] > LdWrSlotW'(0))) &&
+             (tag_two_i[s][t] == (places_i[s][tag_bank_i[t]] > LdWrSlotW'(1))));
+      end
     end
   end
 
   always_comb begin
-    for (int k = 0; k < NumBanks; k++) begin
-      logic [SumW:0] sent;
-      sent = ring_count(RingMax'(rec_used_i[k]), rec_head_i[k], rec_tail_i[k], LdWrSlots);
-      bank_places[k] = SumW'(places_i[k]) + sent[SumW-1:0];
-      record_shape[k] = sent[SumW];
+    for (int s = 0; s < SubCores; s++) begin
+      for (int k = 0; k < NumBanks; k++) begin
+        logic [SumW:0] sent;
+        sent = ring_count(RingMax'(rec_used_i[s][k]), rec_head_i[s][k], rec_tail_i[s][k],
+                          LdWrSlots);
+        bank_places[s][k] = SumW'(places_i[s][k]) + sent[SumW-1:0];
+        record_shape[s][k] = sent[SumW];
+      end
     end
   end
 
 `ifdef FORMAL
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      for (int p = 0; p < NumParts; p++) begin
-        assert (places[p] == SumW'(MemCredits));
-        assert (queue_shape[p]);
-      end
-      for (int k = 0; k < NumBanks; k++) begin
-        assert (bank_places[k] == SumW'(LdWrSlots));
-        assert (record_shape[k]);
+      for (int s = 0; s < SubCores; s++) begin
+        for (int p = 0; p < NumParts; p++) begin
+          assert (places[s][p] == SumW'(MemCredits));
+          assert (queue_shape[s][p]);
+        end
+        for (int k = 0; k < NumBanks; k++) begin
+          assert (bank_places[s][k] == SumW'(LdWrSlots));
+          assert (record_shape[s][k]);
+        end
       end
       assert (req_held);
       assert (rsp_held);
-      assert (pick_held);
-      assert (hot_follows);
+      assert (&pick_held);
+      assert (&hot_follows);
       assert (&free_follows);
-      assert (send_has_place);
+      assert (&send_has_place);
     end
   end
 `else
-  for (genvar p = 0; p < NumParts; p++) begin : g_part
-    CreditsNeverLost :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) places[p] == SumW'(MemCredits));
-    QueueInOrder :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) queue_shape[p]);
-    MemIssueWithinCredit :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_mem_i && (issue_part_i == part_t'(p)) |-> credit_i[p] != '0);
-    FlushEmptiesQueue :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) part_flush_i[p] |=> used_i[p] == '0);
-  end
-  for (genvar k = 0; k < NumBanks; k++) begin : g_bank
-    BankPlacesNeverLost :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) bank_places[k] == SumW'(LdWrSlots));
-    RecordsInOrder :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) record_shape[k]);
+  for (genvar s = 0; s < SubCores; s++) begin : g_sub
+    for (genvar p = 0; p < NumParts; p++) begin : g_part
+      CreditsNeverLost :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) places[s][p] == SumW'(MemCredits));
+      QueueInOrder :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) queue_shape[s][p]);
+      MemIssueWithinCredit :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issue_mem_i[s] && (issue_part_i[s] == part_t'(p)) |-> credit_i[s][p] != '0);
+      FlushEmptiesQueue :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        part_flush_i[p] |=> used_i[s][p] == '0);
+    end
+    for (genvar k = 0; k < NumBanks; k++) begin : g_bank
+      BankPlacesNeverLost :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bank_places[s][k] == SumW'(LdWrSlots));
+      RecordsInOrder :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) record_shape[s][k]);
+    end
   end
   RequestTagPresented :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_held);
   ResponseTagOutstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_held);
   PickedTagBuffered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_held);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &pick_held);
   PickedTagOneHot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hot_follows);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &hot_follows);
   PlaceFreeFollowsPlaces :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &free_follows);
   SendFindsPlace :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) send_has_place);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &send_has_place);
 `endif
 
 endmodule

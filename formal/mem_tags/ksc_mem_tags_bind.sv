@@ -1,7 +1,8 @@
-// Memory tag property binding
+// Memory tag property binding, one sub-core
 
 bind ksc_mem_pipe ksc_mem_tags_props #(
-    .Tags(Tags)
+    .Tags    (Tags),
+    .SubCores(1)
 ) u_tag_props (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -9,6 +10,7 @@ bind ksc_mem_pipe ksc_mem_tags_props #(
     .take_valid_i (take_valid),
     .take_tag_i   (take_tag),
     .take_part_i  (take_part),
+    .take_subcore_i(take_subcore),
     .req_valid_i  (mem_req_valid_o),
     .req_ready_i  (mem_req_ready_i),
     .req_tag_i    (mem_req_o.tag),
@@ -19,11 +21,14 @@ bind ksc_mem_pipe ksc_mem_tags_props #(
     .buf_wr_tag_i (buf_wr_tag),
     .release_valid_i(release_valid),
     .release_tag_i(release_tag),
+    .rsp_done_valid_i(rsp_done_valid),
     .tag_free_i   (tag_free),
     .held_i       (tags_held_o),
     .idle_seen_i  (u_table.idle_seen_q),
     .table_state_i(u_table.state_q),
     .table_info_i (u_table.info_q),
+    .table_sub_i  (u_table.tag_sub),
+    .r_sub_i      (u_table.r_sub),
     .r_valid_i    (u_table.r_valid_q),
     .r_tag_i      (u_table.r_tag_q),
     .r_owned_i    (u_table.r_owned),
@@ -31,7 +36,7 @@ bind ksc_mem_pipe ksc_mem_tags_props #(
     .b_valid_i    (u_coalescer.bq_valid_q),
     .b_ctx_i      ({u_coalescer.bq_q[1].ctx, u_coalescer.bq_q[0].ctx}),
     .quota_i      (u_coalescer.quota_q),
-    .pick_i       (u_ldbuf.pick_q),
-    .pick_tag_i   (MemTagW'(u_ldbuf.pick_tag_q)),
-    .pick_hot_i   (u_ldbuf.pick_hot_q)
+    .pick_i       (g_sub[0].u_ldbuf.pick_q),
+    .pick_tag_i   (MemTagW'(g_sub[0].u_ldbuf.pick_tag_q)),
+    .pick_hot_i   (g_sub[0].u_ldbuf.pick_hot_q)
 );

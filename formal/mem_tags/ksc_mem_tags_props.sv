@@ -3,8 +3,9 @@
 module ksc_mem_tags_props
   import ksc_pkg::*;
 #(
-    parameter int unsigned InfoW = 20,
-    parameter int unsigned Tags  = NumMemTags
+    parameter int unsigned InfoW    = 20,
+    parameter int unsigned Tags     = NumMemTags,
+    parameter int unsigned SubCores = 1
 ) (
     input logic                                    clk_i,
     input logic                                    rst_ni,
@@ -12,32 +13,36 @@ module ksc_mem_tags_props
     input logic                                    take_valid_i,
     input logic      [ MemTagW-1:0]                take_tag_i,
     input part_t                                   take_part_i,
+    input subcore_t                                take_subcore_i,
     input logic                                    req_valid_i,
     input logic                                    req_ready_i,
     input logic      [ MemTagW-1:0]                req_tag_i,
     input logic                                    rsp_valid_i,
     input logic                                    rsp_ready_i,
     input logic      [ MemTagW-1:0]                rsp_tag_i,
-    input logic                                    buf_wr_valid_i,
+    input logic      [SubCores-1:0]                buf_wr_valid_i,
     input logic      [ MemTagW-1:0]                buf_wr_tag_i,
-    input logic                                    release_valid_i,
-    input logic      [ MemTagW-1:0]                release_tag_i,
+    input logic      [SubCores-1:0]                release_valid_i,
+    input logic      [SubCores-1:0][  MemTagW-1:0] release_tag_i,
+    input logic      [SubCores-1:0]                rsp_done_valid_i,
     input logic      [    Tags-1:0]                tag_free_i,
     input logic      [NumParts-1:0][TagCountW-1:0] held_i,
     // Internal state, for the invariants that make the proof inductive
     input logic                                    idle_seen_i,
     input logic      [    Tags-1:0][          1:0] table_state_i,
     input logic      [    Tags-1:0][    InfoW-1:0] table_info_i,
+    input subcore_t  [    Tags-1:0]                table_sub_i,
     input logic                                    r_valid_i,
     input logic      [ MemTagW-1:0]                r_tag_i,
     input logic                                    r_owned_i,
+    input subcore_t                                r_sub_i,
     input logic      [   InfoW-1:0]                r_info_i,
     input logic      [         1:0]                b_valid_i,
     input part_t     [         1:0]                b_ctx_i,
     input logic      [NumParts-1:0][TagCountW-1:0] quota_i,
-    input logic                                    pick_i,
-    input logic      [ MemTagW-1:0]                pick_tag_i,
-    input logic      [    Tags-1:0]                pick_hot_i
+    input logic      [SubCores-1:0]                pick_i,
+    input logic      [SubCores-1:0][  MemTagW-1:0] pick_tag_i,
+    input logic      [SubCores-1:0][     Tags-1:0] pick_hot_i
 );
 
   // Tag life as the memory pipe guide states it
@@ -65,9 +70,13 @@ module ksc_mem_tags_props
     end
   end
 
-  shadow_e [Tags-1:0] shadow_q;
-  part_t   [Tags-1:0] owner_q;
+  shadow_e  [Tags-1:0] shadow_q;
+  part_t    [Tags-1:0] owner_q;
+  subcore_t [Tags-1:0] sub_q;
   logic accept, answer;
+  logic buf_wr_any;
+
+  assign buf_wr_any = |buf_wr_valid_i;
 
   assign accept = req_valid_i && req_ready_i;
   assign answer = rsp_valid_i && rsp_ready_i && (32'(rsp_tag_i) < Tags) &&
@@ -77,18 +86,23 @@ module ksc_mem_tags_props
     if (!rst_ni) begin
       shadow_q <= '{default: SH_FREE};
       owner_q  <= '0;
+      sub_q    <= '0;
     end else begin
       for (int t = 0; t < Tags; t++) begin
         if (shadow_q[t] == SH_RETURNED) begin
-          shadow_q[t] <= (buf_wr_valid_i && (buf_wr_tag_i == MemTagW'(t))) ? SH_BUFFERED : SH_FREE;
+          shadow_q[t] <= (buf_wr_any && (buf_wr_tag_i == MemTagW'(t))) ? SH_BUFFERED : SH_FREE;
         end
-        if ((shadow_q[t] == SH_BUFFERED) && release_valid_i && (release_tag_i == MemTagW'(t))) begin
-          shadow_q[t] <= SH_FREE;
+        for (int s = 0; s < SubCores; s++) begin
+          if ((shadow_q[t] == SH_BUFFERED) && release_valid_i[s] &&
+              (release_tag_i[s] == MemTagW'(t))) begin
+            shadow_q[t] <= SH_FREE;
+          end
         end
       end
       if (take_valid_i) begin
         shadow_q[take_tag_i] <= SH_PRESENTED;
         owner_q[take_tag_i]  <= take_part_i;
+        sub_q[take_tag_i]    <= take_subcore_i;
       end
       if (accept) begin
         shadow_q[req_tag_i] <= SH_OUTSTANDING;
@@ -124,20 +138,52 @@ module ksc_mem_tags_props
       for (int p = 0; p < NumParts; p++) begin
         logic take_here;
         logic free_here;
-        logic release_here;
+        logic [TagCountW-1:0] release_here;
+        logic [Tags-1:0][TagCountW-1:0] release_below;
         take_here = take_valid_i && (take_part_i == part_t'(p));
         free_here = answer_q && (answer_part_q == part_t'(p)) &&
-                    !(buf_wr_valid_i && (buf_wr_tag_i == answer_tag_q));
-        release_here = release_valid_i && (owner_q[release_tag_i] == part_t'(p));
-        ghost_q[p] <= ghost_q[p] + TagCountW'(take_here) - TagCountW'(free_here) -
-                      TagCountW'(release_here);
+                    !(buf_wr_any && (buf_wr_tag_i == answer_tag_q));
+        release_here = '0;
+        release_below = '0;
+        for (int s = 0; s < SubCores; s++) begin
+          logic released;
+          released = release_valid_i[s] && (owner_q[release_tag_i[s]] == part_t'(p));
+          release_here += TagCountW'(released);
+          for (int k = 0; k < Tags; k++) begin
+            release_below[k] += TagCountW'(released && (32'(release_tag_i[s]) <= k));
+          end
+        end
+        ghost_q[p] <= ghost_q[p] + TagCountW'(take_here) - TagCountW'(free_here) - release_here;
         for (int k = 0; k < Tags; k++) begin
           prefix_q[k][p] <= prefix_q[k][p] +
                             TagCountW'(take_here && (32'(take_tag_i) <= k)) -
                             TagCountW'(free_here && (32'(answer_tag_q) <= k)) -
-                            TagCountW'(release_here && (32'(release_tag_i) <= k));
+                            release_below[k];
         end
       end
+    end
+  end
+
+  // Keep each tag's sub-core of the cycle before, to check that it holds while the tag is held
+  logic [Tags-1:0] held_q;
+  subcore_t [Tags-1:0] table_sub_q;
+  logic [Tags-1:0] sub_kept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      table_sub_q <= '0;
+    end else begin
+      for (int t = 0; t < Tags; t++) begin
+        held_q[t] <= (shadow_q[t] != SH_FREE);
+      end
+      table_sub_q <= table_sub_i;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Tags; t++) begin
+      sub_kept[t] = !(held_q[t] && (shadow_q[t] != SH_FREE)) || (table_sub_i[t] == table_sub_q[t]);
     end
   end
 
@@ -148,6 +194,7 @@ module ksc_mem_tags_props
   logic [Tags-1:0] returned_match;
   logic answer_returned;
   logic hot_follows;
+  logic [SubCores-1:0] buffered_to_own, released_by_own, done_to_own;
   logic [Tags-1:0][NumParts-1:0] prefix_match;
   logic [Tags-1:0] free_match, table_match, shadow_legal;
   logic [MemTagW:0] presented;
@@ -173,7 +220,8 @@ module ksc_mem_tags_props
         SH_BUFFERED:  table_match[t] = (table_state_i[t] == TableBuffered);
         default:      table_match[t] = (table_state_i[t] == TableOutstanding);
       endcase
-      if ((shadow_q[t] != SH_FREE) && (table_info_i[t][InfoW-1-:PartW] != owner_q[t])) begin
+      if ((shadow_q[t] != SH_FREE) && ((table_info_i[t][InfoW-1-:PartW] != owner_q[t]) ||
+                                       (table_sub_i[t] != sub_q[t]))) begin
         table_match[t] = 1'b0;
       end
     end
@@ -201,9 +249,18 @@ module ksc_mem_tags_props
     end
     answer_returned = !answer_q ||
                       ((32'(answer_tag_q) < Tags) && (shadow_q[answer_tag_q] == SH_RETURNED));
-    // The sender releases the tag it picked in the cycle before and keeps it as one bit per tag too
-    hot_follows = (release_valid_i == pick_i) && (!pick_i || (release_tag_i == pick_tag_i)) &&
-                  (pick_hot_i == (pick_i ? (Tags'(1) << pick_tag_i) : '0));
+    // Each sender releases the tag it picked in the cycle before and keeps it as one bit per tag
+    // too. Load data, releases and counted responses go to the sub-core that took the tag.
+    hot_follows = 1'b1;
+    for (int s = 0; s < SubCores; s++) begin
+      hot_follows &= (release_valid_i[s] == pick_i[s]) &&
+                     (!pick_i[s] || (release_tag_i[s] == pick_tag_i[s])) &&
+                     (pick_hot_i[s] == (pick_i[s] ? (Tags'(1) << pick_tag_i[s]) : '0));
+      buffered_to_own[s] = !buf_wr_valid_i[s] || (sub_q[buf_wr_tag_i] == subcore_t'(s));
+      released_by_own[s] = !release_valid_i[s] || (sub_q[release_tag_i[s]] == subcore_t'(s));
+      done_to_own[s] = !rsp_done_valid_i[s] ||
+                       ((32'(r_tag_i) < Tags) && (sub_q[r_tag_i] == subcore_t'(s)));
+    end
     answer_match = (answer_q == (r_valid_i && r_owned_i)) &&
                    (!answer_q || ((answer_part_q == r_info_i[InfoW-1-:PartW]) &&
                                   (answer_tag_q == r_tag_i)));
@@ -214,7 +271,7 @@ module ksc_mem_tags_props
       end
     end
     if (r_valid_i && r_owned_i && ((32'(r_tag_i) >= Tags) ||
-        (r_info_i[InfoW-1-:PartW] != owner_q[r_tag_i]) ||
+        (r_info_i[InfoW-1-:PartW] != owner_q[r_tag_i]) || (r_sub_i != sub_q[r_tag_i]) ||
         (table_state_i[r_tag_i] != TableOutstanding))) begin
       r_match = 1'b0;
     end
@@ -227,8 +284,14 @@ module ksc_mem_tags_props
     if (rst_ni) begin
       assert (!take_valid_i || (shadow_q[take_tag_i] == SH_FREE));
       assert (!accept || (shadow_q[req_tag_i] == SH_PRESENTED));
-      assert (!buf_wr_valid_i || (shadow_q[buf_wr_tag_i] == SH_RETURNED));
-      assert (!release_valid_i || (shadow_q[release_tag_i] == SH_BUFFERED));
+      assert (!buf_wr_any || (shadow_q[buf_wr_tag_i] == SH_RETURNED));
+      for (int s = 0; s < SubCores; s++) begin
+        assert (!release_valid_i[s] || (shadow_q[release_tag_i[s]] == SH_BUFFERED));
+      end
+      assert (&buffered_to_own);
+      assert (&released_by_own);
+      assert (&done_to_own);
+      assert (&sub_kept);
       assert (&shadow_legal);
       assert (&free_match);
       assert (&table_match);
@@ -261,10 +324,20 @@ module ksc_mem_tags_props
     accept |-> shadow_q[req_tag_i] == SH_PRESENTED);
   BufferedOnlyAnswered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    buf_wr_valid_i |-> shadow_q[buf_wr_tag_i] == SH_RETURNED);
-  ReleasedOnlyBuffered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    release_valid_i |-> shadow_q[release_tag_i] == SH_BUFFERED);
+    buf_wr_any |-> shadow_q[buf_wr_tag_i] == SH_RETURNED);
+  for (genvar s = 0; s < SubCores; s++) begin : g_sub
+    ReleasedOnlyBuffered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid_i[s] |-> shadow_q[release_tag_i[s]] == SH_BUFFERED);
+  end
+  BufferedToOwnSubCore :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &buffered_to_own);
+  ReleasedByOwnSubCore :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &released_by_own);
+  DoneToOwnSubCore :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &done_to_own);
+  SubCoreKeptWhileHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &sub_kept);
   FreedOnceByResponse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &free_match);
   HeldCountsTags :

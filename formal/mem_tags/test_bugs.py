@@ -20,6 +20,7 @@ TAGS = "rtl/mem/ksc_mem_table.sv"
 COAL = "rtl/mem/ksc_mem_coalescer.sv"
 LDBUF = "rtl/mem/ksc_mem_ldbuf.sv"
 PROPS = "formal/mem_tags/ksc_mem_tags_props.sv"
+QUEUE = "rtl/mem/ksc_mem_queue.sv"
 
 # id, property, task, file, old text, new text, signal named on the failing assertion line, and
 # further changes to the copy. A further change only removes a supporting invariant that would fail
@@ -31,7 +32,7 @@ BUGS = [
      "shadow_q[take_tag_i] <= SH_PRESENTED;", "shadow_q[take_tag_i] <= shadow_e'(5);",
      "shadow_legal"),
     ("B03", "TableFollowsShadow", "counts", TAGS,
-     "state_d[release_tag_i] = TAG_FREE;", "state_d[release_tag_i] = TAG_BUFFERED;",
+     "state_d[release_tag_i[s]] = TAG_FREE;", "state_d[release_tag_i[s]] = TAG_BUFFERED;",
      "table_match"),
     ("B04", "ResponseStageFollowsShadow", "counts", TAGS,
      "(state_q[mem_rsp_i.tag] == TAG_OUTSTANDING) && !r_frees_tag;",
@@ -42,8 +43,8 @@ BUGS = [
      "shadow_q[rsp_tag_i] <= SH_RETURNED;", "shadow_q[rsp_tag_i] <= SH_OUTSTANDING;",
      "answer_returned"),
     ("B07", "TallyCountsTags", "counts", PROPS,
-     "release_here = release_valid_i && (owner_q[release_tag_i] == part_t'(p));",
-     "release_here = release_valid_i && (take_part_i == part_t'(p));", "tally_match"),
+     "released = release_valid_i[s] && (owner_q[release_tag_i[s]] == part_t'(p));",
+     "released = release_valid_i[s] && (take_part_i == part_t'(p));", "tally_match"),
     ("B18", "PrefixCountsTags", "counts", PROPS,
      "TagCountW'(take_here && (32'(take_tag_i) <= k)) -",
      "TagCountW'(take_here && (32'(take_tag_i) < k)) -", "prefix_match"),
@@ -78,6 +79,26 @@ BUGS = [
      "free_follows"),
     ("B17", "PickedTagOneHot", "credit", LDBUF,
      "pick_hot_q <= other_hot;", "pick_hot_q <= first_hot;", "hot_follows"),
+    # Two sub-cores
+    ("B19", "BufferedToOwnSubCore", "counts2", TAGS,
+     "buf_wr_valid_o[s]   = r_buffer && (r_sub == SubCoreW'(s));",
+     "buf_wr_valid_o[s]   = r_buffer && (r_sub != SubCoreW'(s));", "buffered_to_own"),
+    ("B20", "ReleasedByOwnSubCore", "counts2", TAGS,
+     "tag_buffered_o[s][t] = (state_q[t] == TAG_BUFFERED) && (tag_sub[t] == SubCoreW'(s));",
+     "tag_buffered_o[s][t] = (state_q[t] == TAG_BUFFERED);", "released_by_own"),
+    ("B21", "DoneToOwnSubCore", "counts2", TAGS,
+     "rsp_done_valid_o[s] = r_live && (!r_info.load || r_err_q) && (r_sub == SubCoreW'(s));",
+     "rsp_done_valid_o[s] = r_live && (!r_info.load || r_err_q);", "done_to_own"),
+    ("B22", "SubCoreKeptWhileHeld", "counts2", TAGS,
+     "sub_q[take_tag_i] <= take_subcore_i;", "sub_q[take_tag_i] <= take_subcore_i;\n"
+     "      end\n      if (accept_valid_i) begin\n        sub_q[accept_tag_i] <= ~sub_q[accept_tag_i];",
+     "sub_kept"),
+    ("B23", "CreditsNeverLost", "credit2", QUEUE,
+     "leave = pick_valid && (pick_sub == SubCoreW'(s)) && (pick == PartW'(p));",
+     "leave = pick_valid && (pick == PartW'(p));", "places[s][p]"),
+    ("B24", "PickedTagBuffered", "credit2", TAGS,
+     "tag_buffered_o[s][t] = (state_q[t] == TAG_BUFFERED) && (tag_sub[t] == SubCoreW'(s));",
+     "tag_buffered_o[s][t] = (state_q[t] == TAG_BUFFERED);", "pick_held"),
 ]
 
 

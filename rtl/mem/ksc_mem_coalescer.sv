@@ -5,7 +5,8 @@
 module ksc_mem_coalescer
   import ksc_pkg::*;
 #(
-    parameter int unsigned Tags = NumMemTags
+    parameter int unsigned Tags     = NumMemTags,
+    parameter int unsigned SubCores = 1
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -15,7 +16,8 @@ module ksc_mem_coalescer
     input  mem_in_t                                   inst_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [    TrkW-1:0]                inst_entry_i,
-    input  rank_t                                     rank_i,
+    input  subcore_t                                  inst_subcore_i,
+    input  rank_t       [SubCores-1:0]                rank_i,
     input  part_cfg_t   [NumParts-1:0]                part_cfg_i,
     input  logic        [NumParts-1:0]                part_flush_i,
     input  logic        [NumParts-1:0][TagCountW-1:0] held_i,
@@ -24,17 +26,18 @@ module ksc_mem_coalescer
     output logic                                      mem_req_valid_o,
     output mem_req_t                                  mem_req_o,
     input  logic                                      mem_req_ready_i,
-    output logic                                      done_valid_o,
+    output logic        [SubCores-1:0]                done_valid_o,
     output slot_t                                     done_slot_o,
     output logic        [    TrkW-1:0]                done_entry_o,
     output trap_cause_e                               done_cause_o,
-    output logic                                      line_valid_o,
+    output logic        [SubCores-1:0]                line_valid_o,
     output slot_t                                     line_slot_o,
     output logic        [    TrkW-1:0]                line_entry_o,
     output logic                                      line_last_o,
     output logic                                      take_valid_o,
     output logic        [ MemTagW-1:0]                take_tag_o,
     output part_t                                     take_part_o,
+    output subcore_t                                  take_subcore_o,
     output slot_t                                     take_slot_o,
     output logic        [    TrkW-1:0]                take_entry_o,
     output logic                                      take_load_o,
@@ -66,6 +69,7 @@ module ksc_mem_coalescer
 
   // One memory instruction being coalesced
   typedef struct packed {
+    subcore_t         subcore;
     slot_t            slot;
     logic [TrkW-1:0]  entry;
     logic             reclaimed;
@@ -86,6 +90,7 @@ module ksc_mem_coalescer
 
   // Facts of the instruction that a gathered line carries to stage B
   typedef struct packed {
+    subcore_t         subcore;
     slot_t            slot;
     logic [TrkW-1:0]  entry;
     logic             reclaimed;
@@ -321,7 +326,7 @@ module ksc_mem_coalescer
 
   // Order contexts by the rank of the cycle before. The rank arrives late from the scheduler,
   // and a one-cycle lag only delays a change of line order.
-  rank_t rank_q;
+  rank_t [SubCores-1:0] rank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,6 +342,29 @@ module ksc_mem_coalescer
   // the next cycle, and a line picked in the first cycle of a flush is dropped at the end.
   logic [NumParts-1:0] tag_room;
 
+  // Rank each context in the rank of the sub-core whose instruction it holds. A partition that
+  // ranks first in both sub-cores therefore wins whichever sub-core its instruction came from,
+  // and equal keys of the two sub-cores go to the older context.
+  rank_t [NumParts-1:0] ctx_rank;
+
+  subcore_t [NumParts-1:0] ctx_sub;
+
+  if (SubCores > 1) begin : g_ctx_rank
+    always_comb begin
+      for (int p = 0; p < NumParts; p++) begin
+        ctx_sub[p]  = info_q[p].subcore;
+        ctx_rank[p] = rank_q[info_q[p].subcore];
+      end
+    end
+  end else begin : g_ctx_rank_one
+    always_comb begin
+      for (int p = 0; p < NumParts; p++) begin
+        ctx_sub[p]  = '0;
+        ctx_rank[p] = rank_q[0];
+      end
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
       logic [TagCountW:0] claimed;
@@ -347,7 +375,7 @@ module ksc_mem_coalescer
       tag_room[p] = (claimed < {1'b0, quota_q[p]});
       eligible[p] = (state_q[p] == CTX_COAL) && (remaining_q[p] != '0) && tag_room[p] &&
                     !bq_valid_q[BDepth-1];
-      ctx_key[p] = rank_key(rank_q, PartW'(p), info_q[p].reclaimed);
+      ctx_key[p] = rank_key(ctx_rank[p], PartW'(p), info_q[p].reclaimed);
     end
   end
 
@@ -429,6 +457,7 @@ module ksc_mem_coalescer
       pick_offsets[l] = addr_q[pick][l][LineOffW-1:ByteOffW];
     end
     pick_info = '{
+        subcore: info_q[pick].subcore,
         slot: info_q[pick].slot,
         entry: info_q[pick].entry,
         reclaimed: info_q[pick].reclaimed,
@@ -440,11 +469,13 @@ module ksc_mem_coalescer
   end
 
   // Advance context state
+  logic done_valid;
+
   always_comb begin
     state_d = state_q;
     remaining_d = remaining_q;
     misaligned_d = misaligned_q;
-    done_valid_o = 1'b0;
+    done_valid = 1'b0;
     done_slot_o = info_q[hi_ctx_q].slot;
     done_entry_o = info_q[hi_ctx_q].entry;
     done_cause_o = TRAP_NONE;
@@ -454,7 +485,7 @@ module ksc_mem_coalescer
       if ((info_q[hi_ctx_q].trap != TRAP_NONE) || misaligned_q[hi_ctx_q] ||
           (info_q[hi_ctx_q].mask == '0)) begin
         state_d[hi_ctx_q] = CTX_IDLE;
-        done_valid_o = 1'b1;
+        done_valid = 1'b1;
         if (info_q[hi_ctx_q].trap != TRAP_NONE) begin
           done_cause_o = info_q[hi_ctx_q].trap;
         end else if (misaligned_q[hi_ctx_q]) begin
@@ -488,7 +519,14 @@ module ksc_mem_coalescer
       end
     end
     if (gen_hi_any && part_flush_i[hi_ctx_q]) begin
-      done_valid_o = 1'b0;
+      done_valid = 1'b0;
+    end
+  end
+
+  // Send the finish to the tracker of the instruction's sub-core
+  always_comb begin
+    for (int s = 0; s < SubCores; s++) begin
+      done_valid_o[s] = done_valid && (ctx_sub[hi_ctx_q] == SubCoreW'(s));
     end
   end
 
@@ -514,6 +552,7 @@ module ksc_mem_coalescer
     end
     if (gen_lo_any && !part_flush_i[gen_ctx]) begin
       info_q[gen_ctx] <= '{
+          subcore: inst_subcore_i,
           slot: inst_i.meta.slot,
           entry: inst_entry_i,
           reclaimed: inst_i.meta.reclaimed,
@@ -528,7 +567,12 @@ module ksc_mem_coalescer
     end
   end
 
-  assign line_valid_o = pick_valid && !part_flush_i[pick];
+  always_comb begin
+    for (int s = 0; s < SubCores; s++) begin
+      line_valid_o[s] = pick_valid && !part_flush_i[pick] && (ctx_sub[pick] == SubCoreW'(s));
+    end
+  end
+
   assign line_slot_o  = info_q[pick].slot;
   assign line_entry_o = info_q[pick].entry;
   assign line_last_o  = ctx_last[pick];
@@ -636,6 +680,7 @@ module ksc_mem_coalescer
   assign take_valid_o = b_advance;
   assign take_tag_o = tag_pick;
   assign take_part_o = b_ctx;
+  assign take_subcore_o = (SubCores > 1) ? b_info.subcore : '0;
   assign take_slot_o = b_info.slot;
   assign take_entry_o = b_info.entry;
   assign take_load_o = !b_info.store;

@@ -5,13 +5,18 @@
 module ksc_mem_table
   import ksc_pkg::*;
 #(
-    parameter int unsigned Tags = NumMemTags
+    parameter int unsigned Tags     = NumMemTags,
+    parameter int unsigned SubCores = 1
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic                                     take_valid_i,
     input  logic       [ MemTagW-1:0]                take_tag_i,
     input  part_t                                    take_part_i,
+    // Unused with one sub-core
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  subcore_t                                 take_subcore_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  slot_t                                    take_slot_i,
     input  logic       [    TrkW-1:0]                take_entry_i,
     input  logic                                     take_load_i,
@@ -30,21 +35,21 @@ module ksc_mem_table
     output logic                                     req_enable_o,
     input  part_cfg_t  [NumParts-1:0]                part_cfg_i,
     input  logic       [NumParts-1:0]                part_flush_i,
-    output logic                                     buf_wr_valid_o,
+    output logic       [SubCores-1:0]                buf_wr_valid_o,
     output logic       [ MemTagW-1:0]                buf_wr_tag_o,
     output mask_t                                    buf_wr_mask_o,
     output warp_data_t                               buf_wr_data_o,
-    input  logic                                     release_valid_i,
-    input  logic       [ MemTagW-1:0]                release_tag_i,
-    output logic       [    Tags-1:0]                tag_buffered_o,
-    output logic       [    Tags-1:0]                tag_waiting_o,
+    input  logic       [SubCores-1:0]                release_valid_i,
+    input  logic       [SubCores-1:0][  MemTagW-1:0] release_tag_i,
+    output logic       [SubCores-1:0][     Tags-1:0] tag_buffered_o,
+    output logic       [SubCores-1:0][     Tags-1:0] tag_waiting_o,
     output part_t      [    Tags-1:0]                tag_part_o,
     output slot_t      [    Tags-1:0]                tag_slot_o,
     output logic       [    Tags-1:0][     TrkW-1:0] tag_entry_o,
     output logic       [    Tags-1:0][    BankW-1:0] tag_bank_o,
     output logic       [    Tags-1:0][     RowW-1:0] tag_row_o,
     output logic       [    Tags-1:0]                tag_reclaimed_o,
-    output logic                                     rsp_done_valid_o,
+    output logic       [SubCores-1:0]                rsp_done_valid_o,
     output slot_t                                    rsp_done_slot_o,
     output logic       [    TrkW-1:0]                rsp_done_entry_o,
     output logic                                     rsp_done_err_o,
@@ -82,6 +87,7 @@ module ksc_mem_table
   tag_state_e [Tags-1:0] state_q, state_d;
   logic [Tags-1:0] orphan_q, orphan_d;
   tag_info_t [Tags-1:0] info_q;
+  subcore_t [Tags-1:0] tag_sub;
   logic [NumParts-1:0][TagCountW-1:0] held_q, held_d;
 
   // Wait for the memory side to drain after reset
@@ -121,6 +127,7 @@ module ksc_mem_table
   /* verilator lint_off UNUSEDSIGNAL */
   tag_info_t r_info;
   /* verilator lint_on UNUSEDSIGNAL */
+  subcore_t r_sub;
   logic r_owned;
   logic r_orphan;
   logic r_live;
@@ -198,11 +205,16 @@ module ksc_mem_table
     end
   end
 
-  assign buf_wr_valid_o = r_buffer;
-  assign buf_wr_tag_o = r_tag_q;
+  // Buffer load data and count store and error lines done as their responses are taken, each in
+  // the load-data buffer and the tracker of the tag's sub-core
+  always_comb begin
+    for (int s = 0; s < SubCores; s++) begin
+      buf_wr_valid_o[s]   = r_buffer && (r_sub == SubCoreW'(s));
+      rsp_done_valid_o[s] = r_live && (!r_info.load || r_err_q) && (r_sub == SubCoreW'(s));
+    end
+  end
 
-  // Count store and error lines done as their responses are taken
-  assign rsp_done_valid_o = r_live && (!r_info.load || r_err_q);
+  assign buf_wr_tag_o = r_tag_q;
   assign rsp_done_slot_o = r_info.slot;
   assign rsp_done_entry_o = r_info.entry;
   assign rsp_done_err_o = r_err_q;
@@ -222,8 +234,10 @@ module ksc_mem_table
     if (r_valid_q && r_owned) begin
       state_d[r_tag_q] = r_buffer ? TAG_BUFFERED : TAG_FREE;
     end
-    if (release_valid_i) begin
-      state_d[release_tag_i] = TAG_FREE;
+    for (int s = 0; s < SubCores; s++) begin
+      if (release_valid_i[s]) begin
+        state_d[release_tag_i[s]] = TAG_FREE;
+      end
     end
     for (int t = 0; t < Tags; t++) begin
       if (part_flush_i[info_q[t].part] && (state_q[t] == TAG_OUTSTANDING)) begin
@@ -232,20 +246,28 @@ module ksc_mem_table
     end
   end
 
-  // Count held tags per partition, each partition on its own
-  part_t release_part;
+  // Count held tags per partition, each partition on its own, with a release from the buffer of
+  // every sub-core in one cycle
+  part_t [SubCores-1:0] release_part;
 
-  assign release_part = info_q[release_tag_i].part;
+  always_comb begin
+    for (int s = 0; s < SubCores; s++) begin
+      release_part[s] = info_q[release_tag_i[s]].part;
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
       logic taken;
       logic freed;
-      logic released;
+      logic [TagCountW-1:0] released;
       taken = take_valid_i && (take_part_i == PartW'(p));
       freed = r_valid_q && r_owned && !r_buffer && (r_info.part == PartW'(p));
-      released = release_valid_i && (release_part == PartW'(p));
-      held_d[p] = held_q[p] + TagCountW'(taken) - TagCountW'(freed) - TagCountW'(released);
+      released = '0;
+      for (int s = 0; s < SubCores; s++) begin
+        released += TagCountW'(release_valid_i[s] && (release_part[s] == PartW'(p)));
+      end
+      held_d[p] = held_q[p] + TagCountW'(taken) - TagCountW'(freed) - released;
     end
   end
 
@@ -275,13 +297,36 @@ module ksc_mem_table
     end
   end
 
+  // Keep the sub-core of every tag and of the response register, which are 0 with one sub-core
+  if (SubCores > 1) begin : g_sub_kept
+    subcore_t [Tags-1:0] sub_q;
+    subcore_t r_sub_q;
+
+    always_ff @(posedge clk_i) begin
+      if (take_valid_i) begin
+        sub_q[take_tag_i] <= take_subcore_i;
+      end
+      if (rsp_take) begin
+        r_sub_q <= sub_q[mem_rsp_i.tag];
+      end
+    end
+
+    assign tag_sub = sub_q;
+    assign r_sub   = r_sub_q;
+  end else begin : g_sub_one
+    assign tag_sub = '0;
+    assign r_sub   = '0;
+  end
+
   // Report tag states and facts to the sender
   always_comb begin
     for (int t = 0; t < Tags; t++) begin
       tag_free_o[t] = (state_q[t] == TAG_FREE);
-      tag_buffered_o[t] = (state_q[t] == TAG_BUFFERED);
-      tag_waiting_o[t] = info_q[t].load && !orphan_q[t] &&
-                         ((state_q[t] == TAG_PRESENTED) || (state_q[t] == TAG_OUTSTANDING));
+      for (int s = 0; s < SubCores; s++) begin
+        tag_buffered_o[s][t] = (state_q[t] == TAG_BUFFERED) && (tag_sub[t] == SubCoreW'(s));
+        tag_waiting_o[s][t] = info_q[t].load && !orphan_q[t] && (tag_sub[t] == SubCoreW'(s)) &&
+                              ((state_q[t] == TAG_PRESENTED) || (state_q[t] == TAG_OUTSTANDING));
+      end
       tag_part_o[t] = info_q[t].part;
       tag_slot_o[t] = info_q[t].slot;
       tag_entry_o[t] = info_q[t].entry;
@@ -329,8 +374,21 @@ module ksc_mem_table
   `KSC_ASSERT_IF(AcceptOnlyPresented, accept_valid_i, state_q[accept_tag_i] == TAG_PRESENTED)
   `KSC_ASSERT_IF(TakeAcceptDiffer, take_valid_i && accept_valid_i, take_tag_i != accept_tag_i)
   `KSC_ASSERT_IF(FreeNotRetaken, r_valid_q && r_owned && take_valid_i, take_tag_i != r_tag_q)
-  `KSC_ASSERT_IF(ReleaseOnlyBuffered, release_valid_i, state_q[release_tag_i] == TAG_BUFFERED)
-  `KSC_ASSERT_IF(ReleaseNotRetaken, release_valid_i && take_valid_i, take_tag_i != release_tag_i)
+  `KSC_ASSERT(RspAlwaysReady, mem_rsp_ready_o)
+  for (genvar s = 0; s < SubCores; s++) begin : g_sub
+    `KSC_ASSERT_IF(ReleaseOnlyBuffered, release_valid_i[s],
+                   (state_q[release_tag_i[s]] == TAG_BUFFERED) &&
+                   (tag_sub[release_tag_i[s]] == SubCoreW'(s)))
+    `KSC_ASSERT_IF(ReleaseNotRetaken, release_valid_i[s] && take_valid_i,
+                   take_tag_i != release_tag_i[s])
+  end
+  if (SubCores > 1) begin : g_release_pair
+    `KSC_ASSERT_IF(ReleasesDiffer, &release_valid_i, release_tag_i[0] != release_tag_i[1])
+  end
+  for (genvar t = 0; t < Tags; t++) begin : g_tag
+    `KSC_ASSERT_IF(TagSubCoreHeld, $past(state_q[t] != TAG_FREE) && (state_q[t] != TAG_FREE),
+                   $stable(tag_sub[t]))
+  end
   for (genvar p = 0; p < NumParts; p++) begin : g_check
     `KSC_ASSERT(QuotaKept, held_q[p] <= part_cfg_i[p].tag_quota)
     `KSC_ASSERT(HeldMatchesTags, held_q[p] == tags_of(state_q, info_q, PartW'(p)))

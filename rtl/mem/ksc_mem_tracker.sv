@@ -40,6 +40,7 @@ module ksc_mem_tracker
     input  logic        [NumParts-1:0]            coal_busy_i,
     input  logic        [NumParts-1:0]            table_busy_i,
     input  logic        [NumParts-1:0]            ldbuf_busy_i,
+    input  logic        [NumParts-1:0]            peer_busy_i,
     output logic        [NumParts-1:0]            part_busy_o
 );
 
@@ -392,9 +393,10 @@ module ksc_mem_tracker
   assign trk_avail_o = trk_avail_q;
   assign store_pending_o = store_pending_q;
 
-  // Report partitions holding entries, or holding anything elsewhere in the pipe
+  // Report partitions holding entries, or holding anything elsewhere in the pipe or in the tracker
+  // of the other sub-core
   always_comb begin
-    part_busy_o = queue_busy_i | coal_busy_i | table_busy_i | ldbuf_busy_i;
+    part_busy_o = queue_busy_i | coal_busy_i | table_busy_i | ldbuf_busy_i | peer_busy_i;
     for (int i = 0; i < NumTrk; i++) begin
       if (trk_valid_q[i]) begin
         part_busy_o[trk_part_q[i]] = 1'b1;

@@ -2,9 +2,13 @@
 
 `timescale 1ns / 1ps
 
-module tb_ksc_mem_pipe;
+module tb_ksc_mem_pipe #(
+    parameter int unsigned SubCores = 1
+);
   import ksc_isa_pkg::*;
   import ksc_pkg::*;
+
+  localparam int unsigned NumQueues = SubCores * NumParts;
 
   localparam time Period = 2.5ns;
   localparam int unsigned RegionShift = 12;
@@ -22,24 +26,26 @@ module tb_ksc_mem_pipe;
   logic mem_rsp_ready;
   logic mem_idle;
   part_cfg_t [NumParts-1:0] part_cfg;
-  rank_t rank;
-  slot_info_t [NumSlots-1:0] slot_info;
-  issue_t issue;
-  logic [NumSlots-1:0] trk_avail;
-  logic [NumSlots-1:0] store_pending;
-  mem_in_t mem_in;
-  logic [NumParts-1:0][MemCreditW-1:0] mem_credit;
-  ld_wr_t ld_wr;
-  logic [NumBanks-1:0] ld_wr_free;
-  ld_lend_t [NumBanks-1:0] ld_lend;
-  sb_clr_t sb_clr;
-  retire_t retire;
+  rank_t [SubCores-1:0] rank;
+  slot_info_t [SubCores-1:0][NumSlots-1:0] slot_info;
+  issue_t [SubCores-1:0] issue;
+  logic [SubCores-1:0][NumSlots-1:0] trk_avail;
+  logic [SubCores-1:0][NumSlots-1:0] store_pending;
+  mem_in_t [SubCores-1:0] mem_in;
+  logic [SubCores-1:0][NumParts-1:0][MemCreditW-1:0] mem_credit;
+  ld_wr_t [SubCores-1:0] ld_wr;
+  logic [SubCores-1:0][NumBanks-1:0] ld_wr_free;
+  ld_lend_t [SubCores-1:0][NumBanks-1:0] ld_lend;
+  sb_clr_t [SubCores-1:0] sb_clr;
+  retire_t [SubCores-1:0] retire;
   logic [NumParts-1:0] part_flush;
   logic [NumParts-1:0] part_busy;
   logic [NumParts-1:0][TagCountW-1:0] tags_held;
   fault_evt_t unowned;
 
-  ksc_mem_pipe u_dut (
+  ksc_mem_pipe #(
+      .SubCores(SubCores)
+  ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .mem_req_valid_o(mem_req_valid),
@@ -79,6 +85,7 @@ module tb_ksc_mem_pipe;
   // One memory instruction as the testbench expects it
   typedef struct {
     int                 id;
+    int                 sc;
     slot_t              slot;
     part_t              part;
     logic [SeqW-1:0]    seq;
@@ -141,11 +148,12 @@ module tb_ksc_mem_pipe;
   minst_t insts[int];
   int by_slot_seq[string];
   int by_dst[int];
-  int part_q[NumParts][$];
-  grant_t grant_q[$];
-  int handoff_q[NumParts][$];
-  logic [SeqW-1:0] next_seq[NumSlots];
-  int last_req_id[NumParts];
+  // Queues of the models are indexed by sub-core and partition, as qi() numbers them
+  int part_q[NumQueues][$];
+  grant_t grant_q[SubCores][$];
+  int handoff_q[NumQueues][$];
+  logic [SeqW-1:0] next_seq[SubCores][NumSlots];
+  int last_req_id[NumQueues];
   logic [DataW-1:0] memory[logic [32:0]];
   pend_rsp_t rsp_q[$];
   int tag_owner[int];
@@ -166,45 +174,50 @@ module tb_ksc_mem_pipe;
   logic rsp_consumed = 1'b0;
   logic hold_grants = 1'b0;
   logic rate_mode = 1'b0;
-  logic [NumParts-1:0] topup = '0;
+  logic [NumQueues-1:0] topup = '0;
   int handoff_first = -1;
+  int force_sc = -1;
   int force_bank = -1;
   int force_reclaimed = -1;
   int force_pattern = -1;
   int causes[trap_cause_e];
 
-  // Scheduler and collector model state
-  int issued_count[NumParts];
-  int handed_count[NumParts];
-  int issued_before[NumParts];
-  int handed_before[NumParts];
+  // Scheduler and collector model state, per sub-core and partition
+  int issued_count[NumQueues];
+  int handed_count[NumQueues];
+  int issued_before[NumQueues];
+  int handed_before[NumQueues];
   logic [NumParts-1:0] flush_seen = '0;
   int flush_start[NumParts];
 
-  // Writeback model: places per bank, returned by pulses
-  held_t held[NumBanks][$];
-  logic [NumBanks-1:0] free_next = '0;
-  held_t free_rec[NumBanks];
-  held_t pulse_rec[NumBanks];
+  // Writeback model of each sub-core: places per bank, returned by pulses
+  held_t held[SubCores][NumBanks][$];
+  logic [SubCores-1:0][NumBanks-1:0] free_next = '0;
+  held_t free_rec[SubCores][NumBanks];
+  held_t pulse_rec[SubCores][NumBanks];
   logic [NumParts-1:0] wb_flush_q = '0;
-  logic [NumBanks-1:0] bank_hold = '0;
+  logic [SubCores-1:0][NumBanks-1:0] bank_hold = '0;
   int wb_min = 2;
   int wb_max = 6;
   int max_held_seen = 0;
+  int wr_count[SubCores];
+  int both_wr_cycles = 0;
+  int req_order[$];
+  logic record_order = 1'b0;
 
   // Outputs as they left the last clock edge
   typedef struct packed {
-    logic                                mem_req_valid;
-    mem_req_t                            mem_req;
-    logic                                mem_rsp_ready;
-    logic [NumSlots-1:0]                 trk_avail;
-    logic [NumSlots-1:0]                 store_pending;
-    logic [NumParts-1:0][MemCreditW-1:0] mem_credit;
-    ld_wr_t                              ld_wr;
-    ld_lend_t [NumBanks-1:0]             ld_lend;
-    sb_clr_t                             sb_clr;
-    retire_t                             retire;
-    logic [NumParts-1:0]                 part_busy;
+    logic                                               mem_req_valid;
+    mem_req_t                                           mem_req;
+    logic                                               mem_rsp_ready;
+    logic [SubCores-1:0][NumSlots-1:0]                  trk_avail;
+    logic [SubCores-1:0][NumSlots-1:0]                  store_pending;
+    logic [SubCores-1:0][NumParts-1:0][MemCreditW-1:0]  mem_credit;
+    ld_wr_t [SubCores-1:0]                              ld_wr;
+    ld_lend_t [SubCores-1:0][NumBanks-1:0]              ld_lend;
+    sb_clr_t [SubCores-1:0]                             sb_clr;
+    retire_t [SubCores-1:0]                             retire;
+    logic [NumParts-1:0]                                part_busy;
     logic [NumParts-1:0][TagCountW-1:0]  tags_held;
     fault_evt_t                          unowned;
   } outputs_t;
@@ -233,9 +246,9 @@ module tb_ksc_mem_pipe;
   // Lent rank model: load lines accepted and not yet written, per instruction
   int wait_lines[int];
   int lend_miss[int];
-  int lend_hist[NumBanks][LendLag+1];
-  ld_lend_t [NumBanks-1:0] lend_prev1 = '0;
-  ld_lend_t [NumBanks-1:0] lend_prev2 = '0;
+  int lend_hist[SubCores][NumBanks][LendLag+1];
+  ld_lend_t [SubCores-1:0][NumBanks-1:0] lend_prev1 = '0;
+  ld_lend_t [SubCores-1:0][NumBanks-1:0] lend_prev2 = '0;
 
   function automatic logic [DataW-1:0] rotl(logic [DataW-1:0] value, int amount);
     if (amount == 0) return value;
@@ -259,12 +272,22 @@ module tb_ksc_mem_pipe;
     $error("cycle %0d: %s", cycle, msg);
   endtask
 
-  function automatic string slot_seq(slot_t slot, logic [SeqW-1:0] seq);
-    return $sformatf("%0d/%0d", slot, seq);
+  function automatic string slot_seq(int sc, slot_t slot, logic [SeqW-1:0] seq);
+    return $sformatf("%0d/%0d/%0d", sc, slot, seq);
   endfunction
 
-  function automatic int key_of(part_t part, logic reclaimed);
-    return int'(rank_key(rank, part, reclaimed));
+  // Queue number of a sub-core and partition
+  function automatic int qi(int sc, int part);
+    return sc * NumParts + part;
+  endfunction
+
+  // Destination register of a load, in the register file of its sub-core
+  function automatic int dst_of(int sc, logic [BankW-1:0] bank, logic [RowW-1:0] row);
+    return (sc << (BankW + RowW)) | int'({bank, row});
+  endfunction
+
+  function automatic int key_of(int sc, part_t part, logic reclaimed);
+    return int'(rank_key(rank[sc], part, reclaimed));
   endfunction
 
   // Lane addresses after the immediate
@@ -287,6 +310,9 @@ module tb_ksc_mem_pipe;
     int dst_key;
     if (force_pattern >= 0) pattern = pattern_e'(force_pattern);
     inst.id = next_id++;
+    if (force_sc >= 0) inst.sc = force_sc;
+    else if (SubCores > 1) inst.sc = $urandom_range(0, SubCores - 1);
+    else inst.sc = 0;
     inst.slot = slot_t'({3'($urandom_range(0, 7)), part});
     inst.part = part;
     inst.pc = $urandom() & ~32'h7;
@@ -298,7 +324,7 @@ module tb_ksc_mem_pipe;
     do begin
       inst.bank = (force_bank >= 0) ? BankW'(force_bank) : 2'($urandom());
       inst.row  = 7'($urandom());
-      dst_key   = {inst.bank, inst.row};
+      dst_key   = dst_of(inst.sc, inst.bank, inst.row);
     end while (by_dst.exists(
         dst_key
     ));
@@ -350,7 +376,7 @@ module tb_ksc_mem_pipe;
       inst.lines_expected = lines.num();
     end
     insts[inst.id] = inst;
-    part_q[part].push_back(inst.id);
+    part_q[qi(inst.sc, part)].push_back(inst.id);
     return inst.id;
   endfunction
 
@@ -373,69 +399,86 @@ module tb_ksc_mem_pipe;
   endfunction
 
   // One-line load or store with a full mask, from the partition's warps in turn
-  int line_warp[NumParts];
+  int line_warp[NumQueues];
 
   function automatic int line_inst(part_t part);
     int id;
+    int q;
     full_mask = 1'b1;
     id = make_inst(part, 1'($urandom()), PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE);
     full_mask = 1'b0;
-    insts[id].slot = slot_t'({3'(line_warp[part]), part});
-    line_warp[part] = (line_warp[part] + 1) % (NumSlots / NumParts);
+    q = qi(insts[id].sc, part);
+    insts[id].slot = slot_t'({3'(line_warp[q]), part});
+    line_warp[q] = (line_warp[q] + 1) % (NumSlots / NumParts);
     return id;
   endfunction
 
-  // Count the grants of a partition that the credit does not show yet
-  function automatic int unseen_grants(part_t part, logic issued_now, part_t issued_part);
+  function automatic int line_inst_sc(int sc, part_t part);
+    int id;
+    int saved;
+    saved = force_sc;
+    force_sc = sc;
+    id = line_inst(part);
+    force_sc = saved;
+    return id;
+  endfunction
+
+  // Count the grants of a sub-core's partition that the credit does not show yet
+  function automatic int unseen_grants(int sc, part_t part, logic issued_now, part_t issued_part);
     int count;
     count = (issued_now && issued_part == part) ? 1 : 0;
-    foreach (grant_q[i]) begin
-      if (insts[grant_q[i].id].part == part) count++;
+    for (int i = 0; i < grant_q[sc].size(); i++) begin
+      if (insts[grant_q[sc][i].id].part == part) count++;
     end
     return count;
   endfunction
 
-  function automatic logic slot_granted(slot_t slot);
-    foreach (grant_q[i]) begin
-      if (insts[grant_q[i].id].slot == slot) return 1'b1;
+  function automatic logic slot_granted(int sc, slot_t slot);
+    for (int i = 0; i < grant_q[sc].size(); i++) begin
+      if (insts[grant_q[sc][i].id].slot == slot) return 1'b1;
     end
     return 1'b0;
   endfunction
 
-  // Issue the grant of two cycles ago and grant the next, as the scheduler's two stages do
+  // Issue the grant of two cycles ago and grant the next, as the scheduler's two stages do, in
+  // each sub-core
   task automatic drive_issue();
+    issue = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      issued_before[q] = issued_count[q];
+      handed_before[q] = handed_count[q];
+    end
+    for (int sc = 0; sc < SubCores; sc++) drive_issue_sc(sc);
+  endtask
+
+  task automatic drive_issue_sc(int sc);
     minst_t inst;
     int pick;
-    issue = '0;
-    for (int p = 0; p < NumParts; p++) begin
-      issued_before[p] = issued_count[p];
-      handed_before[p] = handed_count[p];
-    end
-    if (grant_q.size() != 0 && grant_q[0].due == cycle) begin
-      inst = insts[grant_q.pop_front().id];
-      issue.valid = 1'b1;
-      issue.slot = inst.slot;
-      issue.part = inst.part;
-      inst.seq = next_seq[inst.slot]++;
-      issue.seq = inst.seq;
-      issue.reclaimed = inst.reclaimed;
-      issue.win = inst.win;
-      issue.active = '1;
-      issue.inst = '0;
-      issue.inst.opcode = inst.store ? (inst.shared ? OP_STS : OP_STG) :
-                                       (inst.shared ? OP_LDS : OP_LDG);
-      issue.inst.pipe = PIPE_MEM;
-      issue.inst.rd = inst.rd;
-      issue.inst.wr_kind = inst.store ? WR_NONE : WR_REG;
-      issue.inst.pc = inst.pc;
+    if (grant_q[sc].size() != 0 && grant_q[sc][0].due == cycle) begin
+      inst = insts[grant_q[sc].pop_front().id];
+      issue[sc].valid = 1'b1;
+      issue[sc].slot = inst.slot;
+      issue[sc].part = inst.part;
+      inst.seq = next_seq[sc][inst.slot]++;
+      issue[sc].seq = inst.seq;
+      issue[sc].reclaimed = inst.reclaimed;
+      issue[sc].win = inst.win;
+      issue[sc].active = '1;
+      issue[sc].inst = '0;
+      issue[sc].inst.opcode = inst.store ? (inst.shared ? OP_STS : OP_STG) :
+                                           (inst.shared ? OP_LDS : OP_LDG);
+      issue[sc].inst.pipe = PIPE_MEM;
+      issue[sc].inst.rd = inst.rd;
+      issue[sc].inst.wr_kind = inst.store ? WR_NONE : WR_REG;
+      issue[sc].inst.pc = inst.pc;
       inst.issue_cycle = cycle;
       inst.ready_cycle = cycle + HandoffDelay + inst.extra_delay +
           (rate_mode ? 0 : $urandom_range(0, 3));
       if (part_flush[inst.part]) inst.flushed = 1'b1;
       insts[inst.id] = inst;
-      by_slot_seq[slot_seq(inst.slot, inst.seq)] = inst.id;
-      handoff_q[inst.part].push_back(inst.id);
-      issued_count[inst.part]++;
+      by_slot_seq[slot_seq(sc, inst.slot, inst.seq)] = inst.id;
+      handoff_q[qi(sc, inst.part)].push_back(inst.id);
+      issued_count[qi(sc, inst.part)]++;
     end
 
     // Grant the oldest head whose partition has a place not yet spoken for
@@ -443,59 +486,66 @@ module tb_ksc_mem_pipe;
     pick = -1;
     for (int p = 0; p < NumParts; p++) begin
       minst_t head;
-      if (part_q[p].size() == 0 || part_flush[p]) continue;
-      head = insts[part_q[p][0]];
-      if (!trk_avail[head.slot] || slot_granted(head.slot)) continue;
-      if (issue.valid && issue.slot == head.slot) continue;
-      if (int'(mem_credit[p]) <= unseen_grants(part_t'(p), issue.valid, issue.part)) continue;
-      if (pick < 0 || head.id < insts[part_q[pick][0]].id) pick = p;
+      if (part_q[qi(sc, p)].size() == 0 || part_flush[p]) continue;
+      head = insts[part_q[qi(sc, p)][0]];
+      if (!trk_avail[sc][head.slot] || slot_granted(sc, head.slot)) continue;
+      if (issue[sc].valid && issue[sc].slot == head.slot) continue;
+      if (int'(mem_credit[sc][p]) <= unseen_grants(sc, part_t'(p), issue[sc].valid, issue[sc].part))
+        continue;
+      if (pick < 0 || head.id < insts[part_q[qi(sc, pick)][0]].id) pick = p;
     end
     if (pick >= 0) begin
       grant_t grant;
-      grant.id  = part_q[pick].pop_front();
+      grant.id  = part_q[qi(sc, pick)].pop_front();
       grant.due = cycle + 2;
-      grant_q.push_back(grant);
+      grant_q[sc].push_back(grant);
     end
   endtask
 
-  // Hand one instruction to the pipe, in issue order per partition. The collector sees the flush
-  // one cycle late and sends the units of a flushed partition killed, with an empty mask.
+  // Hand one instruction per sub-core to the pipe, in issue order per partition. The collector sees
+  // the flush one cycle late and sends the units of a flushed partition killed, with an empty mask.
   task automatic drive_handoff();
-    int first;
     mem_in = '0;
-    first  = (handoff_first >= 0) ? handoff_first : $urandom_range(0, NumParts - 1);
+    for (int sc = 0; sc < SubCores; sc++) drive_handoff_sc(sc);
+  endtask
+
+  task automatic drive_handoff_sc(int sc);
+    int first;
+    first = (handoff_first >= 0) ? handoff_first : $urandom_range(0, NumParts - 1);
     for (int k = 0; k < NumParts; k++) begin
       int p;
+      int q;
       p = (first + k) % NumParts;
-      if (handoff_q[p].size() != 0 && insts[handoff_q[p][0]].ready_cycle <= cycle) begin
+      q = qi(sc, p);
+      if (handoff_q[q].size() != 0 && insts[handoff_q[q][0]].ready_cycle <= cycle) begin
         minst_t inst;
-        inst = insts[handoff_q[p].pop_front()];
-        mem_in.valid = 1'b1;
-        mem_in.meta = '0;
-        mem_in.meta.slot = inst.slot;
-        mem_in.meta.part = inst.part;
-        mem_in.meta.seq = inst.seq;
-        mem_in.meta.pc = inst.pc;
-        mem_in.meta.reclaimed = inst.reclaimed;
-        mem_in.meta.win = inst.win;
-        mem_in.meta.wr_kind = inst.store ? WR_NONE : WR_REG;
-        mem_in.meta.rd = inst.rd;
-        mem_in.meta.dst_bank = inst.bank;
-        mem_in.meta.dst_row = inst.row;
-        mem_in.meta.trap = inst.pre_trap;
-        mem_in.opcode = inst.store ? (inst.shared ? OP_STS : OP_STG) :
-                                     (inst.shared ? OP_LDS : OP_LDG);
-        mem_in.imm = inst.imm;
-        mem_in.mask = inst.mask;
-        mem_in.addr = inst.addr;
-        mem_in.data = inst.data;
+        inst = insts[handoff_q[q].pop_front()];
+        mem_in[sc].valid = 1'b1;
+        mem_in[sc].meta = '0;
+        mem_in[sc].meta.slot = inst.slot;
+        mem_in[sc].meta.part = inst.part;
+        mem_in[sc].meta.seq = inst.seq;
+        mem_in[sc].meta.pc = inst.pc;
+        mem_in[sc].meta.reclaimed = inst.reclaimed;
+        mem_in[sc].meta.win = inst.win;
+        mem_in[sc].meta.wr_kind = inst.store ? WR_NONE : WR_REG;
+        mem_in[sc].meta.rd = inst.rd;
+        mem_in[sc].meta.dst_bank = inst.bank;
+        mem_in[sc].meta.dst_row = inst.row;
+        mem_in[sc].meta.trap = inst.pre_trap;
+        mem_in[sc].opcode = inst.store ? (inst.shared ? OP_STS : OP_STG) :
+                                         (inst.shared ? OP_LDS : OP_LDG);
+        mem_in[sc].imm = inst.imm;
+        mem_in[sc].mask = inst.mask;
+        mem_in[sc].addr = inst.addr;
+        mem_in[sc].data = inst.data;
         if (flush_seen[p]) begin
-          mem_in.meta.trap = TRAP_KILLED;
-          mem_in.mask = '0;
+          mem_in[sc].meta.trap = TRAP_KILLED;
+          mem_in[sc].mask = '0;
         end
         inst.handoff_cycle = cycle;
         insts[inst.id] = inst;
-        handed_count[p]++;
+        handed_count[q]++;
         break;
       end
     end
@@ -506,12 +556,15 @@ module tb_ksc_mem_pipe;
     drive_issue();
     drive_handoff();
 
-    // Return the places freed in the writeback model last cycle
+    // Return the places freed in the writeback models last cycle
     ld_wr_free = free_next;
-    for (int b = 0; b < NumBanks; b++) begin
-      if (free_next[b]) begin
-        pulse_rec[b] = free_rec[b];
-        if (insts.exists(free_rec[b].id)) insts[free_rec[b].id].placed |= free_rec[b].mask;
+    for (int sc = 0; sc < SubCores; sc++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (free_next[sc][b]) begin
+          pulse_rec[sc][b] = free_rec[sc][b];
+          if (insts.exists(free_rec[sc][b].id))
+            insts[free_rec[sc][b].id].placed |= free_rec[sc][b].mask;
+        end
       end
     end
     free_next = '0;
@@ -566,6 +619,7 @@ module tb_ksc_mem_pipe;
     rsp.stale = 1'b0;
     rsp.data = '0;
     if (inst.first_req_cycle < 0) inst.first_req_cycle = cycle;
+    if (record_order) req_order.push_back(inst.sc);
 
     // Orphaned requests of a killed partition are only answered
     if (inst.flushed) begin
@@ -575,9 +629,9 @@ module tb_ksc_mem_pipe;
     end
     if (inst.misaligned || inst.pre_trap != TRAP_NONE) fail("request for a trapping instruction");
     if (inst.store != mem_req.write || inst.shared != mem_req.shared) fail("request kind wrong");
-    if (id < last_req_id[inst.part])
-      fail($sformatf("partition %0d requests out of issue order", inst.part));
-    last_req_id[inst.part] = id;
+    if (id < last_req_id[qi(inst.sc, inst.part)])
+      fail($sformatf("sub-core %0d partition %0d requests out of issue order", inst.sc, inst.part));
+    last_req_id[qi(inst.sc, inst.part)] = id;
 
     // Expected lanes, byte enables and store data of this line
     lanes = '0;
@@ -647,80 +701,84 @@ module tb_ksc_mem_pipe;
   endtask
 
   // Check a load write against the memory contents and take it into the writeback model
-  task automatic check_load_write();
+  task automatic check_load_write(int sc);
     int id;
     minst_t inst;
     held_t entry;
     int taken;
     loads_written++;
-    taken = held[ld_wr.bank].size() + (ld_wr_free[ld_wr.bank] ? 1 : 0);
+    taken = held[sc][ld_wr[sc].bank].size() + (ld_wr_free[sc][ld_wr[sc].bank] ? 1 : 0);
     if (taken >= LdWrSlots)
-      fail($sformatf("load write to bank %0d with no free place", ld_wr.bank));
-    if (!by_dst.exists({ld_wr.bank, ld_wr.row})) begin
+      fail($sformatf("load write to bank %0d with no free place", ld_wr[sc].bank));
+    if (!by_dst.exists(dst_of(sc, ld_wr[sc].bank, ld_wr[sc].row))) begin
       fail("load write to a row no load targets");
       return;
     end
-    id   = by_dst[{ld_wr.bank, ld_wr.row}];
+    id   = by_dst[dst_of(sc, ld_wr[sc].bank, ld_wr[sc].row)];
     inst = insts[id];
-    if (ld_wr.owner != inst.part)
-      fail($sformatf("load write of instruction %0d names owner %0d", id, ld_wr.owner));
+    if (inst.sc != sc)
+      fail($sformatf("load write of sub-core %0d instruction %0d sent to sub-core %0d", inst.sc, id, sc));
+    if (ld_wr[sc].owner != inst.part)
+      fail($sformatf("load write of instruction %0d names owner %0d", id, ld_wr[sc].owner));
     // The sender takes the flush a cycle late, so a write can still leave in the second cycle of
     // the flush. The writeback drops it, because its own copy of the flush is set by then.
     if (inst.flushed && cycle > flush_start[inst.part] + 1)
       fail($sformatf("load write for killed instruction %0d after the second cycle of the flush", id
            ));
-    if ((ld_wr.mask & ~inst.mask) != '0) fail("load write outside the execution mask");
-    if ((ld_wr.mask & inst.written) != '0) fail("lane written twice");
+    if ((ld_wr[sc].mask & ~inst.mask) != '0) fail("load write outside the execution mask");
+    if ((ld_wr[sc].mask & inst.written) != '0) fail("lane written twice");
     for (int l = 0; l < WarpSize; l++) begin
-      if (ld_wr.mask[l] && ld_wr.data[l] != read_word(inst.shared, lane_addr(inst, l))) begin
+      if (ld_wr[sc].mask[l] && ld_wr[sc].data[l] != read_word(inst.shared, lane_addr(inst, l))) begin
         fail($sformatf(
              "instruction %0d lane %0d loaded %h, expected %h",
              id,
              l,
-             ld_wr.data[l],
+             ld_wr[sc].data[l],
              read_word(
                  inst.shared, lane_addr(inst, l)
              )
              ));
       end
     end
-    if (!inst.flushed && key_of(
-            ld_wr.part, ld_wr.reclaimed
-        ) < key_of(
+    if (!inst.flushed && key_of(sc, 
+            ld_wr[sc].part, ld_wr[sc].reclaimed
+        ) < key_of(sc, 
             inst.part, inst.reclaimed
         )) begin
       fail("load write ranked below its own partition");
     end
 
     // Take the lend of the bank at send time, which is one or two cycles old here
-    if (lend_prev1[ld_wr.bank].valid && lend_prev2[ld_wr.bank].valid) begin
+    if (lend_prev1[sc][ld_wr[sc].bank].valid && lend_prev2[sc][ld_wr[sc].bank].valid) begin
       int lent_before;
-      lent_before = key_of(lend_prev1[ld_wr.bank].part, lend_prev1[ld_wr.bank].reclaimed);
-      if (key_of(lend_prev2[ld_wr.bank].part, lend_prev2[ld_wr.bank].reclaimed) < lent_before)
-        lent_before = key_of(lend_prev2[ld_wr.bank].part, lend_prev2[ld_wr.bank].reclaimed);
-      if (key_of(ld_wr.part, ld_wr.reclaimed) < lent_before)
-        fail($sformatf("load write to bank %0d ranked below the lend of its bank", ld_wr.bank));
+      lent_before = key_of(sc, lend_prev1[sc][ld_wr[sc].bank].part, lend_prev1[sc][ld_wr[sc].bank].reclaimed);
+      if (key_of(sc, lend_prev2[sc][ld_wr[sc].bank].part, lend_prev2[sc][ld_wr[sc].bank].reclaimed) < lent_before)
+        lent_before = key_of(sc, lend_prev2[sc][ld_wr[sc].bank].part, lend_prev2[sc][ld_wr[sc].bank].reclaimed);
+      if (key_of(sc, ld_wr[sc].part, ld_wr[sc].reclaimed) < lent_before)
+        fail($sformatf("load write to bank %0d ranked below the lend of its bank", ld_wr[sc].bank));
     end
-    inst.written |= ld_wr.mask;
+    inst.written |= ld_wr[sc].mask;
     insts[id] = inst;
     line_left(id);
     entry.id = id;
-    entry.mask = ld_wr.mask;
-    entry.owner = ld_wr.owner;
+    entry.mask = ld_wr[sc].mask;
+    entry.owner = ld_wr[sc].owner;
     entry.due = cycle + $urandom_range(wb_min - 1, wb_max - 1);
-    held[ld_wr.bank].push_back(entry);
-    if (held[ld_wr.bank].size() > max_held_seen) max_held_seen = held[ld_wr.bank].size();
+    held[sc][ld_wr[sc].bank].push_back(entry);
+    if (held[sc][ld_wr[sc].bank].size() > max_held_seen) max_held_seen = held[sc][ld_wr[sc].bank].size();
   endtask
 
   // Write or drop the oldest held load of each bank, and pulse its place back next cycle
   task automatic writeback_model();
-    for (int b = 0; b < NumBanks; b++) begin
-      if (held[b].size() != 0) begin
-        held_t head;
-        head = held[b][0];
-        if (wb_flush_q[head.owner] || (!bank_hold[b] && head.due <= cycle)) begin
-          free_rec[b]  = held[b].pop_front();
-          free_next[b] = 1'b1;
+    for (int sc = 0; sc < SubCores; sc++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (held[sc][b].size() != 0) begin
+          held_t head;
+          head = held[sc][b][0];
+          if (wb_flush_q[head.owner] || (!bank_hold[sc][b] && head.due <= cycle)) begin
+            free_rec[sc][b]  = held[sc][b].pop_front();
+            free_next[sc][b] = 1'b1;
+          end
         end
       end
     end
@@ -728,18 +786,19 @@ module tb_ksc_mem_pipe;
   endtask
 
   // Compare the lent ranks with the loads waiting for each bank
-  task automatic check_lend();
+  task automatic check_lend(int sc);
     int best_now[NumBanks];
     for (int b = 0; b < NumBanks; b++) best_now[b] = -1;
     foreach (wait_lines[id]) begin
       minst_t inst;
       int key;
       inst = insts[id];
-      key  = key_of(inst.part, inst.reclaimed);
+      if (inst.sc != sc) continue;
+      key  = key_of(sc, inst.part, inst.reclaimed);
       if (key > best_now[inst.bank]) best_now[inst.bank] = key;
       if (!inst.flushed) begin
-        if (!ld_lend[inst.bank].valid || key_of(
-                ld_lend[inst.bank].part, ld_lend[inst.bank].reclaimed
+        if (!ld_lend[sc][inst.bank].valid || key_of(sc, 
+                ld_lend[sc][inst.bank].part, ld_lend[sc][inst.bank].reclaimed
             ) < key) begin
           lend_miss[id]++;
         end else begin
@@ -747,10 +806,11 @@ module tb_ksc_mem_pipe;
         end
         if (lend_miss[id] == LendLag) begin
           fail($sformatf(
-               "bank %0d lends %0d/%0d while instruction %0d of partition %0d waits",
+               "sub-core %0d bank %0d lends %0d/%0d while instruction %0d of partition %0d waits",
+               sc,
                inst.bank,
-               ld_lend[inst.bank].valid,
-               ld_lend[inst.bank].part,
+               ld_lend[sc][inst.bank].valid,
+               ld_lend[sc][inst.bank].part,
                id,
                inst.part
                ));
@@ -760,36 +820,36 @@ module tb_ksc_mem_pipe;
     if (mem_req_valid && !mem_req.write) begin
       int id;
       id = int'({mem_req.line, 7'd0} >> RegionShift);
-      if (insts.exists(id) && !insts[id].store) begin
+      if (insts.exists(id) && !insts[id].store && insts[id].sc == sc) begin
         int key;
-        key = key_of(insts[id].part, insts[id].reclaimed);
+        key = key_of(sc, insts[id].part, insts[id].reclaimed);
         if (key > best_now[insts[id].bank]) best_now[insts[id].bank] = key;
       end
     end
     for (int b = 0; b < NumBanks; b++) begin
       int best;
-      for (int i = LendLag; i > 0; i--) lend_hist[b][i] = lend_hist[b][i-1];
-      lend_hist[b][0] = best_now[b];
+      for (int i = LendLag; i > 0; i--) lend_hist[sc][b][i] = lend_hist[sc][b][i-1];
+      lend_hist[sc][b][0] = best_now[b];
       best = -1;
-      for (int i = 0; i <= LendLag; i++) if (lend_hist[b][i] > best) best = lend_hist[b][i];
-      if (ld_lend[b].valid) begin
+      for (int i = 0; i <= LendLag; i++) if (lend_hist[sc][b][i] > best) best = lend_hist[sc][b][i];
+      if (ld_lend[sc][b].valid) begin
         if (best < 0) fail($sformatf("bank %0d lends a rank with no load waiting", b));
-        else if (key_of(ld_lend[b].part, ld_lend[b].reclaimed) > best) begin
+        else if (key_of(sc, ld_lend[sc][b].part, ld_lend[sc][b].reclaimed) > best) begin
           fail($sformatf(
-               "bank %0d lends partition %0d above every load waiting for it", b, ld_lend[b].part));
+               "bank %0d lends partition %0d above every load waiting for it", b, ld_lend[sc][b].part));
         end
       end
     end
   endtask
 
   // Check a retire against the instruction
-  task automatic check_retire();
+  task automatic check_retire(int sc);
     int id;
     minst_t inst;
     trap_cause_e cause;
     logic [DataW-1:0] sig;
     string key;
-    key = slot_seq(retire.slot, retire.seq);
+    key = slot_seq(sc, retire[sc].slot, retire[sc].seq);
     if (!by_slot_seq.exists(key)) begin
       fail($sformatf("unexpected or repeated retire %s", key));
       return;
@@ -798,16 +858,16 @@ module tb_ksc_mem_pipe;
     by_slot_seq.delete(key);
     inst = insts[id];
     retired++;
-    causes[retire.cause] = causes.exists(retire.cause) ? causes[retire.cause] + 1 : 1;
-    if (retire.part != inst.part || retire.pc != inst.pc || retire.reclaimed != inst.reclaimed ||
-        retire.launch_id != slot_info[inst.slot].launch_id) begin
+    causes[retire[sc].cause] = causes.exists(retire[sc].cause) ? causes[retire[sc].cause] + 1 : 1;
+    if (retire[sc].part != inst.part || retire[sc].pc != inst.pc || retire[sc].reclaimed != inst.reclaimed ||
+        retire[sc].launch_id != slot_info[sc][inst.slot].launch_id) begin
       fail($sformatf("retire fields wrong for instruction %0d", id));
     end
-    if (retire.win != inst.win) begin
+    if (retire[sc].win != inst.win) begin
       fail($sformatf(
-           "instruction %0d retired with win %0d, issued with %0d", id, retire.win, inst.win));
+           "instruction %0d retired with win %0d, issued with %0d", id, retire[sc].win, inst.win));
     end
-    if (retire.cause == TRAP_KILLED) begin
+    if (retire[sc].cause == TRAP_KILLED) begin
       killed_count++;
       if (!inst.flushed) fail($sformatf("instruction %0d killed without a flush", id));
     end else begin
@@ -818,7 +878,7 @@ module tb_ksc_mem_pipe;
              "instruction %0d of partition %0d retired with %s %0d cycles into its flush (issued %0d, handed over %0d, first request %0d)",
              id,
              inst.part,
-             retire.cause.name(),
+             retire[sc].cause.name(),
              cycle - flush_start[inst.part],
              inst.issue_cycle - flush_start[inst.part],
              inst.handoff_cycle - flush_start[inst.part],
@@ -829,9 +889,9 @@ module tb_ksc_mem_pipe;
       else if (inst.misaligned) cause = TRAP_MISALIGNED;
       else if (inst.err) cause = TRAP_MEM_ERR;
       else cause = TRAP_NONE;
-      if (retire.cause != cause) begin
+      if (retire[sc].cause != cause) begin
         fail($sformatf(
-             "instruction %0d retired with %s, expected %s", id, retire.cause.name(), cause.name()
+             "instruction %0d retired with %s, expected %s", id, retire[sc].cause.name(), cause.name()
              ));
       end
       if (cause == TRAP_NONE || cause == TRAP_MEM_ERR) begin
@@ -855,19 +915,19 @@ module tb_ksc_mem_pipe;
           if (inst.mask[l]) sig ^= rotl(read_word(inst.shared, lane_addr(inst, l)), l);
         end
       end
-      if (retire.sig != sig)
-        fail($sformatf("instruction %0d signature %h, expected %h", id, retire.sig, sig));
+      if (retire[sc].sig != sig)
+        fail($sformatf("instruction %0d signature %h, expected %h", id, retire[sc].sig, sig));
     end
     if (!inst.store) begin
-      if (!(sb_clr.valid && sb_clr.slot == inst.slot && sb_clr.kind == WR_REG && sb_clr.idx == inst.rd)) begin
+      if (!(sb_clr[sc].valid && sb_clr[sc].slot == inst.slot && sb_clr[sc].kind == WR_REG && sb_clr[sc].idx == inst.rd)) begin
         fail($sformatf("scoreboard release wrong for instruction %0d", id));
       end
-      by_dst.delete({inst.bank, inst.row});
-    end else if (sb_clr.valid) begin
+      by_dst.delete(dst_of(sc, inst.bank, inst.row));
+    end else if (sb_clr[sc].valid) begin
       fail("scoreboard release for a store");
     end
     inst.retire_cycle = cycle;
-    inst.retire_cause = retire.cause;
+    inst.retire_cause = retire[sc].cause;
     if (!inst.flushed) begin
       insts.delete(id);
       wait_lines.delete(id);
@@ -885,9 +945,13 @@ module tb_ksc_mem_pipe;
     rsp_consumed = mem_rsp_valid && mem_rsp_ready;
     if (mem_req_valid && mem_req_ready) accept_request();
     if (mem_rsp_valid && mem_rsp_ready) consume_response();
-    if (ld_wr.valid) check_load_write();
-    if (retire.valid) check_retire();
-    else if (sb_clr.valid) fail("scoreboard release without retire");
+    if (SubCores > 1 && ld_wr[0].valid && ld_wr[1].valid) both_wr_cycles++;
+    for (int sc = 0; sc < SubCores; sc++) begin
+      if (ld_wr[sc].valid) wr_count[sc]++;
+      if (ld_wr[sc].valid) check_load_write(sc);
+      if (retire[sc].valid) check_retire(sc);
+      else if (sb_clr[sc].valid) fail($sformatf("sub-core %0d scoreboard release without retire", sc));
+    end
     if (unowned.valid) begin
       unowned_seen++;
       if (!unowned.unowned) fail("unowned event without the unowned flag");
@@ -895,16 +959,21 @@ module tb_ksc_mem_pipe;
     for (int p = 0; p < NumParts; p++) begin
       if (tags_held[p] > part_cfg[p].tag_quota)
         fail($sformatf("partition %0d holds %0d tags", p, tags_held[p]));
-      if (int'(mem_credit[p]) + issued_before[p] - handed_before[p] > int'(MemCredits)) begin
-        fail($sformatf(
-             "partition %0d shows %0d free places with %0d instructions not handed over",
-             p,
-             mem_credit[p],
-             issued_before[p] - handed_before[p]
-             ));
+      for (int sc = 0; sc < SubCores; sc++) begin
+        int q;
+        q = qi(sc, p);
+        if (int'(mem_credit[sc][p]) + issued_before[q] - handed_before[q] > int'(MemCredits)) begin
+          fail($sformatf(
+               "sub-core %0d partition %0d shows %0d free places with %0d instructions not handed over",
+               sc,
+               p,
+               mem_credit[sc][p],
+               issued_before[q] - handed_before[q]
+               ));
+        end
       end
     end
-    check_lend();
+    for (int sc = 0; sc < SubCores; sc++) check_lend(sc);
     writeback_model();
     lend_prev2 = lend_prev1;
     lend_prev1 = ld_lend;
@@ -912,8 +981,8 @@ module tb_ksc_mem_pipe;
 
   // Run one clock
   task automatic step();
-    for (int p = 0; p < NumParts; p++) begin
-      while (topup[p] && part_q[p].size() < 6) void'(line_inst(part_t'(p)));
+    for (int q = 0; q < NumQueues; q++) begin
+      while (topup[q] && part_q[q].size() < 6) void'(line_inst_sc(q / NumParts, part_t'(q % NumParts)));
     end
     drive_inputs();
     @(negedge clk);
@@ -929,15 +998,18 @@ module tb_ksc_mem_pipe;
 
   function automatic int in_flight();
     int count;
-    count = by_slot_seq.size() + grant_q.size();
-    for (int p = 0; p < NumParts; p++) count += part_q[p].size() + handoff_q[p].size();
+    count = by_slot_seq.size();
+    for (int sc = 0; sc < SubCores; sc++) count += grant_q[sc].size();
+    for (int q = 0; q < NumQueues; q++) count += part_q[q].size() + handoff_q[q].size();
     return count;
   endfunction
 
   function automatic int writes_held();
     int count;
     count = 0;
-    for (int b = 0; b < NumBanks; b++) count += held[b].size();
+    for (int sc = 0; sc < SubCores; sc++) begin
+      for (int b = 0; b < NumBanks; b++) count += held[sc][b].size();
+    end
     return count;
   endfunction
 
@@ -953,29 +1025,38 @@ module tb_ksc_mem_pipe;
     for (int p = 0; p < NumParts; p++) begin
       if (tags_held[p] != '0)
         fail($sformatf("partition %0d still holds %0d tags", p, tags_held[p]));
-      if (mem_credit[p] != MemCreditW'(MemCredits))
-        fail($sformatf("partition %0d shows %0d free places after the drain", p, mem_credit[p]));
+      for (int sc = 0; sc < SubCores; sc++) begin
+        if (mem_credit[sc][p] != MemCreditW'(MemCredits))
+          fail($sformatf("sub-core %0d partition %0d shows %0d free places after the drain", sc, p,
+                         mem_credit[sc][p]));
+      end
     end
   endtask
 
   // Check nothing of a partition is left once its busy flag has fallen
   task automatic check_idle_part(part_t part);
-    for (int b = 0; b < NumBanks; b++) begin
-      for (int i = 0; i < held[b].size(); i++) begin
-        if (held[b][i].owner == part)
-          fail($sformatf("partition %0d idle with a load write held for bank %0d", part, b));
+    for (int sc = 0; sc < SubCores; sc++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        for (int i = 0; i < held[sc][b].size(); i++) begin
+          if (held[sc][b][i].owner == part)
+            fail($sformatf("partition %0d idle with a load write held for sub-core %0d bank %0d",
+                           part, sc, b));
+        end
+        if (free_next[sc][b] && free_rec[sc][b].owner == part)
+          fail($sformatf(
+               "partition %0d idle before the place of its write to sub-core %0d bank %0d returned",
+               part, sc, b));
       end
-      if (free_next[b] && free_rec[b].owner == part)
+      if (ld_wr[sc].valid && ld_wr[sc].owner == part)
+        fail("partition idle while sending a load write");
+      if (issued_count[qi(sc, part)] != handed_count[qi(sc, part)])
         fail($sformatf(
-             "partition %0d idle before the place of its write to bank %0d returned", part, b));
+             "sub-core %0d partition %0d idle with %0d instructions not handed over",
+             sc,
+             part,
+             issued_count[qi(sc, part)] - handed_count[qi(sc, part)]
+             ));
     end
-    if (ld_wr.valid && ld_wr.owner == part) fail("partition idle while sending a load write");
-    if (issued_count[part] != handed_count[part])
-      fail($sformatf(
-           "partition %0d idle with %0d instructions not handed over",
-           part,
-           issued_count[part] - handed_count[part]
-           ));
   endtask
 
   // Flush a partition until it holds nothing, the collector handing its units over killed
@@ -986,13 +1067,17 @@ module tb_ksc_mem_pipe;
     foreach (insts[id]) begin
       if (insts[id].part == part) insts[id].flushed = 1'b1;
     end
-    for (int i = 0; i < part_q[part].size(); i++) begin
-      int id;
-      id = part_q[part][i];
-      if (!insts[id].store) by_dst.delete({insts[id].bank, insts[id].row});
-      insts.delete(id);
+    for (int sc = 0; sc < SubCores; sc++) begin
+      int q;
+      q = qi(sc, part);
+      for (int i = 0; i < part_q[q].size(); i++) begin
+        int id;
+        id = part_q[q][i];
+        if (!insts[id].store) by_dst.delete(dst_of(sc, insts[id].bank, insts[id].row));
+        insts.delete(id);
+      end
+      part_q[q].delete();
     end
-    part_q[part].delete();
     start = cycle;
     step();
     while (part_busy[part] && cycle - start < limit) step();
@@ -1002,8 +1087,11 @@ module tb_ksc_mem_pipe;
       check_idle_part(part);
     end
     step();
-    if (mem_credit[part] != MemCreditW'(MemCredits))
-      fail($sformatf("partition %0d shows %0d free places after its kill", part, mem_credit[part]));
+    for (int sc = 0; sc < SubCores; sc++) begin
+      if (mem_credit[sc][part] != MemCreditW'(MemCredits))
+        fail($sformatf("sub-core %0d partition %0d shows %0d free places after its kill", sc, part,
+                       mem_credit[sc][part]));
+    end
     foreach (by_slot_seq[key]) begin
       if (insts[by_slot_seq[key]].part == part) begin
         fail($sformatf("instruction %0d of the killed partition did not retire", by_slot_seq[key]));
@@ -1032,31 +1120,37 @@ module tb_ksc_mem_pipe;
     req_ready_pct = ready_pct;
   endtask
 
+  task automatic set_rank_sc(int sc, part_t first, part_t second, part_t third, part_t fourth);
+    rank[sc].pos[first]  = 2'd0;
+    rank[sc].pos[second] = 2'd1;
+    rank[sc].pos[third]  = 2'd2;
+    rank[sc].pos[fourth] = 2'd3;
+    rank[sc].in_budget   = '1;
+  endtask
+
   task automatic set_rank(part_t first, part_t second, part_t third, part_t fourth);
-    rank.pos[first]  = 2'd0;
-    rank.pos[second] = 2'd1;
-    rank.pos[third]  = 2'd2;
-    rank.pos[fourth] = 2'd3;
-    rank.in_budget   = '1;
+    for (int sc = 0; sc < SubCores; sc++) set_rank_sc(sc, first, second, third, fourth);
   endtask
 
   task automatic clear_models();
-    for (int p = 0; p < NumParts; p++) begin
-      issued_count[p]  = 0;
-      handed_count[p]  = 0;
-      issued_before[p] = 0;
-      handed_before[p] = 0;
-      flush_start[p]   = -1;
+    for (int q = 0; q < NumQueues; q++) begin
+      issued_count[q]  = 0;
+      handed_count[q]  = 0;
+      issued_before[q] = 0;
+      handed_before[q] = 0;
     end
-    for (int b = 0; b < NumBanks; b++) begin
-      held[b].delete();
-      for (int i = 0; i <= LendLag; i++) lend_hist[b][i] = -1;
+    for (int p = 0; p < NumParts; p++) flush_start[p] = -1;
+    for (int sc = 0; sc < SubCores; sc++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        held[sc][b].delete();
+        for (int i = 0; i <= LendLag; i++) lend_hist[sc][b][i] = -1;
+      end
+      grant_q[sc].delete();
     end
     free_next  = '0;
     wb_flush_q = '0;
     lend_prev1 = '0;
     lend_prev2 = '0;
-    grant_q.delete();
     wait_lines.delete();
     lend_miss.delete();
   endtask
@@ -1076,19 +1170,21 @@ module tb_ksc_mem_pipe;
   // Stop the streams and forget what was never granted
   task automatic stop_streams();
     topup = '0;
-    for (int p = 0; p < NumParts; p++) begin
-      for (int i = 0; i < part_q[p].size(); i++) begin
+    for (int q = 0; q < NumQueues; q++) begin
+      for (int i = 0; i < part_q[q].size(); i++) begin
         int id;
-        id = part_q[p][i];
-        if (!insts[id].store) by_dst.delete({insts[id].bank, insts[id].row});
+        id = part_q[q][i];
+        if (!insts[id].store) by_dst.delete(dst_of(insts[id].sc, insts[id].bank, insts[id].row));
         insts.delete(id);
       end
-      part_q[p].delete();
+      part_q[q].delete();
     end
   endtask
 
   // Run one kind of traffic and count retires per cycle over the rate window
-  task automatic measure_rate(int parts, output real rate);
+  int rate_issued[SubCores];
+
+  task automatic measure_rate(logic [NumQueues-1:0] queues, output real rate);
     int start_retired;
     int start_requests;
     int start_issued;
@@ -1097,18 +1193,21 @@ module tb_ksc_mem_pipe;
     set_memory(1, 4, 100);
     wb_min = 2;
     wb_max = 3;
-    topup  = NumParts'((1 << parts) - 1);
+    topup  = queues;
     repeat (300) step();
+    for (int sc = 0; sc < SubCores; sc++) rate_issued[sc] = 0;
     start = cycle;
     start_retired = retired;
     start_requests = requests;
     start_issued = 0;
-    for (int p = 0; p < NumParts; p++) start_issued += issued_count[p];
+    for (int q = 0; q < NumQueues; q++) start_issued += issued_count[q];
+    for (int q = 0; q < NumQueues; q++) rate_issued[q / NumParts] -= issued_count[q];
     while (cycle - start < RateWindow) step();
     rate = real'(retired - start_retired) / real'(RateWindow);
-    for (int p = 0; p < NumParts; p++) start_issued -= issued_count[p];
+    for (int q = 0; q < NumQueues; q++) start_issued -= issued_count[q];
     $display("[mem]   %0d retired, %0d issued and %0d lines requested in %0d cycles",
              retired - start_retired, -start_issued, requests - start_requests, RateWindow);
+    for (int q = 0; q < NumQueues; q++) rate_issued[q / NumParts] += issued_count[q];
     stop_streams();
     drain(4000);
     rate_mode = 1'b0;
@@ -1127,16 +1226,18 @@ module tb_ksc_mem_pipe;
     set_quota(16, 16, 16, 16);
     rank = '0;
     set_rank(0, 1, 2, 3);
-    for (int p = 0; p < NumParts; p++) begin
-      last_req_id[p] = 0;
-      outstanding[p] = 0;
-      line_warp[p]   = 0;
+    for (int q = 0; q < NumQueues; q++) begin
+      last_req_id[q] = 0;
+      line_warp[q]   = 0;
     end
-    for (int s = 0; s < NumSlots; s++) begin
-      slot_info[s] = '0;
-      slot_info[s].launch_id = 16'($urandom());
-      slot_info[s].part = part_t'(s);
-      next_seq[s] = '0;
+    for (int p = 0; p < NumParts; p++) outstanding[p] = 0;
+    for (int sc = 0; sc < SubCores; sc++) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        slot_info[sc][s] = '0;
+        slot_info[sc][s].launch_id = 16'($urandom());
+        slot_info[sc][s].part = part_t'(s);
+        next_seq[sc][s] = '0;
+      end
     end
     do_reset();
 
@@ -1156,7 +1257,7 @@ module tb_ksc_mem_pipe;
         if (!rsp_consumed) fail("stale response not accepted");
         else stale_taken++;
         if (mem_req_valid) fail("request before idle");
-        if (ld_wr.valid || unowned.valid) fail("stale response was not dropped");
+        if (any_ld_wr() || unowned.valid) fail("stale response was not dropped");
       end
       mem_rsp_valid = 1'b0;
       model_on = 1'b1;
@@ -1252,12 +1353,12 @@ module tb_ksc_mem_pipe;
     begin
       real alone;
       real four;
-      measure_rate(1, alone);
+      measure_rate(NumQueues'(1), alone);
       $display("[mem]   partition 0 alone: %.3f instructions per cycle over %0d cycles", alone,
                RateWindow);
       if (alone < 0.25)
         fail($sformatf("one partition reached %.3f, at least 0.25 required", alone));
-      measure_rate(4, four);
+      measure_rate(NumQueues'(4'hF), four);
       $display("[mem]   four partitions: %.3f instructions per cycle over %0d cycles", four,
                RateWindow);
       if (four < 0.45)
@@ -1358,6 +1459,9 @@ module tb_ksc_mem_pipe;
       int first_issue;
       int last_issue;
       int burst[$];
+      int bsc;
+      bsc = (offset + 3) % SubCores;
+      force_sc = bsc;
       burst.delete();
       part_cfg[1].tag_quota = '0;
       for (int i = 0; i < MemCredits; i++) begin
@@ -1366,11 +1470,11 @@ module tb_ksc_mem_pipe;
         insts[id].slot = slot_t'({3'(i), 2'd1});
       end
       repeat (20) step();
-      if (mem_credit[1] != MemCreditW'(1)) begin
+      if (mem_credit[bsc][1] != MemCreditW'(1)) begin
         fail($sformatf(
              "offset %0d: %0d free places with one instruction in the context and the rest queued",
              offset,
-             mem_credit[1]
+             mem_credit[bsc][1]
              ));
       end
       for (int i = 0; i < 4; i++) begin
@@ -1392,6 +1496,7 @@ module tb_ksc_mem_pipe;
           "[mem]   quota back %0d cycles after the first grant: burst issued from %0d to %0d cycles after it",
           offset + 2, first_issue - freed_at, last_issue - freed_at);
       drain(2000);
+      force_sc = -1;
     end
     set_quota(16, 16, 16, 16);
     req_ready_pct = 80;
@@ -1463,6 +1568,10 @@ module tb_ksc_mem_pipe;
       int retired_before;
       int ids[$];
       int live_id;
+      int ksc;
+      int kq;
+      ksc = variant % SubCores;
+      kq = qi(ksc, 2);
       ids.delete();
       set_quota(16, 16, 2, 16);
       set_memory(150, 200, 100);
@@ -1470,7 +1579,9 @@ module tb_ksc_mem_pipe;
       for (int i = 0; i < 10; i++) begin
         int id;
         force_pattern = int'(PAT_FEW_LINES);
+        force_sc = ksc;
         id = make_inst(2'd2, 1'($urandom()), PAT_FEW_LINES, 1'b0, 1'b0, TRAP_NONE);
+        force_sc = -1;
         force_pattern = -1;
         if (i == 2) insts[id].extra_delay = (variant == 0) ? 60 : 1000;
         ids.push_back(id);
@@ -1479,21 +1590,21 @@ module tb_ksc_mem_pipe;
       begin
         int start;
         start = cycle;
-        while (!(mem_credit[2] == '0 && tags_held[2] != '0 && handoff_q[2].size() != 0 &&
-                 insts[handoff_q[2][0]].extra_delay != 0) && cycle - start < 400) begin
+        while (!(mem_credit[ksc][2] == '0 && tags_held[2] != '0 && handoff_q[kq].size() != 0 &&
+                 insts[handoff_q[kq][0]].extra_delay != 0) && cycle - start < 400) begin
           step();
         end
       end
       repeat (10) step();
       live_id = -1;
-      if (variant == 1 && handoff_q[2].size() != 0) begin
-        live_id = handoff_q[2][0];
+      if (variant == 1 && handoff_q[kq].size() != 0) begin
+        live_id = handoff_q[kq][0];
         insts[live_id].ready_cycle = cycle;
         handoff_first = 2;
       end
       $display("[mem]   %s: %0d places free, %0d tags held, %0d in the collector",
-               variant == 0 ? "kill" : "halt", mem_credit[2], tags_held[2], handoff_q[2].size());
-      if (!(mem_credit[2] == '0 && tags_held[2] != '0 && handoff_q[2].size() != 0))
+               variant == 0 ? "kill" : "halt", mem_credit[ksc][2], tags_held[2], handoff_q[kq].size());
+      if (!(mem_credit[ksc][2] == '0 && tags_held[2] != '0 && handoff_q[kq].size() != 0))
         fail("flush case did not reach instructions queued, in the collector and in flight");
       kill_partition(2'd2, 3000);
       handoff_first = -1;
@@ -1543,11 +1654,11 @@ module tb_ksc_mem_pipe;
       rate_mode = 1'b1;
       wb_max = 3;
       force_reclaimed = 1;
-      topup = 4'b1110;
+      for (int sc = 0; sc < SubCores; sc++) topup[qi(sc, 0)+:NumParts] = 4'b1110;
       repeat (200) step();
 
       // A reclaimed instruction alone, for comparison
-      alone_id = line_inst(2'd0);
+      alone_id = line_inst_sc(0, 2'd0);
       start = cycle;
       while (insts.exists(
           alone_id
@@ -1563,9 +1674,9 @@ module tb_ksc_mem_pipe;
       end
 
       // A reclaimed head with an in-budget instruction behind it
-      head_id = line_inst(2'd0);
+      head_id = line_inst_sc(0, 2'd0);
       force_reclaimed = 0;
-      next = line_inst(2'd0);
+      next = line_inst_sc(0, 2'd0);
       force_reclaimed = 1;
       start = cycle;
       while (insts.exists(next) && insts[next].handoff_cycle < 0 && cycle - start < 600) step();
@@ -1600,7 +1711,7 @@ module tb_ksc_mem_pipe;
       held_ids.delete();
       flow_ids.delete();
       set_memory(1, 10, 100);
-      bank_hold[0] = 1'b1;
+      for (int sc = 0; sc < SubCores; sc++) bank_hold[sc][0] = 1'b1;
       force_bank   = 0;
       for (int i = 0; i < 12; i++) begin
         held_ids.push_back(make_inst(2'd1, 1'b0, pattern_e'(i % 3), 1'b0, 1'b0, TRAP_NONE));
@@ -1620,14 +1731,14 @@ module tb_ksc_mem_pipe;
       end
       $display(
           "[mem]   %0d of %0d partition 2 loads retired in %0d cycles, bank 0 holding %0d writes",
-          done, flow_ids.size(), cycle - start, held[0].size());
+          done, flow_ids.size(), cycle - start, held_in_bank(0));
       if (done != flow_ids.size()) fail("loads to a free bank stalled behind a held bank");
       foreach (held_ids[i]) begin
         if (!insts.exists(held_ids[i])) begin
           fail($sformatf("load %0d to the held bank retired", held_ids[i]));
         end
       end
-      bank_hold[0] = 1'b0;
+      bank_hold = '0;
       drain(4000);
       req_ready_pct = 80;
     end
@@ -1636,36 +1747,40 @@ module tb_ksc_mem_pipe;
     $display("[mem] rank lent to held load data");
     for (int variant = 0; variant < 2; variant++) begin
       int   lent;
+      int   lsc;
       logic reclaimed;
       reclaimed = (variant == 1);
+      lsc = (variant + 1) % SubCores;
       set_memory(1, 5, 100);
-      bank_hold[2] = 1'b1;
+      bank_hold[lsc][2] = 1'b1;
+      force_sc = lsc;
       force_bank = 2;
       force_reclaimed = reclaimed;
       for (int i = 0; i < 4; i++)
       void'(make_inst(2'd3, 1'b0, PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE));
-      for (int i = 0; i < 200 && held[2].size() < LdWrSlots; i++) step();
+      for (int i = 0; i < 200 && held[lsc][2].size() < LdWrSlots; i++) step();
       repeat (20) step();
-      if (!(ld_lend[2].valid && ld_lend[2].part == 2'd3))
+      if (!(ld_lend[lsc][2].valid && ld_lend[lsc][2].part == 2'd3))
         fail("bank 2 does not lend the rank of the partition 3 loads waiting for it");
       min_latency = 400;
       max_latency = 400;
       void'(make_inst(2'd0, 1'b0, PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE));
       force_bank = -1;
       force_reclaimed = -1;
+      force_sc = -1;
       lent = -1;
       for (int i = 0; i < 60; i++) begin
         step();
-        if (ld_lend[2].valid && ld_lend[2].part == 2'd0) lent = i;
+        if (ld_lend[lsc][2].valid && ld_lend[lsc][2].part == 2'd0) lent = i;
         if (lent >= 0) break;
       end
       if (lent < 0) fail("bank 2 did not lend the rank of the partition 0 load");
-      else if (ld_lend[2].reclaimed != reclaimed) fail("lent reclaimed bit wrong");
+      else if (ld_lend[lsc][2].reclaimed != reclaimed) fail("lent reclaimed bit wrong");
       else
         $display(
             "[mem]   %s partition 0 load lent to bank 2", reclaimed ? "reclaimed" : "in-budget"
         );
-      bank_hold[2] = 1'b0;
+      bank_hold = '0;
       drain(2000);
     end
 
@@ -1678,28 +1793,32 @@ module tb_ksc_mem_pipe;
       repeat (150) step();
       mem_idle = 1'b0;
       foreach (rsp_q[i]) rsp_q[i].stale = 1'b1;
-      for (int p = 0; p < NumParts; p++) begin
-        part_q[p].delete();
-        handoff_q[p].delete();
-        outstanding[p] = 0;
-        last_req_id[p] = 0;
+      for (int q = 0; q < NumQueues; q++) begin
+        part_q[q].delete();
+        handoff_q[q].delete();
+        last_req_id[q] = 0;
       end
+      for (int p = 0; p < NumParts; p++) outstanding[p] = 0;
       by_slot_seq.delete();
       by_dst.delete();
       insts.delete();
       tag_owner.delete();
       tag_part.delete();
-      for (int s = 0; s < NumSlots; s++) next_seq[s] = '0;
+      for (int sc = 0; sc < SubCores; sc++) begin
+        for (int s = 0; s < NumSlots; s++) next_seq[sc][s] = '0;
+      end
       do_reset();
       void'(make_inst(2'd1, 1'b0, PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE));
       while (rsp_q.size() != 0) begin
         step();
         if (mem_rsp_valid && !rsp_consumed) fail("stale response held after reset");
-        if (ld_wr.valid || unowned.valid || retire.valid) fail("stale response reached the pipe");
+        if (any_ld_wr() || unowned.valid || any_retire()) fail("stale response reached the pipe");
       end
       mem_idle = 1'b1;
       drain(3000);
     end
+
+    if (SubCores > 1) two_subcore_tests();
 
     repeat (4) step();
     foreach (causes[c]) $display("[mem]   retired with %s: %0d", c.name(), causes[c]);
@@ -1711,6 +1830,240 @@ module tb_ksc_mem_pipe;
     end
     $finish;
   end
+
+  // Compare every credit with the model: free places are MemCredits less the instructions issued
+  // and not yet taken into the context
+  task automatic check_credits(string when, int in_context[NumQueues]);
+    for (int sc = 0; sc < SubCores; sc++) begin
+      for (int p = 0; p < NumParts; p++) begin
+        int expected;
+        expected = int'(MemCredits) - issued_count[qi(sc, p)] + in_context[qi(sc, p)];
+        if (int'(mem_credit[sc][p]) != expected)
+          fail($sformatf("%s: sub-core %0d partition %0d shows %0d free places, expected %0d", when,
+                         sc, p, mem_credit[sc][p], expected));
+      end
+    end
+  endtask
+
+  task automatic two_subcore_tests();
+    // Same and different partitions from both sub-cores, random traffic
+    $display("[mem] two sub-cores: random traffic of the same and different partitions");
+    begin
+      int wr_before[SubCores];
+      set_memory(1, 100, 80);
+      set_quota(8, 16, 24, 16);
+      err_pct = 2;
+      for (int sc = 0; sc < SubCores; sc++) wr_before[sc] = wr_count[sc];
+      for (int i = 0; i < 200; i++) begin
+        force_sc = i % SubCores;
+        void'(random_inst(part_t'((i / 2) % NumParts)));
+      end
+      force_sc = -1;
+      drain(100000);
+      err_pct = 0;
+      set_quota(16, 16, 16, 16);
+      $display("[mem]   load writes: %0d to sub-core 0, %0d to sub-core 1", wr_count[0] - wr_before[0],
+               wr_count[1] - wr_before[1]);
+    end
+
+    // Credits of each sub-core and partition while partition 1 has no tag quota, so that its
+    // context keeps the first instruction taken and both queues fill, then a kill
+    $display("[mem] two sub-cores: credits per sub-core and partition, kill with both queues full");
+    begin
+      int in_context[NumQueues];
+      int ids[$];
+      ids.delete();
+      for (int q = 0; q < NumQueues; q++) in_context[q] = 0;
+      clear_counts();
+      set_memory(1, 4, 100);
+      part_cfg[1].tag_quota = '0;
+      for (int i = 0; i < MemCredits; i++) begin
+        ids.push_back(line_inst_sc(0, 2'd1));
+        insts[ids[$]].slot = slot_t'({3'(i), 2'd1});
+      end
+      repeat (30) step();
+      in_context[qi(0, 1)] = 1;
+      check_credits("three from sub-core 0", in_context);
+      for (int i = 0; i < MemCredits; i++) begin
+        ids.push_back(line_inst_sc(1, 2'd1));
+        insts[ids[$]].slot = slot_t'({3'(i), 2'd1});
+      end
+      repeat (30) step();
+      check_credits("three from each sub-core", in_context);
+      ids.push_back(line_inst_sc(0, 2'd1));
+      insts[ids[$]].slot = slot_t'({3'(4), 2'd1});
+      repeat (30) step();
+      check_credits("four from sub-core 0", in_context);
+      if (mem_credit[0][1] != '0 || mem_credit[1][1] != '0)
+        fail("the queues of partition 1 are not both full");
+
+      // Keep the other partitions busy from both sub-cores across the kill
+      for (int i = 0; i < 24; i++) void'(random_inst(part_t'((i % 3 == 0) ? 0 : ((i % 3 == 1) ? 2 : 3))));
+      repeat (5) step();
+      $display("[mem]   partition 1: %0d and %0d places free in sub-cores 0 and 1, killing",
+               mem_credit[0][1], mem_credit[1][1]);
+      kill_partition(2'd1, 3000);
+      foreach (ids[i]) begin
+        if (!insts.exists(ids[i]) || insts[ids[i]].retire_cause != TRAP_KILLED ||
+            insts[ids[i]].retire_cycle < 0)
+          fail($sformatf("instruction %0d of the full queues did not retire killed", ids[i]));
+      end
+      part_cfg[1].tag_quota = 7'd16;
+      drain(20000);
+    end
+
+    // Load writes of both sub-cores: the banks of sub-core 0 held while those of sub-core 1 take
+    // writes, then both released together. The held loads of partitions 0 and 1 keep their tags
+    // in the buffer, so they stay well within the quotas that sub-core 1 shares.
+    $display("[mem] two sub-cores: load writes with the banks of sub-core 0 held");
+    begin
+      int held_ids[$];
+      int flow_ids[$];
+      int start;
+      int done;
+      int both_before;
+      int wr1_before;
+      held_ids.delete();
+      flow_ids.delete();
+      set_memory(1, 4, 100);
+      bank_hold[0] = '1;
+      force_sc = 0;
+      for (int i = 0; i < 16; i++) begin
+        force_bank = i % NumBanks;
+        held_ids.push_back(make_inst(part_t'(i % 2), 1'b0, PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE));
+      end
+      force_bank = -1;
+      repeat (100) step();
+      force_sc = 1;
+      for (int i = 0; i < 40; i++) begin
+        flow_ids.push_back(make_inst(part_t'(i % NumParts), 1'b0, pattern_e'(i % 3), 1'b0, 1'b0,
+                                     TRAP_NONE));
+      end
+      force_sc = -1;
+      start = cycle;
+      done = 0;
+      wr1_before = wr_count[1];
+      while (done < flow_ids.size() && cycle - start < 4000) begin
+        step();
+        done = 0;
+        foreach (flow_ids[i]) if (!insts.exists(flow_ids[i])) done++;
+      end
+      $display(
+          "[mem]   %0d of %0d sub-core 1 loads retired in %0d cycles (%0d writes), sub-core 0 holding %0d writes",
+          done, flow_ids.size(), cycle - start, wr_count[1] - wr1_before, held_in_sc(0));
+      if (done != flow_ids.size()) fail("sub-core 1 loads stalled behind the held banks of sub-core 0");
+      foreach (held_ids[i]) begin
+        if (!insts.exists(held_ids[i])) fail($sformatf("sub-core 0 load %0d retired while held", held_ids[i]));
+      end
+      if (held_in_sc(0) != NumBanks * LdWrSlots)
+        fail($sformatf("sub-core 0 holds %0d writes, expected every place of every bank (%0d)",
+                       held_in_sc(0), NumBanks * LdWrSlots));
+
+      // Hold sub-core 1 too and give it loads, then open both sub-cores in one cycle
+      bank_hold = '1;
+      force_sc = 1;
+      for (int i = 0; i < 16; i++) begin
+        flow_ids.push_back(make_inst(part_t'(i % NumParts), 1'b0, PAT_COALESCED, 1'b0, 1'b0,
+                                     TRAP_NONE));
+      end
+      force_sc = -1;
+      repeat (200) step();
+      both_before = both_wr_cycles;
+      bank_hold = '0;
+      repeat (20) step();
+      $display("[mem]   both released: %0d cycles with a load write to each sub-core in the first 20",
+               both_wr_cycles - both_before);
+      if (both_wr_cycles == both_before)
+        fail("no cycle with load writes to both sub-cores after both were released");
+      drain(4000);
+    end
+
+    // Memory instruction rate from both sub-cores, one-line loads and stores
+    $display("[mem] two sub-cores: memory instruction rate");
+    begin
+      real one_part;
+      real all_parts;
+      measure_rate(NumQueues'(1) | (NumQueues'(1) << NumParts), one_part);
+      $display("[mem]   partition 0 from both sub-cores: %.3f instructions per cycle (%0d and %0d taken from sub-cores 0 and 1)",
+               one_part, rate_issued[0], rate_issued[1]);
+      if (one_part < 0.25)
+        fail($sformatf("partition 0 from both sub-cores reached %.3f, at least 0.25 required", one_part));
+      measure_rate('1, all_parts);
+      $display("[mem]   four partitions from both sub-cores: %.3f instructions per cycle (%0d and %0d taken from sub-cores 0 and 1)",
+               all_parts, rate_issued[0], rate_issued[1]);
+      if (all_parts < 0.45)
+        fail($sformatf("four partitions from both sub-cores reached %.3f, at least 0.45 required",
+                       all_parts));
+      // Equal ranks in both sub-cores tie at every take, and ties alternate
+    end
+
+    // Both queues of partition 2 full behind a context without tag quota, at equal ranks: once
+    // the quota returns, every take is a tie between the sub-cores, so they alternate
+    $display("[mem] two sub-cores: ties between the sub-cores alternate");
+    begin
+      int order[$];
+      int alternations;
+      set_memory(1, 4, 100);
+      part_cfg[2].tag_quota = '0;
+      force_reclaimed = 0;
+      void'(line_inst_sc(0, 2'd2));
+      repeat (30) step();
+      for (int i = 0; i < MemCredits; i++) begin
+        void'(line_inst_sc(0, 2'd2));
+        void'(line_inst_sc(1, 2'd2));
+      end
+      repeat (30) step();
+      if (mem_credit[0][2] != '0 || mem_credit[1][2] != '0)
+        fail("the queues of partition 2 are not both full");
+      force_reclaimed = -1;
+      req_order.delete();
+      record_order = 1'b1;
+      part_cfg[2].tag_quota = 7'd16;
+      drain(2000);
+      record_order = 1'b0;
+      alternations = 0;
+      for (int i = 2; i < req_order.size(); i++) begin
+        if (req_order[i] != req_order[i-1]) alternations++;
+      end
+      $display("[mem]   sub-cores of the %0d requests in order: %p", req_order.size(), req_order);
+      if (req_order.size() != 2 * MemCredits + 1) fail("partition 2 sent the wrong number of lines");
+      else if (alternations != 2 * MemCredits - 1)
+        fail("the takes of two full queues did not alternate between the sub-cores");
+    end
+  endtask
+
+  // Forget the issue counts of a drained pipe, so that credits can be compared exactly
+  task automatic clear_counts();
+    for (int q = 0; q < NumQueues; q++) begin
+      if (issued_count[q] != handed_count[q]) fail("issue counts cleared with work in flight");
+      issued_count[q] = 0;
+      handed_count[q] = 0;
+    end
+  endtask
+
+  function automatic int held_in_sc(int sc);
+    int count;
+    count = 0;
+    for (int b = 0; b < NumBanks; b++) count += held[sc][b].size();
+    return count;
+  endfunction
+
+  function automatic int held_in_bank(int bank);
+    int count;
+    count = 0;
+    for (int sc = 0; sc < SubCores; sc++) count += held[sc][bank].size();
+    return count;
+  endfunction
+
+  function automatic logic any_ld_wr();
+    for (int sc = 0; sc < SubCores; sc++) if (ld_wr[sc].valid) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic any_retire();
+    for (int sc = 0; sc < SubCores; sc++) if (retire[sc].valid) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // Check the presented request does not change
   task automatic step_check_held(mem_req_t held_req);

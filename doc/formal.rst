@@ -342,6 +342,15 @@ without them. In ``mem_tags:counts`` and ``mem_tags:counts2`` the instruction in
 free signal of each context toward the queues and the addresses and store data of the contexts are cut as
 well (see Environment), which removes the queues and the trackers from the model.
 
+The queue pick has a tie record per partition and one for ties between partitions. Its tie assertions
+(``OwnTieAlternates``, ``PartTieAlternates``) are checked in simulation only, because the proofs read the RTL
+with ``SYNTHESIS`` defined and bind only the property modules. ``mem_tags:credit``, ``mem_tags:credit2``,
+``mem_tags:owner`` and ``mem_tags:owner2``, whose models hold the queues, passed again on the queue with
+these records (``python3 formal/run.py --build <folder> --timeout 1800 --jobs 4 mem_tags:credit2
+mem_tags:credit mem_tags:owner2 mem_tags:owner``, in 105, 225, 168 and 322 seconds beside each other at a
+load of about twenty). ``mem_tags:counts``, ``mem_tags:counts2`` and ``mem_tags:bmc`` were not run on it.
+The first two cut the queues from their model, and ``mem_tags:bmc`` takes about fifteen minutes.
+
 The following attempts did not close, and the proof of the counts stays at eight tags:
 
 * one sum over all 64 tags, and groups of eight or two tags per ghost count, at full size with the

@@ -170,10 +170,30 @@ Among the queues that can be taken, the queue of sub-core *s* and partition *p* 
 budget. So an in-budget queue ranks above a queue holding only reclaimed instructions, and then the
 partition that ranks higher in its own sub-core's rank wins. A reclaimed instruction at the head therefore
 never holds an in-budget instruction behind it below another partition's in-budget work. The ranks are
-those of the cycle before. Equal keys of the two sub-cores go to the sub-core that did not win the last
-such tie (a register that starts at sub-core 0 after reset), so two full queues of one partition are taken
-alternately. Partitions of equal key within one sub-core, which only occur while the rank is reset, are
-taken lowest first. With one sub-core the rule is the rank key alone.
+those of the cycle before. With one sub-core the rule is the rank key alone, and partitions of equal key,
+which only occur while the rank is reset, are taken lowest first.
+
+With two sub-cores, each sub-core first offers its best queue by the same rule, and the two offers are
+then compared by their keys. Equal offers are resolved by one of two last-winner registers, both at
+sub-core 0 after reset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tie
+     - Winner
+     - Register changed
+   * - the two queues of one partition
+     - the sub-core that did not win that partition's last such tie
+     - ``own_tie_q[p]``, one per partition
+   * - queues of two different partitions
+     - the sub-core that did not win the last tie between partitions
+     - ``tie_q``
+
+Two full queues of one partition are therefore taken alternately, whatever the other partitions do in
+between. With one register for both kinds of tie, two partitions that take turns could each win every tie
+of their own for the same sub-core, so that the other sub-core's queue of each partition was served only
+when its twin was empty.
 
 The credits of each sub-core and partition are conserved: free places, queued instructions and instructions
 issued but not yet handed over always add up to ``MemCredits``.
@@ -220,9 +240,17 @@ alone and 0.500 with four (one sub-core).
 
 With two sub-cores, one partition has six places in its two queues, and the adders stay the limit for the
 pipe as a whole. The two-sub-core run of ``make test-mem`` (one-line loads and stores, memory answering in
-1 to 4 cycles, 4,096 cycles) measures 0.446 instructions per cycle for partition 0 from both sub-cores
-(905 and 921 taken from sub-cores 0 and 1) and 0.500 for four partitions from both sub-cores (1,025 and
-1,023), against 0.371 and 0.500 for the same traffic from sub-core 0 alone.
+1 to 4 cycles, 4,096 cycles) measures 0.450 instructions per cycle for partition 0 from both sub-cores
+(925 and 918 taken from sub-cores 0 and 1) and 0.500 for four partitions from both sub-cores (1,530 and
+518), against 0.370 and 0.500 for the same traffic from sub-core 0 alone.
+
+The uneven split of the four-partition run comes from reclaimed instructions, not from the tie rule.
+One instruction in six of that traffic is reclaimed. A copy of the testbench that prints every take
+showed that at 675 of the first 2,000 takes of that traffic, the queue of partition 0 in sub-core 1 was
+full but held only reclaimed instructions, so it lost to the in-budget queue of partition 0 in sub-core 0
+without a tie. Such a queue holds all three credits of its partition, so sub-core 1 cannot issue the
+in-budget instructions that would raise it. The ties between the two queues of partition 0 went 291 and
+292 to sub-cores 0 and 1 in the same run.
 
 Trackers
 --------
@@ -423,6 +451,13 @@ Assertions
      - ``CreditConserved``
    * - an issue finds a free place, per sub-core and partition
      - ``IssueHasCredit``
+   * - a queue is taken whenever one can be taken
+     - ``PickWhenEligible``
+   * - with two sub-cores, a tie of one partition's two queues goes to the sub-core that did not win that
+       partition's last such tie, and a tie between partitions to the sub-core that did not win the last
+       tie between partitions (sub-core 0 at the first of each), each checked against its own record of
+       the winners
+     - ``OwnTieAlternates``, ``PartTieAlternates``
    * - the response port is ready in every cycle after reset
      - ``RspAlwaysReady``
    * - a tag's sub-core stays the same while the tag is held
@@ -460,7 +495,10 @@ Assertions
        raw-address one-line check agrees with the summed lines
      - ``InToIdleContext``, ``EarlyOneLine``
 
-``mem_rsp_ready_o`` is the constant 1, and ``RspAlwaysReady`` keeps it so through later changes.
+``mem_rsp_ready_o`` is the constant 1, and ``RspAlwaysReady`` keeps it so through later changes. The cover
+point ``OwnTieAfterPartTie`` marks a tie of one partition's queues, directly after a tie between
+partitions, that goes to the winner of that tie, which one register for both kinds of tie would never
+allow. The simulator does not report cover hits, so whether a test reaches it is not known.
 
 Testbench
 ---------
@@ -478,6 +516,62 @@ partition while both queues are full, holds every bank of sub-core 0 while the l
 retire, releases the banks of both sub-cores in one cycle and requires load writes to both in one cycle,
 measures the memory rate from both sub-cores, and checks that two full queues of one partition at equal
 ranks are taken alternately.
+
+In both runs, every take of the queues is compared with the testbench's own model of the pick. The model
+keeps the reclaimed bits of the instructions in each queue from the hand-overs, takes and flushes, and
+predicts each take from them, the rank and flush of the cycle before and the free contexts
+(``ctx_free_i`` of ``ksc_mem_queue``), with the two tie records of Instruction queues and credits. It is
+then compared with the instruction that leaves the queue in the next cycle. The model follows the queue's
+actual take, so a wrong take is reported once.
+
+The two-sub-core run ends with two tests of the tie rule, in which partitions flood in-budget loads of
+three lines, so that a partition's context is still busy at its next turn:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic
+     - Pass condition
+   * - two partitions taking turns
+     - partition 1 ranked above partition 2 in both sub-cores, both flooding from both sub-cores for 3,000
+       cycles
+     - both queues of each partition taken, their counts within 2:1 of each other, and at least one tie
+       of each partition's queues
+   * - a partition ranked first in both sub-cores
+     - partition 2 first in both ranks, partitions 0 and 1 second in one sub-core each. Three runs of 3,000
+       cycles: partition 2 from sub-core 1 alone against one-line loads and stores of the others from both
+       sub-cores, partition 2 from both sub-cores against the same, and three-line loads in all eight queues
+     - partition 2 wins every queue turn that it can take and every stage A pick in which its context can
+       be picked, and each run meets another context in stage A at least once. The first two runs meet
+       another partition's queue at a turn, and in the second the ties of partition 2's queues alternate
+       across ties between partitions 0 and 1 and its queues are taken within 2:1
+
+``make test-mem-tie-bugs`` (``dv/unit/mem/tie_bugs.sh``) plants deliberate test bugs in copies of the
+queue and the coalescer under ``$(BUILD)/mem/tie_bugs`` and runs the two-sub-core testbench on each copy.
+A bug counts as caught only when the run fails with the message of the check named below. These are test
+bugs, never switches in the product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bug
+     - Deliberate test bug, in the copy
+     - Caught by
+   * - T1
+     - one tie record for both kinds of tie (the rule before the record per partition)
+     - ``OwnTieAlternates``, the pick model, the 2:1 count of two partitions taking turns, and the
+       alternation of partition 2's ties
+   * - T2
+     - the two sub-cores' offers compared by the tie records alone, without their keys
+     - partition 2 losing a queue turn
+   * - T3
+     - stage A picks contexts by age alone
+     - partition 2 losing a stage A pick
+
+With T1, the run of two partitions taking turns took partition 1 498 and 1 times from sub-cores 0 and 1,
+and partition 2 0 and 497 times. The checks that partition 2 wins every queue turn and stage A pick pass
+with T1, because one tie record also gives a partition ranked first in both sub-cores every turn it enters.
 
 Timing
 ------
@@ -498,15 +592,15 @@ Timing
        a tracker count
 
 These figures were measured on the pipe of one sub-core, before the sub-core ports were added. The whole
-pipe at ``SubCores`` = 2 has not been synthesized. Its new logic is the queue pick over eight queues (an
-8 × 8 compare of 3-bit keys and a tie bit, then a read of one of 24 places), the per-context rank select in
-the coalescer (one more 2:1 mux ahead of the key compare), the sub-core compare on the table's valid
-outputs and the second release in the held counts.
+pipe at ``SubCores`` = 2 has not been synthesized. Its new logic is the queue pick over eight queues (the
+best offer of each sub-core by a 4 × 4 compare of 3-bit keys, then a compare of the two offers with the
+two tie records, and a read of one of 24 places), the per-context rank select in the coalescer (one more
+2:1 mux ahead of the key compare), the sub-core compare on the table's valid outputs and the second
+release in the held counts.
 
-The queues alone were synthesized with the script and constraints of ``make synth-unit`` (core port budgets),
-at one sub-core as ``ksc_mem_queue`` and at two through a small wrapper, kept outside the tree, that sets
-``SubCores`` = 2. Both runs read the queue before its row index was given a name of its own (``pick_row``),
-which changes no logic at two sub-cores.
+The queues alone were synthesized with ``make synth-unit UNIT=ksc_mem_queue`` (core port budgets), at two
+sub-cores with ``SYN_PARAMS_ksc_mem_queue=SubCores=2`` on the command line. The rows below are of the
+queue with a tie record per partition.
 
 .. list-table::
    :header-rows: 1
@@ -519,16 +613,19 @@ which changes no logic at two sub-cores.
      - Worst path
    * - ``SubCores`` = 1
      - 28,726
-     - 14,784
-     - +502.9 ps
-     - +16.1 ps
-     - ``ctx_free_i`` to ``read_q``
-   * - ``SubCores`` = 2
-     - 55,244
-     - 28,672
-     - +271.2 ps
-     - +2.4 ps
+     - 14,828
+     - +486.0 ps
+     - +28.8 ps
      - ``ctx_free_i`` to ``read_q``; the estimate's from ``mem_in_i`` into ``place_q``
+   * - ``SubCores`` = 2
+     - 55,248
+     - 28,676
+     - +305.2 ps
+     - +50.2 ps
+     - ``ctx_free_i`` to ``read_q``, also the estimate's
+
+With one tie record for all partitions, the same target had given +502.9 ps (layout estimate +16.1 ps) at
+one sub-core and +271.2 ps (+2.4 ps) at two, through a wrapper that set ``SubCores`` = 2.
 
 Layout of the sub-modules
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -81,44 +81,69 @@ module ksc_mem_queue
     end
   end
 
-  // Take one queue every two cycles, while its context is free for the cycle after. Equal keys of
-  // the two sub-cores go to the sub-core that lost the last such tie, and equal keys within one
-  // sub-core, which only occur while the rank is reset, to the lower partition.
+  // Take one queue every two cycles, while its context is free for the cycle after. Each sub-core
+  // first offers its best queue, taking equal keys within one sub-core, which only occur while the
+  // rank is reset, lowest partition first. Equal offers of one partition then go to the sub-core
+  // that did not win that partition's last such tie, and equal offers of different partitions to
+  // the sub-core that did not win the last tie between partitions.
   logic pick_q;
   logic pick_valid;
   subcore_t pick_sub;
   part_t pick;
   logic pick_tie;
+  logic pick_own_tie;
   subcore_t tie_q;
+  subcore_t [NumParts-1:0] own_tie_q;
+  logic [SubCores-1:0][NumParts-1:0] eligible;
+  logic [SubCores-1:0][NumParts-1:0][PartW:0] key;
+  logic [SubCores-1:0][NumParts-1:0] offer;
 
   always_comb begin
-    logic [SubCores-1:0][NumParts-1:0] eligible;
-    logic [SubCores-1:0][NumParts-1:0][PartW:0] key;
     for (int s = 0; s < SubCores; s++) begin
       for (int p = 0; p < NumParts; p++) begin
         eligible[s][p] = (used_q[s][p] != '0) && ctx_free_i[p] && !flush_q[p] && !pick_q;
         key[s][p] = rank_key(rank_q[s], PartW'(p), ((used_q[s][p] & ~reclaimed_q[s][p]) == '0));
       end
     end
+
+    // Find the best queue of each sub-core
+    for (int s = 0; s < SubCores; s++) begin
+      for (int p = 0; p < NumParts; p++) begin
+        offer[s][p] = eligible[s][p];
+        for (int o = 0; o < NumParts; o++) begin
+          if ((o != p) && eligible[s][o] && ((key[s][o] > key[s][p]) ||
+              ((key[s][o] == key[s][p]) && (o < p)))) begin
+            offer[s][p] = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Compare the offers of the sub-cores
     pick_valid = 1'b0;
     pick_sub = '0;
     pick = '0;
     pick_tie = 1'b0;
+    pick_own_tie = 1'b0;
     for (int s = 0; s < SubCores; s++) begin
       for (int p = 0; p < NumParts; p++) begin
         logic wins;
         logic tied;
-        wins = eligible[s][p];
+        logic own_tied;
+        wins = offer[s][p];
         tied = 1'b0;
+        own_tied = 1'b0;
         for (int t = 0; t < SubCores; t++) begin
           for (int o = 0; o < NumParts; o++) begin
-            if (eligible[t][o] && ((t != s) || (o != p))) begin
+            if ((t != s) && offer[t][o]) begin
               if ((key[t][o] > key[s][p]) || ((key[t][o] == key[s][p]) &&
-                  (((t == s) && (o < p)) || ((t != s) && (tie_q == SubCoreW'(t)))))) begin
+                  (((o == p) && (own_tie_q[p] == SubCoreW'(t))) ||
+                   ((o != p) && (tie_q == SubCoreW'(t)))))) begin
                 wins = 1'b0;
               end
-              if ((t != s) && (key[t][o] == key[s][p])) begin
-                tied = 1'b1;
+              if (key[t][o] == key[s][p]) begin
+                tied |= (o != p);
+                own_tied |= (o == p);
               end
             end
           end
@@ -128,6 +153,7 @@ module ksc_mem_queue
           pick_sub = SubCoreW'(s);
           pick = PartW'(p);
           pick_tie = tied;
+          pick_own_tie = own_tied;
         end
       end
     end
@@ -138,11 +164,18 @@ module ksc_mem_queue
 
   assign pick_row = (SubCores > 1) ? pick_sub : '0;
 
+  // Note the loser of each tie, the partition's own bit for a tie within one partition
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tie_q <= '0;
-    end else if (pick_valid && pick_tie) begin
-      tie_q <= ~pick_sub;
+      own_tie_q <= '0;
+    end else begin
+      if (pick_valid && pick_tie) begin
+        tie_q <= ~pick_sub;
+      end
+      if (pick_valid && pick_own_tie) begin
+        own_tie_q[pick] <= ~pick_sub;
+      end
     end
   end
 
@@ -271,6 +304,7 @@ module ksc_mem_queue
   `KSC_ASSERT_IF(PickHasInstruction, pick_valid, used_q[pick_row][pick][head_q[pick_row][pick]])
   `KSC_ASSERT_IF(PlaceReadInRange, pick_valid, 32'(head_q[pick_row][pick]) < Places)
   `KSC_ASSERT_IF(PickSubCoreInRange, pick_valid, 32'(pick_sub) < SubCores)
+  `KSC_ASSERT_IF(PickWhenEligible, eligible != '0, pick_valid)
   for (genvar s = 0; s < SubCores; s++) begin : g_sub
     `KSC_ASSERT_IF(QueueWriteHasRoom, in_write[s], !used_q[s][in_part[s]][tail_q[s][in_part[s]]])
     `KSC_ASSERT_IF(PlaceWriteInRange, in_write[s], 32'(tail_q[s][in_part[s]]) < Places)
@@ -284,5 +318,59 @@ module ksc_mem_queue
                      handing_q[s][p] != '0)
     end
   end
+
+  // Check that the ties of each partition's own queues alternate, whatever ties between partitions
+  // come between them, and that the two kinds of tie keep separate turns
+`ifdef KSC_ASSERTIONS_ON
+  if (SubCores > 1) begin : g_tie_check
+    logic [NumParts-1:0] own_seen_q;
+    subcore_t [NumParts-1:0] own_winner_q;
+    logic part_seen_q;
+    subcore_t part_winner_q;
+    logic part_last_q;
+    logic own_tie;
+    logic part_tie;
+    subcore_t other;
+
+    always_comb begin
+      other = ~pick_sub;
+      own_tie = pick_valid && offer[other][pick] && (key[other][pick] == key[pick_sub][pick]);
+      part_tie = 1'b0;
+      for (int o = 0; o < NumParts; o++) begin
+        if ((o != 32'(pick)) && offer[other][o] && (key[other][o] == key[pick_sub][pick])) begin
+          part_tie = pick_valid;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        own_seen_q <= '0;
+        own_winner_q <= '0;
+        part_seen_q <= 1'b0;
+        part_winner_q <= '0;
+        part_last_q <= 1'b0;
+      end else begin
+        if (own_tie) begin
+          own_seen_q[pick] <= 1'b1;
+          own_winner_q[pick] <= pick_sub;
+          part_last_q <= 1'b0;
+        end
+        if (part_tie) begin
+          part_seen_q <= 1'b1;
+          part_winner_q <= pick_sub;
+          part_last_q <= 1'b1;
+        end
+      end
+    end
+
+    `KSC_ASSERT_IF(OwnTieAlternates, own_tie,
+                   pick_sub == (own_seen_q[pick] ? ~own_winner_q[pick] : '0))
+    `KSC_ASSERT_IF(PartTieAlternates, part_tie,
+                   pick_sub == (part_seen_q ? ~part_winner_q : '0))
+    `KSC_COVER(OwnTieAfterPartTie, own_tie && own_seen_q[pick] && part_last_q &&
+               (pick_sub == part_winner_q))
+  end
+`endif
 
 endmodule

@@ -205,6 +205,37 @@ module tb_ksc_mem_pipe #(
   int req_order[$];
   logic record_order = 1'b0;
 
+  // Queue pick model: the reclaimed bit of every queued instruction, the rank and flush of the
+  // cycle before, and the sub-core due to win the next tie of each kind
+  logic model_queue[NumQueues][$];
+  rank_t [SubCores-1:0] model_rank_q;
+  logic [NumParts-1:0] model_flush_q;
+  logic model_pick_q;
+  int model_part_turn;
+  int model_own_turn[NumParts];
+  logic model_exp_valid;
+  int model_exp_sc;
+  int model_exp_part;
+  int model_mismatches;
+  logic [SubCores-1:0][NumParts-1:0] model_eligible;
+  int model_tie_kind;
+  // The take seen on the queue's output in this cycle, with the model's view of the cycle before
+  logic obs_valid;
+  int obs_sc;
+  int obs_part;
+  logic [SubCores-1:0][NumParts-1:0] obs_eligible;
+  int obs_tie_kind;
+  int watch_part = -1;
+  int ctx_contests;
+  int queue_contests;
+  int own_last_sc[NumParts];
+  int repeats;
+  int served[NumQueues];
+  int own_ties[NumParts];
+  int part_ties;
+  // Flood of three-line loads into the marked queues
+  logic [NumQueues-1:0] flood = '0;
+
   // Outputs as they left the last clock edge
   typedef struct packed {
     logic                                               mem_req_valid;
@@ -300,7 +331,8 @@ module tb_ksc_mem_pipe #(
     PAT_COALESCED,
     PAT_SCATTERED,
     PAT_FEW_LINES,
-    PAT_SAME_WORD
+    PAT_SAME_WORD,
+    PAT_THREE_LINES
   } pattern_e;
 
   function automatic int make_inst(part_t part, logic store, pattern_e pattern, logic misalign,
@@ -341,6 +373,7 @@ module tb_ksc_mem_pipe #(
         PAT_SCATTERED: target = base + 32'(128 * l) + 32'(4 * $urandom_range(0, 31));
         PAT_FEW_LINES:
         target = base + 32'(128 * $urandom_range(0, 2)) + 32'(4 * $urandom_range(0, 31));
+        PAT_THREE_LINES: target = base + 32'(128 * (l % 3)) + 32'(4 * (l / 3));
         default: target = base + 32'(4 * $urandom_range(0, 3));
       endcase
       inst.addr[l] = target - inst.imm;
@@ -420,6 +453,28 @@ module tb_ksc_mem_pipe #(
     force_sc = sc;
     id = line_inst(part);
     force_sc = saved;
+    return id;
+  endfunction
+
+  // In-budget load of three lines with a full mask, so that its context is still busy at the
+  // partition's next turn
+  function automatic int flood_inst(int sc, part_t part);
+    int id;
+    int saved_sc;
+    int saved_reclaimed;
+    int q;
+    saved_sc = force_sc;
+    saved_reclaimed = force_reclaimed;
+    force_sc = sc;
+    force_reclaimed = 0;
+    full_mask = 1'b1;
+    id = make_inst(part, 1'b0, PAT_THREE_LINES, 1'b0, 1'b0, TRAP_NONE);
+    full_mask = 1'b0;
+    force_sc = saved_sc;
+    force_reclaimed = saved_reclaimed;
+    q = qi(sc, part);
+    insts[id].slot = slot_t'({3'(line_warp[q]), part});
+    line_warp[q] = (line_warp[q] + 1) % (NumSlots / NumParts);
     return id;
   endfunction
 
@@ -937,11 +992,153 @@ module tb_ksc_mem_pipe #(
     end
   endtask
 
+  // Forget the queue pick model at a reset of the pipe
+  task automatic model_reset();
+    for (int q = 0; q < NumQueues; q++) model_queue[q].delete();
+    model_rank_q = '0;
+    model_flush_q = '0;
+    model_pick_q = 1'b0;
+    model_part_turn = 0;
+    for (int p = 0; p < NumParts; p++) begin
+      model_own_turn[p] = 0;
+      own_last_sc[p] = -1;
+    end
+    model_exp_valid = 1'b0;
+    model_eligible = '0;
+    model_tie_kind = 0;
+  endtask
+
+  // Compare the take of the cycle before with the model, then predict this cycle's take from the
+  // queues, the rank and flush of the cycle before and the free contexts. Each sub-core offers its
+  // best queue, lowest partition first at equal keys. Equal offers of one partition go to the
+  // sub-core that did not win that partition's last such tie, and equal offers of different
+  // partitions to the sub-core that did not win the last tie of that kind (sub-core 0 at first).
+  task automatic model_pick();
+    logic [NumParts-1:0] ctx_free;
+    int key[SubCores][NumParts];
+    int best[SubCores];
+    int win_sc;
+
+    // Compare the queue's output with the expected take
+    obs_valid = u_dut.u_queue.inst_valid_o;
+    obs_sc = int'(u_dut.u_queue.inst_subcore_o);
+    obs_part = int'(u_dut.u_queue.inst_o.meta.part);
+    obs_eligible = model_eligible;
+    obs_tie_kind = model_tie_kind;
+    if (obs_valid !== model_exp_valid ||
+        (obs_valid && (obs_sc != model_exp_sc || obs_part != model_exp_part))) begin
+      model_mismatches++;
+      if (model_mismatches > 10) errors++;
+      else
+        fail($sformatf("queue took %s, the model expected %s", obs_valid ?
+             $sformatf("sub-core %0d partition %0d", obs_sc, obs_part) : "nothing",
+             model_exp_valid ? $sformatf("sub-core %0d partition %0d", model_exp_sc,
+             model_exp_part) : "nothing"));
+    end
+
+    // Follow the queue's own take, so that one wrong take is reported once
+    if (obs_valid) begin
+      served[qi(obs_sc, obs_part)]++;
+      if (model_queue[qi(obs_sc, obs_part)].size() != 0)
+        void'(model_queue[qi(obs_sc, obs_part)].pop_front());
+      if (obs_tie_kind == 1) begin
+        own_ties[obs_part]++;
+        model_own_turn[obs_part] = 1 - obs_sc;
+      end else if (obs_tie_kind == 2) begin
+        part_ties++;
+        model_part_turn = 1 - obs_sc;
+      end
+    end
+
+    // Find the eligible queues and the best offer of each sub-core
+    ctx_free = u_dut.u_queue.ctx_free_i;
+    for (int sc = 0; sc < SubCores; sc++) begin
+      best[sc] = -1;
+      for (int p = 0; p < NumParts; p++) begin
+        logic reclaimed;
+        int q;
+        q = qi(sc, p);
+        reclaimed = 1'b1;
+        foreach (model_queue[q][i]) if (!model_queue[q][i]) reclaimed = 1'b0;
+        model_eligible[sc][p] = (model_queue[q].size() != 0) && ctx_free[p] && !model_flush_q[p] &&
+                                !obs_valid;
+        key[sc][p] = int'(rank_key(model_rank_q[sc], part_t'(p), reclaimed));
+        if (model_eligible[sc][p] && (best[sc] < 0 || key[sc][p] > key[sc][best[sc]])) best[sc] = p;
+      end
+    end
+
+    // Compare the offers of the sub-cores
+    win_sc = -1;
+    model_tie_kind = 0;
+    for (int sc = 0; sc < SubCores; sc++) begin
+      if (best[sc] < 0) continue;
+      if (win_sc < 0 || key[sc][best[sc]] > key[win_sc][best[win_sc]]) begin
+        win_sc = sc;
+      end else if (key[sc][best[sc]] == key[win_sc][best[win_sc]]) begin
+        if (best[sc] == best[win_sc]) begin
+          model_tie_kind = 1;
+          win_sc = model_own_turn[best[sc]];
+        end else begin
+          model_tie_kind = 2;
+          win_sc = model_part_turn;
+        end
+      end
+    end
+    model_exp_valid = (win_sc >= 0);
+    model_exp_sc = (win_sc >= 0) ? win_sc : 0;
+    model_exp_part = (win_sc >= 0) ? best[win_sc] : 0;
+
+    // Write the hand-overs and empty the flushed queues
+    for (int sc = 0; sc < SubCores; sc++) begin
+      if (mem_in[sc].valid && !part_flush[mem_in[sc].meta.part])
+        model_queue[qi(sc, mem_in[sc].meta.part)].push_back(mem_in[sc].meta.reclaimed);
+    end
+    for (int p = 0; p < NumParts; p++) begin
+      if (part_flush[p]) begin
+        for (int sc = 0; sc < SubCores; sc++) model_queue[qi(sc, p)].delete();
+      end
+    end
+    model_rank_q = rank;
+    model_flush_q = part_flush;
+  endtask
+
+  // Check that a partition ranked first in both sub-cores wins every take and every stage A pick
+  // that it enters, and that the ties of its own two queues alternate
+  task automatic watch_first_part();
+    int p;
+    logic others;
+    p = watch_part;
+    if (obs_valid && (obs_eligible[0][p] || (SubCores > 1 && obs_eligible[SubCores-1][p]))) begin
+      others = 1'b0;
+      for (int sc = 0; sc < SubCores; sc++) begin
+        for (int o = 0; o < NumParts; o++) if (o != p && obs_eligible[sc][o]) others = 1'b1;
+      end
+      if (others) queue_contests++;
+      if (obs_part != p)
+        fail($sformatf("partition %0d took the queue turn of partition %0d, which ranks first", obs_part, p));
+    end
+    if (obs_valid && obs_tie_kind == 1 && obs_part == p) begin
+      if (own_last_sc[p] >= 0 && obs_sc == own_last_sc[p]) begin
+        repeats++;
+        if (repeats > 10) errors++;
+        else fail($sformatf("sub-core %0d won two ties of partition %0d in a row", obs_sc, p));
+      end
+      own_last_sc[p] = obs_sc;
+    end
+    if (u_dut.u_coalescer.eligible[p]) begin
+      if (u_dut.u_coalescer.eligible != (NumParts'(1) << p)) ctx_contests++;
+      if (!u_dut.u_coalescer.pick_valid || int'(u_dut.u_coalescer.pick) != p)
+        fail($sformatf("stage A passed over the context of partition %0d, which ranks first", p));
+    end
+  endtask
+
   // Check one cycle of outputs
   task automatic check_cycle();
     if (edge_valid && sample_outputs() != edge_outputs) begin
       fail("an output changed after the inputs of the cycle were driven");
     end
+    model_pick();
+    if (watch_part >= 0) watch_first_part();
     rsp_consumed = mem_rsp_valid && mem_rsp_ready;
     if (mem_req_valid && mem_req_ready) accept_request();
     if (mem_rsp_valid && mem_rsp_ready) consume_response();
@@ -983,6 +1180,7 @@ module tb_ksc_mem_pipe #(
   task automatic step();
     for (int q = 0; q < NumQueues; q++) begin
       while (topup[q] && part_q[q].size() < 6) void'(line_inst_sc(q / NumParts, part_t'(q % NumParts)));
+      while (flood[q] && part_q[q].size() < 6) void'(flood_inst(q / NumParts, part_t'(q % NumParts)));
     end
     drive_inputs();
     @(negedge clk);
@@ -1161,6 +1359,7 @@ module tb_ksc_mem_pipe #(
     mem_in = '0;
     ld_wr_free = '0;
     clear_models();
+    model_reset();
     edge_valid = 1'b0;
     repeat (3) @(posedge clk);
     #0.1;
@@ -1170,6 +1369,7 @@ module tb_ksc_mem_pipe #(
   // Stop the streams and forget what was never granted
   task automatic stop_streams();
     topup = '0;
+    flood = '0;
     for (int q = 0; q < NumQueues; q++) begin
       for (int i = 0; i < part_q[q].size(); i++) begin
         int id;
@@ -1183,6 +1383,7 @@ module tb_ksc_mem_pipe #(
 
   // Run one kind of traffic and count retires per cycle over the rate window
   int rate_issued[SubCores];
+  int rate_served[NumQueues];
 
   task automatic measure_rate(logic [NumQueues-1:0] queues, output real rate);
     int start_retired;
@@ -1202,11 +1403,14 @@ module tb_ksc_mem_pipe #(
     start_issued = 0;
     for (int q = 0; q < NumQueues; q++) start_issued += issued_count[q];
     for (int q = 0; q < NumQueues; q++) rate_issued[q / NumParts] -= issued_count[q];
+    for (int q = 0; q < NumQueues; q++) rate_served[q] = -served[q];
     while (cycle - start < RateWindow) step();
+    for (int q = 0; q < NumQueues; q++) rate_served[q] += served[q];
     rate = real'(retired - start_retired) / real'(RateWindow);
     for (int q = 0; q < NumQueues; q++) start_issued -= issued_count[q];
     $display("[mem]   %0d retired, %0d issued and %0d lines requested in %0d cycles",
              retired - start_retired, -start_issued, requests - start_requests, RateWindow);
+    $display("[mem]   taken from each queue (sub-core, partition): %p", rate_served);
     for (int q = 0; q < NumQueues; q++) rate_issued[q / NumParts] += issued_count[q];
     stop_streams();
     drain(4000);
@@ -1822,6 +2026,8 @@ module tb_ksc_mem_pipe #(
 
     repeat (4) step();
     foreach (causes[c]) $display("[mem]   retired with %s: %0d", c.name(), causes[c]);
+    $display("[mem]   queue takes checked against the model: %0d, %0d mismatches", served.sum(),
+             model_mismatches);
     if (errors == 0) begin
       $display("[mem] PASS: %0d retired (%0d killed), %0d requests, %0d load writes", retired,
                killed_count, requests, loads_written);
@@ -2030,6 +2236,124 @@ module tb_ksc_mem_pipe #(
       else if (alternations != 2 * MemCredits - 1)
         fail("the takes of two full queues did not alternate between the sub-cores");
     end
+
+    // Partition 1 ranks above partition 2, and both flood three-line loads from both sub-cores,
+    // so each context is still busy at its partition's next turn and the two partitions take
+    // turns. Both queues of each partition must be served, within 2:1 of each other.
+    $display("[mem] two sub-cores: two partitions taking turns with both queues of each full");
+    begin
+      int served_before[NumQueues];
+      int own_before[NumParts];
+      int part_before;
+      set_memory(1, 4, 100);
+      set_rank(0, 1, 2, 3);
+      for (int q = 0; q < NumQueues; q++) served_before[q] = served[q];
+      for (int p = 0; p < NumParts; p++) own_before[p] = own_ties[p];
+      part_before = part_ties;
+      for (int sc = 0; sc < SubCores; sc++) begin
+        flood[qi(sc, 1)] = 1'b1;
+        flood[qi(sc, 2)] = 1'b1;
+      end
+      repeat (3000) step();
+      for (int p = 1; p <= 2; p++) begin
+        int count0;
+        int count1;
+        count0 = served[qi(0, p)] - served_before[qi(0, p)];
+        count1 = served[qi(1, p)] - served_before[qi(1, p)];
+        $display("[mem]   partition %0d: %0d and %0d taken from sub-cores 0 and 1, %0d ties of its own queues",
+                 p, count0, count1, own_ties[p] - own_before[p]);
+        if (count0 == 0 || count1 == 0)
+          fail($sformatf("a queue of partition %0d was never served", p));
+        else if (count0 > 2 * count1 || count1 > 2 * count0)
+          fail($sformatf("the queues of partition %0d were served %0d and %0d times, more than 2:1 apart",
+                         p, count0, count1));
+        if (own_ties[p] == own_before[p]) fail($sformatf("the queues of partition %0d never tied", p));
+      end
+      $display("[mem]   %0d ties between partitions", part_ties - part_before);
+      stop_streams();
+      drain(4000);
+    end
+
+    // Partition 2 ranks first in both sub-cores and the others in different orders, all traffic
+    // in budget. Partition 2 must win every queue turn and stage A pick that it enters.
+    $display("[mem] two sub-cores: a partition ranked first in both sub-cores");
+    begin
+      logic [NumQueues-1:0] three_line;
+      logic [NumQueues-1:0] one_line;
+      set_memory(1, 4, 100);
+      set_rank_sc(0, 2, 0, 1, 3);
+      set_rank_sc(1, 2, 1, 0, 3);
+      force_reclaimed = 0;
+
+      // Three-line loads of partition 2 from sub-core 1 alone against one-line loads and stores
+      // of the others from both sub-cores, so that partition 2 meets another partition's offer
+      three_line = '0;
+      one_line = '0;
+      three_line[qi(1, 2)] = 1'b1;
+      for (int sc = 0; sc < SubCores; sc++) begin
+        for (int p = 0; p < NumParts; p++) if (p != 2) one_line[qi(sc, p)] = 1'b1;
+      end
+      first_part_run("from sub-core 1 alone", three_line, one_line, 1'b1, 1'b0);
+
+      // Three-line loads of partition 2 from both sub-cores against one-line traffic of the
+      // others, so that the ties of its own queues come between ties of the others and must still
+      // alternate
+      three_line[qi(0, 2)] = 1'b1;
+      one_line[qi(1, 2)] = 1'b0;
+      first_part_run("from both sub-cores", three_line, one_line, 1'b1, 1'b1);
+
+      // Three-line loads of every partition from both sub-cores, so that older contexts still
+      // have lines when the context of partition 2 starts
+      first_part_run("every partition three-line loads", '1, '0, 1'b0, 1'b0);
+      force_reclaimed = -1;
+      set_rank(0, 1, 2, 3);
+    end
+  endtask
+
+  // Flood the queues and watch partition 2, which ranks first in both sub-cores
+  task automatic first_part_run(string what, logic [NumQueues-1:0] three_line,
+                                logic [NumQueues-1:0] one_line, logic need_queue_contest,
+                                logic need_ties);
+    int served_before[NumQueues];
+    int own_before;
+    int part_before;
+    int count0;
+    int count1;
+    for (int q = 0; q < NumQueues; q++) served_before[q] = served[q];
+    ctx_contests = 0;
+    queue_contests = 0;
+    repeats = 0;
+    own_last_sc[2] = -1;
+    flood = three_line;
+    topup = one_line;
+    repeat (20) step();
+    own_before = own_ties[2];
+    part_before = part_ties;
+    watch_part = 2;
+    repeat (3000) step();
+    watch_part = -1;
+    count0 = served[qi(0, 2)] - served_before[qi(0, 2)];
+    count1 = served[qi(1, 2)] - served_before[qi(1, 2)];
+    $display("[mem]   %s: partition 2 taken %0d and %0d times from sub-cores 0 and 1, %0d ties of its own queues",
+             what, count0, count1, own_ties[2] - own_before);
+    $display("[mem]   %0d queue turns and %0d stage A picks contested, %0d ties between other partitions, %0d repeated tie winners",
+             queue_contests, ctx_contests, part_ties - part_before, repeats);
+    for (int p = 0; p < NumParts; p++) begin
+      if (p != 2)
+        $display("[mem]   partition %0d taken %0d and %0d times", p,
+                 served[qi(0, p)] - served_before[qi(0, p)], served[qi(1, p)] - served_before[qi(1, p)]);
+    end
+    if (ctx_contests == 0) fail("partition 2 never met another context in stage A");
+    if (need_queue_contest && queue_contests == 0)
+      fail("partition 2 never met another partition at a queue turn");
+    if (need_ties) begin
+      if (own_ties[2] == own_before) fail("the queues of partition 2 never tied");
+      if (part_ties == part_before) fail("no tie between other partitions came between");
+      if (count0 == 0 || count1 == 0 || count0 > 2 * count1 || count1 > 2 * count0)
+        fail($sformatf("the queues of partition 2 were served %0d and %0d times", count0, count1));
+    end
+    stop_streams();
+    drain(4000);
   endtask
 
   // Forget the issue counts of a drained pipe, so that credits can be compared exactly

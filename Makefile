@@ -27,7 +27,7 @@ UNIT_TESTS := test-fma test-int test-cu test-sched test-scoreboard test-div test
               test-safety test-rf test-wb test-mem test-launch
 
 # Units whose mutant rows run in CI: every unit whose own tests pass
-MUTANT_UNITS := fma int cu sched scoreboard div fetch slot safety rf wb mem
+MUTANT_UNITS := fma int cu sched scoreboard div fetch slot safety rf wb mem launch
 # Waived with their reasons in dv/mutants/README.rst, and survivors in the README's known issues
 MUTANT_WAIVED := M01 M38
 MUTANT_KNOWN :=

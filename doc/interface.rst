@@ -269,7 +269,8 @@ The head of a partition's queue is placed as follows:
   ``cta_warps`` have left the distributor (a warp completed by the distributor counts as having left), or
   until the partition leaves RUNNING and DRAINING. A first warp with ``cta_warps`` of 0 starts no CTA.
 * Otherwise the launch is the first warp of a new CTA. A first warp whose partition is DRAINING completes
-  REJECTED from the distributor, as its sub-core would reject it. A sub-core can hold the CTA when the
+  REJECTED from the distributor, with ``subcore`` 0, ``slot`` 0, cause TRAP_NONE and PC 0, as its sub-core
+  would reject it. A sub-core can hold the CTA when the
   partition owns at least ``cta_warps`` of its slots. A first warp that no sub-core can hold completes
   REJECTED from the distributor, with ``subcore`` 0, ``slot`` 0, cause TRAP_NONE and PC 0.
 * A sub-core has room for the CTA when it has at least ``cta_warps`` free slots of the partition. The free
@@ -286,9 +287,9 @@ The placement counts slots only. As with one sub-core, the register blocks of a 
 hold the registers of every warp that its launcher keeps resident at once, or a CTA can wait at its barrier
 for a warp that waits for blocks. The warps of one CTA must be launched one after another, with no warp of
 another CTA of the same partition between them, because a first warp that waits for room holds back the
-later launches of its partition. A CTA index must not be reused in a partition before every warp of the
-previous CTA with that index has completed, as with one sub-core, because a launch whose index matches a
-CTA still resident in a sub-core joins its barrier.
+later launches of its partition. Where either CTA executes ``BAR``, a CTA index must not be reused in a partition before every warp of
+the previous CTA with that index has completed, as with one sub-core, because a launch whose index matches
+a CTA still resident in a sub-core joins its barrier.
 
 A placed launch moves to the launch queue of its sub-core once that queue has room, and each sub-core takes
 one launch per cycle, from the partitions in rotation. So launches of one partition enter the sub-cores in

@@ -392,10 +392,11 @@ including reads made before the enable and reported during the clear.
 
 While a partition is DRAINING and still holds a warp or a launch, ``launch_ready_o[p]`` stays high
 whenever its launch queue has room. A draining partition that holds nothing closes the port, because each
-of its launches would be REJECTED. A launch whose CTA index already has a launched or completed warp in
-the partition is launched as usual (with two sub-cores, while its sub-core still holds a warp or launch of the
-partition), so a CTA that was partly launched when the drain began can finish and
-pass its barriers. Every other launch is completed REJECTED. The partition becomes DISABLED once nothing
+of its launches would be REJECTED. With one sub-core, a launch whose CTA index already has a launched or
+completed warp in the partition is launched as usual, so a CTA that was partly launched when the drain began
+can finish and pass its barriers. With two sub-cores, a launch is launched as usual only while its CTA is in
+progress in the distributor and its sub-core still holds a warp or launch of the partition (Interface,
+Launch distribution). Every other launch is completed REJECTED. The partition becomes DISABLED once nothing
 of it is resident.
 
 Faults and interrupts

@@ -210,6 +210,65 @@ Second review
      - ``make test-top-inject`` (9 cycles; 80 single-bit injections into rows being written leave the
        results bit-exact), ``make test-rf``
 
+Review of the second sub-core
+-----------------------------
+
+The second sub-core was reviewed as the first plan was, by a reviewer who had only the requirements, the
+plan and the Interface document. DR-14 to DR-18 apply to it in full and are covered for two sub-cores by
+the tests named below them and by their runs at two sub-cores. These are the review's own findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-19
+     - The distributor's record of a CTA in progress outlived a drain. A first warp placed on sub-core 1
+       during a drain was rejected there, its record kept expecting three warps, and after re-enable a new
+       CTA with that index was split over both sub-cores, whose halves waited at the barrier for ever.
+     - high
+     - A first warp during a drain completes REJECTED from the distributor and makes no record, and a
+       partition's records are cleared when it is killed, halts or becomes DISABLED.
+     - ``make test-top-review_sc_drain_reuse``, ``make test-launch``
+   * - DR-20
+     - Placement by owned slots put a CTA on a sub-core without room. Three interleaved CTAs of five warps
+       filled sub-core 0 with parts of two CTAs that waited at their barriers for warps queued behind them.
+     - high
+     - A first warp is placed only on a sub-core with at least its CTA's count of free slots, counting
+       warps still to come and launches on their way, and otherwise waits. The launcher must launch a CTA's
+       warps one after another (Interface, Launch distribution).
+     - ``make test-top-review_sc_placement``, ``make test-launch``
+   * - DR-21
+     - A CTA index reused while the previous CTA with that index was still resident joined its barrier
+       entry, so the barrier opened early.
+     - high
+     - None in the design. As with one sub-core, the launcher must not reuse a CTA index before every warp
+       of the previous CTA has completed. The rule is given in Interface, Launch distribution, and the
+       testbench's launchers keep to it.
+     - ``make test-top-review_sc_cta_reuse``
+   * - DR-22
+     - One load-data buffer with one read port cannot write load data to both sub-cores in one cycle, so
+       one sub-core's bank conflicts delayed the other's loads.
+     - medium
+     - Each sub-core has a load-data buffer of its own, written from the response port (Memory pipe).
+     - ``make test-mem``, ``make test-top-review_sc_load_buffer``
+   * - DR-23
+     - One tie history between the sub-cores for all partitions let two partitions taking turns each starve
+       one of their own sub-cores' memory queues.
+     - medium
+     - A tie between the two queues of one partition is broken by a last-winner bit of that partition.
+     - ``make test-mem``, ``make test-top-review_sc_mem_tie``
+   * - DR-24
+     - A kill after a REJECTED completion from the distributor, still waiting under ``done_ready_i`` low,
+       would have given the launch a second completion or changed the offered one.
+     - low
+     - A kill completes KILLED only the distributor entries that have no completion yet.
+     - ``make test-top-review_sc_reject_kill``, ``make test-top-review_sc_reject_halt``, ``make test-launch``
+
 Later findings
 --------------
 

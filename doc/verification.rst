@@ -1584,3 +1584,117 @@ the document does not say when such a trap becomes known.
 
 Tininess after rounding changes no result, because no exception flags are kept, so no test can observe
 it.
+
+Two-sub-core tests
+------------------
+
+These tests in ``dv/tests/ksc_subcore_tests.svh`` run the core with two sub-cores (``SUBCORES`` 2, the
+default) and fail at once if the build or ``STATUS.subcore1`` shows one sub-core. They use the scoreboard
+of the review-case tests, which also checks that every warp of a CTA runs in one sub-core and that each
+completion names the sub-core and slot of the warp's retires. A meter counts retires per sub-core and
+partition, memory instructions completed or killed, and the cycle of every completion. The tests are
+listed in ``dv/tests/subcore.mk`` and are part of ``make test-top``. Each prints a ``SUBCORE`` line, or the
+target line named below, with its figures.
+
+The launch-distribution tests derive every expected sub-core from the placement rule of Launch
+distribution in the interface document. A first warp goes only to a sub-core with room, that is with at
+least ``cta_warps`` free slots of the partition, the one with more free slots and sub-core 0 on a tie, and
+waits at the head of the distributor queue while no sub-core that owns enough slots has room. Each case is
+built so that a placement by any other rule (a tie on zero free slots, more free slots without room, or a
+later warp placed as a first warp) runs a group in the other sub-core or at another time, and fails.
+The distributor tests run from seed 121, so ``make test-top-sc_dist_full`` and the like repeat them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``sc_nest16``, ``sc_exit32``
+     - the 16-deep divergence nests and the 32 exits of the corner tests, one copy of each kernel in each
+       sub-core at once, as one CTA per sub-core (seed 41)
+   * - ``sc_budget_rollover``
+     - a budget that runs out on the last cycle of a window, in both sub-cores at once, with ``ISSUED``
+       read in both fields (seed 41)
+   * - ``sc_kill_holding``
+     - a kill of a partition that holds collector units in both sub-cores and memory tags, three rounds
+       (seed 41)
+   * - ``sc_dead_row``
+     - scrub and verify double-bit errors on rows of a partition just killed, in each register file, which
+       must show only in ``UNOWNED`` (seed 41)
+   * - ``sc_dist_full``
+     - partition 0 owns slots 0 to 7 in each sub-core. CTA A of eight warps goes to sub-core 0 on the tie,
+       and CTA B of three, sent while A runs, must run and finish in sub-core 1 before any warp of A
+       completes. CTA C of eight (one 40-instruction warp and seven of 1,200) fills sub-core 0 and CTA D of
+       eight (two of 400 and six of 1,200) fills sub-core 1. Once C's short warp has completed, CTA E of two
+       warps is sent, and both its launches must be taken with exactly that one completion seen. Sub-core 0
+       then has more free slots (one) but no room, so E must wait and run in sub-core 1, with its first
+       retire after D's second completion, which must come before C's second. Then sub-core 1 is given only
+       four slots of partition 0, and CTA F of eight warps (500 to 1,200 instructions, 100 apart, so that
+       its warps end one by one) fills sub-core 0. CTA G of six warps can be held by sub-core 0 only and
+       must retire nothing before F's sixth completion. CTA H of three, sent behind G, must run in sub-core
+       1 and retire nothing before that cycle either. ``cases=4/4`` counts the four timing checks
+   * - ``sc_dist_queue``
+     - partition 0's 16 slots are filled by two CTAs of eight 1,200-instruction warps, one in each
+       sub-core. Six single-warp CTAs with indices not in use are then offered. Over 3,000 cycles with no
+       completion, the port must take exactly two launches (``taken_while_full``), because the head waits
+       for room and the distributor queue has two places. Every extra warp must complete OK, and none may
+       retire before the first completion of the CTA in its sub-core
+   * - ``sc_dist_reject``
+     - partition 0 owns 8 slots in sub-core 0 and 10 in sub-core 1, partition 2 owns 16 in each and
+       partition 3 none. First warps with ``cta_warps`` 11, 63 (partition 0), 1 (partition 3) and 17
+       (partition 2) must complete REJECTED from the distributor with sub-core 0, slot 0, cause none and PC
+       0, and each of three warps of the 11-warp CTA counts as a first warp. A CTA of ten and one of nine
+       must run in sub-core 1, the only one that owns enough slots, the ten waiting there for a single warp
+       to finish. A single warp sent when both sub-cores are empty must run in sub-core 1 (10 against 8
+       free), and the two single warps after the CTA of nine in sub-core 0. A 16-warp CTA of partition 2
+       goes to sub-core 0 on the tie, and ``cta_warps`` 0 is the slot manager's rejection
+   * - ``sc_dist_follow``
+     - CTAs of exchange warps that store a word per lane, meet at a barrier, load the next warp's word and
+       store it again, launched one CTA after another. Later warps must follow the first warp's sub-core
+       although the other sub-core has more free slots. A CTA of four runs in sub-core 0, then a single
+       warp and a CTA of two in sub-core 1. Four CTAs of four run in sub-cores 0, 1, 0 and 1 (the third on
+       the tie of four free slots), and two CTAs of eight in sub-cores 0 and 1. Every exchanged word is
+       compared with the neighbour's store
+   * - ``sc_dist_kill_full``
+     - partition 1 runs four warps of back-to-back loads in each sub-core, the request port is held, and
+       the partition is killed (rounds 0 and 2) or halted by an ``INJECT_RF`` write aimed at sub-core 0 or
+       1 (rounds 1 and 3). ``STATE`` and ``fault_status_o`` must name that sub-core, at least three memory
+       instructions of each sub-core must retire killed, and after the enable loads must complete in
+       both sub-cores, which needs every credit back. Partitions 0 and 2 run bit-exact throughout
+   * - ``sc_dist_reset``
+     - a core reset between clock edges while every partition has a warp in both sub-cores and both fetch
+       ports and the memory have requests outstanding, then a full run in which both sub-cores must retire
+   * - ``sc_isolation``, ``sc_isolation_equal``
+     - partition 0's issues per window in each sub-core while partitions 1 to 3 flood both sub-cores, as
+       the ``isolation`` test does for one (``ISOLATION`` lines with ``subcore=``, seed 21)
+   * - ``sc_throughput``
+     - warp instructions per cycle on the random ALU and FMA mix, 24 warps in each sub-core. The target is
+       0.8 in each sub-core and 1.6 together (``THROUGHPUT`` line, seed 1)
+   * - ``sc_scrub_loss``
+     - the throughput mix with the scrubbers off and then at the reset interval, the loss given for each
+       sub-core (``SCRUB loss`` line, seed 1)
+   * - ``sc_mem_rate``
+     - one-line loads and stores from both sub-cores with a memory of 1 to 4 cycles. The target is 0.45
+       memory instructions per cycle together (``MEM_RATE`` line, seed 61)
+   * - ``sc_scrub_visit``
+     - latent single-bit errors in every row of both register files, each found once within the visit
+       limit (``SCRUB visited`` line, seed 31)
+   * - ``sc_inject``
+     - verified double-bit and mask-parity injections aimed at each sub-core, reported within 16 cycles
+       with the right ``fault_subcore`` (``FAULT_LATENCY`` lines, seed 71)
+   * - ``sc_deep_random_501`` to ``_504``
+     - the deep random test on four seeds, with a core reset on the odd seeds. Each sub-core must retire at
+       least a quarter of the instructions and every partition something in each (``SUBCORE_SHARE``
+       lines)
+
+On the current RTL, ``make test-top-sc_dist_full`` printed ``cases=4/4``, ``make test-top-sc_dist_queue``
+``taken_while_full=2``, ``make test-top-sc_dist_reject`` six distributor rejections, all predicted, and
+``make test-top-sc_dist_follow`` nine CTAs with every exchanged word as expected. ``sc_dist_kill_full`` and
+``sc_dist_reset`` passed as well. The other two-sub-core tests were not run for this section.
+
+The launcher must send the warps of one CTA one after another and reuse a CTA index only after the
+previous CTA of that index has completed. The distributor tests keep to both rules. Tests that use the
+testbench's default launch (one-warp CTAs with a random index) may reuse an index while a warp of the
+previous CTA is resident, which the interface does not allow. A warp that runs no barrier is not
+affected, but the tests have not been checked one by one for barriers in such warps.

@@ -7,6 +7,11 @@ endif
 CORE_F ?= rtl/ksc_core.f
 TB_BUILD ?= build/tb
 TB_F := dv/tb/tb.f
+
+# Sub-cores of the core under test. Every test runs with two, and a subset with one in its own folder
+SUBCORES ?= 2
+TB_DEFINES = +define+KSC_SUBCORES=$(SUBCORES)
+TB_S1_BUILD ?= $(TB_BUILD)_s1
 MODEL_F := dv/tests/model_selftest.f
 FP_SOURCE := dv/model/ksc_fp32.c
 FP_LIB := $(TB_BUILD)/ksc_fp32
@@ -110,6 +115,13 @@ ISA_TESTS := isa_edges isa_rm_unused isa_mem_error_split isa_open_branch
 TOP_TESTS += $(ISA_TESTS)
 $(foreach t,$(ISA_TESTS),$(eval ARGS_$(t) := --seed 101 +TEST=$(t)))
 
+# Two-sub-core tests
+include dv/tests/subcore.mk
+include dv/tests/subcore_review.mk
+
+# Tests that also run with one sub-core, as test-top-s1-<name>, with the arguments of their two-sub-core run
+S1_TESTS := smoke isolation throughput reset deep_random_1
+
 # Print the worst latency of every injected partition from the logs of the last run
 .PHONY: fault-latency
 fault-latency:
@@ -152,7 +164,7 @@ regress: $(FP_LIB).so $(TB_CORE_F)
 # Give the wall time and the processor time (user and system) of each seed
 regress-seed-%: $(FP_LIB).so $(TB_CORE_F)
 	@start=$$(date +%s); TIMEFORMAT="%U %S"; \
-	{ time $(SIM_RUN) $(SIM_FLAGS) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
+	{ time $(SIM_RUN) $(SIM_FLAGS) $(TB_DEFINES) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
 	  $(REGRESS_ARGS) $(call RANDOM_ARGS,$*,$(RANDOM_RETIRES)) > $(REGRESS_BUILD)/deep_random_$*.log 2>&1; } 2> $(REGRESS_BUILD)/deep_random_$*.time; \
 	  rc=$$?; echo $$rc > $(REGRESS_BUILD)/deep_random_$*.rc; \
 	  echo "== seed $*: exit $$rc, $$(( $$(date +%s) - start )) s wall, $$(awk '{printf "%.0f", $$1 + $$2}' \
@@ -162,28 +174,31 @@ regress-seed-%: $(FP_LIB).so $(TB_CORE_F)
 TOP_JOBS ?= $(or $(JOBS),2)
 
 # Start the deep random seeds, the longest runs, first, so no long run is left alone at the end
-TOP_ORDER = $(RANDOM_TESTS) $(filter-out $(RANDOM_TESTS),$(TOP_TESTS))
+TOP_ORDER = $(RANDOM_TESTS) s1-deep_random_1 $(filter-out $(RANDOM_TESTS),$(TOP_TESTS)) \
+  $(addprefix s1-,$(filter-out deep_random_1,$(S1_TESTS)))
 
 # Known issues, reported on every run without failing it
 TOP_KNOWN_ISSUES ?=
 
-.PHONY: test-top test-model test-fp-model tb-verilator $(addprefix test-top-,$(TOP_TESTS)) FORCE
+.PHONY: test-top test-model test-fp-model tb-verilator $(addprefix test-top-,$(TOP_TESTS)) \
+  $(addprefix test-top-s1-,$(S1_TESTS)) FORCE
 
 # Run every test, then pass only if each exited 0 and printed its pass line
 test-top:
 	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(TOP_JOBS) \
 	  $(addprefix test-top-,$(TOP_ORDER)) test-fp-model test-model
 	@echo "== top-level results"
-	@fail=0; for t in test-fp-model test-model $(TOP_TESTS); do \
+	@fail=0; for t in test-fp-model test-model $(TOP_TESTS) $(addprefix s1-,$(S1_TESTS)); do \
+	  case $$t in s1-*) dir=$(TB_S1_BUILD); log=$${t#s1-};; *) dir=$(TB_BUILD); log=$$t;; esac; \
 	  known=0; for k in $(TOP_KNOWN_ISSUES); do [ "$$k" = "$$t" ] && known=1; done; \
-	  if [ "$$(cat $(TB_BUILD)/$$t.rc 2>/dev/null)" = 0 ] && grep -q "^TEST .* PASSED" $(TB_BUILD)/$$t.log; then \
+	  if [ "$$(cat $$dir/$$log.rc 2>/dev/null)" = 0 ] && grep -q "^TEST .* PASSED" $$dir/$$log.log; then \
 	    if [ $$known = 1 ]; then echo "  PASS $$t (listed as a known issue, which no longer shows)"; \
 	    else echo "  PASS $$t"; fi; \
-	  elif [ $$known = 1 ]; then echo "  FAIL $$t (known issue, see $(TB_BUILD)/$$t.log)"; \
-	  else echo "  FAIL $$t (see $(TB_BUILD)/$$t.log)"; fail=1; fi; \
+	  elif [ $$known = 1 ]; then echo "  FAIL $$t (known issue, see $$dir/$$log.log)"; \
+	  else echo "  FAIL $$t (see $$dir/$$log.log)"; fail=1; fi; \
 	done; \
-	grep -h "^THROUGHPUT" $(TB_BUILD)/throughput.log 2>/dev/null || echo "  THROUGHPUT not measured"; \
-	grep -h "^ISOLATION" $(TB_BUILD)/isolation*.log 2>/dev/null || echo "  ISOLATION not measured"; \
+	grep -h "^THROUGHPUT" $(TB_BUILD)/throughput.log $(TB_S1_BUILD)/throughput.log 2>/dev/null || echo "  THROUGHPUT not measured"; \
+	grep -h "^ISOLATION" $(TB_BUILD)/isolation*.log $(TB_S1_BUILD)/isolation.log 2>/dev/null || echo "  ISOLATION not measured"; \
 	grep -h "^SCRUB" $(TB_BUILD)/scrub_*.log 2>/dev/null || echo "  SCRUB not measured"; \
 	grep -h "^MEM_RATE\|^RECLAIM" $(TB_BUILD)/mem_rate.log $(TB_BUILD)/reclaim.log 2>/dev/null || echo "  MEM_RATE not measured"; \
 	depths=$$(for t in $(RANDOM_TESTS); do sed -n 's/^RANDOM deep_random .* depth=\([0-9]*\) .*/\1/p' $(TB_BUILD)/$$t.log 2>/dev/null; done); \
@@ -191,7 +206,8 @@ test-top:
 	seen=$$(echo "$$depths" | grep -c .); deepest=$$(echo "$$depths" | sort -n | tail -1); \
 	stops=$$(for t in $(RANDOM_TESTS); do sed -n 's/^RANDOM deep_random .* stops_mem=\([0-9]*\) .*/\1/p' $(TB_BUILD)/$$t.log 2>/dev/null; done | awk '{n += $$1} END {print n + 0}'); \
 	echo "RANDOM_SEEDS seeds=$$seen of $(words $(RANDOM_TESTS)) retires=$$retired deepest_stack=$$deepest stops_with_memory=$$stops"; \
-	cat $(addprefix $(TB_BUILD)/,$(addsuffix .time,$(TOP_TESTS))) 2>/dev/null | awk '{t += $$1 + $$2; n++} \
+	cat $(addprefix $(TB_BUILD)/,$(addsuffix .time,$(TOP_TESTS))) $(addprefix $(TB_S1_BUILD)/,$(addsuffix .time,$(S1_TESTS))) \
+	  2>/dev/null | awk '{t += $$1 + $$2; n++} \
 	  END {printf "  processor time of the simulator %.0f s over %d tests\n", t, n}'; \
 	if [ "$$seen" != "$(words $(RANDOM_TESTS))" ] || [ "$$deepest" != 16 ] || [ "$$stops" = 0 ]; then \
 	  echo "  FAIL deep random seeds: a seed printed no totals, or no seed reached a stack of 16 or met memory instructions at a kill or halt"; fail=1; fi; \
@@ -227,9 +243,18 @@ test-model: $(FP_LIB).so
 $(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(FP_LIB).so $(TB_CORE_F)
 	@echo "== top-level test $*"
 	@rm -f $(TB_BUILD)/$*.time; TIMEFORMAT="%U %S"; \
-	{ time $(SIM_RUN) $(SIM_FLAGS) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
+	{ time $(SIM_RUN) $(SIM_FLAGS) $(TB_DEFINES) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
 	  $(ARGS_$*) > $(TB_BUILD)/$*.log 2>&1; } 2> $(TB_BUILD)/$*.time; rc=$$?; echo $$rc > $(TB_BUILD)/$*.rc; \
 	  grep -h "^TEST \|^THROUGHPUT\|^ISOLATION\|^SCRUB\|^MEM_RATE\|^RECLAIM\|^FAULT_LATENCY_WORST" $(TB_BUILD)/$*.log; exit $$rc
+
+# One sub-core: the same test and arguments, logs in the folder of one sub-core
+$(addprefix test-top-s1-,$(S1_TESTS)): test-top-s1-%: $(FP_LIB).so $(TB_CORE_F)
+	@echo "== top-level test $* with one sub-core"
+	@mkdir -p $(TB_S1_BUILD); rm -f $(TB_S1_BUILD)/$*.time; TIMEFORMAT="%U %S"; \
+	{ time $(SIM_RUN) $(SIM_FLAGS) +define+KSC_SUBCORES=1 -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) \
+	  --top ksc_tb $(ARGS_$*) > $(TB_S1_BUILD)/$*.log 2>&1; } 2> $(TB_S1_BUILD)/$*.time; rc=$$?; \
+	  echo $$rc > $(TB_S1_BUILD)/$*.rc; \
+	  grep -h "^TEST \|^THROUGHPUT\|^ISOLATION" $(TB_S1_BUILD)/$*.log; exit $$rc
 
 # Build the same testbench in Verilator, for line and branch coverage runs
 VERILATOR_TB_FLAGS ?=

@@ -51,6 +51,9 @@ COV_ARGS_isa_open_branch := +verilator+seed+101 +TEST=isa_open_branch
 # fewer retires, to keep the coverage run short
 COV_RANDOM_TESTS := deep_random_cov1 deep_random_cov2
 COV_TESTS += $(COV_RANDOM_TESTS)
+
+# Two-sub-core tests, without their deep random seeds, which the two seeds above stand for
+COV_TESTS += $(filter-out $(SUBCORE_RANDOM_TESTS),$(SUBCORE_TESTS)) $(SUBCORE_REVIEW_TESTS)
 COV_ARGS_deep_random_cov1 := +verilator+seed+1 +TEST=deep_random +RETIRES=40000 +EVENTS=1 +CORE_RESET=1
 COV_ARGS_deep_random_cov2 := +verilator+seed+2 +TEST=deep_random +RETIRES=40000 +EVENTS=1 +CORE_RESET=0
 
@@ -85,7 +88,7 @@ coverage:
 coverage-build:
 	@echo "== coverage: Verilator build of the top-level testbench, log in $(COV_BUILD)/build.log"
 	@mkdir -p $(COV_BUILD)
-	@for test in $(filter-out $(RANDOM_TESTS),$(TOP_TESTS)); do \
+	@for test in $(filter-out $(RANDOM_TESTS) $(SUBCORE_RANDOM_TESTS),$(TOP_TESTS)); do \
 	  case " $(COV_TESTS) " in *" $$test "*) ;; *) echo "no coverage run for top-level test $$test"; exit 1;; esac; \
 	done
 	@rm -f $(COV_BUILD)/*.time; start=$$(date +%s); TIMEFORMAT="%U %S"; \

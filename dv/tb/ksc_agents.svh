@@ -21,6 +21,7 @@ class ksc_event;
   event_kind_e kind;
   longint      cycle;
   int          window;
+  int          subcore;
   int          lane;
   retire_t     retire;
   done_t       done;
@@ -31,7 +32,7 @@ class ksc_clock;
   static longint cycle;
 endclass
 
-// Instruction-cache model
+// Instruction-cache model, one tagged port per sub-core with shared knobs
 class ksc_icache_model;
   ksc_vif_t      vif;
   ksc_code_image code;
@@ -41,8 +42,8 @@ class ksc_icache_model;
   int unsigned   rsp_stall_percent = 0;
   int unsigned   hold_cycles;
   int unsigned   requests;
+  int unsigned   requests_of[TbSubCores];
   int unsigned   errors_sent;
-  int unsigned   busy_tags[int];
   int unsigned   errors;
   longint        req_stalled;
   longint        rsp_stalled;
@@ -54,11 +55,12 @@ class ksc_icache_model;
     longint      due;
   } pending_t;
 
-  pending_t pending[$];
-  bit       presenting;
-  int       presented;
-  bit       keep_over_reset;
-  bit       idle_seen;
+  pending_t    pending[TbSubCores][$];
+  int unsigned busy_tags[TbSubCores][int];
+  bit          presenting[TbSubCores];
+  int          presented[TbSubCores];
+  bit          keep_over_reset;
+  bit          idle_seen[TbSubCores];
 
   function new(ksc_vif_t vif, ksc_code_image code);
     this.vif = vif;
@@ -70,87 +72,101 @@ class ksc_icache_model;
     $error("%s", text);
   endfunction
 
+  function int unsigned pending_count();
+    int unsigned count = 0;
+    foreach (pending[s]) count += pending[s].size();
+    return count;
+  endfunction
+
   function void clear();
-    pending.delete();
-    busy_tags.delete();
-    presenting = 0;
+    foreach (pending[s]) begin
+      pending[s].delete();
+      busy_tags[s].delete();
+      presenting[s] = 0;
+    end
   endfunction
 
   task run();
-    vif.icache_req_ready <= 0;
-    vif.icache_rsp_valid <= 0;
+    vif.icache_req_ready <= '0;
+    vif.icache_rsp_valid <= '0;
     vif.icache_rsp <= '0;
-    vif.icache_idle <= 1;
+    vif.icache_idle <= '1;
     forever begin
       @(posedge vif.clk);
       // Reset with the core, or keep answering so stale responses meet the core after reset
       if (!vif.rst_n && !keep_over_reset) begin
         clear();
-        vif.icache_req_ready <= 0;
-        vif.icache_rsp_valid <= 0;
-        vif.icache_idle <= 1;
+        vif.icache_req_ready <= '0;
+        vif.icache_rsp_valid <= '0;
+        vif.icache_idle <= '1;
         continue;
       end
-
-      // Check no request comes before the core has seen the cache idle since reset
-      if (!vif.rst_n) idle_seen = 0;
-      else if (vif.icache_idle) idle_seen = 1;
-      if (vif.rst_n && vif.icache_req_valid && !idle_seen)
-        fail("icache request before icache_idle_i was high after reset");
-
-      // Count stalls, and check the core takes every response from the second cycle out of reset,
-      // which is the fifth edge after rst_ni rises
       if (!vif.rst_n) out_of_reset = 0;
       else out_of_reset++;
-      if (vif.rst_n && vif.icache_req_valid && !vif.icache_req_ready) req_stalled++;
-      if (vif.rst_n && vif.icache_rsp_valid && !vif.icache_rsp_ready) begin
-        rsp_stalled++;
-        if (out_of_reset >= 5)
-          fail($sformatf("icache_rsp_ready_o low with a response offered at cycle %0d, %0d edges after rst_ni rose",
-                         ksc_clock::cycle, out_of_reset));
-      end
-
-      // Take a request
-      if (vif.rst_n && vif.icache_req_valid && vif.icache_req_ready) begin
-        icache_req_t req = vif.icache_req;
-        pending_t entry;
-        requests++;
-        if (req.addr[3:0] != 0) fail($sformatf("icache request address %08h is not 16-byte aligned", req.addr));
-        if (busy_tags.exists(req.tag)) fail($sformatf("icache tag %0d reused while busy", req.tag));
-        busy_tags[req.tag] = 1;
-        entry.rsp.tag = req.tag;
-        entry.rsp.err = code.is_bad(req.addr);
-        entry.rsp.data = entry.rsp.err ? {4{$urandom()}} : code.line(req.addr);
-        if (entry.rsp.err) errors_sent++;
-        entry.due = ksc_clock::cycle + $urandom_range(latency_min, latency_max);
-        pending.push_back(entry);
-      end
-
-      // Retire a taken response
-      if (presenting && vif.rst_n && vif.icache_rsp_ready) begin
-        busy_tags.delete(pending[presented].rsp.tag);
-        pending.delete(presented);
-        presenting = 0;
-      end
-
-      // Present a due response, in any order
-      if (!presenting) begin
-        int due[$];
-        foreach (pending[i]) if (pending[i].due <= ksc_clock::cycle) due.push_back(i);
-        if (due.size() > 0 && rsp_stall_percent > 0 && $urandom_range(0, 99) < rsp_stall_percent)
-          rsp_gaps++;
-        else if (due.size() > 0) begin
-          presented = due[$urandom_range(0, due.size() - 1)];
-          presenting = 1;
-        end
-      end
-      vif.icache_rsp_valid <= presenting;
-      vif.icache_rsp <= presenting ? pending[presented].rsp : '0;
       if (hold_cycles > 0) hold_cycles--;
-      vif.icache_req_ready <= hold_cycles == 0 && $urandom_range(0, 99) >= stall_percent;
-      vif.icache_idle <= pending.size() == 0;
+      for (int s = 0; s < TbSubCores; s++) serve(s);
     end
   endtask
+
+  // Serve one sub-core's port for this cycle
+  function void serve(int s);
+    // Check no request comes before the core has seen the cache idle since reset
+    if (!vif.rst_n) idle_seen[s] = 0;
+    else if (vif.icache_idle[s]) idle_seen[s] = 1;
+    if (vif.rst_n && vif.icache_req_valid[s] && !idle_seen[s])
+      fail($sformatf("icache request of sub-core %0d before icache_idle_i was high after reset", s));
+
+    // Count stalls, and check the core takes every response from the second cycle out of reset,
+    // which is the fifth edge after rst_ni rises
+    if (vif.rst_n && vif.icache_req_valid[s] && !vif.icache_req_ready[s]) req_stalled++;
+    if (vif.rst_n && vif.icache_rsp_valid[s] && !vif.icache_rsp_ready[s]) begin
+      rsp_stalled++;
+      if (out_of_reset >= 5)
+        fail($sformatf("icache_rsp_ready_o[%0d] low with a response offered at cycle %0d, %0d edges after rst_ni rose",
+                       s, ksc_clock::cycle, out_of_reset));
+    end
+
+    // Take a request
+    if (vif.rst_n && vif.icache_req_valid[s] && vif.icache_req_ready[s]) begin
+      icache_req_t req = vif.icache_req[s];
+      pending_t entry;
+      requests++;
+      requests_of[s]++;
+      if (req.addr[3:0] != 0)
+        fail($sformatf("icache request address %08h of sub-core %0d is not 16-byte aligned", req.addr, s));
+      if (busy_tags[s].exists(req.tag)) fail($sformatf("icache tag %0d of sub-core %0d reused while busy", req.tag, s));
+      busy_tags[s][req.tag] = 1;
+      entry.rsp.tag = req.tag;
+      entry.rsp.err = code.is_bad(req.addr);
+      entry.rsp.data = entry.rsp.err ? {4{$urandom()}} : code.line(req.addr);
+      if (entry.rsp.err) errors_sent++;
+      entry.due = ksc_clock::cycle + $urandom_range(latency_min, latency_max);
+      pending[s].push_back(entry);
+    end
+
+    // Retire a taken response
+    if (presenting[s] && vif.rst_n && vif.icache_rsp_ready[s]) begin
+      busy_tags[s].delete(pending[s][presented[s]].rsp.tag);
+      pending[s].delete(presented[s]);
+      presenting[s] = 0;
+    end
+
+    // Present a due response, in any order
+    if (!presenting[s]) begin
+      int due[$];
+      foreach (pending[s][i]) if (pending[s][i].due <= ksc_clock::cycle) due.push_back(i);
+      if (due.size() > 0 && rsp_stall_percent > 0 && $urandom_range(0, 99) < rsp_stall_percent)
+        rsp_gaps++;
+      else if (due.size() > 0) begin
+        presented[s] = due[$urandom_range(0, due.size() - 1)];
+        presenting[s] = 1;
+      end
+    end
+    vif.icache_rsp_valid[s] <= presenting[s];
+    vif.icache_rsp[s] <= presenting[s] ? pending[s][presented[s]].rsp : '0;
+    vif.icache_req_ready[s] <= hold_cycles == 0 && $urandom_range(0, 99) >= stall_percent;
+    vif.icache_idle[s] <= pending[s].size() == 0;
+  endfunction
 endclass
 
 // Global and shared memory model
@@ -526,6 +542,7 @@ class ksc_core_monitor;
   longint              longest_done_stall;
   longint              done_stall_run;
   longint              retires;
+  longint              retires_of[TbSubCores];
   longint              lane_retires[NumRetire];
   longint              completions;
   int unsigned         errors;
@@ -554,23 +571,27 @@ class ksc_core_monitor;
       window = since_release < 4 ? -1 : int'((since_release - 4) / 1024);
 
       // Pass on retires ahead of completions of the same cycle
-      for (int l = 0; l < NumRetire; l++)
-        if (vif.retire[l].valid === 1'b1) begin
-          item = new();
-          item.kind = EVENT_RETIRE;
-          item.cycle = ksc_clock::cycle;
-          item.window = window;
-          item.lane = l;
-          item.retire = vif.retire[l];
-          events.put(item);
-          retires++;
-          lane_retires[l]++;
-        end
+      for (int s = 0; s < TbSubCores; s++)
+        for (int l = 0; l < NumRetire; l++)
+          if (vif.retire[s][l].valid === 1'b1) begin
+            item = new();
+            item.kind = EVENT_RETIRE;
+            item.cycle = ksc_clock::cycle;
+            item.window = window;
+            item.subcore = s;
+            item.lane = l;
+            item.retire = vif.retire[s][l];
+            events.put(item);
+            retires++;
+            retires_of[s]++;
+            lane_retires[l]++;
+          end
       if (vif.done_valid === 1'b1 && vif.done_ready === 1'b1) begin
         item = new();
         item.kind = EVENT_DONE;
         item.cycle = ksc_clock::cycle;
         item.done = vif.done;
+        item.subcore = vif.done.subcore;
         events.put(item);
         completions++;
       end

@@ -1,10 +1,14 @@
 // Signals of the core under test
 
+`include "ksc_tb_config.svh"
+
 interface ksc_core_if
   import ksc_pkg::*;
 (
   input logic clk
 );
+
+  localparam int unsigned SubCores = `KSC_SUBCORES;
 
   logic                            rst_n;
   int unsigned                     assert_failures;
@@ -19,14 +23,14 @@ interface ksc_core_if
   done_t                           done;
   logic                            done_ready;
 
-  // Instruction cache
-  logic                            icache_req_valid;
-  icache_req_t                     icache_req;
-  logic                            icache_req_ready;
-  logic                            icache_rsp_valid;
-  icache_rsp_t                     icache_rsp;
-  logic                            icache_rsp_ready;
-  logic                            icache_idle;
+  // Instruction cache, one port per sub-core
+  logic         [SubCores-1:0]     icache_req_valid;
+  icache_req_t  [SubCores-1:0]     icache_req;
+  logic         [SubCores-1:0]     icache_req_ready;
+  logic         [SubCores-1:0]     icache_rsp_valid;
+  icache_rsp_t  [SubCores-1:0]     icache_rsp;
+  logic         [SubCores-1:0]     icache_rsp_ready;
+  logic         [SubCores-1:0]     icache_idle;
 
   // Memory
   logic                            mem_req_valid;
@@ -52,7 +56,7 @@ interface ksc_core_if
   // Faults and trace
   part_status_t [NumParts-1:0]     fault_status;
   logic         [NumParts-1:0]     irq;
-  retire_t      [NumRetire-1:0]    retire;
+  retire_t      [SubCores-1:0][NumRetire-1:0] retire;
 
   // Totals that the random tests publish for their cover points
   int unsigned                     stat_quota[NumParts];
@@ -76,12 +80,21 @@ interface ksc_core_if
       $error("done_valid_o dropped or done_o changed before done_ready_i");
     end
 
-  icache_req_held: assert property (@(posedge clk) disable iff (!rst_n)
-    icache_req_valid && !icache_req_ready |=> icache_req_valid && $stable(icache_req))
-    else begin
-      assert_failures++;
-      $error("icache request dropped or changed before it was taken");
-    end
+  for (genvar s = 0; s < SubCores; s++) begin : g_icache
+    icache_req_held: assert property (@(posedge clk) disable iff (!rst_n)
+      icache_req_valid[s] && !icache_req_ready[s] |=> icache_req_valid[s] && $stable(icache_req[s]))
+      else begin
+        assert_failures++;
+        $error("icache request of sub-core %0d dropped or changed before it was taken", s);
+      end
+
+    retire_known: assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({retire[s][0].valid, retire[s][1].valid, retire[s][2].valid, retire[s][3].valid}))
+      else begin
+        assert_failures++;
+        $error("a retire valid of sub-core %0d is unknown", s);
+      end
+  end
 
   mem_req_held: assert property (@(posedge clk) disable iff (!rst_n)
     mem_req_valid && !mem_req_ready |=> mem_req_valid && $stable(mem_req))
@@ -99,16 +112,9 @@ interface ksc_core_if
       $error("a control output is unknown");
     end
 
-  retire_known: assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown({retire[0].valid, retire[1].valid, retire[2].valid, retire[3].valid}))
-    else begin
-      assert_failures++;
-      $error("a retire valid is unknown");
-    end
-
   // Refuse transfers while in reset
   idle_in_reset: assert property (@(posedge clk)
-    !rst_n |-> launch_ready == '0 && !done_valid && !icache_req_valid && !mem_req_valid)
+    !rst_n |-> launch_ready == '0 && !done_valid && icache_req_valid == '0 && !mem_req_valid)
     else begin
       assert_failures++;
       $error("a port offers a transfer during reset at %0t: launch_ready %b done %b icache %b mem %b", $time,
@@ -119,7 +125,7 @@ interface ksc_core_if
   // Check the asynchronous reset acts before the next clock edge
   always @(negedge rst_n) begin
     #1;
-    if (!rst_n && (launch_ready !== '0 || done_valid !== 1'b0 || icache_req_valid !== 1'b0 ||
+    if (!rst_n && (launch_ready !== '0 || done_valid !== 1'b0 || icache_req_valid !== '0 ||
                    mem_req_valid !== 1'b0)) begin
       assert_failures++;
       $error("outputs not idle 1 ns after rst_ni fell at %0t: launch_ready %b done %b icache %b mem %b",

@@ -7,6 +7,8 @@ localparam bit [11:0] RegScrubInterval = 12'h008;
 localparam bit [11:0] RegSlotOwner0 = 12'h00C;
 localparam bit [11:0] RegSlotOwner1 = 12'h010;
 localparam bit [11:0] RegWindow = 12'h020;
+localparam bit [11:0] RegSlotOwner2 = 12'h024;
+localparam bit [11:0] RegSlotOwner3 = 12'h028;
 localparam bit [11:0] PartBase = 12'h100;
 localparam bit [11:0] PartStride = 12'h040;
 localparam bit [11:0] PartCtrl = 12'h00;
@@ -37,6 +39,7 @@ class ksc_env;
   ksc_core_monitor   monitor;
   ksc_scoreboard     sb;
   ksc_window_checker window;
+  int                subcores = TbSubCores;
   longint            watchdog_cycles = 200_000;
   bit [15:0]         next_launch_id = 1;
 
@@ -99,7 +102,7 @@ class ksc_env;
                vif.fault_status[p].fault.name(), vif.irq[p], vif.launch_ready[p]);
     $display("[env] launch_valid %b (partition %0d, launch %0d), done_valid %b done_ready %b, %0d memory and %0d fetch requests pending, idle %b %b",
              vif.launch_valid, vif.launch.part, vif.launch.launch_id, vif.done_valid, vif.done_ready,
-             memory.pending.size(), icache.pending.size(), vif.mem_idle, vif.icache_idle);
+             memory.pending.size(), icache.pending_count(), vif.mem_idle, vif.icache_idle);
   endfunction
 
   task score();
@@ -145,16 +148,22 @@ class ksc_env;
     sb.region_blocks[part] = limit - base;
   endtask
 
-  task set_slot_owners(bit [1:0] owner[NumSlots]);
+  // Give the slot owners of one sub-core
+  task set_subcore_slot_owners(int subcore, bit [1:0] owner[NumSlots]);
     word_t low = '0;
     word_t high = '0;
     for (int s = 0; s < 16; s++) begin
       low[2*s +: 2] = owner[s];
       high[2*s +: 2] = owner[s+16];
     end
-    apb.write(RegSlotOwner0, low);
-    apb.write(RegSlotOwner1, high);
-    sb.slot_owner = owner;
+    apb.write(subcore == 0 ? RegSlotOwner0 : RegSlotOwner2, low);
+    apb.write(subcore == 0 ? RegSlotOwner1 : RegSlotOwner3, high);
+    sb.slot_owner[subcore] = owner;
+  endtask
+
+  // Give every sub-core the same slot owners
+  task set_slot_owners(bit [1:0] owner[NumSlots]);
+    for (int c = 0; c < TbSubCores; c++) set_subcore_slot_owners(c, owner);
   endtask
 
   // Queue a launch of a kernel
@@ -189,7 +198,7 @@ class ksc_env;
 
   task wait_ports_idle(int limit = 2000);
     int waited = 0;
-    while (!(vif.mem_idle && vif.icache_idle && !vif.mem_req_valid && !vif.icache_req_valid)) begin
+    while (!(vif.mem_idle && vif.icache_idle == '1 && !vif.mem_req_valid && vif.icache_req_valid == '0)) begin
       @(posedge vif.clk);
       if (++waited > limit) begin
         sb.fail($sformatf("ports not idle %0d cycles after the last completion", limit));
@@ -212,6 +221,18 @@ class ksc_env;
              memory.loads, memory.stores, memory.errors_sent, memory.max_outstanding);
     $display("[env] icache model: %0d requests, %0d errors; APB errors %0d",
              icache.requests, icache.errors_sent, apb.errors);
+    for (int c = 0; c < TbSubCores; c++)
+      $display("[env] sub-core %0d: %0d retires, %0d fetch requests", c, monitor.retires_of[c],
+               icache.requests_of[c]);
+    if (sb.dist_rejects > 0) $display("[env] %0d launches rejected by the distributor", sb.dist_rejects);
+    for (int p = 0; p < NumParts; p++) begin
+      int placed[TbSubCores] = '{default: 0};
+      string text = "";
+      foreach (sb.records[id])
+        if (sb.records[id].item.launch.part == p && sb.records[id].subcore >= 0) placed[sb.records[id].subcore]++;
+      foreach (placed[c]) text = {text, $sformatf(" %0d", placed[c])};
+      $display("[env] partition %0d: warps run per sub-core%s", p, text);
+    end
     $display("[env] retires by lane: INT %0d, FMA %0d, memory %0d, control %0d",
              sb.lane_count[RetireInt], sb.lane_count[RetireFma], sb.lane_count[RetireMem],
              sb.lane_count[RetireCtrl]);

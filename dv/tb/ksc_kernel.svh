@@ -52,6 +52,8 @@ class ksc_launch_item;
   launch_t    launch;
   ksc_kernel  kernel;
   bit         expect_reject;
+  bit         expect_dist_reject;
+  int         cta_group = -1;
   bit         accepted;
   longint     accept_cycle;
   int         group = -1;

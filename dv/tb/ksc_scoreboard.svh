@@ -7,6 +7,8 @@ class ksc_warp_record;
   int             buffered_lane[int];
   int             buffered_window[int];
   int             last_window = -1;
+  int             subcore = -1;
+  int             slot = -1;
   int unsigned    next_seq;
   int unsigned    retired;
   bit             done;
@@ -19,7 +21,15 @@ class ksc_scoreboard;
   ksc_memory      model_mem;
   ksc_warp_record records[int];
   int unsigned    region_blocks[NumParts];
-  bit [1:0]       slot_owner[NumSlots];
+  bit [1:0]       slot_owner[TbSubCores][NumSlots];
+
+  // Warps still to come of each partition's CTAs in progress in the distributor, in launch order, and
+  // the CTA instance that each launch belongs to
+  int             cta_left[NumParts][int];
+  int             cta_group_of[NumParts][int];
+  int             cta_groups;
+  int             group_subcore[int];
+  int unsigned    dist_rejects;
   int unsigned    errors;
   int unsigned    max_errors = 30;
   int unsigned    completed;
@@ -51,7 +61,8 @@ class ksc_scoreboard;
     this.code = code;
     this.model_mem = model_mem;
     for (int p = 0; p < NumParts; p++) region_blocks[p] = 16;
-    for (int s = 0; s < NumSlots; s++) slot_owner[s] = s / 8;
+    for (int c = 0; c < TbSubCores; c++)
+      for (int s = 0; s < NumSlots; s++) slot_owner[c][s] = s / 8;
   endfunction
 
   function void fail(string text);
@@ -74,30 +85,87 @@ class ksc_scoreboard;
            launch.cta_warps == 0 || blocks > region_blocks[launch.part];
   endfunction
 
+  function int unsigned owned_slots(int part, int subcore);
+    int unsigned count = 0;
+    for (int s = 0; s < NumSlots; s++) if (slot_owner[subcore][s] == part) count++;
+    return count;
+  endfunction
+
+  // Give whether the distributor completes a launch REJECTED: a first warp of a CTA that no sub-core
+  // can hold whole. Later warps of a CTA in progress follow it, whatever their count.
+  function bit predicts_dist_reject(ksc_launch_item item);
+    int part = item.launch.part;
+    int cta = item.launch.cta;
+    int unsigned most = 0;
+    if (cta_left[part].exists(cta) && cta_left[part][cta] > 0) begin
+      cta_left[part][cta]--;
+      item.cta_group = cta_group_of[part][cta];
+      return 0;
+    end
+    for (int c = 0; c < TbSubCores; c++) if (owned_slots(part, c) > most) most = owned_slots(part, c);
+    if (TbSubCores > 1 && item.launch.cta_warps > most) return 1;
+    cta_left[part][cta] = item.launch.cta_warps > 0 ? int'(item.launch.cta_warps) - 1 : 0;
+    cta_group_of[part][cta] = cta_groups;
+    item.cta_group = cta_groups++;
+    return 0;
+  endfunction
+
+  // Forget a CTA whose launches a test took back before the core accepted them
+  function void cta_withdraw(int part, int cta);
+    cta_left[part].delete(cta);
+    cta_group_of[part].delete(cta);
+  endfunction
+
+  // Forget a partition's CTAs in progress, as a kill or halt does in the distributor
+  function void cta_end(int part);
+    cta_left[part].delete();
+    cta_group_of[part].delete();
+  endfunction
+
   function void expect_launch(ksc_launch_item item);
     ksc_warp_record rec = new();
     int id = item.launch.launch_id;
     if (records.exists(id)) fail($sformatf("test reused launch ID %0d", id));
-    item.expect_reject = predicts_reject(item.launch);
+    item.expect_dist_reject = predicts_dist_reject(item);
+    item.expect_reject = item.expect_dist_reject || predicts_reject(item.launch);
     rec.item = item;
     records[id] = rec;
     expected++;
   endfunction
 
+  // Check that the warps of one CTA run in one sub-core
+  function void note_cta_subcore(ksc_warp_record rec);
+    int group = rec.item.cta_group;
+    if (group < 0 || rec.subcore < 0) return;
+    if (!group_subcore.exists(group)) group_subcore[group] = rec.subcore;
+    else if (group_subcore[group] != rec.subcore)
+      fail($sformatf("launch %0d of CTA %0d of partition %0d runs in sub-core %0d, an earlier warp of its CTA in sub-core %0d",
+                     rec.item.launch.launch_id, rec.item.launch.cta, rec.item.launch.part, rec.subcore,
+                     group_subcore[group]));
+  endfunction
+
+  // Sub-core in which a launch ran, or -1 while it is not known
+  function int subcore_of(int id);
+    if (!records.exists(id)) return -1;
+    return records[id].subcore;
+  endfunction
+
   // Drop every warp that a reset abandoned
   virtual function void abandon_all();
     records.delete();
+    foreach (cta_left[p]) cta_left[p].delete();
+    foreach (cta_group_of[p]) cta_group_of[p].delete();
     resident = 0;
     expected = 0;
     completed = 0;
   endfunction
 
   virtual function void handle(ksc_event ev);
-    if (ev.kind == EVENT_RETIRE) check_retire(ev.retire, ev.lane, ev.cycle);
+    if (ev.kind == EVENT_RETIRE) check_retire(ev.retire, ev.lane, ev.cycle, ev.subcore);
     else check_done(ev.done, ev.cycle);
   endfunction
 
-  function void check_retire(retire_t r, int lane, longint cycle);
+  function void check_retire(retire_t r, int lane, longint cycle, int subcore);
     ksc_warp_record rec;
     int id = r.launch_id;
     if (!records.exists(id)) begin
@@ -128,17 +196,23 @@ class ksc_scoreboard;
       word_t arg = l.arg;
       rec.model = new(code, model_mem, part, slot, launch_id, pc, mask, reg_count, cta, arg);
       rec.first_retire_cycle = cycle;
+      if (rec.subcore < 0) begin
+        rec.subcore = subcore;
+        rec.slot = slot;
+      end
       resident++;
       if (resident > max_resident) max_resident = resident;
-      if (verbose) $display("[scoreboard] cycle %0d: launch %0d first retire in slot %0d, %0d resident",
-                            cycle, id, r.slot, resident);
-      if (slot_owner[r.slot] != l.part)
-        fail($sformatf("launch %0d of partition %0d runs in slot %0d owned by partition %0d", id,
-                       l.part, r.slot, slot_owner[r.slot]));
+      if (verbose) $display("[scoreboard] cycle %0d: launch %0d first retire in sub-core %0d slot %0d, %0d resident",
+                            cycle, id, subcore, r.slot, resident);
+      if (slot_owner[subcore][r.slot] != l.part)
+        fail($sformatf("launch %0d of partition %0d runs in sub-core %0d slot %0d owned by partition %0d", id,
+                       l.part, subcore, r.slot, slot_owner[subcore][r.slot]));
+      note_cta_subcore(rec);
     end
-    if (r.part != rec.item.launch.part || r.slot != rec.model.slot) begin
-      fail($sformatf("launch %0d seq %0d: retire shows part %0d slot %0d, expected %0d/%0d", id,
-                     r.seq, r.part, r.slot, rec.item.launch.part, rec.model.slot));
+    if (r.part != rec.item.launch.part || r.slot != rec.model.slot || r.slot != rec.slot ||
+        subcore != rec.subcore) begin
+      fail($sformatf("launch %0d seq %0d: retire shows part %0d sub-core %0d slot %0d, expected %0d/%0d/%0d", id,
+                     r.seq, r.part, subcore, r.slot, rec.item.launch.part, rec.subcore, rec.model.slot));
     end
     if (expect_no_reclaim && r.reclaimed)
       fail($sformatf("launch %0d seq %0d: reclaimed set with slack reclaim off", id, r.seq));
@@ -251,16 +325,24 @@ class ksc_scoreboard;
     end
     rec.done = 1;
     completed++;
-    if (verbose) $display("[scoreboard] cycle %0d: launch %0d done %s slot %0d", cycle, id,
-                          d.status.name(), d.slot);
+    if (verbose) $display("[scoreboard] cycle %0d: launch %0d done %s sub-core %0d slot %0d", cycle, id,
+                          d.status.name(), d.subcore, d.slot);
     status_count[d.status]++;
     if (d.part != rec.item.launch.part)
       what = {what, $sformatf(" part %0d expected %0d;", d.part, rec.item.launch.part)};
+    if (int'(d.subcore) >= TbSubCores)
+      what = {what, $sformatf(" sub-core %0d of a core with %0d;", d.subcore, TbSubCores)};
 
-    // Check a rejected launch
+    // Check a rejected launch, with the fields that the distributor gives its own
     if (rec.item.expect_reject) begin
       if (d.status != DONE_REJECTED)
         what = {what, $sformatf(" status %s expected DONE_REJECTED;", d.status.name())};
+      if (rec.item.expect_dist_reject) begin
+        dist_rejects++;
+        if (d.subcore != 0 || d.slot != 0 || d.cause != TRAP_NONE || d.pc != 0)
+          what = {what, $sformatf(" distributor rejection with sub-core %0d slot %0d cause %s pc %08h, expected 0/0/TRAP_NONE/0;",
+                                  d.subcore, d.slot, d.cause.name(), d.pc)};
+      end
       if (what != "") fail($sformatf("launch %0d completion:%s (%s)", id, what,
                                      rec.item.describe()));
       return;
@@ -273,9 +355,13 @@ class ksc_scoreboard;
       what = {what, $sformatf(" %0d retires wait behind missing seq %0d;", rec.buffered.size(),
                               rec.next_seq)};
     if (m == null) begin
+      rec.subcore = d.subcore;
+      rec.slot = d.slot;
       what = {what, $sformatf(" status %s with no instruction retired;", d.status.name())};
     end else begin
-      if (d.slot != m.slot) what = {what, $sformatf(" slot %0d expected %0d;", d.slot, m.slot)};
+      if (d.slot != m.slot || d.subcore != rec.subcore)
+        what = {what, $sformatf(" sub-core %0d slot %0d expected %0d/%0d;", d.subcore, d.slot, rec.subcore,
+                                m.slot)};
       if (m.trapped) begin
         if (d.status != DONE_TRAP)
           what = {what, $sformatf(" status %s expected DONE_TRAP;", d.status.name())};

@@ -1,5 +1,7 @@
 // Top-level testbench
 
+`include "ksc_tb_config.svh"
+
 module ksc_tb;
 
   import ksc_pkg::*;
@@ -12,7 +14,9 @@ module ksc_tb;
 
   ksc_core_if bus (.clk(clk));
 
-  ksc_core dut (
+  ksc_core #(
+    .SubCores(TbSubCores)
+  ) dut (
     .clk_i             (clk),
     .rst_ni            (bus.rst_n),
     .launch_valid_i    (bus.launch_valid),
@@ -60,7 +64,7 @@ module ksc_tb;
     void'($value$plusargs("TEST=%s", name));
     seed = $urandom();
     void'($value$plusargs("SEED=%d", seed));
-    $display("[tb] test %s, stimulus seed %0d", name, seed);
+    $display("[tb] test %s, stimulus seed %0d, %0d sub-cores", name, seed, TbSubCores);
     env = new(bus, seed);
     case (name)
       "smoke": begin
@@ -98,6 +102,8 @@ module ksc_tb;
         if (test == null) test = release_test(name, env);
         if (test == null) test = random_test(name, env);
         if (test == null) test = isa_test(name, env);
+        if (test == null) test = subcore_test(name, env);
+        if (test == null) test = subcore_review_test(name, env);
         if (test == null) $fatal(1, "unknown test %s", name);
       end
     endcase

@@ -1,10 +1,15 @@
 // Testbench classes
 
+`include "ksc_tb_config.svh"
+
 package ksc_tb_pkg;
 
   import ksc_pkg::*;
   import ksc_isa_pkg::*;
   import ksc_model_pkg::*;
+
+  // Sub-cores of the core under test
+  localparam int TbSubCores = `KSC_SUBCORES;
 
   `include "ksc_asm.svh"
   `include "ksc_kernel.svh"
@@ -23,5 +28,7 @@ package ksc_tb_pkg;
   `include "ksc_meet_tests.svh"
   `include "ksc_release_tests.svh"
   `include "ksc_isa_tests.svh"
+  `include "ksc_subcore_tests.svh"
+  `include "ksc_subcore_review_tests.svh"
 
 endpackage

@@ -50,6 +50,7 @@ typedef struct {
 
 class ksc_warp_trace;
   int         part;
+  int         subcore;
   longint     launched;
   ksc_issue_t issues[int];
 endclass
@@ -64,7 +65,7 @@ class ksc_trace_epoch;
   bit                completed[int];
   ksc_apb_access_t   accesses[$];
   int                windows;
-  ksc_window_count_t counts[NumParts][$];
+  ksc_window_count_t counts[TbSubCores][NumParts][$];
   ksc_window_cfg_t   cfg[NumParts][$];
 
   // First window per partition whose count a reset may have cut short, or -1
@@ -154,8 +155,9 @@ class ksc_window_checker;
         now.launch_part[int'(vif.launch.launch_id)] = vif.launch.part;
       end
       if (vif.done_valid === 1'b1 && vif.done_ready === 1'b1) now.completed[int'(vif.done.launch_id)] = 1;
-      for (int l = 0; l < NumRetire; l++)
-        if (vif.retire[l].valid === 1'b1) record_retire(l, vif.retire[l]);
+      for (int c = 0; c < TbSubCores; c++)
+        for (int l = 0; l < NumRetire; l++)
+          if (vif.retire[c][l].valid === 1'b1) record_retire(c, l, vif.retire[c][l]);
       if (vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1) begin
         ksc_apb_access_t access;
         access.at = edge_count;
@@ -176,7 +178,7 @@ class ksc_window_checker;
   endfunction
 
   // Place a retire in the window of its issue, from its tag and the window of the retire
-  function void record_retire(int lane, retire_t r);
+  function void record_retire(int subcore, int lane, retire_t r);
     ksc_warp_trace warp;
     ksc_issue_t    issue;
     int            id = int'(r.launch_id);
@@ -184,10 +186,14 @@ class ksc_window_checker;
     if (!now.warps.exists(id)) begin
       warp = new();
       warp.part = r.part;
+      warp.subcore = subcore;
       warp.launched = now.launches.exists(id) ? now.launches[id] : now.origin;
       now.warps[id] = warp;
     end
     warp = now.warps[id];
+    if (warp.subcore != subcore)
+      fail($sformatf("launch %0d seq %0d retires in sub-core %0d, its earlier retires in sub-core %0d", id, r.seq,
+                     subcore, warp.subcore));
     issue.seq = r.seq;
     issue.lane = lane;
     issue.retired = edge_count;
@@ -226,8 +232,9 @@ class ksc_window_checker;
 
   function void grow(ksc_trace_epoch epoch, int windows);
     ksc_window_count_t zero = '{default: 0};
-    for (int p = 0; p < NumParts; p++)
-      while (epoch.counts[p].size() < windows) epoch.counts[p].push_back(zero);
+    for (int c = 0; c < TbSubCores; c++)
+      for (int p = 0; p < NumParts; p++)
+        while (epoch.counts[c][p].size() < windows) epoch.counts[c][p].push_back(zero);
   endfunction
 
   // Count every issue in its window, and check each warp's windows follow its issue order
@@ -244,8 +251,8 @@ class ksc_window_checker;
       foreach (warp.issues[seq]) begin
         ksc_issue_t issue = warp.issues[seq];
         if (issue.window < 0) continue;
-        epoch.counts[warp.part][issue.window].issued++;
-        if (issue.reclaimed) epoch.counts[warp.part][issue.window].reclaimed++;
+        epoch.counts[warp.subcore][warp.part][issue.window].issued++;
+        if (issue.reclaimed) epoch.counts[warp.subcore][warp.part][issue.window].reclaimed++;
         checks++;
 
         // Take no window before the one of an earlier issue, and no issue within budget after a
@@ -264,7 +271,7 @@ class ksc_window_checker;
 
   // Replay the configuration writes to find what each window latched
   function void window_config(ksc_trace_epoch epoch);
-    int windows = epoch.counts[0].size();
+    int windows = epoch.counts[0][0].size();
     for (int p = 0; p < NumParts; p++) epoch.cfg[p].delete();
     for (int k = 0; k < windows; k++) begin
       longint boundary = epoch.origin + longint'(WindowCycles) * k;
@@ -332,37 +339,39 @@ class ksc_window_checker;
     return epoch.lost[part] < 0 || window < epoch.lost[part];
   endfunction
 
-  // Check the budget and reclaim rules on the exact count of every window
+  // Check the budget and reclaim rules on the exact count of every window, in each sub-core on its own
   function void check_budgets(ksc_trace_epoch epoch, int index);
-    for (int k = 0; k < epoch.counts[0].size(); k++) begin
-      int sum = 0;
-      for (int p = 0; p < NumParts; p++) sum += epoch.counts[p][k].issued;
-      checks++;
-      if (sum > WindowSlots)
-        fail($sformatf("epoch %0d window %0d: %0d issues in %0d slots", index, k, sum, WindowSlots));
-      for (int p = 0; p < NumParts; p++) begin
-        ksc_window_count_t c = epoch.counts[p][k];
-        ksc_window_cfg_t   cfg = epoch.cfg[p][k];
-        int plain = c.issued - c.reclaimed;
-        checks += 3;
+    for (int sc = 0; sc < TbSubCores; sc++)
+      for (int k = 0; k < epoch.counts[sc][0].size(); k++) begin
+        int sum = 0;
+        for (int p = 0; p < NumParts; p++) sum += epoch.counts[sc][p][k].issued;
+        checks++;
+        if (sum > WindowSlots)
+          fail($sformatf("epoch %0d sub-core %0d window %0d: %0d issues in %0d slots", index, sc, k, sum,
+                         WindowSlots));
+        for (int p = 0; p < NumParts; p++) begin
+          ksc_window_count_t c = epoch.counts[sc][p][k];
+          ksc_window_cfg_t   cfg = epoch.cfg[p][k];
+          int plain = c.issued - c.reclaimed;
+          checks += 3;
 
-        // Stay within the budget, apart from reclaimed issues
-        if (plain > cfg.budget_high)
-          fail($sformatf("epoch %0d window %0d: partition %0d made %0d issues within budget, budget %0d",
-                         index, k, p, plain, cfg.budget_high));
-        if (c.reclaimed > 0 && !cfg.slack_any)
-          fail($sformatf("epoch %0d window %0d: partition %0d made %0d reclaimed issues with slack reclaim off",
-                         index, k, p, c.reclaimed));
+          // Stay within the budget, apart from reclaimed issues
+          if (plain > cfg.budget_high)
+            fail($sformatf("epoch %0d sub-core %0d window %0d: partition %0d made %0d issues within budget, budget %0d",
+                           index, sc, k, p, plain, cfg.budget_high));
+          if (c.reclaimed > 0 && !cfg.slack_any)
+            fail($sformatf("epoch %0d sub-core %0d window %0d: partition %0d made %0d reclaimed issues with slack reclaim off",
+                           index, sc, k, p, c.reclaimed));
 
-        // Reclaim only once the budget is spent, where a reset dropped no issue of the window
-        if (c.reclaimed > 0 && plain < cfg.budget_low) begin
-          if (complete(epoch, p, k))
-            fail($sformatf("epoch %0d window %0d: partition %0d reclaimed %0d slots after %0d of its %0d",
-                           index, k, p, c.reclaimed, plain, cfg.budget_low));
-          else reset_skips++;
+          // Reclaim only once the budget is spent, where a reset dropped no issue of the window
+          if (c.reclaimed > 0 && plain < cfg.budget_low) begin
+            if (complete(epoch, p, k))
+              fail($sformatf("epoch %0d sub-core %0d window %0d: partition %0d reclaimed %0d slots after %0d of its %0d",
+                             index, sc, k, p, c.reclaimed, plain, cfg.budget_low));
+            else reset_skips++;
+          end
         end
       end
-    end
   endfunction
 
   // Compare every ISSUED and RECLAIMED read with the own count of the window it reports
@@ -387,21 +396,25 @@ class ksc_window_checker;
         continue;
       end
 
-      // Take the reported window, or the one before it in the first cycles of a window
-      for (int lag = 0; lag < 2; lag++) begin
-        ksc_window_count_t c = '{default: 0};
-        if (window - lag >= 0) c = epoch.counts[p][window - lag];
-        want[lag] = offset == PartIssued ? c.issued : c.reclaimed;
+      // Take the reported window, or the one before it in the first cycles of a window, in the field
+      // of each sub-core. A field of a sub-core that the core does not have must read 0.
+      for (int sc = 0; sc < MaxSubCores; sc++) begin
+        bit [10:0] field = a.data[16 * sc +: 11];
+        for (int lag = 0; lag < 2; lag++) begin
+          ksc_window_count_t c = '{default: 0};
+          if (sc < TbSubCores && window - lag >= 0) c = epoch.counts[sc][p][window - lag];
+          want[lag] = offset == PartIssued ? c.issued : c.reclaimed;
+        end
+        register_checks++;
+        if (field == want[0]) continue;
+        if (position < RegisterLag && field == want[1]) begin
+          register_late++;
+          continue;
+        end
+        fail($sformatf("epoch %0d: %s of partition %0d sub-core %0d read %0d at position %0d of window %0d, own count %0d (window before %0d)",
+                       index, offset == PartIssued ? "ISSUED" : "RECLAIMED", p, sc, field, position,
+                       window + 1, want[0], want[1]));
       end
-      register_checks++;
-      if (a.data[10:0] == want[0]) continue;
-      if (position < RegisterLag && a.data[10:0] == want[1]) begin
-        register_late++;
-        continue;
-      end
-      fail($sformatf("epoch %0d: %s of partition %0d read %0d at position %0d of window %0d, own count %0d (window before %0d)",
-                     index, offset == PartIssued ? "ISSUED" : "RECLAIMED", p, a.data[10:0], position,
-                     window + 1, want[0], want[1]));
     end
   endfunction
 
@@ -422,27 +435,40 @@ class ksc_window_checker;
     report();
   endfunction
 
-  function ksc_window_count_t count(int part, int window);
+  function ksc_window_count_t count(int part, int window, int subcore = 0);
     ksc_window_count_t zero = '{default: 0};
-    if (now == null || window < 0 || window >= now.counts[part].size()) return zero;
-    return now.counts[part][window];
+    if (now == null || window < 0 || subcore >= TbSubCores || window >= now.counts[subcore][part].size())
+      return zero;
+    return now.counts[subcore][part][window];
+  endfunction
+
+  // Give a partition's issues of one window in every sub-core together
+  function ksc_window_count_t count_sum(int part, int window);
+    ksc_window_count_t sum = '{default: 0};
+    for (int sc = 0; sc < TbSubCores; sc++) begin
+      ksc_window_count_t c = count(part, window, sc);
+      sum.issued += c.issued;
+      sum.reclaimed += c.reclaimed;
+    end
+    return sum;
   endfunction
 
   function void report();
     foreach (epochs[e]) begin
       ksc_trace_epoch epoch = epochs[e];
-      for (int p = 0; p < NumParts; p++) begin
-        int issues = 0;
-        int taken = 0;
-        for (int k = 0; k < epoch.counts[p].size(); k++) begin
-          issues += epoch.counts[p][k].issued;
-          taken += epoch.counts[p][k].reclaimed;
+      for (int sc = 0; sc < TbSubCores; sc++)
+        for (int p = 0; p < NumParts; p++) begin
+          int issues = 0;
+          int taken = 0;
+          for (int k = 0; k < epoch.counts[sc][p].size(); k++) begin
+            issues += epoch.counts[sc][p][k].issued;
+            taken += epoch.counts[sc][p][k].reclaimed;
+          end
+          if (issues > 0)
+            $display("[window] epoch %0d sub-core %0d partition %0d: %0d issues (%0d reclaimed) in %0d complete windows%s",
+                     e, sc, p, issues, taken, epoch.windows,
+                     epoch.lost[p] >= 0 ? $sformatf(", a reset may have dropped issues from window %0d", epoch.lost[p]) : "");
         end
-        if (issues > 0)
-          $display("[window] epoch %0d partition %0d: %0d issues (%0d reclaimed) in %0d complete windows%s",
-                   e, p, issues, taken, epoch.windows,
-                   epoch.lost[p] >= 0 ? $sformatf(", a reset may have dropped issues from window %0d", epoch.lost[p]) : "");
-      end
     end
     $display("[window] %0d retires placed by their window tag, longest lag %0d windows; %0d window checks, %0d register reads equal to the own count (%0d of them still showing the window before), %0d reads left out after a reset, %0d windows with a configuration write at the boundary, %0d reclaim checks left out before a reset, %0d errors",
              retires_placed, longest_lag, checks, register_checks, register_late, register_skips,
@@ -450,37 +476,39 @@ class ksc_window_checker;
   endfunction
 
   // Print one partition's counts, for the tests that measure it
-  function void show(int part, int first, int last);
-    for (int k = first; k <= last && k < now.counts[part].size(); k++) begin
-      ksc_window_count_t c = count(part, k);
+  function void show(int part, int first, int last, int subcore = 0);
+    for (int k = first; k <= last && k < now.counts[subcore][part].size(); k++) begin
+      ksc_window_count_t c = count(part, k, subcore);
       ksc_window_cfg_t   cfg = now.cfg[part][k];
-      $display("[window] partition %0d window %0d: %0d issues, %0d reclaimed, budget %0d, slack reclaim %0d",
-               part, k, c.issued, c.reclaimed, cfg.budget_high, cfg.slack_any);
+      $display("[window] sub-core %0d partition %0d window %0d: %0d issues, %0d reclaimed, budget %0d, slack reclaim %0d",
+               subcore, part, k, c.issued, c.reclaimed, cfg.budget_high, cfg.slack_any);
     end
   endfunction
 
   // Judge an isolation figure on the own count of the measured windows
   function bit isolation_figure(int part, int solo[$], int busy[$], string variant, ksc_scoreboard sb,
-                                bit enforce, int target = 250, real solo_share = 0.98);
+                                bit enforce, int target = 250, real solo_share = 0.98, int subcore = 0);
     int  worst = 1 << 30;
     real solo_mean = 0;
     real ratio;
     bit  met;
-    foreach (solo[i]) solo_mean += count(part, solo[i]).issued;
+    foreach (solo[i]) solo_mean += count(part, solo[i], subcore).issued;
     if (solo.size() > 0) solo_mean /= solo.size();
-    show(part, solo.size() > 0 ? solo[0] : busy[0], busy.size() > 0 ? busy[$] : solo[$]);
-    foreach (busy[i]) if (count(part, busy[i]).issued < worst) worst = count(part, busy[i]).issued;
+    show(part, solo.size() > 0 ? solo[0] : busy[0], busy.size() > 0 ? busy[$] : solo[$], subcore);
+    foreach (busy[i])
+      if (count(part, busy[i], subcore).issued < worst) worst = count(part, busy[i], subcore).issued;
     if (busy.size() == 0 || busy[$] >= now.windows) worst = 0;
     ratio = solo_mean > 0 ? worst / solo_mean : 0.0;
     met = worst >= target && (solo.size() == 0 || ratio >= solo_share);
     if (solo.size() > 0)
-      $display("ISOLATION min_window=%0d solo=%0.1f ratio=%0.3f result=%s variant=%s", worst, solo_mean,
-               ratio, met ? "MET" : "MISSED", variant);
+      $display("ISOLATION min_window=%0d solo=%0.1f ratio=%0.3f result=%s variant=%s subcore=%0d", worst,
+               solo_mean, ratio, met ? "MET" : "MISSED", variant, subcore);
     else
-      $display("ISOLATION min_window=%0d result=%s variant=%s", worst, met ? "MET" : "MISSED", variant);
+      $display("ISOLATION min_window=%0d result=%s variant=%s subcore=%0d", worst, met ? "MET" : "MISSED",
+               variant, subcore);
     if (enforce && !met)
-      sb.fail($sformatf("isolation target missed: worst window %0d, solo %0.1f, ratio %0.3f", worst,
-                        solo_mean, ratio));
+      sb.fail($sformatf("isolation target missed in sub-core %0d: worst window %0d, solo %0.1f, ratio %0.3f",
+                        subcore, worst, solo_mean, ratio));
     return met;
   endfunction
 endclass

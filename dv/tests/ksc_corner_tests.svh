@@ -408,7 +408,8 @@ class ksc_budget_rollover_test extends ksc_corner_test;
     return int'((cycle - window_start) / 1024);
   endfunction
 
-  // Read ISSUED for every window, 200 cycles into the next one
+  // Read ISSUED for every window, 200 cycles into the next one. The CTA runs in one sub-core, so the
+  // sum of both sub-cores' fields is that sub-core's count.
   task read_issued();
     word_t data;
     int limit;
@@ -417,12 +418,16 @@ class ksc_budget_rollover_test extends ksc_corner_test;
     while (monitoring) begin
       while (ksc_clock::cycle < window_start + 1024 * (w + 1) + 200) @(posedge env.vif.clk);
       env.apb.read(part_reg(0, PartIssued), data);
-      issued[w] = data[10:0];
+      issued[w] = data[10:0] + data[26:16];
 
       // The written budget applies from the window after the write, the reset value 256 before
       limit = w > window_of(budget_written) ? Budget : 256;
-      if (data[10:0] > limit)
-        env.sb.fail($sformatf("window %0d: ISSUED %0d above the budget %0d", w, data[10:0], limit));
+      if (data[10:0] > limit || data[26:16] > limit)
+        env.sb.fail($sformatf("window %0d: ISSUED %0d and %0d above the budget %0d", w, data[10:0],
+                              data[26:16], limit));
+      if (data[10:0] != 0 && data[26:16] != 0)
+        env.sb.fail($sformatf("window %0d: ISSUED %0d and %0d, issues in both sub-cores from one CTA", w,
+                              data[10:0], data[26:16]));
       w++;
     end
   endtask
@@ -431,9 +436,10 @@ class ksc_budget_rollover_test extends ksc_corner_test;
   task watch_retires();
     forever begin
       @(posedge env.vif.clk);
-      for (int l = 0; l < NumRetire; l++)
-        if (env.vif.retire[l].valid === 1'b1 && env.vif.retire[l].part == 0)
-          retire_cycles.push_back(ksc_clock::cycle);
+      for (int sc = 0; sc < TbSubCores; sc++)
+        for (int l = 0; l < NumRetire; l++)
+          if (env.vif.retire[sc][l].valid === 1'b1 && env.vif.retire[sc][l].part == 0)
+            retire_cycles.push_back(ksc_clock::cycle);
     end
   endtask
 
@@ -591,7 +597,7 @@ endclass
 // Kill of a partition holding memory tags and collector units while another partition runs
 class ksc_kill_holding_test extends ksc_corner_test;
   localparam int Rounds = 3;
-  localparam int KillWarps = 10;
+  localparam int KillWarps = 8 * TbSubCores + 2;
 
   function new(ksc_env env);
     super.new("kill_holding", env);
@@ -644,7 +650,7 @@ class ksc_kill_holding_test extends ksc_corner_test;
       ids.push_back(item.launch.launch_id);
     end
     while (accepted_by_part[1] < earlier + KillWarps) wait_cycles(2);
-    while (rsb.started_in(1) < 8 * (round + 1)) wait_cycles(2);
+    while (rsb.started_in(1) < 8 * TbSubCores * (round + 1)) wait_cycles(2);
 
     // Kill at the quota, on the first tags, or with responses returning
     case (round)
@@ -700,7 +706,7 @@ class ksc_kill_holding_test extends ksc_corner_test;
 
   virtual task stimulus();
     fork
-      keep_fed(0, SHAPE_ALU, 16, 400, 4);
+      keep_fed(0, SHAPE_ALU, 16, 400, per_core(4));
     join_none
     for (int round = 0; round < Rounds; round++) kill_round(round);
     stop_feed = 1;
@@ -884,8 +890,9 @@ class ksc_watchdog_starve_64_test extends ksc_corner_test;
   task watch_victim();
     forever begin
       @(posedge env.vif.clk);
-      for (int l = 0; l < NumRetire; l++)
-        if (env.vif.retire[l].valid === 1'b1 && env.vif.retire[l].part == Victim) victim_retires++;
+      for (int sc = 0; sc < TbSubCores; sc++)
+        for (int l = 0; l < NumRetire; l++)
+          if (env.vif.retire[sc][l].valid === 1'b1 && env.vif.retire[sc][l].part == Victim) victim_retires++;
       if (fired < 0 && env.vif.irq[Victim] === 1'b1) begin
         fired = ksc_clock::cycle;
         fired_position = env.window.current_position();
@@ -912,11 +919,11 @@ class ksc_watchdog_starve_64_test extends ksc_corner_test;
       automatic int part = p;
       if (p == Victim) continue;
       fork
-        keep_fed(part, SHAPE_ALU, 16, BodyLength, 8);
+        keep_fed(part, SHAPE_ALU, 16, BodyLength, per_core(8));
       join_none
     end
     wait_cycles(300);
-    launch_shape(Victim, SHAPE_ALU, 16, 200, 4);
+    launch_shape(Victim, SHAPE_ALU, 16, 200, per_core(4));
 
     // Wait for the victim's interrupt
     while (fired < 0 && waited < WaitWindows * 1024) begin

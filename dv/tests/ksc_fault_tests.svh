@@ -7,6 +7,7 @@ class ksc_fault_shot;
   int            part;
   fault_source_e source;
   int            slot;
+  int            subcore;
   bit            measured = 1;
   bit [11:0]     addr;
   word_t         value;
@@ -160,24 +161,25 @@ class ksc_fault_burst_test extends ksc_review_test;
     return k;
   endfunction
 
-  // Fill every slot of a partition with one CTA of looping warps, every second one popping
+  // Fill every slot of a partition with one CTA of looping warps per sub-core, every second one popping
   task launch_victims(int part, ref int ids[$]);
-    for (int n = 0; n < VictimsPerPart; n++) begin
-      bit pops = popping && n % 2 == 1;
-      ksc_launch_item item = env.make_launch(victim_kernel(part, pops), part, VictimRegs, '1, n);
-      item.launch.cta = 0;
-      item.launch.cta_warps = VictimsPerPart;
-      rsb.lossy[item.launch.launch_id] = 1;
-      rsb.launched_by_part[part]++;
-      env.launch(item);
-      ids.push_back(item.launch.launch_id);
-      if (pops) pops_in[item.launch.launch_id] = 1;
-    end
+    for (int c = 0; c < TbSubCores; c++)
+      for (int n = 0; n < VictimsPerPart; n++) begin
+        bit pops = popping && n % 2 == 1;
+        ksc_launch_item item = env.make_launch(victim_kernel(part, pops), part, VictimRegs, '1, n);
+        item.launch.cta = c;
+        item.launch.cta_warps = VictimsPerPart;
+        rsb.lossy[item.launch.launch_id] = 1;
+        rsb.launched_by_part[part]++;
+        env.launch(item);
+        ids.push_back(item.launch.launch_id);
+        if (pops) pops_in[item.launch.launch_id] = 1;
+      end
   endtask
 
   // Wait until every warp has passed its SSY and turned its loop, and give the lowest and highest slot
-  // of each partition and the slots of its popping warps
-  task wait_victims(int ids[$], ref int low_slot[NumParts], ref int high_slot[NumParts],
+  // of each partition in each sub-core and the INJECT_MASK targets of its popping warps
+  task wait_victims(int ids[$], ref int low_slot[TbSubCores][NumParts], ref int high_slot[TbSubCores][NumParts],
                     ref int slots[NumParts][$]);
     int inside_loop;
     longint start = ksc_clock::cycle;
@@ -196,30 +198,31 @@ class ksc_fault_burst_test extends ksc_review_test;
              ids.size(), ksc_clock::cycle - start);
     if (inside_loop < ids.size())
       env.sb.fail($sformatf("only %0d of %0d looping warps started", inside_loop, ids.size()));
-    foreach (low_slot[p]) begin
-      low_slot[p] = NumSlots;
-      high_slot[p] = -1;
-      slots[p].delete();
+    foreach (low_slot[c, p]) begin
+      low_slot[c][p] = NumSlots;
+      high_slot[c][p] = -1;
     end
+    foreach (slots[p]) slots[p].delete();
     foreach (ids[i])
       if (rsb.records[ids[i]].model != null &&
           rsb.records[ids[i]].retired >= rsb.records[ids[i]].item.kernel.words.size()) begin
         int part = rsb.records[ids[i]].item.launch.part;
         int slot = rsb.records[ids[i]].model.slot;
-        if (slot < low_slot[part]) low_slot[part] = slot;
-        if (slot > high_slot[part]) high_slot[part] = slot;
-        if (pops_in.exists(ids[i])) slots[part].push_back(slot);
+        int sc = rsb.records[ids[i]].subcore;
+        if (slot < low_slot[sc][part]) low_slot[sc][part] = slot;
+        if (slot > high_slot[sc][part]) high_slot[sc][part] = slot;
+        if (pops_in.exists(ids[i])) slots[part].push_back(inject_mask(slot, sc));
       end
   endtask
 
-  // Pick a row of the partition's region above the rows of its looping warps
-  function word_t rf_value(int part, int round);
+  // Pick a row of the partition's region above the rows of its looping warps, in a sub-core's register file
+  function word_t rf_value(int part, int round, int subcore);
     int base_row = 2 * 16 * part;
     int row = base_row + 2 * VictimsPerPart + (round * 5) % 16;
     int bit0 = $urandom_range(0, 38);
     int bit1;
     do bit1 = $urandom_range(0, 38); while (bit1 == bit0);
-    return inject_rf(round % NumBanks, row, $urandom_range(0, 31), bit0, bit1, 1, 1);
+    return inject_rf(round % NumBanks, row, $urandom_range(0, 31), bit0, bit1, 1, 1, subcore);
   endfunction
 
   // Write every injection back to back and note, per edge, what each partition shows
@@ -247,8 +250,9 @@ class ksc_fault_burst_test extends ksc_review_test;
         last_access = edge_count;
         next_shot++;
       end
-      if (env.vif.retire[RetireCtrl].valid === 1'b1 && env.vif.retire[RetireCtrl].cause == TRAP_FAULT)
-        exec_edges.push_back(edge_count);
+      for (int sc = 0; sc < TbSubCores; sc++)
+        if (env.vif.retire[sc][RetireCtrl].valid === 1'b1 && env.vif.retire[sc][RetireCtrl].cause == TRAP_FAULT)
+          exec_edges.push_back(edge_count);
       foreach (shots[i]) begin
         ksc_fault_shot s = shots[i];
         bit shows;
@@ -261,6 +265,9 @@ class ksc_fault_burst_test extends ksc_review_test;
         if (s.status_edge < 0 && env.vif.fault_status[s.part].fault !== FAULT_NONE) begin
           s.status_edge = edge_count;
           s.seen_class = env.vif.fault_status[s.part].fault;
+          if (env.vif.fault_status[s.part].fault_subcore !== s.subcore)
+            env.sb.fail($sformatf("partition %0d shows its %s fault from sub-core %0d, injected into %0d", s.part,
+                                  s.source_name(), env.vif.fault_status[s.part].fault_subcore, s.subcore));
         end
         if (s.irq_edge < 0 && env.vif.irq[s.part] === 1'b1) s.irq_edge = edge_count;
       end
@@ -302,8 +309,8 @@ class ksc_fault_burst_test extends ksc_review_test;
       bit met = cycles >= 0 && cycles <= FaultLimit;
       bit in_table = cycles >= 0 && cycles <= s.table_cycles();
       if (!s.measured) continue;
-      $display("FAULT_LATENCY test=%s round=%0d part=%0d source=%s slot=%0d order=%0d/%0d writes=%0d exec_faults=%0d exec_same_cycle=%0d status=%0d irq=%0d cycles=%0d table=%0d limit=%0d result=%s",
-               name, round, s.part, s.source_name(), s.slot, s.order + 1, parts, shots.size(),
+      $display("FAULT_LATENCY test=%s round=%0d part=%0d source=%s subcore=%0d slot=%0d order=%0d/%0d writes=%0d exec_faults=%0d exec_same_cycle=%0d status=%0d irq=%0d cycles=%0d table=%0d limit=%0d result=%s",
+               name, round, s.part, s.source_name(), s.subcore, s.slot, s.order + 1, parts, shots.size(),
                s.exec_faults, s.exec_same_cycle, s.to_status(), s.to_irq(), cycles, s.table_cycles(), FaultLimit,
                met && in_table ? "MET" : "MISSED");
       measured[s.part]++;
@@ -381,8 +388,8 @@ class ksc_fault_burst_test extends ksc_review_test;
     int order[$];
     fault_source_e order_kinds[$];
     ksc_fault_shot shots[$];
-    int low_slot[NumParts];
-    int high_slot[NumParts];
+    int low_slot[TbSubCores][NumParts];
+    int high_slot[TbSubCores][NumParts];
     int slots[NumParts][$];
     int ids[$];
     ksc_fault_shot writes[$];
@@ -395,26 +402,28 @@ class ksc_fault_burst_test extends ksc_review_test;
     if (noise_part >= 0) launch_victims(noise_part, ids);
     wait_victims(ids, low_slot, high_slot, slots);
 
-    // Aim at the lowest or the highest slot, alternating over partitions and rounds
+    // Aim at the lowest or the highest slot, alternating over partitions and rounds, and with two
+    // sub-cores at either sub-core, alternating every second round
     foreach (order[i]) begin
       ksc_fault_shot s = new();
       int part = order[i];
       s.part = part;
       s.source = order_kinds[i];
       s.order = i;
-      s.slot = (i + round) % 2 == 0 ? high_slot[part] : low_slot[part];
+      s.subcore = (i + round / 2) % TbSubCores;
+      s.slot = (i + round) % 2 == 0 ? high_slot[s.subcore][part] : low_slot[s.subcore][part];
       case (s.source)
         SOURCE_MASK: begin
           s.addr = RegInjectMask;
-          s.value = word_t'(s.slot);
+          s.value = inject_mask(s.slot, s.subcore);
         end
         SOURCE_STACK: begin
           s.addr = RegInjectMask;
-          s.value = word_t'(s.slot) | (word_t'(1) << 5);
+          s.value = inject_mask(s.slot, s.subcore, 1);
         end
         default: begin
           s.addr = RegInjectRf;
-          s.value = rf_value(part, round);
+          s.value = rf_value(part, round, s.subcore);
           s.slot = -1;
         end
       endcase
@@ -439,27 +448,29 @@ class ksc_fault_burst_test extends ksc_review_test;
       halt = new();
       halt.part = noise_part;
       halt.source = SOURCE_STACK;
-      halt.slot = low_slot[noise_part];
+      halt.slot = low_slot[0][noise_part];
       if (env.vif.fault_status[noise_part].halted !== 1'b1) begin
         $display("[test] %s: noise partition %0d still running, halting it through entry 0", name,
                  noise_part);
-        env.apb.write(RegInjectMask, word_t'(halt.slot) | (word_t'(1) << 5));
+        env.apb.write(RegInjectMask, inject_mask(halt.slot, 0, 1));
       end
       recover(halt, round);
     end
     rounds_done++;
   endtask
 
+  // Flip entry 1 of a popping warp, given as its INJECT_MASK slot and sub-core fields
   function ksc_fault_shot noise(int part, int avoid, int slots[$]);
     ksc_fault_shot s = new();
-    int slot;
-    do slot = slots[$urandom_range(0, slots.size() - 1)]; while (slot == avoid && slots.size() > 1);
+    int target;
+    do target = slots[$urandom_range(0, slots.size() - 1)]; while (target == avoid && slots.size() > 1);
     s.part = part;
     s.source = SOURCE_STACK;
     s.measured = 0;
-    s.slot = slot;
+    s.slot = target & 32'h1F;
+    s.subcore = target >> 10;
     s.addr = RegInjectMask;
-    s.value = word_t'(slot) | (word_t'(1) << 5) | (word_t'(1) << 6);
+    s.value = word_t'(target) | (word_t'(1) << 5) | (word_t'(1) << 6);
     return s;
   endfunction
 
@@ -467,11 +478,11 @@ class ksc_fault_burst_test extends ksc_review_test;
     string text = "";
     foreach (shots[i])
       if (shots[i].measured)
-        text = {text, $sformatf("%s%s to partition %0d (slot %0d)", i == 0 ? "" : ", ",
-                                shots[i].source_name(), shots[i].part, shots[i].slot)};
+        text = {text, $sformatf("%s%s to partition %0d (sub-core %0d slot %0d)", i == 0 ? "" : ", ",
+                                shots[i].source_name(), shots[i].part, shots[i].subcore, shots[i].slot)};
       else
-        text = {text, $sformatf("%sstack entry 1 to partition %0d (slot %0d)", i == 0 ? "" : ", ",
-                                shots[i].part, shots[i].slot)};
+        text = {text, $sformatf("%sstack entry 1 to partition %0d (sub-core %0d slot %0d)", i == 0 ? "" : ", ",
+                                shots[i].part, shots[i].subcore, shots[i].slot)};
     return text;
   endfunction
 
@@ -479,7 +490,7 @@ class ksc_fault_burst_test extends ksc_review_test;
     foreach (clean[i]) begin
       automatic int part = clean[i];
       fork
-        keep_fed(part, SHAPE_NOISE, 16, 60, 4);
+        keep_fed(part, SHAPE_NOISE, 16, 60, per_core(4));
       join_none
     end
     wait_cycles(500);

@@ -272,7 +272,9 @@ class ksc_sched_test extends ksc_corner_test;
     endcase
   endtask
 
-  // Keep a partition supplied with warps of each kind in the list until stop_feed is set
+  // Keep a partition supplied with warps of each kind in the list until stop_feed is set. Each kind is
+  // launched once per sub-core in a row, so the distributor, which places a warp on the sub-core with
+  // more free slots, gives every sub-core the same mix.
   task keep_resident(int part, sched_kernel_e kinds[$], int per_kind);
     int ids[int][$];
     ksc_launch_item item;
@@ -282,17 +284,19 @@ class ksc_sched_test extends ksc_corner_test;
       foreach (kinds[i]) begin
         for (int j = ids[i].size() - 1; j >= 0; j--)
           if (rsb.records.exists(ids[i][j]) && rsb.records[ids[i][j]].done) ids[i].delete(j);
-        if (ids[i].size() < per_kind) begin
-          launch_kind(part, kinds[i], item);
-          ids[i].push_back(item.launch.launch_id);
-          launched = 1;
-        end
+        repeat (TbSubCores)
+          if (ids[i].size() < per_kind) begin
+            launch_kind(part, kinds[i], item);
+            ids[i].push_back(item.launch.launch_id);
+            launched = 1;
+          end
       end
       if (!launched) wait_cycles(16);
     end
   endtask
 
-  // Read ISSUED of the given partitions, and RECLAIMED too, once in each of `windows` windows
+  // Read ISSUED of the given partitions, and RECLAIMED too, once in each of `windows` windows. The
+  // whole register is kept, sub-core 0 in [10:0] and sub-core 1 in [26:16].
   task measure(int windows, bit [NumParts-1:0] parts, bit reclaimed, string phase, output int seen[$]);
     word_t position;
     word_t data;
@@ -306,12 +310,14 @@ class ksc_sched_test extends ksc_corner_test;
       for (int p = 0; p < NumParts; p++) begin
         if (!parts[p]) continue;
         env.apb.read(part_reg(p, PartIssued), data);
-        issued_read[seen[w]][p] = data[10:0];
+        issued_read[seen[w]][p] = data;
         line = {line, $sformatf(" ISSUED[%0d] %0d", p, data[10:0])};
+        if (TbSubCores > 1) line = {line, $sformatf("/%0d", data[26:16])};
         if (reclaimed) begin
           env.apb.read(part_reg(p, PartReclaimed), data);
-          reclaimed_read[seen[w]][p] = data[10:0];
+          reclaimed_read[seen[w]][p] = data;
           line = {line, $sformatf(" RECLAIMED[%0d] %0d", p, data[10:0])};
+          if (TbSubCores > 1) line = {line, $sformatf("/%0d", data[26:16])};
         end
       end
       $display("%s", line);
@@ -355,7 +361,7 @@ class ksc_isolation_control_test extends ksc_sched_test;
 
   virtual task stimulus();
     fork
-      keep_resident(0, '{KERNEL_CONTROL}, 8);
+      keep_resident(0, '{KERNEL_CONTROL}, per_core(8));
     join_none
     wait_cycles(2048);
     measure(4, 4'b0001, 0, "solo", solo_seen);
@@ -363,9 +369,9 @@ class ksc_isolation_control_test extends ksc_sched_test;
     // Flood from partitions 1 to 3 and let the memory fill up
     for (int p = 1; p < NumParts; p++) env.enable(p);
     fork
-      keep_resident(1, '{KERNEL_FLOOD, KERNEL_NEST_SINGLE, KERNEL_PEEL16}, 3);
-      keep_resident(2, '{KERNEL_NEST_SINGLE, KERNEL_PEEL16, KERNEL_EXIT32, KERNEL_CONFLICT}, 2);
-      keep_resident(3, '{KERNEL_CONFLICT, KERNEL_EXIT32}, 4);
+      keep_resident(1, '{KERNEL_FLOOD, KERNEL_NEST_SINGLE, KERNEL_PEEL16}, per_core(3));
+      keep_resident(2, '{KERNEL_NEST_SINGLE, KERNEL_PEEL16, KERNEL_EXIT32, KERNEL_CONFLICT}, per_core(2));
+      keep_resident(3, '{KERNEL_CONFLICT, KERNEL_EXIT32}, per_core(4));
     join_none
     wait_cycles(2048);
     measure(8, 4'b0001, 0, "loaded", busy_seen);
@@ -377,7 +383,8 @@ class ksc_isolation_control_test extends ksc_sched_test;
 
   virtual task run();
     super.run();
-    void'(env.window.isolation_figure(0, solo_seen, busy_seen, variant, env.sb, enforce));
+    for (int sc = 0; sc < TbSubCores; sc++)
+      void'(env.window.isolation_figure(0, solo_seen, busy_seen, variant, env.sb, enforce, 250, 0.98, sc));
   endtask
 endclass
 
@@ -409,7 +416,7 @@ class ksc_isolation_mixed_test extends ksc_sched_test;
     for (int p = 0; p < NumParts; p++) begin
       automatic int part = p;
       fork
-        keep_resident(part, '{KERNEL_FLOOD, KERNEL_COMPUTE}, 4);
+        keep_resident(part, '{KERNEL_FLOOD, KERNEL_COMPUTE}, per_core(4));
       join_none
     end
     wait_cycles(3072);
@@ -419,7 +426,8 @@ class ksc_isolation_mixed_test extends ksc_sched_test;
 
   virtual task run();
     super.run();
-    void'(env.window.isolation_figure(0, none, busy_seen, "mixed", env.sb, 1, 250, 0.0));
+    for (int sc = 0; sc < TbSubCores; sc++)
+      void'(env.window.isolation_figure(0, none, busy_seen, "mixed", env.sb, 1, 250, 0.0, sc));
   endtask
 endclass
 
@@ -450,7 +458,7 @@ class ksc_reclaim_test extends ksc_sched_test;
     for (int p = 0; p < 3; p++) begin
       automatic int part = p;
       fork
-        keep_resident(part, '{KERNEL_COMPUTE}, part == 2 ? 4 : 8);
+        keep_resident(part, '{KERNEL_COMPUTE}, per_core(part == 2 ? 4 : 8));
       join_none
     end
     wait_cycles(2048);
@@ -463,47 +471,51 @@ class ksc_reclaim_test extends ksc_sched_test;
     stop_feed = 1;
   endtask
 
-  // Check one window of a partition on the exact count, which the window checker holds equal to the registers
-  function void judge(int part, int window, int budget, bit slack, bit full);
-    ksc_window_count_t c = env.window.count(part, window);
+  // Check one window of a partition in one sub-core on the exact count, which the window checker holds
+  // equal to the registers
+  function void judge(int part, int window, int budget, bit slack, bit full, int sc);
+    ksc_window_count_t c = env.window.count(part, window, sc);
     int plain = c.issued - c.reclaimed;
-    if (c.issued != issued_read[window][part] || c.reclaimed != reclaimed_read[window][part])
-      env.sb.fail($sformatf("window %0d: partition %0d counted %0d issues and %0d reclaimed, ISSUED %0d RECLAIMED %0d",
-                            window, part, c.issued, c.reclaimed, issued_read[window][part],
-                            reclaimed_read[window][part]));
+    int issued = issued_read[window][part][16 * sc +: 11];
+    int taken = reclaimed_read[window][part][16 * sc +: 11];
+    if (c.issued != issued || c.reclaimed != taken)
+      env.sb.fail($sformatf("window %0d: partition %0d sub-core %0d counted %0d issues and %0d reclaimed, ISSUED %0d RECLAIMED %0d",
+                            window, part, sc, c.issued, c.reclaimed, issued, taken));
     if (plain > budget)
-      env.sb.fail($sformatf("window %0d: partition %0d made %0d issues within budget, budget %0d", window,
-                            part, plain, budget));
+      env.sb.fail($sformatf("window %0d: partition %0d sub-core %0d made %0d issues within budget, budget %0d", window,
+                            part, sc, plain, budget));
     if (!slack && c.reclaimed > 0)
-      env.sb.fail($sformatf("window %0d: partition %0d reclaimed %0d slots with reclaim off", window, part,
-                            c.reclaimed));
+      env.sb.fail($sformatf("window %0d: partition %0d sub-core %0d reclaimed %0d slots with reclaim off", window,
+                            part, sc, c.reclaimed));
     if (slack && (c.reclaimed == 0 || plain != budget))
-      env.sb.fail($sformatf("window %0d: partition %0d reclaimed %0d slots after %0d of its %0d", window,
-                            part, c.reclaimed, plain, budget));
+      env.sb.fail($sformatf("window %0d: partition %0d sub-core %0d reclaimed %0d slots after %0d of its %0d", window,
+                            part, sc, c.reclaimed, plain, budget));
     if (full && c.issued != budget)
-      env.sb.fail($sformatf("window %0d: partition %0d issued %0d, budget %0d", window, part, c.issued,
-                            budget));
+      env.sb.fail($sformatf("window %0d: partition %0d sub-core %0d issued %0d, budget %0d", window, part, sc,
+                            c.issued, budget));
   endfunction
 
   virtual task run();
     string taken = "";
     super.run();
-    env.window.show(0, on_seen[0], off_seen[$]);
-    env.window.show(1, on_seen[0], off_seen[$]);
-    env.window.show(2, on_seen[0], off_seen[$]);
-    foreach (on_seen[i]) begin
-      judge(0, on_seen[i], Budget0, 1, 0);
-      judge(1, on_seen[i], Budget1, 0, 1);
-      judge(2, on_seen[i], Budget2, 0, 1);
-      taken = {taken, $sformatf("%s%0d", i == 0 ? "" : ",", reclaimed_read[on_seen[i]][0])};
+    for (int sc = 0; sc < TbSubCores; sc++) begin
+      taken = "";
+      for (int p = 0; p < 3; p++) env.window.show(p, on_seen[0], off_seen[$], sc);
+      foreach (on_seen[i]) begin
+        judge(0, on_seen[i], Budget0, 1, 0, sc);
+        judge(1, on_seen[i], Budget1, 0, 1, sc);
+        judge(2, on_seen[i], Budget2, 0, 1, sc);
+        taken = {taken, $sformatf("%s%0d", i == 0 ? "" : ",", reclaimed_read[on_seen[i]][0][16 * sc +: 11])};
+      end
+      foreach (off_seen[i]) begin
+        judge(0, off_seen[i], Budget0, 0, 1, sc);
+        judge(1, off_seen[i], Budget1, 0, 1, sc);
+        judge(2, off_seen[i], Budget2, 0, 1, sc);
+      end
+      $display("RECLAIM reclaimed=%s budget=%0d partition1=%0d/%0d partition2=%0d/%0d subcore=%0d", taken, Budget0,
+               issued_read[on_seen[0]][1][16 * sc +: 11], Budget1, issued_read[on_seen[0]][2][16 * sc +: 11],
+               Budget2, sc);
     end
-    foreach (off_seen[i]) begin
-      judge(0, off_seen[i], Budget0, 0, 1);
-      judge(1, off_seen[i], Budget1, 0, 1);
-      judge(2, off_seen[i], Budget2, 0, 1);
-    end
-    $display("RECLAIM reclaimed=%s budget=%0d partition1=%0d/%0d partition2=%0d/%0d", taken, Budget0,
-             issued_read[on_seen[0]][1], Budget1, issued_read[on_seen[0]][2], Budget2);
   endtask
 endclass
 
@@ -516,6 +528,7 @@ class ksc_watchdog_test extends ksc_sched_test;
   bit     hold;
   bit     held_tags[int];
   longint last_retire;
+  longint last_retire_in[TbSubCores];
   longint fired = -1;
   longint longest_gap;
   longint longest_gap_at;
@@ -559,17 +572,25 @@ class ksc_watchdog_test extends ksc_sched_test;
   task watch_victim();
     forever begin
       @(posedge env.vif.clk);
-      for (int l = 0; l < NumRetire; l++)
-        if (env.vif.retire[l].valid === 1'b1 && env.vif.retire[l].part == victim) begin
-          if (last_retire > 0 && ksc_clock::cycle - last_retire > longest_gap) begin
-            longest_gap = ksc_clock::cycle - last_retire;
-            longest_gap_at = ksc_clock::cycle;
+      for (int sc = 0; sc < TbSubCores; sc++)
+        for (int l = 0; l < NumRetire; l++)
+          if (env.vif.retire[sc][l].valid === 1'b1 && env.vif.retire[sc][l].part == victim) begin
+            if (last_retire > 0 && ksc_clock::cycle - last_retire > longest_gap) begin
+              longest_gap = ksc_clock::cycle - last_retire;
+              longest_gap_at = ksc_clock::cycle;
+            end
+            last_retire = ksc_clock::cycle;
+            last_retire_in[sc] = ksc_clock::cycle;
           end
-          last_retire = ksc_clock::cycle;
-        end
       if (fired < 0 && env.vif.irq[victim] === 1'b1) fired = ksc_clock::cycle;
     end
   endtask
+
+  function string last_retires_text();
+    string text = "";
+    foreach (last_retire_in[sc]) text = {text, $sformatf(" %0d", last_retire_in[sc])};
+    return text;
+  endfunction
 
   task check_flags(int part, word_t want, string when);
     word_t fault;
@@ -594,21 +615,21 @@ class ksc_watchdog_test extends ksc_sched_test;
         automatic int part = p;
         if (p == victim) continue;
         fork
-          keep_resident(part, '{KERNEL_SATURATE}, 8);
+          keep_resident(part, '{KERNEL_SATURATE}, per_core(8));
         join_none
       end
       wait_cycles(300);
-      for (int n = 0; n < 4; n++) launch_kind(victim, KERNEL_COMPUTE, item);
+      for (int n = 0; n < per_core(4); n++) launch_kind(victim, KERNEL_COMPUTE, item);
     end else begin
       hold = 1;
       for (int p = 0; p < NumParts; p++) begin
         automatic int part = p;
         if (p == victim) continue;
         fork
-          keep_resident(part, '{KERNEL_COMPUTE, KERNEL_WAIT_LOAD}, 3);
+          keep_resident(part, '{KERNEL_COMPUTE, KERNEL_WAIT_LOAD}, per_core(3));
         join_none
       end
-      for (int n = 0; n < 2; n++) launch_kind(victim, KERNEL_WAIT_LOAD, item);
+      for (int n = 0; n < per_core(2); n++) launch_kind(victim, KERNEL_WAIT_LOAD, item);
     end
 
     // Wait for the victim's interrupt
@@ -621,6 +642,15 @@ class ksc_watchdog_test extends ksc_sched_test;
     else if (kind == "progress")
       $display("[test] %s: irq_o[%0d] rose %0d cycles after the partition's last retire, limit %0d",
                name, victim, fired - last_retire, ProgressLimit);
+
+    // Each sub-core's scheduler counts from its own last retire of the partition, and the first to
+    // reach the limit sets the flag
+    if (kind == "progress" && TbSubCores > 1) begin
+      for (int sc = 0; sc < TbSubCores; sc++)
+        if (last_retire_in[sc] > 0 && last_retire_in[sc] < last_retire) last_retire = last_retire_in[sc];
+      $display("[test] %s: last retires of partition %0d by sub-core%s, irq_o %0d cycles after the earliest",
+               name, victim, last_retires_text(), fired - last_retire);
+    end
     else $display("[test] %s: irq_o[%0d] rose at cycle %0d", name, victim, fired);
     $display("[test] %s: longest gap between retires of partition %0d so far %0d cycles, ending in cycle %0d",
              name, victim, longest_gap, longest_gap_at);

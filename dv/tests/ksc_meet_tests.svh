@@ -378,6 +378,7 @@ class ksc_meet_done_order_test extends ksc_meet_test;
   longint      last_retire[int];
   longint      accepted_at[int];
   int          done_order[NumParts][$];
+  int          done_order_in[NumParts][TbSubCores][$];
   int unsigned cross_meets;
 
   function new(ksc_env env);
@@ -395,30 +396,35 @@ class ksc_meet_done_order_test extends ksc_meet_test;
     forever begin
       @(posedge env.vif.clk);
       if (env.vif.rst_n !== 1'b1) continue;
-      for (int l = 0; l < NumRetire; l++)
-        if (env.vif.retire[l].valid === 1'b1) last_retire[env.vif.retire[l].launch_id] = ksc_clock::cycle;
+      for (int sc = 0; sc < TbSubCores; sc++)
+        for (int l = 0; l < NumRetire; l++)
+          if (env.vif.retire[sc][l].valid === 1'b1) last_retire[env.vif.retire[sc][l].launch_id] = ksc_clock::cycle;
       if (env.vif.done_valid === 1'b1 && env.vif.done_ready === 1'b1) begin
         int id = env.vif.done.launch_id;
         done_order[env.vif.done.part].push_back(id);
+        if (env.vif.done.subcore < TbSubCores)
+          done_order_in[env.vif.done.part][env.vif.done.subcore].push_back(id);
         accepted_at[id] = ksc_clock::cycle;
       end
       if ($urandom_range(0, 99) == 0) env.monitor.hold_on_offer = $urandom_range(40, 200);
     end
   endtask
 
-  // Check each partition's completions against the cycle of each warp's last retire
+  // Check each partition's completions from each sub-core against the cycle of each warp's last
+  // retire. The order between the sub-cores is free.
   function void check_order();
     for (int p = 0; p < Parts; p++)
-      for (int i = 1; i < done_order[p].size(); i++) begin
-        int earlier = done_order[p][i - 1];
-        int later = done_order[p][i];
-        if (!last_retire.exists(earlier) || !last_retire.exists(later)) continue;
-        if (last_retire[later] < last_retire[earlier])
-          env.sb.fail($sformatf({"partition %0d: launch %0d (last retire at cycle %0d) completed after ",
-                                 "launch %0d (last retire at cycle %0d)"},
-                                p, later, last_retire[later], earlier, last_retire[earlier]));
-        if (last_retire[later] < accepted_at[earlier]) meets++;
-      end
+      for (int sc = 0; sc < TbSubCores; sc++)
+        for (int i = 1; i < done_order_in[p][sc].size(); i++) begin
+          int earlier = done_order_in[p][sc][i - 1];
+          int later = done_order_in[p][sc][i];
+          if (!last_retire.exists(earlier) || !last_retire.exists(later)) continue;
+          if (last_retire[later] < last_retire[earlier])
+            env.sb.fail($sformatf({"partition %0d sub-core %0d: launch %0d (last retire at cycle %0d) completed after ",
+                                   "launch %0d (last retire at cycle %0d)"},
+                                  p, sc, later, last_retire[later], earlier, last_retire[earlier]));
+          if (last_retire[later] < accepted_at[earlier]) meets++;
+        end
 
     // Count completions of the two partitions waiting at once, whose order is free
     for (int i = 0; i < done_order[0].size(); i++)
@@ -472,11 +478,13 @@ class ksc_meet_slot_relaunch_test extends ksc_meet_test;
     env.monitor.done_stall_percent = 40;
   endfunction
 
-  // Give partition 3 slot 31 alone
+  // Give partition 3 slot 31 of sub-core 0 alone
   virtual task configure();
     bit [1:0] owner[NumSlots];
     for (int s = 0; s < NumSlots; s++) owner[s] = s == 31 ? 2'd3 : s >= 16 ? 2'd2 : 2'(s / 8);
-    env.set_slot_owners(owner);
+    env.set_subcore_slot_owners(0, owner);
+    owner[31] = 2'd2;
+    for (int sc = 1; sc < TbSubCores; sc++) env.set_subcore_slot_owners(sc, owner);
     env.enable(Part);
   endtask
 
@@ -490,32 +498,35 @@ class ksc_meet_slot_relaunch_test extends ksc_meet_test;
       @(posedge env.vif.clk);
       if (env.vif.rst_n !== 1'b1) continue;
 
-      // Retire fetch tags as their responses are taken
-      if (env.vif.icache_rsp_valid === 1'b1 && env.vif.icache_rsp_ready === 1'b1)
-        fetch_kernel.delete(env.vif.icache_rsp.tag);
+      // Retire fetch tags as their responses are taken, keyed by port and tag
+      for (int sc = 0; sc < TbSubCores; sc++)
+        if (env.vif.icache_rsp_valid[sc] === 1'b1 && env.vif.icache_rsp_ready[sc] === 1'b1)
+          fetch_kernel.delete(NumFetchTags * sc + env.vif.icache_rsp[sc].tag);
 
-      // Check the first fetch of a warp finds no fetch of another warp outstanding
-      if (env.vif.icache_req_valid === 1'b1 && env.vif.icache_req_ready === 1'b1) begin
-        int k = kernel_index(env.vif.icache_req.addr);
-        if (!first_fetch.exists(k)) begin
-          first_fetch[k] = ksc_clock::cycle;
-          foreach (fetch_kernel[tag])
-            if (fetch_kernel[tag] != k)
-              env.sb.fail($sformatf("cycle %0d: first fetch of kernel %0d with fetch tag %0d of kernel %0d outstanding",
-                                    ksc_clock::cycle, k, tag, fetch_kernel[tag]));
+      // Check the first fetch of a warp finds no fetch of another warp outstanding on its port
+      for (int sc = 0; sc < TbSubCores; sc++)
+        if (env.vif.icache_req_valid[sc] === 1'b1 && env.vif.icache_req_ready[sc] === 1'b1) begin
+          int k = kernel_index(env.vif.icache_req[sc].addr);
+          if (!first_fetch.exists(k)) begin
+            first_fetch[k] = ksc_clock::cycle;
+            foreach (fetch_kernel[key])
+              if (key / NumFetchTags == sc && fetch_kernel[key] != k)
+                env.sb.fail($sformatf("cycle %0d: first fetch of kernel %0d with fetch tag %0d of sub-core %0d of kernel %0d outstanding",
+                                      ksc_clock::cycle, k, key % NumFetchTags, sc, fetch_kernel[key]));
+          end
+          fetch_kernel[NumFetchTags * sc + env.vif.icache_req[sc].tag] = k;
         end
-        fetch_kernel[env.vif.icache_req.tag] = k;
-      end
 
       // Note whether a fetch of the warp is outstanding at each retire, so the last one counts
-      for (int l = 0; l < NumRetire; l++)
-        if (env.vif.retire[l].valid === 1'b1) begin
-          int id = env.vif.retire[l].launch_id;
-          int k = kernel_of_launch.exists(id) ? kernel_of_launch[id] : -1;
-          if (!first_retire.exists(id)) first_retire[id] = ksc_clock::cycle;
-          fetching_at_last_retire[id] = 0;
-          foreach (fetch_kernel[tag]) if (fetch_kernel[tag] == k) fetching_at_last_retire[id] = 1;
-        end
+      for (int sc = 0; sc < TbSubCores; sc++)
+        for (int l = 0; l < NumRetire; l++)
+          if (env.vif.retire[sc][l].valid === 1'b1) begin
+            int id = env.vif.retire[sc][l].launch_id;
+            int k = kernel_of_launch.exists(id) ? kernel_of_launch[id] : -1;
+            if (!first_retire.exists(id)) first_retire[id] = ksc_clock::cycle;
+            fetching_at_last_retire[id] = 0;
+            foreach (fetch_kernel[key]) if (fetch_kernel[key] == k) fetching_at_last_retire[id] = 1;
+          end
       if (env.vif.launch_valid === 1'b1 && env.vif.launch_ready[env.vif.launch.part] === 1'b1)
         launch_accepted[env.vif.launch.launch_id] = ksc_clock::cycle;
 
@@ -524,7 +535,7 @@ class ksc_meet_slot_relaunch_test extends ksc_meet_test;
         int id = env.vif.done.launch_id;
         int k = kernel_of_launch.exists(id) ? kernel_of_launch[id] : -1;
         done_accepted[id] = ksc_clock::cycle;
-        foreach (fetch_kernel[tag]) if (fetch_kernel[tag] == k) begin
+        foreach (fetch_kernel[key]) if (fetch_kernel[key] == k) begin
           fetching_at_done++;
           break;
         end
@@ -795,10 +806,11 @@ class ksc_meet_kill_response_test extends ksc_meet_test;
       if (env.vif.mem_req_valid === 1'b1 && env.vif.mem_req_ready === 1'b1 &&
           env.vif.mem_req.part == Part)
         tag_line[env.vif.mem_req.tag] = env.vif.mem_req.line;
-      for (int l = 0; l < NumRetire; l++)
-        if (env.vif.retire[l].valid === 1'b1 && env.vif.retire[l].part == Part &&
-            env.vif.retire[l].seq == LoadSeq)
-          load_cause[env.vif.retire[l].launch_id] = env.vif.retire[l].cause;
+      for (int sc = 0; sc < TbSubCores; sc++)
+        for (int l = 0; l < NumRetire; l++)
+          if (env.vif.retire[sc][l].valid === 1'b1 && env.vif.retire[sc][l].part == Part &&
+              env.vif.retire[sc][l].seq == LoadSeq)
+            load_cause[env.vif.retire[sc][l].launch_id] = env.vif.retire[sc][l].cause;
     end
   endtask
 
@@ -945,6 +957,7 @@ class ksc_meet_scrub_write_test extends ksc_meet_test;
   localparam int unsigned Held = 1_000_000_000;
 
   int     slot = -1;
+  int     slot_subcore = -1;
   int     counted[Trials];
   longint period;
   longint last_scrub;
@@ -970,8 +983,12 @@ class ksc_meet_scrub_write_test extends ksc_meet_test;
   virtual task watch();
     forever begin
       @(posedge env.vif.clk);
-      for (int l = 0; l < NumRetire; l++)
-        if (slot < 0 && env.vif.rst_n === 1'b1 && env.vif.retire[l].valid === 1'b1) slot = env.vif.retire[l].slot;
+      for (int sc = 0; sc < TbSubCores; sc++)
+        for (int l = 0; l < NumRetire; l++)
+          if (slot < 0 && env.vif.rst_n === 1'b1 && env.vif.retire[sc][l].valid === 1'b1) begin
+            slot = env.vif.retire[sc][l].slot;
+            slot_subcore = sc;
+          end
     end
   endtask
 
@@ -1019,7 +1036,7 @@ class ksc_meet_scrub_write_test extends ksc_meet_test;
   task find_scrub(output longint at);
     int count;
     env.apb.write(part_reg(0, PartEccCorrected), '1);
-    write_inject(inject_rf(bank(), 1, Word, 7, 0, 0, 0));
+    write_inject(inject_rf(bank(), 1, Word, 7, 0, 0, 0, slot_subcore));
     do read_corrected(count); while (count == 0 && ksc_clock::cycle < last_scrub + 6000);
     at = ksc_clock::cycle;
     if (count == 0) env.sb.fail("the scrubber never counted the flipped bit");
@@ -1041,8 +1058,8 @@ class ksc_meet_scrub_write_test extends ksc_meet_test;
     last_scrub = first;
     find_scrub(second);
     period = second - first;
-    $display("[test] %s: slot %0d, R%0d in bank %0d row 1, scrub counted at cycles %0d and %0d, period %0d",
-             name, slot, Reg, bank(), first, second, period);
+    $display("[test] %s: sub-core %0d slot %0d, R%0d in bank %0d row 1, scrub counted at cycles %0d and %0d, period %0d",
+             name, slot_subcore, slot, Reg, bank(), first, second, period);
     if (period < 128 || period > 4096) begin
       env.sb.fail($sformatf("scrub period %0d cycles out of range", period));
       return;
@@ -1057,7 +1074,7 @@ class ksc_meet_scrub_write_test extends ksc_meet_test;
       wait_until(target - 100);
       env.apb.write(part_reg(0, PartEccCorrected), '1);
       wait_until(target - 60);
-      write_inject(inject_rf(bank(), 1, Word, 7, 0, 0, 0));
+      write_inject(inject_rf(bank(), 1, Word, 7, 0, 0, 0, slot_subcore));
       wait_until(target + offset - 1);
       @(negedge env.vif.clk);
       foreach (env.memory.pending[i]) env.memory.pending[i].due = 0;

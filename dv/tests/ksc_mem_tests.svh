@@ -121,12 +121,13 @@ class ksc_mem_path_test extends ksc_sched_test;
   task count_memory();
     forever begin
       @(posedge env.vif.clk);
-      for (int l = 0; l < NumRetire; l++) begin
-        retire_t r = env.vif.retire[l];
-        if (r.valid !== 1'b1) continue;
-        if (l == RetireMem && r.cause == TRAP_NONE) mem_retired[r.part]++;
-        if (r.cause == TRAP_KILLED && is_memory_op(r.pc)) killed_mem[r.part]++;
-      end
+      for (int sc = 0; sc < TbSubCores; sc++)
+        for (int l = 0; l < NumRetire; l++) begin
+          retire_t r = env.vif.retire[sc][l];
+          if (r.valid !== 1'b1) continue;
+          if (l == RetireMem && r.cause == TRAP_NONE) mem_retired[r.part]++;
+          if (r.cause == TRAP_KILLED && is_memory_op(r.pc)) killed_mem[r.part]++;
+        end
     end
   endtask
 
@@ -154,7 +155,7 @@ class ksc_mem_issue_rate_test extends ksc_mem_path_test;
   localparam int Quarter = Span / 4;
   localparam real TargetAll = 0.45;
   localparam real TargetAlone = 0.25;
-  localparam int Resident = 8;
+  localparam int Resident = 8 * TbSubCores;
   localparam int LaunchQueue = 2;
   real rate_all;
   real rate_alone;
@@ -248,8 +249,8 @@ class ksc_mem_credit_b2b_test extends ksc_mem_path_test;
 
   virtual task stimulus();
     fork
-      keep_mem(0, MEM_KERNEL_LOADS, 8);
-      keep_mem(1, MEM_KERNEL_MIXED, 2);
+      keep_mem(0, MEM_KERNEL_LOADS, per_core(8));
+      keep_mem(1, MEM_KERNEL_MIXED, per_core(2));
     join_none
     wait_cycles(500);
 
@@ -300,9 +301,9 @@ class ksc_kill_queued_test extends ksc_mem_path_test;
     bit             halt = round % 2 == 1;
 
     // Fill the victim's queue and collector units behind a closed request port, with as many warps as
-    // its region holds
-    for (int n = 0; n < 4; n++) launch_mem(Victim, MEM_KERNEL_LOSSY, item);
-    while (rsb.started_in(Victim) < started + 4) wait_cycles(4);
+    // its region holds in every sub-core
+    for (int n = 0; n < per_core(4); n++) launch_mem(Victim, MEM_KERNEL_LOSSY, item);
+    while (rsb.started_in(Victim) < started + per_core(4)) wait_cycles(4);
     env.memory.stall_percent = 100;
     wait_cycles(150 + 7 * round);
     $display("[test] %s: round %0d, %s partition %0d with its requests held, %0d memory requests pending",
@@ -326,9 +327,10 @@ class ksc_kill_queued_test extends ksc_mem_path_test;
     check_completions(Victim, ended, halt ? "halt" : "kill");
     $display("[test] %s: round %0d, %0d memory instructions of partition %0d retired KILLED", name, round,
              killed_mem[Victim] - killed_before, Victim);
-    if (killed_mem[Victim] - killed_before < MemCredits + 1)
+    // Each sub-core has its own queue places for the partition, and one instruction is sent
+    if (killed_mem[Victim] - killed_before < TbSubCores * MemCredits + 1)
       env.sb.fail($sformatf("round %0d: only %0d memory instructions retired KILLED, expected at least %0d queued or sent",
-                            round, killed_mem[Victim] - killed_before, MemCredits + 1));
+                            round, killed_mem[Victim] - killed_before, TbSubCores * MemCredits + 1));
   endtask
 
   // Run loads to completion on the partition after its enable
@@ -346,9 +348,9 @@ class ksc_kill_queued_test extends ksc_mem_path_test;
 
   virtual task stimulus();
     fork
-      keep_mem(0, MEM_KERNEL_MIXED, 3);
-      keep_resident(0, '{KERNEL_COMPUTE}, 2);
-      keep_mem(2, MEM_KERNEL_LOADS, 4);
+      keep_mem(0, MEM_KERNEL_MIXED, per_core(3));
+      keep_resident(0, '{KERNEL_COMPUTE}, per_core(2));
+      keep_mem(2, MEM_KERNEL_LOADS, per_core(4));
     join_none
     wait_cycles(300);
     for (int round = 0; round < Rounds; round++) begin
@@ -388,10 +390,13 @@ class ksc_isolation_reclaim_mem_test extends ksc_sched_test;
 
   virtual task stimulus();
     fork
-      keep_resident(0, '{KERNEL_CONTROL, KERNEL_COMPUTE}, 4);
-      keep_resident(1, '{KERNEL_FLOOD, KERNEL_CONFLICT}, 4);
-      keep_resident(2, '{KERNEL_FLOOD, KERNEL_CONFLICT}, 4);
-      keep_resident(3, '{KERNEL_STREAM, KERNEL_CONFLICT}, 4);
+      keep_resident(0, '{KERNEL_CONTROL, KERNEL_COMPUTE}, per_core(4));
+      keep_resident(1, '{KERNEL_FLOOD, KERNEL_CONFLICT}, per_core(4));
+      keep_resident(2, '{KERNEL_FLOOD, KERNEL_CONFLICT}, per_core(4));
+      keep_resident(3, '{KERNEL_CONFLICT}, per_core(4));
+
+      // Keep the streams at four in all, since they share one memory, its tags and the watchdog time
+      keep_resident(3, '{KERNEL_STREAM}, 4);
     join_none
     wait_cycles(3072);
     measure(8, 4'b1111, 1, "loaded", busy_seen);
@@ -400,8 +405,10 @@ class ksc_isolation_reclaim_mem_test extends ksc_sched_test;
 
   virtual task run();
     super.run();
-    for (int p = 1; p < NumParts; p++) env.window.show(p, busy_seen[0], busy_seen[$]);
-    void'(env.window.isolation_figure(0, none, busy_seen, "reclaim_mem", env.sb, 1, 250, 0.0));
+    for (int sc = 0; sc < TbSubCores; sc++) begin
+      for (int p = 1; p < NumParts; p++) env.window.show(p, busy_seen[0], busy_seen[$], sc);
+      void'(env.window.isolation_figure(0, none, busy_seen, "reclaim_mem", env.sb, 1, 250, 0.0, sc));
+    end
   endtask
 endclass
 
@@ -434,6 +441,14 @@ class ksc_isolation_bank_load_test extends ksc_mem_path_test;
     watch_part[0] = 1;
   endtask
 
+  function bit probe_retired();
+    for (int sc = 0; sc < TbSubCores; sc++)
+      if (env.vif.retire[sc][RetireMem].valid === 1'b1 && env.vif.retire[sc][RetireMem].part == 0 &&
+          probe_pc.exists(env.vif.retire[sc][RetireMem].pc))
+        return 1;
+    return 0;
+  endfunction
+
   // Time partition 0's probe loads from the request to the retire
   task time_probe();
     forever begin
@@ -441,8 +456,7 @@ class ksc_isolation_bank_load_test extends ksc_mem_path_test;
       if (env.vif.mem_req_valid === 1'b1 && env.vif.mem_req_ready === 1'b1 && env.vif.mem_req.part == 0 &&
           !env.vif.mem_req.write)
         request_at = ksc_clock::cycle;
-      if (env.vif.retire[RetireMem].valid === 1'b1 && env.vif.retire[RetireMem].part == 0 &&
-          probe_pc.exists(env.vif.retire[RetireMem].pc) && request_at >= 0) begin
+      if (probe_retired() && request_at >= 0) begin
         int latency = int'(ksc_clock::cycle - request_at);
         latency_sum[loaded] += latency;
         latency_count[loaded]++;
@@ -458,7 +472,7 @@ class ksc_isolation_bank_load_test extends ksc_mem_path_test;
     fork
       time_probe();
       keep_mem(0, MEM_KERNEL_PROBE, 1);
-      keep_resident(0, '{KERNEL_COMPUTE}, 6);
+      keep_resident(0, '{KERNEL_COMPUTE}, per_core(6));
     join_none
     wait_cycles(2048);
     measure(4, 4'b0001, 0, "solo", solo_seen);
@@ -466,9 +480,9 @@ class ksc_isolation_bank_load_test extends ksc_mem_path_test;
     loaded = 1;
     for (int p = 1; p < NumParts; p++) env.enable(p);
     fork
-      keep_fed(1, SHAPE_BANK0_INT, 16, 240, 6, SHAPE_BANK0_INT, 240, SHAPE_BANK0_INT, 0);
-      keep_fed(2, SHAPE_BANK0_LOAD, 16, 240, 6, SHAPE_BANK0_LOAD, 240, SHAPE_BANK0_LOAD, 0);
-      keep_fed(3, SHAPE_BANK0_INT, 16, 240, 6, SHAPE_BANK0_INT, 240, SHAPE_BANK0_INT, 0);
+      keep_fed(1, SHAPE_BANK0_INT, 16, 240, per_core(6), SHAPE_BANK0_INT, 240, SHAPE_BANK0_INT, 0);
+      keep_fed(2, SHAPE_BANK0_LOAD, 16, 240, per_core(6), SHAPE_BANK0_LOAD, 240, SHAPE_BANK0_LOAD, 0);
+      keep_fed(3, SHAPE_BANK0_INT, 16, 240, per_core(6), SHAPE_BANK0_INT, 240, SHAPE_BANK0_INT, 0);
     join_none
     wait_cycles(2048);
     measure(8, 4'b0001, 0, "loaded", busy_seen);
@@ -483,7 +497,8 @@ class ksc_isolation_bank_load_test extends ksc_mem_path_test;
 
   virtual task run();
     super.run();
-    void'(env.window.isolation_figure(0, solo_seen, busy_seen, "bank_load", env.sb, 1));
+    for (int sc = 0; sc < TbSubCores; sc++)
+      void'(env.window.isolation_figure(0, solo_seen, busy_seen, "bank_load", env.sb, 1, 250, 0.98, sc));
   endtask
 endclass
 

@@ -14,9 +14,9 @@ class ksc_random_scoreboard extends ksc_review_scoreboard;
   int unsigned killed_memory[NumParts];
   int unsigned busy_bank_loads;
 
-  // Last cycle and partition of an INT or FMA write to each bank, from the retire trace
-  longint      bank_written[NumBanks] = '{default: -10};
-  int          bank_writer[NumBanks];
+  // Last cycle and partition of an INT or FMA write to each bank of each sub-core, from the retire trace
+  longint      bank_written[TbSubCores][NumBanks] = '{default: '{default: -10}};
+  int          bank_writer[TbSubCores][NumBanks];
 
   function new(ksc_code_image code, ksc_memory model_mem);
     super.new(code, model_mem);
@@ -88,11 +88,12 @@ class ksc_random_scoreboard extends ksc_review_scoreboard;
     int      bank;
     if (ev.retire.cause != TRAP_NONE || !inst.writes_reg()) return;
     bank = (int'(inst.rd) + int'(ev.retire.slot)) % NumBanks;
-    if (ev.lane == RetireMem && ev.cycle - bank_written[bank] <= 1 && bank_writer[bank] != ev.retire.part)
+    if (ev.lane == RetireMem && ev.cycle - bank_written[ev.subcore][bank] <= 1 &&
+        bank_writer[ev.subcore][bank] != ev.retire.part)
       busy_bank_loads++;
     if (ev.lane inside {RetireInt, RetireFma}) begin
-      bank_written[bank] = ev.cycle;
-      bank_writer[bank] = ev.retire.part;
+      bank_written[ev.subcore][bank] = ev.cycle;
+      bank_writer[ev.subcore][bank] = ev.retire.part;
     end
   endfunction
 
@@ -474,6 +475,7 @@ class ksc_deep_random_test extends ksc_review_test;
     env.launcher.withdraw(part, keep_started, removed);
     foreach (removed[i]) begin
       int id = removed[i].launch.launch_id;
+      env.sb.cta_withdraw(part, removed[i].launch.cta);
       rsb.records.delete(id);
       xsb.maybe_reject.delete(id);
       rsb.lossy.delete(id);
@@ -590,6 +592,9 @@ class ksc_deep_random_test extends ksc_review_test;
     if (data[6:4] != cls)
       env.sb.fail($sformatf("partition %0d STATE.fault_class %0d, expected %s", part, data[6:4],
                             cls.name()));
+    if (data[7] != (addr == RegInjectRf ? value[28] : value[10]))
+      env.sb.fail($sformatf("partition %0d STATE.fault_subcore %0d, injected into sub-core %0d", part, data[7],
+                            addr == RegInjectRf ? value[28] : value[10]));
     wait_part_complete(part, "halt");
     xsb.close_window(part);
     env.apb.write(part_reg(part, PartFault), FaultClearAll);
@@ -607,15 +612,16 @@ class ksc_deep_random_test extends ksc_review_test;
     fault_allowed[part] = 0;
   endtask
 
-  // Pick a register-file word not injected before
-  function bit [13:0] fresh_word(int row_lo, int row_hi, output int bank, output int row,
-                                 output int word);
+  // Pick a register-file word not injected before, and with two sub-cores its register file
+  function int fresh_word(int row_lo, int row_hi, output int bank, output int row,
+                          output int word, output int subcore);
     int key;
     do begin
       bank = $urandom_range(0, NumBanks - 1);
       row = $urandom_range(row_lo, row_hi);
       word = $urandom_range(0, WarpSize - 1);
-      key = (bank * BankRows + row) * WarpSize + word;
+      subcore = TbSubCores > 1 ? $urandom_range(0, TbSubCores - 1) : 0;
+      key = ((subcore * NumBanks + bank) * BankRows + row) * WarpSize + word;
     end while (used_word.exists(key));
     used_word[key] = 1;
     return key;
@@ -625,12 +631,13 @@ class ksc_deep_random_test extends ksc_review_test;
     int bank;
     int row;
     int word;
+    int subcore;
     int bit0 = $urandom_range(0, EccW - 1);
     bit verify = $urandom_range(0, 1);
-    void'(fresh_word(0, BankRows - 1, bank, row, word));
-    $display("[test] %s: single-bit injection bank %0d row %0d word %0d bit %0d at cycle %0d", name,
-             bank, row, word, bit0, ksc_clock::cycle);
-    write_inject(inject_rf(bank, row, word, bit0, 0, 0, verify));
+    void'(fresh_word(0, BankRows - 1, bank, row, word, subcore));
+    $display("[test] %s: single-bit injection sub-core %0d bank %0d row %0d word %0d bit %0d at cycle %0d",
+             name, subcore, bank, row, word, bit0, ksc_clock::cycle);
+    write_inject(inject_rf(bank, row, word, bit0, 0, 0, verify, subcore));
     single_injections++;
   endtask
 
@@ -638,12 +645,13 @@ class ksc_deep_random_test extends ksc_review_test;
     int bank;
     int row;
     int word;
+    int subcore;
     int bit0 = $urandom_range(0, EccW - 1);
     int bit1;
     do bit1 = $urandom_range(0, EccW - 1); while (bit1 == bit0);
     void'(fresh_word(2 * region_base[part], 2 * (region_base[part] + region_size[part]) - 1, bank,
-                     row, word));
-    halting_injection(part, RegInjectRf, inject_rf(bank, row, word, bit0, bit1, 1, 1),
+                     row, word, subcore));
+    halting_injection(part, RegInjectRf, inject_rf(bank, row, word, bit0, bit1, 1, 1, subcore),
                       FAULT_ECC_DOUBLE);
     double_injections++;
   endtask
@@ -664,7 +672,7 @@ class ksc_deep_random_test extends ksc_review_test;
         age = real'(rec.retired) / real'(rec.item.kernel.words.size());
         if (pick < 0 || age < youngest) begin
           youngest = age;
-          pick = rec.model.slot;
+          pick = inject_mask(rec.model.slot, rec.subcore);
         end
       end
 
@@ -687,7 +695,7 @@ class ksc_deep_random_test extends ksc_review_test;
       withdraw(p, 0);
     end
     $display("[test] %s: core reset at cycle %0d with %0d memory and %0d fetch requests outstanding",
-             name, ksc_clock::cycle, env.memory.pending.size(), env.icache.pending.size());
+             name, ksc_clock::cycle, env.memory.pending.size(), env.icache.pending_count());
     #3 env.vif.rst_n = 0;
     wait_cycles(3);
     env.sb.abandon_all();

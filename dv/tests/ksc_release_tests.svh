@@ -6,6 +6,10 @@ class ksc_release_test extends ksc_review_test;
   localparam int InitCycles = 128;
   localparam int ClearRows = 32;
 
+  // End of the global registers, and STATUS with its init sweep done
+  localparam bit [11:0] GlobalEnd = TbSubCores > 1 ? 12'h02C : 12'h024;
+  localparam word_t StatusDone = TbSubCores > 1 ? 32'h3 : 32'h1;
+
   // Result of an APB access started while the core is in reset
   word_t       held_rdata;
   bit          held_slverr;
@@ -33,7 +37,7 @@ class ksc_release_test extends ksc_review_test;
     forever begin
       @(posedge env.vif.clk);
       if (env.vif.rst_n !== 1'b0) continue;
-      if (env.vif.pready !== 1'b0 || env.vif.mem_rsp_ready !== 1'b0 || env.vif.icache_rsp_ready !== 1'b0 ||
+      if (env.vif.pready !== 1'b0 || env.vif.mem_rsp_ready !== 1'b0 || env.vif.icache_rsp_ready !== '0 ||
           env.vif.launch_ready !== '0 || env.vif.done_valid !== 1'b0)
         env.sb.fail($sformatf("a port is open in reset at cycle %0d: pready %b mem_rsp_ready %b icache_rsp_ready %b launch_ready %b done_valid %b",
                               ksc_clock::cycle, env.vif.pready, env.vif.mem_rsp_ready,
@@ -53,11 +57,13 @@ class ksc_release_test extends ksc_review_test;
     mem_entry.due = ksc_clock::cycle;
     mem_entry.order = env.memory.accepted_order++;
     env.memory.pending.push_back(mem_entry);
-    fetch_entry.rsp = '0;
-    fetch_entry.rsp.tag = $urandom_range(0, 63);
-    fetch_entry.rsp.data = {$urandom(), $urandom(), $urandom(), $urandom()};
-    fetch_entry.due = ksc_clock::cycle;
-    env.icache.pending.push_back(fetch_entry);
+    for (int sc = 0; sc < TbSubCores; sc++) begin
+      fetch_entry.rsp = '0;
+      fetch_entry.rsp.tag = $urandom_range(0, 63);
+      fetch_entry.rsp.data = {$urandom(), $urandom(), $urandom(), $urandom()};
+      fetch_entry.due = ksc_clock::cycle;
+      env.icache.pending[sc].push_back(fetch_entry);
+    end
     $display("[test] %s: stale memory response on tag %0d and fetch response on tag %0d offered",
              name, mem_entry.rsp.tag, fetch_entry.rsp.tag);
   endfunction
@@ -78,7 +84,8 @@ class ksc_release_test extends ksc_review_test;
     rsb.lossy_seq.delete();
     env.model_mem.copy_from(env.mem);
     for (int p = 0; p < NumParts; p++) env.sb.region_blocks[p] = 16;
-    for (int s = 0; s < NumSlots; s++) env.sb.slot_owner[s] = s / 8;
+    for (int sc = 0; sc < TbSubCores; sc++)
+      for (int s = 0; s < NumSlots; s++) env.sb.slot_owner[sc][s] = s / 8;
   endfunction
 
   // Check every port from the rise of rst_ni, which the caller has just made: closed up to the units'
@@ -89,6 +96,7 @@ class ksc_release_test extends ksc_review_test;
     int apb_edge = -1;
     int mem_edge = -1;
     int fetch_edge = -1;
+    int fetch_edge_of[TbSubCores] = '{default: -1};
     int ready_edge = -1;
     launch_edge = -1;
     release_edge_count = 0;
@@ -98,8 +106,8 @@ class ksc_release_test extends ksc_review_test;
 
       // Check the cycles before the units' release
       if (edge_count <= ReleaseEdges &&
-          (env.vif.pready !== 1'b0 || env.vif.mem_rsp_ready !== 1'b0 || env.vif.icache_rsp_ready !== 1'b0 ||
-           env.vif.launch_ready !== '0 || env.vif.done_valid !== 1'b0 || env.vif.icache_req_valid !== 1'b0 ||
+          (env.vif.pready !== 1'b0 || env.vif.mem_rsp_ready !== 1'b0 || env.vif.icache_rsp_ready !== '0 ||
+           env.vif.launch_ready !== '0 || env.vif.done_valid !== 1'b0 || env.vif.icache_req_valid !== '0 ||
            env.vif.mem_req_valid !== 1'b0))
         env.sb.fail($sformatf("%s: a port is open at edge %0d after rst_ni rose: pready %b mem_rsp_ready %b icache_rsp_ready %b launch_ready %b done_valid %b",
                               what, edge_count, env.vif.pready, env.vif.mem_rsp_ready,
@@ -107,24 +115,27 @@ class ksc_release_test extends ksc_review_test;
 
       // Check the first and second cycles out of reset
       if (edge_count == ReleaseEdges + 1) begin
-        if (env.vif.pready !== 1'b1 || env.vif.mem_rsp_ready !== 1'b1 || env.vif.icache_rsp_ready !== 1'b0)
+        if (env.vif.pready !== 1'b1 || env.vif.mem_rsp_ready !== 1'b1 || env.vif.icache_rsp_ready !== '0)
           env.sb.fail($sformatf("%s: first cycle out of reset shows pready %b mem_rsp_ready %b icache_rsp_ready %b, expected 1 1 0",
                                 what, env.vif.pready, env.vif.mem_rsp_ready, env.vif.icache_rsp_ready));
         if (env.vif.mem_rsp_valid !== 1'b1)
           env.sb.fail($sformatf("%s: no memory response offered in the first cycle out of reset", what));
       end
       if (edge_count == ReleaseEdges + 2) begin
-        if (env.vif.icache_rsp_ready !== 1'b1)
+        if (env.vif.icache_rsp_ready !== '1)
           env.sb.fail($sformatf("%s: icache_rsp_ready_o %b in the second cycle out of reset", what,
                                 env.vif.icache_rsp_ready));
-        if (env.vif.icache_rsp_valid !== 1'b1)
-          env.sb.fail($sformatf("%s: no fetch response offered in the second cycle out of reset", what));
+        if (env.vif.icache_rsp_valid !== '1)
+          env.sb.fail($sformatf("%s: no fetch response offered on every port in the second cycle out of reset",
+                                what));
       end
 
       // Note the first transfer of every port
       if (apb_edge < 0 && env.vif.psel && env.vif.penable && env.vif.pready) apb_edge = edge_count;
       if (mem_edge < 0 && env.vif.mem_rsp_valid && env.vif.mem_rsp_ready) mem_edge = edge_count;
-      if (fetch_edge < 0 && env.vif.icache_rsp_valid && env.vif.icache_rsp_ready) fetch_edge = edge_count;
+      for (int sc = 0; sc < TbSubCores; sc++)
+        if (fetch_edge_of[sc] < 0 && env.vif.icache_rsp_valid[sc] && env.vif.icache_rsp_ready[sc])
+          fetch_edge_of[sc] = edge_count;
       if (ready_edge < 0 && env.vif.launch_ready[part]) ready_edge = edge_count;
       if (env.vif.launch_valid && env.vif.launch.part == part && env.vif.launch_ready[part])
         launch_edge = edge_count;
@@ -133,6 +144,9 @@ class ksc_release_test extends ksc_review_test;
                               what, env.vif.done.launch_id, edge_count));
     end
 
+    // Take the edge of the port that missed the second cycle, if any
+    fetch_edge = fetch_edge_of[0];
+    foreach (fetch_edge_of[sc]) if (fetch_edge_of[sc] != ReleaseEdges + 2) fetch_edge = fetch_edge_of[sc];
     $display("[test] %s: %s, first transfers after rst_ni rose: APB edge %0d, memory response edge %0d, fetch response edge %0d, launch_ready_o[%0d] edge %0d, launch edge %0d",
              name, what, apb_edge, mem_edge, fetch_edge, part, ready_edge, launch_edge);
     if (apb_held && apb_edge != ReleaseEdges + 1)
@@ -160,8 +174,8 @@ class ksc_release_test extends ksc_review_test;
       case (addr)
         RegId: return IdValue;
         RegScrubInterval: return 256;
-        RegSlotOwner0: return 32'h5555_0000;
-        RegSlotOwner1: return 32'hFFFF_AAAA;
+        RegSlotOwner0, RegSlotOwner2: return 32'h5555_0000;
+        RegSlotOwner1, RegSlotOwner3: return 32'hFFFF_AAAA;
         default: return 0;
       endcase
     case (offset)
@@ -176,7 +190,7 @@ class ksc_release_test extends ksc_review_test;
   // Give whether an address is in the register map
   function bit mapped(bit [11:0] addr);
     bit [11:0] word = {addr[11:2], 2'b00};
-    if (word < 12'h024) return 1;
+    if (word < GlobalEnd) return 1;
     if (word < PartBase || word >= PartBase + NumParts * PartStride) return 0;
     return (word - PartBase) % PartStride < 12'h38;
   endfunction
@@ -186,7 +200,7 @@ class ksc_release_test extends ksc_review_test;
     int errors_before = env.apb.errors;
     skip.push_back(RegWindow);
     skip.push_back(RegStatus);
-    for (bit [11:0] addr = 0; addr < 12'h024; addr += 4)
+    for (bit [11:0] addr = 0; addr < GlobalEnd; addr += 4)
       if (!(addr inside {skip})) env.apb.check(addr, reset_value(addr));
     for (int p = 0; p < NumParts; p++)
       for (bit [11:0] offset = 0; offset < 12'h38; offset += 4)
@@ -242,7 +256,7 @@ class ksc_release_reset_test extends ksc_release_test;
     env.icache.hold_cycles = 40;
     wait_cycles($urandom_range(8, 20));
     $display("[test] %s: reset at cycle %0d with %0d memory and %0d fetch responses outstanding, done_valid_o %b, requests presented %b %b",
-             name, ksc_clock::cycle, env.memory.pending.size(), env.icache.pending.size(),
+             name, ksc_clock::cycle, env.memory.pending.size(), env.icache.pending_count(),
              env.vif.done_valid, env.vif.mem_req_valid, env.vif.icache_req_valid);
     if (!env.vif.done_valid) env.sb.fail("no completion was offered when the reset came");
     if (env.memory.pending.size() == 0) env.sb.fail("no memory response was outstanding when the reset came");
@@ -297,7 +311,7 @@ class ksc_release_reset_test extends ksc_release_test;
     @(posedge env.vif.clk);
     #3 env.vif.rst_n = 0;
     #1 abandon_traffic();
-    if (env.vif.pready !== 1'b0 || env.vif.mem_rsp_ready !== 1'b0 || env.vif.icache_rsp_ready !== 1'b0)
+    if (env.vif.pready !== 1'b0 || env.vif.mem_rsp_ready !== 1'b0 || env.vif.icache_rsp_ready !== '0)
       env.sb.fail($sformatf("1 ns after rst_ni fell: pready %b mem_rsp_ready %b icache_rsp_ready %b",
                             env.vif.pready, env.vif.mem_rsp_ready, env.vif.icache_rsp_ready));
   endtask
@@ -354,7 +368,7 @@ class ksc_release_reset_test extends ksc_release_test;
     offer_stale_responses();
     @(posedge env.vif.clk);
     #3 env.vif.rst_n = 1;
-    after_release("reset of one edge", RegId, IdValue, 0, RegStatus, 0);
+    after_release("reset of one edge", RegId, IdValue, 0, RegStatus, StatusDone & ~32'h1);
     check_reset_values("after the reset of one edge", '{part_reg(0, PartState), part_reg(0, PartTags)});
     env.wait_init();
 
@@ -405,6 +419,8 @@ class ksc_release_kill_test extends ksc_release_test;
     refused_write(part_reg(Victim, PartCuMin), 1, {"CU_MIN in ", in_state});
     refused_write(part_reg(Victim, PartTagQuota), 8, {"TAG_QUOTA in ", in_state});
     refused_write(RegSlotOwner0, 32'h5554_0000, {"a slot owner change in ", in_state});
+    if (TbSubCores > 1)
+      refused_write(RegSlotOwner2, 32'h5554_0000, {"a slot owner change of sub-core 1 in ", in_state});
     expect_state(Victim, state, "after the refused writes");
   endtask
 
@@ -598,6 +614,7 @@ class ksc_release_apb_test extends ksc_release_test;
       case (addr)
         RegScrubInterval: return 32'h0000_FFFF;
         RegSlotOwner0, RegSlotOwner1: return 32'hFFFF_FFFF;
+        RegSlotOwner2, RegSlotOwner3: return TbSubCores > 1 ? 32'hFFFF_FFFF : 0;
         default: return 0;
       endcase
     case (offset)
@@ -681,7 +698,7 @@ class ksc_release_apb_test extends ksc_release_test;
         env.sb.fail($sformatf("register %03h changed from %08h to %08h in the sweep of unmapped addresses",
                               addr, old_values[addr], after[addr]));
     $display("[test] %s: %0d unmapped word addresses refused", name, unmapped_count);
-    if (unmapped_count != 1024 - 9 - NumParts * 14)
+    if (unmapped_count != 1024 - GlobalEnd / 4 - NumParts * 14)
       env.sb.fail($sformatf("%0d unmapped addresses counted", unmapped_count));
 
     // Check paddr[1:0] is ignored
@@ -731,6 +748,7 @@ class ksc_release_apb_test extends ksc_release_test;
     end
     refused_write(RegScrubInterval, 32'd9, 4'hF, 3'b110);
     refused_write(RegSlotOwner1, 32'hFFFF_AAAB, 4'hF, 3'b000);
+    if (TbSubCores > 1) refused_write(RegSlotOwner3, 32'hFFFF_AAAB, 4'hF, 3'b000);
     refused_write(RegUnowned, 32'h3, 4'hF, 3'b000);
     write_read(part_reg(3, PartCtrl), 32'h0000_0002, 4'hF, 3'b111);
     write_read(part_reg(3, PartCtrl), 32'h0000_0000, 4'hF, 3'b101);
@@ -781,6 +799,13 @@ class ksc_release_apb_test extends ksc_release_test;
     write_read(part_reg(Victim, PartRegion), 32'h0010_0000, 4'b0100);
     write_read(RegSlotOwner1, 32'hFFFF_AAAB, 4'b0001);
     write_read(RegSlotOwner1, 32'hFFFF_AAAA, 4'b0001);
+    if (TbSubCores > 1) begin
+      write_read(RegSlotOwner3, 32'hFFFF_AAAB, 4'b0001);
+      write_read(RegSlotOwner3, 32'hFFFF_AAAA, 4'b0001);
+      write_read(RegSlotOwner2, 32'hFFFF_0000, 4'b1000);
+      write_read(RegSlotOwner2, 32'h5555_0000);
+      env.apb.check(RegSlotOwner0, 32'h5555_0000);
+    end
     write_read(RegScrubInterval, 32'h0000_0000);
 
     // Check the sums at and just past their limits
@@ -814,8 +839,9 @@ class ksc_release_apb_test extends ksc_release_test;
     env.apb.write(part_reg(Victim, PartCmd), 32'hFFFF_FFF9);
     env.apb.check(part_reg(Victim, PartState), PART_RUNNING);
 
-    // Check a slot owner change is refused when the new owner runs
+    // Check a slot owner change is refused when the new owner runs, in either sub-core
     refused_write(RegSlotOwner1, 32'hFFFF_AAA8);
+    if (TbSubCores > 1) refused_write(RegSlotOwner3, 32'hFFFF_AAA8);
   endtask
 
   task flags_and_counters();
@@ -827,8 +853,15 @@ class ksc_release_apb_test extends ksc_release_test;
     while (!env.vif.launch_ready[Victim]) wait_cycles(1);
     check_quiet("before the injections");
 
-    // Check a mask injection into a slot never launched is reported nowhere
-    env.apb.write(RegInjectMask, 32'hFFFF_FC00 | 32'd20);
+    // Check a mask injection into a slot never launched is reported nowhere. With one sub-core a
+    // write that names sub-core 1 is refused.
+    if (TbSubCores == 1) begin
+      env.apb.write(RegInjectMask, 32'hFFFF_FC00 | 32'd20, 1);
+      env.apb.write(RegInjectMask, 32'hFFFF_F800 | 32'd20);
+    end else begin
+      env.apb.write(RegInjectMask, 32'hFFFF_FC00 | 32'd20);
+      env.apb.write(RegInjectMask, 32'hFFFF_F800 | 32'd21);
+    end
     wait_cycles(30);
     check_quiet("after a mask injection into slot 20");
 
@@ -854,8 +887,15 @@ class ksc_release_apb_test extends ksc_release_test;
     env.apb.check(RegUnowned, 0);
     for (int p = 0; p < NumParts; p++) env.apb.check(part_reg(p, PartFault), 0);
 
-    // Check UNOWNED[1] from a verified double-bit error in the region of a DISABLED partition
-    env.apb.write(RegInjectRf, 32'hF000_0000 | inject_rf(2, 100, 3, 4, 9, 1, 1));
+    // Check UNOWNED[1] from a verified double-bit error in the region of a DISABLED partition. With one
+    // sub-core a write that names sub-core 1 is refused first.
+    if (TbSubCores == 1) begin
+      env.apb.write(RegInjectRf, 32'hF000_0000 | inject_rf(2, 100, 3, 4, 9, 1, 1), 1);
+      env.apb.check(RegUnowned, 0);
+      env.apb.write(RegInjectRf, 32'hE000_0000 | inject_rf(2, 100, 3, 4, 9, 1, 1));
+    end else begin
+      env.apb.write(RegInjectRf, 32'hF000_0000 | inject_rf(2, 100, 3, 4, 9, 1, 1, 1));
+    end
     access = ksc_clock::cycle;
     wait_flag(RegUnowned, 32'h2, access, "UNOWNED[1]");
     env.apb.check(RegUnowned, 32'h2);
@@ -865,7 +905,7 @@ class ksc_release_apb_test extends ksc_release_test;
     env.apb.check(RegUnowned, 0);
     env.apb.check(part_reg(3, PartFault), 0);
     env.apb.check(part_reg(3, PartState), PART_DISABLED);
-    write_inject(inject_rf(2, 100, 3, 4, 9, 1, 0));
+    write_inject(inject_rf(2, 100, 3, 4, 9, 1, 0, TbSubCores - 1));
 
     // Check ECC_CORRECTED counts a verified single-bit error of the partition, and any write clears it
     write_inject(inject_rf(1, 6, 2, 7, 0, 0, 1));
@@ -887,9 +927,10 @@ class ksc_release_apb_test extends ksc_release_test;
     wait_flag(part_reg(Victim, PartFault), 32'h1, access, "FAULT.ecc_double");
     wait_state(Victim, PART_HALTED, 200, waited);
     env.apb.check(part_reg(Victim, PartFault), 32'h1);
-    env.apb.check(part_reg(Victim, PartState), 32'h0000_001D);
+    env.apb.check(part_reg(Victim, PartState), 32'h0000_001D | (word_t'(rf_subcore) << 7));
     if (env.vif.fault_status[Victim].state !== PART_HALTED || env.vif.fault_status[Victim].halted !== 1'b1 ||
-        env.vif.fault_status[Victim].fault !== FAULT_ECC_DOUBLE || env.vif.irq[Victim] !== 1'b0)
+        env.vif.fault_status[Victim].fault !== FAULT_ECC_DOUBLE || env.vif.irq[Victim] !== 1'b0 ||
+        env.vif.fault_status[Victim].fault_subcore !== rf_subcore)
       env.sb.fail($sformatf("fault_status_o[%0d] state %0d halted %b class %0d irq %b after the halt, irq_en clear",
                             Victim, env.vif.fault_status[Victim].state, env.vif.fault_status[Victim].halted,
                             env.vif.fault_status[Victim].fault, env.vif.irq[Victim]));
@@ -904,7 +945,7 @@ class ksc_release_apb_test extends ksc_release_test;
     env.apb.write(part_reg(Victim, PartFault), 32'h1, 0, 4'b0000);
     env.apb.write(part_reg(Victim, PartFault), 32'h1, 1, 4'hF, 3'b000);
     env.apb.check(part_reg(Victim, PartFault), 32'h1);
-    env.apb.check(part_reg(Victim, PartState), 32'h0000_001D);
+    env.apb.check(part_reg(Victim, PartState), 32'h0000_001D | (word_t'(rf_subcore) << 7));
     env.apb.write(part_reg(Victim, PartFault), 32'h1);
     env.apb.check(part_reg(Victim, PartFault), 0);
     wait_cycles(2);
@@ -923,7 +964,7 @@ class ksc_release_apb_test extends ksc_release_test;
 
   virtual task configure();
     check_reset_values("after the first reset");
-    env.apb.check(RegStatus, 1);
+    env.apb.check(RegStatus, StatusDone);
   endtask
 
   virtual task stimulus();

@@ -14,15 +14,26 @@ localparam word_t FaultStarveBit = 32'h100;
 localparam word_t FaultClearAll = 32'h3FF;
 localparam int FaultLimit = 16;
 
-// Port use of the register banks, noted by the probe bound into the register file. Cycles count from
-// the first cycle out of reset.
+// Port use of the register banks, noted by the probe bound into the register file of the sub-core in
+// focus. Cycles count from the first cycle out of reset.
 class ksc_bank_load;
+  static int              focus;
+  static string           probes[$];
   static longint          cycles;
   static longint unsigned reads[NumBanks];
   static longint unsigned blocked[NumBanks];
   static int unsigned     busy_run[NumBanks];
   static longint          scrub_reads[NumBanks][$];
   static longint          row_written[NumBanks][128];
+
+  // Give a probe's sub-core: the register files' instance paths differ only in the sub-core, so their
+  // sorted order is the sub-core order
+  static function int subcore_of(string path);
+    string sorted[$] = probes;
+    sorted.sort();
+    foreach (sorted[i]) if (sorted[i] == path) return i;
+    return -1;
+  endfunction
 
   static function void note_scrub_read(int bank);
     scrub_reads[bank].push_back(cycles);
@@ -86,12 +97,12 @@ class ksc_review_scoreboard extends ksc_scoreboard;
       super.handle(ev);
       return;
     end
-    if (ev.kind == EVENT_RETIRE) lossy_retire(records[id], ev.retire, ev.lane, ev.cycle);
+    if (ev.kind == EVENT_RETIRE) lossy_retire(records[id], ev.retire, ev.lane, ev.cycle, ev.subcore);
     else lossy_done(records[id], ev.done);
   endfunction
 
   // Take a killed or faulted retire, and compare every other one with the model
-  function void lossy_retire(ksc_warp_record rec, retire_t r, int lane, longint cycle);
+  function void lossy_retire(ksc_warp_record rec, retire_t r, int lane, longint cycle, int subcore);
     int id = r.launch_id;
     int seq = r.seq;
     if (rec.done) begin
@@ -109,6 +120,17 @@ class ksc_review_scoreboard extends ksc_scoreboard;
       end
       if (r.part != rec.item.launch.part)
         fail($sformatf("launch %0d seq %0d: killed retire shows part %0d", id, seq, r.part));
+      if (rec.subcore < 0) begin
+        rec.subcore = subcore;
+        rec.slot = r.slot;
+        if (slot_owner[subcore][r.slot] != rec.item.launch.part)
+          fail($sformatf("launch %0d of partition %0d runs in sub-core %0d slot %0d owned by partition %0d", id,
+                         rec.item.launch.part, subcore, r.slot, slot_owner[subcore][r.slot]));
+        note_cta_subcore(rec);
+      end else if (rec.subcore != subcore || rec.slot != r.slot) begin
+        fail($sformatf("launch %0d seq %0d: %s retire in sub-core %0d slot %0d, earlier retires in %0d/%0d", id,
+                       seq, r.cause.name(), subcore, r.slot, rec.subcore, rec.slot));
+      end
       if (r.sig != 0)
         fail($sformatf("launch %0d seq %0d: %s retire with signature %08h", id, seq,
                        r.cause.name(), r.sig));
@@ -116,7 +138,7 @@ class ksc_review_scoreboard extends ksc_scoreboard;
       killed_retires++;
       return;
     end
-    check_retire(r, lane, cycle);
+    check_retire(r, lane, cycle, subcore);
   endfunction
 
   // Accept KILLED or FAULTED, and check OK and TRAP against the model
@@ -134,6 +156,12 @@ class ksc_review_scoreboard extends ksc_scoreboard;
     if (d.part != rec.item.launch.part)
       fail($sformatf("launch %0d completion: part %0d expected %0d", id, d.part,
                      rec.item.launch.part));
+    if (rec.subcore >= 0 && (d.subcore != rec.subcore || d.slot != rec.slot))
+      fail($sformatf("launch %0d completion: sub-core %0d slot %0d, its retires came from %0d/%0d", id,
+                     d.subcore, d.slot, rec.subcore, rec.slot));
+    if (rec.item.expect_dist_reject && (d.status != DONE_REJECTED || d.subcore != 0 || d.slot != 0))
+      fail($sformatf("launch %0d completion: %s sub-core %0d slot %0d, expected REJECTED by the distributor",
+                     id, d.status.name(), d.subcore, d.slot));
     check_no_gap(rec, id);
     case (d.status)
       DONE_KILLED, DONE_FAULTED: ;
@@ -176,6 +204,14 @@ class ksc_review_scoreboard extends ksc_scoreboard;
         return records[id].model.slot;
     return -1;
   endfunction
+
+  // Give the INJECT_MASK slot and sub-core fields of a resident warp of a partition, or -1
+  function int resident_target(int part);
+    foreach (records[id])
+      if (records[id].model != null && !records[id].done && records[id].item.launch.part == part)
+        return records[id].model.slot | (records[id].subcore << 10);
+    return -1;
+  endfunction
 endclass
 
 // Kernel shapes used by the review tests
@@ -204,12 +240,22 @@ class ksc_review_test extends ksc_test;
   int unsigned          watch_hits[NumParts];
   int unsigned          accepted_by_part[NumParts];
 
+  // Sub-core whose register file takes the injections and the bank probe's focus
+  int                   rf_subcore = TbSubCores - 1;
+
   function new(string name, ksc_env env);
     super.new(name, env);
     rsb = new(env.code, env.model_mem);
     rsb.verbose = env.sb.verbose;
     env.sb = rsb;
     body_gen = new();
+    void'($value$plusargs("RF_SUBCORE=%d", rf_subcore));
+    ksc_bank_load::focus = rf_subcore;
+  endfunction
+
+  // Scale a count of warps per sub-core to the whole core
+  function int per_core(int count);
+    return count * TbSubCores;
   endfunction
 
   function word_t next_code();
@@ -437,6 +483,7 @@ class ksc_review_test extends ksc_test;
     int access_edge = -1;
     int irq_seen = -1;
     int class_seen = -1;
+    int subcore = addr == RegInjectRf ? int'(data[28]) : addr == RegInjectMask ? int'(data[10]) : -1;
     access = -1;
     fork
       begin
@@ -453,8 +500,12 @@ class ksc_review_test extends ksc_test;
         access = ksc_clock::cycle;
       end
       if (access_edge >= 0 && irq_seen < 0 && env.vif.irq[part] === 1'b1) irq_seen = edge_count;
-      if (access_edge >= 0 && class_seen < 0 && env.vif.fault_status[part].fault === cls)
+      if (access_edge >= 0 && class_seen < 0 && env.vif.fault_status[part].fault === cls) begin
         class_seen = edge_count;
+        if (subcore >= 0 && env.vif.fault_status[part].fault_subcore !== subcore)
+          env.sb.fail($sformatf("write %03h = %08h: partition %0d shows its fault from sub-core %0d, injected into %0d",
+                                addr, data, part, env.vif.fault_status[part].fault_subcore, subcore));
+      end
     end
     wait (written);
     to_status = class_seen < 0 ? -1 : class_seen - access_edge;
@@ -482,8 +533,9 @@ class ksc_review_test extends ksc_test;
   endtask
 
   function word_t inject_rf(int bank, int row, int word, int bit0, int bit1, bit two_bits,
-                            bit verify);
+                            bit verify, int subcore = -1);
     word_t value = '0;
+    value[28] = subcore < 0 ? rf_subcore : subcore;
     value[1:0] = bank;
     value[8:2] = row;
     value[13:9] = word;
@@ -491,6 +543,16 @@ class ksc_review_test extends ksc_test;
     value[25:20] = bit1;
     value[26] = two_bits;
     value[27] = verify;
+    return value;
+  endfunction
+
+  // Give an INJECT_MASK value for a slot of a sub-core
+  function word_t inject_mask(int slot, int subcore, bit stack = 0, int entry = 0);
+    word_t value = '0;
+    value[4:0] = slot;
+    value[5] = stack;
+    value[9:6] = entry;
+    value[10] = subcore;
     return value;
   endfunction
 
@@ -624,6 +686,11 @@ class ksc_isolation_test extends ksc_review_test;
     void'($value$plusargs("NOISE_DEPTH=%d", noise_depth));
     void'($value$plusargs("BUSY_DEPTH=%d", busy_depth));
     void'($value$plusargs("ISOLATION_STARVE=%d", starve_limit));
+
+    // Give every sub-core the load of the single sub-core scenario
+    p0_warps = per_core(p0_warps);
+    noise_depth = per_core(noise_depth);
+    busy_depth = per_core(busy_depth);
     if ($test$plusargs("MIXED_ROLES")) split_roles = 0;
 
     // Partition 0 may be passed over at equal levels, so only a partition 0 above the others is armed
@@ -666,8 +733,8 @@ class ksc_isolation_test extends ksc_review_test;
       env.apb.read(part_reg(0, PartIssued), issued);
       counts.push_back(issued[10:0]);
       own.push_back(env.window.current_window() - 1);
-      $display("[test] %s: %s window %0d, partition 0 issued %0d, retires by partition %0d %0d %0d %0d",
-               name, phase, own[w], issued[10:0], rsb.part_retires[0], rsb.part_retires[1],
+      $display("[test] %s: %s window %0d, partition 0 issued %0d (sub-core 1 %0d), retires by partition %0d %0d %0d %0d",
+               name, phase, own[w], issued[10:0], issued[26:16], rsb.part_retires[0], rsb.part_retires[1],
                rsb.part_retires[2], rsb.part_retires[3]);
     end
   endtask
@@ -722,8 +789,9 @@ class ksc_isolation_test extends ksc_review_test;
   // Judge the target on the own count, once every instruction of the measured windows has retired
   virtual task run();
     super.run();
-    void'(env.window.isolation_figure(0, solo_windows_seen, busy_windows_seen,
-                                      variant == "" ? "required" : variant, env.sb, enforce));
+    for (int sc = 0; sc < TbSubCores; sc++)
+      void'(env.window.isolation_figure(0, solo_windows_seen, busy_windows_seen,
+                                        variant == "" ? "required" : variant, env.sb, enforce, 250, 0.98, sc));
   endtask
 endclass
 
@@ -798,20 +866,21 @@ class ksc_stale_reset_test extends ksc_review_test;
     env.icache.latency_min = 400;
     env.icache.latency_max = 400;
     launch_kernel(load_kernel("old_fetch", 32'h0000_1000), 0, 8, 0, item);
-    while (!(env.vif.icache_req_valid && env.vif.icache_req_ready)) @(posedge env.vif.clk);
+    while ((env.vif.icache_req_valid & env.vif.icache_req_ready) == '0) @(posedge env.vif.clk);
     accepted = ksc_clock::cycle;
-    $display("[test] %s: old fetch of %08h accepted on tag %0d at cycle %0d", name,
-             env.vif.icache_req.addr, env.vif.icache_req.tag, accepted);
+    for (int sc = 0; sc < TbSubCores; sc++)
+      if (env.vif.icache_req_valid[sc] && env.vif.icache_req_ready[sc])
+        $display("[test] %s: old fetch of %08h accepted on tag %0d of sub-core %0d at cycle %0d", name,
+                 env.vif.icache_req[sc].addr, env.vif.icache_req[sc].tag, sc, accepted);
     wait_cycles(50);
-    pending = env.icache.pending.size();
+    pending = env.icache.pending_count();
     core_reset();
     if (pending == 0) env.sb.fail("the I-cache model held no request over the reset");
     env.icache.latency_min = 1;
     env.icache.latency_max = 12;
     launch_kernel(load_kernel("new_fetch", 32'h0000_1800), 0, 8, 0, item);
-    while (!(env.vif.icache_req_valid && env.vif.icache_req_ready)) @(posedge env.vif.clk);
-    $display("[test] %s: first fetch after the reset accepted on tag %0d at cycle %0d", name,
-             env.vif.icache_req.tag, ksc_clock::cycle);
+    while ((env.vif.icache_req_valid & env.vif.icache_req_ready) == '0) @(posedge env.vif.clk);
+    $display("[test] %s: first fetch after the reset accepted at cycle %0d", name, ksc_clock::cycle);
   endtask
 endclass
 
@@ -1150,6 +1219,7 @@ class ksc_done_stall_test extends ksc_review_test;
   virtual task stimulus();
     int accepted_before;
     int accepted_held;
+    int held_limit = TbSubCores == 1 ? 2 : 2 + 2 * TbSubCores;
     longint completions_before;
     env.monitor.done_stall_percent = 100;
     wait_cycles(2);
@@ -1170,9 +1240,11 @@ class ksc_done_stall_test extends ksc_review_test;
              name, 4000, accepted_held, rsb.started_in(0));
     if (env.monitor.completions != completions_before)
       env.sb.fail("a completion was taken with done_ready_i low");
-    if (accepted_held > 2)
-      env.sb.fail($sformatf("partition 3 took %0d launches with its two queue entries waiting on completions",
-                            accepted_held));
+    // One sub-core holds two queue entries. With two, each sub-core's two entries wait on their
+    // completions and the distributor's two wait for room.
+    if (accepted_held > held_limit)
+      env.sb.fail($sformatf("partition 3 took %0d launches with its queue entries waiting on completions, at most %0d",
+                            accepted_held, held_limit));
     env.monitor.done_stall_percent = 10;
   endtask
 endclass
@@ -1209,8 +1281,10 @@ class ksc_drain_cta_test extends ksc_review_test;
     void'(k.add(ksc_asm::iaddi(5, 5, Exchange + 32'h0001_0000 * cta_count)));
     void'(k.add(ksc_asm::s2r(6, SR_LAUNCH_ID)));
     void'(k.add(ksc_asm::imad(6, 6, 2, 1)));
+    // The trapping warp's store is misaligned in place of its own. A store behind the trap could still
+    // issue and be read across the barrier before the model has stepped it.
     if (trap) void'(k.add(ksc_asm::stg(4, 2, 6)));
-    void'(k.add(ksc_asm::stg(4, 0, 6)));
+    else void'(k.add(ksc_asm::stg(4, 0, 6)));
     void'(k.add(ksc_asm::bar()));
     void'(k.add(ksc_asm::ldg(7, 5, 0)));
     void'(k.add(ksc_asm::stg(4, 32'h1000, 7)));
@@ -1323,12 +1397,13 @@ class ksc_inject_test extends ksc_review_test;
     while (rsb.done_by_part[2] < 3) wait_cycles(8);
     check_completions(2, faulted, "verified injection");
 
-    // Flip one bit at a time in rows 0 and 1 while the only warp of partition 0 writes them
+    // Flip one bit at a time in rows 0 and 1 while the only warp of partition 0 writes them, in the
+    // register file of its sub-core
     launch_shape(0, SHAPE_ALU, 8, 500, 1);
     while (rsb.started_in(0) < 1) wait_cycles(2);
     for (int n = 0; n < 80; n++) begin
       write_inject(inject_rf($urandom_range(0, 3), $urandom_range(0, 1), $urandom_range(0, 31), 5, 0,
-                             0, n % 2));
+                             0, n % 2, rsb.resident_target(0) >> 10));
       wait_cycles($urandom_range(0, 12));
     end
     env.apb.read(part_reg(0, PartEccCorrected), corrected);
@@ -1378,9 +1453,9 @@ class ksc_war_test extends ksc_review_test;
     ksc_launch_item item;
 
     // Flood every bank from partition 1 at level 3, and from partition 0 beside the checked warps
-    launch_shape(1, SHAPE_SAME_BANK, 24, 600, 5);
-    launch_shape(0, SHAPE_SAME_BANK, 24, 300, 1);
-    for (int w = 0; w < 4; w++) launch_kernel(war_kernel($sformatf("war_%0d", w)), 0, 24, 0, item);
+    launch_shape(1, SHAPE_SAME_BANK, 24, 600, per_core(5));
+    launch_shape(0, SHAPE_SAME_BANK, 24, 300, per_core(1));
+    for (int w = 0; w < per_core(4); w++) launch_kernel(war_kernel($sformatf("war_%0d", w)), 0, 24, 0, item);
   endtask
 endclass
 
@@ -1395,11 +1470,13 @@ class ksc_kill_test extends ksc_review_test;
   endfunction
 
   virtual task configure();
-    // Leave partition 3 one slot, so each of its warps reuses slot 31
+    // Leave partition 3 one slot, slot 31 of sub-core 0, so each of its warps reuses it
     if (variant == "fetch") begin
       bit [1:0] owner[NumSlots];
       for (int s = 0; s < NumSlots; s++) owner[s] = s == 31 ? 2'd3 : s >= 16 ? 2'd2 : 2'(s / 8);
-      env.set_slot_owners(owner);
+      env.set_subcore_slot_owners(0, owner);
+      owner[31] = 2'd2;
+      for (int sc = 1; sc < TbSubCores; sc++) env.set_subcore_slot_owners(sc, owner);
       env.enable(3);
     end
     env.enable(0);
@@ -1458,8 +1535,8 @@ class ksc_kill_test extends ksc_review_test;
     done_status_e ended[$] = '{DONE_KILLED, DONE_FAULTED, DONE_OK};
     for (int round = 0; round < 8; round++) begin
       int earlier = rsb.started_in(1);
-      launch_shape(1, SHAPE_LOSSY, 24, 300, 5, 1);
-      while (rsb.started_in(1) < earlier + 5) wait_cycles(4);
+      launch_shape(1, SHAPE_LOSSY, 24, 300, per_core(5), 1);
+      while (rsb.started_in(1) < earlier + per_core(5)) wait_cycles(4);
       wait_cycles($urandom_range(50, 400));
 
       // Leave double-bit errors in its rows in odd rounds, so reads cut by the kill meet them
@@ -1534,7 +1611,7 @@ class ksc_kill_test extends ksc_review_test;
     while (accepted_by_part[1] < earlier + 4) wait_cycles(2);
     wait_cycles(60);
     $display("[test] %s: kill partition 1 with %0d fetches outstanding", name,
-             env.icache.pending.size());
+             env.icache.pending_count());
     env.apb.write(part_reg(1, PartCmd), CmdKill);
     wait_cycles(100);
     expect_state(1, PART_KILLING, "100 cycles after the kill with its fetches outstanding");
@@ -1553,7 +1630,7 @@ class ksc_kill_test extends ksc_review_test;
     for (int p = 0; p < 3; p += 2) begin
       automatic int part = p;
       fork
-        keep_fed(part, SHAPE_NOISE, 16, 60, 1, SHAPE_CONFLICT, 200, SHAPE_SAME_BANK, 4);
+        keep_fed(part, SHAPE_NOISE, 16, 60, per_core(1), SHAPE_CONFLICT, 200, SHAPE_SAME_BANK, per_core(4));
       join_none
     end
     case (variant)
@@ -1642,7 +1719,7 @@ class ksc_dead_row_test extends ksc_review_test;
     // Flip the parity of a running warp's active mask
     launch_shape(2, SHAPE_LOSSY, 16, 400, 3, 1);
     while (rsb.started_in(2) < 3) wait_cycles(4);
-    slot = rsb.resident_slot(2);
+    slot = rsb.resident_target(2);
     timed_fault_write(RegInjectMask, word_t'(slot), 2, FAULT_MASK_PARITY, latency);
     if (latency < 0 || latency > FaultLimit)
       env.sb.fail($sformatf("mask-parity injection on slot %0d reported after %0d cycles", slot,
@@ -1669,7 +1746,7 @@ class ksc_dead_row_test extends ksc_review_test;
       $display("[test] %s: stack warp past its SSY with %0d retires", name,
                rsb.records[item.launch.launch_id].retired);
     end
-    slot = rsb.resident_slot(2);
+    slot = rsb.resident_target(2);
     env.apb.write(RegInjectMask, word_t'(slot) | (1 << 5));
     start = ksc_clock::cycle;
     while (env.vif.fault_status[2].fault !== FAULT_MASK_PARITY && ksc_clock::cycle - start < 5000)
@@ -1780,7 +1857,7 @@ class ksc_inject_load_test extends ksc_review_test;
     launch_kernel(k, Victim, 16, 1, item);
     id = item.launch.launch_id;
     while (!rsb.records.exists(id) || rsb.records[id].retired < k.words.size() - 1) wait_cycles(4);
-    slot = rsb.records[id].model.slot;
+    slot = inject_mask(rsb.records[id].model.slot, rsb.records[id].subcore);
   endtask
 
   // Wait for an edge from which a write's access phase lands on the phase, inside the window and with
@@ -1873,7 +1950,7 @@ class ksc_inject_load_test extends ksc_review_test;
     for (int p = 0; p < Victim; p++) begin
       automatic int part = p;
       fork
-        keep_fed(part, SHAPE_BANK_FLOOD, 16, FloodLength, 8);
+        keep_fed(part, SHAPE_BANK_FLOOD, 16, FloodLength, per_core(8));
       join_none
     end
     wait_cycles(3000);

@@ -12,11 +12,17 @@ module ksc_rf_load_probe
 
   logic [NumBanks-1:0] blocked_q;
   logic [NumBanks-1:0] blocked_qq;
+  int                  subcore = -1;
+
+  // Register the probe of each sub-core's register file
+  initial ksc_tb_pkg::ksc_bank_load::probes.push_back($sformatf("%m"));
 
   // Sample at the falling edge, so a test that reads the counts at a rising edge sees the cycle that
   // the edge ends. A read port blocked for one cycle alone is a scrub read, a longer run an injection.
+  // Only the register file of the sub-core in focus is noted.
   always @(negedge clk_i) begin
-    if (rst_ni === 1'b1) begin
+    if (subcore < 0) subcore = ksc_tb_pkg::ksc_bank_load::subcore_of($sformatf("%m"));
+    if (rst_ni === 1'b1 && subcore == ksc_tb_pkg::ksc_bank_load::focus) begin
       ksc_tb_pkg::ksc_bank_load::cycles++;
       for (int b = 0; b < NumBanks; b++) begin
         if (rd_req_i[b].valid === 1'b1) ksc_tb_pkg::ksc_bank_load::reads[b]++;

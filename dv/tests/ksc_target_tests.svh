@@ -11,7 +11,7 @@ class ksc_scrub_loss_test extends ksc_throughput_test;
   int unsigned     second_interval = ScrubResetInterval;
   bit              second_run;
   ksc_launch_item  first_items[$];
-  real             run_ipc[2];
+  real             run_ipc[2][TbSubCores];
   bit              run_measured[2];
 
   function new(ksc_env env);
@@ -58,9 +58,9 @@ class ksc_scrub_loss_test extends ksc_throughput_test;
     int unsigned completed_base = env.sb.completed;
     longint      boundary;
     longint      start_cycle = -1;
-    longint      start_retires;
+    longint      start_retires[TbSubCores];
     longint      end_cycle;
-    longint      end_retires;
+    longint      end_retires[TbSubCores];
     int unsigned windows = 0;
     word_t       window;
     string       label = run_index == 0 ? "scrubber off" : "scrubber on";
@@ -84,11 +84,11 @@ class ksc_scrub_loss_test extends ksc_throughput_test;
       if (ksc_clock::cycle >= boundary) begin
         if (start_cycle < 0) begin
           start_cycle = ksc_clock::cycle;
-          start_retires = env.monitor.retires;
+          start_retires = env.monitor.retires_of;
         end else begin
           windows++;
           end_cycle = ksc_clock::cycle;
-          end_retires = env.monitor.retires;
+          end_retires = env.monitor.retires_of;
         end
         boundary += ScrubWindowLength;
       end
@@ -101,11 +101,13 @@ class ksc_scrub_loss_test extends ksc_throughput_test;
                             label, windows, min_windows));
       return;
     end
-    run_ipc[run_index] = real'(end_retires - start_retires) / real'(end_cycle - start_cycle);
     run_measured[run_index] = 1;
-    $display("[test] %s: %s, %0d retires in %0d cycles from cycle %0d, ipc %0.4f", name, label,
-             end_retires - start_retires, end_cycle - start_cycle, start_cycle,
-             run_ipc[run_index]);
+    for (int sc = 0; sc < TbSubCores; sc++) begin
+      run_ipc[run_index][sc] = real'(end_retires[sc] - start_retires[sc]) / real'(end_cycle - start_cycle);
+      $display("[test] %s: %s, sub-core %0d, %0d retires in %0d cycles from cycle %0d, ipc %0.4f", name, label,
+               sc, end_retires[sc] - start_retires[sc], end_cycle - start_cycle, start_cycle,
+               run_ipc[run_index][sc]);
+    end
   endtask
 
   task one_run(int run_index);
@@ -125,6 +127,7 @@ class ksc_scrub_loss_test extends ksc_throughput_test;
 
   virtual task run();
     real loss;
+    int  worst;
     env.start();
     env.reset(10);
     env.apb.check(RegId, IdValue);
@@ -140,12 +143,20 @@ class ksc_scrub_loss_test extends ksc_throughput_test;
       env.sb.fail("scrub loss was not measured in both runs");
       return;
     end
-    loss = 100.0 * (run_ipc[0] - run_ipc[1]) / run_ipc[0];
-    $display("SCRUB loss=%0.2f%% ipc_off=%0.4f ipc_on=%0.4f interval=%0d limit=%0.1f%% result=%s",
-             loss, run_ipc[0], run_ipc[1], second_interval, ScrubLossLimit,
+    // Judge the loss in every sub-core, since each has its own scrubber
+    for (int sc = 0; sc < TbSubCores; sc++) begin
+      real here = 100.0 * (run_ipc[0][sc] - run_ipc[1][sc]) / run_ipc[0][sc];
+      if (sc == 0 || here > loss) begin
+        loss = here;
+        worst = sc;
+      end
+    end
+    $display("SCRUB loss=%0.2f%% ipc_off=%0.4f ipc_on=%0.4f interval=%0d limit=%0.1f%% subcore=%0d result=%s",
+             loss, run_ipc[0][worst], run_ipc[1][worst], second_interval, ScrubLossLimit, worst,
              loss <= ScrubLossLimit ? "MET" : "MISSED");
     if (loss > ScrubLossLimit)
-      env.sb.fail($sformatf("scrub loss %0.2f%% above the %0.1f%% limit", loss, ScrubLossLimit));
+      env.sb.fail($sformatf("scrub loss %0.2f%% in sub-core %0d above the %0.1f%% limit", loss, worst,
+                            ScrubLossLimit));
   endtask
 endclass
 
@@ -161,6 +172,7 @@ class ksc_scrub_visit_test extends ksc_review_test;
   typedef struct {
     int bank;
     int row;
+    int subcore;
   } site_t;
 
   function new(ksc_env env, string name);
@@ -185,13 +197,14 @@ class ksc_scrub_visit_test extends ksc_review_test;
       env.sb.fail($sformatf("launch_ready_o %b 2000 cycles after enable", env.vif.launch_ready));
   endtask
 
-  // Rows 8k + bank of each bank, and its first and last rows
+  // Rows 8k + bank of each bank, and its first and last rows, in every sub-core's register file
   function void pick_sites(output site_t sites[$]);
-    for (int bank = 0; bank < 4; bank++) begin
-      for (int row = bank; row < 128; row += 8) sites.push_back('{bank, row});
-      if (bank != 0) sites.push_back('{bank, 0});
-      sites.push_back('{bank, 127});
-    end
+    for (int sc = 0; sc < TbSubCores; sc++)
+      for (int bank = 0; bank < 4; bank++) begin
+        for (int row = bank; row < 128; row += 8) sites.push_back('{bank, row, sc});
+        if (bank != 0) sites.push_back('{bank, 0, sc});
+        sites.push_back('{bank, 127, sc});
+      end
   endfunction
 
   task read_counts(output int unsigned counts[NumParts]);
@@ -232,7 +245,8 @@ class ksc_scrub_visit_test extends ksc_review_test;
       // Retry a write that the register file refuses while it cannot take another injection
       refused_now = 1;
       while (refused_now) begin
-        env.apb.access(1, RegInjectRf, inject_rf(sites[i].bank, sites[i].row, word, bit_index, 0, 0, 0),
+        env.apb.access(1, RegInjectRf, inject_rf(sites[i].bank, sites[i].row, word, bit_index, 0, 0, 0,
+                                                 sites[i].subcore),
                        4'hF, 3'b001, read_back, refused_now);
         if (refused_now) refusals++;
       end

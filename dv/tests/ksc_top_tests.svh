@@ -198,8 +198,8 @@ class ksc_reset_test extends ksc_test;
     // and that the response ports and the APB port open in the cycles that the interface gives
     for (int edges = 0; edges <= 3; edges++) begin
       @(negedge env.vif.clk);
-      if (edges < 3 && (env.vif.pready || env.vif.launch_ready != '0 || env.vif.icache_rsp_ready ||
-                        env.vif.mem_rsp_ready || env.vif.icache_req_valid ||
+      if (edges < 3 && (env.vif.pready || env.vif.launch_ready != '0 || env.vif.icache_rsp_ready != '0 ||
+                        env.vif.mem_rsp_ready || env.vif.icache_req_valid != '0 ||
                         env.vif.mem_req_valid || env.vif.done_valid)) begin
         env.sb.fail($sformatf("a port is open %0d edges after release: pready %b launch_ready %b icache_rsp_ready %b mem_rsp_ready %b",
                               edges, env.vif.pready, env.vif.launch_ready,
@@ -218,7 +218,7 @@ class ksc_reset_test extends ksc_test;
             @(negedge env.vif.clk);
             $display("[test] reset: second cycle out of reset, icache_rsp_ready %b",
                      env.vif.icache_rsp_ready);
-            if (!env.vif.icache_rsp_ready) begin
+            if (env.vif.icache_rsp_ready !== '1) begin
               env.sb.fail("icache_rsp_ready_o still low in the second cycle out of reset");
             end
           end
@@ -268,7 +268,7 @@ class ksc_throughput_test extends ksc_test;
 
   function new(ksc_env env);
     super.new("throughput", env);
-    warps = 24;
+    warps = 24 * TbSubCores;
     reg_min = 16;
     reg_max = 16;
     full_mask_percent = 100;
@@ -286,7 +286,7 @@ class ksc_throughput_test extends ksc_test;
   virtual task configure();
     bit [1:0] owner[NumSlots];
 
-    // Give partition 0 the whole budget, 24 slots and the whole register file
+    // Give partition 0 the whole budget, 24 slots of every sub-core and the whole register file
     for (int p = 1; p < NumParts; p++) begin
       env.apb.write(part_reg(p, PartBudget), 0);
       env.set_region(p, 64, 64);
@@ -297,6 +297,10 @@ class ksc_throughput_test extends ksc_test;
     env.set_slot_owners(owner);
     env.apb.check(RegSlotOwner0, 32'h0000_0000);
     env.apb.check(RegSlotOwner1, 32'hFFFF_0000);
+    if (TbSubCores > 1) begin
+      env.apb.check(RegSlotOwner2, 32'h0000_0000);
+      env.apb.check(RegSlotOwner3, 32'hFFFF_0000);
+    end
     env.apb.check(part_reg(0, PartBudget), 1024, 32'h7FF);
     env.apb.check(part_reg(0, PartRegion), 32'h0040_0000, 32'h007F_007F);
     env.enable(0);
@@ -309,42 +313,49 @@ class ksc_throughput_test extends ksc_test;
     launch_random(warps);
   endtask
 
-  // Count retires from the cycle the last launch is accepted, and from the cycle every warp has
-  // retired an instruction, to the first completion
+  // Count each sub-core's retires from the cycle the last launch is accepted, and from the cycle every
+  // warp has retired an instruction, to the first completion. The target applies to every sub-core.
   task measure();
     longint resident_cycle;
-    longint resident_retires;
+    longint resident_retires[TbSubCores];
     longint running_cycle = -1;
-    longint running_retires;
-    real ipc;
-    real running_ipc;
+    longint running_retires[TbSubCores];
+    real ipc = 0.0;
+    real running_ipc = 0.0;
+    real total = 0.0;
+    string per_subcore = "";
     while (env.launcher.accepted_count < warps && env.sb.completed == 0) @(posedge env.vif.clk);
     resident_cycle = ksc_clock::cycle;
-    resident_retires = env.monitor.retires;
+    resident_retires = env.monitor.retires_of;
     if (env.sb.completed != 0)
       env.sb.fail($sformatf("a warp completed before all %0d were launched", warps));
     while (env.sb.completed == 0) begin
       if (running_cycle < 0 && env.sb.started() == warps) begin
         running_cycle = ksc_clock::cycle;
-        running_retires = env.monitor.retires;
+        running_retires = env.monitor.retires_of;
       end
       @(posedge env.vif.clk);
     end
-    ipc = real'(env.monitor.retires - resident_retires) / real'(ksc_clock::cycle - resident_cycle);
-    running_ipc = running_cycle < 0 ? 0.0 :
-        real'(env.monitor.retires - running_retires) / real'(ksc_clock::cycle - running_cycle);
-    $display("[test] throughput: %0d retires in %0d cycles from the last launch at cycle %0d",
-             env.monitor.retires - resident_retires, ksc_clock::cycle - resident_cycle,
-             resident_cycle);
+    for (int sc = 0; sc < TbSubCores; sc++) begin
+      real rate = real'(env.monitor.retires_of[sc] - resident_retires[sc]) / real'(ksc_clock::cycle - resident_cycle);
+      real running = running_cycle < 0 ? 0.0 :
+          real'(env.monitor.retires_of[sc] - running_retires[sc]) / real'(ksc_clock::cycle - running_cycle);
+      $display("[test] throughput: sub-core %0d, %0d retires in %0d cycles from the last launch at cycle %0d, %0.3f per cycle once all warps ran",
+               sc, env.monitor.retires_of[sc] - resident_retires[sc], ksc_clock::cycle - resident_cycle,
+               resident_cycle, running);
+      per_subcore = {per_subcore, $sformatf("%s%0.3f", sc == 0 ? "" : ",", rate)};
+      total += rate;
+      if (sc == 0 || rate < ipc) ipc = rate;
+      if (sc == 0 || running < running_ipc) running_ipc = running;
+    end
     if (running_cycle < 0)
       $display("[test] throughput: only %0d of %0d warps retired an instruction before the first completion",
                env.sb.started(), warps);
     else
-      $display("[test] throughput: all warps running from cycle %0d, %0.3f per cycle from then",
-               running_cycle, running_ipc);
-    $display("THROUGHPUT ipc=%0.3f target=%0.2f warps=%0d running_ipc=%0.3f result=%s", ipc,
-             target, warps, running_ipc, ipc >= target ? "MET" : "MISSED");
-    if (ipc < target) env.sb.fail($sformatf("throughput %0.3f below the %0.2f target", ipc, target));
+      $display("[test] throughput: all warps running from cycle %0d", running_cycle);
+    $display("THROUGHPUT ipc=%0.3f target=%0.2f warps=%0d running_ipc=%0.3f subcores=%s total_ipc=%0.3f result=%s",
+             ipc, target, warps, running_ipc, per_subcore, total, ipc >= target ? "MET" : "MISSED");
+    if (ipc < target) env.sb.fail($sformatf("throughput %0.3f of a sub-core below the %0.2f target", ipc, target));
     measured = 1;
   endtask
 
@@ -454,8 +465,10 @@ class ksc_barrier_test extends ksc_test;
     void'(k.add(ksc_asm::iaddi(5, 5, exchange)));
     void'(k.add(ksc_asm::s2r(6, SR_LAUNCH_ID)));
     void'(k.add(ksc_asm::imad(6, 6, 2, 1)));
+    // The trapping warp's store is misaligned in place of its own. A store behind the trap could still
+    // issue and be read across the barrier before the model has stepped it.
     if (trap_before_store) void'(k.add(ksc_asm::stg(4, 2, 6)));
-    void'(k.add(shared ? ksc_asm::sts(4, 0, 6) : ksc_asm::stg(4, 0, 6)));
+    else void'(k.add(shared ? ksc_asm::sts(4, 0, 6) : ksc_asm::stg(4, 0, 6)));
     void'(k.add(ksc_asm::bar()));
     void'(k.add(shared ? ksc_asm::lds(7, 5, 0) : ksc_asm::ldg(7, 5, 0)));
     void'(k.add(ksc_asm::stg(4, 32'h1000, 7)));
@@ -538,7 +551,7 @@ class ksc_apb_test extends ksc_test;
   virtual task configure();
     word_t first;
     word_t second;
-    bit [11:0] unmapped[$] = '{12'h024, 12'h0FC, 12'h138, 12'h17C, 12'h200, 12'hFFC};
+    bit [11:0] unmapped[$] = '{TbSubCores > 1 ? 12'h02C : 12'h024, 12'h0FC, 12'h138, 12'h17C, 12'h200, 12'hFFC};
     bit [11:0] read_only[$] = '{RegId, RegStatus, RegWindow, part_reg(1, PartState),
                                 part_reg(2, PartIssued)};
 
@@ -547,6 +560,14 @@ class ksc_apb_test extends ksc_test;
     env.apb.check(RegScrubInterval, 256);
     env.apb.check(RegSlotOwner0, 32'h5555_0000);
     env.apb.check(RegSlotOwner1, 32'hFFFF_AAAA);
+    if (TbSubCores > 1) begin
+      env.apb.check(RegSlotOwner2, 32'h5555_0000);
+      env.apb.check(RegSlotOwner3, 32'hFFFF_AAAA);
+    end else begin
+      env.apb.read(RegSlotOwner2, first, 1);
+      env.apb.read(RegSlotOwner3, first, 1);
+    end
+    env.apb.check(RegStatus, TbSubCores > 1 ? 32'h3 : 32'h1);
     env.apb.check(12'h01C, 0);
     for (int p = 0; p < NumParts; p++) begin
       env.apb.check(part_reg(p, PartCtrl), 0);
@@ -620,6 +641,13 @@ class ksc_apb_test extends ksc_test;
     env.apb.write(RegSlotOwner1, 32'hFFFF_AAAB);
     env.apb.check(RegSlotOwner1, 32'hFFFF_AAAB);
     env.apb.write(RegSlotOwner1, 32'hFFFF_AAAA);
+    if (TbSubCores > 1) begin
+      env.apb.write(RegSlotOwner2, 32'h5555_0001, 1);
+      env.apb.write(RegSlotOwner3, 32'hFFFF_AAAB);
+      env.apb.check(RegSlotOwner3, 32'hFFFF_AAAB);
+      env.apb.check(RegSlotOwner1, 32'hFFFF_AAAA);
+      env.apb.write(RegSlotOwner3, 32'hFFFF_AAAA);
+    end
     env.apb.write(part_reg(0, PartBudget), 200);
     env.apb.check(part_reg(0, PartBudget), 200);
     env.apb.write(part_reg(0, PartBudget), 256);

@@ -20,6 +20,9 @@ folder, the packages and the common blocks::
 
     make synth-unit UNIT=ksc_fma_pipe
 
+A unit top alone takes the parameters that ``ksc_core`` gives it at its default of two sub-cores, which
+``syn/syn.mk`` lists as ``SYN_PARAMS_<unit>`` (``SubCores=2`` for ``ksc_safety``). ``summary.txt`` records
+them, and ``make eq-unit`` writes the reference of the unit with the same parameters.
 ``make synth-units`` does the same for every unit top in turn and writes one line per unit to
 ``build/synth/units.txt``. A unit that does not synthesize is listed as failed, and the target fails.
 ``make synth-resets`` counts, in the netlist of the last ``make synth``, the registers behind each reset
@@ -64,12 +67,15 @@ through a unit from an input port to an output port with::
 
     make boundary
 
-It synthesizes each of the twelve units alone, as ``make synth-unit`` does, and reuses a unit's netlist
-while its sources and the synthesis script are unchanged. Static timing then walks back from every output
+It synthesizes each of the fourteen units alone, as ``make synth-unit`` does, and reuses a unit's netlist
+while its sources and the synthesis script are unchanged. These are the ten units of a sub-core, the memory
+pipe, the safety manager, the launch distributor and the completion merge. Static timing then walks back from every output
 bit of the netlist to its startpoints and keeps those that are input ports, so a listed path has only
 combinational cells between its ends. The clock and reset ports are left out. Each path is compared with
-the table in Architecture, Unit boundaries, and the connections of ``rtl/core/ksc_core.sv`` show whether the
-output of one listed path drives the input of another. The target prints one line per unit and fails on
+the table in Architecture, Unit boundaries. The connections of ``rtl/core/ksc_core.sv`` and
+``rtl/core/ksc_subcore.sv``, joined at the ports of the sub-core, show whether the output of one listed path
+drives the input of another, also where the two paths lie on either side of those ports. A select by a
+genvar stands for every element, so the two sub-cores count as one there. The target prints one line per unit and fails on
 an unlisted path, on two listed paths that chain, and on a unit that does not synthesize or whose report
 is incomplete. Like ``make synth``, it is not run in CI.
 
@@ -223,6 +229,12 @@ Two layers at two tracks apart give about 0.055 um per pin, so a third of the pl
 corners and for access. The side is rounded up to a whole number of rows. The table gives the figures of
 the layouts in the Results section below, each on the RTL that its row there names.
 
+Two units take another utilization in ``syn/config.mk``. ``ksc_mem_ldbuf`` is laid out at 35 % (Memory
+pipe, Layout of the sub-modules). ``ksc_done_merge`` is laid out at 10 %, because nearly all of its logic
+lies on paths from port to port, and the hold buffers that these need at the fast corner grow its cells
+from 107 to about 380. At 40 % its die was 10.3 um wide, the rows had no room left for hold buffers, and
+its layout missed hold at BC by 6.4 ps from ``dist_done_valid_i`` to ``locked_idx_q[1]``.
+
 .. list-table::
    :header-rows: 1
    :widths: 25 15 15 15 30
@@ -243,9 +255,9 @@ the layouts in the Results section below, each on the RTL that its row there nam
      - 185.5
      - port bits
    * - ``ksc_safety``
-     - 761
-     - 650
-     - 44.6
+     - 1,068
+     - 807
+     - 49.1
      - cell area
    * - ``ksc_int_pipe``
      - 2,318
@@ -278,9 +290,9 @@ the layouts in the Results section below, each on the RTL that its row there nam
      - 191.2
      - cell area
    * - ``ksc_slot_manager``
-     - 4,973
-     - 10,820
-     - 168.5
+     - 4,998
+     - 10,871
+     - 169.0
      - cell area
    * - ``ksc_rf_bank``
      - 3,530
@@ -297,6 +309,16 @@ the layouts in the Results section below, each on the RTL that its row there nam
      - 25,817
      - 258.1
      - cell area
+   * - ``ksc_launch_dist``
+     - 998
+     - 1,075
+     - 55.9
+     - cell area
+   * - ``ksc_done_merge``
+     - 262
+     - 15
+     - 16.5
+     - cell area at 10 %
 
 Routing at the macros
 ~~~~~~~~~~~~~~~~~~~~~
@@ -471,9 +493,10 @@ Results
 -------
 
 Every figure below is at the slow corner unless a corner is named. The unit tables have a column that names
-the RTL of each row. A row of "this release" was measured on the RTL of this release. A row of "earlier"
-was measured on earlier RTL of the unit and has not been measured again on this release. Rerun the named
-target to refresh a figure.
+the RTL of each row. A row of "this release" was measured on the RTL of release 1.0, which has one
+sub-core. A row of "two sub-cores" was measured on the RTL of commit 3ac5aa1, where ``ksc_core`` holds two
+sub-cores, with the unit's parameters as ``ksc_core`` sets them. A row of "earlier" was measured on earlier
+RTL of the unit and has not been measured again. Rerun the named target to refresh a figure.
 
 Synthesis
 ~~~~~~~~~
@@ -486,16 +509,36 @@ retires) and ``make gl-reset-x``. ``make synth-unit UNIT=ksc_mem_pipe`` alone mi
 load-write sender's pick to ``pick_tag_q`` (layout estimate 33.8 ps), where it met with 20.1 ps before the
 coalescer change, which did not touch that logic. The path meets in the whole core, and in the layout of
 ``ksc_mem_ldbuf`` with 465.4 ps at WC. In the table below, the rows of ``ksc_collector``,
-``ksc_fetch``, ``ksc_fma_pipe``, ``ksc_int_pipe``, ``ksc_scheduler``, ``ksc_scoreboard``, ``ksc_slot_manager``
-and ``ksc_writeback`` were measured on the RTL of this release, as the first step of ``make pnr-unit``.
-The other rows and the worst paths below are of earlier RTL and have not been measured again.
+``ksc_fetch``, ``ksc_fma_pipe``, ``ksc_int_pipe``, ``ksc_scheduler``, ``ksc_scoreboard`` and
+``ksc_writeback`` were measured on the RTL of this release, and those of ``ksc_safety``,
+``ksc_slot_manager``, ``ksc_launch_dist`` and ``ksc_done_merge`` on the RTL of two sub-cores, each as the
+first step of ``make pnr-unit``. The row of ``ksc_mem_pipe`` was measured by ``make boundary`` with the
+same command as ``make synth-unit``, at ``SubCores`` = 2 and on the uncommitted files of ``rtl/mem`` that the
+layouts of its sub-modules read. The other rows and the worst paths below are of earlier RTL and have not
+been measured again.
+
+With two sub-cores (``ksc_core`` at its default ``SubCores`` = 2), ``make synth`` gives 1,999,785 cells,
+373,331 registers, 349,245 um2 and 205 macros (84 in each sub-core, 17 in each of the two load-data buffers
+and 3 in the tag table), and meets 2.5 ns with 72.3 ps (total negative slack 0), on a path from the tag
+table's ``info_q[38]`` to the pick of the first sub-core's load-data buffer (``g_sub[0].u_ldbuf.pick_tag_q[1]``).
+The core's own section of the layout estimate (``estimate.rpt``) has its worst path in the coalescer, from
+``agu_hi_q`` to ``one_line_q[3]``, at -10.7 ps against the aim of 88 % of the period, which synthesis
+reports as 289 ps to spare at 2.5 ns. ``summary.txt`` gives -106.7 ps as the estimate, because it takes the
+worst path of every section of that report, and that path lies in the section of the kept module
+``ksc_fma_lane`` alone, from ``live_q[4]`` to its port ``result_o[1]``. The run took 10.3 minutes on two
+threads (``SYN_THREADS=2``) with a peak of 5.2 GB, beside two layouts. It read the sources of commit
+3ac5aa1 except ``rtl/mem``, whose files for two sub-cores were uncommitted in the working tree and did not
+change during the run or the layouts of the memory pipe below. An earlier run, with an earlier state of
+``ksc_mem_queue.sv``, gave 2,000,484 cells and met with 62.8 ps.
 
 The units were measured by ``make synth-unit UNIT=<module>``, most of them as the first step of ``make
 pnr-unit``, and the whole core by ``make synth``. Slacks are in picoseconds. A unit's port paths carry the
 core's port budgets, so a path from an input to an output of a unit has 450 ps, and its slack says little
 about that path inside the core. Every row of the table meets 2.5 ns in the netlist and between
 registers. The layout estimate of ``ksc_int_pipe`` is negative by 5.0 ps on one path, from a carry
-register that synthesis merged across the 16 lanes. The worst path of the unit's layout starts at the
+register that synthesis merged across the 16 lanes. That of ``ksc_launch_dist`` is negative by 25.5 ps on
+its path from port to port, from ``sc_launch_ready_i`` through the hand-off arbiter to ``sc_launch_o``,
+which the core's budgets leave 450 ps. Its layout meets that path with 102.4 ps at WC. The worst path of the unit's layout starts at the
 same register and meets with 304.1 ps at WC. The worst slack of ``ksc_collector`` lies on the port path
 from a unit's operand information through the pick of the oldest ready memory instruction to ``mem_in_o``.
 Its layout meets ``mem_in_o`` with 226.7 ps at WC.
@@ -553,13 +596,13 @@ Its layout meets ``mem_in_o`` with 226.7 ps at WC.
      - 6.8
      - this release
    * - ``ksc_mem_pipe``
-     - 170,482
-     - 25,817
-     - 3
-     - 156.2
-     - 236.9
-     - 8.3
-     - earlier
+     - 480,948
+     - 81,229
+     - 37
+     - 29.3
+     - 29.3
+     - 58.2
+     - two sub-cores
    * - ``ksc_regfile``
      - 77,359
      - 33,250
@@ -577,13 +620,13 @@ Its layout meets ``mem_in_o`` with 226.7 ps at WC.
      - 48.2
      - earlier
    * - ``ksc_safety``
-     - 4,292
-     - 630
+     - 5,530
+     - 807
      - 0
-     - 223.5
-     - 864.0
-     - 22.8
-     - earlier
+     - 204.3
+     - 827.7
+     - 3.7
+     - two sub-cores
    * - ``ksc_scheduler``
      - 16,697
      - 2,416
@@ -601,13 +644,13 @@ Its layout meets ``mem_in_o`` with 226.7 ps at WC.
      - 67.5
      - this release
    * - ``ksc_slot_manager``
-     - 79,420
-     - 10,820
+     - 80,058
+     - 10,871
      - 0
-     - 254.8
-     - 354.5
-     - 7.4
-     - this release
+     - 85.9
+     - 332.5
+     - 4.9
+     - two sub-cores
    * - ``ksc_writeback``
      - 94,875
      - 14,003
@@ -616,6 +659,22 @@ Its layout meets ``mem_in_o`` with 226.7 ps at WC.
      - 337.8
      - 6.1
      - this release
+   * - ``ksc_launch_dist``
+     - 7,511
+     - 1,075
+     - 0
+     - 164.6
+     - 705.9
+     - -25.5
+     - two sub-cores
+   * - ``ksc_done_merge``
+     - 107
+     - 15
+     - 0
+     - 176.2
+     - 1,983.9
+     - 4.5
+     - two sub-cores
 
 Worst paths of the whole core
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -663,56 +722,118 @@ manager's partition status into the scheduler's eligibility.
      - ``u_collector.wait_q[3]``
      - 105.7
 
+Unit boundaries
+~~~~~~~~~~~~~~~
+
+``make boundary`` on the RTL of two sub-cores found the four listed paths of ``ksc_safety``, none through
+the other units of a sub-core or through the memory pipe, and 14 paths through the two new units that
+Architecture, Unit boundaries does not list, so the target fails. The memory pipe was synthesized at
+``SubCores`` = 2 from the files of ``rtl/mem`` as they stood uncommitted in the working tree (``make synth-unit UNIT=ksc_mem_pipe`` gives 480,948 cells and meets
+2.5 ns with 29.3 ps, from ``g_sub[1].u_ldbuf.pick_q`` to ``pick_tag_q[0]``). The target took 6.2 minutes on
+two threads once every unit had to be synthesized again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 40 16
+
+   * - Unit
+     - Input
+     - Outputs
+     - Bit pairs
+   * - ``ksc_launch_dist``
+     - ``sc_launch_ready_i``
+     - ``sc_launch_o``, ``sc_launch_valid_o``
+     - 1,040, 8
+   * - ``ksc_done_merge``
+     - ``sc_done_valid_i``
+     - ``done_valid_o``, ``done_o``, ``sc_done_ready_o``, ``dist_done_ready_o``
+     - 2, 126, 4, 2
+   * - ``ksc_done_merge``
+     - ``dist_done_valid_i``
+     - ``done_valid_o``, ``done_o``, ``sc_done_ready_o``, ``dist_done_ready_o``
+     - 1, 63, 2, 1
+   * - ``ksc_done_merge``
+     - ``sc_done_i``, ``dist_done_i``
+     - ``done_o``
+     - 124, 62
+   * - ``ksc_done_merge``
+     - ``done_ready_i``
+     - ``sc_done_ready_o``, ``dist_done_ready_o``
+     - 2, 1
+
+In the distributor the hand-off arbiter of each sub-core grants a waiting partition by that sub-core's
+ready bits and selects the partition's queue head, so a path runs from the slot manager's ready register
+through the distributor into the slot manager's launch queue. In the merge the rotation grants one valid
+completion, selects it onto the core's port and passes the core's ready back to the granted input, so
+paths run from the slot manager's completion register to the core's port, from the core's port back into
+the slot manager, and from one sub-core's valid to the other sub-core's ready. Each of these paths met in
+the layout of its unit under the core's budgets.
+
+With rows for these paths added to a copy of the table, the check of the same reports passed, and it found
+no two listed paths that chain. A probe row of ``ksc_slot_manager`` from ``launch_i`` to ``free_slots_o``
+in that copy was reported as a chain behind the distributor's path to ``sc_launch_o``, and one from
+``launch_valid_i`` to ``launch_ready_o`` as chains in both directions, so the check follows a path across
+the ports of the sub-core.
+
 Reset release
 ~~~~~~~~~~~~~
 
 Registers with an asynchronous reset behind each release stage, counted in the netlist of ``make synth``
-by ``make synth-resets``, which follows each reset pin back through buffers and inverters to its register
-or port. The two synchronizer registers and the twelve stages themselves are reset from ``rst_ni``.
+with two sub-cores by ``make synth-resets``, which follows each reset pin back through buffers and
+inverters to its register or port. A stage of the sub-core stands once in each sub-core
+(``g_subcore[0].u_subcore`` and ``g_subcore[1].u_subcore``), and the count is that of each, the same in
+both. The two synchronizer registers and the 24 stages themselves are reset from ``rst_ni``, and 84,482
+registers are counted in all.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 40 35 25
 
    * - Unit
      - Stage
      - Registers
+   * - ``ksc_mem_pipe``
+     - ``g_reset[1]``
+     - 21,254
    * - ``ksc_fetch``
-     - ``g_reset[2]``
+     - ``g_reset[1]`` of the sub-core
      - 10,854
    * - ``ksc_slot_manager``
-     - ``g_reset[1]``
-     - 8,791
-   * - ``ksc_mem_pipe``
-     - ``g_reset[10]``
-     - 8,673
+     - ``g_reset[0]`` of the sub-core
+     - 8,923
    * - ``ksc_divergence``
-     - ``g_reset[7]``
-     - 4,622
+     - ``g_reset[6]`` of the sub-core
+     - 4,665
    * - ``ksc_scheduler``
-     - ``g_reset[4]``
-     - 2,366
+     - ``g_reset[3]`` of the sub-core
+     - 2,374
    * - ``ksc_scoreboard``
-     - ``g_reset[3]``
+     - ``g_reset[2]`` of the sub-core
      - 2,208
    * - ``ksc_safety``
      - ``g_reset[0]``
-     - 673
+     - 873
    * - ``ksc_writeback``
-     - ``g_reset[11]``
-     - 655
+     - ``g_reset[9]`` of the sub-core
+     - 771
    * - ``ksc_collector``
-     - ``g_reset[6]``
-     - 578
+     - ``g_reset[5]`` of the sub-core
+     - 577
+   * - ``ksc_launch_dist``
+     - ``g_two.u_dist_reset``
+     - 457
    * - ``ksc_regfile``
-     - ``g_reset[5]``
-     - 274
+     - ``g_reset[4]`` of the sub-core
+     - 424
    * - ``ksc_fma_pipe``
-     - ``g_reset[9]``
+     - ``g_reset[8]`` of the sub-core
      - 85
    * - ``ksc_int_pipe``
-     - ``g_reset[8]``
+     - ``g_reset[7]`` of the sub-core
      - 52
+   * - ``ksc_done_merge``
+     - ``g_two.u_merge_reset``
+     - 6
 
 Layout
 ~~~~~~
@@ -763,17 +884,17 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved
      - this release
    * - ``ksc_safety``
-     - 6,605
-     - 816
-     - 133.1
-     - 74.7
-     - 297.9
+     - 8,456
+     - 1,035
+     - 145.9
+     - 79.9
+     - 297.4
      - 18.5
-     - 45
+     - 49
      - 0
      - 0
      - proved
-     - this release
+     - two sub-cores
    * - ``ksc_rf_ctrl``
      - 45,880
      - 5,730
@@ -859,17 +980,17 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved
      - this release
    * - ``ksc_slot_manager``
-     - 106,043
-     - 12,976
-     - 283.2
-     - 79.2
-     - 882.4
-     - 16.4
-     - 168
+     - 105,401
+     - 12,932
+     - 311.2
+     - 71.8
+     - 887.3
+     - 17.8
+     - 169
      - 0
      - 0
      - proved
-     - this release
+     - two sub-cores
    * - ``ksc_rf_bank``
      - 28,964
      - 8,645
@@ -883,17 +1004,17 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved, 20 macros at their pins
      - this release
    * - ``ksc_mem_tracker``
-     - 111,319
-     - 14,713
-     - 187.9
-     - 67.7
-     - 313.3
-     - 15.2
+     - 111,659
+     - 14,765
+     - 127.0
+     - 63.8
+     - 282.3
+     - 14.9
      - 179
      - 0
      - 0
      - proved
-     - this release
+     - two sub-cores
    * - ``ksc_mem_queue``
      - 180,578
      - 21,917
@@ -907,17 +1028,17 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved
      - this release
    * - ``ksc_mem_coalescer``
-     - 123,111
-     - 14,542
-     - 149.0
-     - 72.7
-     - 308.6
-     - 16.2
+     - 121,460
+     - 14,452
+     - 121.9
+     - 65.6
+     - 280.0
+     - 15.7
      - 169
      - 0
      - 0
      - proved
-     - this release
+     - two sub-cores
    * - ``ksc_mem_ldbuf``
      - 31,720
      - 8,048
@@ -942,12 +1063,49 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - 0
      - proved, 3 macros at their pins
      - this release
+   * - ``ksc_launch_dist``
+     - 11,683
+     - 1,434
+     - 102.4
+     - 78.4
+     - 268.0
+     - 17.5
+     - 56
+     - 0
+     - 0
+     - proved
+     - two sub-cores
+   * - ``ksc_done_merge``
+     - 385
+     - 36
+     - 138.2
+     - 57.6
+     - 295.7
+     - 20.9
+     - 16
+     - 0
+     - 0
+     - proved
+     - two sub-cores
 
-All seventeen designs laid out on the RTL of this release meet every layout target and are proved equal
+The rows of ``ksc_safety``, ``ksc_slot_manager``, ``ksc_launch_dist`` and ``ksc_done_merge`` were laid
+out on the RTL of two sub-cores, ``ksc_safety`` at ``SubCores`` = 2, each on two threads while simulations
+shared the machine. Each meets every layout target, and ``make eq-unit`` proved each routed netlist equal
+to its RTL with the stages of synthesis as hints. The layouts took 2.3 minutes for ``ksc_done_merge``, 3.1
+for ``ksc_launch_dist``, 3.8 for ``ksc_safety`` and 11.3 for ``ksc_slot_manager``, synthesis included, with
+at most 1.9 GB in one process, and the proofs took 3, 13, 23 and 207 seconds. The worst setup path at WC of
+``ksc_launch_dist`` runs from ``sc_launch_ready_i`` to ``sc_launch_o`` and that of ``ksc_done_merge`` from
+``dist_done_valid_i`` to ``done_o``. Both are paths from port to port under the core's budgets, and
+Architecture, Unit boundaries does not list them (Results, Unit boundaries). The other units of a sub-core
+did not change and keep their rows. The sub-modules of the memory pipe changed for two sub-cores and have
+not been laid out again, so their rows are of the pipe of one sub-core, and no layout yet covers their
+present RTL.
+
+All seventeen designs laid out on the RTL of release 1.0 met every layout target and were proved equal
 to their RTL (``ksc_safety`` and ``ksc_divergence`` were laid out and proved by the same targets). The
-memory pipe is laid out as its five sub-modules and the register file as its bank and its control block,
-so that every gate of the core lies in a routed layout that meets the targets (``ksc_rf_bank`` stands for
-the four identical banks). The eight units whose synthesis rows are of this release are ``ksc_collector``,
+memory pipe was laid out as its five sub-modules and the register file as its bank and its control block,
+so that every gate of that core lay in a routed layout that met the targets (``ksc_rf_bank`` stands for
+the four identical banks). The eight units whose synthesis rows were of release 1.0 are ``ksc_collector``,
 ``ksc_fetch``, ``ksc_fma_pipe``, ``ksc_int_pipe``, ``ksc_scheduler``, ``ksc_scoreboard``,
 ``ksc_slot_manager`` and ``ksc_writeback``. In the final constraints that ``make pnr-unit`` wrote for
 them (``6_final.sdc``), every port bit but ``clk_i`` has a minimum and a maximum delay of its own. Each of
@@ -1247,6 +1405,34 @@ As a probe of the reset check, the same testbench with the reset never asserted 
 of an earlier netlist. It failed with 2,200 unknown samples (``irq_o`` and the ``retire_o`` valid bits
 among them), so the check sees an output that reset does not set.
 
+The netlist of two sub-cores (Results, Synthesis) was simulated in the same way, and the netlist of the
+earlier run with two sub-cores gave the same outcomes. ``make gl-smoke`` does
+not build with it, because the top-level testbench sets the parameter ``SubCores`` of ``ksc_core`` and the
+netlist has no parameters (``ksc_core has no parameter SubCores``). The smoke and random runs below used a
+copy of ``dv/tb/ksc_tb.sv`` without that parameter assignment, in the build folder, with the file list
+and command of ``make gl-smoke`` otherwise unchanged. The testbench then runs with two sub-cores, its
+default, as the netlist has.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Run
+     - Target
+     - Outcome
+   * - Smoke test
+     - ``make gl-smoke``
+     - Does not build (above). With the copy of the testbench: passed, 12 retires, all on sub-core 0, 21 s
+       of wall time.
+   * - Random test ``random_1``
+     - ``make gl-smoke GL_TEST=random_1``
+     - Not run by the target (above). With the copy of the testbench: passed, 920 retires checked (455 on
+       sub-core 0 and 465 on sub-core 1), 123 s of wall time.
+   * - Reset from unknown values
+     - ``make gl-reset-x``
+     - Passed: no control output held an unknown bit in the 200 cycles after reset, 16 s of wall time with a
+       peak of 2.7 GB.
+
 Not run
 ~~~~~~~
 
@@ -1262,3 +1448,12 @@ The following steps of a release have not been run or did not finish:
   clock tree of the core;
 - the other top-level tests at gate level, and gate-level runs of the routed unit netlists;
 - hold timing before layout, which synthesis does not check.
+
+With two sub-cores, the following have not been run or did not pass:
+
+- ``make boundary``, which fails on the paths of ``ksc_launch_dist`` and ``ksc_done_merge`` that
+  Architecture, Unit boundaries does not list (Results, Unit boundaries);
+- ``make gl-smoke`` with the testbench as it stands, which does not build on the netlist (Gate level);
+- OpenROAD's design-rule check (``make pnr-drc-openroad``) and KLayout's deck on the new layouts;
+- layouts of the units of a sub-core other than ``ksc_slot_manager``, whose RTL did not change;
+- MEM_NOT_RUN_PLACEHOLDER

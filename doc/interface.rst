@@ -303,7 +303,9 @@ KILLED. After a kill or halt the launcher must not send the remaining warps of a
 because they would open a new CTA that never fills. A first warp placed before a drain began is handed
 off under the drain rule for later warps.
 
-The completions of sub-core 0, sub-core 1 and the distributor are merged in rotation onto ``done_o``. Those
+A launch that a sub-core's slot manager completes REJECTED or KILLED without a slot carries that
+sub-core in ``subcore`` and 0 in ``slot``. The completions of sub-core 0, sub-core 1 and the distributor
+are merged in rotation onto ``done_o``. Those
 of one sub-core leave in the order in which its warps finished. The order between the sub-cores and the
 distributor is free. A distributor queue entry stays taken until its completion has been accepted.
 

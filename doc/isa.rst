@@ -331,7 +331,7 @@ FP compare conditions (``FSETP``): 0 to 5 as above, 6 ordered (neither operand i
 is NaN). Conditions 0 and 2 to 5 are false when either operand is NaN, and condition 1 is true. Zeros compare
 equal whatever their sign.
 
-Special registers (``S2R``): 0 lane number (0 to 31), 1 warp slot, 2 CTA index, 3 launch argument,
+Special registers (``S2R``): 0 lane number (0 to 31), 1 warp slot (0 to 31, within the warp's sub-core), 2 CTA index, 3 launch argument,
 4 partition, 5 launch ID (zero-extended).
 
 Registers read and written

@@ -171,7 +171,8 @@ Partition p (0 to 3) has its registers at 0x100 + 0x40 x p plus the offset below
      - ``WD_PROGRESS``
      - RW
      - 0
-     - [15:0] progress watchdog limit in cycles, 0 is off
+     - [15:0] progress watchdog limit in cycles, 0 is off. Each sub-core's scheduler counts from its own
+       last retire of the partition
    * - 0x28
      - ``ECC_CORRECTED``
      - RW1C-count
@@ -182,12 +183,14 @@ Partition p (0 to 3) has its registers at 0x100 + 0x40 x p plus the offset below
      - ``ISSUED``
      - RO
      - 0
-     - [10:0] issues of the partition in the last complete window in sub-core 0, [26:16] in sub-core 1
+     - [10:0] issues of the partition in the last complete window in sub-core 0, [26:16] in sub-core 1 (0
+       with one sub-core)
    * - 0x30
      - ``RECLAIMED``
      - RO
      - 0
      - [10:0] issues of the last complete window made by slack reclaim in sub-core 0, [26:16] in sub-core 1
+       (0 with one sub-core)
    * - 0x34
      - ``TAGS``
      - RO

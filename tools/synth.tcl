@@ -39,7 +39,15 @@ set include_args {}
 foreach dir [setting SYN_INCDIRS] {
   lappend include_args -include $dir
 }
-read_rtl -top $top -ignore_assertions {*}$include_args {*}[setting SYN_SOURCES]
+# Give the top the parameters that its parent sets, for a unit synthesized alone
+set param_args {}
+if {[info exists ::env(SYN_PARAMS)]} {
+  foreach param $::env(SYN_PARAMS) {
+    puts "-- parameter $param"
+    lappend param_args -parameter $param
+  }
+}
+read_rtl -top $top -ignore_assertions {*}$include_args {*}$param_args {*}[setting SYN_SOURCES]
 
 # Raise the limit on memories built from registers for a trial only, because larger arrays belong in macros
 set memory_limit [setting SYN_MEMORY_MAX_BITS 4096]
@@ -157,6 +165,7 @@ puts $summary "worst_path_from $start"
 puts $summary "worst_path_to $end"
 puts $summary "macros $macro_count"
 puts $summary "memory_limit_bits $memory_limit"
+puts $summary "parameters [expr {[llength $param_args] ? [join $::env(SYN_PARAMS) ,] : "none"}]"
 close $summary
 
 puts "== $top: $cells cells, area $area um2, worst setup slack [format %.1f $slack] ps ($start -> $end), $macro_count macros"

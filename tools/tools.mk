@@ -44,11 +44,12 @@ GL_SIM_FLAGS := -nospecify --threads 2
 
 # Equivalence of a netlist with its RTL. The checker refuses paths through links and inputs in its own
 # folder, so it runs in the real work folder with the reference and the netlist one folder below.
-# Arguments: top, RTL sources, netlist, work folder, Liberty files, clock, and the stages folder of the
-# synthesis that wrote the netlist, if any, which the checker takes as hints
+# Arguments: top, RTL sources, netlist, work folder, Liberty files, clock, the stages folder of the
+# synthesis that wrote the netlist, if any, which the checker takes as hints, and the parameters of the top
+# as name=value
 EQ_WALL_S ?= 3600
 eq_cmd = rm -rf $(4) && mkdir -p $(4)/in && \
-  gatesyn ref --top $(1) -I rtl/include --ignore-assertions $(addprefix --lib ,$(5)) \
+  gatesyn ref --top $(1) -I rtl/include --ignore-assertions $(addprefix -G ,$(8)) $(addprefix --lib ,$(5)) \
     --findings $(4)/in/findings.txt -o $(4)/in/ref.v $(2) > $(4)/ref.log 2>&1 && \
   cp $(3) $(4)/in/net.v && \
   $(if $(7),cp -r $(7) $(4)/in/st && )\

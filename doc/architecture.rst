@@ -347,7 +347,7 @@ The signals that fan out to most units follow the rule as follows.
    * - hand-off to the divergence unit
      - driven from the collector's control register
 
-You check the rule with ``make boundary``. It synthesizes each of the twelve units alone and lists every
+You check the rule with ``make boundary``. It synthesizes each of the fourteen units alone and lists every
 path from an input port to an output port that passes through combinational cells only. The target fails
 on a path that the table below does not list, and on two listed paths where the output of the first
 drives the input of the second in ``ksc_core``, because together they would cross a third boundary. The
@@ -366,6 +366,20 @@ clock and reset ports are not data paths and are left out. A listed path is kept
      - ``prdata_o``, ``pslverr_o``
      - The read data and the error leave registers and are gated by the access phase of the same cycle.
        Both ends are ports of the core, so the path enters no other unit.
+   * - ``ksc_launch_dist``
+     - ``sc_launch_ready_i``
+     - ``sc_launch_o``, ``sc_launch_valid_o``
+     - The ready bits leave registers of the slot managers and choose which placed head is offered to each
+       sub-core, and the offer ends in the slot manager's launch queue. The path enters only the slot
+       manager it came from. ``make pnr-unit PNR_DESIGN=ksc_launch_dist`` meets it with 102.4 ps under
+       the unit port budgets.
+   * - ``ksc_done_merge``
+     - ``sc_done_valid_i``, ``sc_done_i``, ``dist_done_valid_i``, ``dist_done_i``, ``done_ready_i``
+     - ``done_valid_o``, ``done_o``, ``sc_done_ready_o``, ``dist_done_ready_o``
+     - The merge only selects between the completion queues and the port. Valids and payloads leave
+       registers of the slot managers and the distributor and go to the core's completion port, and
+       ``done_ready_i`` comes from that port and ends in the queues' registers. Every path has a port of the
+       core at one end.
 
 Reset
 -----

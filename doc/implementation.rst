@@ -69,15 +69,15 @@ through a unit from an input port to an output port with::
 
 It synthesizes each of the fourteen units alone, as ``make synth-unit`` does, and reuses a unit's netlist
 while its sources and the synthesis script are unchanged. These are the ten units of a sub-core, the memory
-pipe, the safety manager, the launch distributor and the completion merge. Static timing then walks back from every output
-bit of the netlist to its startpoints and keeps those that are input ports, so a listed path has only
-combinational cells between its ends. The clock and reset ports are left out. Each path is compared with
-the table in Architecture, Unit boundaries. The connections of ``rtl/core/ksc_core.sv`` and
+pipe, the safety manager, the launch distributor and the completion merge. Static timing then walks back
+from every output bit of the netlist to its startpoints and keeps those that are input ports, so a listed
+path has only combinational cells between its ends. The clock and reset ports are left out. Each path is
+compared with the table in Architecture, Unit boundaries. The connections of ``rtl/core/ksc_core.sv`` and
 ``rtl/core/ksc_subcore.sv``, joined at the ports of the sub-core, show whether the output of one listed path
 drives the input of another, also where the two paths lie on either side of those ports. A select by a
-genvar stands for every element, so the two sub-cores count as one there. The target prints one line per unit and fails on
-an unlisted path, on two listed paths that chain, and on a unit that does not synthesize or whose report
-is incomplete. Like ``make synth``, it is not run in CI.
+genvar stands for every element, so the two sub-cores count as one there. The target prints one line per
+unit and fails on an unlisted path, on two listed paths that chain, and on a unit that does not synthesize
+or whose report is incomplete. Like ``make synth``, it is not run in CI.
 
 .. list-table::
    :header-rows: 1
@@ -494,8 +494,9 @@ Results
 
 Every figure below is at the slow corner unless a corner is named. The unit tables have a column that names
 the RTL of each row. A row of "this release" was measured on the RTL of release 1.0, which has one
-sub-core. A row of "two sub-cores" was measured on the RTL of commit 3ac5aa1, where ``ksc_core`` holds two
-sub-cores, with the unit's parameters as ``ksc_core`` sets them. A row of "earlier" was measured on earlier
+sub-core. A row of "two sub-cores" was measured on the RTL of commit 1dde096, where ``ksc_core`` holds two
+sub-cores, with the unit's parameters as ``ksc_core`` sets them. Outside ``rtl/mem`` that RTL is the same as
+at commit 3ac5aa1. A row of "earlier" was measured on earlier
 RTL of the unit and has not been measured again. Rerun the named target to refresh a figure.
 
 Synthesis
@@ -503,45 +504,44 @@ Synthesis
 
 On the RTL of this release ``make synth`` gives 1,037,291 cells, 194,094 registers, 182,174 um2 and 104
 macros, and meets 2.5 ns with 122.3 ps (total negative slack 0), on a path from the safety manager's status
-register to the scheduler's eligibility register. Its layout estimate meets with 58.6 ps, on a carry of
-the INT32 pipe. The netlist passed ``make gl-smoke`` (12 retires), ``make gl-smoke GL_TEST=random_1`` (920
+register to the scheduler's eligibility register. Its layout estimate meets with 58.6 ps, on a carry of the
+INT32 pipe. The netlist passed ``make gl-smoke`` (12 retires), ``make gl-smoke GL_TEST=random_1`` (920
 retires) and ``make gl-reset-x``. ``make synth-unit UNIT=ksc_mem_pipe`` alone misses by 47.0 ps from the
 load-write sender's pick to ``pick_tag_q`` (layout estimate 33.8 ps), where it met with 20.1 ps before the
 coalescer change, which did not touch that logic. The path meets in the whole core, and in the layout of
-``ksc_mem_ldbuf`` with 465.4 ps at WC. In the table below, the rows of ``ksc_collector``,
-``ksc_fetch``, ``ksc_fma_pipe``, ``ksc_int_pipe``, ``ksc_scheduler``, ``ksc_scoreboard`` and
-``ksc_writeback`` were measured on the RTL of this release, and those of ``ksc_safety``,
-``ksc_slot_manager``, ``ksc_launch_dist`` and ``ksc_done_merge`` on the RTL of two sub-cores, each as the
-first step of ``make pnr-unit``. The row of ``ksc_mem_pipe`` was measured by ``make boundary`` with the
-same command as ``make synth-unit``, at ``SubCores`` = 2 and on the uncommitted files of ``rtl/mem`` that the
-layouts of its sub-modules read. The other rows and the worst paths below are of earlier RTL and have not
-been measured again.
+``ksc_mem_ldbuf`` with 465.4 ps at WC. In the table below, the rows of ``ksc_collector``, ``ksc_fetch``,
+``ksc_fma_pipe``, ``ksc_int_pipe``, ``ksc_scheduler``, ``ksc_scoreboard`` and ``ksc_writeback`` were measured
+on the RTL of this release, and those of ``ksc_safety``, ``ksc_slot_manager``, ``ksc_launch_dist`` and
+``ksc_done_merge`` on the RTL of two sub-cores, each as the first step of ``make pnr-unit``. The row of
+``ksc_mem_pipe`` was measured by ``make boundary`` with the same command as ``make synth-unit``, at
+``SubCores`` = 2. The other rows and the worst paths below are of earlier RTL and have not been measured
+again.
 
 With two sub-cores (``ksc_core`` at its default ``SubCores`` = 2), ``make synth`` gives 1,999,785 cells,
 373,331 registers, 349,245 um2 and 205 macros (84 in each sub-core, 17 in each of the two load-data buffers
 and 3 in the tag table), and meets 2.5 ns with 72.3 ps (total negative slack 0), on a path from the tag
-table's ``info_q[38]`` to the pick of the first sub-core's load-data buffer (``g_sub[0].u_ldbuf.pick_tag_q[1]``).
+table's ``info_q[38]`` to the pick of the first sub-core's load-data buffer
+(``g_sub[0].u_ldbuf.pick_tag_q[1]``).
 The core's own section of the layout estimate (``estimate.rpt``) has its worst path in the coalescer, from
 ``agu_hi_q`` to ``one_line_q[3]``, at -10.7 ps against the aim of 88 % of the period, which synthesis
 reports as 289 ps to spare at 2.5 ns. ``summary.txt`` gives -106.7 ps as the estimate, because it takes the
 worst path of every section of that report, and that path lies in the section of the kept module
 ``ksc_fma_lane`` alone, from ``live_q[4]`` to its port ``result_o[1]``. The run took 10.3 minutes on two
-threads (``SYN_THREADS=2``) with a peak of 5.2 GB, beside two layouts. It read the sources of commit
-3ac5aa1 except ``rtl/mem``, whose files for two sub-cores were uncommitted in the working tree and did not
-change during the run or the layouts of the memory pipe below. An earlier run, with an earlier state of
-``ksc_mem_queue.sv``, gave 2,000,484 cells and met with 62.8 ps.
+threads (``SYN_THREADS=2``) with a peak of 5.2 GB, beside two layouts. An earlier run, on a state of
+``ksc_mem_queue.sv`` that was never committed, gave 2,000,484 cells and met with 62.8 ps.
 
 The units were measured by ``make synth-unit UNIT=<module>``, most of them as the first step of ``make
 pnr-unit``, and the whole core by ``make synth``. Slacks are in picoseconds. A unit's port paths carry the
 core's port budgets, so a path from an input to an output of a unit has 450 ps, and its slack says little
 about that path inside the core. Every row of the table meets 2.5 ns in the netlist and between
 registers. The layout estimate of ``ksc_int_pipe`` is negative by 5.0 ps on one path, from a carry
-register that synthesis merged across the 16 lanes. That of ``ksc_launch_dist`` is negative by 25.5 ps on
-its path from port to port, from ``sc_launch_ready_i`` through the hand-off arbiter to ``sc_launch_o``,
-which the core's budgets leave 450 ps. Its layout meets that path with 102.4 ps at WC. The worst path of the unit's layout starts at the
-same register and meets with 304.1 ps at WC. The worst slack of ``ksc_collector`` lies on the port path
-from a unit's operand information through the pick of the oldest ready memory instruction to ``mem_in_o``.
-Its layout meets ``mem_in_o`` with 226.7 ps at WC.
+register that synthesis merged across the 16 lanes. The worst path of the unit's layout starts at the
+same register and meets with 304.1 ps at WC. The layout estimate of ``ksc_launch_dist`` is negative by
+25.5 ps on its path from port to port, from ``sc_launch_ready_i`` through the hand-off arbiter to
+``sc_launch_o``, which the core's budgets leave 450 ps. Its layout meets that path with 102.4 ps at WC.
+The worst slack of ``ksc_collector`` lies on the port path from a unit's operand information through the
+pick of the oldest ready memory instruction to ``mem_in_o``. Its layout meets ``mem_in_o`` with 226.7 ps
+at WC.
 
 .. list-table::
    :header-rows: 1
@@ -728,8 +728,8 @@ Unit boundaries
 ``make boundary`` on the RTL of two sub-cores found the four listed paths of ``ksc_safety``, none through
 the other units of a sub-core or through the memory pipe, and 14 paths through the two new units that
 Architecture, Unit boundaries does not list, so the target fails. The memory pipe was synthesized at
-``SubCores`` = 2 from the files of ``rtl/mem`` as they stood uncommitted in the working tree (``make synth-unit UNIT=ksc_mem_pipe`` gives 480,948 cells and meets
-2.5 ns with 29.3 ps, from ``g_sub[1].u_ldbuf.pick_q`` to ``pick_tag_q[0]``). The target took 6.2 minutes on
+``SubCores`` = 2 (``make synth-unit UNIT=ksc_mem_pipe`` gives 480,948 cells and meets 2.5 ns with 29.3 ps, from
+``g_sub[1].u_ldbuf.pick_q`` to ``pick_tag_q[0]``). The target took 6.2 minutes on
 two threads once every unit had to be synthesized again.
 
 .. list-table::
@@ -1016,17 +1016,17 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved
      - two sub-cores
    * - ``ksc_mem_queue``
-     - 180,578
-     - 21,917
-     - 526.7
-     - 71.2
-     - 989.1
-     - 12.7
-     - 196
+     - 351,445
+     - 42,329
+     - 311.8
+     - 53.5
+     - 878.6
+     - 10.4
+     - 272
      - 0
      - 0
      - proved
-     - this release
+     - two sub-cores
    * - ``ksc_mem_coalescer``
      - 121,460
      - 14,452
@@ -1040,17 +1040,17 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved
      - two sub-cores
    * - ``ksc_mem_ldbuf``
-     - 31,720
-     - 8,048
-     - 465.4
-     - 76.0
-     - 647.2
-     - 12.5
+     - 29,532
+     - 7,957
+     - 237.7
+     - 58.5
+     - 519.2
+     - 12.7
      - 140
      - 0
      - 0
      - proved, 17 macros at their pins
-     - this release
+     - two sub-cores
    * - ``ksc_mem_table``
      - 52,155
      - 6,502
@@ -1097,9 +1097,34 @@ at most 1.9 GB in one process, and the proofs took 3, 13, 23 and 207 seconds. Th
 ``ksc_launch_dist`` runs from ``sc_launch_ready_i`` to ``sc_launch_o`` and that of ``ksc_done_merge`` from
 ``dist_done_valid_i`` to ``done_o``. Both are paths from port to port under the core's budgets, and
 Architecture, Unit boundaries does not list them (Results, Unit boundaries). The other units of a sub-core
-did not change and keep their rows. The sub-modules of the memory pipe changed for two sub-cores and have
-not been laid out again, so their rows are of the pipe of one sub-core, and no layout yet covers their
-present RTL.
+did not change and keep their rows.
+
+The sub-modules of the memory pipe were laid out again on their RTL for two sub-cores, with ``ksc_mem_queue``,
+``ksc_mem_coalescer`` and ``ksc_mem_table`` at ``SubCores`` = 2 (the tracker and the load-data buffer stand
+once per sub-core and have no such parameter). The tables of ``syn/budgets`` were generated again first, as
+Memory pipe, Layout of the sub-modules gives, from the netlists of the coalescer and the table at two
+sub-cores. ``syn/port_budgets.py`` now takes a port that is wired to one element of a per-sub-core array as the net of
+that array, and a port fed through a sub-core select as the net that it passes on. The script reported the net
+``tag_part`` short by 153.0 ps and ``take_valid`` by 23.7 ps and split both in the middle, and 11 ports toward
+the tracker and the queues keep the core's budgets (9 of the coalescer, and ``part_busy_o`` of the load-data
+buffer and ``rsp_done_valid_o`` of the table). ``ksc_mem_tracker``, ``ksc_mem_coalescer`` and
+``ksc_mem_queue`` meet every layout target, and ``make eq-unit`` proved each equal to its RTL (in 70, 82 and
+273 seconds). Their layouts took 10.6, 12.6 and 14.8 minutes on two threads, with at most 4.9 GB in one
+process (``ksc_mem_queue``, whose 24 queue places of two sub-cores double its cells).
+
+``ksc_mem_table`` did not route (``make pnr-unit PNR_DESIGN=ksc_mem_table``). The flow's router left 282
+violations after 5 rounds (130 metal spacing, 80 shorts, 57 end-of-line keep-out), 253 of them between 100 and
+110 um in x and 50 and 90 um in y, at the left pin edge of the right-hand macro, where the RTL of one sub-core
+left 4. It also left nets unrouted, so the flow stopped in detailed routing, before the mend could run, and
+the layout has no timing after routing. A trial with a macro halo of 4 um (``MACRO_PLACE_HALO="4 4"``) left
+768 violations after 4 rounds at the same edge. The stand-in router has not been tried on the RTL of two
+sub-cores, because on the RTL of one sub-core its first round had not ended after 37 minutes. The row of
+``ksc_mem_table`` in the table is of one sub-core.
+
+``ksc_mem_ldbuf`` did not change, but its port budgets did, so it was laid out again with its new table.
+The stand-in router took it from 7,554 violations after its first round to none in 39 minutes, the mend
+left no marker, and the layout took 49.9 minutes with a peak of 5.6 GB. It meets every layout target and
+was proved equal to its RTL in 5 seconds.
 
 All seventeen designs laid out on the RTL of release 1.0 met every layout target and were proved equal
 to their RTL (``ksc_safety`` and ``ksc_divergence`` were laid out and proved by the same targets). The
@@ -1177,18 +1202,18 @@ routing by the stand-in took 51 minutes, from 8,673 violations to none.
 Design rules by the other checkers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-OpenROAD's check (``make pnr-drc-openroad PNR_DESIGN=<unit>``) has confirmed no violation on the
-layouts in the table below. Every marker of its boxes lay within 0.1 um of a line 2 um beyond a
-tile edge, where the check cuts wires. The flow's own check (``7_drc.rpt``) also reports none on these
-layouts. Except on ``ksc_safety``, the second check of these runs gathered the markers of one tile into one
-box. That found 9 markers again on ``ksc_fma_pipe``, at three places, and 27 on ``ksc_slot_manager``, at 21
-places, all on such lines. A box of its own for each of these places, as the script now uses, found nothing
-there. An inspection of the GDS at the first place of ``ksc_fma_pipe`` showed the M3 wire of ``net3662``
-running unbroken across the 8 nm gap that the marker reports. That inspection is not a check, and no target
-repeats it. A box that holds another runs every tile that the smaller one runs, so the units where the
-gathered boxes found nothing have nothing in boxes of their own either. The table gives the figures of each
-run, in boxes of 20 um unless a size is named. The first six rows ran on one core (``PNR_CORES=1``), and
-``ksc_mem_table`` and the last six rows on two threads (``PNR_CORES=2``) while other layouts shared the
+OpenROAD's check (``make pnr-drc-openroad PNR_DESIGN=<unit>``) has confirmed no violation on the layouts in
+the table below. Every marker of its boxes lay within 0.1 um of a line 2 um beyond a tile edge, where the
+check cuts wires. The flow's own check (``7_drc.rpt``) also reports none on these layouts. Except on
+``ksc_safety``, the second check of these runs gathered the markers of one tile into one box. That found 9
+markers again on ``ksc_fma_pipe``, at three places, and 27 on ``ksc_slot_manager``, at 21 places, all on such
+lines. A box of its own for each of these places, as the script now uses, found nothing there. An inspection
+of the GDS at the first place of ``ksc_fma_pipe`` showed the M3 wire of ``net3662`` running unbroken across
+the 8 nm gap that the marker reports. That inspection is not a check, and no target repeats it. A box that
+holds another runs every tile that the smaller one runs, so the units where the gathered boxes found nothing
+have nothing in boxes of their own either. The table gives the figures of each run, in boxes of 20 um unless a
+size is named. The first six rows ran on one core (``PNR_CORES=1``), and ``ksc_mem_table`` and the six rows
+from ``ksc_rf_bank`` to ``ksc_mem_queue`` on two threads (``PNR_CORES=2``) while other layouts shared the
 machine, so their times are longer than the check alone would take:
 
 .. list-table::
@@ -1307,13 +1332,36 @@ machine, so their times are longer than the check alone would take:
      - 75.7
      - 3.3
      - 20
+   * - ``ksc_safety``, two sub-cores
+     - 9
+     - 82
+     - 0
+     - 1.4
+     - 1.6
+     - 20
+   * - ``ksc_launch_dist``, two sub-cores
+     - 9
+     - 75
+     - 0
+     - 1.6
+     - 1.2
+     - 20
+   * - ``ksc_done_merge``, two sub-cores
+     - 1
+     - 0
+     - 0
+     - 0.1
+     - 0.3
+     - 20
 
 ``ksc_mem_table`` was checked on two threads (``PNR_CORES=2``) in the final form of the script, with a box
-of its own around each place (650 boxes).
+of its own around each place (650 boxes). The last three rows are of the layouts of two sub-cores (Results,
+Layout), checked on two threads by ``make pnr-drc-openroad``, which found none of their markers again in
+boxes of their own.
 
-The layouts of the last six rows were made again from the final RTL for these runs
-(``make pnr-unit``), and each gave the same slacks as its row in Results, Layout. Every one of their
-4,153 markers lies within 42 nm of a line 2 um beyond a tile edge, measured from the coordinates of the
+The layouts of the six rows from ``ksc_rf_bank`` to ``ksc_mem_queue`` were made again from the final RTL for
+these runs (``make pnr-unit``), and each gave the same slacks as its row in Results, Layout. Every one of
+their 4,153 markers lies within 42 nm of a line 2 um beyond a tile edge, measured from the coordinates of the
 reports with tiles of 7 routing cells (3.99 um) from the die origin. No GDS was inspected for these runs.
 
 On ``ksc_scheduler`` an earlier form of the script, with boxes of 40 um, found 205 markers and none of them
@@ -1454,6 +1502,8 @@ With two sub-cores, the following have not been run or did not pass:
 - ``make boundary``, which fails on the paths of ``ksc_launch_dist`` and ``ksc_done_merge`` that
   Architecture, Unit boundaries does not list (Results, Unit boundaries);
 - ``make gl-smoke`` with the testbench as it stands, which does not build on the netlist (Gate level);
-- OpenROAD's design-rule check (``make pnr-drc-openroad``) and KLayout's deck on the new layouts;
+- OpenROAD's design-rule check (``make pnr-drc-openroad``) on the new layouts of ``ksc_slot_manager`` and
+  the memory pipe's sub-modules, and KLayout's deck on every new layout;
 - layouts of the units of a sub-core other than ``ksc_slot_manager``, whose RTL did not change;
-- MEM_NOT_RUN_PLACEHOLDER
+- a routed layout of ``ksc_mem_table`` at two sub-cores, so no proof of it either (Layout);
+- a layout of the whole core, or of ``ksc_mem_pipe`` as a whole, at two sub-cores.

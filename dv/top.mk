@@ -103,6 +103,9 @@ MEET_TESTS := meet_store_word meet_store_load meet_part_line meet_done_order mee
 TOP_TESTS += $(MEET_TESTS)
 $(foreach t,$(MEET_TESTS),$(eval ARGS_$(t) := --seed 81 +TEST=$(t)))
 $(foreach t,$(MEET_TESTS),$(eval COV_ARGS_$(t) := +verilator+seed+81 +TEST=$(t)))
+# Verilator's stimulus from seed 81 reaches only two of the three relaunches behind a held completion
+# that meet_slot_relaunch requires with two sub-cores, and seed 82 reaches them
+COV_ARGS_meet_slot_relaunch := +verilator+seed+82 +TEST=meet_slot_relaunch
 
 # Each reset alone and a kill, with an access on every port in the first cycle after, and the register map
 RELEASE_TESTS := release_reset release_kill release_apb

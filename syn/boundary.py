@@ -9,10 +9,16 @@ import sys
 # asserted asynchronously and released by a register of the core
 EXEMPT_PORTS = {"clk_i", "rst_ni"}
 
-INSTANCE = re.compile(r"^\s*(ksc_\w+)\s+(u_\w+)\s*\((.*?)\);", re.S | re.M)
+MODULE = re.compile(r"^\s*module\s+(\w+)\b(.*?)\)\s*;", re.S | re.M)
+PORT = re.compile(r"^\s*(input|output)\b.*?(\w+)\s*,?\s*$", re.M)
+INSTANCE = re.compile(r"^\s*(ksc_\w+)\s*(?:#\s*\((?:[^()]|\([^()]*\))*\))?\s*(u_\w+)\s*\((.*?)\);", re.S | re.M)
 CONNECTION = re.compile(r"\.(\w+)\s*\(([^()]*)\)")
 ASSIGN = re.compile(r"^\s*assign\s+([^=]+?)\s*=\s*(.*?);", re.S | re.M)
+STATEMENT = re.compile(r"^\s*([a-z][\w.\[\]]*)\s*[|&^]?=\s*(.*?);", re.S | re.M)
+COMB_BLOCK = re.compile(r"\balways_comb\s+begin\b")
+WORD = re.compile(r"\b(begin|end)\b")
 SIGNAL = re.compile(r"\b([a-z][a-z0-9_]*)\b((?:\.[a-z]\w*|\[\w+\])*)")
+NUMERIC_SELECT = re.compile(r"^(?:\.[a-z]\w*|\[[0-9]+\])*")
 PATH_LINE = re.compile(r"^path (\S+) (\S+) ([0-9]+) (\S+) (\S+)$")
 END_LINE = re.compile(r"^end ([0-9]+) paths over ([0-9]+) output bits$")
 
@@ -29,9 +35,13 @@ def read(path):
         fail(f"cannot read {path}: {error.strerror}")
 
 
-def signals(expression):
-    """Signals an expression reads, each with its constant field or index selects"""
-    return {name + select for name, select in SIGNAL.findall(expression)}
+def signals(expression, scope=""):
+    """Signals an expression reads, each with its field and numeric index selects. A select by a genvar
+    or a named constant stands for every element, so the selects stop before it."""
+    found = set()
+    for name, select in SIGNAL.findall(expression):
+        found.add(scope + name + NUMERIC_SELECT.match(select).group(0))
+    return found
 
 
 def overlap(first, second):
@@ -42,18 +52,66 @@ def overlap(first, second):
     return longer.startswith(shorter) and longer[len(shorter)] in ".["
 
 
-def read_core(path):
-    """Unit instances of the core with the signals on each port, and the core's own assignments"""
+def comb_blocks(text):
+    """Bodies of the always_comb blocks, each to its matching end"""
+    bodies = []
+    for start in COMB_BLOCK.finditer(text):
+        depth = 0
+        for word in WORD.finditer(text, start.end() - len("begin")):
+            depth += 1 if word.group(1) == "begin" else -1
+            if depth == 0:
+                bodies.append(text[start.end():word.start()])
+                break
+    return bodies
+
+
+def read_module(path):
+    """Name, port directions, instances, assignments and combinational statements of one wiring module"""
     text = re.sub(r"//[^\n]*", "", read(path))
+    header = MODULE.search(text)
+    if not header:
+        fail(f"{path}: no module")
+    module = header.group(1)
+    scope = module + ":"
+    directions = {port: direction for direction, port in PORT.findall(header.group(2))}
+    if not directions:
+        fail(f"{path}: module {module} has no ports")
     instances = {}
-    for module, name, body in INSTANCE.findall(text):
-        ports = {port: signals(expression) for port, expression in CONNECTION.findall(body)}
+    for child, name, body in INSTANCE.findall(text):
+        ports = {port: signals(expression, scope) for port, expression in CONNECTION.findall(body)}
         if not ports:
-            fail(f"{path}: instance {name} of {module} has no named port connections")
-        instances[module] = ports
+            fail(f"{path}: instance {name} of {child} has no named port connections")
+        instances[child] = ports
     assigns = []
     for target, expression in ASSIGN.findall(text):
-        assigns.append((signals(target), signals(expression)))
+        assigns.append((signals(target, scope), signals(expression, scope)))
+    for body in comb_blocks(text):
+        for target, expression in STATEMENT.findall(body):
+            assigns.append((signals(target, scope), signals(expression, scope)))
+    return module, directions, instances, assigns
+
+
+def read_core(paths):
+    """Unit instances with the signals on each port, and the assignments of the wiring modules. The
+    first file is the top, and an instance of another of the files is joined to that module's ports."""
+    modules = [read_module(path) for path in paths]
+    instances = {}
+    assigns = []
+    wiring = {module: directions for module, directions, _, _ in modules}
+    for module, directions, children, module_assigns in modules:
+        assigns.extend(module_assigns)
+        for child, ports in children.items():
+            if child not in wiring:
+                instances[child] = ports
+                continue
+            for port, connected in ports.items():
+                if port not in wiring[child]:
+                    fail(f"{module} connects port {port}, which {child} does not have")
+                inner = {f"{child}:{port}"}
+                if wiring[child][port] == "input":
+                    assigns.append((inner, connected))
+                else:
+                    assigns.append((connected, inner))
     return instances, assigns
 
 
@@ -126,14 +184,14 @@ def read_table(path, header):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--core", required=True)
+    parser.add_argument("--core", nargs="+", required=True, help="the top, then the wiring modules it holds")
     parser.add_argument("--doc", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--units", nargs="+", required=True)
     args = parser.parse_args()
 
     # Read the core's connections and the listed paths
-    print(f"== boundary: paths through each unit against {args.doc}")
+    print(f"== boundary: paths through each unit against {args.doc}, wiring of {', '.join(args.core)}")
     instances, assigns = read_core(args.core)
     listed = {}
     errors = []

@@ -44,6 +44,11 @@ PNR_UTILIZATION ?= 40
 ifeq ($(DESIGN_NAME),ksc_mem_ldbuf)
   PNR_UTILIZATION := 35
 endif
+# The completion merge is little more than paths from port to port, and the hold buffers on them at the
+# fast corner triple its cells, which filled the rows of a die at 40 %
+ifeq ($(DESIGN_NAME),ksc_done_merge)
+  PNR_UTILIZATION := 10
+endif
 PNR_MARGIN ?= 2
 PNR_PIN_EDGE ?= 0.08
 PNR_SUMMARY = $(dir $(SYNTH_NETLIST_FILES))summary.txt

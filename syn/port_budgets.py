@@ -46,8 +46,25 @@ def block_wiring(rtl, top):
     instances = {}
     pattern = r"\b(ksc_\w+)\s*(?:#\s*\((?:[^()]|\([^()]*\))*\))?\s*(u_\w+)\s*\(((?:[^;])*?)\)\s*;"
     for module, name, body in re.findall(pattern, text, re.S):
-        instances[name] = (module, dict(re.findall(r"\.(\w+)\s*\(\s*(\w+)\s*\)", body)))
+        connections = {}
+        for port, expression in re.findall(r"\.(\w+)\s*\(((?:[^()]|\([^()]*\))*)\)", body):
+            net = connected_net(expression)
+            if net:
+                connections[port] = net
+        instances[name] = (module, connections)
     return top_ports, instances
+
+
+def connected_net(expression):
+    """Net on a port: a name, one element of a per-sub-core array (the same net for each sub-core), or
+    the net that a sub-core select passes on (its other choice is a constant)"""
+    match = re.match(r"^\s*(\w+)\s*(?:\[\s*\w+\s*\])?\s*$", expression)
+    if match:
+        return match.group(1)
+    match = re.match(r"^\s*\([^()]*\)\s*\?\s*(\w+)\s*:\s*'0\s*$", expression)
+    if match:
+        return match.group(1)
+    return None
 
 
 def netlist_ports(netlist):

@@ -43,14 +43,24 @@ syn_unit_files = $(SYN_PKG_FILES) $(SYN_COMMON_FILES) \
 
 # Unit tops measured by synth-units
 SYN_UNITS ?= ksc_fma_pipe ksc_int_pipe ksc_collector ksc_divergence ksc_fetch ksc_mem_pipe \
-  ksc_regfile ksc_safety ksc_scheduler ksc_scoreboard ksc_slot_manager ksc_writeback
+  ksc_regfile ksc_safety ksc_scheduler ksc_scoreboard ksc_slot_manager ksc_writeback \
+  ksc_launch_dist ksc_done_merge
+
+# Parameters of a unit top alone, as ksc_core sets them at its default of two sub-cores (name=value)
+SYN_PARAMS_ksc_safety := SubCores=2
+SYN_PARAMS_ksc_mem_pipe := SubCores=2
+SYN_PARAMS_ksc_mem_queue := SubCores=2
+SYN_PARAMS_ksc_mem_coalescer := SubCores=2
+SYN_PARAMS_ksc_mem_table := SubCores=2
+syn_unit_params = $(SYN_PARAMS_$(1))
 
 SYN_SCRIPT_DEPS := $(SYN_SDC) $(SYNTH_SCRIPT) syn/syn.mk
 
-# Synthesis command: top, sources, output folder
+# Synthesis command: top, sources, output folder, parameters of the top
 syn_cmd = mkdir -p $(3) && set -o pipefail && \
   SYN_TOP=$(1) \
   SYN_SOURCES="$(2)" \
+  SYN_PARAMS="$(4)" \
   SYN_INCDIRS=rtl/include \
   SYN_LIBS="$(SYN_SLOW_LIBS)" \
   SYN_DONT_USE="$(SYN_DONT_USE)" \
@@ -75,7 +85,7 @@ synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=<module>"; exit 1; }
 	@test -n "$(call syn_unit_file,$(UNIT))" || { echo "synth-unit: no file rtl/*/$(UNIT).sv"; exit 1; }
 	@echo "== synth: $(UNIT) alone at the slow corner, outputs in $(SYN_BUILD)/$(UNIT)"
-	@$(call syn_cmd,$(UNIT),$(call syn_unit_files,$(UNIT)),$(SYN_BUILD)/$(UNIT))
+	@$(call syn_cmd,$(UNIT),$(call syn_unit_files,$(UNIT)),$(SYN_BUILD)/$(UNIT),$(call syn_unit_params,$(UNIT)))
 	@cat $(SYN_BUILD)/$(UNIT)/summary.txt
 
 # Synthesize every unit alone and collect one line each; a unit that fails is listed and fails the target
@@ -83,7 +93,8 @@ synth-units:
 	@mkdir -p $(SYN_BUILD)
 	@failed=""; \
 	$(foreach unit,$(SYN_UNITS),echo "== synth: $(unit)"; rm -f $(SYN_BUILD)/$(unit)/summary.txt; \
-	  ( $(call syn_cmd,$(unit),$(call syn_unit_files,$(unit)),$(SYN_BUILD)/$(unit)) ) > /dev/null 2>&1 \
+	  ( $(call syn_cmd,$(unit),$(call syn_unit_files,$(unit)),$(SYN_BUILD)/$(unit),$(call syn_unit_params,$(unit))) ) \
+	  > /dev/null 2>&1 \
 	  || failed="$$failed $(unit)";) \
 	printf "%-18s %7s %9s %8s %8s %8s  %s\n" unit cells area_um2 slack_ps reg_ps est_ps "worst path" \
 	  > $(SYN_BUILD)/units.txt; \
@@ -108,7 +119,7 @@ BOUNDARY_JOBS ?= 1
 define syn_unit_rule
 $(SYN_BUILD)/$(1)/$(1).v: $(call syn_unit_files,$(1)) $(SYN_SCRIPT_DEPS)
 	@echo "== synth: $(1) alone, log in $(SYN_BUILD)/$(1)/synth.log"
-	@$$(call syn_cmd,$(1),$(call syn_unit_files,$(1)),$(SYN_BUILD)/$(1)) > /dev/null
+	@$$(call syn_cmd,$(1),$(call syn_unit_files,$(1)),$(SYN_BUILD)/$(1),$(call syn_unit_params,$(1))) > /dev/null
 
 # Paths of one unit from its netlist
 $(BOUNDARY_BUILD)/$(1).paths: $(SYN_BUILD)/$(1)/$(1).v syn/boundary_paths.tcl
@@ -126,7 +137,7 @@ boundary:
 	@rm -f $(addprefix $(BOUNDARY_BUILD)/,$(addsuffix .paths,$(SYN_UNITS)))
 	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(BOUNDARY_JOBS) \
 	  $(addprefix $(BOUNDARY_BUILD)/,$(addsuffix .paths,$(SYN_UNITS)))
-	@$(PYTHON) syn/boundary.py --core rtl/core/ksc_core.sv --doc doc/architecture.rst \
+	@$(PYTHON) syn/boundary.py --core rtl/core/ksc_core.sv rtl/core/ksc_subcore.sv --doc doc/architecture.rst \
 	  --build $(BOUNDARY_BUILD) --units $(SYN_UNITS)
 
 # Registers behind each reset driver in the netlist of the last whole-core synthesis
@@ -143,7 +154,7 @@ PNR_CORES ?= 2
 # block, and the memory pipe as its five sub-modules.
 PNR_UNITS ?= ksc_scoreboard ksc_scheduler ksc_rf_bank ksc_rf_ctrl ksc_fma_pipe ksc_int_pipe \
   ksc_collector ksc_divergence ksc_fetch ksc_mem_tracker ksc_mem_queue ksc_mem_coalescer ksc_mem_ldbuf \
-  ksc_mem_table ksc_safety ksc_slot_manager ksc_writeback
+  ksc_mem_table ksc_safety ksc_slot_manager ksc_writeback ksc_launch_dist ksc_done_merge
 
 # Clock tree insertion delay that the port constraints assume, in ps (see syn/ksc_core.sdc)
 PNR_CLOCK_INSERTION ?= $(if $(filter $(TOP),$(PNR_DESIGN)),700,250)
@@ -321,7 +332,7 @@ eq-unit:
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "eq-unit: no routed netlist $(PNR_RESULTS)/6_final.v"; exit 1; }
 	@echo "== eq: routed $(EQ_DESIGN) against its RTL, outputs in $(EQ_BUILD)/$(EQ_DESIGN)"
 	@echo "-- $(if $(eq_hints),with the stages of synthesis as hints,without hints: no stages of the netlist that layout read)"
-	@$(call eq_cmd,$(EQ_DESIGN),$(abspath $(call syn_unit_files,$(EQ_DESIGN))),$(PNR_RESULTS)/6_final.v,$(abspath $(EQ_BUILD)/$(EQ_DESIGN)),$(SYN_SLOW_LIBS),clk_i,$(eq_hints))
+	@$(call eq_cmd,$(EQ_DESIGN),$(abspath $(call syn_unit_files,$(EQ_DESIGN))),$(PNR_RESULTS)/6_final.v,$(abspath $(EQ_BUILD)/$(EQ_DESIGN)),$(SYN_SLOW_LIBS),clk_i,$(eq_hints),$(call syn_unit_params,$(EQ_DESIGN)))
 
 # Gate-level runs of the synthesized core with the PDK's cell models and the macro model
 GL_BUILD := $(BUILD)/gl
@@ -343,7 +354,7 @@ gl-smoke:
 	@# Leave out the property binds, which reach into unit instances that the flat netlist does not have
 	@grep -v '^formal/' $(TB_F) > $(GL_BUILD)/tb_gl.f
 	@start=$$(date +%s); \
-	timeout $(GL_TIMEOUT) $(SIM_RUN) $(GL_SIM_FLAGS) $(GL_RTL) $(GL_NETLIST) $(GL_CELLS) -f $(GL_BUILD)/tb_gl.f \
+	timeout $(GL_TIMEOUT) $(SIM_RUN) $(GL_SIM_FLAGS) +define+KSC_GATE_LEVEL $(GL_RTL) $(GL_NETLIST) $(GL_CELLS) -f $(GL_BUILD)/tb_gl.f \
 	  $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb $(ARGS_$(GL_TEST)) > $(GL_BUILD)/$(GL_TEST).log 2>&1; rc=$$?; \
 	echo "   exit $$rc after $$(( $$(date +%s) - start )) s"; \
 	grep -h "^TEST " $(GL_BUILD)/$(GL_TEST).log; \

@@ -14,9 +14,14 @@ module ksc_tb;
 
   ksc_core_if bus (.clk(clk));
 
-  ksc_core #(
-    .SubCores(TbSubCores)
-  ) dut (
+  // Leave out the parameter for a synthesized netlist, which has none and holds two sub-cores
+`ifdef KSC_GATE_LEVEL
+  `define KSC_DUT_PARAMS
+`else
+  `define KSC_DUT_PARAMS #(.SubCores(TbSubCores))
+`endif
+
+  ksc_core `KSC_DUT_PARAMS dut (
     .clk_i             (clk),
     .rst_ni            (bus.rst_n),
     .launch_valid_i    (bus.launch_valid),

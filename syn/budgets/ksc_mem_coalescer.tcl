@@ -7,6 +7,7 @@
 # Ports left at the core's budget, which with the same budget on the other side do not
 # add up to the clock period:
 #   ctx_free_o (ksc_mem_queue)
+#   done_cause_o (ksc_mem_tracker)
 #   done_valid_o (ksc_mem_tracker)
 #   inst_i (ksc_mem_queue)
 #   inst_valid_i (ksc_mem_queue)
@@ -16,28 +17,29 @@
 #   line_valid_o (ksc_mem_tracker)
 
 set port_budgets {
-  {accept_orphan_o output bit 941.7}
-  {accept_tag_o output bus 1321.8}
-  {accept_valid_o output bit 877.1}
-  {done_cause_o output bus 1450.0}
+  {accept_orphan_o output bit 905.0}
+  {accept_tag_o output bus 1390.1}
+  {accept_valid_o output bit 943.5}
   {done_entry_o output bus 1450.0}
   {done_slot_o output bus 1450.0}
-  {held_i input bus 615.6}
+  {held_i input bus 623.7}
   {inst_entry_i input bus 1450.0}
+  {inst_subcore_i input bus 1450.0}
   {part_busy_o output bus 1450.0}
-  {req_enable_i input bit 733.7}
-  {tag_free_i input bus 720.5}
-  {take_bank_o output bus 1288.1}
-  {take_entry_o output bus 1441.6}
-  {take_lanes_o output bus 1419.6}
-  {take_load_o output bit 1307.0}
-  {take_offsets_o output bus 1415.7}
-  {take_part_o output bus 1546.8}
-  {take_reclaimed_o output bit 1294.5}
-  {take_row_o output bus 1291.1}
-  {take_slot_o output bus 1441.6}
-  {take_tag_o output bus 1185.6}
-  {take_valid_o output bit 972.4}
+  {req_enable_i input bit 711.1}
+  {tag_free_i input bus 682.7}
+  {take_bank_o output bus 1441.9}
+  {take_entry_o output bus 1442.0}
+  {take_lanes_o output bus 1426.2}
+  {take_load_o output bit 1298.7}
+  {take_offsets_o output bus 1410.1}
+  {take_part_o output bus 1525.0}
+  {take_reclaimed_o output bit 1438.6}
+  {take_row_o output bus 1438.6}
+  {take_slot_o output bus 1438.6}
+  {take_subcore_o output bus 1438.6}
+  {take_tag_o output bus 1123.5}
+  {take_valid_o output bit 1005.1}
 }
 
 foreach budget $port_budgets {

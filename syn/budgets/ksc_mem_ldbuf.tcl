@@ -9,24 +9,24 @@
 #   part_busy_o (ksc_mem_tracker)
 
 set port_budgets {
-  {buf_wr_data_i input bus 1435.0}
+  {buf_wr_data_i input bus 1451.9}
   {buf_wr_mask_i input bus 1080.8}
-  {buf_wr_tag_i input bus 1059.9}
-  {buf_wr_valid_i input bit 1523.1}
+  {buf_wr_tag_i input bus 1060.1}
+  {buf_wr_valid_i input bit 1554.6}
   {ld_done_entry_o output bus 1450.0}
   {ld_done_sig_o output bus 1450.0}
   {ld_done_slot_o output bus 1450.0}
   {ld_done_valid_o output bus 1450.0}
-  {release_tag_o output bus 1585.5}
-  {release_valid_o output bit 1471.7}
-  {tag_bank_i input bus 776.0}
-  {tag_buffered_i input bus 451.5}
+  {release_tag_o output bus 1650.5}
+  {release_valid_o output bit 1533.5}
+  {tag_bank_i input bus 777.9}
+  {tag_buffered_i input bus 463.6}
   {tag_entry_i input bus 1059.9}
-  {tag_part_i input bus 329.4}
-  {tag_reclaimed_i input bus 359.6}
-  {tag_row_i input bus 1084.9}
+  {tag_part_i input bus 334.2}
+  {tag_reclaimed_i input bus 361.5}
+  {tag_row_i input bus 1086.8}
   {tag_slot_i input bus 1058.5}
-  {tag_waiting_i input bus 948.9}
+  {tag_waiting_i input bus 968.6}
 }
 
 foreach budget $port_budgets {

@@ -9,41 +9,42 @@
 #   rsp_done_valid_o (ksc_mem_tracker)
 
 set port_budgets {
-  {accept_orphan_i input bit 1508.3}
-  {accept_tag_i input bus 1128.2}
-  {accept_valid_i input bit 1572.9}
-  {buf_wr_data_o output bus 1015.0}
+  {accept_orphan_i input bit 1545.0}
+  {accept_tag_i input bus 1059.9}
+  {accept_valid_i input bit 1506.5}
+  {buf_wr_data_o output bus 998.1}
   {buf_wr_mask_o output bus 1369.2}
-  {buf_wr_tag_o output bus 1390.1}
-  {buf_wr_valid_o output bit 926.9}
-  {held_o output bus 1834.4}
+  {buf_wr_tag_o output bus 1389.9}
+  {buf_wr_valid_o output bus 895.4}
+  {held_o output bus 1826.3}
   {part_busy_o output bus 1450.0}
-  {release_tag_i input bus 864.5}
-  {release_valid_i input bit 978.3}
-  {req_enable_o output bit 1716.3}
+  {release_tag_i input bus 799.5}
+  {release_valid_i input bus 916.5}
+  {req_enable_o output bit 1738.9}
   {rsp_done_entry_o output bus 1450.0}
   {rsp_done_err_o output bit 1450.0}
   {rsp_done_slot_o output bus 1450.0}
-  {tag_bank_o output bus 1674.0}
-  {tag_buffered_o output bus 1998.5}
+  {tag_bank_o output bus 1672.1}
+  {tag_buffered_o output bus 1986.4}
   {tag_entry_o output bus 1390.1}
-  {tag_free_o output bus 1729.5}
-  {tag_part_o output bus 2120.6}
-  {tag_reclaimed_o output bus 2090.4}
-  {tag_row_o output bus 1365.1}
+  {tag_free_o output bus 1767.3}
+  {tag_part_o output bus 2115.8}
+  {tag_reclaimed_o output bus 2088.5}
+  {tag_row_o output bus 1363.2}
   {tag_slot_o output bus 1391.5}
-  {tag_waiting_o output bus 1501.1}
-  {take_bank_i input bus 1161.9}
-  {take_entry_i input bus 1008.4}
-  {take_lanes_i input bus 1030.4}
-  {take_load_i input bit 1143.0}
-  {take_offsets_i input bus 1034.3}
-  {take_part_i input bus 903.2}
-  {take_reclaimed_i input bit 1155.5}
-  {take_row_i input bus 1158.9}
-  {take_slot_i input bus 1008.4}
-  {take_tag_i input bus 1264.4}
-  {take_valid_i input bit 1477.6}
+  {tag_waiting_o output bus 1481.4}
+  {take_bank_i input bus 1008.1}
+  {take_entry_i input bus 1008.0}
+  {take_lanes_i input bus 1023.8}
+  {take_load_i input bit 1151.3}
+  {take_offsets_i input bus 1039.9}
+  {take_part_i input bus 925.0}
+  {take_reclaimed_i input bit 1011.4}
+  {take_row_i input bus 1011.4}
+  {take_slot_i input bus 1011.4}
+  {take_subcore_i input bus 1011.4}
+  {take_tag_i input bus 1326.5}
+  {take_valid_i input bit 1444.9}
 }
 
 foreach budget $port_budgets {

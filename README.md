@@ -1,9 +1,30 @@
 # Kapok-SC
 
-Kapok-SC is a safety-partitioned SIMT shader sub-core for an automotive cockpit GPU. It runs 32 warps of
-32 threads in four isolation partitions and isolates every shared resource, not only the issue port, so
-that ASIL-B shaders and QM shaders can share one core. It is written in SystemVerilog for one 400 MHz
-clock in ASAP7. This is release 1.0 (Measured results).
+Kapok-SC is a safety-partitioned SIMT shader core for an automotive cockpit GPU. Each of its sub-cores
+runs 32 warps of 32 threads in four isolation partitions, and the core isolates every shared resource, not
+only the issue port, so that ASIL-B shaders and QM shaders can share one core. The core holds one or two
+sub-cores (parameter `SubCores`, default 2), which share one memory pipe, one safety manager and one
+launch port. It is written in SystemVerilog for one 400 MHz clock in ASAP7. This is release 1.0
+(Measured results).
+
+```
+        launch             completion          APB4, fault status, irq
+          |                    ^                          |
+   +------v-------------+  +---+---------------+  +------v------------+
+   | launch distributor |  | completion merge  |  |  safety manager   |
+   +---+------------+---+  +---^-----------^---+  +------+------------+
+       |            |          |           |             | state, flush, configuration
+   +---v--------+ +-v----------+-+         |             v (both sub-cores)
+   | sub-core 0 +-+  sub-core 1  +---------+
+   +--+------+--+ +-+------+-----+
+      |      |      |      |
+  I-cache 0  |  I-cache 1  |   memory instructions, load writes, retire
+          +--v-------------v--+
+          |    memory pipe    |<--> memory requests and responses
+          +-------------------+
+```
+
+One sub-core:
 
 ```
             launch  completion        APB4          fault status, irq
@@ -33,6 +54,10 @@ clock in ASAP7. This is release 1.0 (Measured results).
 
 ## Features
 
+- One or two sub-cores. With two, a launch distributor places each CTA whole on the sub-core with room for
+  it, the two sub-cores' completions are merged, each sub-core has its own I-cache port, retire trace,
+  scheduler and register file, and the memory pipe keeps a queue and a credit per sub-core and partition
+  and a load-data buffer per sub-core. Partition states, tags and quotas are shared.
 - 32 warp slots owned by four partitions, a two-entry launch queue and a ready bit per partition.
 - A 64-bit SIMT instruction set with integer, FP32, predicate, branch, reconvergence, barrier, load/store
   and exit instructions (see the Instruction set document).
@@ -64,7 +89,7 @@ failing cases, each with its fix and its test. The documents are kept in these f
 | Architecture | `doc/architecture.rst` |
 | Interface, with the register map (Registers) | `doc/interface.rst`, `doc/registers.rst` |
 | Instruction set | `doc/isa.rst` |
-| Sub-core wrapper, Slot manager, Fetch and decode, Scoreboard, Partitioned scheduler, Operand collector, Register file, INT32 pipe, Memory pipe, Divergence unit, Writeback arbiter, Safety manager | `doc/units/subcore.rst`, `slot.rst`, `fetch.rst`, `scoreboard.rst`, `scheduler.rst`, `collector.rst`, `regfile.rst`, `int_pipe.rst`, `mem_pipe.rst`, `divergence.rst`, `writeback.rst`, `safety.rst` |
+| Sub-core wrapper, Launch distributor, Slot manager, Fetch and decode, Scoreboard, Partitioned scheduler, Operand collector, Register file, INT32 pipe, Memory pipe, Divergence unit, Writeback arbiter, Safety manager | `doc/units/subcore.rst`, `launch.rst`, `slot.rst`, `fetch.rst`, `scoreboard.rst`, `scheduler.rst`, `collector.rst`, `regfile.rst`, `int_pipe.rst`, `mem_pipe.rst`, `divergence.rst`, `writeback.rst`, `safety.rst` |
 | FP32 FMA Pipe | `doc/fma_pipe.rst` |
 | Verification | `doc/verification.rst` |
 | Coverage | `dv/coverage/README.rst` |
@@ -113,29 +138,38 @@ and `WINDOW` registers wherever a test reads them.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Partition 0 issues per 1,024-cycle window while partitions 1 to 3 flood the core | at least 250 in every window, within 2% of its solo run | 256 in every window, 100% of solo | `make test-top-isolation` |
-| The same with all priority levels equal | reported | 256 in every window, also with partitions 1 to 3 using their whole budgets | `make test-top-isolation_equal`, `make test-top-isolation_saturate_equal` |
-| Partition 0 issues per window with divergent nests, loops, exits, loads and stores, against nests, exits, bank conflicts and memory floods | at least 250 in every window, within 2% of its solo run | 256 in every window, 100% of solo | `make test-top-isolation_control` |
-| The same with all priority levels equal | reported | 256 in every window, 100% of solo | `make test-top-isolation_control_equal` |
-| Issues per window of a partition with four memory-flooding and four compute warps, budget 256, while the others flood | at least 250 in every window | 256 in every window | `make test-top-isolation_mixed` |
-| Partition 0 with slack reclaim on, partitions 1 to 3 flooding memory and one bank within their budgets | at least 250 in every window | 436 or more in every window (reclaimed issues included) | `make test-top-isolation_reclaim_mem` |
-| Partition 0 while partitions 1 to 3 keep one bank busy and partition 2's loads return to it | at least 250 in every window, within 2% of its solo run | 256 in every window, 100% of solo; probe load latency 31.4 cycles against 31.1 solo | `make test-top-isolation_bank_load` |
-| Memory instructions per cycle, one-line loads and stores, memory answering in 1 to 4 cycles | at least 0.45 with four partitions, 0.25 with one | 0.500 with four partitions, 0.370 with one | `make test-top-mem_issue_rate` |
-| Memory responses taken per cycle, memory answering in 1 to 4 cycles, loads of 32 lines | at least 0.9 over 4,096 cycles | 0.946 (the response port is ready in every cycle after reset, asserted in every test) | `make test-top-mem_rate` |
+| Two sub-cores: partition 0 issues per window in each sub-core at once, while partitions 1 to 3 run bank-conflicting, divergent and memory-flooding code in both sub-cores against memory that answers in 400 cycles | at least 250 in every window of each sub-core, within 2% of its solo run | 256 in every window of each sub-core, 100% of solo | `make test-top-sc_isolation` |
+| The same with all priority levels equal | reported | 256 in every window of each sub-core, 100% of solo | `make test-top-sc_isolation_equal` |
+| Two sub-cores: warp instructions per cycle, random ALU and FMA mix, 24 resident warps in each | at least 0.8 in each, 1.6 in all | 0.909 and 0.899, 1.808 in all | `make test-top-sc_throughput` |
+| Two sub-cores: memory instructions per cycle from both, one-line loads and stores, memory answering in 1 to 4 cycles | at least 0.45 in all | 0.501 (0.250 from each) | `make test-top-sc_mem_rate` |
+| Two sub-cores: scrub visits and loss on the throughput mix | every row of each register file within 65,536 cycles, at most 2% loss | 1,024 of 1,024 latent errors in both register files found within 34,784 cycles; loss -0.03% (0.03% and -0.09%), within noise | `make test-top-sc_scrub_visit`, `make test-top-sc_scrub_loss` |
+| Two sub-cores: verified double-bit and mask-parity injections into each sub-core, to status and `irq_o` | 16 cycles, the other partitions bit-exact | 10 cycles (double bit), 4 (active mask) and 5 (stack entry) in each sub-core, `STATE.fault_subcore` as injected | `make test-top-sc_inject` |
+| Two sub-cores: the required corner cases in both sub-cores at once (budget out at the window roll-over, a kill holding collectors in both sub-cores and memory tags, a scrub double error on a row of a partition just killed in each register file, nesting 16 deep with single-thread masks, 32 threads exiting on 32 paths) | reached and checked against the model | all reached and passed | `make test-top-sc_budget_rollover`, `make test-top-sc_kill_holding`, `make test-top-sc_dead_row`, `make test-top-sc_nest16`, `make test-top-sc_exit32` |
+| Two sub-cores: launch distribution (a CTA placed while one sub-core's slots of the partition are full, a CTA that fits neither, later warps following their CTA, a kill while both sub-cores' memory queues of the partition are full, a reset with both sub-cores busy) and the review cases DR-19 to DR-24 | the outcome that the Interface document gives | all met | `make test-top-sc_dist_full`, `make test-top-sc_dist_queue`, `make test-top-sc_dist_reject`, `make test-top-sc_dist_follow`, `make test-top-sc_dist_kill_full`, `make test-top-sc_dist_reset`, `make test-top-review_sc_*`, `make test-launch` |
+| Two sub-cores: deep random with each sub-core's share of the retires checked | every seed passes, each sub-core at least a quarter | 4 of 4 seeds pass, shares 0.43 to 0.57 | `make test-top-sc_deep_random_501` to `_504` |
+| Partition 0 issues per 1,024-cycle window while partitions 1 to 3 flood the core | at least 250 in every window, within 2% of its solo run | 256 in every window of each sub-core, 100% of solo | `make test-top-isolation` |
+| The same with all priority levels equal | reported | 256 in every window of each sub-core, also with partitions 1 to 3 using their whole budgets | `make test-top-isolation_equal`, `make test-top-isolation_saturate_equal` |
+| Partition 0 issues per window with divergent nests, loops, exits, loads and stores, against nests, exits, bank conflicts and memory floods | at least 250 in every window, within 2% of its solo run | 256 in every window of each sub-core, 100% of solo | `make test-top-isolation_control` |
+| The same with all priority levels equal | reported | 256 in every window of each sub-core, 100% of solo | `make test-top-isolation_control_equal` |
+| Issues per window of a partition with four memory-flooding and four compute warps, budget 256, while the others flood | at least 250 in every window | 256 in every window of each sub-core | `make test-top-isolation_mixed` |
+| Partition 0 with slack reclaim on, partitions 1 to 3 flooding memory and one bank within their budgets | at least 250 in every window | 432 or more in every window of sub-core 0 and 428 or more in sub-core 1 (reclaimed issues included) | `make test-top-isolation_reclaim_mem` |
+| Partition 0 while partitions 1 to 3 keep one bank busy and partition 2's loads return to it | at least 250 in every window, within 2% of its solo run | 256 in every window of each sub-core, 100% of solo; probe load latency 31.3 cycles against 31.2 solo | `make test-top-isolation_bank_load` |
+| Memory instructions per cycle, one-line loads and stores, memory answering in 1 to 4 cycles | at least 0.45 with four partitions, 0.25 with one | 0.500 with four partitions, 0.500 with one whose warps run in both sub-cores | `make test-top-mem_issue_rate` |
+| Memory responses taken per cycle, memory answering in 1 to 4 cycles, loads of 32 lines | at least 0.9 over 4,096 cycles | 1.000 (the response port is ready in every cycle after reset, asserted in every test) | `make test-top-mem_rate` |
 | Control instructions per cycle through the divergence unit, single-pop streams on 32 warps | at least 0.9 | 0.989 while all 32 warps run | `make test-div` |
-| Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 261 to 265 slots per window, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
-| Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.880 (0.906 once all 24 warps run) | `make test-top-throughput` |
-| Scrub loss on that mix | at most 2% | -0.13%, within noise (0.8796 without scrubbing, 0.8808 with it) | `make test-top-scrub_loss` |
-| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, slack reclaim, kills with memory instructions queued, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | 40 of 40 CI seeds pass at 40,000 retires (2,120,980 retires, every seed holding 64 tags at once, 38 reaching a stack of 16, 123 kills and halts that met memory instructions, longest issue-to-retire lag 10 windows). The same 40 seeds pass at 100,000 retires (4,164,532 retires, every seed reaching a stack of 16 and 64 tags, each of the 32 seeds with events meeting memory instructions at a kill or halt). Seeds 101 to 116 pass at 100,000 retires (1,683,924 retires), seeds 201 to 208 with every partition at the top level and slack reclaim on (852,947 retires), seeds 301 to 306 with 12 more events and core resets (610,361 retires) and seeds 401 to 406 with longer kernels (601,633 retires) | `make test-top`, `make regress SEEDS=40`, `make regress SEED_FIRST=101 SEEDS=16`, `make regress SEED_FIRST=201 SEEDS=8 REGRESS_ARGS="+LEVEL=3 +SLACK=1"`, `make regress SEED_FIRST=301 SEEDS=6 REGRESS_ARGS="+EXTRA_EVENTS=12 +CORE_RESET=1"`, `make regress SEED_FIRST=401 SEEDS=6 REGRESS_ARGS="+BODY_MIN=40 +BODY_MAX=120"` |
+| Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 260 to 265 slots per window in each sub-core, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
+| Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.887 and 0.884 with 24 warps in each of the two sub-cores, 0.880 with one sub-core (`make test-top-s1-throughput`) | `make test-top-throughput` |
+| Scrub loss on that mix | at most 2% | 0.05%, within noise (0.8915 without scrubbing, 0.8911 with it) | `make test-top-scrub_loss` |
+| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, slack reclaim, kills with memory instructions queued, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | 40 of 40 CI seeds pass at 40,000 retires with two sub-cores (2,687,575 retires, a stack of 16 reached and 109 kills and halts that met memory instructions), and seed 1 with one sub-core (`make test-top-s1-deep_random_1`). On release 1.0 with one sub-core the same 40 seeds passed at 100,000 retires (4,164,532 retires), seeds 101 to 116 at 100,000 retires (1,683,924), seeds 201 to 208 with every partition at the top level and slack reclaim on (852,947), seeds 301 to 306 with 12 more events and core resets (610,361) and seeds 401 to 406 with longer kernels (601,633); these have not been run with two sub-cores | `make test-top`, `make regress SEEDS=40`, `make regress SEED_FIRST=101 SEEDS=16`, `make regress SEED_FIRST=201 SEEDS=8 REGRESS_ARGS="+LEVEL=3 +SLACK=1"`, `make regress SEED_FIRST=301 SEEDS=6 REGRESS_ARGS="+EXTRA_EVENTS=12 +CORE_RESET=1"`, `make regress SEED_FIRST=401 SEEDS=6 REGRESS_ARGS="+BODY_MIN=40 +BODY_MAX=120"` |
 | Requests that meet on one address or resource (Interface, Where requests meet): two threads of one store on one word, two partitions on one line, a load behind a store of its warp, a scrub write-back against a load write to the row, two injections into one word back to back, a kill against a taken response, a relaunch behind a held completion, completions of two partitions | the outcome that the Interface document gives | each outcome met at every cycle offset tried, against the reference model | `make test-top-meet_store_word`, `make test-top-meet_store_load`, `make test-top-meet_part_line`, `make test-top-meet_scrub_write`, `make test-top-meet_inject_pair`, `make test-top-meet_kill_response`, `make test-top-meet_slot_relaunch`, `make test-top-meet_done_order` |
 | Every instruction on edge operands (overflow, shifts of 32 and more, immediates, FP32 specials in every rounding mode, conversions), every decode trap, memory wrap, misalignment and a store split over a good and an erroring line, branch and reconvergence targets and start PCs with low bits set, divergence limits, with expected values written from the Instruction set alone | every result as the Instruction set gives it | every result as given, in the RTL and in the reference model (78,274 words and 187 completions in `isa_edges`) | `make test-top-isa_edges`, `make test-top-isa_rm_unused`, `make test-top-isa_mem_error_split`, `make test-top-isa_open_branch` |
 | Each reset alone and in mid-traffic, and a kill, with an access on every input port in the first cycle in which it accepts again; every register and address of the APB map | no transfer taken in reset, the first access after it taken, every register as the register map gives it | all met (three resets, two kills, all 1,024 word addresses) | `make test-top-release_reset`, `make test-top-release_kill`, `make test-top-release_apb` |
-| Register file visited by the scrubber | every 65,536 cycles | 71 of 71 latent errors spread over all banks found and corrected once within 32,970 cycles | `make test-top-scrub_visit` |
+| Register file visited by the scrubber | every 65,536 cycles | 142 of 142 latent errors spread over all banks of both register files found and corrected once within 33,708 cycles | `make test-top-scrub_visit` |
 | Verified double-bit injection to status and `irq_o`, with the injected bank read in every cycle, at every phase of the reserved slot | 16 cycles | 10 cycles, 14 behind two queued injections | `make test-top-inject_load` |
 | Mask-parity injection to status and `irq_o` under the same traffic | 16 cycles | 4 cycles for an active mask, 5 for a verified stack entry | `make test-top-inject_load` |
 | Each partition's report latency from its own APB write, with active-mask, verified stack-entry and verified double-bit injections into three or four partitions written back to back, each partition written last in turn, the injected warps in the highest and the lowest slots, and execution faults of another partition in the same cycle | 16 cycles for every partition, the partitions not injected bit-exact | 4 cycles for an active mask, 5 for a stack entry and 10 for a register-file row, for every partition in every round (181 reports) | `make test-top-fault_burst`, `make test-top-fault_burst_swap`, `make test-top-fault_burst_rf`, `make test-top-fault_burst_all`, `make test-top-fault_burst_pops` |
 | First fault report of every partition from detection in the divergence unit, with mask-parity errors of all 32 warps, an execution fault and a bad stack entry in one cycle, and with fault streams from three partitions when a fourth partition's fault arises | 16 cycles | 1 cycle to the divergence unit's output for every partition in all 18 runs, and 1 more cycle to status and `irq_o` for events of every partition and source in one cycle (26 sets) | `make test-div`, `make test-safety` |
-| Starvation watchdog at a limit of 64 | trips when higher levels hold the issue port | trips in cycle 1,151 with its status bit and interrupt; silent at 64 in the isolation tests | `make test-top-watchdog_starve_64` |
+| Starvation watchdog at a limit of 64 | trips when higher levels hold the issue port | trips in cycle 1,168 with its status bit and interrupt; silent at 64 in the isolation tests | `make test-top-watchdog_starve_64` |
 | Line and branch coverage of the RTL | 90% each | 99.3% lines, 98.9% branches | `make coverage` |
 | Test-plan cover points | all | 261 of 261, with 4 more excluded as unreachable, each with its reason | `make coverage` |
 | Mutants killed | 30, two waived at most | 26 killed, 2 proved equivalent (M08, M16), 2 waived (M01, M38; each a reset value overwritten before use) | `make mutants` |

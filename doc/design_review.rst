@@ -233,7 +233,7 @@ the tests named below them and by their runs at two sub-cores. These are the rev
      - high
      - A first warp during a drain completes REJECTED from the distributor and makes no record, and a
        partition's records are cleared when it is killed, halts or becomes DISABLED.
-     - ``make test-top-review_sc_drain_reuse``, ``make test-launch``
+     - ``make test-top-review_sc_drain_reuse``, ``make test-top-review_sc_drain_orphan``, ``make test-launch``
    * - DR-20
      - Placement by owned slots put a CTA on a sub-core without room. Three interleaved CTAs of five warps
        filled sub-core 0 with parts of two CTAs that waited at their barriers for warps queued behind them.

@@ -1187,6 +1187,146 @@ class ksc_sc_reject_stall_test extends ksc_sc_review_test;
   endtask
 endclass
 
+// A first warp that the distributor placed before a drain began, and that waited there for room in its
+// sub-core's launch queue, is handed to that sub-core during the drain and rejected by its slot manager,
+// because its CTA has no launched warp in the partition. The partition owns slots in sub-core 0 only, and
+// its region holds two 64-register warps, so two later warps of a resident CTA fill the launch queue.
+class ksc_sc_drain_orphan_test extends ksc_sc_review_test;
+  localparam int Part = 1;
+  localparam int Spare = 3;
+  localparam int WideRegs = 64;
+  localparam int HeldWarps = 4;
+
+  ksc_launch_item held[HeldWarps];
+  ksc_launch_item orphan;
+  done_t          orphan_done;
+  bit             orphan_seen;
+
+  function new(ksc_env env);
+    super.new("review_sc_drain_orphan", env);
+    env.memory.latency_min = 5;
+    env.memory.latency_max = 40;
+    env.monitor.done_stall_percent = 10;
+    compute_length = 1200;
+  endfunction
+
+  virtual task configure();
+    bit [1:0] owner[NumSlots] = env.sb.slot_owner[Second];
+
+    // Move sub-core 1's slots of the partition to a partition that stays DISABLED
+    for (int s = 0; s < NumSlots; s++) if (owner[s] == Part) owner[s] = Spare;
+    env.set_subcore_slot_owners(Second, owner);
+    env.enable(0);
+    env.enable(Part);
+    watch_part[0] = 1;
+    $display("[test] %s: partition %0d owns %0d slots in sub-core 0 and %0d in sub-core 1, region of %0d blocks",
+             name, Part, env.sb.owned_slots(Part, 0), env.sb.owned_slots(Part, Second), env.sb.region_blocks[Part]);
+  endtask
+
+  // Keep the completion of the orphan launch as it leaves the port
+  task watch_orphan();
+    forever begin
+      @(posedge env.vif.clk);
+      if (env.vif.rst_n === 1'b1 && env.vif.done_valid === 1'b1 && env.vif.done_ready === 1'b1 &&
+          env.vif.done.launch_id == orphan.launch.launch_id) begin
+        orphan_done = env.vif.done;
+        orphan_seen = 1;
+        return;
+      end
+    end
+  endtask
+
+  virtual task stimulus();
+    int cta;
+    int waited;
+    longint drain_at;
+    longint second_done;
+    longint held_done[$];
+
+    fork
+      feed(0, "compute", per_core(1));
+    join_none
+
+    // Launch a CTA of four 64-register warps, two of which wait in the launch queue for blocks
+    free_cta(Part, cta);
+    for (int w = 0; w < HeldWarps; w++) begin
+      ksc_kernel k = compute_kernel($sformatf("p%0d_held_w%0d", Part, w));
+      held[w] = env.make_launch(k, Part, WideRegs, '1, OutBase + 32'h0001_0000 * kernels_built);
+      held[w].launch.cta = cta;
+      held[w].launch.cta_warps = HeldWarps;
+      holders[Part][cta].push_back(held[w].launch.launch_id);
+      rsb.launched_by_part[Part]++;
+      env.launch(held[w]);
+    end
+    $display("[test] %s: CTA %0d of partition %0d, %0d warps of %0d registers (launches %0d to %0d)", name, cta, Part,
+             HeldWarps, WideRegs, held[0].launch.launch_id, held[HeldWarps-1].launch.launch_id);
+
+    // Launch the first warp of a new CTA, which finds free slots but no room in the launch queue
+    free_cta(Part, cta);
+    orphan = env.make_launch(null, Part, 16, '1, 0);
+    orphan.launch.cta = cta;
+    orphan.launch.cta_warps = 1;
+    holders[Part][cta].push_back(orphan.launch.launch_id);
+    rsb.launched_by_part[Part]++;
+    env.launch(orphan);
+    orphan.expect_reject = 1;
+    fork
+      watch_orphan();
+    join_none
+    while (!accepted_at.exists(orphan.launch.launch_id)) wait_cycles(1);
+    while (rsb.started_in(Part) < 2) wait_cycles(2);
+    wait_cycles(50);
+
+    // Drain while the first two warps run and the orphan launch waits in the distributor
+    for (int w = 0; w < HeldWarps; w++)
+      if (launch_done(held[w].launch.launch_id))
+        env.sb.fail($sformatf("launch %0d completed before the drain", held[w].launch.launch_id));
+    if (launch_done(orphan.launch.launch_id))
+      env.sb.fail($sformatf("launch %0d completed before the drain", orphan.launch.launch_id));
+    if (rsb.started_in(Part) != 2)
+      env.sb.fail($sformatf("%0d warps of partition %0d started before the drain, expected 2", rsb.started_in(Part), Part));
+    drain_at = ksc_clock::cycle;
+    env.apb.write(part_reg(Part, PartCmd), CmdDrain);
+    expect_state(Part, PART_DRAINING, "right after the drain command");
+    $display("[test] %s: drain at cycle %0d, orphan launch %0d accepted at cycle %0d", name, drain_at,
+             orphan.launch.launch_id, accepted_at[orphan.launch.launch_id]);
+
+    // Let the CTA finish and the partition disable itself
+    for (int w = 0; w < HeldWarps; w++)
+      while (!launch_done(held[w].launch.launch_id)) wait_cycles(4);
+    while (!orphan_seen) wait_cycles(2);
+    wait_state(Part, PART_DISABLED, 3000, waited);
+    env.sb.cta_end(Part);
+    stop_feed = 1;
+
+    // Check the CTA ran whole in sub-core 0
+    for (int w = 0; w < HeldWarps; w++) begin
+      int id = held[w].launch.launch_id;
+      $display("[test] %s: warp %0d (launch %0d) completed %s in sub-core %0d slot %0d at cycle %0d", name, w, id,
+               rsb.final_status[id].name(), rsb.records[id].subcore, rsb.records[id].slot, done_at[id]);
+      if (rsb.final_status[id] != DONE_OK || rsb.records[id].subcore != 0)
+        env.sb.fail($sformatf("warp %0d (launch %0d) completed %s in sub-core %0d, expected DONE_OK in sub-core 0", w,
+                              id, rsb.final_status[id].name(), rsb.records[id].subcore));
+      if (w < 2) held_done.push_back(done_at[id]);
+    end
+    held_done.sort();
+    second_done = held_done[1];
+
+    // Check the slot manager rejected the orphan once both queued warps had their blocks
+    $display("[test] %s: orphan launch %0d completed %s from sub-core %0d slot %0d cause %s pc %08h at cycle %0d",
+             name, orphan.launch.launch_id, orphan_done.status.name(), orphan_done.subcore, orphan_done.slot,
+             orphan_done.cause.name(), orphan_done.pc, done_at[orphan.launch.launch_id]);
+    if (orphan_done.status != DONE_REJECTED || orphan_done.subcore != 0 || orphan_done.slot != 0 ||
+        orphan_done.cause != TRAP_NONE || orphan_done.pc != 0)
+      env.sb.fail($sformatf("orphan launch %0d completed %s sub-core %0d slot %0d cause %s pc %08h, expected DONE_REJECTED 0/0/TRAP_NONE/0",
+                            orphan.launch.launch_id, orphan_done.status.name(), orphan_done.subcore,
+                            orphan_done.slot, orphan_done.cause.name(), orphan_done.pc));
+    if (done_at[orphan.launch.launch_id] <= second_done)
+      env.sb.fail($sformatf("orphan launch %0d completed at cycle %0d, before the second of the first two warps at %0d left room for it in the launch queue",
+                            orphan.launch.launch_id, done_at[orphan.launch.launch_id], second_done));
+  endtask
+endclass
+
 // Build a review test of the second sub-core by name, or return null
 function automatic ksc_test subcore_review_test(string name, ksc_env env);
   case (name)
@@ -1212,6 +1352,10 @@ function automatic ksc_test subcore_review_test(string name, ksc_env env);
     end
     "review_sc_reject_kill", "review_sc_reject_halt": begin
       automatic ksc_sc_reject_stall_test t = new(env, name);
+      return t;
+    end
+    "review_sc_drain_orphan": begin
+      automatic ksc_sc_drain_orphan_test t = new(env);
       return t;
     end
     default: return null;

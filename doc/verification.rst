@@ -1588,6 +1588,17 @@ it.
 Two-sub-core tests
 ------------------
 
+The testbench is built for one number of sub-cores, set by the make variable ``SUBCORES`` (2 by default,
+passed as ``KSC_SUBCORES``). Every top-level test runs with two sub-cores under ``make test-top``, where a
+test that relied on one sub-core checks the same in the sub-core where its warps run, or in both, and the
+window checker, isolation figures and budgets are per sub-core. The scoreboard learns each warp's sub-core
+and slot from its first retire, checks that every retire and the completion of a warp come from that
+sub-core and that the warps of a CTA share one, and predicts the distributor's REJECTED for a CTA that no
+sub-core's owned slots can hold. ``make test-top`` also runs smoke, isolation, throughput, reset and deep
+random seed 1 with one sub-core (``make test-top-s1-<name>``). The design-review cases DR-19 to DR-24 and
+a draining launch handed off after its placement are in ``dv/tests/ksc_subcore_review_tests.svh``
+(``make test-top-review_sc_*``).
+
 These tests in ``dv/tests/ksc_subcore_tests.svh`` run the core with two sub-cores (``SUBCORES`` 2, the
 default) and fail at once if the build or ``STATUS.subcore1`` shows one sub-core. They use the scoreboard
 of the review-case tests, which also checks that every warp of a CTA runs in one sub-core and that each

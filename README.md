@@ -175,10 +175,10 @@ and `WINDOW` registers wherever a test reads them.
 | Mutants killed | 30, two waived at most | 26 killed, 2 proved equivalent (M08, M16), 2 waived (M01, M38; each a reset value overwritten before use) | `make mutants` |
 | Formal proofs | all decided, the isolation invariants without a bound | 17 of 17 tasks passed in about 4 minutes on eight cores: the collector's register region, issue order and rank inheritance, the memory tags' ownership and credits, the writeback and the scheduler budget unbounded at full size; the memory held-tag counts and quota unbounded with 8 tags, the collector hand-off unbounded with 4 units and bounded to 8 cycles at full size, the reconvergence mask unbounded with two warps of four-entry stacks, and one cover run | `make formal` |
 | Deliberate test bugs of the proofs, one per new or changed property | each caught by its property | 35 of 35 caught (9 collector, 8 divergence, 18 memory), in 9.4 and 12.6 minutes in two runs with three at once | `make formal-bugs` |
-| Combinational paths through a unit from an input to an output | only those listed with a reason | none but the four listed APB read paths of the safety manager | `make boundary` |
-| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 122.3 ps in the netlist (total negative slack 0), 58.6 ps in the synthesis tool's layout estimate; 1,037,291 cells, 194,094 registers, 104 macros | `make synth` |
-| Gate-level runs of that netlist | pass | the smoke test, `random_1` (920 retires) and a reset from unknown values with every control output known in the 200 cycles after it all pass | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
-| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | 17 of 17 met, each proved equal to its RTL: `ksc_scheduler`, `ksc_scoreboard`, `ksc_writeback`, `ksc_slot_manager`, `ksc_fetch`, `ksc_int_pipe`, `ksc_fma_pipe`, `ksc_collector`, `ksc_safety`, `ksc_divergence`, the register file's `ksc_rf_bank` and `ksc_rf_ctrl`, and the memory pipe's `ksc_mem_tracker`, `ksc_mem_queue`, `ksc_mem_coalescer`, `ksc_mem_ldbuf` and `ksc_mem_table`, worst setup 35.4 ps at WC (`ksc_mem_table`) and worst hold 12.3 ps at BC | `make pnr-units`, `make pnr-report`, `make eq-unit` |
+| Combinational paths through a unit from an input to an output | only those listed with a reason | none but the four listed APB read paths of the safety manager and the listed port-to-port paths of the launch distributor and the completion merge (Architecture, Unit boundaries) | `make boundary` |
+| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 72.3 ps with two sub-cores (total negative slack 0); 1,999,785 cells, 373,331 registers, 205 macros. Release 1.0 with one sub-core: 122.3 ps | `make synth` |
+| Gate-level runs of that netlist | pass | with two sub-cores, the smoke test, `random_1` (920 retires, 455 in sub-core 0 and 465 in sub-core 1) and a reset from unknown values with every control output known in the 200 cycles after it all pass | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
+| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | The eight units whose RTL changed for two sub-cores were laid out again and seven met and were proved equal to their RTL: `ksc_launch_dist` (setup 102.4 ps WC, hold 17.5 ps BC), `ksc_done_merge` (138.2, 20.9), `ksc_safety` (145.9, 18.5), `ksc_slot_manager` (311.2, 17.8), `ksc_mem_tracker` (127.0, 14.9), `ksc_mem_coalescer` (121.9, 15.7) and `ksc_mem_queue` (311.8, 10.4), with `ksc_mem_ldbuf` again under the new port budgets (237.7, 12.7). `ksc_mem_table` with two sub-cores did not route (known issues). The ten units whose RTL did not change keep their release 1.0 layouts and proofs (worst setup 35.4 ps WC, hold 12.3 ps BC) | `make pnr-units`, `make pnr-report`, `make eq-unit` |
 
 The Implementation document gives the layout of each unit, the RTL it was measured on, and what was not
 run.
@@ -200,6 +200,37 @@ This is the project's one list of known issues. Each line gives the issue and it
   been laid out, so recovery and removal of the per-unit reset stages after the clock tree are not measured
   (Implementation, Layout). The tag table needs its router's leftover markers at one macro's pins mended
   in place (`PNR_MEND_FLOW_ROUTE=1`, which `syn/syn.mk` sets for it).
+- Two sub-cores, layout: `ksc_mem_table` at `SubCores` = 2 did not route. The router left 282 violations
+  after five rounds, 253 of them at the left pin edge of one macro, in the first attempt at 40% utilization,
+  and 768 with a 4 um macro halo in the second (`make pnr-unit PNR_DESIGN=ksc_mem_table`, Implementation).
+  Its port budgets, regenerated from the whole pipe at two sub-cores (`syn/budgets`), leave the nets
+  `tag_part` and `take_valid` short by 153.0 and 23.7 ps when split. Only OpenROAD's design-rule check of
+  `ksc_safety`, `ksc_launch_dist` and `ksc_done_merge` was run on the new layouts. The synthesis summary
+  gives -106.7 ps as the layout estimate of the whole core, because the script takes the worst path of any
+  module's section of the estimate (one inside `ksc_fma_lane`), where the core's own section gives -10.7 ps
+  against the aim and the netlist meets 2.5 ns with 72.3 ps.
+- Two sub-cores, launch placement counts slots only. A partition's launcher must keep the rules of
+  Interface, Launch distribution: the warps of one CTA back to back, a CTA index not reused while a
+  previous CTA with that index and a barrier is resident, registers of every resident warp within the
+  region, and no rest of a CTA cut by a kill sent after the kill. A launcher that breaks them can leave a
+  CTA waiting at its barrier for ever (review findings DR-20 and DR-21). The testbench's launchers keep
+  them, which the review tests check.
+- Two sub-cores, memory pipe: the queue arbiter guarantees only that ties alternate. A sub-core whose queue
+  of a partition holds only reclaimed instructions ranks below in-budget work and keeps that partition's
+  credits there, so the memory unit test saw 1,530 against 518 instructions taken from the two sub-cores
+  with every queue flooding. Loads that wait for one sub-core's busy banks keep their tags, which count
+  against the partition's shared quota in the other sub-core too (Memory pipe, Limits). The queue pick and
+  the coalescer's rule for two ranks are checked by the memory unit testbench's model and assertions, and
+  by no proof. `mem_tags:owner2` (about five minutes) is not run by `make formal`, and `mem_tags:counts2`
+  proves the same ownership with 8 tags.
+- Two sub-cores, coverage: the coverage build has two sub-cores, so it does not count the one-sub-core
+  branches of `ksc_core` and of the shared units, which `make test-top-s1-*` runs without coverage. The
+  design cover point of fatal faults in both sub-cores in one cycle is not hit by a top-level test (the
+  safety unit testbench makes it). `meet_slot_relaunch` runs in the coverage build on seed 82, because
+  Verilator's stimulus from seed 81 reaches only two of the three relaunches that it requires.
+- Two sub-cores, not run: `make regress` beyond the CI seeds, `make overrun`, `make formal-bugs` in full
+  (the new memory test bugs B19 to B24 and B03, B07 were run and caught), `make pnr-drc-klayout`, and a
+  layout of the whole core or the whole memory pipe.
 - Design rules: the platform's KLayout deck does not finish on any unit, because its latch-up rule
   (`ACTIVE.LUP.1`) sizes every transistor's active area by 30 um and merges the result, and the deck sets
   its own mode and reads no option that could change that. With the ACTIVE layer left out of a copy it
@@ -220,13 +251,13 @@ This is the project's one list of known issues. Each line gives the issue and it
   layout estimates of the writeback arbiter, the scheduler, the slot manager and fetch alone meet by only
   6.1, 3.2, 7.4 and 6.8 ps, and that of the INT32 pipe misses by 5.0 ps (`make synth-unit`). After layout
   each of these meets with 112 ps or more.
-- CI time: `make test-top` takes 2,200 to 3,300 s of simulator processor time (116 tests, most of it the 40
-  deep random seeds at 80 to 110 s each), so `.ci/run` cannot finish in about half an hour on two cores.
-  The simulator keeps no compiled build for a testbench with a DPI import, so each test compiles the core
-  again (about 3 s), and its Verilator-compatible mode gives other stimulus and reports no assertion
-  failures, so it was not used. Deep random tests in CI check 40,000 retires a seed, not the 100,000 that
-  the test plan asks of a random test. `make regress SEEDS=40` checks 100,000 a seed on the same seeds
-  and runs outside CI.
+- CI time: with two sub-cores `make test-top` takes about 9,600 s of simulator processor time (150 tests and
+  the one-sub-core subset, most of it the 40 deep random seeds at 70 to 250 s each), and `.ci/run` took
+  47.6 minutes on eight cores, past the half hour aimed at. The simulator keeps no compiled build for a
+  testbench with a DPI import, so each test compiles the core again, and its Verilator-compatible mode gives
+  other stimulus and reports no assertion failures, so it was not used. Deep random tests in CI check
+  40,000 retires a seed, not the 100,000 that the test plan asks of a random test. `make regress SEEDS=40`
+  checks 100,000 a seed on the same seeds and runs outside CI; with two sub-cores it has not been run.
 - A CI deep random seed is not required to reach a stack of 16 or a kill that meets memory instructions
   on its own, only one of the 40 seeds (Verification, Deep random tests). At 100,000 retires every seed with
   events must meet memory instructions at a kill or halt, and seed 17 missed that with the earlier

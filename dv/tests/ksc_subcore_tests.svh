@@ -2320,6 +2320,7 @@ class ksc_sc_inject_test extends ksc_subcore_test;
 
   virtual task stimulus();
     int round = 0;
+    string kind;
     fork
       keep_fed(0, SHAPE_NOISE, 16, 120, 6);
       keep_fed(1, SHAPE_CONFLICT, 16, 240, 6);
@@ -2329,7 +2330,10 @@ class ksc_sc_inject_test extends ksc_subcore_test;
     for (int pass = 0; pass < Passes; pass++)
       foreach (kinds[k])
         for (int i = 0; i < ScCount; i++) begin
-          inject(kinds[k], pass == 0 ? i : ScCount - 1 - i, round);
+          // Copy the kind before the call. Verilator passes kinds[k] as a conditional string temporary,
+          // and the coroutine code GCC 12 builds for it frees a bad pointer when the task returns.
+          kind = kinds[k];
+          inject(kind, pass == 0 ? i : ScCount - 1 - i, round);
           round++;
         end
     stop_feed = 1;

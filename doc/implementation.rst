@@ -1117,7 +1117,9 @@ violations after 5 rounds (130 metal spacing, 80 shorts, 57 end-of-line keep-out
 110 um in x and 50 and 90 um in y, at the left pin edge of the right-hand macro, where the RTL of one sub-core
 left 4. It also left nets unrouted, so the flow stopped in detailed routing, before the mend could run, and
 the layout has no timing after routing. A trial with a macro halo of 4 um (``MACRO_PLACE_HALO="4 4"``) left
-768 violations after 4 rounds at the same edge. The stand-in router has not been tried on the RTL of two
+768 violations after 4 rounds at the same edge, and a third attempt at 25% utilization instead of 40%
+(``PNR_UTILIZATION=25``) left 432 after its first round and four wires touching other nets, so the flow
+stopped in its final report. The best figure is the first, 282 violations. The stand-in router has not been tried on the RTL of two
 sub-cores, because on the RTL of one sub-core its first round had not ended after 37 minutes. The row of
 ``ksc_mem_table`` in the table is of one sub-core.
 

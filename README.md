@@ -202,7 +202,9 @@ This is the project's one list of known issues. Each line gives the issue and it
   in place (`PNR_MEND_FLOW_ROUTE=1`, which `syn/syn.mk` sets for it).
 - Two sub-cores, layout: `ksc_mem_table` at `SubCores` = 2 did not route. The router left 282 violations
   after five rounds, 253 of them at the left pin edge of one macro, in the first attempt at 40% utilization,
-  and 768 with a 4 um macro halo in the second (`make pnr-unit PNR_DESIGN=ksc_mem_table`, Implementation).
+  768 with a 4 um macro halo in the second and 432 at 25% utilization in the third, so the best figure is
+  282 violations (`make pnr-unit PNR_DESIGN=ksc_mem_table`, Implementation). Its equivalence proof was not
+  run. With one sub-core the same flow left 4 violations, which the mend step cleared.
   Its port budgets, regenerated from the whole pipe at two sub-cores (`syn/budgets`), leave the nets
   `tag_part` and `take_valid` short by 153.0 and 23.7 ps when split. Only OpenROAD's design-rule check of
   `ksc_safety`, `ksc_launch_dist` and `ksc_done_merge` was run on the new layouts. The synthesis summary

@@ -4,8 +4,9 @@ Kapok-SC is a safety-partitioned SIMT shader core for an automotive cockpit GPU.
 runs 32 warps of 32 threads in four isolation partitions, and the core isolates every shared resource, not
 only the issue port, so that ASIL-B shaders and QM shaders can share one core. The core holds one or two
 sub-cores (parameter `SubCores`, default 2), which share one memory pipe, one safety manager and one
-launch port. It is written in SystemVerilog for one 400 MHz clock in ASAP7. This is release 1.0
-(Measured results).
+launch port. It is written in SystemVerilog for one 400 MHz clock in ASAP7. This is release 1.1
+(Measured results). Its one miss is the layout of the memory tag table with two sub-cores, which did not
+route (Known issues).
 
 ```
         launch             completion          APB4, fault status, irq
@@ -115,7 +116,7 @@ which `.ci/run` installs.
 | `make lint` | Verilator `-Wall` and slang on `ksc_core`, with two sub-cores and with one |
 | `make elab` | reads the whole design, with two sub-cores and with one, for latches, loops, undriven and multiply driven nets |
 | `make test` | every unit testbench, then every top-level test |
-| `make mutants` | the 30 deliberate test bugs, each on a copy of the tree, and the equivalence proofs of two of them |
+| `make mutants` | the 36 deliberate test bugs, each on a copy of the tree, and the equivalence proofs of three of them |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the top-level tests |
 | `make regress SEEDS=N` | the deep random test on seeds 1 to N (from `SEED_FIRST` if given, or on `SEED_LIST`), beyond the 40 seeds of `make test` (not run in CI) |
 | `make formal` | the formal proofs of `formal/`, after the simulator runs of their properties |
@@ -170,11 +171,11 @@ and `WINDOW` registers wherever a test reads them.
 | Each partition's report latency from its own APB write, with active-mask, verified stack-entry and verified double-bit injections into three or four partitions written back to back, each partition written last in turn, the injected warps in the highest and the lowest slots, and execution faults of another partition in the same cycle | 16 cycles for every partition, the partitions not injected bit-exact | 4 cycles for an active mask, 5 for a stack entry and 10 for a register-file row, for every partition in every round (181 reports) | `make test-top-fault_burst`, `make test-top-fault_burst_swap`, `make test-top-fault_burst_rf`, `make test-top-fault_burst_all`, `make test-top-fault_burst_pops` |
 | First fault report of every partition from detection in the divergence unit, with mask-parity errors of all 32 warps, an execution fault and a bad stack entry in one cycle, and with fault streams from three partitions when a fourth partition's fault arises | 16 cycles | 1 cycle to the divergence unit's output for every partition in all 18 runs, and 1 more cycle to status and `irq_o` for events of every partition and source in one cycle (26 sets) | `make test-div`, `make test-safety` |
 | Starvation watchdog at a limit of 64 | trips when higher levels hold the issue port | trips in cycle 1,168 with its status bit and interrupt; silent at 64 in the isolation tests | `make test-top-watchdog_starve_64` |
-| Line and branch coverage of the RTL | 90% each | 99.3% lines, 98.9% branches | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 99.1% lines, 98.7% branches, with two sub-cores | `make coverage` |
 | Test-plan cover points | all | 261 of 261, with 4 more excluded as unreachable, each with its reason | `make coverage` |
-| Mutants killed | 30, two waived at most | 26 killed, 2 proved equivalent (M08, M16), 2 waived (M01, M38; each a reset value overwritten before use) | `make mutants` |
-| Formal proofs | all decided, the isolation invariants without a bound | 17 of 17 tasks passed in about 4 minutes on eight cores: the collector's register region, issue order and rank inheritance, the memory tags' ownership and credits, the writeback and the scheduler budget unbounded at full size; the memory held-tag counts and quota unbounded with 8 tags, the collector hand-off unbounded with 4 units and bounded to 8 cycles at full size, the reconvergence mask unbounded with two warps of four-entry stacks, and one cover run | `make formal` |
-| Deliberate test bugs of the proofs, one per new or changed property | each caught by its property | 35 of 35 caught (9 collector, 8 divergence, 18 memory), in 9.4 and 12.6 minutes in two runs with three at once | `make formal-bugs` |
+| Mutants killed | 30, two waived at most | 36 rows (six drawn on the new lines of the launch distributor, the completion merge and the safety manager's fault intake): 31 killed, 3 proved equivalent (M08, M16, M40), 2 waived (M01, M38; each a reset value overwritten before use) | `make mutants` |
+| Formal proofs | all decided, the isolation invariants without a bound | 19 of 19 tasks passed in `.ci/run` on eight cores, the longest in 186 s: the collector's register region, issue order and rank inheritance, the memory tags' ownership and credits (the credits also per sub-core and partition with two sub-cores), the writeback and the scheduler budget unbounded at full size; the memory held-tag counts and quota unbounded with 8 tags (also with two sub-cores, with tag ownership per sub-core), the collector hand-off unbounded with 4 units and bounded to 8 cycles at full size, the reconvergence mask unbounded with two warps of four-entry stacks, and one cover run | `make formal` |
+| Deliberate test bugs of the proofs, one per new or changed property | each caught by its property | 35 of 35 caught on release 1.0 (9 collector, 8 divergence, 18 memory), in 9.4 and 12.6 minutes in two runs with three at once; with two sub-cores the new memory bugs B19 to B24 and the changed B03 and B07 were run and caught, the others not again | `make formal-bugs` |
 | Combinational paths through a unit from an input to an output | only those listed with a reason | none but the four listed APB read paths of the safety manager and the listed port-to-port paths of the launch distributor and the completion merge (Architecture, Unit boundaries) | `make boundary` |
 | Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 72.3 ps with two sub-cores (total negative slack 0); 1,999,785 cells, 373,331 registers, 205 macros. Release 1.0 with one sub-core: 122.3 ps | `make synth` |
 | Gate-level runs of that netlist | pass | with two sub-cores, the smoke test, `random_1` (920 retires, 455 in sub-core 0 and 465 in sub-core 1) and a reset from unknown values with every control output known in the 200 cycles after it all pass | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
@@ -255,7 +256,7 @@ This is the project's one list of known issues. Each line gives the issue and it
   each of these meets with 112 ps or more.
 - CI time: with two sub-cores `make test-top` takes about 9,600 s of simulator processor time (150 tests and
   the one-sub-core subset, most of it the 40 deep random seeds at 70 to 250 s each), and `.ci/run` took
-  47.6 minutes on eight cores, past the half hour aimed at. The simulator keeps no compiled build for a
+  38.6 minutes on eight cores, past the half hour aimed at. The simulator keeps no compiled build for a
   testbench with a DPI import, so each test compiles the core again, and its Verilator-compatible mode gives
   other stimulus and reports no assertion failures, so it was not used. Deep random tests in CI check
   40,000 retires a seed, not the 100,000 that the test plan asks of a random test. `make regress SEEDS=40`

@@ -46,7 +46,7 @@ Encoding
      - operand B is ``imm`` instead of ``rb``, where the opcode table allows it
    * - 34:32
      - ``func``
-     - compare condition, logic function, signedness or special register
+     - compare condition, logic function, signedness, element or special register
    * - 31:0
      - ``imm``
      - 32-bit immediate, used by ``b_imm`` forms, ``MOV``, branches and memory offsets
@@ -61,7 +61,7 @@ Instructions without an immediate use the low word as register fields:
      - Meaning
    * - 31:26
      - ``rc``
-     - third source register (``IMAD``, ``FFMA``)
+     - third source register (``IMAD``, ``FFMA``, ``IDP4``, ``HFMA2``, ``FDOT2``)
    * - 25:23
      - ``rm``
      - rounding mode of FP operations
@@ -97,7 +97,8 @@ Rounding modes
    * - 4
      - round to nearest, ties away from zero (RMM)
 
-Values 5 to 7 are illegal on every opcode that rounds (``FADD``, ``FMUL``, ``FFMA``, ``F2I``, ``I2F``).
+Values 5 to 7 are illegal on every opcode that rounds (``FADD``, ``FMUL``, ``FFMA``, ``F2I``, ``I2F``,
+``HADD2``, ``HMUL2``, ``HFMA2``, ``F2H2``, ``FDOT2``).
 
 Opcodes
 -------
@@ -321,8 +322,9 @@ that executes the instruction.
      - no
      - memory
 
-Every other opcode is illegal, and so is a ``func`` value outside the listed set, ``b_imm`` set on ``IMAD``,
-and a rounding mode of 5 to 7 on a rounding instruction.
+The packed FP16 and dot-product opcodes have a table of their own under Packed FP16 and dot products. Every
+opcode that neither table lists is illegal, and so is a ``func`` value outside the listed set, ``b_imm`` set on
+``IMAD`` or ``IDP4``, and a rounding mode of 5 to 7 on a rounding instruction.
 
 Integer compare conditions (``ISETP``, ``ISETPU``): 0 equal, 1 not equal, 2 less than, 3 less or equal,
 4 greater than, 5 greater or equal.
@@ -413,6 +415,239 @@ order -0 below +0. No exception flags are kept.
 
 ``F2I`` saturates: a NaN or a value above the range gives ``0x7FFFFFFF`` (signed) or ``0xFFFFFFFF``
 (unsigned), and a value below the range gives ``0x80000000`` (signed) or 0 (unsigned).
+
+Packed FP16 and dot products
+----------------------------
+
+These instructions work on two IEEE 754 binary16 values packed in one register, and on short dot products.
+A packed register holds element 0 in bits 15:0 and element 1 in bits 31:16. A packed operation works on the
+two elements independently and rounds each on its own. ``IDP4`` reads a register as four bytes, byte i in
+bits 8i+7:8i. Each instruction reads at most ``a``, ``b`` and ``c`` and writes one register per thread.
+
+In this release every opcode of this section decodes as an illegal instruction (cause 1), whatever its other
+fields, and these instructions will be implemented in a later release.
+
+In the table, ``x.e0`` and ``x.e1`` are the elements of a packed operand ``x``, and ``x.e`` stands for each
+element in turn. Operand B is always register ``rb`` on the FMA-pipe opcodes, which ignore ``b_imm``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 40 10 8 10
+
+   * - Opcode
+     - Name
+     - Operation
+     - ``func``
+     - ``b_imm``
+     - Pipe
+   * - 0x11
+     - ``IDP4``
+     - ``rd`` = ``c`` + sum over i = 0 to 3 of ``a.byte[i] * b.byte[i]``, bytes of ``a`` unsigned when
+       ``func[0]`` is 1, bytes of ``b`` unsigned when ``func[1]`` is 1, signed otherwise
+     - 0 to 3
+     - must be 0
+     - INT
+   * - 0x28
+     - ``HADD2``
+     - ``rd.e = (neg_a ? -a.e : a.e) + (neg_c ? -b.e : b.e)``, rounded to binary16 with ``rm``
+     - any
+     - no
+     - FMA
+   * - 0x29
+     - ``HMUL2``
+     - ``rd.e = neg_a ? -(a.e * b.e) : a.e * b.e``, rounded to binary16 with ``rm``
+     - any
+     - no
+     - FMA
+   * - 0x2A
+     - ``HFMA2``
+     - ``rd.e = (neg_a ? -(a.e * b.e) : a.e * b.e) + (neg_c ? -c.e : c.e)``, one rounding to binary16 with
+       ``rm``
+     - any
+     - no
+     - FMA
+   * - 0x2B
+     - ``HMIN2``
+     - ``rd.e`` = IEEE 754-2019 minimumNumber of ``a.e`` and ``b.e``
+     - any
+     - no
+     - FMA
+   * - 0x2C
+     - ``HMAX2``
+     - ``rd.e`` = IEEE 754-2019 maximumNumber of ``a.e`` and ``b.e``
+     - any
+     - no
+     - FMA
+   * - 0x2D
+     - ``F2H2``
+     - ``rd.e0`` = binary32 ``a`` and ``rd.e1`` = binary32 ``b``, each rounded to binary16 with ``rm``
+     - any
+     - no
+     - FMA
+   * - 0x2E
+     - ``H2F``
+     - ``rd`` = element ``func[0]`` of ``a`` converted to binary32, exact
+     - 0, 1
+     - no
+     - FMA
+   * - 0x2F
+     - ``FDOT2``
+     - ``rd = (neg_a ? -1 : 1) * (a.e0 * b.e0 + a.e1 * b.e1) + (neg_c ? -c : c)``, computed exactly and
+       rounded once to binary32 with ``rm``
+     - any
+     - no
+     - FMA
+
+``IDP4`` adds modulo 2\ :sup:`32`. A signed byte ranges from -128 to 127 and an unsigned one from 0 to 255.
+The negate bits act only where the table shows them, and ``HMIN2``, ``HMAX2``, ``F2H2``, ``H2F`` and ``IDP4``
+ignore them. ``HMIN2``, ``HMAX2``, ``H2F`` and ``IDP4`` do not round and ignore ``rm``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Registers read
+     - Predicates read
+     - Written
+   * - ``HADD2``, ``HMUL2``, ``HMIN2``, ``HMAX2``, ``F2H2``
+     - ``ra``, ``rb``
+     - guard
+     - ``rd``
+   * - ``IDP4``, ``HFMA2``, ``FDOT2``
+     - ``ra``, ``rb``, ``rc``
+     - guard
+     - ``rd``
+   * - ``H2F``
+     - ``ra``
+     - guard
+     - ``rd``
+
+A register number that one of these instructions reads or writes and that is at or above the warp's register
+count traps with cause register range. A ``func`` value outside the listed set, ``b_imm`` set on ``IDP4`` and a
+rounding mode of 5 to 7 on ``HADD2``, ``HMUL2``, ``HFMA2``, ``F2H2`` or ``FDOT2`` are illegal, as on the other
+opcodes.
+
+Binary16 arithmetic
+~~~~~~~~~~~~~~~~~~~
+
+The rules of FP32 arithmetic hold for every binary16 element on its own. Subnormal inputs and results are
+kept, never flushed, and all five rounding modes apply. An exact zero sum of two terms of opposite sign is +0
+in every mode but RDN, where it is -0, and a sum of two zeros of the same sign keeps that sign. Infinity times
+zero and infinities of opposite sign that meet in a sum give a NaN. Every NaN element that an operation
+returns is the canonical quiet NaN ``0x7E00``, whatever the inputs, and a NaN in one element never changes the
+other element.
+
+``HMIN2`` and ``HMAX2`` follow ``FMIN`` and ``FMAX`` element by element. When exactly one of the two elements
+is a NaN (quiet or signaling) the result is the other element, when both are NaNs it is ``0x7E00``, and -0 is
+ordered below +0.
+
+An overflow gives infinity or the largest finite value of the result's format, with the sign of the exact
+result, as the rounding mode directs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``rm``
+     - Positive overflow
+     - Negative overflow
+   * - RNE, RMM
+     - +infinity
+     - -infinity
+   * - RTZ
+     - largest finite
+     - -largest finite
+   * - RDN
+     - largest finite
+     - -infinity
+   * - RUP
+     - +infinity
+     - -largest finite
+
+The largest finite value is ``0x7BFF`` (65504) in binary16 and ``0x7F7FFFFF`` in binary32.
+
+``F2H2`` rounds ``a`` and ``b`` separately, so an overflow or a tie in one element has no effect on the other.
+A binary32 value below the binary16 subnormal range rounds to a zero or to the smallest subnormal (``0x0001``)
+of the same sign as the mode directs. Infinities and zeros keep their sign, and a NaN gives ``0x7E00``.
+
+``H2F`` is exact, because every binary16 value is a binary32 value. A subnormal element becomes a normal
+binary32 number, zeros and infinities keep their sign, and a NaN gives ``0x7FC00000``.
+
+Dot product
+~~~~~~~~~~~
+
+``FDOT2`` multiplies the elements of ``a`` and ``b`` pairwise and adds both products and ``c``. In the rules
+below, ``p0`` is ``a.e0 * b.e0`` and ``p1`` is ``a.e1 * b.e1``, each negated when ``neg_a`` is 1, and ``c'``
+is ``c``, negated when ``neg_c`` is 1. The sign of a product is the exclusive OR of its factors' signs and
+``neg_a``, also when the product is a zero or an infinity. The sum ``p0 + p1 + c'`` is computed with unbounded
+range and precision and rounded once to binary32 with ``rm``. No partial sum is rounded. A binary16 product of
+finite operands is exact in binary32, so the products never overflow, but their sum with ``c'`` can, and it
+then gives the result that the overflow table above shows. Subnormal values of ``c`` are used exactly, and
+subnormal results are kept.
+
+The first row of this table that matches gives the result:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Operands
+     - Result
+   * - an element of ``a`` or ``b``, or ``c``, is a NaN
+     - ``0x7FC00000``
+   * - ``p0`` or ``p1`` is an infinity times a zero
+     - ``0x7FC00000``
+   * - two of ``p0``, ``p1`` and ``c'`` are infinities of opposite sign
+     - ``0x7FC00000``
+   * - ``p0``, ``p1`` or ``c'`` is infinite, and every infinite one has the same sign
+     - infinity of that sign
+   * - ``p0 + p1`` is exactly zero and ``c'`` is not a zero
+     - ``c'``, exactly (also when it is subnormal)
+   * - ``p0``, ``p1`` and ``c'`` are all zeros of the same sign
+     - a zero of that sign in every mode
+   * - ``p0 + p1 + c'`` is exactly zero in any other way
+     - +0 in RNE, RTZ, RUP and RMM, -0 in RDN
+   * - any other operands
+     - the exact sum rounded once with ``rm``
+
+These zero rules are those of IEEE 754 for ``(p0 + p1) + c'`` with both additions exact, and they do not
+depend on the order of the three terms.
+
+The following results hold in every rounding mode with ``neg_a`` and ``neg_c`` at 0, because each exact sum
+is representable in binary32:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``a``
+     - ``b``
+     - ``c``
+     - Result
+     - Case
+   * - ``0x3C003C00``
+     - ``0xBC003C00``
+     - ``0x00000001``
+     - ``0x00000001``
+     - the products cancel, so the result is ``c``
+   * - ``0x00000001``
+     - ``0x00000001``
+     - ``0x21800000``
+     - ``0x27800800``
+     - ``c`` (2\ :sup:`-60`) far below the product (2\ :sup:`-48`)
+   * - ``0x3C003C01``
+     - ``0xBC023C01``
+     - ``0x2B800000``
+     - ``0x35800008``
+     - the products cancel to 2\ :sup:`-20`, and ``c`` is 2\ :sup:`-40`
+   * - ``0x7BFF7BFF``
+     - ``0x7BFF7BFF``
+     - ``0x00000000``
+     - ``0x4FFFC004``
+     - largest product sum, 2\ :sup:`33` - 2\ :sup:`23` + 2\ :sup:`11`
+   * - ``0x80008000``
+     - ``0x3C003C00``
+     - ``0x80000000``
+     - ``0x80000000``
+     - every term is -0
 
 Memory
 ------

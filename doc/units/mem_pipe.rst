@@ -162,6 +162,12 @@ partition in the two sub-cores share that context. The context is free in three 
   choice in the next cycle, so the line is gathered in the cycle in which the next instruction's low half
   enters the context.
 
+The one-line note of the second case is exact, and it does not use the adders. A lane's line is its own line
+plus the line of ``imm`` plus the carry out of the line offset, and ``imm`` is the same for every lane, so the
+lines of two lanes are equal exactly when their own lines plus their carries are. The pipe forms these keys
+for the low half from the instruction port and for the high half from the registers that the low half loads,
+and compares the keys of both halves at the end of the high half.
+
 The raw-address check is taken in the cycle of the low half, so it adds nothing to the adder path. It misses
 lanes whose lines only meet after the add, and such an instruction waits for the second case.
 
@@ -261,6 +267,7 @@ store and error responses and its returned load places) to the tracker of the su
 instruction, or its tag, came from.
 
 A tracker entry is allocated in the issue cycle of every memory instruction, the lowest free entry of the
+warp. That entry is found for every warp from the registers alone, so the late ``issue_i`` only selects the
 warp. It keeps what the retire reports (sequence number, PC, reclaimed bit, ``win``, ``wr_kind``, ``rd``), a
 count of lines in flight, an error flag and the load signature. ``win`` is copied from ``issue_i.win``.
 ``trk_avail_o[w]`` is a register that is high while warp *w* has a free entry, and it already counts an
@@ -377,12 +384,14 @@ other cycle, and without this rule every pick of such a bank would go to its low
 returned by the pulse on ``ld_wr_free_i[k]``. A load picked in the cycle before takes its place only in the
 cycle after its pick, so in that cycle the sender picks only for a bank with both places free. This keeps the
 bank of the picked load out of the next pick, at the cost of a pick every other cycle for a bank with one
-place left. Every tag has its own copy of the place count of its bank, as two registers that say whether one
-and whether two places are free (``tag_one_q``, ``tag_two_q``). They are loaded from the next place count of
-the bank that the tag names, and the pick register only chooses between them. The search therefore starts from
-registers of its own tag, without a bank select behind the widely spread pick register. The copy follows the
-tag's bank of the cycle before. A tag's bank changes only when the tag is taken, and a tag is buffered only
-several cycles after that, so the copy of every buffered tag is current. The picked tag is held twice, as a
+place left. Every tag has a register of its own that says whether its bank has a place for it (``tag_place_q``). It is
+loaded from the next place count of the bank that the tag names, as one place free, or two while a load is
+picked in the same cycle. Each tag also keeps the flush of its partition (``tag_flush_q``) and whether its
+class is the best one (``tag_best_q``) in registers. The search therefore starts from registers of its own
+tag, without a select by bank, partition or class and without the widely spread pick register. The copies
+follow the tag's bank, partition and class of the cycle before. These stay fixed from the cycle after the
+take until the tag is free again, and a tag is buffered only several cycles after its take, so the copies of
+every buffered tag are current. The picked tag is held twice, as a
 number for the look-ups of the next cycle and as one bit per tag (``pick_hot_q``), which leaves it out of the
 next search without a decode at the start of that search.
 
@@ -481,8 +490,9 @@ Assertions
      - ``BankPlacesConserved``
    * - a load write is picked and sent only with a place, and a place returns only for a write sent
      - ``SendHasPlace``, ``SentHasPlace``, ``FreeHasRecord``
-   * - the copy of the place count of a buffered tag agrees with the place count of its bank
-     - ``PlaceFreeMatchesCount``
+   * - the copies of a buffered tag agree with the place count of its bank, the flush of its partition and
+       the best class
+     - ``PlaceFreeMatchesCount``, ``FlushCopyMatches``, ``BestCopyMatches``
    * - the picked tag held as one bit per tag agrees with its number
      - ``PickHotMatchesTag``
    * - no load retires before its places came back
@@ -491,9 +501,10 @@ Assertions
      - ``InHasEntry``, ``InMatchesEntry``
    * - a context reported free while still busy gathers its last line in that cycle
      - ``OneLineFinishes``
-   * - an instruction enters only an idle context or one whose last line is gathered in that cycle, and the
-       raw-address one-line check agrees with the summed lines
-     - ``InToIdleContext``, ``EarlyOneLine``
+   * - an instruction enters only an idle context or one whose last line is gathered in that cycle, the
+       raw-address one-line check agrees with the line keys, and the keys of each half agree with its summed
+       lines
+     - ``InToIdleContext``, ``EarlyOneLine``, ``LowKeysMatchSums``, ``HighKeysMatchSums``
 
 ``mem_rsp_ready_o`` is the constant 1, and ``RspAlwaysReady`` keeps it so through later changes. The cover
 point ``OwnTieAfterPartTie`` marks a tie of one partition's queues, directly after a tie between
@@ -632,9 +643,8 @@ Layout of the sub-modules
 
 Each sub-module is laid out on its own with ``make pnr-unit PNR_DESIGN=<module>``, from ``syn/config.mk``
 and ``syn/ksc_core.sdc``. Under the core's port budgets (40 % of the period on every input and output),
-``ksc_mem_ldbuf`` misses by 422.9 ps from ``tag_part_i`` into its pick and ``ksc_mem_table`` has a layout
-estimate of -6.6 ps from ``part_flush_i`` to ``buf_wr_valid_o`` (``KSC_PORT_BUDGETS=0 make synth-unit``),
-although these nets run between registers of neighbouring sub-modules. The tracker and the instruction
+``ksc_mem_ldbuf`` misses by 350.9 ps from ``tag_buffered_i`` into its pick (``KSC_PORT_BUDGETS=0 make
+synth-unit``), although these nets run between registers of neighbouring sub-modules. The tracker and the instruction
 queues keep the core's budgets. For the coalescer, the tag table and the load-data buffer,
 ``syn/ksc_core.sdc`` sources the table ``syn/budgets/<module>.tcl``, which sets the largest delay of every
 port that joins another of these three sub-modules or the tracker and the queues. The ports of
@@ -740,12 +750,13 @@ The pick path met with +20.1 ps by the same target before a change to the coales
 it, so synthesis places it either side of the clock. It meets in the whole core and in the layout of
 ``ksc_mem_ldbuf``.
 
-The port budgets of ``syn/budgets`` were generated from the wiring of the one-sub-core pipe. The
-coalescer, the table and the load-data buffer have new or wider ports (``inst_subcore_i``,
-``take_subcore_o``, ``done_valid_o``, ``line_valid_o``, ``buf_wr_valid_o``, ``release_valid_i``,
-``release_tag_i``, ``tag_buffered_o``, ``tag_waiting_o``, ``rsp_done_valid_o``), so the tables have to be
-generated again before the sub-modules are laid out at ``SubCores`` = 2. The layouts above are of the
-one-sub-core RTL.
+The port budgets of ``syn/budgets`` were generated again from the netlists of the three sub-modules at
+``SubCores`` = 2 (the coalescer and the table with ``SYN_PARAMS`` of ``syn/syn.mk``). The script reports one
+net short, ``tag_buffered`` (table to load-data buffer), by 124.3 ps, so that net is split in the middle and
+is covered only by the whole pipe's synthesis. Its receiver path is the sender's search from
+``tag_buffered_i`` to the read address of the buffer macros and ``pick_tag_q``, in which synthesis left one
+small gate driving the address pins of all 17 macros. ``tag_part`` has 498.5 ps to spare and ``take_valid``
+18.2 ps. The layouts above are of the one-sub-core RTL.
 
 Limits
 ------

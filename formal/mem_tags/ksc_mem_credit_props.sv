@@ -23,8 +23,7 @@ module ksc_mem_credit_props
     input logic     [    Tags-1:0][           1:0]            tag_state_i,
     input logic     [    Tags-1:0][     BankW-1:0]            tag_bank_i,
     input subcore_t [    Tags-1:0]                            tag_sub_i,
-    input logic     [SubCores-1:0][    Tags-1:0]              tag_one_i,
-    input logic     [SubCores-1:0][    Tags-1:0]              tag_two_i,
+    input logic     [SubCores-1:0][    Tags-1:0]              tag_place_i,
     input logic                                               req_valid_i,
     input logic     [ MemTagW-1:0]                            req_tag_i,
     input logic                                               r_valid_i,
@@ -120,8 +119,7 @@ module ksc_mem_credit_props
       for (int t = 0; t < Tags; t++) begin
         free_follows[s][t] =
             ((tag_state_i[t] != TableOutstanding) && (tag_state_i[t] != TableBuffered)) ||
-            ((tag_one_i[s][t] == (places_i[s][tag_bank_i[t]] > LdWrSlotW'(0))) &&
-             (tag_two_i[s][t] == (places_i[s][tag_bank_i[t]] > LdWrSlotW'(1))));
+            (tag_place_i[s][t] == (places_i[s][tag_bank_i[t]] > LdWrSlotW'(send_i[s])));
       end
     end
   end

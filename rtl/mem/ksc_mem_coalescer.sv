@@ -208,14 +208,67 @@ module ksc_mem_coalescer
     end
   end
 
-  // Note an instruction whose active lanes all fall in one line. The lines of the active lanes
-  // are equal exactly when their AND and their OR agree, which avoids a search for the lowest
-  // lane on the adder path.
+  // Note an instruction whose active lanes all fall in one line. A lane's line is its own line
+  // plus the line of imm plus the carry out of the offset, and imm is the same for every lane, so
+  // the lines are equal exactly when the own lines plus the carries are. These keys need no adder
+  // and no operand select. The keys of the active lanes are equal exactly when their AND and their
+  // OR agree, which avoids a search for the lowest lane.
+  function automatic logic [LineAddrW-1:0] line_key(input logic [DataW-1:0] addr,
+                                                    input logic [LineOffW-1:0] imm_offset);
+    logic [LineOffW:0] offset_sum;
+    offset_sum = {1'b0, addr[LineOffW-1:0]} + {1'b0, imm_offset};
+    return addr[DataW-1:LineOffW] + LineAddrW'(offset_sum[LineOffW]);
+  endfunction
+
+  logic [LineAddrW-1:0] lo_key_and;
+  logic [LineAddrW-1:0] lo_key_or;
+  logic [LineAddrW-1:0] lo_key_and_q;
+  logic [LineAddrW-1:0] lo_key_or_q;
+  logic [LineAddrW-1:0] hi_key_and;
+  logic [LineAddrW-1:0] hi_key_or;
+  logic [ NumParts-1:0] one_line_q;
+
+  // Take the low half's keys from the instruction port and the high half's from the registers
+  // that the low half loads
+  always_comb begin
+    lo_key_and = '1;
+    lo_key_or  = '0;
+    hi_key_and = '1;
+    hi_key_or  = '0;
+    for (int l = 0; l < HalfLanes; l++) begin
+      logic [LineAddrW-1:0] lo_key;
+      logic [LineAddrW-1:0] hi_key;
+      lo_key = line_key(inst_i.addr[l], inst_i.imm[LineOffW-1:0]);
+      hi_key = line_key(hi_addr_q[l], imm_q[LineOffW-1:0]);
+      if (inst_i.mask[l]) begin
+        lo_key_and &= lo_key;
+        lo_key_or |= lo_key;
+      end
+      if (hi_mask_q[l]) begin
+        hi_key_and &= hi_key;
+        hi_key_or |= hi_key;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gen_lo_any) begin
+      lo_key_and_q <= lo_key_and;
+      lo_key_or_q  <= lo_key_or;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      one_line_q <= '0;
+    end else if (gen_hi_any) begin
+      one_line_q[hi_ctx_q] <= ((lo_key_and_q & hi_key_and) == (lo_key_or_q | hi_key_or));
+    end
+  end
+
+  // Check the keys against the summed lines of each half
   logic [LineAddrW-1:0] half_and;
   logic [LineAddrW-1:0] half_or;
-  logic [LineAddrW-1:0] lo_and_q;
-  logic [LineAddrW-1:0] lo_or_q;
-  logic [ NumParts-1:0] one_line_q;
 
   always_comb begin
     half_and = '1;
@@ -225,21 +278,6 @@ module ksc_mem_coalescer
         half_and &= gen_sum[l][DataW-1:LineOffW];
         half_or |= gen_sum[l][DataW-1:LineOffW];
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (gen_lo_any) begin
-      lo_and_q <= half_and;
-      lo_or_q  <= half_or;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      one_line_q <= '0;
-    end else if (gen_hi_any) begin
-      one_line_q[hi_ctx_q] <= ((lo_and_q & half_and) == (lo_or_q | half_or));
     end
   end
 
@@ -737,8 +775,10 @@ module ksc_mem_coalescer
     `KSC_ASSERT_IF(OneLineFinishes, ctx_free_o[p] && (state_q[p] == CTX_COAL),
                    pick_valid && (pick == PartW'(p)) && ctx_last[p])
     `KSC_ASSERT_IF(EarlyOneLine, ends_next[p] && gen_hi_any && !part_flush_i[p],
-                   (lo_and_q & half_and) == (lo_or_q | half_or))
+                   (lo_key_and_q & hi_key_and) == (lo_key_or_q | hi_key_or))
   end
+  `KSC_ASSERT_IF(LowKeysMatchSums, gen_lo_any, (lo_key_and == lo_key_or) == (half_and == half_or))
+  `KSC_ASSERT_IF(HighKeysMatchSums, gen_hi_any, (hi_key_and == hi_key_or) == (half_and == half_or))
   `KSC_ASSERT_IF(AdderHighMatchesState, gen_hi_any && !part_flush_i[gen_ctx],
                  state_q[gen_ctx] == CTX_GEN_HI)
   `KSC_ASSERT_IF(InWhileAddersFree, gen_lo_any, !gen_hi_any)

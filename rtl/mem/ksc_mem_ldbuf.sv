@@ -62,7 +62,8 @@ module ksc_mem_ldbuf
   end
 
   // Pick from the flush of the cycle before, because the flush arrives late. A load picked in the
-  // first cycle of a flush is dropped in the next cycle instead of sent.
+  // first cycle of a flush is dropped in the next cycle instead of sent. The search reads the copy
+  // of each tag below, and flush_q remains for the check of that copy.
   logic [NumParts-1:0] flush_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -75,20 +76,37 @@ module ksc_mem_ldbuf
 
   // Places per bank in the writeback arbiter. A load picked in the cycle before takes its place
   // only now, so while it is on its way every bank keeps one place back for it, which keeps the
-  // picked load's bank off the search. Each tag keeps its own registered copy of the place count
-  // of its bank, as one and two places free, so the search starts without a bank select and the
-  // pick register only chooses between the two. The copy follows the bank the tag had in the cycle
-  // before, which is its bank from the cycle after its take.
+  // picked load's bank off the search. Each tag keeps its own registered copy of whether its bank
+  // has a place for it, loaded from the next place count of the bank the tag had in the cycle
+  // before and from whether a load is picked now, so the search starts without a bank select.
   logic [NumBanks-1:0][LdWrSlotW-1:0] places_q, places_d;
-  logic [Tags-1:0] tag_one_q;
-  logic [Tags-1:0] tag_two_q;
-  logic [Tags-1:0] tag_place;
+  logic [Tags-1:0] tag_place_q;
   logic pick_q;
   logic pick_dead_q;
   logic [TagW-1:0] pick_tag_q;
   logic [Tags-1:0] pick_hot_q;
 
-  assign tag_place = (pick_q && !pick_dead_q) ? tag_two_q : tag_one_q;
+  // Keep a copy of the flush of each tag's partition and of whether its class is the best, taken
+  // from the part and class the tag had in the cycle before. A tag keeps them from its take until
+  // it is free, and it is buffered only several cycles after its take, so the copy of every
+  // buffered tag is current and the search does not wait for a select by partition or class.
+  logic [Tags-1:0] tag_flush;
+  logic [Tags-1:0] tag_flush_q;
+  logic [Tags-1:0] tag_best_q;
+
+  always_comb begin
+    for (int t = 0; t < Tags; t++) begin
+      tag_flush[t] = part_flush_i[tag_part_i[t]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_flush_q <= '0;
+    end else begin
+      tag_flush_q <= tag_flush;
+    end
+  end
 
   // Sort the buffered loads into dead ones and ones whose bank has a place, by class
   logic [Tags-1:0] dead;
@@ -100,8 +118,8 @@ module ksc_mem_ldbuf
     for (int t = 0; t < Tags; t++) begin
       logic waiting;
       waiting = tag_buffered_i[t] && !pick_hot_q[t];
-      dead[t] = waiting && flush_q[tag_part_i[t]];
-      ready[t] = waiting && !flush_q[tag_part_i[t]] && tag_place[t];
+      dead[t] = waiting && tag_flush_q[t];
+      ready[t] = waiting && !tag_flush_q[t] && tag_place_q[t];
       tag_class[t] = {tag_part_i[t], tag_reclaimed_i[t]};
     end
     for (int c = 0; c < NumClass; c++) begin
@@ -132,6 +150,7 @@ module ksc_mem_ldbuf
   // load, because a bank with one place left is searched only every other cycle. Clearing it in
   // the cycles between would send every pick to the lowest ready tag and starve the higher tags.
   logic [NumClass-1:0] class_best;
+  logic [NumClass-1:0] class_best_d;
   logic [NumClass-1:0] class_best_q;
 
   always_comb begin
@@ -145,11 +164,17 @@ module ksc_mem_ldbuf
     end
   end
 
+  assign class_best_d = class_best | (class_best_q & {NumClass{~|class_any}});
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       class_best_q <= '0;
+      tag_best_q   <= '0;
     end else begin
-      class_best_q <= class_best | (class_best_q & {NumClass{~|class_any}});
+      class_best_q <= class_best_d;
+      for (int t = 0; t < Tags; t++) begin
+        tag_best_q[t] <= class_best_d[{tag_part_i[t], tag_reclaimed_i[t]}];
+      end
     end
   end
 
@@ -174,7 +199,7 @@ module ksc_mem_ldbuf
 
   always_comb begin
     for (int t = 0; t < Tags; t++) begin
-      send_req[t] = ready[t] && class_best_q[tag_class[t]];
+      send_req[t] = ready[t] && tag_best_q[t];
     end
   end
 
@@ -306,7 +331,8 @@ module ksc_mem_ldbuf
   assign pick_entry = tag_entry_i[pick_tag_q];
   assign pick_reclaimed = tag_reclaimed_i[pick_tag_q];
 
-  // Send the load unless its partition was flushed meanwhile, and sign its lanes
+  // Send the load unless its partition was flushed meanwhile, and sign its lanes. The flush is
+  // found through the one-hot pick, which is shorter than a select by the picked tag's partition.
   mask_t pick_mask;
   warp_data_t pick_data;
   logic pick_send;
@@ -314,7 +340,7 @@ module ksc_mem_ldbuf
 
   assign pick_mask = buf_rd[BufW-1-:WarpSize];
   assign pick_data = buf_rd[WarpSize*DataW-1:0];
-  assign pick_send = pick_q && !pick_dead_q && !part_flush_i[pick_part];
+  assign pick_send = pick_q && !pick_dead_q && !(|(pick_hot_q & tag_flush));
 
   always_comb begin
     pick_sig = '0;
@@ -465,7 +491,8 @@ module ksc_mem_ldbuf
     end
   end
 
-  // Copy the next place count of its bank to every tag
+  // Copy to every tag whether its bank has a place for it in the next cycle: one place, or two
+  // while a load picked now is on its way
   logic [NumBanks-1:0] one_free;
   logic [NumBanks-1:0] two_free;
 
@@ -478,14 +505,12 @@ module ksc_mem_ldbuf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      places_q  <= '{default: LdWrSlotW'(LdWrSlots)};
-      tag_one_q <= '1;
-      tag_two_q <= '1;
+      places_q    <= '{default: LdWrSlotW'(LdWrSlots)};
+      tag_place_q <= '1;
     end else begin
       places_q <= places_d;
       for (int t = 0; t < Tags; t++) begin
-        tag_one_q[t] <= one_free[tag_bank_i[t]];
-        tag_two_q[t] <= two_free[tag_bank_i[t]];
+        tag_place_q[t] <= send_valid ? two_free[tag_bank_i[t]] : one_free[tag_bank_i[t]];
       end
     end
   end
@@ -524,8 +549,9 @@ module ksc_mem_ldbuf
   `KSC_ASSERT(PickHotMatchesTag, pick_hot_q == (pick_q ? (Tags'(1) << pick_tag_q) : '0))
   for (genvar t = 0; t < Tags; t++) begin : g_tag
     `KSC_ASSERT_IF(PlaceFreeMatchesCount, tag_buffered_i[t],
-                   (tag_one_q[t] == (places_q[tag_bank_i[t]] > LdWrSlotW'(0))) &&
-                   (tag_two_q[t] == (places_q[tag_bank_i[t]] > LdWrSlotW'(1))))
+                   tag_place_q[t] == (places_q[tag_bank_i[t]] > LdWrSlotW'(pick_q && !pick_dead_q)))
+    `KSC_ASSERT_IF(FlushCopyMatches, tag_buffered_i[t], tag_flush_q[t] == flush_q[tag_part_i[t]])
+    `KSC_ASSERT_IF(BestCopyMatches, tag_buffered_i[t], tag_best_q[t] == class_best_q[tag_class[t]])
   end
   for (genvar k = 0; k < NumBanks; k++) begin : g_bank
     `KSC_ASSERT(BankPlacesConserved, 32'(places_q[k]) + count_bits(rec_used_q[k]) == LdWrSlots)

@@ -81,16 +81,32 @@ module ksc_mem_tracker
   assign alloc = issue_i.valid && (issue_i.inst.pipe == PIPE_MEM);
   assign alloc_store = (issue_i.inst.opcode == OP_STG) || (issue_i.inst.opcode == OP_STS);
 
+  // Find the lowest free entry of every warp from the registers alone, so that the late issue only
+  // selects a warp and marks one entry
+  logic [NumSlots-1:0][TrkW-1:0] free_entry;
+  logic [NumSlots-1:0] free_any;
+  logic [NumTrk-1:0] free_first;
+  logic [NumTrk-1:0] alloc_hit;
+
   always_comb begin
-    alloc_entry = '0;
-    alloc_any   = 1'b0;
-    for (int e = TrkPerWarp - 1; e >= 0; e--) begin
-      if (!trk_valid_q[{issue_i.slot, TrkW'(e)}]) begin
-        alloc_entry = TrkW'(e);
-        alloc_any   = 1'b1;
+    for (int w = 0; w < NumSlots; w++) begin
+      free_entry[w] = '0;
+      free_any[w]   = 1'b0;
+      for (int e = 0; e < TrkPerWarp; e++) begin
+        free_first[w*TrkPerWarp+e] = !trk_valid_q[w*TrkPerWarp+e] && !free_any[w];
+        if (free_first[w*TrkPerWarp+e]) begin
+          free_entry[w] = TrkW'(e);
+        end
+        free_any[w] = free_any[w] || !trk_valid_q[w*TrkPerWarp+e];
       end
     end
+    for (int i = 0; i < NumTrk; i++) begin
+      alloc_hit[i] = alloc && (issue_i.slot == SlotW'(i / TrkPerWarp)) && free_first[i];
+    end
   end
+
+  assign alloc_entry = free_entry[issue_i.slot];
+  assign alloc_any   = free_any[issue_i.slot];
 
   // Match operands to the oldest waiting entry of the warp
   logic in_valid;
@@ -277,7 +293,7 @@ module ksc_mem_tracker
       if (pick_valid && (pick == TrkIdW'(i))) begin
         trk_valid_d[i] = 1'b0;
       end
-      if (alloc && (alloc_id == TrkIdW'(i))) begin
+      if (alloc_hit[i]) begin
         trk_valid_d[i] = 1'b1;
         trk_coal_done_d[i] = 1'b0;
         trk_err_d[i] = 1'b0;
@@ -406,6 +422,7 @@ module ksc_mem_tracker
 
   // Check tracker bookkeeping
   `KSC_ASSERT_IF(AllocHasEntry, alloc, alloc_any)
+  `KSC_ASSERT_IF(AllocHitMatchesId, alloc, alloc_hit == (NumTrk'(1) << alloc_id))
   `KSC_ASSERT_IF(InHasEntry, in_valid, pend_count_q[mem_in_i.meta.slot] != '0)
   `KSC_ASSERT_IF(InMatchesEntry, in_valid,
                  trk_seq_q[{mem_in_i.meta.slot, mem_in_entry_o}] == mem_in_i.meta.seq)

@@ -7,7 +7,6 @@
 # Ports left at the core's budget, which with the same budget on the other side do not
 # add up to the clock period:
 #   ctx_free_o (ksc_mem_queue)
-#   done_cause_o (ksc_mem_tracker)
 #   done_valid_o (ksc_mem_tracker)
 #   inst_i (ksc_mem_queue)
 #   inst_valid_i (ksc_mem_queue)
@@ -17,29 +16,30 @@
 #   line_valid_o (ksc_mem_tracker)
 
 set port_budgets {
-  {accept_orphan_o output bit 905.0}
+  {accept_orphan_o output bit 905.6}
   {accept_tag_o output bus 1390.1}
   {accept_valid_o output bit 943.5}
+  {done_cause_o output bus 1450.0}
   {done_entry_o output bus 1450.0}
   {done_slot_o output bus 1450.0}
-  {held_i input bus 623.7}
+  {held_i input bus 617.7}
   {inst_entry_i input bus 1450.0}
   {inst_subcore_i input bus 1450.0}
   {part_busy_o output bus 1450.0}
-  {req_enable_i input bit 711.1}
-  {tag_free_i input bus 682.7}
-  {take_bank_o output bus 1441.9}
-  {take_entry_o output bus 1442.0}
-  {take_lanes_o output bus 1426.2}
-  {take_load_o output bit 1298.7}
-  {take_offsets_o output bus 1410.1}
-  {take_part_o output bus 1525.0}
+  {req_enable_i input bit 677.7}
+  {tag_free_i input bus 637.2}
+  {take_bank_o output bus 1441.4}
+  {take_entry_o output bus 1443.8}
+  {take_lanes_o output bus 1433.4}
+  {take_load_o output bit 1294.4}
+  {take_offsets_o output bus 1406.5}
+  {take_part_o output bus 1527.4}
   {take_reclaimed_o output bit 1438.6}
-  {take_row_o output bus 1438.6}
-  {take_slot_o output bus 1438.6}
+  {take_row_o output bus 1441.4}
+  {take_slot_o output bus 1441.8}
   {take_subcore_o output bus 1438.6}
-  {take_tag_o output bus 1123.5}
-  {take_valid_o output bit 1005.1}
+  {take_tag_o output bus 1105.6}
+  {take_valid_o output bit 1026.0}
 }
 
 foreach budget $port_budgets {

@@ -17,16 +17,16 @@ set port_budgets {
   {ld_done_sig_o output bus 1450.0}
   {ld_done_slot_o output bus 1450.0}
   {ld_done_valid_o output bus 1450.0}
-  {release_tag_o output bus 1650.5}
-  {release_valid_o output bit 1533.5}
-  {tag_bank_i input bus 777.9}
-  {tag_buffered_i input bus 463.6}
-  {tag_entry_i input bus 1059.9}
-  {tag_part_i input bus 334.2}
-  {tag_reclaimed_i input bus 361.5}
-  {tag_row_i input bus 1086.8}
-  {tag_slot_i input bus 1058.5}
-  {tag_waiting_i input bus 968.6}
+  {release_tag_o output bus 1577.3}
+  {release_valid_o output bit 1532.1}
+  {tag_bank_i input bus 756.6}
+  {tag_buffered_i input bus 399.6}
+  {tag_entry_i input bus 1091.2}
+  {tag_part_i input bus 659.9}
+  {tag_reclaimed_i input bus 753.6}
+  {tag_row_i input bus 1094.2}
+  {tag_slot_i input bus 1078.9}
+  {tag_waiting_i input bus 973.3}
 }
 
 foreach budget $port_budgets {

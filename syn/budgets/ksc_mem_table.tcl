@@ -9,42 +9,42 @@
 #   rsp_done_valid_o (ksc_mem_tracker)
 
 set port_budgets {
-  {accept_orphan_i input bit 1545.0}
+  {accept_orphan_i input bit 1544.4}
   {accept_tag_i input bus 1059.9}
   {accept_valid_i input bit 1506.5}
   {buf_wr_data_o output bus 998.1}
   {buf_wr_mask_o output bus 1369.2}
   {buf_wr_tag_o output bus 1389.9}
   {buf_wr_valid_o output bus 895.4}
-  {held_o output bus 1826.3}
+  {held_o output bus 1832.3}
   {part_busy_o output bus 1450.0}
-  {release_tag_i input bus 799.5}
-  {release_valid_i input bus 916.5}
-  {req_enable_o output bit 1738.9}
+  {release_tag_i input bus 872.7}
+  {release_valid_i input bus 917.9}
+  {req_enable_o output bit 1772.3}
   {rsp_done_entry_o output bus 1450.0}
   {rsp_done_err_o output bit 1450.0}
   {rsp_done_slot_o output bus 1450.0}
-  {tag_bank_o output bus 1672.1}
-  {tag_buffered_o output bus 1986.4}
-  {tag_entry_o output bus 1390.1}
-  {tag_free_o output bus 1767.3}
-  {tag_part_o output bus 2115.8}
-  {tag_reclaimed_o output bus 2088.5}
-  {tag_row_o output bus 1363.2}
-  {tag_slot_o output bus 1391.5}
-  {tag_waiting_o output bus 1481.4}
-  {take_bank_i input bus 1008.1}
-  {take_entry_i input bus 1008.0}
-  {take_lanes_i input bus 1023.8}
-  {take_load_i input bit 1151.3}
-  {take_offsets_i input bus 1039.9}
-  {take_part_i input bus 925.0}
+  {tag_bank_o output bus 1693.4}
+  {tag_buffered_o output bus 2050.4}
+  {tag_entry_o output bus 1358.8}
+  {tag_free_o output bus 1812.8}
+  {tag_part_o output bus 1790.1}
+  {tag_reclaimed_o output bus 1696.4}
+  {tag_row_o output bus 1355.8}
+  {tag_slot_o output bus 1371.1}
+  {tag_waiting_o output bus 1476.7}
+  {take_bank_i input bus 1008.6}
+  {take_entry_i input bus 1006.2}
+  {take_lanes_i input bus 1016.6}
+  {take_load_i input bit 1155.6}
+  {take_offsets_i input bus 1043.5}
+  {take_part_i input bus 922.6}
   {take_reclaimed_i input bit 1011.4}
-  {take_row_i input bus 1011.4}
-  {take_slot_i input bus 1011.4}
+  {take_row_i input bus 1008.6}
+  {take_slot_i input bus 1008.2}
   {take_subcore_i input bus 1011.4}
-  {take_tag_i input bus 1326.5}
-  {take_valid_i input bit 1444.9}
+  {take_tag_i input bus 1344.4}
+  {take_valid_i input bit 1424.0}
 }
 
 foreach budget $port_budgets {

@@ -132,20 +132,43 @@ if {$internal_slack ne "none"} {
   set internal_slack [format %.1f $internal_slack]
 }
 
-# Take the worst slack of the layout estimate, which adds wires, clock tree and port buffers
+# Take the worst slack of each section of the layout estimate, which adds wires, clock tree and port
+# buffers. The top's own section and those of modules kept apart are told apart by their headers.
+proc estimate_sections {text top} {
+  set sections [dict create]
+  set module $top
+  foreach line [split $text "\n"] {
+    if {[regexp {^Module (\S+): period} $line -> name]} {
+      set module $name
+    } elseif {[regexp {^Path from (\S+) to (\S+): .* slack (-?[0-9.]+)$} $line -> from to value]} {
+      if {![dict exists $sections $module] || $value < [lindex [dict get $sections $module] 0]} {
+        dict set sections $module [list $value $from $to]
+      }
+    }
+  }
+  return $sections
+}
+
+set sections [estimate_sections [read_text $out/estimate.rpt] $top]
 set estimate_slack none
 set estimate_start none
 set estimate_end none
-set estimate_pattern {^Path from (\S+) to (\S+): .* slack (-?[0-9.]+)$}
-foreach {match from to value} [regexp -all -inline -line $estimate_pattern [read_text $out/estimate.rpt]] {
-  if {$estimate_slack eq "none" || $value < $estimate_slack} {
-    set estimate_slack $value
-    set estimate_start $from
-    set estimate_end $to
+if {[dict exists $sections $top]} {
+  lassign [dict get $sections $top] estimate_slack estimate_start estimate_end
+  set estimate_slack [format %.1f $estimate_slack]
+}
+set module_slack none
+set module_name none
+set module_start none
+set module_end none
+dict for {module worst} $sections {
+  if {$module ne $top && ($module_slack eq "none" || [lindex $worst 0] < $module_slack)} {
+    lassign $worst module_slack module_start module_end
+    set module_name $module
   }
 }
-if {$estimate_slack ne "none"} {
-  set estimate_slack [format %.1f $estimate_slack]
+if {$module_slack ne "none"} {
+  set module_slack [format %.1f $module_slack]
 }
 
 set summary [open $out/summary.txt w]
@@ -161,6 +184,10 @@ puts $summary "internal_path_to $internal_end"
 puts $summary "estimate_setup_slack_ps $estimate_slack"
 puts $summary "estimate_path_from $estimate_start"
 puts $summary "estimate_path_to $estimate_end"
+puts $summary "estimate_module_setup_slack_ps $module_slack"
+puts $summary "estimate_module $module_name"
+puts $summary "estimate_module_path_from $module_start"
+puts $summary "estimate_module_path_to $module_end"
 puts $summary "worst_path_from $start"
 puts $summary "worst_path_to $end"
 puts $summary "macros $macro_count"
@@ -169,3 +196,4 @@ puts $summary "parameters [expr {[llength $param_args] ? [join $::env(SYN_PARAMS
 close $summary
 
 puts "== $top: $cells cells, area $area um2, worst setup slack [format %.1f $slack] ps ($start -> $end), $macro_count macros"
+puts "== $top: layout estimate of its own section $estimate_slack ps, worst kept module $module_name $module_slack ps"

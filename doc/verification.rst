@@ -73,9 +73,10 @@ Reference model
 launch and exited masks and its reconvergence stack. ``step()`` executes one instruction and returns its
 ``seq``, PC, trap cause, retire lane and signature. The model covers the whole instruction set, the
 divergence rules, CTA barriers (as seen by one warp), global and shared memory and every trap cause that
-an instruction can raise on its own (1 to 7). FP32 arithmetic comes from ``dv/model/ksc_fp32.c`` through
-DPI-C. It works on exact integer significands and rounds once in each of the five modes, so RMM needs no
-special case. The C file is compiled with ``-O2``.
+an instruction can raise on its own (1 to 7). FP32 arithmetic comes from the package
+``dv/model/ksc_fp_model_pkg.sv``, written in SystemVerilog from the Instruction set. It works on exact integer
+significands and rounds once in each of the five modes, so RMM needs no special case. The testbench imports
+no C code, so the simulator keeps one build of it for every test.
 
 The scoreboard creates a warp's model at its first retire, because the model needs the warp slot that the
 core chose. It then steps the model only when the retire with the next ``seq`` has arrived. On a trap the
@@ -154,10 +155,13 @@ Tests
      - What it does
    * - ``test-fp-model``
      - \-
-     - the FP32 C model against the host C library: 3,000,000 operand sets with many zeros, subnormals,
-       infinities and NaNs through ``FFMA`` (plain and negated), ``FADD``, ``FMUL``, ``I2F`` and ``F2I`` in
-       the four directed modes, and ``FMUL`` and ``F2I`` in RMM from the exact double product and
-       ``round()``
+     - the model's FP32 package against Berkeley SoftFloat (``softfloatpy``): 328,000 vectors from
+       ``dv/model/gen_fp_vectors.py``, 8,000 for each of ``FADD``, ``FMUL``, ``FFMA``, ``F2I``, ``F2IU``,
+       ``I2F`` and ``I2FU`` in each of the five rounding modes (every negation pair of ``FADD`` and
+       ``FFMA``), 8,000 for each of ``FMIN`` and ``FMAX`` and 4,000 for each ``FSETP`` condition, weighted
+       to ties, overflow, subnormal results, cancellation and NaNs. Where the Instruction set departs from
+       SoftFloat's defaults (canonical NaN, ``FMIN`` and ``FMAX``, ``F2I`` saturation), the generator
+       applies the Instruction set's rule
    * - ``test-model``
      - 1
      - model self-test: directed kernels with expected results written from the instruction set

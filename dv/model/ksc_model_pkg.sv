@@ -5,22 +5,16 @@ package ksc_model_pkg;
   import ksc_pkg::*;
   import ksc_isa_pkg::*;
 
-  // FP32 arithmetic in C
-  import "DPI-C" function int unsigned ksc_fp_add(input int unsigned a, input int unsigned b,
-                                                  input int neg_a, input int neg_b, input int rm);
-  import "DPI-C" function int unsigned ksc_fp_mul(input int unsigned a, input int unsigned b,
-                                                  input int neg, input int rm);
-  import "DPI-C" function int unsigned ksc_fp_fma(input int unsigned a, input int unsigned b,
-                                                  input int unsigned c, input int neg_p,
-                                                  input int neg_c, input int rm);
-  import "DPI-C" function int unsigned ksc_fp_min(input int unsigned a, input int unsigned b);
-  import "DPI-C" function int unsigned ksc_fp_max(input int unsigned a, input int unsigned b);
-  import "DPI-C" function int ksc_fp_cmp(input int unsigned a, input int unsigned b,
-                                         input int cond);
-  import "DPI-C" function int unsigned ksc_fp_f2i(input int unsigned a, input int is_unsigned,
-                                                  input int rm);
-  import "DPI-C" function int unsigned ksc_fp_i2f(input int unsigned a, input int is_unsigned,
-                                                  input int rm);
+  // FP32 arithmetic, passed on to the testbench's packages
+  import ksc_fp_model_pkg::ksc_fp_add;
+  import ksc_fp_model_pkg::ksc_fp_mul;
+  import ksc_fp_model_pkg::ksc_fp_fma;
+  import ksc_fp_model_pkg::ksc_fp_min;
+  import ksc_fp_model_pkg::ksc_fp_max;
+  import ksc_fp_model_pkg::ksc_fp_cmp;
+  import ksc_fp_model_pkg::ksc_fp_f2i;
+  import ksc_fp_model_pkg::ksc_fp_i2f;
+  export ksc_fp_model_pkg::*;
 
   typedef bit [31:0] word_t;
   typedef bit [63:0] inst_word_t;

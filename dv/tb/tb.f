@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/tb
 +incdir+dv/tests
+dv/model/ksc_fp_model_pkg.sv
 dv/model/ksc_model_pkg.sv
 dv/tb/ksc_core_if.sv
 dv/tb/ksc_tb_pkg.sv

@@ -17,6 +17,10 @@ ifndef JOBS
 JOBS := $(shell nproc 2>/dev/null || echo 2)
 endif
 
+# Job count of a sub-make: its own when run alone, none under a parallel make, whose job slots it then
+# shares. Every stage of `make ci` draws on one count of JOBS that way.
+SUB_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(1))
+
 # Lint waivers, each with its reason:
 #  SYNCASYNCNET  assertion disable-iff conditions read the asynchronous reset synchronously
 VERILATOR_WAIVERS := -Wno-SYNCASYNCNET
@@ -36,8 +40,30 @@ MUTANT_IDS ?=
 
 all: lint elab test
 
-# What CI runs
-ci: lint elab test mutants coverage formal
+# What CI runs: every stage side by side on JOBS slots, the longest first, then one line per stage.
+# A stage that fails does not stop the others, and fails the whole.
+CI_STAGES := coverage test formal mutants lint elab
+CI_BUILD := $(BUILD)/ci
+
+.PHONY: $(addprefix ci-,$(CI_STAGES))
+
+ci:
+	@rm -rf $(CI_BUILD); mkdir -p $(CI_BUILD)
+	@echo "== ci: $(CI_STAGES) side by side on $(JOBS) job slots"
+	-@$(MAKE) --no-print-directory -k $(call SUB_JOBS,$(JOBS)) --output-sync=line $(addprefix ci-,$(CI_STAGES))
+	@echo "== ci results"
+	@fail=0; for stage in $(CI_STAGES); do \
+	  rc=$$(cat $(CI_BUILD)/$$stage.rc 2>/dev/null || echo none); \
+	  wall=$$(cat $(CI_BUILD)/$$stage.wall 2>/dev/null || echo "?"); \
+	  if [ "$$rc" = 0 ]; then echo "  PASS $$stage ($$wall s)"; \
+	  else echo "  FAIL $$stage (exit $$rc, $$wall s)"; fail=1; fi; \
+	done; exit $$fail
+
+$(addprefix ci-,$(CI_STAGES)): ci-%:
+	@echo "== ci: $* started"; start=$$(date +%s); $(MAKE) --no-print-directory -k $*; rc=$$?; \
+	echo $$rc > $(CI_BUILD)/$*.rc; echo $$(( $$(date +%s) - start )) > $(CI_BUILD)/$*.wall; \
+	if [ $$rc = 0 ]; then echo "== ci: $* passed after $$(( $$(date +%s) - start )) s"; \
+	else echo "== ci: $* failed (exit $$rc) after $$(( $$(date +%s) - start )) s"; fi; exit $$rc
 
 # Sub-core counts at which lint and elab read the core: the default first, then one sub-core
 CORE_SUBCORES := 2 1
@@ -70,10 +96,10 @@ $(ELAB_RUNS): elab-%:
 
 test-units: $(UNIT_TESTS)
 
-# Unit tests side by side, each in its own build folder, with the output of each kept together
+# Unit and top-level tests side by side, each unit in its own build folder, with the output of each
+# kept together
 test:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target test-units
-	@$(MAKE) --no-print-directory test-top
+	@$(MAKE) --no-print-directory -k $(call SUB_JOBS,$(JOBS)) --output-sync=target test-units test-top
 
 mutants:
 	@echo "== mutants (deliberate test bugs, each on a copy of the tree)"

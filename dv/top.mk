@@ -5,7 +5,7 @@ include tools/tools.mk
 endif
 
 CORE_F ?= rtl/ksc_core.f
-TB_BUILD ?= build/tb
+TB_BUILD ?= $(or $(BUILD),build)/tb
 TB_F := dv/tb/tb.f
 
 # Sub-cores of the core under test. Every test runs with two, and a subset with one in its own folder
@@ -13,11 +13,10 @@ SUBCORES ?= 2
 TB_DEFINES = +define+KSC_SUBCORES=$(SUBCORES)
 TB_S1_BUILD ?= $(TB_BUILD)_s1
 MODEL_F := dv/tests/model_selftest.f
-FP_SOURCE := dv/model/ksc_fp32.c
-FP_LIB := $(TB_BUILD)/ksc_fp32
 TB_CORE_F := $(TB_BUILD)/core.f
-CC ?= gcc
-FP_CFLAGS := -O2 -fPIC -shared
+
+# The testbench is compiled once per build folder, into its cache, and every test runs from that build
+TB_CACHE_ARGS = $(call SIM_CACHE,$(1)/cache)
 
 # Test name, then seed and plusargs
 TOP_TESTS := smoke random_1 random_2 random_3 random_fp random_mem random_diverge traps barrier apb reset \
@@ -141,15 +140,14 @@ SEEDS ?= 100
 SEED_FIRST ?= 1
 SEED_LIST ?= $(shell seq $(SEED_FIRST) $$(($(SEED_FIRST) + $(SEEDS) - 1)))
 REGRESS_JOBS ?= $(or $(JOBS),2)
-REGRESS_BUILD ?= build/regress
+REGRESS_BUILD ?= $(or $(BUILD),build)/regress
 
 # Plusargs for every regression seed, placed ahead of the seed's own so they take precedence
 REGRESS_ARGS ?=
 
 .PHONY: regress
-regress: $(FP_LIB).so $(TB_CORE_F)
-	@mkdir -p $(REGRESS_BUILD)
-	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(REGRESS_JOBS) \
+regress:
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(call SUB_JOBS,$(REGRESS_JOBS)) \
 	  $(addprefix regress-seed-,$(SEED_LIST))
 	@echo "== regression results"
 	@fail=0; for s in $(SEED_LIST); do \
@@ -165,9 +163,10 @@ regress: $(FP_LIB).so $(TB_CORE_F)
 	exit $$fail
 
 # Give the wall time and the processor time (user and system) of each seed
-regress-seed-%: $(FP_LIB).so $(TB_CORE_F)
-	@start=$$(date +%s); TIMEFORMAT="%U %S"; \
-	{ time $(SIM_RUN) $(SIM_FLAGS) $(TB_DEFINES) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
+regress-seed-%: regress-image
+	@start=$$(date +%s); TIMEFORMAT="%U %S"; $(own_cpu) \
+	{ time $(on_own_cpu) $(SIM_RUN) $(SIM_FLAGS) $(call TB_CACHE_ARGS,$(REGRESS_BUILD)) $(TB_DEFINES) \
+	  -f $(TB_CORE_F) -f $(TB_F) --top ksc_tb \
 	  $(REGRESS_ARGS) $(call RANDOM_ARGS,$*,$(RANDOM_RETIRES)) > $(REGRESS_BUILD)/deep_random_$*.log 2>&1; } 2> $(REGRESS_BUILD)/deep_random_$*.time; \
 	  rc=$$?; echo $$rc > $(REGRESS_BUILD)/deep_random_$*.rc; \
 	  echo "== seed $*: exit $$rc, $$(( $$(date +%s) - start )) s wall, $$(awk '{printf "%.0f", $$1 + $$2}' \
@@ -177,19 +176,25 @@ regress-seed-%: $(FP_LIB).so $(TB_CORE_F)
 TOP_JOBS ?= $(or $(JOBS),2)
 
 # Start the deep random seeds, the longest runs, first, so no long run is left alone at the end
-TOP_ORDER = $(RANDOM_TESTS) s1-deep_random_1 $(filter-out $(RANDOM_TESTS),$(TOP_TESTS)) \
+TOP_ORDER = $(RANDOM_TESTS) $(SUBCORE_RANDOM_TESTS) s1-deep_random_1 \
+  $(filter-out $(RANDOM_TESTS) $(SUBCORE_RANDOM_TESTS),$(TOP_TESTS)) \
   $(addprefix s1-,$(filter-out deep_random_1,$(S1_TESTS)))
 
 # Known issues, reported on every run without failing it
 TOP_KNOWN_ISSUES ?=
 
 .PHONY: test-top test-model test-fp-model tb-verilator $(addprefix test-top-,$(TOP_TESTS)) \
-  $(addprefix test-top-s1-,$(S1_TESTS)) FORCE
+  $(addprefix test-top-s1-,$(S1_TESTS)) tb-image tb-image-s1 regress-image FORCE
 
-# Run every test, then pass only if each exited 0 and printed its pass line
+# Compile, then run every test, then pass only if each exited 0 and printed its pass line. The tests start
+# only once both builds are there, because a parallel make that meets a test still waiting for its build
+# goes on to the next test, and would start the tests out of order.
 test-top:
-	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(TOP_JOBS) \
-	  $(addprefix test-top-,$(TOP_ORDER)) test-fp-model test-model
+	@rm -f $(addprefix $(TB_BUILD)/,$(addsuffix .rc,test-fp-model test-model $(TOP_TESTS))) \
+	  $(addprefix $(TB_S1_BUILD)/,$(addsuffix .rc,$(S1_TESTS)))
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(call SUB_JOBS,$(TOP_JOBS)) tb-image tb-image-s1
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(call SUB_JOBS,$(TOP_JOBS)) \
+	  -o tb-image -o tb-image-s1 $(addprefix test-top-,$(TOP_ORDER)) test-fp-model test-model
 	@echo "== top-level results"
 	@fail=0; for t in test-fp-model test-model $(TOP_TESTS) $(addprefix s1-,$(S1_TESTS)); do \
 	  case $$t in s1-*) dir=$(TB_S1_BUILD); log=$${t#s1-};; *) dir=$(TB_BUILD); log=$$t;; esac; \
@@ -211,14 +216,45 @@ test-top:
 	echo "RANDOM_SEEDS seeds=$$seen of $(words $(RANDOM_TESTS)) retires=$$retired deepest_stack=$$deepest stops_with_memory=$$stops"; \
 	cat $(addprefix $(TB_BUILD)/,$(addsuffix .time,$(TOP_TESTS))) $(addprefix $(TB_S1_BUILD)/,$(addsuffix .time,$(S1_TESTS))) \
 	  2>/dev/null | awk '{t += $$1 + $$2; n++} \
-	  END {printf "  processor time of the simulator %.0f s over %d tests\n", t, n}'; \
+	  END {printf "  processor time of the simulator %.0f s over %d tests", t, n}'; \
+	cat $(TB_BUILD)/compile.time $(TB_S1_BUILD)/compile.time 2>/dev/null | \
+	  awk '{t += $$1 + $$2; n++} END {if (n) printf ", and %.0f s for %d compiles", t, n; print ""}'; \
 	if [ "$$seen" != "$(words $(RANDOM_TESTS))" ] || [ "$$deepest" != 16 ] || [ "$$stops" = 0 ]; then \
 	  echo "  FAIL deep random seeds: a seed printed no totals, or no seed reached a stack of 16 or met memory instructions at a kill or halt"; fail=1; fi; \
 	exit $$fail
 
-$(FP_LIB).so: $(FP_SOURCE)
-	@mkdir -p $(TB_BUILD)
-	$(CC) $(FP_CFLAGS) -o $@ $<
+# Hold a lock on one processor of those this make may use, the first that no other test holds, and
+# run the command that follows on it alone. The simulator adds helper threads to each run, which on a
+# full machine take processors from other runs: two deep random seeds on two processors took 130 s
+# side by side and 99 s with one processor each. With every processor held, the run is left free.
+CPU_LOCKS ?= $(or $(TMPDIR),/tmp)/ksc-cpu-locks
+own_cpu = mkdir -p $(CPU_LOCKS); cpu=; \
+  for c in $$($(or $(PYTHON),python3) -c 'import os; print(*sorted(os.sched_getaffinity(0)))'); do \
+    exec 9> $(CPU_LOCKS)/$$c; if flock -n 9; then cpu=$$c; break; fi; \
+  done;
+on_own_cpu = $${cpu:+taskset -c $$cpu}
+
+# Compile the testbench into a folder's cache by a run of the smoke test, once for all tests that run
+# from that folder. A failed run leaves each test to compile and report for itself. The run takes a
+# processor of its own like the tests, because the simulator keeps the build of a run on one processor
+# apart from that of a run on several.
+# Arguments: folder, defines
+compile_tb = @mkdir -p $(1); \
+  echo "== compiling the top-level testbench with $(2) for the tests in $(1)"; \
+  rm -rf $(1)/cache $(1)/compile.time; start=$$(date +%s); TIMEFORMAT="%U %S"; $(own_cpu) \
+  { time $(on_own_cpu) $(SIM_RUN) $(SIM_FLAGS) $(call TB_CACHE_ARGS,$(1)) $(2) -f $(TB_CORE_F) -f $(TB_F) \
+    --top ksc_tb \
+    $(ARGS_smoke) > $(1)/compile.log 2>&1; } 2> $(1)/compile.time; rc=$$?; \
+  echo "   compiled in $$(( $$(date +%s) - start )) s, run exit $$rc (log $(1)/compile.log)"
+
+tb-image: $(TB_CORE_F)
+	$(call compile_tb,$(TB_BUILD),$(TB_DEFINES))
+
+tb-image-s1: $(TB_CORE_F)
+	$(call compile_tb,$(TB_S1_BUILD),+define+KSC_SUBCORES=1)
+
+regress-image: $(TB_CORE_F)
+	$(call compile_tb,$(REGRESS_BUILD),$(TB_DEFINES))
 
 # Use the core file list, or every RTL source until it exists
 $(TB_CORE_F): FORCE
@@ -228,34 +264,29 @@ $(TB_CORE_F): FORCE
 	    ls rtl/*/*.sv | grep -v '^rtl/pkg/'; } > $@.new; fi
 	@cmp -s $@.new $@ || mv $@.new $@; rm -f $@.new
 
-# Check the FP32 model against the C library in the four directed modes, and RMM on products
-test-fp-model:
-	@echo "== FP32 model check"
-	@mkdir -p $(TB_BUILD)
-	@$(CC) -O2 -frounding-math -o $(TB_BUILD)/ksc_fp32_check dv/model/ksc_fp32_check.c $(FP_SOURCE) -lm
-	@$(TB_BUILD)/ksc_fp32_check > $(TB_BUILD)/test-fp-model.log 2>&1; rc=$$?; echo $$rc > $(TB_BUILD)/test-fp-model.rc; \
-	  if [ $$rc -eq 0 ]; then echo "TEST fp_model PASSED" >> $(TB_BUILD)/test-fp-model.log; fi; \
-	  tail -1 $(TB_BUILD)/test-fp-model.log; exit $$rc
+include dv/model/model.mk
 
-test-model: $(FP_LIB).so
+test-model:
 	@echo "== model self-test"
-	@$(SIM_RUN) $(SIM_FLAGS) -f $(MODEL_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_model_selftest --seed 1 \
+	@mkdir -p $(TB_BUILD)
+	@$(SIM_RUN) $(SIM_FLAGS) -f $(MODEL_F) --top ksc_model_selftest --seed 1 \
 	  > $(TB_BUILD)/test-model.log 2>&1; rc=$$?; echo $$rc > $(TB_BUILD)/test-model.rc; \
-	  tail -1 $(TB_BUILD)/test-model.log; exit $$rc
+	  grep -h "^TEST " $(TB_BUILD)/test-model.log || echo "TEST model did not finish (see $(TB_BUILD)/test-model.log)"; \
+	  exit $$rc
 
-$(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(FP_LIB).so $(TB_CORE_F)
+$(addprefix test-top-,$(TOP_TESTS)): test-top-%: tb-image
 	@echo "== top-level test $*"
-	@rm -f $(TB_BUILD)/$*.time; TIMEFORMAT="%U %S"; \
-	{ time $(SIM_RUN) $(SIM_FLAGS) $(TB_DEFINES) -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb \
-	  $(ARGS_$*) > $(TB_BUILD)/$*.log 2>&1; } 2> $(TB_BUILD)/$*.time; rc=$$?; echo $$rc > $(TB_BUILD)/$*.rc; \
+	@rm -f $(TB_BUILD)/$*.time; TIMEFORMAT="%U %S"; $(own_cpu) \
+	{ time $(on_own_cpu) $(SIM_RUN) $(SIM_FLAGS) $(call TB_CACHE_ARGS,$(TB_BUILD)) $(TB_DEFINES) \
+	  -f $(TB_CORE_F) -f $(TB_F) --top ksc_tb $(ARGS_$*) > $(TB_BUILD)/$*.log 2>&1; } 2> $(TB_BUILD)/$*.time; rc=$$?; echo $$rc > $(TB_BUILD)/$*.rc; \
 	  grep -h "^TEST \|^THROUGHPUT\|^ISOLATION\|^SCRUB\|^MEM_RATE\|^RECLAIM\|^FAULT_LATENCY_WORST" $(TB_BUILD)/$*.log; exit $$rc
 
 # One sub-core: the same test and arguments, logs in the folder of one sub-core
-$(addprefix test-top-s1-,$(S1_TESTS)): test-top-s1-%: $(FP_LIB).so $(TB_CORE_F)
+$(addprefix test-top-s1-,$(S1_TESTS)): test-top-s1-%: tb-image-s1
 	@echo "== top-level test $* with one sub-core"
-	@mkdir -p $(TB_S1_BUILD); rm -f $(TB_S1_BUILD)/$*.time; TIMEFORMAT="%U %S"; \
-	{ time $(SIM_RUN) $(SIM_FLAGS) +define+KSC_SUBCORES=1 -f $(TB_CORE_F) -f $(TB_F) $(SIM_DPI_LIB) $(FP_LIB) \
-	  --top ksc_tb $(ARGS_$*) > $(TB_S1_BUILD)/$*.log 2>&1; } 2> $(TB_S1_BUILD)/$*.time; rc=$$?; \
+	@mkdir -p $(TB_S1_BUILD); rm -f $(TB_S1_BUILD)/$*.time; TIMEFORMAT="%U %S"; $(own_cpu) \
+	{ time $(on_own_cpu) $(SIM_RUN) $(SIM_FLAGS) $(call TB_CACHE_ARGS,$(TB_S1_BUILD)) +define+KSC_SUBCORES=1 \
+	  -f $(TB_CORE_F) -f $(TB_F) --top ksc_tb $(ARGS_$*) > $(TB_S1_BUILD)/$*.log 2>&1; } 2> $(TB_S1_BUILD)/$*.time; rc=$$?; \
 	  echo $$rc > $(TB_S1_BUILD)/$*.rc; \
 	  grep -h "^TEST \|^THROUGHPUT\|^ISOLATION" $(TB_S1_BUILD)/$*.log; exit $$rc
 
@@ -266,7 +297,7 @@ VERILATOR_TB_DIR := $(TB_BUILD)/verilator
 tb-verilator: $(TB_CORE_F)
 	@echo "== Verilator build of the top-level testbench"
 	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --top-module ksc_tb \
-	  -Mdir $(VERILATOR_TB_DIR) -f $(TB_CORE_F) -f $(TB_F) $(FP_SOURCE) -CFLAGS -O2 \
+	  -Mdir $(VERILATOR_TB_DIR) -f $(TB_CORE_F) -f $(TB_F) -CFLAGS -O2 \
 	  $(VERILATOR_TB_FLAGS) -j 2 > $(TB_BUILD)/tb-verilator.log 2>&1
 	@echo "   run: $(VERILATOR_TB_DIR)/Vksc_tb +TEST=<name> +verilator+seed+<n>"
 

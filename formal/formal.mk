@@ -44,11 +44,8 @@ FORMAL_BIND_MEM2 := formal/mem_tags/ksc_mem_tags_bind2.sv formal/mem_tags/ksc_me
 FORMAL_RUN = $(PYTHON) formal/run.py --build $(FORMAL_BUILD) --timeout $(FORMAL_TIMEOUT) \
              --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
 
-# Run every property in the simulator first, then every proof with its summary table
-formal: formal-sim
-	@echo "== formal: proofs"
-	@mkdir -p $(FORMAL_BUILD)
-	$(FORMAL_RUN)
+# Run every proof and every property in the simulator side by side, the proofs with their summary table
+formal: formal-proofs formal-sim
 
 formal-proofs:
 	@echo "== formal: proofs"
@@ -60,25 +57,25 @@ formal-sim: formal-sim-fifo formal-sim-age formal-sim-cu formal-sim-sched formal
 formal-sim-fifo:
 	@echo "== formal-sim: FIFO properties, random stimulus"
 	@mkdir -p $(FORMAL_BUILD)/sim/fifo
-	cd $(FORMAL_BUILD)/sim/fifo && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	cd $(FORMAL_BUILD)/sim/fifo && $(SIM_RUN) $(SIM_FLAGS) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_FIFO)) --top tb_ksc_fifo_formal --seed 1
 
 formal-sim-age:
 	@echo "== formal-sim: age matrix properties, random stimulus"
 	@mkdir -p $(FORMAL_BUILD)/sim/age_matrix
-	cd $(FORMAL_BUILD)/sim/age_matrix && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	cd $(FORMAL_BUILD)/sim/age_matrix && $(SIM_RUN) $(SIM_FLAGS) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_AGE)) --top tb_ksc_age_matrix_formal --seed 1
 
 formal-sim-cu:
 	@echo "== formal-sim: collector ownership, order, rank, hand-off and region properties bound into the collector testbench"
 	@mkdir -p $(FORMAL_BUILD)/sim/collector
-	cd $(FORMAL_BUILD)/sim/collector && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	cd $(FORMAL_BUILD)/sim/collector && $(SIM_RUN) $(SIM_FLAGS) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_CU)) --top tb_ksc_collector --seed 3
 
 formal-sim-sched:
 	@echo "== formal-sim: scheduler budget properties bound into the scheduler testbench"
 	@mkdir -p $(FORMAL_BUILD)/sim/scheduler
-	cd $(FORMAL_BUILD)/sim/scheduler && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	cd $(FORMAL_BUILD)/sim/scheduler && $(SIM_RUN) $(SIM_FLAGS) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_SCHED)) --top tb_ksc_scheduler --seed 3
 
 formal-sim-mem: formal-sim-mem-1 formal-sim-mem-2
@@ -86,7 +83,7 @@ formal-sim-mem: formal-sim-mem-1 formal-sim-mem-2
 formal-sim-mem-1 formal-sim-mem-2: formal-sim-mem-%:
 	@echo "== formal-sim: memory tag properties bound into the memory pipe testbench, SubCores = $*"
 	@mkdir -p $(FORMAL_BUILD)/sim/mem_tags$*
-	cd $(FORMAL_BUILD)/sim/mem_tags$* && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	cd $(FORMAL_BUILD)/sim/mem_tags$* && $(SIM_RUN) $(SIM_FLAGS) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_MEM) $(FORMAL_BIND_MEM$*)) --top tb_ksc_mem_pipe \
 	  -G SubCores=$* --seed 3
 
@@ -107,11 +104,11 @@ formal-bugs-mem:
 formal-sim-div:
 	@echo "== formal-sim: divergence reconvergence property and its invariants bound into the divergence testbench"
 	@mkdir -p $(FORMAL_BUILD)/sim/divergence
-	cd $(FORMAL_BUILD)/sim/divergence && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	cd $(FORMAL_BUILD)/sim/divergence && $(SIM_RUN) $(SIM_FLAGS) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_DIV)) --top tb_ksc_divergence --seed 1
 
 formal-sim-wb:
 	@echo "== formal-sim: writeback retire properties bound into the writeback testbench"
 	@mkdir -p $(FORMAL_BUILD)/sim/writeback
-	cd $(FORMAL_BUILD)/sim/writeback && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	cd $(FORMAL_BUILD)/sim/writeback && $(SIM_RUN) $(SIM_FLAGS) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(FORMAL_SIM_WB)) --top tb_ksc_writeback --seed 1

@@ -11,6 +11,9 @@ import subprocess
 import sys
 import time
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "dv"))
+from jobslots import JobSlots
+
 
 def task_options(sby_file, task):
     """Return mode, depth and engine of one task of a .sby file."""
@@ -57,7 +60,16 @@ def main():
     root = pathlib.Path(__file__).resolve().parent
     build = pathlib.Path(args.build).resolve()
 
+    slots = JobSlots(args.jobs)
+
     def run_one(spec):
+        token = slots.take()
+        try:
+            return prove_one(spec)
+        finally:
+            slots.give(token)
+
+    def prove_one(spec):
         name, _, task = spec.partition(":")
         folder = root / name
         sby_file = folder / f"{name}.sby"

@@ -348,14 +348,13 @@ GL_TEST ?= smoke
 
 gl-smoke:
 	$(gl_check)
-	@$(MAKE) --no-print-directory $(FP_LIB).so
 	@mkdir -p $(GL_BUILD)
 	@echo "== gate-level test $(GL_TEST) of $(GL_NETLIST), log in $(GL_BUILD)/$(GL_TEST).log"
 	@# Leave out the property binds, which reach into unit instances that the flat netlist does not have
 	@grep -v '^formal/' $(TB_F) > $(GL_BUILD)/tb_gl.f
 	@start=$$(date +%s); \
 	timeout $(GL_TIMEOUT) $(SIM_RUN) $(GL_SIM_FLAGS) +define+KSC_GATE_LEVEL $(GL_RTL) $(GL_NETLIST) $(GL_CELLS) -f $(GL_BUILD)/tb_gl.f \
-	  $(SIM_DPI_LIB) $(FP_LIB) --top ksc_tb $(ARGS_$(GL_TEST)) > $(GL_BUILD)/$(GL_TEST).log 2>&1; rc=$$?; \
+	  --top ksc_tb $(ARGS_$(GL_TEST)) > $(GL_BUILD)/$(GL_TEST).log 2>&1; rc=$$?; \
 	echo "   exit $$rc after $$(( $$(date +%s) - start )) s"; \
 	grep -h "^TEST " $(GL_BUILD)/$(GL_TEST).log; \
 	test $$rc = 0 && grep -q "^TEST .* PASSED" $(GL_BUILD)/$(GL_TEST).log

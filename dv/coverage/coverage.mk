@@ -1,7 +1,7 @@
 # Line, branch and cover-point coverage of the top-level tests
 
 CORE_F ?= rtl/ksc_core.f
-COV_BUILD ?= build/coverage
+COV_BUILD ?= $(or $(BUILD),build)/coverage
 COV_OBJ := $(COV_BUILD)/obj
 COV_BIN := $(COV_OBJ)/Vksc_tb
 COV_JOBS ?= $(or $(JOBS),2)
@@ -12,11 +12,15 @@ COV_EXCLUSIONS := dv/coverage/exclusions.txt
 # Known issues, reported on every run without failing it: a test name, line, branch or cover:<name>
 COV_KNOWN_ISSUES ?=
 
+# Verilator writes the C++ model and its makefile, and a make of our own compiles it, so that the
+# compile shares the job slots of the make that runs it. Split the model into COV_GROUPS files, to
+# spread their compile over the slots.
+COV_GROUPS ?= 24
+COV_VERILATOR_FLAGS := --cc --exe --main --timing --coverage-line --coverage-user --x-assign fast \
+  --x-initial unique -Wno-fatal -Wno-lint -Wno-style --top-module ksc_tb --output-groups $(COV_GROUPS)
 # Optimize only the code that runs every cycle, which runs the tests four times faster than -O0
 # and keeps the build short
-COV_VERILATOR_FLAGS := --binary --timing --coverage-line --coverage-user --x-assign fast \
-  --x-initial unique -Wno-fatal -Wno-lint -Wno-style --top-module ksc_tb -j $(COV_JOBS) \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+COV_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # Verilator seed and plusargs of each top-level test, random_init_* from a random start, then the
 # design-review cases of the top-level fragment
@@ -65,8 +69,9 @@ COV_UNIT_TOP_safety := tb_ksc_safety
 COV_UNIT_FILES_safety = -f dv/unit/safety/tb_safety.f
 COV_UNIT_TOP_sched := tb_ksc_scheduler
 COV_UNIT_FILES_sched = $(SCHED_TB_FILES)
-COV_UNIT_FLAGS := --binary --timing --coverage-line --x-assign fast -Wno-fatal -Wno-lint -Wno-style \
-  +incdir+rtl/include -j $(COV_JOBS) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+COV_UNIT_FLAGS := --cc --exe --main --timing --coverage-line --x-assign fast -Wno-fatal -Wno-lint \
+  -Wno-style +incdir+rtl/include
+COV_UNIT_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # Design-review cases
 COV_REVIEW_ARGS = +verilator+seed+21 +TEST=$(1)
@@ -76,44 +81,63 @@ COV_ARGS_OF = $(or $(COV_ARGS_$(1)),$(if $(filter $(1),$(REVIEW_TESTS)),$(call C
 
 .PHONY: coverage coverage-build coverage-build-units coverage-run coverage-report
 
+# Build the testbenches side by side, then run the tests from the builds. A run whose build failed fails
+# by itself. The runs start only after the builds, so that they start in the order given.
 coverage:
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-build
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-build-units
-	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(COV_JOBS) coverage-run
+	@$(cov_check_tests)
+	@mkdir -p $(COV_BUILD)
+	@rm -f $(COV_BUILD)/*.time $(COV_BUILD)/*.rc $(COV_BUILD)/*.dat
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(call SUB_JOBS,$(COV_JOBS)) \
+	  coverage-build coverage-build-units
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(call SUB_JOBS,$(COV_JOBS)) \
+	  -o coverage-build $(addprefix -o coverage-build-unit-,$(COV_UNITS)) coverage-run
 	@cat $(COV_BUILD)/*.time 2>/dev/null | awk '{t += $$1 + $$2; n++} \
 	  END {printf "== coverage: processor time %.0f s over %d builds and runs\n", t, n}'
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report
 
-# Build the testbench once with the cover points bound in
+# Fail when a top-level test has no coverage run
+cov_check_tests = for test in $(filter-out $(RANDOM_TESTS) $(SUBCORE_RANDOM_TESTS),$(TOP_TESTS)); do \
+  case " $(COV_TESTS) " in *" $$test "*) ;; *) echo "no coverage run for top-level test $$test"; exit 1;; esac; \
+  done
+
+# Build the testbench once with the cover points bound in. Remove the old program first, so that no run
+# takes it after a failed build.
 coverage-build:
 	@echo "== coverage: Verilator build of the top-level testbench, log in $(COV_BUILD)/build.log"
+	@$(cov_check_tests)
 	@mkdir -p $(COV_BUILD)
-	@for test in $(filter-out $(RANDOM_TESTS) $(SUBCORE_RANDOM_TESTS),$(TOP_TESTS)); do \
-	  case " $(COV_TESTS) " in *" $$test "*) ;; *) echo "no coverage run for top-level test $$test"; exit 1;; esac; \
-	done
-	@rm -f $(COV_BUILD)/*.time; start=$$(date +%s); TIMEFORMAT="%U %S"; \
+	@rm -f $(COV_BIN) $(COV_BUILD)/build.time; start=$$(date +%s); TIMEFORMAT="%U %S"; \
 	{ time verilator $(COV_VERILATOR_FLAGS) -Mdir $(COV_OBJ) -f $(CORE_F) -f dv/tb/tb.f -f dv/coverage/cover.f \
-	  dv/coverage/coverage.vlt dv/model/ksc_fp32.c > $(COV_BUILD)/build.log 2>&1; } 2> $(COV_BUILD)/build.time \
+	  dv/coverage/coverage.vlt > $(COV_BUILD)/build.log 2>&1; } 2>> $(COV_BUILD)/build.time \
 	  || { tail -20 $(COV_BUILD)/build.log; exit 1; }; \
-	echo "   built in $$(( $$(date +%s) - start )) s"
+	echo "   C++ written in $$(( $$(date +%s) - start )) s"
+	@start=$$(date +%s); TIMEFORMAT="%U %S"; \
+	{ time $(MAKE) --no-print-directory -C $(COV_OBJ) -f Vksc_tb.mk $(COV_OPT) >> $(COV_BUILD)/build.log 2>&1; } \
+	  2>> $(COV_BUILD)/build.time || { tail -20 $(COV_BUILD)/build.log; exit 1; }; \
+	echo "   compiled in $$(( $$(date +%s) - start )) s"
 
 # Build each unit testbench without the cover points, which count only at the top level
-coverage-build-units:
+coverage-build-units: $(addprefix coverage-build-unit-,$(COV_UNITS))
+
+$(addprefix coverage-build-unit-,$(COV_UNITS)): coverage-build-unit-%:
+	@echo "== coverage: Verilator build of the $* unit testbench"
 	@mkdir -p $(COV_BUILD)
-	@$(foreach unit,$(COV_UNITS), \
-	  echo "== coverage: Verilator build of the $(unit) unit testbench"; \
-	  start=$$(date +%s); TIMEFORMAT="%U %S"; \
-	  { time verilator $(COV_UNIT_FLAGS) --top-module $(COV_UNIT_TOP_$(unit)) -Mdir $(COV_BUILD)/unit-$(unit) \
-	    dv/coverage/coverage.vlt $(COV_UNIT_FILES_$(unit)) > $(COV_BUILD)/unit-$(unit).build.log 2>&1; } \
-	    2> $(COV_BUILD)/unit-$(unit).build.time || { tail -20 $(COV_BUILD)/unit-$(unit).build.log; exit 1; }; \
-	  echo "   built in $$(( $$(date +%s) - start )) s";)
+	@rm -f $(COV_BUILD)/unit-$*/V$(COV_UNIT_TOP_$*) $(COV_BUILD)/unit-$*.build.time; TIMEFORMAT="%U %S"; \
+	{ time verilator $(COV_UNIT_FLAGS) --top-module $(COV_UNIT_TOP_$*) -Mdir $(COV_BUILD)/unit-$* \
+	  dv/coverage/coverage.vlt $(COV_UNIT_FILES_$*) > $(COV_BUILD)/unit-$*.build.log 2>&1; } \
+	  2>> $(COV_BUILD)/unit-$*.build.time || { tail -20 $(COV_BUILD)/unit-$*.build.log; exit 1; }
+	@start=$$(date +%s); TIMEFORMAT="%U %S"; \
+	{ time $(MAKE) --no-print-directory -C $(COV_BUILD)/unit-$* -f V$(COV_UNIT_TOP_$*).mk $(COV_UNIT_OPT) \
+	  >> $(COV_BUILD)/unit-$*.build.log 2>&1; } 2>> $(COV_BUILD)/unit-$*.build.time \
+	  || { tail -20 $(COV_BUILD)/unit-$*.build.log; exit 1; }; \
+	echo "   compiled the $* unit testbench in $$(( $$(date +%s) - start )) s"
 
 # Start the deep random seeds, the longest runs, first
 coverage-run: $(addprefix coverage-run-,$(COV_RANDOM_TESTS) $(filter-out $(COV_RANDOM_TESTS),$(COV_TESTS)) \
   $(addprefix unit-,$(COV_UNITS)))
 
 # Run one unit testbench
-coverage-run-unit-%:
+coverage-run-unit-%: coverage-build-unit-%
 	@rm -f $(COV_BUILD)/unit-$*.dat $(COV_BUILD)/unit-$*.rc
 	@start=$$(date +%s); TIMEFORMAT="%U %S"; \
 	{ time $(COV_BUILD)/unit-$*/V$(COV_UNIT_TOP_$*) +verilator+seed+1 +verilator+coverage+file+$(COV_BUILD)/unit-$*.dat \
@@ -121,7 +145,7 @@ coverage-run-unit-%:
 	echo "== coverage run unit-$*: exit $$rc, $$(( $$(date +%s) - start )) s, $$(grep -h ' PASSED$$' $(COV_BUILD)/unit-$*.log)"
 
 # Run one test, keeping its exit code and coverage data
-coverage-run-%:
+coverage-run-%: coverage-build
 	@rm -f $(COV_BUILD)/$*.dat $(COV_BUILD)/$*.rc
 	@if [ -z "$(call COV_ARGS_OF,$*)" ]; then echo "no coverage arguments for $*"; echo 1 > $(COV_BUILD)/$*.rc; exit 1; fi
 	@start=$$(date +%s); TIMEFORMAT="%U %S"; \

@@ -1,7 +1,7 @@
 # FP32 FMA pipe test
 
 
-FMA_BUILD    := build/fma
+FMA_BUILD    := $(BUILD)/fma
 FMA_SEED     ?= 1
 FMA_PER_MODE ?= 2000
 FMA_VECTORS  := $(FMA_BUILD)/vectors_seed$(FMA_SEED).txt

@@ -13,6 +13,9 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+from jobslots import JobSlots
+
 HERE = os.path.dirname(os.path.abspath(__file__))
 # A row with this test is decided by its equivalence proof in equiv/ instead of a testbench
 EQUIV_TEST = "equiv"
@@ -129,10 +132,11 @@ def run_one(root, build, row, timeout, table):
     if problem:
         return row["id"], "error", problem
     # Keep only the head of the test's output, because a mutant that trips an assertion in every cycle
-    # prints gigabytes
+    # prints gigabytes. The test's make shares the job slots of a parallel make that started this
+    # runner, but never holds back its output, which would then pile up in a temporary file.
     log_path = os.path.join(work, "mutant.log")
     returncode, killed, build_error, timed_out = run_capped(
-        ["make", "--no-print-directory", "-C", work, row["test"]], log_path, timeout)
+        ["make", "--no-print-directory", "--output-sync=none", "-C", work, row["test"]], log_path, timeout)
     if timed_out and not killed:
         return row["id"], "survived", f"wall-clock time-out after {timeout} s (not a kill)"
     if returncode != 0 and killed:
@@ -180,9 +184,17 @@ def main():
     jobs = max(1, min(args.jobs, memory_jobs()))
     print(f"running {len(rows)} mutants of units {' '.join(args.units)}, {jobs} at a time")
     os.makedirs(args.build, exist_ok=True)
+    slots = JobSlots(jobs)
+
+    def run_in_slot(row):
+        token = slots.take()
+        try:
+            return run_one(root, os.path.abspath(args.build), row, args.timeout, args.table)
+        finally:
+            slots.give(token)
+
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(lambda row: run_one(root, os.path.abspath(args.build), row,
-                                                    args.timeout, args.table), rows))
+        results = list(pool.map(run_in_slot, rows))
     waived = set(args.waived)
     known = set(args.known)
     if len(waived) > 2:

@@ -33,7 +33,10 @@ grep -nF "$bug" "$copy/$file" || { echo "FAIL the test bug did not apply"; exit 
 
 # Run every test on the copy; a run counts as caught only when it fails on a window budget error
 echo "== running $tests"
-make -C "$copy" --no-print-directory -k -j"$jobs" $(printf 'test-top-%s ' $tests) > "$copy/overrun.log" 2>&1
+# Name the copy's own build folders, so that a BUILD or TB_BUILD given to the calling make cannot send
+# the logs elsewhere
+make -C "$copy" --no-print-directory -k -j"$jobs" BUILD=build TB_BUILD=build/tb \
+  $(printf 'test-top-%s ' $tests) > "$copy/overrun.log" 2>&1
 missed=0
 for t in $tests; do
   log=$copy/build/tb/$t.log

@@ -6,8 +6,8 @@ CU_TB_FILES := rtl/pkg/ksc_isa_pkg.sv rtl/pkg/ksc_pkg.sv rtl/common/ksc_age_matr
 
 .PHONY: test-cu
 test-cu:
-	mkdir -p build/cu
-	cd build/cu && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	mkdir -p $(BUILD)/cu
+	cd $(BUILD)/cu && $(SIM_RUN) $(SIM_FLAGS) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(CU_TB_FILES)) --top tb_ksc_collector --seed 1
-	cd build/cu && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	cd $(BUILD)/cu && $(SIM_RUN) $(SIM_FLAGS) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(CU_TB_FILES)) --top tb_ksc_collector --seed 2

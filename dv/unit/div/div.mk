@@ -7,6 +7,6 @@ DIV_TB_FILES := rtl/pkg/ksc_isa_pkg.sv rtl/pkg/ksc_pkg.sv $(shell cat rtl/common
 .PHONY: test-div
 test-div:
 	@echo "test-div: divergence unit testbench"
-	mkdir -p build/div
-	cd build/div && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	mkdir -p $(BUILD)/div
+	cd $(BUILD)/div && $(SIM_RUN) $(SIM_FLAGS) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(DIV_TB_FILES)) --top tb_ksc_divergence --seed 1

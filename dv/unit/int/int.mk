@@ -8,6 +8,6 @@ INT_TB_FILES := rtl/pkg/ksc_isa_pkg.sv rtl/pkg/ksc_pkg.sv rtl/common/ksc_pipe_en
 
 .PHONY: test-int
 test-int:
-	mkdir -p build/int
-	cd build/int && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	mkdir -p $(BUILD)/int
+	cd $(BUILD)/int && $(SIM_RUN) $(SIM_FLAGS) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(INT_TB_FILES)) --top tb_ksc_int_pipe --seed 1

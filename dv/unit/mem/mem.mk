@@ -13,7 +13,7 @@ test-mem: test-mem-1 test-mem-2
 test-mem-1 test-mem-2: test-mem-%:
 	@echo "== test-mem: SubCores = $*"
 	mkdir -p $(MEM_BUILD)/sc$*
-	cd $(MEM_BUILD)/sc$* && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	cd $(MEM_BUILD)/sc$* && $(SIM_RUN) $(SIM_FLAGS) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(MEM_TB_FILES)) --top tb_ksc_mem_pipe -G SubCores=$* --seed 1
 
 # Deliberate test bugs of the queue tie rule, each on a copy in the build folder

@@ -7,6 +7,6 @@ SCHED_TB_FILES := rtl/pkg/ksc_isa_pkg.sv rtl/pkg/ksc_pkg.sv $(shell cat rtl/comm
 .PHONY: test-sched
 test-sched:
 	@echo "test-sched: scheduler unit testbench"
-	mkdir -p build/sched
-	cd build/sched && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	mkdir -p $(BUILD)/sched
+	cd $(BUILD)/sched && $(SIM_RUN) $(SIM_FLAGS) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(SCHED_TB_FILES)) --top tb_ksc_scheduler --seed 1

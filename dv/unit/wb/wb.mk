@@ -6,6 +6,6 @@ WB_TB_FILES := rtl/pkg/ksc_isa_pkg.sv rtl/pkg/ksc_pkg.sv $(shell cat rtl/wb/wb.f
 
 .PHONY: test-wb
 test-wb:
-	mkdir -p build/wb
-	cd build/wb && $(SIM_RUN) -I $(CURDIR)/rtl/include \
+	mkdir -p $(BUILD)/wb
+	cd $(BUILD)/wb && $(SIM_RUN) $(SIM_FLAGS) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(WB_TB_FILES)) --top tb_ksc_writeback --seed 1

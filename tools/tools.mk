@@ -4,7 +4,8 @@
 SIM_RUN := poppy sim
 SIM_FLAGS := --threads 1 --build-threads 1
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
-SIM_DPI_LIB := -sv_lib
+# Keep the compiled build in a folder, for later runs of the same sources and options
+SIM_CACHE = --cache $(1)
 
 # Design elaboration check (latches, loops, undriven and multiply driven nets)
 ELAB_RUN := gatesyn lint

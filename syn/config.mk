@@ -30,6 +30,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# The tag table is routed by the flow's own router, which lands vias on macro pins that an M5 track
+# crosses. Its macros are moved after placement so that their pins lie midway between M5 tracks.
+ifeq ($(DESIGN_NAME),ksc_mem_table)
+  export POST_MACRO_PLACE_TCL = $(SYN_CONFIG_DIR)macro_pin_tracks.tcl
+endif
+
 # Pins go on two layers of each edge, so that units with thousands of port bits fit a small die
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7

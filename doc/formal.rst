@@ -742,8 +742,8 @@ Running
    * - Target
      - Action
    * - ``make formal``
-     - runs every simulator run, then every proof, and prints a table of proof, mode, depth, result and
-       time; it fails when a run fails or a proof fails, times out or ends undecided
+     - runs every simulator run and every proof side by side, and prints a table of proof, mode, depth,
+       result and time; it fails when a run fails or a proof fails, times out or ends undecided
    * - ``make formal-sim``
      - runs the simulator runs only
    * - ``make formal-bugs``

@@ -38,7 +38,8 @@ release stage.
      - gate-level netlist
    * - ``summary.txt``
      - cells, registers, area, worst setup slack and its path, the worst slack between registers, the
-       slack of the layout estimate, the number of macros and the memory limit
+       slack of the layout estimate in the top's own section and, apart from it, in the worst section of a
+       module that synthesis kept whole, each with its path, the number of macros and the memory limit
    * - ``paths.rpt``, ``endpoints.rpt``
      - the ten worst setup paths in full and as one line each
    * - ``internal_path.rpt``, ``internal_endpoints.rpt``
@@ -502,33 +503,37 @@ RTL of the unit and has not been measured again. Rerun the named target to refre
 Synthesis
 ~~~~~~~~~
 
-On the RTL of this release ``make synth`` gives 1,037,291 cells, 194,094 registers, 182,174 um2 and 104
-macros, and meets 2.5 ns with 122.3 ps (total negative slack 0), on a path from the safety manager's status
-register to the scheduler's eligibility register. Its layout estimate meets with 58.6 ps, on a carry of the
-INT32 pipe. The netlist passed ``make gl-smoke`` (12 retires), ``make gl-smoke GL_TEST=random_1`` (920
-retires) and ``make gl-reset-x``. ``make synth-unit UNIT=ksc_mem_pipe`` alone misses by 47.0 ps from the
-load-write sender's pick to ``pick_tag_q`` (layout estimate 33.8 ps), where it met with 20.1 ps before the
-coalescer change, which did not touch that logic. The path meets in the whole core, and in the layout of
-``ksc_mem_ldbuf`` with 465.4 ps at WC. In the table below, the rows of ``ksc_collector``, ``ksc_fetch``,
+On the RTL of release 1.0, with one sub-core, ``make synth`` gave 1,037,291 cells, 194,094 registers, 182,174 um2 and 104
+macros, and met 2.5 ns with 122.3 ps (total negative slack 0), on a path from the safety manager's status
+register to the scheduler's eligibility register. Its layout estimate met with 58.6 ps, on a carry of the
+INT32 pipe. That netlist passed ``make gl-smoke`` (12 retires), ``make gl-smoke GL_TEST=random_1`` (920
+retires) and ``make gl-reset-x``. In the table below, the rows of ``ksc_collector``, ``ksc_fetch``,
 ``ksc_fma_pipe``, ``ksc_int_pipe``, ``ksc_scheduler``, ``ksc_scoreboard`` and ``ksc_writeback`` were measured
-on the RTL of this release, and those of ``ksc_safety``, ``ksc_slot_manager``, ``ksc_launch_dist`` and
+on the RTL of release 1.0, and those of ``ksc_safety``, ``ksc_slot_manager``, ``ksc_launch_dist`` and
 ``ksc_done_merge`` on the RTL of two sub-cores, each as the first step of ``make pnr-unit``. The row of
 ``ksc_mem_pipe`` was measured by ``make boundary`` with the same command as ``make synth-unit``, at
 ``SubCores`` = 2. The other rows and the worst paths below are of earlier RTL and have not been measured
 again.
 
-With two sub-cores (``ksc_core`` at its default ``SubCores`` = 2), ``make synth`` gives 1,999,785 cells,
-373,331 registers, 349,245 um2 and 205 macros (84 in each sub-core, 17 in each of the two load-data buffers
-and 3 in the tag table), and meets 2.5 ns with 72.3 ps (total negative slack 0), on a path from the tag
-table's ``info_q[38]`` to the pick of the first sub-core's load-data buffer
-(``g_sub[0].u_ldbuf.pick_tag_q[1]``).
-The core's own section of the layout estimate (``estimate.rpt``) has its worst path in the coalescer, from
-``agu_hi_q`` to ``one_line_q[3]``, at -10.7 ps against the aim of 88 % of the period, which synthesis
-reports as 289 ps to spare at 2.5 ns. ``summary.txt`` gives -106.7 ps as the estimate, because it takes the
-worst path of every section of that report, and that path lies in the section of the kept module
-``ksc_fma_lane`` alone, from ``live_q[4]`` to its port ``result_o[1]``. The run took 10.3 minutes on two
-threads (``SYN_THREADS=2``) with a peak of 5.2 GB, beside two layouts. An earlier run, on a state of
-``ksc_mem_queue.sv`` that was never committed, gave 2,000,484 cells and met with 62.8 ps.
+With two sub-cores (``ksc_core`` at its default ``SubCores`` = 2), ``make synth`` gives 2,002,031 cells,
+373,395 registers, 349,227 um2 and 205 macros (84 in each sub-core, 17 in each of the two load-data buffers
+and 3 in the tag table), and meets 2.5 ns with 144.6 ps (total negative slack 0), on a path in the slot
+manager of the first sub-core from ``held_q`` to ``trap_pc_q``. The core's own section of the layout estimate
+meets with 59.1 ps, on the listed APB read path from ``psel_i`` to ``prdata_o``, and no path of the memory pipe
+is among its worst. The worst section of a kept module is that of ``ksc_fma_lane`` at -106.7 ps, from
+``live_q[4]`` to the lane's port ``result_o[1]``. That section times the path only to the lane's port,
+which it needs 104 ps after the clock edge. The netlist's own timing follows the same path on to the
+register that the port drives in the core, and meets there. The run took about 10 minutes on two threads.
+
+The memory pipe's three paths that missed or came close before this release were changed in the RTL
+(Memory pipe). The load-write sender's search in ``ksc_mem_ldbuf`` starts from registers of each tag (its
+bank's place, its partition's flush and whether its class is the best), not from a select by the tag
+table's ``info_q``. The coalescer's one-line note comes from line keys that need no adder and no operand
+select, which removes the path from ``agu_hi_q`` to ``one_line_q``. The tracker finds each warp's lowest free
+entry from registers, so ``issue_i`` only selects a warp. ``make synth-unit UNIT=ksc_mem_pipe`` now meets 2.5 ns
+with 176.3 ps (from the coalescer's ``remaining_q`` to ``state_q``), where it missed by 47.0 ps, and its layout
+estimate meets with 7.8 ps (from the port ``issue_i`` to a tracker count). The coalescer alone meets with
+17.3 ps, where it missed by 20.0 ps.
 
 The units were measured by ``make synth-unit UNIT=<module>``, most of them as the first step of ``make
 pnr-unit``, and the whole core by ``make synth``. Slacks are in picoseconds. A unit's port paths carry the
@@ -596,12 +601,12 @@ at WC.
      - 6.8
      - this release
    * - ``ksc_mem_pipe``
-     - 480,948
-     - 81,229
+     - 476,901
+     - 81,041
      - 37
-     - 29.3
-     - 29.3
-     - 58.2
+     - 176.3
+     - 176.3
+     - 7.8
      - two sub-cores
    * - ``ksc_regfile``
      - 77,359

@@ -503,10 +503,13 @@ its ``TEST <name> PASSED`` line. ``make test-top`` runs one test per core of the
 take most of its time (see Deep random tests), so they are started first. The processor time of each test
 is written to ``build/tb/<name>.time`` and the summary gives the total.
 
-Each test compiles the core and the testbench again, which takes about 3 s of processor time, because the
-simulator keeps no build of a testbench with a DPI library (Tools document). ``make test-top`` takes about
-3,500 s of processor time for its 101 tests, most of it in the 40 deep random seeds at 80 to 110 s each
-(README, Known issues).
+The testbench is compiled once per build folder (``tb-image``, and ``tb-image-s1`` for one sub-core), and
+every test then runs from that build, which the simulator keeps because the testbench imports no C code.
+A test starts in 0.4 to 2.3 s instead of about 6 s. Each test holds one free processor of the machine for
+its run and is pinned to it, because the simulator runs helper threads beside the test even with one
+thread, and two seeds that shared two processors took 130 s where two pinned seeds took 99 s. ``make ci``
+runs its six stages side by side on one count of ``JOBS`` and prints a pass or fail line with the wall
+time of each stage.
 
 For line, branch and cover-point coverage you run ``make coverage``. It builds the same testbench once in
 Verilator, runs every top-level test and three unit testbenches from that build, merges the data and checks

@@ -594,20 +594,19 @@ Timing
      - Worst setup slack at 2.5 ns
      - Worst path
    * - ``make synth`` (whole core)
-     - +122.3 ps, layout estimate +58.6 ps
-     - outside the pipe, from the safety manager's status register to the scheduler's eligibility
-       register. The estimate's worst path is a carry of the INT32 pipe
+     - +144.6 ps, layout estimate of the core's own section +59.1 ps
+     - outside the pipe, in the slot manager (``held_q`` to ``trap_pc_q``). The estimate's worst path runs
+       from ``psel_i`` to ``prdata_o``, and no path of the pipe is among those it lists
    * - ``make synth-unit UNIT=ksc_mem_pipe``
-     - -47.0 ps, layout estimate +33.8 ps
-     - ``u_ldbuf.pick_q`` to ``u_ldbuf.pick_tag_q[1]``. The estimate's worst path runs from ``issue_i`` into
-       a tracker count
+     - +176.3 ps, layout estimate +7.8 ps
+     - ``u_coalescer.remaining_q`` to ``u_coalescer.state_q``. The estimate's worst path runs from
+       ``issue_i``, at the core's input budget, into a tracker count
 
-These figures were measured on the pipe of one sub-core, before the sub-core ports were added. The whole
-pipe at ``SubCores`` = 2 has not been synthesized. Its new logic is the queue pick over eight queues (the
-best offer of each sub-core by a 4 × 4 compare of 3-bit keys, then a compare of the two offers with the
-two tie records, and a read of one of 24 places), the per-context rank select in the coalescer (one more
-2:1 mux ahead of the key compare), the sub-core compare on the table's valid outputs and the second
-release in the held counts.
+Both rows are of the pipe at ``SubCores`` = 2. The sender's search starts from the copies of each tag
+(Responses and the load-data buffer), so ``pick_tag_q`` is no longer among the ten worst endpoints of the
+pipe, whose tenth between registers has +269.7 ps. Before that change the same target missed by 47.0 ps from
+``u_ldbuf.pick_q`` to ``u_ldbuf.pick_tag_q``, and the whole core's estimate by 10.7 ps from ``agu_hi_q`` to
+``one_line_q``, the path that the line keys replace.
 
 The queues alone were synthesized with ``make synth-unit UNIT=ksc_mem_queue`` (core port budgets), at two
 sub-cores with ``SYN_PARAMS_ksc_mem_queue=SubCores=2`` on the command line. The rows below are of the
@@ -745,10 +744,6 @@ The tag table was routed by the flow's own router, which left 4 violations at th
 its routing was then mended in place (``PNR_MEND_FLOW_ROUTE=1``, which ``syn/syn.mk`` sets for this
 sub-module). Its worst setup path at WC runs from ``info_q`` to ``tag_part_o``, and its worst hold path at
 BC from ``take_tag_i`` to a write address of the offsets macro.
-
-The pick path met with +20.1 ps by the same target before a change to the coalescer that did not touch
-it, so synthesis places it either side of the clock. It meets in the whole core and in the layout of
-``ksc_mem_ldbuf``.
 
 The port budgets of ``syn/budgets`` were generated again from the netlists of the three sub-modules at
 ``SubCores`` = 2 (the coalescer and the table with ``SYN_PARAMS`` of ``syn/syn.mk``). The script reports one

@@ -1009,17 +1009,17 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved, 20 macros at their pins
      - this release
    * - ``ksc_mem_tracker``
-     - 111,659
-     - 14,765
-     - 127.0
-     - 63.8
-     - 282.3
-     - 14.9
-     - 179
+     - 113,710
+     - 14,881
+     - 172.1
+     - 75.8
+     - 307.8
+     - 16.8
+     - 180
      - 0
      - 0
      - proved
-     - two sub-cores
+     - two sub-cores, final
    * - ``ksc_mem_queue``
      - 351,445
      - 42,329
@@ -1033,17 +1033,17 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved
      - two sub-cores
    * - ``ksc_mem_coalescer``
-     - 121,460
-     - 14,452
-     - 121.9
-     - 65.6
-     - 280.0
-     - 15.7
-     - 169
+     - 123,252
+     - 14,683
+     - 132.9
+     - 40.3
+     - 268.9
+     - 3.5
+     - 170
      - 0
      - 0
      - proved
-     - two sub-cores
+     - two sub-cores, final
    * - ``ksc_mem_ldbuf``
      - 29,532
      - 7,957
@@ -1055,19 +1055,19 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - 0
      - 0
      - proved, 17 macros at their pins
-     - two sub-cores
+     - two sub-cores, earlier RTL
    * - ``ksc_mem_table``
-     - 52,155
-     - 6,502
-     - 35.4
-     - 75.5
-     - 186.4
-     - 16.7
-     - 111
+     - 52,225
+     - 6,625
+     - 26.0
+     - 71.7
+     - 217.9
+     - 17.5
+     - 112
      - 0
      - 0
      - proved, 3 macros at their pins
-     - this release
+     - two sub-cores, final
    * - ``ksc_launch_dist``
      - 11,683
      - 1,434
@@ -1117,18 +1117,34 @@ buffer and ``rsp_done_valid_o`` of the table). ``ksc_mem_tracker``, ``ksc_mem_co
 273 seconds). Their layouts took 10.6, 12.6 and 14.8 minutes on two threads, with at most 4.9 GB in one
 process (``ksc_mem_queue``, whose 24 queue places of two sub-cores double its cells).
 
-``ksc_mem_table`` did not route (``make pnr-unit PNR_DESIGN=ksc_mem_table``). The flow's router left 282
-violations after 5 rounds (130 metal spacing, 80 shorts, 57 end-of-line keep-out), 253 of them between 100 and
-110 um in x and 50 and 90 um in y, at the left pin edge of the right-hand macro, where the RTL of one sub-core
-left 4. It also left nets unrouted, so the flow stopped in detailed routing, before the mend could run, and
-the layout has no timing after routing. A trial with a macro halo of 4 um (``MACRO_PLACE_HALO="4 4"``) left
-768 violations after 4 rounds at the same edge, and a third attempt at 25% utilization instead of 40%
-(``PNR_UTILIZATION=25``) left 432 after its first round and four wires touching other nets, so the flow
-stopped in its final report. The best figure is the first, 282 violations. The stand-in router has not been tried on the RTL of two
-sub-cores, because on the RTL of one sub-core its first round had not ended after 37 minutes. The row of
-``ksc_mem_table`` in the table is of one sub-core.
+On that RTL ``ksc_mem_table`` did not route. The flow's router left 282 violations after 5 rounds (130 metal
+spacing, 80 shorts, 57 end-of-line keep-out), 253 of them at the left pin edge of the right-hand macro, and
+trials with a macro halo of 4 um and with 25% utilization left 768 and 432. Every signal pin of
+``fakeregfile_128x64`` lies on one edge, on M4, and the macro placer had put that macro at an x where an M5
+track (x = 0.012 + 0.048 k um) crosses its pins. The router then lands a via on each pin, and the M4 metal
+around it reaches the macro's power stripes, which begin 0.048 um inside its edge. The macro whose pins lay
+midway between two tracks had almost no violation. Moving the ports away from the edge behind the macro
+changed nothing (330 violations). ``syn/macro_pin_tracks.tcl`` now runs after macro placement for this
+design (``POST_MACRO_PLACE_TCL`` in ``syn/config.mk``) and moves each macro sideways by less than half a
+track pitch, so that its pins lie midway between two M5 tracks and are reached by a stub from outside.
 
-``ksc_mem_ldbuf`` did not change, but its port budgets did, so it was laid out again with its new table.
+On the final RTL of the memory pipe and its regenerated budgets (``tag_part`` now has 498.5 ps to spare and
+``take_valid`` 18.2 ps, while ``tag_buffered`` is short by 124.3 ps and split in the middle), ``ksc_mem_table``,
+``ksc_mem_tracker`` and ``ksc_mem_coalescer`` were laid out again on two threads and meet every layout target,
+and ``make eq-unit`` proved each equal to its RTL (17, 64 and 82 seconds). For the tag table the macros moved
+by 0.013, 0.013 and -0.005 um. Its flow router stopped after its first round with 425 violations, this time
+in two crowded areas of cells and mostly on M2, with no net unrouted, and the mend routed 221 nets again and
+left no marker. Its worst setup path at WC runs from ``part_flush_i`` to ``rsp_done_valid_o`` with 26.0 ps.
+The layouts took 10.9, 12.0 and 14.3 minutes, synthesis included, with at most 2.1 GB. OpenROAD's design-rule
+check of the tag table (``make pnr-drc-openroad``) found none of its 782 markers again, in 42 minutes on
+one thread. The same check of the tracker and the coalescer did not run to its end.
+``ksc_mem_ldbuf``, whose RTL changed, was laid out again under the new budgets, but its detailed routing by
+the stand-in router still had 2,918 violations in its second round after an hour on two threads beside CI
+(7,009 after its first), and it was stopped unfinished. It has no layout, proof or check on
+the final RTL, and its row in the table is of the earlier RTL.
+
+On the earlier RTL, ``ksc_mem_ldbuf`` had not changed, but its port budgets had, so it was laid out again with
+its new table.
 The stand-in router took it from 7,554 violations after its first round to none in 39 minutes, the mend
 left no marker, and the layout took 49.9 minutes with a peak of 5.6 GB. It meets every layout target and
 was proved equal to its RTL in 5 seconds.
@@ -1460,13 +1476,10 @@ As a probe of the reset check, the same testbench with the reset never asserted 
 of an earlier netlist. It failed with 2,200 unknown samples (``irq_o`` and the ``retire_o`` valid bits
 among them), so the check sees an output that reset does not set.
 
-The netlist of two sub-cores (Results, Synthesis) was simulated in the same way, and the netlist of the
-earlier run with two sub-cores gave the same outcomes. ``make gl-smoke`` does
-not build with it, because the top-level testbench sets the parameter ``SubCores`` of ``ksc_core`` and the
-netlist has no parameters (``ksc_core has no parameter SubCores``). The smoke and random runs below used a
-copy of ``dv/tb/ksc_tb.sv`` without that parameter assignment, in the build folder, with the file list
-and command of ``make gl-smoke`` otherwise unchanged. The testbench then runs with two sub-cores, its
-default, as the netlist has.
+The netlist of two sub-cores from ``make synth`` on the final RTL (Results, Synthesis) was simulated in the
+same way. The testbench leaves out its parameter assignment of ``ksc_core`` under ``KSC_GATE_LEVEL``, which
+``make gl-smoke`` defines, because the netlist has no parameters, and so it runs with two sub-cores, as the
+netlist has.
 
 .. list-table::
    :header-rows: 1
@@ -1477,16 +1490,13 @@ default, as the netlist has.
      - Outcome
    * - Smoke test
      - ``make gl-smoke``
-     - Does not build (above). With the copy of the testbench: passed, 12 retires, all on sub-core 0, 21 s
-       of wall time.
+     - Passed, 12 retires, 30 s of wall time.
    * - Random test ``random_1``
      - ``make gl-smoke GL_TEST=random_1``
-     - Not run by the target (above). With the copy of the testbench: passed, 920 retires checked (455 on
-       sub-core 0 and 465 on sub-core 1), 123 s of wall time.
+     - Passed, 920 retires checked (455 on sub-core 0 and 465 on sub-core 1), 107 s of wall time.
    * - Reset from unknown values
      - ``make gl-reset-x``
-     - Passed: no control output held an unknown bit in the 200 cycles after reset, 16 s of wall time with a
-       peak of 2.7 GB.
+     - Passed: no control output held an unknown bit in the 200 cycles after reset, 37 s of wall time.
 
 Not run
 ~~~~~~~
@@ -1508,9 +1518,48 @@ With two sub-cores, the following have not been run or did not pass:
 
 - ``make boundary``, which fails on the paths of ``ksc_launch_dist`` and ``ksc_done_merge`` that
   Architecture, Unit boundaries does not list (Results, Unit boundaries);
-- ``make gl-smoke`` with the testbench as it stands, which does not build on the netlist (Gate level);
-- OpenROAD's design-rule check (``make pnr-drc-openroad``) on the new layouts of ``ksc_slot_manager`` and
-  the memory pipe's sub-modules, and KLayout's deck on every new layout;
+- a finished layout of ``ksc_mem_ldbuf`` on its final RTL and budgets, and so its equivalence proof, and
+  OpenROAD's design-rule check of the new layouts of ``ksc_mem_tracker`` and ``ksc_mem_coalescer``;
+- KLayout's deck on every new layout;
 - layouts of the units of a sub-core other than ``ksc_slot_manager``, whose RTL did not change;
-- a routed layout of ``ksc_mem_table`` at two sub-cores, so no proof of it either (Layout);
 - a layout of the whole core, or of ``ksc_mem_pipe`` as a whole, at two sub-cores.
+
+Run time of CI
+--------------
+
+``.ci/run`` runs ``make ci``, whose six stages run side by side on one count of ``JOBS`` (every processor
+by default). The table gives the processor time of each part, measured part by part on the shared
+eight-core development machine at a load of 9 to 14, and the wall time of whole runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Part
+     - Processor time
+   * - Lint (Verilator and slang, one and two sub-cores)
+     - about 120 s
+   * - Elaboration check
+     - about 7 s
+   * - Unit testbenches
+     - about 100 s
+   * - Top-level tests, from one build of the testbench
+     - about 9,000 s, most of it the 40 deep random seeds at 65 to 110 s each
+   * - Coverage in Verilator
+     - about 1,000 s to build and 4,800 s to run
+   * - Mutants
+     - about 430 s
+   * - Formal proofs and their simulator runs
+     - about 1,400 s
+   * - All of ``make ci``
+     - about 16,000 to 17,500 s
+
+On a clean clone of the final RTL, with ``HOME`` empty, ``.ci/run`` passed in 3,762 s (62.7 minutes) on
+eight cores, with every stage passing (coverage 3,693 s, test 3,761 s, formal 1,163 s, mutants 1,202 s, lint
+276 s and elaboration 13 s of wall time, side by side). Layouts and the proofs' test bugs took four to five of
+the cores for the first 53 minutes of that run (load 11 to 17), so the figure is higher than an idle machine
+would give, which the processor time puts at about 36 minutes. A run restricted to two cores with
+``taskset -c 6,7`` (``nproc`` 2), on an earlier form of the same scripts and beside the same load, had finished
+103 of 160 simulator tests and 78 of 117 coverage runs after 85 minutes, which projects to 155 to 160 minutes,
+and it was stopped unfinished. Neither figure meets its aim (30 minutes on eight cores, within CI's two hours on
+two cores), and the README lists the miss.

@@ -4,9 +4,11 @@ Kapok-SC is a safety-partitioned SIMT shader core for an automotive cockpit GPU.
 runs 32 warps of 32 threads in four isolation partitions, and the core isolates every shared resource, not
 only the issue port, so that ASIL-B shaders and QM shaders can share one core. The core holds one or two
 sub-cores (parameter `SubCores`, default 2), which share one memory pipe, one safety manager and one
-launch port. It is written in SystemVerilog for one 400 MHz clock in ASAP7. This is release 1.1
-(Measured results). Its one miss is the layout of the memory tag table with two sub-cores, which did not
-route (Known issues).
+launch port. It is written in SystemVerilog for one 400 MHz clock in ASAP7. Release 1.0 is the core with one
+sub-core. Two sub-cores, the default, are not yet a release, because three checks of a release are open
+(Known issues): the port budget of one net between separately laid-out memory sub-modules, the layout of
+the memory pipe's load-data buffer on its final RTL, and the time of CI. The packed FP16 and dot-product instructions are specified in the
+Instruction set and not yet built.
 
 ```
         launch             completion          APB4, fault status, irq
@@ -115,13 +117,13 @@ which `.ci/run` installs.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on `ksc_core`, with two sub-cores and with one |
 | `make elab` | reads the whole design, with two sub-cores and with one, for latches, loops, undriven and multiply driven nets |
-| `make test` | every unit testbench, then every top-level test |
+| `make test` | every unit testbench and every top-level test, side by side, each top-level test from one build of the testbench |
 | `make mutants` | the 36 deliberate test bugs, each on a copy of the tree, and the equivalence proofs of three of them |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the top-level tests |
 | `make regress SEEDS=N` | the deep random test on seeds 1 to N (from `SEED_FIRST` if given, or on `SEED_LIST`), beyond the 40 seeds of `make test` (not run in CI) |
-| `make formal` | the formal proofs of `formal/`, after the simulator runs of their properties |
+| `make formal` | the formal proofs of `formal/` and the simulator runs of their properties |
 | `make formal-bugs` | the deliberate test bugs of the proofs, each on a copy of the tree, which their properties must catch (not run in CI) |
-| `make ci` | lint, elab, test, mutants, coverage and formal; this is the test command that CI runs |
+| `make ci` | lint, elab, test, mutants, coverage and formal side by side on `JOBS` slots (every processor by default), with a pass or fail line and the wall time of each; this is the test command that CI runs |
 | `make synth` | synthesis of the full core at 2.5 ns (not run in CI) |
 | `make boundary` | synthesis of each unit alone, failing on a path through a unit that Architecture, Unit boundaries does not list (not run in CI) |
 | `make overrun` | the isolation tests and a deep random seed on a copy of the tree with a deliberate budget overrun of one issue, which every run must catch (not run in CI) |
@@ -161,7 +163,7 @@ and `WINDOW` registers wherever a test reads them.
 | Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 260 to 265 slots per window in each sub-core, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
 | Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.887 and 0.884 with 24 warps in each of the two sub-cores, 0.880 with one sub-core (`make test-top-s1-throughput`) | `make test-top-throughput` |
 | Scrub loss on that mix | at most 2% | 0.05%, within noise (0.8915 without scrubbing, 0.8911 with it) | `make test-top-scrub_loss` |
-| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, slack reclaim, kills with memory instructions queued, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | 40 of 40 CI seeds pass at 40,000 retires with two sub-cores (2,687,575 retires, a stack of 16 reached and 109 kills and halts that met memory instructions), and seed 1 with one sub-core (`make test-top-s1-deep_random_1`). On release 1.0 with one sub-core the same 40 seeds passed at 100,000 retires (4,164,532 retires), seeds 101 to 116 at 100,000 retires (1,683,924), seeds 201 to 208 with every partition at the top level and slack reclaim on (852,947), seeds 301 to 306 with 12 more events and core resets (610,361) and seeds 401 to 406 with longer kernels (601,633); these have not been run with two sub-cores | `make test-top`, `make regress SEEDS=40`, `make regress SEED_FIRST=101 SEEDS=16`, `make regress SEED_FIRST=201 SEEDS=8 REGRESS_ARGS="+LEVEL=3 +SLACK=1"`, `make regress SEED_FIRST=301 SEEDS=6 REGRESS_ARGS="+EXTRA_EVENTS=12 +CORE_RESET=1"`, `make regress SEED_FIRST=401 SEEDS=6 REGRESS_ARGS="+BODY_MIN=40 +BODY_MAX=120"` |
+| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, slack reclaim, kills with memory instructions queued, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | With two sub-cores: 40 of 40 seeds at 100,000 retires (4,291,377 retires, every seed reaching a stack of 16 and 64 tags, 73 kills and 138 stops that met memory instructions), seeds 101 to 116 (1,710,490 retires), seeds 201 to 208 with every partition at the top level and slack reclaim on (855,336), seeds 301 to 306 with 12 more events and core resets (671,159) and seeds 401 to 406 with longer kernels (613,951), all passing; in CI the same 40 seeds at 40,000 retires, and seed 1 with one sub-core (`make test-top-s1-deep_random_1`). Release 1.0 with one sub-core passed the same sets | `make test-top`, `make regress SEEDS=40`, `make regress SEED_FIRST=101 SEEDS=16`, `make regress SEED_FIRST=201 SEEDS=8 REGRESS_ARGS="+LEVEL=3 +SLACK=1"`, `make regress SEED_FIRST=301 SEEDS=6 REGRESS_ARGS="+EXTRA_EVENTS=12 +CORE_RESET=1"`, `make regress SEED_FIRST=401 SEEDS=6 REGRESS_ARGS="+BODY_MIN=40 +BODY_MAX=120"` |
 | Requests that meet on one address or resource (Interface, Where requests meet): two threads of one store on one word, two partitions on one line, a load behind a store of its warp, a scrub write-back against a load write to the row, two injections into one word back to back, a kill against a taken response, a relaunch behind a held completion, completions of two partitions | the outcome that the Interface document gives | each outcome met at every cycle offset tried, against the reference model | `make test-top-meet_store_word`, `make test-top-meet_store_load`, `make test-top-meet_part_line`, `make test-top-meet_scrub_write`, `make test-top-meet_inject_pair`, `make test-top-meet_kill_response`, `make test-top-meet_slot_relaunch`, `make test-top-meet_done_order` |
 | Every instruction on edge operands (overflow, shifts of 32 and more, immediates, FP32 specials in every rounding mode, conversions), every decode trap, memory wrap, misalignment and a store split over a good and an erroring line, branch and reconvergence targets and start PCs with low bits set, divergence limits, with expected values written from the Instruction set alone | every result as the Instruction set gives it | every result as given, in the RTL and in the reference model (78,274 words and 187 completions in `isa_edges`) | `make test-top-isa_edges`, `make test-top-isa_rm_unused`, `make test-top-isa_mem_error_split`, `make test-top-isa_open_branch` |
 | Each reset alone and in mid-traffic, and a kill, with an access on every input port in the first cycle in which it accepts again; every register and address of the APB map | no transfer taken in reset, the first access after it taken, every register as the register map gives it | all met (three resets, two kills, all 1,024 word addresses) | `make test-top-release_reset`, `make test-top-release_kill`, `make test-top-release_apb` |
@@ -171,23 +173,24 @@ and `WINDOW` registers wherever a test reads them.
 | Each partition's report latency from its own APB write, with active-mask, verified stack-entry and verified double-bit injections into three or four partitions written back to back, each partition written last in turn, the injected warps in the highest and the lowest slots, and execution faults of another partition in the same cycle | 16 cycles for every partition, the partitions not injected bit-exact | 4 cycles for an active mask, 5 for a stack entry and 10 for a register-file row, for every partition in every round (181 reports) | `make test-top-fault_burst`, `make test-top-fault_burst_swap`, `make test-top-fault_burst_rf`, `make test-top-fault_burst_all`, `make test-top-fault_burst_pops` |
 | First fault report of every partition from detection in the divergence unit, with mask-parity errors of all 32 warps, an execution fault and a bad stack entry in one cycle, and with fault streams from three partitions when a fourth partition's fault arises | 16 cycles | 1 cycle to the divergence unit's output for every partition in all 18 runs, and 1 more cycle to status and `irq_o` for events of every partition and source in one cycle (26 sets) | `make test-div`, `make test-safety` |
 | Starvation watchdog at a limit of 64 | trips when higher levels hold the issue port | trips in cycle 1,168 with its status bit and interrupt; silent at 64 in the isolation tests | `make test-top-watchdog_starve_64` |
-| Line and branch coverage of the RTL | 90% each | 99.1% lines, 98.7% branches, with two sub-cores | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 99.2% lines, 98.7% branches, with two sub-cores | `make coverage` |
 | Test-plan cover points | all | 261 of 261, with 4 more excluded as unreachable, each with its reason | `make coverage` |
 | Mutants killed | 30, two waived at most | 36 rows (six drawn on the new lines of the launch distributor, the completion merge and the safety manager's fault intake): 31 killed, 3 proved equivalent (M08, M16, M40), 2 waived (M01, M38; each a reset value overwritten before use) | `make mutants` |
-| Formal proofs | all decided, the isolation invariants without a bound | 19 of 19 tasks passed in `.ci/run` on eight cores, the longest in 186 s: the collector's register region, issue order and rank inheritance, the memory tags' ownership and credits (the credits also per sub-core and partition with two sub-cores), the writeback and the scheduler budget unbounded at full size; the memory held-tag counts and quota unbounded with 8 tags (also with two sub-cores, with tag ownership per sub-core), the collector hand-off unbounded with 4 units and bounded to 8 cycles at full size, the reconvergence mask unbounded with two warps of four-entry stacks, and one cover run | `make formal` |
-| Deliberate test bugs of the proofs, one per new or changed property | each caught by its property | 35 of 35 caught on release 1.0 (9 collector, 8 divergence, 18 memory), in 9.4 and 12.6 minutes in two runs with three at once; with two sub-cores the new memory bugs B19 to B24 and the changed B03 and B07 were run and caught, the others not again | `make formal-bugs` |
+| Formal proofs | all decided, the isolation invariants without a bound | 19 of 19 tasks passed in `.ci/run` on eight cores, the longest in 353 s: the collector's register region, issue order and rank inheritance, the memory tags' ownership and credits (the credits also per sub-core and partition with two sub-cores), the writeback and the scheduler budget unbounded at full size; the memory held-tag counts and quota unbounded with 8 tags (also with two sub-cores, with tag ownership per sub-core), the collector hand-off unbounded with 4 units and bounded to 8 cycles at full size, the reconvergence mask unbounded with two warps of four-entry stacks, and one cover run | `make formal` |
+| Deliberate test bugs of the proofs, one per new or changed property | each caught by its property | With two sub-cores: 41 of 41 caught (9 collector, 8 divergence, 24 memory, B13 and B16 on their present lines). Release 1.0: 35 of 35 | `make formal-bugs` |
 | Combinational paths through a unit from an input to an output | only those listed with a reason | none but the four listed APB read paths of the safety manager and the listed port-to-port paths of the launch distributor and the completion merge (Architecture, Unit boundaries) | `make boundary` |
-| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 72.3 ps with two sub-cores (total negative slack 0); 1,999,785 cells, 373,331 registers, 205 macros. Release 1.0 with one sub-core: 122.3 ps | `make synth` |
-| Gate-level runs of that netlist | pass | with two sub-cores, the smoke test, `random_1` (920 retires, 455 in sub-core 0 and 465 in sub-core 1) and a reset from unknown values with every control output known in the 200 cycles after it all pass | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
-| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | The eight units whose RTL changed for two sub-cores were laid out again and seven met and were proved equal to their RTL: `ksc_launch_dist` (setup 102.4 ps WC, hold 17.5 ps BC), `ksc_done_merge` (138.2, 20.9), `ksc_safety` (145.9, 18.5), `ksc_slot_manager` (311.2, 17.8), `ksc_mem_tracker` (127.0, 14.9), `ksc_mem_coalescer` (121.9, 15.7) and `ksc_mem_queue` (311.8, 10.4), with `ksc_mem_ldbuf` again under the new port budgets (237.7, 12.7). `ksc_mem_table` with two sub-cores did not route (known issues). The ten units whose RTL did not change keep their release 1.0 layouts and proofs (worst setup 35.4 ps WC, hold 12.3 ps BC) | `make pnr-units`, `make pnr-report`, `make eq-unit` |
+| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 144.6 ps with two sub-cores (total negative slack 0), and 59.1 ps in the core's own section of the layout estimate; 2,002,031 cells, 373,395 registers, 205 macros. The memory pipe alone: 176.3 ps (`make synth-unit UNIT=ksc_mem_pipe`). Release 1.0 with one sub-core: 122.3 ps | `make synth` |
+| Gate-level runs of that netlist | pass | with two sub-cores, the smoke test (12 retires), `random_1` (920 retires, 455 in sub-core 0 and 465 in sub-core 1) and a reset from unknown values with every control output known in the 200 cycles after it all pass | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
+| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | Every unit whose RTL or port budgets changed for two sub-cores met and was proved equal to its RTL: `ksc_launch_dist` (setup 102.4 ps WC, hold 17.5 ps BC), `ksc_done_merge` (138.2, 20.9), `ksc_safety` (145.9, 18.5), `ksc_slot_manager` (311.2, 17.8), `ksc_mem_queue` (311.8, 10.4), and on the memory pipe's final RTL and budgets `ksc_mem_table` (26.0, 17.5), `ksc_mem_tracker` (172.1, 16.8), `ksc_mem_coalescer` (132.9, 3.5); `ksc_mem_ldbuf`, whose RTL changed, has not been laid out to the end on its final RTL (Known issues). The ten units whose RTL did not change keep their release 1.0 layouts and proofs (worst setup 35.4 ps WC, hold 12.3 ps BC). OpenROAD's design-rule check found no violation on the new layouts of `ksc_launch_dist`, `ksc_done_merge`, `ksc_safety`, `ksc_slot_manager` and `ksc_mem_table` (none of their markers found again); on `ksc_mem_tracker` and `ksc_mem_coalescer` it did not run to its end | `make pnr-units`, `make pnr-report`, `make eq-unit`, `make pnr-drc-openroad` |
 
 The Implementation document gives the layout of each unit, the RTL it was measured on, and what was not
 run.
 
-This is release 1.0. Every check that the requirements ask of a release passed on this RTL: the per-landing
-targets (`make ci`), the layout of every unit with equivalence, the synthesis of the full core at 2.5 ns and
-the gate-level runs. The further design-rule checks and the limits listed below are open, and none of them
-is a missing feature, a known data corruption or a hang.
+Release 1.0, with one sub-core, passed every check that the requirements ask of a release. With two
+sub-cores every such check has been run on this RTL, and all pass but three, which are listed as open
+checks of the release in Known issues (a port budget of the memory pipe's split layout, the layout of the
+load-data buffer, which did not finish, and CI's time). So two sub-cores are not yet a release. Neither is a missing feature, a known data corruption or a
+hang.
 
 ## Known issues
 
@@ -199,19 +202,17 @@ This is the project's one list of known issues. Each line gives the issue and it
   timing covers those nets. The register file is laid out as one bank, which stands for the four identical
   banks, and its control block. The whole core, the whole memory pipe and the whole register file have not
   been laid out, so recovery and removal of the per-unit reset stages after the clock tree are not measured
-  (Implementation, Layout). The tag table needs its router's leftover markers at one macro's pins mended
-  in place (`PNR_MEND_FLOW_ROUTE=1`, which `syn/syn.mk` sets for it).
-- Two sub-cores, layout: `ksc_mem_table` at `SubCores` = 2 did not route. The router left 282 violations
-  after five rounds, 253 of them at the left pin edge of one macro, in the first attempt at 40% utilization,
-  768 with a 4 um macro halo in the second and 432 at 25% utilization in the third, so the best figure is
-  282 violations (`make pnr-unit PNR_DESIGN=ksc_mem_table`, Implementation). Its equivalence proof was not
-  run. With one sub-core the same flow left 4 violations, which the mend step cleared.
-  Its port budgets, regenerated from the whole pipe at two sub-cores (`syn/budgets`), leave the nets
-  `tag_part` and `take_valid` short by 153.0 and 23.7 ps when split. Only OpenROAD's design-rule check of
-  `ksc_safety`, `ksc_launch_dist` and `ksc_done_merge` was run on the new layouts. The synthesis summary
-  gives -106.7 ps as the layout estimate of the whole core, because the script takes the worst path of any
-  module's section of the estimate (one inside `ksc_fma_lane`), where the core's own section gives -10.7 ps
-  against the aim and the netlist meets 2.5 ns with 72.3 ps.
+  (Implementation, Layout). The tag table needs its router's leftover markers mended in place
+  (`PNR_MEND_FLOW_ROUTE=1`, which `syn/syn.mk` sets for it), and its macros moved after placement so that
+  their pins lie between the tracks of the layer above (`syn/macro_pin_tracks.tcl`).
+- Two sub-cores, port budgets of the memory pipe's split layout (open check of the release): the budgets
+  regenerated from the whole pipe (`syn/budgets`, Memory pipe, Layout of the sub-modules) leave the net
+  `tag_buffered`, from the tag table to the load-data buffer's search, short by 124.3 ps. The nets `tag_part`
+  and `take_valid`, short by 153.0 and 23.7 ps before, now have 498.5 and 18.2 ps to spare. Most of the
+  receiving path is one small gate that synthesis left driving the read address of all 17 buffer macros.
+  A register at the table's `tag_buffered_o` or buffering of that net in synthesis would mend it, and
+  neither has been tried, because the release runs were already under way on the RTL. The whole core's
+  netlist meets 2.5 ns on that path (`make synth`). The layout of `ksc_mem_ldbuf` under these budgets did not finish (below), so whether it meets its share of that net after layout is not known.
 - Two sub-cores, launch placement counts slots only. A partition's launcher must keep the rules of
   Interface, Launch distribution: the warps of one CTA back to back, a CTA index not reused while a
   previous CTA with that index and a barrier is resident, registers of every resident warp within the
@@ -224,16 +225,20 @@ This is the project's one list of known issues. Each line gives the issue and it
   with every queue flooding. Loads that wait for one sub-core's busy banks keep their tags, which count
   against the partition's shared quota in the other sub-core too (Memory pipe, Limits). The queue pick and
   the coalescer's rule for two ranks are checked by the memory unit testbench's model and assertions, and
-  by no proof. `mem_tags:owner2` (about five minutes) is not run by `make formal`, and `mem_tags:counts2`
-  proves the same ownership with 8 tags.
+  by no proof. `mem_tags:owner2` (7 minutes of processor time) is not run by `make formal`, because CI's
+  time on two cores is already past its limit (CI time, below), and `mem_tags:counts2` proves the same
+  ownership with 8 tags.
 - Two sub-cores, coverage: the coverage build has two sub-cores, so it does not count the one-sub-core
   branches of `ksc_core` and of the shared units, which `make test-top-s1-*` runs without coverage. The
   design cover point of fatal faults in both sub-cores in one cycle is not hit by a top-level test (the
   safety unit testbench makes it). `meet_slot_relaunch` runs in the coverage build on seed 82, because
   Verilator's stimulus from seed 81 reaches only two of the three relaunches that it requires.
-- Two sub-cores, not run: `make regress` beyond the CI seeds, `make overrun`, `make formal-bugs` in full
-  (the new memory test bugs B19 to B24 and B03, B07 were run and caught), `make pnr-drc-klayout`, and a
-  layout of the whole core or the whole memory pipe.
+- Two sub-cores, not run: `make pnr-drc-klayout`, and a layout of the whole core or the whole memory pipe.
+  The layout of `ksc_mem_ldbuf` on its final RTL and budgets did not finish (open check of the release):
+  its detailed routing still had 2,918 violations in its second round after an hour on two threads beside
+  CI and was stopped unfinished, so it has no equivalence proof or design-rule check on this
+  RTL (Implementation). OpenROAD's design-rule check of the new layouts of `ksc_mem_tracker` and
+  `ksc_mem_coalescer` did not run to its end.
 - Design rules: the platform's KLayout deck does not finish on any unit, because its latch-up rule
   (`ACTIVE.LUP.1`) sizes every transistor's active area by 30 um and merges the result, and the deck sets
   its own mode and reads no option that could change that. With the ACTIVE layer left out of a copy it
@@ -247,31 +252,39 @@ This is the project's one list of known issues. Each line gives the issue and it
   found again), and on `ksc_collector` it has not run to its end (3,389 markers, all within 0.1 um of a
   line beyond a tile edge, none checked again in its own box: that would take about seven hours), so
   `ksc_collector` relies on the flow's final check alone.
-- Timing margins: `make synth` of the whole core meets 2.5 ns with 122.3 ps, but the memory pipe alone
-  misses by 47.0 ps from the load-write sender's pick to `pick_tag_q` (`make synth-unit UNIT=ksc_mem_pipe`),
-  a path that met with 20.1 ps before an unrelated change to the coalescer, so synthesis places it either
-  side of the clock. It meets in the whole core and with 465.4 ps in the layout of `ksc_mem_ldbuf`. The
-  layout estimates of the writeback arbiter, the scheduler, the slot manager and fetch alone meet by only
-  6.1, 3.2, 7.4 and 6.8 ps, and that of the INT32 pipe misses by 5.0 ps (`make synth-unit`). After layout
-  each of these meets with 112 ps or more.
-- CI time: with two sub-cores `make test-top` takes about 9,600 s of simulator processor time (150 tests and
-  the one-sub-core subset, most of it the 40 deep random seeds at 70 to 250 s each), and `.ci/run` took
-  38.6 minutes on eight cores, past the half hour aimed at. The simulator keeps no compiled build for a
-  testbench with a DPI import, so each test compiles the core again, and its Verilator-compatible mode gives
-  other stimulus and reports no assertion failures, so it was not used. Deep random tests in CI check
-  40,000 retires a seed, not the 100,000 that the test plan asks of a random test. `make regress SEEDS=40`
-  checks 100,000 a seed on the same seeds and runs outside CI; with two sub-cores it has not been run.
+- Timing margins: `make synth` of the whole core meets 2.5 ns with 144.6 ps and its own layout estimate with
+  59.1 ps, and the memory pipe alone meets with 176.3 ps (`make synth-unit UNIT=ksc_mem_pipe`), but that
+  pipe's layout estimate meets by only 7.8 ps, from the port `issue_i` to a tracker count. The section of the
+  kept module `ksc_fma_lane` in the layout estimate gives -106.7 ps to the lane's port `result_o`, which that
+  section needs 104 ps after the clock edge; the netlist's timing of the same path on to its register meets.
+  The layout estimates of the writeback arbiter, the scheduler, the slot manager and fetch alone meet by only
+  6.1, 3.2, 7.4 and 6.8 ps, and that of the INT32 pipe misses by 5.0 ps (`make synth-unit`, earlier RTL).
+  After layout each of these meets with 112 ps or more.
+- CI time (open check of the release): `.ci/run` on a clean clone of this RTL passed in 62.7 minutes on
+  eight cores, while layouts and proof test bugs took four to five of the cores for most of the run (load 11
+  to 17), so the half hour aimed at was not met in that run. CI needs about 16,000 to 17,500 s of processor
+  time (9,736 s of it in the simulator's 151 top-level tests, about 5,800 s in the coverage build and runs),
+  so even an idle eight-core machine needs about 36 minutes. A run restricted to two cores (`taskset`) on an
+  earlier form of the same scripts had finished 103 of 160 simulator tests and 78 of 117 coverage runs after
+  85 minutes, a projected 155 to 160 minutes against CI's limit of two hours, and it did not finish within
+  the time given to it. The tests now run from one build of the testbench, side by side with the other stages, each
+  pinned to a processor, which removed about 1,500 to 2,000 s of processor time. Deep random tests in CI check
+  40,000 retires a seed, not the 100,000 that the test plan asks of a random test; `make regress SEEDS=40`
+  checks 100,000 a seed on the same seeds outside CI, and passed on this RTL.
 - A CI deep random seed is not required to reach a stack of 16 or a kill that meets memory instructions
   on its own, only one of the 40 seeds (Verification, Deep random tests). At 100,000 retires every seed with
   events must meet memory instructions at a kill or halt, and seed 17 missed that with the earlier
   stimulus, so every kill now holds the memory request port until one kill has met them. With
   `make regress REGRESS_ARGS="+LEVEL=3 +SLACK=1"`, seed 5001 held at most 63 memory tags at once on the
-  earlier RTL and missed the range of 64. This is counted as a gap of the stimulus, and it has not been
-  run again.
+  earlier RTL and missed the range of 64. This is counted as a gap of the stimulus. It has not been run
+  again, and seeds 201 to 208 with the same arguments each held all 64 tags on this RTL.
+- `+EXTRA_EVENTS` of `make regress` adds nothing to a seed whose own arguments turn events off (every fifth
+  seed), because the seed's `+EVENTS=0` still holds, so seeds 305 and 405 of the regression sets ran without
+  kills, drains or injections.
 - The load-write sender of the memory pipe takes the lowest ready tag when the best class has no ready
   load, so a lower class's later tags can wait behind its earlier ones while a better class keeps the
-  sender busy. While a load is on its way to a bank with one place left, that bank is not picked again,
-  which is why `make test-top-mem_rate` measures 0.946 where the earlier write queue gave 0.999.
+  sender busy. While a load is on its way to a bank with one place left, that bank is not picked again, so
+  such a bank takes a load write only every other cycle.
 - The memory credits rely on the collector handing every issued memory instruction to the memory pipe
   exactly once, killed ones included. A lost hand-off would keep the partition busy, so a kill could not
   end. Assertions in both units check the count in every test.
@@ -300,6 +313,9 @@ This is the project's one list of known issues. Each line gives the issue and it
 - The window checker places a retire in the latest window whose low eight bits match its window field, so
   it assumes that no instruction retires more than 128 windows after its issue. The longest lag seen was
   10 windows, with a quota of 4 tags and a 400-cycle memory.
+- The packed FP16 and dot-product instructions (`HADD2`, `HMUL2`, `HFMA2`, `HMIN2`, `HMAX2`, `F2H2`, `H2F`,
+  `FDOT2`, `IDP4`) are specified in the Instruction set and not yet built. Their opcodes decode as illegal
+  instructions, and five existing tests use those opcode values as illegal ones.
 - The divergence unit ranks partition queues strictly and sends a walk through empty stack entries to the
   back of its queue for each entry. Only walk rounds and barrier completions can push its load above one
   instruction per cycle, and while they do, a low-ranked partition's control instructions wait until the

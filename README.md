@@ -7,8 +7,8 @@ sub-cores (parameter `SubCores`, default 2), which share one memory pipe, one sa
 launch port. It is written in SystemVerilog for one 400 MHz clock in ASAP7. Release 1.0 is the core with one
 sub-core. Two sub-cores, the default, are not yet a release, because three checks of a release are open
 (Known issues): the port budget of one net between separately laid-out memory sub-modules, the layout of
-the memory pipe's load-data buffer on its final RTL, and the time of CI. The packed FP16 and dot-product instructions are specified in the
-Instruction set and not yet built.
+the memory pipe's load-data buffer on its final RTL, and the time of CI. The packed FP16 and dot-product
+instructions are specified in the Instruction set and not yet built.
 
 ```
         launch             completion          APB4, fault status, irq
@@ -187,10 +187,10 @@ The Implementation document gives the layout of each unit, the RTL it was measur
 run.
 
 Release 1.0, with one sub-core, passed every check that the requirements ask of a release. With two
-sub-cores every such check has been run on this RTL, and all pass but three, which are listed as open
-checks of the release in Known issues (a port budget of the memory pipe's split layout, the layout of the
-load-data buffer, which did not finish, and CI's time). So two sub-cores are not yet a release. Neither is a missing feature, a known data corruption or a
-hang.
+sub-cores every such check was run on this RTL, and all passed but three, which are listed as open checks
+of the release in Known issues (a port budget of the memory pipe's split layout, the layout of the load-data
+buffer, which did not finish, and CI's time). So two sub-cores are not yet a release. None of the three is
+a missing feature, a known data corruption or a hang.
 
 ## Known issues
 

@@ -33,6 +33,7 @@ package ksc_isa_pkg;
     OP_ISETPU = 6'h0E,
     OP_S2R    = 6'h0F,
     OP_PSETP  = 6'h10,
+    OP_IDP4   = 6'h11,
     OP_FADD   = 6'h20,
     OP_FMUL   = 6'h21,
     OP_FFMA   = 6'h22,
@@ -41,6 +42,14 @@ package ksc_isa_pkg;
     OP_FSETP  = 6'h25,
     OP_F2I    = 6'h26,
     OP_I2F    = 6'h27,
+    OP_HADD2  = 6'h28,
+    OP_HMUL2  = 6'h29,
+    OP_HFMA2  = 6'h2A,
+    OP_HMIN2  = 6'h2B,
+    OP_HMAX2  = 6'h2C,
+    OP_F2H2   = 6'h2D,
+    OP_H2F    = 6'h2E,
+    OP_FDOT2  = 6'h2F,
     OP_BRA    = 6'h30,
     OP_SSY    = 6'h31,
     OP_SYNC   = 6'h32,
@@ -136,8 +145,9 @@ package ksc_isa_pkg;
     SR_LAUNCH_ID = 3'd5
   } sreg_e;
 
-  // Canonical quiet NaN
+  // Canonical quiet NaNs of binary32 and binary16
   localparam logic [31:0] CanonicalNan = 32'h7FC0_0000;
+  localparam logic [15:0] CanonicalNanHalf = 16'h7E00;
 
   // Instruction size in bytes
   localparam int unsigned InstBytes = 8;

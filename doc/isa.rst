@@ -424,9 +424,6 @@ A packed register holds element 0 in bits 15:0 and element 1 in bits 31:16. A pa
 two elements independently and rounds each on its own. ``IDP4`` reads a register as four bytes, byte i in
 bits 8i+7:8i. Each instruction reads at most ``a``, ``b`` and ``c`` and writes one register per thread.
 
-In this release every opcode of this section decodes as an illegal instruction (cause 1), whatever its other
-fields, and these instructions will be implemented in a later release.
-
 In the table, ``x.e0`` and ``x.e1`` are the elements of a packed operand ``x``, and ``x.e`` stands for each
 element in turn. Operand B is always register ``rb`` on the FMA-pipe opcodes, which ignore ``b_imm``.
 

@@ -181,7 +181,8 @@ choices that the tables leave open are these.
    * - ``rc``, ``rm``, ``neg_a``, ``neg_c``
      - ``imm[31:26]``, ``imm[25:23]``, ``imm[22]``, ``imm[21]`` for every opcode
    * - ``b_imm``
-     - 1 only when the opcode allows an immediate and bit 35 is set. ``reads_b`` is then 0.
+     - 1 only when the opcode allows an immediate and bit 35 is set. ``reads_b`` is then 0. The FMA-pipe
+       opcodes 0x28 to 0x2F ignore bit 35 and always read ``rb`` (``H2F`` reads no ``rb``).
    * - ``guard_en``
      - bit 57, except 0 for ``SSY``, ``SYNC``, ``BAR`` and trapping instructions, which do not use the guard
    * - ``pa``, ``pb``
@@ -193,10 +194,13 @@ choices that the tables leave open are these.
      - ``TRAP_FETCH_ERR``, then ``TRAP_ILLEGAL``, then ``TRAP_REG_RANGE``, in that priority
 
 An instruction is illegal for an undefined opcode, a ``func`` value outside the listed set, ``b_imm`` on
-``IMAD``, or ``rm`` of 5 to 7 on ``FADD``, ``FMUL``, ``FFMA``, ``F2I`` and ``I2F``. A register range trap
-is raised when a register that the instruction reads (``ra``, ``rb`` unless ``b_imm`` applies, ``rc``) or
-writes (``rd`` with ``WR_REG``) is at or above the register count. A trapping instruction reads and writes
-nothing: every ``reads_*`` bit is 0 and ``wr_kind`` is ``WR_NONE``.
+``IMAD`` or ``IDP4``, or ``rm`` of 5 to 7 on ``FADD``, ``FMUL``, ``FFMA``, ``F2I``, ``I2F``, ``HADD2``,
+``HMUL2``, ``HFMA2``, ``F2H2`` and ``FDOT2``. ``IDP4`` allows ``func`` 0 to 3 and ``H2F`` 0 or 1, and the
+other packed FP16 opcodes take any ``func``.
+
+A register range trap is raised when a register that the instruction reads (``ra``, ``rb`` unless ``b_imm``
+applies, ``rc``) or writes (``rd`` with ``WR_REG``) is at or above the register count. A trapping instruction
+reads and writes nothing: every ``reads_*`` bit is 0 and ``wr_kind`` is ``WR_NONE``.
 
 Assertions
 ----------
@@ -212,9 +216,11 @@ Tests
 
 ``make test-fetch`` runs two testbenches in ``dv/unit/fetch``. ``tb_ksc_decode`` applies 400 random words
 for each of the 64 opcode values, with random register counts and fetch errors, and compares every field of
-``dec_t`` with a reference decoder written from the instruction-set tables. It then applies 37 directed
+``dec_t`` with a reference decoder written from the instruction-set tables. It then applies 159 directed
 words with expected causes written from the instruction set, among them illegal opcodes, out-of-range
-``func`` and ``rm`` values, ``b_imm`` on ``IMAD``, register counts at the boundary and the trap priority.
+``func`` and ``rm`` values, ``b_imm`` on ``IMAD`` and ``IDP4``, every ``rm`` and ``func`` value of the
+packed FP16 and dot-product opcodes, their sources and pipe, register counts at the boundary and the trap
+priority.
 
 ``tb_ksc_fetch`` drives the unit from an I-cache model with random latency, out-of-order responses, random
 request backpressure and fetch errors, and acts as scheduler, divergence unit and slot manager. It checks

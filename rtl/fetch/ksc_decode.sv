@@ -20,6 +20,8 @@ module ksc_decode
   localparam logic [FuncW-1:0] FuncMaxCmp = 3'd5;
   localparam logic [FuncW-1:0] FuncMaxSreg = 3'd5;
   localparam logic [FuncW-1:0] FuncMaxPlop = 3'd2;
+  localparam logic [FuncW-1:0] FuncMaxDot = 3'd3;
+  localparam logic [FuncW-1:0] FuncMaxElem = 3'd1;
   localparam logic [RmW-1:0] RmMax = 3'd4;
 
   inst_t                word;
@@ -163,6 +165,41 @@ module ksc_decode
       OP_F2I, OP_I2F: begin
         func_max = FuncMaxSign;
         rounds   = 1'b1;
+        use_a    = 1'b1;
+        pipe     = PIPE_FMA;
+        wr_kind  = WR_REG;
+      end
+      OP_IDP4: begin
+        func_max      = FuncMaxDot;
+        imm_forbidden = 1'b1;
+        use_a         = 1'b1;
+        use_b         = 1'b1;
+        use_c         = 1'b1;
+        wr_kind       = WR_REG;
+      end
+      OP_HADD2, OP_HMUL2, OP_F2H2: begin
+        rounds  = 1'b1;
+        use_a   = 1'b1;
+        use_b   = 1'b1;
+        pipe    = PIPE_FMA;
+        wr_kind = WR_REG;
+      end
+      OP_HFMA2, OP_FDOT2: begin
+        rounds  = 1'b1;
+        use_a   = 1'b1;
+        use_b   = 1'b1;
+        use_c   = 1'b1;
+        pipe    = PIPE_FMA;
+        wr_kind = WR_REG;
+      end
+      OP_HMIN2, OP_HMAX2: begin
+        use_a   = 1'b1;
+        use_b   = 1'b1;
+        pipe    = PIPE_FMA;
+        wr_kind = WR_REG;
+      end
+      OP_H2F: begin
+        func_max = FuncMaxElem;
         use_a    = 1'b1;
         pipe     = PIPE_FMA;
         wr_kind  = WR_REG;

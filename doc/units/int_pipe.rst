@@ -23,10 +23,11 @@ Stages
      - Work
    * - 1
      - compare ``a`` with ``b`` for the compares, minimum and maximum, evaluate the predicate logic and
-       the operand that ``SEL`` picks, and register the operands with the predicate and that choice
+       the operand that ``SEL`` picks, decode the ``IDP4`` selects, and register the operands with the
+       predicate and those choices
    * - 2
-     - form the 32 rows of ``a * b`` and four more for the ``IMAD`` addend and the sign weights of a
-       signed high product, and reduce the 36 rows to a sum word and a carry word of 64 bits with eight
+     - form the 32 rows of ``a * b`` (or of the four byte products of ``IDP4``) and four more for the
+       ``IMAD`` or ``IDP4`` addend and the sign weights of a signed high product, and reduce the 36 rows to a sum word and a carry word of 64 bits with eight
        levels of 3:2 counters. Compute logic, shifts, minimum, maximum, select and move, and prepare the
        operands of add and subtract
    * - 3
@@ -42,6 +43,14 @@ is negative. Each weight ``w`` enters the rows as ``~w`` at bit 32 plus a consta
 unsigned product adds two all-ones rows and the constant, which wrap to zero. A subtraction enters stage
 3 as ``a + ~b + 1``.
 
+``IDP4`` uses the same 36 rows and stages, so it adds no latency. Row *r* (*r* = 8*i* + *j*) holds byte *i* of
+``a``, sign-extended or zero-extended to 32 bits by ``func[0]``, shifted left by *j* and gated by bit *r*
+of ``b``, and ``c`` takes the addend row. A signed byte of ``b`` has weight -128 on its top bit, so its
+top row (*j* = 7) enters inverted, and the constant row adds 4 to complete the four two's complements.
+Only the low word of the sum is the result, so the rows keep the bits of ``a * b`` above bit 31 on an
+``IDP4``, where they are never read. The select between the two row forms is registered in stage 1
+(``dot1_q``, ``dot_ext1_q``, ``dot_neg1_q``), which keeps the opcode compare out of stage 2.
+
 Operations
 ----------
 
@@ -56,6 +65,10 @@ Operations
      - 0
    * - ``IMUL``, ``IMAD``
      - low word of ``a * b``, of ``a * b + c``
+     - 0
+   * - ``IDP4``
+     - low word of ``c`` plus the four byte products of ``a`` and ``b``, bytes of ``a`` unsigned for
+       ``func[0]`` = 1 and of ``b`` for ``func[1]`` = 1
      - 0
    * - ``IMULHI``
      - high word of ``a * b``, signed for ``func[0]`` = 0
@@ -90,6 +103,13 @@ when ``b_imm`` applies, and the special register in ``b`` for ``S2R``. A lane wh
 every lane of a request without ``valid``, gives result 0 and predicate 0. ``rm`` is ignored and does not
 reach the lanes.
 
+Assertions
+----------
+
+Each lane checks that ``func[2]`` is 0 on an ``IDP4`` request (``DotFunc_A``), that the registered
+``IDP4`` selects are known in a live stage 2 (``DotSelectKnown_A``) and that an ``IDP4`` takes the low
+product word (``DotTakesLow_A``).
+
 Verification
 ------------
 
@@ -97,3 +117,7 @@ The testbench ``dv/unit/int/tb_ksc_int_pipe.sv`` (make target ``test-int``) send
 with random gaps, legal function codes, random masks and corner operand values (0, -1, the signed limits
 and halves of ones). Each lane is compared with a reference function written from the instruction set
 that uses 64-bit arithmetic, together with the four-cycle latency, ``half``, ``mask`` and ``meta``.
+
+The random half-warps include ``IDP4`` with ``func`` 0 to 3. After them the testbench sends 20 worked
+``IDP4`` results in every lane and 1,500 ``IDP4`` half-warps whose bytes lie near the signed and unsigned
+limits, so ``make test-int`` checks 5,520 half-warps in all.

@@ -24,6 +24,8 @@ module ksc_int_lane
 );
 
   localparam int unsigned ShiftW = 5;
+  localparam int unsigned ByteW = 8;
+  localparam int unsigned DotBytes = DataW / ByteW;
 
   // Result source at the last stage
   typedef enum logic [1:0] {
@@ -90,11 +92,24 @@ module ksc_int_lane
     endcase
   end
 
+  // Decode the IDP4 byte signs
+  logic dot;
+  logic [DotBytes-1:0] dot_ext;
+  logic dot_neg;
+
+  assign dot = opcode_i == OP_IDP4;
+  assign dot_neg = dot && !func_i[1];
+  for (genvar i = 0; i < DotBytes; i++) begin : g_dot_ext
+    assign dot_ext[i] = !func_i[0] && a_i[ByteW*i+ByteW-1];
+  end
+
   logic live1_q;
   opcode_e opcode1_q;
   logic [FuncW-1:0] func1_q;
   logic [DataW-1:0] a1_q, b1_q, c1_q;
   logic pick_b1_q, pred1_q;
+  logic dot1_q, dot_neg1_q;
+  logic [DotBytes-1:0] dot_ext1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,20 +120,23 @@ module ksc_int_lane
   end
 
   always_ff @(posedge clk_i) begin
-    opcode1_q <= opcode_i;
-    func1_q   <= func_i;
-    a1_q      <= a_i;
-    b1_q      <= b_i;
-    c1_q      <= c_i;
-    pick_b1_q <= pick_b;
-    pred1_q   <= pred;
+    opcode1_q  <= opcode_i;
+    func1_q    <= func_i;
+    a1_q       <= a_i;
+    b1_q       <= b_i;
+    c1_q       <= c_i;
+    pick_b1_q  <= pick_b;
+    pred1_q    <= pred;
+    dot1_q     <= dot;
+    dot_neg1_q <= dot_neg;
+    dot_ext1_q <= dot_ext;
   end
 
   // ------------------------------------------------------------------
   // Stage 2: product rows reduced to two words, logic, shifts and choices
   // ------------------------------------------------------------------
 
-  // Rows: one per bit of b, the IMAD addend, the two sign weights and their constant
+  // Rows: one per bit of b, the IMAD or IDP4 addend, the two sign weights and their constant
   localparam int unsigned ProdW = 2 * DataW;
   localparam int unsigned Rows = DataW + 4;
 
@@ -133,19 +151,43 @@ module ksc_int_lane
   assign signed_hi = (opcode1_q == OP_IMULHI) && (func1_q[0] == 1'b0);
   assign fix_a = (signed_hi && a1_q[DataW-1]) ? b1_q : '0;
   assign fix_b = (signed_hi && b1_q[DataW-1]) ? a1_q : '0;
-  assign addend = (opcode1_q == OP_IMAD) ? c1_q : '0;
+  assign addend = ((opcode1_q == OP_IMAD) || dot1_q) ? c1_q : '0;
+
+  // Extend the bytes of a for a dot product
+  logic [DotBytes-1:0][DataW-1:0] dot_byte;
+
+  for (genvar i = 0; i < DotBytes; i++) begin : g_dot_byte
+    assign dot_byte[i] = {{(DataW - ByteW) {dot_ext1_q[i]}}, a1_q[ByteW*i+:ByteW]};
+  end
 
   // Form the rows, then reduce them to two words
+  // An IDP4 row r holds byte r/8 of a shifted by r%8 in the low word and keeps the IMUL bits above it,
+  // which IDP4 never reads. The top row of a signed byte of b has negative weight, so it is inverted and
+  // the constant row adds 1 per byte.
   logic [Rows-1:0][ProdW-1:0] rows;
   logic [ProdW-1:0] prod_sum, prod_carry;
 
   for (genvar r = 0; r < DataW; r++) begin : g_row
-    assign rows[r] = ProdW'(a1_q & {DataW{b1_q[r]}}) << r;
+    localparam int unsigned Byte = r / ByteW;
+    localparam int unsigned Bit = r % ByteW;
+
+    logic [ProdW-1:0] shifted, masked;
+    logic [DataW-1:0] low;
+
+    assign shifted = ProdW'(a1_q) << r;
+    assign low = dot1_q ? (dot_byte[Byte] << Bit) : shifted[DataW-1:0];
+    assign masked = {shifted[ProdW-1:DataW], low} & {ProdW{b1_q[r]}};
+
+    if (Bit == ByteW - 1) begin : g_top
+      assign rows[r] = {masked[ProdW-1:DataW], masked[DataW-1:0] ^ {DataW{dot_neg1_q}}};
+    end else begin : g_plain
+      assign rows[r] = masked;
+    end
   end
   assign rows[DataW]   = ProdW'(addend);
   assign rows[DataW+1] = {~fix_a, DataW'(0)};
   assign rows[DataW+2] = {~fix_b, DataW'(0)};
-  assign rows[DataW+3] = ProdW'(2) << DataW;
+  assign rows[DataW+3] = (ProdW'(2) << DataW) | (dot_neg1_q ? ProdW'(DotBytes) : '0);
 
   ksc_csa_tree #(
       .Width(ProdW),
@@ -160,7 +202,7 @@ module ksc_int_lane
   always_comb begin
     unique case (opcode1_q)
       OP_IADD, OP_ISUB: res_sel = RES_SUM;
-      OP_IMUL, OP_IMAD: res_sel = RES_LOW;
+      OP_IMUL, OP_IMAD, OP_IDP4: res_sel = RES_LOW;
       OP_IMULHI: res_sel = RES_HIGH;
       default: res_sel = RES_OTHER;
     endcase
@@ -293,6 +335,9 @@ module ksc_int_lane
   assign pred_o   = pred4_q;
 
   `KSC_ASSERT_KNOWN(LiveKnown_A, {live1_q, live2_q, live3_q, live4_q})
+  `KSC_ASSERT_IF(DotFunc_A, live_i && dot, func_i[FuncW-1] == 1'b0)
+  `KSC_ASSERT_IF(DotSelectKnown_A, live1_q, !$isunknown({dot1_q, dot_neg1_q, dot_ext1_q}))
+  `KSC_ASSERT_IF(DotTakesLow_A, live1_q && dot1_q, res_sel == RES_LOW)
   `KSC_ASSERT_IF(ResultKnown_A, live4_q, !$isunknown({result4_q, pred4_q}))
 
 endmodule

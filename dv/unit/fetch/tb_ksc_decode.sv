@@ -7,6 +7,11 @@ module tb_ksc_decode;
 
   localparam int unsigned SamplesPerOpcode = 400;
 
+  // New opcodes that round, those that do not, and both negate bits of the low word
+  localparam logic [5:0] RoundingOps[5] = '{6'h28, 6'h29, 6'h2A, 6'h2D, 6'h2F};
+  localparam logic [5:0] PlainOps[3] = '{6'h2B, 6'h2C, 6'h2E};
+  localparam logic [63:0] NegBoth = 64'h0000_0000_0060_0000;
+
   logic        [         63:0] inst;
   logic        [      PcW-1:0] pc;
   logic        [RegCountW-1:0] reg_count;
@@ -174,6 +179,41 @@ module tb_ksc_decode;
         if (fn > 1) legal = 0;
         if (rm > 4) legal = 0;
       end
+      6'h11: begin
+        ra_read   = 1;
+        rb_read   = 1;
+        rc_read   = 1;
+        rd_is_reg = 1;
+        if (fn > 3) legal = 0;
+        if (imm_flag) legal = 0;
+      end
+      6'h28, 6'h29, 6'h2D: begin
+        unit = PIPE_FMA;
+        ra_read = 1;
+        rb_read = 1;
+        rd_is_reg = 1;
+        if (rm > 4) legal = 0;
+      end
+      6'h2A, 6'h2F: begin
+        unit = PIPE_FMA;
+        ra_read = 1;
+        rb_read = 1;
+        rc_read = 1;
+        rd_is_reg = 1;
+        if (rm > 4) legal = 0;
+      end
+      6'h2B, 6'h2C: begin
+        unit = PIPE_FMA;
+        ra_read = 1;
+        rb_read = 1;
+        rd_is_reg = 1;
+      end
+      6'h2E: begin
+        unit = PIPE_FMA;
+        ra_read = 1;
+        rd_is_reg = 1;
+        if (fn > 1) legal = 0;
+      end
       6'h30, 6'h34: unit = PIPE_CTRL;
       6'h31, 6'h32, 6'h33: begin
         unit = PIPE_CTRL;
@@ -254,6 +294,11 @@ module tb_ksc_decode;
     return {op, 1'b0, 1'b0, 2'd0, rd, ra, rb, bimm, fn, imm};
   endfunction
 
+  // Low word in register form: rc, rm, both negations clear
+  function automatic logic [31:0] low(logic [5:0] rc, logic [2:0] rm);
+    return {rc, rm, 23'd0};
+  endfunction
+
   // Apply a directed case whose cause is stated by hand
   task automatic directed(input logic [63:0] w, input int count, input logic err,
                           input trap_cause_e cause, input string what);
@@ -301,9 +346,9 @@ module tb_ksc_decode;
 
     // Illegal encodings
     $display("tb_ksc_decode: directed illegal and range cases");
-    directed(enc(6'h11, 0, 0, 0, 0, 0, 0), 64, 0, TRAP_ILLEGAL, "opcode 0x11");
+    directed(enc(6'h12, 0, 0, 0, 0, 0, 0), 64, 0, TRAP_ILLEGAL, "opcode 0x12");
     directed(enc(6'h1F, 0, 0, 0, 0, 0, 0), 64, 0, TRAP_ILLEGAL, "opcode 0x1F");
-    directed(enc(6'h28, 0, 0, 0, 0, 0, 0), 64, 0, TRAP_ILLEGAL, "opcode 0x28");
+    directed(enc(6'h36, 0, 0, 0, 0, 0, 0), 64, 0, TRAP_ILLEGAL, "opcode 0x36");
     directed(enc(6'h35, 0, 0, 0, 0, 0, 0), 64, 0, TRAP_ILLEGAL, "opcode 0x35");
     directed(enc(6'h3C, 0, 0, 0, 0, 0, 0), 64, 0, TRAP_ILLEGAL, "opcode 0x3C");
     directed(enc(6'h3F, 0, 0, 0, 0, 0, 0), 64, 0, TRAP_ILLEGAL, "opcode 0x3F");
@@ -329,6 +374,78 @@ module tb_ksc_decode;
     directed(enc(6'h25, 63, 2, 3, 0, 0, 0), 4, 0, TRAP_NONE, "FSETP pred dest 63");
     directed(enc(6'h39, 63, 2, 3, 0, 0, 0), 4, 0, TRAP_NONE, "STG rd unused");
     directed(enc(6'h38, 1, 2, 63, 1, 0, 0), 4, 0, TRAP_NONE, "LDG ignores b_imm");
+
+    // Packed FP16 and dot-product opcodes
+    $display("tb_ksc_decode: directed packed FP16 and dot-product cases");
+    for (int fn = 0; fn < 8; fn++) begin
+      directed(enc(6'h11, 1, 2, 3, 0, 3'(fn), low(4, 3'(fn))), 64, 0,
+               (fn < 4) ? TRAP_NONE : TRAP_ILLEGAL, $sformatf("IDP4 func %0d", fn));
+    end
+    directed(enc(6'h11, 1, 2, 3, 1, 0, low(4, 0)), 64, 0, TRAP_ILLEGAL, "IDP4 b_imm");
+    directed(enc(6'h11, 50, 2, 3, 1, 0, low(4, 0)), 8, 0, TRAP_ILLEGAL, "IDP4 b_imm over range");
+    foreach (RoundingOps[i]) begin
+      for (int rm = 0; rm < 8; rm++) begin
+        directed(enc(RoundingOps[i], 1, 2, 3, 0, 0, low(4, 3'(rm))), 64, 0,
+                 (rm < 5) ? TRAP_NONE : TRAP_ILLEGAL, $sformatf(
+                 "opcode %h rm %0d", RoundingOps[i], rm));
+      end
+    end
+    foreach (PlainOps[i]) begin
+      for (int rm = 0; rm < 8; rm++) begin
+        directed(enc(PlainOps[i], 1, 2, 3, 0, 1, low(4, 3'(rm))), 64, 0, TRAP_NONE, $sformatf(
+                 "opcode %h rm %0d ignored", PlainOps[i], rm));
+      end
+    end
+    directed(enc(6'h11, 1, 2, 3, 0, 0, low(4, 7)), 64, 0, TRAP_NONE, "IDP4 ignores rm");
+    for (int fn = 0; fn < 8; fn++) begin
+      directed(enc(6'h2E, 1, 2, 3, 0, 3'(fn), 0), 64, 0, (fn < 2) ? TRAP_NONE : TRAP_ILLEGAL,
+               $sformatf("H2F func %0d", fn));
+      directed(enc(6'h2F, 1, 2, 3, 0, 3'(fn), low(4, 0)), 64, 0, TRAP_NONE, $sformatf(
+               "FDOT2 func %0d", fn));
+      directed(enc(6'h28, 1, 2, 3, 0, 3'(fn), low(4, 0)), 64, 0, TRAP_NONE, $sformatf(
+               "HADD2 func %0d", fn));
+    end
+
+    // Sources, pipe and b_imm of the new opcodes
+    for (int op = 'h28; op <= 'h2F; op++) begin
+      directed(enc(6'(op), 1, 2, 3, 1, 0, low(4, 0)) | NegBoth, 64, 0, TRAP_NONE, $sformatf(
+               "opcode %h ignores b_imm", op));
+      if (dec.pipe !== PIPE_FMA || dec.b_imm !== 1'b0 || dec.wr_kind !== WR_REG) begin
+        errors++;
+        $error("opcode %h: pipe %s b_imm %0d wr_kind %s", op, dec.pipe.name(), dec.b_imm,
+               dec.wr_kind.name());
+      end
+      if (dec.reads_a !== 1'b1 || dec.reads_b !== (op != 'h2E)
+          || dec.reads_c !== (op == 'h2A || op == 'h2F) || !dec.neg_a || !dec.neg_c) begin
+        errors++;
+        $error("opcode %h: reads a %0d b %0d c %0d, neg %0d%0d", op, dec.reads_a, dec.reads_b,
+               dec.reads_c, dec.neg_a, dec.neg_c);
+      end
+    end
+    directed(enc(6'h11, 1, 2, 3, 0, 2, low(4, 0)), 64, 0, TRAP_NONE, "IDP4 sources");
+    if (dec.pipe !== PIPE_INT || !dec.reads_a || !dec.reads_b || !dec.reads_c
+        || dec.wr_kind !== WR_REG || dec.func !== 3'd2) begin
+      errors++;
+      $error("IDP4: pipe %s reads %0d%0d%0d wr_kind %s func %0d", dec.pipe.name(), dec.reads_a,
+             dec.reads_b, dec.reads_c, dec.wr_kind.name(), dec.func);
+    end
+
+    // Register range of the new opcodes
+    directed(enc(6'h11, 1, 2, 3, 0, 0, low(10, 0)), 10, 0, TRAP_REG_RANGE, "IDP4 rc = count");
+    directed(enc(6'h11, 1, 2, 10, 0, 0, low(9, 0)), 10, 0, TRAP_REG_RANGE, "IDP4 rb = count");
+    directed(enc(6'h11, 9, 9, 9, 0, 3, low(9, 0)), 10, 0, TRAP_NONE, "IDP4 all at count-1");
+    directed(enc(6'h2A, 1, 2, 3, 0, 0, low(10, 0)), 10, 0, TRAP_REG_RANGE, "HFMA2 rc = count");
+    directed(enc(6'h2F, 1, 2, 3, 0, 0, low(10, 0)), 10, 0, TRAP_REG_RANGE, "FDOT2 rc = count");
+    directed(enc(6'h2F, 10, 2, 3, 0, 0, low(4, 0)), 10, 0, TRAP_REG_RANGE, "FDOT2 rd = count");
+    directed(enc(6'h28, 1, 2, 3, 0, 0, low(63, 0)), 8, 0, TRAP_NONE, "HADD2 rc unused");
+    directed(enc(6'h28, 1, 2, 8, 1, 0, low(4, 0)), 8, 0, TRAP_REG_RANGE, "HADD2 b_imm, rb = count");
+    directed(enc(6'h2B, 1, 8, 3, 0, 0, 0), 8, 0, TRAP_REG_RANGE, "HMIN2 ra = count");
+    directed(enc(6'h2D, 1, 2, 8, 0, 0, 0), 8, 0, TRAP_REG_RANGE, "F2H2 rb = count");
+    directed(enc(6'h2E, 1, 2, 63, 0, 1, low(63, 7)), 8, 0, TRAP_NONE, "H2F rb and rc unused");
+    directed(enc(6'h2E, 8, 2, 3, 0, 0, 0), 8, 0, TRAP_REG_RANGE, "H2F rd = count");
+    directed(enc(6'h2E, 50, 2, 3, 0, 2, 0), 8, 0, TRAP_ILLEGAL, "H2F func 2 over range");
+    directed(enc(6'h29, 1, 2, 3, 0, 0, low(4, 5)), 8, 1, TRAP_FETCH_ERR,
+             "fetch error over HMUL2 rm 5");
 
     // Register range
     directed(enc(6'h01, 1, 10, 3, 0, 0, 0), 10, 0, TRAP_REG_RANGE, "IADD ra = count");

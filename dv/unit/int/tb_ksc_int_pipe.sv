@@ -6,7 +6,9 @@ module tb_ksc_int_pipe;
   import ksc_isa_pkg::*;
 
   localparam int unsigned NumReqs = 4000;
+  localparam int unsigned NumDotReqs = 1500;
   localparam int unsigned Latency = 4;
+  localparam int unsigned DirectedDots = 20;
 
   logic clk, rst_n;
   pipe_req_t req;
@@ -45,6 +47,7 @@ module tb_ksc_int_pipe;
     longint signed sa, sb;
     longint unsigned ua, ub, product;
     logic pin_a, pin_b;
+    int signed byte_a, byte_b;
     result = '0;
     pred = 1'b0;
     sa = longint'($signed(a));
@@ -115,7 +118,47 @@ module tb_ksc_int_pipe;
           default: pred = pin_a ^ pin_b;
         endcase
       end
+      OP_IDP4: begin
+        result = c;
+        for (int i = 0; i < 4; i++) begin
+          byte_a = func[0] ? int'(a[8*i+:8]) : int'($signed(a[8*i+:8]));
+          byte_b = func[1] ? int'(b[8*i+:8]) : int'($signed(b[8*i+:8]));
+          result = result + 32'(byte_a * byte_b);
+        end
+      end
       default: result = '0;
+    endcase
+  endfunction
+
+  // Pick a word of extreme and random bytes
+  function automatic logic [31:0] pick_bytes();
+    logic [31:0] word;
+    for (int i = 0; i < 4; i++) begin
+      case ($urandom_range(
+          0, 7
+      ))
+        0: word[8*i+:8] = 8'h00;
+        1: word[8*i+:8] = 8'h7F;
+        2: word[8*i+:8] = 8'h80;
+        3: word[8*i+:8] = 8'hFF;
+        4: word[8*i+:8] = 8'($urandom_range(0, 2)) ^ {8{$urandom_range(0, 1) == 1}};
+        5: word[8*i+:8] = 8'h81;
+        default: word[8*i+:8] = 8'($urandom());
+      endcase
+    end
+    return word;
+  endfunction
+
+  // Pick an accumulator, often near the wrap points
+  function automatic logic [31:0] pick_addend();
+    case ($urandom_range(
+        0, 5
+    ))
+      0: return 32'h7FFF_FFFF - 32'($urandom_range(0, 70000));
+      1: return 32'h8000_0000 + 32'($urandom_range(0, 70000));
+      2: return 32'hFFFF_FFFF - 32'($urandom_range(0, 270000));
+      3: return 32'($urandom_range(0, 270000));
+      default: return pick_value();
     endcase
   endfunction
 
@@ -137,7 +180,7 @@ module tb_ksc_int_pipe;
 
   // Pick a legal integer opcode and function
   task automatic pick_op(output opcode_e op, output logic [2:0] func);
-    opcode_e ops[17] = '{
+    opcode_e ops[18] = '{
         OP_NOP,
         OP_IADD,
         OP_ISUB,
@@ -154,12 +197,13 @@ module tb_ksc_int_pipe;
         OP_ISETP,
         OP_ISETPU,
         OP_S2R,
-        OP_PSETP
+        OP_PSETP,
+        OP_IDP4
     };
-    op = ops[$urandom_range(0, 16)];
+    op = ops[$urandom_range(0, 17)];
     case (op)
       OP_IMULHI, OP_SHR, OP_IMIN, OP_IMAX: func = 3'($urandom_range(0, 1));
-      OP_LOP: func = 3'($urandom_range(0, 3));
+      OP_LOP, OP_IDP4: func = 3'($urandom_range(0, 3));
       OP_SHL: func = 3'd0;
       OP_ISETP, OP_ISETPU, OP_S2R: func = 3'($urandom_range(0, 5));
       OP_PSETP: func = 3'($urandom_range(0, 2));
@@ -205,6 +249,73 @@ module tb_ksc_int_pipe;
     end
     expected.push_back(item);
   endtask
+
+  // Drive one IDP4 half-warp of the given signedness and queue its expected result
+  task automatic drive_dot(input int unsigned index, input logic [2:0] func,
+                           input logic [31:0] a[HalfLanes], input logic [31:0] b[HalfLanes],
+                           input logic [31:0] c[HalfLanes]);
+    expect_t item;
+    req = '0;
+    req.valid = 1'b1;
+    req.half = index[0];
+    req.meta.seq = SeqW'(index);
+    req.opcode = OP_IDP4;
+    req.func = func;
+    req.rm = 3'($urandom());
+    req.neg_a = 1'($urandom());
+    req.neg_c = 1'($urandom());
+    req.mask = ($urandom_range(0, 7) == 0) ? half_mask_t'($urandom()) : '1;
+    req.pa = half_mask_t'($urandom());
+    req.pb = half_mask_t'($urandom());
+    item.due = cycle + Latency;
+    item.half = req.half;
+    item.seq = req.meta.seq;
+    item.mask = req.mask;
+    for (int l = 0; l < HalfLanes; l++) begin
+      logic [31:0] value;
+      logic bit_pred;
+      req.a[l] = a[l];
+      req.b[l] = b[l];
+      req.c[l] = c[l];
+      model_lane(OP_IDP4, func, req.neg_a, req.neg_c, a[l], b[l], c[l], req.pa[l], req.pb[l], value,
+                 bit_pred);
+      item.result[l] = req.mask[l] ? value : '0;
+      item.pred[l]   = 1'b0;
+    end
+    expected.push_back(item);
+  endtask
+
+  // Worked IDP4 results: func, a, b, c, result
+  typedef struct packed {
+    logic [2:0]  func;
+    logic [31:0] a;
+    logic [31:0] b;
+    logic [31:0] c;
+    logic [31:0] result;
+  } dot_case_t;
+
+  localparam dot_case_t DotCases[DirectedDots] = '{
+      '{3'd0, 32'h8080_8080, 32'h8080_8080, 32'h0000_0000, 32'h0001_0000},
+      '{3'd0, 32'h7F7F_7F7F, 32'h8080_8080, 32'h0000_0000, 32'hFFFF_0200},
+      '{3'd0, 32'h7F7F_7F7F, 32'h7F7F_7F7F, 32'h0000_0000, 32'h0000_FC04},
+      '{3'd0, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0000_0000, 32'h0000_0004},
+      '{3'd0, 32'hFF00_0000, 32'h7F00_0000, 32'h0000_0000, 32'hFFFF_FF81},
+      '{3'd0, 32'h0403_0201, 32'h0101_0101, 32'h0000_0005, 32'h0000_000F},
+      '{3'd0, 32'h0000_0002, 32'h0300_0000, 32'h0000_0000, 32'h0000_0000},
+      '{3'd0, 32'h0000_0001, 32'h0000_0001, 32'h7FFF_FFFF, 32'h8000_0000},
+      '{3'd0, 32'h0000_00FF, 32'h0000_0001, 32'h8000_0000, 32'h7FFF_FFFF},
+      '{3'd1, 32'hFFFF_FFFF, 32'h8080_8080, 32'h0000_0000, 32'hFFFE_0200},
+      '{3'd1, 32'hFF00_0000, 32'h7F00_0000, 32'h0000_0000, 32'h0000_7E81},
+      '{3'd1, 32'h0000_0080, 32'h0000_0080, 32'h0000_0000, 32'hFFFF_C000},
+      '{3'd2, 32'h8080_8080, 32'hFFFF_FFFF, 32'h0000_0000, 32'hFFFE_0200},
+      '{3'd2, 32'h0000_0080, 32'h0000_0080, 32'h0000_0000, 32'hFFFF_C000},
+      '{3'd2, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0000_0000, 32'hFFFF_FC04},
+      '{3'd3, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0003_F803},
+      '{3'd3, 32'h8080_8080, 32'h8080_8080, 32'h0000_0000, 32'h0001_0000},
+      '{3'd3, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFC_07FC, 32'h0000_0000},
+      '{3'd3, 32'h7F00_00FF, 32'h8000_0001, 32'h0000_0000, 32'h0000_407F},
+      '{3'd1, 32'h7F00_00FF, 32'h8000_0001, 32'h0000_0000, 32'hFFFF_C17F}
+  };
 
   // Count cycles
   always_ff @(posedge clk) begin
@@ -261,6 +372,48 @@ module tb_ksc_int_pipe;
         $display("tb_ksc_int_pipe: %0d driven, %0d checked, %0d errors", i + 1, checked, errors);
       end
     end
+
+    // Send the worked IDP4 results, one case per half-warp in every lane
+    $display("tb_ksc_int_pipe: %0d directed IDP4 cases", DirectedDots);
+    for (int unsigned k = 0; k < DirectedDots; k++) begin
+      logic [31:0] a[HalfLanes], b[HalfLanes], c[HalfLanes];
+      logic [31:0] value;
+      logic bit_pred;
+      model_lane(OP_IDP4, DotCases[k].func, 1'b0, 1'b0, DotCases[k].a, DotCases[k].b, DotCases[k].c,
+                 1'b0, 1'b0, value, bit_pred);
+      if (value !== DotCases[k].result) begin
+        $error("IDP4 case %0d: reference gives %h, worked value %h", k, value, DotCases[k].result);
+        errors++;
+      end
+      for (int l = 0; l < HalfLanes; l++) begin
+        a[l] = DotCases[k].a;
+        b[l] = DotCases[k].b;
+        c[l] = DotCases[k].c;
+      end
+      @(posedge clk);
+      #1;
+      drive_dot(NumReqs + k, DotCases[k].func, a, b, c);
+    end
+
+    // Send extreme bytes and accumulators near the wrap, every signedness in turn
+    $display("tb_ksc_int_pipe: %0d IDP4 half-warps of extreme bytes", NumDotReqs);
+    for (int unsigned k = 0; k < NumDotReqs; k++) begin
+      logic [31:0] a[HalfLanes], b[HalfLanes], c[HalfLanes];
+      for (int l = 0; l < HalfLanes; l++) begin
+        a[l] = pick_bytes();
+        b[l] = pick_bytes();
+        c[l] = pick_addend();
+      end
+      @(posedge clk);
+      #1;
+      if ($urandom_range(0, 4) == 0) begin
+        req = '0;
+        @(posedge clk);
+        #1;
+      end
+      drive_dot(NumReqs + DirectedDots + k, 3'(k % 4), a, b, c);
+    end
+
     @(posedge clk);
     #1 req = '0;
     repeat (Latency + 2) @(posedge clk);
@@ -268,8 +421,8 @@ module tb_ksc_int_pipe;
       $error("%0d responses missing", expected.size());
       errors++;
     end
-    if (checked != NumReqs) begin
-      $error("checked %0d of %0d", checked, NumReqs);
+    if (checked != NumReqs + DirectedDots + NumDotReqs) begin
+      $error("checked %0d of %0d", checked, NumReqs + DirectedDots + NumDotReqs);
       errors++;
     end
     if (errors != 0) begin

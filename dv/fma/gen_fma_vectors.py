@@ -1,12 +1,17 @@
 #!/usr/bin/env python3
-"""Test vectors for the FP32 FMA pipe."""
+"""Test vectors for the FMA pipe."""
 
 import argparse
+import os
 import random
 import sys
 import time
 
 import softfloatpy as sf
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import fp16_ref  # noqa: E402
+import fp16_vectors  # noqa: E402
 
 # Opcodes
 OP_FADD = 0x20
@@ -27,6 +32,7 @@ OP_NAMES = {
     OP_FSETP: "FSETP",
     OP_F2I: "F2I",
     OP_I2F: "I2F",
+    **fp16_ref.NEW_OPCODES,
 }
 
 # Rounding modes in the encoding order RNE, RTZ, RDN, RUP, RMM
@@ -392,6 +398,64 @@ OPS = {
 }
 
 
+def check_fp16(op, rm, result):
+    """Stop on a non-canonical NaN, which the reference must never give."""
+    if op in (fp16_ref.OP_H2F, fp16_ref.OP_FDOT2):
+        bad = is_nan(result) and result != CANONICAL_NAN
+    else:
+        bad = any(fp16_ref.BINARY16.is_nan(e) and e != fp16_ref.CANONICAL_NAN_HALF
+                  for e in fp16_ref.elements(result))
+    if bad:
+        sys.exit(f"error: non-canonical NaN {result:08x} for {OP_NAMES[op]} rm {rm}")
+
+
+def fp16_blocks(seed, blocks_per_mode):
+    """Random and directed blocks of the packed FP16 and FDOT2 opcodes."""
+    rng = random.Random(f"fp16-{seed}")
+    ops = fp16_vectors.HalfOperands(rng)
+    blocks = []
+
+    # Check the worked FDOT2 results of the instruction set first
+    for a, b, c, want in fp16_ref.FDOT2_WORKED:
+        for rm in range(5):
+            seen = fp16_ref.fdot2(a, b, c, rm, 0, 0)
+            if seen != want:
+                sys.exit(f"error: reference FDOT2 gives {seen:08x} for a {a:08x} b {b:08x} c {c:08x} "
+                         f"{RM_NAMES[rm]}, {want:08x} expected")
+
+    # Random blocks in every rounding mode
+    for op, (operands, funcs) in fp16_vectors.OPERANDS.items():
+        for rm in range(5):
+            for index in range(blocks_per_mode):
+                func = funcs[index % len(funcs)]
+                neg_a = rng.getrandbits(1)
+                neg_c = rng.getrandbits(1)
+                block = []
+                for _ in range(BLOCK):
+                    a, b, c = operands(ops)
+                    result = fp16_ref.execute(op, rm, func, neg_a, neg_c, a, b, c)
+                    check_fp16(op, rm, result)
+                    block.append((op, rm, func, neg_a, neg_c, a, b, c, result, 0))
+                blocks.append(block)
+            print(f"gen_fma_vectors: {OP_NAMES[op]:5s} {RM_NAMES[rm]} "
+                  f"{blocks_per_mode * BLOCK} vectors", flush=True)
+
+    # Directed blocks, grouped by their controls
+    groups = {}
+    for op, rm, func, neg_a, neg_c, a, b, c in fp16_vectors.directed_cases():
+        result = fp16_ref.execute(op, rm, func, neg_a, neg_c, a, b, c)
+        check_fp16(op, rm, result)
+        controls = (op, rm, func, neg_a, neg_c)
+        groups.setdefault(controls, []).append(controls + (a, b, c, result, 0))
+    directed = 0
+    for lines in groups.values():
+        for start in range(0, len(lines), BLOCK):
+            blocks.append(lines[start:start + BLOCK])
+        directed += len(lines)
+    print(f"gen_fma_vectors: {directed} directed packed FP16 and FDOT2 vectors", flush=True)
+    return blocks
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, help="vector file to write")
@@ -428,6 +492,9 @@ def main():
                 blocks.append(block)
             print(f"gen_fma_vectors: {OP_NAMES[op]:5s} {RM_NAMES[rm]} "
                   f"{blocks_per_mode * BLOCK} vectors", flush=True)
+
+    # Packed FP16 and FDOT2 from a stream of their own, so the FP32 vectors stay as they were
+    blocks += fp16_blocks(args.seed, blocks_per_mode)
 
     # Interleave rounding modes and operations
     # Each line is one lane in hex: opcode rm func neg_a neg_c a b c result pred. A block of 16 lines

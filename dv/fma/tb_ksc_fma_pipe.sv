@@ -107,6 +107,8 @@ module tb_ksc_fma_pipe;
     int unsigned mismatches;
     int unsigned wrong_vectors;
     int unsigned responses;
+    int unsigned checked_by_opcode[1<<OpcodeW];
+    int unsigned wrong_by_opcode[1<<OpcodeW];
 
     function void report(string what);
       mismatches++;
@@ -169,8 +171,10 @@ module tb_ksc_fma_pipe;
           end
         end else begin
           checked++;
+          checked_by_opcode[v.opcode]++;
           if (seen !== v.result || rsp.pred[l] !== v.pred) begin
             wrong_vectors++;
+            wrong_by_opcode[v.opcode]++;
             report($sformatf(
                    "%s lane %0d: expected %08h pred %0b, seen %08h pred %0b",
                    v.describe(),
@@ -188,6 +192,13 @@ module tb_ksc_fma_pipe;
       end
     endfunction
   endclass
+
+  // Name of an opcode for the summary
+  function automatic string opcode_name(int op);
+    opcode_e code;
+    code = opcode_e'(op);
+    return code.name();
+  endfunction
 
   // Pack consecutive vectors that share controls into one half-warp
   class fma_stimulus;
@@ -351,6 +362,14 @@ module tb_ksc_fma_pipe;
         sent, idle_cycles, scoreboard.responses, scoreboard.idle_lanes);
     $display("tb_ksc_fma_pipe: %0d of %0d vectors checked, %0d mismatches", scoreboard.checked,
              file.vectors.size(), scoreboard.mismatches);
+
+    // Report each opcode's tally
+    for (int op = 0; op < (1 << OpcodeW); op++) begin
+      if (scoreboard.checked_by_opcode[op] != 0) begin
+        $display("tb_ksc_fma_pipe: %s %0d vectors, %0d wrong", opcode_name(op),
+                 scoreboard.checked_by_opcode[op], scoreboard.wrong_by_opcode[op]);
+      end
+    end
     if (scoreboard.mismatches != 0 || scoreboard.checked != file.vectors.size() ||
         scoreboard.responses != sent) begin
       $display("FMA: %0d passed, %0d failed", scoreboard.checked - scoreboard.wrong_vectors,

@@ -1,13 +1,23 @@
 #!/usr/bin/env python3
-"""FP32 test vectors for the reference model, with results from Berkeley SoftFloat (softfloatpy)."""
+"""Test vectors for the reference model's arithmetic and for its interpreter.
+
+FP32 results come from Berkeley SoftFloat (softfloatpy). Binary16 and FDOT2 operands and results come from
+the FMA testbench's modules (dv/fma/fp16_vectors.py and dv/fma/fp16_ref.py), and IDP4 results and decode
+outcomes from the instruction set's rules.
+"""
 
 import argparse
+import os
 import random
 import struct
 import sys
 from fractions import Fraction
 
 import softfloatpy as sf
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fma"))
+import fp16_ref  # noqa: E402
+import fp16_vectors  # noqa: E402
 
 CANONICAL_NAN = 0x7FC00000
 MAX_FINITE = 0x7F7FFFFF
@@ -22,6 +32,9 @@ OP_FMAX = 0x24
 OP_FSETP = 0x25
 OP_F2I = 0x26
 OP_I2F = 0x27
+OP_IDP4 = 0x11
+SINGLE = fp16_ref.BINARY32
+HALF = fp16_ref.BINARY16
 
 MODES = {0: "RNE", 1: "RTZ", 2: "RDN", 3: "RUP", 4: "RMM"}
 CONDITIONS = ["EQ", "NE", "LT", "LE", "GT", "GE", "NUM", "NAN"]
@@ -117,23 +130,49 @@ class Operands:
         return partner | (low_sign << 31)
 
 
-def rounded_class(exact, result_bits):
-    """Classify a finite exact result against its FP32 rounding."""
+def rounded_class(exact, result_bits, fmt=SINGLE):
+    """Classify a finite exact result, a dyadic Fraction or a pair (n, e) for n * 2^e, against its rounding."""
+    if isinstance(exact, Fraction):
+        assert exact.denominator & (exact.denominator - 1) == 0
+        exact = (exact.numerator, 1 - exact.denominator.bit_length())
+    numerator, scale = exact
     classes = []
-    if exact == 0:
+    if numerator == 0:
         return classes
+    magnitude = abs(numerator)
+    top = magnitude.bit_length() - 1 + scale
+    dropped = max(top, fmt.emin) - fmt.frac_bits - scale
+    rest = magnitude & ((1 << dropped) - 1) if dropped > 0 else 0
+    if dropped > 0 and rest == 1 << (dropped - 1):
+        classes.append("tie")
+
+    # Compare with the largest finite value, (2^(p+1) - 1) * 2^(bias - p)
+    largest_mant = (1 << (fmt.frac_bits + 1)) - 1
+    largest_exp = fmt.bias - fmt.frac_bits
+    if scale >= largest_exp:
+        beyond = magnitude << (scale - largest_exp) > largest_mant
+    else:
+        beyond = magnitude > largest_mant << (largest_exp - scale)
+    if fmt.is_inf(result_bits) or (result_bits & ~fmt.sign) == fmt.max_finite and beyond:
+        classes.append("overflow")
+    elif top < fmt.emin:
+        classes.append("tiny")
+    if rest:
+        classes.append("inexact")
+    return classes
     numerator, denominator = abs(exact.numerator), exact.denominator
     top = numerator.bit_length() - denominator.bit_length()
     if (denominator << top if top >= 0 else denominator) > (numerator if top >= 0 else numerator << -top):
         top -= 1
-    lsb = max(top - 23, -149)
+    lsb = max(top, fmt.emin) - fmt.frac_bits
     scaled = Fraction(numerator << -lsb, denominator) if lsb < 0 else Fraction(numerator, denominator << lsb)
     magnitude = abs(exact)
     if scaled.denominator == 2:
         classes.append("tie")
-    if is_inf(result_bits) or (result_bits & 0x7FFFFFFF) == MAX_FINITE and magnitude > exact_value(MAX_FINITE):
+    if fmt.is_inf(result_bits) or (result_bits & ~fmt.sign) == fmt.max_finite and \
+            magnitude > fmt.value(fmt.max_finite):
         classes.append("overflow")
-    elif top < -126:
+    elif top < fmt.emin:
         classes.append("tiny")
     if scaled.denominator != 1:
         classes.append("inexact")
@@ -448,6 +487,295 @@ class Generator:
         self.setp()
 
 
+def idp4_products(a, b, func):
+    """Sum of the four byte products, with the signedness that func selects."""
+    total = 0
+    for index in range(4):
+        x = (a >> (8 * index)) & 0xFF
+        y = (b >> (8 * index)) & 0xFF
+        if not func & 1:
+            x -= (x & 0x80) << 1
+        if not func & 2:
+            y -= (y & 0x80) << 1
+        total += x * y
+    return total
+
+
+def idp4_result(a, b, c, func):
+    return (c + idp4_products(a, b, func)) & 0xFFFFFFFF
+
+
+def units(bits, fmt):
+    """Signed value of a finite word in units of the format's smallest subnormal."""
+    exponent = (bits & fmt.exp_mask) >> fmt.frac_bits
+    mant = bits & fmt.frac_mask
+    if exponent:
+        mant = (mant | (1 << fmt.frac_bits)) << (exponent - 1)
+    return -mant if fmt.negative(bits) else mant
+
+
+# Smallest subnormals, 2^-24 and 2^-149
+HALF_UNIT = HALF.emin - HALF.frac_bits
+SINGLE_UNIT = SINGLE.emin - SINGLE.frac_bits
+
+READS_ABC = (OP_IDP4, fp16_ref.OP_HFMA2, fp16_ref.OP_FDOT2)
+IDP4_BYTES = [0x00, 0x01, 0x7F, 0x80, 0x81, 0xFF]
+IDP4_ADDENDS = [0x00000000, 0x7FFFFFFF, 0x80000000, 0xFFFFFFFF, 0x80000001, 0x7FFFFF00]
+REGISTER_COUNTS = [4, 8, 16, 32, 48, 63, 64]
+
+
+class HalfGenerator:
+    """Vectors of the packed FP16, FDOT2 and IDP4 opcodes, and interpreter runs of them.
+
+    The packed FP16 and FDOT2 operands are those of the FMA testbench (dv/fma/fp16_vectors.py).
+    """
+
+    def __init__(self, generator, seed, count, idp4_count, inst_count, extra_count=100):
+        self.out = generator
+        self.rng = random.Random((seed << 8) | 0x16)
+        self.half = fp16_vectors.HalfOperands(self.rng)
+        self.count = count
+        self.idp4_count = idp4_count
+        self.inst_count = inst_count
+        self.extra_count = extra_count
+        self.worked_errors = []
+
+    def idp4_operands(self):
+        rng = self.rng
+        all_extreme = rng.random() < 0.2
+        words = []
+        for _ in range(2):
+            word = 0
+            for index in range(4):
+                byte = rng.choice(IDP4_BYTES) if all_extreme or rng.random() < 0.5 else rng.getrandbits(8)
+                word |= byte << (8 * index)
+            words.append(word)
+        c = rng.choice(IDP4_ADDENDS) if rng.random() < 0.4 else rng.getrandbits(32)
+        return words[0], words[1], c
+
+    def operands(self, op):
+        """Register values a, b and c for one thread of op."""
+        if op == OP_IDP4:
+            return self.idp4_operands()
+        return fp16_vectors.OPERANDS[op][0](self.half)
+
+    def dot_products(self, a, b, neg_a):
+        """The two exact products in units of 2^-48, or None when an element is not finite."""
+        elements = fp16_ref.elements(a) + fp16_ref.elements(b)
+        if any(HALF.is_nan(h) or HALF.is_inf(h) for h in elements):
+            return None
+        sign = -1 if neg_a else 1
+        return [sign * units(x, HALF) * units(y, HALF) for x, y in zip(fp16_ref.elements(a), fp16_ref.elements(b))]
+
+    # Classes that the statistics count, per element where the result is packed
+    def classes(self, op, func, neg_a, neg_c, a, b, c, result):
+        found = set()
+        if op == OP_IDP4:
+            wide = [(w >> (8 * i)) & 0xFF for w in (a, b) for i in range(4)]
+            if all(byte in IDP4_BYTES for byte in wide):
+                found.add("extreme")
+            if not 0 <= c + idp4_products(a, b, func) < 1 << 32:
+                found.add("wrap")
+            return found
+        if op == fp16_ref.OP_FDOT2:
+            return self.dot_classes(a, b, c, neg_a, neg_c, result)
+        if op == fp16_ref.OP_F2H2:
+            for word, element in zip((a, b), fp16_ref.elements(result)):
+                if is_nan(word):
+                    found.add("nan")
+                elif not is_inf(word) and word & 0x7FFFFFFF:
+                    found.update(rounded_class(exact_value(word), element, HALF))
+            return found
+        if op == fp16_ref.OP_H2F:
+            element = fp16_ref.elements(a)[func & 1]
+            if HALF.is_nan(element):
+                found.add("nan")
+            elif element & 0x7C00 == 0 and element & 0x3FF:
+                found.add("subnormal")
+            return found
+        for x, y, z, element in zip(*(fp16_ref.elements(word) for word in (a, b, c, result))):
+            if op in (fp16_ref.OP_HMIN2, fp16_ref.OP_HMAX2):
+                if HALF.is_nan(x) or HALF.is_nan(y):
+                    found.add("nan")
+                if HALF.is_nan(x) and HALF.is_nan(y):
+                    found.add("both_nan")
+                if (x | y) & 0x7FFF == 0 and x != y:
+                    found.add("zeros")
+                continue
+            if HALF.is_nan(element):
+                found.add("nan")
+            x ^= neg_a << 15
+            y ^= neg_c << 15 if op == fp16_ref.OP_HADD2 else 0
+            z ^= neg_c << 15
+            words = (x, y, z) if op == fp16_ref.OP_HFMA2 else (x, y)
+            if any(HALF.is_nan(w) or HALF.is_inf(w) for w in words):
+                continue
+
+            # Exact terms in units of 2^-48
+            if op == fp16_ref.OP_HADD2:
+                terms = [units(x, HALF) << -HALF_UNIT, units(y, HALF) << -HALF_UNIT]
+            elif op == fp16_ref.OP_HMUL2:
+                terms = [units(x, HALF) * units(y, HALF)]
+            else:
+                terms = [units(x, HALF) * units(y, HALF), units(z, HALF) << -HALF_UNIT]
+            exact = sum(terms)
+            found.update(rounded_class((exact, 2 * HALF_UNIT), element, HALF))
+            if exact == 0 and len(terms) == 2 and all(term != 0 for term in terms):
+                found.add("cancel")
+        return found
+
+    def dot_classes(self, a, b, c, neg_a, neg_c, result):
+        found = set()
+        if result == CANONICAL_NAN:
+            found.add("nan")
+        products = self.dot_products(a, b, neg_a)
+        if products is None or is_nan(c) or is_inf(c):
+            if is_inf(result):
+                found.add("inf")
+            return found
+
+        # Sum in units of 2^-149
+        terms = [product << (2 * HALF_UNIT - SINGLE_UNIT) for product in products]
+        terms.append(units(c ^ (neg_c << 31), SINGLE))
+        total = sum(terms)
+        if products[0] != 0 and sum(products) == 0:
+            found.add("cancel")
+        if total == 0:
+            found.add("zero")
+            if any(terms):
+                found.add("cancel")
+        else:
+            found.update(rounded_class((total, SINGLE_UNIT), result))
+        return found
+
+    def emit(self, op, func, rm, neg_a, neg_c, a, b, c):
+        if op == OP_IDP4:
+            name, mode = f"IDP4.F{func}", "-"
+            result = idp4_result(a, b, c, func)
+        else:
+            name, mode = fp16_ref.NEW_OPCODES[op], MODES.get(rm, f"rm{rm}")
+            result = fp16_ref.execute(op, rm, func, neg_a, neg_c, a, b, c)
+        self.out.emit(op, func, rm, neg_a, neg_c, a, b, c, result)
+        self.out.note(name, mode, self.classes(op, func, neg_a, neg_c, a, b, c, result))
+        return result
+
+    # Random vectors of every new FMA-pipe opcode in one rounding mode field value
+    def fma_pipe(self, rm):
+        for op, (_, funcs) in fp16_vectors.OPERANDS.items():
+            for index in range(self.count):
+                a, b, c = self.operands(op)
+                self.emit(op, self.rng.choice(funcs), rm, index & 1, (index >> 1) & 1, a, b, c)
+
+    # Directed vectors of the FMA testbench, with FDOT2's worked results checked against the reference
+    def directed(self):
+        worked = {(a, b, c): want for a, b, c, want in fp16_ref.FDOT2_WORKED}
+        for op, rm, func, neg_a, neg_c, a, b, c in fp16_vectors.directed_cases():
+            seen = self.emit(op, func, rm, neg_a, neg_c, a, b, c)
+            want = worked.get((a, b, c))
+            if op == fp16_ref.OP_FDOT2 and not neg_a and not neg_c and want is not None and seen != want:
+                self.worked_errors.append(f"FDOT2 a={a:08x} b={b:08x} c={c:08x} {MODES[rm]}: reference {seen:08x}, "
+                                          f"worked result {want:08x}")
+
+    # Cases that the shared mixes reach less often: an HFMA2 addend that is exactly minus the product, FDOT2
+    # products that cancel exactly against a subnormal c, and FDOT2 products of one sign against the largest
+    # finite c of that sign
+    def supplement(self, rm):
+        half = self.half
+        for index in range(self.extra_count):
+            neg_a, neg_c = index & 1, (index >> 1) & 1
+            elements = []
+            for _ in range(2):
+                x = fp16_vectors.make16(half.sign(), self.rng.randint(10, 20), half.short_frac(3))
+                y = fp16_vectors.make16(half.sign(), self.rng.randint(10, 20), half.short_frac(3))
+                product = fp16_ref.half_mul(x ^ (neg_a << 15), y, fp16_ref.RM_RNE)
+                elements.append((x, y, product ^ 0x8000 ^ (neg_c << 15)))
+            a, b, c = (fp16_ref.pack(low, high) for low, high in zip(*elements))
+            self.emit(fp16_ref.OP_HFMA2, self.rng.randrange(8), rm, neg_a, neg_c, a, b, c)
+
+            x, y = half.normal(1, 30), half.normal(1, 30)
+            c = fp16_vectors.make32(half.sign(), 0, max(1, self.rng.getrandbits(23)))
+            self.emit(fp16_ref.OP_FDOT2, self.rng.randrange(8), rm, neg_a, neg_c, fp16_ref.pack(x, x),
+                      fp16_ref.pack(y, y ^ 0x8000), c)
+
+            sign = half.sign()
+            large = [half.normal(28, 30) & 0x7FFF for _ in range(4)]
+            a = fp16_ref.pack(large[0], large[1])
+            b = fp16_ref.pack(large[2] | sign << 15, large[3] | sign << 15)
+            c = MAX_FINITE | (sign ^ neg_a ^ neg_c) << 31
+            self.emit(fp16_ref.OP_FDOT2, self.rng.randrange(8), rm, neg_a, neg_c, a, b, c)
+
+    def idp4(self):
+        for func in range(4):
+            for _ in range(self.idp4_count):
+                self.emit(OP_IDP4, func, 0, 0, 0, *self.idp4_operands())
+
+    # One instruction on a fresh warp: legality, register-count traps, sources, guard and result
+    def instructions(self):
+        rng = self.rng
+        for op in [OP_IDP4] + list(fp16_ref.NEW_OPCODES):
+            name = "IDP4" if op == OP_IDP4 else fp16_ref.NEW_OPCODES[op]
+            for _ in range(self.inst_count):
+                registers = rng.choice(REGISTER_COUNTS)
+                rd, ra, rb, rc = (rng.randrange(registers) if registers == 64 or rng.random() < 0.93 else
+                                  rng.randrange(registers, 64) for _ in range(4))
+                b_imm = int(rng.random() < 0.15)
+                if rng.random() < 0.25:
+                    func = rng.randrange(8)
+                else:
+                    func = rng.randrange({OP_IDP4: 4, fp16_ref.OP_H2F: 2}.get(op, 8))
+                rm = rng.randrange(8) if rng.random() < 0.25 else rng.randrange(5)
+                neg_a, neg_c = rng.getrandbits(1), rng.getrandbits(1)
+                guard_en = int(rng.random() < 0.2)
+                guard_neg, guard_pred = rng.getrandbits(1), rng.getrandbits(2)
+                inst = (op << 58 | guard_en << 57 | guard_neg << 56 | guard_pred << 54 | rd << 48 | ra << 42 |
+                        rb << 36 | b_imm << 35 | func << 32 | rc << 26 | rm << 23 | neg_a << 22 | neg_c << 21 |
+                        rng.getrandbits(21))
+
+                # Registers as the testbench fills them: a, then b, then c
+                a, b, c = self.operands(op)
+                values = {ra: a}
+                values[rb] = b
+                values[rc] = c
+
+                # Decode outcome from the instruction set's rules
+                illegal = (op == OP_IDP4 and (b_imm or func > 3)) or (op == fp16_ref.OP_H2F and func > 1) or \
+                    (op in fp16_ref.ROUNDING_OPCODES and rm > 4)
+                if op in READS_ABC:
+                    reads = {ra, rb, rc}
+                elif op == fp16_ref.OP_H2F:
+                    reads = {ra}
+                else:
+                    reads = {ra, rb}
+                if illegal:
+                    cause = 1
+                elif max(reads | {rd}) >= registers:
+                    cause = 2
+                else:
+                    cause = 0
+
+                # Predicates start clear, so a guard passes only when it is negated
+                value = values.get(rd, 0)
+                if cause == 0 and (not guard_en or guard_neg):
+                    x, y, z = values[ra], values[rb], values[rc]
+                    if op == OP_IDP4:
+                        value = idp4_result(x, y, z, func)
+                    else:
+                        value = fp16_ref.execute(op, rm, func, neg_a, neg_c, x, y, z)
+                self.out.lines.append(
+                    f"i {inst:016x} {registers:x} {a:08x} {b:08x} {c:08x} {cause:x} {value:08x}\n")
+                self.out.note("run." + name, "-", [["exec", "ill", "range"][cause]])
+
+    def run(self):
+        for rm, mode in MODES.items():
+            print(f"  generating packed FP16 and FDOT2, rm field {mode}", flush=True)
+            self.fma_pipe(rm)
+            self.supplement(rm)
+        print("  generating directed packed FP16 and FDOT2 vectors, IDP4 and interpreter runs", flush=True)
+        self.directed()
+        self.idp4()
+        self.instructions()
+
+
 # Each rounding operation must reach these cases in every mode
 REQUIRED = {
     "FADD": ["tie", "overflow", "tiny", "cancel", "nan"],
@@ -459,7 +787,25 @@ REQUIRED = {
     "I2FU": ["tie"],
     "FMIN": ["nan", "both_nan", "zeros"],
     "FMAX": ["nan", "both_nan", "zeros"],
+    "HADD2": ["tie", "overflow", "tiny", "cancel", "nan"],
+    "HMUL2": ["tie", "overflow", "tiny", "nan"],
+    "HFMA2": ["tie", "overflow", "tiny", "cancel", "nan"],
+    "HMIN2": ["nan", "both_nan", "zeros"],
+    "HMAX2": ["nan", "both_nan", "zeros"],
+    "F2H2": ["tie", "overflow", "tiny", "nan"],
+    "H2F": ["nan", "subnormal"],
+    "FDOT2": ["tie", "tiny", "cancel", "nan", "inf", "zero"],
+    "run.HMIN2": ["exec", "range"],
+    "run.HMAX2": ["exec", "range"],
 }
+for _name in ("IDP4.F0", "IDP4.F1", "IDP4.F2", "IDP4.F3"):
+    REQUIRED[_name] = ["extreme", "wrap"]
+for _name in ("IDP4", "HADD2", "HMUL2", "HFMA2", "F2H2", "H2F", "FDOT2"):
+    REQUIRED["run." + _name] = ["exec", "ill", "range"]
+
+# The products stay below 2^33, so FDOT2 passes the largest finite value only where a directed mode rounds
+# a c next to it away from zero
+REQUIRED_IN_MODE = {("FDOT2", "RDN"): ["overflow"], ("FDOT2", "RUP"): ["overflow"]}
 REQUIRED_MIN = 50
 
 
@@ -468,34 +814,45 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=8000, help="vectors per operation and mode")
     parser.add_argument("--setp-count", type=int, default=4000, help="vectors per compare condition")
+    parser.add_argument("--half-count", type=int, default=2000,
+                        help="vectors per packed FP16 or FDOT2 opcode and rounding mode field")
+    parser.add_argument("--idp4-count", type=int, default=2000, help="IDP4 vectors per func value")
+    parser.add_argument("--inst-count", type=int, default=1000, help="interpreter runs per new opcode")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
     print(f"FP vectors: seed {args.seed}, {args.count} per operation and mode", flush=True)
     generator = Generator(args.seed, args.count, args.setp_count)
     generator.run()
+    half_generator = HalfGenerator(generator, args.seed, args.half_count, args.idp4_count, args.inst_count)
+    half_generator.run()
     with open(args.out, "w") as out:
         out.writelines(generator.lines)
         out.write(f"end {len(generator.lines)}\n")
 
     # Report the mix and check that every required case is present
     short = []
-    keys = ["tie", "inexact", "overflow", "tiny", "cancel", "saturate", "nan", "both_nan", "zeros"]
+    keys = ["tie", "inexact", "overflow", "tiny", "cancel", "saturate", "nan", "both_nan", "zeros", "zero", "inf",
+            "subnormal", "extreme", "wrap", "exec", "ill", "range"]
     print(f"{'operation':<10} {'mode':<4} {'vectors':>7} " + " ".join(f"{k:>8}" for k in keys), flush=True)
     for (name, mode), entry in generator.stats.items():
         print(f"{name:<10} {mode:<4} {entry['vectors']:>7} " + " ".join(f"{entry.get(k, 0):>8}" for k in keys))
-        for item in REQUIRED.get(name, []):
+        # Directed vectors with a mode field of 5 to 7, on opcodes that ignore it, have no quota
+        if mode not in MODES.values() and mode != "-":
+            continue
+        for item in REQUIRED.get(name, []) + REQUIRED_IN_MODE.get((name, mode), []):
             if entry.get(item, 0) < REQUIRED_MIN:
                 short.append(f"{name} {mode} {item} {entry.get(item, 0)}")
     print(f"FP vectors: {len(generator.lines)} written to {args.out}")
     print(f"FP vectors: {generator.nan_fixes} NaN results set to the canonical NaN, "
           f"{generator.f2i_fixes} conversions where the library's value differs from the saturation rule")
+    for line in half_generator.worked_errors:
+        print(f"FP vectors: the reference misses a worked result of the instruction set: {line}")
     if short:
         print(f"FP vectors: fewer than {REQUIRED_MIN} vectors of a required case:")
         for line in short:
             print("  " + line)
-        return 1
-    return 0
+    return 1 if short or half_generator.worked_errors else 0
 
 
 if __name__ == "__main__":

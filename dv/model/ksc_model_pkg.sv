@@ -14,6 +14,14 @@ package ksc_model_pkg;
   import ksc_fp_model_pkg::ksc_fp_cmp;
   import ksc_fp_model_pkg::ksc_fp_f2i;
   import ksc_fp_model_pkg::ksc_fp_i2f;
+  import ksc_fp_model_pkg::ksc_fp_hadd2;
+  import ksc_fp_model_pkg::ksc_fp_hmul2;
+  import ksc_fp_model_pkg::ksc_fp_hfma2;
+  import ksc_fp_model_pkg::ksc_fp_hmin2;
+  import ksc_fp_model_pkg::ksc_fp_hmax2;
+  import ksc_fp_model_pkg::ksc_fp_f2h2;
+  import ksc_fp_model_pkg::ksc_fp_h2f;
+  import ksc_fp_model_pkg::ksc_fp_fdot2;
   export ksc_fp_model_pkg::*;
 
   typedef bit [31:0] word_t;
@@ -51,6 +59,20 @@ package ksc_model_pkg;
     bit            finished;
     bit            after_trap;
   } step_t;
+
+  // IDP4: c plus four byte products, bytes of a unsigned on func[0], of b on func[1], modulo 2^32
+  function automatic word_t ksc_int_idp4(word_t a, word_t b, word_t c, bit [2:0] func);
+    word_t sum;
+    int    byte_a;
+    int    byte_b;
+    sum = c;
+    for (int i = 0; i < 4; i++) begin
+      byte_a = func[0] ? int'(a[8*i+:8]) : int'($signed(a[8*i+:8]));
+      byte_b = func[1] ? int'(b[8*i+:8]) : int'($signed(b[8*i+:8]));
+      sum += word_t'(byte_a * byte_b);
+    end
+    return sum;
+  endfunction
 
   function automatic word_t rotl(word_t value, int amount);
     return (value << amount) | (value >> ((32 - amount) % 32));
@@ -188,8 +210,9 @@ package ksc_model_pkg;
     function bit known_opcode();
       case (op_bits)
         6'h00, 6'h01, 6'h02, 6'h03, 6'h04, 6'h05, 6'h06, 6'h07, 6'h08, 6'h09, 6'h0A, 6'h0B,
-        6'h0C, 6'h0D, 6'h0E, 6'h0F, 6'h10, 6'h20, 6'h21, 6'h22, 6'h23, 6'h24, 6'h25, 6'h26,
-        6'h27, 6'h30, 6'h31, 6'h32, 6'h33, 6'h34, 6'h38, 6'h39, 6'h3A, 6'h3B:
+        6'h0C, 6'h0D, 6'h0E, 6'h0F, 6'h10, 6'h11, 6'h20, 6'h21, 6'h22, 6'h23, 6'h24, 6'h25,
+        6'h26, 6'h27, 6'h28, 6'h29, 6'h2A, 6'h2B, 6'h2C, 6'h2D, 6'h2E, 6'h2F, 6'h30, 6'h31,
+        6'h32, 6'h33, 6'h34, 6'h38, 6'h39, 6'h3A, 6'h3B:
           return 1;
         default: return 0;
       endcase
@@ -204,16 +227,16 @@ package ksc_model_pkg;
     endfunction
 
     function bit rounds();
-      return op_bits inside {6'h20, 6'h21, 6'h22, 6'h26, 6'h27};
+      return op_bits inside {6'h20, 6'h21, 6'h22, 6'h26, 6'h27, 6'h28, 6'h29, 6'h2A, 6'h2D, 6'h2F};
     endfunction
 
     function bit is_illegal();
       if (!known_opcode()) return 1;
-      if (opcode == OP_IMAD && b_imm) return 1;
+      if (opcode inside {OP_IMAD, OP_IDP4} && b_imm) return 1;
       if (rounds() && rm > 3'd4) return 1;
       case (opcode)
-        OP_IMULHI, OP_SHR, OP_IMIN, OP_IMAX, OP_F2I, OP_I2F: return func > 3'd1;
-        OP_LOP: return func > 3'd3;
+        OP_IMULHI, OP_SHR, OP_IMIN, OP_IMAX, OP_F2I, OP_I2F, OP_H2F: return func > 3'd1;
+        OP_LOP, OP_IDP4: return func > 3'd3;
         OP_SHL: return func != 3'd0;
         OP_ISETP, OP_ISETPU, OP_S2R: return func > 3'd5;
         OP_PSETP: return func > 3'd2;
@@ -230,17 +253,18 @@ package ksc_model_pkg;
           set[ra] = 1;
           if (!b_imm) set[rb] = 1;
         end
-        OP_FADD, OP_FMUL, OP_FMIN, OP_FMAX, OP_FSETP, OP_STG, OP_STS: begin
+        OP_FADD, OP_FMUL, OP_FMIN, OP_FMAX, OP_FSETP, OP_STG, OP_STS, OP_HADD2, OP_HMUL2, OP_HMIN2,
+        OP_HMAX2, OP_F2H2: begin
           set[ra] = 1;
           set[rb] = 1;
         end
-        OP_IMAD, OP_FFMA: begin
+        OP_IMAD, OP_FFMA, OP_IDP4, OP_HFMA2, OP_FDOT2: begin
           set[ra] = 1;
           set[rb] = 1;
           set[rc] = 1;
         end
         OP_MOV: if (!b_imm) set[rb] = 1;
-        OP_F2I, OP_I2F, OP_LDG, OP_LDS: set[ra] = 1;
+        OP_F2I, OP_I2F, OP_H2F, OP_LDG, OP_LDS: set[ra] = 1;
         default: ;
       endcase
       return set;
@@ -249,7 +273,8 @@ package ksc_model_pkg;
     function bit writes_reg();
       return opcode inside {OP_IADD, OP_ISUB, OP_IMUL, OP_IMULHI, OP_IMAD, OP_LOP, OP_SHL, OP_SHR,
                             OP_IMIN, OP_IMAX, OP_SEL, OP_MOV, OP_S2R, OP_FADD, OP_FMUL, OP_FFMA,
-                            OP_FMIN, OP_FMAX, OP_F2I, OP_I2F, OP_LDG, OP_LDS};
+                            OP_FMIN, OP_FMAX, OP_F2I, OP_I2F, OP_LDG, OP_LDS, OP_IDP4, OP_HADD2,
+                            OP_HMUL2, OP_HFMA2, OP_HMIN2, OP_HMAX2, OP_F2H2, OP_H2F, OP_FDOT2};
     endfunction
 
     function bit writes_pred();
@@ -289,13 +314,18 @@ package ksc_model_pkg;
       OP_NOP, OP_SYNC, OP_BAR, OP_EXIT: text = name;
       OP_BRA, OP_SSY: text = $sformatf("%s 0x%0h", name, i.imm);
       OP_IMAD: text = $sformatf("%s R%0d, R%0d, R%0d, R%0d", name, i.rd, i.ra, i.rb, i.rc);
-      OP_FFMA:
+      OP_IDP4:
+        text = $sformatf("%s.f%0d R%0d, R%0d, R%0d, R%0d", name, i.func, i.rd, i.ra, i.rb, i.rc);
+      OP_FFMA, OP_HFMA2, OP_FDOT2:
         text = $sformatf("%s.rm%0d R%0d, %sR%0d, R%0d, %sR%0d", name, i.rm, i.rd,
                          i.neg_a ? "-" : "", i.ra, i.rb, i.neg_c ? "-" : "", i.rc);
-      OP_FADD, OP_FMUL:
+      OP_FADD, OP_FMUL, OP_HADD2, OP_HMUL2:
         text = $sformatf("%s.rm%0d R%0d, %sR%0d, %sR%0d", name, i.rm, i.rd, i.neg_a ? "-" : "",
                          i.ra, i.neg_c ? "-" : "", i.rb);
-      OP_FMIN, OP_FMAX: text = $sformatf("%s R%0d, R%0d, R%0d", name, i.rd, i.ra, i.rb);
+      OP_FMIN, OP_FMAX, OP_HMIN2, OP_HMAX2:
+        text = $sformatf("%s R%0d, R%0d, R%0d", name, i.rd, i.ra, i.rb);
+      OP_F2H2: text = $sformatf("%s.rm%0d R%0d, R%0d, R%0d", name, i.rm, i.rd, i.ra, i.rb);
+      OP_H2F: text = $sformatf("%s.e%0d R%0d, R%0d", name, i.func[0], i.rd, i.ra);
       OP_FSETP:
         text = $sformatf("%s.c%0d P%0d, R%0d, R%0d", name, i.func, i.rd[1:0], i.ra, i.rb);
       OP_F2I, OP_I2F:
@@ -441,6 +471,15 @@ package ksc_model_pkg;
         OP_FMAX: return ksc_fp_max(a, b);
         OP_F2I: return ksc_fp_f2i(a, i.func[0], i.rm);
         OP_I2F: return ksc_fp_i2f(a, i.func[0], i.rm);
+        OP_IDP4: return ksc_int_idp4(a, b, c, i.func);
+        OP_HADD2: return ksc_fp_hadd2(a, b, i.neg_a, i.neg_c, i.rm);
+        OP_HMUL2: return ksc_fp_hmul2(a, b, i.neg_a, i.rm);
+        OP_HFMA2: return ksc_fp_hfma2(a, b, c, i.neg_a, i.neg_c, i.rm);
+        OP_HMIN2: return ksc_fp_hmin2(a, b);
+        OP_HMAX2: return ksc_fp_hmax2(a, b);
+        OP_F2H2: return ksc_fp_f2h2(a, b, i.rm);
+        OP_H2F: return ksc_fp_h2f(a, i.func);
+        OP_FDOT2: return ksc_fp_fdot2(a, b, c, i.neg_a, i.neg_c, i.rm);
         default: return '0;
       endcase
     endfunction

@@ -1,4 +1,4 @@
-# FP32 arithmetic of the reference model against SoftFloat
+# Arithmetic and decode of the reference model against SoftFloat and the instruction set's rules
 
 ifndef SIM_RUN
 include tools/tools.mk
@@ -14,7 +14,7 @@ FP_VECTOR_SEED ?= 1
 
 # Write the vectors, then run them through the model, passing on the pass line only
 test-fp-model:
-	@echo "== FP32 model check against SoftFloat"
+	@echo "== FP model check against SoftFloat and the packed FP16 reference"
 	@mkdir -p $(TB_BUILD)
 	@{ $(PYTHON) dv/model/gen_fp_vectors.py --seed $(FP_VECTOR_SEED) --out $(FP_VECTORS) && \
 	   $(SIM_RUN) $(SIM_FLAGS) -f $(FP_MODEL_F) --top ksc_fp_model_tb +VECTORS=$(FP_VECTORS); } \

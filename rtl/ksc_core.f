@@ -13,6 +13,9 @@ rtl/pkg/ksc_pkg.sv
 -f rtl/int/int.f
 rtl/common/ksc_lane_pipe.sv
 rtl/fma/ksc_fma_sum.sv
+rtl/fma/ksc_fma_dot.sv
+rtl/fma/ksc_fma_half.sv
+rtl/fma/ksc_fma_half_ops.sv
 rtl/fma/ksc_fma_lane.sv
 rtl/fma/ksc_fma_pipe.sv
 -f rtl/mem/mem.f

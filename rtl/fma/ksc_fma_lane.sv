@@ -1,4 +1,4 @@
-// FP32 FMA lane
+// FMA lane
 
 `include "ksc_assert.svh"
 
@@ -720,7 +720,31 @@ module ksc_fma_lane
     end
   end
 
-  assign result_d = stage4_q.carried.src == SRC_FMA ? fma_result : stage4_q.carried.early;
+  // Merge the packed result, which is zero for every binary32 opcode
+  logic [DataW-1:0] half_result, dot_result;
+
+  assign result_d = (stage4_q.carried.src == SRC_FMA ? fma_result : stage4_q.carried.early) |
+                    half_result;
+
+  // ------------------------------------------------------------------
+  // Packed binary16 and dot-product operations
+  // ------------------------------------------------------------------
+
+  ksc_fma_half_ops u_half_ops (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .live_i  (live_i),
+      .opcode_i(opcode_i),
+      .func_i  (func_i),
+      .rm_i    (rm_i),
+      .neg_a_i (neg_a_i),
+      .neg_c_i (neg_c_i),
+      .a_i     (a_i),
+      .b_i     (b_i),
+      .c_i     (c_i),
+      .half_o  (half_result),
+      .dot_o   (dot_result)
+  );
 
   // ------------------------------------------------------------------
   // Registers
@@ -747,9 +771,9 @@ module ksc_fma_lane
     pred_q   <= stage4_q.carried.pred;
   end
 
-  // Drive zero for idle lanes
+  // Drive zero for idle lanes and merge the dot product from its own last register
   assign live_o   = live_q[Stages-1];
-  assign result_o = live_o ? result_q : '0;
+  assign result_o = ({DataW{live_o}} & result_q) | dot_result;
   assign pred_o   = live_o & pred_q;
 
   // ------------------------------------------------------------------
@@ -762,6 +786,9 @@ module ksc_fma_lane
   `KSC_ASSERT_IF(PredOnlyCompare_A, live_i && opcode_i != OP_FSETP, ##Stages !pred_o)
   `KSC_ASSERT_IF(ExpTopPositive_A, live_q[2] && stage3_q.carried.src == SRC_FMA,
                  stage3_q.exp_top >= 1)
+  `KSC_ASSERT_IF(PackedAlone_A, live_q[Stages-2] && half_result != '0,
+                 stage4_q.carried.src == SRC_EARLY && stage4_q.carried.early == '0)
+  `KSC_ASSERT_IF(DotAlone_A, live_o && dot_result != '0, result_q == '0)
   `KSC_ASSERT_IF(NoSumCarry_A, live_q[1] && stage2_q.carried.src == SRC_FMA && !stage2_q.sub,
                  !total[SumW])
 

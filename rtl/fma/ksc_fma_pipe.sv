@@ -1,4 +1,4 @@
-// FP32 FMA pipe
+// FMA pipe
 
 `include "ksc_assert.svh"
 
@@ -29,7 +29,10 @@ module ksc_fma_pipe
   logic rounds;
 
   assign rounds = (req_i.opcode == OP_FADD) || (req_i.opcode == OP_FMUL) || (req_i.opcode == OP_FFMA) ||
-                  (req_i.opcode == OP_F2I) || (req_i.opcode == OP_I2F);
+                  (req_i.opcode == OP_F2I) || (req_i.opcode == OP_I2F) ||
+                  (req_i.opcode == OP_HADD2) || (req_i.opcode == OP_HMUL2) ||
+                  (req_i.opcode == OP_HFMA2) || (req_i.opcode == OP_F2H2) ||
+                  (req_i.opcode == OP_FDOT2);
 
   `KSC_ASSERT_IF(RmLegal_A, req_i.valid && rounds, req_i.rm <= RM_RMM)
 `endif

@@ -92,6 +92,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--kind", choices=["control", "data"],
                         help="draw only this kind, to refill the rows of one half")
+    parser.add_argument("--only", help="file of 'path:line' keys, the only lines that may be drawn")
     args = parser.parse_args()
 
     units = []
@@ -106,6 +107,10 @@ def main():
         with open(args.table, encoding="utf-8") as handle:
             existing = list(csv.DictReader(handle))
     taken = {(row["file"], row["line"]) for row in existing}
+    allowed = None
+    if args.only:
+        with open(args.only, encoding="utf-8") as handle:
+            allowed = {line.strip() for line in handle if line.strip()}
 
     # Pool every candidate line, one key per line
     pool = {"control": [], "data": []}
@@ -114,7 +119,7 @@ def main():
         for path in files:
             for number, text, kind in candidate_lines(path):
                 key = f"{path}:{number}"
-                if (path, str(number)) in taken:
+                if (path, str(number)) in taken or (allowed is not None and key not in allowed):
                     continue
                 pool[kind].append(key)
                 facts[key] = (unit, test, path, number, text)

@@ -269,6 +269,58 @@ the tests named below them and by their runs at two sub-cores. These are the rev
      - A kill completes KILLED only the distributor entries that have no completion yet.
      - ``make test-top-review_sc_reject_kill``, ``make test-top-review_sc_reject_halt``, ``make test-launch``
 
+Review of the packed FP16 and dot-product instructions
+------------------------------------------------------
+
+A reviewer who had only the requirements and the plan worked cases through the new instructions. All three
+findings concern ``FDOT2``. ``make test-fma`` applies the FMA pipe's vectors, whose ``FDOT2`` expectations
+are exact rational sums with the specials of the Instruction set settled first, and ``make
+test-top-isa_edges`` works out its own expected values from the Instruction set at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-25
+     - An addend ``c`` cut down to a sticky bit when the products cancel or are small. a = 0x3C003C00,
+       b = 0xBC003C00, c = 0x00000001 must give c, which a sum field ending at 2\ :sup:`-48` turns into
+       +0. a = b = 0x00000001 with c = 0x21800000 must give 0x27800800, not 0x27800000, and a field
+       placed at the products as for ``FFMA`` gives the wrong result for a = 0x3C003C01,
+       b = 0xBC023C01, c = 0x2B800000, which must give 0x35800008.
+     - high
+     - ``c`` is kept exactly down to 2\ :sup:`-74`, and it is passed through when the products sum to
+       exactly zero. The wider sum field must meet 2.5 ns within the five stages.
+     - ``make test-fma`` (the three vectors and random cancelling products with a small ``c``, in every
+       rounding mode and negation), ``make test-top-isa_edges`` (the three vectors in every rounding mode
+       and negation, and a set of exactly and nearly cancelling products beside small and subnormal
+       ``c``), ``make synth-unit UNIT=ksc_fma_lane`` for the timing
+   * - DR-26
+     - A product sum of 80 bits overflows. a = b = 0x7BFF7BFF, c = 0 gives
+       2\ :sup:`33` - 2\ :sup:`23` + 2\ :sup:`11` (0x4FFFC004), which needs bit 2\ :sup:`32`, and
+       products of opposite signs need a sign bit as well.
+     - low
+     - The product sum is an 82-bit two's complement field from 2\ :sup:`-48` to 2\ :sup:`33`.
+     - ``make test-fma`` (this vector and the largest products of both signs), ``make test-top-isa_edges``
+       (the same vector, the largest products negative and of opposite signs, and with ``c`` at the
+       largest finite value, in every rounding mode and negation)
+   * - DR-27
+     - An exact rational sum has no signed zero, infinity or NaN. a = 0x80008000, b = 0x3C003C00,
+       c = 0x80000000 must give -0 (0x80000000), where the rational sum rounds to +0, and infinity times
+       zero has no rational value at all. A generator built on the rational sum alone fails a correct
+       design, or ends up patched from the RTL.
+     - low
+     - The vector generator settles the zero, infinity and NaN rows of the ``FDOT2`` table before the
+       rational sum, and directed vectors cover each row.
+     - ``make test-fma`` (directed vectors for each special row in every rounding mode),
+       ``make test-top-isa_edges`` (its own arithmetic applies the table's rows in order: NaN operands,
+       infinity times zero, infinities of opposite sign, infinities of one sign, the pass-through of
+       ``c`` and the three zero rows, in every rounding mode and negation)
+
 Later findings
 --------------
 

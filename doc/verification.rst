@@ -96,11 +96,13 @@ Random kernels
 Each kernel starts with a prologue that reads the launch ID, lane and argument and builds two per-thread
 pointers into a 64 KB slice of memory owned by the launch (argument plus launch ID times 64 KB): a linear
 one (lane times 4) and a strided one (lane times 260, one line per thread). The body mixes integer, FP32,
-predicate and memory instructions, FP constants that reach the corners (zeros, infinities, NaNs,
-subnormals, halves and exact ties), and guards on a share of instructions. The kernel ends by storing every
-register to a dump area of its slice, so the final register state is checked through memory, and then
-exits. Because every warp works in its own slice, the expected memory does not depend on how warps
-interleave.
+packed FP16, dot-product, predicate and memory instructions, FP constants that reach the corners (zeros,
+infinities, NaNs, subnormals, halves and exact ties, and pairs of binary16 specials), and guards on a share
+of instructions. A share of the INT-pipe picks is ``IDP4`` (with each signedness) and the same share of the
+FMA-pipe picks is one of ``HADD2``, ``HMUL2``, ``HFMA2``, ``HMIN2``, ``HMAX2``, ``F2H2``, ``H2F`` and
+``FDOT2`` (``FDOT2`` twice as often as each of the others). The kernel ends by storing every register to
+a dump area of its slice, so the final register state is checked through memory, and then exits.
+Because every warp works in its own slice, the expected memory does not depend on how warps interleave.
 
 .. list-table::
    :header-rows: 1
@@ -117,7 +119,10 @@ interleave.
      - body instructions per kernel
    * - ``W_INT``, ``W_FP``, ``W_MEM``, ``W_CONST``
      - 40, 30, 20, 10
-     - weights of integer, FP32, memory and FP-constant instructions
+     - weights of integer, FP, memory and FP-constant instructions
+   * - ``PACKED``
+     - 20
+     - percent of integer picks that are ``IDP4`` and of FP picks that are packed FP16 or ``FDOT2``
    * - ``DIVERGE``
      - 0
      - depth of if/else nests (``SSY``, guarded ``BRA``, ``SYNC``) split by lane number
@@ -155,13 +160,23 @@ Tests
      - What it does
    * - ``test-fp-model``
      - \-
-     - the model's FP32 package against Berkeley SoftFloat (``softfloatpy``): 328,000 vectors from
-       ``dv/model/gen_fp_vectors.py``, 8,000 for each of ``FADD``, ``FMUL``, ``FFMA``, ``F2I``, ``F2IU``,
-       ``I2F`` and ``I2FU`` in each of the five rounding modes (every negation pair of ``FADD`` and
-       ``FFMA``), 8,000 for each of ``FMIN`` and ``FMAX`` and 4,000 for each ``FSETP`` condition, weighted
-       to ties, overflow, subnormal results, cancellation and NaNs. Where the Instruction set departs from
-       SoftFloat's defaults (canonical NaN, ``FMIN`` and ``FMAX``, ``F2I`` saturation), the generator
-       applies the Instruction set's rule
+     - the model's arithmetic against Berkeley SoftFloat (``softfloatpy``) and against the FMA
+       testbench's packed FP16 reference and operands (``dv/fma/fp16_ref.py``,
+       ``dv/fma/fp16_vectors.py``): 461,064 vectors from ``dv/model/gen_fp_vectors.py`` in the last run
+       of ``make test-fp-model``. The FP32 part has 328,000, 8,000 for each of ``FADD``, ``FMUL``,
+       ``FFMA``, ``F2I``, ``F2IU``, ``I2F`` and ``I2FU`` in each of the five rounding modes (every
+       negation pair of ``FADD`` and ``FFMA``), 8,000 for each of ``FMIN`` and ``FMAX`` and 4,000 for each
+       ``FSETP`` condition, weighted to ties, overflow, subnormal results, cancellation and NaNs. Where
+       the Instruction set departs from SoftFloat's defaults (canonical NaN, ``FMIN`` and ``FMAX``, ``F2I``
+       saturation), the generator applies the Instruction set's rule. For each of ``HADD2``, ``HMUL2``,
+       ``HFMA2``, ``HMIN2``, ``HMAX2``, ``F2H2``, ``H2F`` and ``FDOT2`` there are 2,000 random vectors
+       in each of the five rounding-mode values, the FMA testbench's directed cases (the ``FDOT2`` worked
+       results and special rows in every mode and negation pair, binary16 specials, conversion edges), and 100
+       vectors per mode each of exact ``HFMA2`` cancellation, ``FDOT2`` products cancelling against a
+       subnormal ``c`` and ``FDOT2`` at the binary32 overflow edge. 2,000 ``IDP4`` vectors for each
+       ``func`` value, and 1,000 single-instruction interpreter runs of each of the nine packed FP16,
+       dot-product and ``IDP4`` opcodes check illegal encodings, register-range traps, the registers read,
+       the guard and the written register
    * - ``test-model``
      - 1
      - model self-test: directed kernels with expected results written from the instruction set
@@ -187,9 +202,10 @@ Tests
    * - ``traps``
      - 7
      - one trap of each kind in random kernels (misaligned load and store, memory error on a global load,
-       store and shared load, fetch error, illegal opcode, rounding mode and function, ``IMAD`` with an
-       immediate, register range on a read and a write, stack overflow and underflow, and a store to an
-       error line followed at once by an illegal instruction) beside clean warps
+       store and shared load, fetch error, illegal opcode, rounding mode (on ``FFMA``, ``HADD2``,
+       ``HFMA2``, ``F2H2`` or ``FDOT2``) and function (on ``LOP``, ``H2F`` or ``IDP4``), ``IMAD`` or
+       ``IDP4`` with an immediate, register range on a read and a write, stack overflow and underflow,
+       and a store to an error line followed at once by an illegal instruction) beside clean warps
    * - ``barrier``
      - 10
      - CTAs of four warps that store, wait at ``BAR`` and read a neighbour's store, in global and shared
@@ -561,6 +577,23 @@ The coverage run must show each of these reached in the top-level tests:
   mode of the opcodes that take one;
 * FP32 results that are NaN, infinite, subnormal, zero of each sign, and rounded on an exact tie;
 * ``F2I`` saturation in both directions, signed and unsigned;
+* every packed FP16 and dot-product opcode with its execution mask full, partial and empty, ``HADD2``,
+  ``HMUL2``, ``HFMA2``, ``F2H2`` and ``FDOT2`` in each rounding mode, ``H2F`` with each element and
+  ``IDP4`` with each signedness pair (``core.<OP>_*``);
+* at the FMA pipe's input (``dv/coverage/ksc_cover_packed.sv``): a subnormal binary16 operand on each
+  binary16 opcode, an ``F2H2`` operand below the binary16 normal range and one above its largest finite
+  value, a subnormal ``c`` of ``FDOT2``, ``FDOT2`` products that cancel exactly, and the zero product sum
+  that passes ``c`` through, also with a subnormal ``c``;
+* at the FMA pipe's output, matched to the input by slot, sequence number and half: subnormal result
+  elements of ``HADD2``, ``HMUL2``, ``HFMA2`` and ``F2H2``, an infinite element from finite operands
+  (overflow) on each of them, the largest finite element from an exact value of 2\ :sup:`16` or more in
+  RTZ, RDN or RUP on ``HMUL2`` and ``F2H2``, a zero element from nonzero operands on ``HADD2`` and
+  ``HFMA2``, and a subnormal and an overflowed ``FDOT2`` result;
+* at the INT pipe's input (``dv/coverage/ksc_cover_idp4.sv``): ``IDP4`` with bytes of both operands that
+  have their top bit set, under each signedness pair, and an ``IDP4`` sum outside the signed 32-bit range
+  (these 90 points of the packed FP16 and dot-product opcodes were each hit by the coverage runs of
+  ``isa_edges``, ``throughput_packed``, ``traps``, ``random_1`` and ``isa_rm_unused`` alone, made with
+  ``make coverage-run-<test>`` and ``dv/coverage/report.py`` on those five runs);
 * every trap cause from 1 to 7 on the lane the interface names, and at least one younger instruction
   retired after a memory trap;
 * a divergent ``BRA``, a uniform taken and a uniform not-taken ``BRA``, and a ``SYNC`` that pops a
@@ -634,7 +667,8 @@ model as usual. All of them run from seed 21 and are part of ``make test-top``.
        in every window and held to the checker's count
    * - ``isolation_equal``, ``_fma``, ``_samebank``
      - all levels 0 (figure reported, not checked), an FMA-only partition 0 against FMA-heavy
-       interference, and a partition 0 whose FFMA and IMAD read three registers of one bank
+       interference, and a partition 0 whose three-operand instructions (``FFMA``, ``IMAD``, ``IDP4``,
+       ``HFMA2`` and ``FDOT2``) read three registers of one bank
    * - ``isolation_onebank``
      - partition p owns the slots with slot mod 4 equal to p - 1 (partition 0 the rest), so partitions
        1 to 3 aim every result and load at bank 0
@@ -742,7 +776,8 @@ blocked for one cycle alone) and the last write of every lane to each row.
    * - ``inject_load``
      - partition p owns the slots with slot mod 4 equal to p, so a register of a warp names the same bank
        in every slot of its partition. Partitions 0 to 2 (budget 320, slack reclaim on) each keep eight
-       warps of IMAD and FFMA instructions that read three registers of one bank, with an ``SSY`` and
+       warps of ``IMAD``, ``FFMA``, ``IDP4``, ``FDOT2`` and ``HFMA2`` instructions that read three
+       registers of one bank, half of them INT-pipe and half FMA-pipe, with an ``SSY`` and
        ``SYNC`` pair after every 12 of them, and all three aim at the bank that the next injections
        target. Partition 3 (budget 64, ``CU_MIN`` 1, ``irq_en``) takes the injections, and each one
        halts it, after which it is cleared, enabled and given a new warp. The test writes 64 verified
@@ -814,8 +849,9 @@ The tests read the specification as follows:
 Target tests
 ------------
 
-These tests in ``dv/tests/ksc_target_tests.svh`` measure the scrubbing target. They are part of
-``make test-top`` and print a ``SCRUB`` line each.
+These tests in ``dv/tests/ksc_target_tests.svh`` measure the scrubbing target and the throughput of the
+packed FP16 and dot-product mix. They are part of ``make test-top``. The scrub tests print a ``SCRUB``
+line each and ``throughput_packed`` prints a ``THROUGHPUT_PACKED`` line.
 
 .. list-table::
    :header-rows: 1
@@ -838,8 +874,14 @@ These tests in ``dv/tests/ksc_target_tests.svh`` measure the scrubbing target. T
        no ``FAULT`` or ``UNOWNED`` flag may be set
    * - ``scrub_visit_spaced``
      - as ``scrub_visit`` with 16 idle cycles after each injection write
+   * - ``throughput_packed``
+     - the ``throughput`` scenario (24 warps of 16 registers in each sub-core, 480 body instructions,
+       non-divergent, equal INT and FP shares, no memory) in which every second FMA-pipe pick is packed
+       FP16 or ``FDOT2`` and every second INT-pipe pick is ``IDP4``. The test counts both pipes' body
+       instructions over all kernels and fails unless each share is between 0.49 and 0.51. Retires are
+       counted as in ``throughput``, and the rate of each sub-core must reach 0.8 per cycle
 
-The tests read the specification as follows:
+The scrub tests read the specification as follows:
 
 * A row belongs to the partition whose region holds its block (row / 2), whatever the partition's state.
   The partitions are enabled only so that their region clears end before the injections.
@@ -866,6 +908,10 @@ differ by 0.2%, which bounds the noise of the figure. With a scrub read every cy
      - all 71 errors found and corrected once within 32,970 cycles, met
    * - ``make test-top-scrub_visit_spaced``
      - every partition's ``ECC_CORRECTED`` equal to the errors in its rows, passed
+   * - ``make test-top-throughput_packed``
+     - 0.859 warp instructions per cycle in the slower sub-core (0.885 and 0.859), met. The bodies held
+       11,580 FMA-pipe instructions of which 5,790 packed and 11,460 INT-pipe instructions of which 5,730
+       ``IDP4`` (0.500 each). Counted with the prologue, ``IDP4`` is 0.480 of the INT-pipe instructions
 
 Corner tests
 ------------
@@ -1529,10 +1575,15 @@ seed 101 and are part of ``make test-top``. The scoreboard still compares every 
 the final memory with the model, so a result that differs from the document is reported against the RTL,
 the model or both, each with its instruction and operands.
 
-The test keeps its own binary32 arithmetic, which rounds exact values of up to 768 bits in each mode and
-applies the rules of the section FP32 arithmetic, and a one-thread interpreter of the encoding and the
-opcode table. Its expected values come from these, from the completion port (for the warp slot) and from
-the launch.
+The test keeps its own binary32 and binary16 arithmetic, which rounds exact values of up to 768 bits in
+each mode and applies the rules of the sections FP32 arithmetic and Packed FP16 and dot products (the
+``FDOT2`` table row by row, then one rounding of the exact sum), and a one-thread interpreter of the
+encoding and both opcode tables. Its expected values come from these, from the completion port (for the
+warp slot) and from the launch. Before it queues any launch, ``isa_edges`` checks that arithmetic against
+92 values worked out by hand from the document: the five ``FDOT2`` vectors of the Dot product section in
+every rounding mode, binary16 ties in each mode, overflow to infinity and to the largest finite value,
+subnormal products, signed zeros, ``HMIN2`` and ``HMAX2`` NaN and zero rules, ``F2H2`` and ``H2F``
+edges, the ``FDOT2`` special rows and ``IDP4`` signedness and wrap. A difference fails the test.
 
 .. list-table::
    :header-rows: 1
@@ -1541,16 +1592,28 @@ the launch.
    * - Test
      - What it checks
    * - ``isa_edges``
-     - an operation kernel of 163 result rows run on nine sets of 32 operand triples (integer edges,
+     - an operation kernel of 256 result rows run on sixteen sets of 32 operand triples (integer edges,
        a set under a partial launch mask, FP32 specials in two pairings, chosen pairs of signed zeros,
        NaN kinds, exact zeros and subnormal ties, rounding ties and overflow, conversion edges, and two
        seeded sets). The rows cover every integer opcode in register and immediate form, shifts of 32 and
        more, every compare condition, ``SEL`` and ``PSETP`` on all functions and inversions, guarded writes
        of registers and predicates, every special register, and ``FADD``, ``FMUL``, ``FFMA``, ``F2I`` and
-       ``I2F`` in all five rounding modes with every negation. Small kernels check the register range on
-       the ``ra``, ``rb``, ``rc`` and ``rd`` fields of most opcodes at counts of 5, 8, 13, 57 and 64, and
-       on fields that the opcode does not read. They also check every undefined opcode, every ``func``
-       value outside the table, ``b_imm`` on ``IMAD`` and rounding modes 5 to 7 on the rounding opcodes.
+       ``I2F`` in all five rounding modes with every negation. Further rows run ``HADD2``, ``HFMA2`` and
+       ``FDOT2`` in every mode with every negation, ``HMUL2`` in every mode with both negations, ``F2H2``
+       in every mode, ``HMIN2``, ``HMAX2``, ``H2F`` of each element, ``IDP4`` with each signedness pair,
+       the fields that these opcodes ignore (``b_imm``, ``func``, negations, ``rm`` where they do not
+       round) and guarded forms. Seven more operand sets give binary16 specials in every element in two
+       pairings, ties, overflow, subnormal products, exact cancellation, binary32 values next to the
+       binary16 limits and ties, the worked ``FDOT2`` vectors and its special rows, the largest products
+       of both signs, exactly and nearly cancelling products beside small and subnormal ``c``, and
+       ``IDP4`` bytes of -128, -1, 127 and 255 with sums that wrap. Small kernels check the register range
+       on the ``ra``, ``rb``, ``rc`` and ``rd`` fields of most opcodes at counts of 5, 8, 13, 57 and 64,
+       and on fields that the opcode does not read (``rc`` of ``HADD2``, ``HMIN2`` and ``F2H2``, ``rb``
+       and ``rc`` of ``H2F``, ``rb`` under ``b_imm`` of ``HMUL2``). They also check every undefined opcode,
+       every ``func`` value outside the table (``H2F`` 2 to 7, ``IDP4`` 4 to 7), ``b_imm`` on ``IMAD`` and
+       ``IDP4``, rounding modes 5 to 7 on the rounding opcodes and their acceptance on ``HMIN2``,
+       ``HMAX2``, ``H2F`` and ``IDP4``, and each packed FP16, dot-product and ``IDP4`` opcode guarded off
+       on every thread.
        Memory kernels check address wrap, misaligned threads (also guarded
        off), store collisions, a guarded load, load and store order, the oldest of two traps and the
        shared space of two partitions. Divergence kernels check the guard of ``SSY``, ``SYNC`` and ``BAR``,
@@ -1569,8 +1632,12 @@ the launch.
        must have the low bits clear
 
 Each test prints an ``ISA_EDGES`` line with the words and completions checked and the results that
-differ, and one line per group of differing results. ``make test-top-isa_edges`` checked 78,274 words and
-187 completions, and neither the RTL nor the model differed from the document in any.
+differ, and one line per group of differing results. ``make test-top-isa_edges`` checked 167,394 words
+and 272 completions, and neither the RTL nor the model differed from the document in any. On the RTL
+before the packed FP16 and dot-product opcodes were implemented, where they still decoded as illegal, the
+same test (without the ``fdot2_cancel`` set and the guarded-off cases, which came later) reported 43,823
+differences for the RTL and as many for the model, on every new row and on every new decode case that
+expects no trap or a register-range trap.
 ``make test-top-isa_mem_error_split`` (16 words, 1 completion) and ``make test-top-isa_open_branch``
 (2,688 words, 78 completions) found no difference either. ``make test-top-isa_rm_unused`` gave all 960
 results as the document does. On earlier RTL the FMA pipe's assertion ``RmLegal_A`` checked the rounding

@@ -51,6 +51,19 @@ bind ksc_fma_lane ksc_cover_fma #(
                          stage3_q.sign && stage3_q.int_mag != '0))
 );
 
+bind ksc_fma_pipe ksc_cover_packed u_cover (
+  .clk_i  (clk_i),
+  .rst_ni (rst_ni),
+  .req_i  (req_i),
+  .rsp_i  (rsp_o)
+);
+
+bind ksc_int_pipe ksc_cover_idp4 u_cover (
+  .clk_i  (clk_i),
+  .rst_ni (rst_ni),
+  .req_i  (req_i)
+);
+
 bind ksc_divergence ksc_cover_divergence u_cover (
   .clk_i            (clk_i),
   .rst_ni           (rst_ni),

@@ -2,6 +2,15 @@
 
 class ksc_asm;
 
+  // Opcodes that neither opcode table lists
+  localparam int FreeOpcodes = 21;
+
+  static function opcode_e free_opcode(int unsigned index);
+    if (index < 14) return opcode_e'(6'h12 + index);
+    if (index < 17) return opcode_e'(6'h35 + index - 14);
+    return opcode_e'(6'h3C + index - 17);
+  endfunction
+
   static function inst_word_t encode(opcode_e op, int rd = 0, int ra = 0, int rb = 0,
                                      bit b_imm = 0, int func = 0, word_t imm = 0);
     inst_word_t word = '0;
@@ -116,6 +125,43 @@ class ksc_asm;
 
   static function inst_word_t i2f(int rd, int ra, bit is_unsigned, rm_e rm = RM_RNE);
     return encode(OP_I2F, rd, ra, 0, 0, is_unsigned, rform(0, rm));
+  endfunction
+
+  // Packed binary16 and dot products
+  static function inst_word_t idp4(int rd, int ra, int rb, int rc, bit a_unsigned = 0,
+                                   bit b_unsigned = 0);
+    return encode(OP_IDP4, rd, ra, rb, 0, {b_unsigned, a_unsigned}, rform(rc));
+  endfunction
+
+  static function inst_word_t hadd2(int rd, int ra, int rb, rm_e rm = RM_RNE, bit neg_a = 0,
+                                    bit neg_b = 0);
+    return encode(OP_HADD2, rd, ra, rb, 0, 0, rform(0, rm, neg_a, neg_b));
+  endfunction
+
+  static function inst_word_t hmul2(int rd, int ra, int rb, rm_e rm = RM_RNE, bit neg = 0);
+    return encode(OP_HMUL2, rd, ra, rb, 0, 0, rform(0, rm, neg));
+  endfunction
+
+  static function inst_word_t hfma2(int rd, int ra, int rb, int rc, rm_e rm = RM_RNE,
+                                    bit neg_p = 0, bit neg_c = 0);
+    return encode(OP_HFMA2, rd, ra, rb, 0, 0, rform(rc, rm, neg_p, neg_c));
+  endfunction
+
+  static function inst_word_t hminmax2(bit is_max, int rd, int ra, int rb);
+    return encode(is_max ? OP_HMAX2 : OP_HMIN2, rd, ra, rb);
+  endfunction
+
+  static function inst_word_t f2h2(int rd, int ra, int rb, rm_e rm = RM_RNE);
+    return encode(OP_F2H2, rd, ra, rb, 0, 0, rform(0, rm));
+  endfunction
+
+  static function inst_word_t h2f(int rd, int ra, bit element);
+    return encode(OP_H2F, rd, ra, 0, 0, element);
+  endfunction
+
+  static function inst_word_t fdot2(int rd, int ra, int rb, int rc, rm_e rm = RM_RNE,
+                                    bit neg_p = 0, bit neg_c = 0);
+    return encode(OP_FDOT2, rd, ra, rb, 0, 0, rform(rc, rm, neg_p, neg_c));
   endfunction
 
   static function inst_word_t bra(word_t target);

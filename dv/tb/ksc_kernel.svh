@@ -79,6 +79,13 @@ class ksc_kernel_gen;
   bit          use_shared = 1;
   bit          dump_registers = 1;
 
+  // Share of INT-pipe picks that are IDP4 and of FMA-pipe picks that are packed FP16 or FDOT2, in
+  // percent, or exactly every second pick of each when packed_alternate is set
+  int unsigned packed_percent = 20;
+  bit          packed_alternate;
+  bit          int_turn;
+  bit          fp_turn;
+
   // Registers the prologue sets up and the body never overwrites
   localparam int RegLaunch = 1;
   localparam int RegLane = 2;
@@ -107,9 +114,10 @@ class ksc_kernel_gen;
                            32'h3F80_0000, 32'hBF80_0000, 32'h3F00_0000, 32'h4F00_0000,
                            32'hCF00_0000, 32'h4F80_0000, 32'h3FC0_0000, 32'h4B00_0001,
                            32'h3380_0000, 32'h4B80_0001, 32'h4020_0000, 32'hC060_0000};
-    int pick = $urandom_range(0, 11);
+    int pick = $urandom_range(0, 13);
     word_t value;
     if (pick < 3) return specials[$urandom_range(0, specials.size() - 1)];
+    if (pick >= 12) return half_pair();
 
     // Give halves and short mantissas, which round on exact ties
     if (pick >= 10) begin
@@ -119,6 +127,20 @@ class ksc_kernel_gen;
     value = $urandom();
     if (pick < 6) value[30:23] = 8'd120 + 8'($urandom_range(0, 16));
     else if (pick < 7) value[30:23] = 8'($urandom_range(0, 2));
+    return value;
+  endfunction
+
+  // Give two binary16 elements that reach the corners, or values near one
+  function word_t half_pair();
+    bit [15:0] specials[$] = '{16'h0000, 16'h8000, 16'h7C00, 16'hFC00, 16'h7E00, 16'h7C01,
+                               16'h0001, 16'h83FF, 16'h0400, 16'h7BFF, 16'hFBFF, 16'h3C00,
+                               16'hBC00, 16'h3800, 16'h1000, 16'h3C01};
+    word_t value = $urandom();
+    for (int e = 0; e < 2; e++) begin
+      if ($urandom_range(0, 2) == 0)
+        value[16*e+:16] = specials[$urandom_range(0, specials.size() - 1)];
+      else value[16*e+10+:5] = 5'($urandom_range(10, 20));
+    end
     return value;
   endfunction
 
@@ -146,15 +168,58 @@ class ksc_kernel_gen;
     return rm_e'($urandom_range(0, 4));
   endfunction
 
-  function inst_word_t int_op();
-    int kind = $urandom_range(0, 16);
+  // Decide whether the next pick of a pipe is IDP4, or packed FP16 or FDOT2
+  function bit packed_turn(bit is_fp);
+    if (!packed_alternate) return $urandom_range(0, 99) < packed_percent;
+    if (is_fp) begin
+      fp_turn = !fp_turn;
+      return fp_turn;
+    end
+    int_turn = !int_turn;
+    return int_turn;
+  endfunction
+
+  function inst_word_t idp4_op();
+    int rd = pick_dest();
+    return ksc_asm::idp4(rd, pick_source(), pick_source(), pick_source(), $urandom_range(0, 1),
+                         $urandom_range(0, 1));
+  endfunction
+
+  function inst_word_t packed_op();
+    int kind = $urandom_range(0, 7);
     int rd = pick_dest();
     int ra = pick_source();
     int rb = pick_source();
-    bit use_imm = $urandom_range(0, 2) == 0;
-    word_t imm = $urandom_range(0, 3) == 0 ? $urandom() : $urandom_range(0, 40);
+    case (kind)
+      0: return ksc_asm::hadd2(rd, ra, rb, pick_rm(), $urandom_range(0, 1), $urandom_range(0, 1));
+      1: return ksc_asm::hmul2(rd, ra, rb, pick_rm(), $urandom_range(0, 1));
+      2: return ksc_asm::hfma2(rd, ra, rb, pick_source(), pick_rm(), $urandom_range(0, 1),
+                               $urandom_range(0, 1));
+      3: return ksc_asm::hminmax2($urandom_range(0, 1), rd, ra, rb);
+      4: return ksc_asm::f2h2(rd, ra, rb, pick_rm());
+      5: return ksc_asm::h2f(rd, ra, $urandom_range(0, 1));
+      default:
+        return ksc_asm::fdot2(rd, ra, rb, pick_source(), pick_rm(), $urandom_range(0, 1),
+                              $urandom_range(0, 1));
+    endcase
+  endfunction
+
+  function inst_word_t int_op();
+    int kind;
+    int rd;
+    int ra;
+    int rb;
+    bit use_imm;
+    word_t imm;
     opcode_e op;
     int func = 0;
+    if (packed_turn(0)) return idp4_op();
+    kind = $urandom_range(0, 16);
+    rd = pick_dest();
+    ra = pick_source();
+    rb = pick_source();
+    use_imm = $urandom_range(0, 2) == 0;
+    imm = $urandom_range(0, 3) == 0 ? $urandom() : $urandom_range(0, 40);
     case (kind)
       0: op = OP_IADD;
       1: op = OP_ISUB;
@@ -209,10 +274,15 @@ class ksc_kernel_gen;
   endfunction
 
   function inst_word_t fp_op();
-    int kind = $urandom_range(0, 8);
-    int rd = pick_dest();
-    int ra = pick_source();
-    int rb = pick_source();
+    int kind;
+    int rd;
+    int ra;
+    int rb;
+    if (packed_turn(1)) return packed_op();
+    kind = $urandom_range(0, 8);
+    rd = pick_dest();
+    ra = pick_source();
+    rb = pick_source();
     case (kind)
       0, 1: return ksc_asm::fadd(rd, ra, rb, pick_rm(), $urandom_range(0, 1), $urandom_range(0, 1));
       2: return ksc_asm::fmul(rd, ra, rb, pick_rm(), $urandom_range(0, 1));

@@ -253,6 +253,255 @@ class ksc_isa_fp;
   endfunction
 endclass
 
+// Binary16 elements, FDOT2 and IDP4 from the packed FP16 rules of the instruction set
+class ksc_isa_half extends ksc_isa_fp;
+  localparam bit [15:0] QuietNanHalf = 16'h7E00;
+
+  typedef bit [15:0] half_t;
+
+  static function fp_value_t split16(half_t x);
+    fp_value_t v;
+    int biased = int'(x[14:10]);
+    v.sign = x[15];
+    v.mant = '0;
+    v.exp  = 0;
+    if (biased == 31) v.cls = x[9:0] != 0 ? FP_NAN : FP_INF;
+    else if (biased == 0 && x[9:0] == 0) v.cls = FP_ZERO;
+    else begin
+      v.cls  = FP_FINITE;
+      v.mant = biased == 0 ? {14'h0, x[9:0]} : {13'h0, 1'b1, x[9:0]};
+      v.exp  = biased == 0 ? -24 : biased - 25;
+    end
+    return v;
+  endfunction
+
+  static function bit is_nan16(half_t x);
+    return x[14:10] == 5'h1F && x[9:0] != 0;
+  endfunction
+
+  static function half_t overflow16(bit sign, int rm);
+    case (rm)
+      RM_RTZ:  return {sign, 15'h7BFF};
+      RM_RDN:  return sign ? 16'hFC00 : 16'h7BFF;
+      RM_RUP:  return sign ? 16'hFBFF : 16'h7C00;
+      default: return {sign, 15'h7C00};
+    endcase
+  endfunction
+
+  // Round sign * m * 2^WideLsb to binary16
+  static function half_t round16(bit sign, wide_t m, int rm);
+    int    top = -1;
+    int    lsb_exp;
+    int    cut;
+    int    biased;
+    wide_t sig;
+    wide_t rem;
+    wide_t half;
+    for (int i = WideW - 1; i >= 0; i--) begin
+      if (m[i]) begin
+        top = i;
+        break;
+      end
+    end
+    if (top < 0) return {sign, 15'h0};
+    lsb_exp = top + WideLsb;
+    lsb_exp = (lsb_exp < -14 ? -14 : lsb_exp) - 10;
+    cut = lsb_exp - WideLsb;
+    sig = m >> cut;
+    rem = m & ((wide_t'(1) << cut) - 1);
+    half = wide_t'(1) << (cut - 1);
+    if (round_up(rm, sign, sig[0], rem, half)) sig += 1;
+    if (sig[11]) begin
+      sig >>= 1;
+      lsb_exp++;
+    end
+    if (!sig[10]) return {sign, 5'h00, sig[9:0]};
+    biased = lsb_exp + 25;
+    if (biased >= 31) return overflow16(sign, rm);
+    return {sign, biased[4:0], sig[9:0]};
+  endfunction
+
+  // Add two signed terms, each zero, finite or infinite, into binary16
+  static function half_t add16(bit s1, fp_class_e c1, wide_t m1, bit s2, fp_class_e c2, wide_t m2,
+                               int rm);
+    if (c1 == FP_INF && c2 == FP_INF) return s1 == s2 ? {s1, 15'h7C00} : QuietNanHalf;
+    if (c1 == FP_INF) return {s1, 15'h7C00};
+    if (c2 == FP_INF) return {s2, 15'h7C00};
+    if (s1 == s2) begin
+      if (m1 == 0 && m2 == 0) return {s1, 15'h0};
+      return round16(s1, m1 + m2, rm);
+    end
+    if (m1 > m2) return round16(s1, m1 - m2, rm);
+    if (m2 > m1) return round16(s2, m2 - m1, rm);
+    return rm == RM_RDN ? 16'h8000 : 16'h0000;
+  endfunction
+
+  static function half_t hadd(half_t a, half_t b, bit neg_a, bit neg_b, int rm);
+    fp_value_t va = split16(a);
+    fp_value_t vb = split16(b);
+    if (va.cls == FP_NAN || vb.cls == FP_NAN) return QuietNanHalf;
+    return add16(va.sign ^ neg_a, va.cls, scale(va.mant, va.exp), vb.sign ^ neg_b, vb.cls, scale(
+                 vb.mant, vb.exp), rm);
+  endfunction
+
+  static function half_t hmul(half_t a, half_t b, bit neg, int rm);
+    fp_value_t va = split16(a);
+    fp_value_t vb = split16(b);
+    bit        sp = va.sign ^ vb.sign ^ neg;
+    if (va.cls == FP_NAN || vb.cls == FP_NAN) return QuietNanHalf;
+    if ((va.cls == FP_INF && vb.cls == FP_ZERO) || (va.cls == FP_ZERO && vb.cls == FP_INF))
+      return QuietNanHalf;
+    if (va.cls == FP_INF || vb.cls == FP_INF) return {sp, 15'h7C00};
+    if (va.cls == FP_ZERO || vb.cls == FP_ZERO) return {sp, 15'h0};
+    return round16(sp, scale(64'(va.mant) * 64'(vb.mant), va.exp + vb.exp), rm);
+  endfunction
+
+  static function half_t hfma(half_t a, half_t b, half_t c, bit neg_p, bit neg_c, int rm);
+    fp_value_t va = split16(a);
+    fp_value_t vb = split16(b);
+    fp_value_t vc = split16(c);
+    fp_class_e cp;
+    bit        sp = va.sign ^ vb.sign ^ neg_p;
+    if (va.cls == FP_NAN || vb.cls == FP_NAN || vc.cls == FP_NAN) return QuietNanHalf;
+    if ((va.cls == FP_INF && vb.cls == FP_ZERO) || (va.cls == FP_ZERO && vb.cls == FP_INF))
+      return QuietNanHalf;
+    if (va.cls == FP_INF || vb.cls == FP_INF) cp = FP_INF;
+    else if (va.cls == FP_ZERO || vb.cls == FP_ZERO) cp = FP_ZERO;
+    else cp = FP_FINITE;
+    return add16(sp, cp, scale(64'(va.mant) * 64'(vb.mant), va.exp + vb.exp), vc.sign ^ neg_c,
+                 vc.cls, scale(vc.mant, vc.exp), rm);
+  endfunction
+
+  // Give -1, 0 or 1 for two elements that are not NaN, with zeros equal
+  static function int order16(half_t a, half_t b);
+    fp_value_t va = split16(a);
+    fp_value_t vb = split16(b);
+    wide_t     ma = va.cls == FP_INF ? '1 : scale(va.mant, va.exp);
+    wide_t     mb = vb.cls == FP_INF ? '1 : scale(vb.mant, vb.exp);
+    if (va.cls == FP_ZERO && vb.cls == FP_ZERO) return 0;
+    if (va.cls == FP_ZERO) return vb.sign ? 1 : -1;
+    if (vb.cls == FP_ZERO) return va.sign ? -1 : 1;
+    if (va.sign != vb.sign) return va.sign ? -1 : 1;
+    if (ma == mb) return 0;
+    return ((ma < mb) ^ va.sign) ? -1 : 1;
+  endfunction
+
+  static function half_t hminmax(half_t a, half_t b, bit want_max);
+    int rank;
+    if (is_nan16(a) && is_nan16(b)) return QuietNanHalf;
+    if (is_nan16(a)) return b;
+    if (is_nan16(b)) return a;
+    rank = order16(a, b);
+
+    // Place -0 below +0
+    if (rank == 0) rank = a[15] == b[15] ? 0 : (a[15] ? -1 : 1);
+    if (want_max) return rank >= 0 ? a : b;
+    return rank <= 0 ? a : b;
+  endfunction
+
+  static function half_t f2h(word_t a, int rm);
+    fp_value_t v = split(a);
+    if (v.cls == FP_NAN) return QuietNanHalf;
+    if (v.cls == FP_INF) return {v.sign, 15'h7C00};
+    if (v.cls == FP_ZERO) return {v.sign, 15'h0};
+    return round16(v.sign, scale(v.mant, v.exp), rm);
+  endfunction
+
+  static function word_t h2f(half_t a);
+    fp_value_t v = split16(a);
+    if (v.cls == FP_NAN) return QuietNan;
+    if (v.cls == FP_INF) return {v.sign, 31'h7F80_0000};
+    if (v.cls == FP_ZERO) return {v.sign, 31'h0};
+    return round(v.sign, scale(v.mant, v.exp), RM_RNE);
+  endfunction
+
+  // Add a signed magnitude into a running signed sum
+  static function void accumulate(inout bit sign, inout wide_t mag, input bit term_sign,
+                                  input wide_t term);
+    if (sign == term_sign) mag += term;
+    else if (term > mag) begin
+      sign = term_sign;
+      mag  = term - mag;
+    end else mag -= term;
+  endfunction
+
+  // The first matching row of the dot-product table, then the exact sum rounded once
+  static function word_t fdot2(word_t a, word_t b, word_t c, bit neg_p, bit neg_c, int rm);
+    fp_value_t va[2];
+    fp_value_t vb[2];
+    fp_value_t vc = split(c);
+    bit        term_sign[3];
+    fp_class_e term_cls[3];
+    wide_t     term[3];
+    bit        any_pos_inf = 0;
+    bit        any_neg_inf = 0;
+    bit        sum_sign;
+    wide_t     sum;
+    for (int e = 0; e < 2; e++) begin
+      va[e] = split16(a[16*e+:16]);
+      vb[e] = split16(b[16*e+:16]);
+    end
+
+    // NaN operands and infinity times zero
+    if (va[0].cls == FP_NAN || va[1].cls == FP_NAN || vb[0].cls == FP_NAN ||
+        vb[1].cls == FP_NAN || vc.cls == FP_NAN)
+      return QuietNan;
+    for (int e = 0; e < 2; e++) begin
+      if ((va[e].cls == FP_INF && vb[e].cls == FP_ZERO) ||
+          (va[e].cls == FP_ZERO && vb[e].cls == FP_INF))
+        return QuietNan;
+    end
+
+    // Signed terms p0, p1 and c'
+    for (int e = 0; e < 2; e++) begin
+      term_sign[e] = va[e].sign ^ vb[e].sign ^ neg_p;
+      if (va[e].cls == FP_INF || vb[e].cls == FP_INF) term_cls[e] = FP_INF;
+      else if (va[e].cls == FP_ZERO || vb[e].cls == FP_ZERO) term_cls[e] = FP_ZERO;
+      else term_cls[e] = FP_FINITE;
+      term[e] = term_cls[e] == FP_FINITE ?
+          scale(64'(va[e].mant) * 64'(vb[e].mant), va[e].exp + vb[e].exp) : '0;
+    end
+    term_sign[2] = vc.sign ^ neg_c;
+    term_cls[2]  = vc.cls;
+    term[2]      = vc.cls == FP_FINITE ? scale(vc.mant, vc.exp) : '0;
+
+    // Infinities
+    for (int t = 0; t < 3; t++) begin
+      if (term_cls[t] == FP_INF) begin
+        if (term_sign[t]) any_neg_inf = 1;
+        else any_pos_inf = 1;
+      end
+    end
+    if (any_pos_inf && any_neg_inf) return QuietNan;
+    if (any_pos_inf) return 32'h7F80_0000;
+    if (any_neg_inf) return 32'hFF80_0000;
+
+    // Products that cancel pass c' through
+    sum_sign = term_sign[0];
+    sum = term[0];
+    accumulate(sum_sign, sum, term_sign[1], term[1]);
+    if (sum == 0 && term_cls[2] != FP_ZERO) return {term_sign[2], c[30:0]};
+
+    // Zero sums
+    if (term_cls[0] == FP_ZERO && term_cls[1] == FP_ZERO && term_cls[2] == FP_ZERO &&
+        term_sign[0] == term_sign[1] && term_sign[1] == term_sign[2])
+      return {term_sign[0], 31'h0};
+    accumulate(sum_sign, sum, term_sign[2], term[2]);
+    if (sum == 0) return rm == RM_RDN ? 32'h8000_0000 : 32'h0000_0000;
+    return round(sum_sign, sum, rm);
+  endfunction
+
+  static function word_t idp4(word_t a, word_t b, word_t c, bit a_unsigned, bit b_unsigned);
+    word_t sum = c;
+    for (int i = 0; i < 4; i++) begin
+      int x = a_unsigned ? int'(a[8*i+:8]) : int'($signed(a[8*i+:8]));
+      int y = b_unsigned ? int'(b[8*i+:8]) : int'($signed(b[8*i+:8]));
+      sum += word_t'(x * y);
+    end
+    return sum;
+  endfunction
+endclass
+
 // One thread's state, and the effect of one instruction on it as the instruction set gives it
 class ksc_isa_spec;
   word_t regs[64];
@@ -353,6 +602,26 @@ class ksc_isa_spec;
       6'h25: preds[rd[1:0]] = ksc_isa_fp::compare(a, b, func);
       6'h26: regs[rd] = ksc_isa_fp::f2i(a, func[0], rm);
       6'h27: regs[rd] = ksc_isa_fp::i2f(a, func[0], rm);
+      6'h11: regs[rd] = ksc_isa_half::idp4(a, b, c, func[0], func[1]);
+      6'h28: begin
+        regs[rd][15:0]  = ksc_isa_half::hadd(a[15:0], b[15:0], neg_a, neg_c, rm);
+        regs[rd][31:16] = ksc_isa_half::hadd(a[31:16], b[31:16], neg_a, neg_c, rm);
+      end
+      6'h29: begin
+        regs[rd][15:0]  = ksc_isa_half::hmul(a[15:0], b[15:0], neg_a, rm);
+        regs[rd][31:16] = ksc_isa_half::hmul(a[31:16], b[31:16], neg_a, rm);
+      end
+      6'h2A: begin
+        regs[rd][15:0]  = ksc_isa_half::hfma(a[15:0], b[15:0], c[15:0], neg_a, neg_c, rm);
+        regs[rd][31:16] = ksc_isa_half::hfma(a[31:16], b[31:16], c[31:16], neg_a, neg_c, rm);
+      end
+      6'h2B, 6'h2C: begin
+        regs[rd][15:0]  = ksc_isa_half::hminmax(a[15:0], b[15:0], op == 6'h2C);
+        regs[rd][31:16] = ksc_isa_half::hminmax(a[31:16], b[31:16], op == 6'h2C);
+      end
+      6'h2D: regs[rd] = {ksc_isa_half::f2h(b, rm), ksc_isa_half::f2h(a, rm)};
+      6'h2E: regs[rd] = ksc_isa_half::h2f(func[0] ? a[31:16] : a[15:0]);
+      6'h2F: regs[rd] = ksc_isa_half::fdot2(a, b, c, neg_a, neg_c, rm);
       default: ;
     endcase
   endfunction
@@ -636,6 +905,54 @@ class ksc_isa_edges_test extends ksc_corner_test;
             OP_FMAX, Result, OperandA, OperandB, 1, 7, ksc_asm::rform(3, 2, 1, 1)));
     add_row("fadd b_imm ignored", ksc_asm::encode(
             OP_FADD, Result, OperandA, OperandB, 1, 0, ksc_asm::rform(0, RM_RNE)));
+
+    // Packed binary16 and dot products in every rounding mode
+    for (int rm = 0; rm < 5; rm++) begin
+      for (int n = 0; n < 4; n++) begin
+        add_row($sformatf("hadd2.%s neg %0d%0d", rm_names[rm], n[1], n[0]), ksc_asm::hadd2(
+                Result, OperandA, OperandB, rm_e'(rm), n[1], n[0]));
+        add_row($sformatf("hfma2.%s neg %0d%0d", rm_names[rm], n[1], n[0]), ksc_asm::hfma2(
+                Result, OperandA, OperandB, OperandC, rm_e'(rm), n[1], n[0]));
+        add_row($sformatf("fdot2.%s neg %0d%0d", rm_names[rm], n[1], n[0]), ksc_asm::fdot2(
+                Result, OperandA, OperandB, OperandC, rm_e'(rm), n[1], n[0]));
+      end
+      for (int n = 0; n < 2; n++) begin
+        add_row($sformatf("hmul2.%s neg %0d", rm_names[rm], n), ksc_asm::hmul2(
+                Result, OperandA, OperandB, rm_e'(rm), n));
+      end
+      add_row($sformatf("f2h2.%s", rm_names[rm]), ksc_asm::f2h2(
+              Result, OperandA, OperandB, rm_e'(rm)));
+    end
+    add_row("hmin2", ksc_asm::hminmax2(0, Result, OperandA, OperandB));
+    add_row("hmax2", ksc_asm::hminmax2(1, Result, OperandA, OperandB));
+    add_row("h2f.0", ksc_asm::h2f(Result, OperandA, 0));
+    add_row("h2f.1", ksc_asm::h2f(Result, OperandA, 1));
+    for (int f = 0; f < 4; f++) begin
+      add_row($sformatf("idp4.%0d", f), ksc_asm::idp4(
+              Result, OperandA, OperandB, OperandC, f[0], f[1]));
+    end
+
+    // Fields that the packed opcodes ignore, and guards over a preset result
+    add_row("hmin2 unused fields", ksc_asm::encode(
+            OP_HMIN2, Result, OperandA, OperandB, 1, 7, ksc_asm::rform(3, 7, 1, 1)));
+    add_row("hmax2 unused fields", ksc_asm::encode(
+            OP_HMAX2, Result, OperandA, OperandB, 1, 6, ksc_asm::rform(3, 5, 1, 1)));
+    add_row("h2f.1 unused fields", ksc_asm::encode(
+            OP_H2F, Result, OperandA, OperandB, 1, 1, ksc_asm::rform(3, 6, 1, 1)));
+    add_row("idp4.2 unused fields", ksc_asm::encode(
+            OP_IDP4, Result, OperandA, OperandB, 0, 2, ksc_asm::rform(OperandC, 7, 1, 1)));
+    add_row("hadd2 b_imm ignored", ksc_asm::encode(
+            OP_HADD2, Result, OperandA, OperandB, 1, 7, ksc_asm::rform(0, RM_RUP)));
+    add_row("f2h2 b_imm ignored", ksc_asm::encode(
+            OP_F2H2, Result, OperandA, OperandB, 1, 3, ksc_asm::rform(0, RM_RMM, 1, 1)));
+    add_row("fdot2 b_imm ignored", ksc_asm::encode(
+            OP_FDOT2, Result, OperandA, OperandB, 1, 5, ksc_asm::rform(OperandC, RM_RDN)));
+    add_row("@p1 hfma2", ksc_asm::guard(ksc_asm::hfma2(Result, OperandA, OperandB, OperandC), 1), 1,
+            0, 1);
+    add_row("@!p2 idp4.1", ksc_asm::guard(ksc_asm::idp4(
+            Result, OperandA, OperandB, OperandC, 1, 0), 2, 1), 1, 0, 1);
+    add_row("@p3 fdot2", ksc_asm::guard(ksc_asm::fdot2(Result, OperandA, OperandB, OperandC), 3), 1,
+            0, 1);
   endfunction
 
   // Set P0 to P3 from bit 0 of a, b, c and the lane
@@ -1049,6 +1366,495 @@ class ksc_isa_edges_test extends ksc_corner_test;
       c[l][30:23] = l % 2 ? 8'($urandom_range(0, 2)) : 8'($urandom_range(252, 254));
     end
     operation_set("fp_seeded_edges", a, b, c);
+    half_sets();
+  endfunction
+
+  // A random binary16 element with its biased exponent in a range
+  function bit [15:0] random_half(int exp_low, int exp_high);
+    bit [15:0] h = 16'($urandom());
+    h[14:10] = 5'($urandom_range(exp_low, exp_high));
+    return h;
+  endfunction
+
+  // Operand sets of the packed binary16, FDOT2 and IDP4 rows
+  function void half_sets();
+    bit [15:0] halves[$] = '{
+        16'h0000,
+        16'h8000,
+        16'h7C00,
+        16'hFC00,
+        16'h7E00,
+        16'h7C01,
+        16'hFE55,
+        16'h0001,
+        16'h8001,
+        16'h03FF,
+        16'h83FF,
+        16'h0400,
+        16'h7BFF,
+        16'hFBFF,
+        16'h3C00,
+        16'hBC00,
+        16'h3800,
+        16'h3E00,
+        16'h3C01,
+        16'h0200,
+        16'h4000,
+        16'hC000,
+        16'h7800,
+        16'h1000,
+        16'h5BFF,
+        16'h0003,
+        16'h8400,
+        16'h3BFF
+    };
+    word_t convert[$] = '{
+        32'h3F80_0000,
+        32'h477F_E000,
+        32'h477F_F000,
+        32'h477F_EFFF,
+        32'hC77F_F000,
+        32'h3300_0000,
+        32'hB300_0000,
+        32'h3300_0001,
+        32'h3380_0000,
+        32'h387F_C000,
+        32'h3880_0000,
+        32'h387F_E000,
+        32'h3F80_1000,
+        32'h3F80_3000,
+        32'h3F80_1001,
+        32'hBF80_1000,
+        32'h7F80_0000,
+        32'hFF80_0000,
+        32'h7FC0_0000,
+        32'hFF80_0001,
+        32'h0000_0001,
+        32'h8000_0001,
+        32'h7F7F_FFFF,
+        32'h0000_0000,
+        32'h8000_0000,
+        32'h4B00_0000,
+        32'h3EAA_AAAB,
+        32'h3DCC_CCCD,
+        32'hC2F6_E979,
+        32'h3280_0000,
+        32'h387F_E001,
+        32'hB87F_E000
+    };
+    word_t dots[$] = '{
+        32'h3C00_3C00, 32'hBC00_3C00, 32'h0000_0001,
+        32'h0000_0001, 32'h0000_0001, 32'h2180_0000,
+        32'h3C00_3C01, 32'hBC02_3C01, 32'h2B80_0000,
+        32'h7BFF_7BFF, 32'h7BFF_7BFF, 32'h0000_0000,
+        32'h8000_8000, 32'h3C00_3C00, 32'h8000_0000,
+        32'h3C00_7E00, 32'h3C00_3C00, 32'h3F80_0000,
+        32'h3C00_3C00, 32'h3C00_7C01, 32'h0000_0000,
+        32'h3C00_3C00, 32'h3C00_3C00, 32'h7F80_0001,
+        32'h3C00_7C00, 32'h3C00_0000, 32'h0000_0000,
+        32'h7C00_7C00, 32'h3C00_BC00, 32'h0000_0000,
+        32'h0000_7C00, 32'h0000_3C00, 32'hFF80_0000,
+        32'h7C00_7C00, 32'h3C00_3C00, 32'h7F80_0000,
+        32'h0000_FC00, 32'h0000_3C00, 32'h3F80_0000,
+        32'h3C00_3C00, 32'h3C00_3C00, 32'hFF80_0000,
+        32'h3C00_3C00, 32'hBC00_3C00, 32'h8000_0003,
+        32'h4000_3C00, 32'hBC00_4000, 32'h0080_0000,
+        32'h0000_0000, 32'h0000_0000, 32'h0000_0000,
+        32'h8000_0000, 32'h3C00_3C00, 32'h0000_0000,
+        32'h0000_0000, 32'h3C00_3C00, 32'h8000_0000,
+        32'h3C00_3C00, 32'hBC00_3C00, 32'h0000_0000,
+        32'h7BFF_7BFF, 32'h7BFF_7BFF, 32'h7F7F_FFFF,
+        32'hFBFF_FBFF, 32'h7BFF_7BFF, 32'hFF7F_FFFF,
+        32'h0000_3C00, 32'h0000_3C00, 32'h4B80_0000,
+        32'h0001_3C00, 32'h3C00_3C00, 32'h4B80_0000,
+        32'h0000_6C00, 32'h0000_EC00, 32'h4B80_0000,
+        32'h3C01_6C00, 32'h0001_6C00, 32'hCB80_0000,
+        32'h0000_0001, 32'h0000_0001, 32'h8000_0001,
+        32'h0001_0001, 32'h8001_0001, 32'h0000_0000,
+        32'h83FF_03FF, 32'h3C00_3C00, 32'h0000_0000,
+        32'h3555_3555, 32'h3555_3555, 32'hBF00_0000,
+        32'hFBFF_FBFF, 32'h7BFF_7BFF, 32'h0000_0000,
+        32'hFBFF_7BFF, 32'h7BFF_7BFF, 32'h3F80_0000
+    };
+    word_t idp4[$] = '{
+        32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0000_0000,
+        32'h8080_8080, 32'h8080_8080, 32'h0000_0000,
+        32'h8080_8080, 32'h7F7F_7F7F, 32'h0000_0000,
+        32'h7F7F_7F7F, 32'h7F7F_7F7F, 32'h7FFF_FFFF,
+        32'hFFFF_FFFF, 32'h8080_8080, 32'h8000_0000,
+        32'h01FF_807F, 32'h7F80_FF01, 32'h1234_5678,
+        32'h0000_0000, 32'hFFFF_FFFF, 32'hDEAD_BEEF,
+        32'hFF00_FF00, 32'h00FF_00FF, 32'h0000_0001,
+        32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
+        32'h8181_8181, 32'hFEFE_FEFE, 32'h0000_0000,
+        32'h80FF_7F01, 32'h80FF_7F01, 32'hFFFF_FFFF
+    };
+    word_t a[WarpSize];
+    word_t b[WarpSize];
+    word_t c[WarpSize];
+    int count = halves.size();
+    int dot_rows = dots.size() / 3;
+    int idp4_rows = idp4.size() / 3;
+
+    // Binary16 specials in every element, in two pairings
+    for (int l = 0; l < WarpSize; l++) begin
+      a[l] = {halves[(l*5+3)%count], halves[l%count]};
+      b[l] = {halves[(l*11+7)%count], halves[(l*7+3)%count]};
+      c[l] = {halves[(l*13+1)%count], halves[(l*3+5)%count]};
+    end
+    operation_set("half_specials_a", a, b, c);
+    for (int l = 0; l < WarpSize; l++) begin
+      a[l] = {halves[(l*9+2)%count], halves[(l*3+1)%count]};
+      b[l] = {halves[(l*5+11)%count], halves[(l*13+6)%count]};
+      c[l] = {halves[(l*17+4)%count], halves[(l*19+9)%count]};
+    end
+    operation_set("half_specials_b", a, b, c);
+
+    // Ties per rounding mode, overflow, subnormal products and exact cancellation
+    for (int l = 0; l < WarpSize; l++) begin
+      case (l % 8)
+        0: begin
+          a[l] = {16'h3C01, 16'h3C00};
+          b[l] = {16'h1000, 16'h1000};
+          c[l] = {16'h9000, 16'h1000};
+        end
+        1: begin
+          a[l] = {16'hFBFF, 16'h7BFF};
+          b[l] = {16'hCC00, 16'h4C00};
+          c[l] = {16'h4A00, 16'h7BFF};
+        end
+        2: begin
+          a[l] = {16'h0001, 16'h0003};
+          b[l] = {16'h3800, 16'h3800};
+          c[l] = {16'h0001, 16'h8001};
+        end
+        3: begin
+          a[l] = {16'hBC00, 16'h3C00};
+          b[l] = {16'h3C00, 16'hBC00};
+          c[l] = l % 16 < 8 ? {16'h8000, 16'h0000} : {16'h3C00, 16'h3C00};
+        end
+        4: begin
+          a[l] = {16'h8400, 16'h0400};
+          b[l] = l % 16 < 8 ? {16'h3800, 16'h3BFF} : {16'h0401, 16'h83FF};
+          c[l] = l % 16 < 8 ? {16'h0000, 16'h8000} : {16'h8001, 16'h0001};
+        end
+        5: begin
+          a[l] = {random_half(13, 17), random_half(13, 17)};
+          b[l] = {random_half(13, 17), random_half(13, 17)};
+          c[l] = {random_half(8, 18), random_half(8, 18)};
+        end
+        6: begin
+          a[l] = {random_half(0, 30), random_half(0, 30)};
+          b[l] = {random_half(0, 30), random_half(0, 30)};
+          c[l] = {random_half(0, 30), random_half(0, 30)};
+        end
+        default: begin
+          a[l] = {16'h3C00 + 16'(l), 16'h3555};
+          b[l] = {16'h3C00 + 16'(3 * l), 16'h3555};
+          c[l] = {random_half(0, 6), random_half(27, 30)};
+        end
+      endcase
+    end
+    operation_set("half_rounding", a, b, c);
+
+    // Binary32 values next to the binary16 limits and ties, for F2H2
+    for (int l = 0; l < WarpSize; l++) begin
+      a[l] = convert[l];
+      b[l] = convert[(l*9+4)%WarpSize];
+      c[l] = convert[(l*5+7)%WarpSize];
+    end
+    operation_set("half_convert", a, b, c);
+
+    // The worked FDOT2 vectors, the FDOT2 specials, cancellation and overflow of the sum
+    for (int l = 0; l < WarpSize; l++) begin
+      if (l < dot_rows) begin
+        a[l] = dots[3*l];
+        b[l] = dots[3*l+1];
+        c[l] = dots[3*l+2];
+      end else begin
+        a[l] = {random_half(1, 30), random_half(1, 30)};
+        b[l] = {random_half(1, 30), random_half(1, 30)};
+        c[l] = $urandom();
+        c[l][30:23] = 8'($urandom_range(80, 160));
+      end
+    end
+    operation_set("fdot2_cases", a, b, c);
+
+    // Products that cancel exactly or to a few units, beside a small or subnormal c
+    for (int l = 0; l < WarpSize; l++) begin
+      bit [15:0] x = random_half(1, 29);
+      bit [15:0] y = random_half(1, 29);
+      bit [15:0] y_near = l % 4 == 1 ? y + 16'd1 : l % 4 == 2 ? y - 16'd1 : y;
+      a[l] = l % 8 < 4 ? {x, x} : {y, x};
+      b[l] = l % 8 < 4 ? {y_near ^ 16'h8000, y} : {x ^ 16'h8000, y};
+      c[l] = $urandom();
+      c[l][30:23] = l % 3 == 0 ? 8'h00 : 8'($urandom_range(1, 100));
+    end
+    operation_set("fdot2_cancel", a, b, c);
+
+    // IDP4 signedness and wrap, then seeded bytes
+    for (int l = 0; l < WarpSize; l++) begin
+      if (l < idp4_rows) begin
+        a[l] = idp4[3*l];
+        b[l] = idp4[3*l+1];
+        c[l] = idp4[3*l+2];
+      end else begin
+        a[l] = $urandom();
+        b[l] = $urandom();
+        c[l] = $urandom();
+      end
+    end
+    operation_set("idp4_cases", a, b, c);
+  endfunction
+
+  // Check the instruction-set arithmetic of this test on values worked out by hand from the text
+  function void spec_self_check();
+    int checks = 0;
+    int wrong = 0;
+    word_t want[$];
+    word_t seen[$];
+    string what[$];
+
+    // FDOT2 worked vectors in every mode
+    for (int rm = 0; rm < 5; rm++) begin
+      what.push_back("fdot2 vector 1");
+      seen.push_back(ksc_isa_half::fdot2(32'h3C00_3C00, 32'hBC00_3C00, 32'h0000_0001, 0, 0, rm));
+      want.push_back(32'h0000_0001);
+      what.push_back("fdot2 vector 2");
+      seen.push_back(ksc_isa_half::fdot2(32'h0000_0001, 32'h0000_0001, 32'h2180_0000, 0, 0, rm));
+      want.push_back(32'h2780_0800);
+      what.push_back("fdot2 vector 3");
+      seen.push_back(ksc_isa_half::fdot2(32'h3C00_3C01, 32'hBC02_3C01, 32'h2B80_0000, 0, 0, rm));
+      want.push_back(32'h3580_0008);
+      what.push_back("fdot2 vector 4");
+      seen.push_back(ksc_isa_half::fdot2(32'h7BFF_7BFF, 32'h7BFF_7BFF, 32'h0000_0000, 0, 0, rm));
+      want.push_back(32'h4FFF_C004);
+      what.push_back("fdot2 vector 5");
+      seen.push_back(ksc_isa_half::fdot2(32'h8000_8000, 32'h3C00_3C00, 32'h8000_0000, 0, 0, rm));
+      want.push_back(32'h8000_0000);
+    end
+
+    // Binary16 ties, overflow, subnormals and cancellation
+    what.push_back("hadd 1 + 2^-11 rne");
+    seen.push_back(word_t'(ksc_isa_half::hadd(16'h3C00, 16'h1000, 0, 0, RM_RNE)));
+    want.push_back(32'h3C00);
+    what.push_back("hadd 1 + 2^-11 rmm");
+    seen.push_back(word_t'(ksc_isa_half::hadd(16'h3C00, 16'h1000, 0, 0, RM_RMM)));
+    want.push_back(32'h3C01);
+    what.push_back("hadd 1 + 2^-11 rup");
+    seen.push_back(word_t'(ksc_isa_half::hadd(16'h3C00, 16'h1000, 0, 0, RM_RUP)));
+    want.push_back(32'h3C01);
+    what.push_back("hadd 1+2^-10 + 2^-11 rne");
+    seen.push_back(word_t'(ksc_isa_half::hadd(16'h3C01, 16'h1000, 0, 0, RM_RNE)));
+    want.push_back(32'h3C02);
+    what.push_back("hadd -1 - 2^-11 rdn");
+    seen.push_back(word_t'(ksc_isa_half::hadd(16'hBC00, 16'h9000, 0, 0, RM_RDN)));
+    want.push_back(32'hBC01);
+    what.push_back("hadd 65504 + 16 rne");
+    seen.push_back(word_t'(ksc_isa_half::hadd(16'h7BFF, 16'h4C00, 0, 0, RM_RNE)));
+    want.push_back(32'h7C00);
+    what.push_back("hadd 65504 + 16 rtz");
+    seen.push_back(word_t'(ksc_isa_half::hadd(16'h7BFF, 16'h4C00, 0, 0, RM_RTZ)));
+    want.push_back(32'h7BFF);
+    what.push_back("hadd -65504 - 16 rup");
+    seen.push_back(word_t'(ksc_isa_half::hadd(16'hFBFF, 16'hCC00, 0, 0, RM_RUP)));
+    want.push_back(32'hFBFF);
+    what.push_back("hadd 65504 + 12 rne");
+    seen.push_back(word_t'(ksc_isa_half::hadd(16'h7BFF, 16'h4A00, 0, 0, RM_RNE)));
+    want.push_back(32'h7BFF);
+    what.push_back("hadd 1 - 1 rne");
+    seen.push_back(word_t'(ksc_isa_half::hadd(16'h3C00, 16'hBC00, 0, 0, RM_RNE)));
+    want.push_back(32'h0000);
+    what.push_back("hadd 1 - 1 rdn");
+    seen.push_back(word_t'(ksc_isa_half::hadd(16'h3C00, 16'h3C00, 0, 1, RM_RDN)));
+    want.push_back(32'h8000);
+    what.push_back("hadd -0 + -0");
+    seen.push_back(word_t'(ksc_isa_half::hadd(16'h8000, 16'h0000, 0, 1, RM_RNE)));
+    want.push_back(32'h8000);
+    what.push_back("hmul 2^-24 * 0.5 rne");
+    seen.push_back(word_t'(ksc_isa_half::hmul(16'h0001, 16'h3800, 0, RM_RNE)));
+    want.push_back(32'h0000);
+    what.push_back("hmul 2^-24 * 0.5 rmm");
+    seen.push_back(word_t'(ksc_isa_half::hmul(16'h0001, 16'h3800, 0, RM_RMM)));
+    want.push_back(32'h0001);
+    what.push_back("hmul -2^-24 * 0.5 rdn");
+    seen.push_back(word_t'(ksc_isa_half::hmul(16'h0001, 16'h3800, 1, RM_RDN)));
+    want.push_back(32'h8001);
+    what.push_back("hmul 3 * 2^-24 * 0.5 rne");
+    seen.push_back(word_t'(ksc_isa_half::hmul(16'h0003, 16'h3800, 0, RM_RNE)));
+    want.push_back(32'h0002);
+    what.push_back("hmul 3 * 2^-24 * 0.5 rtz");
+    seen.push_back(word_t'(ksc_isa_half::hmul(16'h0003, 16'h3800, 0, RM_RTZ)));
+    want.push_back(32'h0001);
+    what.push_back("hmul inf * 0");
+    seen.push_back(word_t'(ksc_isa_half::hmul(16'h7C00, 16'h8000, 0, RM_RNE)));
+    want.push_back(32'h7E00);
+    what.push_back("hmul 2^-14 * (1 - 2^-11) rne");
+    seen.push_back(word_t'(ksc_isa_half::hmul(16'h0400, 16'h3BFF, 0, RM_RNE)));
+    want.push_back(32'h0400);
+    what.push_back("hmul 2^-14 * (1 - 2^-11) rtz");
+    seen.push_back(word_t'(ksc_isa_half::hmul(16'h0400, 16'h3BFF, 0, RM_RTZ)));
+    want.push_back(32'h03FF);
+    what.push_back("hfma 1 * -1 + 0 rne");
+    seen.push_back(word_t'(ksc_isa_half::hfma(16'h3C00, 16'hBC00, 16'h0000, 0, 0, RM_RNE)));
+    want.push_back(32'hBC00);
+    what.push_back("hfma 2 * 2 - 4 rdn");
+    seen.push_back(word_t'(ksc_isa_half::hfma(16'h4000, 16'h4000, 16'h4400, 0, 1, RM_RDN)));
+    want.push_back(32'h8000);
+    what.push_back("hfma -(1 * 2^-11) + 1 rup");
+    seen.push_back(word_t'(ksc_isa_half::hfma(16'h3C00, 16'h1000, 16'h3C00, 1, 0, RM_RUP)));
+    want.push_back(32'h3BFF);
+    what.push_back("hfma -(1 * 2^-12) + 1 rne");
+    seen.push_back(word_t'(ksc_isa_half::hfma(16'h3C00, 16'h0C00, 16'h3C00, 1, 0, RM_RNE)));
+    want.push_back(32'h3C00);
+    what.push_back("hfma -(1 * 2^-12) + 1 rtz");
+    seen.push_back(word_t'(ksc_isa_half::hfma(16'h3C00, 16'h0C00, 16'h3C00, 1, 0, RM_RTZ)));
+    want.push_back(32'h3BFF);
+    what.push_back("hmin snan, 1");
+    seen.push_back(word_t'(ksc_isa_half::hminmax(16'h7C01, 16'h3C00, 0)));
+    want.push_back(32'h3C00);
+    what.push_back("hmax nan, nan");
+    seen.push_back(word_t'(ksc_isa_half::hminmax(16'hFE55, 16'h7C01, 1)));
+    want.push_back(32'h7E00);
+    what.push_back("hmin -0, +0");
+    seen.push_back(word_t'(ksc_isa_half::hminmax(16'h0000, 16'h8000, 0)));
+    want.push_back(32'h8000);
+    what.push_back("hmax -0, +0");
+    seen.push_back(word_t'(ksc_isa_half::hminmax(16'h8000, 16'h0000, 1)));
+    want.push_back(32'h0000);
+    what.push_back("hmax -inf, -65504");
+    seen.push_back(word_t'(ksc_isa_half::hminmax(16'hFC00, 16'hFBFF, 1)));
+    want.push_back(32'hFBFF);
+
+    // Conversions
+    what.push_back("f2h 65504");
+    seen.push_back(word_t'(ksc_isa_half::f2h(32'h477F_E000, RM_RNE)));
+    want.push_back(32'h7BFF);
+    what.push_back("f2h 65520 rne");
+    seen.push_back(word_t'(ksc_isa_half::f2h(32'h477F_F000, RM_RNE)));
+    want.push_back(32'h7C00);
+    what.push_back("f2h 65520 rtz");
+    seen.push_back(word_t'(ksc_isa_half::f2h(32'h477F_F000, RM_RTZ)));
+    want.push_back(32'h7BFF);
+    what.push_back("f2h -65520 rup");
+    seen.push_back(word_t'(ksc_isa_half::f2h(32'hC77F_F000, RM_RUP)));
+    want.push_back(32'hFBFF);
+    what.push_back("f2h 2^-25 rne");
+    seen.push_back(word_t'(ksc_isa_half::f2h(32'h3300_0000, RM_RNE)));
+    want.push_back(32'h0000);
+    what.push_back("f2h 2^-25 rmm");
+    seen.push_back(word_t'(ksc_isa_half::f2h(32'h3300_0000, RM_RMM)));
+    want.push_back(32'h0001);
+    what.push_back("f2h above 2^-25 rne");
+    seen.push_back(word_t'(ksc_isa_half::f2h(32'h3300_0001, RM_RNE)));
+    want.push_back(32'h0001);
+    what.push_back("f2h -2^-149 rdn");
+    seen.push_back(word_t'(ksc_isa_half::f2h(32'h8000_0001, RM_RDN)));
+    want.push_back(32'h8001);
+    what.push_back("f2h -2^-149 rne");
+    seen.push_back(word_t'(ksc_isa_half::f2h(32'h8000_0001, RM_RNE)));
+    want.push_back(32'h8000);
+    what.push_back("f2h 1 + 2^-11 rne");
+    seen.push_back(word_t'(ksc_isa_half::f2h(32'h3F80_1000, RM_RNE)));
+    want.push_back(32'h3C00);
+    what.push_back("f2h 1 + 3 * 2^-11 rne");
+    seen.push_back(word_t'(ksc_isa_half::f2h(32'h3F80_3000, RM_RNE)));
+    want.push_back(32'h3C02);
+    what.push_back("f2h tie below 2^-14 rne");
+    seen.push_back(word_t'(ksc_isa_half::f2h(32'h387F_E000, RM_RNE)));
+    want.push_back(32'h0400);
+    what.push_back("f2h nan");
+    seen.push_back(word_t'(ksc_isa_half::f2h(32'hFF80_0001, RM_RNE)));
+    want.push_back(32'h7E00);
+    what.push_back("h2f 2^-24");
+    seen.push_back(ksc_isa_half::h2f(16'h0001));
+    want.push_back(32'h3380_0000);
+    what.push_back("h2f largest subnormal");
+    seen.push_back(ksc_isa_half::h2f(16'h03FF));
+    want.push_back(32'h387F_C000);
+    what.push_back("h2f 65504");
+    seen.push_back(ksc_isa_half::h2f(16'h7BFF));
+    want.push_back(32'h477F_E000);
+    what.push_back("h2f -inf");
+    seen.push_back(ksc_isa_half::h2f(16'hFC00));
+    want.push_back(32'hFF80_0000);
+    what.push_back("h2f -0");
+    seen.push_back(ksc_isa_half::h2f(16'h8000));
+    want.push_back(32'h8000_0000);
+    what.push_back("h2f nan");
+    seen.push_back(ksc_isa_half::h2f(16'h7E01));
+    want.push_back(32'h7FC0_0000);
+
+    // FDOT2 specials and zero rules
+    what.push_back("fdot2 inf * 0");
+    seen.push_back(ksc_isa_half::fdot2(32'h3C00_7C00, 32'h3C00_0000, 32'h0, 0, 0, RM_RNE));
+    want.push_back(32'h7FC0_0000);
+    what.push_back("fdot2 opposite infinities");
+    seen.push_back(ksc_isa_half::fdot2(32'h7C00_7C00, 32'h3C00_BC00, 32'h0, 0, 0, RM_RNE));
+    want.push_back(32'h7FC0_0000);
+    what.push_back("fdot2 infinity against c");
+    seen.push_back(ksc_isa_half::fdot2(32'h0000_7C00, 32'h0000_3C00, 32'h7F80_0000, 1, 1, RM_RNE));
+    want.push_back(32'hFF80_0000);
+    what.push_back("fdot2 cancel, subnormal c");
+    seen.push_back(ksc_isa_half::fdot2(32'h3C00_3C00, 32'hBC00_3C00, 32'h0000_0003, 0, 1, RM_RUP));
+    want.push_back(32'h8000_0003);
+    what.push_back("fdot2 cancel, c zero rdn");
+    seen.push_back(ksc_isa_half::fdot2(32'h3C00_3C00, 32'hBC00_3C00, 32'h0000_0000, 0, 0, RM_RDN));
+    want.push_back(32'h8000_0000);
+    what.push_back("fdot2 c cancels the products rne");
+    seen.push_back(ksc_isa_half::fdot2(32'h0000_6C00, 32'h0000_EC00, 32'h4B80_0000, 0, 0, RM_RNE));
+    want.push_back(32'h0000_0000);
+    what.push_back("fdot2 2^24 + 2^-24 - 2^24");
+    seen.push_back(ksc_isa_half::fdot2(32'h3C00_6C00, 32'h0001_6C00, 32'hCB80_0000, 0, 0, RM_RNE));
+    want.push_back(32'h3380_0000);
+    what.push_back("fdot2 2^24 + 1 rne");
+    seen.push_back(ksc_isa_half::fdot2(32'h0000_3C00, 32'h0000_3C00, 32'h4B80_0000, 0, 0, RM_RNE));
+    want.push_back(32'h4B80_0000);
+    what.push_back("fdot2 2^24 + 1 rmm");
+    seen.push_back(ksc_isa_half::fdot2(32'h0000_3C00, 32'h0000_3C00, 32'h4B80_0000, 0, 0, RM_RMM));
+    want.push_back(32'h4B80_0001);
+    what.push_back("fdot2 2^24 + 1 + 2^-24 rne");
+    seen.push_back(ksc_isa_half::fdot2(32'h0001_3C00, 32'h3C00_3C00, 32'h4B80_0000, 0, 0, RM_RNE));
+    want.push_back(32'h4B80_0001);
+    what.push_back("fdot2 overflow rup");
+    seen.push_back(ksc_isa_half::fdot2(32'h7BFF_7BFF, 32'h7BFF_7BFF, 32'h7F7F_FFFF, 0, 0, RM_RUP));
+    want.push_back(32'h7F80_0000);
+    what.push_back("fdot2 overflow rne");
+    seen.push_back(ksc_isa_half::fdot2(32'h7BFF_7BFF, 32'h7BFF_7BFF, 32'h7F7F_FFFF, 0, 0, RM_RNE));
+    want.push_back(32'h7F7F_FFFF);
+    what.push_back("fdot2 negative overflow rdn");
+    seen.push_back(ksc_isa_half::fdot2(32'hFBFF_FBFF, 32'h7BFF_7BFF, 32'hFF7F_FFFF, 0, 0, RM_RDN));
+    want.push_back(32'hFF80_0000);
+
+    // IDP4 signedness and wrap
+    what.push_back("idp4 -1 bytes signed");
+    seen.push_back(ksc_isa_half::idp4(32'hFFFF_FFFF, 32'hFFFF_FFFF, 0, 0, 0));
+    want.push_back(32'h0000_0004);
+    what.push_back("idp4 a unsigned");
+    seen.push_back(ksc_isa_half::idp4(32'hFFFF_FFFF, 32'hFFFF_FFFF, 0, 1, 0));
+    want.push_back(32'hFFFF_FC04);
+    what.push_back("idp4 b unsigned");
+    seen.push_back(ksc_isa_half::idp4(32'h0101_0101, 32'hFFFF_FFFF, 0, 0, 1));
+    want.push_back(32'h0000_03FC);
+    what.push_back("idp4 both unsigned");
+    seen.push_back(ksc_isa_half::idp4(32'hFFFF_FFFF, 32'hFFFF_FFFF, 0, 1, 1));
+    want.push_back(32'h0003_F804);
+    what.push_back("idp4 wrap");
+    seen.push_back(ksc_isa_half::idp4(32'h7F7F_7F7F, 32'h7F7F_7F7F, 32'h7FFF_FFFF, 0, 0));
+    want.push_back(32'h8000_FC03);
+
+    foreach (want[i]) begin
+      checks++;
+      if (seen[i] != want[i]) begin
+        wrong++;
+        $display("[test] SPEC SELF %s: worked value %08h, arithmetic of this test %08h", what[i],
+                 want[i], seen[i]);
+      end
+    end
+    $display("[test] %s: %0d of %0d worked packed FP16 values agree with the test's arithmetic", name,
+             checks - wrong, checks);
+    if (checks == 0 || wrong > 0)
+      env.sb.fail($sformatf("%0d worked values differ from the test's arithmetic", wrong));
   endfunction
 
   // A small kernel around one instruction: a store before it, the instruction, a store after it
@@ -1103,7 +1909,15 @@ class ksc_isa_edges_test extends ksc_corner_test;
         OP_FMAX,
         OP_FSETP,
         OP_STG,
-        OP_STS
+        OP_STS,
+        OP_IDP4,
+        OP_HADD2,
+        OP_HMUL2,
+        OP_HFMA2,
+        OP_HMIN2,
+        OP_HMAX2,
+        OP_F2H2,
+        OP_FDOT2
     };
     opcode_e writers[$] = '{
         OP_IADD,
@@ -1117,12 +1931,15 @@ class ksc_isa_edges_test extends ksc_corner_test;
         OP_FMAX,
         OP_F2I,
         OP_I2F,
-        OP_LDS
+        OP_LDS,
+        OP_IDP4,
+        OP_HMUL2,
+        OP_HFMA2,
+        OP_HMAX2,
+        OP_H2F,
+        OP_FDOT2
     };
-    for (int op = 6'h11; op <= 6'h1F; op++) illegal_ops.push_back(op);
-    for (int op = 6'h28; op <= 6'h2F; op++) illegal_ops.push_back(op);
-    for (int op = 6'h35; op <= 6'h37; op++) illegal_ops.push_back(op);
-    for (int op = 6'h3C; op <= 6'h3F; op++) illegal_ops.push_back(op);
+    for (int n = 0; n < ksc_asm::FreeOpcodes; n++) illegal_ops.push_back(ksc_asm::free_opcode(n));
 
     // ra and rb at the count of 8 on every opcode that reads both, rd on writers
     foreach (readers[i]) begin
@@ -1210,6 +2027,81 @@ class ksc_isa_edges_test extends ksc_corner_test;
       single($sformatf("illegal i2f rm %0d", rm), ksc_asm::encode(
              OP_I2F, 4, 1, 0, 0, 0, ksc_asm::rform(0, rm)), 8, TRAP_ILLEGAL);
     end
+
+    // Packed FP16 and dot-product fields outside the listed set
+    for (int rm = 5; rm < 8; rm++) begin
+      single($sformatf("illegal hadd2 rm %0d", rm), ksc_asm::encode(
+             OP_HADD2, 4, 1, 1, 0, 0, ksc_asm::rform(0, rm)), 8, TRAP_ILLEGAL);
+      single($sformatf("illegal hmul2 rm %0d", rm), ksc_asm::encode(
+             OP_HMUL2, 4, 1, 1, 0, 0, ksc_asm::rform(0, rm)), 8, TRAP_ILLEGAL);
+      single($sformatf("illegal hfma2 rm %0d", rm), ksc_asm::encode(
+             OP_HFMA2, 4, 1, 1, 0, 0, ksc_asm::rform(1, rm)), 8, TRAP_ILLEGAL);
+      single($sformatf("illegal f2h2 rm %0d", rm), ksc_asm::encode(
+             OP_F2H2, 4, 1, 1, 0, 0, ksc_asm::rform(0, rm)), 8, TRAP_ILLEGAL);
+      single($sformatf("illegal fdot2 rm %0d", rm), ksc_asm::encode(
+             OP_FDOT2, 4, 1, 1, 0, 0, ksc_asm::rform(1, rm)), 8, TRAP_ILLEGAL);
+      single($sformatf("legal hmin2 rm %0d", rm), ksc_asm::encode(
+             OP_HMIN2, 4, 1, 1, 0, 0, ksc_asm::rform(0, rm)), 8, TRAP_NONE);
+      single($sformatf("legal hmax2 rm %0d", rm), ksc_asm::encode(
+             OP_HMAX2, 4, 1, 1, 0, 0, ksc_asm::rform(0, rm)), 8, TRAP_NONE);
+      single($sformatf("legal h2f rm %0d", rm), ksc_asm::encode(
+             OP_H2F, 4, 1, 0, 0, 1, ksc_asm::rform(0, rm)), 8, TRAP_NONE);
+      single($sformatf("legal idp4 rm %0d", rm), ksc_asm::encode(
+             OP_IDP4, 4, 1, 1, 0, 3, ksc_asm::rform(1, rm)), 8, TRAP_NONE);
+    end
+    for (int f = 2; f < 8; f++) begin
+      single($sformatf("illegal h2f func %0d", f), ksc_asm::encode(OP_H2F, 4, 1, 0, 0, f), 8,
+             TRAP_ILLEGAL);
+    end
+    for (int f = 4; f < 8; f++) begin
+      single($sformatf("illegal idp4 func %0d", f), ksc_asm::encode(
+             OP_IDP4, 4, 1, 1, 0, f, ksc_asm::rform(1)), 8, TRAP_ILLEGAL);
+    end
+    single("illegal idp4 b_imm", ksc_asm::encode(OP_IDP4, 4, 1, 1, 1, 0, ksc_asm::rform(1)), 8,
+           TRAP_ILLEGAL);
+    single("illegal idp4 b_imm func 3", ksc_asm::encode(OP_IDP4, 4, 1, 1, 1, 3, ksc_asm::rform(1)),
+           8, TRAP_ILLEGAL);
+    single("illegal guarded off fdot2 rm 6", ksc_asm::guard(ksc_asm::encode(
+           OP_FDOT2, 4, 1, 1, 0, 0, ksc_asm::rform(1, 6)), 3), 8, TRAP_ILLEGAL);
+    single("illegal hfma2 rm 5 with rc out of range", ksc_asm::encode(
+           OP_HFMA2, 4, 1, 1, 0, 0, ksc_asm::rform(40, 5)), 8, TRAP_ILLEGAL);
+    single("illegal idp4 b_imm with rd out of range", ksc_asm::encode(
+           OP_IDP4, 9, 1, 1, 1, 0, ksc_asm::rform(1)), 8, TRAP_ILLEGAL);
+    single("legal hadd2 b_imm func 7", ksc_asm::encode(
+           OP_HADD2, 4, 1, 1, 1, 7, ksc_asm::rform(0, RM_RMM, 1, 1)), 8, TRAP_NONE);
+    single("legal fdot2 b_imm func 7", ksc_asm::encode(
+           OP_FDOT2, 4, 1, 1, 1, 7, ksc_asm::rform(1, RM_RUP, 1, 1)), 8, TRAP_NONE);
+    single("legal f2h2 func 5", ksc_asm::encode(OP_F2H2, 4, 1, 1, 0, 5, ksc_asm::rform(0, RM_RDN)),
+           8, TRAP_NONE);
+
+    // Every packed opcode with its guard false on every thread
+    single("guarded off idp4", ksc_asm::guard(ksc_asm::idp4(4, 1, 1, 1, 1, 1), 3), 8, TRAP_NONE);
+    single("guarded off hadd2", ksc_asm::guard(ksc_asm::hadd2(4, 1, 1), 3), 8, TRAP_NONE);
+    single("guarded off hmul2", ksc_asm::guard(ksc_asm::hmul2(4, 1, 1), 3), 8, TRAP_NONE);
+    single("guarded off hfma2", ksc_asm::guard(ksc_asm::hfma2(4, 1, 1, 1), 3), 8, TRAP_NONE);
+    single("guarded off hmin2", ksc_asm::guard(ksc_asm::hminmax2(0, 4, 1, 1), 3), 8, TRAP_NONE);
+    single("guarded off hmax2", ksc_asm::guard(ksc_asm::hminmax2(1, 4, 1, 1), 3), 8, TRAP_NONE);
+    single("guarded off f2h2", ksc_asm::guard(ksc_asm::f2h2(4, 1, 1), 3), 8, TRAP_NONE);
+    single("guarded off h2f", ksc_asm::guard(ksc_asm::h2f(4, 1, 1), 3), 8, TRAP_NONE);
+    single("guarded off fdot2", ksc_asm::guard(ksc_asm::fdot2(4, 1, 1, 1), 3), 8, TRAP_NONE);
+
+    // Sources of the packed opcodes: rc only where read, rb also under b_imm, ra alone on H2F
+    single("range hfma2 rc", ksc_asm::hfma2(4, 1, 1, 8), 8, TRAP_REG_RANGE);
+    single("range fdot2 rc", ksc_asm::fdot2(4, 1, 1, 63), 8, TRAP_REG_RANGE);
+    single("range idp4 rc", ksc_asm::idp4(4, 1, 1, 8), 8, TRAP_REG_RANGE);
+    single("range hadd2 rc unread", ksc_asm::encode(OP_HADD2, 4, 1, 1, 0, 0, ksc_asm::rform(63)), 8,
+           TRAP_NONE);
+    single("range hmin2 rc unread", ksc_asm::encode(OP_HMIN2, 4, 1, 1, 0, 0, ksc_asm::rform(63)), 8,
+           TRAP_NONE);
+    single("range f2h2 rc unread", ksc_asm::encode(OP_F2H2, 4, 1, 1, 0, 0, ksc_asm::rform(63)), 8,
+           TRAP_NONE);
+    single("range hmul2 rb b_imm ignored", ksc_asm::encode(OP_HMUL2, 4, 1, 8, 1, 0), 8,
+           TRAP_REG_RANGE);
+    single("range h2f ra", ksc_asm::h2f(4, 8, 0), 8, TRAP_REG_RANGE);
+    single("range h2f rb rc unread", ksc_asm::encode(OP_H2F, 4, 1, 63, 0, 1, ksc_asm::rform(63)), 8,
+           TRAP_NONE);
+    single("range hadd2 rd", ksc_asm::hadd2(8, 1, 1), 8, TRAP_REG_RANGE);
+    single("range f2h2 rd", ksc_asm::f2h2(63, 1, 1), 8, TRAP_REG_RANGE);
 
     // Legal encodings with odd fields
     single("legal fsetp func 7", ksc_asm::encode(OP_FSETP, 0, 1, 1, 0, 7), 8, TRAP_NONE);
@@ -1885,6 +2777,7 @@ class ksc_isa_edges_test extends ksc_corner_test;
     end else if (mode == "isa_mem_error_split") begin
       mem_error_cases();
     end else begin
+      spec_self_check();
       build_rows();
       $display("[test] %s: %0d result rows in each operation kernel", name, rows.size());
       operation_sets();

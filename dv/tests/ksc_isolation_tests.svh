@@ -197,9 +197,16 @@ class ksc_sched_test extends ksc_corner_test;
     for (int r = 12; r < 16; r++) void'(k.add(ksc_asm::i2f(r, RegLane, 0)));
     void'(k.add(ksc_asm::mov(RegStep, 0)));
     top = k.words.size();
-    for (int n = 0; n < 12; n++)
-      if (n % 3 == 2) void'(k.add(ksc_asm::imad(12 + (n + 1) % 4, 4 + n % 4, 8 + n % 4, 12 + n % 4)));
-      else void'(k.add(ksc_asm::ffma(12 + (n + 1) % 4, 4 + n % 4, 8 + n % 4, 12 + n % 4)));
+    for (int n = 0; n < 12; n++) begin
+      int rd = 12 + (n + 1) % 4;
+      case (n % 6)
+        1: void'(k.add(ksc_asm::fdot2(rd, 4 + n % 4, 8 + n % 4, 12 + n % 4)));
+        2: void'(k.add(ksc_asm::imad(rd, 4 + n % 4, 8 + n % 4, 12 + n % 4)));
+        4: void'(k.add(ksc_asm::hfma2(rd, 4 + n % 4, 8 + n % 4, 12 + n % 4)));
+        5: void'(k.add(ksc_asm::idp4(rd, 4 + n % 4, 8 + n % 4, 12 + n % 4)));
+        default: void'(k.add(ksc_asm::ffma(rd, 4 + n % 4, 8 + n % 4, 12 + n % 4)));
+      endcase
+    end
     loop_end(k, top, 48);
     for (int r = 12; r < 16; r++) void'(k.add(ksc_asm::stg(RegOut, 256 + 128 * r, r)));
     store_results(k);

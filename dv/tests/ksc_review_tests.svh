@@ -322,9 +322,11 @@ class ksc_review_test extends ksc_test;
 
   function inst_word_t fma_op(ksc_kernel_gen g);
     int rd = g.pick_dest();
-    case ($urandom_range(0, 3))
+    case ($urandom_range(0, 5))
       0: return ksc_asm::fadd(rd, g.pick_source(), g.pick_source(), g.pick_rm());
       1: return ksc_asm::fmul(rd, g.pick_source(), g.pick_source(), g.pick_rm());
+      2: return ksc_asm::hfma2(rd, g.pick_source(), g.pick_source(), g.pick_source(), g.pick_rm());
+      3: return ksc_asm::fdot2(rd, g.pick_source(), g.pick_source(), g.pick_source(), g.pick_rm());
       default: return ksc_asm::ffma(rd, g.pick_source(), g.pick_source(), g.pick_source(),
                                     g.pick_rm());
     endcase
@@ -337,8 +339,13 @@ class ksc_review_test extends ksc_test;
     if (regs < 16) return g.fp_op();
     r = $urandom_range(ksc_kernel_gen::FirstFree, regs - 9);
     rd = g.pick_dest();
-    if ($urandom_range(0, 3) == 0) return ksc_asm::imad(rd, r, r + 4, r + 8);
-    return ksc_asm::ffma(rd, r, r + 4, r + 8, g.pick_rm());
+    case ($urandom_range(0, 7))
+      0: return ksc_asm::imad(rd, r, r + 4, r + 8);
+      1: return ksc_asm::idp4(rd, r, r + 4, r + 8, $urandom_range(0, 1), $urandom_range(0, 1));
+      2: return ksc_asm::hfma2(rd, r, r + 4, r + 8, g.pick_rm());
+      3: return ksc_asm::fdot2(rd, r, r + 4, r + 8, g.pick_rm());
+      default: return ksc_asm::ffma(rd, r, r + 4, r + 8, g.pick_rm());
+    endcase
   endfunction
 
   // Read three registers of flood_bank, given slots of partition p with slot mod 4 equal to p, into
@@ -352,8 +359,13 @@ class ksc_review_test extends ksc_test;
       if (r != first && r != first + 4 && r != first + 8) dests.push_back(r);
     for (int n = 0; n < count; n++) begin
       int rd = dests[$urandom_range(0, dests.size() - 1)];
-      if (n % 2 == 0) void'(k.add(ksc_asm::imad(rd, first, first + 4, first + 8)));
-      else void'(k.add(ksc_asm::ffma(rd, first, first + 4, first + 8, g.pick_rm())));
+      case (n % 6)
+        0, 4: void'(k.add(ksc_asm::imad(rd, first, first + 4, first + 8)));
+        2: void'(k.add(ksc_asm::idp4(rd, first, first + 4, first + 8, n[3], n[4])));
+        3: void'(k.add(ksc_asm::fdot2(rd, first, first + 4, first + 8, g.pick_rm())));
+        5: void'(k.add(ksc_asm::hfma2(rd, first, first + 4, first + 8, g.pick_rm())));
+        default: void'(k.add(ksc_asm::ffma(rd, first, first + 4, first + 8, g.pick_rm())));
+      endcase
     end
     push = k.add(ksc_asm::ssy(0));
     void'(k.add(ksc_asm::sync()));
@@ -369,6 +381,8 @@ class ksc_review_test extends ksc_test;
       return ksc_asm::lds(rd, ksc_kernel_gen::RegStrided, 4 * $urandom_range(0, 63));
     if (shape == SHAPE_BANK0_INT || roll < 7)
       return ksc_asm::ri(OP_IADD, rd, $urandom_range(6, 15), $urandom_range(1, 99));
+    if (roll == 9)
+      return ksc_asm::hfma2(rd, $urandom_range(6, 15), $urandom_range(6, 15), $urandom_range(6, 15));
     return ksc_asm::ffma(rd, $urandom_range(6, 15), $urandom_range(6, 15), $urandom_range(6, 15));
   endfunction
 
@@ -2071,7 +2085,8 @@ function automatic ksc_test review_test(string name, ksc_env env);
       automatic ksc_dead_row_test t = new(env);
       return t;
     end
-    "scrub_loss", "scrub_visit", "scrub_visit_spaced": return target_test(name, env);
+    "scrub_loss", "scrub_visit", "scrub_visit_spaced", "throughput_packed":
+      return target_test(name, env);
     "nest16", "exit32", "budget_rollover", "kill_holding", "cover_corners", "watchdog_starve_64":
       return corner_test(name, env);
     default: return sched_test(name, env);

@@ -314,6 +314,90 @@ class ksc_scrub_visit_test extends ksc_review_test;
   endtask
 endclass
 
+// Throughput of a mix in which every second FMA-pipe pick is packed FP16 or FDOT2 and every second
+// INT-pipe pick is IDP4
+class ksc_throughput_packed_test extends ksc_throughput_test;
+  localparam int PrologueLength = 10;
+
+  int unsigned fma_body;
+  int unsigned packed_body;
+  int unsigned int_body;
+  int unsigned idp4_body;
+  int unsigned fma_all;
+  int unsigned packed_all;
+  int unsigned int_all;
+  int unsigned idp4_all;
+
+  function new(ksc_env env);
+    super.new(env);
+    name = "throughput_packed";
+    gen.weight_int = 50;
+    gen.weight_const = 0;
+    gen.weight_fp = 50;
+    gen.packed_alternate = 1;
+  endfunction
+
+  // Count the FMA-pipe and INT-pipe instructions of a kernel, in its random body and in all of it
+  function void count_mix(ksc_kernel kernel);
+    int body_end = kernel.words.size() - 1 - reg_min;
+    foreach (kernel.words[i]) begin
+      bit [5:0] op = kernel.words[i][63:58];
+      bit in_body = i >= PrologueLength && i < body_end;
+      if (op inside {[OP_FADD : OP_FDOT2]}) begin
+        fma_all++;
+        if (in_body) fma_body++;
+        if (op >= OP_HADD2) begin
+          packed_all++;
+          if (in_body) packed_body++;
+        end
+      end else if (op <= OP_IDP4) begin
+        int_all++;
+        if (in_body) int_body++;
+        if (op == OP_IDP4) begin
+          idp4_all++;
+          if (in_body) idp4_body++;
+        end
+      end
+    end
+  endfunction
+
+  virtual task stimulus();
+    fork
+      measure();
+    join_none
+    for (int w = 0; w < warps; w++) begin
+      ksc_kernel kernel = gen.generate_kernel($sformatf("random_%0d", w), 32'h0001_0000 * (w + 1),
+                                              reg_min);
+      count_mix(kernel);
+      env.launch(env.make_launch(kernel, 0, reg_min));
+    end
+  endtask
+
+  function real share(int unsigned part, int unsigned whole);
+    return whole == 0 ? 0.0 : real'(part) / real'(whole);
+  endfunction
+
+  virtual task run();
+    real packed_share;
+    real idp4_share;
+    super.run();
+    packed_share = share(packed_body, fma_body);
+    idp4_share = share(idp4_body, int_body);
+    $display("[test] %s: body %0d FMA-pipe with %0d packed, %0d INT-pipe with %0d IDP4", name,
+             fma_body, packed_body, int_body, idp4_body);
+    $display("[test] %s: whole kernels %0d FMA-pipe with %0d packed, %0d INT-pipe with %0d IDP4", name,
+             fma_all, packed_all, int_all, idp4_all);
+    $display("THROUGHPUT_PACKED ipc=%0.3f target=%0.2f packed_share=%0.3f idp4_share=%0.3f whole_packed_share=%0.3f whole_idp4_share=%0.3f result=%s",
+             measured_ipc, target, packed_share, idp4_share, share(packed_all, fma_all),
+             share(idp4_all, int_all), measured && measured_ipc >= target ? "MET" : "MISSED");
+
+    // Alternation gives half of each pipe's body instructions, within one per kernel
+    if (packed_share < 0.49 || packed_share > 0.51 || idp4_share < 0.49 || idp4_share > 0.51)
+      env.sb.fail($sformatf("mix not half packed: %0.3f of FMA-pipe and %0.3f of INT-pipe %s",
+                            packed_share, idp4_share, "body instructions"));
+  endtask
+endclass
+
 // Build a target test by name, or return null
 function automatic ksc_test target_test(string name, ksc_env env);
   case (name)
@@ -323,6 +407,10 @@ function automatic ksc_test target_test(string name, ksc_env env);
     end
     "scrub_visit", "scrub_visit_spaced": begin
       automatic ksc_scrub_visit_test t = new(env, name);
+      return t;
+    end
+    "throughput_packed": begin
+      automatic ksc_throughput_packed_test t = new(env);
       return t;
     end
     default: return null;

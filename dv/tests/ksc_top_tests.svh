@@ -24,6 +24,7 @@ class ksc_test;
     void'($value$plusargs("W_FP=%d", gen.weight_fp));
     void'($value$plusargs("W_MEM=%d", gen.weight_mem));
     void'($value$plusargs("W_CONST=%d", gen.weight_const));
+    void'($value$plusargs("PACKED=%d", gen.packed_percent));
     void'($value$plusargs("PARTS=%d", parts_used));
     void'($value$plusargs("REJECTS=%d", rejects));
     void'($value$plusargs("LAT_MIN=%d", env.memory.latency_min));
@@ -265,6 +266,7 @@ endclass
 class ksc_throughput_test extends ksc_test;
   real target = 0.8;
   bit  measured;
+  real measured_ipc;
 
   function new(ksc_env env);
     super.new("throughput", env);
@@ -356,6 +358,7 @@ class ksc_throughput_test extends ksc_test;
     $display("THROUGHPUT ipc=%0.3f target=%0.2f warps=%0d running_ipc=%0.3f subcores=%s total_ipc=%0.3f result=%s",
              ipc, target, warps, running_ipc, per_subcore, total, ipc >= target ? "MET" : "MISSED");
     if (ipc < target) env.sb.fail($sformatf("throughput %0.3f of a sub-core below the %0.2f target", ipc, target));
+    measured_ipc = ipc;
     measured = 1;
   endtask
 
@@ -407,10 +410,22 @@ class ksc_traps_test extends ksc_test;
         env.mem.mark_bad(1, 0, line);
         env.model_mem.mark_bad(1, 0, line);
       end
-      5: trap = ksc_asm::encode(opcode_e'(6'h11 + $urandom_range(0, 14)), 6, 1, 1);
-      6: trap = ksc_asm::encode(OP_FFMA, 6, 1, 1, 0, 0, ksc_asm::rform(2, 5 + $urandom_range(0, 2)));
-      7: trap = ksc_asm::ri(OP_LOP, 6, 1, 3, 4 + $urandom_range(0, 3));
-      8: trap = ksc_asm::encode(OP_IMAD, 6, 1, 1, 1);
+      5: trap = ksc_asm::encode(ksc_asm::free_opcode($urandom_range(0, ksc_asm::FreeOpcodes - 1)), 6, 1,
+                               1);
+      6: begin
+        opcode_e rounding[$] = '{OP_FFMA, OP_HADD2, OP_HFMA2, OP_F2H2, OP_FDOT2};
+        trap = ksc_asm::encode(rounding[$urandom_range(0, rounding.size() - 1)], 6, 1, 1, 0, 0,
+                               ksc_asm::rform(2, 5 + $urandom_range(0, 2)));
+      end
+      7: begin
+        case ($urandom_range(0, 2))
+          0: trap = ksc_asm::encode(OP_H2F, 6, 1, 0, 0, 2 + $urandom_range(0, 5));
+          1: trap = ksc_asm::encode(OP_IDP4, 6, 1, 1, 0, 4 + $urandom_range(0, 3), ksc_asm::rform(2));
+          default: trap = ksc_asm::ri(OP_LOP, 6, 1, 3, 4 + $urandom_range(0, 3));
+        endcase
+      end
+      8: trap = ksc_asm::encode($urandom_range(0, 1) ? OP_IDP4 : OP_IMAD, 6, 1, 1, 1, 0,
+                                ksc_asm::rform(2));
       9: trap = ksc_asm::iadd(regs, 1, 1);
       10: trap = ksc_asm::fadd(6, 1, regs + $urandom_range(0, 63 - regs));
       11: trap = ksc_asm::sync();

@@ -313,8 +313,10 @@ cycles in which the memory answers nothing, so that every partition fills its qu
 Events
 ~~~~~~
 
-Between 10% and 60% of the retire target the test runs each event below once and four more drawn at
-random, on a random one of partitions 1 to 3. Partition 0 never takes an event.
+Between 10% and 40% of the retire target the test starts each event below once and four more drawn at
+random, on a random one of partitions 1 to 3. Partition 0 never takes an event. A drain runs on beside the
+events after it, which then take a partition that is not draining, and a core reset waits until no drain is
+under way.
 
 .. list-table::
    :header-rows: 1
@@ -364,9 +366,16 @@ partition outside its windows, is checked bit-exact. A fault, halt or ``irq_o`` 
 its own partition fails the test. The final memory compare leaves out the 64 KB slices of warps that
 ended KILLED or FAULTED, because a cut store may have written some of its lines.
 
-Launching stops once the checked retires plus one and a half times the instructions left in the kernels
-of queued and running warps reach the target. If the count falls short when every launch has completed,
-the test adds one CTA at a time until it is reached.
+Launching stops once three things hold: the checked retires plus the retires expected of queued and
+running warps reach the target, every event has ended, and every range of the table below that more
+launches can still reach is met. A warp is expected to retire its kernel's length times the ratio of
+retires to kernel length of the warps that completed so far, because loops make a warp retire more than
+its length. The test prints which ranges keep it launching. From the last launch on, every port answers at
+once (memory latency 1, no stalls, gaps or holds, I-cache latency up to 2), so that the warps left finish in
+a few thousand cycles instead of the 20,000 to 140,000 cycles that the slow port phases gave them. Every
+range but the retire count is met before that point, so the tail checks the results of the last warps but
+no longer adds port pressure. If the count falls short when every launch has completed, the test adds one
+CTA at a time until it is reached.
 
 Totals and ranges
 ~~~~~~~~~~~~~~~~~

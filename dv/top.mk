@@ -25,7 +25,7 @@ REVIEW_TESTS := isolation isolation_equal isolation_fma isolation_samebank isola
                 isolation_case1 isolation_saturate isolation_saturate_equal stale_reset latent_error \
                 latent_enable done_stall drain_cta inject war_readless kill_collector kill_memory kill_fetch dead_row \
                 barrier_trap
-TARGET_TESTS := scrub_loss scrub_visit scrub_visit_spaced
+TARGET_TESTS := scrub_loss scrub_visit scrub_visit_spaced throughput_packed
 CORNER_TESTS := nest16 exit32 budget_rollover kill_holding cover_corners
 TOP_TESTS += $(REVIEW_TESTS) $(TARGET_TESTS) $(CORNER_TESTS)
 ARGS_smoke := --seed 1 +TEST=smoke
@@ -54,6 +54,7 @@ $(foreach t,$(CORNER_TESTS),$(eval ARGS_$(t) := --seed 41 +TEST=$(t)))
 ARGS_scrub_loss := --seed 1 +TEST=scrub_loss
 ARGS_scrub_visit := --seed 31 +TEST=scrub_visit
 ARGS_scrub_visit_spaced := --seed 31 +TEST=scrub_visit_spaced +INJECT_GAP=16
+ARGS_throughput_packed := --seed 1 +TEST=throughput_packed
 
 # Scheduler window, isolation, reclaim, watchdog and memory-rate tests
 SCHED_TESTS := isolation_control isolation_control_equal isolation_mixed reclaim watchdog_starve \
@@ -175,9 +176,14 @@ regress-seed-%: regress-image
 
 TOP_JOBS ?= $(or $(JOBS),2)
 
-# Start the deep random seeds, the longest runs, first, so no long run is left alone at the end
-TOP_ORDER = $(RANDOM_TESTS) $(SUBCORE_RANDOM_TESTS) s1-deep_random_1 \
-  $(filter-out $(RANDOM_TESTS) $(SUBCORE_RANDOM_TESTS),$(TOP_TESTS)) \
+# Tests that took 80 s or more of processor time in a full run, longest first
+TOP_LONG_TESTS := fault_burst_pops review_sc_drain_reuse isolation_bank_load review_sc_load_buffer \
+  isolation_reclaim_mem review_sc_cta_reuse sc_dist_reset inject_load fault_burst_all fault_burst_rf \
+  review_sc_mem_tie fault_burst_swap
+
+# Start the longest runs first, so no long run is left alone at the end
+TOP_ORDER = $(SUBCORE_RANDOM_TESTS) $(filter $(TOP_TESTS),$(TOP_LONG_TESTS)) $(RANDOM_TESTS) s1-deep_random_1 \
+  $(filter-out $(RANDOM_TESTS) $(SUBCORE_RANDOM_TESTS) $(TOP_LONG_TESTS),$(TOP_TESTS)) \
   $(addprefix s1-,$(filter-out deep_random_1,$(S1_TESTS)))
 
 # Known issues, reported on every run without failing it
@@ -206,6 +212,7 @@ test-top:
 	  else echo "  FAIL $$t (see $$dir/$$log.log)"; fail=1; fi; \
 	done; \
 	grep -h "^THROUGHPUT" $(TB_BUILD)/throughput.log $(TB_S1_BUILD)/throughput.log 2>/dev/null || echo "  THROUGHPUT not measured"; \
+	grep -h "^THROUGHPUT_PACKED" $(TB_BUILD)/throughput_packed.log 2>/dev/null || echo "  THROUGHPUT_PACKED not measured"; \
 	grep -h "^ISOLATION" $(TB_BUILD)/isolation*.log $(TB_S1_BUILD)/isolation.log 2>/dev/null || echo "  ISOLATION not measured"; \
 	grep -h "^SCRUB" $(TB_BUILD)/scrub_*.log 2>/dev/null || echo "  SCRUB not measured"; \
 	grep -h "^MEM_RATE\|^RECLAIM" $(TB_BUILD)/mem_rate.log $(TB_BUILD)/reclaim.log 2>/dev/null || echo "  MEM_RATE not measured"; \

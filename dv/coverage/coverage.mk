@@ -46,6 +46,7 @@ COV_ARGS_throughput := +verilator+seed+1 +TEST=throughput
 COV_ARGS_scrub_loss := +verilator+seed+1 +TEST=scrub_loss
 COV_ARGS_scrub_visit := +verilator+seed+31 +TEST=scrub_visit
 COV_ARGS_scrub_visit_spaced := +verilator+seed+31 +TEST=scrub_visit_spaced +INJECT_GAP=16
+COV_ARGS_throughput_packed := +verilator+seed+1 +TEST=throughput_packed
 COV_ARGS_isa_edges := +verilator+seed+101 +TEST=isa_edges
 COV_ARGS_isa_rm_unused := +verilator+seed+101 +TEST=isa_rm_unused
 COV_ARGS_isa_mem_error_split := +verilator+seed+101 +TEST=isa_mem_error_split
@@ -132,9 +133,13 @@ $(addprefix coverage-build-unit-,$(COV_UNITS)): coverage-build-unit-%:
 	  || { tail -20 $(COV_BUILD)/unit-$*.build.log; exit 1; }; \
 	echo "   compiled the $* unit testbench in $$(( $$(date +%s) - start )) s"
 
-# Start the deep random seeds, the longest runs, first
-coverage-run: $(addprefix coverage-run-,$(COV_RANDOM_TESTS) $(filter-out $(COV_RANDOM_TESTS),$(COV_TESTS)) \
-  $(addprefix unit-,$(COV_UNITS)))
+# Runs that took 80 s or more of processor time in a full coverage run, longest first
+COV_LONG_TESTS := isolation_reclaim_mem isolation_bank_load review_sc_load_buffer inject_load fault_burst_all \
+  sc_dist_reset sc_dist_full latent_enable isolation_onebank sc_budget_rollover
+
+# Start the longest runs first, the deep random seeds among them
+coverage-run: $(addprefix coverage-run-,$(COV_RANDOM_TESTS) $(filter $(COV_TESTS),$(COV_LONG_TESTS)) \
+  $(filter-out $(COV_RANDOM_TESTS) $(COV_LONG_TESTS),$(COV_TESTS)) $(addprefix unit-,$(COV_UNITS)))
 
 # Run one unit testbench
 coverage-run-unit-%: coverage-build-unit-%

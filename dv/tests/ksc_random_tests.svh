@@ -172,6 +172,10 @@ class ksc_deep_random_test extends ksc_review_test;
   int unsigned          rejects_sent;
   bit                   rejects_due[NumParts];
   bit                   event_busy;
+  bit                   draining[NumParts];
+  int unsigned          drains_running;
+  bit                   calm;
+  string                missed[$];
   bit                   used_word[int];
 
   // Totals
@@ -324,7 +328,7 @@ class ksc_deep_random_test extends ksc_review_test;
     int ic_max[$] = '{2, 12, 60, 200};
     int done_stalls[$] = '{0, 10, 30, 70};
     bit flood = 1;
-    while (!stop) begin
+    while (!stop && !calm) begin
       int pick = $urandom_range(0, lat_min.size() - 1);
       phases++;
 
@@ -355,13 +359,15 @@ class ksc_deep_random_test extends ksc_review_test;
 
       // Hold every memory response now and then in a flood, so the tags pile up in every partition
       if (flood) begin
-        for (int n = 0; n < 4; n++) begin
+        for (int n = 0; n < 4 && !calm; n++) begin
           wait_cycles(500);
+          if (calm) break;
           env.memory.rsp_stall_percent = 100;
           wait_cycles(500);
-          env.memory.rsp_stall_percent = 0;
+          if (!calm) env.memory.rsp_stall_percent = 0;
         end
       end
+      if (calm) break;
       if ($urandom_range(0, 1) == 0) env.monitor.hold_on_offer = $urandom_range(101, 300);
       env.launcher.gap_max = $urandom_range(0, 1) ? 0 : 6;
       wait_cycles(flood ? 1000 : $urandom_range(1500, 5000));
@@ -369,6 +375,23 @@ class ksc_deep_random_test extends ksc_review_test;
       flood = turn % 6 == 0;
     end
   endtask
+
+  // Answer every port at once after the last launch, so the warps left finish in a few thousand
+  // cycles instead of crawling through slow phases for tens of thousands
+  function void calm_ports();
+    calm = 1;
+    env.memory.latency_min = 1;
+    env.memory.latency_max = 1;
+    env.memory.stall_percent = 0;
+    env.memory.rsp_stall_percent = 0;
+    env.memory.hold_cycles = 0;
+    env.icache.latency_max = 2;
+    env.icache.stall_percent = 0;
+    env.icache.rsp_stall_percent = 0;
+    env.icache.hold_cycles = 0;
+    env.monitor.done_stall_percent = 0;
+    env.monitor.hold_on_offer = 0;
+  endfunction
 
   function bit is_live(int id);
     return rsb.records.exists(id) && !rsb.records[id].done;
@@ -732,24 +755,68 @@ class ksc_deep_random_test extends ksc_review_test;
     pairs++;
   endtask
 
+  // Tell whether an event can run on a partition beside the drains under way
+  function bit part_free(random_event_e kind, int part);
+    if (kind == EV_RESET) return drains_running == 0;
+    if (kind == EV_SINGLE) return 1;
+    if (draining[part]) return 0;
+    return kind != EV_PAIR || !draining[part % (NumParts - 1) + 1];
+  endfunction
+
+  // Run a drain beside the events that follow, because a drain waits for every live warp of its
+  // partition and can take tens of thousands of cycles
+  task start_drain(int part);
+    draining[part] = 1;
+    drains_running++;
+    fork
+      begin
+        drain_event(part);
+        draining[part] = 0;
+        drains_running--;
+        events_left--;
+      end
+    join_none
+  endtask
+
   // Spread the planned events over the run, each kind at least once
   task events();
     random_event_e plan[$];
+    int planned;
     if (events_on) begin
       plan = '{EV_KILL, EV_DRAIN, EV_SINGLE, EV_DOUBLE, EV_MASK, EV_PAIR};
       repeat (extra_events) plan.push_back(random_event_e'($urandom_range(0, 4)));
     end
     if (reset_on) plan.push_back(EV_RESET);
     plan.shuffle();
-    events_left = plan.size();
-    foreach (plan[n]) begin
-      longint due = retire_target / 10 + (retire_target * 5 / 10) * n / plan.size();
+    planned = plan.size();
+    events_left = planned;
+    for (int n = 0; plan.size() > 0; n++) begin
+      longint due = retire_target / 10 + (retire_target * 3 / 10) * n / planned;
       int part = $urandom_range(1, NumParts - 1);
+      int pick = -1;
+      random_event_e kind;
       while (retires() < due) wait_cycles(32);
+
+      // Take the first planned event that can run beside the drains under way, on the drawn partition
+      // or else on a free one
+      while (pick < 0) begin
+        foreach (plan[i]) begin
+          int free[$];
+          for (int p = 1; p < NumParts; p++) if (part_free(plan[i], p)) free.push_back(p);
+          if (part_free(plan[i], part) || free.size() > 0) begin
+            if (!part_free(plan[i], part)) part = free[$urandom_range(0, free.size() - 1)];
+            pick = i;
+            break;
+          end
+        end
+        if (pick < 0) wait_cycles(32);
+      end
+      kind = plan[pick];
+      plan.delete(pick);
       event_busy = 1;
-      case (plan[n])
+      case (kind)
         EV_KILL: kill_event(part);
-        EV_DRAIN: drain_event(part);
+        EV_DRAIN: start_drain(part);
         EV_SINGLE: repeat ($urandom_range(1, 8)) single_event();
         EV_DOUBLE: double_event(part);
         EV_MASK: mask_event(part);
@@ -757,17 +824,32 @@ class ksc_deep_random_test extends ksc_review_test;
         default: reset_event();
       endcase
       event_busy = 0;
-      events_left--;
+      if (kind != EV_DRAIN) events_left--;
     end
   endtask
 
-  // Estimate the retires still to come from launches already queued or running
+  // Estimate the retires still to come from launches already queued or running. Loops make a warp
+  // retire more than its kernel's length, so scale the length by what the warps that ended OK retired.
   function longint retires_ahead();
     longint ahead = 0;
+    longint ended_retires = 0;
+    longint ended_words = 0;
+    real    scale = 1.5;
     foreach (rsb.records[id]) begin
       ksc_warp_record rec = rsb.records[id];
+      if (rec.done && rec.item.kernel != null && xsb.final_status.exists(id) &&
+          xsb.final_status[id] == DONE_OK) begin
+        ended_retires += rec.retired;
+        ended_words += rec.item.kernel.words.size();
+      end
+    end
+    if (ended_words > 0) scale = real'(ended_retires) / real'(ended_words);
+    foreach (rsb.records[id]) begin
+      ksc_warp_record rec = rsb.records[id];
+      longint length;
       if (rec.done || rec.item.kernel == null) continue;
-      if (rec.retired < rec.item.kernel.words.size()) ahead += rec.item.kernel.words.size() - rec.retired;
+      length = longint'(scale * rec.item.kernel.words.size());
+      if (rec.retired < length) ahead += length - rec.retired;
     end
     return ahead;
   endfunction
@@ -778,6 +860,7 @@ class ksc_deep_random_test extends ksc_review_test;
 
   virtual task run();
     int unsigned skipped;
+    bit told;
     env.start();
     fork
       watch_random_faults();
@@ -802,14 +885,27 @@ class ksc_deep_random_test extends ksc_review_test;
       join_none
     end
 
-    // Stop launching once the launches in flight will reach the target, and go on if they fell short
+    // Stop launching once the launches in flight will reach the target and every event and range is
+    // done, and go on if they fell short
     forever begin
-      do wait_cycles(64);
-      while ((retires() + 3 * retires_ahead() / 2 < retire_target && !(allowance == 0 && all_complete())) ||
-             event_busy || events_left > 0);
+      do begin
+        wait_cycles(64);
+
+        // Say once which ranges keep the launches going past the target and the events
+        if (!told && retires() + retires_ahead() >= retire_target && !event_busy && events_left == 0 &&
+            !ranges_reached()) begin
+          string list = missed[0];
+          for (int i = 1; i < missed.size(); i++) list = {list, ", ", missed[i]};
+          $display("[test] %s: launches go on at cycle %0d for ranges not yet reached: %s", name,
+                   ksc_clock::cycle, list);
+          told = 1;
+        end
+      end while ((retires() + retires_ahead() < retire_target && !(allowance == 0 && all_complete())) ||
+                 event_busy || events_left > 0 || !ranges_reached());
       feeding = 0;
-      $display("[test] %s: %0d retires checked at cycle %0d, about %0d to come by kernel length, launches paused",
+      $display("[test] %s: %0d retires checked at cycle %0d, about %0d to come by the scaled kernel lengths, launches paused",
                name, retires(), ksc_clock::cycle, retires_ahead());
+      if (!calm) calm_ports();
       while (!all_complete() && retires() < retire_target) wait_cycles(64);
       if (retires() >= retire_target) break;
 
@@ -851,7 +947,14 @@ class ksc_deep_random_test extends ksc_review_test;
   endtask
 
   function void need(bit reached, string what);
-    if (!reached) env.sb.fail($sformatf("range not reached: %s", what));
+    if (!reached) missed.push_back(what);
+  endfunction
+
+  // Tell whether every range that more launches can still reach is reached, which launches go on for
+  function bit ranges_reached();
+    missed.delete();
+    list_missed(0);
+    return missed.size() == 0;
   endfunction
 
   // Print the totals and fail where a range this test was built to reach was missed
@@ -885,7 +988,21 @@ class ksc_deep_random_test extends ksc_review_test;
     $display("[test] %s: memory path: %0d kills and halts met memory instructions in flight (%0d/%0d/%0d/%0d retired KILLED), %0d loads into a bank just written by another partition, longest issue-to-retire lag %0d windows",
              name, stops_with_memory, xsb.killed_memory[0], xsb.killed_memory[1], xsb.killed_memory[2],
              xsb.killed_memory[3], xsb.busy_bank_loads, xsb.longest_window_lag);
-    need(retires() >= retire_target, $sformatf("retires %0d of %0d", retires(), retire_target));
+    missed.delete();
+    list_missed(1);
+    foreach (missed[i]) env.sb.fail($sformatf("range not reached: %s", missed[i]));
+  endfunction
+
+  // List every range this test was built to reach that the run has missed so far, at the end with
+  // the retire count and the ranges that only the events reach
+  function void list_missed(bit final_check);
+    int unsigned one_line = xsb.lines_count.exists(1) ? xsb.lines_count[1] : 0;
+    int unsigned full_lines = xsb.lines_count.exists(32) ? xsb.lines_count[32] : 0;
+    int unsigned quota_hits = 0;
+    for (int p = 0; p < NumParts; p++)
+      if (env.memory.max_part_outstanding[p] >= quota[p]) quota_hits++;
+    if (final_check)
+      need(retires() >= retire_target, $sformatf("retires %0d of %0d", retires(), retire_target));
     need(xsb.max_resident >= resident_min, $sformatf("resident warps %0d of %0d", xsb.max_resident,
                                                      resident_min));
     // Require the full stack of every seed only at the full retire count. A shorter CI seed can stop
@@ -904,17 +1021,17 @@ class ksc_deep_random_test extends ksc_review_test;
     for (int l = 0; l < NumRetire; l++)
       need(xsb.guarded_by_lane[l] > 0, $sformatf("guarded instructions on lane %0d", l));
     need(xsb.rejected_done - xsb.drain_rejects >= NumParts, "a rejected launch in every partition");
-    if (events_on) begin
+    if (events_on && final_check) begin
       need(kills > 0 && drains > 0 && pairs > 0, "kill, drain and a halt beside a kill or drain");
       need(single_injections > 0 && double_injections > 0 && mask_injections > 0,
            "single-bit, double-bit and mask-parity injections");
     end
-    if (reset_on) need(resets > 0, "core reset");
+    if (reset_on && final_check) need(resets > 0, "core reset");
     need(xsb.reclaimed_retires > 0, "reclaimed issues");
     need(xsb.busy_bank_loads > 0, "loads into a bank busy with another partition's writes");
     // A short CI seed may meet no memory instruction at its kills, so make test-top checks this
     // across its seeds, as it does the deepest stack
-    if (events_on && retire_target >= FullRetires)
+    if (events_on && final_check && retire_target >= FullRetires)
       need(stops_with_memory > 0, "a kill or halt with memory instructions in flight");
   endfunction
 endclass

@@ -24,11 +24,13 @@ module ksc_mem_credit_props
     input logic     [    Tags-1:0][     BankW-1:0]            tag_bank_i,
     input subcore_t [    Tags-1:0]                            tag_sub_i,
     input logic     [SubCores-1:0][    Tags-1:0]              tag_place_i,
+    input logic     [SubCores-1:0][    Tags-1:0]              buffered_i,
     input logic                                               req_valid_i,
     input logic     [ MemTagW-1:0]                            req_tag_i,
     input logic                                               r_valid_i,
     input logic                                               r_owned_i,
     input logic     [ MemTagW-1:0]                            r_tag_i,
+    input subcore_t                                           r_sub_i,
     input logic     [SubCores-1:0]                            pick_i,
     input logic     [SubCores-1:0][ MemTagW-1:0]              pick_tag_i,
     input logic     [SubCores-1:0][    Tags-1:0]              pick_hot_i,
@@ -99,6 +101,7 @@ module ksc_mem_credit_props
   localparam logic [1:0] TableBuffered = 2'd3;
 
   logic [SubCores-1:0][Tags-1:0] free_follows;
+  logic [SubCores-1:0][Tags-1:0] buffered_follows;
   logic req_held, rsp_held;
   logic [SubCores-1:0] pick_held;
 
@@ -106,8 +109,15 @@ module ksc_mem_credit_props
                     ((32'(req_tag_i) < Tags) && (tag_state_i[req_tag_i] == TablePresented));
   assign rsp_held = !(r_valid_i && r_owned_i) ||
                     ((32'(r_tag_i) < Tags) && (tag_state_i[r_tag_i] == TableOutstanding));
-  // Each sender's pick is a buffered tag of its own sub-core, also kept as one bit per tag. Every
-  // sender keeps a copy of the place count for every tag, whatever its sub-core.
+  // The response register names the sub-core of its tag, which the buffer write follows
+  logic rsp_sub_held;
+
+  assign rsp_sub_held = !(r_valid_i && r_owned_i) ||
+                        ((32'(r_tag_i) < Tags) && (r_sub_i == tag_sub_i[r_tag_i]));
+
+  // Each sender's pick is a buffered tag of its own sub-core, also kept as one bit per tag, and its
+  // own buffered flags follow the table. Every sender keeps a copy of the place count for every tag,
+  // whatever its sub-core.
   logic [SubCores-1:0] hot_follows;
 
   always_comb begin
@@ -117,6 +127,9 @@ module ksc_mem_credit_props
                       (tag_sub_i[pick_tag_i[s]] == subcore_t'(s)));
       hot_follows[s] = (pick_hot_i[s] == (pick_i[s] ? (Tags'(1) << pick_tag_i[s]) : '0));
       for (int t = 0; t < Tags; t++) begin
+        buffered_follows[s][t] =
+            (buffered_i[s][t] ==
+             ((tag_state_i[t] == TableBuffered) && (tag_sub_i[t] == subcore_t'(s))));
         free_follows[s][t] =
             ((tag_state_i[t] != TableOutstanding) && (tag_state_i[t] != TableBuffered)) ||
             (tag_place_i[s][t] == (places_i[s][tag_bank_i[t]] > LdWrSlotW'(send_i[s])));
@@ -151,9 +164,11 @@ module ksc_mem_credit_props
       end
       assert (req_held);
       assert (rsp_held);
+      assert (rsp_sub_held);
       assert (&pick_held);
       assert (&hot_follows);
       assert (&free_follows);
+      assert (&buffered_follows);
       assert (&send_has_place);
     end
   end
@@ -183,12 +198,16 @@ module ksc_mem_credit_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_held);
   ResponseTagOutstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_held);
+  ResponseSubCoreHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_sub_held);
   PickedTagBuffered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &pick_held);
   PickedTagOneHot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &hot_follows);
   PlaceFreeFollowsPlaces :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &free_follows);
+  BufferedCopyFollows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &buffered_follows);
   SendFindsPlace :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &send_has_place);
 `endif

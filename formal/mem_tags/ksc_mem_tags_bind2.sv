@@ -38,5 +38,6 @@ bind ksc_mem_pipe ksc_mem_tags_props #(
     .quota_i      (u_coalescer.quota_q),
     .pick_i       ({g_sub[1].u_ldbuf.pick_q, g_sub[0].u_ldbuf.pick_q}),
     .pick_tag_i   ({MemTagW'(g_sub[1].u_ldbuf.pick_tag_q), MemTagW'(g_sub[0].u_ldbuf.pick_tag_q)}),
-    .pick_hot_i   ({g_sub[1].u_ldbuf.pick_hot_q, g_sub[0].u_ldbuf.pick_hot_q})
+    .pick_hot_i   ({g_sub[1].u_ldbuf.pick_hot_q, g_sub[0].u_ldbuf.pick_hot_q}),
+    .buffered_i   ({g_sub[1].u_ldbuf.buffered_q, g_sub[0].u_ldbuf.buffered_q})
 );

@@ -42,7 +42,8 @@ module ksc_mem_tags_props
     input logic      [NumParts-1:0][TagCountW-1:0] quota_i,
     input logic      [SubCores-1:0]                pick_i,
     input logic      [SubCores-1:0][  MemTagW-1:0] pick_tag_i,
-    input logic      [SubCores-1:0][     Tags-1:0] pick_hot_i
+    input logic      [SubCores-1:0][     Tags-1:0] pick_hot_i,
+    input logic      [SubCores-1:0][     Tags-1:0] buffered_i
 );
 
   // Tag life as the memory pipe guide states it
@@ -194,6 +195,7 @@ module ksc_mem_tags_props
   logic [Tags-1:0] returned_match;
   logic answer_returned;
   logic hot_follows;
+  logic [SubCores-1:0][Tags-1:0] buffered_follows;
   logic [SubCores-1:0] buffered_to_own, released_by_own, done_to_own;
   logic [Tags-1:0][NumParts-1:0] prefix_match;
   logic [Tags-1:0] free_match, table_match, shadow_legal;
@@ -260,6 +262,11 @@ module ksc_mem_tags_props
       released_by_own[s] = !release_valid_i[s] || (sub_q[release_tag_i[s]] == subcore_t'(s));
       done_to_own[s] = !rsp_done_valid_i[s] ||
                        ((32'(r_tag_i) < Tags) && (sub_q[r_tag_i] == subcore_t'(s)));
+      // Each sender's own buffered flags follow the tags buffered for its sub-core
+      for (int t = 0; t < Tags; t++) begin
+        buffered_follows[s][t] =
+            (buffered_i[s][t] == ((shadow_q[t] == SH_BUFFERED) && (sub_q[t] == subcore_t'(s))));
+      end
     end
     answer_match = (answer_q == (r_valid_i && r_owned_i)) &&
                    (!answer_q || ((answer_part_q == r_info_i[InfoW-1-:PartW]) &&
@@ -301,6 +308,7 @@ module ksc_mem_tags_props
       assert (!req_valid_i || (shadow_q[req_tag_i] == SH_PRESENTED));
       assert (idle_seen_i || all_free);
       assert (hot_follows);
+      assert (&buffered_follows);
 `ifndef KSC_FORMAL_OWNERSHIP
       assert (&returned_match);
       assert (answer_returned);
@@ -361,6 +369,8 @@ module ksc_mem_tags_props
     req_valid_i |-> (32'(req_tag_i) < Tags) && (shadow_q[req_tag_i] == SH_PRESENTED));
   PickedTagOneHot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hot_follows);
+  BufferedCopyFollowsShadow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &buffered_follows);
   ShadowStateLegal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &shadow_legal);
   TableFollowsShadow :

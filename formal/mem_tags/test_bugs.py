@@ -20,7 +20,9 @@ TAGS = "rtl/mem/ksc_mem_table.sv"
 COAL = "rtl/mem/ksc_mem_coalescer.sv"
 LDBUF = "rtl/mem/ksc_mem_ldbuf.sv"
 PROPS = "formal/mem_tags/ksc_mem_tags_props.sv"
+CREDIT = "formal/mem_tags/ksc_mem_credit_props.sv"
 QUEUE = "rtl/mem/ksc_mem_queue.sv"
+PIPE = "rtl/mem/ksc_mem_pipe.sv"
 
 # id, property, task, file, old text, new text, signal named on the failing assertion line, and
 # further changes to the copy. A further change only removes a supporting invariant that would fail
@@ -72,7 +74,7 @@ BUGS = [
      "(state_q[mem_rsp_i.tag] == TAG_OUTSTANDING) && !r_frees_tag;",
      "(state_q[mem_rsp_i.tag] != TAG_FREE) && !r_frees_tag;", "rsp_held"),
     ("B15", "PickedTagBuffered", "credit", LDBUF,
-     "waiting = tag_buffered_i[t] && !pick_hot_q[t];", "waiting = tag_buffered_i[t];",
+     "waiting = buffered_q[t] && !pick_hot_q[t];", "waiting = buffered_q[t];",
      "pick_held"),
     ("B16", "PlaceFreeFollowsPlaces", "credit", LDBUF,
      "tag_place_q[t] <= send_valid ? two_free[tag_bank_i[t]] : one_free[tag_bank_i[t]];",
@@ -84,22 +86,22 @@ BUGS = [
     ("B19", "BufferedToOwnSubCore", "counts2", TAGS,
      "buf_wr_valid_o[s]   = r_buffer && (r_sub == SubCoreW'(s));",
      "buf_wr_valid_o[s]   = r_buffer && (r_sub != SubCoreW'(s));", "buffered_to_own"),
-    ("B20", "ReleasedByOwnSubCore", "counts2", TAGS,
-     "tag_buffered_o[s][t] = (state_q[t] == TAG_BUFFERED) && (tag_sub[t] == SubCoreW'(s));",
-     "tag_buffered_o[s][t] = (state_q[t] == TAG_BUFFERED);", "released_by_own"),
+    ("B20", "ReleasedByOwnSubCore", "counts2", PIPE,
+     ".buf_wr_valid_i (buf_wr_valid[s]),", ".buf_wr_valid_i (|buf_wr_valid),", "released_by_own",
+     [(PROPS, "      assert (&buffered_follows);\n", "")]),
     ("B21", "DoneToOwnSubCore", "counts2", TAGS,
      "rsp_done_valid_o[s] = r_live && (!r_info.load || r_err_q) && (r_sub == SubCoreW'(s));",
      "rsp_done_valid_o[s] = r_live && (!r_info.load || r_err_q);", "done_to_own"),
     ("B22", "SubCoreKeptWhileHeld", "counts2", TAGS,
-     "sub_q[take_tag_i] <= take_subcore_i;", "sub_q[take_tag_i] <= take_subcore_i;\n"
-     "      end\n      if (accept_valid_i) begin\n        sub_q[accept_tag_i] <= ~sub_q[accept_tag_i];",
+     "tag_sub_d[take_tag_i] = take_subcore_i;", "tag_sub_d[take_tag_i] = take_subcore_i;\n"
+     "      end\n      if (accept_valid_i) begin\n        tag_sub_d[accept_tag_i] = ~sub_q[accept_tag_i];",
      "sub_kept"),
     ("B23", "CreditsNeverLost", "credit2", QUEUE,
      "leave = pick_valid && (pick_sub == SubCoreW'(s)) && (pick == PartW'(p));",
      "leave = pick_valid && (pick == PartW'(p));", "places[s][p]"),
-    ("B24", "PickedTagBuffered", "credit2", TAGS,
-     "tag_buffered_o[s][t] = (state_q[t] == TAG_BUFFERED) && (tag_sub[t] == SubCoreW'(s));",
-     "tag_buffered_o[s][t] = (state_q[t] == TAG_BUFFERED);", "pick_held"),
+    ("B24", "PickedTagBuffered", "credit2", LDBUF,
+     "buffered_q[t] <= 1'b0;", "buffered_q[t] <= 1'b1;", "pick_held",
+     [(CREDIT, "      assert (&buffered_follows);\n", "")]),
 ]
 
 

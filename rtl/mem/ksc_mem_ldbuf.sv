@@ -108,6 +108,25 @@ module ksc_mem_ldbuf
     end
   end
 
+  // Keep the buffered flag of each tag in a register of this buffer, set by the write of its data and
+  // cleared by its release, because the search has no time left for the flags of the table. The copy
+  // equals tag_buffered_i in every cycle.
+  logic [Tags-1:0] buffered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffered_q <= '0;
+    end else begin
+      for (int t = 0; t < Tags; t++) begin
+        if (buf_wr_valid_i && (buf_wr_tag_i == MemTagW'(t))) begin
+          buffered_q[t] <= 1'b1;
+        end else if (release_valid_o && (release_tag_o == MemTagW'(t))) begin
+          buffered_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Sort the buffered loads into dead ones and ones whose bank has a place, by class
   logic [Tags-1:0] dead;
   logic [Tags-1:0] ready;
@@ -117,7 +136,7 @@ module ksc_mem_ldbuf
   always_comb begin
     for (int t = 0; t < Tags; t++) begin
       logic waiting;
-      waiting = tag_buffered_i[t] && !pick_hot_q[t];
+      waiting = buffered_q[t] && !pick_hot_q[t];
       dead[t] = waiting && tag_flush_q[t];
       ready[t] = waiting && !tag_flush_q[t] && tag_place_q[t];
       tag_class[t] = {tag_part_i[t], tag_reclaimed_i[t]};
@@ -541,6 +560,7 @@ module ksc_mem_ldbuf
   endfunction
 
   `KSC_ASSERT_IF(BufferEntryFree, buf_wr_valid_i, !tag_buffered_i[buf_wr_tag_i])
+  `KSC_ASSERT(BufferedCopyMatches, buffered_q == tag_buffered_i)
   `KSC_ASSERT_IF(SendOnlyBuffered, send_valid, tag_buffered_i[send_tag])
   `KSC_ASSERT_IF(SendHasPlace, send_valid,
                  places_q[tag_bank_i[send_tag]] > LdWrSlotW'(pick_q && !pick_dead_q))

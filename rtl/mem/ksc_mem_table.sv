@@ -87,7 +87,7 @@ module ksc_mem_table
   tag_state_e [Tags-1:0] state_q, state_d;
   logic [Tags-1:0] orphan_q, orphan_d;
   tag_info_t [Tags-1:0] info_q;
-  subcore_t [Tags-1:0] tag_sub;
+  subcore_t [Tags-1:0] tag_sub, tag_sub_d;
   logic [NumParts-1:0][TagCountW-1:0] held_q, held_d;
 
   // Wait for the memory side to drain after reset
@@ -302,10 +302,15 @@ module ksc_mem_table
     subcore_t [Tags-1:0] sub_q;
     subcore_t r_sub_q;
 
-    always_ff @(posedge clk_i) begin
+    always_comb begin
+      tag_sub_d = sub_q;
       if (take_valid_i) begin
-        sub_q[take_tag_i] <= take_subcore_i;
+        tag_sub_d[take_tag_i] = take_subcore_i;
       end
+    end
+
+    always_ff @(posedge clk_i) begin
+      sub_q <= tag_sub_d;
       if (rsp_take) begin
         r_sub_q <= sub_q[mem_rsp_i.tag];
       end
@@ -314,16 +319,38 @@ module ksc_mem_table
     assign tag_sub = sub_q;
     assign r_sub   = r_sub_q;
   end else begin : g_sub_one
-    assign tag_sub = '0;
-    assign r_sub   = '0;
+    assign tag_sub   = '0;
+    assign tag_sub_d = '0;
+    assign r_sub     = '0;
   end
+
+  // Register the buffered flags from the next state, because the load-data buffer's search starts
+  // from them and has no time for the state decode. They equal the decode of state_q in every cycle.
+  logic [SubCores-1:0][Tags-1:0] buffered_q, buffered_d;
+
+  always_comb begin
+    for (int s = 0; s < SubCores; s++) begin
+      for (int t = 0; t < Tags; t++) begin
+        buffered_d[s][t] = (state_d[t] == TAG_BUFFERED) && (tag_sub_d[t] == SubCoreW'(s));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffered_q <= '0;
+    end else begin
+      buffered_q <= buffered_d;
+    end
+  end
+
+  assign tag_buffered_o = buffered_q;
 
   // Report tag states and facts to the sender
   always_comb begin
     for (int t = 0; t < Tags; t++) begin
       tag_free_o[t] = (state_q[t] == TAG_FREE);
       for (int s = 0; s < SubCores; s++) begin
-        tag_buffered_o[s][t] = (state_q[t] == TAG_BUFFERED) && (tag_sub[t] == SubCoreW'(s));
         tag_waiting_o[s][t] = info_q[t].load && !orphan_q[t] && (tag_sub[t] == SubCoreW'(s)) &&
                               ((state_q[t] == TAG_PRESENTED) || (state_q[t] == TAG_OUTSTANDING));
       end
@@ -376,9 +403,9 @@ module ksc_mem_table
   `KSC_ASSERT_IF(FreeNotRetaken, r_valid_q && r_owned && take_valid_i, take_tag_i != r_tag_q)
   `KSC_ASSERT(RspAlwaysReady, mem_rsp_ready_o)
   for (genvar s = 0; s < SubCores; s++) begin : g_sub
-    `KSC_ASSERT_IF(ReleaseOnlyBuffered, release_valid_i[s],
-                   (state_q[release_tag_i[s]] == TAG_BUFFERED) &&
-                   (tag_sub[release_tag_i[s]] == SubCoreW'(s)))
+    `KSC_ASSERT_IF(
+        ReleaseOnlyBuffered, release_valid_i[s],
+        (state_q[release_tag_i[s]] == TAG_BUFFERED) && (tag_sub[release_tag_i[s]] == SubCoreW'(s)))
     `KSC_ASSERT_IF(ReleaseNotRetaken, release_valid_i[s] && take_valid_i,
                    take_tag_i != release_tag_i[s])
   end
@@ -388,6 +415,11 @@ module ksc_mem_table
   for (genvar t = 0; t < Tags; t++) begin : g_tag
     `KSC_ASSERT_IF(TagSubCoreHeld, $past(state_q[t] != TAG_FREE) && (state_q[t] != TAG_FREE),
                    $stable(tag_sub[t]))
+    for (genvar s = 0; s < SubCores; s++) begin : g_buffered
+      `KSC_ASSERT(
+          BufferedCopyMatches,
+          tag_buffered_o[s][t] == ((state_q[t] == TAG_BUFFERED) && (tag_sub[t] == SubCoreW'(s))))
+    end
   end
   for (genvar p = 0; p < NumParts; p++) begin : g_check
     `KSC_ASSERT(QuotaKept, held_q[p] <= part_cfg_i[p].tag_quota)

@@ -17,8 +17,8 @@
 
 set port_budgets {
   {accept_orphan_o output bit 905.6}
-  {accept_tag_o output bus 1390.1}
-  {accept_valid_o output bit 943.5}
+  {accept_tag_o output bus 1376.5}
+  {accept_valid_o output bit 931.0}
   {done_cause_o output bus 1450.0}
   {done_entry_o output bus 1450.0}
   {done_slot_o output bus 1450.0}
@@ -27,19 +27,19 @@ set port_budgets {
   {inst_subcore_i input bus 1450.0}
   {part_busy_o output bus 1450.0}
   {req_enable_i input bit 677.7}
-  {tag_free_i input bus 637.2}
-  {take_bank_o output bus 1441.4}
-  {take_entry_o output bus 1443.8}
+  {tag_free_i input bus 636.9}
+  {take_bank_o output bus 1295.2}
+  {take_entry_o output bus 1306.3}
   {take_lanes_o output bus 1433.4}
-  {take_load_o output bit 1294.4}
+  {take_load_o output bit 1206.6}
   {take_offsets_o output bus 1406.5}
-  {take_part_o output bus 1527.4}
-  {take_reclaimed_o output bit 1438.6}
-  {take_row_o output bus 1441.4}
-  {take_slot_o output bus 1441.8}
-  {take_subcore_o output bus 1438.6}
-  {take_tag_o output bus 1105.6}
-  {take_valid_o output bit 1026.0}
+  {take_part_o output bus 1609.1}
+  {take_reclaimed_o output bit 1292.4}
+  {take_row_o output bus 1301.8}
+  {take_slot_o output bus 1304.3}
+  {take_subcore_o output bus 1319.2}
+  {take_tag_o output bus 1185.5}
+  {take_valid_o output bit 1016.3}
 }
 
 foreach budget $port_budgets {

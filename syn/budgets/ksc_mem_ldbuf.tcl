@@ -9,24 +9,24 @@
 #   part_busy_o (ksc_mem_tracker)
 
 set port_budgets {
-  {buf_wr_data_i input bus 1451.9}
+  {buf_wr_data_i input bus 1476.9}
   {buf_wr_mask_i input bus 1080.8}
-  {buf_wr_tag_i input bus 1060.1}
-  {buf_wr_valid_i input bit 1554.6}
+  {buf_wr_tag_i input bus 1173.5}
+  {buf_wr_valid_i input bit 1674.7}
   {ld_done_entry_o output bus 1450.0}
   {ld_done_sig_o output bus 1450.0}
   {ld_done_slot_o output bus 1450.0}
   {ld_done_valid_o output bus 1450.0}
-  {release_tag_o output bus 1577.3}
-  {release_valid_o output bit 1532.1}
-  {tag_bank_i input bus 756.6}
-  {tag_buffered_i input bus 399.6}
-  {tag_entry_i input bus 1091.2}
-  {tag_part_i input bus 659.9}
-  {tag_reclaimed_i input bus 753.6}
-  {tag_row_i input bus 1094.2}
-  {tag_slot_i input bus 1078.9}
-  {tag_waiting_i input bus 973.3}
+  {release_tag_o output bus 1583.7}
+  {release_valid_o output bit 1517.6}
+  {tag_bank_i input bus 723.8}
+  {tag_buffered_i input bus 874.0}
+  {tag_entry_i input bus 1058.1}
+  {tag_part_i input bus 671.3}
+  {tag_reclaimed_i input bus 749.6}
+  {tag_row_i input bus 1080.7}
+  {tag_slot_i input bus 1007.4}
+  {tag_waiting_i input bus 979.6}
 }
 
 foreach budget $port_budgets {

@@ -10,41 +10,41 @@
 
 set port_budgets {
   {accept_orphan_i input bit 1544.4}
-  {accept_tag_i input bus 1059.9}
-  {accept_valid_i input bit 1506.5}
-  {buf_wr_data_o output bus 998.1}
+  {accept_tag_i input bus 1073.5}
+  {accept_valid_i input bit 1519.0}
+  {buf_wr_data_o output bus 973.1}
   {buf_wr_mask_o output bus 1369.2}
-  {buf_wr_tag_o output bus 1389.9}
-  {buf_wr_valid_o output bus 895.4}
+  {buf_wr_tag_o output bus 1276.5}
+  {buf_wr_valid_o output bus 775.3}
   {held_o output bus 1832.3}
   {part_busy_o output bus 1450.0}
-  {release_tag_i input bus 872.7}
-  {release_valid_i input bus 917.9}
+  {release_tag_i input bus 866.3}
+  {release_valid_i input bus 932.4}
   {req_enable_o output bit 1772.3}
   {rsp_done_entry_o output bus 1450.0}
   {rsp_done_err_o output bit 1450.0}
   {rsp_done_slot_o output bus 1450.0}
-  {tag_bank_o output bus 1693.4}
-  {tag_buffered_o output bus 2050.4}
-  {tag_entry_o output bus 1358.8}
-  {tag_free_o output bus 1812.8}
-  {tag_part_o output bus 1790.1}
-  {tag_reclaimed_o output bus 1696.4}
-  {tag_row_o output bus 1355.8}
-  {tag_slot_o output bus 1371.1}
-  {tag_waiting_o output bus 1476.7}
-  {take_bank_i input bus 1008.6}
-  {take_entry_i input bus 1006.2}
+  {tag_bank_o output bus 1726.2}
+  {tag_buffered_o output bus 1576.0}
+  {tag_entry_o output bus 1391.9}
+  {tag_free_o output bus 1813.1}
+  {tag_part_o output bus 1778.7}
+  {tag_reclaimed_o output bus 1700.4}
+  {tag_row_o output bus 1369.3}
+  {tag_slot_o output bus 1442.6}
+  {tag_waiting_o output bus 1470.4}
+  {take_bank_i input bus 1154.8}
+  {take_entry_i input bus 1143.7}
   {take_lanes_i input bus 1016.6}
-  {take_load_i input bit 1155.6}
+  {take_load_i input bit 1243.4}
   {take_offsets_i input bus 1043.5}
-  {take_part_i input bus 922.6}
-  {take_reclaimed_i input bit 1011.4}
-  {take_row_i input bus 1008.6}
-  {take_slot_i input bus 1008.2}
-  {take_subcore_i input bus 1011.4}
-  {take_tag_i input bus 1344.4}
-  {take_valid_i input bit 1424.0}
+  {take_part_i input bus 840.9}
+  {take_reclaimed_i input bit 1157.6}
+  {take_row_i input bus 1148.2}
+  {take_slot_i input bus 1145.7}
+  {take_subcore_i input bus 1130.8}
+  {take_tag_i input bus 1264.5}
+  {take_valid_i input bit 1433.7}
 }
 
 foreach budget $port_budgets {

@@ -5,7 +5,7 @@ Kapok-SC is a SIMT shader core of one or two sub-cores (see Two sub-cores), and 
 one sub-core. Warps of 32 threads are launched into 32 warp slots, which belong to
 four isolation partitions. At most one warp instruction issues per cycle. Its operands are read from a
 four-bank register file by one of eight operand collector units, and it executes as two half-warps of 16
-lanes in the INT32 pipe or the FP32 FMA pipe, or goes to the memory pipe or the divergence unit. Results
+lanes in the INT32 pipe or the FMA pipe, or goes to the memory pipe or the divergence unit. Results
 return through the writeback arbiter. Every structure that two partitions could contend for is either split
 per partition or arbitrated by one rule that bounds what a partition can take from another.
 
@@ -47,10 +47,11 @@ Units
      - active, launch and exited masks with parity, reconvergence stacks, control instructions
    * - INT32 pipe
      - ``ksc_int_pipe``
-     - 16 lanes, four stages
-   * - FP32 FMA pipe
+     - 16 lanes, four stages, with the four-byte dot product ``IDP4``
+   * - FMA pipe
      - ``ksc_fma_pipe``
-     - 16 lanes, five stages, IEEE 754 binary32 with five rounding modes and subnormals
+     - 16 lanes, five stages, IEEE 754 binary32 with five rounding modes and subnormals, packed binary16
+       pairs and the two-element dot product ``FDOT2``
    * - Memory pipe
      - ``ksc_mem_pipe``
      - memory trackers, one coalescing context per partition, 64-entry outstanding table, response unpacking

@@ -25,7 +25,7 @@ stages and its wiring, so each unit behaves in a sub-core exactly as its own cha
    * - ``u_divergence``
      - divergence unit
    * - ``u_int_pipe``, ``u_fma_pipe``
-     - INT32 and FP32 FMA pipes
+     - INT32 and FMA pipes
    * - ``u_writeback``
      - writeback arbiter
 

@@ -4,7 +4,7 @@
 set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=$(mkdir -p "$1" && cd "$1" && pwd)
-sim=${SIM_RUN:-poppy sim}
+sim=${SIM_RUN:?set SIM_RUN to the simulator command, as dv/unit/mem/mem.mk does}
 
 # Copy one file of rtl/mem into the bug's folder and replace one text in the copy
 plant() {

@@ -351,6 +351,18 @@ mem_tags:credit mem_tags:owner2 mem_tags:owner``, in 105, 225, 168 and 322 secon
 load of about twenty). ``mem_tags:counts``, ``mem_tags:counts2`` and ``mem_tags:bmc`` were not run on it.
 The first two cut the queues from their model, and ``mem_tags:bmc`` takes about fifteen minutes.
 
+Each load-data buffer keeps its own buffered flags for its search, set by the write of a tag's data and
+cleared by its release (Memory pipe, Responses and the load-data buffer). These flags are state of their
+own, so the tag and credit property modules assert that each sender's flags equal the tags buffered for its
+sub-core (``BufferedCopyFollowsShadow`` against the shadow, ``BufferedCopyFollows`` against the table).
+Without them the induction of ``mem_tags:counts`` and ``mem_tags:counts2`` failed on a release of a tag that
+was not buffered. The credit module also asserts that an owned response in the response register names its
+tag's sub-core (``ResponseSubCoreHeld``), without which the induction of ``mem_tags:credit2`` failed on
+load data written to the buffer of the other sub-core. On that RTL, ``make formal-proofs
+FORMAL_PROOFS="mem_tags:counts2 mem_tags:credit2 mem_tags:counts mem_tags:owner mem_tags:credit"
+FORMAL_JOBS=1`` passed all five, in 341, 478, 150, 349 and 233 seconds on one job at a load of about
+fourteen. ``mem_tags:owner2`` and ``mem_tags:bmc`` were not run on it.
+
 The following attempts did not close, and the proof of the counts stays at eight tags:
 
 * one sum over all 64 tags, and groups of eight or two tags per ghost count, at full size with the
@@ -373,11 +385,16 @@ counts as caught only when the check fails on the assertion of its property. For
 the copy also drops ``ClaimWithinQuota``, which otherwise fails one step earlier on the same bug.
 B13 to B17 are bugs of properties of the credit proof and run ``mem_tags:credit`` in the same way. In the
 last run of ``make formal-bugs`` with ``FORMAL_JOBS=3``, every bug was caught at the step shown, in 32 to
-167 seconds per bug. B19 to B24 are bugs of the two-sub-core properties and run ``mem_tags:counts2`` and
+167 seconds per bug. B19 to B25 are bugs of the two-sub-core properties and run ``mem_tags:counts2`` and
 ``mem_tags:credit2`` in the same way, with ``Tags`` = 8 and ``SubCores`` = 2. They, and B03 and B07, whose
 text changed with the second release, were run by ``formal/mem_tags/test_bugs.py --jobs 3 B03 B07 B19 B20
 B21 B22 B23 B24`` at a load of about fifteen, and each was caught at the step shown, in 86 to 388 seconds
-per bug. The other rows were not run again on this RTL.
+per bug. B15, B20, B22 and B24 name lines that changed when the senders took their own buffered flags, and
+were run again by ``formal/mem_tags/test_bugs.py --jobs 1`` at a load of about fourteen. Each was caught at
+the step shown, in 524, 115, 112 and 620 seconds. B20 was first written as a sender that never clears a
+released tag, and that check failed at step 12 on ``ReleasedOnlyBuffered`` instead of its own property. That
+bug is kept as B25, whose property it is, and the outcome of B25 is that run, made under the name B20. The
+other rows were not run again on this RTL.
 
 .. list-table::
    :header-rows: 1
@@ -466,7 +483,8 @@ per bug. The other rows were not run again on this RTL.
      - caught, step 8
    * - B20
      - ``ReleasedByOwnSubCore``
-     - each sender sees the buffered tags of both sub-cores
+     - both senders take every write of load data, so each sees the buffered tags of both sub-cores (the copy
+       also drops ``BufferedCopyFollowsShadow``, which otherwise fails first)
      - caught, step 10
    * - B21
      - ``DoneToOwnSubCore``
@@ -482,8 +500,14 @@ per bug. The other rows were not run again on this RTL.
      - caught, step 5 (``credit2``)
    * - B24
      - ``PickedTagBuffered``
-     - each sender sees the buffered tags of both sub-cores (as B20)
-     - caught, step 13 (``credit2``)
+     - each sender keeps a released tag in its own buffered flags (the copy also drops
+       ``BufferedCopyFollows``, which otherwise fails first)
+     - caught, step 15 (``credit2``)
+   * - B25
+     - ``ReleasedOnlyBuffered``
+     - each sender keeps a released tag in its own buffered flags (the copy also drops
+       ``BufferedCopyFollowsShadow``, which otherwise fails first)
+     - caught, step 12
 
 The divergence proof runs the unit with ``Slots`` at 2 and ``Depth`` at 4, which size the stack RAM and the
 command store for two warps of four stack entries each (eight entries, so the RAM is built from flops),
@@ -711,16 +735,17 @@ Simulator runs
        ``OnePresentedTag``, ``AnswerInResponseStage``, ``HeldFollowsTakesAndFrees``, ``TallyCountsTags``,
        ``PrefixCountsTags``, ``PresentedTagShadowed``, ``PickedTagOneHot``, ``ShadowStateLegal``,
        ``TableFollowsShadow``, ``ResponseStageFollowsShadow``, ``ReturnedOnlyAnswered``,
-       ``AnswerLeavesReturned``, ``ClaimWithinQuota``, ``QuotaCopyLoaded``; in the RTL, ``TakeOnlyFree``,
-       ``TakeFreeTag``, ``QuotaKept``, ``HeldMatchesTags``, ``PickHotMatchesTag``, ``TagSubCoreHeld``,
-       ``ReleaseOnlyBuffered`` and ``ReleasesDiffer``
+       ``AnswerLeavesReturned``, ``ClaimWithinQuota``, ``QuotaCopyLoaded``, ``BufferedCopyFollowsShadow``; in
+       the RTL, ``TakeOnlyFree``, ``TakeFreeTag``, ``QuotaKept``, ``HeldMatchesTags``, ``PickHotMatchesTag``,
+       ``TagSubCoreHeld``, ``ReleaseOnlyBuffered``, ``ReleasesDiffer`` and ``BufferedCopyMatches``
    * - ``mem_tags:credit``
      - bound into ``tb_ksc_mem_pipe`` at ``SubCores`` = 1 and 2 (``ksc_mem_credit_bind.sv`` and
        ``ksc_mem_credit_bind2.sv``), per sub-core and partition and per bank of each sub-core
      - ``CreditsNeverLost``, ``QueueInOrder``, ``MemIssueWithinCredit``, ``FlushEmptiesQueue``,
        ``BankPlacesNeverLost``, ``RecordsInOrder``, ``SendFindsPlace``, ``PlaceFreeFollowsPlaces``,
-       ``RequestTagPresented``, ``ResponseTagOutstanding``, ``PickedTagBuffered``, ``PickedTagOneHot``; in
-       the RTL, ``CreditConserved``, ``IssueHasCredit``, ``HandOffToFreeContext`` and ``PlaceFreeMatchesCount``
+       ``RequestTagPresented``, ``ResponseTagOutstanding``, ``ResponseSubCoreHeld``, ``PickedTagBuffered``,
+       ``PickedTagOneHot``, ``BufferedCopyFollows``; in the RTL, ``CreditConserved``, ``IssueHasCredit``,
+       ``HandOffToFreeContext`` and ``PlaceFreeMatchesCount``
 
    * - ``divergence``
      - bound into ``tb_ksc_divergence`` at full size (``make formal-sim-div``), where the stack is read

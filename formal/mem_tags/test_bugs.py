@@ -102,6 +102,9 @@ BUGS = [
     ("B24", "PickedTagBuffered", "credit2", LDBUF,
      "buffered_q[t] <= 1'b0;", "buffered_q[t] <= 1'b1;", "pick_held",
      [(CREDIT, "      assert (&buffered_follows);\n", "")]),
+    ("B25", "ReleasedOnlyBuffered", "counts2", LDBUF,
+     "buffered_q[t] <= 1'b0;", "buffered_q[t] <= 1'b1;", "shadow_q[release_tag_i[s]] == SH_BUFFERED",
+     [(PROPS, "      assert (&buffered_follows);\n", "")]),
 ]
 
 

@@ -262,13 +262,13 @@ its layout missed hold at BC by 6.4 ps from ``dist_done_valid_i`` to ``locked_id
      - cell area
    * - ``ksc_int_pipe``
      - 2,318
-     - 9,761
-     - 160.4
+     - 11,653
+     - 174.7
      - cell area
    * - ``ksc_fma_pipe``
      - 2,318
-     - 11,583
-     - 174.4
+     - 32,124
+     - 287.6
      - cell area
    * - ``ksc_fetch``
      - 15,444
@@ -497,7 +497,8 @@ Every figure below is at the slow corner unless a corner is named. The unit tabl
 the RTL of each row. A row of "this release" was measured on the RTL of release 1.0, which has one
 sub-core. A row of "two sub-cores" was measured on the RTL of commit 1dde096, where ``ksc_core`` holds two
 sub-cores, with the unit's parameters as ``ksc_core`` sets them. Outside ``rtl/mem`` that RTL is the same as
-at commit 3ac5aa1. A row of "earlier" was measured on earlier
+at commit 3ac5aa1. A row of "new opcodes" was measured on the RTL that adds the packed FP16, FDOT2 and
+IDP4 instructions, with two sub-cores. A row of "earlier" was measured on earlier
 RTL of the unit and has not been measured again. Rerun the named target to refresh a figure.
 
 Synthesis
@@ -508,22 +509,40 @@ macros, and met 2.5 ns with 122.3 ps (total negative slack 0), on a path from th
 register to the scheduler's eligibility register. Its layout estimate met with 58.6 ps, on a carry of the
 INT32 pipe. That netlist passed ``make gl-smoke`` (12 retires), ``make gl-smoke GL_TEST=random_1`` (920
 retires) and ``make gl-reset-x``. In the table below, the rows of ``ksc_collector``, ``ksc_fetch``,
-``ksc_fma_pipe``, ``ksc_int_pipe``, ``ksc_scheduler``, ``ksc_scoreboard`` and ``ksc_writeback`` were measured
-on the RTL of release 1.0, and those of ``ksc_safety``, ``ksc_slot_manager``, ``ksc_launch_dist`` and
-``ksc_done_merge`` on the RTL of two sub-cores, each as the first step of ``make pnr-unit``. The row of
+``ksc_scheduler``, ``ksc_scoreboard`` and ``ksc_writeback`` were measured on the RTL of release 1.0, those of
+``ksc_safety``, ``ksc_slot_manager``, ``ksc_launch_dist`` and ``ksc_done_merge`` on the RTL of two sub-cores,
+and those of ``ksc_fma_pipe`` and ``ksc_int_pipe`` on the RTL of commit c086a6c with the new opcodes, each as
+the first step of ``make pnr-unit``. The row of
 ``ksc_mem_pipe`` was measured by ``make boundary`` with the same command as ``make synth-unit``, at
 ``SubCores`` = 2. The other rows and the worst paths below are of earlier RTL and have not been measured
 again.
 
-With two sub-cores (``ksc_core`` at its default ``SubCores`` = 2), ``make synth`` gives 2,002,031 cells,
-373,395 registers, 349,227 um2 and 205 macros (84 in each sub-core, 17 in each of the two load-data buffers
-and 3 in the tag table), and meets 2.5 ns with 144.6 ps (total negative slack 0), on a path in the slot
-manager of the first sub-core from ``held_q`` to ``trap_pc_q``. The core's own section of the layout estimate
-meets with 59.1 ps, on the listed APB read path from ``psel_i`` to ``prdata_o``, and no path of the memory pipe
-is among its worst. The worst section of a kept module is that of ``ksc_fma_lane`` at -106.7 ps, from
-``live_q[4]`` to the lane's port ``result_o[1]``. That section times the path only to the lane's port,
-which it needs 104 ps after the clock edge. The netlist's own timing follows the same path on to the
-register that the port drives in the core, and meets there. The run took about 10 minutes on two threads.
+With two sub-cores (``ksc_core`` at its default ``SubCores`` = 2) and the new opcodes, ``make synth`` on the
+RTL of commit 86c53a5 gives 2,357,677 cells, 421,235 registers, 397,232 um2 and 205 macros (84 in each
+sub-core, 17 in each of the two load-data buffers and 3 in the tag table). It meets 2.5 ns with 83.2 ps
+(total negative slack 0), between registers of the second load-data buffer, from ``pick_hot_q`` to
+``tag_place_q``. The core's own section of the layout estimate meets with only 9.8 ps, from ``paddr_i`` to
+the safety manager's ``static_error_q``. The worst section of a kept module is that of ``ksc_collector`` at
+-79.7 ps, from ``busy_q[5]`` to the collector's port ``cu_busy_o[5]``. Each section times a path only to its
+module's port, which it needs about 100 ps after the clock edge, and every section with a negative slack has
+its worst path from a register to an output port (``ksc_slot_manager`` -74.2 ps, ``ksc_wb_pool`` -65.1,
+``ksc_divergence`` -51.4, ``ksc_writeback`` -51.3, ``ksc_fma_lane`` -47.2, ``ksc_fma_pipe`` -46.8,
+``ksc_int_pipe`` -39.9, ``ksc_regfile`` -38.9, ``ksc_mem_tracker`` -36.3 and ``ksc_int_lane`` -18.1). The
+netlist's own timing follows these paths on to the register that the port drives in the core, and meets
+there. Between registers, the estimate of the collector's section misses by 22.2 ps, from ``busy_q[0]`` to
+``wait_q[9]``, and those of the tracker and the INT32 pipe meet by only 1.6 ps and 6.0 ps (a lane's
+``add_b2_q`` to ``sum3_q``). The collector's own sources in ``rtl/cu`` have not changed since release 1.0,
+whose layout of the unit met its worst path with 226.7 ps at WC. The FMA pipe's worst path between
+registers in the estimate, in the FDOT2 datapath, meets with 231.8 ps. The run took 8.9 minutes on four
+threads, with a peak of 5.6 GB.
+
+On the RTL of commit c086a6c, which has the new opcodes but not the last change of the tag table and the
+load-data buffer, the same target gave 2,360,775 cells and met 2.5 ns with 174.8 ps (from ``paddr_i`` to
+``static_error_q``), and the core's own section of the layout estimate with 63.5 ps. The same kept sections
+were the worst.
+
+Before the new opcodes, the same target gave 2,002,031 cells, 373,395 registers, 349,227 um2 and met 2.5 ns
+with 144.6 ps, and the core's own section of the layout estimate with 59.1 ps.
 
 The memory pipe's three paths that missed or came close before this release were changed in the RTL
 (Memory pipe). The load-write sender's search in ``ksc_mem_ldbuf`` starts from registers of each tag (its
@@ -531,17 +550,20 @@ bank's place, its partition's flush and whether its class is the best), not from
 table's ``info_q``. The coalescer's one-line note comes from line keys that need no adder and no operand
 select, which removes the path from ``agu_hi_q`` to ``one_line_q``. The tracker finds each warp's lowest free
 entry from registers, so ``issue_i`` only selects a warp. ``make synth-unit UNIT=ksc_mem_pipe`` now meets 2.5 ns
-with 176.3 ps (from the coalescer's ``remaining_q`` to ``state_q``), where it missed by 47.0 ps, and its layout
-estimate meets with 7.8 ps (from the port ``issue_i`` to a tracker count). The coalescer alone meets with
+with 182.2 ps on the final RTL (from a load-data buffer's ``tag_flush_q`` to its ``tag_place_q``), where it
+missed by 47.0 ps, and its layout estimate meets with 2.5 ps (from the port ``issue_i`` to a tracker count). The coalescer alone meets with
 17.3 ps, where it missed by 20.0 ps.
 
 The units were measured by ``make synth-unit UNIT=<module>``, most of them as the first step of ``make
 pnr-unit``, and the whole core by ``make synth``. Slacks are in picoseconds. A unit's port paths carry the
 core's port budgets, so a path from an input to an output of a unit has 450 ps, and its slack says little
 about that path inside the core. Every row of the table meets 2.5 ns in the netlist and between
-registers. The layout estimate of ``ksc_int_pipe`` is negative by 5.0 ps on one path, from a carry
-register that synthesis merged across the 16 lanes. The worst path of the unit's layout starts at the
-same register and meets with 304.1 ps at WC. The layout estimate of ``ksc_launch_dist`` is negative by
+registers. With IDP4 the worst path of ``ksc_int_pipe`` runs between registers of a lane, from the
+product sum of stage 2 to the high part of stage 3, and its layout estimate meets with 8.9 ps, from the
+carry register that synthesis merged across the 16 lanes to a lane's sum. With the binary16 and FDOT2
+datapaths ``ksc_fma_pipe`` has 2.7 times the cells of release 1.0 (86,689). Its worst path between
+registers runs in a binary16 element from stage 2 to stage 3, and its layout estimate meets with 6.2 ps,
+from ``req_i`` to a lane's binary32 stage 1. The layout estimate of ``ksc_launch_dist`` is negative by
 25.5 ps on its path from port to port, from ``sc_launch_ready_i`` through the hand-off arbiter to
 ``sc_launch_o``, which the core's budgets leave 450 ps. Its layout meets that path with 102.4 ps at WC.
 The worst slack of ``ksc_collector`` lies on the port path from a unit's operand information through the
@@ -561,21 +583,21 @@ at WC.
      - Layout estimate
      - RTL
    * - ``ksc_fma_pipe``
-     - 86,689
-     - 11,583
+     - 235,483
+     - 32,124
      - 0
-     - 216.3
-     - 616.6
-     - 13.3
-     - this release
+     - 155.3
+     - 210.7
+     - 6.2
+     - new opcodes
    * - ``ksc_int_pipe``
-     - 69,746
-     - 9,761
+     - 83,122
+     - 11,653
      - 0
-     - 240.3
-     - 240.3
-     - -5.0
-     - this release
+     - 255.7
+     - 255.7
+     - 8.9
+     - new opcodes
    * - ``ksc_collector``
      - 216,832
      - 32,394
@@ -601,13 +623,13 @@ at WC.
      - 6.8
      - this release
    * - ``ksc_mem_pipe``
-     - 476,901
-     - 81,041
+     - 475,224
+     - 81,037
      - 37
-     - 176.3
-     - 176.3
-     - 7.8
-     - two sub-cores
+     - 182.2
+     - 182.2
+     - 2.5
+     - two sub-cores, final
    * - ``ksc_regfile``
      - 77,359
      - 33,250
@@ -913,29 +935,29 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved
      - this release
    * - ``ksc_int_pipe``
-     - 91,432
-     - 11,652
-     - 304.1
-     - 75.5
-     - 963.4
-     - 12.3
-     - 160
+     - 107,258
+     - 13,699
+     - 381.5
+     - 78.3
+     - 944.8
+     - 12.2
+     - 175
      - 0
      - 0
      - proved
-     - this release
+     - new opcodes
    * - ``ksc_fma_pipe``
-     - 109,400
-     - 13,534
-     - 119.9
-     - 71.3
-     - 791.8
-     - 13.6
-     - 174
+     - 288,600
+     - 36,662
+     - 192.8
+     - 73.2
+     - 831.7
+     - 5.8
+     - 288
      - 0
      - 0
      - proved
-     - this release
+     - new opcodes
    * - ``ksc_fetch``
      - 94,033
      - 11,380
@@ -1043,7 +1065,7 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - 0
      - 0
      - proved
-     - two sub-cores, final
+     - two sub-cores, earlier budgets
    * - ``ksc_mem_ldbuf``
      - 29,532
      - 7,957
@@ -1057,12 +1079,12 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved, 17 macros at their pins
      - two sub-cores, earlier RTL
    * - ``ksc_mem_table``
-     - 52,225
-     - 6,625
-     - 26.0
-     - 71.7
-     - 217.9
-     - 17.5
+     - 52,587
+     - 6,686
+     - 42.9
+     - 84.7
+     - 245.3
+     - 14.5
      - 112
      - 0
      - 0
@@ -1093,6 +1115,28 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved
      - two sub-cores
 
+The rows of ``ksc_int_pipe`` and ``ksc_fma_pipe`` were laid out on the RTL of commit c086a6c, which adds
+IDP4 to the INT32 lanes and the binary16 and FDOT2 datapaths to the FMA lanes. The sources of both units
+are the same at commit 86c53a5. Both ran on two threads while simulations and other layouts shared the
+machine::
+
+    make pnr-unit PNR_DESIGN=ksc_int_pipe PNR_CORES=2
+    make pnr-unit PNR_DESIGN=ksc_fma_pipe PNR_CORES=2
+
+The FMA pipe was laid out whole and at full size, from the same ``syn/config.mk`` and ``syn/ksc_core.sdc``
+as every other unit, although at 235,483 cells after synthesis it is far past the 40,000 cells beyond
+which a block may be laid out unit by unit or at reduced size. Its die grew from 174 to 288 um, and its
+detailed routing went from 18,021 violations after the first round to none after the sixth. The layout
+took 40.1 minutes, synthesis included, with at most 4.6 GB in one process, and that of the INT32 pipe 13.4
+minutes with at most 1.9 GB. Both meet every layout target, and in their ``6_final.sdc`` every port bit but
+``clk_i`` has a minimum and a maximum delay of its own. The worst setup path at WC of each is a port path
+under the core's budgets, from ``req_i`` to a lane's binary32 stage 1 in the FMA pipe and to a lane's
+``pred1_q`` in the INT32 pipe. The worst hold slack at BC is 5.8 ps in the FMA pipe, from ``req_i`` to the
+first stage of a binary16 element, and 12.2 ps in the INT32 pipe, between two registers of a lane. Hold
+buffers are 13.9 % of the FMA pipe's cells and 16.7 % of the INT32 pipe's. ``make eq-unit`` proved each
+routed netlist equal to its RTL with the stages of synthesis as hints, in 211 s for the FMA pipe and 305 s
+for the INT32 pipe.
+
 The rows of ``ksc_safety``, ``ksc_slot_manager``, ``ksc_launch_dist`` and ``ksc_done_merge`` were laid
 out on the RTL of two sub-cores, ``ksc_safety`` at ``SubCores`` = 2, each on two threads while simulations
 shared the machine. Each meets every layout target, and ``make eq-unit`` proved each routed netlist equal
@@ -1102,7 +1146,7 @@ at most 1.9 GB in one process, and the proofs took 3, 13, 23 and 207 seconds. Th
 ``ksc_launch_dist`` runs from ``sc_launch_ready_i`` to ``sc_launch_o`` and that of ``ksc_done_merge`` from
 ``dist_done_valid_i`` to ``done_o``. Both are paths from port to port under the core's budgets, and
 Architecture, Unit boundaries does not list them (Results, Unit boundaries). The other units of a sub-core
-did not change and keep their rows.
+did not change for two sub-cores and keep their rows.
 
 The sub-modules of the memory pipe were laid out again on their RTL for two sub-cores, with ``ksc_mem_queue``,
 ``ksc_mem_coalescer`` and ``ksc_mem_table`` at ``SubCores`` = 2 (the tracker and the load-data buffer stand
@@ -1128,20 +1172,44 @@ changed nothing (330 violations). ``syn/macro_pin_tracks.tcl`` now runs after ma
 design (``POST_MACRO_PLACE_TCL`` in ``syn/config.mk``) and moves each macro sideways by less than half a
 track pitch, so that its pins lie midway between two M5 tracks and are reached by a stub from outside.
 
-On the final RTL of the memory pipe and its regenerated budgets (``tag_part`` now has 498.5 ps to spare and
-``take_valid`` 18.2 ps, while ``tag_buffered`` is short by 124.3 ps and split in the middle), ``ksc_mem_table``,
-``ksc_mem_tracker`` and ``ksc_mem_coalescer`` were laid out again on two threads and meet every layout target,
-and ``make eq-unit`` proved each equal to its RTL (17, 64 and 82 seconds). For the tag table the macros moved
-by 0.013, 0.013 and -0.005 um. Its flow router stopped after its first round with 425 violations, this time
-in two crowded areas of cells and mostly on M2, with no net unrouted, and the mend routed 221 nets again and
-left no marker. Its worst setup path at WC runs from ``part_flush_i`` to ``rsp_done_valid_o`` with 26.0 ps.
-The layouts took 10.9, 12.0 and 14.3 minutes, synthesis included, with at most 2.1 GB. OpenROAD's design-rule
-check of the tag table (``make pnr-drc-openroad``) found none of its 782 markers again, in 42 minutes on
-one thread. The same check of the tracker and the coalescer did not run to its end.
-``ksc_mem_ldbuf``, whose RTL changed, was laid out again under the new budgets, but its detailed routing by
-the stand-in router still had 2,918 violations in its second round after an hour on two threads beside CI
-(7,009 after its first), and it was stopped unfinished. It has no layout, proof or check on
-the final RTL, and its row in the table is of the earlier RTL.
+On the memory pipe's RTL before its last change and the budgets generated from it (``tag_part`` had
+498.5 ps to spare and ``take_valid`` 18.2 ps, while ``tag_buffered`` was short by 124.3 ps), ``ksc_mem_table``,
+``ksc_mem_tracker`` and ``ksc_mem_coalescer`` were laid out again on two threads and met every layout target,
+and ``make eq-unit`` proved each equal to its RTL (17, 64 and 82 seconds). The layouts took 10.9, 12.0 and
+14.3 minutes, synthesis included, with at most 2.1 GB. OpenROAD's design-rule check of that tag table found
+none of its 782 markers again, in 42 minutes on one thread, and the same check of the tracker and the
+coalescer did not run to its end. The tracker and the coalescer did not change in the last change, but the
+coalescer's budgets did, and its ``take_part_o`` and ``take_tag_o`` are now 81.7 and 79.9 ps tighter. The
+coalescer has not been laid out under the new budgets.
+
+In the last change, the table's ``tag_buffered_o`` became a register loaded from its next tag states and
+sub-cores, and each load-data buffer keeps its own buffered flags for its search (Memory pipe, Responses and
+the load-data buffer). The budgets generated again from that RTL leave no net short, and ``take_valid`` has
+the least margin, 37.7 ps (Memory pipe, Layout of the sub-modules). ``ksc_mem_table`` and ``ksc_mem_ldbuf``
+were then laid out side by side on two threads each while simulations shared the machine::
+
+    make pnr-unit PNR_DESIGN=ksc_mem_table PNR_CORES=2
+    make pnr-unit PNR_DESIGN=ksc_mem_ldbuf PNR_CORES=2 PNR_UTILIZATION=30
+
+The tag table meets every layout target. Its macros moved by -0.014, 0.013 and 0.016 um, the flow's router
+went from 15,843 violations after its first round to none, and the mend found no marker. Its worst setup
+path at WC runs from ``part_flush_i`` to ``rsp_done_valid_o`` with 42.9 ps, a path from port to port under
+the core's budgets, and its worst hold path at BC from ``take_tag_i`` to a write address of the offsets
+macro with 14.5 ps. The layout took 20.3 minutes, synthesis included, with at most 1.1 GB in one process,
+and ``make eq-unit PNR_DESIGN=ksc_mem_table`` proved it equal to its RTL in 81 seconds.
+OpenROAD's design-rule check of this layout (``make pnr-drc-openroad PNR_DESIGN=ksc_mem_table PNR_CORES=1``)
+reported 928 markers in its 36 boxes and had checked 348 of them again, each in a box of its own, none found
+again, after 35 minutes, when these figures were written. It has not run to its end.
+
+At the 35 % of ``syn/config.mk``, on the RTL with the table's register but before the buffer's own flags,
+global routing of the load-data buffer failed on congestion after the hold repair had added 2,702 buffers,
+with 9 % of the die over capacity beside the macros at its right-hand edge, so it was laid out at 30 %
+instead (``PNR_UTILIZATION=30`` above, a setting of the command line that ``syn/config.mk`` does not hold).
+Its global routing then passed with 1,836 hold buffers added. The detailed routing by the stand-in router
+spent 38 minutes in pin access and 42 in a first round that left 7,866 violations, and it was at 70 % of its
+second round with 4,901 after 1 hour 50 minutes, when these figures were written. So ``ksc_mem_ldbuf`` has
+no finished layout, proof or design-rule check on the final RTL, and its row in the table is of the earlier
+RTL.
 
 On the earlier RTL, ``ksc_mem_ldbuf`` had not changed, but its port budgets had, so it was laid out again with
 its new table.
@@ -1498,6 +1566,34 @@ netlist has.
      - ``make gl-reset-x``
      - Passed: no control output held an unknown bit in the 200 cycles after reset, 37 s of wall time.
 
+The netlist with the new opcodes, from ``make synth`` on the RTL of commit 86c53a5 (Results, Synthesis), was
+simulated with the testbench of that commit, whose random kernels draw IDP4 and the packed FP16 and FDOT2
+instructions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Run
+     - Target
+     - Outcome
+   * - Smoke test
+     - ``make gl-smoke``
+     - Passed, 12 retires, 69 s of wall time.
+   * - Random test ``random_1``
+     - ``make gl-smoke GL_TEST=random_1``
+     - Passed, 904 retires checked (472 on sub-core 0 and 432 on sub-core 1), 155 s of wall time.
+   * - Reset from unknown values
+     - ``make gl-reset-x``
+     - Passed: no control output held an unknown bit in the 200 cycles after reset, 26 s of wall time.
+
+The twelve kernels of ``random_1`` hold 904 instructions, each retired once, and 61 of them are new: 35
+IDP4, 6 HADD2, 5 F2H2, 4 HMIN2, 4 FDOT2, 3 HFMA2, 3 H2F and 1 HMAX2. No HMUL2 was drawn. The test has no
+listing of its kernels, so they were counted from one more run of the same test on the same netlist, with a
+copy of the testbench outside the repository that prints every kernel word. That run passed, and its
+summary lines matched those of the first run. The netlist of commit c086a6c passed the same three runs
+with the same retire counts.
+
 Not run
 ~~~~~~~
 
@@ -1518,10 +1614,14 @@ With two sub-cores, the following have not been run or did not pass:
 
 - ``make boundary``, which fails on the paths of ``ksc_launch_dist`` and ``ksc_done_merge`` that
   Architecture, Unit boundaries does not list (Results, Unit boundaries);
-- a finished layout of ``ksc_mem_ldbuf`` on its final RTL and budgets, and so its equivalence proof, and
-  OpenROAD's design-rule check of the new layouts of ``ksc_mem_tracker`` and ``ksc_mem_coalescer``;
+- a finished layout of ``ksc_mem_ldbuf`` on its final RTL and budgets, and so its equivalence proof and
+  design-rule checks, a layout of ``ksc_mem_coalescer`` under the budgets generated from the final RTL, and
+  OpenROAD's design-rule check of the layouts of ``ksc_mem_tracker`` and ``ksc_mem_coalescer``;
 - KLayout's deck on every new layout;
-- layouts of the units of a sub-core other than ``ksc_slot_manager``, whose RTL did not change;
+- layouts of the units of a sub-core other than ``ksc_slot_manager``, ``ksc_int_pipe`` and
+  ``ksc_fma_pipe``, whose RTL did not change;
+- OpenROAD's design-rule check of the layouts of ``ksc_int_pipe`` and ``ksc_fma_pipe`` with the new opcodes;
+- ``make boundary`` on the RTL with the new opcodes;
 - a layout of the whole core, or of ``ksc_mem_pipe`` as a whole, at two sub-cores.
 
 Run time of CI
@@ -1563,3 +1663,21 @@ would give, which the processor time puts at about 36 minutes. A run restricted 
 103 of 160 simulator tests and 78 of 117 coverage runs after 85 minutes, which projects to 155 to 160 minutes,
 and it was stopped unfinished. Neither figure meets its aim (30 minutes on eight cores, within CI's two hours on
 two cores), and the README lists the miss.
+
+The figures above predate a change to the deep random test, which used to run far past its target. Its
+drains, each of 10,000 to 50,000 cycles, ran one after another and held back the pause of the launches, and
+the last few warps then took 20,000 to 140,000 cycles under the slow port phases. A seed now starts its
+events between 10% and 40% of the target and runs each drain beside the later events. It stops launching
+once the warps in flight are expected to reach the target, every event has ended and every range it checks
+is met, and from then on the ports answer at once. The expected retires of a warp are its kernel's length
+scaled by the retire ratio of the warps that completed, because loops make a warp retire more than its
+length. With that change the 40 CI seeds simulate 3,145,482 cycles instead of 4,711,866 and the four
+two-sub-core seeds 327,848 instead of 431,362, each seed measured by ``make test-top-deep_random_<n>`` or
+``make test-top-sc_deep_random_<n>``. The figures before the change are those of the run above, which the
+unchanged test gives again seed for seed on the RTL measured. At that run's processor time per cycle the
+change saves about 1,700 s. Every seed still passes with at least 40,000 retires and every range of
+the test, and across the 40 seeds the deepest stack is 16 and 144 kills and halts met memory instructions.
+
+Both stages start their longest runs first, so that no long run is left to start last. Coverage runs the
+deep random seeds and then the runs that took 80 s or more, longest first. The top-level tests start with
+the two-sub-core random seeds and the tests that took 80 s or more, then the 40 seeds.

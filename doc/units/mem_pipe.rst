@@ -387,8 +387,12 @@ bank of the picked load out of the next pick, at the cost of a pick every other 
 place left. Every tag has a register of its own that says whether its bank has a place for it (``tag_place_q``). It is
 loaded from the next place count of the bank that the tag names, as one place free, or two while a load is
 picked in the same cycle. Each tag also keeps the flush of its partition (``tag_flush_q``) and whether its
-class is the best one (``tag_best_q``) in registers. The search therefore starts from registers of its own
-tag, without a select by bank, partition or class and without the widely spread pick register. The copies
+class is the best one (``tag_best_q``) in registers. Whether a tag is buffered in this sub-core is kept by
+the sender as well (``buffered_q``), set by the write of its data and cleared by its release, so it equals
+the table's ``tag_buffered_o`` in every cycle. The table's flags are registers too, loaded from its next tag
+states and sub-cores, and only the rank lent to the banks reads them. The search therefore starts from
+registers of its own tag, without a select by bank, partition or class, without the widely spread pick
+register and without a net from the table. The copies
 follow the tag's bank, partition and class of the cycle before. These stay fixed from the cycle after the
 take until the tag is free again, and a tag is buffered only several cycles after its take, so the copies of
 every buffered tag are current. The picked tag is held twice, as a
@@ -495,6 +499,8 @@ Assertions
      - ``PlaceFreeMatchesCount``, ``FlushCopyMatches``, ``BestCopyMatches``
    * - the picked tag held as one bit per tag agrees with its number
      - ``PickHotMatchesTag``
+   * - the buffered flags of the table and of each sender equal the table's tag states and sub-cores
+     - ``BufferedCopyMatches`` (in both modules)
    * - no load retires before its places came back
      - ``RetireAfterPlaces``
    * - operands meet the entry issued for them
@@ -598,14 +604,16 @@ Timing
      - outside the pipe, in the slot manager (``held_q`` to ``trap_pc_q``). The estimate's worst path runs
        from ``psel_i`` to ``prdata_o``, and no path of the pipe is among those it lists
    * - ``make synth-unit UNIT=ksc_mem_pipe``
-     - +176.3 ps, layout estimate +7.8 ps
-     - ``u_coalescer.remaining_q`` to ``u_coalescer.state_q``. The estimate's worst path runs from
+     - +182.2 ps, layout estimate +2.5 ps
+     - ``u_ldbuf.tag_flush_q`` to ``u_ldbuf.tag_place_q`` of sub-core 0. The estimate's worst path runs from
        ``issue_i``, at the core's input budget, into a tracker count
 
-Both rows are of the pipe at ``SubCores`` = 2. The sender's search starts from the copies of each tag
-(Responses and the load-data buffer), so ``pick_tag_q`` is no longer among the ten worst endpoints of the
-pipe, whose tenth between registers has +269.7 ps. Before that change the same target missed by 47.0 ps from
-``u_ldbuf.pick_q`` to ``u_ldbuf.pick_tag_q``, and the whole core's estimate by 10.7 ps from ``agu_hi_q`` to
+Both rows are of the pipe at ``SubCores`` = 2. The second is of the RTL in which the table registers its
+buffered flags and each sender keeps its own, and ``make synth`` has not been run again on that RTL. The
+sender's search starts from registers of each tag (Responses and the load-data buffer). On the RTL before
+the buffered flags, ``pick_tag_q`` was not among the ten worst endpoints of the pipe, whose tenth between
+registers had +269.7 ps. Before the copies of the bank, flush and class, the same target missed by 47.0 ps
+from ``u_ldbuf.pick_q`` to ``u_ldbuf.pick_tag_q``, and the whole core's estimate by 10.7 ps from ``agu_hi_q`` to
 ``one_line_q``, the path that the line keys replace.
 
 The queues alone were synthesized with ``make synth-unit UNIT=ksc_mem_queue`` (core port budgets), at two
@@ -642,9 +650,10 @@ Layout of the sub-modules
 
 Each sub-module is laid out on its own with ``make pnr-unit PNR_DESIGN=<module>``, from ``syn/config.mk``
 and ``syn/ksc_core.sdc``. Under the core's port budgets (40 % of the period on every input and output),
-``ksc_mem_ldbuf`` misses by 350.9 ps from ``tag_buffered_i`` into its pick (``KSC_PORT_BUDGETS=0 make
-synth-unit``), although these nets run between registers of neighbouring sub-modules. The tracker and the instruction
-queues keep the core's budgets. For the coalescer, the tag table and the load-data buffer,
+``ksc_mem_ldbuf`` missed by 350.9 ps from ``tag_buffered_i`` into its pick while its search read that port,
+although these nets run between registers of neighbouring sub-modules. With its own buffered flags it
+meets them with +206.4 ps, from ``tag_part_i`` to ``part_busy_o`` (``KSC_PORT_BUDGETS=0 make synth-unit
+UNIT=ksc_mem_ldbuf``). The tracker and the instruction queues keep the core's budgets. For the coalescer, the tag table and the load-data buffer,
 ``syn/ksc_core.sdc`` sources the table ``syn/budgets/<module>.tcl``, which sets the largest delay of every
 port that joins another of these three sub-modules or the tracker and the queues. The ports of
 ``ksc_mem_pipe`` itself keep the core's budgets, and every minimum delay stays the core's 20 ps.
@@ -746,12 +755,49 @@ sub-module). Its worst setup path at WC runs from ``info_q`` to ``tag_part_o``, 
 BC from ``take_tag_i`` to a write address of the offsets macro.
 
 The port budgets of ``syn/budgets`` were generated again from the netlists of the three sub-modules at
-``SubCores`` = 2 (the coalescer and the table with ``SYN_PARAMS`` of ``syn/syn.mk``). The script reports one
-net short, ``tag_buffered`` (table to load-data buffer), by 124.3 ps, so that net is split in the middle and
-is covered only by the whole pipe's synthesis. Its receiver path is the sender's search from
-``tag_buffered_i`` to the read address of the buffer macros and ``pick_tag_q``, in which synthesis left one
-small gate driving the address pins of all 17 macros. ``tag_part`` has 498.5 ps to spare and ``take_valid``
-18.2 ps. The layouts above are of the one-sub-core RTL.
+``SubCores`` = 2 (the coalescer and the table with ``SYN_PARAMS`` of ``syn/syn.mk``). Every net between two
+of them fits in the period, so no net is split in the middle. The net ``tag_buffered`` (table to load-data
+buffer) was short by 124.3 ps while the sender's search started from it, because synthesis left one small
+gate of that search driving the read address of all 17 buffer macros. A register at the table's
+``tag_buffered_o`` alone left it short by 19.5 ps. With the sender's own buffered flags, only the rank lent
+to the banks reads that port. The script prints only the nets that are short, and the margins below, the
+time between a net's arrival and the latest arrival that its receiver allows, were printed by a copy of it
+with one line added:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - From
+     - To
+     - Margin (ps)
+   * - ``take_valid``
+     - ``ksc_mem_coalescer``
+     - ``ksc_mem_table``
+     - 37.7
+   * - ``accept_orphan``
+     - ``ksc_mem_coalescer``
+     - ``ksc_mem_table``
+     - 211.3
+   * - ``buf_wr_data``
+     - ``ksc_mem_table``
+     - ``ksc_mem_ldbuf``
+     - 346.3
+   * - ``release_tag``
+     - ``ksc_mem_ldbuf``
+     - ``ksc_mem_table``
+     - 360.9
+   * - ``tag_part``
+     - ``ksc_mem_table``
+     - ``ksc_mem_ldbuf``
+     - 530.5
+   * - ``tag_buffered``
+     - ``ksc_mem_table``
+     - ``ksc_mem_ldbuf``
+     - 1,034.1
+
+The margin of ``buf_wr_data`` and ``accept_orphan`` is counted after the 800 ps that their receivers keep
+for hold buffers. The layouts above are of the one-sub-core RTL.
 
 Limits
 ------

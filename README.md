@@ -5,10 +5,9 @@ runs 32 warps of 32 threads in four isolation partitions, and the core isolates 
 only the issue port, so that ASIL-B shaders and QM shaders can share one core. The core holds one or two
 sub-cores (parameter `SubCores`, default 2), which share one memory pipe, one safety manager and one
 launch port. It is written in SystemVerilog for one 400 MHz clock in ASAP7. Release 1.0 is the core with one
-sub-core. Two sub-cores, the default, are not yet a release, because three checks of a release are open
-(Known issues): the port budget of one net between separately laid-out memory sub-modules, the layout of
-the memory pipe's load-data buffer on its final RTL, and the time of CI. The packed FP16 and dot-product
-instructions are specified in the Instruction set and not yet built.
+sub-core, on the RTL it was released with. The present RTL, with two sub-cores by default and the packed
+FP16 and dot-product instructions, is not a release, because the release runs have not all been repeated on
+it and CI's time is open (Known issues).
 
 ```
         launch             completion          APB4, fault status, irq
@@ -46,8 +45,8 @@ One sub-core:
             |   +--+----------+-------------+------------+--+      (4 SECDED banks,
             |      |          |             |            |          scrubber)
             |  +---v---+  +---v---+  +------v-----+  +---v--------+
-            |  | INT32 |  | FP32  |  |   memory   |  | divergence |
-            |  | pipe  |  |  FMA  |  |    pipe    |  |    unit    |
+            |  | INT32 |  |  FMA  |  |   memory   |  | divergence |
+            |  | pipe  |  | pipe  |  |    pipe    |  |    unit    |
             |  +---+---+  +---+---+  +--+------+--+  +------------+
             |      |          |         |      ^ memory requests, responses
             |   +--v----------v---------v--+   +--> L1 / shared memory
@@ -62,16 +61,18 @@ One sub-core:
   scheduler and register file, and the memory pipe keeps a queue and a credit per sub-core and partition
   and a load-data buffer per sub-core. Partition states, tags and quotas are shared.
 - 32 warp slots owned by four partitions, a two-entry launch queue and a ready bit per partition.
-- A 64-bit SIMT instruction set with integer, FP32, predicate, branch, reconvergence, barrier, load/store
-  and exit instructions (see the Instruction set document).
+- A 64-bit SIMT instruction set with integer, FP32, packed FP16, dot-product, predicate, branch,
+  reconvergence, barrier, load/store and exit instructions (see the Instruction set document).
 - A two-stage scheduler with a per-partition budget per 1,024-cycle window, a partition rank used by every
   shared arbiter, slack reclaim and starvation and progress watchdogs.
 - A 64 KB register file in four banks with (39,32) SECDED, a scrubber, immediate error injection and an
   init sweep after reset, and a predicate file with parity.
 - Eight operand collector units with per-partition minimums, bank arbitration by rank and two-entry staging
   queues.
-- A 16-lane INT32 pipe (four stages) and a 16-lane FP32 FMA pipe (five stages, five rounding modes,
-  subnormals).
+- A 16-lane INT32 pipe (four stages) with a four-byte dot product (`IDP4`), and a 16-lane FMA pipe (five
+  stages, five rounding modes, subnormals) with binary32 arithmetic, packed binary16 pairs (`HADD2`,
+  `HMUL2`, `HFMA2`, `HMIN2`, `HMAX2`, `F2H2`, `H2F`) and an exact two-element dot product with one
+  rounding (`FDOT2`), each lane giving one result per cycle.
 - A coalescing memory pipe with a three-instruction queue and a coalescing context per partition, a 64-tag
   outstanding table with quotas, and a load-data buffer of one entry per tag behind an always-ready
   response port.
@@ -93,7 +94,7 @@ failing cases, each with its fix and its test. The documents are kept in these f
 | Interface, with the register map (Registers) | `doc/interface.rst`, `doc/registers.rst` |
 | Instruction set | `doc/isa.rst` |
 | Sub-core wrapper, Launch distributor, Slot manager, Fetch and decode, Scoreboard, Partitioned scheduler, Operand collector, Register file, INT32 pipe, Memory pipe, Divergence unit, Writeback arbiter, Safety manager | `doc/units/subcore.rst`, `launch.rst`, `slot.rst`, `fetch.rst`, `scoreboard.rst`, `scheduler.rst`, `collector.rst`, `regfile.rst`, `int_pipe.rst`, `mem_pipe.rst`, `divergence.rst`, `writeback.rst`, `safety.rst` |
-| FP32 FMA Pipe | `doc/fma_pipe.rst` |
+| FMA Pipe | `doc/fma_pipe.rst` |
 | Verification | `doc/verification.rst` |
 | Coverage | `dv/coverage/README.rst` |
 | Formal proofs | `doc/formal.rst` |
@@ -109,7 +110,7 @@ which stands for its four identical banks and holds 20 macros) and its control b
 generated from the whole pipe where they join (`syn/budgets`). The tools that run each step, and
 everything that names them, are kept in `tools/` and listed in the Tools document.
 The FMA testbench takes its expected values from Berkeley SoftFloat through the `softfloatpy` package,
-which `.ci/run` installs.
+which `.ci/run` installs, and those of `FDOT2` from an exact rational sum (`dv/fma/fp16_ref.py`).
 
 ## Building and testing
 
@@ -118,7 +119,7 @@ which `.ci/run` installs.
 | `make lint` | Verilator `-Wall` and slang on `ksc_core`, with two sub-cores and with one |
 | `make elab` | reads the whole design, with two sub-cores and with one, for latches, loops, undriven and multiply driven nets |
 | `make test` | every unit testbench and every top-level test, side by side, each top-level test from one build of the testbench |
-| `make mutants` | the 36 deliberate test bugs, each on a copy of the tree, and the equivalence proofs of three of them |
+| `make mutants` | the 52 deliberate test bugs, each on a copy of the tree, and the equivalence proofs of five of them |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the top-level tests |
 | `make regress SEEDS=N` | the deep random test on seeds 1 to N (from `SEED_FIRST` if given, or on `SEED_LIST`), beyond the 40 seeds of `make test` (not run in CI) |
 | `make formal` | the formal proofs of `formal/` and the simulator runs of their properties |
@@ -179,18 +180,21 @@ and `WINDOW` registers wherever a test reads them.
 | Formal proofs | all decided, the isolation invariants without a bound | 19 of 19 tasks passed in `.ci/run` on eight cores, the longest in 353 s: the collector's register region, issue order and rank inheritance, the memory tags' ownership and credits (the credits also per sub-core and partition with two sub-cores), the writeback and the scheduler budget unbounded at full size; the memory held-tag counts and quota unbounded with 8 tags (also with two sub-cores, with tag ownership per sub-core), the collector hand-off unbounded with 4 units and bounded to 8 cycles at full size, the reconvergence mask unbounded with two warps of four-entry stacks, and one cover run | `make formal` |
 | Deliberate test bugs of the proofs, one per new or changed property | each caught by its property | With two sub-cores: 41 of 41 caught (9 collector, 8 divergence, 24 memory, B13 and B16 on their present lines). Release 1.0: 35 of 35 | `make formal-bugs` |
 | Combinational paths through a unit from an input to an output | only those listed with a reason | none but the four listed APB read paths of the safety manager and the listed port-to-port paths of the launch distributor and the completion merge (Architecture, Unit boundaries) | `make boundary` |
-| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 144.6 ps with two sub-cores (total negative slack 0), and 59.1 ps in the core's own section of the layout estimate; 2,002,031 cells, 373,395 registers, 205 macros. The memory pipe alone: 176.3 ps (`make synth-unit UNIT=ksc_mem_pipe`). Release 1.0 with one sub-core: 122.3 ps | `make synth` |
-| Gate-level runs of that netlist | pass | with two sub-cores, the smoke test (12 retires), `random_1` (920 retires, 455 in sub-core 0 and 465 in sub-core 1) and a reset from unknown values with every control output known in the 200 cycles after it all pass | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
-| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | Every unit whose RTL or port budgets changed for two sub-cores met and was proved equal to its RTL: `ksc_launch_dist` (setup 102.4 ps WC, hold 17.5 ps BC), `ksc_done_merge` (138.2, 20.9), `ksc_safety` (145.9, 18.5), `ksc_slot_manager` (311.2, 17.8), `ksc_mem_queue` (311.8, 10.4), and on the memory pipe's final RTL and budgets `ksc_mem_table` (26.0, 17.5), `ksc_mem_tracker` (172.1, 16.8), `ksc_mem_coalescer` (132.9, 3.5); `ksc_mem_ldbuf`, whose RTL changed, has not been laid out to the end on its final RTL (Known issues). The ten units whose RTL did not change keep their release 1.0 layouts and proofs (worst setup 35.4 ps WC, hold 12.3 ps BC). OpenROAD's design-rule check found no violation on the new layouts of `ksc_launch_dist`, `ksc_done_merge`, `ksc_safety`, `ksc_slot_manager` and `ksc_mem_table` (none of their markers found again); on `ksc_mem_tracker` and `ksc_mem_coalescer` it did not run to its end | `make pnr-units`, `make pnr-report`, `make eq-unit`, `make pnr-drc-openroad` |
+| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 83.2 ps with two sub-cores and the new opcodes (total negative slack 0, RTL of commit 86c53a5), and 9.8 ps in the core's own section of the layout estimate; 2,357,677 cells, 421,235 registers, 205 macros. Before the new opcodes: 144.6 ps. The memory pipe alone: 182.2 ps (`make synth-unit UNIT=ksc_mem_pipe`). Release 1.0 with one sub-core: 122.3 ps | `make synth` |
+| Gate-level runs of that netlist | pass | with two sub-cores and the new opcodes, the smoke test (12 retires), `random_1` (904 retires, 472 in sub-core 0 and 432 in sub-core 1, 61 of its 904 instructions new opcodes) and a reset from unknown values with every control output known in the 200 cycles after it all pass | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
+| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | Every unit whose RTL or port budgets changed for two sub-cores met and was proved equal to its RTL: `ksc_launch_dist` (setup 102.4 ps WC, hold 17.5 ps BC), `ksc_done_merge` (138.2, 20.9), `ksc_safety` (145.9, 18.5), `ksc_slot_manager` (311.2, 17.8), `ksc_mem_queue` (311.8, 10.4), and on the memory pipe's final RTL `ksc_mem_table` (42.9, 14.5) under its final budgets, `ksc_mem_tracker` (172.1, 16.8), and `ksc_mem_coalescer` (132.9, 3.5) under the budgets before the last change; `ksc_mem_ldbuf`, whose RTL changed, has not been laid out to the end on its final RTL (Known issues). With the new opcodes, `ksc_int_pipe` (381.5, 12.2) and `ksc_fma_pipe`, laid out whole (192.8, 5.8), met and were proved equal to their RTL. The eight units whose RTL did not change keep their release 1.0 layouts and proofs (worst setup 112.3 ps WC, hold 12.8 ps BC). OpenROAD's design-rule check found no violation on the new layouts of `ksc_launch_dist`, `ksc_done_merge`, `ksc_safety`, `ksc_slot_manager` and the earlier layout of `ksc_mem_table` (none of their markers found again); on `ksc_mem_tracker`, `ksc_mem_coalescer` and the new layout of `ksc_mem_table` it did not run to its end, and on the layouts of `ksc_int_pipe` and `ksc_fma_pipe` with the new opcodes it was not run | `make pnr-units`, `make pnr-report`, `make eq-unit`, `make pnr-drc-openroad` |
 
 The Implementation document gives the layout of each unit, the RTL it was measured on, and what was not
 run.
 
 Release 1.0, with one sub-core, passed every check that the requirements ask of a release. With two
-sub-cores every such check was run on this RTL, and all passed but three, which are listed as open checks
-of the release in Known issues (a port budget of the memory pipe's split layout, the layout of the load-data
-buffer, which did not finish, and CI's time). So two sub-cores are not yet a release. None of the three is
-a missing feature, a known data corruption or a hang.
+sub-cores every such check was run, and all passed but two, which are listed as open checks of the release
+in Known issues (the layout of the load-data buffer, which did not finish, and CI's time). So two sub-cores
+are not yet a release. Neither is a missing feature, a known data corruption or a hang. A third, the port
+budgets of the memory pipe's split layout, passes since the last change of the memory pipe (the buffered
+flags of the tag table and the load-data buffers). After that change the memory unit tests, the memory and
+kill top-level tests, four deep random seeds, the memory proofs and the tag table's layout were run again,
+and CI was not.
 
 ## Known issues
 
@@ -205,14 +209,14 @@ This is the project's one list of known issues. Each line gives the issue and it
   (Implementation, Layout). The tag table needs its router's leftover markers mended in place
   (`PNR_MEND_FLOW_ROUTE=1`, which `syn/syn.mk` sets for it), and its macros moved after placement so that
   their pins lie between the tracks of the layer above (`syn/macro_pin_tracks.tcl`).
-- Two sub-cores, port budgets of the memory pipe's split layout (open check of the release): the budgets
-  regenerated from the whole pipe (`syn/budgets`, Memory pipe, Layout of the sub-modules) leave the net
-  `tag_buffered`, from the tag table to the load-data buffer's search, short by 124.3 ps. The nets `tag_part`
-  and `take_valid`, short by 153.0 and 23.7 ps before, now have 498.5 and 18.2 ps to spare. Most of the
-  receiving path is one small gate that synthesis left driving the read address of all 17 buffer macros.
-  A register at the table's `tag_buffered_o` or buffering of that net in synthesis would mend it, and
-  neither has been tried, because the release runs were already under way on the RTL. The whole core's
-  netlist meets 2.5 ns on that path (`make synth`). The layout of `ksc_mem_ldbuf` under these budgets did not finish (below), so whether it meets its share of that net after layout is not known.
+- Two sub-cores, port budgets of the memory pipe's split layout: the budgets generated from the whole pipe
+  (`syn/budgets`, Memory pipe, Layout of the sub-modules) add up within 2.5 ns on every net between two
+  separately laid-out sub-modules. The net `tag_buffered` was short by 124.3 ps, and by 19.5 ps with a
+  register at the table's `tag_buffered_o` alone, because synthesis left one small gate of the load-data
+  buffer's search driving the read address of all 17 buffer macros. Each load-data buffer now keeps its own
+  buffered flags for that search, and the net has 1,034.1 ps to spare. `take_valid` has the least margin,
+  37.7 ps. The coalescer's budgets changed with this (`take_part_o` and `take_tag_o` are 81.7 and 79.9 ps
+  tighter), and `ksc_mem_coalescer` has not been laid out under them.
 - Two sub-cores, launch placement counts slots only. A partition's launcher must keep the rules of
   Interface, Launch distribution: the warps of one CTA back to back, a CTA index not reused while a
   previous CTA with that index and a barrier is resident, registers of every resident warp within the
@@ -234,11 +238,13 @@ This is the project's one list of known issues. Each line gives the issue and it
   safety unit testbench makes it). `meet_slot_relaunch` runs in the coverage build on seed 82, because
   Verilator's stimulus from seed 81 reaches only two of the three relaunches that it requires.
 - Two sub-cores, not run: `make pnr-drc-klayout`, and a layout of the whole core or the whole memory pipe.
-  The layout of `ksc_mem_ldbuf` on its final RTL and budgets did not finish (open check of the release):
-  its detailed routing still had 2,918 violations in its second round after an hour on two threads beside
-  CI and was stopped unfinished, so it has no equivalence proof or design-rule check on this
-  RTL (Implementation). OpenROAD's design-rule check of the new layouts of `ksc_mem_tracker` and
-  `ksc_mem_coalescer` did not run to its end.
+  The layout of `ksc_mem_ldbuf` on its final RTL and budgets did not finish (open check of the release).
+  Global routing at the 35 % utilization of `syn/config.mk` failed on congestion beside its right-hand
+  macros, and at 30 % the stand-in router's detailed routing was at 70 % of its second round with 4,901
+  violations after 1 hour 50 minutes on two threads beside other runs (7,866 after its first), so it has no
+  equivalence proof or design-rule check on this RTL (Implementation). OpenROAD's design-rule check of the
+  layouts of `ksc_mem_tracker` and `ksc_mem_coalescer` and of the new layout of `ksc_mem_table` did not run
+  to its end.
 - Design rules: the platform's KLayout deck does not finish on any unit, because its latch-up rule
   (`ACTIVE.LUP.1`) sizes every transistor's active area by 30 um and merges the result, and the deck sets
   its own mode and reads no option that could change that. With the ACTIVE layer left out of a copy it
@@ -252,14 +258,18 @@ This is the project's one list of known issues. Each line gives the issue and it
   found again), and on `ksc_collector` it has not run to its end (3,389 markers, all within 0.1 um of a
   line beyond a tile edge, none checked again in its own box: that would take about seven hours), so
   `ksc_collector` relies on the flow's final check alone.
-- Timing margins: `make synth` of the whole core meets 2.5 ns with 144.6 ps and its own layout estimate with
-  59.1 ps, and the memory pipe alone meets with 176.3 ps (`make synth-unit UNIT=ksc_mem_pipe`), but that
-  pipe's layout estimate meets by only 7.8 ps, from the port `issue_i` to a tracker count. The section of the
-  kept module `ksc_fma_lane` in the layout estimate gives -106.7 ps to the lane's port `result_o`, which that
-  section needs 104 ps after the clock edge; the netlist's timing of the same path on to its register meets.
-  The layout estimates of the writeback arbiter, the scheduler, the slot manager and fetch alone meet by only
-  6.1, 3.2, 7.4 and 6.8 ps, and that of the INT32 pipe misses by 5.0 ps (`make synth-unit`, earlier RTL).
-  After layout each of these meets with 112 ps or more.
+- Timing margins: `make synth` of the whole core meets 2.5 ns with 83.2 ps, in the second load-data buffer,
+  and its own layout estimate with only 9.8 ps, from `paddr_i` to the safety manager's `static_error_q`, and
+  the memory pipe alone meets with 182.2 ps (`make synth-unit UNIT=ksc_mem_pipe`), but that
+  pipe's layout estimate meets by only 2.5 ps, from the port `issue_i` to a tracker count. In the whole
+  core's layout estimate, the sections of ten kept modules give a negative slack to a path from a register
+  to the module's output port (the worst, `ksc_collector`, -79.7 ps to `cu_busy_o`), which each section
+  needs about 100 ps after the clock edge; the netlist's timing of the same paths on to their registers
+  meets. Between registers, the collector's section misses by 22.2 ps (`busy_q` to `wait_q`, sources
+  unchanged since release 1.0, whose layout met), and those of the tracker and the INT32 pipe meet by only
+  1.6 and 6.0 ps. The layout estimates of the writeback arbiter, the scheduler, the slot manager and fetch
+  alone meet by only 6.1, 3.2, 7.4 and 6.8 ps (`make synth-unit`, earlier RTL), and those of the INT32 and
+  FMA pipes with the new opcodes by 8.9 and 6.2 ps. After layout each of these meets with 112 ps or more.
 - CI time (open check of the release): `.ci/run` on a clean clone of this RTL passed in 62.7 minutes on
   eight cores, while layouts and proof test bugs took four to five of the cores for most of the run (load 11
   to 17), so the half hour aimed at was not met in that run. CI needs about 16,000 to 17,500 s of processor
@@ -270,7 +280,11 @@ This is the project's one list of known issues. Each line gives the issue and it
   the time given to it. The tests now run from one build of the testbench, side by side with the other stages, each
   pinned to a processor, which removed about 1,500 to 2,000 s of processor time. Deep random tests in CI check
   40,000 retires a seed, not the 100,000 that the test plan asks of a random test; `make regress SEEDS=40`
-  checks 100,000 a seed on the same seeds outside CI, and passed on this RTL.
+  checks 100,000 a seed on the same seeds outside CI, and passed on this RTL with the earlier stop logic of
+  the test. The test now stops soon after its target, its events and its ranges (Implementation, Run time of
+  CI), which cuts the simulated cycles of the 40 CI seeds by 33%. With the new stop logic
+  `make regress SEED_LIST="1 2 4 17"` passed at 100,000 retires a seed, and the other 36 seeds of
+  `make regress SEEDS=40` have not been run again. CI's time has not been measured again since.
 - A CI deep random seed is not required to reach a stack of 16 or a kill that meets memory instructions
   on its own, only one of the 40 seeds (Verification, Deep random tests). At 100,000 retires every seed with
   events must meet memory instructions at a kill or halt, and seed 17 missed that with the earlier
@@ -313,9 +327,6 @@ This is the project's one list of known issues. Each line gives the issue and it
 - The window checker places a retire in the latest window whose low eight bits match its window field, so
   it assumes that no instruction retires more than 128 windows after its issue. The longest lag seen was
   10 windows, with a quota of 4 tags and a 400-cycle memory.
-- The packed FP16 and dot-product instructions (`HADD2`, `HMUL2`, `HFMA2`, `HMIN2`, `HMAX2`, `F2H2`, `H2F`,
-  `FDOT2`, `IDP4`) are specified in the Instruction set and not yet built. Their opcodes decode as illegal
-  instructions, and five existing tests use those opcode values as illegal ones.
 - The divergence unit ranks partition queues strictly and sends a walk through empty stack entries to the
   back of its queue for each entry. Only walk rounds and barrier completions can push its load above one
   instruction per cycle, and while they do, a low-ranked partition's control instructions wait until the

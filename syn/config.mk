@@ -46,9 +46,10 @@ export IO_PLACER_V = M5 M7
 # and for access.
 PNR_UTILIZATION ?= 40
 # The load-data buffer's 17 macros are three quarters of its cell area, and the hold buffers in front of
-# their pins need room in the rows beside them
+# their pins need room in the rows beside them. At 35 % global routing failed on congestion near the
+# macros after 2,702 hold buffers.
 ifeq ($(DESIGN_NAME),ksc_mem_ldbuf)
-  PNR_UTILIZATION := 35
+  PNR_UTILIZATION := 30
 endif
 # The completion merge is little more than paths from port to port, and the hold buffers on them at the
 # fast corner triple its cells, which filled the rows of a die at 40 %

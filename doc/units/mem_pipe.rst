@@ -706,8 +706,9 @@ the two layouts together:
 The high half of an instruction at the adders works from registers that the low half loads, and its
 alignment is checked with the low half, so no output of the coalescer waits for the adders.
 
-``ksc_mem_ldbuf`` is laid out at 35 % utilization instead of 40 % (``syn/config.mk``), so that the hold
-buffers in front of its 17 macros find room in the rows beside them.
+``ksc_mem_ldbuf`` is laid out at 30 % utilization instead of 40 % (``syn/config.mk``), so that the hold
+buffers in front of its 17 macros find room in the rows beside them. At 35 % its global routing failed on
+congestion beside the macros.
 
 The layouts with these budgets gave the following lines of ``make pnr-report`` (slacks in ps, cells with
 the hold buffers). Each routed netlist was proved equal to its RTL by ``make eq-unit``.

@@ -4,8 +4,9 @@
 SUBCORE_CORNER_TESTS := sc_nest16 sc_exit32 sc_budget_rollover sc_kill_holding sc_dead_row
 $(foreach t,$(SUBCORE_CORNER_TESTS),$(eval ARGS_$(t) := --seed 41 +TEST=$(t)))
 $(foreach t,$(SUBCORE_CORNER_TESTS),$(eval COV_ARGS_$(t) := +verilator+seed+41 +TEST=$(t)))
-# Verilator's stimulus from seed 41, with the packed and dot-product opcodes in the flooding kernels, has no
-# memory instruction of sub-core 0 in flight at the first kill, so the coverage build runs seed 42
+# The stimulus from seed 41, with the packed and dot-product opcodes in the flooding kernels, has no memory
+# instruction of one sub-core in flight at the first kill in either simulator, so both run seed 42
+ARGS_sc_kill_holding := --seed 42 +TEST=sc_kill_holding
 COV_ARGS_sc_kill_holding := +verilator+seed+42 +TEST=sc_kill_holding
 
 # Launch distribution: full sub-cores, rejections, CTAs that follow their first warp, kills and a reset

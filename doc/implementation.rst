@@ -230,7 +230,7 @@ Two layers at two tracks apart give about 0.055 um per pin, so a third of the pl
 corners and for access. The side is rounded up to a whole number of rows. The table gives the figures of
 the layouts in the Results section below, each on the RTL that its row there names.
 
-Two units take another utilization in ``syn/config.mk``. ``ksc_mem_ldbuf`` is laid out at 35 % (Memory
+Two units take another utilization in ``syn/config.mk``. ``ksc_mem_ldbuf`` is laid out at 30 % (Memory
 pipe, Layout of the sub-modules). ``ksc_done_merge`` is laid out at 10 %, because nearly all of its logic
 lies on paths from port to port, and the hold buffers that these need at the fast corner grow its cells
 from 107 to about 380. At 40 % its die was 10.3 um wide, the rows had no room left for hold buffers, and
@@ -1055,29 +1055,29 @@ picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the
      - proved
      - two sub-cores
    * - ``ksc_mem_coalescer``
-     - 123,252
-     - 14,683
-     - 132.9
-     - 40.3
-     - 268.9
-     - 3.5
-     - 170
+     - 121,490
+     - 14,530
+     - 138.6
+     - 75.4
+     - 296.8
+     - 15.2
+     - 171
      - 0
      - 0
      - proved
-     - two sub-cores, earlier budgets
+     - two sub-cores, final
    * - ``ksc_mem_ldbuf``
-     - 29,532
-     - 7,957
-     - 237.7
-     - 58.5
-     - 519.2
-     - 12.7
-     - 140
+     - 32,619
+     - 8,237
+     - 112.7
+     - 37.5
+     - 426.2
+     - 6.4
+     - 152
      - 0
      - 0
      - proved, 17 macros at their pins
-     - two sub-cores, earlier RTL
+     - two sub-cores, final
    * - ``ksc_mem_table``
      - 52,587
      - 6,686
@@ -1180,7 +1180,7 @@ and ``make eq-unit`` proved each equal to its RTL (17, 64 and 82 seconds). The l
 none of its 782 markers again, in 42 minutes on one thread, and the same check of the tracker and the
 coalescer did not run to its end. The tracker and the coalescer did not change in the last change, but the
 coalescer's budgets did, and its ``take_part_o`` and ``take_tag_o`` are now 81.7 and 79.9 ps tighter. The
-coalescer has not been laid out under the new budgets.
+coalescer was laid out again under them, as the paragraph on the load-data buffer below gives.
 
 In the last change, the table's ``tag_buffered_o`` became a register loaded from its next tag states and
 sub-cores, and each load-data buffer keeps its own buffered flags for its search (Memory pipe, Responses and
@@ -1204,12 +1204,18 @@ again, after 35 minutes, when these figures were written. It has not run to its 
 At the 35 % of ``syn/config.mk``, on the RTL with the table's register but before the buffer's own flags,
 global routing of the load-data buffer failed on congestion after the hold repair had added 2,702 buffers,
 with 9 % of the die over capacity beside the macros at its right-hand edge, so it was laid out at 30 %
-instead (``PNR_UTILIZATION=30`` above, a setting of the command line that ``syn/config.mk`` does not hold).
-Its global routing then passed with 1,836 hold buffers added. The detailed routing by the stand-in router
-spent 38 minutes in pin access and 42 in a first round that left 7,866 violations, and it was at 70 % of its
-second round with 4,901 after 1 hour 50 minutes, when these figures were written. So ``ksc_mem_ldbuf`` has
-no finished layout, proof or design-rule check on the final RTL, and its row in the table is of the earlier
-RTL.
+instead, which ``syn/config.mk`` now sets. Its global routing then passed with 1,836 hold buffers added. The
+first run of the stand-in router's detailed routing, on two threads, was stopped at 70 % of its second
+round with 4,901 violations, and the detailed routing was run again from the saved global routing on four
+threads (``make pnr PNR_DESIGN=ksc_mem_ldbuf PNR_CORES=4``). It went from 7,866 violations after its first
+round to none in 53 minutes, with a peak of 6.6 GB. The layout meets every layout target, with 112.7 ps of
+setup slack at WC and 6.4 ps of hold slack at BC, and ``make eq-unit PNR_DESIGN=ksc_mem_ldbuf`` proved it
+equal to its RTL. Its OpenROAD design-rule check has not been run.
+
+``ksc_mem_coalescer`` was laid out again under the budgets generated from the final RTL, whose
+``take_part_o`` and ``take_tag_o`` are 81.7 and 79.9 ps tighter (``make pnr-unit
+PNR_DESIGN=ksc_mem_coalescer PNR_CORES=2``, 10 minutes). It meets every layout target, with 138.6 ps at WC and
+15.2 ps of hold at BC, and ``make eq-unit`` proved it equal to its RTL.
 
 On the earlier RTL, ``ksc_mem_ldbuf`` had not changed, but its port budgets had, so it was laid out again with
 its new table.
@@ -1256,8 +1262,8 @@ sub-modules). Eleven of their ports toward the tracker and the queues keep the c
 because the split budget would not fit, and those nets are covered only by the timing of the whole core.
 The coalescer was changed so that its high half takes the instruction from registers loaded with the low
 half, which removed its port-to-port paths (it missed by 36.7 ps alone before). The load-data buffer
-needed 35 % utilization for the hold buffers in front of its 17 macros (``syn/config.mk``), and the stand-in
-routed it in 47 minutes to no violation.
+needed 35 % utilization for the hold buffers in front of its 17 macros (``syn/config.mk``, now 30 %), and the
+stand-in routed it in 47 minutes to no violation.
 
 The tag table is routed by the flow's own router, and that routing is then mended in place (Routing at
 the macros). Its three macros stand at the bottom, left and right edges of the core. Detailed routing
@@ -1614,9 +1620,8 @@ With two sub-cores, the following have not been run or did not pass:
 
 - ``make boundary``, which fails on the paths of ``ksc_launch_dist`` and ``ksc_done_merge`` that
   Architecture, Unit boundaries does not list (Results, Unit boundaries);
-- a finished layout of ``ksc_mem_ldbuf`` on its final RTL and budgets, and so its equivalence proof and
-  design-rule checks, a layout of ``ksc_mem_coalescer`` under the budgets generated from the final RTL, and
-  OpenROAD's design-rule check of the layouts of ``ksc_mem_tracker`` and ``ksc_mem_coalescer``;
+- OpenROAD's design-rule check of the final layouts of ``ksc_mem_ldbuf``, ``ksc_mem_coalescer`` and
+  ``ksc_mem_tracker`` (not run) and of ``ksc_mem_table`` (stopped unfinished);
 - KLayout's deck on every new layout;
 - layouts of the units of a sub-core other than ``ksc_slot_manager``, ``ksc_int_pipe`` and
   ``ksc_fma_pipe``, whose RTL did not change;
@@ -1681,3 +1686,21 @@ the test, and across the 40 seeds the deepest stack is 16 and 144 kills and halt
 Both stages start their longest runs first, so that no long run is left to start last. Coverage runs the
 deep random seeds and then the runs that took 80 s or more, longest first. The top-level tests start with
 the two-sub-core random seeds and the tests that took 80 s or more, then the 40 seeds.
+
+The packed FP16 and dot-product instructions nearly triple the cells of each FMA lane, and the simulator's
+time grows with them. The 31 top-level tests that the run above and the next one both finished took
+4,200 s of processor time against 3,334 s, about a quarter more, and the table above does not include that.
+``.ci/run`` on a clean clone of commit 48f652e, restricted to two cores with ``taskset -c 6,7`` and with
+other runs on the remaining cores, was stopped after 80 minutes. It had then finished the coverage build,
+the unit testbenches, 34 top-level tests and 7 coverage runs, all passing, with 9,408 s of processor time,
+and formal, mutants, lint and elaboration had not started. At that rate the whole run takes about three
+hours on two cores.
+
+``make ci`` was then run in the same clone, brought to the final commit, on six job slots of the eight-core
+machine, with a layout on four threads beside it for the first half hour. Lint passed after 206 s,
+elaboration after 18 s, mutants after 1,450 s and formal after 1,669 s. The coverage stage ended after
+3,768 s and failed on one run: ``sc_kill_holding`` in Verilator on seed 41 no longer reached a kill with a
+memory instruction of sub-core 0 in flight, because the new opcodes in the flooding kernels change its
+stimulus. That run now uses seed 42 (``dv/tests/subcore.mk``), passed, and the coverage report then passed
+with 99.2% of lines, 98.8% of branches and 351 of 351 cover points. The test stage took 4,400 s, with 12,956 s of the simulator's processor time over its 151 tests against 9,736 s in the run above. Its one failure was the same test on seed 41, and its rerun on seed 42 passed before the stage's summary, which then passed. An idle
+eight-core machine was not measured on this RTL, and neither aim of this section is met.

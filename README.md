@@ -144,9 +144,9 @@ and `WINDOW` registers wherever a test reads them.
 |---|---|---|---|
 | Two sub-cores: partition 0 issues per window in each sub-core at once, while partitions 1 to 3 run bank-conflicting, divergent and memory-flooding code in both sub-cores against memory that answers in 400 cycles | at least 250 in every window of each sub-core, within 2% of its solo run | 256 in every window of each sub-core, 100% of solo | `make test-top-sc_isolation` |
 | The same with all priority levels equal | reported | 256 in every window of each sub-core, 100% of solo | `make test-top-sc_isolation_equal` |
-| Two sub-cores: warp instructions per cycle, random ALU and FMA mix, 24 resident warps in each | at least 0.8 in each, 1.6 in all | 0.909 and 0.899, 1.808 in all | `make test-top-sc_throughput` |
+| Two sub-cores: warp instructions per cycle, random ALU and FMA mix, 24 resident warps in each | at least 0.8 in each, 1.6 in all | 0.896 and 0.882, 1.778 in all | `make test-top-sc_throughput` |
 | Two sub-cores: memory instructions per cycle from both, one-line loads and stores, memory answering in 1 to 4 cycles | at least 0.45 in all | 0.501 (0.250 from each) | `make test-top-sc_mem_rate` |
-| Two sub-cores: scrub visits and loss on the throughput mix | every row of each register file within 65,536 cycles, at most 2% loss | 1,024 of 1,024 latent errors in both register files found within 34,784 cycles; loss -0.03% (0.03% and -0.09%), within noise | `make test-top-sc_scrub_visit`, `make test-top-sc_scrub_loss` |
+| Two sub-cores: scrub visits and loss on the throughput mix | every row of each register file within 65,536 cycles, at most 2% loss | 1,024 of 1,024 latent errors in both register files found within 34,784 cycles; loss -0.12%, within noise | `make test-top-sc_scrub_visit`, `make test-top-sc_scrub_loss` |
 | Two sub-cores: verified double-bit and mask-parity injections into each sub-core, to status and `irq_o` | 16 cycles, the other partitions bit-exact | 10 cycles (double bit), 4 (active mask) and 5 (stack entry) in each sub-core, `STATE.fault_subcore` as injected | `make test-top-sc_inject` |
 | Two sub-cores: the required corner cases in both sub-cores at once (budget out at the window roll-over, a kill holding collectors in both sub-cores and memory tags, a scrub double error on a row of a partition just killed in each register file, nesting 16 deep with single-thread masks, 32 threads exiting on 32 paths) | reached and checked against the model | all reached and passed | `make test-top-sc_budget_rollover`, `make test-top-sc_kill_holding`, `make test-top-sc_dead_row`, `make test-top-sc_nest16`, `make test-top-sc_exit32` |
 | Two sub-cores: launch distribution (a CTA placed while one sub-core's slots of the partition are full, a CTA that fits neither, later warps following their CTA, a kill while both sub-cores' memory queues of the partition are full, a reset with both sub-cores busy) and the review cases DR-19 to DR-24 | the outcome that the Interface document gives | all met | `make test-top-sc_dist_full`, `make test-top-sc_dist_queue`, `make test-top-sc_dist_reject`, `make test-top-sc_dist_follow`, `make test-top-sc_dist_kill_full`, `make test-top-sc_dist_reset`, `make test-top-review_sc_*`, `make test-launch` |
@@ -162,11 +162,12 @@ and `WINDOW` registers wherever a test reads them.
 | Memory responses taken per cycle, memory answering in 1 to 4 cycles, loads of 32 lines | at least 0.9 over 4,096 cycles | 1.000 (the response port is ready in every cycle after reset, asserted in every test) | `make test-top-mem_rate` |
 | Control instructions per cycle through the divergence unit, single-pop streams on 32 warps | at least 0.9 | 0.989 while all 32 warps run | `make test-div` |
 | Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 260 to 265 slots per window in each sub-core, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
-| Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.887 and 0.884 with 24 warps in each of the two sub-cores, 0.880 with one sub-core (`make test-top-s1-throughput`) | `make test-top-throughput` |
-| Scrub loss on that mix | at most 2% | 0.05%, within noise (0.8915 without scrubbing, 0.8911 with it) | `make test-top-scrub_loss` |
-| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, slack reclaim, kills with memory instructions queued, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | With two sub-cores: 40 of 40 seeds at 100,000 retires (4,291,377 retires, every seed reaching a stack of 16 and 64 tags, 73 kills and 138 stops that met memory instructions), seeds 101 to 116 (1,710,490 retires), seeds 201 to 208 with every partition at the top level and slack reclaim on (855,336), seeds 301 to 306 with 12 more events and core resets (671,159) and seeds 401 to 406 with longer kernels (613,951), all passing; in CI the same 40 seeds at 40,000 retires, and seed 1 with one sub-core (`make test-top-s1-deep_random_1`). Release 1.0 with one sub-core passed the same sets | `make test-top`, `make regress SEEDS=40`, `make regress SEED_FIRST=101 SEEDS=16`, `make regress SEED_FIRST=201 SEEDS=8 REGRESS_ARGS="+LEVEL=3 +SLACK=1"`, `make regress SEED_FIRST=301 SEEDS=6 REGRESS_ARGS="+EXTRA_EVENTS=12 +CORE_RESET=1"`, `make regress SEED_FIRST=401 SEEDS=6 REGRESS_ARGS="+BODY_MIN=40 +BODY_MAX=120"` |
+| Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.868 and 0.873 with 24 warps in each of the two sub-cores, with the new opcodes in a fifth of the mix; 0.874 with one sub-core (`make test-top-s1-throughput`) | `make test-top-throughput` |
+| Warp instructions per cycle, random non-divergent mix in which every second FMA-pipe instruction is packed FP16 or `FDOT2` and every second INT-pipe instruction is `IDP4`, 24 resident warps in each sub-core | at least 0.8 in each | 0.885 and 0.859 (half of the body's FMA-pipe instructions packed FP16 or `FDOT2`, half of its INT-pipe instructions `IDP4`) | `make test-top-throughput_packed` |
+| Scrub loss on that mix | at most 2% | -0.02%, within noise (0.8847 without scrubbing, 0.8849 with it) | `make test-top-scrub_loss` |
+| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, slack reclaim, kills with memory instructions queued, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | With two sub-cores and the new opcodes in the kernels: 40 of 40 seeds at 100,000 retires (4,213,621 retires, every seed reaching a stack of 16 and 64 tags, 77 kills and 162 stops that met memory instructions, 8,059 s of processor time). On the RTL before the change of the buffered flags and the new opcodes: seeds 101 to 116 (1,710,490 retires), seeds 201 to 208 with every partition at the top level and slack reclaim on (855,336), seeds 301 to 306 with 12 more events and core resets (671,159) and seeds 401 to 406 with longer kernels (613,951), all passing; in CI the same 40 seeds at 40,000 retires, and seed 1 with one sub-core (`make test-top-s1-deep_random_1`). Release 1.0 with one sub-core passed the same sets | `make test-top`, `make regress SEEDS=40`, `make regress SEED_FIRST=101 SEEDS=16`, `make regress SEED_FIRST=201 SEEDS=8 REGRESS_ARGS="+LEVEL=3 +SLACK=1"`, `make regress SEED_FIRST=301 SEEDS=6 REGRESS_ARGS="+EXTRA_EVENTS=12 +CORE_RESET=1"`, `make regress SEED_FIRST=401 SEEDS=6 REGRESS_ARGS="+BODY_MIN=40 +BODY_MAX=120"` |
 | Requests that meet on one address or resource (Interface, Where requests meet): two threads of one store on one word, two partitions on one line, a load behind a store of its warp, a scrub write-back against a load write to the row, two injections into one word back to back, a kill against a taken response, a relaunch behind a held completion, completions of two partitions | the outcome that the Interface document gives | each outcome met at every cycle offset tried, against the reference model | `make test-top-meet_store_word`, `make test-top-meet_store_load`, `make test-top-meet_part_line`, `make test-top-meet_scrub_write`, `make test-top-meet_inject_pair`, `make test-top-meet_kill_response`, `make test-top-meet_slot_relaunch`, `make test-top-meet_done_order` |
-| Every instruction on edge operands (overflow, shifts of 32 and more, immediates, FP32 specials in every rounding mode, conversions), every decode trap, memory wrap, misalignment and a store split over a good and an erroring line, branch and reconvergence targets and start PCs with low bits set, divergence limits, with expected values written from the Instruction set alone | every result as the Instruction set gives it | every result as given, in the RTL and in the reference model (78,274 words and 187 completions in `isa_edges`) | `make test-top-isa_edges`, `make test-top-isa_rm_unused`, `make test-top-isa_mem_error_split`, `make test-top-isa_open_branch` |
+| Every instruction on edge operands (overflow, shifts of 32 and more, immediates, FP32 and binary16 specials in every rounding mode, conversions, the `FDOT2` specials), every decode trap, memory wrap, misalignment and a store split over a good and an erroring line, branch and reconvergence targets and start PCs with low bits set, divergence limits, with expected values written from the Instruction set alone | every result as the Instruction set gives it | every result as given, in the RTL and in the reference model (167,394 words and 272 completions in `isa_edges`, the packed FP16, `FDOT2` and `IDP4` rows and their decode traps included) | `make test-top-isa_edges`, `make test-top-isa_rm_unused`, `make test-top-isa_mem_error_split`, `make test-top-isa_open_branch` |
 | Each reset alone and in mid-traffic, and a kill, with an access on every input port in the first cycle in which it accepts again; every register and address of the APB map | no transfer taken in reset, the first access after it taken, every register as the register map gives it | all met (three resets, two kills, all 1,024 word addresses) | `make test-top-release_reset`, `make test-top-release_kill`, `make test-top-release_apb` |
 | Register file visited by the scrubber | every 65,536 cycles | 142 of 142 latent errors spread over all banks of both register files found and corrected once within 33,708 cycles | `make test-top-scrub_visit` |
 | Verified double-bit injection to status and `irq_o`, with the injected bank read in every cycle, at every phase of the reserved slot | 16 cycles | 10 cycles, 14 behind two queued injections | `make test-top-inject_load` |
@@ -174,27 +175,27 @@ and `WINDOW` registers wherever a test reads them.
 | Each partition's report latency from its own APB write, with active-mask, verified stack-entry and verified double-bit injections into three or four partitions written back to back, each partition written last in turn, the injected warps in the highest and the lowest slots, and execution faults of another partition in the same cycle | 16 cycles for every partition, the partitions not injected bit-exact | 4 cycles for an active mask, 5 for a stack entry and 10 for a register-file row, for every partition in every round (181 reports) | `make test-top-fault_burst`, `make test-top-fault_burst_swap`, `make test-top-fault_burst_rf`, `make test-top-fault_burst_all`, `make test-top-fault_burst_pops` |
 | First fault report of every partition from detection in the divergence unit, with mask-parity errors of all 32 warps, an execution fault and a bad stack entry in one cycle, and with fault streams from three partitions when a fourth partition's fault arises | 16 cycles | 1 cycle to the divergence unit's output for every partition in all 18 runs, and 1 more cycle to status and `irq_o` for events of every partition and source in one cycle (26 sets) | `make test-div`, `make test-safety` |
 | Starvation watchdog at a limit of 64 | trips when higher levels hold the issue port | trips in cycle 1,168 with its status bit and interrupt; silent at 64 in the isolation tests | `make test-top-watchdog_starve_64` |
-| Line and branch coverage of the RTL | 90% each | 99.2% lines, 98.7% branches, with two sub-cores | `make coverage` |
-| Test-plan cover points | all | 261 of 261, with 4 more excluded as unreachable, each with its reason | `make coverage` |
-| Mutants killed | 30, two waived at most | 36 rows (six drawn on the new lines of the launch distributor, the completion merge and the safety manager's fault intake): 31 killed, 3 proved equivalent (M08, M16, M40), 2 waived (M01, M38; each a reset value overwritten before use) | `make mutants` |
-| Formal proofs | all decided, the isolation invariants without a bound | 19 of 19 tasks passed in `.ci/run` on eight cores, the longest in 353 s: the collector's register region, issue order and rank inheritance, the memory tags' ownership and credits (the credits also per sub-core and partition with two sub-cores), the writeback and the scheduler budget unbounded at full size; the memory held-tag counts and quota unbounded with 8 tags (also with two sub-cores, with tag ownership per sub-core), the collector hand-off unbounded with 4 units and bounded to 8 cycles at full size, the reconvergence mask unbounded with two warps of four-entry stacks, and one cover run | `make formal` |
-| Deliberate test bugs of the proofs, one per new or changed property | each caught by its property | With two sub-cores: 41 of 41 caught (9 collector, 8 divergence, 24 memory, B13 and B16 on their present lines). Release 1.0: 35 of 35 | `make formal-bugs` |
+| Line and branch coverage of the RTL | 90% each | 99.2% lines, 98.8% branches, with two sub-cores and the new opcodes | `make coverage` |
+| Test-plan cover points | all | 351 of 351 (90 of them on the new opcodes), with 4 more excluded as unreachable, each with its reason | `make coverage` |
+| Mutants killed | 30, two waived at most | 52 rows (six drawn on the new lines of the launch distributor, the completion merge and the safety manager's fault intake, and 16 on the lines added for the packed FP16 and dot-product instructions): 45 killed, 5 proved equivalent (M08, M16, M40, M45, M59), 2 waived (M01, M38; each a reset value overwritten before use) | `make mutants` |
+| Formal proofs | all decided, the isolation invariants without a bound | 19 of 19 tasks passed in `make ci` on the present RTL, the longest in 436 s beside the other stages: the collector's register region, issue order and rank inheritance, the memory tags' ownership and credits (the credits also per sub-core and partition with two sub-cores), the writeback and the scheduler budget unbounded at full size; the memory held-tag counts and quota unbounded with 8 tags (also with two sub-cores, with tag ownership per sub-core), the collector hand-off unbounded with 4 units and bounded to 8 cycles at full size, the reconvergence mask unbounded with two warps of four-entry stacks, and one cover run | `make formal` |
+| Deliberate test bugs of the proofs, one per new or changed property | each caught by its property | With two sub-cores: 41 of 41 caught (9 collector, 8 divergence, 24 memory, B13 and B16 on their present lines) on the RTL before the buffered flags changed; after it, B15, B20 (in a new form), B22 and B24, whose lines changed, and the new B25 were run again and caught. Release 1.0: 35 of 35 | `make formal-bugs` |
 | Combinational paths through a unit from an input to an output | only those listed with a reason | none but the four listed APB read paths of the safety manager and the listed port-to-port paths of the launch distributor and the completion merge (Architecture, Unit boundaries) | `make boundary` |
 | Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 83.2 ps with two sub-cores and the new opcodes (total negative slack 0, RTL of commit 86c53a5), and 9.8 ps in the core's own section of the layout estimate; 2,357,677 cells, 421,235 registers, 205 macros. Before the new opcodes: 144.6 ps. The memory pipe alone: 182.2 ps (`make synth-unit UNIT=ksc_mem_pipe`). Release 1.0 with one sub-core: 122.3 ps | `make synth` |
 | Gate-level runs of that netlist | pass | with two sub-cores and the new opcodes, the smoke test (12 retires), `random_1` (904 retires, 472 in sub-core 0 and 432 in sub-core 1, 61 of its 904 instructions new opcodes) and a reset from unknown values with every control output known in the 200 cycles after it all pass | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
-| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | Every unit whose RTL or port budgets changed for two sub-cores met and was proved equal to its RTL: `ksc_launch_dist` (setup 102.4 ps WC, hold 17.5 ps BC), `ksc_done_merge` (138.2, 20.9), `ksc_safety` (145.9, 18.5), `ksc_slot_manager` (311.2, 17.8), `ksc_mem_queue` (311.8, 10.4), and on the memory pipe's final RTL `ksc_mem_table` (42.9, 14.5) under its final budgets, `ksc_mem_tracker` (172.1, 16.8), and `ksc_mem_coalescer` (132.9, 3.5) under the budgets before the last change; `ksc_mem_ldbuf`, whose RTL changed, has not been laid out to the end on its final RTL (Known issues). With the new opcodes, `ksc_int_pipe` (381.5, 12.2) and `ksc_fma_pipe`, laid out whole (192.8, 5.8), met and were proved equal to their RTL. The eight units whose RTL did not change keep their release 1.0 layouts and proofs (worst setup 112.3 ps WC, hold 12.8 ps BC). OpenROAD's design-rule check found no violation on the new layouts of `ksc_launch_dist`, `ksc_done_merge`, `ksc_safety`, `ksc_slot_manager` and the earlier layout of `ksc_mem_table` (none of their markers found again); on `ksc_mem_tracker`, `ksc_mem_coalescer` and the new layout of `ksc_mem_table` it did not run to its end, and on the layouts of `ksc_int_pipe` and `ksc_fma_pipe` with the new opcodes it was not run | `make pnr-units`, `make pnr-report`, `make eq-unit`, `make pnr-drc-openroad` |
+| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | Every unit whose RTL or port budgets changed for two sub-cores met and was proved equal to its RTL: `ksc_launch_dist` (setup 102.4 ps WC, hold 17.5 ps BC), `ksc_done_merge` (138.2, 20.9), `ksc_safety` (145.9, 18.5), `ksc_slot_manager` (311.2, 17.8), `ksc_mem_queue` (311.8, 10.4), and on the memory pipe's final RTL `ksc_mem_table` (42.9, 14.5), `ksc_mem_ldbuf` (112.7, 6.4, at 30% utilization) and `ksc_mem_coalescer` (138.6, 15.2) under the final budgets, and `ksc_mem_tracker` (172.1, 16.8). With the new opcodes, `ksc_int_pipe` (381.5, 12.2) and `ksc_fma_pipe`, laid out whole (192.8, 5.8), met and were proved equal to their RTL. The eight units whose RTL did not change keep their release 1.0 layouts and proofs (worst setup 112.3 ps WC, hold 12.8 ps BC). OpenROAD's design-rule check found no violation on the new layouts of `ksc_launch_dist`, `ksc_done_merge`, `ksc_safety`, `ksc_slot_manager` and the earlier layout of `ksc_mem_table` (none of their markers found again); on the new layout of `ksc_mem_table` it did not run to its end, and on `ksc_mem_tracker` and the final layouts of `ksc_mem_ldbuf`, `ksc_mem_coalescer`, `ksc_int_pipe` and `ksc_fma_pipe` it was not run | `make pnr-units`, `make pnr-report`, `make eq-unit`, `make pnr-drc-openroad` |
 
 The Implementation document gives the layout of each unit, the RTL it was measured on, and what was not
 run.
 
-Release 1.0, with one sub-core, passed every check that the requirements ask of a release. With two
-sub-cores every such check was run, and all passed but two, which are listed as open checks of the release
-in Known issues (the layout of the load-data buffer, which did not finish, and CI's time). So two sub-cores
-are not yet a release. Neither is a missing feature, a known data corruption or a hang. A third, the port
-budgets of the memory pipe's split layout, passes since the last change of the memory pipe (the buffered
-flags of the tag table and the load-data buffers). After that change the memory unit tests, the memory and
-kill top-level tests, four deep random seeds, the memory proofs and the tag table's layout were run again,
-and CI was not.
+Release 1.0, with one sub-core, passed every check that the requirements ask of a release, on the RTL it was
+released with. The present RTL, with two sub-cores by default and the packed FP16 and dot-product
+instructions, is not a release. On it, CI's stages, `make regress SEEDS=40`, `make synth`, the gate-level
+runs and the layouts of the changed units were run as the rows above give. The regression sets from seed
+101 on, `make overrun` and `make formal-bugs` (but for the five memory test bugs whose lines changed) last passed on the RTL before the
+change of the memory pipe's buffered flags and the new opcodes and were not run again, CI's time misses its
+aims, and some layouts and design-rule checks are open (Known issues). None of these is a missing feature, a
+known data corruption or a hang.
 
 ## Known issues
 
@@ -216,7 +217,7 @@ This is the project's one list of known issues. Each line gives the issue and it
   buffer's search driving the read address of all 17 buffer macros. Each load-data buffer now keeps its own
   buffered flags for that search, and the net has 1,034.1 ps to spare. `take_valid` has the least margin,
   37.7 ps. The coalescer's budgets changed with this (`take_part_o` and `take_tag_o` are 81.7 and 79.9 ps
-  tighter), and `ksc_mem_coalescer` has not been laid out under them.
+  tighter), and `ksc_mem_coalescer` was laid out again under them and met.
 - Two sub-cores, launch placement counts slots only. A partition's launcher must keep the rules of
   Interface, Launch distribution: the warps of one CTA back to back, a CTA index not reused while a
   previous CTA with that index and a barrier is resident, registers of every resident warp within the
@@ -236,15 +237,24 @@ This is the project's one list of known issues. Each line gives the issue and it
   branches of `ksc_core` and of the shared units, which `make test-top-s1-*` runs without coverage. The
   design cover point of fatal faults in both sub-cores in one cycle is not hit by a top-level test (the
   safety unit testbench makes it). `meet_slot_relaunch` runs in the coverage build on seed 82, because
-  Verilator's stimulus from seed 81 reaches only two of the three relaunches that it requires.
+  Verilator's stimulus from seed 81 reaches only two of the three relaunches that it requires. `sc_kill_holding` runs on seed 42 in both simulators, because the stimulus from seed 41, with the new opcodes in the flooding kernels, reaches no kill with a memory instruction of one sub-core in flight; the test fails when a seed does not reach that corner.
 - Two sub-cores, not run: `make pnr-drc-klayout`, and a layout of the whole core or the whole memory pipe.
-  The layout of `ksc_mem_ldbuf` on its final RTL and budgets did not finish (open check of the release).
-  Global routing at the 35 % utilization of `syn/config.mk` failed on congestion beside its right-hand
-  macros, and at 30 % the stand-in router's detailed routing was at 70 % of its second round with 4,901
-  violations after 1 hour 50 minutes on two threads beside other runs (7,866 after its first), so it has no
-  equivalence proof or design-rule check on this RTL (Implementation). OpenROAD's design-rule check of the
-  layouts of `ksc_mem_tracker` and `ksc_mem_coalescer` and of the new layout of `ksc_mem_table` did not run
-  to its end.
+  OpenROAD's design-rule check was stopped unfinished on the new layout of `ksc_mem_table` (348 of 928
+  markers checked again, none found) and was not run on `ksc_mem_tracker` or on the final layouts of
+  `ksc_mem_ldbuf`, `ksc_mem_coalescer`, `ksc_int_pipe` and `ksc_fma_pipe`. The router of the flow reported
+  no violation on each. The detailed routing of `ksc_mem_ldbuf` was resumed from its saved global routing
+  after a first run was stopped (Implementation).
+- The binary16 element (`ksc_fma_half.sv`) and the FDOT2 datapath (`ksc_fma_dot.sv`) repeat the FP32
+  lane's rounding decision, addend placement and leading-zero count functions and its stage structure at
+  their own widths, which the repository's duplicate check reports. A datapath parameterized by format
+  would share them.
+- The gate-level run of `random_1` executes 61 instructions of the new opcodes but no `HMUL2`
+  (`make gl-smoke GL_TEST=random_1`).
+- The deep random test launches until every range that more launches can reach is met, so a seed that can
+  never reach one runs on to its cycle watchdog (20 times its retire target plus 200,000 cycles) before it
+  fails. The done port's range of a 100-cycle stall is reached only now and then, because the monitor holds
+  the port only after the completion that starts a hold, and two of the 40 CI seeds launch about 50,000
+  cycles longer for it.
 - Design rules: the platform's KLayout deck does not finish on any unit, because its latch-up rule
   (`ACTIVE.LUP.1`) sizes every transistor's active area by 30 um and merges the result, and the deck sets
   its own mode and reads no option that could change that. With the ACTIVE layer left out of a copy it
@@ -270,21 +280,24 @@ This is the project's one list of known issues. Each line gives the issue and it
   1.6 and 6.0 ps. The layout estimates of the writeback arbiter, the scheduler, the slot manager and fetch
   alone meet by only 6.1, 3.2, 7.4 and 6.8 ps (`make synth-unit`, earlier RTL), and those of the INT32 and
   FMA pipes with the new opcodes by 8.9 and 6.2 ps. After layout each of these meets with 112 ps or more.
-- CI time (open check of the release): `.ci/run` on a clean clone of this RTL passed in 62.7 minutes on
-  eight cores, while layouts and proof test bugs took four to five of the cores for most of the run (load 11
-  to 17), so the half hour aimed at was not met in that run. CI needs about 16,000 to 17,500 s of processor
-  time (9,736 s of it in the simulator's 151 top-level tests, about 5,800 s in the coverage build and runs),
-  so even an idle eight-core machine needs about 36 minutes. A run restricted to two cores (`taskset`) on an
-  earlier form of the same scripts had finished 103 of 160 simulator tests and 78 of 117 coverage runs after
-  85 minutes, a projected 155 to 160 minutes against CI's limit of two hours, and it did not finish within
-  the time given to it. The tests now run from one build of the testbench, side by side with the other stages, each
-  pinned to a processor, which removed about 1,500 to 2,000 s of processor time. Deep random tests in CI check
-  40,000 retires a seed, not the 100,000 that the test plan asks of a random test; `make regress SEEDS=40`
-  checks 100,000 a seed on the same seeds outside CI, and passed on this RTL with the earlier stop logic of
-  the test. The test now stops soon after its target, its events and its ranges (Implementation, Run time of
-  CI), which cuts the simulated cycles of the 40 CI seeds by 33%. With the new stop logic
-  `make regress SEED_LIST="1 2 4 17"` passed at 100,000 retires a seed, and the other 36 seeds of
-  `make regress SEEDS=40` have not been run again. CI's time has not been measured again since.
+- CI time: the aims are 30 minutes on eight cores and CI's limit of two hours on two cores, and neither is
+  met. Two changes cut processor time: the tests run from one build of the testbench, pinned one to a
+  processor, and the deep random test stops soon after its target, its events and its ranges (Implementation,
+  Run time of CI), which cuts the simulated cycles of the 40 CI seeds by 33%. The packed FP16 and dot-product
+  datapaths nearly triple the cells of the FMA lanes, and the top-level tests measured before and after them
+  took about a quarter more processor time (4,200 s against 3,334 s for 31 tests). `.ci/run` on a clean clone
+  of commit 48f652e restricted to two cores (`taskset -c 6,7`) was stopped after 80 minutes, when it had
+  finished 34 top-level tests and 7 coverage runs, all passing, with 9,408 s of processor time, and formal,
+  mutants, lint and elaboration had not started, which puts the whole run at about three hours. `make ci` on the same clone, brought to the final commit
+  and run on six job slots of the eight cores with a layout on four threads beside it for its first half
+  hour, took 63 minutes for its coverage stage and 73 minutes for its test stage (12,956 s of simulator processor time over 151 tests, against 9,736 s before), with lint, elaboration,
+  mutants and formal passing within 28 minutes. Its coverage stage and its test stage failed only on
+  `sc_kill_holding`, whose stimulus from seed 41 no longer reached a kill with memory instructions in
+  flight in either simulator; the test now runs seed 42, which passed in both, and the coverage report then
+  passed. An idle eight-core machine was not measured
+  on this RTL. CI's own run of the previous landing, before the new opcodes, took 36.4 minutes.
+  Deep random tests in CI check 40,000 retires a seed, not the 100,000 that the test plan asks of a random
+  test, and `make regress SEEDS=40` checks 100,000 a seed on the same seeds outside CI.
 - A CI deep random seed is not required to reach a stack of 16 or a kill that meets memory instructions
   on its own, only one of the 40 seeds (Verification, Deep random tests). At 100,000 retires every seed with
   events must meet memory instructions at a kill or halt, and seed 17 missed that with the earlier

@@ -251,7 +251,10 @@ Every accepted launch gets exactly one completion:
 
 A warp slot and a launch-queue entry stay taken until their completion has been accepted, so completions
 wait in the core for as long as ``done_ready_i`` is low and are never lost. Completions leave in the order
-in which the warps finished. The order between partitions is free.
+in which the warps finished. The order between partitions is free. A warp finishes in the first cycle in
+which at least four cycles have passed since it stopped issuing (exit, trap, kill or halt), none of its
+instructions is in flight and no fetch of it is outstanding. A warp's completion follows every retire of
+the warp on ``retire_o``.
 
 Launch distribution
 ~~~~~~~~~~~~~~~~~~~
@@ -313,8 +316,9 @@ Instruction fetch
 ~~~~~~~~~~~~~~~~~
 
 The core fetches 16-byte lines. A tag is not reused until its response has arrived, so the 64 tags can be
-outstanding at once and responses may return in any order. A response with ``err`` set makes the first
-instruction of the line trap with cause fetch error when it issues. The core raises ``icache_rsp_ready_o``
+outstanding at once and responses may return in any order. A response with ``err`` set makes the
+instruction at the fetch PC, the first that the warp takes from the line, trap with cause fetch error when
+it issues. The core raises ``icache_rsp_ready_o``
 whenever it is out of reset.
 
 Memory
@@ -434,7 +438,7 @@ error, and the limit is 16 cycles.
      - a lane per partition, further errors of one partition one per cycle
      - 2
    * - memory pipe
-     - a response whose tag is not outstanding
+     - a response whose tag is not outstanding, found in the cycle after the response is taken
      - none. It sets ``UNOWNED[0]``, which belongs to no partition and raises no interrupt
      - 2, in ``UNOWNED``
 

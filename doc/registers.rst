@@ -4,7 +4,8 @@ completes in its access phase, and ``prdata_o`` and ``pslverr_o`` are valid in t
 ``pwrite``, ``pwdata``, ``pstrb`` and ``pprot`` must be valid from the setup phase on, as APB4 requires,
 because the slave decodes and checks them there. The port runs on
 the core clock. While the core is in reset ``pready_o`` is low, so an access waits until reset ends. APB
-accesses complete while the register init sweep runs, because the sweep holds off launches only.
+accesses complete while the register init sweep runs, because the sweep holds off only launches and
+register-file injections.
 
 The C header ``include/ksc_regs.h`` gives every offset, field mask and field shift below.
 
@@ -146,7 +147,8 @@ Partition p (0 to 3) has its registers at 0x100 + 0x40 x p plus the offset below
      - ``BUDGET``
      - RW
      - 256
-     - [10:0] issue slots per 1,024-cycle window
+     - [10:0] the most issues of the partition in each 1,024-cycle window, beyond which it issues only by
+       slack reclaim. A budget reserves no issues. In-budget partitions share the issue slot by rank
    * - 0x14
      - ``CU_MIN``
      - RW
@@ -305,12 +307,16 @@ traffic, so the error is reported without waiting for an instruction to meet it.
    * - ``INJECT_MASK``, ``stack`` = 1, ``entry`` below the warp's stack depth
      - by *a* + 5, ``mask_parity``, and the entry traps at its pop
 
-The limit for all of them is 16 cycles. A mask-parity report can wait only for mask reports of its own
+The limit for all of them is 16 cycles. An ``INJECT_RF`` write accepted before ``STATUS.init_done`` waits
+for the end of the init sweep, and its times count from the first cycle in which ``STATUS.init_done`` is
+set. A mask-parity report can wait only for mask reports of its own
 partition, never for those of another partition or for an execution fault (see Fault reports). An
 injection that flips two bits of an ``INJECT_RF`` row, or one bit of a stack entry, is reported once more
 when an instruction reads the entry. An ``INJECT_MASK`` write
 to a slot that has not been launched since reset, or with ``stack`` = 1 to an entry at or above the warp's
 stack depth, is reported nowhere, because no instruction can read that entry before a push rewrites it.
+An ``INJECT_MASK`` write with ``stack`` = 0 to a slot launched since reset is reported to the partition of
+the warp last launched there, also after that warp has completed.
 Without ``verify`` an ``INJECT_RF`` error is reported only when a collector or scrub read finds it.
 
 Partition states

@@ -870,6 +870,15 @@ Each unit below was laid out by ``make pnr-unit PNR_DESIGN=<unit>`` on two or th
 picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the core's port budgets
 (``syn/ksc_core.sdc``). DRC is the count of the final check of the flow (``layout_checks.tcl``).
 
+No unit layout times a path between two units laid out apart. The core's budgets of 1,000 ps on every
+input and output let the driving unit's layout bring its output to the pin as late as 1,450 ps after the
+clock edge (2,500 ps less 50 ps of uncertainty and 1,000 ps of output delay), while the receiving unit's
+layout assumes that the data arrives at 1,000 ps. Such a net can therefore miss by up to 450 ps before any
+wire between the units is counted, and only the whole core's synthesis estimate (``make synth``) bounds
+it. The exception is the memory pipe's coalescer, tag table and load-data buffer, whose generated budgets
+(``syn/budgets``) add up within the period on the nets that join them and on most of their nets toward the
+tracker and the queues (below).
+
 .. list-table::
    :header-rows: 1
    :widths: 14 8 8 7 7 7 7 6 6 6 14 10
@@ -1258,8 +1267,8 @@ hours, and the flow's router left 1,104 violations at two macro columns and in a
 tracker and the queues carry the core's port budgets. The coalescer, the load-data buffer and the tag table
 carry budgets on the ports that join them, generated from the whole pipe's timing by
 ``syn/port_budgets.py`` into ``syn/budgets`` and read by ``syn/ksc_core.sdc`` (Memory pipe, Layout of the
-sub-modules). Eleven of their ports toward the tracker and the queues keep the core's budgets,
-because the split budget would not fit, and those nets are covered only by the timing of the whole core.
+sub-modules). Ten of their ports toward the tracker and the queues keep the core's budgets,
+because the split budget would not fit.
 The coalescer was changed so that its high half takes the instruction from registers loaded with the low
 half, which removed its port-to-port paths (it missed by 36.7 ps alone before). The load-data buffer
 needed 35 % utilization for the hold buffers in front of its 17 macros (``syn/config.mk``, now 30 %), and the

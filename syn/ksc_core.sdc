@@ -29,6 +29,9 @@ set_clock_latency $clock_insertion [get_clocks core_clk]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
 
+# Port budgets. A unit laid out alone gets these too, and on a net between two such units they leave up to
+# 450 ps that neither layout times (2,500 - 50 - 1,000 at the driver against 1,000 at the receiver). Only
+# synthesis of the whole core bounds those nets, except where a table of syn/budgets replaces these below.
 set_input_delay -max $input_max -clock core_clk_io $data_inputs
 set_input_delay -min $input_min -clock core_clk_io $data_inputs
 set_output_delay -max $output_max -clock core_clk_io [all_outputs]

@@ -201,14 +201,20 @@ known data corruption or a hang.
 
 This is the project's one list of known issues. Each line gives the issue and its reason.
 
-- Layout: the core is laid out unit by unit. The memory pipe is laid out as its five sub-modules, three of
-  them under port budgets taken from the whole pipe (`syn/budgets`), and eleven of their ports toward the
-  tracker and the queues keep the core's budgets, whose sum on a net is 2,000 ps, so only the whole core's
-  timing covers those nets. The register file is laid out as one bank, which stands for the four identical
-  banks, and its control block. The whole core, the whole memory pipe and the whole register file have not
-  been laid out, so recovery and removal of the per-unit reset stages after the clock tree are not measured
-  (Implementation, Layout). The tag table needs its router's leftover markers mended in place
-  (`PNR_MEND_FLOW_ROUTE=1`, which `syn/syn.mk` sets for it), and its macros moved after placement so that
+- Layout: the core is laid out unit by unit, and no unit layout times a path between two units laid out
+  apart. Every unit takes the core's port budgets of 1,000 ps input delay and 1,000 ps output delay against
+  the 2,500 ps clock and its 50 ps uncertainty. On a net between two units, the driving unit's layout lets
+  its output reach the pin up to 1,450 ps after the clock edge, while the receiving unit's layout assumes
+  that the data arrives at 1,000 ps, so up to 450 ps of the net are timed by neither layout before any wire
+  between the units is counted. Only the whole core's synthesis estimate (`make synth`) bounds these paths.
+  The exception is the memory pipe's coalescer, tag table and load-data buffer, whose port budgets are
+  generated from the whole pipe (`syn/budgets`) so that they add up within the period on the nets that
+  join them and on most of their nets toward the tracker and the queues. Ten of their ports keep the
+  core's budgets (Memory pipe, Layout of the sub-modules). The register file is laid out as one bank, which
+  stands for the four identical banks, and its control block. The whole core, the whole memory pipe and
+  the whole register file have not been laid out, so recovery and removal of the per-unit reset stages
+  after the clock tree are not measured either (Implementation, Layout). The tag table needs its router's
+  leftover markers mended in place (`PNR_MEND_FLOW_ROUTE=1`, which `syn/syn.mk` sets for it), and its macros moved after placement so that
   their pins lie between the tracks of the layer above (`syn/macro_pin_tracks.tcl`).
 - Two sub-cores, port budgets of the memory pipe's split layout: the budgets generated from the whole pipe
   (`syn/budgets`, Memory pipe, Layout of the sub-modules) add up within 2.5 ns on every net between two

@@ -153,7 +153,8 @@ Partition p (0 to 3) has its registers at 0x100 + 0x40 x p plus the offset below
      - ``CU_MIN``
      - RW
      - 2
-     - [3:0] collector units reserved for the partition
+     - [3:0] collector units reserved for the partition while it is in budget and has work
+       (Architecture, Partition rank and isolation)
    * - 0x18
      - ``TAG_QUOTA``
      - RW

@@ -50,7 +50,8 @@ Warp *w* of partition *p* is eligible in stage 1 when all of these hold:
 - the state of *p* is RUNNING or DRAINING;
 - *p* may take a collector unit;
 - *p* is in budget, or it has ``slack_en``;
-- the head's pipe has room, or no warp of *p* can issue to a pipe with room (see pipe occupancy).
+- the head's pipe has room, or *p* is in budget and no warp of *p* can issue to a pipe with room (see
+  Pipe occupancy).
 
 The control-pending bit of a warp is set in the cycle after ``issue_o`` carries a ``PIPE_CTRL`` instruction
 of the warp (trapping instructions included) and is cleared in the cycle after ``ctrl_done_i`` for the warp.
@@ -60,12 +61,33 @@ cleared. ``warp_init_i`` clears the bit and the sequence number of its slot.
 Stage 2 drops a candidate whose ``warp_ready_i`` has fallen since stage 1, and every candidate of a
 partition that is no longer RUNNING or DRAINING, so no new grant follows a kill or a trap.
 
+Stage 1 also registers two flags per partition for the collector rule and the reclaim rule. Both are
+cleared for a partition that is not RUNNING or DRAINING.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag
+     - Set when the partition has a warp that
+   * - demand
+     - passes every test of the list above that is made per warp: ready, valid head, no hazard, no
+       control instruction pending, a memory place and tracker entry for a memory head, and neither the
+       grant of this cycle nor the warp of ``issue_o``
+   * - resident
+     - has ``warp_ready_i``
+
+A partition with demand can use the issue slot now except for the collector and pipe rules, which depend on
+the other partitions. A resident partition has work, which may be waiting for a result, a control
+instruction or memory.
+
 Collector units
 ---------------
 
-Partition *p* may take a unit while it holds fewer than its ``cu_min``, or while more units are free than
-the other partitions' unmet minimums need. The counts are taken from ``cu_busy_i`` and ``cu_part_i`` plus
-the two pending issues.
+An in-budget partition *p* may take a unit while it holds fewer than its ``cu_min``, or while more units are
+free than the unmet minimums of the other in-budget partitions with demand. A partition past its budget
+may take a unit for reclaimed work only while more units are free than the unmet minimums of the other
+in-budget partitions that are resident. It has no exception below its own minimum. The counts are taken
+from ``cu_busy_i`` and ``cu_part_i`` plus the two pending issues.
 
 .. list-table::
    :header-rows: 1
@@ -76,20 +98,42 @@ the two pending issues.
      - busy units with ``cu_part_i`` = *q*, plus pending issues of *q*
    * - free
      - 8 less busy units less pending issues
+   * - short(*q*)
+     - ``cu_min``\ (*q*) - held(*q*) when positive, else 0
    * - unmet(*q*)
-     - ``cu_min``\ (*q*) - held(*q*) when positive and *q* is RUNNING or DRAINING, else 0
-   * - may take
-     - free > 0, and held(*p*) < ``cu_min``\ (*p*) or free > sum of unmet(*q*) over *q* != *p*
+     - short(*q*) when *q* is in budget and has demand, else 0
+   * - kept(*q*)
+     - short(*q*) when *q* is in budget and resident, else 0
+   * - may take, in budget
+     - free > 0 and held(*p*) < ``cu_min``\ (*p*), or free > sum of unmet(*q*) over *q* != *p*
+   * - may take, reclaimed
+     - free > sum of kept(*q*) over *q* != *p*
 
-Units freed after the decision only add room, so the rule still holds at the issue cycle.
+The in-budget flag, demand and resident used for *q* are those registered by the previous stage-1
+decision, one cycle old. This keeps the grant of the current cycle off the path from the unit counts to
+``elig_q``. A reservation that starts or ends one cycle late moves at most one unit by one cycle, and the
+partition below its minimum can still take the next free unit itself. Units freed after the decision only
+add room, so the rule still holds at the issue cycle.
 
-A partition that is DISABLED, KILLING, HALTING or HALTED cannot issue, so its minimum reserves nothing.
-Without this a partition running alone with the reset minimums (2 each) could hold only 2 of the 8 units,
-which limits issue to about 0.3 per cycle. The reservation returns in the first stage-1 decision after the
-partition enters RUNNING. If the other partitions hold every unit at that moment, the partition gets its
-first unit when one of them hands off. For a memory instruction that waits for its coalescing context this
-can take as long as the memory latency of that partition. The region clear after the enable (at least five
-cycles) and the first launch normally cover the shorter holds.
+A partition without demand reserves nothing against in-budget work, so under every legal set of minimums
+idle partitions cannot keep a RUNNING partition with demand from the units. An example is a partition
+with ``CU_MIN`` 0 beside three enabled partitions with minimums 3, 3 and 2 and no warps. A partition with demand still gets its minimum,
+because it may take any free unit while it is below it and the others may not take the units it lacks.
+Without demand a partition loses its reservation while all its warps wait, for instance on a dependent
+result. Other in-budget partitions can then fill the units, and the partition gets its next unit when one
+of them hands off. For a memory instruction that waits for its coalescing context this can take as long as
+the memory latency of that partition.
+
+Against reclaimed work the reservation is wider. An in-budget partition keeps its unmet minimum for as long
+as it has a resident warp, so reclaimed work does not take the units that such a partition lacks for its
+minimum while it waits for its next instruction. A unit that reclaimed work took before the partition's
+first warp became resident stays with that work until its hand-off. The reclaiming partition's own minimum
+reserves nothing for reclaimed work.
+
+Units above an in-budget partition's minimum are not kept from reclaimed work. A partition that needs more
+units than its minimum can therefore wait for one that reclaimed work holds. With units held 20 cycles and
+a minimum of 2, a partition of two dependent chains issued 276 per window beside a reclaiming partition
+against 292 alone, and 292 with a minimum of 8 (``make test-sched``, slack reclaim of idle slots).
 
 Pipe occupancy
 --------------
@@ -100,11 +144,12 @@ the current cycle, is below ``FlightCap`` (8). At full rate a pipe holds about s
 issue and retire, and the two more cover its staging queue. The grant of the current cycle is not counted,
 so a pipe can reach nine.
 
-A warp whose head goes to a pipe without room is eligible only when no other warp of its partition is
-eligible with a head for a pipe with room (the other pipe, memory or control). When one pipe is saturated,
-this keeps collector units from filling with instructions that wait for it while the other pipe runs dry.
-A younger warp can therefore issue ahead of an older warp of its partition whose pipe is full. The rule
-never removes a partition's last candidate, so it only reorders a partition's own warps.
+A warp whose head goes to a pipe without room is eligible only when its partition is in budget and no
+other warp of the partition is eligible with a head for a pipe with room (the other pipe, memory or
+control). When one pipe is saturated, this keeps collector units from filling with instructions that wait
+for it while the other pipe runs dry. A younger warp can therefore issue ahead of an older warp of its
+partition whose pipe is full. For an in-budget partition the rule never removes the last candidate, so it
+only reorders the partition's own warps. A partition past its budget issues only to a pipe with room.
 
 On the throughput mix (``make test-top-throughput``, seed 1) the measured rate is 0.880 warp instructions
 per cycle, and 0.906 once all 24 warps are running (README, Measured results). Without the two rules the
@@ -155,10 +200,54 @@ for the next window. The budget and level of the running window are copied from 
 position 0. In the first cycle after reset all of them are loaded from ``part_cfg_i`` directly.
 
 In-budget partitions are served first. A partition past its budget issues only when it has ``slack_en`` and
-no in-budget partition has a candidate in stage 2 in that cycle. Such an issue has ``reclaimed`` = 1.
+no in-budget partition has demand, taken from the registered flags of the same stage-1 decision (see Slack
+reclaim). Such an issue has ``reclaimed`` = 1.
 
 ``issued_o`` and ``reclaimed_o`` hold the counts of the last complete window and change at the start of
 position 0.
+
+Slack reclaim
+-------------
+
+A reclaimed issue takes only a slot that the in-budget partitions left idle. A cycle in which an in-budget
+partition has demand but no candidate, because the collector rule refused it a unit or its pipe is full,
+is not idle, and stage 2 grants nothing in it rather than a reclaimed issue. The reclaimed instruction
+must then not take from the in-budget partitions anything that they could use later. The scheduler bounds
+this with three rules: the unit rule for reclaimed work above, a pipe with room for every reclaimed INT or
+FMA head, and the reclaim rule of stage 2. The units downstream rank every request with ``rank_key``, in
+which any in-budget instruction goes ahead of any reclaimed one, so a reclaimed instruction never wins an
+arbitration against waiting in-budget work. What it can still hold is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - What a reclaimed instruction can hold, and its bound
+   * - collector unit
+     - only a unit beyond the unmet minimums of the resident in-budget partitions
+   * - bank read ports
+     - one read a cycle per bank, granted only when no in-budget unit requests the bank. A unit of the
+       same warp behind it lends it its in-budget class (Collector, Rank inheritance)
+   * - staging queue and dispatch
+     - one of the two places of its pipe, and the pipe for the two cycles of its halves once started.
+       The pipe had fewer than ``FlightCap`` instructions in flight when it was granted
+   * - result pool and bank write port
+     - one of the five entries of its pipe, taken at dispatch, and the write port only when no better
+       entry is eligible. The pool lends a full pool's rank to its entries (Writeback, Rank lending)
+   * - memory queue, coalescer context and tags
+     - its own partition's places, context and tag quota. The quotas sum to at most 64
+   * - memory pipe's queue pick and request port
+     - a queue that holds only reclaimed instructions ranks below every queue with in-budget work
+   * - divergence unit
+     - its own partition's queue, served after every in-budget head
+
+Two costs remain that these rules bound but do not remove. A reclaimed entry that has started its two
+dispatch cycles is not stopped, so an in-budget entry that reaches the staging queue in its second cycle
+waits one cycle. Reclaimed entries also keep their staging places and pool entries until no better entry
+is eligible. Their number is limited by the pipe count, because a reclaimed head is granted only while
+fewer than ``FlightCap`` INT or FMA instructions, in-budget ones included, are in flight in its pipe. No
+test has shown either cost to take an issue from an in-budget partition, and none has shown that it
+cannot.
 
 Window number
 -------------
@@ -223,8 +312,8 @@ Assertions
 The module asserts that at most one warp is granted per cycle, that the grant was eligible in stage 1, that
 an issued warp was ready with a valid head and no hazard two cycles before its issue, that no warp issues
 while its control instruction is pending or twice within three cycles, that no issue without ``reclaimed``
-exceeds the window's budget, that a reclaimed grant happens only when no in-budget partition has a
-candidate, that a unit is free at every issue, that a memory issue of a partition always finds a place by
+exceeds the window's budget, that a reclaimed grant happens only when no live in-budget partition has
+demand, that a unit is free at every issue, that a memory issue of a partition always finds a place by
 the credit of two cycles before less the memory issues of that partition in the two cycles before, that
 ``issue_o.win`` is the window number of the issue cycle, that the pending count never oversubscribes the
 collector, that the rank positions are distinct, and that no INT or FMA retire arrives with nothing of its

@@ -14,5 +14,11 @@ bind ksc_scheduler ksc_scheduler_props u_budget_props (
     .count_i     (count_q),
     .budget_s1_i (budget_s1_q),
     .budget_win_i(budget_win_q),
-    .in_budget_i (in_budget_q)
+    .in_budget_i (in_budget_q),
+    .demand_i    (demand_q),
+    .live_i      (part_live),
+    .grant_part_i(grant_part),
+    .retire_i    (retire_i),
+    .int_flight_i(int_flight_q),
+    .fma_flight_i(fma_flight_q)
 );

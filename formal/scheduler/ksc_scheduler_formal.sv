@@ -95,6 +95,13 @@ module ksc_scheduler_formal
           assume (!warp_ready_i[w]);
         end
       end
+      // Retire only what the pipe holds
+      if (retire_i[RetireInt].valid) begin
+        assume (u_sched.int_base != '0);
+      end
+      if (retire_i[RetireFma].valid) begin
+        assume (u_sched.fma_base != '0);
+      end
     end
   end
 

@@ -1,4 +1,4 @@
-// Scheduler budget and single-issue properties
+// Scheduler budget, single-issue and reclaim properties
 
 module ksc_scheduler_props
   import ksc_pkg::*;
@@ -16,11 +16,18 @@ module ksc_scheduler_props
     input logic      [NumParts-1:0][ BudgetW-1:0] count_i,
     input logic      [NumParts-1:0][ BudgetW-1:0] budget_s1_i,
     input logic      [NumParts-1:0][ BudgetW-1:0] budget_win_i,
-    input logic      [NumParts-1:0]               in_budget_i
+    input logic      [NumParts-1:0]               in_budget_i,
+    input logic      [NumParts-1:0]               demand_i,
+    input logic      [NumParts-1:0]               live_i,
+    input part_t                                  grant_part_i,
+    input retire_t   [NumRetire-1:0]              retire_i,
+    input logic      [         4:0]               int_flight_i,
+    input logic      [         4:0]               fma_flight_i
 );
 
   localparam logic [WindowW-1:0] LastPos = WindowW'(WindowCycles - 1);
   localparam logic [WindowW-1:0] SamplePos = WindowW'(WindowCycles - 3);
+  localparam int unsigned FlightCap = 8;
 
   // Window position and budget of the window, as the scheduler's guide states them
   logic [WindowW-1:0] pos_q;
@@ -118,6 +125,47 @@ module ksc_scheduler_props
     end
   end
 
+  // Count INT and FMA instructions from issue to retire, and keep the room that stage 1 saw
+  logic [4:0] int_q, fma_q;
+  logic [4:0] int_now, fma_now;
+  logic [1:0] int_room_q, fma_room_q;
+  logic issue_int, issue_fma;
+
+  always_comb begin
+    issue_int = issue_i.valid && (issue_i.inst.pipe == PIPE_INT);
+    issue_fma = issue_i.valid && (issue_i.inst.pipe == PIPE_FMA);
+    int_now = int_q + 5'(issue_int);
+    fma_now = fma_q + 5'(issue_fma);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      int_q <= '0;
+      fma_q <= '0;
+      int_room_q <= '0;
+      fma_room_q <= '0;
+    end else begin
+      int_q <= int_now - 5'(retire_i[RetireInt].valid);
+      fma_q <= fma_now - 5'(retire_i[RetireFma].valid);
+      int_room_q <= {int_room_q[0], int_now < 5'(FlightCap)};
+      fma_room_q <= {fma_room_q[0], fma_now < 5'(FlightCap)};
+    end
+  end
+
+  // A reclaimed grant finds no in-budget partition with demand, and a reclaimed issue went to a pipe
+  // that had room when stage 1 decided
+  logic reclaim_idle_ok;
+  logic reclaim_room_ok;
+  logic flight_match;
+
+  always_comb begin
+    reclaim_idle_ok = !((grant_vec_i != '0) && !in_budget_i[grant_part_i]) ||
+                      ((demand_i & in_budget_i & live_i) == '0);
+    reclaim_room_ok = !(issue_i.valid && issue_i.reclaimed) ||
+                      ((!issue_int || int_room_q[1]) && (!issue_fma || fma_room_q[1]));
+    flight_match = (int_q == int_flight_i) && (fma_q == fma_flight_i);
+  end
+
   // Form the rules per partition
   logic [NumParts-1:0] within_budget;
   logic [NumParts-1:0] strict_budget;
@@ -169,6 +217,9 @@ module ksc_scheduler_props
       assert (older_antisymmetric);
       assert (win_ok);
       assert (&mem_place_ok);
+      assert (reclaim_idle_ok);
+      assert (reclaim_room_ok);
+      assert (flight_match);
     end
   end
 `else
@@ -191,6 +242,12 @@ module ksc_scheduler_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) win_ok);
   MemIssueFindsPlace :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &mem_place_ok);
+  ReclaimOnlyInIdleSlot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_idle_ok);
+  ReclaimedPipeHadRoom :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_room_ok);
+  FlightCountsMatch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flight_match);
 `endif
 
 endmodule

@@ -73,6 +73,8 @@ module ksc_scheduler
 
   logic [NumParts-1:0][NumSlots-1:0] elig_q, elig_d;
   logic [NumParts-1:0] in_budget_q, in_budget_d;
+  logic [NumParts-1:0] demand_q, demand_d;
+  logic [NumParts-1:0] resident_q, resident_d;
 
   logic [NumSlots-1:0][SeqW-1:0] seq_q;
   logic [NumSlots-1:0] ctrl_pending_q;
@@ -86,6 +88,7 @@ module ksc_scheduler
   logic [NumParts-1:0] part_live;
   logic [NumParts-1:0] has_cand;
   logic [NumParts-1:0] pick_set;
+  logic [NumParts-1:0] budget_demand;
   logic [NumParts-1:0] part_win;
   logic grant_valid;
   part_t grant_part;
@@ -244,11 +247,14 @@ module ksc_scheduler
   logic [NumParts-1:0][UsedW-1:0] used;
   logic [NumParts-1:0][CuCountW-1:0] cu_held;
   logic [NumParts-1:0][CuCountW-1:0] cu_unmet;
-  logic [NumParts-1:0] cu_ok;
+  logic [NumParts-1:0][CuCountW-1:0] cu_kept;
+  logic [NumParts-1:0] cu_spare;
+  logic [NumParts-1:0] cu_reclaim;
   logic [NumParts-1:0] may_issue;
   logic [CuCountW-1:0] cu_taken;
   logic [CuCountW-1:0] cu_free;
   logic [CuSumW-1:0] unmet_sum;
+  logic [CuSumW-1:0] kept_sum;
   logic [NumSlots-1:0] warp_ok;
 
   always_comb begin
@@ -286,27 +292,35 @@ module ksc_scheduler
     end
     cu_free   = (cu_taken >= CuCountW'(NumCu)) ? '0 : CuCountW'(NumCu) - cu_taken;
     unmet_sum = '0;
-    // Reserve units only for partitions that can issue
+    kept_sum = '0;
+    // Reserve units for in-budget partitions, against in-budget work while they have demand and
+    // against reclaimed work while they have a resident warp. The flags come from the previous
+    // decision to keep the grant off this path, which moves a reservation by one cycle at most.
     for (int p = 0; p < NumParts; p++) begin
-      cu_unmet[p] = (cu_held[p] < part_cfg_i[p].cu_min) ? part_cfg_i[p].cu_min - cu_held[p] : '0;
-      if ((part_cfg_i[p].state != PART_RUNNING) && (part_cfg_i[p].state != PART_DRAINING)) begin
-        cu_unmet[p] = '0;
-      end
+      logic [CuCountW-1:0] short;
+      short = (cu_held[p] < part_cfg_i[p].cu_min) ? part_cfg_i[p].cu_min - cu_held[p] : '0;
+      cu_unmet[p] = (demand_q[p] && in_budget_q[p]) ? short : '0;
+      cu_kept[p] = (resident_q[p] && in_budget_q[p]) ? short : '0;
       unmet_sum = unmet_sum + CuSumW'(cu_unmet[p]);
+      kept_sum = kept_sum + CuSumW'(cu_kept[p]);
     end
   end
 
   // Apply the collector rule and the budget rule per partition
+  // Reclaimed work has no below-minimum exception and takes only units beyond the unmet minimums
+  // of the resident in-budget partitions.
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
       logic below_min;
       logic [CuSumW-1:0] others_unmet;
-      below_min = (cu_held[p] < part_cfg_i[p].cu_min);
+      below_min = (cu_held[p] < part_cfg_i[p].cu_min) && (cu_free != '0);
       others_unmet = unmet_sum - CuSumW'(cu_unmet[p]);
-      cu_ok[p] = (cu_free != '0) && (below_min || (CuSumW'(cu_free) > others_unmet));
+      cu_spare[p] = (CuSumW'(cu_free) > others_unmet);
+      cu_reclaim[p] = (CuSumW'(cu_free) > kept_sum - CuSumW'(cu_kept[p]));
       may_issue[p] = ((part_cfg_i[p].state == PART_RUNNING) ||
                       (part_cfg_i[p].state == PART_DRAINING)) &&
-                     cu_ok[p] && (in_budget_d[p] || slack_s1_q[p]);
+                     ((in_budget_d[p] && (below_min || cu_spare[p])) ||
+                      (slack_s1_q[p] && cu_reclaim[p]));
     end
   end
 
@@ -369,8 +383,9 @@ module ksc_scheduler
 
   // Combine per-warp readiness
   // A warp whose pipe has FlightCap instructions in flight waits while its partition has another
-  // warp that can issue. Units queued for a saturated pipe then leave room for the other pipe, and
-  // a partition never loses its last candidate to this rule.
+  // warp that can issue. Units queued for a saturated pipe then leave room for the other pipe. An
+  // in-budget partition never loses its last candidate to this rule, but a partition past its
+  // budget does, so reclaimed work never adds to a full pipe.
   logic [NumParts-1:0] has_free_pipe;
 
   always_comb begin
@@ -387,8 +402,20 @@ module ksc_scheduler
       end
       for (int w = 0; w < NumSlots; w++) begin
         elig_d[p][w] = warp_ok[w] && (slot_info_i[w].part == part_t'(p)) && may_issue[p] &&
-                       (pipe_ok[w] || !has_free_pipe[p]);
+                       (pipe_ok[w] || (!has_free_pipe[p] && in_budget_d[p]));
       end
+    end
+  end
+
+  // Flag partitions with a warp that passes every test but the collector and pipe rules
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      demand_d[p] = ((part_cfg_i[p].state == PART_RUNNING) ||
+                     (part_cfg_i[p].state == PART_DRAINING)) &&
+                    |(warp_ok & slot_mask(part_t'(p)));
+      resident_d[p] = ((part_cfg_i[p].state == PART_RUNNING) ||
+                       (part_cfg_i[p].state == PART_DRAINING)) &&
+                      |(warp_ready_i & slot_mask(part_t'(p)));
     end
   end
 
@@ -396,9 +423,13 @@ module ksc_scheduler
     if (!rst_ni) begin
       elig_q <= '0;
       in_budget_q <= '0;
+      demand_q <= '0;
+      resident_q <= '0;
     end else begin
       elig_q <= elig_d;
       in_budget_q <= in_budget_d;
+      demand_q <= demand_d;
+      resident_q <= resident_d;
     end
   end
 
@@ -428,10 +459,15 @@ module ksc_scheduler
     end
   end
 
-  // Prefer in-budget partitions; reclaim only when none of them can issue
+  // Prefer in-budget partitions; reclaim only when none of them has demand
+  // A partition refused a unit or waiting for a pipe has demand but no candidate, and its slot is
+  // not idle.
   always_comb begin
+    budget_demand = demand_q & in_budget_q & part_live;
     if (|(has_cand & in_budget_q)) begin
       pick_set = has_cand & in_budget_q;
+    end else if (|budget_demand) begin
+      pick_set = '0;
     end else begin
       pick_set = has_cand & ~in_budget_q;
     end
@@ -643,8 +679,8 @@ module ksc_scheduler
     BudgetNotExceeded, issue_q.valid && !issue_q.reclaimed,
     (count_q[issue_q.part] - reclaim_count_q[issue_q.part]) < budget_win_q[issue_q.part])
   `KSC_ASSERT_IF(IssueHasFreeUnit, issue_q.valid, !(&cu_busy_i))
-  `KSC_ASSERT_IF(ReclaimOnlyWhenNoneInBudget, grant_valid && !in_budget_q[grant_part],
-                 !(|(has_cand & in_budget_q)))
+  `KSC_ASSERT_IF(ReclaimOnlyWithoutBudgetDemand, grant_valid && !in_budget_q[grant_part],
+                 !(|(demand_q & in_budget_q & part_live)))
   `KSC_ASSERT(MemIssueHasPlace, mem_place_ok == '1)
   `KSC_ASSERT_IF(IssueWindowOfIssueCycle, issue_q.valid, issue_q.win == win_num_q)
   `KSC_ASSERT(CollectorNotOversubscribed, cu_taken <= CuCountW'(NumCu))

@@ -53,7 +53,7 @@ Proofs
      - ``handoff``: per partition, every hand-off (half 0 on ``int_req_o`` or ``fma_req_o``, ``mem_in_o``,
        ``ctrl_in_o``) is of an instruction that was issued and has not left yet, and while
        ``part_busy_o[p]`` is low every issued instruction of *p* has left; a hand-off carries
-       ``TRAP_KILLED`` when its partition's flush was set where the collector samples it (one cycle
+       ``TRAP_KILLED`` or ``TRAP_FAULT`` when its partition's flush was set where the collector samples it (one cycle
        before the hand-off on ``mem_in_o`` and ``ctrl_in_o``, two before half 0 on the registered pipe
        ports); a trapped hand-off carries an empty mask; every bank read is made for a partition that has
        an instruction in the collector. ``region``: every bank read lies in its partition's region;
@@ -65,8 +65,10 @@ Proofs
      - prove, k-induction, k = 2
      - per partition, every retire is of a result whose half 0 arrived and that has not retired, and
        while ``part_busy_o[p]`` is low every arrived result of *p* has retired or retires in that cycle;
-       a retire has cause ``TRAP_KILLED`` when its partition was flushed in the cycle before, in which
-       the registered retire was formed; a pool credit goes out exactly with each retire of its pool; a
+       a retire has cause ``TRAP_KILLED`` or ``TRAP_FAULT`` when its partition was flushed in the cycle
+       before, in which the registered retire was formed; no more results of a partition retire with
+       ``TRAP_FAULT`` than arrived with it, and while ``part_busy_o[p]`` is low every one that arrived with
+       it has retired with it; a pool credit goes out exactly with each retire of its pool; a
        scoreboard release and a predicate write come only with a retire of the same slot on the same
        lane, the predicate write only without a trap; every bank write that was not granted to a clear
        or to load data comes with a retire without a trap that writes a register, in whose partition's
@@ -174,8 +176,8 @@ runs in the simulator as a concurrent assertion of the property module, like the
        the same partition
    * - ``StagingHalfKilled``, ``StagingHalfMasked``
      - ``handoff``
-     - a half 0 in an output register carries ``TRAP_KILLED`` when its partition's flush was set two cycles
-       before, and a trapped half there has an empty mask
+     - a half 0 in an output register carries ``TRAP_KILLED`` or ``TRAP_FAULT`` when its partition's flush
+       was set two cycles before, and a trapped half there has an empty mask
    * - ``HeldRowsInRegion``
      - ``region``
      - every row that a busy unit has still to read, and every destination row of an instruction without a
@@ -719,8 +721,9 @@ Simulator runs
    * - ``writeback``
      - bound into ``tb_ksc_writeback`` without the region check, because that bench has no regions, and
        with the core's partition configuration into every top-level test through ``dv/tb/tb.f``
-     - ``RetireOnlyPending``, ``NoneLostWhenIdle``, ``KilledWhenFlushed``, ``CreditWithRetire``,
-       ``ReleaseWithRetire``, ``PredWriteWithCleanRetire``, ``ResultWriteInRegion``
+     - ``RetireOnlyPending``, ``NoneLostWhenIdle``, ``KilledWhenFlushed``, ``FaultOnlyWhenArrived``,
+       ``FaultKeptOverKill``, ``CreditWithRetire``, ``ReleaseWithRetire``, ``PredWriteWithCleanRetire``,
+       ``ResultWriteInRegion``
    * - ``scheduler``
      - bound into ``tb_ksc_scheduler``
      - ``BudgetPerWindow``, ``InBudgetIssueUnderBudget``, ``OneIssuePerCycle``, ``WindowFromReset``,

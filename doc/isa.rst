@@ -724,11 +724,15 @@ the cause and PC of the oldest of them in issue order.
      - an instruction-cache response with its error bit set
    * - killed
      - 8
-     - an instruction in flight when its partition was killed or halted
+     - an instruction in flight when its partition was killed or halted, unless it raised fault
    * - fault
      - 9
      - an instruction that read a double-bit ECC error, a predicate with bad parity, or a row outside its
        partition's region
+
+An instruction in flight when its partition is killed or halted retires with cause killed, whatever other
+cause it raised, except that an instruction that raised fault retires with cause fault. The fault that
+halts a partition is therefore seen in the retire record of the instruction that raised it.
 
 Illegal instruction and register range are raised at decode, whatever the guard, so an instruction whose
 guard is false on every thread still traps. An instruction that is both illegal and names a register out

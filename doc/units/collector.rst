@@ -195,15 +195,22 @@ Traps
 
    * - Condition
      - ``meta.trap``
+   * - a source or destination row outside ``[2*reg_base, 2*reg_limit)``, or ``pred_rd_err_i`` in the
+       cycle after issue, and no decoded trap
+     - ``TRAP_FAULT``, applied in the cycle after issue
+   * - a read returned with ``err_double``
+     - ``TRAP_FAULT``
    * - partition flushed (``part_flush_i``) while the instruction is in the collector
      - ``TRAP_KILLED``
    * - decoded trap (``inst.trap``)
      - ``inst.trap``
-   * - a source or destination row outside ``[2*reg_base, 2*reg_limit)``, or ``pred_rd_err_i`` in the
-       cycle after issue
-     - ``TRAP_FAULT``, applied in the cycle after issue
-   * - a read returned with ``err_double``
-     - ``TRAP_FAULT``
+
+A fault is therefore kept over a kill, and a kill replaces every other cause. The fault names the
+instruction whose read or check halted the partition, and the other instructions in flight of that
+partition retire killed. A read that returns with ``err_double`` marks its instruction even when the unit is
+already killed, because the row was read. A unit that is killed before its read is granted requests no
+read and leaves killed. An instruction with a decoded trap makes no read and has no region check, and a
+parity error does not replace its cause.
 
 A region violation also pulses ``region_fault_o`` (class ``FAULT_REGION``) for the partition in the cycle
 after issue. The check is registered, and in the cycle after issue it holds back the unit's first read and
@@ -222,8 +229,9 @@ from the cycle after ``part_flush_i[p]`` rises until the cycle after it falls.
 
 While the flush of partition *p* is set, units of *p* request no further reads. A unit is released only
 once every read it was granted has returned, and the returned data is dropped. Every instruction of *p*
-still leaves exactly once by its normal route, carrying ``TRAP_KILLED``, so the pipes, the memory pipe and
-the divergence unit retire it as a killed trap. Staging entries of *p* are sent the same way. An issue of
+still leaves exactly once by its normal route, carrying ``TRAP_KILLED`` or ``TRAP_FAULT`` (see Traps), so
+the pipes, the memory pipe and the divergence unit retire it as a killed or faulted trap. Staging entries of
+*p* are sent the same way, and an entry or a sent half that holds ``TRAP_FAULT`` keeps it. An issue of
 *p* in a cycle in which its flush is already set is allocated and leaves killed.
 
 ``part_busy_o[p]`` is set while a unit, a staging entry or the control register holds an instruction of

@@ -217,13 +217,19 @@ A trap changes no mask and no stack depth, retires with its cause and gives ``ct
      - the instruction arrives with ``meta.trap`` other than ``TRAP_NONE``
    * - ``TRAP_KILLED``
      - ``part_flush_i`` of the instruction's partition, registered once in the unit, is high in its decide
-       or resolve stage
+       or resolve stage, and the instruction did not arrive with ``TRAP_FAULT``
    * - ``TRAP_STACK_OVF``
      - ``SSY`` or a divergent ``BRA`` at depth 16
    * - ``TRAP_STACK_UNF``
      - ``SYNC`` at depth 0, or a pop that runs out of entries with unexited threads left
    * - ``TRAP_FAULT``
      - a subset check fails or a popped entry has bad parity
+
+An instruction that arrives with ``TRAP_FAULT`` keeps it when its partition is flushed, so that the
+instruction whose read halted the partition retires with cause fault. Every other cause gives way to
+``TRAP_KILLED``. The unit's own checks give way too: a subset fault found in the decide stage is neither
+reported nor kept when the flush is high in the resolve stage, and a pop is not checked while the flush is
+high, so such an instruction retires killed.
 
 ``part_flush_i`` is registered because it arrives late in the cycle and would otherwise reach every
 per-warp mask in the resolve stage. A flush holds until the partition has drained, so instructions still

@@ -305,8 +305,14 @@ its own cause in the second cycle of the flush.
      - ``TRAP_MEM_ERR``
      - 0
    * - partition flushed
-     - ``TRAP_KILLED``
+     - ``TRAP_KILLED``, or ``TRAP_FAULT`` when the collector handed the instruction over with it
      - 0
+
+A flushed entry retires killed whatever its other causes, except that a fault from the collector is kept,
+so that the instruction whose read halted the partition retires with cause fault. The tracker notes that
+fault when it takes the operands, because the flush can drop the instruction from its queue or context
+before the coalescer reports its cause. An instruction whose operands arrive after its partition's flush
+has reached the pipe is dropped there, and its entry retires killed, fault or not.
 
 An instruction with an empty execution mask sends nothing and retires with ``TRAP_NONE`` and signature 0.
 Load data of a line that returned with ``err`` = 1 is not written. Lines of the same load that returned
@@ -440,8 +446,9 @@ While ``part_flush_i[p]`` is high, in both sub-cores:
 * buffered loads of *p* are dropped one per cycle in each sub-core's buffer from the second cycle of the
   flush, and their tags freed. A load of *p* that was picked in the cycle before is dropped instead of sent;
 * a place returned for a write of *p* whose tracker entry has already retired is ignored;
-* every other tracker entry of *p*, with or without its operands, retires once as ``TRAP_KILLED`` (see
-  Trackers for an entry that finished just before the flush).
+* every other tracker entry of *p*, with or without its operands, retires once as ``TRAP_KILLED``, or as
+  ``TRAP_FAULT`` when its operands arrived with that cause (see Trackers, also for an entry that finished
+  just before the flush).
 
 A load write of *p* sent in the first cycle of the flush can still be written. It lands in a row of *p*'s own
 region, which the region clear of the next enable zeroes.

@@ -63,14 +63,22 @@ What an entry does when it drains:
      - none
      - none
      - ``TRAP_NONE``, 0
-   * - ``meta.trap`` not ``TRAP_NONE``
+   * - ``meta.trap`` is ``TRAP_FAULT``, flushed or not
      - none
      - by ``wr_kind``
-     - ``meta.trap``, 0
+     - ``TRAP_FAULT``, 0
    * - partition flushed (``part_flush_i``)
      - none
      - by ``wr_kind``
      - ``TRAP_KILLED``, 0
+   * - ``meta.trap`` any other cause
+     - none
+     - by ``wr_kind``
+     - ``meta.trap``, 0
+
+An entry of a flushed partition retires killed, whatever its kind and cause, unless its ``meta.trap`` is
+``TRAP_FAULT``. The fault is kept so that the instruction whose read or check halted the partition retires
+with cause fault.
 
 The credit pulse (``int_pool_credit_o``, ``fma_pool_credit_o``) goes out in the cycle after the entry
 drains, with the retire. Every retire record carries the ``win`` of the entry's ``meta``, killed and

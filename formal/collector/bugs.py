@@ -18,7 +18,7 @@ MUTANTS = [
      "if ((same_warp[u][v] || same_mem[u][v]) && info_i[v].meta.reclaimed) begin"),
     ("FC5", "KilledWhenFlushed", "collector_flow", "handoff", "handoff_bmc",
      "rtl/cu/ksc_cu_handoff.sv",
-     "if (flush_i[ctrl_q.meta.part]) begin",
+     "if (flush_i[ctrl_q.meta.part] && (ctrl_q.meta.trap != TRAP_FAULT)) begin",
      "if (1'b0) begin"),
     ("FC6", "TrappedLeavesEmpty", "collector_flow", "handoff", "handoff_bmc",
      "rtl/cu/ksc_cu_handoff.sv",

@@ -137,7 +137,7 @@ module ksc_collector_flow_props
   always_comb begin
     for (int r = 0; r < RouteCount; r++) begin
       killed_ok[r] = !leave[r] || !route_flush[r][leave_meta[r].part] ||
-                     (leave_meta[r].trap == TRAP_KILLED);
+                     (leave_meta[r].trap == TRAP_KILLED) || (leave_meta[r].trap == TRAP_FAULT);
       trapped_ok[r] = !leave[r] || (leave_meta[r].trap == TRAP_NONE) || leave_masked[r];
       dest_ok[r] = !leave[r] || (leave_meta[r].trap != TRAP_NONE) ||
                    (leave_meta[r].wr_kind != WR_REG) ||
@@ -268,7 +268,8 @@ module ksc_collector_flow_props
       stage_killed_ok[s] = !(stage_req_valid_i[s] && !stage_req_i[s].half) ||
                            (int'(stage_req_part_i[s]) >= Parts) ||
                            !flush2_q[stage_req_part_i[s]] ||
-                           (stage_req_i[s].meta.trap == TRAP_KILLED);
+                           (stage_req_i[s].meta.trap == TRAP_KILLED) ||
+                           (stage_req_i[s].meta.trap == TRAP_FAULT);
       stage_masked_ok[s] = !stage_req_valid_i[s] || (stage_req_i[s].meta.trap == TRAP_NONE) ||
                            (stage_req_i[s].mask == '0);
     end

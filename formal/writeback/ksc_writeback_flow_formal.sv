@@ -207,6 +207,7 @@ module ksc_writeback_flow_formal
   end
 
   logic [NumParts-1:0][3:0] used_by;
+  logic [NumParts-1:0][3:0] faulted_by;
   retire_t [NumLanes-1:0] retire_held;
   logic [NumLanes-1:0][PoolEntries-1:0] pick_sel;
 
@@ -219,9 +220,14 @@ module ksc_writeback_flow_formal
     for (int p = 0; p < NumParts; p++) begin
       used_by[p] = 4'(retire_held[0].valid && (retire_held[0].part == part_t'(p)))
                  + 4'(retire_held[1].valid && (retire_held[1].part == part_t'(p)));
+      faulted_by[p] = '0;
       for (int k = 0; k < NumLanes; k++) begin
+        faulted_by[p] += 4'(retire_held[k].valid && (retire_held[k].part == part_t'(p)) &&
+                            (retire_held[k].cause == TRAP_FAULT));
         for (int i = 0; i < PoolEntries; i++) begin
           used_by[p] += 4'(used[k][i] && (entry_meta[k][i].part == part_t'(p)));
+          faulted_by[p] += 4'(used[k][i] && (entry_meta[k][i].part == part_t'(p)) &&
+                              (entry_meta[k][i].trap == TRAP_FAULT));
         end
       end
     end
@@ -230,6 +236,7 @@ module ksc_writeback_flow_formal
   always @(posedge clk_i) begin
     if (rst_ni) begin
       assert (used_by == u_props.pending_q);
+      assert (faulted_by == u_props.faults_q);
       for (int b = 0; b < NumBanks; b++) begin
         assert (ld_credit_q[b] <= LdWrSlotW'(LdWrSlots));
         assert (u_wb.load_count[b] <= LdWrSlotW'(LdWrSlots));

@@ -77,6 +77,32 @@ module ksc_writeback_flow_props
     end
   end
 
+  // Count each partition's results that arrived with a fault and those that retire as one
+  count_t [NumParts-1:0] faults_q, faults_d;
+  count_t [NumParts-1:0] faulting;
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      faulting[p] = '0;
+      faults_d[p] = faults_q[p];
+      for (int k = 0; k < NumLanes; k++) begin
+        faulting[p] += count_t'(retire[k].valid && (retire[k].part == part_t'(p)) &&
+                                (retire[k].cause == TRAP_FAULT));
+        faults_d[p] += count_t'(arrive[k] && (arrive_meta[k].part == part_t'(p)) &&
+                                (arrive_meta[k].trap == TRAP_FAULT));
+      end
+      faults_d[p] -= faulting[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      faults_q <= '0;
+    end else begin
+      faults_q <= faults_d;
+    end
+  end
+
   // Remember the flushes of the last cycle, because every output of the writeback is registered and
   // shows the drain of the cycle before
   logic [NumParts-1:0] last_flush_q;
@@ -92,6 +118,8 @@ module ksc_writeback_flow_props
   // Check each retire lane
   logic [NumParts-1:0] retire_ok;
   logic [NumParts-1:0] lost_ok;
+  logic [NumParts-1:0] fault_ok;
+  logic [NumParts-1:0] fault_kept_ok;
   logic [NumLanes-1:0] killed_ok;
   logic [NumLanes-1:0] credit_ok;
   logic [NumLanes-1:0] release_ok;
@@ -103,10 +131,12 @@ module ksc_writeback_flow_props
       retire_ok[p] = (retiring[p] <= pending_q[p]) &&
                      (pending_q[p] <= count_t'(NumLanes * PoolEntries));
       lost_ok[p]   = part_busy_i[p] || (pending_q[p] == retiring[p]);
+      fault_ok[p]  = (faulting[p] <= faults_q[p]) && (faults_q[p] <= pending_q[p]);
+      fault_kept_ok[p] = part_busy_i[p] || (faults_q[p] == faulting[p]);
     end
     for (int k = 0; k < NumLanes; k++) begin
       killed_ok[k] = !retire[k].valid || !last_flush_q[retire[k].part] ||
-                     (retire[k].cause == TRAP_KILLED);
+                     (retire[k].cause == TRAP_KILLED) || (retire[k].cause == TRAP_FAULT);
       credit_ok[k] = (credit[k] == retire[k].valid);
       release_ok[k] = !released[k].valid ||
                       (retire[k].valid && (released[k].slot == retire[k].slot));
@@ -148,6 +178,8 @@ module ksc_writeback_flow_props
       assert (retire_ok == '1);
       assert (lost_ok == '1);
       assert (killed_ok == '1);
+      assert (fault_ok == '1);
+      assert (fault_kept_ok == '1);
       assert (credit_ok == '1);
       assert (release_ok == '1);
       assert (pred_ok == '1);
@@ -162,6 +194,10 @@ module ksc_writeback_flow_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) lost_ok == '1);
   KilledWhenFlushed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) killed_ok == '1);
+  FaultOnlyWhenArrived :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_ok == '1);
+  FaultKeptOverKill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_kept_ok == '1);
   CreditWithRetire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_ok == '1);
   ReleaseWithRetire :

@@ -301,10 +301,12 @@ module ksc_collector
     end
 
     // Complete returned operands
+    // A bad read marks the unit even when it is already killed, because the instruction has read
+    // the row and keeps the fault over the kill.
     for (int b = 0; b < NumBanks; b++) begin
       if (read_hit[b]) begin
         wait_d[returning[b].unit] &= ~returning[b].operands;
-        if (rf_rd_rsp_i[b].err_double && !killed_q[returning[b].unit]) begin
+        if (rf_rd_rsp_i[b].err_double) begin
           trap_d[returning[b].unit] = TRAP_FAULT;
         end
       end

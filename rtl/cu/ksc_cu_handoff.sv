@@ -58,13 +58,14 @@ module ksc_cu_handoff
 
   // Build the facts that travel to retirement
   // A unit hands off no earlier than two cycles after issue, so its late checks are in trap_i by
-  // then and the parity input stays off the hand-off ports.
+  // then and the parity input stays off the hand-off ports. A flush turns every cause but a fault
+  // into a kill, so that the instruction whose read halted the partition retires as the fault.
   meta_t [Units-1:0] unit_meta;
 
   always_comb begin
     for (int u = 0; u < Units; u++) begin
       unit_meta[u] = info_i[u].meta;
-      unit_meta[u].trap = killed_i[u] ? TRAP_KILLED : trap_i[u];
+      unit_meta[u].trap = (killed_i[u] && (trap_i[u] != TRAP_FAULT)) ? TRAP_KILLED : trap_i[u];
     end
   end
 
@@ -208,10 +209,10 @@ module ksc_cu_handoff
     end
   end
 
-  // Kill an instruction whose partition is flushed while it waits in the register
+  // Kill an instruction whose partition is flushed while it waits in the register, keeping a fault
   always_comb begin
     ctrl_in_o = ctrl_q;
-    if (flush_i[ctrl_q.meta.part]) begin
+    if (flush_i[ctrl_q.meta.part] && (ctrl_q.meta.trap != TRAP_FAULT)) begin
       ctrl_in_o.meta.trap = TRAP_KILLED;
     end
     if (ctrl_in_o.meta.trap != TRAP_NONE) begin

@@ -108,7 +108,7 @@ module ksc_cu_staging
     sent = entry_q[sent_index];
     if (second_q) begin
       sent_trap = trap_q;
-    end else if (part_flush_i[sent.meta.part]) begin
+    end else if (part_flush_i[sent.meta.part] && (sent.meta.trap != TRAP_FAULT)) begin
       sent_trap = TRAP_KILLED;
     end else begin
       sent_trap = sent.meta.trap;
@@ -170,7 +170,7 @@ module ksc_cu_staging
     end
   end
 
-  // Store entries and mark those of a flushed partition
+  // Store entries and mark those of a flushed partition killed, keeping a fault
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < Depth; e++) begin
       if (push && (push_index == 1'(e))) begin
@@ -188,7 +188,8 @@ module ksc_cu_staging
             b: push_b_i,
             c: push_c_i
         };
-      end else if (valid_q[e] && part_flush_i[entry_q[e].meta.part]) begin
+      end else if (valid_q[e] && part_flush_i[entry_q[e].meta.part] &&
+                   (entry_q[e].meta.trap != TRAP_FAULT)) begin
         entry_q[e].meta.trap <= TRAP_KILLED;
       end
     end

@@ -290,7 +290,7 @@ module ksc_divergence
     end
 
     if (pick.valid && !pick.bar_done) begin
-      if (flush_q[cmd.part]) begin
+      if (flush_q[cmd.part] && (cmd.trap != TRAP_FAULT)) begin
         stage_d.cause = TRAP_KILLED;
         stage_d.redirect = 1'b0;
       end else if (cmd.trap != TRAP_NONE) begin
@@ -481,7 +481,9 @@ module ksc_divergence
 
     if (stage_q.valid && !stage_q.bar_done) begin
       if (flush_q[stage_q.part]) begin
-        result.cause = TRAP_KILLED;
+        if ((stage_q.cause != TRAP_FAULT) || stage_q.subset_fault) begin
+          result.cause = TRAP_KILLED;
+        end
         result.send_done = 1'b1;
         result.redirect = 1'b0;
         result.update = 1'b0;

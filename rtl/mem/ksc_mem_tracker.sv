@@ -114,6 +114,14 @@ module ksc_mem_tracker
   assign in_valid = mem_in_i.valid && !part_flush_i[mem_in_i.meta.part];
   assign mem_in_entry_o = pend_q[mem_in_i.meta.slot][0];
 
+  // Note a fault when the operands arrive. A later flush can drop the instruction from its queue
+  // or context before the coalescer reports the cause, and the entry must still retire as the fault.
+  logic in_fault;
+  logic [TrkIdW-1:0] in_id;
+
+  assign in_fault = in_valid && (mem_in_i.meta.trap == TRAP_FAULT);
+  assign in_id = {mem_in_i.meta.slot, mem_in_entry_o};
+
   // Pop and push each warp's queue on its own, so the hand-off decides only the last mux
   always_comb begin
     for (int w = 0; w < NumSlots; w++) begin
@@ -272,6 +280,9 @@ module ksc_mem_tracker
     trk_sig_d = trk_sig_q;
     trk_cause_d = trk_cause_q;
     for (int i = 0; i < NumTrk; i++) begin
+      if (in_fault && (in_id == TrkIdW'(i))) begin
+        trk_cause_d[i] = TRAP_FAULT;
+      end
       if (done_valid_q && (done_id == TrkIdW'(i))) begin
         trk_coal_done_d[i] = 1'b1;
         trk_cause_d[i] = done_cause_q;
@@ -352,7 +363,7 @@ module ksc_mem_tracker
       trap_cause_e cause;
       slot_t slot;
       slot = pick[TrkIdW-1:TrkW];
-      if (killed[pick]) begin
+      if (killed[pick] && (trk_cause_q[pick] != TRAP_FAULT)) begin
         cause = TRAP_KILLED;
       end else if (trk_cause_q[pick] != TRAP_NONE) begin
         cause = trk_cause_q[pick];

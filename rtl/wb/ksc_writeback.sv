@@ -370,7 +370,8 @@ module ksc_writeback
       retire_d[k].pc = pick_meta[k].pc;
       retire_d[k].reclaimed = pick_meta[k].reclaimed;
       retire_d[k].win = pick_meta[k].win;
-      retire_d[k].cause = pick_killed[k] ? TRAP_KILLED : pick_meta[k].trap;
+      retire_d[k].cause = (pick_killed[k] && (pick_meta[k].trap != TRAP_FAULT)) ? TRAP_KILLED :
+                                                                                  pick_meta[k].trap;
       retire_d[k].sig = clean ? pick_sig[k] : '0;
     end
   end

@@ -228,6 +228,8 @@ module tb_ksc_collector;
     bit [2:0]         need;
     logic [BankW-1:0] need_bank[3];
     logic [RowW-1:0]  need_row[3];
+    int               fault_at;
+    bit               fault_read;
   } expect_t;
 
   expect_t outstanding[int];
@@ -235,6 +237,9 @@ module tb_ksc_collector;
   int unsigned retired_count = 0;
   int unsigned killed_count = 0;
   int unsigned fault_count = 0;
+  int unsigned flushed_fault_count = 0;
+  int flush_rise_cycle[NumParts];
+  trap_cause_e leave_trap[int];
   int unsigned last_mem_global[NumParts];
   int unsigned flush_seen_cycle[NumParts];
   logic [SeqW-1:0] next_seq[NumSlots];
@@ -285,6 +290,9 @@ module tb_ksc_collector;
     expect_t item;
     trap_cause_e want_trap;
     bit killed;
+    bit flushed;
+    bit fault_met;
+    bit fault_early;
     key = key_of(meta.slot, meta.seq);
     if (!outstanding.exists(key)) begin
       $error("cycle %0d %s: slot %0d seq %0d not outstanding", cycle, route, meta.slot, meta.seq);
@@ -294,7 +302,9 @@ module tb_ksc_collector;
     item = outstanding[key];
     outstanding.delete(key);
     retired_count++;
+    leave_trap[key] = meta.trap;
     killed = (meta.trap == TRAP_KILLED);
+    flushed = killed || flush_at_send;
     if (killed) begin
       killed_count++;
       if (!flush_seen[item.meta.part] && flush_seen_cycle[item.meta.part] < item.issued) begin
@@ -302,17 +312,38 @@ module tb_ksc_collector;
                meta.seq);
         errors++;
       end
-    end else if (flush_at_send) begin
-      $error("cycle %0d %s: slot %0d seq %0d left during a flush without KILLED", cycle, route,
-             meta.slot, meta.seq);
+    end else if (flush_at_send && meta.trap != TRAP_FAULT) begin
+      $error("cycle %0d %s: slot %0d seq %0d left during a flush with %s, expected KILLED or FAULT",
+             cycle, route, meta.slot, meta.seq, meta.trap.name());
       errors++;
+    end
+
+    // Judge the cause of a flushed instruction by its fault. A granted read of a poisoned row marks
+    // it whenever the read returns, and a region or parity fault met within two cycles of the
+    // collector's flush may go either way.
+    if (flushed) begin
+      fault_met = item.meta.trap == TRAP_FAULT && item.fault_at >= 0;
+      fault_early = fault_met && (item.fault_read ||
+                                  item.fault_at + 2 < flush_rise_cycle[item.meta.part]);
+      if (killed && fault_early) begin
+        $error("cycle %0d %s: slot %0d seq %0d met its fault at cycle %0d, before the flush at %0d, and left KILLED",
+               cycle, route, meta.slot, meta.seq, item.fault_at, flush_rise_cycle[item.meta.part]);
+        errors++;
+      end
+      if (meta.trap == TRAP_FAULT && !fault_met) begin
+        $error("cycle %0d %s: flushed slot %0d seq %0d left with FAULT, but met no fault", cycle,
+               route, meta.slot, meta.seq);
+        errors++;
+      end
+      if (meta.trap == TRAP_FAULT) flushed_fault_count++;
     end
     if (item.pipe != pipe) begin
       $error("cycle %0d: slot %0d seq %0d on %s, expected pipe %0d", cycle, meta.slot, meta.seq,
              route, item.pipe);
       errors++;
     end
-    want_trap = killed ? TRAP_KILLED : item.meta.trap;
+    want_trap = killed ? TRAP_KILLED : (flushed && meta.trap == TRAP_FAULT) ? TRAP_FAULT :
+                                       item.meta.trap;
     if (meta.slot !== item.meta.slot || meta.part !== item.meta.part ||
         meta.pc !== item.meta.pc || meta.reclaimed !== item.meta.reclaimed ||
         meta.win !== item.meta.win ||
@@ -493,6 +524,12 @@ module tb_ksc_collector;
         outstanding[oldest].need[k] = 0;
       end
     end
+
+    // Note when the double-bit error of a poisoned row comes back
+    if (poison[bank][row] && outstanding[oldest].fault_at < 0) begin
+      outstanding[oldest].fault_at = cycle + 2;
+      outstanding[oldest].fault_read = 1;
+    end
   endtask
 
   // Check a control hand-off against the flush of its partition
@@ -512,6 +549,10 @@ module tb_ksc_collector;
     check_held_busy("ctrl", ctrl_in.meta);
     if (flush_seen[ctrl_in.meta.part] && !flush_before[ctrl_in.meta.part]) begin
       ctrl_flush_first++;
+      if (ctrl_in.meta.trap == TRAP_FAULT && outstanding.exists(key) &&
+          outstanding[key].fault_at >= 0) begin
+        killed = 1;
+      end
       if (!killed || ctrl_in.exec !== '0) begin
         $error(
             "cycle %0d ctrl: slot %0d seq %0d left in the flush's first cycle with trap %0d mask %h",
@@ -542,6 +583,7 @@ module tb_ksc_collector;
     if (rst_n) begin
       for (int p = 0; p < NumParts; p++) begin
         if (flush_seen[p]) flush_seen_cycle[p] = cycle;
+        if (flush_seen[p] && !flush_before[p]) flush_rise_cycle[p] = cycle;
       end
       for (int p = 0; p < NumParts; p++) begin
         if (flush_seen[p]) begin
@@ -822,7 +864,12 @@ module tb_ksc_collector;
       end
     end
     if (d.wr_kind == WR_REG && !in_region(part, item.meta.dst_row)) item.region_bad = 1;
-    if (d.trap == TRAP_NONE && (item.region_bad || pred_err)) item.meta.trap = TRAP_FAULT;
+    item.fault_at = -1;
+    item.fault_read = 0;
+    if (d.trap == TRAP_NONE && (item.region_bad || pred_err)) begin
+      item.meta.trap = TRAP_FAULT;
+      item.fault_at = cycle + 2;
+    end
     if (d.trap != TRAP_NONE) item.meta.trap = d.trap;
     if (d.trap != TRAP_NONE) item.region_bad = 0;
     if (!d.reads_b && d.pipe == PIPE_INT) begin
@@ -1075,6 +1122,124 @@ module tb_ksc_collector;
     block_percent = 25;
   endtask
 
+  // Flush a partition whose faulted instructions wait in the staging queues, behind an older memory
+  // unit and behind an older FFMA of their warp. Each leaves with FAULT, and the others of the
+  // partition with KILLED.
+  task automatic directed_fault_flush();
+    typedef struct {
+      int          key;
+      trap_cause_e want;
+      string       label;
+    } watch_t;
+    watch_t watch[$];
+    dec_t d;
+    int unsigned part, wait_cycles, flushed_before;
+    logic [BankW-1:0] held_bank;
+    $display("tb_ksc_collector: directed case, flush of a partition with faulted instructions");
+    part = 2;
+    block_percent = 0;
+    flushed_before = flushed_fault_count;
+
+    // Start with every pool credit back, then fill both pools from partition 1
+    while (int_credits_due != 0 || fma_credits_due != 0 || inflight[PIPE_INT] != 0 ||
+           inflight[PIPE_FMA] != 0 || writes.size() != 0) begin
+      @(posedge clk);
+      #1;
+    end
+    hold_credits = 1;
+    for (int i = 0; i < PoolEntries; i++) begin
+      d = make_inst(K_MOVI, 3 + i, 0, 0, 0);
+      d.guard_en = 0;
+      issue_one(1 + 4 * (i % 2), d, 0, 0);
+      d = make_inst(K_FADD, 8 + i, 1, 2, 0);
+      d.guard_en = 0;
+      issue_one(9 + 4 * (i % 2), d, 0, 0);
+    end
+    repeat (20) @(posedge clk);
+    #1;
+
+    // Hold the bank of registers 0, 4, 8 and 12 of partition 2's warps
+    held_bank = bank_of(part, 0);
+    block_hold[held_bank] = 1;
+
+    // Staging: IADD over a poisoned register, a plain MOV, FADD over a row outside the region and a
+    // plain FADD
+    poison[bank_of(part, 5)][row_of(part, 5)] = 1;
+    d = make_inst(K_IADD, 7, 5, 5, 0);
+    d.guard_en = 0;
+    watch.push_back('{key_of(slot_t'(part), next_seq[part]), TRAP_FAULT, "IADD over a double-bit error"});
+    issue_one(part, d, 0, 0);
+    d = make_inst(K_MOVI, 9, 0, 0, 0);
+    watch.push_back('{key_of(slot_t'(part + 4), next_seq[part + 4]), TRAP_KILLED, "plain MOV"});
+    issue_one(part + 4, d, 0, 0);
+    d = make_inst(K_FADD, 3, 60, 1, 0);
+    d.guard_en = 0;
+    watch.push_back('{key_of(slot_t'(part + 8), next_seq[part + 8]), TRAP_FAULT, "FADD outside the region"});
+    issue_one(part + 8, d, 0, 0);
+    d = make_inst(K_FADD, 6, 1, 2, 0);
+    d.guard_en = 0;
+    watch.push_back('{key_of(slot_t'(part + 12), next_seq[part + 12]), TRAP_KILLED, "plain FADD"});
+    issue_one(part + 12, d, 0, 0);
+
+    // Memory: a younger load outside the region waits behind an older load on the held bank
+    d = make_inst(K_LDG, 10, 0, 0, 0);
+    watch.push_back('{key_of(slot_t'(part + 4), next_seq[part + 4]), TRAP_KILLED, "LDG on the held bank"});
+    issue_one(part + 4, d, 0, 0);
+    d = make_inst(K_LDG, 11, 61, 0, 0);
+    watch.push_back('{key_of(slot_t'(part + 8), next_seq[part + 8]), TRAP_FAULT, "younger LDG outside the region"});
+    issue_one(part + 8, d, 0, 0);
+
+    // Control: a BRA with a predicate parity error behind an FFMA of its warp on the held bank
+    d = make_inst(K_FFMA, 13, 4, 8, 12);
+    d.guard_en = 0;
+    watch.push_back('{key_of(slot_t'(part + 12), next_seq[part + 12]), TRAP_KILLED, "FFMA on the held bank"});
+    issue_one(part + 12, d, 0, 0);
+    d = make_inst(K_BRA, 0, 0, 0, 0);
+    watch.push_back('{key_of(slot_t'(part + 12), next_seq[part + 12]), TRAP_FAULT, "BRA with bad predicate parity"});
+    issue_one(part + 12, d, 0, 1);
+
+    // Let the faults be met, then flush and release the banks and credits
+    repeat (12) @(posedge clk);
+    #1;
+    part_flush[part] = 1'b1;
+    flushing[part]   = 1;
+    repeat (8) @(posedge clk);
+    #1;
+    hold_credits = 0;
+    block_hold[held_bank] = 0;
+    wait_cycles = 0;
+    while (part_busy[part] && wait_cycles < 200) begin
+      @(posedge clk);
+      #1;
+      wait_cycles++;
+    end
+    if (part_busy[part]) begin
+      $error("fault flush: partition %0d still busy 200 cycles after credits returned", part);
+      errors++;
+    end
+    part_flush[part] = 1'b0;
+    flushing[part]   = 0;
+    drain(500);
+    poison[bank_of(part, 5)][row_of(part, 5)] = 0;
+
+    // Check the cause each one left with
+    foreach (watch[i]) begin
+      if (!leave_trap.exists(watch[i].key)) begin
+        $error("fault flush: %s never left", watch[i].label);
+        errors++;
+      end else begin
+        $display("tb_ksc_collector:   %s left with %s", watch[i].label,
+                 leave_trap[watch[i].key].name());
+        if (leave_trap[watch[i].key] != watch[i].want) begin
+          $error("fault flush: %s left with %s, expected %s", watch[i].label,
+                 leave_trap[watch[i].key].name(), watch[i].want.name());
+          errors++;
+        end
+      end
+    end
+    block_percent = 25;
+  endtask
+
   // Start a flush 1 to 8 cycles after a control instruction issues, alone or behind an older FFMA
   // of its warp, and check it leaves killed exactly when the flush is set in the cycle it leaves
   task automatic directed_ctrl_flush();
@@ -1308,6 +1473,7 @@ module tb_ksc_collector;
       part_cfg[p].reg_limit = 7'(16 * p + 16);
       last_mem_global[p] = 0;
       flush_seen_cycle[p] = 0;
+      flush_rise_cycle[p] = 0;
       flushing[p] = 0;
     end
     for (int s = 0; s < NumSlots; s++) begin
@@ -1346,6 +1512,7 @@ module tb_ksc_collector;
     directed_war();
     directed_rank_pass();
     directed_flush();
+    directed_fault_flush();
     directed_ctrl_flush();
     directed_inherit();
 
@@ -1418,8 +1585,8 @@ module tb_ksc_collector;
     if (errors != 0) begin
       $fatal(1, "tb_ksc_collector: FAIL, %0d errors", errors);
     end
-    $display("tb_ksc_collector: PASS, %0d instructions, %0d killed, %0d faulted", issued_count,
-             killed_count, fault_count);
+    $display("tb_ksc_collector: PASS, %0d instructions, %0d killed, %0d faulted, %0d of them flushed",
+             issued_count, killed_count, fault_count, flushed_fault_count);
     $finish;
   end
 

@@ -161,6 +161,7 @@ module tb_ksc_mem_pipe #(
   int outstanding[NumParts];
   int retired = 0;
   int killed_count = 0;
+  int flushed_fault_count = 0;
   int requests = 0;
   int responses = 0;
   int loads_written = 0;
@@ -558,7 +559,8 @@ module tb_ksc_mem_pipe #(
   endtask
 
   // Hand one instruction per sub-core to the pipe, in issue order per partition. The collector sees
-  // the flush one cycle late and sends the units of a flushed partition killed, with an empty mask.
+  // the flush one cycle late and sends the units of a flushed partition killed, with an empty mask,
+  // except that a unit whose fault it has met keeps TRAP_FAULT.
   task automatic drive_handoff();
     mem_in = '0;
     for (int sc = 0; sc < SubCores; sc++) drive_handoff_sc(sc);
@@ -595,7 +597,7 @@ module tb_ksc_mem_pipe #(
         mem_in[sc].addr = inst.addr;
         mem_in[sc].data = inst.data;
         if (flush_seen[p]) begin
-          mem_in[sc].meta.trap = TRAP_KILLED;
+          mem_in[sc].meta.trap = (inst.pre_trap == TRAP_FAULT) ? TRAP_FAULT : TRAP_KILLED;
           mem_in[sc].mask = '0;
         end
         inst.handoff_cycle = cycle;
@@ -922,9 +924,25 @@ module tb_ksc_mem_pipe #(
       fail($sformatf(
            "instruction %0d retired with win %0d, issued with %0d", id, retire[sc].win, inst.win));
     end
+    // A flushed instruction keeps a fault from the collector only when its operands reached the
+    // pipe before the flush did
+    if (inst.flushed && inst.pre_trap == TRAP_FAULT) begin
+      trap_cause_e want;
+      want = (inst.handoff_cycle >= 0 && inst.handoff_cycle < flush_start[inst.part]) ? TRAP_FAULT :
+                                                                                       TRAP_KILLED;
+      if (retire[sc].cause != want) begin
+        fail($sformatf(
+             "flushed instruction %0d with a collector fault, handed over %0d cycles into the flush, retired with %s, expected %s",
+             id, inst.handoff_cycle - flush_start[inst.part], retire[sc].cause.name(), want.name()));
+      end
+      if (retire[sc].cause == TRAP_FAULT) flushed_fault_count++;
+    end
     if (retire[sc].cause == TRAP_KILLED) begin
       killed_count++;
       if (!inst.flushed) fail($sformatf("instruction %0d killed without a flush", id));
+    end else if (inst.flushed && inst.pre_trap == TRAP_FAULT) begin
+      if (retire[sc].sig != '0) fail($sformatf("instruction %0d signature %h, expected 0", id,
+                                               retire[sc].sig));
     end else begin
       // An entry noted finished just before the flush can still retire with its own cause in the
       // first or second cycle of the flush
@@ -1845,6 +1863,46 @@ module tb_ksc_mem_pipe #(
     end
     req_ready_pct = 80;
 
+    // Kill a partition whose faulted instructions wait in its queue behind a slow scattered load.
+    // Those handed over before the kill retire with TRAP_FAULT, the others with TRAP_KILLED.
+    $display("[mem] kill with faulted instructions in the queue");
+    begin
+      int ids[$];
+      int faults_before;
+      int waited;
+      set_quota(16, 16, 2, 16);
+      set_memory(150, 200, 100);
+      faults_before = flushed_fault_count;
+      force_sc = 0;
+      ids.push_back(make_inst(2'd2, 1'b0, PAT_SCATTERED, 1'b0, 1'b0, TRAP_NONE));
+      ids.push_back(make_inst(2'd2, 1'b0, PAT_COALESCED, 1'b0, 1'b0, TRAP_FAULT));
+      ids.push_back(make_inst(2'd2, 1'b1, PAT_COALESCED, 1'b0, 1'b0, TRAP_FAULT));
+      force_sc = -1;
+      waited = 0;
+      while (!(insts[ids[1]].handoff_cycle >= 0 && insts[ids[2]].handoff_cycle >= 0) && waited < 400) begin
+        step();
+        waited++;
+      end
+      repeat (10) step();
+      if (!(insts[ids[1]].handoff_cycle >= 0 && insts[ids[2]].handoff_cycle >= 0) ||
+          insts[ids[1]].retire_cycle >= 0 || insts[ids[2]].retire_cycle >= 0) begin
+        fail("faulted instructions were not waiting in the pipe at the kill");
+      end
+      kill_partition(2'd2, 3000);
+      foreach (ids[i]) begin
+        $display("[mem]   %s retired with %s", i == 0 ? "scattered load" :
+                 i == 1 ? "faulted load" : "faulted store", insts[ids[i]].retire_cause.name());
+        if (insts[ids[i]].retire_cycle < 0) fail($sformatf("instruction %0d never retired", ids[i]));
+        else if (insts[ids[i]].retire_cause != ((i == 0) ? TRAP_KILLED : TRAP_FAULT))
+          fail($sformatf("instruction %0d retired with %s", ids[i],
+                         insts[ids[i]].retire_cause.name()));
+      end
+      set_quota(16, 16, 16, 16);
+      set_memory(1, 20, 80);
+      drain(4000);
+      if (flushed_fault_count == faults_before) fail("no faulted instruction retired with TRAP_FAULT under the kill");
+    end
+
     // A reclaimed head must not hold an in-budget instruction behind it below reclaimed floods
     // of better-ranked partitions
     $display("[mem] in-budget instruction behind a reclaimed head");
@@ -2028,6 +2086,7 @@ module tb_ksc_mem_pipe #(
     foreach (causes[c]) $display("[mem]   retired with %s: %0d", c.name(), causes[c]);
     $display("[mem]   queue takes checked against the model: %0d, %0d mismatches", served.sum(),
              model_mismatches);
+    $display("[mem]   flushed instructions that kept a collector fault: %0d", flushed_fault_count);
     if (errors == 0) begin
       $display("[mem] PASS: %0d retired (%0d killed), %0d requests, %0d load writes", retired,
                killed_count, requests, loads_written);

@@ -127,6 +127,13 @@ module tb_ksc_scheduler;
   int mem_violations;
   int max_mem_out[NumParts];
   int win_issues[1 << WinTagW];
+  bit [5:0] demand_hist[NumParts];  // firm demand in each of the last six cycles, newest in bit 0
+  bit [5:0] resident_hist[NumParts];  // firm residency in each of the last six cycles
+  int reclaims_per_part[NumParts];
+  int watch_from;  // cycle from which min_reached_at is recorded
+  int min_reached_at[NumParts];
+  int rcl_pipe_full;  // reclaimed INT or FMA issues into a pipe without room
+  int rcl_beside_demand;  // reclaimed issues while an in-budget partition had firm demand
 
   // Build instruction i of warp w
   function automatic dec_t inst_of(int w, int i);
@@ -198,6 +205,41 @@ module tb_ksc_scheduler;
     return r;
   endfunction
 
+  // Firm demand: at least three warps of an in-budget partition pass every per-warp test of stage 1
+  // apart from the collector and pipe rules, so that one of them is neither the grant nor the issue in
+  // flight. Memory heads and the cycles near a window end are left out, because their timing is not
+  // modelled to the cycle. The model judges the demand rules only on demand held six cycles running,
+  // which the scheduler must see whatever cycle it samples it in.
+  function automatic bit firm_demand(int q);
+    int ready_warps;
+    int pos_in_win;
+    pos_in_win = cyc % WindowCycles;
+    if (!(part_cfg[q].state inside {PART_RUNNING, PART_DRAINING})) return 1'b0;
+    if (pos_in_win < 8 || pos_in_win > WindowCycles - 8) return 1'b0;
+    if (win_count[q] + 3 >= budget_now[q]) return 1'b0;
+    ready_warps = 0;
+    for (int w = 0; w < NumSlots; w++) begin
+      if (int'(slot_info[w].part) == q && warp_ready[w] && head_valid[w] && hazard_free[w] &&
+          !ctrl_out[w] && head[w].pipe != PIPE_MEM) begin
+        ready_warps++;
+      end
+    end
+    return ready_warps >= 3;
+  endfunction
+
+  // Firm residency: an in-budget partition with a ready warp, away from the window ends
+  function automatic bit firm_resident(int q);
+    int pos_in_win;
+    pos_in_win = cyc % WindowCycles;
+    if (!(part_cfg[q].state inside {PART_RUNNING, PART_DRAINING})) return 1'b0;
+    if (pos_in_win < 8 || pos_in_win > WindowCycles - 8) return 1'b0;
+    if (win_count[q] + 3 >= budget_now[q]) return 1'b0;
+    for (int w = 0; w < NumSlots; w++) begin
+      if (int'(slot_info[w].part) == q && warp_ready[w]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // ------------------------------------------------------------------
   // Checks and model update at every clock
   // ------------------------------------------------------------------
@@ -225,6 +267,7 @@ module tb_ksc_scheduler;
         int held[NumParts];
         int unmet[NumParts];
         int unmet_sum;
+        int kept_sum;
         dec_t exp_inst;
         w = int'(issue.slot);
         p = int'(issue.part);
@@ -267,9 +310,12 @@ module tb_ksc_scheduler;
         end
         win_issues[issue.win]++;
 
-        // Check the collector rule on the state the units show now
+        // Check the collector rule on the state the units show now. Only a partition with firm
+        // demand counts its unmet minimum against in-budget work, and only a partition with firm
+        // residency against reclaimed work, so the model never asks for more than the rule reserves.
         free_units = 0;
         unmet_sum  = 0;
+        kept_sum   = 0;
         for (int q = 0; q < NumParts; q++) held[q] = 0;
         for (int u = 0; u < NumCu; u++) begin
           if (cu_busy[u]) held[cu_part[u]]++;
@@ -277,15 +323,21 @@ module tb_ksc_scheduler;
         end
         for (int q = 0; q < NumParts; q++) begin
           unmet[q] = (held[q] < part_cfg[q].cu_min) ? int'(part_cfg[q].cu_min) - held[q] : 0;
-          if (!(part_cfg[q].state inside {PART_RUNNING, PART_DRAINING})) unmet[q] = 0;
+          if (q != p && resident_hist[q] == '1) kept_sum += unmet[q];
+          if (q == p || demand_hist[q] != '1) unmet[q] = 0;
           unmet_sum += unmet[q];
         end
         if (free_units == 0) begin
           $error("cycle %0d: issue with no free collector unit", cyc);
           errors++;
-        end else if (!(held[p] < part_cfg[p].cu_min) && !(free_units > unmet_sum - unmet[p])) begin
-          $error("cycle %0d: partition %0d took a unit reserved for others (held %0d free %0d)",
-                 cyc, p, held[p], free_units);
+        end else if (issue.reclaimed && !(free_units > kept_sum)) begin
+          $error("cycle %0d: reclaimed issue of partition %0d took a unit that in-budget minimums keep (free %0d, kept %0d)",
+                 cyc, p, free_units, kept_sum);
+          errors++;
+        end else if (!issue.reclaimed && !(held[p] < part_cfg[p].cu_min) &&
+                     !(free_units > unmet_sum)) begin
+          $error("cycle %0d: partition %0d took a unit reserved for others (held %0d free %0d unmet %0d)",
+                 cyc, p, held[p], free_units, unmet_sum);
           errors++;
         end
 
@@ -299,6 +351,25 @@ module tb_ksc_scheduler;
             $error("cycle %0d: partition %0d reclaimed while in budget", cyc, p);
             errors++;
           end
+          for (int q = 0; q < NumParts; q++) begin
+            if (q != p && demand_hist[q] == '1) begin
+              $error("cycle %0d: partition %0d reclaimed while partition %0d had ready warps in budget",
+                     cyc, p, q);
+              errors++;
+              rcl_beside_demand++;
+            end
+          end
+
+          // A retire reaches the pipe count a cycle or two after the model drops it, so the model's
+          // count can only be low against the scheduler's
+          if (exp_inst.pipe inside {PIPE_INT, PIPE_FMA} &&
+              in_flight[(exp_inst.pipe == PIPE_FMA) ? 1 : 0] >= FlightCap + 1) begin
+            $error("cycle %0d: reclaimed issue of partition %0d to %s with %0d in flight", cyc, p,
+                   exp_inst.pipe.name(), in_flight[(exp_inst.pipe == PIPE_FMA) ? 1 : 0]);
+            errors++;
+            rcl_pipe_full++;
+          end
+          reclaims_per_part[p]++;
         end else if (win_inb[p] >= budget_now[p]) begin
           $error("cycle %0d: partition %0d exceeded budget %0d", cyc, p, budget_now[p]);
           errors++;
@@ -440,6 +511,18 @@ module tb_ksc_scheduler;
         for (int p = 0; p < NumParts; p++) budget_next[p] = int'(part_cfg[p].budget);
       end
 
+      // Record firm demand and the first cycle each partition holds its minimum
+      for (int q = 0; q < NumParts; q++) begin
+        int held_now;
+        demand_hist[q] = {demand_hist[q][4:0], firm_demand(q)};
+        resident_hist[q] = {resident_hist[q][4:0], firm_resident(q)};
+        held_now = 0;
+        for (int u = 0; u < NumCu; u++) if (cu_busy[u] && int'(cu_part[u]) == q) held_now++;
+        if (cyc >= watch_from && min_reached_at[q] < 0 && held_now >= int'(part_cfg[q].cu_min)) begin
+          min_reached_at[q] = cyc;
+        end
+      end
+
       rank_exp = rank_next;
       rank_exp_valid = 1'b1;
       cyc <= cyc + 1;
@@ -473,6 +556,7 @@ module tb_ksc_scheduler;
     retire_lag = 0;
     mem_hold_max = 0;
     mem_hold_fixed = -1;
+    watch_from = 0;
   endtask
 
   // Reset, launch the used warps in slot order and run a number of cycles
@@ -491,6 +575,8 @@ module tb_ksc_scheduler;
     issue_cycles.delete();
     issue_parts.delete();
     issue_slots.delete();
+    rcl_pipe_full = 0;
+    rcl_beside_demand = 0;
     for (int w = 0; w < NumSlots; w++) begin
       ptr[w] = 0;
       launched[w] = 1'b0;
@@ -533,6 +619,10 @@ module tb_ksc_scheduler;
       progress_pulses[p] = 0;
       starve_pulse_cycle[p] = -1;
       progress_pulse_cycle[p] = -1;
+      demand_hist[p] = '0;
+      resident_hist[p] = '0;
+      reclaims_per_part[p] = 0;
+      min_reached_at[p] = -1;
     end
     repeat (3) @(negedge clk);
     rst_n  = 1'b1;
@@ -694,6 +784,172 @@ module tb_ksc_scheduler;
           "partition 0 issued %0d reclaimed %0d", issued[0], reclaimed[0]));
     $display("[sched]   window 1: p0 issued %0d reclaimed %0d, p1 issued %0d", issued[0],
              reclaimed[0], issued[1]);
+  endtask
+
+  // Idle partitions reserve no unit: minimums 3, 3, 2 and 0 with only partition 3 ready, then the
+  // others become ready and must reach their minimums
+  task automatic test_idle_minimums();
+    int ready_cycle;
+    int early_issues;
+    int limit;
+    $display("[sched] minimums of partitions without ready warps");
+    clear_setup();
+    ready_cycle = 400;
+    cu_hold = 30;
+    part_cfg[0].cu_min = 3;
+    part_cfg[1].cu_min = 3;
+    part_cfg[2].cu_min = 2;
+    part_cfg[3].cu_min = 0;
+    for (int w = 0; w < 16; w++) begin
+      warp_used[w] = 1'b1;
+      slot_info[w].part = part_t'(w % 4);
+      if (w % 4 != 3) ready_at[w] = ready_cycle;
+    end
+    watch_from = ready_cycle;
+    run_trial(1000);
+
+    // Expect partition 3 to issue alone, then every minimum met once the held units come back
+    early_issues = 0;
+    foreach (issue_cycles[i]) if (issue_cycles[i] < ready_cycle && issue_parts[i] == 3) early_issues++;
+    check(early_issues > 0, $sformatf(
+          "partition 3 (minimum 0) issued nothing in %0d cycles beside idle partitions", ready_cycle));
+    limit = ready_cycle + 2 * cu_hold + 20;
+    for (int p = 0; p < 3; p++) begin
+      check(min_reached_at[p] >= 0 && min_reached_at[p] <= limit, $sformatf(
+            "partition %0d reached its minimum %0d at cycle %0d, expected by %0d", p,
+            part_cfg[p].cu_min, min_reached_at[p], limit));
+    end
+    $display("[sched]   partition 3 alone: %0d issues before cycle %0d; minimums 3 3 2 met at %0d %0d %0d",
+             early_issues, ready_cycle, min_reached_at[0], min_reached_at[1], min_reached_at[2]);
+  endtask
+
+  // No reclaim beside an in-budget partition that is refused a unit. Partition 1 (minimum 4) has no
+  // warp, partition 0 (minimum 2) always has ready warps, and partition 2 spends its budget of 8.
+  task automatic test_reclaim_refused();
+    $display("[sched] slack reclaim beside a partition at its collector minimum");
+    clear_setup();
+    cu_hold = 6;
+    part_cfg[0].budget = 1024;
+    part_cfg[0].cu_min = 2;
+    part_cfg[1].cu_min = 4;
+    part_cfg[2].budget = 8;
+    part_cfg[2].slack_en = 1'b1;
+    part_cfg[2].cu_min = 2;
+    for (int w = 0; w < 12; w++) begin
+      warp_used[w] = 1'b1;
+      slot_info[w].part = (w < 8) ? 2'd0 : 2'd2;
+    end
+    run_trial(2 * WindowCycles + 10);
+    check(reclaimed[2] == 0 && rcl_beside_demand == 0, $sformatf(
+          "partition 2 reclaimed %0d in window 1, %0d reclaims beside ready in-budget warps",
+          reclaimed[2], rcl_beside_demand));
+    $display("[sched]   window 1: p0 issued %0d, p2 issued %0d reclaimed %0d", issued[0], issued[2],
+             reclaimed[2]);
+  endtask
+
+  // Reclaimed work only to a pipe with room, and none beside in-budget work waiting for a full pipe
+  task automatic test_reclaim_pipe();
+    int solo;
+    $display("[sched] slack reclaim and pipe occupancy");
+
+    // Two dependent INT chains of partition 0, alone and beside INT reclaim. The slow retires keep
+    // the INT pipe near FlightCap without overflowing its count.
+    for (int shared = 0; shared < 2; shared++) begin
+      clear_setup();
+      retire_lag = 20;
+      sb_latency = 8;
+      part_cfg[0].budget = 1024;
+      for (int w = 0; w < 2; w++) begin
+        warp_used[w] = 1'b1;
+        warp_dep[w]  = 1'b1;
+      end
+      if (shared == 1) begin
+        part_cfg[2].budget = 4;
+        part_cfg[2].slack_en = 1'b1;
+        for (int w = 8; w < 12; w++) begin
+          warp_used[w] = 1'b1;
+          slot_info[w].part = 2'd2;
+        end
+      end
+      run_trial(600);
+      if (shared == 0) solo = issues_per_part[0];
+    end
+    check(rcl_pipe_full == 0 && reclaims_per_part[2] > 0, $sformatf(
+          "%0d reclaimed issues, %0d of them to the INT pipe without room", reclaims_per_part[2],
+          rcl_pipe_full));
+    check(issues_per_part[0] == solo, $sformatf(
+          "partition 0 issued %0d beside reclaim, %0d alone", issues_per_part[0], solo));
+    $display("[sched]   slow INT retires: %0d reclaimed issues, INT at most %0d in flight, p0 %0d issues (%0d alone)",
+             reclaims_per_part[2], max_in_flight[0], issues_per_part[0], solo);
+
+    // Ready INT warps of partition 0 with the INT pipe full, FMA warps of partition 2 past budget
+    clear_setup();
+    cu_hold = 6;
+    retire_lag = 4;
+    part_cfg[0].budget = 1024;
+    part_cfg[2].budget = 4;
+    part_cfg[2].slack_en = 1'b1;
+    for (int w = 0; w < 4; w++) warp_used[w] = 1'b1;
+    for (int w = 8; w < 12; w++) begin
+      warp_used[w] = 1'b1;
+      slot_info[w].part = 2'd2;
+      warp_pipe[w] = PIPE_FMA;
+    end
+    run_trial(600);
+    check(reclaims_per_part[2] == 0 && max_in_flight[0] > FlightCap, $sformatf(
+          "%0d FMA issues reclaimed beside ready INT warps in budget (INT at most %0d in flight)",
+          reclaims_per_part[2], max_in_flight[0]));
+    $display("[sched]   INT full beside FMA reclaim: %0d reclaimed, INT at most %0d in flight",
+             reclaims_per_part[2], max_in_flight[0]);
+  endtask
+
+  // Reclaim by a partition with budget 0 takes the slots that an in-budget partition of dependent
+  // chains leaves idle. With units held 2 cycles, or 20 cycles and a minimum of 8, the in-budget
+  // partition issues as often as it does alone. With 20 cycles and a minimum of 2 it needs more units
+  // than its minimum, which reclaimed work may take, so its loss is only reported.
+  task automatic test_reclaim_idle();
+    int solo;
+    int idle;
+    int holds[3] = '{2, 20, 20};
+    int minimums[3] = '{2, 8, 2};
+    $display("[sched] slack reclaim of idle slots");
+    for (int variant = 0; variant < 3; variant++) begin
+      for (int shared = 0; shared < 2; shared++) begin
+        clear_setup();
+        sb_latency = 4;
+        cu_hold = holds[variant];
+        part_cfg[0].budget = 1024;
+        part_cfg[0].cu_min = CuCountW'(minimums[variant]);
+        for (int w = 0; w < 2; w++) begin
+          warp_used[w] = 1'b1;
+          warp_dep[w]  = 1'b1;
+        end
+        if (shared == 1) begin
+          part_cfg[2].budget = 0;
+          part_cfg[2].slack_en = 1'b1;
+          for (int w = 8; w < 12; w++) begin
+            warp_used[w] = 1'b1;
+            slot_info[w].part = 2'd2;
+          end
+        end
+        run_trial(2 * WindowCycles + 10);
+        if (shared == 0) solo = int'(issued[0]);
+      end
+      idle = WindowCycles - int'(issued[0]);
+      $display("[sched]   units held %0d cycles, minimum %0d: p0 issued %0d (%0d alone), p2 reclaimed %0d of %0d idle slots (%0.1f%%)",
+               cu_hold, minimums[variant], issued[0], solo, reclaimed[2], idle,
+               100.0 * reclaimed[2] / idle);
+      if (variant < 2) begin
+        check(int'(issued[0]) == solo, $sformatf(
+              "units held %0d cycles, minimum %0d: p0 issued %0d beside reclaim, %0d alone", cu_hold,
+              minimums[variant], issued[0], solo));
+      end
+      if (variant != 1) begin
+        check(reclaimed[2] > 0, $sformatf(
+              "units held %0d cycles, minimum %0d: no reclaim of %0d idle slots", cu_hold,
+              minimums[variant], idle));
+      end
+    end
   endtask
 
   // Collector minimums with long-held units
@@ -1092,7 +1348,11 @@ module tb_ksc_scheduler;
     test_dependent();
     test_budget_edge();
     test_reclaim();
+    test_reclaim_refused();
+    test_reclaim_pipe();
+    test_reclaim_idle();
     test_collector();
+    test_idle_minimums();
     test_pipe_flight();
     test_pipe_order();
     test_rank();

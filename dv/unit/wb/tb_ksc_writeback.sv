@@ -69,6 +69,8 @@ module tb_ksc_writeback;
   int errors = 0;
   int cycle = 0;
   int retired[NumPools];
+  int flushed_faults = 0;
+  int flushed_kills = 0;
   int writes_checked = 0;
   int loads_written = 0;
   int clears_written = 0;
@@ -100,6 +102,12 @@ module tb_ksc_writeback;
       end
     end
     return sig;
+  endfunction
+
+  // Cause of a retire: a flush keeps a fault and turns every other result into a kill
+  function automatic trap_cause_e flushed_cause(inst_t inst, logic killed);
+    if (!killed) return inst.meta.trap;
+    return (inst.meta.trap == TRAP_FAULT) ? TRAP_FAULT : TRAP_KILLED;
   endfunction
 
   task automatic fail(string msg);
@@ -333,9 +341,12 @@ module tb_ksc_writeback;
           fail($sformatf(
                "retire win %0d for %s, dispatched with %0d", retire[k].win, key, inst.meta.win));
         end
-        if (retire[k].cause != (killed ? TRAP_KILLED : inst.meta.trap)) begin
-          fail($sformatf("retire cause %s for %s", retire[k].cause.name(), key));
+        if (retire[k].cause != flushed_cause(inst, killed)) begin
+          fail($sformatf("retire cause %s for %s, expected %s", retire[k].cause.name(), key,
+                         flushed_cause(inst, killed).name()));
         end
+        if (killed && retire[k].cause == TRAP_FAULT) flushed_faults++;
+        if (killed && retire[k].cause == TRAP_KILLED) flushed_kills++;
         if (retire[k].sig != sig_of(inst, killed)) begin
           fail($sformatf(
                "signature %h, expected %h for %s", retire[k].sig, sig_of(inst, killed), key));
@@ -741,6 +752,32 @@ module tb_ksc_writeback;
       part_flush[2] = 1'b0;
       repeat (2) step();
       if (part_busy != '0) fail("part_busy high with empty pools");
+    end
+
+    // Flush a partition 0 to 5 cycles after a faulted and a plain result of it leave the pipes, so
+    // that the flush meets them in the pool
+    $display("[wb] flush of a partition with a faulted result in the pool");
+    begin
+      int faults_before;
+      int kills_before;
+      faults_before = flushed_faults;
+      kills_before = flushed_kills;
+      for (int offset = 0; offset < 6; offset++) begin
+        send(make_inst(0, 2'd2, WR_REG, 2'($urandom()), TRAP_FAULT));
+        send(make_inst(1, 2'd2, WR_PRED, 2'($urandom()), TRAP_FAULT));
+        send(make_inst(0, 2'd2, WR_REG, 2'($urandom()), TRAP_NONE));
+        send(make_inst(1, 2'd2, WR_NONE, 2'($urandom()), TRAP_NONE));
+        while (pending[0].size() != 0 || pending[1].size() != 0) step();
+        repeat (offset) step();
+        part_flush[2] = 1'b1;
+        repeat (8) step();
+        part_flush[2] = 1'b0;
+        drain(100);
+      end
+      $display("[wb]   %0d faulted results retired as fault and %0d others as killed under the flush",
+               flushed_faults - faults_before, flushed_kills - kills_before);
+      if (flushed_faults == faults_before) fail("no faulted result retired under a flush");
+      if (flushed_kills == kills_before) fail("no plain result retired killed under a flush");
     end
 
     // Flush a partition while its load writes and results stream into open banks

@@ -324,7 +324,7 @@ test-top-isa_edges`` works out its own expected values from the Instruction set 
 Later findings
 --------------
 
-This failing case was found in the RTL. It is kept here with the same columns.
+These failing cases were found in the RTL. They are kept here with the same columns.
 
 .. list-table::
    :header-rows: 1
@@ -351,3 +351,34 @@ This failing case was found in the RTL. It is kept here with the same columns.
        detection), ``make test-safety``, ``make test-top-fault_burst``, ``make test-top-fault_burst_swap``,
        ``make test-top-fault_burst_rf``, ``make test-top-fault_burst_all``,
        ``make test-top-fault_burst_pops``
+   * - LF-2
+     - Slack reclaim was granted in every cycle in which no in-budget partition had a stage-2 candidate.
+       A reclaimed instruction then held its collector unit, a staging place, dispatch cycles of a busy
+       pipe and a pool entry, so the in-budget partitions' instructions waited behind it and more cycles
+       looked idle. With ``BUDGET`` 400, 400 and 32 and partition 2 reclaiming at level 3, partition 1 issued
+       360 to 369 of its 400 in every window. With partitions 1 to 3 reclaiming beside the isolation load,
+       partition 0 issued 240 in two windows.
+     - high
+     - A reclaimed grant is made only in a cycle in which no in-budget partition has work able to issue, and
+       reclaimed work takes no collector unit or pipe room that an in-budget partition with work could use.
+     - ``make test-top-reclaim_keep`` (partitions 0 and 1 at their budgets of 400 in every window with
+       partition 2 reclaiming, with two sub-cores and with one), ``make test-top-isolation_reclaim``
+       (partition 0 at 250 or more in every window and within 2% of its solo run, against partitions 1 to 3
+       reclaiming), ``make test-sched``
+   * - LF-3
+     - An unmet collector minimum was counted for every RUNNING or DRAINING partition, whether or not it
+       had work. With ``CU_MIN`` 3, 3, 2 and 0 (an accepted sum of 8) and partitions 0 to 2 enabled but
+       given no launch, the one warp of partition 3 never got a unit and never completed.
+     - high
+     - A minimum reserves units only for a partition with work able to issue, and a partition with work
+       still gets its own minimum.
+     - ``make test-top-cu_min_idle`` (the warp runs and completes), ``make test-sched``
+   * - LF-4
+     - The flush of a halt replaced every trap cause with killed, in the staging queue, in the collector's
+       hand-off of a killed unit, in the writeback's retire of a flushed pool entry and in the memory
+       tracker's retire of a killed entry. An ``IADD`` that read a double-bit error halted its partition
+       with ``ecc_double`` but retired with cause 8 (killed), not 9 (fault).
+     - medium
+     - The flush keeps cause fault, and the partition's other flushed instructions retire killed.
+     - ``make test-top-fault_cause`` (the ``IADD`` that read the error retires with cause 9 and the other
+       instructions in flight with cause 8), ``make test-cu``, ``make test-wb``, ``make test-mem``

@@ -358,13 +358,17 @@ the test clears ``FAULT`` once more, because the scrubber may find the injected 
 partition is DISABLED, which sets ``ecc_double`` and leaves it DISABLED. A fault in those few cycles is
 therefore not seen.
 
-The scoreboard is the review-case scoreboard with windows. A warp may complete KILLED or FAULTED, or
-retire with cause killed or fault, only between the command or injection write and the end state of its
-own partition, and FAULTED only in a halt. A launch of a draining partition may complete REJECTED if it
-retired nothing. Every other retire and completion is compared with the model, so partition 0, and every
-partition outside its windows, is checked bit-exact. A fault, halt or ``irq_o`` outside an injection of
-its own partition fails the test. The final memory compare leaves out the 64 KB slices of warps that
-ended KILLED or FAULTED, because a cut store may have written some of its lines.
+The scoreboard is the review-case scoreboard with windows. A warp may complete KILLED or FAULTED, or retire
+with cause killed or fault, only between the command or injection write and the end state of its own
+partition, and FAULTED only in a halt. In every test with that scoreboard, cause fault is taken only from an
+instruction that may have met an injected error: one that reads a register of a bank in which an ``INJECT_RF``
+of its sub-core left a word with two flipped bits, or a ``BRA``, ``SYNC`` or ``EXIT`` of a slot that an
+``INJECT_MASK`` named. Rows are not compared, because the block given to a warp is not seen at the ports. A
+warp that retired cause fault may complete TRAP with that cause. A launch of a draining partition may complete
+REJECTED if it retired nothing. Every other retire and completion is compared with the model, so partition 0,
+and every partition outside its windows, is checked bit-exact. A fault, halt or ``irq_o`` outside an injection
+of its own partition fails the test. The final memory compare leaves out the 64 KB slices of warps that ended
+KILLED or FAULTED, because a cut store may have written some of its lines.
 
 Launching stops once three things hold: the checked retires plus the retires expected of queued and
 running warps reach the target, every event has ended, and every range of the table below that more
@@ -551,6 +555,68 @@ while an instruction leaves on ``ctrl_in_o`` or ``mem_in_o``. With each of the n
 of ``formal/collector/bugs.py`` applied to a copy of the tree, ``make test-cu`` fails on a check of the
 testbench, FC5 (a control register that ignores that flush) and FC2 (a control register that leaves
 ``part_busy_o`` low) included.
+
+The scheduler testbench judges the demand rules on firm demand. A partition has firm demand in a cycle when
+it is RUNNING or DRAINING, at least 3 issues below its budget, away from the last and first 8 cycles of a
+window, and has at least three warps that are ready, hazard free, without a pending control instruction
+and with a head that is not a memory instruction. One of them is then neither the grant nor the issue in
+flight. A partition is firmly resident under the same conditions with one ready warp of any kind. A
+reclaimed issue fails when another partition had firm demand in each of the six cycles before it, when
+its collector unit was not beyond the unmet minimums of the partitions resident in all six cycles, or when
+it goes to an INT or FMA pipe that already holds more than ``FlightCap`` (8) instructions. An in-budget
+issue below its own minimum may take any free unit, and otherwise only one beyond the unmet minimums of
+the partitions with firm demand in all six cycles.
+
+The cases below cover slack reclaim, the collector minimums and the cause of a flushed instruction that
+raised fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Case
+     - What it shows
+   * - ``make test-sched``
+     - minimums of idle partitions
+     - with ``CU_MIN`` 3, 3, 2 and 0 and only partition 3 ready, partition 3 issues 96 times in 400
+       cycles. Partitions 0 to 2 then get ready warps and reach their minimums within 2 x 30 + 20 cycles
+       (units held 30 cycles).
+   * - ``make test-sched``
+     - reclaim beside a refused partition
+     - partition 1 (minimum 4) has no warp and partition 0 (minimum 2, budget 1,024) always has ready
+       warps, so partition 2 reclaims nothing once past its budget of 8
+   * - ``make test-sched``
+     - reclaim and pipe occupancy
+     - with INT retires 20 cycles after the unit is freed, no reclaimed issue goes to an INT pipe above
+       ``FlightCap`` and two dependent INT chains issue as often as alone (110). Ready in-budget INT warps
+       whose pipe is full keep FMA reclaim out entirely.
+   * - ``make test-sched``
+     - reclaim of idle slots
+     - a partition with budget 0 reclaims every one of the 732 slots per window that two dependent chains
+       leave idle, and the chains issue 292 as alone. With units held 20 cycles and a minimum of 8 they
+       still issue 292. With a minimum of 2 they need more units than that, issue 276 and the reclaim takes
+       73 slots. That loss is reported and not failed.
+   * - ``make test-cu``
+     - flush of faulted instructions
+     - instructions that met a double-bit read, a row outside the region or bad predicate parity wait in
+       the staging queues, behind an older load and behind an older FFMA of their warp. After the flush
+       each leaves with ``TRAP_FAULT`` and the other four with ``TRAP_KILLED``.
+   * - ``make test-cu``
+     - every flushed instruction
+     - a granted read of a poisoned row, or a region or parity fault met more than 2 cycles before the
+       collector's flush, must leave with ``TRAP_FAULT``. A flushed instruction that met no fault (a
+       poisoned row never read) must leave killed.
+   * - ``make test-wb``
+     - faulted result in the pool
+     - a partition is flushed 0 to 5 cycles after a faulted and a plain result of it leave each pipe.
+       Faulted results retire with ``TRAP_FAULT`` and at least one does so under the flush, the others
+       with ``TRAP_KILLED``.
+   * - ``make test-mem``
+     - faulted instructions in the queue
+     - a faulted load and store wait behind a slow scattered load with a quota of 2 tags when their
+       partition is killed. Both retire with ``TRAP_FAULT`` and the scattered load with
+       ``TRAP_KILLED``. In every kill, a faulted instruction handed over after the flush reached the
+       pipe must retire killed.
 
 Readings of the specification
 -----------------------------
@@ -1084,7 +1150,9 @@ Scheduler tests
 These tests in ``dv/tests/ksc_isolation_tests.svh`` drive the scheduler's isolation, slack reclaim and
 watchdogs at the top level and measure the memory response rate. Their kernels are built with the
 assembler, every retire, completion and the final memory are checked against the model, and all of them
-run from seed 51 and are part of ``make test-top``. Every warp has 16 registers, so eight warps fill a
+run from seed 51 and are part of ``make test-top``. The rows from ``reclaim_keep`` on are kept in
+``dv/tests/ksc_share_tests.svh`` and run from seed 131, except ``isolation_reclaim``, whose seed 1 puts
+every reclaiming partition above partition 0. Every warp has 16 registers, so eight warps fill a
 partition's region.
 
 .. list-table::
@@ -1134,6 +1202,24 @@ partition's region.
      - two warps in each partition load 32 lines per instruction, four loads in flight per warp, from a
        memory that answers in 1 to 4 cycles and never stalls a request. Responses taken are counted over
        4,096 cycles from 1,000 cycles after the launches, and the target is 0.9 per cycle
+   * - ``reclaim_keep``
+     - budgets 400, 400, 32 and 0, partitions 0 and 1 at level 0 and partition 2 at level 3 with slack
+       reclaim, each with six warps per sub-core that loop 100 times over twelve independent ``IADD`` and
+       ``FADD``. In each of six windows of every sub-core partitions 0 and 1 must issue exactly 400 and
+       partition 2 must reclaim some slots, so reclaimed issues cost no in-budget partition an issue.
+       ``reclaim_keep_off`` is the same with reclaim off (400 each, nothing reclaimed), and both also run
+       with one sub-core (``test-top-s1-*``)
+   * - ``isolation_reclaim``
+     - the isolation target while partitions 1 to 3 reclaim: partition 0 at level 0 and budget 256 with
+       eight looping ``IADD`` and ``FADD`` warps per sub-core, partitions 1 to 3 at levels 3, 1 and 1 with
+       budget 64, slack reclaim and eight looping divergent nests per sub-core, reset minimums and a
+       400-cycle memory. Partition 0 must issue at least 250 in each of eight loaded windows of every
+       sub-core, and its worst loaded window must be within 2% of its mean over four solo windows
+   * - ``cu_min_idle``
+     - ``CU_MIN`` 3, 3, 2 and 0 written while DISABLED, all four partitions enabled, and one warp of seven
+       instructions launched in partition 3 only. It must complete OK, bit-exact, within 2,000 cycles of
+       its acceptance (about 300 are needed), so an idle partition's minimum never shuts out a partition
+       with work. ``cu_min_idle_after`` first runs loops in partitions 0 to 2 to their end
 
 .. list-table::
    :header-rows: 1
@@ -1155,6 +1241,15 @@ partition's region.
      - tripped 2,002 cycles after the last retire, met
    * - ``make test-top-mem_rate``
      - 0.946 responses per cycle over 4,096 cycles, met
+   * - ``make test-top-reclaim_keep``
+     - 400 for partitions 0 and 1 in every window of both sub-cores, partition 2 reclaimed 59 to 75 per
+       window, met (one sub-core: 400, 60 to 72)
+   * - ``make test-top-reclaim_keep_off``
+     - 400 for partitions 0 and 1 in every window, nothing reclaimed, met (also with one sub-core)
+   * - ``make test-top-isolation_reclaim``
+     - 256 in every loaded window of both sub-cores, ratio 1.000 to the solo run, met
+   * - ``make test-top-cu_min_idle``
+     - completed OK 109 cycles after its acceptance, 107 in ``cu_min_idle_after``, met
 
 The tests read the specification as follows:
 
@@ -1340,6 +1435,12 @@ prints the ``FAULT_LATENCY_WORST`` lines of all five logs and fails when a log i
        of three rounds, then further passes, up to 20 in all, until an execution fault has retired in the
        cycle in which a measured report is due. The test fails if none has. It runs from seed 77, because
        seed 71 met no such cycle in 60 rounds
+   * - ``fault_cause``
+     - one warp of partition 1 (``REGION`` blocks 20 to 21, 8 registers) loops 2,000 times on
+       ``IADD R6, R5, R6`` and a counter. After 20 retires an unverified ``INJECT_RF`` flips bits 4 and 17
+       of lane 3 of R5. The partition must halt with ``ecc_double``, the ``IADD`` that read R5 must retire
+       with cause fault and every other flushed instruction with cause killed. It is kept in
+       ``dv/tests/ksc_share_tests.svh`` and runs from seed 131
 
 The tests read the specification as follows:
 
@@ -1378,6 +1479,9 @@ The results below were measured with each test's make target on the RTL of this 
      - worst cycles to the class and ``irq_o`` over 36 measured reports: active mask 4, stack entry 5.
        Execution faults: 2 in 18 rounds, 1 of them in the cycle of a report. Partition 0 bit-exact over 56
        warps. Passed
+   * - ``make test-top-fault_cause``
+     - halted with ``ecc_double``, the ``IADD`` (seq 23) retired with cause fault and nothing else was in
+       flight. Passed
 
 Reset, kill and register-map tests
 ----------------------------------

@@ -118,12 +118,20 @@ ISA_TESTS := isa_edges isa_rm_unused isa_mem_error_split isa_open_branch
 TOP_TESTS += $(ISA_TESTS)
 $(foreach t,$(ISA_TESTS),$(eval ARGS_$(t) := --seed 101 +TEST=$(t)))
 
+# Slack reclaim beside partitions in budget, a collector minimum of 0 beside idle partitions, and the
+# trap cause of an instruction that read a double-bit error
+SHARE_TESTS := reclaim_keep reclaim_keep_off isolation_reclaim cu_min_idle cu_min_idle_after fault_cause
+TOP_TESTS += $(SHARE_TESTS)
+$(foreach t,$(SHARE_TESTS),$(eval ARGS_$(t) := --seed 131 +TEST=$(t)))
+# Seed 1 gives partitions 1 to 3 the levels 3, 1 and 1, all above partition 0
+ARGS_isolation_reclaim := --seed 1 +TEST=isolation_reclaim
+
 # Two-sub-core tests
 include dv/tests/subcore.mk
 include dv/tests/subcore_review.mk
 
 # Tests that also run with one sub-core, as test-top-s1-<name>, with the arguments of their two-sub-core run
-S1_TESTS := smoke isolation throughput reset deep_random_1
+S1_TESTS := smoke isolation throughput reset deep_random_1 reclaim_keep reclaim_keep_off
 
 # Print the worst latency of every injected partition from the logs of the last run
 .PHONY: fault-latency
@@ -286,7 +294,7 @@ $(addprefix test-top-,$(TOP_TESTS)): test-top-%: tb-image
 	@rm -f $(TB_BUILD)/$*.time; TIMEFORMAT="%U %S"; $(own_cpu) \
 	{ time $(on_own_cpu) $(SIM_RUN) $(SIM_FLAGS) $(call TB_CACHE_ARGS,$(TB_BUILD)) $(TB_DEFINES) \
 	  -f $(TB_CORE_F) -f $(TB_F) --top ksc_tb $(ARGS_$*) > $(TB_BUILD)/$*.log 2>&1; } 2> $(TB_BUILD)/$*.time; rc=$$?; echo $$rc > $(TB_BUILD)/$*.rc; \
-	  grep -h "^TEST \|^THROUGHPUT\|^ISOLATION\|^SCRUB\|^MEM_RATE\|^RECLAIM\|^FAULT_LATENCY_WORST" $(TB_BUILD)/$*.log; exit $$rc
+	  grep -h "^TEST \|^THROUGHPUT\|^ISOLATION\|^SCRUB\|^MEM_RATE\|^RECLAIM\|^FAULT_LATENCY_WORST\|^CU_MIN\|^FAULT_CAUSE" $(TB_BUILD)/$*.log; exit $$rc
 
 # One sub-core: the same test and arguments, logs in the folder of one sub-core
 $(addprefix test-top-s1-,$(S1_TESTS)): test-top-s1-%: tb-image-s1
@@ -295,7 +303,7 @@ $(addprefix test-top-s1-,$(S1_TESTS)): test-top-s1-%: tb-image-s1
 	{ time $(on_own_cpu) $(SIM_RUN) $(SIM_FLAGS) $(call TB_CACHE_ARGS,$(TB_S1_BUILD)) +define+KSC_SUBCORES=1 \
 	  -f $(TB_CORE_F) -f $(TB_F) --top ksc_tb $(ARGS_$*) > $(TB_S1_BUILD)/$*.log 2>&1; } 2> $(TB_S1_BUILD)/$*.time; rc=$$?; \
 	  echo $$rc > $(TB_S1_BUILD)/$*.rc; \
-	  grep -h "^TEST \|^THROUGHPUT\|^ISOLATION" $(TB_S1_BUILD)/$*.log; exit $$rc
+	  grep -h "^TEST \|^THROUGHPUT\|^ISOLATION\|^RECLAIM" $(TB_S1_BUILD)/$*.log; exit $$rc
 
 # Build the same testbench in Verilator, for line and branch coverage runs
 VERILATOR_TB_FLAGS ?=

@@ -109,6 +109,7 @@ module ksc_tb;
         if (test == null) test = isa_test(name, env);
         if (test == null) test = subcore_test(name, env);
         if (test == null) test = subcore_review_test(name, env);
+        if (test == null) test = share_test(name, env);
         if (test == null) $fatal(1, "unknown test %s", name);
       end
     endcase

@@ -30,5 +30,6 @@ package ksc_tb_pkg;
   `include "ksc_isa_tests.svh"
   `include "ksc_subcore_tests.svh"
   `include "ksc_subcore_review_tests.svh"
+  `include "ksc_share_tests.svh"
 
 endpackage

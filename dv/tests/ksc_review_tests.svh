@@ -81,6 +81,11 @@ class ksc_review_scoreboard extends ksc_scoreboard;
   int unsigned launched_by_part[NumParts];
   int unsigned killed_retires;
   longint      part_retires[NumParts];
+  bit          fault_retired[int];
+  int unsigned fault_retires;
+
+  // Trace of APB writes, for the injections that a fault cause must follow
+  ksc_window_checker trace;
 
   function new(ksc_code_image code, ksc_memory model_mem);
     super.new(code, model_mem);
@@ -134,11 +139,46 @@ class ksc_review_scoreboard extends ksc_scoreboard;
       if (r.sig != 0)
         fail($sformatf("launch %0d seq %0d: %s retire with signature %08h", id, seq,
                        r.cause.name(), r.sig));
+      if (r.cause == TRAP_FAULT) begin
+        fault_retired[id] = 1;
+        fault_retires++;
+        if (!may_meet_fault(r, subcore))
+          fail($sformatf("launch %0d seq %0d [%08h %s]: cause TRAP_FAULT, but no injection can have reached what it reads",
+                         id, seq, r.pc, disasm(code.get(r.pc))));
+      end
       lossy_seq[id][seq] = 1;
       killed_retires++;
       return;
     end
     check_retire(r, lane, cycle, subcore);
+  endfunction
+
+  // Tell whether an instruction may have met an injected error. A register read can meet a word of its
+  // bank with two flipped bits, from one injection or two, in its own sub-core. A BRA, SYNC or EXIT can
+  // meet a mask or stack entry of its own slot. Rows are not compared, because the block that a warp was
+  // given is not seen at the ports.
+  function bit may_meet_fault(retire_t r, int subcore);
+    ksc_inst   inst = new(code.get(r.pc));
+    bit [63:0] sources = inst.reads();
+    int        flips[bit [31:0]];
+    bit        double_bank[NumBanks];
+    if (trace == null || trace.now == null) return 0;
+    foreach (trace.now.accesses[i]) begin
+      ksc_apb_access_t a = trace.now.accesses[i];
+      if (!a.write || a.error) continue;
+      if (a.addr == RegInjectRf && int'(a.data[28]) == subcore) begin
+        bit [31:0] word_key = {18'b0, a.data[13:0]};
+        if (flips.exists(word_key)) flips[word_key] += a.data[26] ? 2 : 1;
+        else flips[word_key] = a.data[26] ? 2 : 1;
+        if (flips[word_key] >= 2) double_bank[a.data[1:0]] = 1;
+      end
+      if (a.addr == RegInjectMask && int'(a.data[10]) == subcore && a.data[4:0] == r.slot &&
+          inst.opcode inside {OP_BRA, OP_SYNC, OP_EXIT})
+        return 1;
+    end
+    for (int reg_index = 0; reg_index < 64; reg_index++)
+      if (sources[reg_index] && double_bank[(reg_index + int'(r.slot)) % NumBanks]) return 1;
+    return 0;
   endfunction
 
   // Accept KILLED or FAULTED, and check OK and TRAP against the model
@@ -169,7 +209,8 @@ class ksc_review_scoreboard extends ksc_scoreboard;
         if (m == null || !m.finished || rec.buffered.size() > 0)
           fail($sformatf("launch %0d completed OK before its warp finished", id));
       DONE_TRAP:
-        if (m == null || !m.trapped || d.cause != m.trap_cause)
+        if (!(d.cause == TRAP_FAULT && fault_retired.exists(id)) &&
+            (m == null || !m.trapped || d.cause != m.trap_cause))
           fail($sformatf("launch %0d completed TRAP %s, not predicted", id, d.cause.name()));
       default:
         if (!rec.item.expect_reject)
@@ -247,6 +288,7 @@ class ksc_review_test extends ksc_test;
     super.new(name, env);
     rsb = new(env.code, env.model_mem);
     rsb.verbose = env.sb.verbose;
+    rsb.trace = env.window;
     env.sb = rsb;
     body_gen = new();
     void'($value$plusargs("RF_SUBCORE=%d", rf_subcore));
@@ -630,8 +672,8 @@ class ksc_review_test extends ksc_test;
     $display("[test] %s: all launches completed at cycle %0d", name, ksc_clock::cycle);
     env.wait_ports_idle();
     env.final_checks();
-    $display("[test] %s: %0d killed or faulted retires, %0d launches that could be killed", name,
-             rsb.killed_retires, rsb.lossy.num());
+    $display("[test] %s: %0d killed or faulted retires (%0d with cause fault), %0d launches that could be killed",
+             name, rsb.killed_retires, rsb.fault_retires, rsb.lossy.num());
   endtask
 endclass
 

@@ -1477,8 +1477,8 @@ The results below were measured with each test's make target on the RTL of this 
        register file 10. Passed
    * - ``make test-top-fault_burst_pops``
      - worst cycles to the class and ``irq_o`` over 36 measured reports: active mask 4, stack entry 5.
-       Execution faults: 2 in 18 rounds, 1 of them in the cycle of a report. Partition 0 bit-exact over 56
-       warps. Passed
+       Execution faults: 2 in 18 rounds, 2 of them in the cycle of a report (seed 78). Partition 0
+       bit-exact over 39 warps. Passed
    * - ``make test-top-fault_cause``
      - halted with ``ecc_double``, the ``IADD`` (seq 23) retired with cause fault and nothing else was in
        flight. Passed

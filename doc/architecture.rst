@@ -146,12 +146,15 @@ requests by in-budget before reclaimed, then by this rank, then by age within a 
    * - I-cache request port
      - partition rank, then oldest warp
    * - Issue slot
-     - budget per 1,024-cycle window. A partition past its budget issues only with slack reclaim and only
-       when no in-budget partition can issue
+     - budget per 1,024-cycle window. A partition past its budget issues only with slack reclaim, only in
+       a cycle in which no in-budget partition has a warp that could issue but for the collector and pipe
+       rules, and only to a pipe with room
    * - Collector units
-     - a partition takes a free unit while it holds fewer than its minimum, or while more units are free than
-       the unmet minimums of the other partitions that are RUNNING or DRAINING need. A disabled partition
-       reserves nothing. An older unit takes the best class of the younger units of its warp behind it
+     - an in-budget partition takes a free unit while it holds fewer than its minimum, or while more units
+       are free than the unmet minimums of the other in-budget partitions with a warp that could issue. A
+       partition with no such warp reserves nothing. Reclaimed work takes a unit only while more units are
+       free than the unmet minimums of the in-budget partitions with a resident warp. An older unit takes
+       the best class of the younger units of its warp behind it
    * - Bank read ports
      - the common rule. Scrub reads take the reserved slot. A pending injection takes its bank's next read
        ahead of ordinary traffic, which slips by a cycle
@@ -300,8 +303,9 @@ Faults and partition states
      - reported only
 
 A partition is DISABLED, RUNNING, DRAINING, KILLING, HALTING or HALTED. Kill and a fatal fault both stop
-issue at once, retire every in-flight instruction of the partition as a killed trap, clear its contexts,
-trackers, scoreboard bits, barriers and launch queue, and complete its warps as KILLED or FAULTED. A fault is
+issue at once, retire every in-flight instruction of the partition as a killed trap (one that raised a
+fault keeps cause fault), clear its contexts, trackers, scoreboard bits, barriers and launch queue, and
+complete its warps as KILLED or FAULTED. A fault is
 visible in the status register and on ``irq_o`` within 16 cycles of the read or check that found it.
 
 Unit boundaries
@@ -375,12 +379,20 @@ clock and reset ports are not data paths and are left out. A listed path is kept
        manager it came from. ``make pnr-unit PNR_DESIGN=ksc_launch_dist`` meets it with 102.4 ps under
        the unit port budgets.
    * - ``ksc_done_merge``
-     - ``sc_done_valid_i``, ``sc_done_i``, ``dist_done_valid_i``, ``dist_done_i``, ``done_ready_i``
-     - ``done_valid_o``, ``done_o``, ``sc_done_ready_o``, ``dist_done_ready_o``
-     - The merge only selects between the completion queues and the port. Valids and payloads leave
-       registers of the slot managers and the distributor and go to the core's completion port, and
-       ``done_ready_i`` comes from that port and ends in the queues' registers. Every path has a port of the
-       core at one end.
+     - ``sc_done_valid_i``, ``dist_done_valid_i``
+     - ``done_valid_o``
+     - The valids leave the completion registers of the slot managers and the distributor and are selected
+       by the merge's registered grant onto the core's completion port.
+   * - ``ksc_done_merge``
+     - ``sc_done_i``, ``dist_done_i``
+     - ``done_o``
+     - The records leave the same registers and are selected by the registered grant onto the core's
+       completion port.
+   * - ``ksc_done_merge``
+     - ``done_ready_i``
+     - ``sc_done_ready_o``, ``dist_done_ready_o``
+     - The ready comes from the core's completion port, is gated by the registered grant and ends in the
+       completion registers. No valid reaches a ready.
 
 Reset
 -----

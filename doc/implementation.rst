@@ -232,9 +232,9 @@ the layouts in the Results section below, each on the RTL that its row there nam
 
 Two units take another utilization in ``syn/config.mk``. ``ksc_mem_ldbuf`` is laid out at 30 % (Memory
 pipe, Layout of the sub-modules). ``ksc_done_merge`` is laid out at 10 %, because nearly all of its logic
-lies on paths from port to port, and the hold buffers that these need at the fast corner grow its cells
-from 107 to about 380. At 40 % its die was 10.3 um wide, the rows had no room left for hold buffers, and
-its layout missed hold at BC by 6.4 ps from ``dist_done_valid_i`` to ``locked_idx_q[1]``.
+lies on paths from port to port. The buffers that layout places on its ports and on those paths grow its
+88 cells to 363. At 40 %, an earlier form of the merge had a die 10.3 um wide whose rows left no room for
+hold buffers, and its layout missed hold at BC by 6.4 ps.
 
 .. list-table::
    :header-rows: 1
@@ -272,7 +272,7 @@ its layout missed hold at BC by 6.4 ps from ``dist_done_valid_i`` to ``locked_id
      - cell area
    * - ``ksc_fetch``
      - 15,444
-     - 8,042
+     - 8,049
      - 309.2
      - port bits
    * - ``ksc_divergence``
@@ -317,8 +317,8 @@ its layout missed hold at BC by 6.4 ps from ``dist_done_valid_i`` to ``locked_id
      - cell area
    * - ``ksc_done_merge``
      - 262
-     - 15
-     - 16.5
+     - 14
+     - 15.9
      - cell area at 10 %
 
 Routing at the macros
@@ -508,11 +508,11 @@ On the RTL of release 1.0, with one sub-core, ``make synth`` gave 1,037,291 cell
 macros, and met 2.5 ns with 122.3 ps (total negative slack 0), on a path from the safety manager's status
 register to the scheduler's eligibility register. Its layout estimate met with 58.6 ps, on a carry of the
 INT32 pipe. That netlist passed ``make gl-smoke`` (12 retires), ``make gl-smoke GL_TEST=random_1`` (920
-retires) and ``make gl-reset-x``. In the table below, the rows of ``ksc_collector``, ``ksc_fetch``,
+retires) and ``make gl-reset-x``. In the table below, the rows of ``ksc_collector``,
 ``ksc_scheduler``, ``ksc_scoreboard`` and ``ksc_writeback`` were measured on the RTL of release 1.0, those of
 ``ksc_safety``, ``ksc_slot_manager``, ``ksc_launch_dist`` and ``ksc_done_merge`` on the RTL of two sub-cores,
-and those of ``ksc_fma_pipe`` and ``ksc_int_pipe`` on the RTL of commit c086a6c with the new opcodes, each as
-the first step of ``make pnr-unit``. The row of
+those of ``ksc_fma_pipe`` and ``ksc_int_pipe`` on the RTL of commit c086a6c with the new opcodes, and that of
+``ksc_fetch`` on the RTL of commit eed7308, each as the first step of ``make pnr-unit``. The row of
 ``ksc_mem_pipe`` was measured by ``make boundary`` with the same command as ``make synth-unit``, at
 ``SubCores`` = 2. The other rows and the worst paths below are of earlier RTL and have not been measured
 again.
@@ -615,13 +615,13 @@ at WC.
      - 1.8
      - earlier
    * - ``ksc_fetch``
-     - 51,845
-     - 8,042
+     - 51,958
+     - 8,049
      - 0
-     - 249.5
-     - 643.4
-     - 6.8
-     - this release
+     - 265.6
+     - 667.2
+     - 9.0
+     - new opcodes
    * - ``ksc_mem_pipe``
      - 475,224
      - 81,037
@@ -695,13 +695,13 @@ at WC.
      - -25.5
      - two sub-cores
    * - ``ksc_done_merge``
-     - 107
-     - 15
+     - 88
+     - 14
      - 0
-     - 176.2
-     - 1,983.9
-     - 4.5
-     - two sub-cores
+     - 392.9
+     - 1,840.2
+     - 210.4
+     - two sub-cores, registered grant
 
 Worst paths of the whole core
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -752,12 +752,14 @@ manager's partition status into the scheduler's eligibility.
 Unit boundaries
 ~~~~~~~~~~~~~~~
 
-``make boundary`` on the RTL of two sub-cores found the four listed paths of ``ksc_safety``, none through
-the other units of a sub-core or through the memory pipe, and 14 paths through the two new units that
-Architecture, Unit boundaries does not list, so the target fails. The memory pipe was synthesized at
+``make boundary`` on the RTL of two sub-cores with the merge's registered grant found the four listed paths
+of ``ksc_safety``, the two of ``ksc_launch_dist`` and the six of ``ksc_done_merge``, none through the other
+units of a sub-core or through the memory pipe, and no two listed paths that chain, so the target passes.
+It took 2.4 minutes with ``BOUNDARY_JOBS=2`` once every unit had to be synthesized again. On the earlier
+merge, whose ready followed a rotation over the valids, the same rows fail on six paths from the valids to
+``done_o`` and to the readies. The memory pipe was synthesized at
 ``SubCores`` = 2 (``make synth-unit UNIT=ksc_mem_pipe`` gives 480,948 cells and meets 2.5 ns with 29.3 ps, from
-``g_sub[1].u_ldbuf.pick_q`` to ``pick_tag_q[0]``). The target took 6.2 minutes on
-two threads once every unit had to be synthesized again.
+``g_sub[1].u_ldbuf.pick_q`` to ``pick_tag_q[0]``).
 
 .. list-table::
    :header-rows: 1
@@ -772,13 +774,9 @@ two threads once every unit had to be synthesized again.
      - ``sc_launch_o``, ``sc_launch_valid_o``
      - 1,040, 8
    * - ``ksc_done_merge``
-     - ``sc_done_valid_i``
-     - ``done_valid_o``, ``done_o``, ``sc_done_ready_o``, ``dist_done_ready_o``
-     - 2, 126, 4, 2
-   * - ``ksc_done_merge``
-     - ``dist_done_valid_i``
-     - ``done_valid_o``, ``done_o``, ``sc_done_ready_o``, ``dist_done_ready_o``
-     - 1, 63, 2, 1
+     - ``sc_done_valid_i``, ``dist_done_valid_i``
+     - ``done_valid_o``
+     - 2, 1
    * - ``ksc_done_merge``
      - ``sc_done_i``, ``dist_done_i``
      - ``done_o``
@@ -790,15 +788,12 @@ two threads once every unit had to be synthesized again.
 
 In the distributor the hand-off arbiter of each sub-core grants a waiting partition by that sub-core's
 ready bits and selects the partition's queue head, so a path runs from the slot manager's ready register
-through the distributor into the slot manager's launch queue. In the merge the rotation grants one valid
-completion, selects it onto the core's port and passes the core's ready back to the granted input, so
-paths run from the slot manager's completion register to the core's port, from the core's port back into
-the slot manager, and from one sub-core's valid to the other sub-core's ready. Each of these paths met in
-the layout of its unit under the core's budgets.
+through the distributor into the slot manager's launch queue. In the merge the grant is a register, so the
+valids and records of the completion registers reach only the core's completion port, and the core's ready
+reaches only the completion registers. No valid of one unit reaches the ready of another.
 
-With rows for these paths added to a copy of the table, the check of the same reports passed, and it found
-no two listed paths that chain. A probe row of ``ksc_slot_manager`` from ``launch_i`` to ``free_slots_o``
-in that copy was reported as a chain behind the distributor's path to ``sc_launch_o``, and one from
+A probe row of ``ksc_slot_manager`` from ``launch_i`` to ``free_slots_o``, added to a copy of the table,
+was reported as a chain behind the distributor's path to ``sc_launch_o``, and one from
 ``launch_valid_i`` to ``launch_ready_o`` as chains in both directions, so the check follows a path across
 the ports of the sub-core.
 
@@ -968,17 +963,17 @@ tracker and the queues (below).
      - proved
      - new opcodes
    * - ``ksc_fetch``
-     - 94,033
-     - 11,380
-     - 291.8
-     - 84.7
-     - 792.8
-     - 16.2
+     - 93,366
+     - 11,318
+     - 306.4
+     - 86.5
+     - 797.0
+     - 15.7
      - 309
      - 0
      - 0
      - proved
-     - this release
+     - new opcodes
    * - ``ksc_divergence``
      - 63,834
      - 9,509
@@ -1112,17 +1107,17 @@ tracker and the queues (below).
      - proved
      - two sub-cores
    * - ``ksc_done_merge``
-     - 385
-     - 36
-     - 138.2
-     - 57.6
-     - 295.7
-     - 20.9
+     - 363
+     - 34
+     - 331.1
+     - 57.4
+     - 393.8
+     - 20.6
      - 16
      - 0
      - 0
      - proved
-     - two sub-cores
+     - two sub-cores, registered grant
 
 The rows of ``ksc_int_pipe`` and ``ksc_fma_pipe`` were laid out on the RTL of commit c086a6c, which adds
 IDP4 to the INT32 lanes and the binary16 and FDOT2 datapaths to the FMA lanes. The sources of both units
@@ -1146,16 +1141,39 @@ buffers are 13.9 % of the FMA pipe's cells and 16.7 % of the INT32 pipe's. ``mak
 routed netlist equal to its RTL with the stages of synthesis as hints, in 211 s for the FMA pipe and 305 s
 for the INT32 pipe.
 
-The rows of ``ksc_safety``, ``ksc_slot_manager``, ``ksc_launch_dist`` and ``ksc_done_merge`` were laid
-out on the RTL of two sub-cores, ``ksc_safety`` at ``SubCores`` = 2, each on two threads while simulations
-shared the machine. Each meets every layout target, and ``make eq-unit`` proved each routed netlist equal
-to its RTL with the stages of synthesis as hints. The layouts took 2.3 minutes for ``ksc_done_merge``, 3.1
-for ``ksc_launch_dist``, 3.8 for ``ksc_safety`` and 11.3 for ``ksc_slot_manager``, synthesis included, with
-at most 1.9 GB in one process, and the proofs took 3, 13, 23 and 207 seconds. The worst setup path at WC of
-``ksc_launch_dist`` runs from ``sc_launch_ready_i`` to ``sc_launch_o`` and that of ``ksc_done_merge`` from
-``dist_done_valid_i`` to ``done_o``. Both are paths from port to port under the core's budgets, and
-Architecture, Unit boundaries does not list them (Results, Unit boundaries). The other units of a sub-core
-did not change for two sub-cores and keep their rows.
+The row of ``ksc_fetch`` was laid out on the RTL of commit eed7308, because its two decoders
+(``ksc_decode``) take the new opcodes. The sources that the unit reads (``rtl/fetch``, the packages and the
+common blocks) are the same as at commit 749c2e8, which added that decode. It ran on two threads while
+simulations and other layouts shared the machine::
+
+    make pnr-unit PNR_DESIGN=ksc_fetch PNR_CORES=2
+    make eq-unit PNR_DESIGN=ksc_fetch
+
+It meets every layout target. Detailed routing went from 4,911 violations after its first round to none
+after its sixth, and the layout took 3.8 minutes, synthesis included, with at most 2.0 GB in one process.
+The worst setup path at WC runs from ``issue_i`` to the instruction buffer ``buf_q`` and the worst hold
+path at BC from ``buf_q`` to ``head_o``, both port paths under the core's budgets. Hold buffers are 21.9 %
+of its cells. ``make eq-unit`` proved the routed netlist equal to its RTL in 15 s with the stages of
+synthesis as hints. The same routed netlist checked against ``rtl/fetch`` of commit e09c2a4, before that
+decode (``make eq-unit`` in a copy of the tree, without hints), was found different at 515 points, among
+them bits of ``head_next_o``.
+
+The rows of ``ksc_safety``, ``ksc_slot_manager`` and ``ksc_launch_dist`` were laid out on the RTL of two
+sub-cores, ``ksc_safety`` at ``SubCores`` = 2, each on two threads while simulations shared the machine.
+Each meets every layout target, and ``make eq-unit`` proved each routed netlist equal to its RTL with the
+stages of synthesis as hints. The layouts took 3.1 minutes for ``ksc_launch_dist``, 3.8 for ``ksc_safety``
+and 11.3 for ``ksc_slot_manager``, synthesis included, with at most 1.9 GB in one process, and the proofs
+took 13, 23 and 207 seconds. The worst setup path at WC of ``ksc_launch_dist`` runs from
+``sc_launch_ready_i`` to ``sc_launch_o``, a path from port to port under the core's budgets that
+Architecture, Unit boundaries lists. The other units of a sub-core did not change for two sub-cores.
+
+The row of ``ksc_done_merge`` is of the merge with its registered grant, laid out by ``make pnr-unit
+PNR_DESIGN=ksc_done_merge PNR_CORES=2`` while simulations and other layouts shared the machine. It meets
+every layout target, and ``make eq-unit`` proved the routed netlist equal to its RTL in 1.3 seconds with
+the stages of synthesis as hints. The layout took 1.1 minutes, synthesis included. The worst setup path at
+WC runs from ``sc_done_valid_i[0]`` to ``done_valid_o``, a path from port to port under the core's budgets,
+and the worst hold path at BC is between registers of the grant's rotation. Of the 363 cells, 258 are the
+buffers that placement puts on the ports and 12 are hold buffers.
 
 The sub-modules of the memory pipe were laid out again on their RTL for two sub-cores, with ``ksc_mem_queue``,
 ``ksc_mem_coalescer`` and ``ksc_mem_table`` at ``SubCores`` = 2 (the tracker and the load-data buffer stand
@@ -1627,15 +1645,12 @@ The following steps of a release have not been run or did not finish:
 
 With two sub-cores, the following have not been run or did not pass:
 
-- ``make boundary``, which fails on the paths of ``ksc_launch_dist`` and ``ksc_done_merge`` that
-  Architecture, Unit boundaries does not list (Results, Unit boundaries);
 - OpenROAD's design-rule check of the final layouts of ``ksc_mem_ldbuf``, ``ksc_mem_coalescer`` and
   ``ksc_mem_tracker`` (not run) and of ``ksc_mem_table`` (stopped unfinished);
 - KLayout's deck on every new layout;
-- layouts of the units of a sub-core other than ``ksc_slot_manager``, ``ksc_int_pipe`` and
-  ``ksc_fma_pipe``, whose RTL did not change;
+- layouts of the units of a sub-core other than ``ksc_slot_manager``, ``ksc_int_pipe``, ``ksc_fma_pipe``
+  and ``ksc_fetch``, whose RTL did not change;
 - OpenROAD's design-rule check of the layouts of ``ksc_int_pipe`` and ``ksc_fma_pipe`` with the new opcodes;
-- ``make boundary`` on the RTL with the new opcodes;
 - a layout of the whole core, or of ``ksc_mem_pipe`` as a whole, at two sub-cores.
 
 Run time of CI

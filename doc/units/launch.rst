@@ -17,7 +17,7 @@ neither module is built. The file list is ``rtl/launch/launch.f``. Both modules 
      - per partition: two-entry launch queue, head sequencer, table of CTAs in progress, warps still to
        come per sub-core. Owned-slot counts, hand-off arbitration per sub-core, completion register
    * - ``ksc_done_merge``
-     - rotation over three completion inputs, with the chosen input held until it is accepted
+     - registered grant over three completion inputs, passed on in rotation
 
 Ports of the distributor
 ------------------------
@@ -159,12 +159,35 @@ launch ID and partition, ``subcore`` 0, ``slot`` 0, cause TRAP_NONE and PC 0, an
 Completion merge
 ----------------
 
-``ksc_done_merge`` takes sub-core 0, sub-core 1 and the distributor as inputs 0 to 2. Each input
-already holds its valid and record until it is accepted. The merge offers the input chosen by rotation,
-and if ``done_ready_i`` is low it locks that input until it is accepted, so a newly valid input never
-replaces an offered record. ``done_o.subcore`` is set to the input's sub-core, 0 for the distributor.
-The merge is combinational from its inputs to ``done_o`` and adds no cycle. Completions of one input
-leave in the order of that input, and an input that stays valid is taken within three acceptances.
+``ksc_done_merge`` takes sub-core 0, sub-core 1 and the distributor as inputs 0 to 2. Each input holds
+its valid and record until it is accepted. A grant register names one input. The merge offers that
+input's record on ``done_o``, raises ``done_valid_o`` while that input is valid, and passes
+``done_ready_i`` to that input's ready alone. ``done_o.subcore`` is set to the input's sub-core, 0 for the
+distributor. The readies therefore depend on ``done_ready_i`` and the grant register only, and no input's
+valid reaches any ready. The ready of the granted input can be high while it offers nothing, and the slot
+managers and the distributor take a completion only when valid and ready are both high.
+
+The grant for the next cycle is chosen at every edge:
+
+.. list-table::
+   :header-rows: 1
+
+   * - In this cycle
+     - Grant in the next cycle
+   * - the granted input is valid and ``done_ready_i`` is low
+     - unchanged
+   * - otherwise, another input is valid
+     - the first valid input after the granted one, in the order 0, 1, 2, 0
+   * - otherwise
+     - unchanged
+
+An input that is the only one with completions keeps the grant and delivers one completion per cycle.
+With several inputs valid, the grant passes on at every acceptance, so an input that stays valid is taken
+within three acceptances. While the granted input offers nothing, a record that arrives on another input
+is offered one cycle later, after the grant has moved to it, so the port stays idle for that cycle. An
+offered record stays on ``done_o`` until it is accepted, because the grant does not move while it waits.
+Completions of one input leave in the order of that input, and the merge adds no cycle to an input that
+holds the grant.
 
 Timing
 ------
@@ -175,8 +198,9 @@ path from a queue pointer through the room compare to a warps-to-come counter. T
 ``sc_launch_ready_i`` through the hand-off arbitration and the four-way launch multiplexer to
 ``sc_launch_o``. Under the unit's generic port budgets (40% of the period at each end), the layout
 estimate of that path misses by 25.5 ps. Inside the core the path starts at the slot manager's ready
-register and ends at its launch queue. ``make synth-unit UNIT=ksc_done_merge`` gave 107 cells and a
-synthesis slack of 176 ps.
+register and ends at its launch queue. ``make synth-unit UNIT=ksc_done_merge`` gave 88 cells (4
+registers) and a synthesis slack of 392.9 ps, from ``dist_done_i`` to ``done_o``. Its only paths from port
+to port are the selection of the granted valid and record and the gating of ``done_ready_i``.
 
 Checks
 ------
@@ -190,9 +214,10 @@ that CTA goes to the same sub-core. The room of a first warp's sub-core is regis
 recounted from the table rather than the counters, and checked to be at least ``cta_warps`` at the
 hand-off. No first warp is placed while its partition drains. On the completion port it asserts a stable record until acceptance, status KILLED or REJECTED,
 the fixed fields, and a record that matches its queue head. It also asserts that no launch is taken for
-a DISABLED or HALTED partition or before both init sweeps. The merge asserts a stable ``done_o`` until
-acceptance, at most one input taken, a locked input that is still valid, and the hold rule on each of
-its inputs.
+a DISABLED or HALTED partition or before both init sweeps. The merge asserts a one-hot grant, a stable
+``done_o`` and grant until acceptance, at most one ready and none without ``done_ready_i``, a waiting input
+offered in the next cycle, a grant that passes to a waiting input at each acceptance and stays with a lone
+input, and the hold rule on each of its inputs.
 
 Testing
 -------

@@ -45,73 +45,77 @@ module ksc_done_merge
     record[DistInput].subcore = '0;
   end
 
-  // Hold the input on the port while it waits, so a newly valid input cannot replace it
-  logic locked_q, locked_d;
-  logic [InputW-1:0] locked_idx_q, locked_idx_d;
-  logic [NumInputs-1:0] req;
-  logic [NumInputs-1:0] gnt;
-  logic [InputW-1:0] gnt_idx;
-  logic gnt_valid;
+  // Offer the granted input
+  logic [NumInputs-1:0] grant_q, grant_d;
+
+  assign done_valid_o = |(valid & grant_q);
 
   always_comb begin
-    req = valid;
-    if (locked_q) begin
-      req = valid & (NumInputs'(1) << locked_idx_q);
+    done_o = '0;
+    for (int i = 0; i < NumInputs; i++) begin
+      if (grant_q[i]) begin
+        done_o = record[i];
+      end
     end
   end
+
+  // Pass the port's ready to the granted input. It reaches that input even while it offers nothing,
+  // which is harmless because each source takes a completion on valid and ready together.
+  always_comb begin
+    for (int i = 0; i < SubCores; i++) begin
+      sc_done_ready_o[i] = done_ready_i && grant_q[i];
+    end
+    dist_done_ready_o = done_ready_i && grant_q[DistInput];
+  end
+
+  // Pick the next waiting input after the granted one
+  logic [NumInputs-1:0] waiting;
+  logic [NumInputs-1:0] next;
+  // The grant is kept one-hot, so the index is not needed
+  // verilator lint_off UNUSEDSIGNAL
+  logic [InputW-1:0] next_idx;
+  // verilator lint_on UNUSEDSIGNAL
+  logic next_valid;
+  logic move;
+
+  assign waiting = valid & ~grant_q;
+  assign move = !done_valid_o || done_ready_i;
 
   ksc_rr_arb #(
       .N(NumInputs)
   ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (req),
-      .advance_i  (done_ready_i),
-      .gnt_o      (gnt),
-      .gnt_idx_o  (gnt_idx),
-      .gnt_valid_o(gnt_valid)
+      .req_i      (waiting),
+      .advance_i  (move),
+      .gnt_o      (next),
+      .gnt_idx_o  (next_idx),
+      .gnt_valid_o(next_valid)
   );
 
-  assign done_valid_o = gnt_valid;
-
-  always_comb begin
-    done_o = record[0];
-    for (int i = 1; i < NumInputs; i++) begin
-      if (gnt_idx == InputW'(i)) begin
-        done_o = record[i];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < SubCores; i++) begin
-      sc_done_ready_o[i] = done_ready_i && gnt[i];
-    end
-    dist_done_ready_o = done_ready_i && gnt[DistInput];
-  end
-
-  always_comb begin
-    locked_d = gnt_valid && !done_ready_i;
-    locked_idx_d = locked_q ? locked_idx_q : gnt_idx;
-    if (!locked_d) begin
-      locked_idx_d = '0;
-    end
-  end
+  // Keep the grant while no other input waits, so a lone input streams one completion per cycle. A
+  // record on an input without the grant waits at least one cycle for it.
+  assign grant_d = (move && next_valid) ? next : grant_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      locked_q <= 1'b0;
-      locked_idx_q <= '0;
+      grant_q <= NumInputs'(1);
     end else begin
-      locked_q <= locked_d;
-      locked_idx_q <= locked_idx_d;
+      grant_q <= grant_d;
     end
   end
 
   // Checks
+  `KSC_ASSERT(GrantOneHot, $onehot(grant_q))
   `KSC_ASSERT_HANDSHAKE(DoneHeld, done_valid_o, done_ready_i, done_o)
-  `KSC_ASSERT(LockedStillValid, locked_q |-> valid[locked_idx_q])
+  `KSC_ASSERT(DoneGrantHeld, done_valid_o && !done_ready_i |=> $stable(grant_q))
   `KSC_ASSERT(OneInputTaken, $onehot0({dist_done_ready_o, sc_done_ready_o}))
+  `KSC_ASSERT(ReadyOnlyFromPort, |{dist_done_ready_o, sc_done_ready_o} |-> done_ready_i)
+  `KSC_ASSERT(WaitingOfferedNext, !done_valid_o && |valid |=> done_valid_o)
+  `KSC_ASSERT(AcceptedPassesOn,
+              done_valid_o && done_ready_i && |waiting |=> |(grant_q & $past(waiting)))
+  `KSC_ASSERT(LoneInputKeepsGrant,
+              done_valid_o && done_ready_i && !(|waiting) |=> $stable(grant_q))
   for (genvar i = 0; i < SubCores; i++) begin : g_input_check
     `KSC_ASSERT_HANDSHAKE(SubCoreDoneHeld, sc_done_valid_i[i], sc_done_ready_o[i], sc_done_i[i])
   end

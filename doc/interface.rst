@@ -73,7 +73,8 @@ opens in the cycle given below, counted from the third rising edge after ``rst_n
    * - I-cache and memory requests
      - after ``icache_idle_i`` and ``mem_idle_i`` have been seen high
    * - completion (``done_valid_o``)
-     - when a warp completes
+     - when a warp completes, and with two sub-cores up to one cycle later, because the merge's grant
+       is registered
 
 After a reset the core sends no I-cache request until it has seen ``icache_idle_i`` high, and no memory
 request until it has seen ``mem_idle_i`` high. Until then it accepts and drops every response, so a

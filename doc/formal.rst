@@ -77,7 +77,10 @@ Proofs
      - ``ksc_scheduler``, full size (32 slots, 1,024-cycle window)
      - prove, k-induction, k = 3
      - at most one warp is granted per cycle; in every window, issues without ``reclaimed`` never exceed the
-       window's budget, and every such issue leaves fewer than ``budget`` issues of its partition before it
+       window's budget, and every such issue leaves fewer than ``budget`` issues of its partition before it;
+       a reclaimed grant comes only in a cycle in which no live in-budget partition has demand, and a
+       reclaimed INT or FMA issue only to a pipe that had room; with the supporting invariant that the
+       pipe counts equal the issues less the retires of each pipe
    * - ``mem_tags``
      - ``ksc_mem_pipe`` (coalescer, table and sender). Ownership at full size (64 tags, 4 partitions),
        counts and quota with ``Tags`` = 8 and 4 partitions
@@ -834,8 +837,8 @@ Limits
   8 cycles from reset.
 * The pipes between the collector and the writeback, the memory pipe and the divergence unit are in no
   proof, so the hand-off and the retire are proved separately. The memory pipe's and the divergence
-  unit's retires, load writes and launch clears are not covered by the region proofs. The scheduler proof covers the budget and single grant only, not eligibility, the
-  collector rule, the rank or the watchdogs.
+  unit's retires, load writes and launch clears are not covered by the region proofs. The scheduler proof covers the budget, the single grant and the reclaim and pipe-room rules of a
+  reclaimed issue, not the rest of eligibility, the collector rule, the rank or the watchdogs.
 * In the memory proof the held counts and the quota are proved without a bound for eight tags only, and
   at the full 64 tags only to 16 cycles from reset by ``mem_tags:bmc``, which ``make formal`` does not run.
   Only the widths of the tag numbers and the length of the tag vectors change with ``Tags``, and at full

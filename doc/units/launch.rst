@@ -237,7 +237,7 @@ A reference model in the testbench, written from the interface specification and
 chapter, keeps each queue, the CTA table and the warps to come, and checks in every cycle the launch
 ready bits, ``part_resident_o``, every hand-off (eligible head, sub-core, payload, owned slots), that a
 sub-core with an eligible head gets a launch in that cycle, that no eligible head waits more than three
-cycles, every distributor completion and the hold rules of both completion ports. At the end it checks
+cycles, every distributor completion and the hold rules of both completion ports, against a model of the merge's grant. At the end it checks
 exactly one completion per accepted launch.
 
 Directed cases run first:
@@ -267,8 +267,8 @@ kill. At the end of the random part, the testbench therefore kills a running par
 waited more than 300 cycles and reports how often it did.
 
 ``make test-launch BUILD=build/launch2 LAUNCH_SEEDS="1 2 3 4 5 6 7 8 9 10"`` passes with 6,000 random
-launches per seed. Across the ten seeds, first warps waited for room for 5,385 to 24,309 cycles per
-seed, and the end-of-test kill was needed twice (seeds 1 and 7).
+launches per seed. Across the ten seeds, first warps waited for room for 8,344 to 19,709 cycles per
+seed, and the end-of-test kill was needed twice (seeds 1 and 8).
 
 Six deliberate test bugs were applied to copies of the distributor and run with seed 1 and 3,000 random
 launches. Five were reported: the placement without a room check (the previous rules), a room compare

@@ -181,6 +181,16 @@ module tb_ksc_launch;
   done_t done_last;
   int merge_wait[NumInputs];
 
+  // Merge grant as the rule moves it, unknown until a ready shows it
+  int merge_grant = -1;
+  string merge_rule = "";
+  bit merge_waiting = 1'b0;
+  int merge_last_taken = -1;
+  int merge_holds = 0;
+  int merge_passes = 0;
+  int merge_idle_moves = 0;
+  int merge_streams = 0;
+
   // Counts for the report
   int handoffs[SubCores];
   int dist_rejected = 0;
@@ -525,58 +535,130 @@ module tb_ksc_launch;
     dist_done_held = dist_done_valid && !dist_done_ready;
     dist_done_last = dist_done;
 
-    // Merge: one input taken per accepted completion, its subcore set from the input
-    if (done_held) begin
-      expect_true("done_o held until accepted", done_valid && (done == done_last));
-    end
-    check("merge offers when an input is valid", done_valid,
-          sc_done_valid[0] || sc_done_valid[1] || dist_done_valid);
-    if (done_valid && done_ready) begin
-      int taken;
-      int lid;
-      done_t want;
-      taken = -1;
-      for (int s = 0; s < SubCores; s++) begin
-        if (sc_done_ready[s]) begin
-          expect_true("merge takes one input", taken < 0);
-          taken = s;
-          want = sc_done[s];
-          want.subcore = subcore_t'(s);
-        end
-      end
-      if (dist_done_ready) begin
-        expect_true("merge takes one input", taken < 0);
-        taken = SubCores;
-        want  = dist_done;
-      end
-      expect_true("merge takes an input", taken >= 0);
-      if (taken >= 0) begin
-        expect_true("merge passes the record", done == want);
-        expect_true("merge takes a valid input",
-                    (taken == SubCores) ? dist_done_valid : sc_done_valid[taken]);
-      end
-      lid = int'(done.launch_id);
-      expect_true($sformatf("completion of unknown launch %0d", lid), recs.exists(lid
-                  ) && recs[lid].taken);
-      if (recs.exists(lid)) begin
-        recs[lid].completions++;
-        recs[lid].done_cycle = cycle;
-        expect_true($sformatf("one completion for launch %0d", lid), recs[lid].completions == 1);
-        if (taken >= 0 && taken < SubCores) begin
-          check($sformatf("sub-core of launch %0d", lid), taken, recs[lid].subcore);
-        end
-      end
+    // Merge: the granted input alone gets the port's ready and is offered on done_o
+    begin : merge_check
+      bit   merge_valid[NumInputs];
+      bit   merge_ready[NumInputs];
+      done_t merge_record[NumInputs];
+      int   readies;
+      int   ready_input;
+      bit   any_valid;
+      int   taken;
+      int   next;
+
+      // Collect the inputs, with the subcore field the merge must set
+      any_valid = 1'b0;
       for (int i = 0; i < NumInputs; i++) begin
-        bit valid_i;
-        valid_i = (i == SubCores) ? dist_done_valid : sc_done_valid[i];
-        merge_wait[i] = (valid_i && i != taken) ? merge_wait[i] + 1 : 0;
-        expect_true($sformatf("merge input %0d waits past its turn", i), merge_wait[i] < NumInputs);
+        if (i == SubCores) begin
+          merge_valid[i]  = dist_done_valid;
+          merge_ready[i]  = dist_done_ready;
+          merge_record[i] = dist_done;
+        end else begin
+          merge_valid[i]  = sc_done_valid[i];
+          merge_ready[i]  = sc_done_ready[i];
+          merge_record[i] = sc_done[i];
+          merge_record[i].subcore = subcore_t'(i);
+        end
+        any_valid |= merge_valid[i];
       end
-      merged++;
-    end else if (done_valid || done_ready) begin
-      expect_true("no input taken without a transfer",
-                  !sc_done_ready[0] && !sc_done_ready[1] && !dist_done_ready);
-    end
+
+      // Check the readies: exactly one with done_ready_i, none without
+      readies = 0;
+      ready_input = -1;
+      for (int i = 0; i < NumInputs; i++) begin
+        if (merge_ready[i]) begin
+          readies++;
+          ready_input = i;
+        end
+      end
+      check(done_ready ? "merge readies while done_ready_i is high" :
+            "merge readies while done_ready_i is low", readies, done_ready ? 1 : 0);
+
+      // Check the offer against the modelled grant
+      if (merge_grant < 0 && readies == 1) begin
+        merge_grant = ready_input;
+      end
+      if (merge_grant >= 0) begin
+        if (readies == 1 && ready_input != merge_grant) begin
+          check($sformatf("merge grant %s", merge_rule), ready_input, merge_grant);
+          merge_grant = ready_input;
+        end
+        check($sformatf("done_valid_o follows granted input %0d", merge_grant), done_valid,
+              merge_valid[merge_grant]);
+        if (done_valid && merge_valid[merge_grant]) begin
+          expect_true($sformatf("done_o carries the record of granted input %0d", merge_grant),
+                      done == merge_record[merge_grant]);
+        end
+      end
+      expect_true("merge offers nothing while no input is valid", !done_valid || any_valid);
+      if (merge_waiting) begin
+        expect_true("merge offers a record that waited a cycle", done_valid);
+      end
+      if (done_held) begin
+        expect_true("done_o held until accepted", done_valid && (done == done_last));
+      end
+
+      // Transfers: an input hands over its record only with valid and ready, and only in a
+      // transfer of the port
+      taken = -1;
+      for (int i = 0; i < NumInputs; i++) begin
+        if (merge_valid[i] && merge_ready[i]) begin
+          expect_true("merge takes one input", taken < 0);
+          taken = i;
+        end
+      end
+      check("merge takes an input exactly when done_o transfers", taken >= 0,
+            done_valid && done_ready);
+      if (done_valid && done_ready && taken >= 0) begin
+        int lid;
+        expect_true("merge passes the record", done == merge_record[taken]);
+        lid = int'(done.launch_id);
+        expect_true($sformatf("completion of unknown launch %0d", lid), recs.exists(lid
+                    ) && recs[lid].taken);
+        if (recs.exists(lid)) begin
+          recs[lid].completions++;
+          recs[lid].done_cycle = cycle;
+          expect_true($sformatf("one completion for launch %0d", lid), recs[lid].completions == 1);
+          if (taken < SubCores) begin
+            check($sformatf("sub-core of launch %0d", lid), taken, recs[lid].subcore);
+          end
+        end
+        for (int i = 0; i < NumInputs; i++) begin
+          merge_wait[i] = (merge_valid[i] && i != taken) ? merge_wait[i] + 1 : 0;
+          expect_true($sformatf("merge input %0d waits past its turn", i),
+                      merge_wait[i] < NumInputs);
+        end
+        if (taken == merge_last_taken) merge_streams++;
+        merged++;
+      end
+      merge_last_taken = (done_valid && done_ready) ? taken : -1;
+
+      // Move the grant: held while its record waits, else to the next valid input after it
+      if (merge_grant >= 0) begin
+        next = merge_grant;
+        if (merge_valid[merge_grant] && !done_ready) begin
+          merge_rule = "held while its record waits";
+          merge_holds++;
+        end else begin
+          merge_rule = "kept while no other input is valid";
+          for (int k = NumInputs - 1; k >= 1; k--) begin
+            int j;
+            j = (merge_grant + k) % NumInputs;
+            if (merge_valid[j]) next = j;
+          end
+          if (next != merge_grant) begin
+            merge_rule = $sformatf("passed from input %0d to the next valid input", merge_grant);
+            if (merge_valid[merge_grant]) merge_passes++;
+            else merge_idle_moves++;
+          end
+        end
+        merge_grant = next;
+      end
+      merge_waiting = 1'b0;
+      for (int i = 0; i < NumInputs; i++) begin
+        merge_waiting |= merge_valid[i] && (i != taken);
+      end
+    end : merge_check
     done_held = done_valid && !done_ready;
     done_last = done;
 
@@ -1218,12 +1300,18 @@ module tb_ksc_launch;
         sc_ready_pct[s][q] = 100;
       end
     end
-    // Enable the partitions left disabled, so the launches still at the source are taken. A CTA cut
-    // by a kill leaves a record whose warps never come, and a first warp can then wait for room
-    // for good, so such a partition is killed once more, as its software would do.
+    // Set the free slots after the falling edge, as drive() does. Set at the rising edge, they can
+    // reach a placement of that edge that the model made on the old counts. Return to the rising
+    // edge afterwards, so the state changes below are driven in the next cycle as usual.
+    @(negedge clk);
     for (int p = 0; p < NumParts; p++) begin
       set_free(p, owned_count(0, p), owned_count(1, p));
     end
+    @(posedge clk);
+
+    // Enable the partitions left disabled, so the launches still at the source are taken. A CTA cut
+    // by a kill leaves a record whose warps never come, and a first warp can then wait for room
+    // for good, so such a partition is killed once more, as its software would do.
     for (int i = 0; i < 20000; i++) begin
       bit all_running;
       all_running = 1'b1;
@@ -1337,6 +1425,10 @@ module tb_ksc_launch;
     expect_true("rejections and kills seen", dist_rejected > 10 && dist_killed > 10);
     expect_true("drain rejections seen", drain_rejected > 0 && drain_first_rejected > 0);
     expect_true("first warps waited for room", room_waits > 0);
+    $display("[%0d] merge: grant held %0d cycles, passed %0d times at an acceptance, moved %0d times from an idle input, %0d back-to-back completions of one input",
+             cycle, merge_holds, merge_passes, merge_idle_moves, merge_streams);
+    expect_true("merge grant seen held, passed, moved from an idle input and streaming",
+                merge_holds > 0 && merge_passes > 0 && merge_idle_moves > 0 && merge_streams > 0);
     $display("[%0d] %0d checks, %0d errors", cycle, checks, errors);
     if (errors != 0) begin
       $fatal(1, "tb_ksc_launch FAILED");

@@ -94,10 +94,10 @@ $(foreach t,$(FAULT_TESTS),$(eval ARGS_$(t) := --seed 71 +TEST=$(t)))
 $(foreach t,$(FAULT_TESTS),$(eval COV_ARGS_$(t) := +verilator+seed+71 +TEST=$(t)))
 
 # An execution fault meets a report only by chance. Seeds 77, 79 and 80 met none in the cycle of a report
-# in 60 rounds once a collector minimum reserved units only for a partition with work, and seed 78 did
-# within 18
+# in 60 rounds once a collector minimum reserved units only for a partition with work (seed 77 in both
+# simulators), and seed 78 did within 18 in both
 ARGS_fault_burst_pops := --seed 78 +TEST=fault_burst_pops
-COV_ARGS_fault_burst_pops := +verilator+seed+77 +TEST=fault_burst_pops
+COV_ARGS_fault_burst_pops := +verilator+seed+78 +TEST=fault_burst_pops
 
 # Requests that meet on one address or resource
 MEET_TESTS := meet_store_word meet_store_load meet_part_line meet_done_order meet_slot_relaunch \

@@ -252,7 +252,7 @@ hold buffers, and its layout missed hold at BC by 6.4 ps.
      - port bits
    * - ``ksc_scheduler``
      - 9,270
-     - 2,416
+     - 2,460
      - 185.5
      - port bits
    * - ``ksc_safety``
@@ -277,18 +277,18 @@ hold buffers, and its layout missed hold at BC by 6.4 ps.
      - port bits
    * - ``ksc_divergence``
      - 3,494
-     - 7,745
+     - 7,747
      - 143.4
      - cell area
    * - ``ksc_collector``
      - 14,039
-     - 32,394
-     - 288.6
+     - 32,322
+     - 288.4
      - cell area
    * - ``ksc_writeback``
      - 8,999
-     - 14,003
-     - 191.2
+     - 14,019
+     - 191.4
      - cell area
    * - ``ksc_slot_manager``
      - 4,998
@@ -334,8 +334,10 @@ a unit like any other, to check the flow's own router again.
 The stand-in needs memory in proportion to the nets of the unit. On ``ksc_divergence`` (65,000 nets, four
 macros) it held 6.6 GB in its first round and was stopped for lack of memory on a shared host, and on
 ``ksc_mem_pipe`` (282,000 nets, three macros) its pin access alone would have taken about three hours.
-The flow's own router closed ``ksc_divergence`` with no violation, so that unit was laid out with
-``PNR_MACRO_STANDIN=0``. On ``ksc_mem_pipe`` it left 1,104 violations (below).
+The flow's own router closed ``ksc_divergence`` on earlier RTL with no violation, so that unit was
+then laid out with ``PNR_MACRO_STANDIN=0``. On later RTL it left violations at the macros, and the stand-in
+has routed ``ksc_divergence`` since, with a peak of 9.3 GB (Results, Layout). On ``ksc_mem_pipe`` the flow's
+router left 1,104 violations (below).
 
 The macro has 213 pins, each a 24 nm square on M4 at its left or right edge, on every third M4 track. M1
 to M3 are blocked over the whole macro and M4 from 0.1 um inside each edge, and the macro's own power
@@ -373,11 +375,11 @@ hold repair stops at a buffer count of 20 % of the instances, which ``ksc_rf_ban
 clock tree and after global routing. ``syn/repair_hold.tcl`` repairs hold once more after the clock tree
 with a cap of ``PNR_HOLD_BUFFER_PERCENT`` and legalizes the new buffers.
 
-``ksc_writeback`` reaches the same limit without macros. On the RTL of this release its
-hold repair found 25,924 endpoints missing hold after the clock tree and stopped at its limit after 22,655
-buffers. The second repair found 19,119 endpoints and added 32,515 buffers, and the repair after global
-routing added 11,092 for 10,181 endpoints within its limit. These 66,262 hold buffers stand beside 175,732
-cells in the final layout. The worst hold path at the fast corner runs from the port ``int_rsp_i`` into a
+``ksc_writeback`` reaches the same limit without macros. On the RTL of commit 993f029 its
+hold repair found 25,712 endpoints missing hold after the clock tree and stopped at its limit after 22,930
+buffers. The second repair found 17,234 endpoints and added 30,342 buffers, and the repair after global
+routing added 10,161 for 9,367 endpoints within its limit. These 63,433 hold buffers are 36 % of the
+174,270 cells in the final layout. The worst hold path at the fast corner runs from the port ``int_rsp_i`` into a
 pool entry. An earlier layout without the second repair, on earlier RTL, missed hold at the fast corner by
 6.5 ps (``make pnr-unit PNR_DESIGN=ksc_writeback``).
 
@@ -498,7 +500,9 @@ the RTL of each row. A row of "this release" was measured on the RTL of release 
 sub-core. A row of "two sub-cores" was measured on the RTL of commit 1dde096, where ``ksc_core`` holds two
 sub-cores, with the unit's parameters as ``ksc_core`` sets them. Outside ``rtl/mem`` that RTL is the same as
 at commit 3ac5aa1. A row of "new opcodes" was measured on the RTL that adds the packed FP16, FDOT2 and
-IDP4 instructions, with two sub-cores. A row of "earlier" was measured on earlier
+IDP4 instructions, with two sub-cores. A row of "commit 993f029" was measured on the RTL of that commit,
+which keeps cause fault through a partition's flush and changes the scheduler's collector reservation and
+reclaim grant. A row of "earlier" was measured on earlier
 RTL of the unit and has not been measured again. Rerun the named target to refresh a figure.
 
 Synthesis
@@ -512,7 +516,8 @@ retires) and ``make gl-reset-x``. In the table below, the rows of ``ksc_collecto
 ``ksc_scheduler``, ``ksc_scoreboard`` and ``ksc_writeback`` were measured on the RTL of release 1.0, those of
 ``ksc_safety``, ``ksc_slot_manager``, ``ksc_launch_dist`` and ``ksc_done_merge`` on the RTL of two sub-cores,
 those of ``ksc_fma_pipe`` and ``ksc_int_pipe`` on the RTL of commit c086a6c with the new opcodes, and that of
-``ksc_fetch`` on the RTL of commit eed7308, each as the first step of ``make pnr-unit``. The row of
+``ksc_fetch`` on the RTL of commit eed7308, and that of ``ksc_divergence`` on the RTL of commit 993f029,
+each as the first step of ``make pnr-unit``. The row of
 ``ksc_mem_pipe`` was measured by ``make boundary`` with the same command as ``make synth-unit``, at
 ``SubCores`` = 2. The other rows and the worst paths below are of earlier RTL and have not been measured
 again.
@@ -531,8 +536,8 @@ its worst path from a register to an output port (``ksc_slot_manager`` -74.2 ps,
 netlist's own timing follows these paths on to the register that the port drives in the core, and meets
 there. Between registers, the estimate of the collector's section misses by 22.2 ps, from ``busy_q[0]`` to
 ``wait_q[9]``, and those of the tracker and the INT32 pipe meet by only 1.6 ps and 6.0 ps (a lane's
-``add_b2_q`` to ``sum3_q``). The collector's own sources in ``rtl/cu`` have not changed since release 1.0,
-whose layout of the unit met its worst path with 226.7 ps at WC. The FMA pipe's worst path between
+``add_b2_q`` to ``sum3_q``). The collector's own sources in ``rtl/cu`` had not changed since release 1.0 at
+that commit. Its layout on the RTL of commit 993f029 meets its worst path with 191.6 ps at WC. The FMA pipe's worst path between
 registers in the estimate, in the FDOT2 datapath, meets with 231.8 ps. The run took 8.9 minutes on four
 threads, with a peak of 5.6 GB.
 
@@ -607,13 +612,13 @@ at WC.
      - 48.2
      - this release
    * - ``ksc_divergence``
-     - 40,171
-     - 7,512
+     - 42,383
+     - 7,747
      - 4
-     - 316.4
-     - 407.7
-     - 1.8
-     - earlier
+     - 307.3
+     - 437.3
+     - 5.6
+     - commit 993f029
    * - ``ksc_fetch``
      - 51,958
      - 8,049
@@ -903,17 +908,17 @@ tracker and the queues (below).
      - proved
      - this release
    * - ``ksc_scheduler``
-     - 29,940
-     - 3,471
-     - 112.3
-     - 70.4
-     - 771.6
-     - 15.7
+     - 29,262
+     - 3,417
+     - 110.9
+     - 67.4
+     - 784.8
+     - 17.8
      - 185
      - 0
      - 0
      - proved
-     - this release
+     - commit 993f029
    * - ``ksc_safety``
      - 8,456
      - 1,035
@@ -975,41 +980,41 @@ tracker and the queues (below).
      - proved
      - new opcodes
    * - ``ksc_divergence``
-     - 63,834
-     - 9,509
-     - 453.5
-     - 69.9
-     - 918.3
-     - 16.3
+     - 63,420
+     - 9,486
+     - 502.2
+     - 65.7
+     - 945.9
+     - 15.4
      - 143
      - 0
      - 0
      - proved, 4 macros at their pins
-     - this release
+     - commit 993f029
    * - ``ksc_collector``
-     - 351,766
-     - 42,985
-     - 226.7
-     - 62.1
-     - 833.7
-     - 12.8
-     - 289
+     - 352,543
+     - 43,207
+     - 191.6
+     - 64.6
+     - 798.3
+     - 15.0
+     - 288
      - 0
      - 0
      - proved
-     - this release
+     - commit 993f029
    * - ``ksc_writeback``
-     - 175,732
-     - 20,966
-     - 410.2
-     - 65.7
-     - 934.0
-     - 13.2
+     - 174,270
+     - 20,742
+     - 350.3
+     - 58.4
+     - 906.1
+     - 10.2
      - 191
      - 0
      - 0
      - proved
-     - this release
+     - commit 993f029
    * - ``ksc_slot_manager``
      - 105,401
      - 12,932
@@ -1035,17 +1040,17 @@ tracker and the queues (below).
      - proved, 20 macros at their pins
      - this release
    * - ``ksc_mem_tracker``
-     - 113,710
-     - 14,881
-     - 172.1
-     - 75.8
-     - 307.8
-     - 16.8
+     - 112,784
+     - 14,814
+     - 168.1
+     - 70.4
+     - 307.2
+     - 16.5
      - 180
      - 0
      - 0
      - proved
-     - two sub-cores, final
+     - commit 993f029
    * - ``ksc_mem_queue``
      - 351,445
      - 42,329
@@ -1250,6 +1255,69 @@ The stand-in router took it from 7,554 violations after its first round to none 
 left no marker, and the layout took 49.9 minutes with a peak of 5.6 GB. It meets every layout target and
 was proved equal to its RTL in 5 seconds.
 
+The rows of ``ksc_scheduler``, ``ksc_collector``, ``ksc_writeback`` and ``ksc_mem_tracker`` were laid out
+on the RTL of commit 993f029. There the scheduler reserves collector units and grants reclaimed issues by
+new rules, and the collector's hand-off, the writeback and the tracker keep cause fault through a
+partition's flush. The sources of these units are the same at commit 3517428, which changed only the
+completion merge. Each unit was laid out alone on three threads, with the settings of its earlier
+layouts, while simulations shared the machine::
+
+    make pnr-unit PNR_DESIGN=ksc_collector PNR_CORES=3
+    make pnr-report
+    make eq-unit PNR_DESIGN=ksc_collector
+
+Each meets every layout target, and ``make eq-unit`` proved each routed netlist equal to its RTL with the
+stages of synthesis as hints. The detailed routing of each had no violation left after its sixth round.
+Times include synthesis, and the peak is that of the largest process.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 16 12 12 12
+
+   * - Unit
+     - Router violations after the first round
+     - Hold buffers (% of cells)
+     - Layout (min)
+     - Peak (GB)
+     - Proof (s)
+   * - ``ksc_scheduler``
+     - 1,583
+     - 13.8
+     - 2.8
+     - 0.9
+     - 11
+   * - ``ksc_collector``
+     - 33,432
+     - 24.2
+     - 17.4
+     - 5.5
+     - 216
+   * - ``ksc_writeback``
+     - 6,793
+     - 36.4
+     - 6.9
+     - 2.6
+     - 43
+   * - ``ksc_mem_tracker``
+     - 3,604
+     - 18.9
+     - 5.9
+     - 2.0
+     - 44
+
+In the collector the router then ran two more short passes, which found 4 and 3 spacing violations on M2
+and cleared each in one round. Every worst setup path at WC is a port path under the core's
+budgets. In the scheduler it runs from ``part_cfg_i`` to the eligibility register ``elig_q``, in the
+collector from the operand information ``info_q`` to ``mem_in_o``, in the writeback from ``ld_lend_i`` to
+``wr_data_q``, and in the tracker from ``mem_in_i`` to ``mem_in_entry_o``, a path from port to port that
+the RTL before this change has too. The worst hold path at BC runs from ``issue_q`` to ``issue_o`` in the
+scheduler, from ``int_rsp_i`` into a pool entry in the writeback, and between two registers in the
+collector (a staging queue's ``entry_q`` to its ``req_q``) and in the tracker (``trk_count_q`` to
+``finished_q``). Against the layouts of the RTL before, the worst setup slack at WC fell from 112.3 to
+110.9 ps in the scheduler, from 226.7 to 191.6 ps in the collector, from 410.2 to 350.3 ps in the writeback
+and from 172.1 to 168.1 ps in the tracker. The worst hold slack at BC fell from 13.2 to 10.2 ps in the
+writeback and from 16.8 to 16.5 ps in the tracker, and rose in the scheduler and the collector.
+
 All seventeen designs laid out on the RTL of release 1.0 met every layout target and were proved equal
 to their RTL (``ksc_safety`` and ``ksc_divergence`` were laid out and proved by the same targets). The
 memory pipe was laid out as its five sub-modules and the register file as its bank and its control block,
@@ -1270,9 +1338,27 @@ because the port clock of each corner carries the whole spread of that corner's 
 
 ``ksc_divergence`` was routed on earlier RTL by the flow's own router (``PNR_MACRO_STANDIN=0``), but on
 the RTL of this release that router left 597 violations after four rounds, all at the pin edges of the two
-macro columns, and 866 with a macro halo of 6 um instead of 2 um. The layout in the table was routed by the
+macro columns, and 866 with a macro halo of 6 um instead of 2 um. Its layout of that RTL was routed by the
 stand-in (``make pnr-unit PNR_DESIGN=ksc_divergence``), whose detailed routing went from 17,710 violations
 in its first round to none in its eighth, in 1 hour 39 minutes on two threads with a peak of 9.0 GB.
+
+The row of ``ksc_divergence`` in the table is of its RTL at commit 993f029, which keeps cause fault through
+a partition's flush. Its sources are the same at commit 3517428. It was laid out the same way, by the
+stand-in, on three threads while other layouts and simulations shared the machine::
+
+    make pnr-unit PNR_DESIGN=ksc_divergence PNR_CORES=3
+
+The stand-in's pin access took 17 minutes, and its detailed routing went from 20,226 violations after the
+first round to 4,955, 4,149, 247, 37, 4, 4 and none in its eighth, in 63 minutes more with a peak of 9.3
+GB, the most of any step. The mend then solved 8 windows and left no marker. The whole layout took 84
+minutes, synthesis included. It meets every layout target, and ``make eq-unit
+PNR_DESIGN=ksc_divergence`` proved the routed netlist equal to its RTL in 23 seconds with the stages of
+synthesis as hints. Hold buffers are 15,078 of its 63,420 cells (23.8 %). The worst setup path at WC runs
+from the port ``rank_i`` to the intake's stored read data (``u_intake.u_store.g_flop.rd_data_q``), a port
+path under the core's budgets, and the worst hold path at BC from ``ctrl_in_i`` into an entry of the same
+store (``mem_q``). Against the layout of release 1.0, the worst setup slack at WC rose from 453.5 to 502.2
+ps and the worst hold slack at BC fell from 16.3 to 15.4 ps.
+
 ``ksc_rf_bank`` was routed by the stand-in. Its detailed routing took about 45 minutes on two threads, and
 the router's mending pass left no violation. An earlier layout of ``ksc_slot_manager``, on earlier RTL,
 used the whole hour of ``make eq-unit`` and left 64 compare points undecided, among them the barrier's
@@ -1336,9 +1422,9 @@ of the GDS at the first place of ``ksc_fma_pipe`` showed the M3 wire of ``net366
 the 8 nm gap that the marker reports. That inspection is not a check, and no target repeats it. A box that
 holds another runs every tile that the smaller one runs, so the units where the gathered boxes found nothing
 have nothing in boxes of their own either. The table gives the figures of each run, in boxes of 20 um unless a
-size is named. The first six rows ran on one core (``PNR_CORES=1``), and ``ksc_mem_table`` and the six rows
-from ``ksc_rf_bank`` to ``ksc_mem_queue`` on two threads (``PNR_CORES=2``) while other layouts shared the
-machine, so their times are longer than the check alone would take:
+size is named. The first six rows ran on one core (``PNR_CORES=1``), and ``ksc_mem_table``, the five rows
+from ``ksc_rf_bank`` to ``ksc_mem_queue`` and ``ksc_fetch`` on two threads (``PNR_CORES=2``) while other
+layouts shared the machine, so their times are longer than the check alone would take:
 
 .. list-table::
    :header-rows: 1
@@ -1442,19 +1528,19 @@ machine, so their times are longer than the check alone would take:
      - 50.8
      - 2.9
      - 20
-   * - ``ksc_fetch``
-     - 256
-     - 951
-     - 0
-     - 106.1
-     - 3.4
-     - 20
    * - ``ksc_mem_queue``
      - 100
      - 833
      - 0
      - 75.7
      - 3.3
+     - 20
+   * - ``ksc_fetch``, new opcodes
+     - 256
+     - 909
+     - 0
+     - 88.4
+     - 3.1
      - 20
    * - ``ksc_safety``, two sub-cores
      - 9
@@ -1477,19 +1563,56 @@ machine, so their times are longer than the check alone would take:
      - 0.1
      - 0.3
      - 20
+   * - ``ksc_scheduler``, commit 993f029
+     - 100
+     - 291
+     - 0
+     - 11.8
+     - 2.2
+     - 20
+   * - ``ksc_mem_tracker``, commit 993f029
+     - 81
+     - 661
+     - 0
+     - 38.6
+     - 2.9
+     - 20
+   * - ``ksc_divergence``, commit 993f029
+     - 25
+     - 392
+     - 0
+     - 16.3
+     - 3.3
+     - 30
 
 ``ksc_mem_table`` was checked on two threads (``PNR_CORES=2``) in the final form of the script, with a box
-of its own around each place (650 boxes). The last three rows are of the layouts of two sub-cores (Results,
-Layout), checked on two threads by ``make pnr-drc-openroad``, which found none of their markers again in
-boxes of their own.
+of its own around each place (650 boxes). The three rows that name two sub-cores are of those layouts
+(Results, Layout), checked on two threads by ``make pnr-drc-openroad``, which found none of their markers
+again in boxes of their own.
 
-The layouts of the six rows from ``ksc_rf_bank`` to ``ksc_mem_queue`` were made again from the final RTL for
+The rows that name commit 993f029 are of the layouts on that RTL (Results, Layout), checked one after the
+other on three threads by ``make pnr-drc-openroad PNR_DESIGN=<unit> PNR_CORES=3``. The 291 markers of
+``ksc_scheduler`` and the 661 of ``ksc_mem_tracker``, mostly end-of-line keep-out on M2 to M6, corner
+spacing on M2 and metal spacing on M3, all lie within 0.1 um of a line 2 um beyond a tile edge by the
+coordinates of their reports. None was found again, in 217 and 532 boxes of their own. The rows of
+``ksc_writeback`` and ``ksc_mem_tracker`` that name no commit are of their layouts before it.
+
+``ksc_divergence`` was checked on one core instead, in boxes of 30 um as on its release 1.0 layout, while
+other layouts and simulations shared the machine (``make pnr-drc-openroad PNR_DESIGN=ksc_divergence
+PNR_CORES=1 PNR_DRC_BOX=30``). Its 392 markers are mostly end-of-line keep-out (246), metal spacing and
+corner spacing on M2 to M4, and none was found again in 294 boxes of their own. Its row that names no
+commit is of its release 1.0 layout.
+
+The layouts of the five rows from ``ksc_rf_bank`` to ``ksc_mem_queue`` were made again from the final RTL for
 these runs (``make pnr-unit``), and each gave the same slacks as its row in Results, Layout. Every one of
-their 4,153 markers lies within 42 nm of a line 2 um beyond a tile edge, measured from the coordinates of the
+their 3,202 markers lies within 42 nm of a line 2 um beyond a tile edge, measured from the coordinates of the
 reports with tiles of 7 routing cells (3.99 um) from the die origin. No GDS was inspected for these runs.
+The row of ``ksc_fetch`` is of its layout with the new opcodes in Results, Layout, and its 909 markers lie
+within 42 nm of such lines as well.
 
-On ``ksc_scheduler`` an earlier form of the script, with boxes of 40 um, found 205 markers and none of them
-again. The check has not been run to its end on ``ksc_collector``. Its 225 boxes found 3,389 markers on two threads,
+On the release 1.0 layout of ``ksc_scheduler`` an earlier form of the script, with boxes of 40 um, found
+205 markers and none of them again. The check has not been run to its end on ``ksc_collector``, and not at
+all on its layout of commit 993f029. On its release 1.0 layout, 225 boxes found 3,389 markers on two threads,
 every one of them within 0.1 um of a line 2 um beyond a tile edge. Their check again (2,693 boxes) was
 stopped after 42, because it ran at about 6 boxes a minute and would have taken about seven hours, so no
 marker of ``ksc_collector`` has been confirmed or cleared.
@@ -1645,12 +1768,15 @@ The following steps of a release have not been run or did not finish:
 
 With two sub-cores, the following have not been run or did not pass:
 
-- OpenROAD's design-rule check of the final layouts of ``ksc_mem_ldbuf``, ``ksc_mem_coalescer`` and
-  ``ksc_mem_tracker`` (not run) and of ``ksc_mem_table`` (stopped unfinished);
+- OpenROAD's design-rule check of the final layouts of ``ksc_mem_ldbuf`` and ``ksc_mem_coalescer`` (not
+  run) and of ``ksc_mem_table`` (stopped unfinished);
 - KLayout's deck on every new layout;
-- layouts of the units of a sub-core other than ``ksc_slot_manager``, ``ksc_int_pipe``, ``ksc_fma_pipe``
-  and ``ksc_fetch``, whose RTL did not change;
+- layouts of the units of a sub-core other than ``ksc_slot_manager``, ``ksc_int_pipe``, ``ksc_fma_pipe``,
+  ``ksc_fetch``, ``ksc_scheduler``, ``ksc_collector``, ``ksc_writeback`` and ``ksc_divergence``, whose RTL
+  did not change;
 - OpenROAD's design-rule check of the layouts of ``ksc_int_pipe`` and ``ksc_fma_pipe`` with the new opcodes;
+- OpenROAD's design-rule check of the layouts of ``ksc_collector`` and ``ksc_writeback`` on the RTL of
+  commit 993f029, which was left out for time (the collector's would take about seven hours);
 - a layout of the whole core, or of ``ksc_mem_pipe`` as a whole, at two sub-cores.
 
 Run time of CI

@@ -1233,7 +1233,7 @@ partition's region.
    * - ``make test-top-isolation_mixed``
      - 256 in every window by the exact count, equal to ``ISSUED``, met
    * - ``make test-top-reclaim``
-     - partition 0 reclaimed 261 to 265 slots per window after its 128, partitions 1 and 2 got 256 and 128,
+     - partition 0 reclaimed 374 to 386 slots per window after its 128, partitions 1 and 2 got 256 and 128,
        and 128 with no reclaim once it was off, every count equal to ``ISSUED`` and ``RECLAIMED``, met
    * - ``make test-top-watchdog_starve``
      - tripped in cycle 587, met
@@ -1348,7 +1348,8 @@ The results below were measured by ``make test-top`` in ``.ci/run`` on the RTL o
      - memory instructions queued and in collector units retired killed in every round, every warp of
        partition 1 completed OK after each enable, partitions 0 and 2 bit-exact, passed
    * - ``make test-top-isolation_reclaim_mem``
-     - partition 0 at 436 or more issues in each of eight windows, reclaimed issues included, every warp
+     - partition 0 at 385 or more issues in each of eight windows of sub-core 0 and 374 or more in
+       sub-core 1, reclaimed issues included, every warp
        completed within the 400,000-cycle watchdog, passed
    * - ``make test-top-isolation_bank_load``
      - partition 0 at 256 in every window, solo 256, ratio 1.000; probe load latency 31.1 cycles solo and

@@ -156,16 +156,20 @@ and `WINDOW` registers wherever a test reads them.
 | Partition 0 issues per window with divergent nests, loops, exits, loads and stores, against nests, exits, bank conflicts and memory floods | at least 250 in every window, within 2% of its solo run | 256 in every window of each sub-core, 100% of solo | `make test-top-isolation_control` |
 | The same with all priority levels equal | reported | 256 in every window of each sub-core, 100% of solo | `make test-top-isolation_control_equal` |
 | Issues per window of a partition with four memory-flooding and four compute warps, budget 256, while the others flood | at least 250 in every window | 256 in every window of each sub-core | `make test-top-isolation_mixed` |
-| Partition 0 with slack reclaim on, partitions 1 to 3 flooding memory and one bank within their budgets | at least 250 in every window | 432 or more in every window of sub-core 0 and 428 or more in sub-core 1 (reclaimed issues included) | `make test-top-isolation_reclaim_mem` |
+| Partition 0 with slack reclaim on, partitions 1 to 3 flooding memory and one bank within their budgets | at least 250 in every window | 385 or more in every window of sub-core 0 and 374 or more in sub-core 1 (reclaimed issues included) | `make test-top-isolation_reclaim_mem` |
+| Partition 0 (level 0, budget 256) while partitions 1 to 3 (levels 3, 1 and 1, budget 64) reclaim with divergent loops against a 400-cycle memory | at least 250 in every window, within 2% of its solo run | 256 in every window of each sub-core, 100% of solo | `make test-top-isolation_reclaim` |
+| Partitions 0 and 1 at budgets of 400 while partition 2 (level 3, budget 32) reclaims beside them | 400 each in every window, as with reclaim off | 400 each in every window of each sub-core; partition 2 reclaimed 59 to 75 per window (one sub-core: 400, 60 to 72) | `make test-top-reclaim_keep`, `make test-top-reclaim_keep_off`, `make test-top-s1-reclaim_keep` |
+| A warp of a partition with collector minimum 0 while idle partitions hold minimums summing to 8 | completes | completes 109 cycles after its launch (107 after the other partitions' work has finished) | `make test-top-cu_min_idle`, `make test-top-cu_min_idle_after` |
+| An instruction whose operand read meets a double-bit error | retires with cause fault, the other flushed instructions with cause killed | as required | `make test-top-fault_cause` |
 | Partition 0 while partitions 1 to 3 keep one bank busy and partition 2's loads return to it | at least 250 in every window, within 2% of its solo run | 256 in every window of each sub-core, 100% of solo; probe load latency 31.3 cycles against 31.2 solo | `make test-top-isolation_bank_load` |
 | Memory instructions per cycle, one-line loads and stores, memory answering in 1 to 4 cycles | at least 0.45 with four partitions, 0.25 with one | 0.500 with four partitions, 0.500 with one whose warps run in both sub-cores | `make test-top-mem_issue_rate` |
 | Memory responses taken per cycle, memory answering in 1 to 4 cycles, loads of 32 lines | at least 0.9 over 4,096 cycles | 1.000 (the response port is ready in every cycle after reset, asserted in every test) | `make test-top-mem_rate` |
 | Control instructions per cycle through the divergence unit, single-pop streams on 32 warps | at least 0.9 | 0.989 while all 32 warps run | `make test-div` |
-| Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 260 to 265 slots per window in each sub-core, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
+| Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 381 to 386 slots per window in sub-core 0 and 374 to 381 in sub-core 1, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
 | Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.868 and 0.873 with 24 warps in each of the two sub-cores, with the new opcodes in a fifth of the mix; 0.874 with one sub-core (`make test-top-s1-throughput`) | `make test-top-throughput` |
 | Warp instructions per cycle, random non-divergent mix in which every second FMA-pipe instruction is packed FP16 or `FDOT2` and every second INT-pipe instruction is `IDP4`, 24 resident warps in each sub-core | at least 0.8 in each | 0.885 and 0.859 (half of the body's FMA-pipe instructions packed FP16 or `FDOT2`, half of its INT-pipe instructions `IDP4`) | `make test-top-throughput_packed` |
 | Scrub loss on that mix | at most 2% | -0.02%, within noise (0.8847 without scrubbing, 0.8849 with it) | `make test-top-scrub_loss` |
-| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, slack reclaim, kills with memory instructions queued, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | With two sub-cores and the new opcodes in the kernels: 40 of 40 seeds at 100,000 retires (4,213,621 retires, every seed reaching a stack of 16 and 64 tags, 77 kills and 162 stops that met memory instructions, 8,059 s of processor time). On the RTL before the change of the buffered flags and the new opcodes: seeds 101 to 116 (1,710,490 retires), seeds 201 to 208 with every partition at the top level and slack reclaim on (855,336), seeds 301 to 306 with 12 more events and core resets (671,159) and seeds 401 to 406 with longer kernels (613,951), all passing; in CI the same 40 seeds at 40,000 retires, and seed 1 with one sub-core (`make test-top-s1-deep_random_1`). Release 1.0 with one sub-core passed the same sets | `make test-top`, `make regress SEEDS=40`, `make regress SEED_FIRST=101 SEEDS=16`, `make regress SEED_FIRST=201 SEEDS=8 REGRESS_ARGS="+LEVEL=3 +SLACK=1"`, `make regress SEED_FIRST=301 SEEDS=6 REGRESS_ARGS="+EXTRA_EVENTS=12 +CORE_RESET=1"`, `make regress SEED_FIRST=401 SEEDS=6 REGRESS_ARGS="+BODY_MIN=40 +BODY_MAX=120"` |
+| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, slack reclaim, kills with memory instructions queued, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | On the RTL of commit 3517428 (two sub-cores, the new opcodes, the present scheduler, fault cause and merge): 40 of 40 seeds at 100,000 retires (4,187,211 retires, every seed reaching a stack of 16 and 64 tags, 73 kills and 152 stops that met memory instructions, 3,551 s of processor time). On the RTL of commit eed7308, before those changes: the same 40 seeds (4,213,621 retires). On the RTL before the change of the buffered flags and the new opcodes: seeds 101 to 116 (1,710,490 retires), seeds 201 to 208 with every partition at the top level and slack reclaim on (855,336), seeds 301 to 306 with 12 more events and core resets (671,159) and seeds 401 to 406 with longer kernels (613,951), all passing; in CI the same 40 seeds at 40,000 retires, and seed 1 with one sub-core (`make test-top-s1-deep_random_1`). Release 1.0 with one sub-core passed the same sets | `make test-top`, `make regress SEEDS=40`, `make regress SEED_FIRST=101 SEEDS=16`, `make regress SEED_FIRST=201 SEEDS=8 REGRESS_ARGS="+LEVEL=3 +SLACK=1"`, `make regress SEED_FIRST=301 SEEDS=6 REGRESS_ARGS="+EXTRA_EVENTS=12 +CORE_RESET=1"`, `make regress SEED_FIRST=401 SEEDS=6 REGRESS_ARGS="+BODY_MIN=40 +BODY_MAX=120"` |
 | Requests that meet on one address or resource (Interface, Where requests meet): two threads of one store on one word, two partitions on one line, a load behind a store of its warp, a scrub write-back against a load write to the row, two injections into one word back to back, a kill against a taken response, a relaunch behind a held completion, completions of two partitions | the outcome that the Interface document gives | each outcome met at every cycle offset tried, against the reference model | `make test-top-meet_store_word`, `make test-top-meet_store_load`, `make test-top-meet_part_line`, `make test-top-meet_scrub_write`, `make test-top-meet_inject_pair`, `make test-top-meet_kill_response`, `make test-top-meet_slot_relaunch`, `make test-top-meet_done_order` |
 | Every instruction on edge operands (overflow, shifts of 32 and more, immediates, FP32 and binary16 specials in every rounding mode, conversions, the `FDOT2` specials), every decode trap, memory wrap, misalignment and a store split over a good and an erroring line, branch and reconvergence targets and start PCs with low bits set, divergence limits, with expected values written from the Instruction set alone | every result as the Instruction set gives it | every result as given, in the RTL and in the reference model (167,394 words and 272 completions in `isa_edges`, the packed FP16, `FDOT2` and `IDP4` rows and their decode traps included) | `make test-top-isa_edges`, `make test-top-isa_rm_unused`, `make test-top-isa_mem_error_split`, `make test-top-isa_open_branch` |
 | Each reset alone and in mid-traffic, and a kill, with an access on every input port in the first cycle in which it accepts again; every register and address of the APB map | no transfer taken in reset, the first access after it taken, every register as the register map gives it | all met (three resets, two kills, all 1,024 word addresses) | `make test-top-release_reset`, `make test-top-release_kill`, `make test-top-release_apb` |
@@ -181,21 +185,21 @@ and `WINDOW` registers wherever a test reads them.
 | Formal proofs | all decided, the isolation invariants without a bound | 19 of 19 tasks passed in `make ci` on the present RTL, the longest in 436 s beside the other stages: the collector's register region, issue order and rank inheritance, the memory tags' ownership and credits (the credits also per sub-core and partition with two sub-cores), the writeback and the scheduler budget unbounded at full size; the memory held-tag counts and quota unbounded with 8 tags (also with two sub-cores, with tag ownership per sub-core), the collector hand-off unbounded with 4 units and bounded to 8 cycles at full size, the reconvergence mask unbounded with two warps of four-entry stacks, and one cover run | `make formal` |
 | Deliberate test bugs of the proofs, one per new or changed property | each caught by its property | With two sub-cores: 41 of 41 caught (9 collector, 8 divergence, 24 memory, B13 and B16 on their present lines) on the RTL before the buffered flags changed; after it, B15, B20 (in a new form), B22 and B24, whose lines changed, and the new B25 were run again and caught. Release 1.0: 35 of 35 | `make formal-bugs` |
 | Combinational paths through a unit from an input to an output | only those listed with a reason | none but the four listed APB read paths of the safety manager and the listed port-to-port paths of the launch distributor and the completion merge (Architecture, Unit boundaries) | `make boundary` |
-| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 83.2 ps with two sub-cores and the new opcodes (total negative slack 0, RTL of commit 86c53a5), and 9.8 ps in the core's own section of the layout estimate; 2,357,677 cells, 421,235 registers, 205 macros. Before the new opcodes: 144.6 ps. The memory pipe alone: 182.2 ps (`make synth-unit UNIT=ksc_mem_pipe`). Release 1.0 with one sub-core: 122.3 ps | `make synth` |
-| Gate-level runs of that netlist | pass | with two sub-cores and the new opcodes, the smoke test (12 retires), `random_1` (904 retires, 472 in sub-core 0 and 432 in sub-core 1, 61 of its 904 instructions new opcodes) and a reset from unknown values with every control output known in the 200 cycles after it all pass | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
-| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | Every unit whose RTL or port budgets changed for two sub-cores met and was proved equal to its RTL: `ksc_launch_dist` (setup 102.4 ps WC, hold 17.5 ps BC), `ksc_done_merge` (138.2, 20.9), `ksc_safety` (145.9, 18.5), `ksc_slot_manager` (311.2, 17.8), `ksc_mem_queue` (311.8, 10.4), and on the memory pipe's final RTL `ksc_mem_table` (42.9, 14.5), `ksc_mem_ldbuf` (112.7, 6.4, at 30% utilization) and `ksc_mem_coalescer` (138.6, 15.2) under the final budgets, and `ksc_mem_tracker` (172.1, 16.8). With the new opcodes, `ksc_int_pipe` (381.5, 12.2), `ksc_fma_pipe`, laid out whole (192.8, 5.8), and `ksc_fetch`, whose two decoders take them (306.4, 15.7), met and were proved equal to their RTL. The seven units whose RTL did not change keep their release 1.0 layouts and proofs (worst setup 112.3 ps WC, hold 12.8 ps BC). OpenROAD's design-rule check found no violation on the new layouts of `ksc_launch_dist`, `ksc_done_merge`, `ksc_safety`, `ksc_slot_manager` and the earlier layout of `ksc_mem_table` (none of their markers found again); on the new layout of `ksc_mem_table` it did not run to its end, and on `ksc_mem_tracker` and the final layouts of `ksc_mem_ldbuf`, `ksc_mem_coalescer`, `ksc_int_pipe` and `ksc_fma_pipe` it was not run | `make pnr-units`, `make pnr-report`, `make eq-unit`, `make pnr-drc-openroad` |
+| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 55.8 ps with two sub-cores, the new opcodes and the present scheduler, fault-cause and merge RTL (total negative slack 0, RTL of commit 3517428), and 24.4 ps in the core's own section of the layout estimate; 2,365,888 cells, 421,251 registers, 205 macros. On the RTL of commit 86c53a5: 83.2 ps; before the new opcodes: 144.6 ps. The memory pipe alone: 182.2 ps (`make synth-unit UNIT=ksc_mem_pipe`). Release 1.0 with one sub-core: 122.3 ps | `make synth` |
+| Gate-level runs of that netlist | pass | on the RTL of commit 3517428, the smoke test (12 retires), `random_1` (904 retires, 472 in sub-core 0 and 432 in sub-core 1) and a reset from unknown values with every control output known in the 200 cycles after it all pass | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
+| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | Every unit whose RTL or port budgets changed for two sub-cores met and was proved equal to its RTL: `ksc_launch_dist` (setup 102.4 ps WC, hold 17.5 ps BC), `ksc_safety` (145.9, 18.5), `ksc_slot_manager` (311.2, 17.8), `ksc_mem_queue` (311.8, 10.4), and on the memory pipe's final RTL `ksc_mem_table` (42.9, 14.5), `ksc_mem_ldbuf` (112.7, 6.4, at 30% utilization) and `ksc_mem_coalescer` (138.6, 15.2) under the final budgets. With the new opcodes, `ksc_int_pipe` (381.5, 12.2), `ksc_fma_pipe`, laid out whole (192.8, 5.8), and `ksc_fetch`, whose two decoders take them (306.4, 15.7), met and were proved equal to their RTL. On the RTL of commit 993f029, which keeps cause fault through a partition's flush and changes the scheduler's collector reservation and reclaim grant, `ksc_scheduler` (110.9, 17.8), `ksc_collector` (191.6, 15.0), `ksc_writeback` (350.3, 10.2), `ksc_mem_tracker` (168.1, 16.5) and `ksc_divergence` (502.2, 15.4) met and were proved equal to their RTL, and so did `ksc_done_merge` with its registered grant (331.1, 20.6) on that of commit 3517428. `ksc_scoreboard`, `ksc_rf_bank` and `ksc_rf_ctrl`, whose RTL did not change, keep their release 1.0 layouts and proofs (worst setup 182.0 ps WC, hold 16.1 ps BC). OpenROAD's design-rule check found no violation on the new layouts of `ksc_launch_dist`, `ksc_done_merge`, `ksc_safety`, `ksc_slot_manager`, `ksc_scheduler`, `ksc_fetch`, `ksc_mem_tracker`, `ksc_divergence` and the earlier layout of `ksc_mem_table` (none of their markers found again); on the new layout of `ksc_mem_table` it did not run to its end, and on `ksc_collector`, `ksc_writeback` and the final layouts of `ksc_mem_ldbuf`, `ksc_mem_coalescer`, `ksc_int_pipe` and `ksc_fma_pipe` it was not run | `make pnr-units`, `make pnr-report`, `make eq-unit`, `make pnr-drc-openroad` |
 
 The Implementation document gives the layout of each unit, the RTL it was measured on, and what was not
 run.
 
 Release 1.0, with one sub-core, passed every check that the requirements ask of a release, on the RTL it was
 released with. The present RTL, with two sub-cores by default and the packed FP16 and dot-product
-instructions, is not a release. On it, CI's stages, `make regress SEEDS=40`, `make synth`, the gate-level
-runs and the layouts of the changed units were run as the rows above give. The regression sets from seed
-101 on, `make overrun` and `make formal-bugs` (but for the five memory test bugs whose lines changed) last passed on the RTL before the
-change of the memory pipe's buffered flags and the new opcodes and were not run again, CI's time misses its
-aims, and some layouts and design-rule checks are open (Known issues). None of these is a missing feature, a
-known data corruption or a hang.
+instructions, is not a release. On it (commit 3517428), CI's stages, `make regress SEEDS=40`, `make synth`,
+the gate-level runs and the layouts of every unit whose RTL changed were run as the rows above give. The
+regression sets from seed 101 on, `make overrun` and `make formal-bugs` (but for the five memory test bugs
+whose lines changed) last passed on the RTL before the change of the memory pipe's buffered flags and the
+new opcodes and were not run again, CI's time misses its aims, and some layouts and design-rule checks are
+open (Known issues). None of these is a missing feature, a known data corruption or a hang.
 
 ## Known issues
 
@@ -246,7 +250,8 @@ This is the project's one list of known issues. Each line gives the issue and it
   Verilator's stimulus from seed 81 reaches only two of the three relaunches that it requires. `sc_kill_holding` runs on seed 42 in both simulators, because the stimulus from seed 41, with the new opcodes in the flooding kernels, reaches no kill with a memory instruction of one sub-core in flight; the test fails when a seed does not reach that corner.
 - Two sub-cores, not run: `make pnr-drc-klayout`, and a layout of the whole core or the whole memory pipe.
   OpenROAD's design-rule check was stopped unfinished on the new layout of `ksc_mem_table` (348 of 928
-  markers checked again, none found) and was not run on `ksc_mem_tracker` or on the final layouts of
+  markers checked again, none found) and was not run on `ksc_collector` or `ksc_writeback`
+  on the RTL of commit 993f029 or on the final layouts of
   `ksc_mem_ldbuf`, `ksc_mem_coalescer`, `ksc_int_pipe` and `ksc_fma_pipe`. The router of the flow reported
   no violation on each. The detailed routing of `ksc_mem_ldbuf` was resumed from its saved global routing
   after a first run was stopped (Implementation).
@@ -270,23 +275,26 @@ This is the project's one list of known issues. Each line gives the issue and it
   inside the PDK's cells and via arrays (`make pnr-drc-klayout PNR_DRC_LEAVE_OUT=11/0`,
   Implementation, Design rules by the other checkers). OpenROAD's check found no violation again in its own box on 15 of the
   17 laid-out designs (`make pnr-drc-openroad`), the earlier markers of `ksc_mem_tracker` and
-  `ksc_mem_queue` included. On `ksc_scheduler` only an earlier form of the check ran (205 markers, none
-  found again), and on `ksc_collector` it has not run to its end (3,389 markers, all within 0.1 um of a
-  line beyond a tile edge, none checked again in its own box: that would take about seven hours), so
-  `ksc_collector` relies on the flow's final check alone.
-- Timing margins: `make synth` of the whole core meets 2.5 ns with 83.2 ps, in the second load-data buffer,
-  and its own layout estimate with only 9.8 ps, from `paddr_i` to the safety manager's `static_error_q`, and
-  the memory pipe alone meets with 182.2 ps (`make synth-unit UNIT=ksc_mem_pipe`), but that
-  pipe's layout estimate meets by only 2.5 ps, from the port `issue_i` to a tracker count. In the whole
-  core's layout estimate, the sections of ten kept modules give a negative slack to a path from a register
-  to the module's output port (the worst, `ksc_collector`, -79.7 ps to `cu_busy_o`), which each section
-  needs about 100 ps after the clock edge; the netlist's timing of the same paths on to their registers
-  meets. Between registers, the collector's section misses by 22.2 ps (`busy_q` to `wait_q`, sources
-  unchanged since release 1.0, whose layout met), and those of the tracker and the INT32 pipe meet by only
-  1.6 and 6.0 ps. The layout estimates of the writeback arbiter, the scheduler and the slot manager
-  alone meet by only 6.1, 3.2 and 7.4 ps (`make synth-unit`, earlier RTL), and those of fetch and the
-  INT32 and FMA pipes with the new opcodes by 9.0, 8.9 and 6.2 ps. After layout each of these meets with
-  112 ps or more.
+  `ksc_mem_queue` included, but those of `ksc_writeback` and `ksc_mem_tracker` ran on their layouts
+  before commit 993f029. On the layouts of `ksc_scheduler` and `ksc_mem_tracker` on that commit it found
+  291 and 661 markers and none of them again. On the release 1.0 layout of `ksc_collector` it has not run to its end (3,389 markers, all
+  within 0.1 um of a line beyond a tile edge, none checked again in its own box, which would take about
+  seven hours), and on its layout of commit 993f029 it was not run, so `ksc_collector` relies on the
+  flow's final check alone.
+- Timing margins: `make synth` of the whole core meets 2.5 ns with 55.8 ps, from the safety manager's
+  `status_q` to sub-core 1's scheduler `elig_q`, and its own layout estimate with only 24.4 ps, from
+  `paddr_i` to the safety manager's `static_error_q`. The memory pipe alone meets with 182.2 ps
+  (`make synth-unit UNIT=ksc_mem_pipe`, earlier RTL), but that pipe's layout estimate meets by only 2.5 ps,
+  from the port `issue_i` to a tracker count. In the whole core's layout estimate, the sections of twelve
+  kept modules give a negative slack to a path from a register to the module's output port (the worst,
+  `ksc_slot_manager`, -107.3 ps to `slot_info_o`, and `ksc_collector`, -96.8 ps to `cu_busy_o`), which
+  each section needs about 100 ps after the clock edge; the netlist's timing of the same paths on to their
+  registers meets. Between registers, the sections of the collector and the divergence unit miss by 7.3
+  and 3.0 ps (`info_q` to `wait_q`, and `stage_q` to `active_par_q`), the slot manager's misses by 21.6 ps
+  from the port `done_ready_i`, and the INT32 pipe's meets by only 6.0 ps. Alone, the layout estimates of
+  the memory tracker, the collector, the scheduler, the INT32 and FMA pipes, fetch and the divergence unit
+  meet by only 1.1, 4.2, 4.9, 8.9, 6.2, 9.0 and 5.6 ps, and those of the slot manager and the writeback arbiter by 7.4 and 17.6 ps
+  (`make synth-unit`). After layout each of these units meets with 110.9 ps or more.
 - CI time: the aims are 30 minutes on eight cores and CI's limit of two hours on two cores, and neither is
   met. Two changes cut processor time: the tests run from one build of the testbench, pinned one to a
   processor, and the deep random test stops soon after its target, its events and its ranges (Implementation,
@@ -345,16 +353,34 @@ This is the project's one list of known issues. Each line gives the issue and it
 - The top-level fault tests cannot make two injection reports meet in one cycle, because the APB port
   takes one write every two cycles and the reports follow at fixed delays. A partition's report meets
   another partition's execution fault only by chance, so `make test-top-fault_burst_pops` keeps injecting
-  until that has happened at least once and fails if it never does. It runs seed 78. Seeds 77, 79 and 80
-  met none in 60 rounds (2, 3 and 0 execution faults, none in a report's cycle) once a collector minimum
-  reserved units only for a partition with work, which moves when the popping warps issue, while each
-  met one within 18 rounds with the earlier rule. The per-partition lanes are
+  until that has happened at least once and fails if it never does. It runs seed 78 in both simulators.
+  Seeds 77, 79 and 80 met none in 60 rounds (2, 3 and 0 execution faults, none in a report's cycle, and
+  seed 77 met none in the coverage build either) once a collector minimum reserved units only for a
+  partition with work, which moves when the popping warps issue, while each met one within 18 rounds with
+  the earlier rule. The per-partition lanes are
   tested with every partition's faults in one cycle only in the unit testbenches (`make test-div`,
   `make test-safety`). The bound of 5 cycles for collector-read reports of the register file is taken from
   its pipeline and is not measured, because the detection cycle is not visible at the ports.
 - The window checker places a retire in the latest window whose low eight bits match its window field, so
   it assumes that no instruction retires more than 128 windows after its issue. The longest lag seen was
   10 windows, with a quota of 4 tags and a 400-cycle memory.
+- Slack reclaim is granted only when no in-budget partition has a warp that could issue, and reclaimed
+  work takes no collector unit below the unmet minimums of the resident in-budget partitions and no room
+  in a full pipe (Partitioned scheduler, Slack reclaim). Units above those minimums are not kept from it,
+  so an in-budget partition whose minimum is below its need can lose issues. In the scheduler's unit
+  testbench, with units held 20 cycles and a minimum of 2, dependent chains issued 276 per window beside
+  reclaim against 292 alone (`make test-sched`, reported and not judged). A reclaimed instruction that has
+  started its two dispatch cycles, or that holds a staging place or a pool entry, is not taken back, and
+  no test has shown whether that costs an in-budget partition an issue. A partition's minimum must
+  therefore be sized for its issue rate, as the isolation tests size partition 0's (Design review,
+  DR-11), and with that every isolation test meets its target.
+- Formal: the scheduler's reclaim, pipe-room and pipe-count properties and the writeback's two fault-cause
+  counts have no deliberate test bug in `make formal-bugs`. Each was seen to fail once on a copy of the
+  tree (without the stage-2 demand gate `scheduler:bmc` failed, and the writeback before the fault-cause
+  change failed `writeback:bmc`), while a copy that gave reclaim back the last-candidate exception left the
+  scheduler proof undecided, not failed. The collector flow property of a flushed unit now takes cause
+  fault as well as killed, so it no longer tells a wrongly kept fault from a real one, which only the
+  collector testbench's model checks (`make test-cu`).
 - The divergence unit ranks partition queues strictly and sends a walk through empty stack entries to the
   back of its queue for each entry. Only walk rounds and barrier completions can push its load above one
   instruction per cycle, and while they do, a low-ranked partition's control instructions wait until the

@@ -1852,5 +1852,8 @@ elaboration after 18 s, mutants after 1,450 s and formal after 1,669 s. The cove
 3,768 s and failed on one run: ``sc_kill_holding`` in Verilator on seed 41 no longer reached a kill with a
 memory instruction of sub-core 0 in flight, because the new opcodes in the flooding kernels change its
 stimulus. That run now uses seed 42 (``dv/tests/subcore.mk``), passed, and the coverage report then passed
-with 99.2% of lines, 98.8% of branches and 351 of 351 cover points. The test stage took 4,400 s, with 12,956 s of the simulator's processor time over its 151 tests against 9,736 s in the run above. Its one failure was the same test on seed 41, and its rerun on seed 42 passed before the stage's summary, which then passed. An idle
-eight-core machine was not measured on this RTL, and neither aim of this section is met.
+with 99.2% of lines, 98.8% of branches and 351 of 351 cover points. The test stage took 4,400 s, with 12,956 s of the simulator's processor time over its 151 tests against 9,736 s in the run above. Its one failure was the same test on seed 41, and its rerun on seed 42 passed before the stage's summary, which then passed. On the present RTL, ``.ci/run`` on a clean clone of commit 9b2399e with ``HOME`` empty passed in 1,590 s
+on the eight-core machine with no layout beside it (coverage 1,517 s, test 1,589 s, formal 621 s, mutants
+554 s, lint 125 s and elaboration 5 s of wall time, side by side), with 5,636 s of the simulator's processor
+time over 160 top-level tests. That meets the aim of 30 minutes on eight cores. The two-core aim was not
+measured on this RTL and is taken as unmet.

@@ -295,22 +295,12 @@ This is the project's one list of known issues. Each line gives the issue and it
   the memory tracker, the collector, the scheduler, the INT32 and FMA pipes, fetch and the divergence unit
   meet by only 1.1, 4.2, 4.9, 8.9, 6.2, 9.0 and 5.6 ps, and those of the slot manager and the writeback arbiter by 7.4 and 17.6 ps
   (`make synth-unit`). After layout each of these units meets with 110.9 ps or more.
-- CI time: the aims are 30 minutes on eight cores and CI's limit of two hours on two cores, and neither is
-  met. Two changes cut processor time: the tests run from one build of the testbench, pinned one to a
-  processor, and the deep random test stops soon after its target, its events and its ranges (Implementation,
-  Run time of CI), which cuts the simulated cycles of the 40 CI seeds by 33%. The packed FP16 and dot-product
-  datapaths nearly triple the cells of the FMA lanes, and the top-level tests measured before and after them
-  took about a quarter more processor time (4,200 s against 3,334 s for 31 tests). `.ci/run` on a clean clone
-  of commit 48f652e restricted to two cores (`taskset -c 6,7`) was stopped after 80 minutes, when it had
-  finished 34 top-level tests and 7 coverage runs, all passing, with 9,408 s of processor time, and formal,
-  mutants, lint and elaboration had not started, which puts the whole run at about three hours. `make ci` on the same clone, brought to the final commit
-  and run on six job slots of the eight cores with a layout on four threads beside it for its first half
-  hour, took 63 minutes for its coverage stage and 73 minutes for its test stage (12,956 s of simulator processor time over 151 tests, against 9,736 s before), with lint, elaboration,
-  mutants and formal passing within 28 minutes. Its coverage stage and its test stage failed only on
-  `sc_kill_holding`, whose stimulus from seed 41 no longer reached a kill with memory instructions in
-  flight in either simulator; the test now runs seed 42, which passed in both, and the coverage report then
-  passed. An idle eight-core machine was not measured
-  on this RTL. CI's own run of the previous landing, before the new opcodes, took 36.4 minutes.
+- CI time: the aims are 30 minutes on eight cores and CI's limit of two hours on two cores. `.ci/run` on a
+  clean clone of commit 9b2399e with an empty `HOME` passed in 1,590 s (26.5 minutes) on eight cores, with
+  5,636 s of simulator processor time over 160 top-level tests, so the first aim is met on that machine.
+  The second was not measured on this RTL. On commit 48f652e, `.ci/run` restricted to two cores
+  (`taskset -c 6,7`) was stopped after 80 minutes with about half of its work done, which put the whole
+  run at about three hours, so it is taken as unmet (Implementation, Run time of CI).
   Deep random tests in CI check 40,000 retires a seed, not the 100,000 that the test plan asks of a random
   test, and `make regress SEEDS=40` checks 100,000 a seed on the same seeds outside CI.
 - A CI deep random seed is not required to reach a stack of 16 or a kill that meets memory instructions

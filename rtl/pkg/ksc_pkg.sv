@@ -50,6 +50,9 @@ package ksc_pkg;
   localparam int unsigned CuCountW = 4;
   localparam int unsigned NumOperands = 3;
   localparam int unsigned PoolEntries = 5;
+  // Collector units, staging places and pool entries kept for reclaimed instructions alone
+  localparam int unsigned ReclaimUnits = 1;
+  localparam int unsigned ReclaimPoolEntries = 1;
   localparam int unsigned IntStages = 4;
   localparam int unsigned FmaStages = 5;
 
@@ -538,6 +541,8 @@ package ksc_pkg;
     // Partition and reclaimed bit whose rank the write takes, lent by loads waiting for the bank
     part_t           part;
     logic            reclaimed;
+    // The load's own reclaimed bit, which sends it to the bank's reclaim place
+    logic            own_reclaimed;
   } ld_wr_t;
 
   // Best rank of the loads that wait for one bank in the memory pipe
@@ -546,6 +551,12 @@ package ksc_pkg;
     part_t part;
     logic  reclaimed;
   } ld_lend_t;
+
+  // Result-pool entry returned to a staging queue, of the ordinary or the reclaim kind
+  typedef struct packed {
+    logic ordinary;
+    logic reclaim;
+  } pool_credit_t;
 
   // Control instruction into the divergence unit
   typedef struct packed {

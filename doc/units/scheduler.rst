@@ -28,7 +28,7 @@ A warp whose state allows an issue in cycle *c* leaves the scheduler as follows.
        manager act on it
    * - *c* + 3
      - the effects of the issue are visible at the scheduler inputs (``head_i``, ``hazard_free_i``,
-       ``trk_avail_i``, ``cu_busy_i``)
+       ``trk_avail_i``, ``cu_busy_i`` or ``cu_reclaim_busy_i``)
 
 Because stage 1 works from state that lags the grants, two issues are not yet visible when stage 1 decides
 in cycle *c*: the grant of cycle *c* and ``issue_o`` of cycle *c* (the grant of cycle *c* - 1). Stage 1
@@ -48,9 +48,9 @@ Warp *w* of partition *p* is eligible in stage 1 when all of these hold:
   (see Memory places);
 - *w* is neither the grant of this cycle nor the warp of ``issue_o``;
 - the state of *p* is RUNNING or DRAINING;
-- *p* may take a collector unit;
-- *p* is in budget, or it has ``slack_en``;
-- the head's pipe has room, or *p* is in budget and no warp of *p* can issue to a pipe with room (see
+- *p* is in budget and may take an ordinary collector unit, or *p* is past its budget, has ``slack_en``
+  and finds the reclaim unit free (see Collector units);
+- *p* is past its budget, or the head's pipe has room, or no warp of *p* can issue to a pipe with room (see
   Pipe occupancy).
 
 The control-pending bit of a warp is set in the cycle after ``issue_o`` carries a ``PIPE_CTRL`` instruction
@@ -61,33 +61,22 @@ cleared. ``warp_init_i`` clears the bit and the sequence number of its slot.
 Stage 2 drops a candidate whose ``warp_ready_i`` has fallen since stage 1, and every candidate of a
 partition that is no longer RUNNING or DRAINING, so no new grant follows a kill or a trap.
 
-Stage 1 also registers two flags per partition for the collector rule and the reclaim rule. Both are
-cleared for a partition that is not RUNNING or DRAINING.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Flag
-     - Set when the partition has a warp that
-   * - demand
-     - passes every test of the list above that is made per warp: ready, valid head, no hazard, no
-       control instruction pending, a memory place and tracker entry for a memory head, and neither the
-       grant of this cycle nor the warp of ``issue_o``
-   * - resident
-     - has ``warp_ready_i``
-
-A partition with demand can use the issue slot now except for the collector and pipe rules, which depend on
-the other partitions. A resident partition has work, which may be waiting for a result, a control
-instruction or memory.
+Stage 1 also registers a demand flag per partition for the collector rule and the reclaim rule. It is set
+when the partition is RUNNING or DRAINING and has a warp that passes every test of the list above that is
+made per warp: ready, valid head, no hazard, no control instruction pending, a memory place and tracker
+entry for a memory head, and neither the grant of this cycle nor the warp of ``issue_o``. A partition with
+demand can use the issue slot now except for the collector and pipe rules, which depend on the other
+partitions.
 
 Collector units
 ---------------
 
-An in-budget partition *p* may take a unit while it holds fewer than its ``cu_min``, or while more units are
-free than the unmet minimums of the other in-budget partitions with demand. A partition past its budget
-may take a unit for reclaimed work only while more units are free than the unmet minimums of the other
-in-budget partitions that are resident. It has no exception below its own minimum. The counts are taken
-from ``cu_busy_i`` and ``cu_part_i`` plus the two pending issues.
+The collector has ``NumCu`` (8) ordinary units and one reclaim unit. An in-budget issue takes an ordinary
+unit and a reclaimed issue takes the reclaim unit, so the two kinds of work never compete for a unit.
+
+An in-budget partition *p* may take an ordinary unit while it holds fewer than its ``cu_min``, or while
+more units are free than the unmet minimums of the other in-budget partitions with demand. The counts are
+taken from ``cu_busy_i`` and ``cu_part_i`` plus the pending issues that are not reclaimed.
 
 .. list-table::
    :header-rows: 1
@@ -95,61 +84,55 @@ from ``cu_busy_i`` and ``cu_part_i`` plus the two pending issues.
    * - Quantity
      - Definition
    * - held(*q*)
-     - busy units with ``cu_part_i`` = *q*, plus pending issues of *q*
+     - busy units with ``cu_part_i`` = *q*, plus pending in-budget issues of *q*
    * - free
-     - 8 less busy units less pending issues
+     - 8 less busy units less pending in-budget issues
    * - short(*q*)
      - ``cu_min``\ (*q*) - held(*q*) when positive, else 0
    * - unmet(*q*)
      - short(*q*) when *q* is in budget and has demand, else 0
-   * - kept(*q*)
-     - short(*q*) when *q* is in budget and resident, else 0
-   * - may take, in budget
+   * - may take
      - free > 0 and held(*p*) < ``cu_min``\ (*p*), or free > sum of unmet(*q*) over *q* != *p*
-   * - may take, reclaimed
-     - free > sum of kept(*q*) over *q* != *p*
 
-The in-budget flag, demand and resident used for *q* are those registered by the previous stage-1
-decision, one cycle old. This keeps the grant of the current cycle off the path from the unit counts to
-``elig_q``. A reservation that starts or ends one cycle late moves at most one unit by one cycle, and the
-partition below its minimum can still take the next free unit itself. Units freed after the decision only
-add room, so the rule still holds at the issue cycle.
+The in-budget flag and demand used for *q* are those registered by the previous stage-1 decision, one
+cycle old. This keeps the grant of the current cycle off the path from the unit counts to ``elig_q``. A
+reservation that starts or ends one cycle late moves at most one unit by one cycle, and the partition below
+its minimum can still take the next free unit itself. Units freed after the decision only add room, so the
+rule still holds at the issue cycle.
 
-A partition without demand reserves nothing against in-budget work, so under every legal set of minimums
-idle partitions cannot keep a RUNNING partition with demand from the units. An example is a partition
-with ``CU_MIN`` 0 beside three enabled partitions with minimums 3, 3 and 2 and no warps. A partition with demand still gets its minimum,
-because it may take any free unit while it is below it and the others may not take the units it lacks.
-Without demand a partition loses its reservation while all its warps wait, for instance on a dependent
-result. Other in-budget partitions can then fill the units, and the partition gets its next unit when one
-of them hands off. For a memory instruction that waits for its coalescing context this can take as long as
-the memory latency of that partition.
+A partition without demand reserves nothing, so under every legal set of minimums idle partitions cannot
+keep a RUNNING partition with demand from the units. An example is a partition with ``CU_MIN`` 0 beside
+three enabled partitions with minimums 3, 3 and 2 and no warps. A partition with demand still gets its
+minimum, because it may take any free unit while it is below it and the others may not take the units it
+lacks. Without demand a partition loses its reservation while all its warps wait, for instance on a
+dependent result. Other in-budget partitions can then fill the units, and the partition gets its next unit
+when one of them hands off. For a memory instruction that waits for its coalescing context this can take as
+long as the memory latency of that partition.
 
-Against reclaimed work the reservation is wider. An in-budget partition keeps its unmet minimum for as long
-as it has a resident warp, so reclaimed work does not take the units that such a partition lacks for its
-minimum while it waits for its next instruction. A unit that reclaimed work took before the partition's
-first warp became resident stays with that work until its hand-off. The reclaiming partition's own minimum
-reserves nothing for reclaimed work.
-
-Units above an in-budget partition's minimum are not kept from reclaimed work. A partition that needs more
-units than its minimum can therefore wait for one that reclaimed work holds. With units held 20 cycles and
-a minimum of 2, a partition of two dependent chains issued 276 per window beside a reclaiming partition
-against 292 alone, and 292 with a minimum of 8 (``make test-sched``, slack reclaim of idle slots).
+A partition past its budget with ``slack_en`` may issue only while the reclaim unit is free, which stage 1
+takes as ``cu_reclaim_busy_i`` low, ``issue_o`` not reclaimed and the grant of this cycle not reclaimed. The
+collector raises ``cu_reclaim_busy_i`` in the cycle after a reclaimed issue and lowers it in the cycle after
+the hand-off, like ``cu_busy_i``. At most one reclaimed instruction is therefore between the grant and its
+hand-off. A reclaimed issue in cycle *t* that keeps ``cu_reclaim_busy_i`` high for *h* cycles allows the
+next reclaimed issue in cycle *t* + *h* + 3 at the earliest. An in-budget partition with ``slack_en`` takes ordinary units
+by the rule above and never the reclaim unit.
 
 Pipe occupancy
 --------------
 
-The scheduler counts the INT and FMA instructions between ``issue_o`` and their retire on
-``retire_i[RetireInt]`` or ``retire_i[RetireFma]``. A pipe has room while its count, with ``issue_o`` of
-the current cycle, is below ``FlightCap`` (8). At full rate a pipe holds about six instructions between
-issue and retire, and the two more cover its staging queue. The grant of the current cycle is not counted,
-so a pipe can reach nine.
+The scheduler counts the in-budget INT and FMA instructions between ``issue_o`` and their retire on
+``retire_i[RetireInt]`` or ``retire_i[RetireFma]``. An issue with ``reclaimed`` set and a retire with
+``retire_i[...].reclaimed`` set are not counted, because reclaimed work has its own staging place and pool
+entry in each pipe. A pipe has room while its count, with ``issue_o`` of the current cycle, is below
+``FlightCap`` (8). At full rate a pipe holds about six instructions between issue and retire, and the two
+more cover its staging queue. The grant of the current cycle is not counted, so a pipe can reach nine.
 
-A warp whose head goes to a pipe without room is eligible only when its partition is in budget and no
-other warp of the partition is eligible with a head for a pipe with room (the other pipe, memory or
-control). When one pipe is saturated, this keeps collector units from filling with instructions that wait
-for it while the other pipe runs dry. A younger warp can therefore issue ahead of an older warp of its
-partition whose pipe is full. For an in-budget partition the rule never removes the last candidate, so it
-only reorders the partition's own warps. A partition past its budget issues only to a pipe with room.
+A warp of an in-budget partition whose head goes to a pipe without room is eligible only when no other
+warp of the partition is eligible with a head for a pipe with room (the other pipe, memory or control).
+When one pipe is saturated, this keeps collector units from filling with instructions that wait for it
+while the other pipe runs dry. A younger warp can therefore issue ahead of an older warp of its partition
+whose pipe is full. The rule never removes the last candidate, so it only reorders the partition's own
+warps. It does not apply to a partition past its budget.
 
 On the throughput mix (``make test-top-throughput``, seed 1) the measured rate is 0.880 warp instructions
 per cycle, and 0.906 once all 24 warps are running (README, Measured results). Without the two rules the
@@ -199,9 +182,9 @@ sampled from ``part_cfg_i`` at position 1,021, because the stage-1 decision of p
 for the next window. The budget and level of the running window are copied from that sample at the start of
 position 0. In the first cycle after reset all of them are loaded from ``part_cfg_i`` directly.
 
-In-budget partitions are served first. A partition past its budget issues only when it has ``slack_en`` and
-no in-budget partition has demand, taken from the registered flags of the same stage-1 decision (see Slack
-reclaim). Such an issue has ``reclaimed`` = 1.
+In-budget partitions are served first. A partition past its budget issues only when it has ``slack_en``, the
+reclaim unit is free and no in-budget partition has demand, taken from the registered flags of the same
+stage-1 decision (see Slack reclaim). Such an issue has ``reclaimed`` = 1.
 
 ``issued_o`` and ``reclaimed_o`` hold the counts of the last complete window and change at the start of
 position 0.
@@ -209,45 +192,38 @@ position 0.
 Slack reclaim
 -------------
 
-A reclaimed issue takes only a slot that the in-budget partitions left idle. A cycle in which an in-budget
-partition has demand but no candidate, because the collector rule refused it a unit or its pipe is full,
-is not idle, and stage 2 grants nothing in it rather than a reclaimed issue. The reclaimed instruction
-must then not take from the in-budget partitions anything that they could use later. The scheduler bounds
-this with three rules: the unit rule for reclaimed work above, a pipe with room for every reclaimed INT or
-FMA head, and the reclaim rule of stage 2. The units downstream rank every request with ``rank_key``, in
-which any in-budget instruction goes ahead of any reclaimed one, so a reclaimed instruction never wins an
-arbitration against waiting in-budget work. What it can still hold is listed below.
+Reclaimed work never changes the cycle of any event of an in-budget instruction of another partition. A
+partition with budget 0 and ``slack_en`` set therefore leaves every other partition's issues and retires
+exactly where they are with its ``slack_en`` clear. The scheduler keeps its part of this rule as follows.
 
 .. list-table::
    :header-rows: 1
 
-   * - Structure
-     - What a reclaimed instruction can hold, and its bound
-   * - collector unit
-     - only a unit beyond the unmet minimums of the resident in-budget partitions
-   * - bank read ports
-     - one read a cycle per bank, granted only when no in-budget unit requests the bank. A unit of the
-       same warp behind it lends it its in-budget class (Collector, Rank inheritance)
-   * - staging queue and dispatch
-     - one of the two places of its pipe, and the pipe for the two cycles of its halves once started.
-       The pipe had fewer than ``FlightCap`` instructions in flight when it was granted
-   * - result pool and bank write port
-     - one of the five entries of its pipe, taken at dispatch, and the write port only when no better
-       entry is eligible. The pool lends a full pool's rank to its entries (Writeback, Rank lending)
-   * - memory queue, coalescer context and tags
-     - its own partition's places, context and tag quota. The quotas sum to at most 64
-   * - memory pipe's queue pick and request port
-     - a queue that holds only reclaimed instructions ranks below every queue with in-budget work
-   * - divergence unit
-     - its own partition's queue, served after every in-budget head
+   * - State
+     - Rule
+   * - issue slot
+     - a reclaimed grant comes only in a cycle in which no in-budget partition has a candidate or demand. A
+       cycle in which an in-budget partition has demand but no candidate, because the collector rule
+       refused it a unit or its pipe is full, is not idle, and stage 2 grants nothing in it
+   * - collector units
+     - a reclaimed issue takes only the reclaim unit, and the ordinary counts leave out a pending reclaimed
+       issue or grant
+   * - pipe counts
+     - reclaimed issues and retires are left out of the ``FlightCap`` counts
+   * - rotating pointer
+     - moves only on in-budget grants
+   * - pace and issue counters
+     - kept per partition. A partition past its budget is never behind pace, so its reclaimed issues leave
+       its rank key, and with it the position of every other partition, unchanged
+   * - watchdogs
+     - per partition; the starvation count of a partition ignores grants of the others
 
-Two costs remain that these rules bound but do not remove. A reclaimed entry that has started its two
-dispatch cycles is not stopped, so an in-budget entry that reaches the staging queue in its second cycle
-waits one cycle. Reclaimed entries also keep their staging places and pool entries until no better entry
-is eligible. Their number is limited by the pipe count, because a reclaimed head is granted only while
-fewer than ``FlightCap`` INT or FMA instructions, in-budget ones included, are in flight in its pipe. No
-test has shown either cost to take an issue from an in-budget partition, and none has shown that it
-cannot.
+The units downstream give reclaimed work its own copy of every structure it holds for more than a cycle,
+and rank it below in-budget work in every per-cycle arbiter. Within one partition, a reclaimed instruction
+can still delay an in-budget one of its own warp or partition, which only happens for a partition with a
+nonzero budget at a window boundary. A request held at a port of the core until accepted cannot be
+withdrawn, so the rule also depends on the I-cache and the memory keeping their ready high (Fetch, Timing
+and limits).
 
 Window number
 -------------
@@ -279,7 +255,7 @@ the pace accumulator, and ``rank_o.in_budget[p]`` is the issue count below the w
      - behind pace first: issues so far x 1,024 < budget x elapsed cycles, where the accumulator adds the
        budget once per cycle and is cleared at position 0
    * - 3
-     - rotating pointer: the partition after the last granted one first, then in increasing order
+     - rotating pointer: the partition after the last one granted in budget first, then in increasing order
 
 ``rank_o.pos[p]`` is the number of partitions ahead of *p*. Because the rank is computed one cycle ahead,
 ``rank_o`` in position 0 still reflects the previous window, and a new level is seen from position 1.
@@ -313,7 +289,9 @@ The module asserts that at most one warp is granted per cycle, that the grant wa
 an issued warp was ready with a valid head and no hazard two cycles before its issue, that no warp issues
 while its control instruction is pending or twice within three cycles, that no issue without ``reclaimed``
 exceeds the window's budget, that a reclaimed grant happens only when no live in-budget partition has
-demand, that a unit is free at every issue, that a memory issue of a partition always finds a place by
+demand and the reclaim unit is neither busy nor taken by ``issue_o``, that an ordinary unit is free at every
+in-budget issue and the reclaim unit at every reclaimed one, that the rotating pointer moves only on
+in-budget grants, that a memory issue of a partition always finds a place by
 the credit of two cycles before less the memory issues of that partition in the two cycles before, that
 ``issue_o.win`` is the window number of the issue cycle, that the pending count never oversubscribes the
 collector, that the rank positions are distinct, and that no INT or FMA retire arrives with nothing of its
@@ -324,7 +302,8 @@ Testbench
 
 ``make -f dv/unit/sched/sched.mk test-sched`` runs ``tb_ksc_scheduler``. Its environment models the
 instruction buffers, the scoreboard with a chosen write-back latency, the collector units with a chosen
-hold time, the INT and FMA retires a chosen time after the unit is released, and the control completions,
+hold time, the reclaim unit with the same hold time and its ``cu_reclaim_busy_i``, the INT and FMA
+retires with their ``reclaimed`` bit a chosen time after the unit is released, and the control completions,
 all from the contract. It checks every issue against that model
 (the head of the warp, its sequence number, no pending source or destination, no pending control
 instruction, a free unit and the collector rule, budget and reclaim rules), compares ``rank_o`` with a
@@ -349,7 +328,20 @@ position 0.
    * - budget change
      - a budget written in mid-window applies from the next window only
    * - slack reclaim
-     - partition 0 (budget 8, slack on) takes all 1,008 slots that partition 1 (budget 8) leaves
+     - partition 0 (budget 8, slack on) issues its 8 in budget and then reclaims, with units held 2
+       cycles, every fifth cycle of the window (one issue per hold of the reclaim unit plus 3 cycles); no
+       reclaimed issue finds the reclaim unit busy
+   * - slack reclaim beside a partition at its minimum
+     - partition 2, past its budget, reclaims nothing while partition 0 has ready warps in budget
+   * - slack reclaim and pipe occupancy
+     - beside reclaimed INT work of a partition with budget 0, two dependent INT chains with slow retires
+       issue as often as alone with the same in-budget pipe count; with the INT pipe full and INT warps in
+       budget waiting, no FMA work is reclaimed
+   * - slack reclaim of idle slots
+     - partition 2 (budget 0, slack on) reclaims beside partition 0's dependent chains, and partition 0
+       issues in exactly the same cycles as alone over two windows. Four cases: units held 2 cycles with a
+       minimum of 2, 20 cycles with minimums of 8 and 2, and four chains (two INT, two FMA) with a minimum
+       of 0 and retires 12 cycles after the hand-off
    * - collector limits
      - with units held 30 cycles, every partition reaches its minimum and no issue breaks the rule; with
        partitions 1 to 3 disabled, partition 0 takes all eight units

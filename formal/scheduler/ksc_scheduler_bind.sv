@@ -18,6 +18,9 @@ bind ksc_scheduler ksc_scheduler_props u_budget_props (
     .demand_i    (demand_q),
     .live_i      (part_live),
     .grant_part_i(grant_part),
+    .grant_reclaimed_i(grant_reclaimed),
+    .cu_reclaim_busy_i(cu_reclaim_busy_i),
+    .rot_ptr_i   (rot_ptr_q),
     .retire_i    (retire_i),
     .int_flight_i(int_flight_q),
     .fma_flight_i(fma_flight_q)

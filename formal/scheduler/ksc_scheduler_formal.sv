@@ -16,6 +16,7 @@ module ksc_scheduler_formal
     input logic       [ NumParts-1:0][MemCreditW-1:0] mem_credit_i,
     input logic       [    NumCu-1:0] cu_busy_i,
     input part_t      [    NumCu-1:0] cu_part_i,
+    input logic                       cu_reclaim_busy_i,
     input ctrl_done_t                 ctrl_done_i,
     input mask_t      [ NumSlots-1:0] active_mask_i,
     input retire_t    [NumRetire-1:0] retire_i
@@ -41,6 +42,7 @@ module ksc_scheduler_formal
       .mem_credit_i (mem_credit_i),
       .cu_busy_i    (cu_busy_i),
       .cu_part_i    (cu_part_i),
+      .cu_reclaim_busy_i(cu_reclaim_busy_i),
       .ctrl_done_i  (ctrl_done_i),
       .active_mask_i(active_mask_i),
       .retire_i     (retire_i),
@@ -71,8 +73,12 @@ module ksc_scheduler_formal
   logic [NumSlots-1:0] head_valid_q;
   dec_t [NumSlots-1:0] head_q;
   logic [NumSlots-1:0] head_moves_q;
+  logic reclaim_busy_q;
+  logic reclaim_issue_q;
 
   always_ff @(posedge clk_i) begin
+    reclaim_busy_q <= cu_reclaim_busy_i;
+    reclaim_issue_q <= issue.valid && issue.reclaimed;
     head_valid_q <= head_valid_i;
     head_q <= head_i;
     for (int w = 0; w < NumSlots; w++) begin
@@ -95,12 +101,17 @@ module ksc_scheduler_formal
           assume (!warp_ready_i[w]);
         end
       end
-      // Retire only what the pipe holds
-      if (retire_i[RetireInt].valid) begin
+      // Retire only what the pipe holds of in-budget work
+      if (retire_i[RetireInt].valid && !retire_i[RetireInt].reclaimed) begin
         assume (u_sched.int_base != '0);
       end
-      if (retire_i[RetireFma].valid) begin
+      if (retire_i[RetireFma].valid && !retire_i[RetireFma].reclaimed) begin
         assume (u_sched.fma_base != '0);
+      end
+      // Raise the reclaim unit's busy flag as the collector does, only in the cycle after a
+      // reclaimed issue reaches it
+      if (cu_reclaim_busy_i && !reclaim_busy_q) begin
+        assume (reclaim_issue_q);
       end
     end
   end

@@ -20,6 +20,9 @@ module ksc_scheduler_props
     input logic      [NumParts-1:0]               demand_i,
     input logic      [NumParts-1:0]               live_i,
     input part_t                                  grant_part_i,
+    input logic                                   grant_reclaimed_i,
+    input logic                                   cu_reclaim_busy_i,
+    input logic      [   PartW-1:0]               rot_ptr_i,
     input retire_t   [NumRetire-1:0]              retire_i,
     input logic      [         4:0]               int_flight_i,
     input logic      [         4:0]               fma_flight_i
@@ -27,7 +30,6 @@ module ksc_scheduler_props
 
   localparam logic [WindowW-1:0] LastPos = WindowW'(WindowCycles - 1);
   localparam logic [WindowW-1:0] SamplePos = WindowW'(WindowCycles - 3);
-  localparam int unsigned FlightCap = 8;
 
   // Window position and budget of the window, as the scheduler's guide states them
   logic [WindowW-1:0] pos_q;
@@ -125,44 +127,58 @@ module ksc_scheduler_props
     end
   end
 
-  // Count INT and FMA instructions from issue to retire, and keep the room that stage 1 saw
+  // Count in-budget INT and FMA instructions from issue to retire
   logic [4:0] int_q, fma_q;
-  logic [4:0] int_now, fma_now;
-  logic [1:0] int_room_q, fma_room_q;
   logic issue_int, issue_fma;
+  logic retire_int, retire_fma;
 
   always_comb begin
-    issue_int = issue_i.valid && (issue_i.inst.pipe == PIPE_INT);
-    issue_fma = issue_i.valid && (issue_i.inst.pipe == PIPE_FMA);
-    int_now = int_q + 5'(issue_int);
-    fma_now = fma_q + 5'(issue_fma);
+    issue_int = issue_i.valid && !issue_i.reclaimed && (issue_i.inst.pipe == PIPE_INT);
+    issue_fma = issue_i.valid && !issue_i.reclaimed && (issue_i.inst.pipe == PIPE_FMA);
+    retire_int = retire_i[RetireInt].valid && !retire_i[RetireInt].reclaimed;
+    retire_fma = retire_i[RetireFma].valid && !retire_i[RetireFma].reclaimed;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       int_q <= '0;
       fma_q <= '0;
-      int_room_q <= '0;
-      fma_room_q <= '0;
     end else begin
-      int_q <= int_now - 5'(retire_i[RetireInt].valid);
-      fma_q <= fma_now - 5'(retire_i[RetireFma].valid);
-      int_room_q <= {int_room_q[0], int_now < 5'(FlightCap)};
-      fma_room_q <= {fma_room_q[0], fma_now < 5'(FlightCap)};
+      int_q <= int_q + 5'(issue_int) - 5'(retire_int);
+      fma_q <= fma_q + 5'(issue_fma) - 5'(retire_fma);
     end
   end
 
-  // A reclaimed grant finds no in-budget partition with demand, and a reclaimed issue went to a pipe
-  // that had room when stage 1 decided
+  // Follow the rotating pointer through in-budget grants
+  logic [PartW-1:0] rot_q;
+  logic grant_any;
+
+  assign grant_any = (grant_vec_i != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rot_q <= '0;
+    end else if (grant_any && !grant_reclaimed_i) begin
+      rot_q <= grant_part_i + 1'b1;
+    end
+  end
+
+  // A reclaimed grant finds no in-budget partition with demand and the reclaim unit neither busy nor
+  // taken by the issue in flight, a reclaimed issue finds the unit free, the pointer moves only on
+  // in-budget grants, and the flight counts hold in-budget work alone
   logic reclaim_idle_ok;
-  logic reclaim_room_ok;
+  logic reclaim_unit_ok;
+  logic rotation_ok;
   logic flight_match;
 
   always_comb begin
-    reclaim_idle_ok = !((grant_vec_i != '0) && !in_budget_i[grant_part_i]) ||
+    reclaim_idle_ok = !(grant_any && !in_budget_i[grant_part_i]) ||
                       ((demand_i & in_budget_i & live_i) == '0);
-    reclaim_room_ok = !(issue_i.valid && issue_i.reclaimed) ||
-                      ((!issue_int || int_room_q[1]) && (!issue_fma || fma_room_q[1]));
+    reclaim_unit_ok = (!(grant_any && grant_reclaimed_i) ||
+                       (!cu_reclaim_busy_i && !(issue_i.valid && issue_i.reclaimed))) &&
+                      (!(issue_i.valid && issue_i.reclaimed) || !cu_reclaim_busy_i) &&
+                      (!grant_any || (grant_reclaimed_i == !in_budget_i[grant_part_i]));
+    rotation_ok = (rot_q == rot_ptr_i);
     flight_match = (int_q == int_flight_i) && (fma_q == fma_flight_i);
   end
 
@@ -218,7 +234,8 @@ module ksc_scheduler_props
       assert (win_ok);
       assert (&mem_place_ok);
       assert (reclaim_idle_ok);
-      assert (reclaim_room_ok);
+      assert (reclaim_unit_ok);
+      assert (rotation_ok);
       assert (flight_match);
     end
   end
@@ -244,9 +261,11 @@ module ksc_scheduler_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) &mem_place_ok);
   ReclaimOnlyInIdleSlot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_idle_ok);
-  ReclaimedPipeHadRoom :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_room_ok);
-  FlightCountsMatch :
+  ReclaimUnitFree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_unit_ok);
+  RotationOnInBudgetGrants :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rotation_ok);
+  InBudgetFlightCounts :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flight_match);
 `endif
 

@@ -19,6 +19,7 @@ module ksc_scheduler
   input  logic       [ NumParts-1:0][MemCreditW-1:0] mem_credit_i,
   input  logic       [    NumCu-1:0]               cu_busy_i,
   input  part_t      [    NumCu-1:0]               cu_part_i,
+  input  logic                                     cu_reclaim_busy_i,
   /* verilator lint_off UNUSEDSIGNAL */
   input  ctrl_done_t                               ctrl_done_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -74,7 +75,6 @@ module ksc_scheduler
   logic [NumParts-1:0][NumSlots-1:0] elig_q, elig_d;
   logic [NumParts-1:0] in_budget_q, in_budget_d;
   logic [NumParts-1:0] demand_q, demand_d;
-  logic [NumParts-1:0] resident_q, resident_d;
 
   logic [NumSlots-1:0][SeqW-1:0] seq_q;
   logic [NumSlots-1:0] ctrl_pending_q;
@@ -91,6 +91,7 @@ module ksc_scheduler
   logic [NumParts-1:0] budget_demand;
   logic [NumParts-1:0] part_win;
   logic grant_valid;
+  logic grant_reclaimed;
   part_t grant_part;
   slot_t grant_slot;
   logic [NumSlots-1:0] grant_vec;
@@ -212,7 +213,9 @@ module ksc_scheduler
       rot_ptr_q <= '0;
     end else begin
       rank_q <= rank_d;
-      if (grant_valid) begin
+      // Move the pointer on in-budget grants only, so reclaimed work leaves the order of the
+      // in-budget partitions as it would be without it
+      if (grant_valid && !grant_reclaimed) begin
         rot_ptr_q <= grant_part + 1'b1;
       end
     end
@@ -241,27 +244,32 @@ module ksc_scheduler
   // ------------------------------------------------------------------
 
   // The grant of this cycle issues next cycle and issue_o issues now. Neither is visible yet in
-  // head, scoreboard, tracker or cu_busy, so both are masked out and counted as pending.
+  // head, scoreboard, tracker or the collector's busy flags, so both are masked out and counted as
+  // pending. Reclaimed ones hold the reclaim unit and no ordinary unit.
   logic [NumParts-1:0] pend_issue;
   logic [NumParts-1:0] pend_grant;
+  logic [NumParts-1:0] pend_issue_ord;
+  logic [NumParts-1:0] pend_grant_ord;
   logic [NumParts-1:0][UsedW-1:0] used;
   logic [NumParts-1:0][CuCountW-1:0] cu_held;
   logic [NumParts-1:0][CuCountW-1:0] cu_unmet;
-  logic [NumParts-1:0][CuCountW-1:0] cu_kept;
   logic [NumParts-1:0] cu_spare;
-  logic [NumParts-1:0] cu_reclaim;
   logic [NumParts-1:0] may_issue;
   logic [CuCountW-1:0] cu_taken;
   logic [CuCountW-1:0] cu_free;
   logic [CuSumW-1:0] unmet_sum;
-  logic [CuSumW-1:0] kept_sum;
+  logic reclaim_free;
   logic [NumSlots-1:0] warp_ok;
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
       pend_issue[p] = issue_q.valid && (issue_q.part == part_t'(p));
       pend_grant[p] = grant_valid && (grant_part == part_t'(p));
+      pend_issue_ord[p] = pend_issue[p] && !issue_q.reclaimed;
+      pend_grant_ord[p] = pend_grant[p] && !grant_reclaimed;
     end
+    reclaim_free = !cu_reclaim_busy_i && !(issue_q.valid && issue_q.reclaimed) &&
+                   !(grant_valid && grant_reclaimed);
   end
 
   // Count budget use of the window that the decided issue lands in
@@ -278,11 +286,11 @@ module ksc_scheduler
     end
   end
 
-  // Count collector units held and free, pending ones included
+  // Count ordinary collector units held and free, pending ones included
   always_comb begin
-    cu_taken = CuCountW'(|pend_issue) + CuCountW'(grant_valid);
+    cu_taken = CuCountW'(|pend_issue_ord) + CuCountW'(|pend_grant_ord);
     for (int p = 0; p < NumParts; p++) begin
-      cu_held[p] = CuCountW'(pend_issue[p]) + CuCountW'(pend_grant[p]);
+      cu_held[p] = CuCountW'(pend_issue_ord[p]) + CuCountW'(pend_grant_ord[p]);
     end
     for (int u = 0; u < NumCu; u++) begin
       if (cu_busy_i[u]) begin
@@ -292,23 +300,19 @@ module ksc_scheduler
     end
     cu_free   = (cu_taken >= CuCountW'(NumCu)) ? '0 : CuCountW'(NumCu) - cu_taken;
     unmet_sum = '0;
-    kept_sum = '0;
-    // Reserve units for in-budget partitions, against in-budget work while they have demand and
-    // against reclaimed work while they have a resident warp. The flags come from the previous
+    // Reserve units for in-budget partitions with demand. The flags come from the previous
     // decision to keep the grant off this path, which moves a reservation by one cycle at most.
     for (int p = 0; p < NumParts; p++) begin
       logic [CuCountW-1:0] short;
       short = (cu_held[p] < part_cfg_i[p].cu_min) ? part_cfg_i[p].cu_min - cu_held[p] : '0;
       cu_unmet[p] = (demand_q[p] && in_budget_q[p]) ? short : '0;
-      cu_kept[p] = (resident_q[p] && in_budget_q[p]) ? short : '0;
       unmet_sum = unmet_sum + CuSumW'(cu_unmet[p]);
-      kept_sum = kept_sum + CuSumW'(cu_kept[p]);
     end
   end
 
   // Apply the collector rule and the budget rule per partition
-  // Reclaimed work has no below-minimum exception and takes only units beyond the unmet minimums
-  // of the resident in-budget partitions.
+  // An in-budget partition takes an ordinary unit, a partition past its budget only the reclaim
+  // unit, so slack_en never lends an in-budget partition a unit the ordinary rule refuses.
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
       logic below_min;
@@ -316,31 +320,35 @@ module ksc_scheduler
       below_min = (cu_held[p] < part_cfg_i[p].cu_min) && (cu_free != '0);
       others_unmet = unmet_sum - CuSumW'(cu_unmet[p]);
       cu_spare[p] = (CuSumW'(cu_free) > others_unmet);
-      cu_reclaim[p] = (CuSumW'(cu_free) > kept_sum - CuSumW'(cu_kept[p]));
       may_issue[p] = ((part_cfg_i[p].state == PART_RUNNING) ||
                       (part_cfg_i[p].state == PART_DRAINING)) &&
-                     ((in_budget_d[p] && (below_min || cu_spare[p])) ||
-                      (slack_s1_q[p] && cu_reclaim[p]));
+                     (in_budget_d[p] ? (below_min || cu_spare[p]) :
+                                       (slack_s1_q[p] && reclaim_free));
     end
   end
 
-  // Count INT and FMA instructions from issue to retire
+  // Count in-budget INT and FMA instructions from issue to retire
   // The grant of this cycle is left out to keep stage 2 off this path, so a pipe can reach one
-  // more than FlightCap.
+  // more than FlightCap. Reclaimed instructions have their own staging place and pool entry, so
+  // they are not counted.
   logic [NumSlots-1:0] head_int, head_fma;
   logic issue_int, issue_fma;
   logic [FlightW-1:0] int_flight_q, fma_flight_q;
   logic [FlightW-1:0] int_base, fma_base;
   logic int_room, fma_room;
+  logic int_retire, fma_retire;
   logic [NumSlots-1:0] pipe_ok;
+
+  assign int_retire = retire_i[RetireInt].valid && !retire_i[RetireInt].reclaimed;
+  assign fma_retire = retire_i[RetireFma].valid && !retire_i[RetireFma].reclaimed;
 
   always_comb begin
     for (int w = 0; w < NumSlots; w++) begin
       head_int[w] = (head_i[w].pipe == PIPE_INT);
       head_fma[w] = (head_i[w].pipe == PIPE_FMA);
     end
-    issue_int = issue_q.valid && (issue_q.inst.pipe == PIPE_INT);
-    issue_fma = issue_q.valid && (issue_q.inst.pipe == PIPE_FMA);
+    issue_int = issue_q.valid && !issue_q.reclaimed && (issue_q.inst.pipe == PIPE_INT);
+    issue_fma = issue_q.valid && !issue_q.reclaimed && (issue_q.inst.pipe == PIPE_FMA);
     int_base  = int_flight_q + FlightW'(issue_int);
     fma_base  = fma_flight_q + FlightW'(issue_fma);
     int_room  = (int_base < FlightW'(FlightCap));
@@ -355,8 +363,8 @@ module ksc_scheduler
       int_flight_q <= '0;
       fma_flight_q <= '0;
     end else begin
-      int_flight_q <= int_base - FlightW'(retire_i[RetireInt].valid);
-      fma_flight_q <= fma_base - FlightW'(retire_i[RetireFma].valid);
+      int_flight_q <= int_base - FlightW'(int_retire);
+      fma_flight_q <= fma_base - FlightW'(fma_retire);
     end
   end
 
@@ -382,10 +390,10 @@ module ksc_scheduler
   end
 
   // Combine per-warp readiness
-  // A warp whose pipe has FlightCap instructions in flight waits while its partition has another
-  // warp that can issue. Units queued for a saturated pipe then leave room for the other pipe. An
-  // in-budget partition never loses its last candidate to this rule, but a partition past its
-  // budget does, so reclaimed work never adds to a full pipe.
+  // A warp of an in-budget partition whose pipe has FlightCap instructions in flight waits while
+  // the partition has another warp that can issue. Units queued for a saturated pipe then leave
+  // room for the other pipe. The rule never takes a partition's last candidate, and it does not
+  // apply to reclaimed work, which the counts leave out.
   logic [NumParts-1:0] has_free_pipe;
 
   always_comb begin
@@ -402,7 +410,7 @@ module ksc_scheduler
       end
       for (int w = 0; w < NumSlots; w++) begin
         elig_d[p][w] = warp_ok[w] && (slot_info_i[w].part == part_t'(p)) && may_issue[p] &&
-                       (pipe_ok[w] || (!has_free_pipe[p] && in_budget_d[p]));
+                       (pipe_ok[w] || !has_free_pipe[p] || !in_budget_d[p]);
       end
     end
   end
@@ -413,9 +421,6 @@ module ksc_scheduler
       demand_d[p] = ((part_cfg_i[p].state == PART_RUNNING) ||
                      (part_cfg_i[p].state == PART_DRAINING)) &&
                     |(warp_ok & slot_mask(part_t'(p)));
-      resident_d[p] = ((part_cfg_i[p].state == PART_RUNNING) ||
-                       (part_cfg_i[p].state == PART_DRAINING)) &&
-                      |(warp_ready_i & slot_mask(part_t'(p)));
     end
   end
 
@@ -424,12 +429,10 @@ module ksc_scheduler
       elig_q <= '0;
       in_budget_q <= '0;
       demand_q <= '0;
-      resident_q <= '0;
     end else begin
       elig_q <= elig_d;
       in_budget_q <= in_budget_d;
       demand_q <= demand_d;
-      resident_q <= resident_d;
     end
   end
 
@@ -488,6 +491,7 @@ module ksc_scheduler
       end
     end
     grant_valid = |grant_vec;
+    grant_reclaimed = !(|(has_cand & in_budget_q));
     grant_slot  = '0;
     for (int w = 0; w < NumSlots; w++) begin
       if (grant_vec[w]) begin
@@ -506,7 +510,7 @@ module ksc_scheduler
     issue_d.slot = grant_slot;
     issue_d.part = grant_part;
     issue_d.seq = seq_q[grant_slot];
-    issue_d.reclaimed = !in_budget_q[grant_part];
+    issue_d.reclaimed = grant_valid && grant_reclaimed;
     // Name the window of the issue cycle, the next one when the grant is in the last position
     issue_d.win = win_num_q + win_t'(win_q == LastPos);
     issue_d.active = active_mask_i[grant_slot];
@@ -613,6 +617,16 @@ module ksc_scheduler
   logic [NumParts-1:0][MemCreditW-1:0] mem_credit_d1, mem_credit_d2;
   logic [NumParts-1:0] mem_issue_d1, mem_issue_d2;
   logic [NumParts-1:0] mem_issue;
+  logic [PartW-1:0] rot_expect_q;
+
+  // Follow the rotating pointer through in-budget grants alone
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rot_expect_q <= '0;
+    end else if (issue_d.valid && !issue_d.reclaimed) begin
+      rot_expect_q <= issue_d.part + 1'b1;
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
@@ -678,14 +692,19 @@ module ksc_scheduler
   `KSC_ASSERT_IF(
     BudgetNotExceeded, issue_q.valid && !issue_q.reclaimed,
     (count_q[issue_q.part] - reclaim_count_q[issue_q.part]) < budget_win_q[issue_q.part])
-  `KSC_ASSERT_IF(IssueHasFreeUnit, issue_q.valid, !(&cu_busy_i))
+  `KSC_ASSERT_IF(IssueHasFreeUnit, issue_q.valid && !issue_q.reclaimed, !(&cu_busy_i))
+  `KSC_ASSERT_IF(ReclaimedIssueHasReclaimUnit, issue_q.valid && issue_q.reclaimed, !cu_reclaim_busy_i)
+  `KSC_ASSERT_IF(ReclaimGrantUnitFree, grant_valid && grant_reclaimed,
+                 !cu_reclaim_busy_i && !(issue_q.valid && issue_q.reclaimed))
+  `KSC_ASSERT_IF(ReclaimGrantMatchesBudget, grant_valid, grant_reclaimed == !in_budget_q[grant_part])
+  `KSC_ASSERT(RotationOnInBudgetGrant, rot_ptr_q == rot_expect_q)
   `KSC_ASSERT_IF(ReclaimOnlyWithoutBudgetDemand, grant_valid && !in_budget_q[grant_part],
                  !(|(demand_q & in_budget_q & part_live)))
   `KSC_ASSERT(MemIssueHasPlace, mem_place_ok == '1)
   `KSC_ASSERT_IF(IssueWindowOfIssueCycle, issue_q.valid, issue_q.win == win_num_q)
   `KSC_ASSERT(CollectorNotOversubscribed, cu_taken <= CuCountW'(NumCu))
-  `KSC_ASSERT_IF(IntRetireWasIssued, retire_i[RetireInt].valid, int_base != '0)
-  `KSC_ASSERT_IF(FmaRetireWasIssued, retire_i[RetireFma].valid, fma_base != '0)
+  `KSC_ASSERT_IF(IntRetireWasIssued, int_retire, int_base != '0)
+  `KSC_ASSERT_IF(FmaRetireWasIssued, fma_retire, fma_base != '0)
   `KSC_ASSERT(FlightNoOverflow, (int_base != '1) && (fma_base != '1))
   `KSC_ASSERT_KNOWN(IssueValidKnown, issue_q.valid)
 

@@ -41,46 +41,46 @@ module ksc_scoreboard
   assign issue_pred_bit = pred_bits_t'(1) << issue_i.inst.rd[PredIdxW-1:0];
 
   // Any bit that a head reads or writes is set
-  function automatic logic head_busy(reg_bits_t regs, pred_bits_t preds, dec_t head);
+  function automatic logic head_busy(reg_bits_t regs, pred_bits_t preds, dec_t inst);
     logic src_busy;
     logic pred_busy;
     logic dst_busy;
     logic unused_fields;
 
-    unused_fields = ^{head.opcode, head.pipe, head.func, head.rm, head.neg_a, head.neg_c, head.b_imm,
-                      head.imm, head.guard_neg, head.trap, head.pc};
+    unused_fields = ^{inst.opcode, inst.pipe, inst.func, inst.rm, inst.neg_a, inst.neg_c, inst.b_imm,
+                      inst.imm, inst.guard_neg, inst.trap, inst.pc};
 
-    src_busy = (head.reads_a && regs[head.ra])
-            || (head.reads_b && regs[head.rb])
-            || (head.reads_c && regs[head.rc]);
+    src_busy = (inst.reads_a && regs[inst.ra])
+            || (inst.reads_b && regs[inst.rb])
+            || (inst.reads_c && regs[inst.rc]);
 
-    pred_busy = (head.guard_en && preds[head.guard_pred])
-             || (head.reads_pa && preds[head.pa])
-             || (head.reads_pb && preds[head.pb]);
+    pred_busy = (inst.guard_en && preds[inst.guard_pred])
+             || (inst.reads_pa && preds[inst.pa])
+             || (inst.reads_pb && preds[inst.pb]);
 
-    dst_busy = ((head.wr_kind == WR_REG) && regs[head.rd])
-            || ((head.wr_kind == WR_PRED) && preds[head.rd[PredIdxW-1:0]]);
+    dst_busy = ((inst.wr_kind == WR_REG) && regs[inst.rd])
+            || ((inst.wr_kind == WR_PRED) && preds[inst.rd[PredIdxW-1:0]]);
 
     return src_busy || pred_busy || dst_busy;
   endfunction
 
   // The head reads or writes the issued destination
   function automatic logic head_names(logic is_reg, logic is_pred, logic [RegIdxW-1:0] dst,
-                                       dec_t head);
+                                       dec_t inst);
     logic [PredIdxW-1:0] pred;
     logic                unused_fields;
 
-    unused_fields = ^{head.opcode, head.pipe, head.func, head.rm, head.neg_a, head.neg_c, head.b_imm,
-                      head.imm, head.guard_neg, head.trap, head.pc};
+    unused_fields = ^{inst.opcode, inst.pipe, inst.func, inst.rm, inst.neg_a, inst.neg_c, inst.b_imm,
+                      inst.imm, inst.guard_neg, inst.trap, inst.pc};
     pred = dst[PredIdxW-1:0];
-    return (is_reg && ((head.reads_a && (head.ra == dst))
-                    || (head.reads_b && (head.rb == dst))
-                    || (head.reads_c && (head.rc == dst))
-                    || ((head.wr_kind == WR_REG) && (head.rd == dst))))
-        || (is_pred && ((head.guard_en && (head.guard_pred == pred))
-                     || (head.reads_pa && (head.pa == pred))
-                     || (head.reads_pb && (head.pb == pred))
-                     || ((head.wr_kind == WR_PRED) && (head.rd[PredIdxW-1:0] == pred))));
+    return (is_reg && ((inst.reads_a && (inst.ra == dst))
+                    || (inst.reads_b && (inst.rb == dst))
+                    || (inst.reads_c && (inst.rc == dst))
+                    || ((inst.wr_kind == WR_REG) && (inst.rd == dst))))
+        || (is_pred && ((inst.guard_en && (inst.guard_pred == pred))
+                     || (inst.reads_pa && (inst.pa == pred))
+                     || (inst.reads_pb && (inst.pb == pred))
+                     || ((inst.wr_kind == WR_PRED) && (inst.rd[PredIdxW-1:0] == pred))));
   endfunction
 
   // Gather the releases and the issue of each warp, so no port waits for another

@@ -21,6 +21,7 @@ module tb_ksc_scheduler;
   logic       [ NumParts-1:0][MemCreditW-1:0] mem_credit;
   logic       [    NumCu-1:0]               cu_busy;
   part_t      [    NumCu-1:0]               cu_part;
+  logic                                     cu_reclaim_busy;
   ctrl_done_t                               ctrl_done;
   mask_t      [ NumSlots-1:0]               active_mask;
   retire_t    [NumRetire-1:0]               retire;
@@ -46,6 +47,7 @@ module tb_ksc_scheduler;
     .mem_credit_i (mem_credit),
     .cu_busy_i    (cu_busy),
     .cu_part_i    (cu_part),
+    .cu_reclaim_busy_i(cu_reclaim_busy),
     .ctrl_done_i  (ctrl_done),
     .active_mask_i(active_mask),
     .retire_i     (retire),
@@ -92,8 +94,15 @@ module tb_ksc_scheduler;
   int cu_free_at[NumCu];
   pipe_e cu_pipe[NumCu];
   part_t cu_owner[NumCu];
+  // Reclaimed instructions in the reclaim unit, each busy before its cycle. The unit holds one, but
+  // the model keeps every one it is given so that a clash is reported and nothing is lost.
+  int rcl_free_at[$];
+  pipe_e rcl_pipe[$];
+  part_t rcl_owner[$];
+  int rcl_unit_clash;  // reclaimed issues that found the reclaim unit busy
   int retire_due[2][$];
   part_t retire_part[2][$];
+  bit retire_rcl[2][$];
   int in_flight[2];
   int max_in_flight[2];
   int pipe_issues[2];
@@ -120,6 +129,7 @@ module tb_ksc_scheduler;
   int progress_pulse_cycle[NumParts];
   int issue_cycles[$];
   int issue_parts[$];
+  bit issue_rcl[$];
   int issue_slots[$];
   int mem_out[NumParts];  // memory places taken, as the memory pipe counts them
   int mem_return_at[NumParts][$];
@@ -128,11 +138,9 @@ module tb_ksc_scheduler;
   int max_mem_out[NumParts];
   int win_issues[1 << WinTagW];
   bit [5:0] demand_hist[NumParts];  // firm demand in each of the last six cycles, newest in bit 0
-  bit [5:0] resident_hist[NumParts];  // firm residency in each of the last six cycles
   int reclaims_per_part[NumParts];
   int watch_from;  // cycle from which min_reached_at is recorded
   int min_reached_at[NumParts];
-  int rcl_pipe_full;  // reclaimed INT or FMA issues into a pipe without room
   int rcl_beside_demand;  // reclaimed issues while an in-budget partition had firm demand
 
   // Build instruction i of warp w
@@ -171,6 +179,8 @@ module tb_ksc_scheduler;
     for (int u = 0; u < NumCu; u++) begin
       cu_busy[u] = env_on && (cyc < cu_free_at[u]);
     end
+    cu_reclaim_busy = 1'b0;
+    foreach (rcl_free_at[i]) cu_reclaim_busy |= env_on && (cyc < rcl_free_at[i]);
   end
 
   assign trk_avail = '1;
@@ -227,19 +237,6 @@ module tb_ksc_scheduler;
     return ready_warps >= 3;
   endfunction
 
-  // Firm residency: an in-budget partition with a ready warp, away from the window ends
-  function automatic bit firm_resident(int q);
-    int pos_in_win;
-    pos_in_win = cyc % WindowCycles;
-    if (!(part_cfg[q].state inside {PART_RUNNING, PART_DRAINING})) return 1'b0;
-    if (pos_in_win < 8 || pos_in_win > WindowCycles - 8) return 1'b0;
-    if (win_count[q] + 3 >= budget_now[q]) return 1'b0;
-    for (int w = 0; w < NumSlots; w++) begin
-      if (int'(slot_info[w].part) == q && warp_ready[w]) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
   // ------------------------------------------------------------------
   // Checks and model update at every clock
   // ------------------------------------------------------------------
@@ -251,7 +248,7 @@ module tb_ksc_scheduler;
       pos_in_win = cyc % WindowCycles;
 
       // Model the rank registered this cycle from counts before this cycle's issue
-      if (issue.valid) rot_ptr_model = (int'(issue.part) + 1) % NumParts;
+      if (issue.valid && !issue.reclaimed) rot_ptr_model = (int'(issue.part) + 1) % NumParts;
       rank_next = rank_model();
 
       // Compare the registered rank with the model of the previous cycle
@@ -267,13 +264,13 @@ module tb_ksc_scheduler;
         int held[NumParts];
         int unmet[NumParts];
         int unmet_sum;
-        int kept_sum;
         dec_t exp_inst;
         w = int'(issue.slot);
         p = int'(issue.part);
         exp_inst = inst_of(w, ptr[w]);
         issue_cycles.push_back(cyc);
         issue_parts.push_back(p);
+        issue_rcl.push_back(issue.reclaimed);
         issue_slots.push_back(w);
 
         // Check the issued instruction is the warp's head, once
@@ -311,11 +308,10 @@ module tb_ksc_scheduler;
         win_issues[issue.win]++;
 
         // Check the collector rule on the state the units show now. Only a partition with firm
-        // demand counts its unmet minimum against in-budget work, and only a partition with firm
-        // residency against reclaimed work, so the model never asks for more than the rule reserves.
+        // demand counts its unmet minimum, so the model never asks for more than the rule reserves.
+        // A reclaimed issue takes the reclaim unit and no ordinary one.
         free_units = 0;
         unmet_sum  = 0;
-        kept_sum   = 0;
         for (int q = 0; q < NumParts; q++) held[q] = 0;
         for (int u = 0; u < NumCu; u++) begin
           if (cu_busy[u]) held[cu_part[u]]++;
@@ -323,19 +319,19 @@ module tb_ksc_scheduler;
         end
         for (int q = 0; q < NumParts; q++) begin
           unmet[q] = (held[q] < part_cfg[q].cu_min) ? int'(part_cfg[q].cu_min) - held[q] : 0;
-          if (q != p && resident_hist[q] == '1) kept_sum += unmet[q];
           if (q == p || demand_hist[q] != '1) unmet[q] = 0;
           unmet_sum += unmet[q];
         end
-        if (free_units == 0) begin
+        if (issue.reclaimed) begin
+          if (cu_reclaim_busy) begin
+            $error("cycle %0d: reclaimed issue of partition %0d with the reclaim unit busy", cyc, p);
+            errors++;
+            rcl_unit_clash++;
+          end
+        end else if (free_units == 0) begin
           $error("cycle %0d: issue with no free collector unit", cyc);
           errors++;
-        end else if (issue.reclaimed && !(free_units > kept_sum)) begin
-          $error("cycle %0d: reclaimed issue of partition %0d took a unit that in-budget minimums keep (free %0d, kept %0d)",
-                 cyc, p, free_units, kept_sum);
-          errors++;
-        end else if (!issue.reclaimed && !(held[p] < part_cfg[p].cu_min) &&
-                     !(free_units > unmet_sum)) begin
+        end else if (!(held[p] < part_cfg[p].cu_min) && !(free_units > unmet_sum)) begin
           $error("cycle %0d: partition %0d took a unit reserved for others (held %0d free %0d unmet %0d)",
                  cyc, p, held[p], free_units, unmet_sum);
           errors++;
@@ -359,16 +355,6 @@ module tb_ksc_scheduler;
               rcl_beside_demand++;
             end
           end
-
-          // A retire reaches the pipe count a cycle or two after the model drops it, so the model's
-          // count can only be low against the scheduler's
-          if (exp_inst.pipe inside {PIPE_INT, PIPE_FMA} &&
-              in_flight[(exp_inst.pipe == PIPE_FMA) ? 1 : 0] >= FlightCap + 1) begin
-            $error("cycle %0d: reclaimed issue of partition %0d to %s with %0d in flight", cyc, p,
-                   exp_inst.pipe.name(), in_flight[(exp_inst.pipe == PIPE_FMA) ? 1 : 0]);
-            errors++;
-            rcl_pipe_full++;
-          end
           reclaims_per_part[p]++;
         end else if (win_inb[p] >= budget_now[p]) begin
           $error("cycle %0d: partition %0d exceeded budget %0d", cyc, p, budget_now[p]);
@@ -383,18 +369,25 @@ module tb_ksc_scheduler;
           ctrl_out[w] <= 1'b1;
           ctrl_done_at[w] <= cyc + ctrl_delay;
         end
-        for (int u = 0; u < NumCu; u++) begin
-          if (!cu_busy[u]) begin
-            cu_free_at[u] <= cyc + 1 + cu_hold;
-            cu_part[u] <= part_t'(p);
-            cu_pipe[u] <= exp_inst.pipe;
-            cu_owner[u] <= part_t'(p);
-            held[p]++;
-            if (held[p] > max_held[p]) max_held[p] = held[p];
-            break;
+        if (issue.reclaimed) begin
+          rcl_free_at.push_back(cyc + 1 + cu_hold);
+          rcl_pipe.push_back(exp_inst.pipe);
+          rcl_owner.push_back(part_t'(p));
+        end else begin
+          for (int u = 0; u < NumCu; u++) begin
+            if (!cu_busy[u]) begin
+              cu_free_at[u] <= cyc + 1 + cu_hold;
+              cu_part[u] <= part_t'(p);
+              cu_pipe[u] <= exp_inst.pipe;
+              cu_owner[u] <= part_t'(p);
+              held[p]++;
+              if (held[p] > max_held[p]) max_held[p] = held[p];
+              break;
+            end
           end
         end
-        if (exp_inst.pipe inside {PIPE_INT, PIPE_FMA}) begin
+        // Count in-budget INT and FMA instructions in flight, as the flight rule does
+        if (exp_inst.pipe inside {PIPE_INT, PIPE_FMA} && !issue.reclaimed) begin
           int k;
           k = (exp_inst.pipe == PIPE_FMA) ? 1 : 0;
           in_flight[k]++;
@@ -452,6 +445,21 @@ module tb_ksc_scheduler;
           k = (cu_pipe[u] == PIPE_FMA) ? 1 : 0;
           retire_due[k].push_back(cyc + 1 + retire_lag);
           retire_part[k].push_back(cu_owner[u]);
+          retire_rcl[k].push_back(1'b0);
+        end
+      end
+      for (int i = rcl_free_at.size() - 1; i >= 0; i--) begin
+        if (cyc + 1 == rcl_free_at[i]) begin
+          if (rcl_pipe[i] inside {PIPE_INT, PIPE_FMA}) begin
+            int k;
+            k = (rcl_pipe[i] == PIPE_FMA) ? 1 : 0;
+            retire_due[k].push_back(cyc + 1 + retire_lag);
+            retire_part[k].push_back(rcl_owner[i]);
+            retire_rcl[k].push_back(1'b1);
+          end
+          rcl_free_at.delete(i);
+          rcl_pipe.delete(i);
+          rcl_owner.delete(i);
         end
       end
       retire <= '0;
@@ -459,9 +467,11 @@ module tb_ksc_scheduler;
         if (retire_due[k].size() > 0 && retire_due[k][0] <= cyc) begin
           retire[k == 1 ? RetireFma : RetireInt].valid <= 1'b1;
           retire[k == 1 ? RetireFma : RetireInt].part <= retire_part[k][0];
+          retire[k == 1 ? RetireFma : RetireInt].reclaimed <= retire_rcl[k][0];
+          if (!retire_rcl[k][0]) in_flight[k]--;
           void'(retire_due[k].pop_front());
           void'(retire_part[k].pop_front());
-          in_flight[k]--;
+          void'(retire_rcl[k].pop_front());
         end
       end
 
@@ -515,7 +525,6 @@ module tb_ksc_scheduler;
       for (int q = 0; q < NumParts; q++) begin
         int held_now;
         demand_hist[q] = {demand_hist[q][4:0], firm_demand(q)};
-        resident_hist[q] = {resident_hist[q][4:0], firm_resident(q)};
         held_now = 0;
         for (int u = 0; u < NumCu; u++) if (cu_busy[u] && int'(cu_part[u]) == q) held_now++;
         if (cyc >= watch_from && min_reached_at[q] < 0 && held_now >= int'(part_cfg[q].cu_min)) begin
@@ -574,9 +583,13 @@ module tb_ksc_scheduler;
     rot_ptr_model = 0;
     issue_cycles.delete();
     issue_parts.delete();
+    issue_rcl.delete();
     issue_slots.delete();
-    rcl_pipe_full = 0;
     rcl_beside_demand = 0;
+    rcl_unit_clash = 0;
+    rcl_free_at.delete();
+    rcl_pipe.delete();
+    rcl_owner.delete();
     for (int w = 0; w < NumSlots; w++) begin
       ptr[w] = 0;
       launched[w] = 1'b0;
@@ -594,6 +607,7 @@ module tb_ksc_scheduler;
     for (int k = 0; k < 2; k++) begin
       retire_due[k].delete();
       retire_part[k].delete();
+      retire_rcl[k].delete();
       in_flight[k] = 0;
       max_in_flight[k] = 0;
       pipe_issues[k] = 0;
@@ -620,7 +634,6 @@ module tb_ksc_scheduler;
       starve_pulse_cycle[p] = -1;
       progress_pulse_cycle[p] = -1;
       demand_hist[p] = '0;
-      resident_hist[p] = '0;
       reclaims_per_part[p] = 0;
       min_reached_at[p] = -1;
     end
@@ -767,8 +780,14 @@ module tb_ksc_scheduler;
     $display("[sched]   window 1 issued %0d (budget 300 then 10)", issued[0]);
   endtask
 
-  // Slack reclaim takes only what in-budget partitions leave
+  // Slack reclaim takes only what in-budget partitions leave, one instruction at a time in the
+  // reclaim unit. A reclaimed issue at cycle t keeps the unit busy through t + cu_hold, so the next
+  // one comes at t + cu_hold + 3 at the earliest.
   task automatic test_reclaim();
+    int gaps;
+    int short_gaps;
+    int long_gaps;
+    int prev;
     $display("[sched] slack reclaim");
     clear_setup();
     part_cfg[0].budget   = 8;
@@ -780,10 +799,34 @@ module tb_ksc_scheduler;
     end
     run_trial(2 * WindowCycles + 10);
     check(issued[1] == 8 && reclaimed[1] == 0, $sformatf("partition 1 issued %0d", issued[1]));
-    check(issued[0] == WindowCycles - 8 && reclaimed[0] == WindowCycles - 16, $sformatf(
+    check(issued[0] - reclaimed[0] == 8 && reclaimed[0] > 0, $sformatf(
           "partition 0 issued %0d reclaimed %0d", issued[0], reclaimed[0]));
-    $display("[sched]   window 1: p0 issued %0d reclaimed %0d, p1 issued %0d", issued[0],
-             reclaimed[0], issued[1]);
+    check(rcl_unit_clash == 0, $sformatf("%0d reclaimed issues found the reclaim unit busy",
+                                         rcl_unit_clash));
+
+    // Measure the spacing of reclaimed issues of window 1 with no in-budget issue between them
+    gaps = 0;
+    short_gaps = 0;
+    long_gaps = 0;
+    prev = -1;
+    foreach (issue_cycles[i]) begin
+      if (issue_cycles[i] < WindowCycles || issue_cycles[i] >= 2 * WindowCycles) continue;
+      if (!issue_rcl[i]) begin
+        prev = -1;
+        continue;
+      end
+      if (prev >= 0) begin
+        gaps++;
+        if (issue_cycles[i] - prev < cu_hold + 3) short_gaps++;
+        if (issue_cycles[i] - prev > cu_hold + 3) long_gaps++;
+      end
+      prev = issue_cycles[i];
+    end
+    check(gaps > 100 && short_gaps == 0 && long_gaps == 0, $sformatf(
+          "%0d reclaim gaps, %0d shorter and %0d longer than %0d cycles", gaps, short_gaps,
+          long_gaps, cu_hold + 3));
+    $display("[sched]   window 1: p0 issued %0d reclaimed %0d, p1 issued %0d, %0d reclaim gaps all %0d cycles",
+             issued[0], reclaimed[0], issued[1], gaps - short_gaps - long_gaps, cu_hold + 3);
   endtask
 
   // Idle partitions reserve no unit: minimums 3, 3, 2 and 0 with only partition 3 ready, then the
@@ -847,13 +890,15 @@ module tb_ksc_scheduler;
              reclaimed[2]);
   endtask
 
-  // Reclaimed work only to a pipe with room, and none beside in-budget work waiting for a full pipe
+  // Reclaimed INT work leaves the in-budget flight count alone, and none is granted beside
+  // in-budget work waiting for a full pipe
   task automatic test_reclaim_pipe();
     int solo;
+    int solo_max;
     $display("[sched] slack reclaim and pipe occupancy");
 
     // Two dependent INT chains of partition 0, alone and beside INT reclaim. The slow retires keep
-    // the INT pipe near FlightCap without overflowing its count.
+    // the INT pipe busy for a long time after each issue.
     for (int shared = 0; shared < 2; shared++) begin
       clear_setup();
       retire_lag = 20;
@@ -864,7 +909,7 @@ module tb_ksc_scheduler;
         warp_dep[w]  = 1'b1;
       end
       if (shared == 1) begin
-        part_cfg[2].budget = 4;
+        part_cfg[2].budget = 0;
         part_cfg[2].slack_en = 1'b1;
         for (int w = 8; w < 12; w++) begin
           warp_used[w] = 1'b1;
@@ -872,14 +917,18 @@ module tb_ksc_scheduler;
         end
       end
       run_trial(600);
-      if (shared == 0) solo = issues_per_part[0];
+      if (shared == 0) begin
+        solo = issues_per_part[0];
+        solo_max = max_in_flight[0];
+      end
     end
-    check(rcl_pipe_full == 0 && reclaims_per_part[2] > 0, $sformatf(
-          "%0d reclaimed issues, %0d of them to the INT pipe without room", reclaims_per_part[2],
-          rcl_pipe_full));
-    check(issues_per_part[0] == solo, $sformatf(
-          "partition 0 issued %0d beside reclaim, %0d alone", issues_per_part[0], solo));
-    $display("[sched]   slow INT retires: %0d reclaimed issues, INT at most %0d in flight, p0 %0d issues (%0d alone)",
+    check(reclaims_per_part[2] > 0 && rcl_unit_clash == 0, $sformatf(
+          "%0d reclaimed issues, %0d of them with the reclaim unit busy", reclaims_per_part[2],
+          rcl_unit_clash));
+    check(issues_per_part[0] == solo && max_in_flight[0] == solo_max, $sformatf(
+          "partition 0 issued %0d beside reclaim, %0d alone (in-budget INT at most %0d and %0d in flight)",
+          issues_per_part[0], solo, max_in_flight[0], solo_max));
+    $display("[sched]   slow INT retires: %0d reclaimed issues, in-budget INT at most %0d in flight, p0 %0d issues (%0d alone)",
              reclaims_per_part[2], max_in_flight[0], issues_per_part[0], solo);
 
     // Ready INT warps of partition 0 with the INT pipe full, FMA warps of partition 2 past budget
@@ -903,26 +952,34 @@ module tb_ksc_scheduler;
              reclaims_per_part[2], max_in_flight[0]);
   endtask
 
-  // Reclaim by a partition with budget 0 takes the slots that an in-budget partition of dependent
-  // chains leaves idle. With units held 2 cycles, or 20 cycles and a minimum of 8, the in-budget
-  // partition issues as often as it does alone. With 20 cycles and a minimum of 2 it needs more units
-  // than its minimum, which reclaimed work may take, so its loss is only reported.
+  // Reclaim by a partition with budget 0 takes slots that an in-budget partition of dependent chains
+  // leaves idle, and the in-budget partition issues in the same cycles as it does alone. With units
+  // held 20 cycles and a minimum of 2 the partition needs more units than its minimum. The last
+  // variant runs four chains, two of them FMA, with slow retires, so the partition also runs out of
+  // units and fills its INT pipe.
   task automatic test_reclaim_idle();
     int solo;
     int idle;
-    int holds[3] = '{2, 20, 20};
-    int minimums[3] = '{2, 8, 2};
+    int moved;
+    int solo_cycles[$];
+    int shared_cycles[$];
+    int holds[4] = '{2, 20, 20, 20};
+    int minimums[4] = '{2, 8, 2, 0};
+    int chains[4] = '{2, 2, 2, 4};
+    int lags[4] = '{0, 0, 0, 12};
     $display("[sched] slack reclaim of idle slots");
-    for (int variant = 0; variant < 3; variant++) begin
+    for (int variant = 0; variant < 4; variant++) begin
       for (int shared = 0; shared < 2; shared++) begin
         clear_setup();
         sb_latency = 4;
         cu_hold = holds[variant];
+        retire_lag = lags[variant];
         part_cfg[0].budget = 1024;
         part_cfg[0].cu_min = CuCountW'(minimums[variant]);
-        for (int w = 0; w < 2; w++) begin
+        for (int w = 0; w < chains[variant]; w++) begin
           warp_used[w] = 1'b1;
           warp_dep[w]  = 1'b1;
+          if (w >= 2) warp_pipe[w] = PIPE_FMA;
         end
         if (shared == 1) begin
           part_cfg[2].budget = 0;
@@ -933,17 +990,33 @@ module tb_ksc_scheduler;
           end
         end
         run_trial(2 * WindowCycles + 10);
-        if (shared == 0) solo = int'(issued[0]);
+
+        // Keep partition 0's issue cycles of both runs up to the end of window 1. The shared run
+        // launches more warps, so it runs a few cycles longer.
+        if (shared == 0) begin
+          solo = int'(issued[0]);
+          solo_cycles.delete();
+        end else begin
+          shared_cycles.delete();
+        end
+        foreach (issue_cycles[i]) begin
+          if (issue_parts[i] != 0 || issue_cycles[i] >= 2 * WindowCycles) continue;
+          if (shared == 0) solo_cycles.push_back(issue_cycles[i]);
+          else shared_cycles.push_back(issue_cycles[i]);
+        end
       end
+      moved = 0;
+      foreach (solo_cycles[i]) begin
+        if (i >= shared_cycles.size() || shared_cycles[i] != solo_cycles[i]) moved++;
+      end
+      if (shared_cycles.size() != solo_cycles.size()) moved++;
       idle = WindowCycles - int'(issued[0]);
-      $display("[sched]   units held %0d cycles, minimum %0d: p0 issued %0d (%0d alone), p2 reclaimed %0d of %0d idle slots (%0.1f%%)",
-               cu_hold, minimums[variant], issued[0], solo, reclaimed[2], idle,
+      $display("[sched]   units held %0d cycles, minimum %0d: p0 issued %0d (%0d alone), %0d issue cycles moved, p2 reclaimed %0d of %0d idle slots (%0.1f%%)",
+               cu_hold, minimums[variant], issued[0], solo, moved, reclaimed[2], idle,
                100.0 * reclaimed[2] / idle);
-      if (variant < 2) begin
-        check(int'(issued[0]) == solo, $sformatf(
-              "units held %0d cycles, minimum %0d: p0 issued %0d beside reclaim, %0d alone", cu_hold,
-              minimums[variant], issued[0], solo));
-      end
+      check(int'(issued[0]) == solo && moved == 0, $sformatf(
+            "units held %0d cycles, minimum %0d: p0 issued %0d beside reclaim, %0d alone, %0d issue cycles moved",
+            cu_hold, minimums[variant], issued[0], solo, moved));
       if (variant != 1) begin
         check(reclaimed[2] > 0, $sformatf(
               "units held %0d cycles, minimum %0d: no reclaim of %0d idle slots", cu_hold,

@@ -64,11 +64,17 @@ because a response fills only an empty buffer and an issue pops only a valid hea
 Fetch arbiter
 -------------
 
-The arbiter ranks a wanting warp by ``rank_key(rank_i, part, 0)`` of its partition and then by age, so
-the highest-ranked partition wins and the oldest warp inside it (``age_older_i``) goes first. Two warps of
-equal key that the age matrix does not order, which happens only for slots never launched, are ordered by
-slot number. The ``in_budget`` bits of the rank do not enter, because every fetch counts as in budget. The
-key of each warp is registered, so a change of ``rank_i`` orders fetches from the next cycle on.
+The arbiter ranks a wanting warp by ``rank_key(rank_i, part, !rank_i.in_budget[part])`` of its partition
+and then by age. A warp of a partition past its budget therefore goes after every warp of an in-budget
+partition. Among partitions of the same class the highest-ranked one wins, and the oldest warp inside it
+(``age_older_i``) goes first. Two warps of equal key that the age matrix does not order, which happens only
+for slots never launched, are ordered by slot number. The key of each warp is registered, so a change of
+``rank_i`` orders fetches from the next cycle on.
+
+The arbiter keeps no state between cycles apart from the registered keys and want bits, and a request
+register that is accepted frees in the same cycle. A fetch of a partition past its budget therefore only
+takes a cycle in which no in-budget warp wanted a fetch. It takes one of the 64 tags, but every warp holds
+one tag at most, so a tag is always free for the 32 warps.
 
 Because the want bits are a cycle old, the winner is checked against ``warp_ready_i`` and
 ``part_flush_i`` of the current cycle before the request register is loaded. A winner that has exited or
@@ -243,10 +249,14 @@ first:
 - a warp that wanted a fetch is flushed, and another exits, in the cycle the request register frees,
   and neither sends a request;
 - eight warps of four partitions ask in the same cycle, and the requests leave in rank order and then
-  launch order, which runs against slot order.
+  launch order, which runs against slot order;
+- the same eight warps ask with the two highest-ranked partitions past their budget, and their requests
+  leave after those of the two in-budget partitions.
 
-A random phase of 12,000 cycles with 24 warps, exits and relaunches, rank changes and two resets in
-mid-traffic follows. The target runs once from reset values and once from a random initial state.
+A random phase of 12,000 cycles with 24 warps, exits and relaunches, rank and budget changes and two resets
+in mid-traffic follows. In it and in the directed cases, every request of a partition past its budget is
+checked against the warps of in-budget partitions that wanted a fetch, with their partitions in budget, in
+both cycles before it was loaded, and such a request fails the test. The target runs once from reset values and once from a random initial state.
 
 Timing and limits
 -----------------
@@ -258,3 +268,8 @@ of the period outside the unit.
 
 A warp refills only an empty buffer, so each warp fetches one line per I-cache round trip. The response
 register adds one cycle to the fetch latency in exchange for a registered I-cache input.
+
+A presented request is held until ``icache_req_ready_i`` accepts it and cannot be withdrawn. When the
+I-cache lowers ready while a request of a partition past its budget is presented, an in-budget warp that
+wants a fetch waits behind it. Misses of such a request also take I-cache time that an in-budget fetch may
+then wait for, which the fetch unit cannot see.

@@ -110,9 +110,9 @@ module ksc_fetch
   logic        [    NumSlots-1:0]                want_q;
   logic        [    NumSlots-1:0]                winner;
 
-  // Rank partitions as in-budget requests
+  // Rank partitions past their budget below every in-budget partition
   for (genvar p = 0; p < NumParts; p++) begin : g_part_key
-    assign part_key[p] = rank_key(rank_i, part_t'(p), 1'b0);
+    assign part_key[p] = rank_key(rank_i, part_t'(p), !rank_i.in_budget[p]);
   end
 
   // Register each warp's rank key. The key lags the rank by one cycle, which only delays a change of

@@ -289,6 +289,46 @@ module tb_ksc_fetch;
     end
   end
 
+  // Check that a partition past its budget never gets a request loaded while an in-budget warp has
+  // wanted a fetch for the two cycles before. The arbiter sees wants and rank a cycle late, so only
+  // wants and budget flags held over both cycles are judged.
+  logic [NumSlots-1:0] want_seen  [2];
+  logic [NumParts-1:0] budget_seen[2];
+  bit                  req_held;
+  int unsigned         budget_loads;
+  int unsigned         budget_waits;
+
+  always @(posedge clk) begin
+    logic [NumSlots-1:0] want_now;
+    int s;
+    int p;
+    for (int w = 0; w < NumSlots; w++) begin
+      want_now[w] = rst_n && resident[w] && ready_q[w] && !head_valid[w] && !fetch_busy[w] &&
+                    !ctrl_wait[w] && !part_flush[slot_info[w].part];
+    end
+    if (rst_n && icache_req_valid && !req_held) begin
+      s = pc_slot(icache_req.addr);
+      p = int'(slot_info[s].part);
+      if (!budget_seen[0][p] && !budget_seen[1][p]) begin
+        budget_loads++;
+        for (int w = 0; w < NumSlots; w++) begin
+          int q;
+          q = int'(slot_info[w].part);
+          if (w != s && want_seen[0][w] && want_seen[1][w] && budget_seen[0][q] && budget_seen[1][q]) begin
+            budget_waits++;
+            fail($sformatf("slot %0d of partition %0d, past its budget, fetched ahead of slot %0d of in-budget partition %0d",
+                           s, p, w, q));
+          end
+        end
+      end
+    end
+    req_held = rst_n && icache_req_valid && !icache_req_ready;
+    want_seen[1] <= want_seen[0];
+    want_seen[0] <= want_now;
+    budget_seen[1] <= budget_seen[0];
+    budget_seen[0] <= rank.in_budget;
+  end
+
   // Present a response and the ready and idle levels
   always @(negedge clk) begin
     int pick;
@@ -506,12 +546,13 @@ module tb_ksc_fetch;
     end
   endtask
 
-  task automatic set_rank(input int p0, input int p1, input int p2, input int p3);
+  task automatic set_rank(input int p0, input int p1, input int p2, input int p3,
+                         input logic [NumParts-1:0] in_budget = '1);
     rank.pos[0] = 2'(p0);
     rank.pos[1] = 2'(p1);
     rank.pos[2] = 2'(p2);
     rank.pos[3] = 2'(p3);
-    rank.in_budget = 4'($urandom);
+    rank.in_budget = in_budget;
   endtask
 
   // Reset the device while the I-cache model keeps its requests
@@ -795,19 +836,18 @@ module tb_ksc_fetch;
     hold_slots = 0;
   endtask
 
-  task automatic test_arbitration();
+  // Let eight warps want a fetch in the same cycle and compare the order of their requests
+  task automatic run_arbitration(input int pos[NumParts], input logic [NumParts-1:0] in_budget,
+                                 input int order[8]);
     // Launch order runs against slot number inside each partition
     int slots[8] = '{12, 15, 20, 9, 7, 1, 4, 3};
     int parts[8] = '{2, 1, 0, 3, 2, 0, 3, 1};
-    // Rank: partition 2 first, then 0, 3 and 1; launch order breaks ties
-    int order[8] = '{12, 7, 20, 1, 9, 4, 15, 3};
     int got  [$];
     int n;
 
-    $display("tb_ksc_fetch: arbitration order");
     reset_dut(2);
     idle_cycles(5);
-    set_rank(1, 3, 0, 2);
+    set_rank(pos[0], pos[1], pos[2], pos[3], in_budget);
     hold_slots = '1;
     for (int i = 0; i < 8; i++) begin
       @(negedge clk);
@@ -815,7 +855,6 @@ module tb_ksc_fetch;
     end
     idle_cycles(2);
 
-    // Let every warp want a fetch in the same cycle
     accept_log.delete();
     req_ready_pct = 100;
     for (int i = 0; i < 8; i++) ready_q[slots[i]] = 1;
@@ -836,6 +875,17 @@ module tb_ksc_fetch;
     hold_slots = 0;
     for (int i = 0; i < 8; i++) ready_q[slots[i]] = 0;
     idle_cycles(60);
+    set_rank(0, 1, 2, 3);
+  endtask
+
+  task automatic test_arbitration();
+    $display("tb_ksc_fetch: arbitration order");
+    // Rank: partition 2 first, then 0, 3 and 1; launch order breaks ties
+    run_arbitration('{1, 3, 0, 2}, '1, '{12, 7, 20, 1, 9, 4, 15, 3});
+
+    // Partitions 1 and 3 rank first but are past their budget, so they come after 0 and 2
+    $display("tb_ksc_fetch: arbitration order with partitions 1 and 3 past their budget");
+    run_arbitration('{2, 0, 3, 1}, 4'b0101, '{20, 1, 12, 7, 15, 3, 9, 4});
   endtask
 
   // ------------------------------------------------------------------
@@ -873,10 +923,10 @@ module tb_ksc_fetch;
         case ($urandom_range(
             0, 3
         ))
-          0: set_rank(0, 1, 2, 3);
-          1: set_rank(3, 2, 1, 0);
-          2: set_rank(2, 0, 3, 1);
-          default: set_rank(1, 3, 0, 2);
+          0: set_rank(0, 1, 2, 3, 4'($urandom));
+          1: set_rank(3, 2, 1, 0, 4'($urandom));
+          2: set_rank(2, 0, 3, 1, 4'($urandom));
+          default: set_rank(1, 3, 0, 2, 4'($urandom));
         endcase
       end
 
@@ -958,6 +1008,11 @@ module tb_ksc_fetch;
     stale_delivered = 0;
     accepted = 0;
     idle_seen = 0;
+    budget_loads = 0;
+    budget_waits = 0;
+    req_held = 0;
+    want_seen = '{default: '0};
+    budget_seen = '{default: '0};
     slot_info = '0;
     for (int s = 0; s < NumSlots; s++) gen[s] = 0;
     set_rank(0, 1, 2, 3);
@@ -990,6 +1045,9 @@ module tb_ksc_fetch;
       fail("a control or trap case was never exercised");
     end
     $display("tb_ksc_fetch: %0d next-head checks, %0d after a pop", next_checks, pop_checks);
+    $display("tb_ksc_fetch: %0d requests of partitions past their budget checked against waiting in-budget warps",
+             budget_loads);
+    if (budget_loads < 100) fail("too few requests of partitions past their budget were checked");
     if (pop_checks == 0) fail("no next head after a pop was checked");
     if (errors != 0) $fatal(1, "tb_ksc_fetch: FAIL, %0d errors", errors);
     $display("tb_ksc_fetch: PASS");

@@ -112,9 +112,32 @@ The pick follows the rule of every shared arbiter. The head of each partition qu
 partition with the lower ``rank_i.pos`` goes first. The scheduler keeps the positions distinct, so two heads
 never tie. Within a partition, instructions leave in arrival order.
 
-A barrier completion takes precedence over every queue. Completions due from ``bar_release_i`` or from a
-flush of a waiting warp's partition are sent lowest warp first, one per cycle, through the pick, decide and
-resolve stages, where they take no stack access and raise ``ctrl_done_o`` only.
+A barrier completion carries the class of the warp's ``BAR`` instruction, which the unit keeps per warp
+when the ``BAR`` arrives at the barrier. A walk round carries the class of the instruction that started
+the walk. Each cycle the pick takes the first of these that has work:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Work
+   * - 1
+     - in-budget barrier completion, lowest warp first
+   * - 2
+     - winning queue head, when it is in budget
+   * - 3
+     - reclaimed barrier completion, lowest warp first
+   * - 4
+     - winning queue head, reclaimed
+
+Completions are due from ``bar_release_i`` or from a flush of a waiting warp's partition. They go one per
+cycle through the pick, decide and resolve stages, where they take no stack access and raise
+``ctrl_done_o`` only. The pick keeps no state between cycles: the queues, the tie by partition number and
+every stage hold work of one warp only, so a reclaimed pick in one cycle never delays an in-budget pick in
+a later one. A reclaimed head delays in-budget instructions behind it in its own partition's queue, which
+only happens for a partition with a nonzero budget at a window boundary. The assertion
+``ReclaimedAfterInBudget`` checks that no reclaimed pick is made while in-budget work waits, and
+``PickWhenWorkWaits`` that a pick is made whenever work waits and the pick is not held.
 
 Read after write
 ----------------
@@ -370,6 +393,10 @@ to 6 cycles after they arrive, and the partition rank rotates every 32 cycles as
    * - rank order
      - 16 barrier completions go out first, then eight instructions queued behind them leave on consecutive
        cycles in rank order (in-budget partitions by position, then the reclaimed partition)
+   * - reclaimed order
+     - four in-budget and eight reclaimed barrier waiters are released in the cycle that four in-budget and
+       four reclaimed ``SSY`` instructions are queued; no reclaimed completion or ``SSY`` is picked in a
+       cycle in which an in-budget one was waiting, and reclaimed ones do wait behind in-budget ones
    * - single-pop streams
      - all 32 warps run random nested if/else with barriers and no exits, back to back; no pop passes an
        empty entry, and the rate must be at least 0.9 control instructions per cycle
@@ -413,8 +440,9 @@ Limits
 ------
 
 A walk round goes to the back of its partition's queue, so a walk of *n* rounds in a partition with a long
-queue waits behind that queue *n* times. Barrier completions go ahead of every queue, one per cycle, so a
-barrier that releases many warps at once delays the queued instructions by one cycle per warp. The pick
+queue waits behind that queue *n* times. Barrier completions go ahead of every queue head of their class,
+one per cycle, so a barrier that releases many warps at once delays the queued instructions of that class,
+and all reclaimed ones, by one cycle per warp. The pick
 ranks partitions strictly, so under an offered load above one instruction per cycle, which only walk rounds
 and barrier completions can add, a low-ranked partition waits until the rank turns. The active mask in
 ``ctrl_in_i`` is not used, because the unit keeps its own.

@@ -18,6 +18,7 @@ module ksc_div_intake
   input  part_t                    walk_part_i,
   input  logic                     walk_reclaimed_i,
   input  logic      [NumSlots-1:0] bar_done_i,
+  input  logic      [NumSlots-1:0] bar_reclaimed_i,
   input  logic                     hold_i,
   output logic                     bar_take_o,
   output slot_t                    bar_take_slot_o,
@@ -133,23 +134,51 @@ module ksc_div_intake
     end
   end
 
-  // Find the lowest warp with a barrier completion due
-  logic  bar_any;
-  slot_t bar_slot;
+  // Find the lowest warp with a barrier completion due, of each class
+  logic  [NumSlots-1:0] bar_due_high;
+  logic  [NumSlots-1:0] bar_due_low;
+  logic  bar_high, bar_low;
+  slot_t bar_high_slot, bar_low_slot;
+
+  assign bar_due_high = bar_done_i & ~bar_reclaimed_i;
+  assign bar_due_low  = bar_done_i & bar_reclaimed_i;
 
   always_comb begin
-    bar_any  = 1'b0;
-    bar_slot = '0;
+    bar_high      = 1'b0;
+    bar_low       = 1'b0;
+    bar_high_slot = '0;
+    bar_low_slot  = '0;
     for (int s = NumSlots - 1; s >= 0; s--) begin
-      if (bar_done_i[s]) begin
-        bar_any  = 1'b1;
-        bar_slot = slot_t'(s);
+      if (bar_due_high[s]) begin
+        bar_high      = 1'b1;
+        bar_high_slot = slot_t'(s);
+      end
+      if (bar_due_low[s]) begin
+        bar_low      = 1'b1;
+        bar_low_slot = slot_t'(s);
       end
     end
   end
 
-  // Give a barrier completion the cycle, else pop the winning queue, unless the stack read port
-  // is wanted in the next cycle
+  // Order the work of a cycle: in-budget barrier completions, the winning queue when its head is
+  // in budget, reclaimed barrier completions, then a reclaimed head. Nothing is picked while the
+  // stack read port is wanted in the next cycle.
+  logic queue_any;
+  logic queue_high;
+  logic bar_take;
+  slot_t bar_slot;
+
+  always_comb begin
+    queue_any  = 1'b0;
+    queue_high = 1'b0;
+    for (int p = 0; p < NumParts; p++) begin
+      queue_any  |= win[p];
+      queue_high |= win[p] && !head[p].reclaimed;
+    end
+    bar_take = !hold_i && (bar_high || (bar_low && !queue_high));
+    bar_slot = bar_high ? bar_high_slot : bar_low_slot;
+  end
+
   div_pick_t pick_d;
   div_pick_t pick_q;
   part_t pick_part_d, pick_part_q;
@@ -160,7 +189,7 @@ module ksc_div_intake
     pop = '0;
     store_rd_en = 1'b0;
     store_rd_slot = '0;
-    if (!hold_i && bar_any) begin
+    if (bar_take) begin
       pick_d.valid = 1'b1;
       pick_d.bar_done = 1'b1;
       pick_d.slot = bar_slot;
@@ -178,7 +207,7 @@ module ksc_div_intake
     end
   end
 
-  assign bar_take_o = bar_any && !hold_i;
+  assign bar_take_o = bar_take;
   assign bar_take_slot_o = bar_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -209,6 +238,10 @@ module ksc_div_intake
   `KSC_ASSERT_IF(WinnerWhenWaiting, head_valid != '0, win != '0)
   `KSC_ASSERT(OnePop, $onehot0(pop))
   `KSC_ASSERT_IF(NothingPickedOnHold, hold_i, !pick_d.valid && (pop == '0) && !bar_take_o)
+  `KSC_ASSERT_IF(ReclaimedAfterInBudget, pick_d.valid && (bar_take ? bar_reclaimed_i[bar_slot] :
+                                                          head[pick_part_d].reclaimed),
+                 !bar_high && !queue_high)
+  `KSC_ASSERT_IF(PickWhenWorkWaits, !hold_i && (queue_any || (bar_done_i != '0)), pick_d.valid)
   `KSC_ASSERT_IF(WalkNotWithArrival, walk_valid_i && ctrl_in_i.valid,
                  walk_slot_i != ctrl_in_i.meta.slot)
 

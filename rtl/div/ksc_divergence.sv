@@ -98,6 +98,7 @@ module ksc_divergence
   logic [NumSlots-1:0][StackPtrW-1:0] depth;
   logic [NumSlots-1:0][Depth-1:0] flip;
   logic [NumSlots-1:0] bar_done;
+  logic [NumSlots-1:0] bar_reclaimed_q;
   logic [NumSlots-1:0] exited_all;
   logic [NumSlots-1:0] walking_q;
   logic [NumSlots-1:0][EntryIdxW-1:0] walk_ptr_q;
@@ -160,6 +161,7 @@ module ksc_divergence
     .walk_part_i     (stage_q.part),
     .walk_reclaimed_i(stage_q.reclaimed),
     .bar_done_i      (bar_done),
+    .bar_reclaimed_i (bar_reclaimed_q),
     .hold_i          (stack_hold),
     .bar_take_o      (bar_take),
     .bar_take_slot_o (bar_take_slot),
@@ -559,6 +561,15 @@ module ksc_divergence
       done_q <= done_d;
       retire_q <= retire_d;
       bar_arrive_q <= bar_arrive_d;
+    end
+  end
+
+  // Keep the class of each warp's barrier instruction for its completion
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bar_reclaimed_q <= '0;
+    end else if (bar_arrive_d.valid) begin
+      bar_reclaimed_q[bar_arrive_d.slot] <= stage_q.reclaimed;
     end
   end
 

@@ -270,6 +270,7 @@ module tb_ksc_divergence;
   ctrl_done_t done_seen[NumSlots][$];
   retire_t retire_seen[NumSlots][$];
   int retire_cycle[NumSlots][$];
+  int done_cycle[NumSlots][$];
   mask_t active_at_done[NumSlots][$];
   bit exited_at_done[NumSlots][$];
   mask_t last_active[NumSlots];
@@ -309,6 +310,7 @@ module tb_ksc_divergence;
       flush_log[cyc] = part_flush;
       if (ctrl_done.valid) begin
         done_seen[ctrl_done.slot].push_back(ctrl_done);
+        done_cycle[ctrl_done.slot].push_back(cyc);
         active_at_done[ctrl_done.slot].push_back(active_mask[ctrl_done.slot]);
         exited_at_done[ctrl_done.slot].push_back(warp_exited[ctrl_done.slot]);
       end
@@ -389,6 +391,7 @@ module tb_ksc_divergence;
       done_seen[s].delete();
       retire_seen[s].delete();
       retire_cycle[s].delete();
+      done_cycle[s].delete();
       active_at_done[s].delete();
       exited_at_done[s].delete();
       prog_len[s] = 0;
@@ -1234,6 +1237,96 @@ module tb_ksc_divergence;
     $display("[div]   retire order %p", order);
   endtask
 
+  // Barrier completions and queued instructions of the reclaimed class wait for in-budget ones. Four
+  // in-budget and eight reclaimed barrier waiters are released in the cycle that four in-budget and
+  // four reclaimed SSYs are queued. A pick leaves the unit three cycles later, so an item picked in
+  // cycle k shows at k + 3.
+  task automatic test_reclaimed_order();
+    ctrl_done_t done;
+    retire_t ret;
+    int release_cycle;
+    int first_wait[NumSlots];
+    int pick_cycle[NumSlots];
+    bit in_budget[NumSlots];
+    bit is_bar[NumSlots];
+    int late;
+    int held_back;
+    $display("[div] reclaimed barrier completions and instructions after in-budget ones");
+    do_reset();
+    rank.pos[0] = 2'd2;
+    rank.pos[1] = 2'd0;
+    rank.pos[2] = 2'd3;
+    rank.pos[3] = 2'd1;
+    for (int s = 0; s < 24; s++) launch(s, '1);
+
+    // Park slots 0 to 7 at a barrier with reclaimed instructions, 8 to 11 with in-budget ones
+    for (int s = 0; s < 12; s++) begin
+      m_seq[s] = (s < 8) ? 1 : 0;
+      send_ctrl(s, OP_BAR, 32'h100, 0, '1, TRAP_NONE, done, ret, 1'b0);
+      check(ret.reclaimed == (s < 8), $sformatf("slot %0d: barrier retired with the wrong class", s));
+    end
+
+    // Release every waiter and queue SSYs, in budget for slots 16 to 19 and reclaimed for 20 to 23
+    release_cycle = cyc;
+    bar_release = 32'h0000_0FFF;
+    for (int s = 16; s < 24; s++) begin
+      ctrl_in_t c;
+      c = '0;
+      c.valid = 1'b1;
+      c.meta.slot = slot_t'(s);
+      c.meta.part = slot_info[s].part;
+      c.meta.pc = 32'h200;
+      c.meta.reclaimed = (s >= 20);
+      c.opcode = OP_SSY;
+      c.imm = 32'h400;
+      c.exec = '1;
+      c.active = '1;
+      send_q.push_back(c);
+    end
+    @(negedge clk);
+    bar_release = '0;
+    repeat (60) @(negedge clk);
+
+    // Find when each item could first be picked and when it was
+    for (int s = 0; s < 24; s++) pick_cycle[s] = -1;
+    for (int s = 0; s < 12; s++) begin
+      is_bar[s] = 1'b1;
+      in_budget[s] = (s >= 8);
+      first_wait[s] = release_cycle + 1;
+      check(done_cycle[s].size() == 1, $sformatf("slot %0d: %0d barrier completions", s,
+                                                 done_cycle[s].size()));
+      if (done_cycle[s].size() == 1) pick_cycle[s] = done_cycle[s][0] - 3;
+    end
+    for (int s = 16; s < 24; s++) begin
+      is_bar[s] = 1'b0;
+      in_budget[s] = (s < 20);
+      first_wait[s] = sent_cycle[s] + 2;
+      check(retire_cycle[s].size() == 1, $sformatf("slot %0d: %0d SSY retires", s,
+                                                   retire_cycle[s].size()));
+      if (retire_cycle[s].size() == 1) pick_cycle[s] = retire_cycle[s][0] - 3;
+    end
+
+    // Judge every reclaimed pick against the in-budget items waiting in its cycle
+    late = 0;
+    held_back = 0;
+    for (int r = 0; r < 24; r++) begin
+      if ((r >= 12 && r < 16) || in_budget[r] || pick_cycle[r] < 0) continue;
+      for (int b = 0; b < 24; b++) begin
+        if ((b >= 12 && b < 16) || !in_budget[b] || pick_cycle[b] < 0) continue;
+        if (first_wait[b] <= pick_cycle[r] && pick_cycle[r] < pick_cycle[b]) begin
+          late++;
+          check(1'b0, $sformatf("reclaimed %s of slot %0d picked in cycle %0d while in-budget %s of slot %0d waited",
+                                is_bar[r] ? "barrier completion" : "SSY", r, pick_cycle[r],
+                                is_bar[b] ? "barrier completion" : "SSY", b));
+        end
+        if (first_wait[r] <= pick_cycle[b] && pick_cycle[b] < pick_cycle[r]) held_back++;
+      end
+    end
+    check(held_back > 0, "no reclaimed item waited behind an in-budget one");
+    $display("[div]   %0d in-budget picks ahead of waiting reclaimed items, %0d reclaimed picks ahead of waiting in-budget items",
+             held_back, late);
+  endtask
+
   // ------------------------------------------------------------------
   // Fault reports of all partitions at once
   // ------------------------------------------------------------------
@@ -1565,6 +1658,7 @@ module tb_ksc_divergence;
     test_fault_burst();
     test_fault_stream();
     test_rank();
+    test_reclaimed_order();
     test_rate();
     test_walk_mix();
     for (int round = 0; round < NumParts; round++) test_streams(round);

@@ -2,10 +2,13 @@ Operand collector
 =================
 
 The operand collector (``ksc_collector``) holds every issued instruction from its issue cycle until it
-leaves for the INT pipe, the FMA pipe, the memory pipe or the divergence unit. It contains eight collector
-units of three operand slots of 1,024 bits each, one bank read arbiter per register bank, and a two-entry
-staging queue with half-warp dispatch for each of the INT and FMA pipes. The file list is
-``rtl/cu/cu.f``, and the collector also needs ``ksc_age_matrix`` from the common blocks.
+leaves for the INT pipe, the FMA pipe, the memory pipe or the divergence unit. It contains eight ordinary
+collector units and one reclaim unit, each with three operand slots of 1,024 bits, one bank read arbiter
+per register bank, and a staging queue with half-warp dispatch for each of the INT and FMA pipes. Each
+staging queue has two ordinary places and one reclaim place. In-budget instructions use only the ordinary
+units and places, and reclaimed instructions (``reclaimed`` set at issue) only the reclaim unit and the
+reclaim places (see Reclaimed work). The file list is ``rtl/cu/cu.f``, and the collector also needs
+``ksc_age_matrix`` from the common blocks.
 
 .. list-table::
    :header-rows: 1
@@ -31,7 +34,8 @@ staging queue with half-warp dispatch for each of the INT and FMA pipes. The fil
      - one staging queue with half-warp dispatch, used once for each of the INT and FMA pipes
 
 The collector's modules take their sizes as parameters, and the core uses the defaults. The hand-off
-proof sets ``Units`` to 4 (see ``doc/formal.rst``).
+proof sets ``Units`` to 4 (see ``doc/formal.rst``). The reclaim unit (``ReclaimUnits`` = 1 in ``ksc_pkg``)
+follows the ordinary units, so the age matrix and the arbiters cover ``Units`` + 1 units.
 
 .. list-table::
    :header-rows: 1
@@ -41,10 +45,10 @@ proof sets ``Units`` to 4 (see ``doc/formal.rst``).
      - Sizes
    * - ``Units``
      - ``NumCu`` (8)
-     - collector units, ``cu_busy_o`` and ``cu_part_o``, the age matrix and the arbiters
+     - ordinary collector units, ``cu_busy_o`` and ``cu_part_o``
    * - ``Parts``
      - ``NumParts`` (4)
-     - ``part_cfg_i``, ``part_flush_i`` and ``part_busy_o``; every issue must name a partition below
+     - ``part_cfg_i``, ``part_flush_i`` and ``part_busy_o``. Every issue must name a partition below
        ``Parts``
 
 Pipeline
@@ -70,7 +74,7 @@ earliest possible and are reached when no bank is busy and the staging queue has
      - read data returns on ``rf_rd_rsp_i`` and is written into the operand slot
    * - *t* + 4
      - hand-off to the staging queue, to ``mem_in_o`` or to the control register. The unit is freed and
-       ``cu_busy_o`` falls in *t* + 5.
+       ``cu_busy_o`` (or ``cu_reclaim_busy_o`` for the reclaim unit) falls in *t* + 5.
    * - *t* + 5
      - half 0 (lanes 0 to 15) on ``int_req_o`` or ``fma_req_o``, or the instruction on ``ctrl_in_o``
    * - *t* + 6
@@ -82,7 +86,10 @@ Register ``r`` of warp slot ``s`` is read from bank ``r[1:0] + s[1:0]`` (a 2-bit
 Allocation
 ----------
 
-The scheduler issues only when a unit is free, and the collector asserts this. The register file takes
+An in-budget issue takes the lowest free ordinary unit, and a reclaimed issue takes the reclaim unit. The
+scheduler issues an in-budget instruction only while an ordinary unit is free (``cu_busy_o``) and a
+reclaimed one only while the reclaim unit is free (``cu_reclaim_busy_o``), and the collector asserts both.
+The register file takes
 the issue slot straight from the scheduler and returns the four predicates of the slot in the next cycle,
 so the collector keeps the guard and predicate fields of the issue for one cycle. The execution mask is
 the active mask ANDed with the guard, which is ``P[guard_pred] ^ guard_neg`` when ``guard_en`` is set and
@@ -137,7 +144,8 @@ the inherited key and then age.
    * - ``inst.pipe``
      - Route and condition
    * - ``PIPE_INT``, ``PIPE_FMA``
-     - staging queue of the pipe, when it has a free entry or the entry that sends half 1 in this cycle
+     - staging queue of the pipe, when a place of the unit's own class is free or sends half 1 in this
+       cycle. A unit whose class has no place there does not request the route
    * - ``PIPE_MEM``
      - ``mem_in_o``, when no older memory instruction of the same partition is still in a unit, so memory
        instructions leave in issue order per partition
@@ -163,7 +171,8 @@ waits behind. The key of unit *u* in a cycle is ``rank_key(rank, part, reclaimed
 belonged to the same warp, or was a memory instruction of the same partition while *u* was one too. The
 inherited key is used by the bank read arbiters and by the choice of every route. Only the reclaimed bit
 can change, because all units of a warp, and all memory units that *u* holds back, belong to *u*'s
-partition.
+partition. The reclaim unit takes part in the age order, the read order within a warp, the memory order
+within a partition and rank inheritance like every other unit.
 
 ``lent`` is computed from the unit registers of the cycle before and registered, so it adds one OR gate
 after a register to the arbitration. A unit allocated in a cycle lends from the next cycle on, and a unit
@@ -173,17 +182,62 @@ cycle. Staging entries are ranked by their own ``meta`` and lend nothing.
 Staging and dispatch
 --------------------
 
-Each staging queue holds two instructions with their three operands, masks and ``meta_t``. An entry is sent
-as half 0 and half 1 on consecutive cycles, and only while the pipe's pool credit is above zero. The credit
-starts at ``PoolEntries`` (5), drops by one when half 0 is sent and rises by one for each pulse on
-``int_pool_credit_i`` or ``fma_pool_credit_i``. A pipe therefore takes one instruction every two cycles.
-Each half is registered before it leaves on ``int_req_o`` or ``fma_req_o``, one cycle after it is chosen,
-so the choice between the entries and the first stage of the pipe do not share a cycle.
+Each staging queue holds up to three instructions with their three operands, masks and ``meta_t``: two in
+the ordinary places and one in the reclaim place. An instruction with ``meta.reclaimed`` set is pushed only
+into the reclaim place, and every other instruction only into an ordinary place. An entry is sent as half 0
+and half 1 on consecutive cycles, so a pipe takes one instruction every two cycles. Each half is
+registered before it leaves on ``int_req_o`` or ``fma_req_o``, one cycle after it is chosen, so the choice
+between the entries and the first stage of the pipe do not share a cycle.
 
-When both entries wait, the entry with the larger rank key is sent first, and the one that entered first
-wins between equal keys. A low-ranked entry can therefore never hold a better-ranked one behind it for more
-than the one instruction already being sent. This is the choice made for the isolation of a high-ranked
-partition, in place of lending the waiting entry a higher rank.
+Every pipe has two pool credits, one per kind of result-pool entry. The ordinary credit starts at
+``PoolEntries`` (5) and the reclaim credit at ``ReclaimPoolEntries`` (1). Each drops by one when half 0
+of an entry of its kind is sent and rises by one for each pulse on its bit of ``int_pool_credit_i`` or
+``fma_pool_credit_i`` (``pool_credit_t``, with the bits ``ordinary`` and ``reclaim``).
+
+An ordinary entry starts half 0 in any cycle in which no half 1 is sent and the ordinary credit is above
+zero. When both ordinary entries wait, the entry with the larger rank key is sent first, and the one that
+entered first wins between equal keys. A low-ranked entry can therefore never hold a better-ranked one
+behind it for more than the one instruction already being sent. This is the choice made for the
+isolation of a high-ranked partition, in place of lending the waiting entry a higher rank.
+
+The reclaim place starts half 0 in cycle *k* when all of the following hold in *k*:
+
+- no ordinary place is valid,
+- no in-budget instruction is pushed,
+- no half 1 is sent,
+- the reclaim credit is above zero.
+
+An in-budget instruction can therefore be valid in an ordinary place no earlier than in the cycle after
+the reclaim place's half 1, and the ordinary places never wait for the reclaim place. The one exception
+is an entry of a partition that is flushed, or is in budget again in a new window. Such an entry starts at
+the next cycle in which no half 1 is sent and the reclaim credit is above zero, ahead of the ordinary
+places, because otherwise it could wait without bound while in-budget work keeps the pipe busy, and the
+kill of its partition would never finish. It costs in-budget work one dispatch turn of the pipe, once
+per kill or window. The turn is counted for the pipe, not for one instruction: the in-budget entries
+that wait meanwhile can then be chosen in another rank order, so one of them can leave more than two
+cycles late and another earlier.
+
+Reclaimed work
+--------------
+
+An instruction issued with ``reclaimed`` set never changes the cycle of any event of an in-budget
+instruction of another partition in the collector. Every structure that the collector holds for more than a
+cycle has a copy kept for reclaimed instructions (the reclaim unit and the reclaim place of each staging
+queue with its own credit), and in-budget instructions never use these copies. The bank reads and the
+hand-off routes are granted cycle by cycle, in-budget keys first, and keep no state between cycles. The
+two dispatch cycles of a pipe are the only hold of a fixed length, and the start rule above keeps them
+from an in-budget entry. A reclaimed instruction also changes no state that a later in-budget choice reads:
+
+- its allocation makes the reclaim unit younger than every other unit and leaves the order of the
+  others as it was,
+- it lends no in-budget class, because only units that are not reclaimed lend,
+- it cannot take an ordinary place, so the order bit of the ordinary places and the ordinary credit
+  move only with in-budget entries.
+
+A reclaimed unit that is lent the in-budget class by a younger unit of its own warp or memory queue
+competes as in-budget work of its own partition (see Rank inheritance). This arises only when that
+partition is in budget again, and the rule above does not cover the partitions that it then competes
+with.
 
 Traps
 -----
@@ -232,7 +286,8 @@ once every read it was granted has returned, and the returned data is dropped. E
 still leaves exactly once by its normal route, carrying ``TRAP_KILLED`` or ``TRAP_FAULT`` (see Traps), so
 the pipes, the memory pipe and the divergence unit retire it as a killed or faulted trap. Staging entries of
 *p* are sent the same way, and an entry or a sent half that holds ``TRAP_FAULT`` keeps it. An issue of
-*p* in a cycle in which its flush is already set is allocated and leaves killed.
+*p* in a cycle in which its flush is already set is allocated and leaves killed. A killed entry in a
+reclaim place goes ahead of the ordinary places (see Staging and dispatch).
 
 ``part_busy_o[p]`` is set while a unit, a staging entry or the control register holds an instruction of
 *p*, and for the ``IntStages`` or ``FmaStages`` cycles that a sent half spends in the pipe before it
@@ -246,7 +301,7 @@ Ports
 
    * - Port
      - Timing
-   * - ``cu_busy_o``, ``cu_part_o``, ``region_fault_o``
+   * - ``cu_busy_o``, ``cu_part_o``, ``cu_reclaim_busy_o``, ``region_fault_o``
      - registered
    * - ``ctrl_in_o``
      - registered, with the flush of its partition applied on the way out
@@ -257,11 +312,12 @@ Ports
      - predicates and parity check of the slot issued in the cycle before, used in the cycle they arrive
    * - ``rf_rd_blocked_i``, ``rank_i``, ``part_flush_i``
      - registered where they enter
-   * - ``issue_i``, ``block_table_i``, ``slot_info_i``, ``part_cfg_i``, ``rf_rd_rsp_i``, pool credits
+   * - ``issue_i``, ``block_table_i``, ``slot_info_i``, ``part_cfg_i``, ``rf_rd_rsp_i``,
+       ``int_pool_credit_i``, ``fma_pool_credit_i``
      - used in the cycle they arrive, ending in the collector's registers
 
-No input reaches an output through the collector in the same cycle, as ``doc/architecture.rst`` (Unit
-boundaries) requires.
+``cu_reclaim_busy_o`` has one bit per reclaim unit. No input reaches an output through the collector in
+the same cycle, as ``doc/architecture.rst`` (Unit boundaries) requires.
 
 Verification
 ------------
@@ -269,11 +325,14 @@ Verification
 The testbench ``dv/unit/cu/tb_ksc_collector.sv`` (``make test-cu``) drives random issue streams of 16 warps
 in four partitions against a register-file model with two-cycle reads, predicates returned in the cycle after
 issue, 25% random blocked cycles given a cycle ahead, poisoned rows, a memory side that takes every
-``mem_in_o``, and a writeback model that writes each destination a few cycles after dispatch. It checks
+``mem_in_o``, and a writeback model that writes each destination a few cycles after dispatch and returns
+each pool credit on the bit of its kind. One random issue in ten is reclaimed, and it is issued only while
+the reclaim unit is free. It checks
 every operand, mask, predicate and ``meta_t`` field (``win`` included) against values worked out from the
 register model at issue, that each instruction leaves exactly once on its route, that no instruction
 requests a read while an older one of its warp still has a read to request, that memory instructions of a
-partition leave in issue order, pool credits, region fault events and a flush of
+partition leave in issue order, that no pipe holds more entries of a kind than its pool has, region fault
+events and a flush of
 one partition in mid-traffic, lifted only once ``part_busy_o`` has fallen, and it fails if no two memory
 instructions leave in consecutive cycles. Every 100 random issues a control instruction goes to a partition
 that is flushed 1 to 5 cycles later, and an instruction that leaves the control register in the first cycle
@@ -286,18 +345,40 @@ In the last case a reclaimed unit of partition 0 and an in-budget unit of partit
 Partition 1 must read first, and partition 0 must read first once an in-budget unit of the same warp,
 or an in-budget load of another warp of partition 0 behind a reclaimed load, waits behind it.
 
+The testbench ``dv/unit/cu/tb_ksc_cu_reclaim.sv`` (``make test-cu-reclaim``, four seeds, run by ``make
+test-cu``) drives two collectors with the same in-budget stream, and the second also takes reclaimed issues
+of one partition while its reclaim unit is free. In its first phase that partition is never flushed, and
+every in-budget output (halves on ``int_req_o`` and ``fma_req_o``, bank reads, ``mem_in_o``, ``ctrl_in_o``,
+``cu_busy_o``, ``cu_part_o``, the other partitions' ``part_busy_o`` and ``region_fault_o``) must be equal in
+both collectors in every cycle. It then runs twelve flush rounds and four budget rounds. In each round
+in-budget INT and FMA traffic keeps both pipes busy and both reclaim places hold a reclaimed entry, with
+the rank fixed and one writeback delay for the round. The round then flushes the partition, with the
+reclaim unit also busy in every other round, or sets its ``rank.in_budget`` bit. Each place entry must send
+half 0 within 3 cycles of the change. In a flush, every reclaimed instruction must leave killed, and
+``part_busy_o`` must fall within 10 cycles, or the writeback delay plus 14 when the reclaim unit is busy,
+and the run stops at that bound. Both collectors must send the same in-budget halves with the same
+payloads, and the n-th in-budget half of a pipe may leave at most 2 cycles per flush or budget change after
+the other collector's n-th.
+
 The collector's own assertions check the rules that the testbench sees only in part: a memory hand-off
 never passes an older memory unit of its partition, a unit whose younger unit of the same warp was in
 budget in the cycle before arbitrates in budget, and an inherited key is never below the unit's own.
 Every grant of a bank read or a route goes only to requesting units, and to one unit at most whenever no
-two units each beat the other.
+two units each beat the other. For reclaimed work they check that an issue takes a unit of its own class,
+that every busy unit and every valid staging place holds an instruction of its own class, that a reclaim
+place starts half 0 only with no ordinary place valid, no in-budget push and no half 1 sent unless its
+partition is flushed or in budget again, that no ordinary place is valid while the reclaim place sends
+half 1 in other cases, and that both credits of each pipe stay between zero and their pool size.
 
-``make formal`` proves four rules without a bound (``doc/formal.rst``, proofs ``collector`` and
+``make formal`` proves five rules without a bound (``doc/formal.rst``, proofs ``collector`` and
 ``collector_flow``). No unit reads or hands off while an older unit of its warp still has a read
 outstanding. The order that the bank read arbiters and the routes use is the inherited key, then age.
 Every bank read and every register written lies in the partition's region. Every hand-off is of an
-instruction that was issued and has not left, with its flush applied. The last rule is proved with
-``Units`` = 4, and at full size to 8 cycles from reset only.
+instruction that was issued and has not left, with its flush applied. Reclaimed instructions are held
+only in the reclaim unit and the reclaim places, in-budget ones only in ordinary units and places, and a
+reclaim place starts only with no ordinary place valid and no in-budget push. The hand-off rule is
+proved with ``Units`` = 4 (five units with the reclaim unit), and at full size to 8 cycles from reset
+only.
 
 Limitations
 -----------
@@ -309,3 +390,13 @@ Limitations
   before it leaves is not checked. It does not check ``ctrl_in_o.active`` of a killed instruction.
 - A memory instruction can leave in every cycle, so the rate into the memory pipe is set by the scheduler's
   credits and the memory pipe's own rate, not by the collector.
+- ``tb_ksc_collector`` does not compare the cycles of in-budget hand-offs with a run without reclaimed
+  issues. It checks the reclaim rule only through its means (the class of every unit and place and the
+  start rule of the reclaim place), and ``tb_ksc_cu_reclaim``, which ``make test-cu`` also runs, makes
+  that comparison.
+- After a flush or a new window has sent a reclaimed entry ahead, ``tb_ksc_cu_reclaim`` judges the lag
+  of the in-budget halves per pipe (the n-th half at most two cycles late per such event) and only
+  reports the halves that leave out of order. It saw 46 to 100 of them per seed, and single halves up to
+  69 cycles late.
+- A reclaim place of a partition that is out of budget and not flushed waits as long as in-budget entries
+  keep its pipe busy, and the dependent instructions of its warp wait with it.

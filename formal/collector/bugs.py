@@ -35,6 +35,17 @@ MUTANTS = [
      "rtl/cu/ksc_cu_issue.sv",
      "valid: alloc_o && region_bad,",
      "valid: alloc_o && region_bad && (src_outside != '0),"),
+    ("FC10", "UnitOfOwnClass", "collector", "prove", "bmc", "rtl/cu/ksc_cu_issue.sv",
+     "if (!busy_i[u] && ((u >= int'(Units)) == issue_i.reclaimed)) begin",
+     "if (!busy_i[u]) begin"),
+    ("FC11", "HeldInOwnClass", "collector_flow", "handoff", "handoff_bmc",
+     "rtl/cu/ksc_cu_handoff.sv",
+     ".push_reclaimed_i((stage_pick[s] & reclaimed) != '0),",
+     ".push_reclaimed_i(1'b0),"),
+    ("FC12", "ReclaimStartsAlone", "collector_flow", "handoff", "handoff_bmc",
+     "rtl/cu/ksc_cu_staging.sv",
+     "assign start_reclaim = reclaim_due && !push;",
+     "assign start_reclaim = reclaim_due;"),
 ]
 
 # Name the proofs' plain assertions by the signal they check
@@ -61,8 +72,11 @@ FORMAL_NAMES = [
     ("ctrl_dest_ok", "HeldRowsInRegion"),
     ("stage_dest_ok", "HeldRowsInRegion"),
     ("last_used_q", "RegionHeldInUse"),
+    ("class_ok", "HeldInOwnClass"),
+    ("reclaim_alone_ok", "ReclaimStartsAlone"),
 ]
 ORDER_NAMES = [
+    ("class_ok", "UnitOfOwnClass"),
     ("order_ok", "IssueOrderInWarp"),
     ("rank_ok", "RankInherited"),
     ("age_ok", "AgeIsIssueOrder"),
@@ -73,6 +87,7 @@ SOURCES = {
     "ksc_collector_flow_props.sv": ("collector_flow", FORMAL_NAMES),
     "ksc_collector_flow_formal.sv": ("collector_flow", FORMAL_NAMES),
     "ksc_collector_order_props.sv": ("collector", ORDER_NAMES),
+    "ksc_collector_props.sv": ("collector", ORDER_NAMES),
 }
 
 SIM_TARGET = "formal-sim-cu"

@@ -1,20 +1,22 @@
 // Collector property binding
 
 bind ksc_collector ksc_collector_props #(
-    .Units(Units)
+    .Units   (AllUnits),
+    .Ordinary(Units)
 ) u_ownership_props (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .alloc_i     (alloc),
-    .alloc_unit_i(alloc_unit),
-    .alloc_part_i(issue_i.part),
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .alloc_i          (alloc),
+    .alloc_unit_i     (alloc_unit),
+    .alloc_part_i     (issue_i.part),
+    .alloc_reclaimed_i(issue_i.reclaimed),
     .busy_i      (busy_q),
     .released_i  (released),
     .owner_i     (owner_q)
 );
 
 bind ksc_collector ksc_collector_order_props #(
-    .Units(Units)
+    .Units(AllUnits)
 ) u_order_props (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),

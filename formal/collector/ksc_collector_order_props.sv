@@ -65,7 +65,7 @@ module ksc_collector_order_props
       reads_open[u] = (need_i[u] != '0) || (wait_i[u] != '0);
       reading[u] = 1'b0;
       for (int b = 0; b < NumBanks; b++) begin
-        if (granted_i[b].valid && (granted_i[b].unit == CuW'(u))) begin
+        if (granted_i[b].valid && (granted_i[b].unit == UnitIdW'(u))) begin
           reading[u] = 1'b1;
         end
       end

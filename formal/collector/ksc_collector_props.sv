@@ -4,6 +4,7 @@ module ksc_collector_props
   import ksc_pkg::*;
 #(
     parameter  int unsigned Units = Units,
+    parameter  int unsigned Ordinary = Units,
     localparam int unsigned UnitW = $clog2(Units)
 ) (
     input logic              clk_i,
@@ -11,6 +12,7 @@ module ksc_collector_props
     input logic              alloc_i,
     input logic  [UnitW-1:0] alloc_unit_i,
     input part_t             alloc_part_i,
+    input logic              alloc_reclaimed_i,
     input logic  [Units-1:0] busy_i,
     input logic  [Units-1:0] released_i,
     input part_t [Units-1:0] owner_i
@@ -36,6 +38,11 @@ module ksc_collector_props
     end
   end
 
+  // Check that a reclaimed issue takes a reclaim unit and an in-budget issue an ordinary one
+  logic class_ok;
+
+  assign class_ok = !alloc_i || ((int'(alloc_unit_i) >= int'(Ordinary)) == alloc_reclaimed_i);
+
   // Find units that became busy, and check each is owned by the issuing partition
   assign taken = busy_i & ~last_busy_q;
   assign taken_one = (taken != '0) && ((taken & (taken - 1'b1)) == '0);
@@ -56,6 +63,7 @@ module ksc_collector_props
       assert (last_alloc_q ? taken_one : (taken == '0));
       assert (new_owner_ok);
       assert ((released_i & ~busy_i) == '0);
+      assert (class_ok);
     end
   end
 `else
@@ -67,6 +75,8 @@ module ksc_collector_props
   ) && new_owner_ok);
   NoUnitWithoutIssue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !alloc_i |=> taken == '0);
+  UnitOfOwnClass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) class_ok);
 `endif
 
 endmodule

@@ -1,7 +1,8 @@
 // Collector hand-off property binding
 
 bind ksc_collector ksc_collector_flow_props #(
-    .Units(Units),
+    .Units(AllUnits),
+    .Ordinary(Units),
     .Parts(Parts)
 ) u_flow_props (
     .clk_i(clk_i),
@@ -27,14 +28,17 @@ bind ksc_collector ksc_collector_flow_props #(
     .row_i(row_q),
     .fresh_bad_i(fresh_bad),
     .flush_q_i(flush_q),
+    .rank_q_i(rank_q),
     .unit_flush_i(unit_flush_q),
     .ctrl_q_i(u_handoff.ctrl_q),
     .stage_valid_i({
       u_handoff.g_staging[1].u_staging.valid_q, u_handoff.g_staging[0].u_staging.valid_q
     }),
     .stage_meta_i({
+      u_handoff.g_staging[1].u_staging.entry_q[2].meta,
       u_handoff.g_staging[1].u_staging.entry_q[1].meta,
       u_handoff.g_staging[1].u_staging.entry_q[0].meta,
+      u_handoff.g_staging[0].u_staging.entry_q[2].meta,
       u_handoff.g_staging[0].u_staging.entry_q[1].meta,
       u_handoff.g_staging[0].u_staging.entry_q[0].meta
     }),
@@ -43,6 +47,13 @@ bind ksc_collector ksc_collector_flow_props #(
     }),
     .stage_index_i({
       u_handoff.g_staging[1].u_staging.index_q, u_handoff.g_staging[0].u_staging.index_q
+    }),
+    .stage_push_i({
+      u_handoff.g_staging[1].u_staging.push, u_handoff.g_staging[0].u_staging.push
+    }),
+    .stage_start_reclaim_i({
+      u_handoff.g_staging[1].u_staging.start_reclaim,
+      u_handoff.g_staging[0].u_staging.start_reclaim
     }),
     .stage_trap_i({
       u_handoff.g_staging[1].u_staging.trap_q, u_handoff.g_staging[0].u_staging.trap_q

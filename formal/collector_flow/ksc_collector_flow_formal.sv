@@ -17,14 +17,15 @@ module ksc_collector_flow_formal
     input logic                        pred_rd_err_i,
     input rf_rd_rsp_t   [NumBanks-1:0] rf_rd_rsp_i,
     input logic         [NumBanks-1:0] rf_rd_blocked_i,
-    input logic                        int_pool_credit_i,
-    input logic                        fma_pool_credit_i,
+    input pool_credit_t                int_pool_credit_i,
+    input pool_credit_t                fma_pool_credit_i,
     input logic         [   Parts-1:0] part_flush_i
 );
 
   rf_rd_req_t [NumBanks-1:0] rf_rd_req;
   logic [Units-1:0] cu_busy;
   part_t [Units-1:0] cu_part;
+  logic [ReclaimUnits-1:0] cu_reclaim_busy;
   pipe_req_t int_req, fma_req;
   mem_in_t mem_in;
   ctrl_in_t ctrl_in;
@@ -49,6 +50,7 @@ module ksc_collector_flow_formal
       .rf_rd_blocked_i  (rf_rd_blocked_i),
       .cu_busy_o        (cu_busy),
       .cu_part_o        (cu_part),
+      .cu_reclaim_busy_o(cu_reclaim_busy),
       .int_req_o        (int_req),
       .fma_req_o        (fma_req),
       .int_pool_credit_i(int_pool_credit_i),
@@ -79,7 +81,8 @@ module ksc_collector_flow_formal
     end
   end
 
-  // Issue only while a unit is free, and change a region only while its partition holds nothing
+  // Issue only while a unit of the issue's class is free, and change a region only while its
+  // partition holds nothing
   always_comb begin
     if (init_q) begin
       assume (!rst_ni);
@@ -92,7 +95,8 @@ module ksc_collector_flow_formal
         end
       end
     end
-    if (issue_i.valid) assume (!(&cu_busy));
+    if (issue_i.valid && !issue_i.reclaimed) assume (!(&cu_busy));
+    if (issue_i.valid && issue_i.reclaimed) assume (!(&cu_reclaim_busy));
     assume (int'(issue_i.part) < Parts);
   end
 

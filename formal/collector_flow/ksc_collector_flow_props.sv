@@ -6,9 +6,12 @@ module ksc_collector_flow_props
   import ksc_cu_pkg::*;
 #(
     parameter int unsigned Units = NumCu,
+    parameter int unsigned Ordinary = Units,
     parameter int unsigned Parts = NumParts,
     localparam int unsigned StageCount = 2,
-    localparam int unsigned StageDepth = 2
+    localparam int unsigned StageDepth = 3,
+    localparam int unsigned ReclaimPlace = StageDepth - 1,
+    localparam int unsigned PlaceW = $clog2(StageDepth)
 ) (
     input logic                                                     clk_i,
     input logic                                                     rst_ni,
@@ -34,13 +37,16 @@ module ksc_collector_flow_props
     input logic         [     Units-1:0][NumOperands-1:0][RowW-1:0] row_i,
     input logic         [     Units-1:0]                            fresh_bad_i,
     input logic         [     Parts-1:0]                            flush_q_i,
+    input rank_t                                                    rank_q_i,
     input logic         [     Units-1:0]                            unit_flush_i,
     input ctrl_in_t                                                 ctrl_q_i,
-    // Staging queue state, INT queue first
+    // Staging queue state, INT queue first, the reclaim place last in each
     input logic         [StageCount-1:0][ StageDepth-1:0]           stage_valid_i,
     input meta_t        [StageCount-1:0][ StageDepth-1:0]           stage_meta_i,
     input logic         [StageCount-1:0]                            stage_second_i,
-    input logic         [StageCount-1:0]                            stage_index_i,
+    input logic         [StageCount-1:0][     PlaceW-1:0]           stage_index_i,
+    input logic         [StageCount-1:0]                            stage_push_i,
+    input logic         [StageCount-1:0]                            stage_start_reclaim_i,
     input trap_cause_e  [StageCount-1:0]                            stage_trap_i,
     input logic         [StageCount-1:0]                            stage_req_valid_i,
     input part_t        [StageCount-1:0]                            stage_req_part_i,
@@ -49,7 +55,7 @@ module ksc_collector_flow_props
 
   localparam int unsigned RouteCount = 4;
   localparam int unsigned CountW = 5;
-  localparam int unsigned MaxInside = Units + 4;
+  localparam int unsigned MaxInside = Units + StageCount * StageDepth;
   localparam int unsigned RegionW = RowW + 1;
 
   typedef logic [CountW-1:0] count_t;
@@ -224,7 +230,7 @@ module ksc_collector_flow_props
                             (stage_req_part_i[s] == part_t'(p)));
         for (int e = 0; e < StageDepth; e++) begin
           held[p] += count_t'(stage_valid_i[s][e] &&
-                              !(stage_second_i[s] && (stage_index_i[s] == 1'(e))) &&
+                              !(stage_second_i[s] && (stage_index_i[s] == PlaceW'(e))) &&
                               (stage_meta_i[s][e].part == part_t'(p)));
         end
       end
@@ -260,7 +266,7 @@ module ksc_collector_flow_props
       for (int e = 0; e < StageDepth; e++) begin
         if (stage_valid_i[s][e] && (int'(stage_meta_i[s][e].part) >= Parts)) part_range_ok = 1'b0;
       end
-      halves_ok[s] = (!stage_second_i[s] ||
+      halves_ok[s] = (int'(stage_index_i[s]) < StageDepth) && (!stage_second_i[s] ||
                       (stage_valid_i[s][stage_index_i[s]] && stage_req_valid_i[s] &&
                        !stage_req_i[s].half &&
                        (stage_req_part_i[s] == stage_meta_i[s][stage_index_i[s]].part))) &&
@@ -272,6 +278,30 @@ module ksc_collector_flow_props
                            (stage_req_i[s].meta.trap == TRAP_FAULT);
       stage_masked_ok[s] = !stage_req_valid_i[s] || (stage_req_i[s].meta.trap == TRAP_NONE) ||
                            (stage_req_i[s].mask == '0);
+    end
+  end
+
+  // Check that reclaimed instructions hold only reclaim units and reclaim places, in-budget ones
+  // only ordinary units and places, and that a reclaim place starts only with no ordinary entry
+  // held or pushed
+  logic class_ok;
+  logic [StageCount-1:0] reclaim_alone_ok;
+
+  always_comb begin
+    class_ok = 1'b1;
+    for (int u = 0; u < Units; u++) begin
+      if (busy_i[u] && (info_i[u].meta.reclaimed != (u >= int'(Ordinary)))) class_ok = 1'b0;
+    end
+    for (int s = 0; s < StageCount; s++) begin
+      for (int e = 0; e < StageDepth; e++) begin
+        if (stage_valid_i[s][e] && (stage_meta_i[s][e].reclaimed != (e == ReclaimPlace))) begin
+          class_ok = 1'b0;
+        end
+      end
+      reclaim_alone_ok[s] = !stage_start_reclaim_i[s] ||
+                            ((stage_valid_i[s][ReclaimPlace-1:0] == '0) && !stage_push_i[s]) ||
+                            flush_q_i[stage_meta_i[s][ReclaimPlace].part] ||
+                            rank_q_i.in_budget[stage_meta_i[s][ReclaimPlace].part];
     end
   end
 
@@ -351,6 +381,8 @@ module ksc_collector_flow_props
       assert (owner_ok);
       assert (part_range_ok);
       assert (age_ok);
+      assert (class_ok);
+      assert (reclaim_alone_ok == '1);
 `ifndef FLOW_HANDOFF
       assert (dest_ok == '1);
       assert (half_one_ok);
@@ -403,6 +435,10 @@ module ksc_collector_flow_props
   HeldRowsInRegion :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (unit_rows_ok == '1) && ctrl_dest_ok && (stage_dest_ok == '1));
+  HeldInOwnClass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) class_ok);
+  ReclaimStartsAlone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_alone_ok == '1);
   NoRegionFaultOtherwise :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(issue_i.valid && (issue_i.inst.trap == TRAP_NONE) && issue_outside) |=>

@@ -8,7 +8,8 @@ module ksc_collector
 #(
     parameter  int unsigned Units = NumCu,
     parameter  int unsigned Parts = NumParts,
-    localparam int unsigned UnitW = $clog2(Units)
+    localparam int unsigned AllUnits = Units + ReclaimUnits,
+    localparam int unsigned UnitW = $clog2(AllUnits)
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -24,10 +25,11 @@ module ksc_collector
     input  logic         [NumBanks-1:0] rf_rd_blocked_i,
     output logic         [   Units-1:0] cu_busy_o,
     output part_t        [   Units-1:0] cu_part_o,
+    output logic         [ReclaimUnits-1:0] cu_reclaim_busy_o,
     output pipe_req_t                   int_req_o,
     output pipe_req_t                   fma_req_o,
-    input  logic                        int_pool_credit_i,
-    input  logic                        fma_pool_credit_i,
+    input  pool_credit_t                int_pool_credit_i,
+    input  pool_credit_t                fma_pool_credit_i,
     output mem_in_t                     mem_in_o,
     output ctrl_in_t                    ctrl_in_o,
     input  logic         [   Parts-1:0] part_flush_i,
@@ -35,19 +37,19 @@ module ksc_collector
     output fault_evt_t                  region_fault_o
 );
 
-  typedef logic [Units-1:0] unit_set_t;
-  typedef logic [Units-1:0][Units-1:0] unit_order_t;
+  typedef logic [AllUnits-1:0] unit_set_t;
+  typedef logic [AllUnits-1:0][AllUnits-1:0] unit_order_t;
 
   unit_set_t busy_q, busy_d;
   unit_set_t killed_q, killed_d;
-  logic [Units-1:0][GenW-1:0] gen_q, gen_d;
-  trap_cause_e [Units-1:0] trap_q, trap_d;
-  unit_info_t [Units-1:0] info_q;
-  operands_t [Units-1:0] need_q, need_d;
-  operands_t [Units-1:0] wait_q, wait_d;
-  logic [Units-1:0][NumOperands-1:0][BankW-1:0] bank_q;
-  logic [Units-1:0][NumOperands-1:0][RowW-1:0] row_q;
-  warp_data_t [Units-1:0][NumOperands-1:0] data_q;
+  logic [AllUnits-1:0][GenW-1:0] gen_q, gen_d;
+  trap_cause_e [AllUnits-1:0] trap_q, trap_d;
+  unit_info_t [AllUnits-1:0] info_q;
+  operands_t [AllUnits-1:0] need_q, need_d;
+  operands_t [AllUnits-1:0] wait_q, wait_d;
+  logic [AllUnits-1:0][NumOperands-1:0][BankW-1:0] bank_q;
+  logic [AllUnits-1:0][NumOperands-1:0][RowW-1:0] row_q;
+  warp_data_t [AllUnits-1:0][NumOperands-1:0] data_q;
 
   // Register the rank, the partition flush and the bank-blocked flags where they enter, so that no
   // path from another unit runs through the collector into a third. The blocked flags arrive a
@@ -79,7 +81,7 @@ module ksc_collector
   logic alloc_killed;
   warp_data_t alloc_fill_b;
   unit_set_t fresh, fresh_bad, fresh_fault;
-  mask_t [Units-1:0] exec_q, pa_q, pb_q;
+  mask_t [AllUnits-1:0] exec_q, pa_q, pb_q;
 
   ksc_cu_issue #(
       .Units(Units),
@@ -114,7 +116,7 @@ module ksc_collector
   );
 
   // Keep the owner of every unit known from reset
-  part_t [Units-1:0] owner_q;
+  part_t [AllUnits-1:0] owner_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -135,13 +137,13 @@ module ksc_collector
 
   // Give every unit its own registered copy of its partition's rank key and flush, so the
   // arbitration and the hand-off start from registers and not from a select by partition
-  part_t [Units-1:0] unit_part_d;
-  logic [Units-1:0] unit_reclaimed_d;
-  key_t [Units-1:0] key_q;
+  part_t [AllUnits-1:0] unit_part_d;
+  logic [AllUnits-1:0] unit_reclaimed_d;
+  key_t [AllUnits-1:0] key_q;
   unit_set_t unit_flush_q;
 
   always_comb begin
-    for (int u = 0; u < Units; u++) begin
+    for (int u = 0; u < AllUnits; u++) begin
       if (alloc && (alloc_unit == UnitW'(u))) begin
         unit_part_d[u] = issue_i.part;
         unit_reclaimed_d[u] = issue_i.reclaimed;
@@ -157,7 +159,7 @@ module ksc_collector
       key_q <= '0;
       unit_flush_q <= '0;
     end else begin
-      for (int u = 0; u < Units; u++) begin
+      for (int u = 0; u < AllUnits; u++) begin
         key_q[u] <= rank_key(rank_i, unit_part_d[u], unit_reclaimed_d[u]);
         unit_flush_q[u] <= part_flush_i[unit_part_d[u]];
       end
@@ -171,7 +173,7 @@ module ksc_collector
   unit_order_t beats;
 
   ksc_cu_order #(
-      .Units(Units)
+      .Units(AllUnits)
   ) u_order (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -193,13 +195,13 @@ module ksc_collector
   read_tag_t [NumBanks-1:0] granted;
   read_tag_t [NumBanks-1:0] returning;
   logic [NumBanks-1:0] read_hit;
-  operands_t [Units-1:0] fill_q;
-  logic [Units-1:0][NumOperands-1:0][BankW-1:0] fill_bank_q;
+  operands_t [AllUnits-1:0] fill_q;
+  logic [AllUnits-1:0][NumOperands-1:0][BankW-1:0] fill_bank_q;
 
   assign read_hold = killed_q | unit_flush_q | behind | fresh_bad;
 
   ksc_cu_bank_read #(
-      .Units(Units)
+      .Units(AllUnits)
   ) u_bank_read (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -227,13 +229,13 @@ module ksc_collector
   logic [Parts-1:0] handoff_part_busy;
 
   always_comb begin
-    for (int u = 0; u < Units; u++) begin
+    for (int u = 0; u < AllUnits; u++) begin
       ready[u] = busy_q[u] && !fresh[u] && (need_q[u] == '0) && (wait_q[u] == '0) && !behind[u];
     end
   end
 
   ksc_cu_handoff #(
-      .Units(Units),
+      .Units(AllUnits),
       .Parts(Parts)
   ) u_handoff (
       .clk_i            (clk_i),
@@ -270,7 +272,7 @@ module ksc_collector
     wait_d = wait_q;
 
     // Apply the late checks of the unit issued in the cycle before
-    for (int u = 0; u < Units; u++) begin
+    for (int u = 0; u < AllUnits; u++) begin
       trap_d[u] = (fresh_fault[u] && (trap_q[u] == TRAP_NONE)) ? TRAP_FAULT : trap_q[u];
     end
 
@@ -278,7 +280,7 @@ module ksc_collector
     busy_d = busy_q & ~released;
 
     // Mark units of a flushed partition and drop their unrequested reads
-    for (int u = 0; u < Units; u++) begin
+    for (int u = 0; u < AllUnits; u++) begin
       if (busy_q[u] && unit_flush_q[u]) begin
         killed_d[u] = 1'b1;
         need_d[u]   = '0;
@@ -286,17 +288,20 @@ module ksc_collector
     end
 
     // Drop the reads of a unit that failed its region check
-    for (int u = 0; u < Units; u++) begin
+    for (int u = 0; u < AllUnits; u++) begin
       if (fresh_bad[u]) begin
         need_d[u] = '0;
       end
     end
 
     // Move granted operands to waiting
+    // Unit numbers are decoded against every unit, because nine units leave codes that name none.
     for (int b = 0; b < NumBanks; b++) begin
-      if (granted[b].valid) begin
-        need_d[granted[b].unit] &= ~granted[b].operands;
-        wait_d[granted[b].unit] |= granted[b].operands;
+      for (int u = 0; u < AllUnits; u++) begin
+        if (granted[b].valid && (granted[b].unit == UnitIdW'(u))) begin
+          need_d[u] &= ~granted[b].operands;
+          wait_d[u] |= granted[b].operands;
+        end
       end
     end
 
@@ -304,22 +309,26 @@ module ksc_collector
     // A bad read marks the unit even when it is already killed, because the instruction has read
     // the row and keeps the fault over the kill.
     for (int b = 0; b < NumBanks; b++) begin
-      if (read_hit[b]) begin
-        wait_d[returning[b].unit] &= ~returning[b].operands;
-        if (rf_rd_rsp_i[b].err_double) begin
-          trap_d[returning[b].unit] = TRAP_FAULT;
+      for (int u = 0; u < AllUnits; u++) begin
+        if (read_hit[b] && (returning[b].unit == UnitIdW'(u))) begin
+          wait_d[u] &= ~returning[b].operands;
+          if (rf_rd_rsp_i[b].err_double) begin
+            trap_d[u] = TRAP_FAULT;
+          end
         end
       end
     end
 
     // Start a new instruction
-    if (alloc) begin
-      busy_d[alloc_unit] = 1'b1;
-      killed_d[alloc_unit] = alloc_killed;
-      gen_d[alloc_unit] = gen_q[alloc_unit] + 1'b1;
-      trap_d[alloc_unit] = alloc_trap;
-      need_d[alloc_unit] = alloc_need;
-      wait_d[alloc_unit] = '0;
+    for (int u = 0; u < AllUnits; u++) begin
+      if (alloc && (alloc_unit == UnitW'(u))) begin
+        busy_d[u] = 1'b1;
+        killed_d[u] = alloc_killed;
+        gen_d[u] = gen_q[u] + 1'b1;
+        trap_d[u] = alloc_trap;
+        need_d[u] = alloc_need;
+        wait_d[u] = '0;
+      end
     end
   end
 
@@ -328,7 +337,7 @@ module ksc_collector
       busy_q <= '0;
       killed_q <= '0;
       gen_q <= '0;
-      trap_q <= {Units{TRAP_NONE}};
+      trap_q <= {AllUnits{TRAP_NONE}};
       need_q <= '0;
       wait_q <= '0;
     end else begin
@@ -343,11 +352,11 @@ module ksc_collector
 
   // Write operand slots from the immediate fill or a bank return
   // Returns for a killed unit are dropped.
-  logic [Units-1:0][NumOperands-1:0] data_we;
-  warp_data_t [Units-1:0][NumOperands-1:0] data_d;
+  logic [AllUnits-1:0][NumOperands-1:0] data_we;
+  warp_data_t [AllUnits-1:0][NumOperands-1:0] data_d;
 
   always_comb begin
-    for (int u = 0; u < Units; u++) begin
+    for (int u = 0; u < AllUnits; u++) begin
       for (int k = 0; k < NumOperands; k++) begin
         data_we[u][k] = 1'b0;
         data_d[u][k]  = '0;
@@ -364,7 +373,7 @@ module ksc_collector
   end
 
   always_ff @(posedge clk_i) begin
-    for (int u = 0; u < Units; u++) begin
+    for (int u = 0; u < AllUnits; u++) begin
       for (int k = 0; k < NumOperands; k++) begin
         if (data_we[u][k]) begin
           data_q[u][k] <= data_d[u][k];
@@ -374,12 +383,14 @@ module ksc_collector
   end
 
   // Report status to the scheduler and the safety manager
-  assign cu_busy_o = busy_q;
-  assign cu_part_o = owner_q;
+  // The scheduler counts ordinary units only, and sees the reclaim units on their own port.
+  assign cu_busy_o = busy_q[Units-1:0];
+  assign cu_part_o = owner_q[Units-1:0];
+  assign cu_reclaim_busy_o = busy_q[AllUnits-1:Units];
 
   always_comb begin
     part_busy_o = handoff_part_busy;
-    for (int u = 0; u < Units; u++) begin
+    for (int u = 0; u < AllUnits; u++) begin
       if (busy_q[u]) begin
         part_busy_o[info_q[u].meta.part] = 1'b1;
       end
@@ -403,13 +414,13 @@ module ksc_collector
   always_comb begin
     mem_passes_older = 1'b0;
     mem_unit = '0;
-    for (int u = 0; u < Units; u++) begin
+    for (int u = 0; u < AllUnits; u++) begin
       if (mem_pick[u]) begin
         mem_unit = UnitW'(u);
       end
     end
-    for (int u = 0; u < Units; u++) begin
-      for (int v = 0; v < Units; v++) begin
+    for (int u = 0; u < AllUnits; u++) begin
+      for (int v = 0; v < AllUnits; v++) begin
         if (mem_pick[u] && (v != u) && busy_q[v] && older[v][u] &&
             (info_q[v].pipe == PIPE_MEM) && (info_q[v].meta.part == info_q[u].meta.part)) begin
           mem_passes_older = 1'b1;
@@ -432,19 +443,21 @@ module ksc_collector
     `KSC_ASSERT(ReturnMatchesRead_A, rf_rd_rsp_i[b].valid == returning[b].valid)
   end
 
-  for (genvar u = 0; u < Units; u++) begin : g_unit_check
+  for (genvar u = 0; u < AllUnits; u++) begin : g_unit_check
     `KSC_ASSERT(KilledRequestsNothing_A, killed_q[u] |-> need_q[u] == '0)
     `KSC_ASSERT(ReleaseWithoutReads_A, released[u] |-> wait_q[u] == '0)
     `KSC_ASSERT(PendingOnlyWhenBusy_A, !busy_q[u] |-> (need_q[u] == '0) && (wait_q[u] == '0))
     `KSC_ASSERT_IF(UnitFlushCopy_A, busy_q[u], unit_flush_q[u] == flush_q[info_q[u].meta.part])
     `KSC_ASSERT_IF(UnitKeyCopy_A, busy_q[u], key_q[u] == rank_key(
                    rank_q, info_q[u].meta.part, info_q[u].meta.reclaimed))
+    `KSC_ASSERT_IF(UnitHoldsOwnClass_A, busy_q[u], info_q[u].meta.reclaimed == (u >= int'(Units)))
   end
 
   `KSC_COVER(
       ReadReturnsToKilledUnit_C,
       (read_hit & {NumBanks{1'b1}}) != '0 && killed_q[returning[0].unit] && returning[0].valid)
   `KSC_COVER(AllUnitsBusy_C, busy_q == '1)
+  `KSC_COVER(ReclaimBesideFullUnits_C, cu_busy_o == '1 && cu_reclaim_busy_o != '0)
   `KSC_COVER(MemBackToBack_C, mem_in_o.valid && $past(mem_in_o.valid)
              && (mem_in_o.meta.part == $past(mem_in_o.meta.part)))
 

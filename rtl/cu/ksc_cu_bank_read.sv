@@ -79,7 +79,7 @@ module ksc_cu_bank_read
           rf_rd_req_o[b].part = part_i[u];
           granted_o[b] = '{
               valid: 1'b1,
-              unit: CuW'(u),
+              unit: UnitIdW'(u),
               gen: gen_i[u],
               operands: bank_operands[b][u]
           };
@@ -98,15 +98,20 @@ module ksc_cu_bank_read
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      read_hit_d[b] = read1_q[b].valid && busy_i[read1_q[b].unit] &&
-                      (gen_i[read1_q[b].unit] == read1_q[b].gen);
+      read_hit_d[b] = 1'b0;
+      for (int u = 0; u < Units; u++) begin
+        if (read1_q[b].valid && (read1_q[b].unit == UnitIdW'(u)) && busy_i[u] &&
+            (gen_i[u] == read1_q[b].gen)) begin
+          read_hit_d[b] = 1'b1;
+        end
+      end
     end
     for (int u = 0; u < Units; u++) begin
       for (int k = 0; k < NumOperands; k++) begin
         fill_d[u][k] = 1'b0;
         fill_bank_d[u][k] = '0;
         for (int b = 0; b < NumBanks; b++) begin
-          if (read1_q[b].valid && (read1_q[b].unit == CuW'(u)) && read1_q[b].operands[k] &&
+          if (read1_q[b].valid && (read1_q[b].unit == UnitIdW'(u)) && read1_q[b].operands[k] &&
               busy_i[u] && (gen_i[u] == read1_q[b].gen)) begin
             fill_d[u][k] = 1'b1;
             fill_bank_d[u][k] = BankW'(b);

@@ -29,8 +29,8 @@ module ksc_cu_handoff
     output logic        [Units-1:0]                  mem_pick_o,
     output pipe_req_t                                int_req_o,
     output pipe_req_t                                fma_req_o,
-    input  logic                                     int_pool_credit_i,
-    input  logic                                     fma_pool_credit_i,
+    input  pool_credit_t                             int_pool_credit_i,
+    input  pool_credit_t                             fma_pool_credit_i,
     output mem_in_t                                  mem_in_o,
     output ctrl_in_t                                 ctrl_in_o,
     output logic        [Parts-1:0]                  part_busy_o
@@ -70,20 +70,22 @@ module ksc_cu_handoff
   end
 
   // Choose one unit per route
+  // A unit asks for a staging queue only while a place of its own class is free there, so a
+  // reclaimed unit waiting for the reclaim place never holds back an in-budget push.
   unit_set_t mem_req, ctrl_req, mem_pick, ctrl_pick;
-  unit_set_t [NumStaging-1:0] stage_req, stage_best, stage_pick;
-  logic [NumStaging-1:0] stage_ready;
+  unit_set_t reclaimed;
+  unit_set_t [NumStaging-1:0] stage_req, stage_pick;
+  logic [NumStaging-1:0] stage_ready, stage_reclaim_ready;
 
   always_comb begin
     for (int u = 0; u < Units; u++) begin
+      reclaimed[u] = info_i[u].meta.reclaimed;
       for (int s = 0; s < NumStaging; s++) begin
-        stage_req[s][u] = ready_i[u] && (info_i[u].pipe == StagingPipe[s]);
+        stage_req[s][u] = ready_i[u] && (info_i[u].pipe == StagingPipe[s]) &&
+                          (reclaimed[u] ? stage_reclaim_ready[s] : stage_ready[s]);
       end
       mem_req[u]  = ready_i[u] && (info_i[u].pipe == PIPE_MEM) && !mem_behind_i[u];
       ctrl_req[u] = ready_i[u] && (info_i[u].pipe == PIPE_CTRL);
-    end
-    for (int s = 0; s < NumStaging; s++) begin
-      stage_pick[s] = stage_best[s] & {Units{stage_ready[s]}};
     end
     released_o = stage_pick[StagingInt] | stage_pick[StagingFma] | mem_pick | ctrl_pick;
   end
@@ -97,7 +99,7 @@ module ksc_cu_handoff
         .rst_ni (rst_ni),
         .req_i  (stage_req[s]),
         .wins_i (beats_i),
-        .grant_o(stage_best[s])
+        .grant_o(stage_pick[s])
     );
   end
 
@@ -125,7 +127,7 @@ module ksc_cu_handoff
 
   // Push into the staging queue of each pipe
   pipe_req_t [NumStaging-1:0] stage_out;
-  logic [NumStaging-1:0] pool_credit;
+  pool_credit_t [NumStaging-1:0] pool_credit;
   logic [NumStaging-1:0][Parts-1:0] stage_part_busy;
 
   assign pool_credit = {fma_pool_credit_i, int_pool_credit_i};
@@ -143,8 +145,10 @@ module ksc_cu_handoff
         .rst_ni       (rst_ni),
         .rank_i       (rank_i),
         .part_flush_i (flush_i),
-        .push_valid_i (stage_req[s] != '0),
+        .push_valid_i (stage_pick[s] != '0),
+        .push_reclaimed_i((stage_pick[s] & reclaimed) != '0),
         .push_ready_o (stage_ready[s]),
+        .push_reclaim_ready_o(stage_reclaim_ready[s]),
         .push_meta_i  (unit_meta[unit]),
         .push_opcode_i(info_i[unit].opcode),
         .push_func_i  (info_i[unit].func),

@@ -9,7 +9,8 @@ module ksc_cu_issue
 #(
     parameter  int unsigned Units = NumCu,
     parameter  int unsigned Parts = NumParts,
-    localparam int unsigned UnitW = $clog2(Units)
+    localparam int unsigned AllUnits = Units + ReclaimUnits,
+    localparam int unsigned UnitW = $clog2(AllUnits)
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -20,7 +21,7 @@ module ksc_cu_issue
     input  mask_t        [   NumPreds-1:0]            pred_rd_data_i,
     input  logic                                      pred_rd_err_i,
     input  logic         [      Parts-1:0]            flush_i,
-    input  logic         [      Units-1:0]            busy_i,
+    input  logic         [   AllUnits-1:0]            busy_i,
     // New instruction
     output logic                                      alloc_o,
     output logic         [      UnitW-1:0]            alloc_unit_o,
@@ -32,12 +33,12 @@ module ksc_cu_issue
     output logic                                      alloc_killed_o,
     output warp_data_t                                alloc_fill_b_o,
     // Checks and masks of the last issue
-    output logic         [      Units-1:0]            fresh_o,
-    output logic         [      Units-1:0]            fresh_bad_o,
-    output logic         [      Units-1:0]            fresh_fault_o,
-    output mask_t        [      Units-1:0]            exec_o,
-    output mask_t        [      Units-1:0]            pa_o,
-    output mask_t        [      Units-1:0]            pb_o,
+    output logic         [   AllUnits-1:0]            fresh_o,
+    output logic         [   AllUnits-1:0]            fresh_bad_o,
+    output logic         [   AllUnits-1:0]            fresh_fault_o,
+    output mask_t        [   AllUnits-1:0]            exec_o,
+    output mask_t        [   AllUnits-1:0]            pa_o,
+    output mask_t        [   AllUnits-1:0]            pb_o,
     output fault_evt_t                                region_fault_o
 );
 
@@ -54,15 +55,17 @@ module ksc_cu_issue
     mask_t               active;
   } pred_use_t;
 
-  // Take the lowest free unit
+  // Take the lowest free unit of the issue's class
+  // Reclaim units follow the ordinary ones, and each class allocates only its own, so a reclaimed
+  // instruction never holds a unit that an in-budget issue could want.
   logic alloc_found;
   logic [UnitW-1:0] alloc_unit;
 
   always_comb begin
     alloc_found = 1'b0;
     alloc_unit  = '0;
-    for (int u = Units - 1; u >= 0; u--) begin
-      if (!busy_i[u]) begin
+    for (int u = AllUnits - 1; u >= 0; u--) begin
+      if (!busy_i[u] && ((u >= int'(Units)) == issue_i.reclaimed)) begin
         alloc_found = 1'b1;
         alloc_unit  = UnitW'(u);
       end
@@ -220,7 +223,7 @@ module ksc_cu_issue
   // outside its region requests no read in that cycle, and one with a parity error reads its
   // operands and then leaves with a fault.
   always_comb begin
-    for (int u = 0; u < Units; u++) begin
+    for (int u = 0; u < AllUnits; u++) begin
       fresh_o[u] = alloc_q && (alloc_unit_q == UnitW'(u));
       fresh_bad_o[u] = fresh_o[u] && region_bad_q;
       fresh_fault_o[u] = fresh_o[u] && (region_bad_q || pred_rd_err_i);
@@ -274,6 +277,8 @@ module ksc_cu_issue
   end
 
   `KSC_ASSERT_IF(IssueFindsFreeUnit_A, issue_i.valid, alloc_found)
+  `KSC_ASSERT_IF(IssueTakesOwnClass_A, issue_i.valid && alloc_found,
+                 (int'(alloc_unit) >= int'(Units)) == issue_i.reclaimed)
   `KSC_ASSERT_KNOWN(IssueValidKnown_A, issue_i.valid)
 
 endmodule

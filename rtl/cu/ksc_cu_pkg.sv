@@ -10,6 +10,7 @@ package ksc_cu_pkg;
   localparam int unsigned OpC = 2;
   localparam int unsigned GenW = 2;
   localparam int unsigned KeyW = PartW + 1;
+  localparam int unsigned UnitIdW = $clog2(NumCu + ReclaimUnits);
 
   typedef logic [KeyW-1:0] key_t;
   typedef logic [NumOperands-1:0] operands_t;
@@ -30,10 +31,10 @@ package ksc_cu_pkg;
 
   // Bank read in flight
   typedef struct packed {
-    logic            valid;
-    logic [CuW-1:0]  unit;
-    logic [GenW-1:0] gen;
-    operands_t       operands;
+    logic               valid;
+    logic [UnitIdW-1:0] unit;
+    logic [GenW-1:0]    gen;
+    operands_t          operands;
   } read_tag_t;
 
 endpackage

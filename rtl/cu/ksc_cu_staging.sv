@@ -15,7 +15,9 @@ module ksc_cu_staging
     input  logic       [Parts-1:0] part_flush_i,
     // Hand-off from a collector unit
     input  logic                   push_valid_i,
+    input  logic                   push_reclaimed_i,
     output logic                   push_ready_o,
+    output logic                   push_reclaim_ready_o,
     input  meta_t                  push_meta_i,
     input  opcode_e                push_opcode_i,
     input  logic       [FuncW-1:0] push_func_i,
@@ -30,12 +32,17 @@ module ksc_cu_staging
     input  warp_data_t             push_c_i,
     // Pipe side
     output pipe_req_t              req_o,
-    input  logic                   pool_credit_i,
+    input  pool_credit_t           pool_credit_i,
     output logic       [Parts-1:0] part_busy_o
 );
 
   localparam int unsigned Depth = 2;
+  localparam int unsigned Places = Depth + 1;
+  localparam int unsigned ReclaimPlace = Depth;
+  localparam int unsigned PlaceW = $clog2(Places);
+  localparam logic [PlaceW-1:0] ReclaimIndex = PlaceW'(ReclaimPlace);
   localparam int unsigned CreditW = $clog2(PoolEntries + 1);
+  localparam int unsigned ReclaimCreditW = $clog2(ReclaimPoolEntries + 1);
 
   typedef struct packed {
     meta_t            meta;
@@ -57,31 +64,41 @@ module ksc_cu_staging
     part_t part;
   } flight_t;
 
-  logic [Depth-1:0] valid_q, valid_d;
-  entry_t [Depth-1:0] entry_q;
+  logic [Places-1:0] valid_q, valid_d;
+  entry_t [Places-1:0] entry_q;
   logic older_q, older_d;
   logic second_q, second_d;
-  logic index_q, index_d;
+  logic [PlaceW-1:0] index_q, index_d;
   trap_cause_e trap_q, trap_d;
   logic [CreditW-1:0] credit_q, credit_d;
+  logic [ReclaimCreditW-1:0] reclaim_credit_q, reclaim_credit_d;
   flight_t [Stages-1:0] flight_q;
 
-  // Find the entry that takes a push
-  logic push;
-  logic push_index;
+  // Find the place that takes a push
+  // Reclaimed instructions go only to the reclaim place and in-budget ones only to the two
+  // ordinary places. A place that sends its half 1 in this cycle takes a push of its own class.
+  logic ordinary_valid;
+  logic push, push_reclaim;
+  logic [PlaceW-1:0] push_index;
 
-  assign push_ready_o = !valid_q[0] || !valid_q[1] || second_q;
-  assign push = push_valid_i && push_ready_o;
-  assign push_index = !valid_q[0] ? 1'b0 : !valid_q[1] ? 1'b1 : index_q;
+  assign ordinary_valid = (valid_q[Depth-1:0] != '0);
+  assign push_ready_o = !valid_q[0] || !valid_q[1] || (second_q && (index_q != ReclaimIndex));
+  assign push_reclaim_ready_o = !valid_q[ReclaimPlace] || (second_q && (index_q == ReclaimIndex));
+  assign push = push_valid_i && !push_reclaimed_i && push_ready_o;
+  assign push_reclaim = push_valid_i && push_reclaimed_i && push_reclaim_ready_o;
+  assign push_index = !valid_q[0] ? PlaceW'(0) : !valid_q[1] ? PlaceW'(1) : index_q;
 
-  // Pick the better-ranked entry, then the older one
-  // The queue is a pool of two so that a worse-ranked entry never holds a better-ranked one back.
+  // Pick the better-ranked ordinary entry, then the older one
+  // The ordinary places are a pool of two so that a worse-ranked entry never holds a better-ranked
+  // one back.
   logic [Depth-1:0][PartW:0] key;
   logic pick;
-  logic start;
+  logic [PlaceW-1:0] head;
+  logic start, start_ordinary, start_reclaim, reclaim_due;
+  logic reclaim_urgent, reclaim_first;
 
   for (genvar e = 0; e < Depth; e++) begin : g_key
-    assign key[e] = rank_key(rank_i, entry_q[e].meta.part, entry_q[e].meta.reclaimed);
+    assign key[e] = rank_key(rank_i, entry_q[e].meta.part, 1'b0);
   end
 
   always_comb begin
@@ -96,16 +113,33 @@ module ksc_cu_staging
     end
   end
 
-  assign start = !second_q && (valid_q != '0) && (credit_q != '0);
+  // Start an ordinary entry whenever the pipe and an ordinary credit are free. Start the reclaim
+  // entry only when no ordinary entry is held or pushed in this cycle, so that its half 1 never
+  // falls in a cycle an in-budget entry could have started in. The push term comes late in the
+  // cycle, after the route choice, and only reaches the sequencing flops.
+  //
+  // A reclaimed entry whose partition is flushed, or is in budget again in a new window, goes ahead
+  // of the ordinary places instead. Otherwise it could wait without bound while in-budget work keeps
+  // the pipe busy, and a kill would never finish. It costs in-budget work one dispatch turn at most.
+  assign reclaim_urgent = valid_q[ReclaimPlace] &&
+                          (part_flush_i[entry_q[ReclaimPlace].meta.part] ||
+                           rank_i.in_budget[entry_q[ReclaimPlace].meta.part]);
+  assign reclaim_first = !second_q && reclaim_urgent && (reclaim_credit_q != '0);
+  assign head = (ordinary_valid && !reclaim_first) ? PlaceW'(pick) : ReclaimIndex;
+  assign start_ordinary = !second_q && ordinary_valid && (credit_q != '0) && !reclaim_first;
+  assign reclaim_due = !second_q && !ordinary_valid && valid_q[ReclaimPlace] &&
+                       (reclaim_credit_q != '0);
+  assign start_reclaim = (reclaim_due && !push) || reclaim_first;
+  assign start = start_ordinary || start_reclaim;
 
   // Sequence the two halves
   entry_t sent;
-  logic sent_index;
+  logic [PlaceW-1:0] sent_index;
   trap_cause_e sent_trap;
 
   always_comb begin
-    sent_index = second_q ? index_q : pick;
-    sent = entry_q[sent_index];
+    sent_index = second_q ? index_q : head;
+    sent = (sent_index == ReclaimIndex) ? entry_q[ReclaimPlace] : entry_q[sent_index[0]];
     if (second_q) begin
       sent_trap = trap_q;
     end else if (part_flush_i[sent.meta.part] && (sent.meta.trap != TRAP_FAULT)) begin
@@ -117,11 +151,11 @@ module ksc_cu_staging
 
   always_comb begin
     second_d = start;
-    index_d  = second_q ? index_q : pick;
+    index_d  = sent_index;
     trap_d   = start ? sent_trap : trap_q;
   end
 
-  // Track entries and their order
+  // Track entries and the order of the ordinary ones
   always_comb begin
     valid_d = valid_q;
     if (second_q) begin
@@ -130,23 +164,32 @@ module ksc_cu_staging
     if (push) begin
       valid_d[push_index] = 1'b1;
     end
+    if (push_reclaim) begin
+      valid_d[ReclaimPlace] = 1'b1;
+    end
     older_d = older_q;
     if (valid_d[0] && !valid_d[1]) begin
       older_d = 1'b0;
     end else if (valid_d[1] && !valid_d[0]) begin
       older_d = 1'b1;
     end else if (push) begin
-      older_d = !push_index;
+      older_d = !push_index[0];
     end
   end
 
-  // Count free result-pool entries
+  // Count free result-pool entries of each kind
   always_comb begin
     credit_d = credit_q;
-    if (start && !pool_credit_i) begin
+    if (start_ordinary && !pool_credit_i.ordinary) begin
       credit_d = credit_q - 1'b1;
-    end else if (!start && pool_credit_i) begin
+    end else if (!start_ordinary && pool_credit_i.ordinary) begin
       credit_d = credit_q + 1'b1;
+    end
+    reclaim_credit_d = reclaim_credit_q;
+    if (start_reclaim && !pool_credit_i.reclaim) begin
+      reclaim_credit_d = reclaim_credit_q - 1'b1;
+    end else if (!start_reclaim && pool_credit_i.reclaim) begin
+      reclaim_credit_d = reclaim_credit_q + 1'b1;
     end
   end
 
@@ -155,9 +198,10 @@ module ksc_cu_staging
       valid_q  <= '0;
       older_q  <= 1'b0;
       second_q <= 1'b0;
-      index_q  <= 1'b0;
+      index_q  <= '0;
       trap_q   <= TRAP_NONE;
       credit_q <= CreditW'(PoolEntries);
+      reclaim_credit_q <= ReclaimCreditW'(ReclaimPoolEntries);
       flight_q <= '0;
     end else begin
       valid_q  <= valid_d;
@@ -166,14 +210,15 @@ module ksc_cu_staging
       index_q  <= index_d;
       trap_q   <= trap_d;
       credit_q <= credit_d;
+      reclaim_credit_q <= reclaim_credit_d;
       flight_q <= {flight_q[Stages-2:0], flight_t'{valid: req_o.valid, part: req_o.meta.part}};
     end
   end
 
   // Store entries and mark those of a flushed partition killed, keeping a fault
   always_ff @(posedge clk_i) begin
-    for (int e = 0; e < Depth; e++) begin
-      if (push && (push_index == 1'(e))) begin
+    for (int e = 0; e < Places; e++) begin
+      if ((e == ReclaimPlace) ? push_reclaim : (push && (push_index == PlaceW'(e)))) begin
         entry_q[e] <= '{
             meta: push_meta_i,
             opcode: push_opcode_i,
@@ -224,7 +269,9 @@ module ksc_cu_staging
   end
 
   // Drive the pipe from a register, so the choice between entries and the pipe's first stage do
-  // not share a cycle. Only the valid bit and the partition are reset.
+  // not share a cycle. Only the valid bit and the partition are reset. The payload loads whenever
+  // a place is held, which keeps the late push term off its enable.
+  logic req_load;
   logic req_valid_q;
   part_t req_part_q;
   pipe_req_t req_q;
@@ -239,8 +286,10 @@ module ksc_cu_staging
     end
   end
 
+  assign req_load = (valid_q != '0);
+
   always_ff @(posedge clk_i) begin
-    if (req_d.valid) begin
+    if (req_load) begin
       req_q <= req_d;
     end
   end
@@ -257,7 +306,7 @@ module ksc_cu_staging
     if (req_valid_q) begin
       part_busy_o[req_part_q] = 1'b1;
     end
-    for (int e = 0; e < Depth; e++) begin
+    for (int e = 0; e < Places; e++) begin
       if (valid_q[e]) begin
         part_busy_o[entry_q[e].meta.part] = 1'b1;
       end
@@ -270,12 +319,31 @@ module ksc_cu_staging
   end
 
   `KSC_ASSERT(CreditInRange_A, credit_q <= CreditW'(PoolEntries))
-  `KSC_ASSERT(CreditNoOverflow_A, pool_credit_i && !start |-> credit_q < CreditW'(PoolEntries))
+  `KSC_ASSERT(ReclaimCreditInRange_A, int'(reclaim_credit_q) <= int'(ReclaimPoolEntries))
+  `KSC_ASSERT(CreditNoOverflow_A,
+              pool_credit_i.ordinary && !start_ordinary |-> credit_q < CreditW'(PoolEntries))
+  `KSC_ASSERT(ReclaimCreditNoOverflow_A, pool_credit_i.reclaim && !start_reclaim |->
+              reclaim_credit_q < ReclaimCreditW'(ReclaimPoolEntries))
   `KSC_ASSERT(SecondHalfValid_A, second_q |-> valid_q[index_q])
   `KSC_ASSERT(HalvesBackToBack_A, start |=> second_q && req_d.valid && req_d.half)
-  `KSC_ASSERT_IF(PushKnown_A, push, !$isunknown({push_meta_i, push_opcode_i, push_exec_i}))
+  `KSC_ASSERT_IF(PushToFreePlace_A, push_valid_i,
+                 push_reclaimed_i ? push_reclaim_ready_o : push_ready_o)
+  `KSC_ASSERT_IF(PushKnown_A, push || push_reclaim,
+                 !$isunknown({push_meta_i, push_opcode_i, push_exec_i}))
+  `KSC_ASSERT_IF(PushClassMatches_A, push_valid_i, push_reclaimed_i == push_meta_i.reclaimed)
+  `KSC_ASSERT(ReclaimStartsAlone_A,
+              start_reclaim && !reclaim_urgent |-> !ordinary_valid && !push && !second_q)
+  `KSC_ASSERT(OrdinaryNeverWaits_A,
+              second_q && (index_q == ReclaimIndex) && !$past(reclaim_urgent) |-> !ordinary_valid)
   `KSC_ASSERT_KNOWN(ReqValidKnown_A, req_o.valid)
-  `KSC_COVER(BothEntriesHeld_C, valid_q == '1)
-  `KSC_COVER(YoungerPasses_C, start && valid_q == '1 && pick != older_q)
+  for (genvar e = 0; e < Places; e++) begin : g_place_check
+    `KSC_ASSERT_IF(PlaceHoldsOwnClass_A, valid_q[e],
+                   entry_q[e].meta.reclaimed == (e == ReclaimPlace))
+  end
+  `KSC_COVER(BothEntriesHeld_C, valid_q[Depth-1:0] == '1)
+  `KSC_COVER(YoungerPasses_C, start && valid_q[Depth-1:0] == '1 && pick != older_q)
+  `KSC_COVER(ReclaimSent_C, start_reclaim)
+  `KSC_COVER(ReclaimHeldForPush_C, reclaim_due && push)
+  `KSC_COVER(ReclaimFirst_C, reclaim_first && ordinary_valid)
 
 endmodule

@@ -37,8 +37,9 @@ module tb_ksc_collector;
   logic [NumBanks-1:0] rf_rd_blocked;
   logic [NumCu-1:0] cu_busy;
   part_t [NumCu-1:0] cu_part;
+  logic [ReclaimUnits-1:0] cu_reclaim_busy;
   pipe_req_t int_req, fma_req;
-  logic int_pool_credit, fma_pool_credit;
+  pool_credit_t int_pool_credit, fma_pool_credit;
   mem_in_t mem_in;
   ctrl_in_t ctrl_in;
   logic [NumParts-1:0] part_flush;
@@ -60,6 +61,7 @@ module tb_ksc_collector;
       .rf_rd_blocked_i  (rf_rd_blocked),
       .cu_busy_o        (cu_busy),
       .cu_part_o        (cu_part),
+      .cu_reclaim_busy_o(cu_reclaim_busy),
       .int_req_o        (int_req),
       .fma_req_o        (fma_req),
       .int_pool_credit_i(int_pool_credit),
@@ -103,14 +105,15 @@ module tb_ksc_collector;
     mask_t            mask;
     logic [DataW-1:0] base;
     int unsigned      pipe;
+    bit               reclaimed;
   } write_t;
 
   write_t writes[$];
   bit hold_credits = 0;
   int first_dispatch_part = 0;
   bit pending[NumSlots][MaxRegs];
-  int unsigned int_credits_due = 0;
-  int unsigned fma_credits_due = 0;
+  // Pool entries owed back to each pipe, ordinary first, then reclaim
+  int unsigned credits_due[2][2] = '{'{0, 0}, '{0, 0}};
 
   // Serve reads two cycles after the request, then apply due writes
   // A read and a write of one row in one cycle return the old data.
@@ -168,6 +171,7 @@ module tb_ksc_collector;
     rf_rd_req_t [NumBanks-1:0] rf_rd_req;
     logic [NumCu-1:0]          cu_busy;
     part_t [NumCu-1:0]         cu_part;
+    logic [ReclaimUnits-1:0]   cu_reclaim_busy;
     pipe_req_t                 int_req;
     pipe_req_t                 fma_req;
     mem_in_t                   mem_in;
@@ -184,6 +188,7 @@ module tb_ksc_collector;
     now.rf_rd_req = rf_rd_req;
     now.cu_busy = cu_busy;
     now.cu_part = cu_part;
+    now.cu_reclaim_busy = cu_reclaim_busy;
     now.int_req = int_req;
     now.fma_req = fma_req;
     now.mem_in = mem_in;
@@ -395,13 +400,13 @@ module tb_ksc_collector;
       w.mask = mask;
       w.base = $urandom();
       w.pipe = int'(pipe);
+      w.reclaimed = item.meta.reclaimed;
       writes.push_back(w);
     end else begin
       if (item.meta.wr_kind == WR_REG) begin
         pending[meta.slot][meta.rd] = 1'b0;
       end
-      if (pipe == PIPE_INT) int_credits_due++;
-      if (pipe == PIPE_FMA) fma_credits_due++;
+      if (pipe == PIPE_INT || pipe == PIPE_FMA) credits_due[pipe][item.meta.reclaimed]++;
     end
   endtask
 
@@ -414,7 +419,13 @@ module tb_ksc_collector;
   } half_state_t;
 
   half_state_t halves  [2];
-  int unsigned inflight[2] = '{0, 0};
+  int unsigned inflight[2][2] = '{'{0, 0}, '{0, 0}};
+
+  // Tell whether a pipe's pool holds or owes any entry of either kind
+  function automatic bit pool_open(input pipe_e pipe);
+    return (credits_due[pipe][0] + credits_due[pipe][1] + inflight[pipe][0] +
+            inflight[pipe][1]) != 0;
+  endfunction
 
   task automatic collect(input string route, input pipe_e pipe, input pipe_req_t req);
     if (!req.valid) begin
@@ -428,9 +439,11 @@ module tb_ksc_collector;
         $error("cycle %0d %s: half 1 without half 0", cycle, route);
         errors++;
       end else begin
-        inflight[pipe]++;
-        if (inflight[pipe] > PoolEntries) begin
-          $error("cycle %0d %s: dispatch without pool credit", cycle, route);
+        inflight[pipe][req.meta.reclaimed]++;
+        if (inflight[pipe][req.meta.reclaimed] >
+            (req.meta.reclaimed ? ReclaimPoolEntries : PoolEntries)) begin
+          $error("cycle %0d %s: dispatch without pool credit of its kind (reclaimed %0b)", cycle,
+                 route, req.meta.reclaimed);
           errors++;
         end
         halves[pipe].first = req;
@@ -630,10 +643,10 @@ module tb_ksc_collector;
     end
   end
 
-  // Apply due writes and return pool credits
+  // Apply due writes and return pool credits, each kind on its own bit
   always @(posedge clk) begin
-    int_pool_credit <= 1'b0;
-    fma_pool_credit <= 1'b0;
+    int_pool_credit <= '0;
+    fma_pool_credit <= '0;
     if (rst_n) begin
       for (int i = writes.size() - 1; i >= 0; i--) begin
         if (writes[i].due <= cycle) begin
@@ -643,20 +656,25 @@ module tb_ksc_collector;
             end
           end
           pending[writes[i].slot][writes[i].reg_idx] = 1'b0;
-          if (writes[i].pipe == int'(PIPE_INT)) int_credits_due++;
-          if (writes[i].pipe == int'(PIPE_FMA)) fma_credits_due++;
+          if (writes[i].pipe == int'(PIPE_INT) || writes[i].pipe == int'(PIPE_FMA)) begin
+            credits_due[writes[i].pipe][writes[i].reclaimed]++;
+          end
           writes.delete(i);
         end
       end
-      if (int_credits_due != 0 && !hold_credits && $urandom_range(0, 3) != 0) begin
-        int_pool_credit <= 1'b1;
-        int_credits_due--;
-        inflight[PIPE_INT]--;
-      end
-      if (fma_credits_due != 0 && !hold_credits && $urandom_range(0, 3) != 0) begin
-        fma_pool_credit <= 1'b1;
-        fma_credits_due--;
-        inflight[PIPE_FMA]--;
+      for (int kind = 0; kind < 2; kind++) begin
+        if (credits_due[PIPE_INT][kind] != 0 && !hold_credits && $urandom_range(0, 3) != 0) begin
+          if (kind == 0) int_pool_credit.ordinary <= 1'b1;
+          else int_pool_credit.reclaim <= 1'b1;
+          credits_due[PIPE_INT][kind]--;
+          inflight[PIPE_INT][kind]--;
+        end
+        if (credits_due[PIPE_FMA][kind] != 0 && !hold_credits && $urandom_range(0, 3) != 0) begin
+          if (kind == 0) fma_pool_credit.ordinary <= 1'b1;
+          else fma_pool_credit.reclaim <= 1'b1;
+          credits_due[PIPE_FMA][kind]--;
+          inflight[PIPE_FMA][kind]--;
+        end
       end
     end
   end
@@ -908,10 +926,10 @@ module tb_ksc_collector;
     issued_count++;
   endtask
 
-  // Issue at the next edge only when a unit is free, as the scheduler does
+  // Issue at the next edge only when a unit of the issue's class is free, as the scheduler does
   task automatic issue_one(input int unsigned slot, input dec_t d, input bit reclaimed,
                            input bit pred_err);
-    while (cu_busy == '1) begin
+    while (reclaimed ? (cu_reclaim_busy == '1) : (cu_busy == '1)) begin
       @(posedge clk);
       #1;
       issue = '0;
@@ -1039,7 +1057,7 @@ module tb_ksc_collector;
     rank.pos = '{2'd3, 2'd2, 2'd1, 2'd0};
     rank.in_budget = '1;
     // Start with every pool credit back in the collector
-    while (int_credits_due != 0 || inflight[PIPE_INT] != 0) begin
+    while (pool_open(PIPE_INT)) begin
       @(posedge clk);
       #1;
     end
@@ -1141,8 +1159,7 @@ module tb_ksc_collector;
     flushed_before = flushed_fault_count;
 
     // Start with every pool credit back, then fill both pools from partition 1
-    while (int_credits_due != 0 || fma_credits_due != 0 || inflight[PIPE_INT] != 0 ||
-           inflight[PIPE_FMA] != 0 || writes.size() != 0) begin
+    while (pool_open(PIPE_INT) || pool_open(PIPE_FMA) || writes.size() != 0) begin
       @(posedge clk);
       #1;
     end
@@ -1567,8 +1584,9 @@ module tb_ksc_collector;
       $error("no random flush began in the cycle a control instruction left");
       errors++;
     end
-    if (part_busy != '0 || cu_busy != '0) begin
-      $error("busy after drain: part_busy %b cu_busy %b", part_busy, cu_busy);
+    if (part_busy != '0 || cu_busy != '0 || cu_reclaim_busy != '0) begin
+      $error("busy after drain: part_busy %b cu_busy %b cu_reclaim_busy %b", part_busy, cu_busy,
+             cu_reclaim_busy);
       errors++;
     end
     $display(

@@ -4,7 +4,14 @@ Writeback arbiter
 The writeback arbiter (``ksc_writeback``) takes the results of the INT32 and FMA pipes into two result
 pools, writes them to the register banks and the predicate file, and retires them. It also owns the bank
 write ports for load data from the memory pipe and for the launch clears of the slot manager. Each pool is
-one ``ksc_wb_pool`` of five entries (``PoolEntries``), and the file list is ``rtl/wb/wb.f``.
+one ``ksc_wb_pool`` of five ordinary entries (``PoolEntries``) and one reclaim entry
+(``ReclaimPoolEntries``), and the file list is ``rtl/wb/wb.f``.
+
+Reclaimed work (a result whose ``meta.reclaimed`` is set, or a load write with ``own_reclaimed``) has
+structures of its own and takes a shared one only in a cycle that no in-budget request wants (see
+Reclaimed work). A run in which a partition reclaims slack therefore writes, retires and returns credits
+for every other partition in the same cycles as a run in which it does not, apart from the scrub
+write-back case under Limits.
 
 Every output leaves from a register, and no output depends combinationally on an input (see Port timing).
 The rank is taken one cycle late.
@@ -13,10 +20,11 @@ Pools
 -----
 
 A pipe delivers an instruction as half 0 (lanes 0 to 15) and then half 1 (lanes 16 to 31) in the next
-cycle. Half 0 takes the lowest free entry of the pipe's pool and half 1 fills the same entry. The entry is
-complete, and can drain, from the cycle after half 1. The collector holds a credit for every entry, so the
-pool always has room for a half 0 and a pipe never stalls. The retire signature is built while the halves
-arrive, so nothing is computed over 32 lanes when an entry drains.
+cycle. Half 0 takes the lowest free entry of its kind in the pipe's pool, a reclaim entry when
+``meta.reclaimed`` is set and an ordinary entry otherwise, and half 1 fills the same entry. The entry is
+complete, and can drain, from the cycle after half 1. The collector holds a credit for every entry of
+each kind, so the pool always has room for a half 0 and a pipe never stalls. The retire signature is
+built while the halves arrive, so nothing is computed over 32 lanes when an entry drains.
 
 .. list-table::
    :header-rows: 1
@@ -80,8 +88,9 @@ An entry of a flushed partition retires killed, whatever its kind and cause, unl
 ``TRAP_FAULT``. The fault is kept so that the instruction whose read or check halted the partition retires
 with cause fault.
 
-The credit pulse (``int_pool_credit_o``, ``fma_pool_credit_o``) goes out in the cycle after the entry
-drains, with the retire. Every retire record carries the ``win`` of the entry's ``meta``, killed and
+The credit pulse (``int_pool_credit_o``, ``fma_pool_credit_o``, of type ``pool_credit_t``) goes out in
+the cycle after the entry drains, with the retire. Its ``ordinary`` bit is set for an ordinary entry and
+its ``reclaim`` bit for a reclaim entry, never both. Every retire record carries the ``win`` of the entry's ``meta``, killed and
 trapped ones included, so the record names the scheduler window that counted the issue.
 
 ``part_busy_o[p]`` is high while any entry of either pool or any held load write (see Held load writes)
@@ -98,8 +107,13 @@ after reset. A load write is stored in a place of its bank in the cycle it arriv
 bank arbitration from the next cycle. The places of a bank form a queue, and only its oldest held write,
 the head, competes for the bank, so a bank's loads are written in the order received.
 
+A load write with ``own_reclaimed`` set goes instead to the bank's one reclaim place, for which the memory
+pipe holds one credit per bank after reset. The reclaim place is returned on ``ld_wr_reclaim_free_o[b]``
+with the same timing and the same two ways of leaving as an ordinary place. Ordinary writes never wait
+for it, and it is written out of order with the ordinary places of its bank.
+
 The head leaves its place in one of two ways, and in either case ``ld_wr_free_o[b]`` pulses for one cycle
-in the next cycle, from a register:
+in the next cycle, from a register (``ld_wr_reclaim_free_o[b]`` for the reclaim place):
 
 * it wins the bank, and its write is on ``rf_wr_o[b]`` in the cycle of the pulse;
 * its ``owner`` is flushed in the writeback's registered copy of ``part_flush_i``, and it is dropped without
@@ -132,7 +146,8 @@ uses in that cycle (``rank_i`` of the cycle before):
 
 Loads waiting in the memory pipe for a place of bank *b* therefore lend their rank to the write that holds
 the place. A held write of a low-ranked partition cannot keep a higher-ranked load out of the bank for longer
-than its own turn.
+than its own turn. The write in the reclaim place competes with ``rank_key`` of its ``owner`` in the
+reclaimed class and is never lent a key.
 
 Bank write arbitration
 ----------------------
@@ -143,13 +158,20 @@ registered and the write leaves on ``rf_wr_o[b]`` in the next cycle. The registe
 ``wr_blocked_i[b]`` one cycle ahead, so a bank with ``wr_blocked_i`` high is granted to nobody. This is how
 scrub corrections and injections take their reserved cycles.
 
+Requests are ordinary (the offers of ordinary pool entries and the head of the ordinary places) or
+reclaimed (the offers of reclaim entries and the reclaim place). The ordinary requests and the clear are
+arbitrated as follows, as if no reclaimed request existed.
+
 1. In the reserved cycle a waiting clear wins. The reserved cycle is the cycle in which a free-running
    four-bit counter, reset to 0, reads 0, which is the first cycle after reset and then every 16th cycle.
    A clear is waiting from the second cycle of its request, so a request that first appears in the
    reserved cycle waits for an idle cycle or the next period.
 2. Otherwise the pool offers and the held load write compete by key, the larger key wins, and an equal key
    goes to the older request. A pool entry ages from its half 0 and a load write from the cycle it arrived.
-3. A clear also wins any cycle in which no pool offer and no held load write want the bank.
+3. A clear also wins any cycle in which no ordinary request wants the bank.
+4. A reclaimed request wins only a cycle in which the bank is not blocked, no ordinary request wants it,
+   no clear is waiting and the cycle is not reserved. Among reclaimed requests the larger key wins and an
+   equal key goes to the older request.
 
 The offer of a pool is its held pick when that is complete, has no trap, writes a register and belongs to
 a partition whose ``part_flush_i`` is low. A pick of a flushed partition needs no bank and drains at once
@@ -175,14 +197,16 @@ Rank lending
 ------------
 
 A pool entry that cannot drain holds back everything behind it, including a dispatch of a higher-ranked
-partition that needs a pool credit. To bound this, the offer of a pool competes with a lent key rather than
-its own:
+partition that needs a pool credit. To bound this, the offer of an ordinary entry competes with a lent key
+rather than its own:
 
-* the largest key among all occupied entries of the pool, complete or still assembling;
-* the top key (in budget, position 0) when all five entries are occupied.
+* the largest key among the occupied ordinary entries of the pool, complete or still assembling;
+* the top key (in budget, position 0) when all five ordinary entries are occupied.
 
-The writeback sees only its own pools, not the staging queues or collector units that wait for a credit.
-A full pool is therefore taken to hide a dispatch of the highest-ranked partition. Without this rule,
+The offer of a reclaim entry competes with its own key. The reclaim entry lends nothing to the ordinary
+entries and is lent nothing by them. The writeback sees only its own pools, not the staging queues or
+collector units that wait for a credit. A pool with every ordinary entry occupied is therefore taken to
+hide a dispatch of the highest-ranked partition. Without this rule,
 partition 1 at the lowest rank can fill the INT pool with results for bank 0 while partitions 2 and 3
 keep bank 0 busy from the FMA pool and the memory pipe. The INT pool then never drains and partition 0
 cannot dispatch an INT instruction. With the rule, the full pool wins the bank within a few cycles, the
@@ -190,6 +214,40 @@ freed credit goes to partition 0 at the staging queue, and partition 0's own ent
 
 Load data is lent a rank by the memory pipe as described in Held load writes. ``ld_wr_i.part`` and
 ``ld_wr_i.reclaimed`` carry the rank lent at send time, which need not be that of ``ld_wr_i.owner``.
+
+Reclaimed work
+--------------
+
+Reclaimed work never changes the cycle of an event of an in-budget result or load, apart from the scrub
+write-back case under Limits. Each state that an in-budget decision reads is kept as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Rule
+   * - Pool entries and credits
+     - reclaimed results take only the reclaim entry and return only the reclaim credit
+   * - Pool pick
+     - made again each cycle by key, and a reclaimed key is below every in-budget key, so a reclaim entry
+       is picked only in a cycle in which no ordinary entry can be picked, and the ordinary pick of the
+       next cycle is the one made without it
+   * - Lent key
+     - taken from ordinary entries only
+   * - Bank write port
+     - granted to a reclaimed request only in a cycle with no ordinary request and no clear (rule 4)
+   * - Reserved-cycle counter and clear wait
+     - independent of grants, and a clear is never made to wait by a reclaimed request
+   * - Age matrix
+     - the reclaim entry and the reclaim place have rows of their own, and an allocation sets only its
+       own row and column, so the order among ordinary requests is unchanged
+   * - Load places and their credits
+     - a reclaimed load write takes only the reclaim place and returns only ``ld_wr_reclaim_free_o``
+   * - Retire lanes, scoreboard release, predicate writes
+     - one per pool per cycle, used by a reclaim entry only in a cycle in which that pool drains no
+       ordinary entry
+   * - ``part_busy_o``
+     - counts a reclaimed result or write only for its own partition
 
 Ports
 -----
@@ -205,13 +263,17 @@ Ports
      - pipe results, half 0 then half 1 on consecutive cycles
    * - ``int_pool_credit_o``, ``fma_pool_credit_o``
      - out
-     - one pulse per drained entry
+     - ``pool_credit_t``, one pulse per drained entry on the bit of its kind (``ordinary`` or ``reclaim``)
    * - ``ld_wr_i``
      - in
-     - load write, sent only with a place free in its bank
+     - load write, sent only with a place of its kind free in its bank (``own_reclaimed`` selects the
+       reclaim place)
    * - ``ld_wr_free_o``
      - out
-     - one pulse per bank for each held load write written or dropped
+     - one pulse per bank for each write of an ordinary place written or dropped
+   * - ``ld_wr_reclaim_free_o``
+     - out
+     - one pulse per bank for each write of the reclaim place written or dropped
    * - ``ld_lend_i``
      - in
      - per bank, the best rank of the loads still waiting for it in the memory pipe
@@ -272,14 +334,20 @@ waiting clear wins the reserved cycle, that a clear stays valid while it waits, 
 arrives at a bank whose places are full, that no bank ever holds more than ``LdWrSlots`` load writes, that
 ``ld_wr_free_o[b]`` pulses in exactly the cycles after a head of bank *b* was written or dropped, that a
 held write is granted or dropped only as the head of its bank, and that a dropped write belongs to a
-flushed owner. The pools assert their assembly order and their one-hot pick.
+flushed owner. For reclaimed work it asserts that a reclaimed request is granted only without an ordinary
+request or a live clear at its bank, that the reclaim place is taken only while free and holds only a write
+with ``own_reclaimed``, that ``ld_wr_reclaim_free_o[b]`` follows each leave of the reclaim place, and that
+each credit pulse is of the kind of the entry that drained. The pools assert their assembly order, their
+one-hot pick, that every used entry holds a result of its own kind and that the key of a reclaim pick is
+its own reclaimed key while that of an ordinary pick is in budget.
 
 Testbench
 ---------
 
 ``make test-wb`` runs ``dv/unit/wb/tb_ksc_writeback.sv``. It drives both pipes with credits as the
-collector would, and sends load writes as the memory pipe would, with two credits per bank that come back
-on ``ld_wr_free_o``. It computes every expected write and signature from the dispatched values, and checks
+collector would, with a credit count per kind, and sends load writes as the memory pipe would, with two
+ordinary credits per bank that come back on ``ld_wr_free_o`` and one reclaim credit per bank that comes
+back on ``ld_wr_reclaim_free_o``. About one result in eight is reclaimed. It computes every expected write and signature from the dispatched values, and checks
 each retire, scoreboard release, bank write, predicate write, load write, free pulse and clear. It
 covers:
 
@@ -294,7 +362,27 @@ covers:
 * the pool rank lending case above, which must retire partition 0's result within 24 cycles;
 * a partition 3 load write held for bank 0 that must win over a partition 2 pool offer once ``ld_lend_i[0]``
   lends it the rank of partition 0, and lose to it without the lend;
-* the retire record's ``win`` equal to the ``meta.win`` dispatched, on both lanes.
+* the retire record's ``win`` equal to the ``meta.win`` dispatched, on both lanes;
+* a credit of the kind of each retired result;
+* for each reclaimed retire, that every ordinary entry of its pool that could be picked two cycles
+  before drained in the cycle before, and for each reclaimed register or load write, that no ordinary held
+  load write and no clear wanted the bank in the grant cycle;
+* two reclaimed results that drain through the reclaim entry and its single credit while all five ordinary
+  entries wait for a blocked bank;
+* a reclaimed result and a reclaimed load for bank 0 beside a stream of in-budget results and loads to it,
+  in which in-budget loads must be written while the reclaim place is held;
+* reclaimed load writes dropped by a flush.
+
+``make test-wb`` also runs ``make test-wb-reclaim`` (three seeds), the testbench
+``dv/unit/wb/tb_ksc_wb_reclaim.sv``. Two writeback arbiters take the same in-budget INT and FMA results
+against ordinary credits, and the same load writes against ``ld_wr_free_o``. Both also see the same clears,
+blocked cycles, lends and rank. The second one also takes reclaimed results into its reclaim entries against
+the reclaim credit, and load writes with ``own_reclaimed`` set against ``ld_wr_reclaim_free_o``, fitted into
+cycles that the in-budget traffic leaves free. The reclaiming partition is flushed now and then. In every
+cycle the retire records, scoreboard releases, predicate and bank writes of in-budget results, ordinary
+credits, ``ld_wr_free_o``, ``clr_ready_o`` and the other partitions' ``part_busy_o`` must be equal in both.
+Every reclaimed result and load must be written and retired in the second arbiter, or retired killed or
+dropped under a flush.
 
 Every clear write is checked in the cycle of its ``clr_ready_o``, and a clear that waited since the cycle
 before an unblocked reserved cycle must be acknowledged in the cycle after it.
@@ -307,9 +395,14 @@ most once every three cycles when the memory pipe sends again in the cycle of th
 at most two load writes in three cycles. Loads spread over the four banks are needed to reach the memory
 response rate.
 
-The places hold whole rows in flip-flops, 8,544 of them in all, which makes them the larger part of the
-unit's registers. The synthesis figures of the unit (``make synth-unit UNIT=ksc_writeback``) are given in
+The places, three per bank, hold whole rows in flip-flops, which makes them the larger part of the unit's
+registers. The synthesis figures of the unit (``make synth-unit UNIT=ksc_writeback``) are given in
 Implementation, Results.
+
+A reclaimed write that reaches a bank in the cycle in which the register file first offers a scrub
+write-back to it makes the write-back wait a cycle, and the bank is then blocked for one more cycle. This
+happens only after a single-bit error in that bank, and can delay an in-budget write by a cycle. The
+writeback cannot see the write-back before the cycle in which it is loaded.
 
 The reserved cycle is counted locally. It is not aligned with the register file's own reserved slot, so a
 clear can lose a reserved cycle to a scrub write and then waits for an idle cycle or the next period.

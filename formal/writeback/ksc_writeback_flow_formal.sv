@@ -19,10 +19,13 @@ module ksc_writeback_flow_formal
 
   localparam int unsigned NumLanes = 2;
   localparam int unsigned RegionW = RowW + 1;
+  localparam int unsigned Entries = PoolEntries + ReclaimPoolEntries;
   localparam int unsigned EntryCountW = $clog2(PoolEntries + 1);
+  localparam int unsigned ReclaimCountW = $clog2(ReclaimPoolEntries + 1);
 
-  logic int_pool_credit, fma_pool_credit;
+  pool_credit_t int_pool_credit, fma_pool_credit;
   logic [NumBanks-1:0] ld_wr_free;
+  logic [NumBanks-1:0] ld_wr_reclaim_free;
   logic [NumBanks-1:0] clr_ready;
   rf_wr_t [NumBanks-1:0] rf_wr;
   pred_wr_t [NumPredWr-1:0] pred_wr;
@@ -39,6 +42,7 @@ module ksc_writeback_flow_formal
       .fma_pool_credit_o(fma_pool_credit),
       .ld_wr_i          (ld_wr_i),
       .ld_wr_free_o     (ld_wr_free),
+      .ld_wr_reclaim_free_o(ld_wr_reclaim_free),
       .ld_lend_i        (ld_lend_i),
       .clr_req_i        (clr_req_i),
       .clr_ready_o      (clr_ready),
@@ -64,6 +68,7 @@ module ksc_writeback_flow_formal
       .int_pool_credit_i(int_pool_credit),
       .fma_pool_credit_i(fma_pool_credit),
       .ld_wr_free_i     (ld_wr_free),
+      .ld_wr_reclaim_free_i(ld_wr_reclaim_free),
       .clr_ready_i      (clr_ready),
       .rf_wr_i          (rf_wr),
       .pred_wr_i        (pred_wr),
@@ -86,10 +91,11 @@ module ksc_writeback_flow_formal
     init_q <= 1'b0;
   end
 
-  // Follow each pipe as the collector drives it: entries held and the last half 0
+  // Follow each pipe as the collector drives it: entries held of each kind and the last half 0
   pipe_rsp_t [NumLanes-1:0] rsp;
-  logic [NumLanes-1:0] credit;
+  pool_credit_t [NumLanes-1:0] credit;
   logic [NumLanes-1:0][EntryCountW-1:0] held_q;
+  logic [NumLanes-1:0][ReclaimCountW-1:0] reclaim_held_q;
   logic [NumLanes-1:0] open_q;
   meta_t [NumLanes-1:0] open_meta_q;
 
@@ -101,28 +107,40 @@ module ksc_writeback_flow_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
+      reclaim_held_q <= '0;
       open_q <= '0;
       open_meta_q <= '0;
     end else begin
       for (int k = 0; k < NumLanes; k++) begin
-        held_q[k] <= held_q[k] + EntryCountW'(rsp[k].valid && !rsp[k].half)
-                   - EntryCountW'(credit[k]);
+        held_q[k] <= held_q[k] + EntryCountW'(rsp[k].valid && !rsp[k].half &&
+                                              !rsp[k].meta.reclaimed)
+                   - EntryCountW'(credit[k].ordinary);
+        reclaim_held_q[k] <= reclaim_held_q[k] +
+                             ReclaimCountW'(rsp[k].valid && !rsp[k].half && rsp[k].meta.reclaimed)
+                             - ReclaimCountW'(credit[k].reclaim);
         open_q[k] <= rsp[k].valid && !rsp[k].half;
         open_meta_q[k] <= rsp[k].meta;
       end
     end
   end
 
-  // Keep the memory pipe's credits: two per bank, one taken per load write and one back per pulse
+  // Keep the memory pipe's credits: two ordinary places and one reclaim place per bank, one taken
+  // per load write of that kind and one back per pulse
   logic [NumBanks-1:0][LdWrSlotW-1:0] ld_credit_q;
+  logic [NumBanks-1:0] ld_reclaim_credit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ld_credit_q <= {NumBanks{LdWrSlotW'(LdWrSlots)}};
+      ld_reclaim_credit_q <= '1;
     end else begin
       for (int b = 0; b < NumBanks; b++) begin
         ld_credit_q[b] <= ld_credit_q[b] + LdWrSlotW'(ld_wr_free[b])
-                        - LdWrSlotW'(ld_wr_i.valid && (ld_wr_i.bank == BankW'(b)));
+                        - LdWrSlotW'(ld_wr_i.valid && (ld_wr_i.bank == BankW'(b)) &&
+                                     !ld_wr_i.own_reclaimed);
+        ld_reclaim_credit_q[b] <= (ld_reclaim_credit_q[b] || ld_wr_reclaim_free[b]) &&
+                                  !(ld_wr_i.valid && (ld_wr_i.bank == BankW'(b)) &&
+                                    ld_wr_i.own_reclaimed);
       end
     end
   end
@@ -155,8 +173,11 @@ module ksc_writeback_flow_formal
         end
       end
     end
-    if (ld_wr_i.valid) begin
+    if (ld_wr_i.valid && !ld_wr_i.own_reclaimed) begin
       assume (ld_credit_q[ld_wr_i.bank] != '0);
+    end
+    if (ld_wr_i.valid && ld_wr_i.own_reclaimed) begin
+      assume (ld_reclaim_credit_q[ld_wr_i.bank]);
     end
     for (int k = 0; k < NumLanes; k++) begin
       if (open_q[k]) begin
@@ -164,8 +185,13 @@ module ksc_writeback_flow_formal
       end else begin
         assume (!(rsp[k].valid && rsp[k].half));
       end
-      if (rsp[k].valid && !rsp[k].half) begin
+      if (rsp[k].valid && !rsp[k].half && !rsp[k].meta.reclaimed) begin
         assume (held_q[k] < EntryCountW'(PoolEntries));
+      end
+      if (rsp[k].valid && !rsp[k].half && rsp[k].meta.reclaimed) begin
+        assume (reclaim_held_q[k] < ReclaimCountW'(ReclaimPoolEntries));
+      end
+      if (rsp[k].valid && !rsp[k].half) begin
         if ((rsp[k].meta.trap == TRAP_NONE) && (rsp[k].meta.wr_kind == WR_REG)) begin
           assume (in_region(rsp[k].meta.dst_row, part_cfg_i[rsp[k].meta.part]));
         end
@@ -174,10 +200,10 @@ module ksc_writeback_flow_formal
   end
 
   // Supporting invariants: entries held per pool and per partition, assembly and rows
-  logic [NumLanes-1:0][PoolEntries-1:0] used, full;
-  meta_t [NumLanes-1:0][PoolEntries-1:0] entry_meta;
+  logic [NumLanes-1:0][Entries-1:0] used, full;
+  meta_t [NumLanes-1:0][Entries-1:0] entry_meta;
   logic [NumLanes-1:0] fill_open;
-  logic [NumLanes-1:0][$clog2(PoolEntries)-1:0] fill_idx;
+  logic [NumLanes-1:0][$clog2(Entries)-1:0] fill_idx;
 
   assign used[0] = u_wb.g_pool[0].u_pool.used_q;
   assign used[1] = u_wb.g_pool[1].u_pool.used_q;
@@ -188,7 +214,7 @@ module ksc_writeback_flow_formal
   assign fill_idx[0] = u_wb.g_pool[0].u_pool.fill_idx_q;
   assign fill_idx[1] = u_wb.g_pool[1].u_pool.fill_idx_q;
 
-  for (genvar i = 0; i < PoolEntries; i++) begin : g_meta
+  for (genvar i = 0; i < Entries; i++) begin : g_meta
     assign entry_meta[0][i] = u_wb.g_pool[0].u_pool.entry_q[i].meta;
     assign entry_meta[1][i] = u_wb.g_pool[1].u_pool.entry_q[i].meta;
   end
@@ -199,17 +225,28 @@ module ksc_writeback_flow_formal
   logic [NumBanks-1:0] load_count_one;
   logic [NumBanks-1:0][$clog2(LdWrSlots)-1:0] load_head_idx, load_tail;
 
+  logic [NumBanks-1:0] reclaim_held;
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_place
+    assign reclaim_held[b] = u_wb.g_load[b].u_queue.reclaim_held_q;
     assign load_held[b] = u_wb.g_load[b].u_queue.held_q;
     assign load_head_idx[b] = u_wb.g_load[b].u_queue.head_q;
     assign load_tail[b] = u_wb.g_load[b].u_queue.tail_q;
     assign load_count_one[b] = (u_wb.load_count[b] == LdWrSlotW'(1));
   end
 
+  logic [Entries-1:0] ordinary_entry;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      ordinary_entry[i] = (i < PoolEntries);
+    end
+  end
+
   logic [NumParts-1:0][3:0] used_by;
   logic [NumParts-1:0][3:0] faulted_by;
   retire_t [NumLanes-1:0] retire_held;
-  logic [NumLanes-1:0][PoolEntries-1:0] pick_sel;
+  logic [NumLanes-1:0][Entries-1:0] pick_sel;
 
   assign retire_held[0] = u_wb.retire_q[0];
   assign retire_held[1] = u_wb.retire_q[1];
@@ -224,7 +261,7 @@ module ksc_writeback_flow_formal
       for (int k = 0; k < NumLanes; k++) begin
         faulted_by[p] += 4'(retire_held[k].valid && (retire_held[k].part == part_t'(p)) &&
                             (retire_held[k].cause == TRAP_FAULT));
-        for (int i = 0; i < PoolEntries; i++) begin
+        for (int i = 0; i < Entries; i++) begin
           used_by[p] += 4'(used[k][i] && (entry_meta[k][i].part == part_t'(p)));
           faulted_by[p] += 4'(used[k][i] && (entry_meta[k][i].part == part_t'(p)) &&
                               (entry_meta[k][i].trap == TRAP_FAULT));
@@ -248,25 +285,39 @@ module ksc_writeback_flow_formal
           assert ((load_held[b] == '0) || (load_held[b] == '1));
         end
         assert ((load_tail[b] == load_head_idx[b]) == !load_count_one[b]);
+        assert (2'(ld_reclaim_credit_q[b]) + 2'(reclaim_held[b]) + 2'(ld_wr_reclaim_free[b]) ==
+                2'd1);
+        assert (!reclaim_held[b] || u_wb.reclaim_load[b].own_reclaimed);
       end
       for (int k = 0; k < NumLanes; k++) begin
-        assert (held_q[k] == EntryCountW'($countones(used[k])) + EntryCountW'(u_wb.credit_q[k]));
+        assert (held_q[k] == EntryCountW'($countones(used[k] & ordinary_entry)) +
+                             EntryCountW'(u_wb.credit_q[k].ordinary));
+        assert (32'(reclaim_held_q[k]) ==
+                $countones(used[k] & ~ordinary_entry) + 32'(u_wb.credit_q[k].reclaim));
+        for (int i = 0; i < Entries; i++) begin
+          if (used[k][i]) begin
+            assert (entry_meta[k][i].reclaimed == !ordinary_entry[i]);
+          end
+        end
         assert ((pick_sel[k] & (pick_sel[k] - 1'b1)) == '0);
-        for (int i = 0; i < PoolEntries; i++) begin
-          for (int j = 0; j < PoolEntries; j++) begin
+        for (int i = 0; i < Entries; i++) begin
+          for (int j = 0; j < Entries; j++) begin
             if ((i != j) && used[k][i] && used[k][j]) begin
-              assert (u_wb.older_q[k*PoolEntries+i][k*PoolEntries+j] !=
-                      u_wb.older_q[k*PoolEntries+j][k*PoolEntries+i]);
+              assert (u_wb.older_q[k*Entries+i][k*Entries+j] !=
+                      u_wb.older_q[k*Entries+j][k*Entries+i]);
             end
           end
         end
-        assert (u_wb.credit_q[k] == retire_held[k].valid);
+        assert ((u_wb.credit_q[k].ordinary || u_wb.credit_q[k].reclaim) == retire_held[k].valid);
+        assert (!u_wb.credit_q[k].reclaim || retire_held[k].reclaimed);
+        assert (!u_wb.credit_q[k].ordinary || !retire_held[k].reclaimed);
         assert ((full[k] & ~used[k]) == '0);
         assert (fill_open[k] == open_q[k]);
+        assert (!open_q[k] || (32'(fill_idx[k]) < Entries));
         assert ((used[k] & ~full[k]) ==
-                (open_q[k] ? (PoolEntries'(1) << fill_idx[k]) : '0));
+                (open_q[k] ? (Entries'(1) << fill_idx[k]) : '0));
         assert (!open_q[k] || (entry_meta[k][fill_idx[k]] == open_meta_q[k]));
-        for (int i = 0; i < PoolEntries; i++) begin
+        for (int i = 0; i < Entries; i++) begin
           if (used[k][i] && (entry_meta[k][i].trap == TRAP_NONE) &&
               (entry_meta[k][i].wr_kind == WR_REG)) begin
             assert (in_region(entry_meta[k][i].dst_row, part_cfg_i[entry_meta[k][i].part]));

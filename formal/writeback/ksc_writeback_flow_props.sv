@@ -11,9 +11,10 @@ module ksc_writeback_flow_props
     input part_cfg_t  [ NumParts-1:0]   part_cfg_i,
     input pipe_rsp_t                    int_rsp_i,
     input pipe_rsp_t                    fma_rsp_i,
-    input logic                         int_pool_credit_i,
-    input logic                         fma_pool_credit_i,
+    input pool_credit_t                 int_pool_credit_i,
+    input pool_credit_t                 fma_pool_credit_i,
     input logic       [ NumBanks-1:0]   ld_wr_free_i,
+    input logic       [ NumBanks-1:0]   ld_wr_reclaim_free_i,
     input logic       [ NumBanks-1:0]   clr_ready_i,
     input rf_wr_t     [ NumBanks-1:0]   rf_wr_i,
     input pred_wr_t   [NumPredWr-1:0]   pred_wr_i,
@@ -40,7 +41,7 @@ module ksc_writeback_flow_props
   meta_t [NumLanes-1:0] arrive_meta;
   retire_t [NumLanes-1:0] retire;
   sb_clr_t [NumLanes-1:0] released;
-  logic [NumLanes-1:0] credit;
+  pool_credit_t [NumLanes-1:0] credit;
 
   assign arrive[0] = int_rsp_i.valid && !int_rsp_i.half;
   assign arrive[1] = fma_rsp_i.valid && !fma_rsp_i.half;
@@ -129,7 +130,7 @@ module ksc_writeback_flow_props
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
       retire_ok[p] = (retiring[p] <= pending_q[p]) &&
-                     (pending_q[p] <= count_t'(NumLanes * PoolEntries));
+                     (pending_q[p] <= count_t'(NumLanes * (PoolEntries + ReclaimPoolEntries)));
       lost_ok[p]   = part_busy_i[p] || (pending_q[p] == retiring[p]);
       fault_ok[p]  = (faulting[p] <= faults_q[p]) && (faults_q[p] <= pending_q[p]);
       fault_kept_ok[p] = part_busy_i[p] || (faults_q[p] == faulting[p]);
@@ -137,7 +138,9 @@ module ksc_writeback_flow_props
     for (int k = 0; k < NumLanes; k++) begin
       killed_ok[k] = !retire[k].valid || !last_flush_q[retire[k].part] ||
                      (retire[k].cause == TRAP_KILLED) || (retire[k].cause == TRAP_FAULT);
-      credit_ok[k] = (credit[k] == retire[k].valid);
+      credit_ok[k] = retire[k].valid ?
+                     ((credit[k].reclaim == retire[k].reclaimed) &&
+                      (credit[k].ordinary == !retire[k].reclaimed)) : (credit[k] == '0);
       release_ok[k] = !released[k].valid ||
                       (retire[k].valid && (released[k].slot == retire[k].slot));
       clean_reg[k] = retire[k].valid && (retire[k].cause == TRAP_NONE) &&
@@ -160,7 +163,8 @@ module ksc_writeback_flow_props
     for (int b = 0; b < NumBanks; b++) begin
       // A free pulse marks a held load write, or a dropped one beside a result write that is then
       // left unchecked here
-      result_write[b] = rf_wr_i[b].valid && !ld_wr_free_i[b] && !clr_ready_i[b];
+      result_write[b] = rf_wr_i[b].valid && !ld_wr_free_i[b] && !ld_wr_reclaim_free_i[b] &&
+                        !clr_ready_i[b];
       result_writes += 3'(result_write[b]);
       write_ok[b] = !result_write[b];
       for (int k = 0; k < NumLanes; k++) begin

@@ -11,11 +11,14 @@ module ksc_wb_load_queue
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   take_i,
+    input  logic                   reclaim_take_i,
     input  ld_wr_t                 ld_wr_i,
     input  logic                   leave_i,
+    input  logic                   reclaim_leave_i,
     output logic   [ SlotIdxW-1:0] tail_idx_o,
     output logic   [ SlotIdxW-1:0] head_idx_o,
     output ld_wr_t                 head_o,
+    output ld_wr_t                 reclaim_o,
     output logic   [LdWrSlotW-1:0] count_o,
     output logic   [ NumParts-1:0] busy_next_o
 );
@@ -73,6 +76,32 @@ module ksc_wb_load_queue
   assign tail_idx_o = tail_q;
   assign head_idx_o = head_q;
 
+  // Hold one write of a reclaimed load apart from the ordinary places
+  ld_wr_t reclaim_place_q;
+  logic reclaim_held_q, reclaim_held_d;
+
+  assign reclaim_held_d = (reclaim_held_q && !reclaim_leave_i) || reclaim_take_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reclaim_held_q <= 1'b0;
+    end else begin
+      reclaim_held_q <= reclaim_held_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (reclaim_take_i) begin
+      reclaim_place_q <= ld_wr_i;
+    end
+  end
+
+  always_comb begin
+    reclaim_o       = reclaim_place_q;
+    reclaim_o.valid = reclaim_held_q;
+    reclaim_o.bank  = BankW'(Bank);
+  end
+
   // Count held writes
   always_comb begin
     count_o = '0;
@@ -89,11 +118,19 @@ module ksc_wb_load_queue
         busy_next_o[(take_i&&(tail_q==SlotIdxW'(s)))?ld_wr_i.owner : place_q[s].owner] = 1'b1;
       end
     end
+    if (reclaim_held_d) begin
+      busy_next_o[reclaim_take_i?ld_wr_i.owner : reclaim_place_q.owner] = 1'b1;
+    end
   end
 
   `KSC_ASSERT_IF(TakeHasRoom, take_i, !held_q[tail_q])
   `KSC_ASSERT_IF(LeaveOnlyHeld, leave_i, held_q[head_q])
   `KSC_ASSERT(CountWithinSlots, count_o <= LdWrSlotW'(LdWrSlots))
   `KSC_ASSERT(HeadHeldFirst, (held_q == '0) || held_q[head_q])
+  `KSC_ASSERT(OneTakePerCycle, !(take_i && reclaim_take_i))
+  `KSC_ASSERT_IF(TakeOrdinaryOnly, take_i, !ld_wr_i.own_reclaimed)
+  `KSC_ASSERT_IF(ReclaimTakeHasRoom, reclaim_take_i, !reclaim_held_q)
+  `KSC_ASSERT_IF(ReclaimTakeOwnReclaimed, reclaim_take_i, ld_wr_i.own_reclaimed)
+  `KSC_ASSERT_IF(ReclaimLeaveOnlyHeld, reclaim_leave_i, reclaim_held_q)
 
 endmodule

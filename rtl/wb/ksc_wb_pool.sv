@@ -4,32 +4,35 @@
 
 module ksc_wb_pool
   import ksc_pkg::*;
-(
-    input  logic                                                  clk_i,
-    input  logic                                                  rst_ni,
-    input  pipe_rsp_t                                             rsp_i,
-    input  rank_t                                                 rank_i,
-    input  logic       [           NumParts-1:0]                  part_flush_i,
-    input  logic       [           NumBanks-1:0]                  wr_blocked_i,
-    input  logic       [        PoolEntries-1:0][PoolEntries-1:0] older_i,
-    input  logic                                                  drain_i,
-    output logic                                                  alloc_valid_o,
-    output logic       [$clog2(PoolEntries)-1:0]                  alloc_idx_o,
-    output logic                                                  pick_valid_o,
-    output logic                                                  pick_full_o,
-    output logic       [        PoolEntries-1:0]                  pick_sel_o,
-    output logic       [                PartW:0]                  pick_key_o,
-    output logic                                                  pick_bank_o,
-    output logic                                                  pick_killed_o,
-    output meta_t                                                 pick_meta_o,
-    output mask_t                                                 pick_mask_o,
-    output warp_data_t                                            pick_data_o,
-    output mask_t                                                 pick_pred_o,
-    output logic       [              DataW-1:0]                  pick_sig_o,
-    output logic       [           NumParts-1:0]                  busy_next_o
+#(
+    localparam int unsigned Entries = PoolEntries + ReclaimPoolEntries,
+    localparam int unsigned IdxW    = $clog2(Entries)
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  pipe_rsp_t                              rsp_i,
+    input  rank_t                                  rank_i,
+    input  logic       [NumParts-1:0]              part_flush_i,
+    input  logic       [NumBanks-1:0]              wr_blocked_i,
+    input  logic       [ Entries-1:0][Entries-1:0] older_i,
+    input  logic                                   drain_i,
+    output logic                                   alloc_valid_o,
+    output logic       [    IdxW-1:0]              alloc_idx_o,
+    output logic                                   pick_valid_o,
+    output logic                                   pick_full_o,
+    output logic       [ Entries-1:0]              pick_sel_o,
+    output logic                                   pick_reclaim_o,
+    output logic       [     PartW:0]              pick_key_o,
+    output logic                                   pick_bank_o,
+    output logic                                   pick_killed_o,
+    output meta_t                                  pick_meta_o,
+    output mask_t                                  pick_mask_o,
+    output warp_data_t                             pick_data_o,
+    output mask_t                                  pick_pred_o,
+    output logic       [   DataW-1:0]              pick_sig_o,
+    output logic       [NumParts-1:0]              busy_next_o
 );
 
-  localparam int unsigned IdxW = $clog2(PoolEntries);
   localparam logic [PartW:0] TopKey = '1;
 
   // Assembled result of one instruction
@@ -41,9 +44,9 @@ module ksc_wb_pool
     logic [DataW-1:0] sig;
   } entry_t;
 
-  logic [PoolEntries-1:0] used_q, used_d;
-  logic [PoolEntries-1:0] full_q, full_d;
-  entry_t [PoolEntries-1:0] entry_q;
+  logic [Entries-1:0] used_q, used_d;
+  logic [Entries-1:0] full_q, full_d;
+  entry_t [Entries-1:0] entry_q;
   logic [IdxW-1:0] fill_idx_q;
   logic fill_open_q;
 
@@ -75,15 +78,24 @@ module ksc_wb_pool
     endcase
   end
 
-  // Choose the lowest free entry for half 0
+  // Mark the reclaim entries, which follow the ordinary ones
+  logic [Entries-1:0] reclaim_entry;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      reclaim_entry[i] = (i >= PoolEntries);
+    end
+  end
+
+  // Choose the lowest free entry of the arriving kind for half 0
   logic [IdxW-1:0] free_idx;
   logic free_any;
 
   always_comb begin
     free_idx = '0;
     free_any = 1'b0;
-    for (int i = PoolEntries - 1; i >= 0; i--) begin
-      if (!used_q[i]) begin
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (!used_q[i] && (reclaim_entry[i] == rsp_i.meta.reclaimed)) begin
         free_idx = IdxW'(i);
         free_any = 1'b1;
       end
@@ -94,13 +106,13 @@ module ksc_wb_pool
   assign alloc_idx_o   = free_idx;
 
   // Classify entries
-  logic [PoolEntries-1:0] killed;
-  logic [PoolEntries-1:0] needs_bank;
-  logic [PoolEntries-1:0] eligible;
-  logic [PoolEntries-1:0][PartW:0] own_key;
+  logic [Entries-1:0] killed;
+  logic [Entries-1:0] needs_bank;
+  logic [Entries-1:0] eligible;
+  logic [Entries-1:0][PartW:0] own_key;
 
   always_comb begin
-    for (int i = 0; i < PoolEntries; i++) begin
+    for (int i = 0; i < Entries; i++) begin
       killed[i] = part_flush_i[entry_q[i].meta.part];
       needs_bank[i] = !killed[i] && (entry_q[i].meta.trap == TRAP_NONE) &&
                       (entry_q[i].meta.wr_kind == WR_REG);
@@ -112,9 +124,9 @@ module ksc_wb_pool
   // Pick the highest key, then the oldest, for the next cycle. The pick is registered to keep the
   // partition state and rank off the path into the write ports. An entry that drains now is left
   // out, and a held pick that its bank refuses waits while the next pick goes on.
-  logic [PoolEntries-1:0] candidate;
-  logic [PoolEntries-1:0] next_sel;
-  logic [PoolEntries-1:0] pick_sel_q;
+  logic [Entries-1:0] candidate;
+  logic [Entries-1:0] next_sel;
+  logic [Entries-1:0] pick_sel_q;
 
   always_comb begin
     candidate = eligible;
@@ -122,10 +134,10 @@ module ksc_wb_pool
       candidate &= ~pick_sel_q;
     end
     next_sel = '0;
-    for (int i = 0; i < PoolEntries; i++) begin
+    for (int i = 0; i < Entries; i++) begin
       logic wins;
       wins = candidate[i];
-      for (int j = 0; j < PoolEntries; j++) begin
+      for (int j = 0; j < Entries; j++) begin
         if (j != i && candidate[j]) begin
           if ((own_key[j] > own_key[i]) || ((own_key[j] == own_key[i]) && older_i[j][i])) begin
             wins = 1'b0;
@@ -145,22 +157,33 @@ module ksc_wb_pool
   end
 
   // Offer the held pick while it is still full and its bank takes writes
-  assign pick_valid_o = (pick_sel_q & eligible) != '0;
-  assign pick_full_o  = (pick_sel_q & full_q) != '0;
-  assign pick_sel_o   = pick_sel_q;
+  assign pick_valid_o   = (pick_sel_q & eligible) != '0;
+  assign pick_full_o    = (pick_sel_q & full_q) != '0;
+  assign pick_sel_o     = pick_sel_q;
+  assign pick_reclaim_o = (pick_sel_q & reclaim_entry) != '0;
 
-  // Lend the pick the rank of every result waiting behind it. A full pool may hide a
-  // dispatch of any partition in the staging queue, so it takes the top key.
+  // Lend the pick the rank of every ordinary result waiting behind it. A pool with every
+  // ordinary entry used may hide a dispatch of any partition in the staging queue, so it takes
+  // the top key. A reclaim entry is lent nothing and lends nothing, so that it never moves an
+  // in-budget result.
+  logic [PartW:0] lent_key;
+  logic [PartW:0] reclaim_key;
+
   always_comb begin
-    pick_key_o = '0;
-    for (int i = 0; i < PoolEntries; i++) begin
-      if (used_q[i] && (own_key[i] > pick_key_o)) begin
-        pick_key_o = own_key[i];
+    lent_key = '0;
+    reclaim_key = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (!reclaim_entry[i] && used_q[i] && (own_key[i] > lent_key)) begin
+        lent_key = own_key[i];
+      end
+      if (reclaim_entry[i] && pick_sel_q[i]) begin
+        reclaim_key = own_key[i];
       end
     end
-    if (&used_q) begin
-      pick_key_o = TopKey;
+    if ((used_q | reclaim_entry) == '1) begin
+      lent_key = TopKey;
     end
+    pick_key_o = pick_reclaim_o ? reclaim_key : lent_key;
   end
 
   // Read the picked entry through its one-hot select
@@ -170,7 +193,7 @@ module ksc_wb_pool
     picked = '0;
     pick_bank_o = 1'b0;
     pick_killed_o = 1'b0;
-    for (int i = 0; i < PoolEntries; i++) begin
+    for (int i = 0; i < Entries; i++) begin
       if (pick_sel_q[i]) begin
         picked |= entry_q[i];
         pick_bank_o |= needs_bank[i];
@@ -224,7 +247,7 @@ module ksc_wb_pool
 
   always_comb begin
     fill_sig = '0;
-    for (int i = 0; i < PoolEntries; i++) begin
+    for (int i = 0; i < Entries; i++) begin
       if (fill_idx_q == IdxW'(i)) begin
         fill_sig = entry_q[i].sig;
       end
@@ -251,7 +274,7 @@ module ksc_wb_pool
   // Report the partitions with results in the pool in the next cycle
   always_comb begin
     busy_next_o = '0;
-    for (int i = 0; i < PoolEntries; i++) begin
+    for (int i = 0; i < Entries; i++) begin
       if (used_d[i]) begin
         busy_next_o[(alloc_valid_o && (free_idx == IdxW'(i))) ? rsp_i.meta.part :
                     entry_q[i].meta.part] = 1'b1;
@@ -260,6 +283,8 @@ module ksc_wb_pool
   end
 
   `KSC_ASSERT_IF(AllocHasRoom, rsp_i.valid && !rsp_i.half, free_any)
+  `KSC_ASSERT_IF(ReclaimPickKeepsOwnKey, pick_reclaim_o, !pick_key_o[PartW])
+  `KSC_ASSERT_IF(OrdinaryPickInBudget, pick_sel_q != '0 && !pick_reclaim_o, pick_key_o[PartW])
   `KSC_ASSERT_IF(HalfZeroFirst, rsp_i.valid && !rsp_i.half, !fill_open_q)
   `KSC_ASSERT_IF(HalfOneFollows, rsp_i.valid && rsp_i.half, fill_open_q)
   `KSC_ASSERT_IF(HalfOneSameInst, rsp_i.valid && rsp_i.half, rsp_i.meta == entry_q[fill_idx_q].meta)
@@ -267,5 +292,10 @@ module ksc_wb_pool
   `KSC_ASSERT(FullIsUsed, (full_q & ~used_q) == '0)
   `KSC_ASSERT_IF(DrainPicked, drain_i, pick_valid_o)
   `KSC_ASSERT(PickOneHot, $onehot0(pick_sel_q))
+
+  // Check that each kind of entry holds only its own kind of result
+  for (genvar i = 0; i < Entries; i++) begin : g_check
+    `KSC_ASSERT_IF(EntryKindMatches, used_q[i], entry_q[i].meta.reclaimed == reclaim_entry[i])
+  end
 
 endmodule

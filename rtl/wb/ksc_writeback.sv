@@ -5,28 +5,29 @@
 module ksc_writeback
   import ksc_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  pipe_rsp_t                  int_rsp_i,
-    input  pipe_rsp_t                  fma_rsp_i,
-    output logic                       int_pool_credit_o,
-    output logic                       fma_pool_credit_o,
-    input  ld_wr_t                     ld_wr_i,
-    output logic       [ NumBanks-1:0] ld_wr_free_o,
-    input  ld_lend_t   [ NumBanks-1:0] ld_lend_i,
-    input  clr_req_t   [ NumBanks-1:0] clr_req_i,
-    output logic       [ NumBanks-1:0] clr_ready_o,
-    input  logic       [ NumBanks-1:0] wr_blocked_i,
-    input  rank_t                      rank_i,
-    input  slot_info_t [ NumSlots-1:0] slot_info_i,
-    output rf_wr_t     [ NumBanks-1:0] rf_wr_o,
-    output pred_wr_t   [NumPredWr-1:0] pred_wr_o,
-    output sb_clr_t                    int_sb_clr_o,
-    output sb_clr_t                    fma_sb_clr_o,
-    output retire_t                    int_retire_o,
-    output retire_t                    fma_retire_o,
-    input  logic       [ NumParts-1:0] part_flush_i,
-    output logic       [ NumParts-1:0] part_busy_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  pipe_rsp_t                    int_rsp_i,
+    input  pipe_rsp_t                    fma_rsp_i,
+    output pool_credit_t                 int_pool_credit_o,
+    output pool_credit_t                 fma_pool_credit_o,
+    input  ld_wr_t                       ld_wr_i,
+    output logic         [ NumBanks-1:0] ld_wr_free_o,
+    output logic         [ NumBanks-1:0] ld_wr_reclaim_free_o,
+    input  ld_lend_t     [ NumBanks-1:0] ld_lend_i,
+    input  clr_req_t     [ NumBanks-1:0] clr_req_i,
+    output logic         [ NumBanks-1:0] clr_ready_o,
+    input  logic         [ NumBanks-1:0] wr_blocked_i,
+    input  rank_t                        rank_i,
+    input  slot_info_t   [ NumSlots-1:0] slot_info_i,
+    output rf_wr_t       [ NumBanks-1:0] rf_wr_o,
+    output pred_wr_t     [NumPredWr-1:0] pred_wr_o,
+    output sb_clr_t                      int_sb_clr_o,
+    output sb_clr_t                      fma_sb_clr_o,
+    output retire_t                      int_retire_o,
+    output retire_t                      fma_retire_o,
+    input  logic         [ NumParts-1:0] part_flush_i,
+    output logic         [ NumParts-1:0] part_busy_o
 );
 
   import ksc_isa_pkg::*;
@@ -34,11 +35,14 @@ module ksc_writeback
   localparam int unsigned NumPools = 2;
   localparam int unsigned PoolInt = 0;
   localparam int unsigned PoolFma = 1;
-  localparam int unsigned IdxW = $clog2(PoolEntries);
+  localparam int unsigned Entries = PoolEntries + ReclaimPoolEntries;
+  localparam int unsigned IdxW = $clog2(Entries);
   localparam int unsigned SlotIdxW = $clog2(LdWrSlots);
-  // Age matrix rows: INT entries, FMA entries, then the load places of each bank
-  localparam int unsigned NumAged = NumPools * PoolEntries + NumBanks * LdWrSlots;
-  localparam int unsigned AgedLoad = NumPools * PoolEntries;
+  // Age matrix rows: INT entries, FMA entries, the ordinary load places of each bank, then the
+  // reclaim place of each bank
+  localparam int unsigned AgedLoad = NumPools * Entries;
+  localparam int unsigned AgedReclaim = AgedLoad + NumBanks * LdWrSlots;
+  localparam int unsigned NumAged = AgedReclaim + NumBanks;
 
   // Pools
   pipe_rsp_t [NumPools-1:0] pool_rsp;
@@ -47,7 +51,8 @@ module ksc_writeback
   logic [NumPools-1:0][IdxW-1:0] pool_alloc_idx;
   logic [NumPools-1:0] pick_valid;
   logic [NumPools-1:0] pick_full;
-  logic [NumPools-1:0][PoolEntries-1:0] pick_sel;
+  logic [NumPools-1:0][Entries-1:0] pick_sel;
+  logic [NumPools-1:0] pick_reclaim;
   logic [NumPools-1:0][PartW:0] pick_key;
   logic [NumPools-1:0] pick_bank;
   logic [NumPools-1:0] pick_killed;
@@ -74,37 +79,38 @@ module ksc_writeback
   end
 
   for (genvar k = 0; k < NumPools; k++) begin : g_pool
-    logic [PoolEntries-1:0][PoolEntries-1:0] pool_older;
+    logic [Entries-1:0][Entries-1:0] pool_older;
 
-    for (genvar i = 0; i < PoolEntries; i++) begin : g_row
-      for (genvar j = 0; j < PoolEntries; j++) begin : g_col
-        assign pool_older[i][j] = older_q[k*PoolEntries+i][k*PoolEntries+j];
+    for (genvar i = 0; i < Entries; i++) begin : g_row
+      for (genvar j = 0; j < Entries; j++) begin : g_col
+        assign pool_older[i][j] = older_q[k*Entries+i][k*Entries+j];
       end
     end
 
     ksc_wb_pool u_pool (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .rsp_i        (pool_rsp[k]),
-        .rank_i       (rank_q),
-        .part_flush_i (part_flush_i),
-        .wr_blocked_i (wr_blocked_i),
-        .older_i      (pool_older),
-        .drain_i      (pool_drain[k]),
-        .alloc_valid_o(pool_alloc[k]),
-        .alloc_idx_o  (pool_alloc_idx[k]),
-        .pick_valid_o (pick_valid[k]),
-        .pick_full_o  (pick_full[k]),
-        .pick_sel_o   (pick_sel[k]),
-        .pick_key_o   (pick_key[k]),
-        .pick_bank_o  (pick_bank[k]),
-        .pick_killed_o(pick_killed[k]),
-        .pick_meta_o  (pick_meta[k]),
-        .pick_mask_o  (pick_mask[k]),
-        .pick_data_o  (pick_data[k]),
-        .pick_pred_o  (pick_pred[k]),
-        .pick_sig_o   (pick_sig[k]),
-        .busy_next_o  (pool_busy_next[k])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .rsp_i         (pool_rsp[k]),
+        .rank_i        (rank_q),
+        .part_flush_i  (part_flush_i),
+        .wr_blocked_i  (wr_blocked_i),
+        .older_i       (pool_older),
+        .drain_i       (pool_drain[k]),
+        .alloc_valid_o (pool_alloc[k]),
+        .alloc_idx_o   (pool_alloc_idx[k]),
+        .pick_valid_o  (pick_valid[k]),
+        .pick_full_o   (pick_full[k]),
+        .pick_sel_o    (pick_sel[k]),
+        .pick_reclaim_o(pick_reclaim[k]),
+        .pick_key_o    (pick_key[k]),
+        .pick_bank_o   (pick_bank[k]),
+        .pick_killed_o (pick_killed[k]),
+        .pick_meta_o   (pick_meta[k]),
+        .pick_mask_o   (pick_mask[k]),
+        .pick_data_o   (pick_data[k]),
+        .pick_pred_o   (pick_pred[k]),
+        .pick_sig_o    (pick_sig[k]),
+        .busy_next_o   (pool_busy_next[k])
     );
   end
 
@@ -133,7 +139,7 @@ module ksc_writeback
     end
   end
 
-  // Hold load writes per bank
+  // Hold load writes per bank, a reclaimed load's own write in the bank's reclaim place
   logic [NumBanks-1:0] load_take;
   logic [NumBanks-1:0] load_leave;
   logic [NumBanks-1:0][SlotIdxW-1:0] load_tail;
@@ -141,30 +147,41 @@ module ksc_writeback
   ld_wr_t [NumBanks-1:0] load_head;
   logic [NumBanks-1:0][LdWrSlotW-1:0] load_count;
   logic [NumBanks-1:0][NumParts-1:0] load_busy_next;
+  logic [NumBanks-1:0] reclaim_take;
+  logic [NumBanks-1:0] reclaim_leave;
+  ld_wr_t [NumBanks-1:0] reclaim_load;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_load
-    assign load_take[b] = ld_wr_i.valid && (ld_wr_i.bank == BankW'(b));
+    assign load_take[b] = ld_wr_i.valid && (ld_wr_i.bank == BankW'(b)) && !ld_wr_i.own_reclaimed;
+    assign reclaim_take[b] = ld_wr_i.valid && (ld_wr_i.bank == BankW'(b)) && ld_wr_i.own_reclaimed;
 
     ksc_wb_load_queue #(
         .Bank(b)
     ) u_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .take_i     (load_take[b]),
-        .ld_wr_i    (ld_wr_i),
-        .leave_i    (load_leave[b]),
-        .tail_idx_o (load_tail[b]),
-        .head_idx_o (load_head_idx[b]),
-        .head_o     (load_head[b]),
-        .count_o    (load_count[b]),
-        .busy_next_o(load_busy_next[b])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .take_i         (load_take[b]),
+        .reclaim_take_i (reclaim_take[b]),
+        .ld_wr_i        (ld_wr_i),
+        .leave_i        (load_leave[b]),
+        .reclaim_leave_i(reclaim_leave[b]),
+        .tail_idx_o     (load_tail[b]),
+        .head_idx_o     (load_head_idx[b]),
+        .head_o         (load_head[b]),
+        .reclaim_o      (reclaim_load[b]),
+        .count_o        (load_count[b]),
+        .busy_next_o    (load_busy_next[b])
     );
   end
 
-  // Rank each head by its own lent key or the lend of the loads still waiting for its bank
+  // Rank each head by its own lent key or the lend of the loads still waiting for its bank. A
+  // reclaim place competes at the key of its owner's reclaimed class and is never lent.
   logic [NumBanks-1:0] load_drop;
   logic [NumBanks-1:0] load_want;
   logic [NumBanks-1:0][PartW:0] load_key;
+  logic [NumBanks-1:0] reclaim_drop;
+  logic [NumBanks-1:0] reclaim_want;
+  logic [NumBanks-1:0][PartW:0] reclaim_key;
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
@@ -176,6 +193,10 @@ module ksc_writeback
       if (ld_lend_i[b].valid && (lend_key > load_key[b])) begin
         load_key[b] = lend_key;
       end
+
+      reclaim_drop[b] = reclaim_load[b].valid && flush_q[reclaim_load[b].owner];
+      reclaim_want[b] = reclaim_load[b].valid && !flush_q[reclaim_load[b].owner];
+      reclaim_key[b]  = rank_key(rank_q, reclaim_load[b].owner, 1'b1);
     end
   end
 
@@ -184,25 +205,28 @@ module ksc_writeback
 
   always_comb begin
     int_older_than_fma = 1'b0;
-    for (int i = 0; i < PoolEntries; i++) begin
-      for (int j = 0; j < PoolEntries; j++) begin
+    for (int i = 0; i < Entries; i++) begin
+      for (int j = 0; j < Entries; j++) begin
         int_older_than_fma |= pick_sel[PoolInt][i] && pick_sel[PoolFma][j] &&
-                              older_q[PoolInt*PoolEntries+i][PoolFma*PoolEntries+j];
+                              older_q[PoolInt*Entries+i][PoolFma*Entries+j];
       end
     end
   end
 
-  // Compare each pool pick with the head load write of each bank by age
+  // Compare each pool pick with the head load write and the reclaim place of each bank by age
   logic [NumBanks-1:0][NumPools-1:0] pool_older_than_load;
+  logic [NumBanks-1:0][NumPools-1:0] pool_older_than_reclaim;
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       for (int k = 0; k < NumPools; k++) begin
         pool_older_than_load[b][k] = 1'b0;
-        for (int i = 0; i < PoolEntries; i++) begin
+        pool_older_than_reclaim[b][k] = 1'b0;
+        for (int i = 0; i < Entries; i++) begin
           pool_older_than_load[b][k] |=
               pick_sel[k][i] &&
-              older_q[k*PoolEntries+i][AgedLoad+b*LdWrSlots+int'(load_head_idx[b])];
+              older_q[k*Entries+i][AgedLoad+b*LdWrSlots+int'(load_head_idx[b])];
+          pool_older_than_reclaim[b][k] |= pick_sel[k][i] && older_q[k*Entries+i][AgedReclaim+b];
         end
       end
     end
@@ -235,9 +259,11 @@ module ksc_writeback
     end
   end
 
-  // Offer each pool pick to its bank. A pick of a flushed partition needs no bank.
+  // Offer each pool pick to its bank, as an ordinary or a reclaimed request. A pick of a flushed
+  // partition needs no bank.
   logic [NumPools-1:0] pick_writes;
   logic [NumBanks-1:0][NumPools-1:0] offer;
+  logic [NumBanks-1:0][NumPools-1:0] reclaim_offer;
 
   always_comb begin
     for (int k = 0; k < NumPools; k++) begin
@@ -246,7 +272,9 @@ module ksc_writeback
     end
     for (int b = 0; b < NumBanks; b++) begin
       for (int k = 0; k < NumPools; k++) begin
-        offer[b][k] = pick_writes[k] && (pick_meta[k].dst_bank == BankW'(b));
+        offer[b][k] = pick_writes[k] && (pick_meta[k].dst_bank == BankW'(b)) && !pick_reclaim[k];
+        reclaim_offer[b][k] = pick_writes[k] && (pick_meta[k].dst_bank == BankW'(b)) &&
+                              pick_reclaim[k];
       end
     end
   end
@@ -276,23 +304,58 @@ module ksc_writeback
     end
   end
 
-  // Arbitrate each bank write port
+  // Rank the reclaimed requests of each bank the same way among themselves
+  logic [NumBanks-1:0][NumPools-1:0] pool_beats_reclaim;
+  logic [NumBanks-1:0][NumPools-1:0] reclaim_pool_first;
+  logic [NumBanks-1:0] reclaim_load_first;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int k = 0; k < NumPools; k++) begin
+        pool_beats_reclaim[b][k] = (pick_key[k] > reclaim_key[b]) ||
+                                   ((pick_key[k] == reclaim_key[b]) &&
+                                    pool_older_than_reclaim[b][k]);
+      end
+      reclaim_pool_first[b][PoolInt] =
+          reclaim_offer[b][PoolInt] && (!reclaim_offer[b][PoolFma] || int_beats_fma) &&
+          (!reclaim_want[b] || pool_beats_reclaim[b][PoolInt]);
+      reclaim_pool_first[b][PoolFma] =
+          reclaim_offer[b][PoolFma] && (!reclaim_offer[b][PoolInt] || !int_beats_fma) &&
+          (!reclaim_want[b] || pool_beats_reclaim[b][PoolFma]);
+      reclaim_load_first[b] =
+          reclaim_want[b] &&
+          (!reclaim_offer[b][PoolInt] || !pool_beats_reclaim[b][PoolInt]) &&
+          (!reclaim_offer[b][PoolFma] || !pool_beats_reclaim[b][PoolFma]);
+    end
+  end
+
+  // Arbitrate each bank write port. Reclaimed requests take only a cycle that no in-budget
+  // request and no clear wants, so that the grants, clears and ages of in-budget work run as
+  // they would without them.
+  logic [NumBanks-1:0] ordinary_want;
+  logic [NumBanks-1:0] reclaim_open;
   logic [NumBanks-1:0] grant_load;
+  logic [NumBanks-1:0] grant_reclaim_load;
   logic [NumBanks-1:0][NumPools-1:0] grant_pool;
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      grant_load[b] = load_first[b] && !wr_blocked_i[b] && !clr_reserved[b];
+      ordinary_want[b] = (offer[b] != '0) || load_want[b];
+      reclaim_open[b] = !ordinary_want[b] && !clr_live[b] && !wr_blocked_i[b] && !clr_reserved[b];
 
-      // Give clears the reserved cycle and any idle cycle
-      grant_clear[b] = clr_live[b] && !wr_blocked_i[b] &&
-                       (clr_reserved[b] || ((offer[b] == '0) && !load_want[b]));
+      grant_load[b] = load_first[b] && !wr_blocked_i[b] && !clr_reserved[b];
+      grant_reclaim_load[b] = reclaim_load_first[b] && reclaim_open[b];
+
+      // Give clears the reserved cycle and any cycle without in-budget requests
+      grant_clear[b] = clr_live[b] && !wr_blocked_i[b] && (clr_reserved[b] || !ordinary_want[b]);
 
       for (int k = 0; k < NumPools; k++) begin
-        grant_pool[b][k] = pool_first[b][k] && !wr_blocked_i[b] && !clr_reserved[b];
+        grant_pool[b][k] = (pool_first[b][k] && !wr_blocked_i[b] && !clr_reserved[b]) ||
+                           (reclaim_pool_first[b][k] && reclaim_open[b]);
       end
 
       load_leave[b] = grant_load[b] || load_drop[b];
+      reclaim_leave[b] = grant_reclaim_load[b] || reclaim_drop[b];
     end
   end
 
@@ -325,6 +388,11 @@ module ksc_writeback
         rf_wr_d[b].row   = load_head[b].row;
         rf_wr_d[b].mask  = load_head[b].mask;
         rf_wr_d[b].data  = load_head[b].data;
+      end else if (grant_reclaim_load[b]) begin
+        rf_wr_d[b].valid = 1'b1;
+        rf_wr_d[b].row   = reclaim_load[b].row;
+        rf_wr_d[b].mask  = reclaim_load[b].mask;
+        rf_wr_d[b].data  = reclaim_load[b].data;
       end else begin
         for (int k = 0; k < NumPools; k++) begin
           if (grant_pool[b][k] && !pick_killed[k]) begin
@@ -385,8 +453,9 @@ module ksc_writeback
   pred_wr_t [NumPools-1:0] pred_wr_q;
   sb_clr_t [NumPools-1:0] sb_clr_q;
   retire_t [NumPools-1:0] retire_q;
-  logic [NumPools-1:0] credit_q;
+  pool_credit_t [NumPools-1:0] credit_q;
   logic [NumBanks-1:0] free_q;
+  logic [NumBanks-1:0] reclaim_free_q;
   logic [NumParts-1:0] busy_q;
   logic [NumParts-1:0] busy_next;
 
@@ -399,15 +468,16 @@ module ksc_writeback
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_valid_q <= '0;
-      wr_row_q   <= '0;
-      wr_mask_q  <= '0;
-      pred_wr_q  <= '0;
-      sb_clr_q   <= '0;
-      retire_q   <= '0;
-      credit_q   <= '0;
-      free_q     <= '0;
-      busy_q     <= '0;
+      wr_valid_q     <= '0;
+      wr_row_q       <= '0;
+      wr_mask_q      <= '0;
+      pred_wr_q      <= '0;
+      sb_clr_q       <= '0;
+      retire_q       <= '0;
+      credit_q       <= '0;
+      free_q         <= '0;
+      reclaim_free_q <= '0;
+      busy_q         <= '0;
     end else begin
       for (int b = 0; b < NumBanks; b++) begin
         wr_valid_q[b] <= rf_wr_d[b].valid;
@@ -417,8 +487,12 @@ module ksc_writeback
       pred_wr_q <= pred_wr_d;
       sb_clr_q  <= sb_clr_d;
       retire_q  <= retire_d;
-      credit_q  <= pool_drain;
+      for (int k = 0; k < NumPools; k++) begin
+        credit_q[k].ordinary <= pool_drain[k] && !pick_reclaim[k];
+        credit_q[k].reclaim  <= pool_drain[k] && pick_reclaim[k];
+      end
       free_q    <= load_leave;
+      reclaim_free_q <= reclaim_leave;
       busy_q    <= busy_next;
     end
   end
@@ -454,12 +528,13 @@ module ksc_writeback
     older_d = older_q;
     for (int n = 0; n < NumAged; n++) begin
       logic fresh;
-      if (n >= AgedLoad) begin
+      if (n >= AgedReclaim) begin
+        fresh = reclaim_take[n-AgedReclaim];
+      end else if (n >= AgedLoad) begin
         fresh = load_take[(n-AgedLoad)/LdWrSlots] &&
                 (load_tail[(n-AgedLoad)/LdWrSlots] == SlotIdxW'((n - AgedLoad) % LdWrSlots));
       end else begin
-        fresh = pool_alloc[n/PoolEntries] &&
-                (pool_alloc_idx[n/PoolEntries] == IdxW'(n % PoolEntries));
+        fresh = pool_alloc[n/Entries] && (pool_alloc_idx[n/Entries] == IdxW'(n % Entries));
       end
       if (fresh) begin
         for (int m = 0; m < NumAged; m++) begin
@@ -478,13 +553,24 @@ module ksc_writeback
     end
   end
 
-  assign part_busy_o  = busy_q;
+  assign part_busy_o = busy_q;
   assign ld_wr_free_o = free_q;
+  assign ld_wr_reclaim_free_o = reclaim_free_q;
 
   // Check the write ports and the held load writes
   for (genvar b = 0; b < NumBanks; b++) begin : g_check
     `KSC_ASSERT(NoGrantWhenBlocked, !(rf_wr_d[b].valid && wr_blocked_i[b]))
-    `KSC_ASSERT(OneSourcePerBank, $onehot0({grant_pool[b], grant_load[b], grant_clear[b]}))
+    `KSC_ASSERT(OneSourcePerBank, $onehot0(
+                {grant_pool[b], grant_load[b], grant_reclaim_load[b], grant_clear[b]}))
+    `KSC_ASSERT_IF(ReclaimedOnlyWhenIdle,
+                   grant_reclaim_load[b] || ((grant_pool[b] & reclaim_offer[b]) != '0),
+                   !ordinary_want[b] && !clr_live[b])
+    `KSC_ASSERT_IF(ReclaimPlaceHasRoom, reclaim_take[b], !reclaim_load[b].valid)
+    `KSC_ASSERT_IF(ReclaimPlaceOnlyOwnReclaimed, reclaim_load[b].valid,
+                   reclaim_load[b].own_reclaimed)
+    `KSC_ASSERT(ReclaimFreeAfterLeave, ld_wr_reclaim_free_o[b] == $past(reclaim_leave[b]))
+    `KSC_ASSERT_IF(ReclaimDropOnlyFlushed, reclaim_drop[b],
+                   !grant_reclaim_load[b] && flush_q[reclaim_load[b].owner])
     `KSC_ASSERT(ClearWinsReserved,
                 clr_reserved[b] && clr_req_i[b].valid && !wr_blocked_i[b] |=> clr_ready_o[b])
     `KSC_ASSERT_IF(ClearHeldWhileWaiting, clr_wait_q[b] || clr_ready_o[b], clr_req_i[b].valid)
@@ -495,6 +581,16 @@ module ksc_writeback
     `KSC_ASSERT_IF(DropOnlyFlushed, load_drop[b], !grant_load[b] && flush_q[load_head[b].owner])
     `KSC_ASSERT(LoadWriteIsHead,
                 grant_load[b] |=> rf_wr_o[b].valid && (rf_wr_o[b].row == $past(load_head[b].row)))
+  end
+
+  // Check that each pool returns the credit of the kind of entry that drained
+  for (genvar k = 0; k < NumPools; k++) begin : g_credit_check
+    `KSC_ASSERT(CreditOfOneKind, !(credit_q[k].ordinary && credit_q[k].reclaim))
+    `KSC_ASSERT(CreditKindOfEntry,
+                pool_drain[k] |=> (credit_q[k].reclaim == retire_q[k].reclaimed) &&
+                                  (credit_q[k].ordinary == !retire_q[k].reclaimed))
+    `KSC_ASSERT(CreditOnlyAfterDrain, (credit_q[k].ordinary || credit_q[k].reclaim) == $past(
+                pool_drain[k]))
   end
 
 endmodule

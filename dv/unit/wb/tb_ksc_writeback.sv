@@ -12,9 +12,10 @@ module tb_ksc_writeback;
   logic clk;
   logic rst_n;
   pipe_rsp_t [NumPools-1:0] rsp;
-  logic [NumPools-1:0] credit;
+  pool_credit_t [NumPools-1:0] credit;
   ld_wr_t ld_wr;
   logic [NumBanks-1:0] ld_wr_free;
+  logic [NumBanks-1:0] ld_wr_reclaim_free;
   ld_lend_t [NumBanks-1:0] ld_lend;
   clr_req_t [NumBanks-1:0] clr_req;
   logic [NumBanks-1:0] clr_ready;
@@ -37,6 +38,7 @@ module tb_ksc_writeback;
       .fma_pool_credit_o(credit[1]),
       .ld_wr_i          (ld_wr),
       .ld_wr_free_o     (ld_wr_free),
+      .ld_wr_reclaim_free_o(ld_wr_reclaim_free),
       .ld_lend_i        (ld_lend),
       .clr_req_i        (clr_req),
       .clr_ready_o      (clr_ready),
@@ -75,11 +77,15 @@ module tb_ksc_writeback;
   int loads_written = 0;
   int clears_written = 0;
   int credits[NumPools];
+  int reclaim_credits[NumPools];
+  int reclaim_retired = 0;
+  int reclaim_picks_checked = 0;
   logic [SeqW-1:0] next_seq[NumSlots];
   inst_t expect_q[string];
   inst_t pending[NumPools][$];
   inst_t second_half[NumPools][$];
   int retire_cycle[string];
+  int sent_at[string];
 
   function automatic string key_of(int pool, slot_t slot, logic [SeqW-1:0] seq);
     return $sformatf("%0d/%0d/%0d", pool, slot, seq);
@@ -160,7 +166,12 @@ module tb_ksc_writeback;
     pending[inst.pool].push_back(inst);
   endtask
 
-  // Drive pipe outputs, half 0 then half 1, only with a credit
+  function automatic logic has_credit(int pool, inst_t inst);
+    return inst.meta.reclaimed ? (reclaim_credits[pool] > 0) : (credits[pool] > 0);
+  endfunction
+
+  // Drive pipe outputs, half 0 then half 1, only with a credit of the result's kind. An ordinary
+  // result never waits for a reclaim credit.
   task automatic drive_pipes();
     for (int k = 0; k < NumPools; k++) begin
       rsp[k] = '0;
@@ -175,11 +186,22 @@ module tb_ksc_writeback;
           rsp[k].result[l] = inst.data[l+HalfLanes];
           rsp[k].pred[l]   = inst.pred[l+HalfLanes];
         end
-      end else if (pending[k].size() != 0 && credits[k] > 0) begin
+      end else begin
         inst_t inst;
-        inst = pending[k].pop_front();
+        int    next;
+        next = -1;
+        foreach (pending[k][i]) begin
+          if (has_credit(k, pending[k][i])) begin
+            next = i;
+            break;
+          end
+        end
+        if (next < 0) continue;
+        inst = pending[k][next];
+        pending[k].delete(next);
         inst.sent_cycle = cycle;
-        credits[k]--;
+        if (inst.meta.reclaimed) reclaim_credits[k]--;
+        else credits[k]--;
         rsp[k].valid = 1'b1;
         rsp[k].half  = 1'b0;
         rsp[k].meta  = inst.meta;
@@ -189,6 +211,7 @@ module tb_ksc_writeback;
           rsp[k].pred[l]   = inst.pred[l];
         end
         expect_q[key_of(k, inst.meta.slot, inst.meta.seq)] = inst;
+        sent_at[key_of(k, inst.meta.slot, inst.meta.seq)] = cycle;
         second_half[k].push_back(inst);
       end
     end
@@ -203,16 +226,21 @@ module tb_ksc_writeback;
 
   sent_t load_q[$];
   sent_t held[NumBanks][$];
+  sent_t held_reclaim[NumBanks][$];
   int bank_credit[NumBanks];
+  int reclaim_place[NumBanks];
+  int reclaim_loads_written = 0;
   int next_load_id = 0;
   int load_done[int];
   int loads_dropped = 0;
+  int reclaim_loads_dropped = 0;
   logic [NumParts-1:0] flush_hist[2];
 
   // Outputs as they left the last clock edge
   typedef struct packed {
-    logic [NumPools-1:0]      credit;
+    pool_credit_t [NumPools-1:0] credit;
     logic [NumBanks-1:0]      ld_wr_free;
+    logic [NumBanks-1:0]      ld_wr_reclaim_free;
     logic [NumBanks-1:0]      clr_ready;
     rf_wr_t [NumBanks-1:0]    rf_wr;
     pred_wr_t [NumPredWr-1:0] pred_wr;
@@ -228,6 +256,7 @@ module tb_ksc_writeback;
     outputs_t now;
     now.credit = credit;
     now.ld_wr_free = ld_wr_free;
+    now.ld_wr_reclaim_free = ld_wr_reclaim_free;
     now.clr_ready = clr_ready;
     now.rf_wr = rf_wr;
     now.pred_wr = pred_wr;
@@ -237,7 +266,8 @@ module tb_ksc_writeback;
     return now;
   endfunction
 
-  // Queue a load write for the memory pipe model, which sends it once its bank has a place
+  // Queue a load write for the memory pipe model, which sends it once its bank has a place. A
+  // reclaimed load goes to the reclaim place of its bank at its own class.
   function automatic int queue_load(part_t owner, logic [BankW-1:0] bank, logic reclaimed);
     sent_t load;
     load.wr = '0;
@@ -249,24 +279,31 @@ module tb_ksc_writeback;
     load.wr.owner = owner;
     load.wr.part = owner;
     load.wr.reclaimed = reclaimed;
+    load.wr.own_reclaimed = reclaimed;
     load.id = next_load_id++;
     load.sent = -1;
     load_q.push_back(load);
     return load.id;
   endfunction
 
-  // Send the oldest queued load write whose bank has a place
+  // Send the oldest queued load write whose bank has a place of its kind
   task automatic drive_load();
     ld_wr = '0;
     foreach (load_q[i]) begin
-      if (bank_credit[load_q[i].wr.bank] > 0) begin
+      if (load_q[i].wr.own_reclaimed ? (reclaim_place[load_q[i].wr.bank] > 0) :
+                                       (bank_credit[load_q[i].wr.bank] > 0)) begin
         sent_t load;
         load = load_q[i];
         load_q.delete(i);
         load.sent = cycle;
         ld_wr = load.wr;
-        bank_credit[load.wr.bank]--;
-        held[load.wr.bank].push_back(load);
+        if (load.wr.own_reclaimed) begin
+          reclaim_place[load.wr.bank]--;
+          held_reclaim[load.wr.bank].push_back(load);
+        end else begin
+          bank_credit[load.wr.bank]--;
+          held[load.wr.bank].push_back(load);
+        end
         break;
       end
     end
@@ -280,9 +317,10 @@ module tb_ksc_writeback;
   logic [NumBanks-1:0] clr_waited = '0;
   logic [NumBanks-1:0] clr_due = '0;
   int last_phase = -1;
-  logic [NumPools-1:0] credit_seen;
+  pool_credit_t [NumPools-1:0] credit_seen;
   logic [NumBanks-1:0] clr_taken;
   logic [NumBanks-1:0] free_seen;
+  logic [NumBanks-1:0] reclaim_free_seen;
   logic [NumBanks-1:0] blocked_granted = '0;
   logic [NumParts-1:0] flush_granted = '0;
 
@@ -294,6 +332,24 @@ module tb_ksc_writeback;
   int steady_since = 0;
   int port_checks = 0;
 
+  // In-budget demand at each bank port in the cycle before: a held load write that competed or a
+  // clear not yet granted. A reclaimed write may take the port only without either.
+  logic [NumBanks-1:0] port_load_wants = '0;
+  logic [NumBanks-1:0] port_clear_live = '0;
+  int reclaim_port_checks = 0;
+
+  // Ordinary entries of each pool that could be picked one and two cycles before. A reclaim entry
+  // is picked only when every one of them drained in that cycle.
+  string eligible_hist[NumPools][2][$];
+
+  function automatic logic inst_eligible(inst_t inst);
+    logic needs_bank;
+    if (inst.sent_cycle + 2 > cycle) return 1'b0;
+    needs_bank = !part_flush[inst.meta.part] && inst.meta.trap == TRAP_NONE &&
+                 inst.meta.wr_kind == WR_REG;
+    return !(needs_bank && wr_blocked[inst.meta.dst_bank]);
+  endfunction
+
   task automatic check_cycle();
     int pool_writes[NumBanks];
     if (edge_valid && sample_outputs() != edge_outputs) begin
@@ -302,6 +358,7 @@ module tb_ksc_writeback;
     credit_seen = credit;
     clr_taken   = clr_ready;
     free_seen   = ld_wr_free;
+    reclaim_free_seen = ld_wr_reclaim_free;
     for (int b = 0; b < NumBanks; b++) begin
       pool_writes[b] = 0;
       if (rf_wr[b].valid && blocked_granted[b]) fail($sformatf("write to blocked bank %0d", b));
@@ -351,7 +408,20 @@ module tb_ksc_writeback;
           fail($sformatf(
                "signature %h, expected %h for %s", retire[k].sig, sig_of(inst, killed), key));
         end
-        if (!credit[k]) fail("retire without pool credit");
+        if (credit[k].reclaim != inst.meta.reclaimed || credit[k].ordinary == inst.meta.reclaimed) begin
+          fail($sformatf("credit %b of the wrong kind for %s", credit[k], key));
+        end
+        if (inst.meta.reclaimed) begin
+          reclaim_retired++;
+          foreach (eligible_hist[k][1][i]) begin
+            string waiting;
+            waiting = eligible_hist[k][1][i];
+            if (!(retire_cycle.exists(waiting) && retire_cycle[waiting] == cycle - 1)) begin
+              fail($sformatf("reclaimed %s picked over in-budget %s", key, waiting));
+            end
+          end
+          reclaim_picks_checked++;
+        end
         if (inst.meta.wr_kind == WR_NONE) begin
           if (sb_clr[k].valid) fail("scoreboard release for WR_NONE");
         end else if (!(sb_clr[k].valid && sb_clr[k].slot == inst.meta.slot &&
@@ -365,7 +435,13 @@ module tb_ksc_writeback;
                 rf_wr[b].data == inst.data) || clr_ready[b]) begin
             fail($sformatf("register write wrong for %s", key));
           end
-          if (port_load_key[b] >= 0) begin
+          if (inst.meta.reclaimed) begin
+            reclaim_port_checks++;
+            if (port_load_wants[b] || port_clear_live[b]) begin
+              fail($sformatf("reclaimed %s took bank %0d from an in-budget load write or a clear",
+                             key, b));
+            end
+          end else if (port_load_key[b] >= 0) begin
             port_checks++;
             if (port_load_key[b] > port_pool_key[k]) begin
               fail($sformatf(
@@ -390,52 +466,76 @@ module tb_ksc_writeback;
           fail("unexpected predicate write");
         end
       end else begin
-        if (credit[k]) fail("credit without retire");
+        if (credit[k] != '0) fail("credit without retire");
         if (sb_clr[k].valid || pred_wr[k].valid) fail("release or predicate write without retire");
       end
     end
 
-    // Match each returned place with the oldest write held for its bank
+    // Match each returned place with the oldest write held for its bank, ordinary or reclaim
     for (int b = 0; b < NumBanks; b++) begin
-      logic load_wrote;
+      logic  load_wrote;
+      sent_t returned[$];
+      int    writer;
       load_wrote = 1'b0;
+      writer = -1;
       if (ld_wr_free[b]) begin
-        if (held[b].size() == 0) begin
-          fail($sformatf("place of bank %0d returned with no load write held", b));
+        if (held[b].size() == 0) fail($sformatf("place of bank %0d returned with no load write held", b));
+        else returned.push_back(held[b].pop_front());
+      end
+      if (ld_wr_reclaim_free[b]) begin
+        if (held_reclaim[b].size() == 0) begin
+          fail($sformatf("reclaim place of bank %0d returned with no load write held", b));
         end else begin
-          sent_t head;
-          head = held[b].pop_front();
-          if (cycle < head.sent + 2) begin
+          returned.push_back(held_reclaim[b].pop_front());
+        end
+      end
+      if (rf_wr[b].valid && !clr_ready[b] && pool_writes[b] == 0 && returned.size() != 0) begin
+        foreach (returned[i]) begin
+          if (writer < 0 && rf_wr[b].row == returned[i].wr.row &&
+              rf_wr[b].mask == returned[i].wr.mask && rf_wr[b].data == returned[i].wr.data) begin
+            writer = i;
+          end
+        end
+        if (writer < 0) fail($sformatf("bank %0d written out of order or wrong by a load", b));
+      end
+      foreach (returned[i]) begin
+        sent_t head;
+        head = returned[i];
+        if (cycle < head.sent + 2) begin
+          fail($sformatf(
+               "place of bank %0d returned %0d cycles after its write arrived",
+               b,
+               cycle - head.sent
+               ));
+        end
+        if (i == writer) begin
+          load_wrote = 1'b1;
+          if (flush_hist[1][head.wr.owner]) begin
             fail($sformatf(
-                 "place of bank %0d returned %0d cycles after its write arrived",
-                 b,
-                 cycle - head.sent
+                 "load %0d of flushed partition %0d written after the first cycle of the flush",
+                 head.id,
+                 head.wr.owner
                  ));
           end
-          if (rf_wr[b].valid && !clr_ready[b] && pool_writes[b] == 0) begin
-            load_wrote = 1'b1;
-            if (!(rf_wr[b].row == head.wr.row && rf_wr[b].mask == head.wr.mask &&
-                  rf_wr[b].data == head.wr.data)) begin
-              fail($sformatf("bank %0d written out of order or wrong for load %0d", b, head.id));
+          if (head.wr.own_reclaimed) begin
+            reclaim_loads_written++;
+            reclaim_port_checks++;
+            if (port_load_wants[b] || port_clear_live[b]) begin
+              fail($sformatf("reclaimed load %0d took bank %0d from an in-budget load write or a clear",
+                             head.id, b));
             end
-            if (flush_hist[1][head.wr.owner]) begin
-              fail($sformatf(
-                   "load %0d of flushed partition %0d written after the first cycle of the flush",
-                   head.id,
-                   head.wr.owner
-                   ));
-            end
-            loads_written++;
-          end else begin
-            if (!(flush_hist[0][head.wr.owner] || flush_hist[1][head.wr.owner])) begin
-              fail($sformatf(
-                   "load %0d for bank %0d returned its place unwritten without a flush", head.id, b
-                   ));
-            end
-            loads_dropped++;
           end
-          load_done[head.id] = cycle;
+          loads_written++;
+        end else begin
+          if (!(flush_hist[0][head.wr.owner] || flush_hist[1][head.wr.owner])) begin
+            fail($sformatf(
+                 "load %0d for bank %0d returned its place unwritten without a flush", head.id, b
+                 ));
+          end
+          loads_dropped++;
+          if (head.wr.own_reclaimed) reclaim_loads_dropped++;
         end
+        load_done[head.id] = cycle;
       end
       if (rf_wr[b].valid && !clr_ready[b] && !load_wrote && pool_writes[b] != 1) begin
         fail($sformatf("bank %0d written by no retiring result or returned place", b));
@@ -470,6 +570,21 @@ module tb_ksc_writeback;
     end
     for (int k = 0; k < NumPools; k++) port_pool_key[k] = lent_standing_in(rank_before, k);
     rank_before = rank;
+    for (int b = 0; b < NumBanks; b++) begin
+      port_load_wants[b] = held[b].size() != 0 && held[b][0].sent <= cycle - 1 &&
+                           !flush_hist[0][held[b][0].wr.owner];
+      port_clear_live[b] = clr_req[b].valid && !clr_ready[b];
+    end
+    for (int k = 0; k < NumPools; k++) begin
+      eligible_hist[k][1] = eligible_hist[k][0];
+      eligible_hist[k][0].delete();
+      foreach (expect_q[key]) begin
+        if (expect_q[key].pool == k && !expect_q[key].meta.reclaimed &&
+            inst_eligible(expect_q[key])) begin
+          eligible_hist[k][0].push_back(key);
+        end
+      end
+    end
 
     blocked_granted = wr_blocked;
     flush_granted = part_flush;
@@ -491,10 +606,12 @@ module tb_ksc_writeback;
     cycle++;
     phase = (phase + 1) % ReservedPeriod;
     for (int k = 0; k < NumPools; k++) begin
-      if (credit_seen[k]) credits[k]++;
+      if (credit_seen[k].ordinary) credits[k]++;
+      if (credit_seen[k].reclaim) reclaim_credits[k]++;
     end
     for (int b = 0; b < NumBanks; b++) begin
       if (free_seen[b]) bank_credit[b]++;
+      if (reclaim_free_seen[b]) reclaim_place[b]++;
       if (clr_taken[b]) clr_req[b].valid = 1'b0;
     end
   endtask
@@ -509,7 +626,7 @@ module tb_ksc_writeback;
   function automatic int loads_left();
     int count;
     count = load_q.size();
-    for (int b = 0; b < NumBanks; b++) count += held[b].size();
+    for (int b = 0; b < NumBanks; b++) count += held[b].size() + held_reclaim[b].size();
     return count;
   endfunction
 
@@ -536,14 +653,15 @@ module tb_ksc_writeback;
     return standing_in(rank, part, reclaimed);
   endfunction
 
-  // Lend a pool the best standing of its occupied entries, or the top one when it is full
+  // Lend a pool the best standing of its occupied ordinary entries, or the top one when every
+  // ordinary entry is occupied
   function automatic int lent_standing_in(rank_t order, int pool);
     int best;
     int occupied;
     best = -1;
     occupied = 0;
     foreach (expect_q[key]) begin
-      if (expect_q[key].pool == pool) begin
+      if (expect_q[key].pool == pool && !expect_q[key].meta.reclaimed) begin
         occupied++;
         if (standing_in(order, expect_q[key].meta.part, expect_q[key].meta.reclaimed) > best) begin
           best = standing_in(order, expect_q[key].meta.part, expect_q[key].meta.reclaimed);
@@ -603,9 +721,13 @@ module tb_ksc_writeback;
     end
     for (int k = 0; k < NumPools; k++) begin
       credits[k] = PoolEntries;
+      reclaim_credits[k] = ReclaimPoolEntries;
       retired[k] = 0;
     end
-    for (int b = 0; b < NumBanks; b++) bank_credit[b] = LdWrSlots;
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_credit[b] = LdWrSlots;
+      reclaim_place[b] = 1;
+    end
     flush_hist[0] = '0;
     flush_hist[1] = '0;
     rst_n = 1'b0;
@@ -660,7 +782,7 @@ module tb_ksc_writeback;
         for (int b = 0; b < NumBanks; b++) begin
           ld_lend[b].valid = 1'($urandom());
           ld_lend[b].part = part_t'($urandom());
-          ld_lend[b].reclaimed = 1'($urandom());
+          ld_lend[b].reclaimed = 1'b0;
         end
         set_rank(part_t'($urandom()), part_t'($urandom()), part_t'($urandom()),
                  part_t'($urandom()));
@@ -717,6 +839,7 @@ module tb_ksc_writeback;
       for (int b = 0; b < NumBanks; b++) begin
         void'(queue_load(2'd2, 2'(b), 1'b0));
         void'(queue_load((b < 2) ? 2'd2 : 2'd3, 2'(b), 1'b0));
+        void'(queue_load(2'd2, 2'(b), 1'b1));
       end
       repeat (12) step();
       if (!part_busy[2] || !part_busy[3]) begin
@@ -739,6 +862,8 @@ module tb_ksc_writeback;
           if (held[b][i].wr.owner == 2'd2)
             fail($sformatf("flushed load write held in bank %0d", b));
         end
+        if (held_reclaim[b].size() != 0 && held_reclaim[b][0].wr.owner == 2'd2)
+          fail($sformatf("flushed load write held in the reclaim place of bank %0d", b));
       end
       if (!part_busy[3]) fail("part_busy low for a partition with load writes held");
       $display("[wb]   %0d flushed load writes dropped, %0d still held for partition 3",
@@ -787,7 +912,8 @@ module tb_ksc_writeback;
       int start;
       dropped_before = loads_dropped;
       for (int i = 0; i < 40 + 7 * round; i++) begin
-        if (load_q.size() < 4) void'(queue_load(part_t'(1 + i % 2), 2'($urandom()), 1'b0));
+        if (load_q.size() < 4)
+          void'(queue_load(part_t'(1 + i % 2), 2'($urandom()), 1'($urandom_range(0, 3) == 0)));
         if (pending[i%2].size() < 2) send(random_inst(i % 2, NumBanks));
         step();
       end
@@ -817,6 +943,8 @@ module tb_ksc_writeback;
         for (int i = 0; i < held[b].size(); i++) begin
           if (held[b][i].wr.owner == 2'd2) fail("partition 2 idle with a load write held");
         end
+        if (held_reclaim[b].size() != 0 && held_reclaim[b][0].wr.owner == 2'd2)
+          fail("partition 2 idle with a reclaimed load write held");
       end
       part_flush[2] = 1'b0;
       drain(400);
@@ -831,7 +959,12 @@ module tb_ksc_writeback;
       string p0_key;
       int queued;
       set_rank(0, 2, 3, 1);
-      for (int i = 0; i < PoolEntries; i++) send(make_inst(0, 2'd1, WR_REG, 2'd0, TRAP_NONE));
+      for (int i = 0; i < PoolEntries; i++) begin
+        inst_t low;
+        low = make_inst(0, 2'd1, WR_REG, 2'd0, TRAP_NONE);
+        low.meta.reclaimed = 1'b0;
+        send(low);
+      end
       p0 = make_inst(0, 2'd0, WR_REG, 2'd0, TRAP_NONE);
       p0.meta.reclaimed = 1'b0;
       p0_key = key_of(0, p0.meta.slot, p0.meta.seq);
@@ -970,7 +1103,105 @@ module tb_ksc_writeback;
       drain(100);
     end
 
+    // Reclaimed results take the reclaim entry and its own credit while every ordinary entry is held
+    $display("[wb] reclaim entry beside a pool of held ordinary results");
+    begin
+      inst_t first;
+      inst_t second;
+      string first_key;
+      string second_key;
+      int ordinary_before;
+      set_rank(0, 1, 2, 3);
+      wr_blocked[0] = 1'b1;
+      ordinary_before = retired[0];
+      for (int i = 0; i < PoolEntries; i++) begin
+        inst_t held_inst;
+        held_inst = make_inst(0, 2'd1, WR_REG, 2'd0, TRAP_NONE);
+        held_inst.meta.reclaimed = 1'b0;
+        send(held_inst);
+      end
+      repeat (4) step();
+      first = make_inst(0, 2'd3, WR_REG, 2'd1, TRAP_NONE);
+      first.meta.reclaimed = 1'b1;
+      second = make_inst(0, 2'd3, WR_PRED, 2'd1, TRAP_NONE);
+      second.meta.reclaimed = 1'b1;
+      first_key = key_of(0, first.meta.slot, first.meta.seq);
+      second_key = key_of(0, second.meta.slot, second.meta.seq);
+      send(first);
+      send(second);
+      repeat (16) step();
+      if (credits[0] != 0) fail($sformatf("%0d ordinary INT credits left beside five held results",
+                                          credits[0]));
+      if (retired[0] != ordinary_before + 2) fail("ordinary results drained past a blocked bank");
+      if (!retire_cycle.exists(first_key) || !retire_cycle.exists(second_key)) begin
+        fail("reclaimed results did not drain beside a full set of ordinary entries");
+      end else begin
+        $display("[wb]   reclaimed results retired in cycles %0d and %0d, the second sent in %0d",
+                 retire_cycle[first_key], retire_cycle[second_key], sent_at[second_key]);
+        if (sent_at[second_key] <= retire_cycle[first_key]) begin
+          fail("second reclaimed result sent before the reclaim credit came back");
+        end
+      end
+      wr_blocked[0] = 1'b0;
+      drain(100);
+    end
+
+    // Keep bank 0 busy with in-budget results and loads while reclaimed work waits for it
+    $display("[wb] reclaimed writes beside an in-budget stream to one bank");
+    begin
+      inst_t reclaimed;
+      string reclaimed_key;
+      int reclaim_load;
+      int written_before;
+      int beside_reclaim;
+      set_rank(0, 1, 2, 3);
+      written_before = loads_written;
+      beside_reclaim = 0;
+      reclaimed = make_inst(0, 2'd3, WR_REG, 2'd0, TRAP_NONE);
+      reclaimed.meta.reclaimed = 1'b1;
+      reclaimed_key = key_of(0, reclaimed.meta.slot, reclaimed.meta.seq);
+      reclaim_load = -1;
+      for (int i = 0; i < 300; i++) begin
+        if (i < 150) begin
+          for (int k = 0; k < NumPools; k++) begin
+            if (pending[k].size() < 2) begin
+              inst_t busy;
+              busy = make_inst(k, 2'd0, WR_REG, 2'd0, TRAP_NONE);
+              busy.meta.reclaimed = 1'b0;
+              send(busy);
+            end
+          end
+          if (load_q.size() < 2) void'(queue_load(2'd0, 2'd0, 1'b0));
+        end
+        if (i == 10) begin
+          send(reclaimed);
+          reclaim_load = queue_load(2'd3, 2'd0, 1'b1);
+        end
+        step();
+        if (reclaim_load >= 0 && held_reclaim[0].size() != 0 && ld_wr_free[0] &&
+            !ld_wr_reclaim_free[0] &&
+            !load_done.exists(reclaim_load)) begin
+          beside_reclaim++;
+        end
+      end
+      drain(200);
+      if (!retire_cycle.exists(reclaimed_key) || !load_done.exists(reclaim_load)) begin
+        fail("reclaimed result or load not written once the bank fell idle");
+      end else begin
+        $display(
+            "[wb]   %0d in-budget loads written, %0d of them beside the held reclaim place, reclaimed result in cycle %0d and load in cycle %0d",
+            loads_written - written_before, beside_reclaim, retire_cycle[reclaimed_key],
+            load_done[reclaim_load]);
+      end
+      if (beside_reclaim == 0) fail("in-budget loads waited for the reclaim place");
+    end
+
     repeat (4) step();
+    $display("[wb]   %0d reclaimed results retired, %0d reclaim picks checked against in-budget entries",
+             reclaim_retired, reclaim_picks_checked);
+    $display("[wb]   %0d reclaimed load writes written and %0d dropped, %0d reclaimed writes checked at the bank port",
+             reclaim_loads_written, reclaim_loads_dropped, reclaim_port_checks);
+    if (reclaim_loads_dropped == 0) fail("no reclaimed load write was dropped by a flush");
     if (errors == 0)
       $display(
           "[wb] PASS: %0d INT and %0d FMA results retired, %0d load writes written and %0d dropped, %0d pool wins checked against held loads",

@@ -105,14 +105,19 @@ S is ``SubCores``. A port of S elements is indexed by the sub-core, and element 
      - free queue places of sub-core s per partition, toward its scheduler
    * - ``ld_wr_o[s]``
      - out
-     - at most one load write per cycle toward the writeback arbiter of sub-core s
+     - at most one load write per cycle toward the writeback arbiter of sub-core s.
+       ``own_reclaimed`` sends it to the bank's reclaim place
    * - ``ld_wr_free_i[s]``
      - in
-     - per bank of sub-core s, a one-cycle pulse for every load-write place that its writeback arbiter
-       returns
+     - per bank of sub-core s, a one-cycle pulse for every ordinary load-write place that its writeback
+       arbiter returns
+   * - ``ld_wr_reclaim_free_i[s]``
+     - in
+     - per bank of sub-core s, a one-cycle pulse when its writeback arbiter returns the bank's reclaim place
    * - ``ld_lend_o[s]``
      - out
-     - per bank of sub-core s, the best rank among the loads of sub-core s that still wait for that bank
+     - per bank of sub-core s, the best rank among the in-budget loads of sub-core s that still wait for
+       that bank
    * - ``sb_clr_o[s]``, ``retire_o[s]``
      - out
      - scoreboard release and memory retire lane of sub-core s
@@ -126,7 +131,8 @@ S is ``SubCores``. A port of S elements is indexed by the sub-core, and element 
 Every output leaves a register except ``mem_rsp_ready_o``, which is the constant 1, and ``part_busy_o``,
 which is formed from registers of the sub-modules only (through the tracker of sub-core 1 into that of
 sub-core 0). Every input ends in a register of the unit before it
-reaches an output (``mem_in_i`` in the queue RAM, ``ld_wr_free_i`` in the bank places, ``mem_req_ready_i`` in
+reaches an output (``mem_in_i`` in the queue RAM and the pick, ``ld_wr_free_i`` and ``ld_wr_reclaim_free_i``
+in the bank places, ``mem_req_ready_i`` in
 the request register and the tag table, ``part_flush_i`` and ``rank_i`` in the state they gate), so no path
 runs from an input port to an output port.
 
@@ -171,6 +177,29 @@ and compares the keys of both halves at the end of the high half.
 The raw-address check is taken in the cycle of the low half, so it adds nothing to the adder path. It misses
 lanes whose lines only meet after the add, and such an instruction waits for the second case.
 
+For a context that holds an in-budget instruction, the other contexts of the last two cases are only those
+holding in-budget instructions, because stage A ranks every in-budget context above every reclaimed one. A
+reclaimed context therefore never keeps an in-budget context busy. While an in-budget context reports itself
+free by the third case, stage A passes over reclaimed contexts, so that stage B still has room for the
+in-budget line in the next cycle whatever the request port does.
+
+A queue whose instructions are all reclaimed (a reclaimed queue) is eligible only when, in addition, no
+queue can be taken in the next cycle for an in-budget instruction. A take holds the adders for the next
+cycle, so a reclaimed take in cycle *k* would otherwise delay an in-budget queue that becomes eligible in
+*k* + 1. A queue counts as takeable in *k* + 1 for in-budget work when both hold:
+
+* it holds an in-budget instruction, or ``mem_in_i`` of its sub-core hands one over in *k*;
+* the coalescer reports that its partition's context may be free in *k* + 1 (``ctx_free_next_o``).
+
+An issue only takes a credit, and its instruction reaches the queue at its hand-off, so issues need no
+look-ahead. A flush in *k* makes the partition's queues ineligible in *k* + 1 and is left out. The context
+may be free in *k* + 1 when it will be idle, when it will be coalescing an instruction noted as one line, or
+when an instruction enters the adders in *k* whose active lanes share one line by their raw addresses. This
+covers every case of ``ctx_free_o`` one cycle later (checked by ``FreeForeseen``), so a reclaimed take never
+holds the adders from an in-budget queue. It can hold a reclaimed queue back in a cycle in which the
+in-budget queue then finds its context busy. In the cycle of an in-budget take, reclaimed queues lose by
+their key anyway.
+
 Among the queues that can be taken, the queue of sub-core *s* and partition *p* with the largest
 ``rank_key(rank[s], p, reclaimed)`` wins, where ``reclaimed`` is 0 when any instruction in the queue issued in
 budget. So an in-budget queue ranks above a queue holding only reclaimed instructions, and then the
@@ -181,7 +210,8 @@ which only occur while the rank is reset, are taken lowest first.
 
 With two sub-cores, each sub-core first offers its best queue by the same rule, and the two offers are
 then compared by their keys. Equal offers are resolved by one of two last-winner registers, both at
-sub-core 0 after reset:
+sub-core 0 after reset. Equal keys are always of the same class, and in-budget and reclaimed ties keep
+separate registers, so a reclaimed tie never changes the winner of a later in-budget tie:
 
 .. list-table::
    :header-rows: 1
@@ -191,10 +221,10 @@ sub-core 0 after reset:
      - Register changed
    * - the two queues of one partition
      - the sub-core that did not win that partition's last such tie
-     - ``own_tie_q[p]``, one per partition
+     - ``own_tie_q[c][p]``, one per class *c* and partition
    * - queues of two different partitions
      - the sub-core that did not win the last tie between partitions
-     - ``tie_q``
+     - ``tie_q[c]``, one per class
 
 Two full queues of one partition are therefore taken alternately, whatever the other partitions do in
 between. With one register for both kinds of tie, two partitions that take turns could each win every tie
@@ -241,18 +271,21 @@ instructions per cycle, above the 0.25 that a partition alone needs. Four places
 but they add about 8,600 registers to the queues and their credit proof did not close by induction, so the
 pipe keeps three. With four partitions the adders limit the pipe to 0.5 instructions per cycle, and each
 partition needs an instruction only every eight cycles. With eight warps of a mostly-memory kernel resident in
-every partition, ``make test-top-mem_issue_rate`` measures 0.370 instructions per cycle with one partition
-alone and 0.500 with four (one sub-core).
+every partition, ``make test-top-mem_issue_rate`` measured 0.370 instructions per cycle with one partition
+alone and 0.500 with four (one sub-core), on the RTL before the intake rule for reclaimed queues. That target
+has not been run on the present RTL.
 
 With two sub-cores, one partition has six places in its two queues, and the adders stay the limit for the
 pipe as a whole. The two-sub-core run of ``make test-mem`` (one-line loads and stores, memory answering in
-1 to 4 cycles, 4,096 cycles) measures 0.450 instructions per cycle for partition 0 from both sub-cores
-(925 and 918 taken from sub-cores 0 and 1) and 0.500 for four partitions from both sub-cores (1,530 and
-518), against 0.370 and 0.500 for the same traffic from sub-core 0 alone.
+1 to 4 cycles, 4,096 cycles) measures 0.445 instructions per cycle for partition 0 from both sub-cores
+(904 and 918 taken from sub-cores 0 and 1) and 0.493 for four partitions from both sub-cores (1,381 and
+635), against 0.371 and 0.493 for the same traffic from sub-core 0 alone. One instruction in six of this
+traffic is reclaimed, and a reclaimed queue waits while an in-budget queue can be taken in the next
+cycle, which leaves the adders idle in some cycles.
 
 The uneven split of the four-partition run comes from reclaimed instructions, not from the tie rule.
-One instruction in six of that traffic is reclaimed. A copy of the testbench that prints every take
-showed that at 675 of the first 2,000 takes of that traffic, the queue of partition 0 in sub-core 1 was
+A copy of the testbench that prints every take, run on the RTL before the intake rule for reclaimed
+queues, showed that at 675 of the first 2,000 takes of that traffic, the queue of partition 0 in sub-core 1 was
 full but held only reclaimed instructions, so it lost to the in-budget queue of partition 0 in sub-core 0
 without a tie. Such a queue holds all three credits of its partition, so sub-core 1 cannot issue the
 in-budget instructions that would raise it. The ties between the two queues of partition 0 went 291 and
@@ -278,8 +311,10 @@ each warp keeps its allocated entries in a small queue and ``mem_in_i`` takes th
 A line is counted in the entry when stage A gathers it. A store line, and a line answered with ``err`` = 1,
 is counted done when its response is taken. A load line is counted done, and its lanes signed, only when
 the writeback arbiter returns its place, so no load retires or releases its destination before its data is
-in the bank. An entry is finished when coalescing is over and its count is zero. Finished entries retire one
-per cycle, the lowest entry first and entries of flushed partitions last. An entry is noted as finished or
+in the bank. An entry is finished when coalescing is over and its count is zero. Entries retire one per
+cycle, in-budget entries before reclaimed ones and, within each class, finished entries before killed ones,
+the lowest entry first. A reclaimed entry therefore never delays the retire of an in-budget entry. An entry is
+noted as finished or
 killed in a register, picked in the next cycle and retired in the one after. The retire and the scoreboard
 release (``WR_REG``, ``rd``, for every load, killed ones included) leave together on ``retire_o`` and
 ``sb_clr_o``. Because the note is one cycle old when the entry is picked, an entry that was noted finished in
@@ -309,10 +344,13 @@ its own cause in the second cycle of the flush.
      - 0
 
 A flushed entry retires killed whatever its other causes, except that a fault from the collector is kept,
-so that the instruction whose read halted the partition retires with cause fault. The tracker notes that
-fault when it takes the operands, because the flush can drop the instruction from its queue or context
-before the coalescer reports its cause. An instruction whose operands arrive after its partition's flush
-has reached the pipe is dropped there, and its entry retires killed, fault or not.
+so that the instruction whose read halted the partition retires with cause fault. The collector hands every
+memory instruction over exactly once, flushed or not, and a unit of a flushed partition arrives with
+``TRAP_KILLED`` or ``TRAP_FAULT``. The tracker therefore takes every hand-off, during a flush too, and notes
+a fault when it takes the operands, because the flush can drop the instruction from its queue or context
+before the coalescer reports its cause. An entry of a flushed partition is noted killed only once its
+operands have arrived, so it retires with ``TRAP_FAULT`` when they carry it, whether they arrive before or
+during the flush. The flush lasts until the partition is no longer busy, and a waiting entry keeps it busy.
 
 An instruction with an empty execution mask sends nothing and retires with ``TRAP_NONE`` and signature 0.
 Load data of a line that returned with ``err`` = 1 is not written. Lines of the same load that returned
@@ -333,10 +371,15 @@ its last line is gathered. A line is queued only while stage B has room at the s
 ``mem_req_ready_i`` reaches only stage B and the request register. Lines of one partition leave in issue
 order, and the lines of one instruction in ascending order of their lowest lane.
 
-Stage B routes lanes to line words, takes the lowest free tag, writes the tag table (with the line's sub-core)
+Stage B routes lanes to line words, takes a free tag, writes the tag table (with the line's sub-core)
 and the lane-offset RAM, and loads the request register one cycle later. The request is presented on
 ``mem_req_o`` and held, unchanged, until ``mem_req_ready_i``. A stream of accepted requests leaves at one line
 per cycle.
+
+A line of an in-budget instruction takes the lowest free tag, and a line of a reclaimed instruction the
+highest. The quotas add up to at most the 64 tags, so as long as every partition issues only one class, the
+in-budget lines take the same tags as they would without reclaimed work, and the sender's order, which
+depends on tag numbers, stays the same for them.
 
 For a store, ``be`` has four bytes set for every word that an active lane of the line writes. When two lanes
 write the same word, the higher lane's data is sent. For a load, ``be`` marks the words read and ``data`` is
@@ -380,20 +423,31 @@ by its own sub-core's rank, takes the places of its own sub-core's banks and len
 table takes a release from each sender in the same cycle. Two buffers are needed because each sub-core must
 read a load in the same cycle, and the buffer macro has one read port. Any tag can belong to either sub-core,
 so each buffer keeps an entry for all 64 tags, and the macros are 128 words deep anyway. With two sub-cores
-the buffers therefore hold 2 × 128 × 1,056 bits in 34 macros of 128 × 64 bits, 17 more than with one. Each
-cycle a sender picks one buffered load whose bank has a free place. It takes the class (partition and
-reclaimed bit) with the largest ``rank_key`` among the ready loads of the cycle before, round robin among the
-tags of that class, and the lowest ready tag of any class when that class has no ready load left. In a cycle
-with no ready load the class of the cycle before is kept. A bank with one place left is searched only every
-other cycle, and without this rule every pick of such a bank would go to its lowest ready tag. Each bank has
-``LdWrSlots`` = 2 places, full after reset. A place is taken when the write is loaded into ``ld_wr_o`` and
-returned by the pulse on ``ld_wr_free_i[k]``. A load picked in the cycle before takes its place only in the
-cycle after its pick, so in that cycle the sender picks only for a bank with both places free. This keeps the
-bank of the picked load out of the next pick, at the cost of a pick every other cycle for a bank with one
-place left. Every tag has a register of its own that says whether its bank has a place for it (``tag_place_q``). It is
-loaded from the next place count of the bank that the tag names, as one place free, or two while a load is
-picked in the same cycle. Each tag also keeps the flush of its partition (``tag_flush_q``) and whether its
-class is the best one (``tag_best_q``) in registers. Whether a tag is buffered in this sub-core is kept by
+the buffers therefore hold 2 × 128 × 1,056 bits in 34 macros of 128 × 64 bits, 17 more than with one.
+
+In the writeback arbiter each bank has ``LdWrSlots`` = 2 ordinary places for in-budget loads and one reclaim
+place for loads whose own class is reclaimed, all free after reset. Each cycle a sender picks one buffered
+load whose bank has a free place of the load's kind. In-budget loads come first: a reclaimed load is
+dropped or picked only in a cycle in which no in-budget load is dead or ready. Among in-budget loads the
+sender takes the class (partition and reclaimed bit) with the largest ``rank_key`` among the ready in-budget
+loads of the cycle before, round robin among the tags of that class, and the lowest ready in-budget tag of
+any class when that class has no ready load left. In a cycle with no ready in-budget load the class of the
+cycle before is kept. A bank with one place left is searched only every other cycle, and without this rule
+every pick of such a bank would go to its lowest ready tag. Reclaimed loads keep a best class of their own
+by the same rule, and are taken lowest tag first within it, so a reclaimed pick never moves the round-robin
+pointer or the class of in-budget loads.
+
+A place is taken when the write is loaded into ``ld_wr_o`` and returned by the pulse on ``ld_wr_free_i[k]``,
+or for the reclaim place on ``ld_wr_reclaim_free_i[k]``. A load picked in the cycle before takes its place
+only in the cycle after its pick, so in that cycle the sender picks an in-budget load only for a bank with
+both ordinary places free, and no reclaimed load at all. This keeps the bank of the picked load out of the
+next pick, at the cost of a pick every other cycle for a bank with one place left. Every tag has a register
+of its own that says whether its bank has a place of its kind for it (``tag_place_q``). For an in-budget
+tag it is loaded from the next place count of the bank that the tag names, as one place free, or two while
+an in-budget load is picked in the same cycle. For a reclaimed tag it is loaded from the next state of the
+bank's reclaim place, and cleared while a reclaimed load is picked. Each tag also keeps the flush of its
+partition (``tag_flush_q``), its own reclaimed bit (``tag_own_q``) and whether its class is the best one of
+its kind (``tag_best_q``) in registers. Whether a tag is buffered in this sub-core is kept by
 the sender as well (``buffered_q``), set by the write of its data and cleared by its release, so it equals
 the table's ``tag_buffered_o`` in every cycle. The table's flags are registers too, loaded from its next tag
 states and sub-cores, and only the rank lent to the banks reads them. The search therefore starts from
@@ -406,15 +460,20 @@ number for the look-ups of the next cycle and as one bit per tag (``pick_hot_q``
 next search without a decode at the start of that search.
 
 The sender works from the flush of the cycle before, and a load of a partition whose flush starts in the
-cycle of its pick is dropped in the next cycle instead of sent. The writeback arbiter returns the places of
-a bank in the order the writes were sent, so the pipe keeps a record per bank of the tracker entry and
-signature of every write it sent.
+cycle of its pick is dropped in the next cycle instead of sent. The writeback arbiter returns the ordinary
+places of a bank in the order the writes were sent, so the pipe keeps a record per bank of the tracker
+entry and signature of every write it sent, and one more record for the write in the reclaim place. A
+returned ordinary place is counted done on the tracker's port *k*, and a returned reclaim place on port
+``NumBanks`` + *k*, so both can come back in one cycle.
 
-``ld_wr_o.owner`` is the instruction's partition. ``ld_wr_o.part`` and ``ld_wr_o.reclaimed`` are the better
-of the load's own rank and ``ld_lend_o`` of its bank at send time. ``ld_lend_o[k]`` is a register with the
-best rank among the loads of bank *k* still in the pipe, in the buffer or as a presented or outstanding load
-tag, and ``valid`` = 0 when there is none. The writeback arbiter ranks the writes it holds for bank *k* by
-this key too, so a write that holds the bank does so at the rank of the loads waiting behind it.
+``ld_wr_o.owner`` is the instruction's partition, and ``ld_wr_o.own_reclaimed`` its own reclaimed bit. For
+an in-budget load, ``ld_wr_o.part`` and ``ld_wr_o.reclaimed`` are the better of the load's own rank and
+``ld_lend_o`` of its bank at send time. A reclaimed load carries its own partition with ``reclaimed`` = 1
+and is never lent a rank. ``ld_lend_o[k]`` is a register with the best rank among the in-budget loads of
+bank *k* still in the pipe, in the buffer or as a presented or outstanding load tag, and ``valid`` = 0 when
+there is none, so it never carries a reclaimed class. The writeback arbiter ranks the writes it holds for
+bank *k* by this key too, so a write that holds the bank does so at the rank of the in-budget loads waiting
+behind it.
 
 A response whose tag is not outstanding, including a tag that is presented but not yet accepted and a tag
 that the response taken in the cycle before frees, is dropped and reported on ``unowned_o`` two cycles later
@@ -446,15 +505,17 @@ While ``part_flush_i[p]`` is high, in both sub-cores:
 * buffered loads of *p* are dropped one per cycle in each sub-core's buffer from the second cycle of the
   flush, and their tags freed. A load of *p* that was picked in the cycle before is dropped instead of sent;
 * a place returned for a write of *p* whose tracker entry has already retired is ignored;
-* every other tracker entry of *p*, with or without its operands, retires once as ``TRAP_KILLED``, or as
-  ``TRAP_FAULT`` when its operands arrived with that cause (see Trackers, also for an entry that finished
-  just before the flush).
+* every other tracker entry of *p* retires once as ``TRAP_KILLED``, or as ``TRAP_FAULT`` when its operands
+  arrived with that cause, as soon as its operands have arrived. A hand-off of *p* during the flush is
+  matched to its entry like any other (see Trackers, also for an entry that finished just before the
+  flush).
 
 A load write of *p* sent in the first cycle of the flush can still be written. It lands in a row of *p*'s own
 region, which the region clear of the next enable zeroes.
 
 ``part_busy_o[p]`` is high while *p* has a place not free, a tracker entry, a context, a line in stage B or the
-request register, a tag, or a load write sent whose place has not come back, in either sub-core. A kill or
+request register, a tag, or a load write sent whose ordinary or reclaim place has not come back, in either
+sub-core. A kill or
 halt therefore ends only after every credit and every bank place of *p* is back in both sub-cores.
 
 Assertions
@@ -474,10 +535,16 @@ Assertions
    * - a queue is taken whenever one can be taken
      - ``PickWhenEligible``
    * - with two sub-cores, a tie of one partition's two queues goes to the sub-core that did not win that
-       partition's last such tie, and a tie between partitions to the sub-core that did not win the last
-       tie between partitions (sub-core 0 at the first of each), each checked against its own record of
-       the winners
+       partition's last such tie of the same class, and a tie between partitions to the sub-core that did
+       not win the last tie between partitions of the same class (sub-core 0 at the first of each), each
+       checked against its own record of the winners
      - ``OwnTieAlternates``, ``PartTieAlternates``
+   * - in the cycle after a reclaimed take, no queue holding an in-budget instruction has its context free
+       and its partition unflushed
+     - ``ReclaimedTakeHoldFree``
+   * - every context that the coalescer reports free, in an unflushed partition, was foreseen as possibly
+       free in the cycle before
+     - ``FreeForeseen``
    * - the response port is ready in every cycle after reset
      - ``RspAlwaysReady``
    * - a tag's sub-core stays the same while the tag is held
@@ -501,17 +568,30 @@ Assertions
      - ``BankPlacesConserved``
    * - a load write is picked and sent only with a place, and a place returns only for a write sent
      - ``SendHasPlace``, ``SentHasPlace``, ``FreeHasRecord``
-   * - the copies of a buffered tag agree with the place count of its bank, the flush of its partition and
-       the best class
-     - ``PlaceFreeMatchesCount``, ``FlushCopyMatches``, ``BestCopyMatches``
+   * - the copies of a buffered tag agree with the place count or reclaim place of its bank, the flush of
+       its partition, its own reclaimed bit and the best class
+     - ``PlaceFreeMatchesCount``, ``ReclaimPlaceMatches``, ``FlushCopyMatches``, ``OwnCopyMatches``,
+       ``BestCopyMatches``
    * - the picked tag held as one bit per tag agrees with its number
      - ``PickHotMatchesTag``
    * - the buffered flags of the table and of each sender equal the table's tag states and sub-cores
      - ``BufferedCopyMatches`` (in both modules)
    * - no load retires before its places came back
      - ``RetireAfterPlaces``
-   * - operands meet the entry issued for them
-     - ``InHasEntry``, ``InMatchesEntry``
+   * - operands meet the entry issued for them, once, flushed or not
+     - ``InHasEntry``, ``InMatchesEntry``, ``OperandsOnce``
+   * - a flushed entry retires only after its operands arrived
+     - ``KilledAfterOperands``
+   * - a reclaimed entry retires only in a cycle with no finished or killed in-budget entry
+     - ``BudgetRetiresFirst``
+   * - the reclaim place of each bank is either free or holds the record of one write, a reclaimed load is
+       picked and sent only with its bank's reclaim place free, and a reclaim place returns only for a
+       write sent
+     - ``ReclaimPlaceConserved``, ``ReclaimSendHasPlace``, ``ReclaimSentHasPlace``,
+       ``ReclaimFreeHasRecord``
+   * - a pick is of the kind of its tag, a reclaimed load is dropped or picked only with no in-budget load
+       dead or ready, a write to the reclaim place carries its own rank, and no lent rank is reclaimed
+     - ``SendKindMatches``, ``ReclaimedAfterBudget``, ``WriteKindMatches``, ``LendNeverReclaimed``
    * - a context reported free while still busy gathers its last line in that cycle
      - ``OneLineFinishes``
    * - an instruction enters only an idle context or one whose last line is gathered in that cycle, the
@@ -541,12 +621,42 @@ retire, releases the banks of both sub-cores in one cycle and requires load writ
 measures the memory rate from both sub-cores, and checks that two full queues of one partition at equal
 ranks are taken alternately.
 
+The writeback model of each sub-core holds the ordinary places and the reclaim place of every bank apart and
+returns each on its own pulse. Every load write is checked against the place of its kind, a write to the
+reclaim place must be of a reclaimed load and carry its own rank, an in-budget write never carries a
+reclaimed rank, and no bank may lend a reclaimed class. Both runs contain these tests of the reclaim and
+flush rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic
+     - Pass condition
+   * - kill before the hand-over of faulted instructions
+     - a faulted store, a faulted scattered load and a plain store of partition 3, issued with their
+       hand-over 40 cycles later, and the partition killed before any hand-over
+     - the faulted store and load retire with ``TRAP_FAULT`` and the plain store with ``TRAP_KILLED``, each
+       after its hand-over
+   * - intake of reclaimed queues beside in-budget arrivals
+     - reclaimed one-line floods of partitions 1 and 2 for 1,500 cycles, with in-budget one-line
+       instructions of partitions 0 and 3 from random sub-cores at random times
+     - at least 100 reclaimed takes, at least one reclaimed queue held back, and the intake check below
+   * - rank lent to held load data
+     - four loads of partition 3 to a held bank, in-budget in the first run and reclaimed in the second,
+       then an in-budget load of partition 0 to the same bank
+     - the in-budget loads fill both ordinary places and are lent, the reclaimed ones fill only the
+       reclaim place and nothing is lent for them, and partition 0's rank is lent in-budget
+
 In both runs, every take of the queues is compared with the testbench's own model of the pick. The model
 keeps the reclaimed bits of the instructions in each queue from the hand-overs, takes and flushes, and
-predicts each take from them, the rank and flush of the cycle before and the free contexts
-(``ctx_free_i`` of ``ksc_mem_queue``), with the two tie records of Instruction queues and credits. It is
-then compared with the instruction that leaves the queue in the next cycle. The model follows the queue's
-actual take, so a wrong take is reported once.
+predicts each take from them, the rank and flush of the cycle before, the free contexts (``ctx_free_i`` of
+``ksc_mem_queue``) and, for reclaimed queues, the look-ahead of Instruction queues and credits from the
+hand-overs of the cycle and the contexts that may be free next (``ctx_free_next_i``), with the tie records
+of each class. It is then compared with the instruction that leaves the queue in the next cycle. The model
+follows the queue's actual take, so a wrong take is reported once. In the cycle after every reclaimed take,
+the testbench checks from its own queues, ``ctx_free_i`` and the flush that no queue holding an in-budget
+instruction could have been taken.
 
 The two-sub-core run ends with two tests of the tie rule, in which partitions flood in-budget loads of
 three lines, so that a partition's context is still busy at its next turn:
@@ -594,7 +704,32 @@ bugs, never switches in the product.
      - partition 2 losing a stage A pick
 
 With T1, the run of two partitions taking turns took partition 1 498 and 1 times from sub-cores 0 and 1,
-and partition 2 0 and 497 times. The checks that partition 2 wins every queue turn and stage A pick pass
+and partition 2 0 and 497 times.
+
+``make test-mem-reclaim-bugs`` (``dv/unit/mem/reclaim_bugs.sh``) plants deliberate test bugs of the reclaim
+and flush rules in copies under ``$(BUILD)/mem/reclaim_bugs`` in the same way. R1 runs the two-sub-core
+testbench and the others the one-sub-core testbench. These are test bugs, never switches in the product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bug
+     - Deliberate test bug, in the copy
+     - Caught by
+   * - R1
+     - the queue takes reclaimed queues without the look-ahead
+     - the intake check and ``ReclaimedTakeHoldFree``
+   * - R2
+     - the tracker kills a flushed entry before its operands arrive
+     - the fault cause of the faulted store and load handed over during the flush
+   * - R3
+     - the sender lends reclaimed classes to the banks
+     - the lend check for a reclaimed class
+   * - R4
+     - reclaimed tags follow the ordinary places
+     - the check of the reclaim place of each reclaimed write
+
+In the last run of ``make test-mem-reclaim-bugs`` every bug was caught with the message named. The checks that partition 2 wins every queue turn and stage A pick pass
 with T1, because one tie record also gives a partition ranked first in both sub-cores every turn it enters.
 
 Timing
@@ -615,7 +750,9 @@ Timing
      - ``u_ldbuf.tag_flush_q`` to ``u_ldbuf.tag_place_q`` of sub-core 0. The estimate's worst path runs from
        ``issue_i``, at the core's input budget, into a tracker count
 
-Both rows are of the pipe at ``SubCores`` = 2. The second is of the RTL in which the table registers its
+Both rows are of the pipe at ``SubCores`` = 2, on the RTL before the reclaim places, the intake rule for
+reclaimed queues and the split search of the sender, and neither target has been run on the present RTL,
+nor have the layouts below. The second row is of the RTL in which the table registers its
 buffered flags and each sender keeps its own, and ``make synth`` has not been run again on that RTL. The
 sender's search starts from registers of each tag (Responses and the load-data buffer). On the RTL before
 the buffered flags, ``pick_tag_q`` was not among the ten worst endpoints of the pipe, whose tenth between
@@ -823,6 +960,17 @@ sub-core are never held, and other partitions keep their own quotas.
 
 A store of a killed partition whose request was presented before the kill is still performed by the
 memory, because the request stays presented until accepted.
+
+Reclaimed work never changes the cycle of an in-budget event in the pipe while the memory accepts every
+request at once. The request register holds its line until ``mem_req_ready_i``, and stage B holds two lines,
+so when the memory lowers ready while a reclaimed line is presented or queued, an in-budget line behind it
+waits. A presented request cannot be withdrawn.
+
+The tags of in-budget lines stay those they would take without reclaimed work only while each partition
+issues one class. A partition with a budget can issue both classes around a window boundary, and then its
+reclaimed lines count against its own quota and can take a tag number that an in-budget line of another
+partition would have taken, which can change the order in which the sender serves that line. The same
+partition's in-budget lines also share its quota with its reclaimed lines.
 
 Within one rank key the sender serves the buffered tags round robin, not in response order. Its class order
 is one cycle old, so a load of a better class that became ready in this cycle waits one cycle. A class that is

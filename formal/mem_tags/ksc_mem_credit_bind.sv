@@ -19,6 +19,8 @@ bind ksc_mem_pipe ksc_mem_credit_props #(
     .tag_bank_i  (tag_bank),
     .tag_sub_i   (u_table.tag_sub),
     .tag_place_i (g_sub[0].u_ldbuf.tag_place_q),
+    .tag_reclaimed_i(tag_reclaimed),
+    .tag_own_i   (g_sub[0].u_ldbuf.tag_own_q),
     .buffered_i  (g_sub[0].u_ldbuf.buffered_q),
     .req_valid_i (mem_req_valid_o),
     .req_tag_i   (mem_req_o.tag),
@@ -29,9 +31,14 @@ bind ksc_mem_pipe ksc_mem_credit_props #(
     .pick_i      (g_sub[0].u_ldbuf.pick_q),
     .pick_tag_i  (MemTagW'(g_sub[0].u_ldbuf.pick_tag_q)),
     .pick_hot_i  (g_sub[0].u_ldbuf.pick_hot_q),
-    .send_i      (g_sub[0].u_ldbuf.pick_q && !g_sub[0].u_ldbuf.pick_dead_q),
+    .send_i      (g_sub[0].u_ldbuf.pick_q && !g_sub[0].u_ldbuf.pick_dead_q &&
+                  !g_sub[0].u_ldbuf.pick_reclaimed_q),
     .send_bank_i (g_sub[0].u_ldbuf.pick_bank),
     .rec_used_i  (g_sub[0].u_ldbuf.rec_used_q),
     .rec_head_i  (g_sub[0].u_ldbuf.rec_head_q),
-    .rec_tail_i  (g_sub[0].u_ldbuf.rec_tail_q)
+    .rec_tail_i  (g_sub[0].u_ldbuf.rec_tail_q),
+    .reclaim_place_i(g_sub[0].u_ldbuf.reclaim_place_q),
+    .reclaim_used_i(g_sub[0].u_ldbuf.reclaim_rec_used_q),
+    .reclaim_send_i(g_sub[0].u_ldbuf.pick_q && !g_sub[0].u_ldbuf.pick_dead_q &&
+                    g_sub[0].u_ldbuf.pick_reclaimed_q)
 );

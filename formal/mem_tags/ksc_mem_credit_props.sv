@@ -24,6 +24,8 @@ module ksc_mem_credit_props
     input logic     [    Tags-1:0][     BankW-1:0]            tag_bank_i,
     input subcore_t [    Tags-1:0]                            tag_sub_i,
     input logic     [SubCores-1:0][    Tags-1:0]              tag_place_i,
+    input logic     [    Tags-1:0]                            tag_reclaimed_i,
+    input logic     [SubCores-1:0][    Tags-1:0]              tag_own_i,
     input logic     [SubCores-1:0][    Tags-1:0]              buffered_i,
     input logic                                               req_valid_i,
     input logic     [ MemTagW-1:0]                            req_tag_i,
@@ -38,7 +40,10 @@ module ksc_mem_credit_props
     input logic     [SubCores-1:0][   BankW-1:0]              send_bank_i,
     input logic     [SubCores-1:0][NumBanks-1:0][ LdWrSlots-1:0] rec_used_i,
     input logic     [SubCores-1:0][NumBanks-1:0][   RecordW-1:0] rec_head_i,
-    input logic     [SubCores-1:0][NumBanks-1:0][   RecordW-1:0] rec_tail_i
+    input logic     [SubCores-1:0][NumBanks-1:0][   RecordW-1:0] rec_tail_i,
+    input logic     [SubCores-1:0][NumBanks-1:0]              reclaim_place_i,
+    input logic     [SubCores-1:0][NumBanks-1:0]              reclaim_used_i,
+    input logic     [SubCores-1:0]                            reclaim_send_i
 );
 
   localparam int unsigned SumW = 8;
@@ -81,19 +86,27 @@ module ksc_mem_credit_props
   end
 
   // Add up the places of each bank of each sub-core: free, or sent and not yet returned. A write
-  // on its way has a place left in its bank.
+  // on its way has a place of its kind left in its bank, and each bank's reclaim place is either
+  // free or holds the record of one write.
   logic [SubCores-1:0] send_has_place;
+  logic [SubCores-1:0] reclaim_send_has_place;
+  logic [SubCores-1:0][NumBanks-1:0] reclaim_place_kept;
   logic [SubCores-1:0][NumBanks-1:0][SumW-1:0] bank_places;
   logic [SubCores-1:0][NumBanks-1:0] record_shape;
 
   always_comb begin
     for (int s = 0; s < SubCores; s++) begin
       send_has_place[s] = !send_i[s] || (places_i[s][send_bank_i[s]] != '0);
+      reclaim_send_has_place[s] = !reclaim_send_i[s] || reclaim_place_i[s][send_bank_i[s]];
+      for (int k = 0; k < NumBanks; k++) begin
+        reclaim_place_kept[s][k] = (reclaim_place_i[s][k] != reclaim_used_i[s][k]);
+      end
     end
   end
 
-  // Check the registered copy of each tag's bank places against the bank, for every tag accepted
-  // by the memory. Such a tag kept its bank in the cycle before.
+  // Check the registered copy of each tag's bank places against the bank, and of its own reclaimed
+  // bit against the table, for every tag accepted by the memory. Such a tag kept its bank and class
+  // in the cycle before.
   // A tag keeps its bank while it is not free. Keep the states of the tags that the request
   // register, the response register and the sender hold, because only those tags change state.
   localparam logic [1:0] TablePresented = 2'd1;
@@ -101,6 +114,7 @@ module ksc_mem_credit_props
   localparam logic [1:0] TableBuffered = 2'd3;
 
   logic [SubCores-1:0][Tags-1:0] free_follows;
+  logic [SubCores-1:0][Tags-1:0] own_follows;
   logic [SubCores-1:0][Tags-1:0] buffered_follows;
   logic req_held, rsp_held;
   logic [SubCores-1:0] pick_held;
@@ -130,9 +144,14 @@ module ksc_mem_credit_props
         buffered_follows[s][t] =
             (buffered_i[s][t] ==
              ((tag_state_i[t] == TableBuffered) && (tag_sub_i[t] == subcore_t'(s))));
+        own_follows[s][t] =
+            ((tag_state_i[t] != TableOutstanding) && (tag_state_i[t] != TableBuffered)) ||
+            (tag_own_i[s][t] == tag_reclaimed_i[t]);
         free_follows[s][t] =
             ((tag_state_i[t] != TableOutstanding) && (tag_state_i[t] != TableBuffered)) ||
-            (tag_place_i[s][t] == (places_i[s][tag_bank_i[t]] > LdWrSlotW'(send_i[s])));
+            (tag_reclaimed_i[t] ?
+             (tag_place_i[s][t] == (reclaim_place_i[s][tag_bank_i[t]] && !reclaim_send_i[s])) :
+             (tag_place_i[s][t] == (places_i[s][tag_bank_i[t]] > LdWrSlotW'(send_i[s]))));
       end
     end
   end
@@ -168,8 +187,11 @@ module ksc_mem_credit_props
       assert (&pick_held);
       assert (&hot_follows);
       assert (&free_follows);
+      assert (&own_follows);
       assert (&buffered_follows);
       assert (&send_has_place);
+      assert (&reclaim_send_has_place);
+      assert (&reclaim_place_kept);
     end
   end
 `else
@@ -206,10 +228,16 @@ module ksc_mem_credit_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) &hot_follows);
   PlaceFreeFollowsPlaces :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &free_follows);
+  OwnCopyFollows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &own_follows);
   BufferedCopyFollows :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &buffered_follows);
   SendFindsPlace :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &send_has_place);
+  ReclaimSendFindsPlace :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &reclaim_send_has_place);
+  ReclaimPlaceNeverLost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &reclaim_place_kept);
 `endif
 
 endmodule

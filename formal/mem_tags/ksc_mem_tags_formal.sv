@@ -18,6 +18,7 @@ module ksc_mem_tags_formal
     input issue_t     [SubCores-1:0]               issue_i,
     input mem_in_t    [SubCores-1:0]               mem_in_i,
     input logic       [SubCores-1:0][NumBanks-1:0] ld_wr_free_i,
+    input logic       [SubCores-1:0][NumBanks-1:0] ld_wr_reclaim_free_i,
     input logic       [NumParts-1:0]               part_flush_i
 );
 
@@ -57,6 +58,7 @@ module ksc_mem_tags_formal
       .mem_credit_o   (mem_credit),
       .ld_wr_o        (ld_wr),
       .ld_wr_free_i   (ld_wr_free_i),
+      .ld_wr_reclaim_free_i(ld_wr_reclaim_free_i),
       .ld_lend_o      (ld_lend),
       .sb_clr_o       (sb_clr),
       .retire_o       (retire),
@@ -77,8 +79,8 @@ module ksc_mem_tags_formal
     end
   end
 
-  // Keep quotas fixed, hand over only issued instructions and return only places in use, in
-  // every sub-core
+  // Keep quotas fixed, hand over only issued instructions and return only places in use, ordinary
+  // and reclaim, in every sub-core
   always_comb begin
     if (init_q)
       assume (!rst_ni);
@@ -107,6 +109,12 @@ module ksc_mem_tags_formal
         if (ld_wr_free_i[1][k]) begin
           assume (u_mem.g_sub[1].u_ldbuf.rec_used_q[k][u_mem.g_sub[1].u_ldbuf.rec_head_q[k]]);
         end
+        if (ld_wr_reclaim_free_i[0][k]) begin
+          assume (u_mem.g_sub[0].u_ldbuf.reclaim_rec_used_q[k]);
+        end
+        if (ld_wr_reclaim_free_i[1][k]) begin
+          assume (u_mem.g_sub[1].u_ldbuf.reclaim_rec_used_q[k]);
+        end
       end
     end
   end else begin : g_free_one
@@ -114,6 +122,9 @@ module ksc_mem_tags_formal
       for (int k = 0; k < NumBanks; k++) begin
         if (ld_wr_free_i[0][k]) begin
           assume (u_mem.g_sub[0].u_ldbuf.rec_used_q[k][u_mem.g_sub[0].u_ldbuf.rec_head_q[k]]);
+        end
+        if (ld_wr_reclaim_free_i[0][k]) begin
+          assume (u_mem.g_sub[0].u_ldbuf.reclaim_rec_used_q[k]);
         end
       end
     end

@@ -50,6 +50,7 @@ module ksc_mem_coalescer
     output logic        [ MemTagW-1:0]                accept_tag_o,
     output logic                                      accept_orphan_o,
     output logic        [NumParts-1:0]                ctx_free_o,
+    output logic        [NumParts-1:0]                ctx_free_next_o,
     output logic        [NumParts-1:0]                part_busy_o
 );
 
@@ -327,15 +328,33 @@ module ksc_mem_coalescer
   logic tag_any;
   logic [MemTagW-1:0] tag_pick;
 
+  // Give an in-budget line the lowest free tag and a reclaimed line the highest. The sum of the
+  // quotas is at most the number of tags, so the tags of in-budget lines stay those they would
+  // take without reclaimed work, and the sender's order by tag number does not change.
+  logic low_any;
+  logic high_any;
+  logic [MemTagW-1:0] low_tag;
+  logic [MemTagW-1:0] high_tag;
+
   always_comb begin
-    tag_any  = 1'b0;
-    tag_pick = '0;
+    low_any = 1'b0;
+    low_tag = '0;
     for (int t = Tags - 1; t >= 0; t--) begin
       if (tag_free_i[t]) begin
-        tag_any  = 1'b1;
-        tag_pick = MemTagW'(t);
+        low_any = 1'b1;
+        low_tag = MemTagW'(t);
       end
     end
+    high_any = 1'b0;
+    high_tag = '0;
+    for (int t = 0; t < Tags; t++) begin
+      if (tag_free_i[t]) begin
+        high_any = 1'b1;
+        high_tag = MemTagW'(t);
+      end
+    end
+    tag_any  = bq_q[0].info.reclaimed ? high_any : low_any;
+    tag_pick = bq_q[0].info.reclaimed ? high_tag : low_tag;
   end
 
   assign req_free = !req_valid_q || mem_req_ready_i;
@@ -380,6 +399,10 @@ module ksc_mem_coalescer
   // the next cycle, and a line picked in the first cycle of a flush is dropped at the end.
   logic [NumParts-1:0] tag_room;
 
+  // Hold reclaimed contexts out of stage A while an in-budget context reports itself free a cycle
+  // early. Its line then finds room in stage B in the next cycle, whatever the request port does.
+  logic budget_ends_next;
+
   // Rank each context in the rank of the sub-core whose instruction it holds. A partition that
   // ranks first in both sub-cores therefore wins whichever sub-core its instruction came from,
   // and equal keys of the two sub-cores go to the older context.
@@ -411,8 +434,13 @@ module ksc_mem_coalescer
         claimed += (TagCountW + 1)'(bq_valid_q[i] && (bq_q[i].ctx == PartW'(p)));
       end
       tag_room[p] = (claimed < {1'b0, quota_q[p]});
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
       eligible[p] = (state_q[p] == CTX_COAL) && (remaining_q[p] != '0) && tag_room[p] &&
-                    !bq_valid_q[BDepth-1];
+                    !bq_valid_q[BDepth-1] && !(info_q[p].reclaimed && budget_ends_next);
       ctx_key[p] = rank_key(ctx_rank[p], PartW'(p), info_q[p].reclaimed);
     end
   end
@@ -738,18 +766,62 @@ module ksc_mem_coalescer
   // A one-line instruction in its high half is free one cycle earlier when no other context has
   // lines, stage B has room and the partition has a tag in its quota. Stage A then has no other
   // choice in the next cycle, so the line leaves as the next instruction's low half enters.
+  // An in-budget context ignores reclaimed contexts in both rules, because stage A ranks it above
+  // them, so reclaimed work never holds an in-budget context busy.
   logic [NumParts-1:0] ctx_coal;
+  logic [NumParts-1:0] ctx_reclaimed;
   logic [NumParts-1:0] ends_next;
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
       ctx_coal[p] = (state_q[p] == CTX_COAL);
+      ctx_reclaimed[p] = info_q[p].reclaimed;
     end
     for (int p = 0; p < NumParts; p++) begin
-      ends_next[p] = agu_hi_q && (hi_ctx_q == PartW'(p)) && early_one_q && (ctx_coal == '0) &&
-                     !bq_valid_q[BDepth-1] && tag_room[p];
+      logic [NumParts-1:0] rivals;
+      rivals = ctx_reclaimed[p] ? {NumParts{1'b1}} : ~ctx_reclaimed;
+      ends_next[p] = agu_hi_q && (hi_ctx_q == PartW'(p)) && early_one_q &&
+                     ((ctx_coal & rivals) == '0) && !bq_valid_q[BDepth-1] && tag_room[p];
+    end
+    budget_ends_next = |(ends_next & ~ctx_reclaimed);
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      logic [NumParts-1:0] rivals;
+      rivals = ctx_reclaimed[p] ? {NumParts{1'b1}} : ~ctx_reclaimed;
       ctx_free_o[p] = (state_q[p] == CTX_IDLE) ||
-                      (one_line_q[p] && (eligible == NumParts'(1 << p))) || ends_next[p];
+                      (one_line_q[p] && ((eligible & rivals) == NumParts'(1 << p))) ||
+                      ends_next[p];
+    end
+  end
+
+  // Tell the queue which contexts may be free in the next cycle. Every context that ctx_free_o
+  // will report is among them: an idle one, a coalescing one-line instruction, or one whose
+  // instruction enters the adders now with its lanes in one line by their raw addresses. A flush
+  // is left out, because a flushed partition's queue cannot be taken in the next cycle anyway.
+  logic [NumParts-1:0] one_line_next;
+  logic early_one_next;
+
+  assign early_one_next = gen_lo_any ? ((raw_and == raw_or) && (carry_and == carry_or)) :
+                                       early_one_q;
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      logic idle_next;
+      logic coal_next;
+      logic gen_next;
+      one_line_next[p] = (gen_hi_any && (hi_ctx_q == PartW'(p))) ?
+          ((lo_key_and_q & hi_key_and) == (lo_key_or_q | hi_key_or)) : one_line_q[p];
+      gen_next = gen_lo_any && (gen_ctx == PartW'(p));
+      coal_next = !gen_next && ((gen_hi_any && (hi_ctx_q == PartW'(p)) &&
+                                 (info_q[p].trap == TRAP_NONE) && !misaligned_q[p] &&
+                                 (info_q[p].mask != '0)) ||
+                                ((state_q[p] == CTX_COAL) &&
+                                 !(pick_valid && (pick == PartW'(p)) && ctx_last[p])));
+      idle_next = !gen_next && !coal_next && (state_q[p] != CTX_GEN_HI || gen_hi_any);
+      ctx_free_next_o[p] = idle_next || (coal_next && one_line_next[p]) ||
+                           (gen_next && early_one_next);
     end
   end
 
@@ -777,6 +849,25 @@ module ksc_mem_coalescer
     `KSC_ASSERT_IF(EarlyOneLine, ends_next[p] && gen_hi_any && !part_flush_i[p],
                    (lo_key_and_q & hi_key_and) == (lo_key_or_q | hi_key_or))
   end
+  // Check that the look-ahead foresaw every free context of an unflushed partition
+`ifdef KSC_ASSERTIONS_ON
+  logic [NumParts-1:0] free_next_q;
+  logic [NumParts-1:0] flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_next_q <= '1;
+      flush_q <= '0;
+    end else begin
+      free_next_q <= ctx_free_next_o;
+      flush_q <= part_flush_i;
+    end
+  end
+
+  for (genvar p = 0; p < NumParts; p++) begin : g_foresee
+    `KSC_ASSERT_IF(FreeForeseen, ctx_free_o[p] && !flush_q[p], free_next_q[p])
+  end
+`endif
   `KSC_ASSERT_IF(LowKeysMatchSums, gen_lo_any, (lo_key_and == lo_key_or) == (half_and == half_or))
   `KSC_ASSERT_IF(HighKeysMatchSums, gen_hi_any, (hi_key_and == hi_key_or) == (half_and == half_or))
   `KSC_ASSERT_IF(AdderHighMatchesState, gen_hi_any && !part_flush_i[gen_ctx],

@@ -27,11 +27,12 @@ module ksc_mem_ldbuf
     input  logic       [    Tags-1:0]            tag_reclaimed_i,
     output ld_wr_t                               ld_wr_o,
     input  logic       [NumBanks-1:0]            ld_wr_free_i,
+    input  logic       [NumBanks-1:0]            ld_wr_reclaim_free_i,
     output ld_lend_t   [NumBanks-1:0]            ld_lend_o,
-    output logic       [NumBanks-1:0]            ld_done_valid_o,
-    output slot_t      [NumBanks-1:0]            ld_done_slot_o,
-    output logic       [NumBanks-1:0][ TrkW-1:0] ld_done_entry_o,
-    output logic       [NumBanks-1:0][DataW-1:0] ld_done_sig_o,
+    output logic       [2*NumBanks-1:0]            ld_done_valid_o,
+    output slot_t      [2*NumBanks-1:0]            ld_done_slot_o,
+    output logic       [2*NumBanks-1:0][ TrkW-1:0] ld_done_entry_o,
+    output logic       [2*NumBanks-1:0][DataW-1:0] ld_done_sig_o,
     output logic       [NumParts-1:0]            part_busy_o
 );
 
@@ -74,15 +75,19 @@ module ksc_mem_ldbuf
     end
   end
 
-  // Places per bank in the writeback arbiter. A load picked in the cycle before takes its place
-  // only now, so while it is on its way every bank keeps one place back for it, which keeps the
-  // picked load's bank off the search. Each tag keeps its own registered copy of whether its bank
-  // has a place for it, loaded from the next place count of the bank the tag had in the cycle
-  // before and from whether a load is picked now, so the search starts without a bank select.
+  // Places per bank in the writeback arbiter: ordinary places for in-budget loads and one reclaim
+  // place for loads whose own class is reclaimed. A load picked in the cycle before takes its place
+  // only now, so while it is on its way every bank keeps one place of its kind back for it, which
+  // keeps the picked load's bank off the search. Each tag keeps its own registered copy of whether
+  // its bank has a place of its kind for it, loaded from the next place count of the bank the tag
+  // had in the cycle before and from whether a load of its kind is picked now, so the search starts
+  // without a bank select.
   logic [NumBanks-1:0][LdWrSlotW-1:0] places_q, places_d;
+  logic [NumBanks-1:0] reclaim_place_q, reclaim_place_d;
   logic [Tags-1:0] tag_place_q;
   logic pick_q;
   logic pick_dead_q;
+  logic pick_reclaimed_q;
   logic [TagW-1:0] pick_tag_q;
   logic [Tags-1:0] pick_hot_q;
 
@@ -100,11 +105,16 @@ module ksc_mem_ldbuf
     end
   end
 
+  // Keep the own reclaimed bit of each tag as well, which splits the search by kind
+  logic [Tags-1:0] tag_own_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_flush_q <= '0;
+      tag_own_q <= '0;
     end else begin
       tag_flush_q <= tag_flush;
+      tag_own_q <= tag_reclaimed_i;
     end
   end
 
@@ -127,9 +137,12 @@ module ksc_mem_ldbuf
     end
   end
 
-  // Sort the buffered loads into dead ones and ones whose bank has a place, by class
+  // Sort the buffered loads into dead ones and ones whose bank has a place, by class and by their
+  // own reclaimed bit
   logic [Tags-1:0] dead;
   logic [Tags-1:0] ready;
+  logic [Tags-1:0] budget_ready;
+  logic [Tags-1:0] reclaim_ready;
   logic [Tags-1:0][ClassW-1:0] tag_class;
   logic [NumClass-1:0] class_any;
 
@@ -141,6 +154,8 @@ module ksc_mem_ldbuf
       ready[t] = waiting && !tag_flush_q[t] && tag_place_q[t];
       tag_class[t] = {tag_part_i[t], tag_reclaimed_i[t]};
     end
+    budget_ready  = ready & ~tag_own_q;
+    reclaim_ready = ready & tag_own_q;
     for (int c = 0; c < NumClass; c++) begin
       logic [Tags-1:0] member;
       for (int t = 0; t < Tags; t++) begin
@@ -164,26 +179,32 @@ module ksc_mem_ldbuf
     end
   end
 
-  // Take the class that no other ready class beats, for the pick of the next cycle, because the
-  // search for a tag cannot wait for the class. Hold the class through cycles without a ready
-  // load, because a bank with one place left is searched only every other cycle. Clearing it in
-  // the cycles between would send every pick to the lowest ready tag and starve the higher tags.
+  // Take, among the in-budget classes and among the reclaimed classes apart, the class that no
+  // other ready class of its kind beats, for the pick of the next cycle, because the search for a
+  // tag cannot wait for the class. Hold the class of each kind through cycles without a ready load
+  // of that kind, because a bank with one place left is searched only every other cycle. Clearing
+  // it in the cycles between would send every pick to the lowest ready tag and starve the higher
+  // tags. Reclaimed loads therefore never change the class that in-budget loads are served by.
   logic [NumClass-1:0] class_best;
   logic [NumClass-1:0] class_best_d;
   logic [NumClass-1:0] class_best_q;
+  logic [1:0] kind_any;
 
   always_comb begin
+    kind_any = '0;
+    for (int c = 0; c < NumClass; c++) begin
+      kind_any[c%2] |= class_any[c];
+    end
     for (int c = 0; c < NumClass; c++) begin
       class_best[c] = class_any[c];
       for (int d = 0; d < NumClass; d++) begin
-        if ((d != c) && class_any[d] && class_beats[d][c]) begin
+        if ((d != c) && (d % 2 == c % 2) && class_any[d] && class_beats[d][c]) begin
           class_best[c] = 1'b0;
         end
       end
+      class_best_d[c] = class_best[c] || (class_best_q[c] && !kind_any[c%2]);
     end
   end
-
-  assign class_best_d = class_best | (class_best_q & {NumClass{~|class_any}});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -197,8 +218,10 @@ module ksc_mem_ldbuf
     end
   end
 
-  // Serve the tags of the best class round robin: the first at or after the pointer, else the first.
-  // When that class has no ready load left, take the first ready load of any class.
+  // Serve the in-budget tags of the best class round robin: the first at or after the pointer,
+  // else the first. When that class has no ready load left, take the first ready in-budget load of
+  // any class. Drop dead in-budget loads first. Reclaimed loads are dropped or sent only in a cycle
+  // without any of these, their best class lowest tag first, else the first ready one.
   logic [Tags-1:0] send_req;
   logic [Tags-1:0] rr_mask_q;
   logic above_any;
@@ -207,14 +230,28 @@ module ksc_mem_ldbuf
   logic [TagW-1:0] first_tag;
   logic other_any;
   logic [TagW-1:0] other_tag;
-  logic drop_valid;
-  logic [TagW-1:0] drop_tag;
-  logic send_valid;
-  logic [TagW-1:0] send_tag;
+  logic budget_drop_any;
+  logic [TagW-1:0] budget_drop_tag;
+  logic reclaim_first_any;
+  logic [TagW-1:0] reclaim_first_tag;
+  logic reclaim_other_any;
+  logic [TagW-1:0] reclaim_other_tag;
+  logic reclaim_drop_any;
+  logic [TagW-1:0] reclaim_drop_tag;
   logic [Tags-1:0] above_hot;
   logic [Tags-1:0] first_hot;
   logic [Tags-1:0] other_hot;
-  logic [Tags-1:0] drop_hot;
+  logic [Tags-1:0] budget_drop_hot;
+  logic [Tags-1:0] reclaim_first_hot;
+  logic [Tags-1:0] reclaim_other_hot;
+  logic [Tags-1:0] reclaim_drop_hot;
+  logic drop_valid;
+  logic [TagW-1:0] drop_tag;
+  logic send_valid;
+  logic send_budget;
+  logic send_reclaim;
+  logic drop_reclaim;
+  logic [TagW-1:0] send_tag;
 
   always_comb begin
     for (int t = 0; t < Tags; t++) begin
@@ -227,7 +264,7 @@ module ksc_mem_ldbuf
   ) u_first_above (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .bits_i(send_req & rr_mask_q),
+      .bits_i(send_req & ~tag_own_q & rr_mask_q),
       .any_o (above_any),
       .idx_o (above_tag),
       .hot_o (above_hot)
@@ -238,7 +275,7 @@ module ksc_mem_ldbuf
   ) u_first_send (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .bits_i(send_req),
+      .bits_i(send_req & ~tag_own_q),
       .any_o (first_any),
       .idx_o (first_tag),
       .hot_o (first_hot)
@@ -249,7 +286,7 @@ module ksc_mem_ldbuf
   ) u_first_other (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .bits_i(ready),
+      .bits_i(budget_ready),
       .any_o (other_any),
       .idx_o (other_tag),
       .hot_o (other_hot)
@@ -260,21 +297,60 @@ module ksc_mem_ldbuf
   ) u_first_dead (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .bits_i(dead),
-      .any_o (drop_valid),
-      .idx_o (drop_tag),
-      .hot_o (drop_hot)
+      .bits_i(dead & ~tag_own_q),
+      .any_o (budget_drop_any),
+      .idx_o (budget_drop_tag),
+      .hot_o (budget_drop_hot)
   );
 
-  assign send_valid = other_any && !drop_valid;
-  assign send_tag   = above_any ? above_tag : (first_any ? first_tag : other_tag);
+  ksc_mem_first #(
+      .N(Tags)
+  ) u_first_reclaim (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .bits_i(send_req & tag_own_q),
+      .any_o (reclaim_first_any),
+      .idx_o (reclaim_first_tag),
+      .hot_o (reclaim_first_hot)
+  );
 
-  // Move the pointer past a sent tag one cycle late, from the pick register, to keep the
+  ksc_mem_first #(
+      .N(Tags)
+  ) u_first_reclaim_other (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .bits_i(reclaim_ready),
+      .any_o (reclaim_other_any),
+      .idx_o (reclaim_other_tag),
+      .hot_o (reclaim_other_hot)
+  );
+
+  ksc_mem_first #(
+      .N(Tags)
+  ) u_first_reclaim_dead (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .bits_i(dead & tag_own_q),
+      .any_o (reclaim_drop_any),
+      .idx_o (reclaim_drop_tag),
+      .hot_o (reclaim_drop_hot)
+  );
+
+  assign send_budget = other_any && !budget_drop_any;
+  assign drop_reclaim = reclaim_drop_any && !budget_drop_any && !other_any;
+  assign send_reclaim = reclaim_other_any && !budget_drop_any && !other_any && !reclaim_drop_any;
+  assign send_valid = send_budget || send_reclaim;
+  assign drop_valid = budget_drop_any || drop_reclaim;
+  assign drop_tag = budget_drop_any ? budget_drop_tag : reclaim_drop_tag;
+  assign send_tag = send_reclaim ? (reclaim_first_any ? reclaim_first_tag : reclaim_other_tag) :
+                    (above_any ? above_tag : (first_any ? first_tag : other_tag));
+
+  // Move the pointer past a sent in-budget tag one cycle late, from the pick register, to keep the
   // comparison off the search. The picked tag is out of the search in that cycle anyway.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rr_mask_q <= '1;
-    end else if (pick_q && !pick_dead_q) begin
+    end else if (pick_q && !pick_dead_q && !pick_reclaimed_q) begin
       for (int t = 0; t < Tags; t++) begin
         rr_mask_q[t] <= (t > int'(pick_tag_q));
       end
@@ -314,9 +390,11 @@ module ksc_mem_ldbuf
     if (!rst_ni) begin
       pick_q <= 1'b0;
       pick_dead_q <= 1'b0;
+      pick_reclaimed_q <= 1'b0;
     end else begin
       pick_q <= send_valid || drop_valid;
       pick_dead_q <= drop_valid;
+      pick_reclaimed_q <= send_reclaim || drop_reclaim;
     end
   end
 
@@ -331,14 +409,14 @@ module ksc_mem_ldbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_hot_q <= '0;
-    end else if (drop_valid) begin
-      pick_hot_q <= drop_hot;
-    end else if (above_any) begin
-      pick_hot_q <= above_hot;
-    end else if (first_any) begin
-      pick_hot_q <= first_hot;
+    end else if (budget_drop_any) begin
+      pick_hot_q <= budget_drop_hot;
+    end else if (other_any) begin
+      pick_hot_q <= above_any ? above_hot : (first_any ? first_hot : other_hot);
+    end else if (reclaim_drop_any) begin
+      pick_hot_q <= reclaim_drop_hot;
     end else begin
-      pick_hot_q <= other_hot;
+      pick_hot_q <= reclaim_first_any ? reclaim_first_hot : reclaim_other_hot;
     end
   end
 
@@ -370,7 +448,8 @@ module ksc_mem_ldbuf
     end
   end
 
-  // Lend each bank the best rank of the loads still waiting for it
+  // Lend each bank the best rank of the in-budget loads still waiting for it. A reclaimed class is
+  // never lent, so reclaimed loads never change the rank at which a bank is won.
   ld_lend_t [NumBanks-1:0] lend_q, lend_d;
 
   always_comb begin
@@ -380,7 +459,7 @@ module ksc_mem_ldbuf
         logic [Tags-1:0] member;
         for (int t = 0; t < Tags; t++) begin
           member[t] = (tag_buffered_i[t] || tag_waiting_i[t]) && (tag_bank_i[t] == BankW'(k)) &&
-                      (tag_class[t] == ClassW'(c));
+                      (tag_class[t] == ClassW'(c)) && !tag_reclaimed_i[t];
         end
         want[c] = |member;
       end
@@ -412,13 +491,16 @@ module ksc_mem_ldbuf
 
   assign ld_lend_o = lend_q;
 
-  // Present the load write for one cycle, at the better of its own rank and the lent one
+  // Present the load write for one cycle. An in-budget load goes at the better of its own rank and
+  // the lent one, a reclaimed load at its own rank toward the bank's reclaim place.
   ld_wr_t ld_wr_q;
   ld_lend_t pick_lend;
   logic pick_lend_better;
+  logic pick_send_budget;
+  logic pick_send_reclaim;
 
   assign pick_lend = lend_q[pick_bank];
-  assign pick_lend_better = pick_lend.valid && (rank_key(
+  assign pick_lend_better = !pick_reclaimed_q && pick_lend.valid && (rank_key(
       rank_q, pick_lend.part, pick_lend.reclaimed
   ) > rank_key(
       rank_q, pick_part, pick_reclaimed
@@ -437,11 +519,14 @@ module ksc_mem_ldbuf
         ld_wr_q.owner <= pick_part;
         ld_wr_q.part <= pick_lend_better ? pick_lend.part : pick_part;
         ld_wr_q.reclaimed <= pick_lend_better ? pick_lend.reclaimed : pick_reclaimed;
+        ld_wr_q.own_reclaimed <= pick_reclaimed_q;
       end
     end
   end
 
   assign ld_wr_o = ld_wr_q;
+  assign pick_send_budget = pick_send && !pick_reclaimed_q;
+  assign pick_send_reclaim = pick_send && pick_reclaimed_q;
 
   // Keep a record of the writes sent to each bank, in the order their places come back
   logic [NumBanks-1:0][LdWrSlots-1:0] rec_used_q;
@@ -467,7 +552,7 @@ module ksc_mem_ldbuf
           rec_used_q[k][rec_head_q[k]] <= 1'b0;
           rec_head_q[k] <= next_record(rec_head_q[k]);
         end
-        if (pick_send && (pick_bank == BankW'(k))) begin
+        if (pick_send_budget && (pick_bank == BankW'(k))) begin
           rec_used_q[k][rec_tail_q[k]] <= 1'b1;
           rec_part_q[k][rec_tail_q[k]] <= pick_part;
           rec_tail_q[k] <= next_record(rec_tail_q[k]);
@@ -477,14 +562,46 @@ module ksc_mem_ldbuf
   end
 
   always_ff @(posedge clk_i) begin
-    if (pick_send) begin
+    if (pick_send_budget) begin
       rec_slot_q[pick_bank][rec_tail_q[pick_bank]]  <= pick_slot;
       rec_entry_q[pick_bank][rec_tail_q[pick_bank]] <= pick_entry;
       rec_sig_q[pick_bank][rec_tail_q[pick_bank]]   <= pick_sig;
     end
   end
 
-  // Count a line done when its place comes back
+  // Keep a record of the write sent to each bank's reclaim place
+  logic [NumBanks-1:0] reclaim_rec_used_q;
+  part_t [NumBanks-1:0] reclaim_rec_part_q;
+  slot_t [NumBanks-1:0] reclaim_rec_slot_q;
+  logic [NumBanks-1:0][TrkW-1:0] reclaim_rec_entry_q;
+  logic [NumBanks-1:0][DataW-1:0] reclaim_rec_sig_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reclaim_rec_used_q <= '0;
+      reclaim_rec_part_q <= '0;
+    end else begin
+      for (int k = 0; k < NumBanks; k++) begin
+        if (ld_wr_reclaim_free_i[k]) begin
+          reclaim_rec_used_q[k] <= 1'b0;
+        end
+        if (pick_send_reclaim && (pick_bank == BankW'(k))) begin
+          reclaim_rec_used_q[k] <= 1'b1;
+          reclaim_rec_part_q[k] <= pick_part;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_send_reclaim) begin
+      reclaim_rec_slot_q[pick_bank]  <= pick_slot;
+      reclaim_rec_entry_q[pick_bank] <= pick_entry;
+      reclaim_rec_sig_q[pick_bank]   <= pick_sig;
+    end
+  end
+
+  // Count a line done when its place comes back, the reclaim places on the upper ports
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ld_done_valid_o <= '0;
@@ -497,6 +614,10 @@ module ksc_mem_ldbuf
         ld_done_slot_o[k]  <= rec_slot_q[k][rec_head_q[k]];
         ld_done_entry_o[k] <= rec_entry_q[k][rec_head_q[k]];
         ld_done_sig_o[k]   <= rec_sig_q[k][rec_head_q[k]];
+        ld_done_valid_o[NumBanks+k] <= ld_wr_reclaim_free_i[k];
+        ld_done_slot_o[NumBanks+k]  <= reclaim_rec_slot_q[k];
+        ld_done_entry_o[NumBanks+k] <= reclaim_rec_entry_q[k];
+        ld_done_sig_o[NumBanks+k]   <= reclaim_rec_sig_q[k];
       end
     end
   end
@@ -506,12 +627,15 @@ module ksc_mem_ldbuf
   always_comb begin
     for (int k = 0; k < NumBanks; k++) begin
       places_d[k] = places_q[k] + LdWrSlotW'(ld_wr_free_i[k]) -
-                    LdWrSlotW'(pick_send && (pick_bank == BankW'(k)));
+                    LdWrSlotW'(pick_send_budget && (pick_bank == BankW'(k)));
+      reclaim_place_d[k] = (reclaim_place_q[k] || ld_wr_reclaim_free_i[k]) &&
+                           !(pick_send_reclaim && (pick_bank == BankW'(k)));
     end
   end
 
-  // Copy to every tag whether its bank has a place for it in the next cycle: one place, or two
-  // while a load picked now is on its way
+  // Copy to every tag whether its bank has a place of its kind for it in the next cycle: one
+  // ordinary place, or two while an in-budget load picked now is on its way, and the reclaim place
+  // unless a reclaimed load picked now is on its way
   logic [NumBanks-1:0] one_free;
   logic [NumBanks-1:0] two_free;
 
@@ -525,11 +649,17 @@ module ksc_mem_ldbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       places_q    <= '{default: LdWrSlotW'(LdWrSlots)};
+      reclaim_place_q <= '1;
       tag_place_q <= '1;
     end else begin
       places_q <= places_d;
+      reclaim_place_q <= reclaim_place_d;
       for (int t = 0; t < Tags; t++) begin
-        tag_place_q[t] <= send_valid ? two_free[tag_bank_i[t]] : one_free[tag_bank_i[t]];
+        if (tag_reclaimed_i[t]) begin
+          tag_place_q[t] <= !send_reclaim && reclaim_place_d[tag_bank_i[t]];
+        end else begin
+          tag_place_q[t] <= send_budget ? two_free[tag_bank_i[t]] : one_free[tag_bank_i[t]];
+        end
       end
     end
   end
@@ -545,6 +675,9 @@ module ksc_mem_ldbuf
         if (rec_used_q[k][i]) begin
           part_busy_o[rec_part_q[k][i]] = 1'b1;
         end
+      end
+      if (reclaim_rec_used_q[k]) begin
+        part_busy_o[reclaim_rec_part_q[k]] = 1'b1;
       end
     end
   end
@@ -562,20 +695,37 @@ module ksc_mem_ldbuf
   `KSC_ASSERT_IF(BufferEntryFree, buf_wr_valid_i, !tag_buffered_i[buf_wr_tag_i])
   `KSC_ASSERT(BufferedCopyMatches, buffered_q == tag_buffered_i)
   `KSC_ASSERT_IF(SendOnlyBuffered, send_valid, tag_buffered_i[send_tag])
-  `KSC_ASSERT_IF(SendHasPlace, send_valid,
-                 places_q[tag_bank_i[send_tag]] > LdWrSlotW'(pick_q && !pick_dead_q))
-  `KSC_ASSERT_IF(SentHasPlace, pick_send, places_q[pick_bank] != '0)
+  `KSC_ASSERT_IF(SendHasPlace, send_budget,
+                 places_q[tag_bank_i[send_tag]] >
+                 LdWrSlotW'(pick_q && !pick_dead_q && !pick_reclaimed_q))
+  `KSC_ASSERT_IF(SentHasPlace, pick_send_budget, places_q[pick_bank] != '0)
+  `KSC_ASSERT_IF(ReclaimSendHasPlace, send_reclaim, reclaim_place_q[tag_bank_i[send_tag]] &&
+                 !(pick_q && !pick_dead_q && pick_reclaimed_q))
+  `KSC_ASSERT_IF(ReclaimSentHasPlace, pick_send_reclaim, reclaim_place_q[pick_bank])
+  `KSC_ASSERT_IF(SendKindMatches, send_valid, tag_reclaimed_i[send_tag] == send_reclaim)
+  `KSC_ASSERT_IF(ReclaimedAfterBudget, send_reclaim || drop_reclaim,
+                 (budget_ready == '0) && ((dead & ~tag_reclaimed_i) == '0))
+  `KSC_ASSERT_IF(WriteKindMatches, ld_wr_q.valid, !ld_wr_q.own_reclaimed ||
+                 (ld_wr_q.reclaimed && (ld_wr_q.part == ld_wr_q.owner)))
   `KSC_ASSERT_IF(SendReady, send_valid, ready[send_tag])
   `KSC_ASSERT(PickHotMatchesTag, pick_hot_q == (pick_q ? (Tags'(1) << pick_tag_q) : '0))
   for (genvar t = 0; t < Tags; t++) begin : g_tag
-    `KSC_ASSERT_IF(PlaceFreeMatchesCount, tag_buffered_i[t],
-                   tag_place_q[t] == (places_q[tag_bank_i[t]] > LdWrSlotW'(pick_q && !pick_dead_q)))
+    `KSC_ASSERT_IF(PlaceFreeMatchesCount, tag_buffered_i[t] && !tag_reclaimed_i[t],
+                   tag_place_q[t] == (places_q[tag_bank_i[t]] >
+                                      LdWrSlotW'(pick_q && !pick_dead_q && !pick_reclaimed_q)))
+    `KSC_ASSERT_IF(ReclaimPlaceMatches, tag_buffered_i[t] && tag_reclaimed_i[t],
+                   tag_place_q[t] == (reclaim_place_q[tag_bank_i[t]] &&
+                                      !(pick_q && !pick_dead_q && pick_reclaimed_q)))
+    `KSC_ASSERT_IF(OwnCopyMatches, tag_buffered_i[t], tag_own_q[t] == tag_reclaimed_i[t])
     `KSC_ASSERT_IF(FlushCopyMatches, tag_buffered_i[t], tag_flush_q[t] == flush_q[tag_part_i[t]])
     `KSC_ASSERT_IF(BestCopyMatches, tag_buffered_i[t], tag_best_q[t] == class_best_q[tag_class[t]])
   end
   for (genvar k = 0; k < NumBanks; k++) begin : g_bank
     `KSC_ASSERT(BankPlacesConserved, 32'(places_q[k]) + count_bits(rec_used_q[k]) == LdWrSlots)
     `KSC_ASSERT_IF(FreeHasRecord, ld_wr_free_i[k], rec_used_q[k][rec_head_q[k]])
+    `KSC_ASSERT(ReclaimPlaceConserved, reclaim_place_q[k] != reclaim_rec_used_q[k])
+    `KSC_ASSERT_IF(ReclaimFreeHasRecord, ld_wr_reclaim_free_i[k], reclaim_rec_used_q[k])
+    `KSC_ASSERT_IF(LendNeverReclaimed, ld_lend_o[k].valid, !ld_lend_o[k].reclaimed)
   end
 
 endmodule

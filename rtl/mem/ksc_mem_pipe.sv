@@ -27,6 +27,7 @@ module ksc_mem_pipe
     output logic       [SubCores-1:0][NumParts-1:0][MemCreditW-1:0] mem_credit_o,
     output ld_wr_t     [SubCores-1:0]                               ld_wr_o,
     input  logic       [SubCores-1:0][NumBanks-1:0]                 ld_wr_free_i,
+    input  logic       [SubCores-1:0][NumBanks-1:0]                 ld_wr_reclaim_free_i,
     output ld_lend_t   [SubCores-1:0][NumBanks-1:0]                 ld_lend_o,
     output sb_clr_t    [SubCores-1:0]                               sb_clr_o,
     output retire_t    [SubCores-1:0]                               retire_o,
@@ -56,6 +57,7 @@ module ksc_mem_pipe
 
   // Instruction queues and credits
   logic [NumParts-1:0] ctx_free;
+  logic [NumParts-1:0] ctx_free_next;
   logic inst_valid;
   mem_in_t inst;
   logic [TrkW-1:0] inst_entry;
@@ -72,6 +74,7 @@ module ksc_mem_pipe
       .rank_i        (rank_i),
       .part_flush_i  (part_flush_i),
       .ctx_free_i    (ctx_free),
+      .ctx_free_next_i(ctx_free_next),
       .mem_credit_o  (mem_credit_o),
       .inst_valid_o  (inst_valid),
       .inst_o        (inst),
@@ -142,6 +145,7 @@ module ksc_mem_pipe
       .accept_tag_o    (accept_tag),
       .accept_orphan_o (accept_orphan),
       .ctx_free_o      (ctx_free),
+      .ctx_free_next_o (ctx_free_next),
       .part_busy_o     (coal_busy)
   );
 
@@ -218,10 +222,10 @@ module ksc_mem_pipe
   logic [SubCores-1:0][NumParts-1:0] trk_busy;
 
   for (genvar s = 0; s < SubCores; s++) begin : g_sub
-    logic [NumBanks-1:0] ld_done_valid;
-    slot_t [NumBanks-1:0] ld_done_slot;
-    logic [NumBanks-1:0][TrkW-1:0] ld_done_entry;
-    logic [NumBanks-1:0][DataW-1:0] ld_done_sig;
+    logic [2*NumBanks-1:0] ld_done_valid;
+    slot_t [2*NumBanks-1:0] ld_done_slot;
+    logic [2*NumBanks-1:0][TrkW-1:0] ld_done_entry;
+    logic [2*NumBanks-1:0][DataW-1:0] ld_done_sig;
     logic [NumParts-1:0] ldbuf_busy;
     logic [NumParts-1:0] peer_busy;
 
@@ -248,6 +252,7 @@ module ksc_mem_pipe
         .tag_reclaimed_i(tag_reclaimed),
         .ld_wr_o        (ld_wr_o[s]),
         .ld_wr_free_i   (ld_wr_free_i[s]),
+        .ld_wr_reclaim_free_i(ld_wr_reclaim_free_i[s]),
         .ld_lend_o      (ld_lend_o[s]),
         .ld_done_valid_o(ld_done_valid),
         .ld_done_slot_o (ld_done_slot),

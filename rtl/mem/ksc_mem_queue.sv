@@ -18,6 +18,7 @@ module ksc_mem_queue
     input  rank_t   [SubCores-1:0]                                 rank_i,
     input  logic    [NumParts-1:0]                                 part_flush_i,
     input  logic    [NumParts-1:0]                                 ctx_free_i,
+    input  logic    [NumParts-1:0]                                 ctx_free_next_i,
     output logic    [SubCores-1:0][NumParts-1:0][MemCreditW-1:0]   mem_credit_o,
     output logic                                                   inst_valid_o,
     output mem_in_t                                                inst_o,
@@ -81,28 +82,53 @@ module ksc_mem_queue
     end
   end
 
-  // Take one queue every two cycles, while its context is free for the cycle after. Each sub-core
-  // first offers its best queue, taking equal keys within one sub-core, which only occur while the
-  // rank is reset, lowest partition first. Equal offers of one partition then go to the sub-core
-  // that did not win that partition's last such tie, and equal offers of different partitions to
-  // the sub-core that did not win the last tie between partitions.
+  // Find the queues that could be taken in the next cycle for an in-budget instruction. A queue
+  // holds one from the cycle after its hand-off, and its context may be free then by the
+  // coalescer's look-ahead. A flush now only makes a queue ineligible, so it is left out.
+  logic [SubCores-1:0][NumParts-1:0] budget_next;
+  logic reclaim_blocked;
+
+  always_comb begin
+    reclaim_blocked = 1'b0;
+    for (int s = 0; s < SubCores; s++) begin
+      for (int p = 0; p < NumParts; p++) begin
+        logic arrives;
+        arrives = mem_in_i[s].valid && (in_part[s] == PartW'(p)) && !mem_in_i[s].meta.reclaimed;
+        budget_next[s][p] = (((used_q[s][p] & ~reclaimed_q[s][p]) != '0) || arrives) &&
+                            ctx_free_next_i[p];
+        reclaim_blocked |= budget_next[s][p];
+      end
+    end
+  end
+
+  // Take one queue every two cycles, while its context is free for the cycle after. A queue whose
+  // best class is reclaimed is taken only when no in-budget queue could be taken in the next
+  // cycle, because the take holds the adders through that cycle. Each sub-core first offers its
+  // best queue, taking equal keys within one sub-core, which only occur while the rank is reset,
+  // lowest partition first. Equal offers of one partition then go to the sub-core that did not win
+  // that partition's last such tie, and equal offers of different partitions to the sub-core that
+  // did not win the last tie between partitions. Reclaimed ties keep records of their own.
   logic pick_q;
   logic pick_valid;
   subcore_t pick_sub;
   part_t pick;
   logic pick_tie;
   logic pick_own_tie;
-  subcore_t tie_q;
-  subcore_t [NumParts-1:0] own_tie_q;
+  logic pick_reclaimed;
+  subcore_t [1:0] tie_q;
+  subcore_t [1:0][NumParts-1:0] own_tie_q;
   logic [SubCores-1:0][NumParts-1:0] eligible;
+  logic [SubCores-1:0][NumParts-1:0] queue_reclaimed;
   logic [SubCores-1:0][NumParts-1:0][PartW:0] key;
   logic [SubCores-1:0][NumParts-1:0] offer;
 
   always_comb begin
     for (int s = 0; s < SubCores; s++) begin
       for (int p = 0; p < NumParts; p++) begin
-        eligible[s][p] = (used_q[s][p] != '0) && ctx_free_i[p] && !flush_q[p] && !pick_q;
-        key[s][p] = rank_key(rank_q[s], PartW'(p), ((used_q[s][p] & ~reclaimed_q[s][p]) == '0));
+        queue_reclaimed[s][p] = ((used_q[s][p] & ~reclaimed_q[s][p]) == '0);
+        eligible[s][p] = (used_q[s][p] != '0) && ctx_free_i[p] && !flush_q[p] && !pick_q &&
+                         !(queue_reclaimed[s][p] && reclaim_blocked);
+        key[s][p] = rank_key(rank_q[s], PartW'(p), queue_reclaimed[s][p]);
       end
     end
 
@@ -125,6 +151,7 @@ module ksc_mem_queue
     pick = '0;
     pick_tie = 1'b0;
     pick_own_tie = 1'b0;
+    pick_reclaimed = 1'b0;
     for (int s = 0; s < SubCores; s++) begin
       for (int p = 0; p < NumParts; p++) begin
         logic wins;
@@ -137,8 +164,8 @@ module ksc_mem_queue
           for (int o = 0; o < NumParts; o++) begin
             if ((t != s) && offer[t][o]) begin
               if ((key[t][o] > key[s][p]) || ((key[t][o] == key[s][p]) &&
-                  (((o == p) && (own_tie_q[p] == SubCoreW'(t))) ||
-                   ((o != p) && (tie_q == SubCoreW'(t)))))) begin
+                  (((o == p) && (own_tie_q[queue_reclaimed[s][p]][p] == SubCoreW'(t))) ||
+                   ((o != p) && (tie_q[queue_reclaimed[s][p]] == SubCoreW'(t)))))) begin
                 wins = 1'b0;
               end
               if (key[t][o] == key[s][p]) begin
@@ -154,6 +181,7 @@ module ksc_mem_queue
           pick = PartW'(p);
           pick_tie = tied;
           pick_own_tie = own_tied;
+          pick_reclaimed = queue_reclaimed[s][p];
         end
       end
     end
@@ -164,17 +192,18 @@ module ksc_mem_queue
 
   assign pick_row = (SubCores > 1) ? pick_sub : '0;
 
-  // Note the loser of each tie, the partition's own bit for a tie within one partition
+  // Note the loser of each tie in the records of its class, the partition's own bit for a tie
+  // within one partition
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tie_q <= '0;
       own_tie_q <= '0;
     end else begin
       if (pick_valid && pick_tie) begin
-        tie_q <= ~pick_sub;
+        tie_q[pick_reclaimed] <= ~pick_sub;
       end
       if (pick_valid && pick_own_tie) begin
-        own_tie_q[pick] <= ~pick_sub;
+        own_tie_q[pick_reclaimed][pick] <= ~pick_sub;
       end
     end
   end
@@ -319,21 +348,48 @@ module ksc_mem_queue
     end
   end
 
+  // Check that a reclaimed take left the cycle of its hold to no in-budget queue
+`ifdef KSC_ASSERTIONS_ON
+  logic pick_reclaimed_q;
+  logic [SubCores-1:0][NumParts-1:0] budget_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_reclaimed_q <= 1'b0;
+    end else begin
+      pick_reclaimed_q <= pick_valid && pick_reclaimed;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SubCores; s++) begin
+      for (int p = 0; p < NumParts; p++) begin
+        budget_ready[s][p] = ((used_q[s][p] & ~reclaimed_q[s][p]) != '0) && ctx_free_i[p] &&
+                             !flush_q[p];
+      end
+    end
+  end
+
+  `KSC_ASSERT_IF(ReclaimedTakeHoldFree, pick_reclaimed_q, budget_ready == '0)
+`endif
+
   // Check that the ties of each partition's own queues alternate, whatever ties between partitions
-  // come between them, and that the two kinds of tie keep separate turns
+  // come between them, and that the two kinds of tie keep separate turns, each class on its own
 `ifdef KSC_ASSERTIONS_ON
   if (SubCores > 1) begin : g_tie_check
-    logic [NumParts-1:0] own_seen_q;
-    subcore_t [NumParts-1:0] own_winner_q;
-    logic part_seen_q;
-    subcore_t part_winner_q;
-    logic part_last_q;
+    logic [1:0][NumParts-1:0] own_seen_q;
+    subcore_t [1:0][NumParts-1:0] own_winner_q;
+    logic [1:0] part_seen_q;
+    subcore_t [1:0] part_winner_q;
+    logic [1:0] part_last_q;
     logic own_tie;
     logic part_tie;
+    logic cls;
     subcore_t other;
 
     always_comb begin
       other = ~pick_sub;
+      cls = pick_reclaimed;
       own_tie = pick_valid && offer[other][pick] && (key[other][pick] == key[pick_sub][pick]);
       part_tie = 1'b0;
       for (int o = 0; o < NumParts; o++) begin
@@ -347,29 +403,29 @@ module ksc_mem_queue
       if (!rst_ni) begin
         own_seen_q <= '0;
         own_winner_q <= '0;
-        part_seen_q <= 1'b0;
+        part_seen_q <= '0;
         part_winner_q <= '0;
-        part_last_q <= 1'b0;
+        part_last_q <= '0;
       end else begin
         if (own_tie) begin
-          own_seen_q[pick] <= 1'b1;
-          own_winner_q[pick] <= pick_sub;
-          part_last_q <= 1'b0;
+          own_seen_q[cls][pick] <= 1'b1;
+          own_winner_q[cls][pick] <= pick_sub;
+          part_last_q[cls] <= 1'b0;
         end
         if (part_tie) begin
-          part_seen_q <= 1'b1;
-          part_winner_q <= pick_sub;
-          part_last_q <= 1'b1;
+          part_seen_q[cls] <= 1'b1;
+          part_winner_q[cls] <= pick_sub;
+          part_last_q[cls] <= 1'b1;
         end
       end
     end
 
     `KSC_ASSERT_IF(OwnTieAlternates, own_tie,
-                   pick_sub == (own_seen_q[pick] ? ~own_winner_q[pick] : '0))
+                   pick_sub == (own_seen_q[cls][pick] ? ~own_winner_q[cls][pick] : '0))
     `KSC_ASSERT_IF(PartTieAlternates, part_tie,
-                   pick_sub == (part_seen_q ? ~part_winner_q : '0))
-    `KSC_COVER(OwnTieAfterPartTie, own_tie && own_seen_q[pick] && part_last_q &&
-               (pick_sub == part_winner_q))
+                   pick_sub == (part_seen_q[cls] ? ~part_winner_q[cls] : '0))
+    `KSC_COVER(OwnTieAfterPartTie, own_tie && own_seen_q[cls][pick] && part_last_q[cls] &&
+               (pick_sub == part_winner_q[cls]))
   end
 `endif
 

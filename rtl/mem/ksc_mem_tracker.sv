@@ -28,10 +28,10 @@ module ksc_mem_tracker
     input  slot_t                                 rsp_done_slot_i,
     input  logic        [    TrkW-1:0]            rsp_done_entry_i,
     input  logic                                  rsp_done_err_i,
-    input  logic        [NumBanks-1:0]            ld_done_valid_i,
-    input  slot_t       [NumBanks-1:0]            ld_done_slot_i,
-    input  logic        [NumBanks-1:0][ TrkW-1:0] ld_done_entry_i,
-    input  logic        [NumBanks-1:0][DataW-1:0] ld_done_sig_i,
+    input  logic        [2*NumBanks-1:0]            ld_done_valid_i,
+    input  slot_t       [2*NumBanks-1:0]            ld_done_slot_i,
+    input  logic        [2*NumBanks-1:0][ TrkW-1:0] ld_done_entry_i,
+    input  logic        [2*NumBanks-1:0][DataW-1:0] ld_done_sig_i,
     output retire_t                               retire_o,
     output sb_clr_t                               sb_clr_o,
     output logic        [NumSlots-1:0]            trk_avail_o,
@@ -50,11 +50,13 @@ module ksc_mem_tracker
   localparam int unsigned TrkIdW = SlotW + TrkW;
   localparam int unsigned LineCountW = $clog2(WarpSize + 1);
   localparam int unsigned PendCountW = $clog2(TrkPerWarp + 1);
+  localparam int unsigned LdDonePorts = 2 * NumBanks;
 
   // Tracker entries, indexed by {slot, entry}
   logic [NumTrk-1:0] trk_valid_q, trk_valid_d;
   logic [NumTrk-1:0] trk_coal_done_q, trk_coal_done_d;
   logic [NumTrk-1:0] trk_err_q, trk_err_d;
+  logic [NumTrk-1:0] trk_in_q, trk_in_d;
   logic [NumTrk-1:0][LineCountW-1:0] trk_count_q, trk_count_d;
   logic [NumTrk-1:0][DataW-1:0] trk_sig_q, trk_sig_d;
   trap_cause_e [NumTrk-1:0] trk_cause_q, trk_cause_d;
@@ -70,7 +72,6 @@ module ksc_mem_tracker
   // Entries waiting for their operands, oldest first
   logic [NumSlots-1:0][TrkPerWarp-1:0][TrkW-1:0] pend_q, pend_d;
   logic [NumSlots-1:0][PendCountW-1:0] pend_count_q, pend_count_d;
-  part_t [NumSlots-1:0] warp_part_q, warp_part_d;
 
   // Allocate the lowest free entry of the issuing warp
   logic alloc;
@@ -108,14 +109,15 @@ module ksc_mem_tracker
   assign alloc_entry = free_entry[issue_i.slot];
   assign alloc_any   = free_any[issue_i.slot];
 
-  // Match operands to the oldest waiting entry of the warp
+  // Match operands to the oldest waiting entry of the warp. The collector hands every memory
+  // instruction over once, flushed or not, so the entries of a flushed partition are matched too.
   logic in_valid;
 
-  assign in_valid = mem_in_i.valid && !part_flush_i[mem_in_i.meta.part];
+  assign in_valid = mem_in_i.valid;
   assign mem_in_entry_o = pend_q[mem_in_i.meta.slot][0];
 
-  // Note a fault when the operands arrive. A later flush can drop the instruction from its queue
-  // or context before the coalescer reports the cause, and the entry must still retire as the fault.
+  // Note a fault when the operands arrive. A flush can drop the instruction from its queue or
+  // context before the coalescer reports the cause, and the entry must still retire as the fault.
   logic in_fault;
   logic [TrkIdW-1:0] in_id;
 
@@ -141,16 +143,6 @@ module ksc_mem_tracker
         pend_d[w][kept[TrkW-1:0]] = alloc_entry;
       end
       pend_count_d[w] = kept + PendCountW'(push);
-      if (part_flush_i[warp_part_d[w]]) begin
-        pend_count_d[w] = '0;
-      end
-    end
-  end
-
-  always_comb begin
-    warp_part_d = warp_part_q;
-    if (alloc) begin
-      warp_part_d[issue_i.slot] = issue_i.part;
     end
   end
 
@@ -158,17 +150,16 @@ module ksc_mem_tracker
     if (!rst_ni) begin
       pend_q <= '0;
       pend_count_q <= '0;
-      warp_part_q <= '0;
     end else begin
       pend_q <= pend_d;
       pend_count_q <= pend_count_d;
-      warp_part_q <= warp_part_d;
     end
   end
 
   // Note finished and killed entries a cycle ahead of the pick. An entry picked in the cycle
   // before is masked by its cleared valid bit, and an entry that finished before a flush may
-  // still retire normally in the first cycle of the flush.
+  // still retire normally in the first cycle of the flush. A flushed entry is killed only once its
+  // operands have arrived, because they can still bring the fault that it must retire with.
   logic [NumTrk-1:0] finished_q;
   logic [NumTrk-1:0] killed_q;
 
@@ -178,56 +169,57 @@ module ksc_mem_tracker
       killed_q   <= '0;
     end else begin
       for (int i = 0; i < NumTrk; i++) begin
-        killed_q[i] <= trk_valid_q[i] && part_flush_i[trk_part_q[i]];
+        killed_q[i] <= trk_valid_q[i] && trk_in_q[i] && part_flush_i[trk_part_q[i]];
         finished_q[i] <= trk_valid_q[i] && trk_coal_done_q[i] && (trk_count_q[i] == '0) &&
                          !part_flush_i[trk_part_q[i]];
       end
     end
   end
 
-  // Pick one entry to retire, finished ones before killed ones
+  // Pick one entry to retire: in-budget entries before reclaimed ones, so that reclaimed work never
+  // delays an in-budget retire, and within each class finished entries before killed ones
   logic [NumTrk-1:0] finished;
   logic [NumTrk-1:0] killed;
-  logic finished_any;
-  logic killed_any;
-  logic [TrkIdW-1:0] finished_pick;
-  logic [TrkIdW-1:0] killed_pick;
+  logic [3:0][NumTrk-1:0] rank_bits;
+  logic [3:0] rank_any;
+  logic [3:0][TrkIdW-1:0] rank_pick;
   logic pick_valid;
   logic [TrkIdW-1:0] pick;
 
   // The retire pick needs the index only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumTrk-1:0] finished_hot;
-  logic [NumTrk-1:0] killed_hot;
+  logic [3:0][NumTrk-1:0] rank_hot;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign finished = finished_q & trk_valid_q;
   assign killed   = killed_q & trk_valid_q;
+  assign rank_bits[0] = finished & ~trk_reclaimed_q;
+  assign rank_bits[1] = killed & ~trk_reclaimed_q;
+  assign rank_bits[2] = finished & trk_reclaimed_q;
+  assign rank_bits[3] = killed & trk_reclaimed_q;
 
-  ksc_mem_first #(
-      .N(NumTrk)
-  ) u_first_finished (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .bits_i(finished),
-      .any_o (finished_any),
-      .idx_o (finished_pick),
-      .hot_o (finished_hot)
-  );
+  for (genvar r = 0; r < 4; r++) begin : g_first
+    ksc_mem_first #(
+        .N(NumTrk)
+    ) u_first (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .bits_i(rank_bits[r]),
+        .any_o (rank_any[r]),
+        .idx_o (rank_pick[r]),
+        .hot_o (rank_hot[r])
+    );
+  end
 
-  ksc_mem_first #(
-      .N(NumTrk)
-  ) u_first_killed (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .bits_i(killed),
-      .any_o (killed_any),
-      .idx_o (killed_pick),
-      .hot_o (killed_hot)
-  );
-
-  assign pick_valid = finished_any || killed_any;
-  assign pick = finished_any ? finished_pick : killed_pick;
+  always_comb begin
+    pick_valid = |rank_any;
+    pick = rank_pick[3];
+    for (int r = 2; r >= 0; r--) begin
+      if (rank_any[r]) begin
+        pick = rank_pick[r];
+      end
+    end
+  end
 
   // Apply coalescer events one cycle late to keep the line pick off the tracker path. No
   // response can meet a line this early, and an entry finishes only on its last line event.
@@ -239,8 +231,8 @@ module ksc_mem_tracker
   logic [TrkIdW-1:0] line_id;
   logic line_last_q;
   logic [TrkIdW-1:0] rsp_done_id;
-  logic [NumBanks-1:0][TrkIdW-1:0] ld_done_id;
-  logic [NumBanks-1:0] ld_done_live;
+  logic [LdDonePorts-1:0][TrkIdW-1:0] ld_done_id;
+  logic [LdDonePorts-1:0] ld_done_live;
 
   assign alloc_id = {issue_i.slot, alloc_entry};
   assign rsp_done_id = {rsp_done_slot_i, rsp_done_entry_i};
@@ -265,7 +257,7 @@ module ksc_mem_tracker
 
   // Ignore a returned place whose entry has already retired as killed
   always_comb begin
-    for (int k = 0; k < NumBanks; k++) begin
+    for (int k = 0; k < LdDonePorts; k++) begin
       ld_done_id[k]   = {ld_done_slot_i[k], ld_done_entry_i[k]};
       ld_done_live[k] = ld_done_valid_i[k] && trk_valid_q[ld_done_id[k]];
     end
@@ -276,10 +268,14 @@ module ksc_mem_tracker
     trk_valid_d = trk_valid_q;
     trk_coal_done_d = trk_coal_done_q;
     trk_err_d = trk_err_q;
+    trk_in_d = trk_in_q;
     trk_count_d = trk_count_q;
     trk_sig_d = trk_sig_q;
     trk_cause_d = trk_cause_q;
     for (int i = 0; i < NumTrk; i++) begin
+      if (in_valid && (in_id == TrkIdW'(i))) begin
+        trk_in_d[i] = 1'b1;
+      end
       if (in_fault && (in_id == TrkIdW'(i))) begin
         trk_cause_d[i] = TRAP_FAULT;
       end
@@ -291,7 +287,7 @@ module ksc_mem_tracker
         trk_count_d[i] = trk_count_d[i] + 1'b1;
         trk_coal_done_d[i] = trk_coal_done_d[i] || line_last_q;
       end
-      for (int k = 0; k < NumBanks; k++) begin
+      for (int k = 0; k < LdDonePorts; k++) begin
         if (ld_done_live[k] && (ld_done_id[k] == TrkIdW'(i))) begin
           trk_count_d[i] = trk_count_d[i] - 1'b1;
           trk_sig_d[i]   = trk_sig_d[i] ^ ld_done_sig_i[k];
@@ -308,6 +304,7 @@ module ksc_mem_tracker
         trk_valid_d[i] = 1'b1;
         trk_coal_done_d[i] = 1'b0;
         trk_err_d[i] = 1'b0;
+        trk_in_d[i] = 1'b0;
         trk_count_d[i] = '0;
         trk_sig_d[i] = '0;
         trk_cause_d[i] = TRAP_NONE;
@@ -320,6 +317,7 @@ module ksc_mem_tracker
       trk_valid_q <= '0;
       trk_coal_done_q <= '0;
       trk_err_q <= '0;
+      trk_in_q <= '0;
       trk_count_q <= '0;
       trk_sig_q <= '0;
       trk_cause_q <= '{default: TRAP_NONE};
@@ -329,6 +327,7 @@ module ksc_mem_tracker
       trk_valid_q <= trk_valid_d;
       trk_coal_done_q <= trk_coal_done_d;
       trk_err_q <= trk_err_d;
+      trk_in_q <= trk_in_d;
       trk_count_q <= trk_count_d;
       trk_sig_q <= trk_sig_d;
       trk_cause_q <= trk_cause_d;
@@ -443,7 +442,11 @@ module ksc_mem_tracker
   `KSC_ASSERT_IF(DoneToLiveEntry, done_valid_q, trk_valid_q[done_id] && !trk_coal_done_q[done_id])
   `KSC_ASSERT_IF(RetireOncePerPick, pick_valid, trk_valid_q[pick])
   `KSC_ASSERT_IF(RetireAfterPlaces, pick_valid && !killed[pick], trk_count_q[pick] == '0)
-  for (genvar k = 0; k < NumBanks; k++) begin : g_bank
+  `KSC_ASSERT_IF(KilledAfterOperands, pick_valid && killed[pick], trk_in_q[pick])
+  `KSC_ASSERT_IF(OperandsOnce, in_valid, !trk_in_q[in_id] && trk_valid_q[in_id])
+  `KSC_ASSERT_IF(BudgetRetiresFirst, pick_valid && trk_reclaimed_q[pick],
+                 (finished & ~trk_reclaimed_q) == '0 && (killed & ~trk_reclaimed_q) == '0)
+  for (genvar k = 0; k < LdDonePorts; k++) begin : g_bank
     `KSC_ASSERT_IF(LoadDoneToLiveEntry, ld_done_live[k] && !part_flush_i[trk_part_q[ld_done_id[k]]],
                    trk_count_q[ld_done_id[k]] != '0)
   end

@@ -7,7 +7,7 @@ MEM_TB_FILES := rtl/pkg/ksc_isa_pkg.sv rtl/pkg/ksc_pkg.sv rtl/common/ksc_age_mat
                 $(shell cat rtl/mem/mem.f) dv/unit/mem/tb_ksc_mem_pipe.sv
 
 # One run per sub-core count, each in a folder of its own
-.PHONY: test-mem test-mem-1 test-mem-2 test-mem-tie-bugs
+.PHONY: test-mem test-mem-1 test-mem-2 test-mem-tie-bugs test-mem-reclaim-bugs
 test-mem: test-mem-1 test-mem-2
 
 test-mem-1 test-mem-2: test-mem-%:
@@ -20,3 +20,8 @@ test-mem-1 test-mem-2: test-mem-%:
 test-mem-tie-bugs:
 	@echo "== test-mem-tie-bugs: deliberate test bugs of the tie rule, on copies in $(MEM_BUILD)/tie_bugs"
 	SIM_RUN="$(SIM_RUN)" dv/unit/mem/tie_bugs.sh $(MEM_BUILD)/tie_bugs
+
+# Deliberate test bugs of the reclaim rules and of the fault cause after a flush, each on a copy
+test-mem-reclaim-bugs:
+	@echo "== test-mem-reclaim-bugs: deliberate test bugs of the reclaim and flush rules, on copies in $(MEM_BUILD)/reclaim_bugs"
+	SIM_RUN="$(SIM_RUN) $(SIM_FLAGS)" dv/unit/mem/reclaim_bugs.sh $(MEM_BUILD)/reclaim_bugs

@@ -35,6 +35,7 @@ module tb_ksc_mem_pipe #(
   logic [SubCores-1:0][NumParts-1:0][MemCreditW-1:0] mem_credit;
   ld_wr_t [SubCores-1:0] ld_wr;
   logic [SubCores-1:0][NumBanks-1:0] ld_wr_free;
+  logic [SubCores-1:0][NumBanks-1:0] ld_wr_reclaim_free;
   ld_lend_t [SubCores-1:0][NumBanks-1:0] ld_lend;
   sb_clr_t [SubCores-1:0] sb_clr;
   retire_t [SubCores-1:0] retire;
@@ -65,6 +66,7 @@ module tb_ksc_mem_pipe #(
       .mem_credit_o   (mem_credit),
       .ld_wr_o        (ld_wr),
       .ld_wr_free_i   (ld_wr_free),
+      .ld_wr_reclaim_free_i(ld_wr_reclaim_free),
       .ld_lend_o      (ld_lend),
       .sb_clr_o       (sb_clr),
       .retire_o       (retire),
@@ -162,6 +164,7 @@ module tb_ksc_mem_pipe #(
   int retired = 0;
   int killed_count = 0;
   int flushed_fault_count = 0;
+  int flushed_late_fault_count = 0;
   int requests = 0;
   int responses = 0;
   int loads_written = 0;
@@ -180,6 +183,8 @@ module tb_ksc_mem_pipe #(
   int force_sc = -1;
   int force_bank = -1;
   int force_reclaimed = -1;
+  // Class of every new instruction of a partition, when not -1
+  int part_reclaimed[NumParts] = '{-1, -1, -1, -1};
   int force_pattern = -1;
   int causes[trap_cause_e];
 
@@ -191,11 +196,16 @@ module tb_ksc_mem_pipe #(
   logic [NumParts-1:0] flush_seen = '0;
   int flush_start[NumParts];
 
-  // Writeback model of each sub-core: places per bank, returned by pulses
+  // Writeback model of each sub-core: ordinary places and one reclaim place per bank, returned by
+  // pulses
   held_t held[SubCores][NumBanks][$];
   logic [SubCores-1:0][NumBanks-1:0] free_next = '0;
   held_t free_rec[SubCores][NumBanks];
   held_t pulse_rec[SubCores][NumBanks];
+  held_t reclaim_held[SubCores][NumBanks][$];
+  logic [SubCores-1:0][NumBanks-1:0] reclaim_free_next = '0;
+  held_t reclaim_free_rec[SubCores][NumBanks];
+  int reclaim_writes = 0;
   logic [NumParts-1:0] wb_flush_q = '0;
   logic [SubCores-1:0][NumBanks-1:0] bank_hold = '0;
   int wb_min = 2;
@@ -212,8 +222,13 @@ module tb_ksc_mem_pipe #(
   rank_t [SubCores-1:0] model_rank_q;
   logic [NumParts-1:0] model_flush_q;
   logic model_pick_q;
-  int model_part_turn;
-  int model_own_turn[NumParts];
+  int model_part_turn[2];
+  int model_own_turn[2][NumParts];
+  // Class of each queue in the cycle before, and counts of the intake rule for reclaimed queues
+  logic [SubCores-1:0][NumParts-1:0] model_cls_q;
+  int reclaimed_takes;
+  int reclaim_held_back;
+  int intake_breaks;
   logic model_exp_valid;
   int model_exp_sc;
   int model_exp_part;
@@ -349,7 +364,8 @@ module tb_ksc_mem_pipe #(
     inst.slot = slot_t'({3'($urandom_range(0, 7)), part});
     inst.part = part;
     inst.pc = $urandom() & ~32'h7;
-    inst.reclaimed = (force_reclaimed >= 0) ? 1'(force_reclaimed) : ($urandom_range(0, 5) == 0);
+    inst.reclaimed = (part_reclaimed[part] >= 0) ? 1'(part_reclaimed[part]) :
+                     (force_reclaimed >= 0) ? 1'(force_reclaimed) : ($urandom_range(0, 5) == 0);
     inst.win = win_t'($urandom());
     inst.store = store;
     inst.shared = 1'($urandom());
@@ -625,6 +641,14 @@ module tb_ksc_mem_pipe #(
       end
     end
     free_next = '0;
+    ld_wr_reclaim_free = reclaim_free_next;
+    for (int sc = 0; sc < SubCores; sc++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (reclaim_free_next[sc][b] && insts.exists(reclaim_free_rec[sc][b].id))
+          insts[reclaim_free_rec[sc][b].id].placed |= reclaim_free_rec[sc][b].mask;
+      end
+    end
+    reclaim_free_next = '0;
 
     // Present the earliest due response
     if (model_on) begin
@@ -764,15 +788,29 @@ module tb_ksc_mem_pipe #(
     held_t entry;
     int taken;
     loads_written++;
-    taken = held[sc][ld_wr[sc].bank].size() + (ld_wr_free[sc][ld_wr[sc].bank] ? 1 : 0);
-    if (taken >= LdWrSlots)
-      fail($sformatf("load write to bank %0d with no free place", ld_wr[sc].bank));
+    if (ld_wr[sc].own_reclaimed) begin
+      taken = reclaim_held[sc][ld_wr[sc].bank].size() +
+              (ld_wr_reclaim_free[sc][ld_wr[sc].bank] ? 1 : 0);
+      if (taken >= 1)
+        fail($sformatf("reclaimed load write to bank %0d with its reclaim place taken", ld_wr[sc].bank));
+    end else begin
+      taken = held[sc][ld_wr[sc].bank].size() + (ld_wr_free[sc][ld_wr[sc].bank] ? 1 : 0);
+      if (taken >= LdWrSlots)
+        fail($sformatf("load write to bank %0d with no free place", ld_wr[sc].bank));
+    end
     if (!by_dst.exists(dst_of(sc, ld_wr[sc].bank, ld_wr[sc].row))) begin
       fail("load write to a row no load targets");
       return;
     end
     id   = by_dst[dst_of(sc, ld_wr[sc].bank, ld_wr[sc].row)];
     inst = insts[id];
+    if (ld_wr[sc].own_reclaimed != inst.reclaimed)
+      fail($sformatf("load write of instruction %0d (reclaimed %0d) sent with own_reclaimed %0d", id,
+                     inst.reclaimed, ld_wr[sc].own_reclaimed));
+    if (ld_wr[sc].own_reclaimed && (ld_wr[sc].part != inst.part || !ld_wr[sc].reclaimed))
+      fail($sformatf("reclaimed load write of instruction %0d carries a rank not its own", id));
+    if (!ld_wr[sc].own_reclaimed && ld_wr[sc].reclaimed)
+      fail($sformatf("in-budget load write of instruction %0d carries a reclaimed rank", id));
     if (inst.sc != sc)
       fail($sformatf("load write of sub-core %0d instruction %0d sent to sub-core %0d", inst.sc, id, sc));
     if (ld_wr[sc].owner != inst.part)
@@ -806,7 +844,7 @@ module tb_ksc_mem_pipe #(
     end
 
     // Take the lend of the bank at send time, which is one or two cycles old here
-    if (lend_prev1[sc][ld_wr[sc].bank].valid && lend_prev2[sc][ld_wr[sc].bank].valid) begin
+    if (!ld_wr[sc].own_reclaimed && lend_prev1[sc][ld_wr[sc].bank].valid && lend_prev2[sc][ld_wr[sc].bank].valid) begin
       int lent_before;
       lent_before = key_of(sc, lend_prev1[sc][ld_wr[sc].bank].part, lend_prev1[sc][ld_wr[sc].bank].reclaimed);
       if (key_of(sc, lend_prev2[sc][ld_wr[sc].bank].part, lend_prev2[sc][ld_wr[sc].bank].reclaimed) < lent_before)
@@ -821,6 +859,11 @@ module tb_ksc_mem_pipe #(
     entry.mask = ld_wr[sc].mask;
     entry.owner = ld_wr[sc].owner;
     entry.due = cycle + $urandom_range(wb_min - 1, wb_max - 1);
+    if (ld_wr[sc].own_reclaimed) begin
+      reclaim_held[sc][ld_wr[sc].bank].push_back(entry);
+      reclaim_writes++;
+      return;
+    end
     held[sc][ld_wr[sc].bank].push_back(entry);
     if (held[sc][ld_wr[sc].bank].size() > max_held_seen) max_held_seen = held[sc][ld_wr[sc].bank].size();
   endtask
@@ -837,6 +880,14 @@ module tb_ksc_mem_pipe #(
             free_next[sc][b] = 1'b1;
           end
         end
+        if (reclaim_held[sc][b].size() != 0) begin
+          held_t head;
+          head = reclaim_held[sc][b][0];
+          if (wb_flush_q[head.owner] || (!bank_hold[sc][b] && head.due <= cycle)) begin
+            reclaim_free_rec[sc][b]  = reclaim_held[sc][b].pop_front();
+            reclaim_free_next[sc][b] = 1'b1;
+          end
+        end
       end
     end
     wb_flush_q = part_flush;
@@ -850,7 +901,7 @@ module tb_ksc_mem_pipe #(
       minst_t inst;
       int key;
       inst = insts[id];
-      if (inst.sc != sc) continue;
+      if (inst.sc != sc || inst.reclaimed) continue;
       key  = key_of(sc, inst.part, inst.reclaimed);
       if (key > best_now[inst.bank]) best_now[inst.bank] = key;
       if (!inst.flushed) begin
@@ -877,7 +928,7 @@ module tb_ksc_mem_pipe #(
     if (mem_req_valid && !mem_req.write) begin
       int id;
       id = int'({mem_req.line, 7'd0} >> RegionShift);
-      if (insts.exists(id) && !insts[id].store && insts[id].sc == sc) begin
+      if (insts.exists(id) && !insts[id].store && insts[id].sc == sc && !insts[id].reclaimed) begin
         int key;
         key = key_of(sc, insts[id].part, insts[id].reclaimed);
         if (key > best_now[insts[id].bank]) best_now[insts[id].bank] = key;
@@ -889,6 +940,8 @@ module tb_ksc_mem_pipe #(
       lend_hist[sc][b][0] = best_now[b];
       best = -1;
       for (int i = 0; i <= LendLag; i++) if (lend_hist[sc][b][i] > best) best = lend_hist[sc][b][i];
+      if (ld_lend[sc][b].valid && ld_lend[sc][b].reclaimed)
+        fail($sformatf("sub-core %0d bank %0d lends a reclaimed class", sc, b));
       if (ld_lend[sc][b].valid) begin
         if (best < 0) fail($sformatf("bank %0d lends a rank with no load waiting", b));
         else if (key_of(sc, ld_lend[sc][b].part, ld_lend[sc][b].reclaimed) > best) begin
@@ -924,17 +977,17 @@ module tb_ksc_mem_pipe #(
       fail($sformatf(
            "instruction %0d retired with win %0d, issued with %0d", id, retire[sc].win, inst.win));
     end
-    // A flushed instruction keeps a fault from the collector only when its operands reached the
-    // pipe before the flush did
+    // A flushed instruction keeps a fault from the collector, whether its operands reached the
+    // pipe before or after the flush did, and it retires only once they have arrived
     if (inst.flushed && inst.pre_trap == TRAP_FAULT) begin
-      trap_cause_e want;
-      want = (inst.handoff_cycle >= 0 && inst.handoff_cycle < flush_start[inst.part]) ? TRAP_FAULT :
-                                                                                       TRAP_KILLED;
-      if (retire[sc].cause != want) begin
+      if (retire[sc].cause != TRAP_FAULT) begin
         fail($sformatf(
-             "flushed instruction %0d with a collector fault, handed over %0d cycles into the flush, retired with %s, expected %s",
-             id, inst.handoff_cycle - flush_start[inst.part], retire[sc].cause.name(), want.name()));
+             "flushed instruction %0d with a collector fault, %s, retired with %s, expected TRAP_FAULT",
+             id, (inst.handoff_cycle < 0) ? "not handed over yet" :
+             $sformatf("handed over %0d cycles into the flush", inst.handoff_cycle - flush_start[inst.part]),
+             retire[sc].cause.name()));
       end
+      if (inst.handoff_cycle >= flush_start[inst.part]) flushed_late_fault_count++;
       if (retire[sc].cause == TRAP_FAULT) flushed_fault_count++;
     end
     if (retire[sc].cause == TRAP_KILLED) begin
@@ -1016,9 +1069,11 @@ module tb_ksc_mem_pipe #(
     model_rank_q = '0;
     model_flush_q = '0;
     model_pick_q = 1'b0;
-    model_part_turn = 0;
+    model_part_turn = '{0, 0};
+    model_cls_q = '0;
     for (int p = 0; p < NumParts; p++) begin
-      model_own_turn[p] = 0;
+      model_own_turn[0][p] = 0;
+      model_own_turn[1][p] = 0;
       own_last_sc[p] = -1;
     end
     model_exp_valid = 1'b0;
@@ -1030,9 +1085,16 @@ module tb_ksc_mem_pipe #(
   // queues, the rank and flush of the cycle before and the free contexts. Each sub-core offers its
   // best queue, lowest partition first at equal keys. Equal offers of one partition go to the
   // sub-core that did not win that partition's last such tie, and equal offers of different
-  // partitions to the sub-core that did not win the last tie of that kind (sub-core 0 at first).
+  // partitions to the sub-core that did not win the last tie of that kind (sub-core 0 at first),
+  // with separate records for in-budget and reclaimed ties. A queue holding only reclaimed
+  // instructions is eligible only when no queue could be taken in the next cycle for an in-budget
+  // instruction, by the queue's contents, this cycle's hand-overs and the contexts that the
+  // coalescer may free in the next cycle.
   task automatic model_pick();
     logic [NumParts-1:0] ctx_free;
+    logic [NumParts-1:0] ctx_free_next;
+    logic [SubCores-1:0][NumParts-1:0] cls;
+    logic blocked;
     int key[SubCores][NumParts];
     int best[SubCores];
     int win_sc;
@@ -1056,20 +1118,53 @@ module tb_ksc_mem_pipe #(
 
     // Follow the queue's own take, so that one wrong take is reported once
     if (obs_valid) begin
+      int c;
+      c = model_cls_q[obs_sc][obs_part];
       served[qi(obs_sc, obs_part)]++;
       if (model_queue[qi(obs_sc, obs_part)].size() != 0)
         void'(model_queue[qi(obs_sc, obs_part)].pop_front());
       if (obs_tie_kind == 1) begin
         own_ties[obs_part]++;
-        model_own_turn[obs_part] = 1 - obs_sc;
+        model_own_turn[c][obs_part] = 1 - obs_sc;
       end else if (obs_tie_kind == 2) begin
         part_ties++;
-        model_part_turn = 1 - obs_sc;
+        model_part_turn[c] = 1 - obs_sc;
+      end
+    end
+
+    // Check that a reclaimed take left this cycle, in which the adders are held, to no queue
+    // that could be taken for an in-budget instruction
+    ctx_free = u_dut.u_queue.ctx_free_i;
+    if (obs_valid && model_cls_q[obs_sc][obs_part]) begin
+      reclaimed_takes++;
+      for (int sc = 0; sc < SubCores; sc++) begin
+        for (int p = 0; p < NumParts; p++) begin
+          logic budget;
+          budget = 1'b0;
+          foreach (model_queue[qi(sc, p)][i]) if (!model_queue[qi(sc, p)][i]) budget = 1'b1;
+          if (budget && ctx_free[p] && !model_flush_q[p]) begin
+            intake_breaks++;
+            fail($sformatf(
+                 "reclaimed take of sub-core %0d partition %0d holds the adders while the in-budget queue of sub-core %0d partition %0d could be taken",
+                 obs_sc, obs_part, sc, p));
+          end
+        end
+      end
+    end
+
+    // Hold reclaimed queues back while an in-budget queue could be taken in the next cycle
+    ctx_free_next = u_dut.u_queue.ctx_free_next_i;
+    blocked = 1'b0;
+    for (int sc = 0; sc < SubCores; sc++) begin
+      for (int p = 0; p < NumParts; p++) begin
+        logic budget;
+        budget = mem_in[sc].valid && mem_in[sc].meta.part == part_t'(p) && !mem_in[sc].meta.reclaimed;
+        foreach (model_queue[qi(sc, p)][i]) if (!model_queue[qi(sc, p)][i]) budget = 1'b1;
+        if (budget && ctx_free_next[p]) blocked = 1'b1;
       end
     end
 
     // Find the eligible queues and the best offer of each sub-core
-    ctx_free = u_dut.u_queue.ctx_free_i;
     for (int sc = 0; sc < SubCores; sc++) begin
       best[sc] = -1;
       for (int p = 0; p < NumParts; p++) begin
@@ -1078,12 +1173,18 @@ module tb_ksc_mem_pipe #(
         q = qi(sc, p);
         reclaimed = 1'b1;
         foreach (model_queue[q][i]) if (!model_queue[q][i]) reclaimed = 1'b0;
+        cls[sc][p] = reclaimed;
         model_eligible[sc][p] = (model_queue[q].size() != 0) && ctx_free[p] && !model_flush_q[p] &&
                                 !obs_valid;
+        if (model_eligible[sc][p] && reclaimed && blocked) begin
+          model_eligible[sc][p] = 1'b0;
+          reclaim_held_back++;
+        end
         key[sc][p] = int'(rank_key(model_rank_q[sc], part_t'(p), reclaimed));
         if (model_eligible[sc][p] && (best[sc] < 0 || key[sc][p] > key[sc][best[sc]])) best[sc] = p;
       end
     end
+    model_cls_q = cls;
 
     // Compare the offers of the sub-cores
     win_sc = -1;
@@ -1095,10 +1196,10 @@ module tb_ksc_mem_pipe #(
       end else if (key[sc][best[sc]] == key[win_sc][best[win_sc]]) begin
         if (best[sc] == best[win_sc]) begin
           model_tie_kind = 1;
-          win_sc = model_own_turn[best[sc]];
+          win_sc = model_own_turn[cls[sc][best[sc]]][best[sc]];
         end else begin
           model_tie_kind = 2;
-          win_sc = model_part_turn;
+          win_sc = model_part_turn[cls[sc][best[sc]]];
         end
       end
     end
@@ -1224,7 +1325,7 @@ module tb_ksc_mem_pipe #(
     int count;
     count = 0;
     for (int sc = 0; sc < SubCores; sc++) begin
-      for (int b = 0; b < NumBanks; b++) count += held[sc][b].size();
+      for (int b = 0; b < NumBanks; b++) count += held[sc][b].size() + reclaim_held[sc][b].size();
     end
     return count;
   endfunction
@@ -1258,6 +1359,12 @@ module tb_ksc_mem_pipe #(
             fail($sformatf("partition %0d idle with a load write held for sub-core %0d bank %0d",
                            part, sc, b));
         end
+        if (reclaim_held[sc][b].size() != 0 && reclaim_held[sc][b][0].owner == part)
+          fail($sformatf("partition %0d idle with a reclaimed load write held for sub-core %0d bank %0d",
+                         part, sc, b));
+        if (reclaim_free_next[sc][b] && reclaim_free_rec[sc][b].owner == part)
+          fail($sformatf("partition %0d idle before its reclaim place of sub-core %0d bank %0d returned",
+                         part, sc, b));
         if (free_next[sc][b] && free_rec[sc][b].owner == part)
           fail($sformatf(
                "partition %0d idle before the place of its write to sub-core %0d bank %0d returned",
@@ -1359,11 +1466,13 @@ module tb_ksc_mem_pipe #(
     for (int sc = 0; sc < SubCores; sc++) begin
       for (int b = 0; b < NumBanks; b++) begin
         held[sc][b].delete();
+        reclaim_held[sc][b].delete();
         for (int i = 0; i <= LendLag; i++) lend_hist[sc][b][i] = -1;
       end
       grant_q[sc].delete();
     end
     free_next  = '0;
+    reclaim_free_next = '0;
     wb_flush_q = '0;
     lend_prev1 = '0;
     lend_prev2 = '0;
@@ -1376,6 +1485,7 @@ module tb_ksc_mem_pipe #(
     issue = '0;
     mem_in = '0;
     ld_wr_free = '0;
+    ld_wr_reclaim_free = '0;
     clear_models();
     model_reset();
     edge_valid = 1'b0;
@@ -1443,6 +1553,7 @@ module tb_ksc_mem_pipe #(
     mem_rsp = '0;
     mem_idle = 1'b0;
     ld_wr_free = '0;
+    ld_wr_reclaim_free = '0;
     part_flush = '0;
     part_cfg = '0;
     set_quota(16, 16, 16, 16);
@@ -1903,6 +2014,90 @@ module tb_ksc_mem_pipe #(
       if (flushed_fault_count == faults_before) fail("no faulted instruction retired with TRAP_FAULT under the kill");
     end
 
+    // Kill a partition while its faulted store and load are issued but not handed over, so that
+    // their operands reach the pipe only during the flush. Both must retire with TRAP_FAULT, and
+    // only after their hand-over.
+    $display("[mem] kill before the hand-over of faulted instructions");
+    begin
+      int ids[$];
+      int late_before;
+      int waited;
+      set_memory(1, 20, 100);
+      late_before = flushed_late_fault_count;
+      force_sc = 0;
+      ids.push_back(make_inst(2'd3, 1'b1, PAT_COALESCED, 1'b0, 1'b0, TRAP_FAULT));
+      ids.push_back(make_inst(2'd3, 1'b0, PAT_SCATTERED, 1'b0, 1'b0, TRAP_FAULT));
+      ids.push_back(make_inst(2'd3, 1'b1, PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE));
+      force_sc = -1;
+      foreach (ids[i]) insts[ids[i]].extra_delay = 40;
+      waited = 0;
+      while (insts[ids[2]].issue_cycle < 0 && waited < 200) begin
+        step();
+        waited++;
+      end
+      if (insts[ids[2]].issue_cycle < 0) fail("faulted instructions were not issued");
+      foreach (ids[i]) begin
+        if (insts[ids[i]].handoff_cycle >= 0)
+          fail($sformatf("instruction %0d was handed over before the kill", ids[i]));
+      end
+      kill_partition(2'd3, 3000);
+      foreach (ids[i]) begin
+        trap_cause_e want;
+        want = (i == 2) ? TRAP_KILLED : TRAP_FAULT;
+        $display("[mem]   %s handed over %0d cycles into the flush, retired %0d cycles into it with %s",
+                 i == 0 ? "faulted store" : i == 1 ? "faulted load" : "plain store",
+                 insts[ids[i]].handoff_cycle - flush_start[3],
+                 insts[ids[i]].retire_cycle - flush_start[3], insts[ids[i]].retire_cause.name());
+        if (insts[ids[i]].retire_cycle < 0) fail($sformatf("instruction %0d never retired", ids[i]));
+        else if (insts[ids[i]].retire_cause != want)
+          fail($sformatf("instruction %0d retired with %s, expected %s", ids[i],
+                         insts[ids[i]].retire_cause.name(), want.name()));
+        else if (insts[ids[i]].retire_cycle <= insts[ids[i]].handoff_cycle)
+          fail($sformatf("instruction %0d retired before its hand-over", ids[i]));
+      end
+      if (flushed_late_fault_count - late_before != 2)
+        fail($sformatf("%0d faulted instructions handed over during the flush retired with TRAP_FAULT, expected 2",
+                       flushed_late_fault_count - late_before));
+      set_quota(16, 16, 16, 16);
+      drain(4000);
+    end
+
+    // Reclaimed floods beside in-budget instructions that arrive at random: a reclaimed queue is
+    // taken only when no in-budget queue can be taken in the cycle of its hold, which the pick
+    // model and the check in model_pick compare on every take
+    $display("[mem] intake of reclaimed queues beside in-budget arrivals");
+    begin
+      int takes_before;
+      int held_before;
+      int budget_ids[$];
+      int worst;
+      set_rank(0, 1, 2, 3);
+      set_memory(1, 4, 100);
+      rate_mode = 1'b1;
+      wb_max = 3;
+      takes_before = reclaimed_takes;
+      held_before = reclaim_held_back;
+      part_reclaimed = '{0, 1, 1, 0};
+      for (int sc = 0; sc < SubCores; sc++) topup[qi(sc, 0)+:NumParts] = 4'b0110;
+      for (int i = 0; i < 1500; i++) begin
+        if ($urandom_range(0, 5) == 0) begin
+          budget_ids.push_back(line_inst_sc($urandom_range(0, SubCores - 1), 2'd0));
+          if ($urandom_range(0, 3) == 0)
+            budget_ids.push_back(line_inst_sc($urandom_range(0, SubCores - 1), 2'd3));
+        end
+        step();
+      end
+      stop_streams();
+      drain(4000);
+      part_reclaimed = '{-1, -1, -1, -1};
+      rate_mode = 1'b0;
+      wb_max = 6;
+      $display("[mem]   %0d reclaimed takes checked, %0d reclaimed queues held back for in-budget ones, %0d in-budget instructions",
+               reclaimed_takes - takes_before, reclaim_held_back - held_before, budget_ids.size());
+      if (reclaimed_takes - takes_before < 100) fail("too few reclaimed takes to check the intake rule");
+      if (reclaim_held_back - held_before == 0) fail("no reclaimed queue was held back");
+    end
+
     // A reclaimed head must not hold an in-budget instruction behind it below reclaimed floods
     // of better-ranked partitions
     $display("[mem] in-budget instruction behind a reclaimed head");
@@ -2006,6 +2201,8 @@ module tb_ksc_mem_pipe #(
     end
 
     // Loads waiting for a held bank lend the rank of partition 0 to it
+    // Held in-budget loads lend their rank to their bank. Held reclaimed loads wait in the bank's
+    // reclaim place and lend nothing, and an in-budget load behind them lends its own rank.
     $display("[mem] rank lent to held load data");
     for (int variant = 0; variant < 2; variant++) begin
       int   lent;
@@ -2020,12 +2217,20 @@ module tb_ksc_mem_pipe #(
       force_reclaimed = reclaimed;
       for (int i = 0; i < 4; i++)
       void'(make_inst(2'd3, 1'b0, PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE));
-      for (int i = 0; i < 200 && held[lsc][2].size() < LdWrSlots; i++) step();
+      for (int i = 0; i < 200 && (reclaimed ? reclaim_held[lsc][2].size() < 1 :
+                                  held[lsc][2].size() < LdWrSlots); i++) step();
       repeat (20) step();
-      if (!(ld_lend[lsc][2].valid && ld_lend[lsc][2].part == 2'd3))
+      if (reclaimed) begin
+        if (reclaim_held[lsc][2].size() != 1 || held[lsc][2].size() != 0)
+          fail($sformatf("bank 2 holds %0d reclaimed and %0d ordinary writes of reclaimed loads",
+                         reclaim_held[lsc][2].size(), held[lsc][2].size()));
+        if (ld_lend[lsc][2].valid) fail("bank 2 lends a rank while only reclaimed loads wait for it");
+      end else if (!(ld_lend[lsc][2].valid && ld_lend[lsc][2].part == 2'd3)) begin
         fail("bank 2 does not lend the rank of the partition 3 loads waiting for it");
+      end
       min_latency = 400;
       max_latency = 400;
+      force_reclaimed = 0;
       void'(make_inst(2'd0, 1'b0, PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE));
       force_bank = -1;
       force_reclaimed = -1;
@@ -2037,11 +2242,10 @@ module tb_ksc_mem_pipe #(
         if (lent >= 0) break;
       end
       if (lent < 0) fail("bank 2 did not lend the rank of the partition 0 load");
-      else if (ld_lend[lsc][2].reclaimed != reclaimed) fail("lent reclaimed bit wrong");
+      else if (ld_lend[lsc][2].reclaimed) fail("lent reclaimed bit set");
       else
-        $display(
-            "[mem]   %s partition 0 load lent to bank 2", reclaimed ? "reclaimed" : "in-budget"
-        );
+        $display("[mem]   in-budget partition 0 load lent to bank 2 beside held %s loads",
+                 reclaimed ? "reclaimed" : "in-budget");
       bank_hold = '0;
       drain(2000);
     end
@@ -2086,7 +2290,10 @@ module tb_ksc_mem_pipe #(
     foreach (causes[c]) $display("[mem]   retired with %s: %0d", c.name(), causes[c]);
     $display("[mem]   queue takes checked against the model: %0d, %0d mismatches", served.sum(),
              model_mismatches);
-    $display("[mem]   flushed instructions that kept a collector fault: %0d", flushed_fault_count);
+    $display("[mem]   flushed instructions that kept a collector fault: %0d (%0d handed over during the flush)",
+             flushed_fault_count, flushed_late_fault_count);
+    $display("[mem]   reclaimed takes checked against the intake rule: %0d, %0d held back, %0d reclaimed load writes",
+             reclaimed_takes, reclaim_held_back, reclaim_writes);
     if (errors == 0) begin
       $display("[mem] PASS: %0d retired (%0d killed), %0d requests, %0d load writes", retired,
                killed_count, requests, loads_written);
@@ -2193,10 +2400,12 @@ module tb_ksc_mem_pipe #(
       set_memory(1, 4, 100);
       bank_hold[0] = '1;
       force_sc = 0;
+      force_reclaimed = 0;
       for (int i = 0; i < 16; i++) begin
         force_bank = i % NumBanks;
         held_ids.push_back(make_inst(part_t'(i % 2), 1'b0, PAT_COALESCED, 1'b0, 1'b0, TRAP_NONE));
       end
+      force_reclaimed = -1;
       force_bank = -1;
       repeat (100) step();
       force_sc = 1;

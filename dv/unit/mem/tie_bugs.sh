@@ -33,16 +33,16 @@ run() {
 }
 
 echo "tie bugs: planting T1 to T3 in $build"
-plant t1_one_turn ksc_mem_queue.sv "(((o == p) && (own_tie_q[p] == SubCoreW'(t))) ||" \
-  "(((o == p) && (tie_q == SubCoreW'(t))) ||"
+plant t1_one_turn ksc_mem_queue.sv "(own_tie_q[queue_reclaimed[s][p]][p] == SubCoreW'(t))" \
+  "(tie_q[queue_reclaimed[s][p]] == SubCoreW'(t))"
 python3 - "$build/t1_one_turn/ksc_mem_queue.sv" <<'PY'
 import sys
 path = sys.argv[1]
-old = "      if (pick_valid && pick_tie) begin\n        tie_q <= ~pick_sub;"
+old = "      if (pick_valid && pick_tie) begin\n        tie_q[pick_reclaimed] <= ~pick_sub;"
 text = open(path).read()
 if text.count(old) != 1:
     sys.exit(f"{path}: the text to replace is not there exactly once")
-open(path, "w").write(text.replace(old, "      if (pick_valid && (pick_tie || pick_own_tie)) begin\n        tie_q <= ~pick_sub;"))
+open(path, "w").write(text.replace(old, "      if (pick_valid && (pick_tie || pick_own_tie)) begin\n        tie_q[pick_reclaimed] <= ~pick_sub;"))
 PY
 plant t2_offer_turn_only ksc_mem_queue.sv "if ((key[t][o] > key[s][p]) || ((key[t][o] == key[s][p]) &&" \
   "if ((1'b0) || ((1'b1) &&"

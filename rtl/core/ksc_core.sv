@@ -139,6 +139,7 @@ module ksc_core
   logic         [SubCores-1:0][NumParts-1:0][MemCreditW-1:0] mem_credit;
   ld_wr_t       [SubCores-1:0]                            ld_wr;
   logic         [SubCores-1:0][NumBanks-1:0]              ld_wr_free;
+  logic         [SubCores-1:0][NumBanks-1:0]              ld_wr_reclaim_free;
   ld_lend_t     [SubCores-1:0][NumBanks-1:0]              ld_lend;
   sb_clr_t      [SubCores-1:0]                            mem_sb_clr;
   retire_t      [SubCores-1:0]                            mem_retire;
@@ -247,6 +248,7 @@ module ksc_core
       .mem_credit_i       (mem_credit[s]),
       .ld_wr_i            (ld_wr[s]),
       .ld_wr_free_o       (ld_wr_free[s]),
+      .ld_wr_reclaim_free_o (ld_wr_reclaim_free[s]),
       .ld_lend_i          (ld_lend[s]),
       .mem_sb_clr_i       (mem_sb_clr[s]),
       .mem_retire_i       (mem_retire[s]),
@@ -366,6 +368,7 @@ module ksc_core
     .mem_credit_o    (mem_credit),
     .ld_wr_o         (ld_wr),
     .ld_wr_free_i    (ld_wr_free),
+    .ld_wr_reclaim_free_i (ld_wr_reclaim_free),
     .ld_lend_o       (ld_lend),
     .sb_clr_o        (mem_sb_clr),
     .retire_o        (mem_retire),

@@ -58,6 +58,7 @@ module ksc_subcore
   input  logic         [NumParts-1:0][MemCreditW-1:0] mem_credit_i,
   input  ld_wr_t                                ld_wr_i,
   output logic         [NumBanks-1:0]           ld_wr_free_o,
+  output logic         [NumBanks-1:0]           ld_wr_reclaim_free_o,
   input  ld_lend_t     [NumBanks-1:0]           ld_lend_i,
   input  sb_clr_t                               mem_sb_clr_i,
   input  retire_t                               mem_retire_i,
@@ -123,6 +124,7 @@ module ksc_subcore
   ctrl_done_t                               ctrl_done;
   logic         [NumCu-1:0]                 cu_busy;
   part_t        [NumCu-1:0]                 cu_part;
+  logic                                     cu_reclaim_busy;
 
   // Register file traffic
   rf_rd_req_t   [NumBanks-1:0]              rf_rd_req;
@@ -142,8 +144,8 @@ module ksc_subcore
   pipe_req_t                                fma_req;
   pipe_rsp_t                                int_rsp;
   pipe_rsp_t                                fma_rsp;
-  logic                                     int_pool_credit;
-  logic                                     fma_pool_credit;
+  pool_credit_t                             int_pool_credit;
+  pool_credit_t                             fma_pool_credit;
   ctrl_in_t                                 ctrl_in;
   sb_clr_t      [NumSbClr-1:0]              sb_clr;
   retire_t      [NumRetire-1:0]             retire;
@@ -242,6 +244,7 @@ module ksc_subcore
     .mem_credit_i  (mem_credit_i),
     .cu_busy_i     (cu_busy),
     .cu_part_i     (cu_part),
+    .cu_reclaim_busy_i (cu_reclaim_busy),
     .ctrl_done_i   (ctrl_done),
     .active_mask_i (active_mask),
     .retire_i      (retire),
@@ -297,6 +300,7 @@ module ksc_subcore
     .rf_rd_blocked_i   (rf_rd_blocked),
     .cu_busy_o         (cu_busy),
     .cu_part_o         (cu_part),
+    .cu_reclaim_busy_o (cu_reclaim_busy),
     .int_req_o         (int_req),
     .fma_req_o         (fma_req),
     .int_pool_credit_i (int_pool_credit),
@@ -354,6 +358,7 @@ module ksc_subcore
     .fma_pool_credit_o (fma_pool_credit),
     .ld_wr_i           (ld_wr_i),
     .ld_wr_free_o      (ld_wr_free_o),
+    .ld_wr_reclaim_free_o (ld_wr_reclaim_free_o),
     .ld_lend_i         (ld_lend_i),
     .clr_req_i         (clr_req),
     .clr_ready_o       (clr_ready),

@@ -1266,6 +1266,116 @@ The tests read the specification as follows:
 * The progress watchdog trips one limit after the partition's last retire, and ``irq_o`` follows within the
   16-cycle fault latency.
 
+Exact slack reclaim
+~~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/ksc_reclaim_tests.svh`` check that reclaimed work leaves an in-budget partition's
+retire trace unchanged. Each ``reclaim_exact_*`` test runs twice in one simulation, and a core reset
+comes before each run. ``BUDGET`` is 0 for partitions 1 to 3 and 1,024 for partition 0, ``CTRL`` of
+partitions 0 and 1 is at level 0, and the other registers keep their reset values. Partition 1 has
+``slack_en`` clear in the first run and set in the second, and nothing else differs. The launches
+alternate between the partitions with the same launch IDs, arguments and CTA indices in both runs. Every
+model answers at a fixed latency without backpressure (memory 20 cycles, the I-cache a latency that the
+seed picks from 1 to 12), the launcher leaves no gap and completions are never stalled, so a run repeats
+exactly. Every kernel starts with ``S2R R0`` (lane), ``S2R R1`` (argument), ``SHL R2, R0, 2``,
+``IADD R3, R1, R2``, ``MOV R7, 400``, ``MOV R8, 1``, ``MOV R9, 0x3F800000`` and ``MOV R10, 3``, and ends
+its loop with ``IADD R7, R7, -1``, ``ISETP P0, R7 > 0``, ``@P0 BRA`` and ``EXIT``. Every warp has 16
+registers, and no warp finishes within a run.
+
+The core is reset 300 cycles after window 4 ends, and the retires of windows 0 to 4 are judged. Window 0
+runs with the reset budgets of 256, because the scheduler latches the configuration at the first window
+boundary, so partition 1 reclaims from window 1 on. The test fails unless all of the following hold:
+
+* partition 0's issues, counted per window from the retire trace's ``win``, are equal in both runs in
+  every window of every sub-core
+* partition 0's retire records are equal in both runs, record for record: the cycle counted from the
+  first accepted launch, sub-core, lane, slot, launch ID, ``seq``, ``pc``, ``reclaimed``, ``win``,
+  ``cause`` and ``sig``
+* the first launch is accepted in the same cycle after the release of reset in both runs
+* partition 1 reclaims at least one slot in each of windows 2 to 4 of every sub-core in the second run
+
+The test prints both runs' counts for each window and sub-core and a ``RECLAIM_EXACT`` line per sub-core
+with partition 0's issues in windows 2 to 4 of each run, the range of partition 1's reclaimed issues and
+the number of differing records. With ``+SECOND_SLACK=0`` the second run also keeps ``slack_en`` clear,
+which shows that the testbench repeats a run exactly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it does
+   * - ``reclaim_exact_ffma``
+     - partition 0 runs eight warps per sub-core of twelve ``FFMA R9, R9, R10, R11``, each depending on
+       the one before. Partition 1 runs eight warps per sub-core of twelve independent instructions that
+       alternate ``IMAD R(11 + j mod 5), R8, R10, R9`` and ``FFMA R(11 + j mod 5), R9, R10, R8``
+       (j = 0 to 11). With one sub-core it also runs from seeds 142, 143 and 146
+       (``test-top-s1-reclaim_exact_ffma_142`` and so on), which give other I-cache latencies
+   * - ``reclaim_exact_iadd``
+     - partition 0 runs four warps per sub-core of twelve dependent ``IADD R8, R8, j + 1``. In this and
+       the three tests below, partition 1 runs eight warps per sub-core of twelve independent
+       instructions that alternate ``IADD R(11 + j mod 5), R8, R10`` and ``FADD R(11 + j mod 5), R9, R9``
+   * - ``reclaim_exact_fadd``
+     - four warps per sub-core of twelve dependent ``FADD R9, R9, R9``
+   * - ``reclaim_exact_mix``
+     - six warps per sub-core of the two chains interleaved, six ``IADD R8, R8, j + 1`` and six
+       ``FADD R9, R9, R9`` in turn
+   * - ``reclaim_exact_ldg``
+     - eight warps per sub-core of ``LDG R10, [R3]`` followed by two ``IADD R8, R8, R10``, four times
+   * - ``fault_cause_store``
+     - ``BUDGET`` 0 for partitions 2 and 3, 256 for partition 1 and 768 for partition 0, ``CTRL`` of
+       partition 0 at level 3 and partition 1 at level 0, ``REGION`` of partition 1 blocks 20 to 21,
+       ``SCRUB_INTERVAL`` 0 and a 4-cycle memory. One warp of partition 1 (8 registers, slot s) loops
+       100,000 times on ``STG [R3], R5`` and a counter, with R3 the lane's address above 0x3000. Once it
+       has retired eight instructions, partition 0 gets six warps per sub-core of 16 registers. Each takes
+       k = slot mod 4 with ``S2R`` and ``LOP`` and branches to a loop of 24 passes over twelve ``FFMA``
+       whose sources R(4 + c), R(8 + c) and R(12 + c), with c = (b - k) mod 4, all lie in bank
+       b = (3 + s) mod 4 of partition 1's R3. 800 cycles after those launches are queued, an unverified
+       ``INJECT_RF`` flips bits 4 and 17 of lane 3 of R5 (bank (5 + s) mod 4, row 41). Partition 1 must
+       halt with ``ecc_double``, exactly one of its retires must have cause fault and be the ``STG``, and
+       every other retire with a trap cause must have cause killed. It prints a ``FAULT_CAUSE_STORE`` line
+
+All six tests run from seed 141 and are part of ``make test-top``, and ``reclaim_exact_ffma`` also runs
+with one sub-core. None took more than 23 s of processor time. The results below were measured with each
+test's make target on the RTL before the mend of reclaimed work in shared structures and of the fault
+cause of a flushed memory instruction. Every test failed there, as expected.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Result on the RTL before the mend
+   * - ``make test-top-reclaim_exact_ffma``
+     - partition 0 issued 1,360 and 1,357 in windows 2 to 4 of sub-cores 0 and 1 with slack reclaim
+       clear, 1,327 and 1,311 with it set, while partition 1 reclaimed 255 to 281 per window. The records
+       first differ by one cycle in window 1. Failed
+   * - ``make test-top-s1-reclaim_exact_ffma`` and the seeds 142, 143 and 146
+     - 1,359, 1,341, 1,392 and 1,321 with slack reclaim clear, 1,320, 1,309, 1,350 and 1,282 with it set
+       (I-cache latency 7, 9, 4 and 11). Failed
+   * - ``make test-top-reclaim_exact_iadd``
+     - 718 and 720 with slack reclaim clear, 711 and 709 with it set. Failed
+   * - ``make test-top-reclaim_exact_fadd``
+     - 689 and 687, then 678 and 678. Failed
+   * - ``make test-top-reclaim_exact_mix``
+     - 1,667 and 1,661, then 1,645 and 1,652. Failed
+   * - ``make test-top-reclaim_exact_ldg``
+     - 1,091 and 1,089, then 1,083 and 1,085. Failed
+   * - ``make test-top-fault_cause_store``
+     - halted with ``ecc_double``, but the ``STG`` (seq 57, the only instruction in flight) retired with
+       cause killed and no retire had cause fault. Failed
+
+With ``+SECOND_SLACK=0`` every ``reclaim_exact_*`` test, and ``reclaim_exact_ffma`` with one sub-core,
+passed on the same RTL with equal counts and no differing record.
+
+The tests read the specification as follows:
+
+* The retire trace shows no collector read, so ``fault_cause_store`` cannot name the store that met the
+  error. It relies on the halt (only the store reads R5, and the scrubber is stopped) and expects exactly
+  one fault retire. If two stores read R5 after the flip, both may rightly retire with cause fault and
+  the test fails, so such a failure must be read from the log before it is taken as a fault of the core.
+* The exact comparison holds only with the fixed models above. Backpressure on the request ports and
+  completions inside the compared windows, which the reclaim rule leaves as limits, are not exercised.
+
 Memory path tests
 -----------------
 

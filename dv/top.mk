@@ -128,12 +128,26 @@ $(foreach t,$(SHARE_TESTS),$(eval ARGS_$(t) := --seed 131 +TEST=$(t)))
 # Seed 1 gives partitions 1 to 3 the levels 3, 1 and 1, all above partition 0
 ARGS_isolation_reclaim := --seed 1 +TEST=isolation_reclaim
 
+# Slack reclaim that must leave an in-budget partition's retire trace unchanged, each run twice from a
+# core reset with partition 1's slack reclaim clear and then set, and the trap cause of a store that
+# read a double-bit error while its partition was flushed
+RECLAIM_TESTS := reclaim_exact_ffma reclaim_exact_iadd reclaim_exact_fadd reclaim_exact_mix reclaim_exact_ldg \
+                 fault_cause_store
+TOP_TESTS += $(RECLAIM_TESTS)
+$(foreach t,$(RECLAIM_TESTS),$(eval ARGS_$(t) := --seed 141 +TEST=$(t)))
+
+# With one sub-core reclaim_exact_ffma also runs from three more seeds. The seed picks only the I-cache
+# latency, which then holds for both runs, and seeds 141, 142, 143 and 146 give 7, 9, 4 and 11 cycles
+RECLAIM_SEED_TESTS := reclaim_exact_ffma_142 reclaim_exact_ffma_143 reclaim_exact_ffma_146
+$(foreach t,$(RECLAIM_SEED_TESTS),$(eval ARGS_$(t) := --seed $(lastword $(subst _, ,$(t))) +TEST=reclaim_exact_ffma))
+
 # Two-sub-core tests
 include dv/tests/subcore.mk
 include dv/tests/subcore_review.mk
 
 # Tests that also run with one sub-core, as test-top-s1-<name>, with the arguments of their two-sub-core run
 S1_TESTS := smoke isolation throughput reset deep_random_1 reclaim_keep reclaim_keep_off
+S1_TESTS += reclaim_exact_ffma $(RECLAIM_SEED_TESTS)
 
 # Print the worst latency of every injected partition from the logs of the last run
 .PHONY: fault-latency

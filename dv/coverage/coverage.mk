@@ -27,7 +27,7 @@ COV_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COV_TESTS = smoke random_1 random_2 random_3 random_fp random_mem random_diverge traps barrier apb \
              reset random_init_a random_init_b throughput $(REVIEW_TESTS) $(CORNER_TESTS) \
              $(TARGET_TESTS) $(SCHED_TESTS) $(LOAD_TESTS) $(MEM_PATH_TESTS) $(FAULT_TESTS) \
-             $(MEET_TESTS) $(RELEASE_TESTS) $(ISA_TESTS) $(SHARE_TESTS)
+             $(MEET_TESTS) $(RELEASE_TESTS) $(ISA_TESTS) $(SHARE_TESTS) $(RECLAIM_TESTS)
 COV_ARGS_smoke := +verilator+seed+1 +TEST=smoke
 COV_ARGS_random_1 := +verilator+seed+1 +TEST=random
 COV_ARGS_random_2 := +verilator+seed+2 +TEST=random +WARPS=16
@@ -52,6 +52,7 @@ COV_ARGS_isa_rm_unused := +verilator+seed+101 +TEST=isa_rm_unused
 COV_ARGS_isa_mem_error_split := +verilator+seed+101 +TEST=isa_mem_error_split
 COV_ARGS_isa_open_branch := +verilator+seed+101 +TEST=isa_open_branch
 $(foreach t,$(SHARE_TESTS),$(eval COV_ARGS_$(t) := +verilator+seed+131 +TEST=$(t)))
+$(foreach t,$(RECLAIM_TESTS),$(eval COV_ARGS_$(t) := +verilator+seed+141 +TEST=$(t)))
 
 # The deep random seeds of CI run in the simulator only. Coverage runs two seeds of the same test with
 # fewer retires, to keep the coverage run short

@@ -110,6 +110,7 @@ module ksc_tb;
         if (test == null) test = subcore_test(name, env);
         if (test == null) test = subcore_review_test(name, env);
         if (test == null) test = share_test(name, env);
+        if (test == null) test = reclaim_test(name, env);
         if (test == null) $fatal(1, "unknown test %s", name);
       end
     endcase

@@ -31,5 +31,6 @@ package ksc_tb_pkg;
   `include "ksc_subcore_tests.svh"
   `include "ksc_subcore_review_tests.svh"
   `include "ksc_share_tests.svh"
+  `include "ksc_reclaim_tests.svh"
 
 endpackage

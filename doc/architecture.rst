@@ -41,7 +41,8 @@ Units
      - four SECDED banks, init sweep, scrubber, error injection, predicate file with parity
    * - Operand collector
      - ``ksc_collector``
-     - eight units of three operand slots, bank read arbitration, staging queues, half-warp dispatch
+     - eight units of three operand slots and one reclaim unit, bank read arbitration, staging queues,
+       half-warp dispatch
    * - Divergence unit
      - ``ksc_divergence``
      - active, launch and exited masks with parity, reconvergence stacks, control instructions
@@ -57,7 +58,7 @@ Units
      - memory trackers, one coalescing context per partition, 64-entry outstanding table, response unpacking
    * - Writeback arbiter
      - ``ksc_writeback``
-     - result pools, per-bank write arbitration, scoreboard release, retire trace
+     - result pools, load places, per-bank write arbitration, scoreboard release, retire trace
    * - Safety manager
      - ``ksc_safety``
      - APB4 registers, partition state machines, fault aggregation, status and interrupts
@@ -131,6 +132,28 @@ level, then a partition behind its pace (issues in this window below budget time
 ahead of one that is not, and remaining ties are broken by a rotating pointer. Every shared arbiter ranks its
 requests by in-budget before reclaimed, then by this rank, then by age within a partition.
 
+Slack reclaim uses only what in-budget work leaves unused, in every structure and not only at the issue
+slot. A reclaimed instruction is collected in a reclaim unit, waits in a reclaim place of its pipe's staging
+queue, fills a reclaim entry of the result pool and writes load data through a reclaim place of its bank.
+In-budget work never uses these, and reclaimed work uses nothing else that is held for more than a cycle.
+Where reclaimed work meets in-budget work in a choice made cycle by cycle (bank reads, hand-off routes,
+pool picks, bank writes, the divergence pick, fetch and the coalescer), it ranks below. Where a start holds
+a resource for a fixed number of cycles (the two dispatch cycles of a pipe and the two-cycle intake of the
+memory pipe), reclaimed work starts only when no in-budget request can arrive during the hold. No reclaimed
+grant moves a rotating pointer, a tie bit or a count that an in-budget decision reads. A partition with
+budget 0 and slack reclaim therefore leaves the retire trace of every other partition exactly as it is
+with its slack reclaim off, cycle for cycle. The requirements name eight collector units, and these serve
+in-budget work as before. The reclaim unit is added beside them, because a reclaimed instruction in one of
+the eight would hold a unit that in-budget work can want in any later cycle.
+
+Three limits remain. A request of the core held until it is accepted (I-cache and memory requests) cannot
+be withdrawn, so while the outside holds ready low, an in-budget request waits behind a reclaimed one that
+was presented first. Completions leave a sub-core in the order in which its warps finished, so the
+completion of a warp that finished by reclaimed issues can delay another partition's completion, and with
+it the reuse of that partition's slot. A partition that reclaims and is in budget again in the next window lends its in-budget
+class to its older reclaimed instructions (see the Operand collector), and these then compete as in-budget
+work of that partition.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -144,35 +167,38 @@ requests by in-budget before reclaimed, then by this rank, then by age within a 
    * - Register space
      - blocks only inside the partition's region. Every collector read and write row is checked against it
    * - I-cache request port
-     - partition rank, then oldest warp
+     - in-budget partitions first, then partition rank, then oldest warp
    * - Issue slot
      - budget per 1,024-cycle window. A partition past its budget issues only with slack reclaim, only in
        a cycle in which no in-budget partition has a warp that could issue but for the collector and pipe
-       rules, and only to a pipe with room
+       rules, and only while the reclaim unit is free
    * - Collector units
      - an in-budget partition takes a free unit while it holds fewer than its minimum, or while more units
        are free than the unmet minimums of the other in-budget partitions with a warp that could issue. A
-       partition with no such warp reserves nothing. Reclaimed work takes a unit only while more units are
-       free than the unmet minimums of the in-budget partitions with a resident warp. An older unit takes
-       the best class of the younger units of its warp behind it
+       partition with no such warp reserves nothing. Reclaimed work takes only the reclaim unit. An older
+       unit takes the best class of the younger units of its warp behind it
    * - Bank read ports
      - the common rule. Scrub reads take the reserved slot. A pending injection takes its bank's next read
        ahead of ordinary traffic, which slips by a cycle
    * - Staging queues and dispatch
-     - the common rule. Memory instructions of one partition hand off in issue order
+     - the common rule over two places per pipe. A reclaimed instruction waits in the pipe's reclaim place
+       and starts its two dispatch cycles only when no in-budget instruction is in the queue or arriving.
+       Memory instructions of one partition hand off in issue order
    * - Memory instruction queues
      - one queue of three places per partition, each place a memory credit taken at issue. The pipe takes
-       from the queues by the common rule, each queue ranked by the best class it holds
+       from the queues by the common rule, each queue ranked by the best class it holds, and takes a queue
+       holding only reclaimed instructions only when no in-budget queue can be taken during its two cycles
    * - Memory coalescer
      - one context per partition, served by the common rule, skipping a partition with no free tag
    * - Outstanding table
      - a partition holds at most its quota of the 64 tags
    * - Memory response port and load data
-     - always ready, one buffer entry per tag. Load writes hold two places per bank in the writeback
-       arbiter and take the rank of the best load waiting for their bank
+     - always ready, one buffer entry per tag. In-budget load writes hold two places per bank in the
+       writeback arbiter and take the rank of the best in-budget load waiting for their bank. Reclaimed
+       load writes take the bank's reclaim place at their own rank
    * - Result pools and bank write ports
-     - a dispatch needs a free pool entry. Per bank the common rule, with reserved slots for launch clears
-       and scrub corrections
+     - a dispatch needs a free pool entry of its kind, five ordinary and one reclaim per pipe. Per bank the
+       common rule, with reserved slots for launch clears and scrub corrections
    * - Divergence unit
      - one queue per partition, served by the common rule. Barrier completions go first
    * - Completion port

@@ -35,10 +35,11 @@ Proofs
      - the relation is irreflexive and antisymmetric, and on allocated entries total and transitive; an
        allocated entry becomes younger than every other; no other pair changes
    * - ``collector``
-     - ``ksc_collector``, full size (8 units, 4 partitions)
+     - ``ksc_collector``, full size (8 ordinary units and the reclaim unit, 4 partitions)
      - three tasks, k-induction: ``prove`` with k = 4, ``order`` and ``rank`` with k = 2
      - ``prove``: a unit is allocated only while free; each issue makes exactly one unit busy, owned by the
-       issuing partition; no unit becomes busy without an issue; a unit is released only while busy.
+       issuing partition; no unit becomes busy without an issue; a unit is released only while busy; a
+       reclaimed issue is allocated the reclaim unit and an in-budget issue an ordinary unit.
        ``order``: no unit is granted a bank read or hands off on any route while an older unit of its warp
        has a read that is unrequested or in flight. ``rank``: for every two busy units, the order used by
        the bank read arbiters and by every route (``beats``) is the inherited key, then age. The inherited
@@ -46,8 +47,8 @@ Proofs
        cycle before, a younger busy unit of its warp, or a younger memory unit of its partition while it
        is a memory unit too, was not reclaimed. Age is the issue order kept by the property module
    * - ``collector_flow``
-     - ``ksc_collector``, both staging queues. ``region`` and ``handoff_bmc`` at full size (8 units,
-       4 partitions), ``handoff`` with ``Units`` = 4
+     - ``ksc_collector``, both staging queues. ``region`` and ``handoff_bmc`` at full size (8 ordinary
+       units and the reclaim unit, 4 partitions), ``handoff`` with ``Units`` = 4 and the reclaim unit
      - three tasks: ``region`` and ``handoff``, k-induction with k = 2; ``handoff_bmc``, BMC from reset,
        8 cycles
      - ``handoff``: per partition, every hand-off (half 0 on ``int_req_o`` or ``fma_req_o``, ``mem_in_o``,
@@ -59,16 +60,23 @@ Proofs
        an instruction in the collector. ``region``: every bank read lies in its partition's region;
        every hand-off without a trap that writes a register, both halves included, names a row in its
        partition's region; an issue that names a row outside its region pulses ``region_fault_o`` for its
-       partition in the next cycle, and no other cycle has a region fault
+       partition in the next cycle, and no other cycle has a region fault. Both: reclaimed instructions are
+       held only in the reclaim unit and the reclaim places of the staging queues, and in-budget ones only
+       in the other units and places; a reclaim place starts half 0 only while no ordinary place of its
+       queue is valid and no in-budget instruction is pushed into the queue
    * - ``writeback``
-     - ``ksc_writeback``, full size (two pools of 4 entries)
+     - ``ksc_writeback``, full size (two pools of five ordinary entries and one reclaim entry)
      - prove, k-induction, k = 2
      - per partition, every retire is of a result whose half 0 arrived and that has not retired, and
        while ``part_busy_o[p]`` is low every arrived result of *p* has retired or retires in that cycle;
        a retire has cause ``TRAP_KILLED`` or ``TRAP_FAULT`` when its partition was flushed in the cycle
        before, in which the registered retire was formed; no more results of a partition retire with
        ``TRAP_FAULT`` than arrived with it, and while ``part_busy_o[p]`` is low every one that arrived with
-       it has retired with it; a pool credit goes out exactly with each retire of its pool; a
+       it has retired with it; a pool credit goes out exactly with each retire of its pool, of the reclaim
+       kind for a retire with ``reclaimed`` and of the ordinary kind otherwise; every occupied pool entry
+       holds a result of its own kind (a reclaim entry only a result with ``meta.reclaimed``); each
+       held count of the collector matches the entries of that kind in use plus the credit on its way,
+       and each bank's reclaim load place holds only a write with ``own_reclaimed``; a
        scoreboard release and a predicate write come only with a retire of the same slot on the same
        lane, the predicate write only without a trap; every bank write that was not granted to a clear
        or to load data comes with a retire without a trap that writes a register, in whose partition's
@@ -78,9 +86,10 @@ Proofs
      - prove, k-induction, k = 3
      - at most one warp is granted per cycle; in every window, issues without ``reclaimed`` never exceed the
        window's budget, and every such issue leaves fewer than ``budget`` issues of its partition before it;
-       a reclaimed grant comes only in a cycle in which no live in-budget partition has demand, and a
-       reclaimed INT or FMA issue only to a pipe that had room; with the supporting invariant that the
-       pipe counts equal the issues less the retires of each pipe
+       a reclaimed grant comes only in a cycle in which no live in-budget partition has demand, while
+       ``cu_reclaim_busy_i`` is low and ``issue_o`` is not reclaimed, and a reclaimed issue finds
+       ``cu_reclaim_busy_i`` low; the rotating pointer of the rank moves only on in-budget grants; the INT
+       and FMA pipe counts equal the in-budget issues less the in-budget retires of each pipe
    * - ``mem_tags``
      - ``ksc_mem_pipe`` (coalescer, table and sender). Ownership at full size (64 tags, 4 partitions),
        counts and quota with ``Tags`` = 8 and 4 partitions
@@ -102,9 +111,11 @@ Proofs
      - prove, k-induction, k = 2
      - for every partition, the free places, the queued instructions and the instructions issued but not yet
        handed over add up to ``MemCredits``, and the queued places run in order from head to tail, through
-       issues, hand-offs, takes and flushes; for every bank, the free load-write places and the writes sent and
-       not yet returned add up to ``LdWrSlots``, and every tag accepted by the memory holds a copy of its
-       bank's place count that agrees with the bank
+       issues, hand-offs, takes and flushes; for every bank, the free ordinary load-write places and the
+       writes sent to them and not yet returned add up to ``LdWrSlots``, the reclaim place is either free
+       or holds one write, a write on its way finds a place of its kind, and every tag accepted by the
+       memory holds a copy of its own reclaimed bit that agrees with the table and a copy of its bank's
+       place of its kind that agrees with the bank
    * - ``mem_tags:counts2``
      - ``ksc_mem_pipe`` with ``SubCores`` = 2 (two trackers and two senders), ``Tags`` = 8, 4 partitions
      - prove, k-induction, k = 2
@@ -132,7 +143,7 @@ otherwise keeps its data bits in the model.
 (``Parts``) as parameters, with ``NumCu`` (8) and ``NumParts`` (4) as defaults, so the core is built as
 before. The wrappers pass the values on from ``read_slang -G`` and assume that every issue names a
 partition below ``Parts``. Every collector task runs at full size except ``collector_flow:handoff``,
-which runs with four units and four partitions.
+which runs with four ordinary units, the reclaim unit and four partitions.
 
 The collector proofs need the supporting invariants below. Each is proved in the tasks that use it and
 runs in the simulator as a concurrent assertion of the property module, like the properties.
@@ -175,8 +186,8 @@ runs in the simulator as a concurrent assertion of the property module, like the
      - while the control register holds an instruction, some unit is free
    * - ``StagingHalvesPaired``
      - ``handoff``, ``region``
-     - a staging queue forms half 1 exactly while its output register holds half 0, of a valid entry of
-       the same partition
+     - the place index of a staging queue names one of its three places, and the queue forms half 1
+       exactly while its output register holds half 0, of a valid entry of the same partition
    * - ``StagingHalfKilled``, ``StagingHalfMasked``
      - ``handoff``
      - a half 0 in an output register carries ``TRAP_KILLED`` or ``TRAP_FAULT`` when its partition's flush
@@ -202,12 +213,13 @@ Yices in a second. A third run with Bitwuzla (``--timeout 900``, beside two othe
 case in 2 seconds and timed out in the same step. ABC PDR on the same model did not converge within
 600 seconds. With eight units and two partitions (``collector_flow:handoff_parts2``) it passed in 206,
 161 and 226 seconds in three runs, too long for ``make formal``. With six units and four partitions the induction step gave no answer within about
-100 seconds, when it was stopped. With four units and four partitions it passes in under a minute, so
-``make formal`` runs it at that size.
+100 seconds, when it was stopped. With four units and four partitions it passed in under a minute. These
+runs were made before the reclaim unit was added. With four ordinary units, the reclaim unit and four
+partitions it passes in under 90 seconds, so ``make formal`` runs it at that size.
 
-In ``make formal`` the hand-off properties are therefore proved without a bound for four units. The
-unit logic is the same for every unit, but a fault that needs more than four busy units (such as a count
-that is too narrow) is outside that proof, and ``handoff_parts2`` covers eight units only with two
+In ``make formal`` the hand-off properties are therefore proved without a bound for four ordinary units
+and the reclaim unit. The unit logic is the same for every unit, but a fault that needs more than four
+busy ordinary units (such as a count that is too narrow) is outside that proof, and ``handoff_parts2`` covers eight units only with two
 partitions. ``make formal`` also runs ``collector_flow:handoff_bmc``, which checks the
 hand-off properties at full size from reset to 8 cycles. An instruction issued in the first cycle after
 reset reaches the staging queue's output in about seven cycles, so this bounded run covers the first
@@ -219,7 +231,11 @@ The collector tasks of ``make formal`` took the times below through ``formal/run
 ``make formal``) in four runs on the shared eight-core machine. In the first two, two tasks were run at
 once, and together they took 188 and 151 seconds of task time, about 100 seconds from start to end in
 each run. The last two were whole runs of ``make formal`` with ``FORMAL_JOBS=3``, with the collector's
-grant logic in ``ksc_cu_choose``, and the six tasks took 142 and 140 seconds of task time.
+grant logic in ``ksc_cu_choose``, and the six tasks took 142 and 140 seconds of task time. These four
+runs were made before the reclaim unit and the reclaim places were added. The last column gives the times
+since then, from ``make formal-proofs`` with ``FORMAL_JOBS=2`` and only the collector tasks: one run of
+all six and an earlier run of ``region`` and ``handoff``. The hand-off induction with five units takes
+about twice as long as it did with four.
 
 .. list-table::
    :header-rows: 1
@@ -227,44 +243,55 @@ grant logic in ``ksc_cu_choose``, and the six tasks took 142 and 140 seconds of 
    * - Task
      - Size
      - Engine
-     - Times
+     - Times before the reclaim unit
+     - Times with it
    * - ``collector:prove``
      - full
      - Yices, k = 4
      - 11 s, 11 s, 7 s, 8 s
+     - 6 s
    * - ``collector:order``
      - full
      - Yices, k = 2
      - 11 s, 9 s, 7 s, 8 s
+     - 7 s
    * - ``collector:rank``
      - full
      - Yices, k = 2
      - 15 s, 12 s, 9 s, 9 s
+     - 9 s
    * - ``collector_flow:region``
      - full
      - Bitwuzla, k = 2
      - 43 s, 35 s, 35 s, 34 s
+     - 50 s, 51 s
    * - ``collector_flow:handoff``
-     - four units
+     - four ordinary units
      - Bitwuzla, k = 2
      - 45 s, 35 s, 33 s, 30 s
+     - 79 s, 85 s
    * - ``collector_flow:handoff_bmc``
      - full, 8 cycles
      - Bitwuzla
      - 64 s, 51 s, 51 s, 51 s
+     - 83 s
 
 Every property of the collector proofs that is new or now proved without a bound was shown to fail on a
 deliberate test bug. Each bug below is applied by ``make formal-bugs-cu`` (``formal/test_bugs.py`` with the table ``formal/collector/bugs.py``) to its own copy of the
 tree, never to the product, and the copy runs the proof task of the property, its bounded task and
-``make formal-sim-cu``. On every bug the proof task ends ``UNKNOWN``, because its two-cycle base case is
-too short to reach the bug, and its induction fails on the property or on one of its supporting
-invariants. The bounded task gives a counterexample from reset on the named property. The proofs check
+``make formal-sim-cu``. On every bug but FC10 the proof task ends ``UNKNOWN``, because its two-cycle base
+case is too short to reach the bug, and its induction fails on the property or on one of its supporting
+invariants. On FC10 the four-cycle base case of ``collector:prove`` fails. The bounded task gives a counterexample from reset on the named property. The proofs check
 ``RegionFaultFollowsIssue`` and ``NoRegionFaultOtherwise`` as one assertion, so FC9 stands for both, and
 the supporting invariants have no bugs of their own, although several of them fail with the bugs below.
 The simulator column lists the bound properties that failed. The collector testbench (``make test-cu``)
-fails on every one of these bugs. In the last run of ``make formal-bugs`` with ``FORMAL_JOBS=3``, every
-bug was caught with the outcomes below, in 30 to 113 seconds per bug. FC5 passed ``make formal-sim-cu``
-in an earlier run, and failed it on ``KilledWhenFlushed`` in that last run.
+fails on every one of these bugs, on FC10 to FC12 through the collector's own assertions. The outcomes
+below are of the last run of ``make formal-bugs-cu`` (``FORMAL_JOBS=2``, 332 seconds), the first with the
+reclaim unit. It caught every bug but FC8. On FC8 the proof and ``region_bmc`` fail only on the
+supporting invariant ``HeldRowsInRegion``, so ``DestInRegion`` itself fails only in ``make formal-sim-cu``
+and ``make formal-bugs-cu`` ends with an error. Before the reclaim unit, the counterexample of
+``region_bmc`` failed both at step 4. FC5 passed ``make formal-sim-cu`` in a run before that, and failed
+it on ``KilledWhenFlushed`` in the later ones.
 
 .. list-table:: Deliberate test bugs of the collector proofs (``make formal-bugs-cu``)
    :header-rows: 1
@@ -308,18 +335,33 @@ in an earlier run, and failed it on ``KilledWhenFlushed`` in that last run.
    * - FC7
      - ``LeaveOnlyInside``
      - ``ctrl_in_o`` names the next partition
-     - ``handoff_bmc`` fails at step 5 (with ``KilledWhenFlushed``)
+     - ``handoff_bmc`` fails at step 5
      - ``LeaveOnlyInside`` and four more
    * - FC8
      - ``DestInRegion``
      - a failed region check does not set ``TRAP_FAULT``
-     - ``region_bmc`` fails at step 4 (with ``HeldRowsInRegion``)
+     - ``region_bmc`` fails at step 4 on ``HeldRowsInRegion`` only (not caught)
      - ``DestInRegion``, ``HeldRowsInRegion``
    * - FC9
      - ``RegionFaultFollowsIssue``
      - ``region_fault_o`` is raised only for a source row outside the region
      - ``region_bmc`` fails at step 3
      - ``RegionFaultFollowsIssue``
+   * - FC10
+     - ``UnitOfOwnClass``
+     - an issue takes the lowest free unit of either class
+     - ``bmc`` fails at step 2
+     - ``UnitOfOwnClass``, ``HeldInOwnClass``
+   * - FC11
+     - ``HeldInOwnClass``
+     - every push into a staging queue goes to an ordinary place
+     - ``handoff_bmc`` fails at step 5
+     - ``HeldInOwnClass``, ``HeldMatchesInside``, ``NoneLostWhenIdle``
+   * - FC12
+     - ``ReclaimStartsAlone``
+     - the reclaim place starts half 0 in a cycle with an in-budget push
+     - ``handoff_bmc`` fails at step 5
+     - ``ReclaimStartsAlone``
 
 The memory tag proof has seven tasks, and ``make formal`` runs five of them. ``mem_tags:owner`` proves the
 ownership properties (taken only when free, accepted only while presented, freed once by its response) at
@@ -368,6 +410,18 @@ FORMAL_PROOFS="mem_tags:counts2 mem_tags:credit2 mem_tags:counts mem_tags:owner 
 FORMAL_JOBS=1`` passed all five, in 341, 478, 150, 349 and 233 seconds on one job at a load of about
 fourteen. ``mem_tags:owner2`` and ``mem_tags:bmc`` were not run on it.
 
+Each sender keeps one reclaim place per bank beside the ordinary places, and searches in-budget and
+reclaimed loads apart by a registered copy of each tag's own reclaimed bit. The credit module checks that
+each reclaim place is either free or holds the record of one write (``ReclaimPlaceNeverLost``), that a
+reclaimed write on its way finds its bank's reclaim place (``ReclaimSendFindsPlace``), that each tag's
+place copy follows the place of its own kind, and that every sender's copy of an accepted tag's reclaimed
+bit equals the table's (``OwnCopyFollows``). Without the last, the induction of ``mem_tags:credit2`` failed
+on a reclaimed write sent to a bank whose reclaim place was taken. On this RTL, ``make formal-proofs
+FORMAL_PROOFS="mem_tags:credit2 mem_tags:counts2 mem_tags:credit mem_tags:counts mem_tags:owner"
+FORMAL_JOBS=2 FORMAL_TIMEOUT=1800`` passed all five, in 554, 82, 709, 47 and 168 seconds. ``mem_tags:credit``
+takes longer than the default ``FORMAL_TIMEOUT`` of 600 seconds, at which it ends without a result, and
+``mem_tags:credit2`` comes within a minute of that limit. ``mem_tags:owner2`` and ``mem_tags:bmc`` were not run on this RTL.
+
 The following attempts did not close, and the proof of the counts stays at eight tags:
 
 * one sum over all 64 tags, and groups of eight or two tags per ghost count, at full size with the
@@ -396,7 +450,9 @@ text changed with the second release, were run by ``formal/mem_tags/test_bugs.py
 B21 B22 B23 B24`` at a load of about fifteen, and each was caught at the step shown, in 86 to 388 seconds
 per bug. B15, B20, B22 and B24 name lines that changed when the senders took their own buffered flags, and
 were run again by ``formal/mem_tags/test_bugs.py --jobs 1`` at a load of about fourteen. Each was caught at
-the step shown, in 524, 115, 112 and 620 seconds. B20 was first written as a sender that never clears a
+the step shown, in 524, 115, 112 and 620 seconds. B16 and B17 name lines that changed when the sender took its
+reclaim places, and B26 was added with them. ``formal/mem_tags/test_bugs.py --jobs 2 B16 B17 B26`` caught
+each at the step shown, in 166, 147 and 131 seconds. B20 was first written as a sender that never clears a
 released tag, and that check failed at step 12 on ``ReleasedOnlyBuffered`` instead of its own property. That
 bug is kept as B25, whose property it is, and the outcome of B25 is that run, made under the name B20. The
 other rows were not run again on this RTL.
@@ -482,6 +538,10 @@ other rows were not run again on this RTL.
      - ``PickedTagOneHot``
      - a pick from the ready loads of any class is held with the bits of the search of the best class
      - caught, step 13
+   * - B26
+     - ``ReclaimPlaceNeverLost``
+     - a reclaimed load write never takes its bank's reclaim place
+     - caught, step 14
    * - B19
      - ``BufferedToOwnSubCore``
      - load data is written into the buffer of the other sub-core
@@ -638,16 +698,19 @@ contracts of the neighbouring units.
    * - Proof
      - Assumption
    * - ``collector``
-     - ``issue_i.valid`` only while some unit is free, as the scheduler guarantees; ``issue_i.part`` below
-       ``Parts``, which holds for every value at full size
+     - an in-budget issue only while some ordinary unit is free and a reclaimed issue only while the
+       reclaim unit is free, as the scheduler guarantees; ``issue_i.part`` below ``Parts``, which holds for
+       every value at full size
    * - ``collector_flow``
-     - ``issue_i.valid`` only while some unit is free; ``issue_i.part`` below ``Parts``; the region of a
+     - an issue only while a unit of its class is free; ``issue_i.part`` below ``Parts``; the region of a
        partition changes only after a cycle in which its ``part_busy_o`` was low and it made no issue,
        because ``REGION`` can be written only while the partition is DISABLED
    * - ``writeback``
      - on each pipe, half 1 comes in the cycle after half 0 with the same ``meta`` and at no other time;
-       half 0 comes only while fewer than four results of that pool are held, as the collector's credit
-       count ensures; a result without a trap that writes a register names a row in its partition's
+       half 0 of a result without ``meta.reclaimed`` comes only while fewer than five such results of that
+       pool are held, and of a reclaimed result only while none is held, as the collector's two credit
+       counts ensure; a load write comes only while its bank has a place of its kind, two ordinary and
+       one for ``own_reclaimed``, as the memory pipe's credits ensure; a result without a trap that writes a register names a row in its partition's
        region, which ``collector_flow`` proves for the collector's hand-off; the region of a partition
        changes only after a cycle in which it had no result in the pools and none arrived
    * - ``mem_tags``
@@ -656,8 +719,15 @@ contracts of the neighbouring units.
    * - ``mem_tags``
      - in each sub-core, a memory issue only while ``mem_credit_o`` of its partition is not zero;
        ``mem_in_i`` only while its partition has an issued instruction not yet handed over;
-       ``ld_wr_free_i[k]`` only while bank *k* has a load write sent and not yet returned, as the writeback
+       ``ld_wr_free_i[k]`` only while bank *k* has a load write sent to an ordinary place and not yet
+       returned, and ``ld_wr_reclaim_free_i[k]`` only while its reclaim place holds a write, as the writeback
        arbiter returns only places it holds
+   * - ``scheduler``
+     - a valid head stays valid with the same pipe until its warp issues, its control instruction resolves
+       or its slot is launched; ``ctrl_done_i`` only for a warp with a control instruction pending; a launch
+       only into a slot whose ``warp_ready_i`` is low; an in-budget INT or FMA retire only while its pipe
+       count is above zero; ``cu_reclaim_busy_i`` rises only in the cycle after a reclaimed issue, as the
+       collector registers it
    * - ``divergence``
      - a picked warp is one of the two warps and is neither in the resolve stage nor being launched, as the
        intake guarantees by holding one control instruction per warp; a launch does not hit the warp in the
@@ -709,18 +779,21 @@ Simulator runs
      - ``OrderIrreflexive``, ``OrderAntisymmetric``, ``OrderTotal``, ``OrderTransitive``, ``NewestYoungest``,
        ``OthersUnchanged``; in the RTL, ``Antisymmetric`` of ``ksc_age_matrix``
    * - ``collector``
-     - bound into ``tb_ksc_collector`` (``make formal-sim-cu``) only, because ``dv/tb/tb.f`` does not list
-       ``formal/collector/``
-     - ``AllocOnlyFree``, ``OneUnitPerIssue``, ``NoUnitWithoutIssue``, ``IssueOrderInWarp``,
-       ``RankInherited``, ``AgeIsIssueOrder``, ``OwnerIsPartition``, ``KeysFollowRank``; in the RTL,
-       ``ReleaseOnlyBusy_A``
+     - bound into ``tb_ksc_collector`` (``make formal-sim-cu``), and into every top-level test through
+       ``dv/tb/tb.f``
+     - ``AllocOnlyFree``, ``OneUnitPerIssue``, ``NoUnitWithoutIssue``, ``UnitOfOwnClass``,
+       ``IssueOrderInWarp``, ``RankInherited``, ``AgeIsIssueOrder``, ``OwnerIsPartition``,
+       ``KeysFollowRank``; in the RTL, ``ReleaseOnlyBusy_A``, ``IssueTakesOwnClass_A`` and
+       ``UnitHoldsOwnClass_A``
    * - ``collector_flow``
      - bound into ``tb_ksc_collector``, and into every top-level test through ``dv/tb/tb.f``
      - ``LeaveOnlyInside``, ``NoneLostWhenIdle``, ``KilledWhenFlushed``, ``TrappedLeavesEmpty``,
        ``DestInRegion``, ``ReadInRegion``, ``RegionFaultFollowsIssue``, ``NoRegionFaultOtherwise``,
        ``HeldMatchesInside``, ``OwnerMatchesUnit``, ``AgeOrderTotal``, ``PartitionInRange``,
        ``FlushCopiesAgree``, ``ControlFreesUnit``, ``StagingHalvesPaired``, ``StagingHalfKilled``,
-       ``StagingHalfMasked``, ``HeldRowsInRegion``
+       ``StagingHalfMasked``, ``HeldRowsInRegion``, ``HeldInOwnClass``, ``ReclaimStartsAlone``; in the
+       RTL, ``PlaceHoldsOwnClass_A``, ``ReclaimStartsAlone_A``, ``OrdinaryNeverWaits_A`` and the credit
+       range checks of ``ksc_cu_staging``
    * - ``writeback``
      - bound into ``tb_ksc_writeback`` without the region check, because that bench has no regions, and
        with the core's partition configuration into every top-level test through ``dv/tb/tb.f``
@@ -731,7 +804,9 @@ Simulator runs
      - bound into ``tb_ksc_scheduler``
      - ``BudgetPerWindow``, ``InBudgetIssueUnderBudget``, ``OneIssuePerCycle``, ``WindowFromReset``,
        ``WindowCountsMatch``, ``WindowBudgetLatched``, ``InBudgetFlagSound``, ``IssueWindowFromReset``,
-       ``MemIssueFindsPlace``; in the RTL, ``OneGrantPerCycle`` and ``BudgetNotExceeded``
+       ``MemIssueFindsPlace``, ``ReclaimOnlyInIdleSlot``, ``ReclaimUnitFree``, ``RotationOnInBudgetGrants``,
+       ``InBudgetFlightCounts``; in the RTL, ``OneGrantPerCycle``, ``BudgetNotExceeded``,
+       ``ReclaimGrantUnitFree``, ``ReclaimedIssueHasReclaimUnit`` and ``RotationOnInBudgetGrant``
    * - ``mem_tags``
      - bound into ``tb_ksc_mem_pipe`` at ``SubCores`` = 1 and 2 (``make formal-sim-mem-1`` and
        ``make formal-sim-mem-2``, with the bind files ``ksc_mem_tags_bind.sv`` and ``ksc_mem_tags_bind2.sv``)
@@ -749,16 +824,18 @@ Simulator runs
        ``ksc_mem_credit_bind2.sv``), per sub-core and partition and per bank of each sub-core
      - ``CreditsNeverLost``, ``QueueInOrder``, ``MemIssueWithinCredit``, ``FlushEmptiesQueue``,
        ``BankPlacesNeverLost``, ``RecordsInOrder``, ``SendFindsPlace``, ``PlaceFreeFollowsPlaces``,
+       ``ReclaimSendFindsPlace``, ``ReclaimPlaceNeverLost``, ``OwnCopyFollows``,
        ``RequestTagPresented``, ``ResponseTagOutstanding``, ``ResponseSubCoreHeld``, ``PickedTagBuffered``,
        ``PickedTagOneHot``, ``BufferedCopyFollows``; in the RTL, ``CreditConserved``, ``IssueHasCredit``,
-       ``HandOffToFreeContext`` and ``PlaceFreeMatchesCount``
+       ``InToIdleContext``, ``PlaceFreeMatchesCount`` and ``ReclaimPlaceMatches``
 
    * - ``divergence``
      - bound into ``tb_ksc_divergence`` at full size (``make formal-sim-div``), where the stack is read
        from its four 128-word macros
      - ``ReconvergenceMask``, ``StackMatchesShadow``, ``DepthBounded``, ``StageDepthFollows``,
        ``PushStaged``, ``PopBelowTop``, ``WalkBelowTop``, ``WalkNotStaged``; in the RTL,
-       ``ReconvergedMask``, ``OneControlPerWarp`` and ``StagesDifferentWarps``
+       ``ReconvergedMask``, ``OneControlPerWarp``, ``StagesDifferentWarps``, ``ReclaimedAfterInBudget``
+       and ``PickWhenWorkWaits``
 
 The bound runs use the unit testbenches unchanged, with a ``bind`` file added to the file list, so their
 stimulus keeps to every unit contract. ``make formal-sim`` runs the unit testbenches only. The top-level
@@ -833,12 +910,14 @@ Limits
   partition idle. That an instruction eventually leaves is not proved. The counts do not tell apart two
   instructions of one partition, so a swap of two of them is not caught, and a flush that starts while an
   instruction waits is checked only in the cycle in which it leaves.
-* The collector hand-off properties are proved without a bound for four units only, and at full size to
-  8 cycles from reset.
+* The collector hand-off properties are proved without a bound for four ordinary units and the reclaim
+  unit only, and at full size to 8 cycles from reset.
 * The pipes between the collector and the writeback, the memory pipe and the divergence unit are in no
   proof, so the hand-off and the retire are proved separately. The memory pipe's and the divergence
-  unit's retires, load writes and launch clears are not covered by the region proofs. The scheduler proof covers the budget, the single grant and the reclaim and pipe-room rules of a
-  reclaimed issue, not the rest of eligibility, the collector rule, the rank or the watchdogs.
+  unit's retires, load writes and launch clears are not covered by the region proofs. The scheduler proof covers the budget, the single grant, the reclaim rules (idle slot, reclaim unit,
+  rotating pointer) and the in-budget pipe counts, not the rest of eligibility, the ordinary collector
+  rule, the rest of the rank or the watchdogs. The divergence proof cuts the intake's pick, so the order
+  of in-budget and reclaimed picks is checked only by the RTL assertions in the simulator.
 * In the memory proof the held counts and the quota are proved without a bound for eight tags only, and
   at the full 64 tags only to 16 cycles from reset by ``mem_tags:bmc``, which ``make formal`` does not run.
   Only the widths of the tag numbers and the length of the tag vectors change with ``Tags``, and at full

@@ -382,3 +382,32 @@ These failing cases were found in the RTL. They are kept here with the same colu
      - The flush keeps cause fault, and the partition's other flushed instructions retire killed.
      - ``make test-top-fault_cause`` (the ``IADD`` that read the error retires with cause 9 and the other
        instructions in flight with cause 8), ``make test-cu``, ``make test-wb``, ``make test-mem``
+   * - LF-5
+     - After LF-2, a reclaimed instruction still held what it took after its grant: a staging place, the
+       two dispatch cycles of its pipe, a pool entry, a load place, the memory pipe's two-cycle intake, and
+       rotation and tie state that in-budget choices read. With ``BUDGET`` 1,024 for partition 0 and 0 for
+       partition 1 (eight warps each per sub-core, dependent ``FFMA`` chains beside independent ``IMAD``
+       and ``FFMA``), partition 0 issued 1,403 and 1,400 in three windows with partition 1's slack reclaim
+       off and 1,362 and 1,363 with it on. Dependent ``IADD``, ``FADD`` and ``LDG`` chains lost 1 to 2%.
+     - high
+     - Reclaimed work is collected in a reclaim unit, waits in a reclaim place of each staging queue, fills
+       a reclaim entry of each result pool and a reclaim load place of each bank, all of which in-budget
+       work never uses. It ranks below in-budget work in every choice made cycle by cycle, starts a
+       dispatch or a memory intake only when no in-budget request can arrive during the hold, and moves no
+       rotating pointer or tie record. A partition with budget 0 leaves every other partition's retire
+       trace unchanged, cycle for cycle.
+     - ``make test-top-reclaim_exact_ffma`` (two sub-cores, and ``make test-top-s1-reclaim_exact_ffma``
+       with ``_142``, ``_143`` and ``_146`` on one), ``make test-top-reclaim_exact_iadd``,
+       ``_fadd``, ``_mix`` and ``_ldg`` (partition 0's retire trace equal record for record with partition
+       1's slack reclaim off and on), ``make test-cu-reclaim``, ``make test-wb-reclaim`` (lockstep units
+       with and without reclaimed work), ``make test-sched``, ``make test-fetch``, ``make test-div``,
+       ``make test-mem``
+   * - LF-6
+     - The memory tracker took a hand-off only while its partition was not flushed and retired every entry
+       of a flushed partition at once. A store whose ``R5`` read met an injected double-bit error, while its
+       ``R3`` read waited behind partition 0's reads of the same bank, halted its partition with
+       ``ecc_double`` but retired with cause 8 (killed), and no retire had cause 9.
+     - medium
+     - The tracker takes every hand-off, flushed or not, and retires an entry of a flushed partition only
+       once its operands have arrived, with cause fault when they carry it.
+     - ``make test-top-fault_cause_store`` (the ``STG`` retires with cause 9), ``make test-mem``

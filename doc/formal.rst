@@ -418,9 +418,8 @@ place copy follows the place of its own kind, and that every sender's copy of an
 bit equals the table's (``OwnCopyFollows``). Without the last, the induction of ``mem_tags:credit2`` failed
 on a reclaimed write sent to a bank whose reclaim place was taken. On this RTL, ``make formal-proofs
 FORMAL_PROOFS="mem_tags:credit2 mem_tags:counts2 mem_tags:credit mem_tags:counts mem_tags:owner"
-FORMAL_JOBS=2 FORMAL_TIMEOUT=1800`` passed all five, in 554, 82, 709, 47 and 168 seconds. ``mem_tags:credit``
-takes longer than the default ``FORMAL_TIMEOUT`` of 600 seconds, at which it ends without a result, and
-``mem_tags:credit2`` comes within a minute of that limit. ``mem_tags:owner2`` and ``mem_tags:bmc`` were not run on this RTL.
+FORMAL_JOBS=2 FORMAL_TIMEOUT=1800`` passed all five, in 554, 82, 709, 47 and 168 seconds. Because ``mem_tags:credit`` took longer than 600 seconds, the
+default ``FORMAL_TIMEOUT`` is now 1,500 seconds. ``mem_tags:owner2`` and ``mem_tags:bmc`` were not run on this RTL.
 
 The following attempts did not close, and the proof of the counts stays at eight tags:
 
@@ -859,7 +858,7 @@ Running
        caught by its property (``make formal-bugs-cu``, ``make formal-bugs-div`` and
        ``make formal-bugs-mem`` run one table each); it is not run in CI
    * - ``make formal-proofs``
-     - runs the proofs only; ``FORMAL_TIMEOUT`` sets the limit per proof in seconds (600) and
+     - runs the proofs only; ``FORMAL_TIMEOUT`` sets the limit per proof in seconds (1,500) and
        ``FORMAL_JOBS`` the number of proofs run at once (every core of the machine)
 
 ``make formal`` with ``FORMAL_JOBS=3`` took 241 and 236 seconds from start to end in two runs on the

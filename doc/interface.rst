@@ -343,7 +343,9 @@ whose partition's coalescing context is free, the one whose best instruction is 
 holding only reclaimed instructions, then the partition that ranks higher in its own sub-core's rank wins.
 A tie between the two queues of one partition goes to the sub-core that did not win the partition's last
 such tie, and a tie between queues of different partitions to the sub-core that did not win the last tie
-of that kind. The coalescer ranks each partition's context by the rank of the sub-core whose instruction
+of that kind, with ties of reclaimed queues recorded apart from those of in-budget queues. A queue
+holding only reclaimed instructions is taken only in a cycle after which no queue with an in-budget
+instruction could be taken in the next cycle. The coalescer ranks each partition's context by the rank of the sub-core whose instruction
 it holds, and equal keys go to the older context. Each tag records its sub-core. Load data is written to the register banks of the tag's
 sub-core. Each sub-core has a load-data buffer of its own, written from the response port, so the two
 sub-cores' load writes leave in the same cycle and a bank conflict in one sub-core never holds the other's.

@@ -1,7 +1,7 @@
 # Formal proofs and the simulator runs of their properties
 
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1500
 FORMAL_JOBS ?= $(or $(JOBS),2)
 # Longest first, so that the short proofs fill the other job
 FORMAL_PROOFS := mem_tags:credit2 mem_tags:owner mem_tags:counts2 mem_tags:credit mem_tags:counts \

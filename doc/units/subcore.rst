@@ -76,9 +76,10 @@ The ports toward the shared units are listed below.
    * - ``trk_avail_i``, ``store_pending_i``, ``mem_credit_i``
      - in
      - tracker room, pending stores and queue credits from the memory pipe
-   * - ``ld_wr_i``, ``ld_lend_i``, ``ld_wr_free_o``
+   * - ``ld_wr_i``, ``ld_lend_i``, ``ld_wr_free_o``, ``ld_wr_reclaim_free_o``
      - both
-     - load data toward this sub-core's banks, through the writeback arbiter
+     - load data toward this sub-core's banks, through the writeback arbiter, with the return of an
+       ordinary and of a reclaim load place per bank
    * - ``mem_sb_clr_i``, ``mem_retire_i``
      - in
      - scoreboard release and retire lane of the memory pipe, which join the sub-core's own as

@@ -6,6 +6,7 @@
 #
 # Ports left at the core's budget, which with the same budget on the other side do not
 # add up to the clock period:
+#   ctx_free_next_o (ksc_mem_queue)
 #   ctx_free_o (ksc_mem_queue)
 #   done_valid_o (ksc_mem_tracker)
 #   inst_i (ksc_mem_queue)
@@ -16,30 +17,30 @@
 #   line_valid_o (ksc_mem_tracker)
 
 set port_budgets {
-  {accept_orphan_o output bit 905.6}
-  {accept_tag_o output bus 1376.5}
+  {accept_orphan_o output bit 911.4}
+  {accept_tag_o output bus 1378.2}
   {accept_valid_o output bit 931.0}
   {done_cause_o output bus 1450.0}
   {done_entry_o output bus 1450.0}
   {done_slot_o output bus 1450.0}
-  {held_i input bus 617.7}
+  {held_i input bus 564.5}
   {inst_entry_i input bus 1450.0}
   {inst_subcore_i input bus 1450.0}
   {part_busy_o output bus 1450.0}
-  {req_enable_i input bit 677.7}
-  {tag_free_i input bus 636.9}
-  {take_bank_o output bus 1295.2}
-  {take_entry_o output bus 1306.3}
-  {take_lanes_o output bus 1433.4}
-  {take_load_o output bit 1206.6}
-  {take_offsets_o output bus 1406.5}
-  {take_part_o output bus 1609.1}
-  {take_reclaimed_o output bit 1292.4}
-  {take_row_o output bus 1301.8}
+  {req_enable_i input bit 688.9}
+  {tag_free_i input bus 669.5}
+  {take_bank_o output bus 1295.4}
+  {take_entry_o output bus 1304.3}
+  {take_lanes_o output bus 1436.3}
+  {take_load_o output bit 1214.8}
+  {take_offsets_o output bus 1413.3}
+  {take_part_o output bus 1610.2}
+  {take_reclaimed_o output bit 1241.9}
+  {take_row_o output bus 1302.0}
   {take_slot_o output bus 1304.3}
-  {take_subcore_o output bus 1319.2}
-  {take_tag_o output bus 1185.5}
-  {take_valid_o output bit 1016.3}
+  {take_subcore_o output bus 1324.7}
+  {take_tag_o output bus 1185.1}
+  {take_valid_o output bit 975.2}
 }
 
 foreach budget $port_budgets {

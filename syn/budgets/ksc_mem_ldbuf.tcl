@@ -11,22 +11,22 @@
 set port_budgets {
   {buf_wr_data_i input bus 1476.9}
   {buf_wr_mask_i input bus 1080.8}
-  {buf_wr_tag_i input bus 1173.5}
-  {buf_wr_valid_i input bit 1674.7}
+  {buf_wr_tag_i input bus 1174.2}
+  {buf_wr_valid_i input bit 1675.4}
   {ld_done_entry_o output bus 1450.0}
   {ld_done_sig_o output bus 1450.0}
   {ld_done_slot_o output bus 1450.0}
   {ld_done_valid_o output bus 1450.0}
-  {release_tag_o output bus 1583.7}
-  {release_valid_o output bit 1517.6}
-  {tag_bank_i input bus 723.8}
-  {tag_buffered_i input bus 874.0}
-  {tag_entry_i input bus 1058.1}
-  {tag_part_i input bus 671.3}
-  {tag_reclaimed_i input bus 749.6}
-  {tag_row_i input bus 1080.7}
-  {tag_slot_i input bus 1007.4}
-  {tag_waiting_i input bus 979.6}
+  {release_tag_o output bus 1558.8}
+  {release_valid_o output bit 1521.8}
+  {tag_bank_i input bus 703.3}
+  {tag_buffered_i input bus 901.9}
+  {tag_entry_i input bus 1072.8}
+  {tag_part_i input bus 671.0}
+  {tag_reclaimed_i input bus 784.0}
+  {tag_row_i input bus 1074.3}
+  {tag_slot_i input bus 1056.5}
+  {tag_waiting_i input bus 1007.5}
 }
 
 foreach budget $port_budgets {

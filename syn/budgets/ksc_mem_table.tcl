@@ -9,42 +9,42 @@
 #   rsp_done_valid_o (ksc_mem_tracker)
 
 set port_budgets {
-  {accept_orphan_i input bit 1544.4}
-  {accept_tag_i input bus 1073.5}
+  {accept_orphan_i input bit 1538.6}
+  {accept_tag_i input bus 1071.8}
   {accept_valid_i input bit 1519.0}
   {buf_wr_data_o output bus 973.1}
   {buf_wr_mask_o output bus 1369.2}
-  {buf_wr_tag_o output bus 1276.5}
-  {buf_wr_valid_o output bus 775.3}
-  {held_o output bus 1832.3}
+  {buf_wr_tag_o output bus 1275.8}
+  {buf_wr_valid_o output bus 774.6}
+  {held_o output bus 1885.5}
   {part_busy_o output bus 1450.0}
-  {release_tag_i input bus 866.3}
-  {release_valid_i input bus 932.4}
-  {req_enable_o output bit 1772.3}
+  {release_tag_i input bus 891.2}
+  {release_valid_i input bus 928.2}
+  {req_enable_o output bit 1761.1}
   {rsp_done_entry_o output bus 1450.0}
   {rsp_done_err_o output bit 1450.0}
   {rsp_done_slot_o output bus 1450.0}
-  {tag_bank_o output bus 1726.2}
-  {tag_buffered_o output bus 1576.0}
-  {tag_entry_o output bus 1391.9}
-  {tag_free_o output bus 1813.1}
-  {tag_part_o output bus 1778.7}
-  {tag_reclaimed_o output bus 1700.4}
-  {tag_row_o output bus 1369.3}
-  {tag_slot_o output bus 1442.6}
-  {tag_waiting_o output bus 1470.4}
-  {take_bank_i input bus 1154.8}
-  {take_entry_i input bus 1143.7}
-  {take_lanes_i input bus 1016.6}
-  {take_load_i input bit 1243.4}
-  {take_offsets_i input bus 1043.5}
-  {take_part_i input bus 840.9}
-  {take_reclaimed_i input bit 1157.6}
-  {take_row_i input bus 1148.2}
+  {tag_bank_o output bus 1746.7}
+  {tag_buffered_o output bus 1548.1}
+  {tag_entry_o output bus 1377.2}
+  {tag_free_o output bus 1780.5}
+  {tag_part_o output bus 1779.0}
+  {tag_reclaimed_o output bus 1666.0}
+  {tag_row_o output bus 1375.7}
+  {tag_slot_o output bus 1393.5}
+  {tag_waiting_o output bus 1442.5}
+  {take_bank_i input bus 1154.6}
+  {take_entry_i input bus 1145.7}
+  {take_lanes_i input bus 1013.7}
+  {take_load_i input bit 1235.2}
+  {take_offsets_i input bus 1036.7}
+  {take_part_i input bus 839.8}
+  {take_reclaimed_i input bit 1208.1}
+  {take_row_i input bus 1148.0}
   {take_slot_i input bus 1145.7}
-  {take_subcore_i input bus 1130.8}
-  {take_tag_i input bus 1264.5}
-  {take_valid_i input bit 1433.7}
+  {take_subcore_i input bus 1125.3}
+  {take_tag_i input bus 1264.9}
+  {take_valid_i input bit 1474.8}
 }
 
 foreach budget $port_budgets {

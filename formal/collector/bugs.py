@@ -44,8 +44,8 @@ MUTANTS = [
      ".push_reclaimed_i(1'b0),"),
     ("FC12", "ReclaimStartsAlone", "collector_flow", "handoff", "handoff_bmc",
      "rtl/cu/ksc_cu_staging.sv",
-     "assign start_reclaim = reclaim_due && !push;",
-     "assign start_reclaim = reclaim_due;"),
+     "assign start_reclaim = (reclaim_due && !push) || reclaim_first;",
+     "assign start_reclaim = reclaim_due || reclaim_first;"),
 ]
 
 # Name the proofs' plain assertions by the signal they check

@@ -30,9 +30,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# The tag table is routed by the flow's own router, which lands vias on macro pins that an M5 track
-# crosses. Its macros are moved after placement so that their pins lie midway between M5 tracks.
-ifeq ($(DESIGN_NAME),ksc_mem_table)
+# The tag table and the divergence unit are routed by the flow's own router, which lands vias on macro
+# pins that an M5 track crosses. Their macros are moved after placement so that their pins lie midway
+# between M5 tracks.
+ifneq ($(filter ksc_mem_table ksc_divergence,$(DESIGN_NAME)),)
   export POST_MACRO_PLACE_TCL = $(SYN_CONFIG_DIR)macro_pin_tracks.tcl
 endif
 
@@ -55,6 +56,10 @@ endif
 # fast corner triple its cells, which filled the rows of a die at 40 %
 ifeq ($(DESIGN_NAME),ksc_done_merge)
   PNR_UTILIZATION := 10
+endif
+# At 40 % the divergence unit kept two end-of-line violations on M5 beside its stack macros
+ifeq ($(DESIGN_NAME),ksc_divergence)
+  PNR_UTILIZATION := 35
 endif
 PNR_MARGIN ?= 2
 PNR_PIN_EDGE ?= 0.08

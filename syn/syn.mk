@@ -168,9 +168,10 @@ PNR_OBJECTS = $(abspath $(PNR_BUILD))/objects/asap7/$(PNR_DESIGN)/base
 # PNR_MACRO_STANDIN=0 routes them like any other design.
 PNR_MACRO_ROUTER ?= $(shell command -v openroad)
 
-# Route the tag table by the flow's own router and mend what it leaves at the macro pins, because the
-# stand-in had not finished its first round after 37 minutes there
-ifeq ($(PNR_DESIGN),ksc_mem_table)
+# Route the tag table and the divergence unit by the flow's own router and mend what it leaves at the
+# macro pins, because the stand-in had not finished its first round after 37 minutes on the table and
+# ran out of memory at 9.2 GB in its second round on the divergence unit
+ifneq ($(filter ksc_mem_table ksc_divergence,$(PNR_DESIGN)),)
   PNR_MACRO_STANDIN ?= 0
   PNR_MEND_FLOW_ROUTE ?= 1
 endif

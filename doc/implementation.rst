@@ -1318,6 +1318,194 @@ collector (a staging queue's ``entry_q`` to its ``req_q``) and in the tracker (`
 and from 172.1 to 168.1 ps in the tracker. The worst hold slack at BC fell from 13.2 to 10.2 ps in the
 writeback and from 16.8 to 16.5 ps in the tracker, and rose in the scheduler and the collector.
 
+The units that exact slack reclaim changed were laid out again on the RTL of commit 9a74ada, which the
+later commits leave unchanged: the collector with its reclaim unit and reclaim places, the writeback
+arbiter with its reclaim entries and load places, the scheduler, fetch, the divergence unit, the memory
+tracker, queues, coalescer and load-data buffer, and the scoreboard, whose function argument was renamed.
+The memory pipe's budgets were generated again from that RTL first (``syn/port_budgets.py``), and the tag
+table was laid out again under its new budgets. Each ran on two threads, with other layouts and CI's
+stages sharing the machine, by the same targets as above::
+
+    make pnr-unit PNR_DESIGN=ksc_collector PNR_CORES=2
+    make pnr-report PNR_UNITS=ksc_collector
+    make eq-unit PNR_DESIGN=ksc_collector
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 8 7 7 7 7 6 5 6 12
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Die (um)
+     - DRC
+     - Unrouted
+     - Equivalence
+   * - ``ksc_collector``
+     - 388,219
+     - 50,141
+     - 193.9
+     - 68.1
+     - 793.2
+     - 16.8
+     - 314
+     - 0
+     - 0
+     - equivalent
+   * - ``ksc_writeback``
+     - 213,801
+     - 25,705
+     - 339.0
+     - 65.5
+     - 888.6
+     - 12.3
+     - 214
+     - 0
+     - 0
+     - equivalent
+   * - ``ksc_divergence``
+     - 63,563
+     - 9,532
+     - 481.0
+     - 72.3
+     - 973.9
+     - 15.0
+     - 153
+     - 0
+     - 0
+     - equivalent
+   * - ``ksc_scheduler``
+     - 28,851
+     - 3,362
+     - 98.4
+     - 70.9
+     - 764.6
+     - 16.3
+     - 185
+     - 0
+     - 0
+     - equivalent
+   * - ``ksc_fetch``
+     - 97,617
+     - 11,740
+     - 292.8
+     - 68.7
+     - 846.5
+     - 16.8
+     - 309
+     - 0
+     - 0
+     - equivalent
+   * - ``ksc_scoreboard``
+     - 32,563
+     - 4,025
+     - 474.9
+     - 84.1
+     - 965.3
+     - 20.3
+     - 166
+     - 0
+     - 0
+     - equivalent
+   * - ``ksc_mem_tracker``
+     - 155,353
+     - 19,267
+     - 150.2
+     - 71.2
+     - 287.3
+     - 16.0
+     - 207
+     - 0
+     - 0
+     - equivalent
+   * - ``ksc_mem_queue``
+     - 350,122
+     - 42,342
+     - 212.3
+     - 56.6
+     - 824.1
+     - 10.9
+     - 272
+     - 0
+     - 0
+     - equivalent
+   * - ``ksc_mem_table``
+     - 51,830
+     - 6,549
+     - 50.0
+     - 74.5
+     - 251.2
+     - 18.4
+     - 112
+     - 0
+     - 0
+     - equivalent
+   * - ``ksc_mem_coalescer``
+     - 123,356
+     - 14,683
+     - -25.6
+     - 67.9
+     - 205.2
+     - 12.6
+     - 196
+     - 0
+     - 0
+     - equivalent
+   * - ``ksc_mem_ldbuf``
+     - 38,869
+     - 8,848
+     - 121.8
+     - 13.9
+     - 407.0
+     - -23.3
+     - 154
+     - 0
+     - 0
+     - equivalent
+
+Every unit but the coalescer and the load-data buffer meets every layout target. The coalescer misses setup at WC on a path of its
+port clock, whose shortest period is 2,525.6 ps, so a port path under the regenerated budgets is 25.6 ps
+short. The first attempt, at the default utilization, missed by 52.6 ps, and the second, at
+``PNR_UTILIZATION=30``, by 25.6 ps, the figure in the table. Its new output ``ctx_free_next_o``, which the
+queues read to hold a reclaimed take back, is the port that the change added. Against the layouts of the
+RTL before, the worst setup slack at WC went from 191.6 to 193.9 ps in the collector, from 350.3 to 339.0 ps
+in the writeback, from 110.9 to 98.4 ps in the scheduler, from 306.4 to 292.8 ps in fetch, from 502.2 to
+481.0 ps in the divergence unit and from 168.1 to 150.2 ps in the tracker. ``make boundary`` passed on the same RTL.
+
+The divergence unit took four attempts. The stand-in router reached 21,004 violations after its first
+round and then ran out of memory at 9.2 GB in its second. The flow's router on the saved global routing
+left 310 violations at the pin edge of one stack macro, which lay on an M5 track, as on the tag table.
+With the macros moved so that their pins lie between M5 tracks (``syn/macro_pin_tracks.tcl``) two
+end-of-line violations on M5 remained at 40 %, and at 35 % none. Those settings were given on the command
+line for that run and are now the unit's own in ``syn/config.mk`` and ``syn/syn.mk``, from which the unit
+has not been laid out again. Its die grew from 143 to 153 um.
+
+In unit synthesis on this RTL, the collector's netlist misses its port budget by 71.0 ps (total negative
+slack 1,381 ps) on the path from ``info_q`` through the choice of the oldest ready memory instruction to
+``mem_in_o``, which now chooses among nine units. The layout estimate meets there by 33.7 ps and the routed
+layout by 194.1 ps.
+
+``ksc_mem_ldbuf``, at its 30 % utilization, has 38,869 cells (8,848 um2, die 153.9 um), routed with no
+violation after the stand-in router's seventeenth round and proved equal to its RTL, and meets setup with
+121.8 ps at WC, but misses hold at BC by 23.3 ps on a path from a register to its output ``ld_wr_o``. The
+flow's hold repair stopped at its buffer limit, and the later repairs added 8,867 and 4,153 buffers. The
+layout took 103 minutes on two threads, so a second attempt (the detailed routing again from the saved
+global routing on four threads, as before) was not run.
+
+The coalescer's miss lies on its new output ``ctx_free_next_o``, which is combinational from ``inst_i``
+and ``held_i`` and keeps the core's port budgets, so 450 ps are left from port to port and the path needs
+about 477 ps at WC. The coalescer alone already missed there in synthesis (-74.8 ps in the netlist, -177.6
+ps in the layout estimate), so layout settings cannot close it. In the whole pipe the path runs from the
+queues through the coalescer back into the queues, and only the whole pipe's synthesis times it. That
+synthesis (``make synth-unit UNIT=ksc_mem_pipe``, 550,666 cells) now misses 2.5 ns by 356.0 ps in its
+netlist (total negative slack 10,263 ps), from a load-data buffer's ``tag_own_q`` to ``pick_tag_q``, where
+one gate drives the read address of the buffer's 18 macros, while its layout estimate meets with 44.8 ps.
+The regenerated budgets report ``take_valid`` 44.4 ps short, split in the middle.
+
 All seventeen designs laid out on the RTL of release 1.0 met every layout target and were proved equal
 to their RTL (``ksc_safety`` and ``ksc_divergence`` were laid out and proved by the same targets). The
 memory pipe was laid out as its five sub-modules and the register file as its bank and its control block,
@@ -1857,3 +2045,9 @@ on the eight-core machine with no layout beside it (coverage 1,517 s, test 1,589
 554 s, lint 125 s and elaboration 5 s of wall time, side by side), with 5,636 s of the simulator's processor
 time over 160 top-level tests. That meets the aim of 30 minutes on eight cores. The two-core aim was not
 measured on this RTL and is taken as unmet.
+
+With exact slack reclaim, ``.ci/run`` on a clean clone of commit 9f36f29 with ``HOME`` empty passed, with
+``make ci`` taking 3,412 s on the eight-core machine while layouts took four to six of its cores (coverage
+3,411 s, test 3,373 s, formal 1,007 s, mutants 933 s, lint 351 s and elaboration 13 s of wall time, side by
+side), with 8,283 s of the simulator's processor time over 170 top-level tests. The time on an idle machine
+was not measured.

@@ -64,11 +64,14 @@ One sub-core:
 - A 64-bit SIMT instruction set with integer, FP32, packed FP16, dot-product, predicate, branch,
   reconvergence, barrier, load/store and exit instructions (see the Instruction set document).
 - A two-stage scheduler with a per-partition budget per 1,024-cycle window, a partition rank used by every
-  shared arbiter, slack reclaim and starvation and progress watchdogs.
+  shared arbiter, slack reclaim and starvation and progress watchdogs. Slack reclaim takes only what
+  in-budget work leaves unused: reclaimed instructions have a collector unit, staging places, pool entries
+  and load places of their own and yield every shared choice, so a partition with budget 0 leaves the other
+  partitions' retire traces unchanged cycle for cycle.
 - A 64 KB register file in four banks with (39,32) SECDED, a scrubber, immediate error injection and an
   init sweep after reset, and a predicate file with parity.
-- Eight operand collector units with per-partition minimums, bank arbitration by rank and two-entry staging
-  queues.
+- Eight operand collector units with per-partition minimums and a ninth unit for reclaimed work, bank
+  arbitration by rank, and staging queues of two places and a reclaim place.
 - A 16-lane INT32 pipe (four stages) with a four-byte dot product (`IDP4`), and a 16-lane FMA pipe (five
   stages, five rounding modes, subnormals) with binary32 arithmetic, packed binary16 pairs (`HADD2`,
   `HMUL2`, `HFMA2`, `HMIN2`, `HMAX2`, `F2H2`, `H2F`) and an exact two-element dot product with one
@@ -143,7 +146,7 @@ and `WINDOW` registers wherever a test reads them.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Two sub-cores: partition 0 issues per window in each sub-core at once, while partitions 1 to 3 run bank-conflicting, divergent and memory-flooding code in both sub-cores against memory that answers in 400 cycles | at least 250 in every window of each sub-core, within 2% of its solo run | 256 in every window of each sub-core, 100% of solo | `make test-top-sc_isolation` |
-| The same with all priority levels equal | reported | 256 in every window of each sub-core, 100% of solo | `make test-top-sc_isolation_equal` |
+| The same with all priority levels equal | reported | 255 or more in every window of sub-core 0 (99.6% of solo) and 256 in sub-core 1 | `make test-top-sc_isolation_equal` |
 | Two sub-cores: warp instructions per cycle, random ALU and FMA mix, 24 resident warps in each | at least 0.8 in each, 1.6 in all | 0.896 and 0.882, 1.778 in all | `make test-top-sc_throughput` |
 | Two sub-cores: memory instructions per cycle from both, one-line loads and stores, memory answering in 1 to 4 cycles | at least 0.45 in all | 0.501 (0.250 from each) | `make test-top-sc_mem_rate` |
 | Two sub-cores: scrub visits and loss on the throughput mix | every row of each register file within 65,536 cycles, at most 2% loss | 1,024 of 1,024 latent errors in both register files found within 34,784 cycles; loss -0.12%, within noise | `make test-top-sc_scrub_visit`, `make test-top-sc_scrub_loss` |
@@ -152,24 +155,25 @@ and `WINDOW` registers wherever a test reads them.
 | Two sub-cores: launch distribution (a CTA placed while one sub-core's slots of the partition are full, a CTA that fits neither, later warps following their CTA, a kill while both sub-cores' memory queues of the partition are full, a reset with both sub-cores busy) and the review cases DR-19 to DR-24 | the outcome that the Interface document gives | all met | `make test-top-sc_dist_full`, `make test-top-sc_dist_queue`, `make test-top-sc_dist_reject`, `make test-top-sc_dist_follow`, `make test-top-sc_dist_kill_full`, `make test-top-sc_dist_reset`, `make test-top-review_sc_*`, `make test-launch` |
 | Two sub-cores: deep random with each sub-core's share of the retires checked | every seed passes, each sub-core at least a quarter | 4 of 4 seeds pass, shares 0.43 to 0.57 | `make test-top-sc_deep_random_501` to `_504` |
 | Partition 0 issues per 1,024-cycle window while partitions 1 to 3 flood the core | at least 250 in every window, within 2% of its solo run | 256 in every window of each sub-core, 100% of solo | `make test-top-isolation` |
-| The same with all priority levels equal | reported | 256 in every window of each sub-core, also with partitions 1 to 3 using their whole budgets | `make test-top-isolation_equal`, `make test-top-isolation_saturate_equal` |
+| The same with all priority levels equal | reported | 256 in every window of each sub-core; with partitions 1 to 3 using their whole budgets 255 or more in sub-core 0 (99.6% of solo) and 256 in sub-core 1 | `make test-top-isolation_equal`, `make test-top-isolation_saturate_equal` |
 | Partition 0 issues per window with divergent nests, loops, exits, loads and stores, against nests, exits, bank conflicts and memory floods | at least 250 in every window, within 2% of its solo run | 256 in every window of each sub-core, 100% of solo | `make test-top-isolation_control` |
 | The same with all priority levels equal | reported | 256 in every window of each sub-core, 100% of solo | `make test-top-isolation_control_equal` |
 | Issues per window of a partition with four memory-flooding and four compute warps, budget 256, while the others flood | at least 250 in every window | 256 in every window of each sub-core | `make test-top-isolation_mixed` |
-| Partition 0 with slack reclaim on, partitions 1 to 3 flooding memory and one bank within their budgets | at least 250 in every window | 385 or more in every window of sub-core 0 and 374 or more in sub-core 1 (reclaimed issues included) | `make test-top-isolation_reclaim_mem` |
+| Partition 0 with slack reclaim on, partitions 1 to 3 flooding memory and one bank within their budgets | at least 250 in every window | 313 or more in every window of sub-core 0 and 307 or more in sub-core 1 (reclaimed issues included) | `make test-top-isolation_reclaim_mem` |
 | Partition 0 (level 0, budget 256) while partitions 1 to 3 (levels 3, 1 and 1, budget 64) reclaim with divergent loops against a 400-cycle memory | at least 250 in every window, within 2% of its solo run | 256 in every window of each sub-core, 100% of solo | `make test-top-isolation_reclaim` |
-| Partitions 0 and 1 at budgets of 400 while partition 2 (level 3, budget 32) reclaims beside them | 400 each in every window, as with reclaim off | 400 each in every window of each sub-core; partition 2 reclaimed 59 to 75 per window (one sub-core: 400, 60 to 72) | `make test-top-reclaim_keep`, `make test-top-reclaim_keep_off`, `make test-top-s1-reclaim_keep` |
+| Partitions 0 and 1 at budgets of 400 while partition 2 (level 3, budget 32) reclaims beside them | 400 each in every window, as with reclaim off | 400 each in every window of each sub-core; partition 2 reclaimed 21 to 29 per window (one sub-core: 400, 21 to 29) | `make test-top-reclaim_keep`, `make test-top-reclaim_keep_off`, `make test-top-s1-reclaim_keep` |
+| Partition 0 (budget 1,024, eight warps of dependent `FFMA`, `IADD`, `FADD`, mixed or `LDG` chains per sub-core) beside partition 1 (budget 0) with slack reclaim off and then on, from the same state | the same issues in every window, as with reclaim off | partition 0's retire trace equal record for record in every case, with two sub-cores and with one (four seeds for `FFMA`); 1,360 and 1,357 `FFMA` issues in windows 2 to 4 of the two sub-cores, partition 1 reclaiming 98 to 144 per window | `make test-top-reclaim_exact_ffma`, `_iadd`, `_fadd`, `_mix`, `_ldg`, `make test-top-s1-reclaim_exact_ffma` and `_142`, `_143`, `_146` |
 | A warp of a partition with collector minimum 0 while idle partitions hold minimums summing to 8 | completes | completes 109 cycles after its launch (107 after the other partitions' work has finished) | `make test-top-cu_min_idle`, `make test-top-cu_min_idle_after` |
-| An instruction whose operand read meets a double-bit error | retires with cause fault, the other flushed instructions with cause killed | as required | `make test-top-fault_cause` |
+| An instruction whose operand read meets a double-bit error | retires with cause fault, the other flushed instructions with cause killed | as required, also for a store whose other operand arrives after the flush | `make test-top-fault_cause`, `make test-top-fault_cause_store` |
 | Partition 0 while partitions 1 to 3 keep one bank busy and partition 2's loads return to it | at least 250 in every window, within 2% of its solo run | 256 in every window of each sub-core, 100% of solo; probe load latency 31.3 cycles against 31.2 solo | `make test-top-isolation_bank_load` |
 | Memory instructions per cycle, one-line loads and stores, memory answering in 1 to 4 cycles | at least 0.45 with four partitions, 0.25 with one | 0.500 with four partitions, 0.500 with one whose warps run in both sub-cores | `make test-top-mem_issue_rate` |
 | Memory responses taken per cycle, memory answering in 1 to 4 cycles, loads of 32 lines | at least 0.9 over 4,096 cycles | 1.000 (the response port is ready in every cycle after reset, asserted in every test) | `make test-top-mem_rate` |
 | Control instructions per cycle through the divergence unit, single-pop streams on 32 warps | at least 0.9 | 0.989 while all 32 warps run | `make test-div` |
-| Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 381 to 386 slots per window in sub-core 0 and 374 to 381 in sub-core 1, partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
+| Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 193 to 196 slots per window in each sub-core (65 to 68 reclaimed), partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
 | Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.868 and 0.873 with 24 warps in each of the two sub-cores, with the new opcodes in a fifth of the mix; 0.874 with one sub-core (`make test-top-s1-throughput`) | `make test-top-throughput` |
 | Warp instructions per cycle, random non-divergent mix in which every second FMA-pipe instruction is packed FP16 or `FDOT2` and every second INT-pipe instruction is `IDP4`, 24 resident warps in each sub-core | at least 0.8 in each | 0.885 and 0.859 (half of the body's FMA-pipe instructions packed FP16 or `FDOT2`, half of its INT-pipe instructions `IDP4`) | `make test-top-throughput_packed` |
 | Scrub loss on that mix | at most 2% | -0.02%, within noise (0.8847 without scrubbing, 0.8849 with it) | `make test-top-scrub_loss` |
-| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, slack reclaim, kills with memory instructions queued, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | On the RTL of commit 3517428 (two sub-cores, the new opcodes, the present scheduler, fault cause and merge): 40 of 40 seeds at 100,000 retires (4,187,211 retires, every seed reaching a stack of 16 and 64 tags, 73 kills and 152 stops that met memory instructions, 3,551 s of processor time). On the RTL of commit eed7308, before those changes: the same 40 seeds (4,213,621 retires). On the RTL before the change of the buffered flags and the new opcodes: seeds 101 to 116 (1,710,490 retires), seeds 201 to 208 with every partition at the top level and slack reclaim on (855,336), seeds 301 to 306 with 12 more events and core resets (671,159) and seeds 401 to 406 with longer kernels (613,951), all passing; in CI the same 40 seeds at 40,000 retires, and seed 1 with one sub-core (`make test-top-s1-deep_random_1`). Release 1.0 with one sub-core passed the same sets | `make test-top`, `make regress SEEDS=40`, `make regress SEED_FIRST=101 SEEDS=16`, `make regress SEED_FIRST=201 SEEDS=8 REGRESS_ARGS="+LEVEL=3 +SLACK=1"`, `make regress SEED_FIRST=301 SEEDS=6 REGRESS_ARGS="+EXTRA_EVENTS=12 +CORE_RESET=1"`, `make regress SEED_FIRST=401 SEEDS=6 REGRESS_ARGS="+BODY_MIN=40 +BODY_MAX=120"` |
+| Deep random regression: four partitions under continuous launches, nests to 16 entries, loops, exits, barriers, memory latencies of 1 to 400 cycles, slack reclaim, kills with memory instructions queued, drains, injections and core resets, checked against the reference model | at least 100,000 retires per seed, 40 seeds in CI | On the present RTL, with exact slack reclaim, the 40 seeds of CI at 40,000 retires pass (`make test`), and `make regress` was not run. On the RTL of commit 3517428 (two sub-cores, the new opcodes, the present scheduler, fault cause and merge): 40 of 40 seeds at 100,000 retires (4,187,211 retires, every seed reaching a stack of 16 and 64 tags, 73 kills and 152 stops that met memory instructions, 3,551 s of processor time). On the RTL of commit eed7308, before those changes: the same 40 seeds (4,213,621 retires). On the RTL before the change of the buffered flags and the new opcodes: seeds 101 to 116 (1,710,490 retires), seeds 201 to 208 with every partition at the top level and slack reclaim on (855,336), seeds 301 to 306 with 12 more events and core resets (671,159) and seeds 401 to 406 with longer kernels (613,951), all passing; in CI the same 40 seeds at 40,000 retires, and seed 1 with one sub-core (`make test-top-s1-deep_random_1`). Release 1.0 with one sub-core passed the same sets | `make test-top`, `make regress SEEDS=40`, `make regress SEED_FIRST=101 SEEDS=16`, `make regress SEED_FIRST=201 SEEDS=8 REGRESS_ARGS="+LEVEL=3 +SLACK=1"`, `make regress SEED_FIRST=301 SEEDS=6 REGRESS_ARGS="+EXTRA_EVENTS=12 +CORE_RESET=1"`, `make regress SEED_FIRST=401 SEEDS=6 REGRESS_ARGS="+BODY_MIN=40 +BODY_MAX=120"` |
 | Requests that meet on one address or resource (Interface, Where requests meet): two threads of one store on one word, two partitions on one line, a load behind a store of its warp, a scrub write-back against a load write to the row, two injections into one word back to back, a kill against a taken response, a relaunch behind a held completion, completions of two partitions | the outcome that the Interface document gives | each outcome met at every cycle offset tried, against the reference model | `make test-top-meet_store_word`, `make test-top-meet_store_load`, `make test-top-meet_part_line`, `make test-top-meet_scrub_write`, `make test-top-meet_inject_pair`, `make test-top-meet_kill_response`, `make test-top-meet_slot_relaunch`, `make test-top-meet_done_order` |
 | Every instruction on edge operands (overflow, shifts of 32 and more, immediates, FP32 and binary16 specials in every rounding mode, conversions, the `FDOT2` specials), every decode trap, memory wrap, misalignment and a store split over a good and an erroring line, branch and reconvergence targets and start PCs with low bits set, divergence limits, with expected values written from the Instruction set alone | every result as the Instruction set gives it | every result as given, in the RTL and in the reference model (167,394 words and 272 completions in `isa_edges`, the packed FP16, `FDOT2` and `IDP4` rows and their decode traps included) | `make test-top-isa_edges`, `make test-top-isa_rm_unused`, `make test-top-isa_mem_error_split`, `make test-top-isa_open_branch` |
 | Each reset alone and in mid-traffic, and a kill, with an access on every input port in the first cycle in which it accepts again; every register and address of the APB map | no transfer taken in reset, the first access after it taken, every register as the register map gives it | all met (three resets, two kills, all 1,024 word addresses) | `make test-top-release_reset`, `make test-top-release_kill`, `make test-top-release_apb` |
@@ -179,27 +183,29 @@ and `WINDOW` registers wherever a test reads them.
 | Each partition's report latency from its own APB write, with active-mask, verified stack-entry and verified double-bit injections into three or four partitions written back to back, each partition written last in turn, the injected warps in the highest and the lowest slots, and execution faults of another partition in the same cycle | 16 cycles for every partition, the partitions not injected bit-exact | 4 cycles for an active mask, 5 for a stack entry and 10 for a register-file row, for every partition in every round (181 reports) | `make test-top-fault_burst`, `make test-top-fault_burst_swap`, `make test-top-fault_burst_rf`, `make test-top-fault_burst_all`, `make test-top-fault_burst_pops` |
 | First fault report of every partition from detection in the divergence unit, with mask-parity errors of all 32 warps, an execution fault and a bad stack entry in one cycle, and with fault streams from three partitions when a fourth partition's fault arises | 16 cycles | 1 cycle to the divergence unit's output for every partition in all 18 runs, and 1 more cycle to status and `irq_o` for events of every partition and source in one cycle (26 sets) | `make test-div`, `make test-safety` |
 | Starvation watchdog at a limit of 64 | trips when higher levels hold the issue port | trips in cycle 1,168 with its status bit and interrupt; silent at 64 in the isolation tests | `make test-top-watchdog_starve_64` |
-| Line and branch coverage of the RTL | 90% each | 99.2% lines, 98.8% branches, with two sub-cores and the new opcodes | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 99.1% lines, 99.0% branches, with two sub-cores, the new opcodes and exact slack reclaim | `make coverage` |
 | Test-plan cover points | all | 351 of 351 (90 of them on the new opcodes), with 4 more excluded as unreachable, each with its reason | `make coverage` |
-| Mutants killed | 30, two waived at most | 52 rows (six drawn on the new lines of the launch distributor, the completion merge and the safety manager's fault intake, and 16 on the lines added for the packed FP16 and dot-product instructions): 45 killed, 5 proved equivalent (M08, M16, M40, M45, M59), 2 waived (M01, M38; each a reset value overwritten before use) | `make mutants` |
-| Formal proofs | all decided, the isolation invariants without a bound | 19 of 19 tasks passed in `make ci` on the present RTL, the longest in 436 s beside the other stages: the collector's register region, issue order and rank inheritance, the memory tags' ownership and credits (the credits also per sub-core and partition with two sub-cores), the writeback and the scheduler budget unbounded at full size; the memory held-tag counts and quota unbounded with 8 tags (also with two sub-cores, with tag ownership per sub-core), the collector hand-off unbounded with 4 units and bounded to 8 cycles at full size, the reconvergence mask unbounded with two warps of four-entry stacks, and one cover run | `make formal` |
+| Mutants killed | 30, two waived at most | 52 rows (six drawn on the new lines of the launch distributor, the completion merge and the safety manager's fault intake, and 16 on the lines added for the packed FP16 and dot-product instructions; M32, M34 and M36 follow their lines on the present RTL): 45 killed, 5 proved equivalent (M08, M16, M40, M45, M59), 2 waived (M01, M38; each a reset value overwritten before use) | `make mutants` |
+| Formal proofs | all decided, the isolation invariants without a bound | 19 of 19 tasks passed in `make ci` on the present RTL, the longest (`mem_tags:credit`) in 807.9 s beside the other stages: the collector's register region, issue order and rank inheritance, the memory tags' ownership and credits (the credits also per sub-core and partition with two sub-cores), the writeback and the scheduler budget unbounded at full size; the memory held-tag counts and quota unbounded with 8 tags (also with two sub-cores, with tag ownership per sub-core), the collector hand-off unbounded with 4 units and bounded to 8 cycles at full size, the reconvergence mask unbounded with two warps of four-entry stacks, and one cover run | `make formal` |
 | Deliberate test bugs of the proofs, one per new or changed property | each caught by its property | With two sub-cores: 41 of 41 caught (9 collector, 8 divergence, 24 memory, B13 and B16 on their present lines) on the RTL before the buffered flags changed; after it, B15, B20 (in a new form), B22 and B24, whose lines changed, and the new B25 were run again and caught. Release 1.0: 35 of 35 | `make formal-bugs` |
 | Combinational paths through a unit from an input to an output | only those listed with a reason | none but the four listed APB read paths of the safety manager and the listed port-to-port paths of the launch distributor and the completion merge (Architecture, Unit boundaries) | `make boundary` |
 | Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 55.8 ps with two sub-cores, the new opcodes and the present scheduler, fault-cause and merge RTL (total negative slack 0, RTL of commit 3517428), and 24.4 ps in the core's own section of the layout estimate; 2,365,888 cells, 421,251 registers, 205 macros. On the RTL of commit 86c53a5: 83.2 ps; before the new opcodes: 144.6 ps. The memory pipe alone: 182.2 ps (`make synth-unit UNIT=ksc_mem_pipe`). Release 1.0 with one sub-core: 122.3 ps | `make synth` |
 | Gate-level runs of that netlist | pass | on the RTL of commit 3517428, the smoke test (12 retires), `random_1` (904 retires, 472 in sub-core 0 and 432 in sub-core 1) and a reset from unknown values with every control output known in the 200 cycles after it all pass | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
-| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | Every unit whose RTL or port budgets changed for two sub-cores met and was proved equal to its RTL: `ksc_launch_dist` (setup 102.4 ps WC, hold 17.5 ps BC), `ksc_safety` (145.9, 18.5), `ksc_slot_manager` (311.2, 17.8), `ksc_mem_queue` (311.8, 10.4), and on the memory pipe's final RTL `ksc_mem_table` (42.9, 14.5), `ksc_mem_ldbuf` (112.7, 6.4, at 30% utilization) and `ksc_mem_coalescer` (138.6, 15.2) under the final budgets. With the new opcodes, `ksc_int_pipe` (381.5, 12.2), `ksc_fma_pipe`, laid out whole (192.8, 5.8), and `ksc_fetch`, whose two decoders take them (306.4, 15.7), met and were proved equal to their RTL. On the RTL of commit 993f029, which keeps cause fault through a partition's flush and changes the scheduler's collector reservation and reclaim grant, `ksc_scheduler` (110.9, 17.8), `ksc_collector` (191.6, 15.0), `ksc_writeback` (350.3, 10.2), `ksc_mem_tracker` (168.1, 16.5) and `ksc_divergence` (502.2, 15.4) met and were proved equal to their RTL, and so did `ksc_done_merge` with its registered grant (331.1, 20.6) on that of commit 3517428. `ksc_scoreboard`, `ksc_rf_bank` and `ksc_rf_ctrl`, whose RTL did not change, keep their release 1.0 layouts and proofs (worst setup 182.0 ps WC, hold 16.1 ps BC). OpenROAD's design-rule check found no violation on the new layouts of `ksc_launch_dist`, `ksc_done_merge`, `ksc_safety`, `ksc_slot_manager`, `ksc_scheduler`, `ksc_fetch`, `ksc_mem_tracker`, `ksc_divergence` and the earlier layout of `ksc_mem_table` (none of their markers found again); on the new layout of `ksc_mem_table` it did not run to its end, and on `ksc_collector`, `ksc_writeback` and the final layouts of `ksc_mem_ldbuf`, `ksc_mem_coalescer`, `ksc_int_pipe` and `ksc_fma_pipe` it was not run | `make pnr-units`, `make pnr-report`, `make eq-unit`, `make pnr-drc-openroad` |
+| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | On the present RTL (commit 9a74ada), every unit that exact slack reclaim changed was laid out again (setup ps WC, hold ps BC): `ksc_collector` (193.9, 16.8), `ksc_writeback` (339.0, 12.3), `ksc_divergence` (481.0, 15.0), `ksc_scheduler` (98.4, 16.3), `ksc_fetch` (292.8, 16.8), `ksc_scoreboard` (474.9, 20.3), `ksc_mem_tracker` (150.2, 16.0), `ksc_mem_queue` (212.3, 10.9) and, under the regenerated budgets, `ksc_mem_table` (50.0, 18.4) met every target and were proved equal to their RTL. `ksc_mem_coalescer` was proved equal to its RTL but misses setup at WC by 25.6 ps after two attempts, and `ksc_mem_ldbuf` (121.8 ps setup at WC) was proved equal but misses hold at BC by 23.3 ps after one attempt (Known issues). `ksc_launch_dist` (102.4, 17.5), `ksc_safety` (145.9, 18.5), `ksc_slot_manager` (311.2, 17.8), `ksc_int_pipe` (381.5, 12.2), `ksc_fma_pipe` (192.8, 5.8) and `ksc_done_merge` (331.1, 20.6), whose RTL has not changed since their layouts, keep them, and `ksc_rf_bank` and `ksc_rf_ctrl` keep their release 1.0 layouts (182.0 ps WC, 16.1 ps BC at worst). OpenROAD's design-rule check found no violation on the layouts of `ksc_launch_dist`, `ksc_done_merge`, `ksc_safety` and `ksc_slot_manager` and the earlier layout of `ksc_mem_table`, and was not run to its end on the layouts of this RTL | `make pnr-unit`, `make pnr-report`, `make eq-unit`, `make pnr-drc-openroad` |
 
 The Implementation document gives the layout of each unit, the RTL it was measured on, and what was not
 run.
 
 Release 1.0, with one sub-core, passed every check that the requirements ask of a release, on the RTL it was
-released with. The present RTL, with two sub-cores by default and the packed FP16 and dot-product
-instructions, is not a release. On it (commit 3517428), CI's stages, `make regress SEEDS=40`, `make synth`,
-the gate-level runs and the layouts of every unit whose RTL changed were run as the rows above give. The
-regression sets from seed 101 on, `make overrun` and `make formal-bugs` (but for the five memory test bugs
-whose lines changed) last passed on the RTL before the change of the memory pipe's buffered flags and the
-new opcodes and were not run again, CI's time misses its aims, and some layouts and design-rule checks are
-open (Known issues). None of these is a missing feature, a known data corruption or a hang.
+released with. The present RTL, with two sub-cores by default, the packed FP16 and dot-product instructions
+and exact slack reclaim, is not a release. On it (commit 9a74ada, whose RTL the later commits leave
+unchanged), CI's stages and the layouts of the units whose RTL changed were run as the rows above give.
+`make regress SEEDS=40`, `make synth` and the gate-level runs last passed on commit 3517428, before exact
+slack reclaim, and were not run again. The regression sets from seed 101 on and `make overrun` last passed
+on the RTL before the change of the memory pipe's buffered flags and the new opcodes, and `make
+formal-bugs` was run on this RTL only for the collector (FC8 not caught) and five memory bugs. Two layouts
+miss a timing target, and CI's time and some design-rule checks are open
+(Known issues). None of these is a missing feature, a known data corruption or a hang.
 
 ## Known issues
 
@@ -248,13 +254,19 @@ This is the project's one list of known issues. Each line gives the issue and it
   design cover point of fatal faults in both sub-cores in one cycle is not hit by a top-level test (the
   safety unit testbench makes it). `meet_slot_relaunch` runs in the coverage build on seed 82, because
   Verilator's stimulus from seed 81 reaches only two of the three relaunches that it requires. `sc_kill_holding` runs on seed 42 in both simulators, because the stimulus from seed 41, with the new opcodes in the flooding kernels, reaches no kill with a memory instruction of one sub-core in flight; the test fails when a seed does not reach that corner.
-- Two sub-cores, not run: `make pnr-drc-klayout`, and a layout of the whole core or the whole memory pipe.
-  OpenROAD's design-rule check was stopped unfinished on the new layout of `ksc_mem_table` (348 of 928
-  markers checked again, none found) and was not run on `ksc_collector` or `ksc_writeback`
-  on the RTL of commit 993f029 or on the final layouts of
-  `ksc_mem_ldbuf`, `ksc_mem_coalescer`, `ksc_int_pipe` and `ksc_fma_pipe`. The router of the flow reported
-  no violation on each. The detailed routing of `ksc_mem_ldbuf` was resumed from its saved global routing
-  after a first run was stopped (Implementation).
+- Layout of exact slack reclaim: `ksc_mem_coalescer` misses setup at the slow corner on a port path under
+  the regenerated budgets, by 52.6 ps at the default utilization and by 25.6 ps at 30%, its best figure
+  after two attempts (Implementation, Layout). Its new output `ctx_free_next_o`, which the queues read to
+  hold a reclaimed take back, is the port that the change added.
+  `ksc_mem_ldbuf` misses hold at the fast corner by 23.3 ps on a register-to-output path after one
+  attempt of 103 minutes, and no second attempt was run. The whole memory pipe's synthesis now misses
+  2.5 ns by 356.0 ps in its netlist, on a path where one gate drives the read address of a load-data
+  buffer's 18 macros (its layout estimate meets with 44.8 ps), and the regenerated budgets leave
+  `take_valid` 44.4 ps short.
+- Not run: `make pnr-drc-klayout`, and a layout of the whole core or the whole memory pipe. OpenROAD's
+  design-rule check was not run to its end on any layout of the present RTL (on `ksc_writeback` it was stopped unfinished), nor earlier on
+  the final layouts of `ksc_int_pipe` and `ksc_fma_pipe`, and it was stopped unfinished on an earlier
+  layout of `ksc_mem_table`. The router of the flow reported no violation on each.
 - The binary16 element (`ksc_fma_half.sv`) and the FDOT2 datapath (`ksc_fma_dot.sv`) repeat the FP32
   lane's rounding decision, addend placement and leading-zero count functions and its stage structure at
   their own widths, which the repository's duplicate check reports. A datapath parameterized by format
@@ -281,7 +293,7 @@ This is the project's one list of known issues. Each line gives the issue and it
   within 0.1 um of a line beyond a tile edge, none checked again in its own box, which would take about
   seven hours), and on its layout of commit 993f029 it was not run, so `ksc_collector` relies on the
   flow's final check alone.
-- Timing margins: `make synth` of the whole core meets 2.5 ns with 55.8 ps, from the safety manager's
+- Timing margins, on commit 3517428 (`make synth` was not run on the present RTL): `make synth` of the whole core meets 2.5 ns with 55.8 ps, from the safety manager's
   `status_q` to sub-core 1's scheduler `elig_q`, and its own layout estimate with only 24.4 ps, from
   `paddr_i` to the safety manager's `static_error_q`. The memory pipe alone meets with 182.2 ps
   (`make synth-unit UNIT=ksc_mem_pipe`, earlier RTL), but that pipe's layout estimate meets by only 2.5 ps,
@@ -294,13 +306,13 @@ This is the project's one list of known issues. Each line gives the issue and it
   from the port `done_ready_i`, and the INT32 pipe's meets by only 6.0 ps. Alone, the layout estimates of
   the memory tracker, the collector, the scheduler, the INT32 and FMA pipes, fetch and the divergence unit
   meet by only 1.1, 4.2, 4.9, 8.9, 6.2, 9.0 and 5.6 ps, and those of the slot manager and the writeback arbiter by 7.4 and 17.6 ps
-  (`make synth-unit`). After layout each of these units meets with 110.9 ps or more.
-- CI time: the aims are 30 minutes on eight cores and CI's limit of two hours on two cores. `.ci/run` on a
-  clean clone of commit 9b2399e with an empty `HOME` passed in 1,590 s (26.5 minutes) on eight cores, with
-  5,636 s of simulator processor time over 160 top-level tests, so the first aim is met on that machine.
-  The second was not measured on this RTL. On commit 48f652e, `.ci/run` restricted to two cores
-  (`taskset -c 6,7`) was stopped after 80 minutes with about half of its work done, which put the whole
-  run at about three hours, so it is taken as unmet (Implementation, Run time of CI).
+  (`make synth-unit`). After layout each of these units met with 110.9 ps or more, and on the present RTL with 98.4 ps or more (the scheduler). On the present RTL, the collector's own netlist misses its port budget toward `mem_in_o` by 71.0 ps in unit synthesis, although its layout estimate meets by 33.7 ps and its routed layout by 194.1 ps.
+- CI time: the aims are 30 minutes on eight cores and CI's limit of two hours on two cores. On the present
+  RTL, `.ci/run` on a clean clone of commit 9f36f29 with an empty `HOME` passed with `make ci` taking
+  3,412 s (56.9 minutes) on eight cores, while layouts took four to six of the cores (load 10 to 14), with
+  8,283 s of simulator processor time over 170 top-level tests. The eight-core aim was therefore not
+  measured on an idle machine, where commit 9b2399e took 1,590 s with 160 tests, and is taken as unmet.
+  The two-core aim was not measured on this RTL and is taken as unmet (Implementation, Run time of CI).
   Deep random tests in CI check 40,000 retires a seed, not the 100,000 that the test plan asks of a random
   test, and `make regress SEEDS=40` checks 100,000 a seed on the same seeds outside CI.
 - A CI deep random seed is not required to reach a stack of 16 or a kill that meets memory instructions
@@ -317,11 +329,6 @@ This is the project's one list of known issues. Each line gives the issue and it
   load, so a lower class's later tags can wait behind its earlier ones while a better class keeps the
   sender busy. While a load is on its way to a bank with one place left, that bank is not picked again, so
   such a bank takes a load write only every other cycle.
-- A memory instruction that read a double-bit error, a bad predicate or a row outside its region retires
-  killed instead of fault when the collector hands it to the memory pipe only after its partition's flush
-  has reached the pipe, because the tracker then retires the entry without waiting for its operands
-  (Memory pipe, Trackers). Instructions on the other routes, and memory instructions handed over earlier,
-  keep the fault.
 - The memory credits rely on the collector handing every issued memory instruction to the memory pipe
   exactly once, killed ones included. A lost hand-off would keep the partition busy, so a kill could not
   end. Assertions in both units check the count in every test.
@@ -354,23 +361,36 @@ This is the project's one list of known issues. Each line gives the issue and it
 - The window checker places a retire in the latest window whose low eight bits match its window field, so
   it assumes that no instruction retires more than 128 windows after its issue. The longest lag seen was
   10 windows, with a quota of 4 tags and a 400-cycle memory.
-- Slack reclaim is granted only when no in-budget partition has a warp that could issue, and reclaimed
-  work takes no collector unit below the unmet minimums of the resident in-budget partitions and no room
-  in a full pipe (Partitioned scheduler, Slack reclaim). Units above those minimums are not kept from it,
-  so an in-budget partition whose minimum is below its need can lose issues. In the scheduler's unit
-  testbench, with units held 20 cycles and a minimum of 2, dependent chains issued 276 per window beside
-  reclaim against 292 alone (`make test-sched`, reported and not judged). A reclaimed instruction that has
-  started its two dispatch cycles, or that holds a staging place or a pool entry, is not taken back, and
-  no test has shown whether that costs an in-budget partition an issue. A partition's minimum must
-  therefore be sized for its issue rate, as the isolation tests size partition 0's (Design review,
-  DR-11), and with that every isolation test meets its target.
-- Formal: the scheduler's reclaim, pipe-room and pipe-count properties and the writeback's two fault-cause
-  counts have no deliberate test bug in `make formal-bugs`. Each was seen to fail once on a copy of the
-  tree (without the stage-2 demand gate `scheduler:bmc` failed, and the writeback before the fault-cause
-  change failed `writeback:bmc`), while a copy that gave reclaim back the last-candidate exception left the
-  scheduler proof undecided, not failed. The collector flow property of a flushed unit now takes cause
-  fault as well as killed, so it no longer tells a wrongly kept fault from a real one, which only the
-  collector testbench's model checks (`make test-cu`).
+- Slack reclaim takes fewer idle slots than before it was made exact. One reclaim unit, one reclaim place
+  per staging queue and one reclaim entry per result pool carry all reclaimed work, and a reclaimed
+  dispatch waits for a cycle that no in-budget instruction can want. Beside partitions at their full
+  budgets, partition 0 reclaimed 65 to 68 slots per window against about 255 before
+  (`make test-top-reclaim`). A reclaimed instruction waits as long as in-budget work keeps a resource busy,
+  and the dependent instructions of its warp wait with it.
+- Slack reclaim, the limits of exactness (Architecture, Partition rank and isolation): a request held until
+  it is accepted (I-cache and memory requests) cannot be withdrawn, so while the outside holds ready low
+  an in-budget request waits behind a reclaimed one presented first. Completions leave a sub-core in finish
+  order, so a warp that finished by reclaimed issues can delay another partition's completion. A reclaim
+  place whose partition is flushed or is in budget again in a new window goes ahead of the ordinary places
+  once, so that a kill always finishes. That costs in-budget work one dispatch turn of the pipe, and the
+  waiting in-budget entries may then leave in another rank order (the collector's lockstep test saw single
+  halves up to 69 cycles late, reported and not judged, `make test-cu-reclaim`). A partition in budget
+  again lends its class to its own older reclaimed instructions. The register file holds a scrub
+  write-back back for a cycle when any write reaches the bank, a reclaimed one included, so after a
+  corrected single-bit error an in-budget write can slip a cycle (Writeback arbiter, Limits). A partition
+  that issues both classes around a window boundary can change the tag numbers that other partitions get,
+  not their timing. The top-level exactness tests use memory and I-cache models that never lower ready and
+  no completion inside the compared windows.
+- Formal: the scheduler's properties `ReclaimUnitFree`, `RotationOnInBudgetGrants` and
+  `InBudgetFlightCounts` and the writeback's fault-cause counts and reclaim-entry properties have no
+  deliberate test bug in `make formal-bugs`. Three bugs planted on a private copy of the scheduler each left
+  `scheduler:prove` unproved at the intended property (the induction failed) instead of failing from
+  reset. In `make formal-bugs-cu`, FC8 (`DestInRegion`) is no longer counted as caught, because the proofs
+  now fail first on the supporting invariant `HeldRowsInRegion` (the simulator run fails on
+  `DestInRegion`), so that target fails. The collector flow property of a flushed unit takes cause fault as
+  well as killed, so it no longer tells a wrongly kept fault from a real one, which only the collector
+  testbench's model checks (`make test-cu`). `mem_tags:credit` now takes 10 to 14 minutes, so the default
+  limit per proof is 1,500 seconds.
 - The divergence unit ranks partition queues strictly and sends a walk through empty stack entries to the
   back of its queue for each entry. Only walk rounds and barrier completions can push its load above one
   instruction per cycle, and while they do, a low-ranked partition's control instructions wait until the

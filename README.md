@@ -271,6 +271,9 @@ This is the project's one list of known issues. Each line gives the issue and it
   lane's rounding decision, addend placement and leading-zero count functions and its stage structure at
   their own widths, which the repository's duplicate check reports. A datapath parameterized by format
   would share them.
+- The collector's lockstep reclaim testbench (`dv/unit/cu/tb_ksc_cu_reclaim.sv`) repeats the register-file
+  and writeback models of the collector testbench, and the writeback's repeats parts of its own unit
+  testbench, which the repository's duplicate check reports. A shared model file would serve both.
 - The gate-level run of `random_1` executes 61 instructions of the new opcodes but no `HMUL2`
   (`make gl-smoke GL_TEST=random_1`).
 - The deep random test launches until every range that more launches can reach is met, so a seed that can

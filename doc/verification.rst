@@ -1365,466 +1365,6 @@ exactly.
 
 The tests read the specification as follows:
 
-* At most one instruction issues per cycle and it reads at most three registers, so no traffic keeps all
-  four read ports busy in one cycle. ``inject_load`` keeps the injected bank's port busy in every cycle
-  before each double-bit write, and moves the flood from bank to bank.
-* The phase of an injection is the window position of its access phase modulo 16. ``WINDOW`` and the
-  reserved-slot counter both start when the units leave reset, so the 16 positions cover every slot
-  phase whatever the offset between them.
-* A latent error is not lost when it is reported in ``UNOWNED[1]``, or when the clear writes its row
-  before any read finds it.
-* A verify event arrives 9 cycles after the access phase with the engine idle. ``latent_enable`` expects
-  ``UNOWNED[1]`` only for writes at least 10 cycles before the clear's last write, and a halt for one 8
-  cycles after it.
-
-Target tests
-------------
-
-These tests in ``dv/tests/ksc_target_tests.svh`` measure the scrubbing target and the throughput of the
-packed FP16 and dot-product mix. They are part of ``make test-top``. The scrub tests print a ``SCRUB``
-line each and ``throughput_packed`` prints a ``THROUGHPUT_PACKED`` line.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Test
-     - What it does
-   * - ``scrub_loss``
-     - the throughput scenario (24 warps of 16 registers on partition 0, budget 1,024) with 960-instruction
-       kernels, run first with ``SCRUB_INTERVAL`` 0 and then, after a reset of the core, with the same
-       kernels and the reset interval of 256. Retires are counted over whole windows, from the first
-       window boundary after the last launch to the last boundary before the first completion, so the
-       window-0 budget of 256 does not count. The loss is (ipc_off - ipc_on) / ipc_off and must not
-       exceed 2%
-   * - ``scrub_visit``
-     - the four partitions get the regions [16p, 16p + 16) and are enabled without warps. After their
-       region clears, 71 single-bit errors are injected without verify, one APB write after the other,
-       into rows 8k + b of every bank b and into rows 0 and 127 of every bank. 65,536 cycles after the
-       first write, ``ECC_CORRECTED`` of each partition must equal the number of errors in its rows, and
-       no ``FAULT`` or ``UNOWNED`` flag may be set
-   * - ``scrub_visit_spaced``
-     - as ``scrub_visit`` with 16 idle cycles after each injection write
-   * - ``throughput_packed``
-     - the ``throughput`` scenario (24 warps of 16 registers in each sub-core, 480 body instructions,
-       non-divergent, equal INT and FP shares, no memory) in which every second FMA-pipe pick is packed
-       FP16 or ``FDOT2`` and every second INT-pipe pick is ``IDP4``. The test counts both pipes' body
-       instructions over all kernels and fails unless each share is between 0.49 and 0.51. Retires are
-       counted as in ``throughput``, and the rate of each sub-core must reach 0.8 per cycle
-
-The scrub tests read the specification as follows:
-
-* A row belongs to the partition whose region holds its block (row / 2), whatever the partition's state.
-  The partitions are enabled only so that their region clears end before the injections.
-  Counting in a DISABLED partition is not tested.
-* ``ECC_CORRECTED`` counts one per corrected word, and a corrected error is written back, so it is
-  counted once. The test puts one error in each row it uses.
-* The 65,536 cycles run from the first injection write, and the last read ends at that limit, so rows
-  injected later get slightly less time.
-* The window boundary is found by reading ``WINDOW``, to within one cycle.
-
-The two runs of ``scrub_loss`` share kernels and seed, but the port models draw different random
-numbers in the second run. With the scrubber off in both runs (``+SCRUB_SECOND=0``) the two rates
-differ by 0.2%, which bounds the noise of the figure. With a scrub read every cycle
-(``+SCRUB_SECOND=1``) the loss is 1.0%.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Make target
-     - Result
-   * - ``make test-top-scrub_loss``
-     - loss -0.13%, within noise (ipc 0.8796 off, 0.8808 on), met
-   * - ``make test-top-scrub_visit``
-     - all 71 errors found and corrected once within 32,970 cycles, met
-   * - ``make test-top-scrub_visit_spaced``
-     - every partition's ``ECC_CORRECTED`` equal to the errors in its rows, passed
-   * - ``make test-top-throughput_packed``
-     - 0.859 warp instructions per cycle in the slower sub-core (0.885 and 0.859), met. The bodies held
-       11,580 FMA-pipe instructions of which 5,790 packed and 11,460 INT-pipe instructions of which 5,730
-       ``IDP4`` (0.500 each). Counted with the prologue, ``IDP4`` is 0.480 of the INT-pipe instructions
-
-Corner tests
-------------
-
-These directed tests reach the corner cases that the requirements name (Corner cases). Every retire,
-every completion and the final memory are checked against the model. All of them run from seed 41 and are
-part of ``make test-top``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Test
-     - What it does
-   * - ``nest16``
-     - if/else trees split by lane bits, then single-thread levels, down to one thread running at depth
-       16 with both sides of every branch taken. One more push at depth 16 (by ``SSY`` and by a divergent
-       ``BRA``) traps with stack overflow at the PC the model predicts
-   * - ``exit32``
-     - 32 threads exiting on 32 different paths: a tree of 32 ``EXIT`` instructions, a chain that peels
-       one lane per level, and loops in which lane l exits at step l or 31-l, with full and partial masks
-   * - ``budget_rollover``
-     - a burst of issues started at a chosen ``WINDOW`` position, moved cycle by cycle until the last
-       in-budget issue lands on cycle 1,023 of a window. ``ISSUED`` never exceeds the budget, and the
-       next window issues the rest
-   * - ``kill_holding``
-     - three kills of a partition holding memory tags (up to its quota of 16) and likely collector units,
-       against a 400-cycle memory, while partition 0 runs bit-exact. Each kill ends in DISABLED with
-       ``TAGS`` at 0, and every warp completes KILLED once
-   * - ``cover_corners``
-     - an unguarded ``BRA`` with 32 active lanes, ``BAR`` with partial masks, an ``EXIT`` whose guard is
-       false for every thread, and all 64 memory tags outstanding at once from four partitions
-
-Window checker
---------------
-
-The window checker in ``dv/tb/ksc_window_checker.svh`` counts every partition's issues in every 1,024-cycle
-window of every test that runs the final checks, and checks the scheduler's budget rules against that
-count. It samples the retire lanes, the launch and completion handshakes, the APB port and ``rst_ni`` in
-its own process and never reads a register of its own accord.
-
-Window count
-~~~~~~~~~~~~
-
-The checker keeps its own window count. Position 0 is the first cycle in which the units are out of
-reset, which is three clock edges after the first edge that samples ``rst_ni`` high. Every ``WINDOW``
-read that a test makes is compared with this count and must match exactly. A reset closes the count, and
-the next release starts a new one, so no window spans a reset.
-
-Window of an issue
-~~~~~~~~~~~~~~~~~~
-
-Every retire record carries in ``win`` the low eight bits of the window that counted its issue. The
-checker takes the window k of the retire cycle and places the issue in the latest window at or before k
-whose low eight bits equal ``win``, that is k less ((k - ``win``) mod 256). The count is therefore exact
-for every retired instruction, killed and trapped ones included, and no timing of the units enters it.
-
-A retire fails the test when its tag is unknown, when it stands for a window more than 128 windows before
-the retire (half the range of the tag), when the window lies before the window counter started or before
-the launch handshake of its warp, or when a ``seq`` is retired twice. Within a warp the windows must not
-fall as ``seq`` rises, and an issue within budget must not follow a reclaimed issue of the same warp in
-the same window, because once a partition reclaims it has spent its budget for the rest of the window.
-
-The tag has eight bits because loads with a small tag quota, 32 lines each and a 400-cycle memory can
-retire many windows after their issue. The longest lag in the deep random seeds of ``make test-top`` is
-10 windows (Memory path tests), beyond the 8 that a four-bit tag could tell apart.
-
-The scoreboard places every retire in the same way, from a window count that the core monitor keeps on
-its own, and checks the same range and the order by ``seq``. It prints the longest lag from the window of
-issue to the window of retire.
-
-Instructions that were in flight at a core reset never retire, so the count of the windows before a
-reset can be short. For each partition the checker takes the first window from which a lost instruction
-can have issued: the window of the last retire of a warp that never completed, or of its launch if it
-retired nothing. From that window on it leaves out the reclaim-after-budget check and the register
-compare, and prints how many it left out. When the cycle watchdog stops a test, the checker closes its
-count in the same way and runs its checks before the stop, so a hang does not hide a budget error.
-
-Configuration
-~~~~~~~~~~~~~
-
-The checker replays the accepted writes to ``CTRL`` and ``BUDGET`` of every partition. Window 0 after a
-reset uses the reset values. Window k takes the values written before its first cycle. A write from 8
-cycles before to 2 cycles after that cycle may be latched at this boundary or the next, so for such a
-window the checker keeps both values and applies the looser one to each rule. It prints how many windows
-had such a write. No window is left unchecked.
-
-Checks
-~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Check
-     - Fails when
-   * - budget
-     - a partition's issues without ``reclaimed`` in a window exceed its budget
-   * - slots
-     - the issues of all partitions in a window exceed 1,024
-   * - reclaim with slack off
-     - a partition has a reclaimed issue in a window whose ``slack_en`` is off
-   * - reclaim after the budget
-     - a partition has a reclaimed issue in a window in which its issues without ``reclaimed`` are below
-       its budget
-   * - order within a warp
-     - a later ``seq`` carries an earlier window, or an issue within budget follows a reclaimed one in
-       the same window
-   * - ``ISSUED``, ``RECLAIMED``
-     - a read differs from the count of the window before the read, or, in the first three cycles of a
-       window, from the count of both the window before and the one before that
-   * - ``WINDOW``
-     - a read differs from the own window count
-   * - window tag
-     - a tag is unknown, stands for a window more than 128 before its retire, or before the launch
-
-The isolation, reclaim and budget figures of the tests (``ISOLATION`` and ``RECLAIM`` lines, and the
-README, Measured results) are these counts. Wherever a test reads ``ISSUED`` or ``RECLAIMED`` the register
-is equal to the count, and the reclaim test checks this once more for every window it judges.
-
-Overrun test bug
-~~~~~~~~~~~~~~~~
-
-``make overrun`` runs ``dv/overrun/run.sh``, which copies the tree to ``build/overrun/tree`` and applies a
-deliberate test bug to the copy only: the budget compare of the scheduler's first stage lets a partition
-count as within budget up to its budget plus one, so a partition with work issues one more than its budget
-in a window. It then runs ``isolation``, ``isolation_control``, ``isolation_mixed``, ``reclaim``,
-``isolation_reclaim_mem``, ``isolation_bank_load`` and ``deep_random_1`` on the copy. A run counts as
-caught only when it fails with a budget error of the window checker. A build error or a missing result is
-reported as missed.
-
-These are deliberate test bugs, applied to a copy and never to the product. The runs below were made with
-``make overrun`` (``OVERRUN_TESTS`` names the tests of a run) on earlier RTL and have not been repeated on
-this release. Every run was caught.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test on the copy
-     - Outcome
-   * - ``isolation``
-     - caught: partition 0 made 257 issues within budget in window 0, 20 budget errors
-   * - ``isolation_control``
-     - caught: 257 within budget in window 0, 20 budget errors
-   * - ``isolation_mixed``
-     - caught: 257 within budget in window 1, 15 budget errors
-   * - ``reclaim``
-     - caught: partition 0 made 129 issues within budget of 128 in window 1, 35 budget errors (the test's
-       own judgement of every window adds to the checker's)
-   * - ``isolation_reclaim_mem``
-     - caught: 257 within budget in window 1, 18 budget errors, found by the checks run at the cycle
-       watchdog, because on that RTL the test also hung without the test bug
-   * - ``isolation_bank_load``
-     - caught: 257 within budget in window 0, 20 budget errors
-   * - ``deep_random_1``
-     - caught: partition 1 made 203 issues within budget of 202 in window 8, 20 budget errors
-
-Scheduler tests
----------------
-
-These tests in ``dv/tests/ksc_isolation_tests.svh`` drive the scheduler's isolation, slack reclaim and
-watchdogs at the top level and measure the memory response rate. Their kernels are built with the
-assembler, every retire, completion and the final memory are checked against the model, and all of them
-run from seed 51 and are part of ``make test-top``. The rows from ``reclaim_keep`` on are kept in
-``dv/tests/ksc_share_tests.svh`` and run from seed 131, except ``isolation_reclaim``, whose seed 1 puts
-every reclaiming partition above partition 0. Every warp has 16 registers, so eight warps fill a
-partition's region.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 76
-
-   * - Test
-     - What it does
-   * - ``isolation_control``
-     - partition 0 at level 3, budget 256, ``CU_MIN`` 3, runs eight warps that loop four times over a
-       four-deep if/else nest on lane bits with INT and FMA work, coalesced loads and stores in the first
-       nodes, and then exit on four paths. New warps replace finished ones. Four solo windows are
-       followed by eight loaded windows, in which partition 1 runs loads of 32 lines each, 16-deep nests
-       with single-thread masks and lane-peeling nests, partition 2 the two nests, 32-path exits and
-       same-bank code, and partition 3 same-bank code and 32-path exits, with a 400-cycle memory.
-       Partition 0 also has ``WD_STARVE`` 8 and ``WD_PROGRESS`` 4,096 with its interrupt enabled, and
-       neither may trip. The target is at least 250 issues in every loaded window and at least 98% of the
-       solo mean
-   * - ``isolation_control_equal``
-     - the same with all levels 0 and no starvation limit on partition 0 (figure reported)
-   * - ``isolation_mixed``
-     - every partition runs four warps that load 32 lines per instruction and four warps of independent
-       INT and FMA work, with partition 0 at level 3 and budget 256 and a 400-cycle memory. The target
-       is at least 250 issues of partition 0 in each of eight windows. The ``+MIXED_ROLES`` option of
-       ``isolation`` gives partitions 1 to 3 such a mix but measures partition 0, which runs ALU kernels
-       only, so this test puts the mix into the measured partition
-   * - ``reclaim``
-     - partition 0 with slack reclaim, budget 128, partition 1 with budget 256 and partition 2 with budget
-       128, both without reclaim, all at level 0 with eight always-ready warps. For four windows
-       partition 0 must reclaim slots only after its 128 issues, and partitions 1 and 2 must get exactly
-       their budgets. Then reclaim is turned off for partition 0, and for three windows it must stay
-       within 128 with ``RECLAIMED`` 0. ``ISSUED`` and ``RECLAIMED`` of partitions 0 to 2 are read in
-       every window
-   * - ``watchdog_starve``
-     - partition 1 at level 0 with ``WD_STARVE`` 4 (``+STARVE_LIMIT``) runs four INT and FMA warps
-       against partitions 0, 2 and 3 at levels 3, 2 and 1, whose warps mix INT, FMA and stores with an
-       empty mask so they can fill every issue cycle. ``FAULT.starve`` and ``irq_o[1]`` must rise with
-       partition 1 still RUNNING, no other partition may show a flag, and after the flag is cleared every
-       warp of partition 1 completes OK
-   * - ``watchdog_progress``
-     - the memory holds every response to partition 1 while its two warps wait on their loads, with
-       ``WD_PROGRESS`` 2,000. ``irq_o[1]`` must rise 2,000 to 2,016 cycles after the last retire of
-       partition 1, with ``FAULT.progress`` set and the state RUNNING, while partitions 0, 2 and 3 run
-       loads and INT and FMA work bit-exact and silent. Then the memory answers and partition 1 completes
-       OK
-   * - ``mem_rate``
-     - two warps in each partition load 32 lines per instruction, four loads in flight per warp, from a
-       memory that answers in 1 to 4 cycles and never stalls a request. Responses taken are counted over
-       4,096 cycles from 1,000 cycles after the launches, and the target is 0.9 per cycle
-   * - ``reclaim_keep``
-     - budgets 400, 400, 32 and 0, partitions 0 and 1 at level 0 and partition 2 at level 3 with slack
-       reclaim, each with six warps per sub-core that loop 100 times over twelve independent ``IADD`` and
-       ``FADD``. In each of six windows of every sub-core partitions 0 and 1 must issue exactly 400 and
-       partition 2 must reclaim some slots, so reclaimed issues cost no in-budget partition an issue.
-       ``reclaim_keep_off`` is the same with reclaim off (400 each, nothing reclaimed), and both also run
-       with one sub-core (``test-top-s1-*``)
-   * - ``isolation_reclaim``
-     - the isolation target while partitions 1 to 3 reclaim: partition 0 at level 0 and budget 256 with
-       eight looping ``IADD`` and ``FADD`` warps per sub-core, partitions 1 to 3 at levels 3, 1 and 1 with
-       budget 64, slack reclaim and eight looping divergent nests per sub-core, reset minimums and a
-       400-cycle memory. Partition 0 must issue at least 250 in each of eight loaded windows of every
-       sub-core, and its worst loaded window must be within 2% of its mean over four solo windows
-   * - ``cu_min_idle``
-     - ``CU_MIN`` 3, 3, 2 and 0 written while DISABLED, all four partitions enabled, and one warp of seven
-       instructions launched in partition 3 only. It must complete OK, bit-exact, within 2,000 cycles of
-       its acceptance (about 300 are needed), so an idle partition's minimum never shuts out a partition
-       with work. ``cu_min_idle_after`` first runs loops in partitions 0 to 2 to their end
-
-.. list-table::
-   :header-rows: 1
-
-   * - Make target
-     - Result
-   * - ``make test-top-isolation_control``
-     - 256 in every loaded window, 256 solo, ratio 1.000, met
-   * - ``make test-top-isolation_control_equal``
-     - 256 in every loaded window, ratio 1.000 (reported)
-   * - ``make test-top-isolation_mixed``
-     - 256 in every window by the exact count, equal to ``ISSUED``, met
-   * - ``make test-top-reclaim``
-     - partition 0 reclaimed 374 to 386 slots per window after its 128, partitions 1 and 2 got 256 and 128,
-       and 128 with no reclaim once it was off, every count equal to ``ISSUED`` and ``RECLAIMED``, met
-   * - ``make test-top-watchdog_starve``
-     - tripped in cycle 587, met
-   * - ``make test-top-watchdog_progress``
-     - tripped 2,002 cycles after the last retire, met
-   * - ``make test-top-mem_rate``
-     - 0.946 responses per cycle over 4,096 cycles, met
-   * - ``make test-top-reclaim_keep``
-     - 400 for partitions 0 and 1 in every window of both sub-cores, partition 2 reclaimed 59 to 75 per
-       window, met (one sub-core: 400, 60 to 72)
-   * - ``make test-top-reclaim_keep_off``
-     - 400 for partitions 0 and 1 in every window, nothing reclaimed, met (also with one sub-core)
-   * - ``make test-top-isolation_reclaim``
-     - 256 in every loaded window of both sub-cores, ratio 1.000 to the solo run, met
-   * - ``make test-top-cu_min_idle``
-     - completed OK 109 cycles after its acceptance, 107 in ``cu_min_idle_after``, met
-
-The tests read the specification as follows:
-
-* The starvation count is cleared at every grant, so it reaches its limit only when the partition goes
-  that many cycles with a stage-2 candidate between two grants. The partitions above partition 1 in
-  ``watchdog_starve`` leave the issue port idle in some cycles (963 of 1,024 slots issued in the second
-  measured window, 201 of them by partition 1), and neither candidates nor grant cycles can be seen at
-  the ports. A limit of 4 trips in cycle 587, while limits of 8 and 16 (``+STARVE_LIMIT``) did not trip
-  in 16,000 cycles with gaps of up to 32 cycles between retires of partition 1. This is not counted as a
-  failure, and the test uses a limit of 4.
-* A partition at the highest level that is in budget and has a candidate is always granted, so its
-  starvation watchdog never trips at any limit. With all levels equal it can be passed over, so
-  ``isolation_control_equal`` arms no starvation limit.
-* The progress watchdog trips one limit after the partition's last retire, and ``irq_o`` follows within the
-  16-cycle fault latency.
-
-Exact slack reclaim
-~~~~~~~~~~~~~~~~~~~
-
-The tests in ``dv/tests/ksc_reclaim_tests.svh`` check that reclaimed work leaves an in-budget partition's
-retire trace unchanged. Each ``reclaim_exact_*`` test runs twice in one simulation, and a core reset
-comes before each run. ``BUDGET`` is 0 for partitions 1 to 3 and 1,024 for partition 0, ``CTRL`` of
-partitions 0 and 1 is at level 0, and the other registers keep their reset values. Partition 1 has
-``slack_en`` clear in the first run and set in the second, and nothing else differs. The launches
-alternate between the partitions with the same launch IDs, arguments and CTA indices in both runs. Every
-model answers at a fixed latency without backpressure (memory 20 cycles, the I-cache a latency that the
-seed picks from 1 to 12), the launcher leaves no gap and completions are never stalled, so a run repeats
-exactly. Every kernel starts with ``S2R R0`` (lane), ``S2R R1`` (argument), ``SHL R2, R0, 2``,
-``IADD R3, R1, R2``, ``MOV R7, 400``, ``MOV R8, 1``, ``MOV R9, 0x3F800000`` and ``MOV R10, 3``, and ends
-its loop with ``IADD R7, R7, -1``, ``ISETP P0, R7 > 0``, ``@P0 BRA`` and ``EXIT``. Every warp has 16
-registers, and no warp finishes within a run.
-
-The core is reset 300 cycles after window 4 ends, and the retires of windows 0 to 4 are judged. Window 0
-runs with the reset budgets of 256, because the scheduler latches the configuration at the first window
-boundary, so partition 1 reclaims from window 1 on. The test fails unless all of the following hold:
-
-* partition 0's issues, counted per window from the retire trace's ``win``, are equal in both runs in
-  every window of every sub-core
-* partition 0's retire records are equal in both runs, record for record: the cycle counted from the
-  first accepted launch, sub-core, lane, slot, launch ID, ``seq``, ``pc``, ``reclaimed``, ``win``,
-  ``cause`` and ``sig``
-* the first launch is accepted in the same cycle after the release of reset in both runs
-* partition 1 reclaims at least one slot in each of windows 2 to 4 of every sub-core in the second run
-
-The test prints both runs' counts for each window and sub-core and a ``RECLAIM_EXACT`` line per sub-core
-with partition 0's issues in windows 2 to 4 of each run, the range of partition 1's reclaimed issues and
-the number of differing records. With ``+SECOND_SLACK=0`` the second run also keeps ``slack_en`` clear,
-which shows that the testbench repeats a run exactly.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Test
-     - What it does
-   * - ``reclaim_exact_ffma``
-     - partition 0 runs eight warps per sub-core of twelve ``FFMA R9, R9, R10, R11``, each depending on
-       the one before. Partition 1 runs eight warps per sub-core of twelve independent instructions that
-       alternate ``IMAD R(11 + j mod 5), R8, R10, R9`` and ``FFMA R(11 + j mod 5), R9, R10, R8``
-       (j = 0 to 11). With one sub-core it also runs from seeds 142, 143 and 146
-       (``test-top-s1-reclaim_exact_ffma_142`` and so on), which give other I-cache latencies
-   * - ``reclaim_exact_iadd``
-     - partition 0 runs four warps per sub-core of twelve dependent ``IADD R8, R8, j + 1``. In this and
-       the three tests below, partition 1 runs eight warps per sub-core of twelve independent
-       instructions that alternate ``IADD R(11 + j mod 5), R8, R10`` and ``FADD R(11 + j mod 5), R9, R9``
-   * - ``reclaim_exact_fadd``
-     - four warps per sub-core of twelve dependent ``FADD R9, R9, R9``
-   * - ``reclaim_exact_mix``
-     - six warps per sub-core of the two chains interleaved, six ``IADD R8, R8, j + 1`` and six
-       ``FADD R9, R9, R9`` in turn
-   * - ``reclaim_exact_ldg``
-     - eight warps per sub-core of ``LDG R10, [R3]`` followed by two ``IADD R8, R8, R10``, four times
-   * - ``fault_cause_store``
-     - ``BUDGET`` 0 for partitions 2 and 3, 256 for partition 1 and 768 for partition 0, ``CTRL`` of
-       partition 0 at level 3 and partition 1 at level 0, ``REGION`` of partition 1 blocks 20 to 21,
-       ``SCRUB_INTERVAL`` 0 and a 4-cycle memory. One warp of partition 1 (8 registers, slot s) loops
-       100,000 times on ``STG [R3], R5`` and a counter, with R3 the lane's address above 0x3000. Once it
-       has retired eight instructions, partition 0 gets six warps per sub-core of 16 registers. Each takes
-       k = slot mod 4 with ``S2R`` and ``LOP`` and branches to a loop of 24 passes over twelve ``FFMA``
-       whose sources R(4 + c), R(8 + c) and R(12 + c), with c = (b - k) mod 4, all lie in bank
-       b = (3 + s) mod 4 of partition 1's R3. 800 cycles after those launches are queued, an unverified
-       ``INJECT_RF`` flips bits 4 and 17 of lane 3 of R5 (bank (5 + s) mod 4, row 41). Partition 1 must
-       halt with ``ecc_double``, exactly one of its retires must have cause fault and be the ``STG``, and
-       every other retire with a trap cause must have cause killed. It prints a ``FAULT_CAUSE_STORE`` line
-
-All six tests run from seed 141 and are part of ``make test-top``, and ``reclaim_exact_ffma`` also runs
-with one sub-core. None took more than 23 s of processor time. The results below were measured with each
-test's make target on the RTL before the mend of reclaimed work in shared structures and of the fault
-cause of a flushed memory instruction. Every test failed there, as expected.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Make target
-     - Result on the RTL before the mend
-   * - ``make test-top-reclaim_exact_ffma``
-     - partition 0 issued 1,360 and 1,357 in windows 2 to 4 of sub-cores 0 and 1 with slack reclaim
-       clear, 1,327 and 1,311 with it set, while partition 1 reclaimed 255 to 281 per window. The records
-       first differ by one cycle in window 1. Failed
-   * - ``make test-top-s1-reclaim_exact_ffma`` and the seeds 142, 143 and 146
-     - 1,359, 1,341, 1,392 and 1,321 with slack reclaim clear, 1,320, 1,309, 1,350 and 1,282 with it set
-       (I-cache latency 7, 9, 4 and 11). Failed
-   * - ``make test-top-reclaim_exact_iadd``
-     - 718 and 720 with slack reclaim clear, 711 and 709 with it set. Failed
-   * - ``make test-top-reclaim_exact_fadd``
-     - 689 and 687, then 678 and 678. Failed
-   * - ``make test-top-reclaim_exact_mix``
-     - 1,667 and 1,661, then 1,645 and 1,652. Failed
-   * - ``make test-top-reclaim_exact_ldg``
-     - 1,091 and 1,089, then 1,083 and 1,085. Failed
-   * - ``make test-top-fault_cause_store``
-     - halted with ``ecc_double``, but the ``STG`` (seq 57, the only instruction in flight) retired with
-       cause killed and no retire had cause fault. Failed
-
-With ``+SECOND_SLACK=0`` every ``reclaim_exact_*`` test, and ``reclaim_exact_ffma`` with one sub-core,
-passed on the same RTL with equal counts and no differing record.
-
-The tests read the specification as follows:
-
 * The retire trace shows no collector read, so ``fault_cause_store`` cannot name the store that met the
   error. It relies on the halt (only the store reads R5, and the scrubber is stopped) and expects exactly
   one fault retire. If two stores read R5 after the flip, both may rightly retire with cause fault and

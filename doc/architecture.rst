@@ -140,9 +140,10 @@ Where reclaimed work meets in-budget work in a choice made cycle by cycle (bank 
 pool picks, bank writes, the divergence pick, fetch and the coalescer), it ranks below. Where a start holds
 a resource for a fixed number of cycles (the two dispatch cycles of a pipe and the two-cycle intake of the
 memory pipe), reclaimed work starts only when no in-budget request can arrive during the hold. No reclaimed
-grant moves a rotating pointer, a tie bit or a count that an in-budget decision reads. A partition with
-budget 0 and slack reclaim therefore leaves the retire trace of every other partition exactly as it is
-with its slack reclaim off, cycle for cycle. The requirements name eight collector units, and these serve
+grant moves a rotating pointer, a tie bit or a count that an in-budget decision reads. A killed reclaimed
+instruction takes no pipe cycle: it leaves its staging queue past the pipe and retires from a drop entry of
+the result pool. A partition with budget 0 and slack reclaim therefore leaves the retire trace of every
+other partition exactly as it is with its slack reclaim off, cycle for cycle, also when it is killed. The requirements name eight collector units, and these serve
 in-budget work as before. The reclaim unit is added beside them, because a reclaimed instruction in one of
 the eight would hold a unit that in-budget work can want in any later cycle.
 
@@ -183,6 +184,8 @@ work of that partition.
    * - Staging queues and dispatch
      - the common rule over two places per pipe. A reclaimed instruction waits in the pipe's reclaim place
        and starts its two dispatch cycles only when no in-budget instruction is in the queue or arriving.
+       Once its partition is in budget again it competes as that partition's in-budget work, and once its
+       partition is flushed it leaves through the drop port to the result pool's drop entry.
        Memory instructions of one partition hand off in issue order
    * - Memory instruction queues
      - one queue of three places per partition, each place a memory credit taken at issue. The pipe takes

@@ -208,14 +208,31 @@ The reclaim place starts half 0 in cycle *k* when all of the following hold in *
 - the reclaim credit is above zero.
 
 An in-budget instruction can therefore be valid in an ordinary place no earlier than in the cycle after
-the reclaim place's half 1, and the ordinary places never wait for the reclaim place. The one exception
-is an entry of a partition that is flushed, or is in budget again in a new window. Such an entry starts at
-the next cycle in which no half 1 is sent and the reclaim credit is above zero, ahead of the ordinary
-places, because otherwise it could wait without bound while in-budget work keeps the pipe busy, and the
-kill of its partition would never finish. It costs in-budget work one dispatch turn of the pipe, once
-per kill or window. The turn is counted for the pipe, not for one instruction: the in-budget entries
-that wait meanwhile can then be chosen in another rank order, so one of them can leave more than two
-cycles late and another earlier.
+the reclaim place's half 1, and the ordinary places never wait for the reclaim place.
+
+An entry in the reclaim place whose partition is in budget again (``rank.in_budget``, after a new window)
+and is not flushed competes as in-budget work of its own partition, as its collector unit did once it was
+lent the in-budget class (see Rank inheritance). It starts half 0 in cycle *k* when no half 1 is sent in
+*k*, the reclaim credit is above zero, and every valid ordinary place holds an entry of a partition that
+ranks below its own. An ordinary entry of its own partition or of a better-ranked partition therefore
+always goes first, whether or not the ordinary credit lets it start in *k*.
+
+An entry in the reclaim place whose partition is flushed is never sent down the pipe. It leaves on the
+staging queue's drop port (``int_drop_o`` or ``fma_drop_o``, of type ``pipe_drop_t``) and retires killed
+from the drop entry of its pipe's result pool (Writeback arbiter, Pools), so a kill takes no dispatch cycle
+from any other partition and needs no idle cycle of the pipe to finish. Each staging queue holds a drop
+credit, which starts at ``DropPoolEntries`` (1), drops by one with each drop sent and rises by one for each
+pulse on the ``drop`` bit of its pool credit. The reclaim place sends its entry to the drop port in the
+first cycle in which its partition is flushed, the entry is not sending its half 1 and the drop credit is
+above zero. The drop leaves from a register in the next cycle with ``meta.trap`` set to ``TRAP_KILLED``, or
+``TRAP_FAULT`` if the entry holds a fault. An entry whose half 0 has been sent sends its half 1 as usual.
+
+A reclaimed unit of a flushed partition does not wait for the reclaim place either. It asks for the route
+of its staging queue only while the drop port can take it (the drop credit above zero and the reclaim place
+dropping nothing in that cycle), and a push of it goes to the drop port directly. The route choice ranks it
+below every in-budget unit, and an in-budget push can take a route at most in every other cycle while both
+ordinary places are full, so the drop waits a bounded number of cycles. Ordinary places of a flushed
+partition are sent down the pipe as killed entries by the rule for the ordinary places.
 
 Reclaimed work
 --------------
@@ -286,11 +303,11 @@ once every read it was granted has returned, and the returned data is dropped. E
 still leaves exactly once by its normal route, carrying ``TRAP_KILLED`` or ``TRAP_FAULT`` (see Traps), so
 the pipes, the memory pipe and the divergence unit retire it as a killed or faulted trap. Staging entries of
 *p* are sent the same way, and an entry or a sent half that holds ``TRAP_FAULT`` keeps it. An issue of
-*p* in a cycle in which its flush is already set is allocated and leaves killed. A killed entry in a
-reclaim place goes ahead of the ordinary places (see Staging and dispatch).
+*p* in a cycle in which its flush is already set is allocated and leaves killed. A killed reclaimed
+instruction leaves a staging queue through its drop port instead of the pipe (see Staging and dispatch).
 
-``part_busy_o[p]`` is set while a unit, a staging entry or the control register holds an instruction of
-*p*, and for the ``IntStages`` or ``FmaStages`` cycles that a sent half spends in the pipe before it
+``part_busy_o[p]`` is set while a unit, a staging entry, a drop register or the control register holds
+an instruction of *p*, and for the ``IntStages`` or ``FmaStages`` cycles that a sent half spends in the pipe before it
 reaches the result pool.
 
 Ports
@@ -303,6 +320,8 @@ Ports
      - Timing
    * - ``cu_busy_o``, ``cu_part_o``, ``cu_reclaim_busy_o``, ``region_fault_o``
      - registered
+   * - ``int_drop_o``, ``fma_drop_o``
+     - registered, one killed reclaimed instruction per pulse, for the drop entry of the pipe's pool
    * - ``ctrl_in_o``
      - registered, with the flush of its partition applied on the way out
    * - ``int_req_o``, ``fma_req_o``, ``rf_rd_req_o``, ``mem_in_o``, ``part_busy_o``
@@ -313,7 +332,7 @@ Ports
    * - ``rf_rd_blocked_i``, ``rank_i``, ``part_flush_i``
      - registered where they enter
    * - ``issue_i``, ``block_table_i``, ``slot_info_i``, ``part_cfg_i``, ``rf_rd_rsp_i``,
-       ``int_pool_credit_i``, ``fma_pool_credit_i``
+       ``int_pool_credit_i``, ``fma_pool_credit_i`` (with the ``drop`` bit)
      - used in the cycle they arrive, ending in the collector's registers
 
 ``cu_reclaim_busy_o`` has one bit per reclaim unit. No input reaches an output through the collector in

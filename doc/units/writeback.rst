@@ -4,8 +4,8 @@ Writeback arbiter
 The writeback arbiter (``ksc_writeback``) takes the results of the INT32 and FMA pipes into two result
 pools, writes them to the register banks and the predicate file, and retires them. It also owns the bank
 write ports for load data from the memory pipe and for the launch clears of the slot manager. Each pool is
-one ``ksc_wb_pool`` of five ordinary entries (``PoolEntries``) and one reclaim entry
-(``ReclaimPoolEntries``), and the file list is ``rtl/wb/wb.f``.
+one ``ksc_wb_pool`` of five ordinary entries (``PoolEntries``), one reclaim entry
+(``ReclaimPoolEntries``) and one drop entry (``DropPoolEntries``), and the file list is ``rtl/wb/wb.f``.
 
 Reclaimed work (a result whose ``meta.reclaimed`` is set, or a load write with ``own_reclaimed``) has
 structures of its own and takes a shared one only in a cycle that no in-budget request wants (see
@@ -88,9 +88,18 @@ An entry of a flushed partition retires killed, whatever its kind and cause, unl
 ``TRAP_FAULT``. The fault is kept so that the instruction whose read or check halted the partition retires
 with cause fault.
 
+The drop entry takes a killed reclaimed instruction that the collector sends past the pipe, on
+``int_drop_i`` or ``fma_drop_i`` (``pipe_drop_t``, one cycle). The entry is allocated and complete in the
+cycle after the drop arrives, ages from the cycle of the drop like an entry from its half 0, holds an empty
+mask and a zero signature, and needs no bank. It is picked like a reclaim entry, by its own reclaimed key,
+and retires with the cause of its ``meta.trap`` (``TRAP_KILLED``, or ``TRAP_FAULT`` when the instruction
+holds a fault), with the scoreboard release of its ``wr_kind``. A drop and a half 0 of either kind can
+arrive in the same cycle. The collector holds one drop credit per pool, so the drop entry is always free
+when a drop arrives.
+
 The credit pulse (``int_pool_credit_o``, ``fma_pool_credit_o``, of type ``pool_credit_t``) goes out in
-the cycle after the entry drains, with the retire. Its ``ordinary`` bit is set for an ordinary entry and
-its ``reclaim`` bit for a reclaim entry, never both. Every retire record carries the ``win`` of the entry's ``meta``, killed and
+the cycle after the entry drains, with the retire. Its ``ordinary`` bit is set for an ordinary entry, its
+``reclaim`` bit for a reclaim entry and its ``drop`` bit for the drop entry, one bit at a time. Every retire record carries the ``win`` of the entry's ``meta``, killed and
 trapped ones included, so the record names the scheduler window that counted the issue.
 
 ``part_busy_o[p]`` is high while any entry of either pool or any held load write (see Held load writes)
@@ -227,7 +236,8 @@ write-back case under Limits. Each state that an in-budget decision reads is kep
    * - State
      - Rule
    * - Pool entries and credits
-     - reclaimed results take only the reclaim entry and return only the reclaim credit
+     - reclaimed results take only the reclaim entry and return only the reclaim credit, and killed
+       reclaimed instructions sent past the pipe take only the drop entry and return only the drop credit
    * - Pool pick
      - made again each cycle by key, and a reclaimed key is below every in-budget key, so a reclaim entry
        is picked only in a cycle in which no ordinary entry can be picked, and the ordinary pick of the
@@ -261,9 +271,13 @@ Ports
    * - ``int_rsp_i``, ``fma_rsp_i``
      - in
      - pipe results, half 0 then half 1 on consecutive cycles
+   * - ``int_drop_i``, ``fma_drop_i``
+     - in
+     - ``pipe_drop_t``, a killed reclaimed instruction for the pool's drop entry
    * - ``int_pool_credit_o``, ``fma_pool_credit_o``
      - out
-     - ``pool_credit_t``, one pulse per drained entry on the bit of its kind (``ordinary`` or ``reclaim``)
+     - ``pool_credit_t``, one pulse per drained entry on the bit of its kind (``ordinary``, ``reclaim`` or
+       ``drop``)
    * - ``ld_wr_i``
      - in
      - load write, sent only with a place of its kind free in its bank (``own_reclaimed`` selects the
@@ -313,7 +327,7 @@ outputs (Architecture, Unit boundaries). Inputs end in registers as follows.
 
    * - Input
      - First register it reaches
-   * - ``int_rsp_i``, ``fma_rsp_i``
+   * - ``int_rsp_i``, ``fma_rsp_i``, ``int_drop_i``, ``fma_drop_i``
      - pool entries, and the next-state ``part_busy_o``
    * - ``ld_wr_i``
      - the places of its bank, and the next-state ``part_busy_o``

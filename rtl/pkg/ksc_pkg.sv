@@ -53,6 +53,8 @@ package ksc_pkg;
   // Collector units, staging places and pool entries kept for reclaimed instructions alone
   localparam int unsigned ReclaimUnits = 1;
   localparam int unsigned ReclaimPoolEntries = 1;
+  // Pool entry that takes a killed reclaimed instruction straight from its staging queue
+  localparam int unsigned DropPoolEntries = 1;
   localparam int unsigned IntStages = 4;
   localparam int unsigned FmaStages = 5;
 
@@ -552,11 +554,18 @@ package ksc_pkg;
     logic  reclaimed;
   } ld_lend_t;
 
-  // Result-pool entry returned to a staging queue, of the ordinary or the reclaim kind
+  // Result-pool entry returned to a staging queue, of the ordinary, the reclaim or the drop kind
   typedef struct packed {
     logic ordinary;
     logic reclaim;
+    logic drop;
   } pool_credit_t;
+
+  // Killed reclaimed instruction sent from a staging queue to its pool's drop entry, past the pipe
+  typedef struct packed {
+    logic  valid;
+    meta_t meta;
+  } pipe_drop_t;
 
   // Control instruction into the divergence unit
   typedef struct packed {

@@ -29,6 +29,8 @@ module ksc_cu_handoff
     output logic        [Units-1:0]                  mem_pick_o,
     output pipe_req_t                                int_req_o,
     output pipe_req_t                                fma_req_o,
+    output pipe_drop_t                               int_drop_o,
+    output pipe_drop_t                               fma_drop_o,
     input  pool_credit_t                             int_pool_credit_i,
     input  pool_credit_t                             fma_pool_credit_i,
     output mem_in_t                                  mem_in_o,
@@ -71,18 +73,21 @@ module ksc_cu_handoff
 
   // Choose one unit per route
   // A unit asks for a staging queue only while a place of its own class is free there, so a
-  // reclaimed unit waiting for the reclaim place never holds back an in-budget push.
+  // reclaimed unit waiting for the reclaim place never holds back an in-budget push. A killed
+  // reclaimed unit asks only while the drop register can take it.
   unit_set_t mem_req, ctrl_req, mem_pick, ctrl_pick;
-  unit_set_t reclaimed;
+  unit_set_t reclaimed, dropped;
   unit_set_t [NumStaging-1:0] stage_req, stage_pick;
-  logic [NumStaging-1:0] stage_ready, stage_reclaim_ready;
+  logic [NumStaging-1:0] stage_ready, stage_reclaim_ready, stage_drop_ready;
 
   always_comb begin
     for (int u = 0; u < Units; u++) begin
       reclaimed[u] = info_i[u].meta.reclaimed;
+      dropped[u] = reclaimed[u] && killed_i[u];
       for (int s = 0; s < NumStaging; s++) begin
         stage_req[s][u] = ready_i[u] && (info_i[u].pipe == StagingPipe[s]) &&
-                          (reclaimed[u] ? stage_reclaim_ready[s] : stage_ready[s]);
+                          (!reclaimed[u] ? stage_ready[s] :
+                           dropped[u] ? stage_drop_ready[s] : stage_reclaim_ready[s]);
       end
       mem_req[u]  = ready_i[u] && (info_i[u].pipe == PIPE_MEM) && !mem_behind_i[u];
       ctrl_req[u] = ready_i[u] && (info_i[u].pipe == PIPE_CTRL);
@@ -127,6 +132,7 @@ module ksc_cu_handoff
 
   // Push into the staging queue of each pipe
   pipe_req_t [NumStaging-1:0] stage_out;
+  pipe_drop_t [NumStaging-1:0] stage_drop;
   pool_credit_t [NumStaging-1:0] pool_credit;
   logic [NumStaging-1:0][Parts-1:0] stage_part_busy;
 
@@ -147,8 +153,10 @@ module ksc_cu_handoff
         .part_flush_i (flush_i),
         .push_valid_i (stage_pick[s] != '0),
         .push_reclaimed_i((stage_pick[s] & reclaimed) != '0),
+        .push_drop_i  ((stage_pick[s] & dropped) != '0),
         .push_ready_o (stage_ready[s]),
         .push_reclaim_ready_o(stage_reclaim_ready[s]),
+        .push_drop_ready_o(stage_drop_ready[s]),
         .push_meta_i  (unit_meta[unit]),
         .push_opcode_i(info_i[unit].opcode),
         .push_func_i  (info_i[unit].func),
@@ -162,6 +170,7 @@ module ksc_cu_handoff
         .push_b_i     (data_i[unit][OpB]),
         .push_c_i     (data_i[unit][OpC]),
         .req_o        (stage_out[s]),
+        .drop_o       (stage_drop[s]),
         .pool_credit_i(pool_credit[s]),
         .part_busy_o  (stage_part_busy[s])
     );
@@ -169,6 +178,8 @@ module ksc_cu_handoff
 
   assign int_req_o = stage_out[StagingInt];
   assign fma_req_o = stage_out[StagingFma];
+  assign int_drop_o = stage_drop[StagingInt];
+  assign fma_drop_o = stage_drop[StagingFma];
 
   // Hand memory instructions to the partition's memory queue
   // A trapped instruction leaves with an empty mask so nothing downstream acts on it.

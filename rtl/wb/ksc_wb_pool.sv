@@ -5,23 +5,27 @@
 module ksc_wb_pool
   import ksc_pkg::*;
 #(
-    localparam int unsigned Entries = PoolEntries + ReclaimPoolEntries,
+    localparam int unsigned Entries = PoolEntries + ReclaimPoolEntries + DropPoolEntries,
     localparam int unsigned IdxW    = $clog2(Entries)
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
     input  pipe_rsp_t                              rsp_i,
+    input  pipe_drop_t                             drop_i,
     input  rank_t                                  rank_i,
     input  logic       [NumParts-1:0]              part_flush_i,
     input  logic       [NumBanks-1:0]              wr_blocked_i,
     input  logic       [ Entries-1:0][Entries-1:0] older_i,
     input  logic                                   drain_i,
+    input  logic                                   side_drain_i,
     output logic                                   alloc_valid_o,
     output logic       [    IdxW-1:0]              alloc_idx_o,
+    output logic       [    IdxW-1:0]              drop_idx_o,
     output logic                                   pick_valid_o,
     output logic                                   pick_full_o,
     output logic       [ Entries-1:0]              pick_sel_o,
     output logic                                   pick_reclaim_o,
+    output logic                                   pick_drop_o,
     output logic       [     PartW:0]              pick_key_o,
     output logic                                   pick_bank_o,
     output logic                                   pick_killed_o,
@@ -30,6 +34,9 @@ module ksc_wb_pool
     output warp_data_t                             pick_data_o,
     output mask_t                                  pick_pred_o,
     output logic       [   DataW-1:0]              pick_sig_o,
+    output logic                                   side_valid_o,
+    output logic                                   side_drop_o,
+    output meta_t                                  side_meta_o,
     output logic       [NumParts-1:0]              busy_next_o
 );
 
@@ -78,32 +85,43 @@ module ksc_wb_pool
     endcase
   end
 
-  // Mark the reclaim entries, which follow the ordinary ones
+  // Mark the reclaimed kinds of entry, which follow the ordinary ones, and the drop entries last
   logic [Entries-1:0] reclaim_entry;
+  logic [Entries-1:0] drop_entry;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       reclaim_entry[i] = (i >= PoolEntries);
+      drop_entry[i] = (i >= PoolEntries + ReclaimPoolEntries);
     end
   end
 
-  // Choose the lowest free entry of the arriving kind for half 0
+  // Choose the lowest free entry of the arriving kind for half 0, and a free drop entry
   logic [IdxW-1:0] free_idx;
   logic free_any;
+  logic [IdxW-1:0] drop_idx;
+  logic drop_any;
 
   always_comb begin
     free_idx = '0;
     free_any = 1'b0;
+    drop_idx = '0;
+    drop_any = 1'b0;
     for (int i = Entries - 1; i >= 0; i--) begin
-      if (!used_q[i] && (reclaim_entry[i] == rsp_i.meta.reclaimed)) begin
+      if (!used_q[i] && !drop_entry[i] && (reclaim_entry[i] == rsp_i.meta.reclaimed)) begin
         free_idx = IdxW'(i);
         free_any = 1'b1;
+      end
+      if (!used_q[i] && drop_entry[i]) begin
+        drop_idx = IdxW'(i);
+        drop_any = 1'b1;
       end
     end
   end
 
   assign alloc_valid_o = rsp_i.valid && !rsp_i.half;
   assign alloc_idx_o   = free_idx;
+  assign drop_idx_o    = drop_idx;
 
   // Classify entries
   logic [Entries-1:0] killed;
@@ -128,10 +146,15 @@ module ksc_wb_pool
   logic [Entries-1:0] next_sel;
   logic [Entries-1:0] pick_sel_q;
 
+  logic [Entries-1:0] side_sel;
+
   always_comb begin
     candidate = eligible;
     if (drain_i && pick_valid_o) begin
       candidate &= ~pick_sel_q;
+    end
+    if (side_drain_i) begin
+      candidate &= ~side_sel;
     end
     next_sel = '0;
     for (int i = 0; i < Entries; i++) begin
@@ -156,11 +179,49 @@ module ksc_wb_pool
     end
   end
 
+  // Drain a killed entry of the reclaimed kinds beside the pick
+  // Such an entry needs no bank. Once a pick has passed it over, it leaves in any cycle in which the
+  // pool drains nothing, so the retire lane, the release and the credit it takes are idle for
+  // in-budget work, and a kill never waits for ordinary entries that keep losing their banks.
+  logic [Entries-1:0] full_seen_q;
+  logic [Entries-1:0] side_candidate;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_seen_q <= '0;
+    end else begin
+      full_seen_q <= full_q;
+    end
+  end
+
+  always_comb begin
+    side_candidate = reclaim_entry & killed & full_q & full_seen_q & ~pick_sel_q;
+    side_sel = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (side_candidate[i]) begin
+        side_sel = '0;
+        side_sel[i] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    side_valid_o = side_candidate != '0;
+    side_drop_o = (side_sel & drop_entry) != '0;
+    side_meta_o = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (side_sel[i]) begin
+        side_meta_o |= entry_q[i].meta;
+      end
+    end
+  end
+
   // Offer the held pick while it is still full and its bank takes writes
   assign pick_valid_o   = (pick_sel_q & eligible) != '0;
   assign pick_full_o    = (pick_sel_q & full_q) != '0;
   assign pick_sel_o     = pick_sel_q;
   assign pick_reclaim_o = (pick_sel_q & reclaim_entry) != '0;
+  assign pick_drop_o    = (pick_sel_q & drop_entry) != '0;
 
   // Lend the pick the rank of every ordinary result waiting behind it. A pool with every
   // ordinary entry used may hide a dispatch of any partition in the staging queue, so it takes
@@ -187,6 +248,7 @@ module ksc_wb_pool
   end
 
   // Read the picked entry through its one-hot select
+  // A drop entry holds only its meta, and reads as an empty mask with a zero signature.
   entry_t picked;
 
   always_comb begin
@@ -195,7 +257,11 @@ module ksc_wb_pool
     pick_killed_o = 1'b0;
     for (int i = 0; i < Entries; i++) begin
       if (pick_sel_q[i]) begin
-        picked |= entry_q[i];
+        if (drop_entry[i]) begin
+          picked.meta |= entry_q[i].meta;
+        end else begin
+          picked |= entry_q[i];
+        end
         pick_bank_o |= needs_bank[i];
         pick_killed_o |= killed[i];
       end
@@ -216,11 +282,19 @@ module ksc_wb_pool
       used_d &= ~pick_sel_q;
       full_d &= ~pick_sel_q;
     end
+    if (side_drain_i) begin
+      used_d &= ~side_sel;
+      full_d &= ~side_sel;
+    end
     if (rsp_i.valid && !rsp_i.half) begin
       used_d[free_idx] = 1'b1;
     end
     if (rsp_i.valid && rsp_i.half) begin
       full_d[fill_idx_q] = 1'b1;
+    end
+    if (drop_i.valid) begin
+      used_d[drop_idx] = 1'b1;
+      full_d[drop_idx] = 1'b1;
     end
   end
 
@@ -254,8 +328,11 @@ module ksc_wb_pool
     end
   end
 
-  // Store each half in its lanes
+  // Store each half in its lanes, and the meta of a drop
   always_ff @(posedge clk_i) begin
+    if (drop_i.valid) begin
+      entry_q[drop_idx].meta <= drop_i.meta;
+    end
     if (rsp_i.valid && !rsp_i.half) begin
       entry_q[free_idx].meta <= rsp_i.meta;
       entry_q[free_idx].mask[HalfLanes-1:0] <= rsp_i.mask;
@@ -276,13 +353,27 @@ module ksc_wb_pool
     busy_next_o = '0;
     for (int i = 0; i < Entries; i++) begin
       if (used_d[i]) begin
-        busy_next_o[(alloc_valid_o && (free_idx == IdxW'(i))) ? rsp_i.meta.part :
-                    entry_q[i].meta.part] = 1'b1;
+        if (drop_i.valid && (drop_idx == IdxW'(i))) begin
+          busy_next_o[drop_i.meta.part] = 1'b1;
+        end else if (alloc_valid_o && (free_idx == IdxW'(i))) begin
+          busy_next_o[rsp_i.meta.part] = 1'b1;
+        end else begin
+          busy_next_o[entry_q[i].meta.part] = 1'b1;
+        end
       end
     end
   end
 
   `KSC_ASSERT_IF(AllocHasRoom, rsp_i.valid && !rsp_i.half, free_any)
+  `KSC_ASSERT_IF(SideDrainOnlyIdle, side_drain_i, side_valid_o && !(drain_i && pick_valid_o))
+  `KSC_ASSERT_IF(SideDrainNotPick, side_drain_i, (side_sel & pick_sel_q) == '0)
+  `KSC_COVER(SideDrain_C, side_drain_i)
+  `KSC_ASSERT_IF(DropHasRoom, drop_i.valid, drop_any)
+  `KSC_ASSERT_IF(HalfZeroNotInDrop, rsp_i.valid && !rsp_i.half, !drop_entry[free_idx])
+  `KSC_ASSERT_IF(
+      DropIsReclaimedTrap, drop_i.valid,
+      drop_i.meta.reclaimed && ((drop_i.meta.trap == TRAP_KILLED) || (drop_i.meta.trap == TRAP_FAULT)))
+  `KSC_ASSERT_IF(DropPickNeedsNoBank, pick_drop_o, !pick_bank_o)
   `KSC_ASSERT_IF(ReclaimPickKeepsOwnKey, pick_reclaim_o, !pick_key_o[PartW])
   `KSC_ASSERT_IF(OrdinaryPickInBudget, pick_sel_q != '0 && !pick_reclaim_o, pick_key_o[PartW])
   `KSC_ASSERT_IF(HalfZeroFirst, rsp_i.valid && !rsp_i.half, !fill_open_q)

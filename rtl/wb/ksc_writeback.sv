@@ -9,6 +9,8 @@ module ksc_writeback
     input  logic                         rst_ni,
     input  pipe_rsp_t                    int_rsp_i,
     input  pipe_rsp_t                    fma_rsp_i,
+    input  pipe_drop_t                   int_drop_i,
+    input  pipe_drop_t                   fma_drop_i,
     output pool_credit_t                 int_pool_credit_o,
     output pool_credit_t                 fma_pool_credit_o,
     input  ld_wr_t                       ld_wr_i,
@@ -35,7 +37,7 @@ module ksc_writeback
   localparam int unsigned NumPools = 2;
   localparam int unsigned PoolInt = 0;
   localparam int unsigned PoolFma = 1;
-  localparam int unsigned Entries = PoolEntries + ReclaimPoolEntries;
+  localparam int unsigned Entries = PoolEntries + ReclaimPoolEntries + DropPoolEntries;
   localparam int unsigned IdxW = $clog2(Entries);
   localparam int unsigned SlotIdxW = $clog2(LdWrSlots);
   // Age matrix rows: INT entries, FMA entries, the ordinary load places of each bank, then the
@@ -46,13 +48,20 @@ module ksc_writeback
 
   // Pools
   pipe_rsp_t [NumPools-1:0] pool_rsp;
+  pipe_drop_t [NumPools-1:0] pool_drop;
+  logic [NumPools-1:0][IdxW-1:0] pool_drop_idx;
   logic [NumPools-1:0] pool_drain;
+  logic [NumPools-1:0] side_valid;
+  logic [NumPools-1:0] side_drop;
+  logic [NumPools-1:0] side_drain;
+  meta_t [NumPools-1:0] side_meta;
   logic [NumPools-1:0] pool_alloc;
   logic [NumPools-1:0][IdxW-1:0] pool_alloc_idx;
   logic [NumPools-1:0] pick_valid;
   logic [NumPools-1:0] pick_full;
   logic [NumPools-1:0][Entries-1:0] pick_sel;
   logic [NumPools-1:0] pick_reclaim;
+  logic [NumPools-1:0] pick_drop;
   logic [NumPools-1:0][PartW:0] pick_key;
   logic [NumPools-1:0] pick_bank;
   logic [NumPools-1:0] pick_killed;
@@ -64,8 +73,10 @@ module ksc_writeback
   logic [NumPools-1:0][NumParts-1:0] pool_busy_next;
   logic [NumAged-1:0][NumAged-1:0] older_q, older_d;
 
-  assign pool_rsp[PoolInt] = int_rsp_i;
-  assign pool_rsp[PoolFma] = fma_rsp_i;
+  assign pool_rsp[PoolInt]  = int_rsp_i;
+  assign pool_rsp[PoolFma]  = fma_rsp_i;
+  assign pool_drop[PoolInt] = int_drop_i;
+  assign pool_drop[PoolFma] = fma_drop_i;
 
   // Take the rank one cycle late, so the scheduler's register does not reach the write ports
   rank_t rank_q;
@@ -91,17 +102,21 @@ module ksc_writeback
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .rsp_i         (pool_rsp[k]),
+        .drop_i        (pool_drop[k]),
         .rank_i        (rank_q),
         .part_flush_i  (part_flush_i),
         .wr_blocked_i  (wr_blocked_i),
         .older_i       (pool_older),
         .drain_i       (pool_drain[k]),
+        .side_drain_i  (side_drain[k]),
         .alloc_valid_o (pool_alloc[k]),
         .alloc_idx_o   (pool_alloc_idx[k]),
+        .drop_idx_o    (pool_drop_idx[k]),
         .pick_valid_o  (pick_valid[k]),
         .pick_full_o   (pick_full[k]),
         .pick_sel_o    (pick_sel[k]),
         .pick_reclaim_o(pick_reclaim[k]),
+        .pick_drop_o   (pick_drop[k]),
         .pick_key_o    (pick_key[k]),
         .pick_bank_o   (pick_bank[k]),
         .pick_killed_o (pick_killed[k]),
@@ -110,6 +125,9 @@ module ksc_writeback
         .pick_data_o   (pick_data[k]),
         .pick_pred_o   (pick_pred[k]),
         .pick_sig_o    (pick_sig[k]),
+        .side_valid_o  (side_valid[k]),
+        .side_drop_o   (side_drop[k]),
+        .side_meta_o   (side_meta[k]),
         .busy_next_o   (pool_busy_next[k])
     );
   end
@@ -368,6 +386,7 @@ module ksc_writeback
         granted |= grant_pool[b][k];
       end
       pool_drain[k] = pick_valid[k] && (!pick_bank[k] || granted);
+      side_drain[k] = side_valid[k] && !pool_drain[k];
     end
   end
 
@@ -414,32 +433,41 @@ module ksc_writeback
   always_comb begin
     for (int k = 0; k < NumPools; k++) begin
       logic clean;
-      clean = !pick_killed[k] && (pick_meta[k].trap == TRAP_NONE);
+      logic leave;
+      logic leave_killed;
+      // The destination fields of the leaving entry are used by the bank write alone
+      /* verilator lint_off UNUSEDSIGNAL */
+      meta_t leave_meta;
+      /* verilator lint_on UNUSEDSIGNAL */
+      clean = pool_drain[k] && !pick_killed[k] && (pick_meta[k].trap == TRAP_NONE);
+      leave = pool_drain[k] || side_drain[k];
+      leave_killed = pool_drain[k] ? pick_killed[k] : 1'b1;
+      leave_meta = pool_drain[k] ? pick_meta[k] : side_meta[k];
 
       pred_wr_d[k] = '0;
-      pred_wr_d[k].valid = pool_drain[k] && clean && (pick_meta[k].wr_kind == WR_PRED);
+      pred_wr_d[k].valid = clean && (pick_meta[k].wr_kind == WR_PRED);
       pred_wr_d[k].slot = pick_meta[k].slot;
       pred_wr_d[k].idx = pick_meta[k].rd[PredIdxW-1:0];
       pred_wr_d[k].mask = pick_mask[k];
       pred_wr_d[k].value = pick_pred[k];
 
       sb_clr_d[k] = '0;
-      sb_clr_d[k].valid = pool_drain[k] && (pick_meta[k].wr_kind != WR_NONE);
-      sb_clr_d[k].slot = pick_meta[k].slot;
-      sb_clr_d[k].kind = pick_meta[k].wr_kind;
-      sb_clr_d[k].idx = pick_meta[k].rd;
+      sb_clr_d[k].valid = leave && (leave_meta.wr_kind != WR_NONE);
+      sb_clr_d[k].slot = leave_meta.slot;
+      sb_clr_d[k].kind = leave_meta.wr_kind;
+      sb_clr_d[k].idx = leave_meta.rd;
 
       retire_d[k] = '0;
-      retire_d[k].valid = pool_drain[k];
-      retire_d[k].part = pick_meta[k].part;
-      retire_d[k].slot = pick_meta[k].slot;
-      retire_d[k].launch_id = slot_info_i[pick_meta[k].slot].launch_id;
-      retire_d[k].seq = pick_meta[k].seq;
-      retire_d[k].pc = pick_meta[k].pc;
-      retire_d[k].reclaimed = pick_meta[k].reclaimed;
-      retire_d[k].win = pick_meta[k].win;
-      retire_d[k].cause = (pick_killed[k] && (pick_meta[k].trap != TRAP_FAULT)) ? TRAP_KILLED :
-                                                                                  pick_meta[k].trap;
+      retire_d[k].valid = leave;
+      retire_d[k].part = leave_meta.part;
+      retire_d[k].slot = leave_meta.slot;
+      retire_d[k].launch_id = slot_info_i[leave_meta.slot].launch_id;
+      retire_d[k].seq = leave_meta.seq;
+      retire_d[k].pc = leave_meta.pc;
+      retire_d[k].reclaimed = leave_meta.reclaimed;
+      retire_d[k].win = leave_meta.win;
+      retire_d[k].cause = (leave_killed && (leave_meta.trap != TRAP_FAULT)) ? TRAP_KILLED :
+                                                                              leave_meta.trap;
       retire_d[k].sig = clean ? pick_sig[k] : '0;
     end
   end
@@ -489,7 +517,9 @@ module ksc_writeback
       retire_q  <= retire_d;
       for (int k = 0; k < NumPools; k++) begin
         credit_q[k].ordinary <= pool_drain[k] && !pick_reclaim[k];
-        credit_q[k].reclaim  <= pool_drain[k] && pick_reclaim[k];
+        credit_q[k].reclaim  <= (pool_drain[k] && pick_reclaim[k] && !pick_drop[k]) ||
+                                (side_drain[k] && !side_drop[k]);
+        credit_q[k].drop     <= (pool_drain[k] && pick_drop[k]) || (side_drain[k] && side_drop[k]);
       end
       free_q    <= load_leave;
       reclaim_free_q <= reclaim_leave;
@@ -523,7 +553,7 @@ module ksc_writeback
   assign int_pool_credit_o = credit_q[PoolInt];
   assign fma_pool_credit_o = credit_q[PoolFma];
 
-  // Age pool entries from half 0 and load writes from their arrival
+  // Age pool entries from half 0 or the drop, and load writes from their arrival
   always_comb begin
     older_d = older_q;
     for (int n = 0; n < NumAged; n++) begin
@@ -534,7 +564,8 @@ module ksc_writeback
         fresh = load_take[(n-AgedLoad)/LdWrSlots] &&
                 (load_tail[(n-AgedLoad)/LdWrSlots] == SlotIdxW'((n - AgedLoad) % LdWrSlots));
       end else begin
-        fresh = pool_alloc[n/Entries] && (pool_alloc_idx[n/Entries] == IdxW'(n % Entries));
+        fresh = (pool_alloc[n/Entries] && (pool_alloc_idx[n/Entries] == IdxW'(n % Entries))) ||
+                (pool_drop[n/Entries].valid && (pool_drop_idx[n/Entries] == IdxW'(n % Entries)));
       end
       if (fresh) begin
         for (int m = 0; m < NumAged; m++) begin
@@ -585,12 +616,23 @@ module ksc_writeback
 
   // Check that each pool returns the credit of the kind of entry that drained
   for (genvar k = 0; k < NumPools; k++) begin : g_credit_check
-    `KSC_ASSERT(CreditOfOneKind, !(credit_q[k].ordinary && credit_q[k].reclaim))
+    `KSC_ASSERT(CreditOfOneKind, $onehot0(
+                {credit_q[k].ordinary, credit_q[k].reclaim, credit_q[k].drop}))
     `KSC_ASSERT(CreditKindOfEntry,
-                pool_drain[k] |=> (credit_q[k].reclaim == retire_q[k].reclaimed) &&
-                                  (credit_q[k].ordinary == !retire_q[k].reclaimed))
-    `KSC_ASSERT(CreditOnlyAfterDrain, (credit_q[k].ordinary || credit_q[k].reclaim) == $past(
-                pool_drain[k]))
+                pool_drain[k] || side_drain[k] |=> ((credit_q[k].reclaim || credit_q[k].drop) ==
+                                                    retire_q[k].reclaimed) &&
+                                                   (credit_q[k].ordinary == !retire_q[k].reclaimed))
+    `KSC_ASSERT(CreditOnlyAfterDrain,
+                (credit_q[k].ordinary || credit_q[k].reclaim || credit_q[k].drop) == $past(
+                pool_drain[k] || side_drain[k]))
+    `KSC_ASSERT(DropRetiresTrapped,
+                pool_drain[k] && pick_drop[k] |=>
+                (retire_q[k].cause == TRAP_KILLED) || (retire_q[k].cause == TRAP_FAULT))
+    `KSC_ASSERT(SideDrainRetiresTrapped,
+                side_drain[k] |=>
+                retire_q[k].reclaimed && (retire_q[k].sig == '0) &&
+                ((retire_q[k].cause == TRAP_KILLED) || (retire_q[k].cause == TRAP_FAULT)))
+    `KSC_ASSERT(SideDrainNeverWrites, !(side_drain[k] && pool_drain[k]))
   end
 
 endmodule

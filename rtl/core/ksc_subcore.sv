@@ -142,6 +142,8 @@ module ksc_subcore
   // Execution
   pipe_req_t                                int_req;
   pipe_req_t                                fma_req;
+  pipe_drop_t                               int_drop;
+  pipe_drop_t                               fma_drop;
   pipe_rsp_t                                int_rsp;
   pipe_rsp_t                                fma_rsp;
   pool_credit_t                             int_pool_credit;
@@ -303,6 +305,8 @@ module ksc_subcore
     .cu_reclaim_busy_o (cu_reclaim_busy),
     .int_req_o         (int_req),
     .fma_req_o         (fma_req),
+    .int_drop_o        (int_drop),
+    .fma_drop_o        (fma_drop),
     .int_pool_credit_i (int_pool_credit),
     .fma_pool_credit_i (fma_pool_credit),
     .mem_in_o          (mem_in_o),
@@ -354,6 +358,8 @@ module ksc_subcore
     .rst_ni            (rst_unit_n[RstWriteback]),
     .int_rsp_i         (int_rsp),
     .fma_rsp_i         (fma_rsp),
+    .int_drop_i        (int_drop),
+    .fma_drop_i        (fma_drop),
     .int_pool_credit_o (int_pool_credit),
     .fma_pool_credit_o (fma_pool_credit),
     .ld_wr_i           (ld_wr_i),

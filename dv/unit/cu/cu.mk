@@ -11,7 +11,8 @@ CU_RECLAIM_TB_FILES := rtl/pkg/ksc_isa_pkg.sv rtl/pkg/ksc_pkg.sv rtl/common/ksc_
 CU_RECLAIM_RUNS := 1:+reclaim_part=3:+fixed_delay=0:+issue_percent=70:+block_percent=20 \
                    2:+reclaim_part=1:+fixed_delay=9:+issue_percent=60:+block_percent=10 \
                    3:+reclaim_part=0:+fixed_delay=0:+issue_percent=85:+block_percent=30 \
-                   4:+reclaim_part=2:+fixed_delay=12:+issue_percent=50:+block_percent=0
+                   4:+reclaim_part=2:+fixed_delay=12:+issue_percent=50:+block_percent=0 \
+                   5:+reclaim_part=1:+fixed_delay=0:+issue_percent=75:+block_percent=15
 
 .PHONY: test-cu test-cu-reclaim
 test-cu: test-cu-reclaim
@@ -20,6 +21,8 @@ test-cu: test-cu-reclaim
 	  $(addprefix $(CURDIR)/,$(CU_TB_FILES)) --top tb_ksc_collector --seed 1
 	cd $(BUILD)/cu && $(SIM_RUN) $(SIM_FLAGS) -I $(CURDIR)/rtl/include \
 	  $(addprefix $(CURDIR)/,$(CU_TB_FILES)) --top tb_ksc_collector --seed 2
+	cd $(BUILD)/cu && $(SIM_RUN) $(SIM_FLAGS) -I $(CURDIR)/rtl/include \
+	  $(addprefix $(CURDIR)/,$(CU_TB_FILES)) --top tb_ksc_collector --seed 3
 
 test-cu-reclaim:
 	@echo "test-cu-reclaim: collector with and without reclaimed issues, in lockstep and through flushes"

@@ -19,6 +19,7 @@ module tb_ksc_collector;
   localparam int unsigned CtrlFlushEvery = 100;
   localparam int unsigned CtrlFlushDelay = 5;
   localparam int unsigned CtrlFlushLimit = 1000;
+  localparam int unsigned DropDelayMax = 8;
 
   logic clk, rst_n;
   int unsigned cycle = 0;
@@ -39,6 +40,7 @@ module tb_ksc_collector;
   part_t [NumCu-1:0] cu_part;
   logic [ReclaimUnits-1:0] cu_reclaim_busy;
   pipe_req_t int_req, fma_req;
+  pipe_drop_t int_drop, fma_drop;
   pool_credit_t int_pool_credit, fma_pool_credit;
   mem_in_t mem_in;
   ctrl_in_t ctrl_in;
@@ -64,6 +66,8 @@ module tb_ksc_collector;
       .cu_reclaim_busy_o(cu_reclaim_busy),
       .int_req_o        (int_req),
       .fma_req_o        (fma_req),
+      .int_drop_o       (int_drop),
+      .fma_drop_o       (fma_drop),
       .int_pool_credit_i(int_pool_credit),
       .fma_pool_credit_i(fma_pool_credit),
       .mem_in_o         (mem_in),
@@ -110,10 +114,16 @@ module tb_ksc_collector;
 
   write_t writes[$];
   bit hold_credits = 0;
+  bit hold_kind[3] = '{0, 0, 0};
   int first_dispatch_part = 0;
   bit pending[NumSlots][MaxRegs];
-  // Pool entries owed back to each pipe, ordinary first, then reclaim
-  int unsigned credits_due[2][2] = '{'{0, 0}, '{0, 0}};
+  // Pool entries owed back to each pipe: ordinary, reclaim, drop
+  localparam int unsigned KindOrdinary = 0;
+  localparam int unsigned KindReclaim = 1;
+  localparam int unsigned KindDrop = 2;
+  int unsigned credits_due[2][3] = '{'{0, 0, 0}, '{0, 0, 0}};
+  int unsigned drop_due[2][$];
+  int last_drop_pulse[2] = '{-1, -1};
 
   // Serve reads two cycles after the request, then apply due writes
   // A read and a write of one row in one cycle return the old data.
@@ -174,6 +184,8 @@ module tb_ksc_collector;
     logic [ReclaimUnits-1:0]   cu_reclaim_busy;
     pipe_req_t                 int_req;
     pipe_req_t                 fma_req;
+    pipe_drop_t                int_drop;
+    pipe_drop_t                fma_drop;
     mem_in_t                   mem_in;
     ctrl_in_t                  ctrl_in;
     logic [NumParts-1:0]       part_busy;
@@ -191,6 +203,8 @@ module tb_ksc_collector;
     now.cu_reclaim_busy = cu_reclaim_busy;
     now.int_req = int_req;
     now.fma_req = fma_req;
+    now.int_drop = int_drop;
+    now.fma_drop = fma_drop;
     now.mem_in = mem_in;
     now.ctrl_in = ctrl_in;
     now.part_busy = part_busy;
@@ -245,6 +259,9 @@ module tb_ksc_collector;
   int unsigned flushed_fault_count = 0;
   int flush_rise_cycle[NumParts];
   trap_cause_e leave_trap[int];
+  string leave_route[int];
+  int unsigned leave_cycle_of[int];
+  int unsigned halves_seen[int];
   int unsigned last_mem_global[NumParts];
   int unsigned flush_seen_cycle[NumParts];
   logic [SeqW-1:0] next_seq[NumSlots];
@@ -257,10 +274,16 @@ module tb_ksc_collector;
   logic [NumParts-1:0] flush_before = '0;
   bit issue_pred_err = 1'b0;
 
+  // The rank as the collector uses it in this cycle and in the cycle before
+  rank_t rank_seen = '0;
+  rank_t rank_at_dispatch = '0;
+
   // A half on int_req_o or fma_req_o was formed one cycle before it is seen, with the flush of then
   always @(posedge clk) begin
     flush_seen <= part_flush;
     flush_at_dispatch <= flush_seen;
+    rank_seen <= rank;
+    rank_at_dispatch <= rank_seen;
     flush_before <= flush_seen;
     pred_rd_err <= issue.valid && issue_pred_err;
   end
@@ -290,7 +313,8 @@ module tb_ksc_collector;
   task automatic check_out(input string route, input pipe_e pipe, input meta_t meta,
                            input opcode_e opcode, input mask_t mask, input warp_data_t a,
                            input warp_data_t b, input warp_data_t c, input mask_t pa,
-                           input mask_t pb, input bit has_preds, input bit flush_at_send);
+                           input mask_t pb, input bit has_preds, input bit flush_at_send,
+                           input bit dropped = 1'b0);
     int key;
     expect_t item;
     trap_cause_e want_trap;
@@ -308,6 +332,8 @@ module tb_ksc_collector;
     outstanding.delete(key);
     retired_count++;
     leave_trap[key] = meta.trap;
+    leave_route[key] = route;
+    leave_cycle_of[key] = cycle;
     killed = (meta.trap == TRAP_KILLED);
     flushed = killed || flush_at_send;
     if (killed) begin
@@ -390,7 +416,7 @@ module tb_ksc_collector;
     end
 
     // Schedule the write of the destination, or release it now
-    if (want_trap == TRAP_NONE && item.meta.wr_kind == WR_REG && opcode != OP_STG) begin
+    if (!dropped && want_trap == TRAP_NONE && item.meta.wr_kind == WR_REG && opcode != OP_STG) begin
       write_t w;
       w.due = cycle + ((pipe == PIPE_MEM) ? $urandom_range(2, 30) : $urandom_range(5, 9));
       w.slot = meta.slot;
@@ -406,7 +432,8 @@ module tb_ksc_collector;
       if (item.meta.wr_kind == WR_REG) begin
         pending[meta.slot][meta.rd] = 1'b0;
       end
-      if (pipe == PIPE_INT || pipe == PIPE_FMA) credits_due[pipe][item.meta.reclaimed]++;
+      if (dropped) drop_due[pipe].push_back(cycle + $urandom_range(1, DropDelayMax));
+      else if (pipe == PIPE_INT || pipe == PIPE_FMA) credits_due[pipe][item.meta.reclaimed]++;
     end
   endtask
 
@@ -419,12 +446,13 @@ module tb_ksc_collector;
   } half_state_t;
 
   half_state_t halves  [2];
-  int unsigned inflight[2][2] = '{'{0, 0}, '{0, 0}};
+  int unsigned inflight[2][3] = '{'{0, 0, 0}, '{0, 0, 0}};
 
-  // Tell whether a pipe's pool holds or owes any entry of either kind
+  // Tell whether a pipe's pool holds or owes any entry of any kind
   function automatic bit pool_open(input pipe_e pipe);
-    return (credits_due[pipe][0] + credits_due[pipe][1] + inflight[pipe][0] +
-            inflight[pipe][1]) != 0;
+    return (credits_due[pipe][0] + credits_due[pipe][1] + credits_due[pipe][2] +
+            inflight[pipe][0] + inflight[pipe][1] + inflight[pipe][2] +
+            drop_due[pipe].size()) != 0;
   endfunction
 
   task automatic collect(input string route, input pipe_e pipe, input pipe_req_t req);
@@ -439,6 +467,8 @@ module tb_ksc_collector;
         $error("cycle %0d %s: half 1 without half 0", cycle, route);
         errors++;
       end else begin
+        check_start(pipe, req);
+        halves_seen[key_of(req.meta.slot, req.meta.seq)] = cycle;
         inflight[pipe][req.meta.reclaimed]++;
         if (inflight[pipe][req.meta.reclaimed] >
             (req.meta.reclaimed ? ReclaimPoolEntries : PoolEntries)) begin
@@ -481,6 +511,236 @@ module tb_ksc_collector;
     halves[pipe].dispatches++;
     check_out(route, pipe, req.meta, req.opcode, mask, a, b, c, pa, pb, 1'b1,
               halves[pipe].flush_at_send);
+  endtask
+
+
+  // ------------------------------------------------------------------
+  // Units and staging places as seen from the ports
+  // ------------------------------------------------------------------
+
+  // An issue takes the lowest free ordinary unit or the reclaim unit, and a unit hands off in the
+  // cycle before its busy bit falls. INT and FMA hand-offs are pushed into a place in that cycle.
+  typedef struct {
+    int          key;
+    part_t       part;
+    int unsigned push;
+    int          started;
+  } place_t;
+
+  int unit_key[NumCu];
+  pipe_e unit_pipe[NumCu];
+  part_t unit_part[NumCu];
+  int reclaim_unit_key = -1;
+  pipe_e reclaim_unit_pipe;
+  logic [NumCu-1:0] busy_before = '0;
+  bit reclaim_busy_before = 0;
+  int alloc_unit = -1;
+  part_t alloc_part;
+  int unsigned alloc_cycle = 0;
+  int reclaim_fall_key = -1;
+  pipe_e reclaim_fall_pipe;
+  int unsigned reclaim_fall_cycle = 0;
+
+  place_t ordinary_q[2][$];
+  int reclaim_place_key[2] = '{-1, -1};
+  int unsigned reclaim_place_push[2];
+
+  // Cover counts of the reclaim place and the drop ports
+  int unsigned starts_out_of_budget = 0;
+  int unsigned starts_in_budget = 0;
+  int unsigned starts_past_lower = 0;
+  int unsigned drops_from_place[2] = '{0, 0};
+  int unsigned drops_from_unit[2] = '{0, 0};
+  int unsigned drops_faulted = 0;
+  int unsigned drops_beside_half0 = 0;
+  int unsigned drop_waits = 0;
+
+  task automatic note_alloc(input int key, input pipe_e pipe, input part_t part, input bit reclaimed);
+    int unit;
+    if (reclaimed) begin
+      if (cu_reclaim_busy != '0) begin
+        $error("cycle %0d: reclaimed issue while the reclaim unit is busy", cycle);
+        errors++;
+      end
+      reclaim_unit_key  = key;
+      reclaim_unit_pipe = pipe;
+      return;
+    end
+    unit = -1;
+    for (int u = NumCu - 1; u >= 0; u--) if (!cu_busy[u]) unit = u;
+    if (unit < 0) return;
+    unit_key[unit] = key;
+    unit_pipe[unit] = pipe;
+    unit_part[unit] = part;
+    alloc_unit = unit;
+    alloc_part = part;
+    alloc_cycle = cycle + 1;
+  endtask
+
+  // Note the hand-offs as the units' busy bits fall, ahead of any issue driven in the cycle
+  always @(posedge clk) begin
+    #0.5;
+    for (int u = 0; u < NumCu; u++) begin
+      if (busy_before[u] && !cu_busy[u] && unit_key[u] >= 0) begin
+        if (unit_pipe[u] == PIPE_INT || unit_pipe[u] == PIPE_FMA) begin
+          ordinary_q[unit_pipe[u]].push_back('{unit_key[u], unit_part[u], cycle - 1, -1});
+        end
+        unit_key[u] = -1;
+      end
+    end
+    if (reclaim_busy_before && cu_reclaim_busy == '0 && reclaim_unit_key >= 0) begin
+      reclaim_fall_key = reclaim_unit_key;
+      reclaim_fall_pipe = reclaim_unit_pipe;
+      reclaim_fall_cycle = cycle;
+      reclaim_unit_key = -1;
+    end
+    busy_before = cu_busy;
+    reclaim_busy_before = (cu_reclaim_busy != '0);
+  end
+
+  // Check the allocation and the place count before the halves and drops of the cycle are taken
+  task automatic track_units();
+    if (alloc_unit >= 0 && cycle == alloc_cycle) begin
+      if (!cu_busy[alloc_unit] || cu_part[alloc_unit] != alloc_part) begin
+        $error("cycle %0d: issue did not take unit %0d, the lowest free one (busy %b)", cycle,
+               alloc_unit, cu_busy);
+        errors++;
+      end
+      alloc_unit = -1;
+    end
+
+    // Free the places whose half 1 left in the cycle before, then count what is held
+    for (int p = 0; p < 2; p++) begin
+      for (int i = ordinary_q[p].size() - 1; i >= 0; i--) begin
+        if (ordinary_q[p][i].started >= 0 && ordinary_q[p][i].started < int'(cycle)) begin
+          ordinary_q[p].delete(i);
+        end
+      end
+      if (ordinary_q[p].size() > 2) begin
+        $error("cycle %0d: %0d in-budget instructions handed off to staging queue %0d, two places",
+               cycle, ordinary_q[p].size(), p);
+        errors++;
+      end
+    end
+  endtask
+
+  // Place a reclaimed hand-off of this cycle that did not go to the drop port directly
+  task automatic place_reclaimed();
+    if (reclaim_fall_key < 0 || reclaim_fall_cycle != cycle) return;
+    if (reclaim_fall_pipe == PIPE_INT || reclaim_fall_pipe == PIPE_FMA) begin
+      if (reclaim_place_key[reclaim_fall_pipe] >= 0) begin
+        $error("cycle %0d: reclaimed slot %0d seq %0d handed off to a full reclaim place", cycle,
+               reclaim_fall_key / 65536, reclaim_fall_key % 65536);
+        errors++;
+      end
+      reclaim_place_key[reclaim_fall_pipe]  = reclaim_fall_key;
+      reclaim_place_push[reclaim_fall_pipe] = cycle - 1;
+    end
+    reclaim_fall_key = -1;
+  endtask
+
+  // Judge a half 0 in the cycle it was chosen, one cycle before it is seen
+  task automatic check_start(input pipe_e pipe, input pipe_req_t req);
+    int key;
+    int unsigned chosen;
+    key = key_of(req.meta.slot, req.meta.seq);
+    chosen = cycle - 1;
+    if (!req.meta.reclaimed) begin
+      foreach (ordinary_q[pipe][i]) begin
+        if (ordinary_q[pipe][i].key == key) ordinary_q[pipe][i].started = cycle;
+      end
+      return;
+    end
+    if (reclaim_place_key[pipe] != key) begin
+      $error("cycle %0d: reclaimed slot %0d seq %0d sent half 0 without being in the reclaim place",
+             cycle, req.meta.slot, req.meta.seq);
+      errors++;
+    end
+    reclaim_place_key[pipe] = -1;
+
+    // A flushed partition's entry leaves by the drop port only
+    if (flush_at_dispatch[req.meta.part]) begin
+      $error("cycle %0d: reclaim place of pipe %0d sent half 0 of slot %0d seq %0d of flushed partition %0d down the pipe",
+             cycle, pipe, req.meta.slot, req.meta.seq, req.meta.part);
+      errors++;
+    end else if (rank_at_dispatch.in_budget[req.meta.part]) begin
+      bit past_lower;
+      past_lower = 0;
+      starts_in_budget++;
+      foreach (ordinary_q[pipe][i]) begin
+        if (ordinary_q[pipe][i].push < chosen && ordinary_q[pipe][i].started < 0) begin
+          if (rank_at_dispatch.pos[ordinary_q[pipe][i].part] <= rank_at_dispatch.pos[req.meta.part]) begin
+            $error("cycle %0d: in-budget-again reclaim entry of partition %0d (position %0d) started on pipe %0d ahead of slot %0d seq %0d of partition %0d (position %0d)",
+                   cycle, req.meta.part, rank_at_dispatch.pos[req.meta.part], pipe,
+                   ordinary_q[pipe][i].key / 65536, ordinary_q[pipe][i].key % 65536,
+                   ordinary_q[pipe][i].part, rank_at_dispatch.pos[ordinary_q[pipe][i].part]);
+            errors++;
+          end else begin
+            past_lower = 1;
+          end
+        end
+      end
+      if (past_lower) starts_past_lower++;
+    end else begin
+      starts_out_of_budget++;
+      foreach (ordinary_q[pipe][i]) begin
+        if (ordinary_q[pipe][i].push < chosen && ordinary_q[pipe][i].started < 0) begin
+          $error("cycle %0d: out-of-budget reclaim entry slot %0d seq %0d started on pipe %0d with slot %0d seq %0d in an ordinary place",
+                 cycle, req.meta.slot, req.meta.seq, pipe, ordinary_q[pipe][i].key / 65536,
+                 ordinary_q[pipe][i].key % 65536);
+          errors++;
+        end else if (ordinary_q[pipe][i].push == chosen) begin
+          $error("cycle %0d: out-of-budget reclaim entry slot %0d seq %0d started on pipe %0d in the cycle slot %0d seq %0d was pushed",
+                 cycle, req.meta.slot, req.meta.seq, pipe, ordinary_q[pipe][i].key / 65536,
+                 ordinary_q[pipe][i].key % 65536);
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  // Take a killed reclaimed instruction from a drop port into the drop entry of its pool
+  task automatic take_drop(input string route, input pipe_e pipe, input pipe_drop_t drop,
+                           input pipe_req_t req);
+    int key;
+    opcode_e opcode;
+    key = key_of(drop.meta.slot, drop.meta.seq);
+    if (!drop.meta.reclaimed) begin
+      $error("cycle %0d %s: in-budget slot %0d seq %0d dropped", cycle, route, drop.meta.slot,
+             drop.meta.seq);
+      errors++;
+    end
+    if (drop.meta.trap != TRAP_KILLED && drop.meta.trap != TRAP_FAULT) begin
+      $error("cycle %0d %s: slot %0d seq %0d dropped with %s", cycle, route, drop.meta.slot,
+             drop.meta.seq, drop.meta.trap.name());
+      errors++;
+    end
+    if (!flush_at_dispatch[drop.meta.part]) begin
+      $error("cycle %0d %s: slot %0d seq %0d dropped although partition %0d was not flushed in the cycle before",
+             cycle, route, drop.meta.slot, drop.meta.seq, drop.meta.part);
+      errors++;
+    end
+    check_held_busy(route, drop.meta);
+    inflight[pipe][KindDrop]++;
+    if (inflight[pipe][KindDrop] > DropPoolEntries) begin
+      $error("cycle %0d %s: drop without a drop credit", cycle, route);
+      errors++;
+    end
+    if (drop.meta.trap == TRAP_FAULT) drops_faulted++;
+    if (req.valid && !req.half) drops_beside_half0++;
+    if (reclaim_fall_key == key && reclaim_fall_cycle == cycle) begin
+      drops_from_unit[pipe]++;
+      reclaim_fall_key = -1;
+    end else if (reclaim_place_key[pipe] == key) begin
+      drops_from_place[pipe]++;
+      reclaim_place_key[pipe] = -1;
+    end else begin
+      $error("cycle %0d %s: slot %0d seq %0d dropped from neither the reclaim place nor the reclaim unit",
+             cycle, route, drop.meta.slot, drop.meta.seq);
+      errors++;
+    end
+    opcode = outstanding.exists(key) ? outstanding[key].opcode : OP_NOP;
+    check_out(route, pipe, drop.meta, opcode, '0, '0, '0, '0, '0, '0, 1'b0, 1'b1, 1'b1);
   endtask
 
   // Remember the order of memory hand-offs of each partition
@@ -608,8 +868,12 @@ module tb_ksc_collector;
       for (int b = 0; b < NumBanks; b++) begin
         if (rf_rd_req[b].valid) check_read(b, rf_rd_req[b].row, rf_rd_req[b].part);
       end
+      track_units();
       collect("int", PIPE_INT, int_req);
       collect("fma", PIPE_FMA, fma_req);
+      if (int_drop.valid) take_drop("int drop", PIPE_INT, int_drop, int_req);
+      if (fma_drop.valid) take_drop("fma drop", PIPE_FMA, fma_drop, fma_req);
+      place_reclaimed();
       if (mem_in.valid) begin
         if (last_mem_cycle == cycle - 1) begin
           mem_back_to_back++;
@@ -662,16 +926,38 @@ module tb_ksc_collector;
           writes.delete(i);
         end
       end
-      for (int kind = 0; kind < 2; kind++) begin
-        if (credits_due[PIPE_INT][kind] != 0 && !hold_credits && $urandom_range(0, 3) != 0) begin
-          if (kind == 0) int_pool_credit.ordinary <= 1'b1;
-          else int_pool_credit.reclaim <= 1'b1;
+      for (int pipe = 0; pipe < 2; pipe++) begin
+        for (int i = drop_due[pipe].size() - 1; i >= 0; i--) begin
+          if (drop_due[pipe][i] <= cycle) begin
+            credits_due[pipe][KindDrop]++;
+            drop_due[pipe].delete(i);
+          end
+        end
+      end
+      for (int kind = 0; kind < 3; kind++) begin
+        if (credits_due[PIPE_INT][kind] != 0 && !hold_credits && !hold_kind[kind] &&
+            $urandom_range(0, 3) != 0) begin
+          case (kind)
+            KindOrdinary: int_pool_credit.ordinary <= 1'b1;
+            KindReclaim: int_pool_credit.reclaim <= 1'b1;
+            default: begin
+              int_pool_credit.drop <= 1'b1;
+              last_drop_pulse[PIPE_INT] = cycle + 1;
+            end
+          endcase
           credits_due[PIPE_INT][kind]--;
           inflight[PIPE_INT][kind]--;
         end
-        if (credits_due[PIPE_FMA][kind] != 0 && !hold_credits && $urandom_range(0, 3) != 0) begin
-          if (kind == 0) fma_pool_credit.ordinary <= 1'b1;
-          else fma_pool_credit.reclaim <= 1'b1;
+        if (credits_due[PIPE_FMA][kind] != 0 && !hold_credits && !hold_kind[kind] &&
+            $urandom_range(0, 3) != 0) begin
+          case (kind)
+            KindOrdinary: fma_pool_credit.ordinary <= 1'b1;
+            KindReclaim: fma_pool_credit.reclaim <= 1'b1;
+            default: begin
+              fma_pool_credit.drop <= 1'b1;
+              last_drop_pulse[PIPE_FMA] = cycle + 1;
+            end
+          endcase
           credits_due[PIPE_FMA][kind]--;
           inflight[PIPE_FMA][kind]--;
         end
@@ -920,6 +1206,7 @@ module tb_ksc_collector;
     end
     if (flush_seen[part]) item.need = '0;
     if (item.region_bad) region_expect.push_back(cycle);
+    note_alloc(key_of(slot_t'(slot), next_seq[slot]), d.pipe, part_t'(part), reclaimed);
     if (d.wr_kind == WR_REG) pending[slot][d.rd] = 1'b1;
     outstanding[key_of(slot_t'(slot), next_seq[slot])] = item;
     next_seq[slot]++;
@@ -1417,6 +1704,226 @@ module tb_ksc_collector;
     shuffle_rank();
   endtask
 
+  // Wait until every pool credit of both pipes is back in the collector
+  task automatic wait_pools_home();
+    while (pool_open(PIPE_INT) || pool_open(PIPE_FMA) || writes.size() != 0) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  // Flush a partition with a reclaimed entry in each reclaim place and a third in the reclaim unit,
+  // all drop credits held back. Each place entry leaves on its drop port in the cycle after the
+  // flush is set, the unit's instruction only once the INT drop credit is back.
+  task automatic directed_drop();
+    dec_t d;
+    int unsigned part, flush_set, wait_cycles;
+    int unit_key_held;
+    int keys[3];
+    string labels[3];
+    trap_cause_e wants[3];
+    $display("tb_ksc_collector: directed case, flush of reclaimed work in both reclaim places and the reclaim unit");
+    part = 2;
+    block_percent = 0;
+    rank.pos = '{2'd3, 2'd2, 2'd1, 2'd0};
+    rank.in_budget = '1;
+    rank.in_budget[part] = 1'b0;
+    wait_pools_home();
+    hold_credits = 1;
+
+    // Use up the reclaim credit of both pipes, then fill both reclaim places
+    d = make_inst(K_MOVI, 3, 0, 0, 0);
+    issue_one(part, d, 1, 0);
+    d = make_inst(K_FADD, 4, 1, 2, 0);
+    d.guard_en = 0;
+    issue_one(part + 4, d, 1, 0);
+    d = make_inst(K_MOVI, 5, 0, 0, 0);
+    keys[0] = key_of(slot_t'(part + 8), next_seq[part+8]);
+    labels[0] = "INT reclaim place";
+    wants[0] = TRAP_KILLED;
+    issue_one(part + 8, d, 1, 0);
+    d = make_inst(K_FADD, 6, 60, 1, 0);
+    d.guard_en = 0;
+    keys[1] = key_of(slot_t'(part + 12), next_seq[part+12]);
+    labels[1] = "FMA reclaim place, region fault";
+    wants[1] = TRAP_FAULT;
+    issue_one(part + 12, d, 1, 0);
+    d = make_inst(K_MOVI, 7, 0, 0, 0);
+    keys[2] = key_of(slot_t'(part), next_seq[part]);
+    labels[2] = "reclaim unit";
+    wants[2] = TRAP_KILLED;
+    issue_one(part, d, 1, 0);
+    repeat (12) @(posedge clk);
+    #1;
+    if (reclaim_place_key[PIPE_INT] != keys[0] || reclaim_place_key[PIPE_FMA] != keys[1] ||
+        cu_reclaim_busy == '0) begin
+      $error("drop: reclaim places hold %0d and %0d, reclaim unit busy %b, expected both places and the unit held",
+             reclaim_place_key[PIPE_INT], reclaim_place_key[PIPE_FMA], cu_reclaim_busy);
+      errors++;
+    end
+
+    // Flush with the drop credits home, then hold the INT drop credit
+    hold_credits = 0;
+    hold_kind = '{1, 1, 1};
+    part_flush[part] = 1'b1;
+    flushing[part] = 1;
+    flush_set = cycle + 1;
+    repeat (3) @(posedge clk);
+    #1;
+    for (int i = 0; i < 2; i++) begin
+      if (!leave_route.exists(keys[i])) begin
+        $error("drop: the %s entry had not left two cycles into the flush", labels[i]);
+        errors++;
+      end
+    end
+    repeat (20) @(posedge clk);
+    #1;
+    if (leave_route.exists(keys[2])) begin
+      $error("drop: the reclaim unit's instruction left without a drop credit (on %s)",
+             leave_route[keys[2]]);
+      errors++;
+    end else if (cu_reclaim_busy == '0 || !part_busy[part]) begin
+      $error("drop: reclaim unit busy %b, part_busy %b while the unit's drop waits", cu_reclaim_busy,
+             part_busy);
+      errors++;
+    end
+
+    // Return the drop credits and let the unit's instruction drop
+    hold_kind = '{1, 1, 0};
+    wait_cycles = 0;
+    while (!leave_route.exists(keys[2]) && wait_cycles < 40) begin
+      @(posedge clk);
+      #1;
+      wait_cycles++;
+    end
+    hold_kind = '{0, 0, 0};
+    if (!leave_route.exists(keys[2])) begin
+      $error("drop: the reclaim unit's instruction never left after the drop credit came back");
+      errors++;
+    end else if (leave_cycle_of[keys[2]] != last_drop_pulse[PIPE_INT] + 2) begin
+      $error("drop: the reclaim unit's instruction left in cycle %0d, the INT drop credit pulsed in cycle %0d",
+             leave_cycle_of[keys[2]], last_drop_pulse[PIPE_INT]);
+      errors++;
+    end else if (leave_route[keys[2]] == "int drop") begin
+      drop_waits++;
+    end
+    wait_cycles = 0;
+    while (part_busy[part] && wait_cycles < 200) begin
+      @(posedge clk);
+      #1;
+      wait_cycles++;
+    end
+    if (part_busy[part]) begin
+      $error("drop: partition %0d still busy 200 cycles after the credits came back", part);
+      errors++;
+    end
+    part_flush[part] = 1'b0;
+    flushing[part] = 0;
+    drain(500);
+    for (int i = 0; i < 3; i++) begin
+      if (!leave_route.exists(keys[i])) begin
+        $error("drop: the %s instruction never left", labels[i]);
+        errors++;
+        continue;
+      end
+      $display("tb_ksc_collector:   %s left on %s with %s at flush + %0d", labels[i],
+               leave_route[keys[i]], leave_trap[keys[i]].name(), leave_cycle_of[keys[i]] - flush_set);
+      if (leave_trap[keys[i]] != wants[i] || leave_route[keys[i]] != (i == 1 ? "fma drop" : "int drop")) begin
+        $error("drop: the %s instruction left on %s with %s, expected %s on its drop port",
+               labels[i], leave_route[keys[i]], leave_trap[keys[i]].name(), wants[i].name());
+        errors++;
+      end
+      if (i < 2 && leave_cycle_of[keys[i]] != flush_set + 1) begin
+        $error("drop: the %s entry dropped at flush + %0d, expected the cycle after the first flushed cycle",
+               labels[i], leave_cycle_of[keys[i]] - flush_set);
+        errors++;
+      end
+    end
+    block_percent = 25;
+    shuffle_rank();
+  endtask
+
+  // A reclaim place entry of partition 1 waits behind ordinary entries held without pool credit.
+  // Once partition 1 is in budget again it passes entries of partition 3, ranked below it, but
+  // never those of partition 0 or its own.
+  task automatic directed_in_budget_again();
+    dec_t d;
+    int unsigned raised;
+    int reclaim_key;
+    int held_keys[2];
+    for (int variant = 0; variant < 3; variant++) begin
+      int unsigned other;
+      other = (variant == 0) ? 3 : (variant == 1) ? 0 : 1;
+      $display("tb_ksc_collector: directed case, reclaim place in budget again beside partition %0d entries",
+               other);
+      block_percent = 0;
+      rank.pos = '{2'd3, 2'd2, 2'd1, 2'd0};
+      rank.in_budget = '1;
+      rank.in_budget[1] = 1'b0;
+      wait_pools_home();
+      hold_kind = '{1, 0, 0};
+
+      // Use up the ordinary INT credit, then hold both ordinary places
+      for (int i = 0; i < PoolEntries; i++) begin
+        d = make_inst(K_MOVI, 3 + i, 0, 0, 0);
+        issue_one(other + 4 * (i % 2), d, 0, 0);
+      end
+      repeat (12) @(posedge clk);
+      #1;
+      for (int i = 0; i < 2; i++) begin
+        d = make_inst(K_MOVI, 8 + i, 0, 0, 0);
+        held_keys[i] = key_of(slot_t'(other + 8), next_seq[other+8]);
+        issue_one(other + 8, d, 0, 0);
+      end
+      d = make_inst(K_MOVI, 10, 0, 0, 0);
+      reclaim_key = key_of(slot_t'(5), next_seq[5]);
+      issue_one(5, d, 1, 0);
+      repeat (12) @(posedge clk);
+      #1;
+      if (halves_seen.exists(reclaim_key)) begin
+        $error("in budget again: out-of-budget reclaim entry started beside two held ordinary entries");
+        errors++;
+      end
+
+      // Put partition 1 in budget again
+      rank.in_budget[1] = 1'b1;
+      raised = cycle;
+      repeat (20) @(posedge clk);
+      #1;
+      if (variant == 0) begin
+        if (!halves_seen.exists(reclaim_key) || halves_seen[reclaim_key] > raised + 3) begin
+          $error("in budget again: reclaim entry of partition 1 did not pass the entries of partition 3 within 3 cycles");
+          errors++;
+        end
+      end else if (halves_seen.exists(reclaim_key)) begin
+        $error("in budget again: reclaim entry of partition 1 started ahead of held entries of partition %0d",
+               other);
+        errors++;
+      end
+
+      // Return the ordinary credits and check the order
+      hold_kind = '{0, 0, 0};
+      drain(500);
+      if (!halves_seen.exists(reclaim_key) || !halves_seen.exists(held_keys[0]) ||
+          !halves_seen.exists(held_keys[1])) begin
+        $error("in budget again: an entry never sent half 0");
+        errors++;
+      end else begin
+        $display("tb_ksc_collector:   reclaim entry half 0 at raise + %0d, held entries at + %0d and + %0d",
+                 int'(halves_seen[reclaim_key]) - int'(raised),
+                 int'(halves_seen[held_keys[0]]) - int'(raised),
+                 int'(halves_seen[held_keys[1]]) - int'(raised));
+        if (variant != 0 && (halves_seen[reclaim_key] < halves_seen[held_keys[0]] ||
+                             halves_seen[reclaim_key] < halves_seen[held_keys[1]])) begin
+          $error("in budget again: reclaim entry of partition 1 went ahead of partition %0d", other);
+          errors++;
+        end
+      end
+    end
+    block_percent = 25;
+    shuffle_rank();
+  endtask
+
   // Raise a pending random flush in its cycle
   int ctrl_flush_part = -1;
   int unsigned ctrl_flush_due = 0;
@@ -1512,6 +2019,7 @@ module tb_ksc_collector;
       for (int p = 0; p < NumPreds; p++) preds[s][p] = $urandom();
       for (int r = 0; r < MaxRegs; r++) pending[s][r] = 1'b0;
     end
+    for (int u = 0; u < NumCu; u++) unit_key[u] = -1;
     for (int b = 0; b < NumBanks; b++) begin
       block_hold[b] = 0;
       for (int r = 0; r < BankRows; r++) begin
@@ -1532,6 +2040,8 @@ module tb_ksc_collector;
     directed_fault_flush();
     directed_ctrl_flush();
     directed_inherit();
+    directed_drop();
+    directed_in_budget_again();
 
     $display("tb_ksc_collector: %0d random issues over %0d warps", RandomIssues,
              WarpsPerPart * NumParts);
@@ -1598,6 +2108,18 @@ module tb_ksc_collector;
     end
     if (issued_count != retired_count) begin
       $error("issued %0d, left %0d", issued_count, retired_count);
+      errors++;
+    end
+    $display("tb_ksc_collector: reclaim place starts: %0d out of budget, %0d in budget again, %0d of them past a lower-ranked ordinary entry",
+             starts_out_of_budget, starts_in_budget, starts_past_lower);
+    $display("tb_ksc_collector: drops: INT %0d from the place and %0d from the unit, FMA %0d and %0d, %0d faulted, %0d beside a half 0, %0d waits for a drop credit",
+             drops_from_place[PIPE_INT], drops_from_unit[PIPE_INT], drops_from_place[PIPE_FMA],
+             drops_from_unit[PIPE_FMA], drops_faulted, drops_beside_half0, drop_waits);
+    if (starts_out_of_budget == 0 || starts_in_budget == 0 || starts_past_lower == 0 ||
+        drops_from_place[PIPE_INT] == 0 || drops_from_place[PIPE_FMA] == 0 ||
+        drops_from_unit[PIPE_INT] + drops_from_unit[PIPE_FMA] == 0 || drops_faulted == 0 ||
+        drop_waits == 0) begin
+      $error("a reclaim place or drop case was never reached");
       errors++;
     end
     if (errors != 0) begin

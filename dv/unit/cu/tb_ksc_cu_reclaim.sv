@@ -15,13 +15,11 @@ module tb_ksc_cu_reclaim;
   localparam int unsigned WarpRegs = 16;
   localparam int unsigned MaxUnitsPerPart = 3;
   localparam int unsigned CtrlResolve = 4;
-  localparam int unsigned FlushRounds = 12;
-  localparam int unsigned BudgetRounds = 4;
+  localparam int unsigned BudgetRounds = 8;
   localparam int unsigned DensePercent = 95;
   localparam int unsigned WarmCycles = 40;
   localparam int unsigned HoldCycles = 800;
   localparam int unsigned SettleCycles = 60;
-  localparam int unsigned DispatchTurn = 2;
   localparam int unsigned MaxDrawnDelay = 16;
   localparam int unsigned WatchdogCycles = 90000;
   localparam int unsigned DrainCycles = 4000;
@@ -36,6 +34,7 @@ module tb_ksc_cu_reclaim;
   int unsigned fixed_delay = 0;
   int unsigned issue_percent = 70;
   int unsigned block_percent = 20;
+  int unsigned flush_rounds = 12;
 
   // Inputs both collectors share
   block_table_t [NumSlots-1:0] block_table;
@@ -56,6 +55,8 @@ module tb_ksc_cu_reclaim;
   logic cu_reclaim_busy[Sides];
   pipe_req_t int_req[Sides];
   pipe_req_t fma_req[Sides];
+  pipe_drop_t int_drop[Sides];
+  pipe_drop_t fma_drop[Sides];
   pool_credit_t int_credit[Sides];
   pool_credit_t fma_credit[Sides];
   mem_in_t mem_in[Sides];
@@ -82,6 +83,8 @@ module tb_ksc_cu_reclaim;
         .cu_reclaim_busy_o(cu_reclaim_busy[side]),
         .int_req_o        (int_req[side]),
         .fma_req_o        (fma_req[side]),
+        .int_drop_o       (int_drop[side]),
+        .fma_drop_o       (fma_drop[side]),
         .int_pool_credit_i(int_credit[side]),
         .fma_pool_credit_i(fma_credit[side]),
         .mem_in_o         (mem_in[side]),
@@ -215,6 +218,19 @@ module tb_ksc_cu_reclaim;
   longint place_key[2];
   int unsigned place_since[2];
   int unsigned started_at[longint];
+  int unsigned dropped_at[longint];
+  trap_cause_e left_trap[longint];
+  string left_route[longint];
+  int unsigned drops_seen[2] = '{0, 0};
+
+  // The collector's registered flush of the reclaiming partition in this cycle and the one before
+  bit flush_seen = 0;
+  bit flush_at_dispatch = 0;
+
+  always @(posedge clk) begin
+    flush_seen <= part_flush[reclaim_part];
+    flush_at_dispatch <= flush_seen;
+  end
 
   function automatic longint key_of(input int unsigned side, input slot_t slot,
                                     input logic [SeqW-1:0] seq);
@@ -260,8 +276,8 @@ module tb_ksc_cu_reclaim;
   } write_t;
 
   write_t writes[Sides][$];
-  int unsigned credit_due[Sides][2][2][$];
-  int unsigned in_pool[Sides][2][2];
+  int unsigned credit_due[Sides][2][3][$];
+  int unsigned in_pool[Sides][2][3];
   int unsigned ctrl_due[Sides][$];
   int unsigned ctrl_due_slot[Sides][$];
 
@@ -315,8 +331,16 @@ module tb_ksc_cu_reclaim;
             ctrl_due_slot[s].delete(i);
           end
         end
-        int_credit[s] <= '{ordinary: take_credit(s, 0, 0), reclaim: take_credit(s, 0, 1)};
-        fma_credit[s] <= '{ordinary: take_credit(s, 1, 0), reclaim: take_credit(s, 1, 1)};
+        int_credit[s] <= '{
+            ordinary: take_credit(s, 0, 0),
+            reclaim: take_credit(s, 0, 1),
+            drop: take_credit(s, 0, 2)
+        };
+        fma_credit[s] <= '{
+            ordinary: take_credit(s, 1, 0),
+            reclaim: take_credit(s, 1, 1),
+            drop: take_credit(s, 1, 2)
+        };
       end
     end
   end
@@ -345,6 +369,8 @@ module tb_ksc_cu_reclaim;
     item = outstanding[key];
     outstanding.delete(key);
     left_count[side]++;
+    left_trap[key] = meta.trap;
+    left_route[key] = route;
     if (meta.reclaimed) reclaimed_left[pipe]++;
 
     // A reclaimed instruction in the collector during a flush of its partition leaves killed
@@ -420,11 +446,10 @@ module tb_ksc_cu_reclaim;
       if (side == SideB && kind) begin
         started_at[key_of(side, req.meta.slot, req.meta.seq)] = cycle;
 
-        // Half 0 chosen while the flush is set must carry the kill, or a fault that it keeps
-        if (flushing && cycle >= flush_began + 2 && req.meta.trap != TRAP_KILLED &&
-            req.meta.trap != TRAP_FAULT) begin
-          fail($sformatf("side B %s: reclaimed slot %0d seq %0d sent %0d cycles into the flush with trap %0d",
-                         route, req.meta.slot, req.meta.seq, cycle - flush_began, req.meta.trap));
+        // A reclaim entry of a flushed partition leaves by its drop port, never down the pipe
+        if (flush_at_dispatch) begin
+          fail($sformatf("side B %s: reclaimed slot %0d seq %0d sent down the pipe %0d cycles into the flush",
+                         route, req.meta.slot, req.meta.seq, cycle - flush_began));
         end
       end
       in_pool[side][pipe][kind]++;
@@ -463,6 +488,42 @@ module tb_ksc_cu_reclaim;
       check_out(side, route, pipe, req.meta, req.opcode, mask, a, b, c, pa, pb, 1'b1,
                 halves[side][pipe].cycle0 + halves[side][pipe].delay);
     end
+  endtask
+
+  // Take a killed reclaimed instruction from a drop port into the drop entry of the pool
+  task automatic take_drop(input int unsigned side, input string route, input pipe_e pipe,
+                           input pipe_drop_t drop);
+    longint key;
+    int unsigned delay;
+    if (!drop.valid) return;
+    key = key_of(side, drop.meta.slot, drop.meta.seq);
+    if (side == SideA) begin
+      fail($sformatf("side A %s: slot %0d seq %0d dropped", route, drop.meta.slot, drop.meta.seq));
+      return;
+    end
+    if (!drop.meta.reclaimed || (drop.meta.trap != TRAP_KILLED && drop.meta.trap != TRAP_FAULT)) begin
+      fail($sformatf("side B %s: slot %0d seq %0d dropped with reclaimed %0b trap %s", route,
+                     drop.meta.slot, drop.meta.seq, drop.meta.reclaimed, drop.meta.trap.name()));
+    end
+    if (!flush_at_dispatch) begin
+      fail($sformatf("side B %s: slot %0d seq %0d dropped without a flush in the cycle before",
+                     route, drop.meta.slot, drop.meta.seq));
+    end
+    if (!part_busy[side][drop.meta.part]) begin
+      fail($sformatf("side B %s: slot %0d seq %0d dropped while part_busy_o[%0d] is low", route,
+                     drop.meta.slot, drop.meta.seq, drop.meta.part));
+    end
+    in_pool[side][pipe][2]++;
+    if (in_pool[side][pipe][2] > DropPoolEntries) begin
+      fail($sformatf("side B %s: slot %0d seq %0d dropped without a drop credit", route,
+                     drop.meta.slot, drop.meta.seq));
+    end
+    delay = outstanding.exists(key) ? outstanding[key].delay : round_delay;
+    credit_due[side][pipe][2].push_back(cycle + delay);
+    dropped_at[key] = cycle;
+    drops_seen[pipe]++;
+    check_out(side, route, pipe, drop.meta, outstanding.exists(key) ? outstanding[key].opcode : OP_NOP,
+              '0, '0, '0, '0, '0, '0, 1'b0, cycle + delay);
   endtask
 
   // Take the memory and control hand-offs of one side
@@ -619,7 +680,6 @@ module tb_ksc_cu_reclaim;
   sent_t sent_a[2][$];
   sent_t sent_b[2][$];
   int unsigned turns_a[2][$];
-  int unsigned lag_events = 0;
   int unsigned round_lag[2];
   int unsigned worst_lag[2];
   int unsigned round_busy[2];
@@ -669,7 +729,7 @@ module tb_ksc_cu_reclaim;
                      req.half, req.meta.slot, req.meta.seq));
     end
     if (lag > int'(worst_half_lag)) worst_half_lag = lag;
-    if (found != 0 || lag < 0 || lag > int'(DispatchTurn * lag_events)) begin
+    if (found != 0 || lag != 0) begin
       if (found != 0) order_swapped++;
       else order_late++;
       if (first_order_case == "") begin
@@ -694,24 +754,89 @@ module tb_ksc_cu_reclaim;
     end
     if (!b.valid || b.meta.reclaimed) return;
 
-    // The n-th in-budget half of side B goes out at most a turn per event after side A's n-th
-    if (turns_a[pipe].size() == 0) begin
-      fail($sformatf("%s: side B sent more in-budget halves than side A by cycle %0d", route, cycle));
-    end else begin
+    // Note how late the n-th in-budget half of side B goes out after side A's n-th
+    if (turns_a[pipe].size() != 0) begin
       lag = cycle - turns_a[pipe].pop_front();
-      if (lag > DispatchTurn * lag_events) begin
-        fail($sformatf("%s: side B sent an in-budget half %0d cycles after side A sent as many, %0d allowed after %0d flushes or budget changes",
-                       route, lag, DispatchTurn * lag_events, lag_events));
-      end
       if (lag > round_lag[pipe]) round_lag[pipe] = lag;
       if (lag > worst_lag[pipe]) worst_lag[pipe] = lag;
     end
     match_half(route, pipe, 1, b);
   endtask
 
+  // Hand-off cycles of side A, from the lowest free unit that each issue takes and the fall of
+  // its busy bit in the cycle after the hand-off
+  longint unit_a_key[NumCu];
+  int unsigned handoff_a[longint];
+  logic [NumCu-1:0] busy_a_before = '0;
+
+  always @(posedge clk) begin
+    #0.5;
+    for (int u = 0; u < NumCu; u++) begin
+      if (busy_a_before[u] && !cu_busy[SideA][u] && unit_a_key[u] >= 0) begin
+        handoff_a[unit_a_key[u]] = cycle - 1;
+        unit_a_key[u] = -1;
+      end
+    end
+    busy_a_before = cu_busy[SideA];
+  end
+
+  // In a budget round, decide whether the in-budget outputs stay comparable cycle for cycle. Once
+  // the reclaiming partition is in budget again its place entry may start in a cycle k in which
+  // every valid ordinary entry ranks below it, and an entry pushed in k is not yet valid. An
+  // entry of any partition pushed in k can therefore lose a turn to it. In a round whose in-budget
+  // traffic ranks above the reclaiming partition this is the only allowed difference, and it shows
+  // as side A's half 0 of such an entry beside side B's reclaimed half. In a mixed round the start
+  // may also pass lower-ranked entries, so exact comparison ends at the first reclaimed half 0.
+  bit exact = 1;
+  bit budget_raised = 0;
+  bit mixed_round = 0;
+  int unsigned rounds_cut_push = 0;
+  int unsigned rounds_cut_mixed = 0;
+  string first_cut = "";
+
+  task automatic end_exact(input string why);
+    exact = 0;
+    if (first_cut == "") first_cut = why;
+    for (int p = 0; p < 2; p++) begin
+      sent_a[p].delete();
+      sent_b[p].delete();
+      turns_a[p].delete();
+    end
+  endtask
+
+  task automatic check_budget_cut();
+    pipe_req_t a, b;
+    int unsigned chosen;
+    longint key;
+    if (!budget_raised) return;
+    for (int p = 0; p < 2; p++) begin
+      a = (p == PIPE_INT) ? int_req[SideA] : fma_req[SideA];
+      b = (p == PIPE_INT) ? int_req[SideB] : fma_req[SideB];
+      if (!(b.valid && b.meta.reclaimed)) continue;
+      if (mixed_round) begin
+        if (!b.half) begin
+          rounds_cut_mixed++;
+          end_exact($sformatf("mixed round: reclaim entry of pipe %0d started in cycle %0d", p,
+                              cycle - 1));
+          return;
+        end
+        continue;
+      end
+      if (!a.valid || a.half) continue;
+      chosen = b.half ? cycle - 2 : cycle - 1;
+      key = key_of(SideA, a.meta.slot, a.meta.seq);
+      if (handoff_a.exists(key) && handoff_a[key] == chosen) begin
+        rounds_cut_push++;
+        end_exact($sformatf("slot %0d seq %0d of partition %0d pushed into staging queue %0d in cycle %0d, in which the reclaim entry started",
+                            a.meta.slot, a.meta.seq, a.meta.part, p, chosen));
+        return;
+      end
+    end
+  endtask
+
   // Follow the reclaimed instruction from the reclaim unit into a reclaim place of side B
   task automatic track_reclaim();
-    if (unit_valid && started_at.exists(unit_key)) begin
+    if (unit_valid && (started_at.exists(unit_key) || dropped_at.exists(unit_key))) begin
       unit_valid = 0;
     end else if (unit_valid && cycle >= unit_since + 2 && !cu_reclaim_busy[SideB]) begin
       unit_valid = 0;
@@ -722,14 +847,17 @@ module tb_ksc_cu_reclaim;
       end
     end
     for (int p = 0; p < 2; p++) begin
-      if (place_valid[p] && started_at.exists(place_key[p])) place_valid[p] = 0;
+      if (place_valid[p] && (started_at.exists(place_key[p]) || dropped_at.exists(place_key[p]))) begin
+        place_valid[p] = 0;
+      end
     end
   endtask
 
   always @(negedge clk) begin
     if (rst_n) begin
       for (int s = 0; s < Sides; s++) region_seen[s] += region_fault[s].valid;
-      if (phase == PhaseLockstep) begin
+      if (phase == PhaseBudget && exact) check_budget_cut();
+      if (phase != PhaseBudget || exact) begin
         compare_outputs();
       end else begin
         follow_pipe("int_req_o", PIPE_INT, int_req[SideA], int_req[SideB]);
@@ -739,6 +867,8 @@ module tb_ksc_cu_reclaim;
       for (int s = 0; s < Sides; s++) begin
         collect(s, "int", PIPE_INT, int_req[s]);
         collect(s, "fma", PIPE_FMA, fma_req[s]);
+        take_drop(s, "int drop", PIPE_INT, int_drop[s]);
+        take_drop(s, "fma drop", PIPE_FMA, fma_drop[s]);
         take_mem_ctrl(s);
       end
       track_reclaim();
@@ -1004,6 +1134,14 @@ module tb_ksc_cu_reclaim;
     iss.inst = d;
     delay = (fixed_delay != 0) ? fixed_delay : (phase == PhaseLockstep) ? $urandom_range(8, MaxDrawnDelay) : round_delay;
     base = $urandom();
+    if (!reclaimed) begin
+      for (int u = 0; u < NumCu; u++) begin
+        if (!cu_busy[SideA][u]) begin
+          unit_a_key[u] = key_of(SideA, iss.slot, iss.seq);
+          break;
+        end
+      end
+    end
     for (int s = 0; s < Sides; s++) begin
       if (!reclaimed || s == SideB) begin
         expect_t item;
@@ -1042,6 +1180,7 @@ module tb_ksc_cu_reclaim;
       end while ((part == reclaim_part) != reclaimed);
       slot = part + NumParts * $urandom_range(0, WarpsPerPart - 1);
       if (ctrl_block[slot] != 0) continue;
+      if (!reclaimed && !part_allowed[part]) continue;
       if (!reclaimed && (cu_busy[SideA] == '1 || cu_busy[SideB] == '1 ||
                          units_held(SideA, part) >= MaxUnitsPerPart ||
                          units_held(SideB, part) >= MaxUnitsPerPart)) begin
@@ -1059,6 +1198,7 @@ module tb_ksc_cu_reclaim;
 
   bit stream_on = 0;
   bit reclaim_on = 0;
+  bit part_allowed[NumParts] = '{1, 1, 1, 1};
   int unsigned phase_percent = 0;
   int unsigned idle_cycles = 0;
   int unsigned reclaim_refused_busy = 0;
@@ -1128,19 +1268,26 @@ module tb_ksc_cu_reclaim;
   // Flush and budget rounds
   // ------------------------------------------------------------------
 
-  // A reclaim place whose credit is home starts in the cycle after the flush or the budget bit is
-  // raised, or in the cycle after that when a half 1 is sent, and its half 0 is registered once more
-  // before it leaves. part_busy_o then covers half 1 and the FMA pipe's stages. An instruction
-  // killed in the reclaim unit waits in addition for the credit of the place entry ahead of it,
-  // which the writeback model returns its delay after that half 0, two cycles before the
-  // collector can use it.
-  localparam int unsigned StartBound = 3;
-  localparam int unsigned FlushBound = StartBound + 1 + FmaStages + 1;
-  localparam int unsigned UnitExtra = 4;
+  // Flush bounds, counted from the cycle f in which part_flush_i rises. The collector's flush is set
+  // from f + 1. A place entry whose half 0 was chosen in f sends half 1 in f + 2, which part_busy_o
+  // covers for the FMA pipe's stages, so the bit falls by f + 3 + FmaStages. Every other place
+  // entry is chosen for its drop port in f + 1 and leaves its drop register in f + 2.
+  // An instruction in the reclaim unit then waits for the drop credit of its pipe: the writeback
+  // model pulses it in f + 3 + delay, the collector can use it a cycle later, in-budget pushes can
+  // take the route for up to three cycles running, and the drop leaves its register in the cycle
+  // after the hand-off.
+  localparam int unsigned FlushBound = 3 + FmaStages;
+  localparam int unsigned UnitBound = 3 + 1 + 3 + 1 + 1;
+  localparam int unsigned BudgetStreamCycles = 120;
+  localparam int unsigned BudgetWaitCycles = 400;
+  localparam int unsigned MixedRounds = 2;
 
   int unsigned rounds_held = 0;
   int unsigned rounds_with_unit = 0;
   int unsigned budget_starts = 0;
+  int unsigned places_dropped = 0;
+  int unsigned places_started_early = 0;
+  int unsigned units_dropped = 0;
 
   function automatic int unsigned outstanding_of(input int unsigned side);
     int unsigned count;
@@ -1199,8 +1346,12 @@ module tb_ksc_cu_reclaim;
       @(posedge clk);
       #3;
       reclaim_on = 0;
-      if (in_pool[SideB][PIPE_INT][1] == 0 && in_pool[SideB][PIPE_FMA][1] == 0) credit_home++;
-      else credit_home = 0;
+      if (in_pool[SideB][PIPE_INT][1] == 0 && in_pool[SideB][PIPE_FMA][1] == 0 &&
+          in_pool[SideB][PIPE_INT][2] == 0 && in_pool[SideB][PIPE_FMA][2] == 0) begin
+        credit_home++;
+      end else begin
+        credit_home = 0;
+      end
       if (stream_on && cycle >= stream_since + WarmCycles / 2 && place_valid[PIPE_INT] &&
           place_valid[PIPE_FMA] && credit_home >= 2 &&
           (!with_unit || (unit_valid && cycle > unit_since + 1 && cu_reclaim_busy[SideB]))) begin
@@ -1239,11 +1390,14 @@ module tb_ksc_cu_reclaim;
     int unsigned raised, bound, finish;
     int unsigned held[2];
     longint keys[2];
+    longint held_unit_key;
+    string leave_at[2];
     for (int p = 0; p < 2; p++) begin
       keys[p] = place_key[p];
       held[p] = cycle - place_since[p];
     end
-    bound = FlushBound + (with_unit ? UnitExtra + round_delay : 0);
+    held_unit_key = with_unit ? unit_key : -1;
+    bound = with_unit ? UnitBound + round_delay : FlushBound;
 
     // Raise the flush
     raised = cycle;
@@ -1251,7 +1405,6 @@ module tb_ksc_cu_reclaim;
     flush_raised++;
     flush_began = raised;
     part_flush[reclaim_part] = 1'b1;
-    lag_events++;
 
     // Wait for part_busy_o to fall, at most the bound
     finish = 0;
@@ -1269,13 +1422,40 @@ module tb_ksc_cu_reclaim;
     end
     if (finish - raised > longest_flush) longest_flush = finish - raised;
 
-    // Check that both place entries went ahead at once
+    // Each place entry either started before the collector saw the flush or dropped at once
     for (int p = 0; p < 2; p++) begin
-      if (!started_at.exists(keys[p])) begin
-        fail($sformatf("flush round %0d: the reclaim place of pipe %0d never sent half 0", round, p));
-      end else if (started_at[keys[p]] > raised + StartBound) begin
-        fail($sformatf("flush round %0d: the reclaim place of pipe %0d sent half 0 %0d cycles after the flush, bound %0d",
-                       round, p, started_at[keys[p]] - raised, StartBound));
+      if (started_at.exists(keys[p]) && started_at[keys[p]] <= raised + 1) begin
+        leave_at[p] = $sformatf("sent down the pipe at flush + %0d", started_at[keys[p]] - raised);
+        places_started_early++;
+      end else if (dropped_at.exists(keys[p])) begin
+        leave_at[p] = $sformatf("dropped at flush + %0d", dropped_at[keys[p]] - raised);
+        if (dropped_at[keys[p]] != raised + 2) begin
+          fail($sformatf("flush round %0d: the reclaim place of pipe %0d dropped at flush + %0d, expected flush + 2",
+                         round, p, dropped_at[keys[p]] - raised));
+        end
+        places_dropped++;
+      end else begin
+        leave_at[p] = "still held";
+        fail($sformatf("flush round %0d: the reclaim place of pipe %0d neither sent nor dropped its entry",
+                       round, p));
+      end
+      if (left_trap.exists(keys[p]) && dropped_at.exists(keys[p]) &&
+          left_trap[keys[p]] != TRAP_KILLED && left_trap[keys[p]] != TRAP_FAULT) begin
+        fail($sformatf("flush round %0d: the reclaim place entry of pipe %0d left with %s", round, p,
+                       left_trap[keys[p]].name()));
+      end
+    end
+
+    // The reclaim unit's instruction goes straight to its drop port, killed
+    if (held_unit_key >= 0) begin
+      if (!left_route.exists(held_unit_key)) begin
+        fail($sformatf("flush round %0d: the reclaim unit's instruction never left", round));
+      end else if ((left_route[held_unit_key] != "int drop" && left_route[held_unit_key] != "fma drop") ||
+                   (left_trap[held_unit_key] != TRAP_KILLED && left_trap[held_unit_key] != TRAP_FAULT)) begin
+        fail($sformatf("flush round %0d: the reclaim unit's instruction left on %s with %s", round,
+                       left_route[held_unit_key], left_trap[held_unit_key].name()));
+      end else begin
+        units_dropped++;
       end
     end
 
@@ -1286,13 +1466,13 @@ module tb_ksc_cu_reclaim;
     end
     flushing = 0;
     part_flush[reclaim_part] = 1'b0;
-    $display("tb_ksc_cu_reclaim: flush round %0d%s, writeback delay %0d: places held %0d and %0d cycles, started after %0d and %0d, done after %0d cycles (bound %0d)",
+    $display("tb_ksc_cu_reclaim: flush round %0d%s, writeback delay %0d: places held %0d and %0d cycles, %s and %s, done after %0d cycles (bound %0d)",
              round, with_unit ? " with the reclaim unit busy" : "", round_delay, held[0], held[1],
-             started_at.exists(keys[0]) ? started_at[keys[0]] - raised : 0,
-             started_at.exists(keys[1]) ? started_at[keys[1]] - raised : 0, finish - raised, bound);
+             leave_at[0], leave_at[1], finish - raised, bound);
   endtask
 
-  // Put the reclaiming partition in budget with both places held and judge that they start
+  // Put the reclaiming partition in budget with both places held, keep the stream running for a
+  // while and then let it run dry, and check that both place entries start
   task automatic budget_round(input int unsigned round);
     int unsigned raised;
     longint keys[2];
@@ -1302,18 +1482,17 @@ module tb_ksc_cu_reclaim;
     raised = cycle;
     reclaim_in_budget = 1;
     rank.in_budget[reclaim_part] = 1'b1;
-    lag_events++;
-
-    // Wait for both halves 0, at most the bound
+    budget_raised = 1;
     while (!(started_at.exists(keys[0]) && started_at.exists(keys[1])) &&
-           cycle <= raised + StartBound) begin
+           cycle <= raised + BudgetWaitCycles) begin
       @(posedge clk);
       #3;
+      if (cycle == raised + BudgetStreamCycles) stream_on = 0;
     end
     for (int p = 0; p < 2; p++) begin
-      if (!started_at.exists(keys[p]) || started_at[keys[p]] > raised + StartBound) begin
+      if (!started_at.exists(keys[p])) begin
         fail($sformatf("budget round %0d: the reclaim place of pipe %0d had not started %0d cycles after its partition came in budget",
-                       round, p, StartBound));
+                       round, p, BudgetWaitCycles));
       end else begin
         budget_starts++;
       end
@@ -1324,13 +1503,38 @@ module tb_ksc_cu_reclaim;
     #3;
     reclaim_in_budget = 0;
     rank.in_budget[reclaim_part] = 1'b0;
-    $display("tb_ksc_cu_reclaim: budget round %0d: started after %0d and %0d cycles", round,
+    $display("tb_ksc_cu_reclaim: budget round %0d%s, partition %0d at position %0d: started after %0d and %0d cycles, %s",
+             round, mixed_round ? " with traffic ranked below it" : "", reclaim_part,
+             rank.pos[reclaim_part],
              started_at.exists(keys[0]) ? started_at[keys[0]] - raised : 0,
-             started_at.exists(keys[1]) ? started_at[keys[1]] - raised : 0);
+             started_at.exists(keys[1]) ? started_at[keys[1]] - raised : 0,
+             exact ? "compared cycle for cycle throughout" : {"compared cycle for cycle until ", first_cut});
+  endtask
+
+  // Fix the rank for a budget round with the reclaiming partition at the given position, and let
+  // only partitions ranked above it issue unless the round is mixed
+  task automatic set_budget_rank(input int unsigned position, input bit mixed);
+    int unsigned order[NumParts];
+    int unsigned next;
+    order = '{0, 1, 2, 3};
+    order.shuffle();
+    next = 0;
+    for (int p = 0; p < NumParts; p++) begin
+      if (order[p] == reclaim_part) continue;
+      if (next == position) next++;
+      rank.pos[order[p]] = PartW'(next);
+      next++;
+    end
+    rank.pos[reclaim_part] = PartW'(position);
+    for (int p = 0; p < NumParts; p++) begin
+      rank.in_budget[p] = (p != reclaim_part);
+      part_allowed[p] = mixed || (rank.pos[p] < position);
+    end
   endtask
 
   // One round: dense in-budget INT and FMA traffic, both places held, the event, then a drain
-  task automatic run_round(input int unsigned round, input bit with_unit);
+  task automatic run_round(input int unsigned round, input bit with_unit, input int position,
+                           input bit mixed);
     bit ready;
     in_budget_kinds = IntFmaKind;
     round_delay = (fixed_delay != 0) ? fixed_delay : $urandom_range(8, MaxDrawnDelay);
@@ -1339,6 +1543,13 @@ module tb_ksc_cu_reclaim;
       round_busy[p] = 0;
     end
     rank_frozen = 1;
+    @(posedge clk);
+    #3;
+    if (position >= 0) set_budget_rank(position, mixed);
+    exact = 1;
+    mixed_round = mixed;
+    budget_raised = 0;
+    first_cut = "";
     stream_on = 1;
     repeat (WarmCycles) @(posedge clk);
     hold_places(with_unit, ready);
@@ -1359,9 +1570,14 @@ module tb_ksc_cu_reclaim;
     repeat (SettleCycles) @(posedge clk);
     stream_on = 0;
     drain($sformatf("round %0d", round));
-    $display("tb_ksc_cu_reclaim:   side B turns late by at most %0d cycles on int_req_o and %0d on fma_req_o, side A busy %0d and %0d cycles",
-             round_lag[PIPE_INT], round_lag[PIPE_FMA], round_busy[PIPE_INT], round_busy[PIPE_FMA]);
-    lag_events = 0;
+    if (!exact) begin
+      $display("tb_ksc_cu_reclaim:   after that, side B's in-budget halves matched side A's in payload, late by at most %0d cycles on int_req_o and %0d on fma_req_o",
+               round_lag[PIPE_INT], round_lag[PIPE_FMA]);
+    end
+    exact = 1;
+    budget_raised = 0;
+    mixed_round = 0;
+    for (int p = 0; p < NumParts; p++) part_allowed[p] = 1;
     rank_frozen = 0;
     repeat (64) @(posedge clk);
   endtask
@@ -1377,6 +1593,7 @@ module tb_ksc_cu_reclaim;
     void'($value$plusargs("fixed_delay=%d", fixed_delay));
     void'($value$plusargs("issue_percent=%d", issue_percent));
     void'($value$plusargs("block_percent=%d", block_percent));
+    void'($value$plusargs("flush_rounds=%d", flush_rounds));
     $display("tb_ksc_cu_reclaim: partition %0d reclaims, writeback delay %s, %0d%% issue in some stretches, %0d%% blocked reads",
              reclaim_part, fixed_delay != 0 ? $sformatf("%0d", fixed_delay) : "8 to 16",
              issue_percent, block_percent);
@@ -1435,6 +1652,7 @@ module tb_ksc_cu_reclaim;
         halves[s][k].open = 0;
         in_pool[s][k][0] = 0;
         in_pool[s][k][1] = 0;
+        in_pool[s][k][2] = 0;
       end
     end
     for (int k = 0; k < 4; k++) reclaimed_left[k] = 0;
@@ -1442,6 +1660,7 @@ module tb_ksc_cu_reclaim;
       place_valid[p] = 0;
       worst_lag[p] = 0;
     end
+    for (int u = 0; u < NumCu; u++) unit_a_key[u] = -1;
 
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -1488,21 +1707,22 @@ module tb_ksc_cu_reclaim;
     end
 
     // Flush the reclaiming partition behind busy pipes, every other round with the reclaim unit busy
-    $display("tb_ksc_cu_reclaim: flush phase, %0d rounds", FlushRounds);
+    $display("tb_ksc_cu_reclaim: flush phase, %0d rounds", flush_rounds);
     phase = PhaseFlush;
-    for (int r = 0; r < FlushRounds; r++) run_round(r, r % 2 == 1);
-    if (rounds_held != FlushRounds) begin
+    for (int r = 0; r < flush_rounds; r++) run_round(r, r % 2 == 1, -1, 0);
+    if (rounds_held != flush_rounds) begin
       fail($sformatf("the flush phase held both reclaim places in %0d of %0d rounds", rounds_held,
-                     FlushRounds));
+                     flush_rounds));
     end
 
     // Put the reclaiming partition in budget behind busy pipes
     $display("tb_ksc_cu_reclaim: budget phase, %0d rounds", BudgetRounds);
     phase = PhaseBudget;
-    for (int r = 0; r < BudgetRounds; r++) run_round(r, 0);
-    if (budget_starts != 2 * BudgetRounds) begin
+    for (int r = 0; r < BudgetRounds; r++) run_round(r, 0, (r % 2 == 0) ? 3 : 2, 0);
+    for (int r = 0; r < MixedRounds; r++) run_round(BudgetRounds + r, 0, r, 1);
+    if (budget_starts != 2 * (BudgetRounds + MixedRounds)) begin
       fail($sformatf("%0d of %0d reclaim places started when their partition came in budget",
-                     budget_starts, 2 * BudgetRounds));
+                     budget_starts, 2 * (BudgetRounds + MixedRounds)));
     end
 
     // Check the whole run
@@ -1516,16 +1736,20 @@ module tb_ksc_cu_reclaim;
                      region_expected[SideA], region_seen[SideB], region_expected[SideB]));
     end
     if (rounds_with_unit == 0) fail("no flush found the reclaim unit busy");
+    if (places_dropped == 0 || units_dropped == 0) fail("no place entry or no reclaim unit instruction was dropped");
 
     $display("tb_ksc_cu_reclaim: %0d cycles, %0d in-budget and %0d reclaimed issues, %0d in-budget halves compared in order",
              cycle, issued_in_budget, issued_reclaimed, compared_halves);
     $display("tb_ksc_cu_reclaim: %0d flushes of partition %0d, %0d reclaimed instructions left killed, longest flush %0d cycles",
              flush_raised, reclaim_part, reclaimed_killed, longest_flush);
-    $display("tb_ksc_cu_reclaim: side B turns late by at most %0d cycles on int_req_o and %0d on fma_req_o",
-             worst_lag[PIPE_INT], worst_lag[PIPE_FMA]);
+    $display("tb_ksc_cu_reclaim: flush rounds: %0d place entries dropped, %0d sent before the collector saw the flush, %0d reclaim unit instructions dropped, %0d INT and %0d FMA drops in all",
+             places_dropped, places_started_early, units_dropped, drops_seen[PIPE_INT],
+             drops_seen[PIPE_FMA]);
+    $display("tb_ksc_cu_reclaim: budget rounds: %0d ranked-above rounds ended exact comparison at an entry pushed in the start cycle, %0d mixed rounds at the start",
+             rounds_cut_push, rounds_cut_mixed);
     if (order_swapped + order_late != 0) begin
-      $display("tb_ksc_cu_reclaim: reported, not judged: %0d in-budget halves of side B left out of side A's order and %0d in order but more than %0d cycles per event late, worst %0d cycles",
-               order_swapped, order_late, DispatchTurn, worst_half_lag);
+      $display("tb_ksc_cu_reclaim: reported, not judged, after exact comparison ended: %0d in-budget halves of side B left out of side A's order and %0d in order but late, worst %0d cycles",
+               order_swapped, order_late, worst_half_lag);
       $display("tb_ksc_cu_reclaim:   first %s", first_order_case);
     end
     $display("tb_ksc_cu_reclaim: %0d region faults on side A, %0d on side B", region_seen[SideA],

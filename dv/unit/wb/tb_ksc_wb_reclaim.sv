@@ -35,6 +35,7 @@ module tb_ksc_wb_reclaim;
 
   // Side A sees the in-budget traffic alone, side B the same traffic and the reclaimed traffic
   pipe_rsp_t [NumPools-1:0] rsp[Sides];
+  pipe_drop_t [NumPools-1:0] drop[Sides];
   pool_credit_t [NumPools-1:0] credit[Sides];
   ld_wr_t ld_wr[Sides];
   logic [NumBanks-1:0] ld_wr_free[Sides];
@@ -53,6 +54,8 @@ module tb_ksc_wb_reclaim;
         .rst_ni              (rst_n),
         .int_rsp_i           (rsp[side][0]),
         .fma_rsp_i           (rsp[side][1]),
+        .int_drop_i          (drop[side][0]),
+        .fma_drop_i          (drop[side][1]),
         .int_pool_credit_o   (credit[side][0]),
         .fma_pool_credit_o   (credit[side][1]),
         .ld_wr_i             (ld_wr[side]),
@@ -96,6 +99,7 @@ module tb_ksc_wb_reclaim;
     warp_data_t data;
     mask_t      pred;
     int         pool;
+    bit         dropped;
   } inst_t;
 
   typedef struct {
@@ -108,6 +112,7 @@ module tb_ksc_wb_reclaim;
   inst_t queued[NumPools][2][$];
   inst_t half1[NumPools][2][$];
   inst_t planned[NumPools][$];
+  inst_t drop_q[NumPools][$];
   load_t load_q[2][$];
   load_t held[Sides][NumBanks][2][$];
   int next_load_id = 0;
@@ -115,6 +120,7 @@ module tb_ksc_wb_reclaim;
   // Credits as the collector and the memory pipe count them: ordinary from side A, reclaim from B
   int ordinary_credit[NumPools];
   int reclaim_credit[NumPools];
+  int drop_credit[NumPools];
   int ordinary_place[NumBanks];
   int reclaim_place[NumBanks];
 
@@ -122,6 +128,9 @@ module tb_ksc_wb_reclaim;
   int unsigned loads_written[Sides][2];
   int unsigned reclaimed_halves = 0;
   int unsigned compared_events = 0;
+  int unsigned drops_sent = 0;
+  int unsigned drops_retired = 0;
+  int unsigned drops_beside_half0 = 0;
 
   function automatic string key_of(int side, int pool, slot_t slot, logic [SeqW-1:0] seq);
     return $sformatf("%0d/%0d/%0d/%0d", side, pool, slot, seq);
@@ -175,6 +184,19 @@ module tb_ksc_wb_reclaim;
       inst.pred[l] = inst.mask[l] ? 1'($urandom()) : 1'b0;
     end
     inst.pool = pool;
+    inst.dropped = 0;
+    return inst;
+  endfunction
+
+  // Build a killed reclaimed instruction of the reclaiming partition for a drop port
+  function automatic inst_t make_drop(int pool);
+    inst_t inst;
+    inst = make_inst(pool, 1, NumBanks);
+    inst.meta.trap = ($urandom_range(0, 3) == 0) ? TRAP_FAULT : TRAP_KILLED;
+    inst.mask = '0;
+    inst.data = '0;
+    inst.pred = '0;
+    inst.dropped = 1;
     return inst;
   endfunction
 
@@ -255,6 +277,20 @@ module tb_ksc_wb_reclaim;
           $urandom_range(0, 99) < send_percent) begin
         planned[k].push_back(queued[k][0].pop_front());
         ordinary_credit[k]--;
+      end
+
+      // Send a drop to side B in any cycle its drop credit allows
+      drop[SideA][k] = '0;
+      drop[SideB][k] = '0;
+      if (drop_q[k].size() != 0 && drop_credit[k] > 0 && $urandom_range(0, 3) == 0) begin
+        inst_t inst;
+        inst = drop_q[k].pop_front();
+        drop[SideB][k].valid = 1'b1;
+        drop[SideB][k].meta = inst.meta;
+        expect_on(SideB, inst);
+        drop_credit[k]--;
+        drops_sent++;
+        if (sent_half0) drops_beside_half0++;
       end
 
       // Fit a reclaimed result into side B around them
@@ -359,6 +395,7 @@ module tb_ksc_wb_reclaim;
         expect_q.delete(key);
         retired[side][inst.meta.reclaimed]++;
         if (inst.meta.reclaimed) reclaimed_results_done++;
+        if (inst.dropped) drops_retired++;
 
         // A result of a partition flushed in the cycle of its pick retires killed, a fault kept
         killed = flush_hist[0][inst.meta.part];
@@ -374,9 +411,11 @@ module tb_ksc_wb_reclaim;
           fail($sformatf("%s: retire record of %s wrong, cause %s, expected %s", who, key,
                          retire[side][k].cause.name(), inst.meta.trap.name()));
         end
-        if ((inst.meta.reclaimed ? credit[side][k].reclaim : credit[side][k].ordinary) !== 1'b1) begin
-          fail($sformatf("%s: retire of %s without its %s credit", who, key,
-                         inst.meta.reclaimed ? "reclaim" : "ordinary"));
+        if (credit[side][k].ordinary !== (!inst.meta.reclaimed) ||
+            credit[side][k].reclaim !== (inst.meta.reclaimed && !inst.dropped) ||
+            credit[side][k].drop !== inst.dropped) begin
+          fail($sformatf("%s: retire of %s with credit %b, expected the %s bit", who, key,
+                         credit[side][k], inst.dropped ? "drop" : inst.meta.reclaimed ? "reclaim" : "ordinary"));
         end
         if (inst.meta.wr_kind == WR_NONE) begin
           if (sb_clr[side][k].valid) fail($sformatf("%s: release for WR_NONE %s", who, key));
@@ -500,8 +539,8 @@ module tb_ksc_wb_reclaim;
                  "pool %0d ordinary credit: side A %0b, side B %0b", k,
                  credit[SideA][k].ordinary, credit[SideB][k].ordinary));
       end
-      if (credit[SideA][k].reclaim !== 1'b0) begin
-        mismatch("side A reclaim credit", $sformatf("pool %0d reclaim credit on side A", k));
+      if (credit[SideA][k].reclaim !== 1'b0 || credit[SideA][k].drop !== 1'b0) begin
+        mismatch("side A reclaim credit", $sformatf("pool %0d reclaim or drop credit on side A", k));
       end
     end
 
@@ -562,7 +601,7 @@ module tb_ksc_wb_reclaim;
   endfunction
 
   task automatic step();
-    logic [NumPools-1:0] ordinary_back, reclaim_back;
+    logic [NumPools-1:0] ordinary_back, reclaim_back, drop_back;
     logic [NumBanks-1:0] place_back, reclaim_place_back, clear_done[Sides];
     drive_pipes();
     drive_load();
@@ -574,6 +613,7 @@ module tb_ksc_wb_reclaim;
     for (int k = 0; k < NumPools; k++) begin
       ordinary_back[k] = credit[SideA][k].ordinary;
       reclaim_back[k] = credit[SideB][k].reclaim;
+      drop_back[k] = credit[SideB][k].drop;
     end
     place_back = ld_wr_free[SideA];
     reclaim_place_back = ld_wr_reclaim_free[SideB];
@@ -603,6 +643,7 @@ module tb_ksc_wb_reclaim;
     for (int k = 0; k < NumPools; k++) begin
       ordinary_credit[k] += ordinary_back[k];
       reclaim_credit[k] += reclaim_back[k];
+      drop_credit[k] += drop_back[k];
     end
     for (int b = 0; b < NumBanks; b++) begin
       ordinary_place[b] += place_back[b];
@@ -654,7 +695,7 @@ module tb_ksc_wb_reclaim;
     int unsigned count;
     count = load_q[0].size() + load_q[1].size();
     for (int k = 0; k < NumPools; k++) begin
-      count += queued[k][0].size() + queued[k][1].size() + planned[k].size() +
+      count += queued[k][0].size() + queued[k][1].size() + planned[k].size() + drop_q[k].size() +
           half1[k][0].size() + half1[k][1].size();
     end
     return count;
@@ -677,6 +718,7 @@ module tb_ksc_wb_reclaim;
 
     for (int s = 0; s < Sides; s++) begin
       rsp[s] = '0;
+      drop[s] = '0;
       ld_wr[s] = '0;
       clr_req[s] = '0;
       retired[s] = '{0, 0};
@@ -699,6 +741,7 @@ module tb_ksc_wb_reclaim;
     for (int k = 0; k < NumPools; k++) begin
       ordinary_credit[k] = PoolEntries;
       reclaim_credit[k] = ReclaimPoolEntries;
+      drop_credit[k] = DropPoolEntries;
     end
     for (int b = 0; b < NumBanks; b++) begin
       ordinary_place[b] = LdWrSlots;
@@ -722,6 +765,7 @@ module tb_ksc_wb_reclaim;
           queued[k][1].push_back(make_inst(k, 1, bank_spread));
           reclaimed_sent++;
         end
+        if (drop_q[k].size() < 1) drop_q[k].push_back(make_drop(k));
       end
       if (load_q[0].size() < 3 && $urandom_range(0, 2) == 0) load_q[0].push_back(make_load(0, bank_spread));
       if (load_q[1].size() < 2) begin
@@ -759,6 +803,12 @@ module tb_ksc_wb_reclaim;
     end
 
     if (flush_raised == 0 || reclaimed_killed == 0) fail("no reclaimed result retired under a flush");
+    if (drops_retired == 0 || drops_retired != drops_sent || drops_beside_half0 == 0) begin
+      fail($sformatf("%0d drops sent, %0d retired, %0d beside an in-budget half 0", drops_sent,
+                     drops_retired, drops_beside_half0));
+    end
+    $display("tb_ksc_wb_reclaim: %0d drops sent to side B, %0d beside an in-budget half 0, %0d retired",
+             drops_sent, drops_beside_half0, drops_retired);
     $display("tb_ksc_wb_reclaim: %0d cycles, %0d in-budget events compared", cycle, compared_events);
     $display("tb_ksc_wb_reclaim: %0d flushes of partition %0d, %0d reclaimed results retired killed or faulted under them, %0d reclaimed loads dropped, longest flush %0d cycles",
              flush_raised, reclaim_part, reclaimed_killed, reclaimed_dropped, longest_flush);

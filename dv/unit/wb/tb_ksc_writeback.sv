@@ -12,6 +12,7 @@ module tb_ksc_writeback;
   logic clk;
   logic rst_n;
   pipe_rsp_t [NumPools-1:0] rsp;
+  pipe_drop_t [NumPools-1:0] drop;
   pool_credit_t [NumPools-1:0] credit;
   ld_wr_t ld_wr;
   logic [NumBanks-1:0] ld_wr_free;
@@ -34,6 +35,8 @@ module tb_ksc_writeback;
       .rst_ni           (rst_n),
       .int_rsp_i        (rsp[0]),
       .fma_rsp_i        (rsp[1]),
+      .int_drop_i       (drop[0]),
+      .fma_drop_i       (drop[1]),
       .int_pool_credit_o(credit[0]),
       .fma_pool_credit_o(credit[1]),
       .ld_wr_i          (ld_wr),
@@ -66,7 +69,13 @@ module tb_ksc_writeback;
     mask_t      pred;
     int         pool;
     int         sent_cycle;
+    int         kind;
   } inst_t;
+
+  // Pool entry kinds, as the credit bits name them
+  localparam int KindOrdinary = 0;
+  localparam int KindReclaim = 1;
+  localparam int KindDrop = 2;
 
   int errors = 0;
   int cycle = 0;
@@ -78,7 +87,14 @@ module tb_ksc_writeback;
   int clears_written = 0;
   int credits[NumPools];
   int reclaim_credits[NumPools];
+  int drop_credits[NumPools];
   int reclaim_retired = 0;
+  int drops_retired = 0;
+  int drops_faulted = 0;
+  int drops_beside_half0 = 0;
+  int drops_flushed = 0;
+  int drop_kinds_retired[3] = '{0, 0, 0};
+  inst_t pending_drop[NumPools][$];
   int reclaim_picks_checked = 0;
   logic [SeqW-1:0] next_seq[NumSlots];
   inst_t expect_q[string];
@@ -146,8 +162,31 @@ module tb_ksc_writeback;
       inst.pred[l] = inst.mask[l] ? 1'($urandom()) : 1'b0;
     end
     inst.pool = pool;
+    inst.kind = inst.meta.reclaimed ? KindReclaim : KindOrdinary;
     return inst;
   endfunction
+
+  // Build a killed reclaimed instruction for a drop port, with an empty mask
+  function automatic inst_t make_drop(int pool, part_t part, wr_kind_e kind, trap_cause_e trap);
+    inst_t inst;
+    inst = make_inst(pool, part, kind, BankW'($urandom()), trap);
+    inst.meta.reclaimed = 1'b1;
+    inst.mask = '0;
+    inst.data = '0;
+    inst.pred = '0;
+    inst.kind = KindDrop;
+    return inst;
+  endfunction
+
+  function automatic inst_t random_drop(int pool);
+    wr_kind_e kinds[3] = '{WR_REG, WR_PRED, WR_NONE};
+    return make_drop(pool, part_t'($urandom()), kinds[$urandom_range(0, 2)],
+                     ($urandom_range(0, 3) == 0) ? TRAP_FAULT : TRAP_KILLED);
+  endfunction
+
+  task automatic send_drop(inst_t inst);
+    pending_drop[inst.pool].push_back(inst);
+  endtask
 
   function automatic inst_t random_inst(int pool, int bank_spread);
     int pick;
@@ -163,6 +202,7 @@ module tb_ksc_writeback;
 
   // Queue an instruction for dispatch into its pool
   task automatic send(inst_t inst);
+    inst.kind = inst.meta.reclaimed ? KindReclaim : KindOrdinary;
     pending[inst.pool].push_back(inst);
   endtask
 
@@ -173,6 +213,19 @@ module tb_ksc_writeback;
   // Drive pipe outputs, half 0 then half 1, only with a credit of the result's kind. An ordinary
   // result never waits for a reclaim credit.
   task automatic drive_pipes();
+    for (int k = 0; k < NumPools; k++) begin
+      drop[k] = '0;
+      if (pending_drop[k].size() != 0 && drop_credits[k] > 0) begin
+        inst_t inst;
+        inst = pending_drop[k].pop_front();
+        inst.sent_cycle = cycle;
+        drop_credits[k]--;
+        drop[k].valid = 1'b1;
+        drop[k].meta = inst.meta;
+        expect_q[key_of(k, inst.meta.slot, inst.meta.seq)] = inst;
+        sent_at[key_of(k, inst.meta.slot, inst.meta.seq)] = cycle;
+      end
+    end
     for (int k = 0; k < NumPools; k++) begin
       rsp[k] = '0;
       if (second_half[k].size() != 0) begin
@@ -214,6 +267,7 @@ module tb_ksc_writeback;
         sent_at[key_of(k, inst.meta.slot, inst.meta.seq)] = cycle;
         second_half[k].push_back(inst);
       end
+      if (drop[k].valid && rsp[k].valid && !rsp[k].half) drops_beside_half0++;
     end
   endtask
 
@@ -408,8 +462,20 @@ module tb_ksc_writeback;
           fail($sformatf(
                "signature %h, expected %h for %s", retire[k].sig, sig_of(inst, killed), key));
         end
-        if (credit[k].reclaim != inst.meta.reclaimed || credit[k].ordinary == inst.meta.reclaimed) begin
-          fail($sformatf("credit %b of the wrong kind for %s", credit[k], key));
+        if (credit[k].ordinary != (inst.kind == KindOrdinary) ||
+            credit[k].reclaim != (inst.kind == KindReclaim) ||
+            credit[k].drop != (inst.kind == KindDrop)) begin
+          fail($sformatf("credit %b of the wrong kind for %s (kind %0d)", credit[k], key, inst.kind));
+        end
+        if (inst.kind == KindDrop) begin
+          drops_retired++;
+          drop_kinds_retired[inst.meta.wr_kind]++;
+          if (retire[k].cause == TRAP_FAULT) drops_faulted++;
+          if (killed) drops_flushed++;
+          if (cycle < inst.sent_cycle + 3) begin
+            fail($sformatf("drop %s retired %0d cycles after it arrived", key,
+                           cycle - inst.sent_cycle));
+          end
         end
         if (inst.meta.reclaimed) begin
           reclaim_retired++;
@@ -608,6 +674,7 @@ module tb_ksc_writeback;
     for (int k = 0; k < NumPools; k++) begin
       if (credit_seen[k].ordinary) credits[k]++;
       if (credit_seen[k].reclaim) reclaim_credits[k]++;
+      if (credit_seen[k].drop) drop_credits[k]++;
     end
     for (int b = 0; b < NumBanks; b++) begin
       if (free_seen[b]) bank_credit[b]++;
@@ -634,10 +701,12 @@ module tb_ksc_writeback;
     int start;
     start = cycle;
     while ((expect_q.size() != 0 || pending[0].size() != 0 || pending[1].size() != 0 ||
+            pending_drop[0].size() != 0 || pending_drop[1].size() != 0 ||
             loads_left() != 0) && cycle - start < limit) begin
       step();
     end
-    if (expect_q.size() != 0 || pending[0].size() != 0 || pending[1].size() != 0) begin
+    if (expect_q.size() != 0 || pending[0].size() != 0 || pending[1].size() != 0 ||
+        pending_drop[0].size() != 0 || pending_drop[1].size() != 0) begin
       fail($sformatf("%0d results not retired after %0d cycles", expect_q.size(), limit));
     end
     if (loads_left() != 0)
@@ -707,6 +776,7 @@ module tb_ksc_writeback;
 
   initial begin
     rsp = '0;
+    drop = '0;
     ld_wr = '0;
     ld_lend = '0;
     clr_req = '0;
@@ -722,6 +792,7 @@ module tb_ksc_writeback;
     for (int k = 0; k < NumPools; k++) begin
       credits[k] = PoolEntries;
       reclaim_credits[k] = ReclaimPoolEntries;
+      drop_credits[k] = DropPoolEntries;
       retired[k] = 0;
     end
     for (int b = 0; b < NumBanks; b++) begin
@@ -776,6 +847,7 @@ module tb_ksc_writeback;
     for (int i = 0; i < 1200; i++) begin
       if (i % 2 == 0) send(random_inst(0, 2));
       if (i % 2 == 1) send(random_inst(1, 2));
+      if ($urandom_range(0, 15) == 0) send_drop(random_drop(i % 2));
       if (load_q.size() < 3 && $urandom_range(0, 1) == 0)
         void'(queue_load(part_t'($urandom()), 2'($urandom()), 1'($urandom_range(0, 4) == 0)));
       if (i % 6 == 0) begin
@@ -853,6 +925,8 @@ module tb_ksc_writeback;
              ));
       end
       part_flush[2] = 1'b1;
+      send_drop(make_drop(0, 2'd2, WR_REG, TRAP_FAULT));
+      send_drop(make_drop(1, 2'd2, WR_NONE, TRAP_KILLED));
       repeat (40) step();
       foreach (expect_q[key]) begin
         if (expect_q[key].meta.part == 2'd2) fail($sformatf("flushed result %s not retired", key));
@@ -1196,7 +1270,101 @@ module tb_ksc_writeback;
       if (beside_reclaim == 0) fail("in-budget loads waited for the reclaim place");
     end
 
+    // Drops of every kind into idle pools, alone and beside a half 0 of either kind
+    $display("[wb] drops of killed reclaimed instructions");
+    begin
+      wr_kind_e kinds[3] = '{WR_REG, WR_PRED, WR_NONE};
+      trap_cause_e traps[2] = '{TRAP_KILLED, TRAP_FAULT};
+      int checked;
+      checked = 0;
+      set_rank(0, 1, 2, 3);
+      for (int beside = 0; beside < 3; beside++) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          for (int t = 0; t < 2; t++) begin
+            for (int k = 0; k < NumPools; k++) begin
+              inst_t dropped;
+              inst_t other;
+              string key;
+              string other_key;
+              part_t part;
+              part = part_t'($urandom());
+              dropped = make_drop(k, part, kinds[kind], traps[t]);
+              key = key_of(k, dropped.meta.slot, dropped.meta.seq);
+              other_key = "";
+              if (beside != 0) begin
+                other = make_inst(k, part + 2'd1, WR_REG, 2'($urandom()), TRAP_NONE);
+                other.meta.reclaimed = (beside == 2);
+                other_key = key_of(k, other.meta.slot, other.meta.seq);
+                send(other);
+              end
+              send_drop(dropped);
+
+              // Follow the drop entry: busy from the next cycle, drained two cycles later
+              step();
+              if (beside != 0 && sent_at[other_key] != sent_at[key]) begin
+                fail("drop and half 0 did not arrive in the same cycle");
+              end
+              if (!part_busy[part]) fail($sformatf("part_busy_o[%0d] low in the cycle after drop %s", part, key));
+              step();
+              if (!part_busy[part]) fail($sformatf("part_busy_o[%0d] low two cycles after drop %s", part, key));
+              step();
+              if (part_busy[part]) fail($sformatf("part_busy_o[%0d] high after drop %s drained", part, key));
+              drain(40);
+              if (!retire_cycle.exists(key)) begin
+                fail($sformatf("drop %s never retired", key));
+              end else if (retire_cycle[key] != sent_at[key] + 3) begin
+                fail($sformatf("drop %s into an idle pool retired %0d cycles after it arrived, expected 3",
+                               key, retire_cycle[key] - sent_at[key]));
+              end else begin
+                checked++;
+              end
+              if (other_key != "" && (!retire_cycle.exists(other_key) ||
+                                      retire_cycle[other_key] != sent_at[other_key] + 4)) begin
+                fail($sformatf("%s beside drop %s did not retire 4 cycles after its half 0", other_key, key));
+              end
+            end
+          end
+        end
+      end
+      $display("[wb]   %0d drops retired 3 cycles after they arrived, %0d of them beside a half 0", checked,
+               drops_beside_half0);
+    end
+
+    // A drop drains while every ordinary entry of its pool waits for a blocked bank
+    $display("[wb] drop beside a pool of held ordinary results");
+    begin
+      inst_t dropped;
+      string key;
+      int ordinary_before;
+      set_rank(0, 1, 2, 3);
+      wr_blocked[1] = 1'b1;
+      ordinary_before = retired[1];
+      for (int i = 0; i < PoolEntries; i++) begin
+        inst_t held_inst;
+        held_inst = make_inst(1, 2'd0, WR_REG, 2'd1, TRAP_NONE);
+        held_inst.meta.reclaimed = 1'b0;
+        send(held_inst);
+      end
+      repeat (14) step();
+      dropped = make_drop(1, 2'd3, WR_PRED, TRAP_KILLED);
+      key = key_of(1, dropped.meta.slot, dropped.meta.seq);
+      send_drop(dropped);
+      repeat (8) step();
+      if (retired[1] != ordinary_before + 1) fail("ordinary results drained past a blocked bank");
+      if (!retire_cycle.exists(key)) fail("drop did not drain beside a full set of held ordinary entries");
+      wr_blocked[1] = 1'b0;
+      drain(100);
+    end
+
     repeat (4) step();
+    $display("[wb]   %0d drops retired, %0d faulted, %0d under a flush, %0d beside a half 0, %0d, %0d and %0d of kinds none, register and predicate",
+             drops_retired, drops_faulted, drops_flushed, drops_beside_half0,
+             drop_kinds_retired[WR_NONE], drop_kinds_retired[WR_REG], drop_kinds_retired[WR_PRED]);
+    if (drops_faulted == 0 || drops_flushed == 0 || drops_beside_half0 == 0 ||
+        drop_kinds_retired[WR_NONE] == 0 || drop_kinds_retired[WR_REG] == 0 ||
+        drop_kinds_retired[WR_PRED] == 0) begin
+      fail("a drop case was never reached");
+    end
     $display("[wb]   %0d reclaimed results retired, %0d reclaim picks checked against in-budget entries",
              reclaim_retired, reclaim_picks_checked);
     $display("[wb]   %0d reclaimed load writes written and %0d dropped, %0d reclaimed writes checked at the bank port",

@@ -132,7 +132,7 @@ ARGS_isolation_reclaim := --seed 1 +TEST=isolation_reclaim
 # core reset with partition 1's slack reclaim clear and then set, and the trap cause of a store that
 # read a double-bit error while its partition was flushed
 RECLAIM_TESTS := reclaim_exact_ffma reclaim_exact_iadd reclaim_exact_fadd reclaim_exact_mix reclaim_exact_ldg \
-                 fault_cause_store
+                 reclaim_kill_exact fault_cause_store
 TOP_TESTS += $(RECLAIM_TESTS)
 $(foreach t,$(RECLAIM_TESTS),$(eval ARGS_$(t) := --seed 141 +TEST=$(t)))
 
@@ -147,7 +147,7 @@ include dv/tests/subcore_review.mk
 
 # Tests that also run with one sub-core, as test-top-s1-<name>, with the arguments of their two-sub-core run
 S1_TESTS := smoke isolation throughput reset deep_random_1 reclaim_keep reclaim_keep_off
-S1_TESTS += reclaim_exact_ffma $(RECLAIM_SEED_TESTS)
+S1_TESTS += reclaim_exact_ffma $(RECLAIM_SEED_TESTS) reclaim_kill_exact
 
 # Print the worst latency of every injected partition from the logs of the last run
 .PHONY: fault-latency

@@ -144,7 +144,12 @@ class ksc_reclaim_exact_test extends ksc_sched_test;
             e.r = env.vif.retire[sc][l];
             trace[run_index].push_back(e);
           end
+      sample_cycle();
     end
+  endtask
+
+  // Sample more of the ports in each cycle of a run, after its retires
+  virtual task sample_cycle();
   endtask
 
   task configure_run(int r);
@@ -307,6 +312,277 @@ class ksc_reclaim_exact_test extends ksc_sched_test;
                work, sc, sum[0], sum[1], taken_low, taken_high, records, differ, icache_latency,
                equal && differ == 0 && (taken_low > 0 || !second_slack) ? "MET" : "MISSED");
     end
+  endtask
+endclass
+
+// Partition 1 killed while it reclaims, at several positions of one window, in a run with its slack
+// reclaim clear and in one with it set
+class ksc_reclaim_kill_test extends ksc_reclaim_exact_test;
+  localparam int Victim = 1;
+
+  // Allow 100 cycles in KILLING. The flush reaches the collector in two, granted reads return in two,
+  // a killed reclaimed instruction drops and retires in a few more, a warp completes four cycles after it
+  // stops with nothing in flight, and the 16 completions of two sub-cores leave one a cycle, which adds
+  // up to about 40
+  localparam int KillLimit = 100;
+
+  // Read partition 1's registers this many cycles after the kill, the same in both runs
+  localparam int ReadAfter = KillLimit + 4;
+
+  int     kill_window = 2;
+  int     positions[$];
+  int     position;
+  longint kill_start;
+  longint killing_at[Runs];
+  longint disabled_at[Runs];
+  int     killed_done[Runs];
+  int     other_done[Runs];
+  int     killed_retires[Runs];
+  int     own_while_killing[Runs];
+  int     ready_after[Runs];
+  word_t  state_read[Runs];
+  word_t  fault_read[Runs];
+  word_t  tags_read[Runs];
+  event   kill_go;
+  event   read_go;
+  event   cut_go;
+
+  // Count the failing positions and cases for the closing line
+  int     failed_positions[$];
+  int     changed_cases;
+  int     differ_cases;
+  int     fell_cases;
+  int     worst_fall;
+  int     longest_kill;
+
+  function new(ksc_env env, string name);
+    string list;
+    super.new(env, name);
+    work = "ffma";
+    p0_warps = 8;
+    p1_warps = 8;
+    icache_latency = 3;
+    env.icache.latency_min = 3;
+    env.icache.latency_max = 3;
+    env.memory.latency_min = 4;
+    env.memory.latency_max = 4;
+    void'($value$plusargs("KILL_WINDOW=%d", kill_window));
+
+    // Take the positions from +KILL_AT, a list separated by commas, or spread 24 from 100 to 951
+    if ($value$plusargs("KILL_AT=%s", list)) begin
+      int from = 0;
+      for (int i = 0; i <= list.len(); i++)
+        if (i == list.len() || list[i] == ",") begin
+          if (i > from) positions.push_back(list.substr(from, i - 1).atoi());
+          from = i + 1;
+        end
+    end else begin
+      for (int i = 0; i < 24; i++) positions.push_back(100 + 37 * i);
+    end
+    if (kill_window < 1 || kill_window + 1 >= Windows)
+      $fatal(1, "kill window %0d leaves no window before it or after it to count", kill_window);
+    foreach (positions[i])
+      if (positions[i] < 0 || positions[i] >= WindowCycles)
+        $fatal(1, "kill position %0d lies outside a window", positions[i]);
+
+    // Give every position room for its own failures, and each run some 4,500 cycles with the kill in
+    // window 2
+    env.sb.max_errors += positions.size() * (Runs * 7 + TbSubCores * 3);
+    env.watchdog_cycles = 20_000 + longint'(positions.size()) * Runs * (kill_window + 3) * WindowCycles;
+  endfunction
+
+  // Time the kill and the register reads, and watch partition 1 from the kill on. A sample at edge n
+  // shows cycle n - 1, the kill's access phase is cycle kill_start + 1 and KILLING starts in the next
+  virtual task sample_cycle();
+    int r = run_index;
+    longint kill_cycle = kill_start + 1;
+    if (since_release == kill_start) -> kill_go;
+    if (since_release == kill_start + ReadAfter) -> read_go;
+    if (since_release == 3 + longint'(WindowCycles) * (kill_window + 2) + CutMargin) -> cut_go;
+    if (since_release <= kill_cycle) return;
+
+    // Count completions and killed retires of partition 1
+    if (env.vif.done_valid === 1'b1 && env.vif.done_ready === 1'b1 && env.vif.done.part == Victim) begin
+      if (env.vif.done.status == DONE_KILLED) killed_done[r]++;
+      else other_done[r]++;
+    end
+    for (int sc = 0; sc < TbSubCores; sc++)
+      for (int l = 0; l < NumRetire; l++)
+        if (env.vif.retire[sc][l].valid === 1'b1) begin
+          if (env.vif.retire[sc][l].part == Victim && env.vif.retire[sc][l].cause == TRAP_KILLED)
+            killed_retires[r]++;
+          if (env.vif.retire[sc][l].part == 0 && disabled_at[r] < 0) own_while_killing[r]++;
+        end
+
+    // Note the first cycles of KILLING and DISABLED, and launch_ready_o[1] past the kill's first cycle
+    if (killing_at[r] < 0 && env.vif.fault_status[Victim].state === PART_KILLING) killing_at[r] = since_release;
+    if (disabled_at[r] < 0 && killing_at[r] >= 0 && env.vif.fault_status[Victim].state === PART_DISABLED)
+      disabled_at[r] = since_release;
+    if (since_release > kill_cycle + 2 && env.vif.launch_ready[Victim] !== 1'b0) ready_after[r]++;
+  endtask
+
+  task kill_run(int r);
+    first_accept[r] = -1;
+    killing_at[r] = -1;
+    disabled_at[r] = -1;
+    killed_done[r] = 0;
+    other_done[r] = 0;
+    killed_retires[r] = 0;
+    own_while_killing[r] = 0;
+    ready_after[r] = 0;
+    trace[r].delete();
+
+    // The setup phase of the kill starts in the cycle before position k, so its access phase is at k
+    kill_start = 2 + longint'(WindowCycles) * kill_window + position;
+    run_index = r;
+    env.reset(10);
+    env.apb.check(RegId, IdValue);
+    env.wait_init();
+    configure_run(r);
+    launch_all();
+
+    // Let partition 1's warps die, and forget the killed retires of earlier runs, whose launch IDs repeat
+    rsb.lossy_seq.delete();
+    rsb.fault_retired.delete();
+    foreach (rsb.records[id]) if (rsb.records[id].item.launch.part == Victim) rsb.lossy[id] = 1;
+
+    // Kill partition 1, read its registers once the kill must have ended, and cut the run
+    @(kill_go);
+    env.apb.write(part_reg(Victim, PartCmd), CmdKill);
+    $display("[test] %s: run %0d, partition 1 killed at position %0d of window %0d (cycle %0d)", name, r,
+             position, kill_window, ksc_clock::cycle);
+    @(read_go);
+    env.apb.read(part_reg(Victim, PartState), state_read[r]);
+    env.apb.read(part_reg(Victim, PartFault), fault_read[r]);
+    env.apb.read(part_reg(Victim, PartTags), tags_read[r]);
+    @(cut_go);
+    cut();
+    for (int sc = 0; sc < TbSubCores; sc++)
+      for (int p = 0; p < NumParts; p++)
+        for (int w = 0; w < Windows; w++) begin
+          issued[r][sc][p][w] = 0;
+          reclaimed[r][sc][p][w] = 0;
+        end
+    foreach (trace[r][i]) begin
+      int w = int'(trace[r][i].r.win);
+      if (w >= Windows) continue;
+      issued[r][trace[r][i].subcore][trace[r][i].r.part][w]++;
+      if (trace[r][i].r.reclaimed) reclaimed[r][trace[r][i].subcore][trace[r][i].r.part][w]++;
+    end
+    $display("[test] %s: run %0d, KILLING from cycle %0d to %0d after the release, %0d KILLED completions, %0d killed retires, partition 0 retired %0d meanwhile",
+             name, r, killing_at[r], disabled_at[r], killed_done[r], killed_retires[r], own_while_killing[r]);
+  endtask
+
+  // Check the kill of one run against the state table and the register descriptions
+  function bit kill_ok(int r);
+    string run_name = r == 0 ? "slack reclaim clear" : "slack reclaim set";
+    string where = $sformatf("position %0d, %s", position, run_name);
+    int fails = env.sb.errors;
+    if (killing_at[r] != kill_start + 3)
+      env.sb.fail($sformatf("%s: fault_status_o first shows KILLING at cycle %0d, expected %0d", where,
+                            killing_at[r], kill_start + 3));
+    if (disabled_at[r] < 0)
+      env.sb.fail($sformatf("%s: partition 1 never reached DISABLED after the kill", where));
+    else if (disabled_at[r] - killing_at[r] > KillLimit)
+      env.sb.fail($sformatf("%s: partition 1 was KILLING for %0d cycles, more than %0d", where,
+                            disabled_at[r] - killing_at[r], KillLimit));
+    if (own_while_killing[r] == 0)
+      env.sb.fail($sformatf("%s: partition 0 retired nothing while partition 1 was KILLING", where));
+    if (killed_done[r] != per_core(p1_warps) || other_done[r] != 0)
+      env.sb.fail($sformatf("%s: %0d KILLED and %0d other completions of partition 1 after the kill, expected %0d KILLED",
+                            where, killed_done[r], other_done[r], per_core(p1_warps)));
+    if (ready_after[r] != 0)
+      env.sb.fail($sformatf("%s: launch_ready_o[1] high in %0d cycles after the kill's first cycle", where,
+                            ready_after[r]));
+    if (state_read[r][7:0] != 0 || fault_read[r][9:0] != 0 || tags_read[r][6:0] != 0)
+      env.sb.fail($sformatf("%s: %0d cycles after the kill STATE %08h FAULT %08h TAGS %08h, expected DISABLED with no fault and no tag",
+                            where, ReadAfter, state_read[r], fault_read[r], tags_read[r]));
+    if (r == 0 && killed_retires[r] != 0)
+      env.sb.fail($sformatf("%s: %0d killed retires of partition 1, which never issued past window 0", where,
+                            killed_retires[r]));
+    return env.sb.errors == fails;
+  endfunction
+
+  // Compare partition 0's records of both runs in each sub-core, and report the first that differs
+  function bit trace_same(int sc);
+    ksc_run_retire_t own[Runs][$];
+    longint kill_at = kill_start + 2 - first_accept[0];
+    for (int r = 0; r < Runs; r++)
+      foreach (trace[r][i]) if (trace[r][i].r.part == 0 && trace[r][i].subcore == sc) own[r].push_back(trace[r][i]);
+    for (int i = 0; i < own[0].size() || i < own[1].size(); i++) begin
+      if (i < own[0].size() && i < own[1].size() && same(own[0][i], own[1][i])) continue;
+      env.sb.fail($sformatf("position %0d sub-core %0d: partition 0 record %0d of %0d differs (%s the kill)\n    expected %s\n    seen     %s",
+                            position, sc, i, own[0].size(),
+                            i < own[0].size() && own[0][i].at <= kill_at ? "before" : "after",
+                            i < own[0].size() ? show(own[0][i]) : "none",
+                            i < own[1].size() ? show(own[1][i]) : "none"));
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Run one kill position twice and judge it
+  task judge_position();
+    int met = 1;
+    for (int r = 0; r < Runs; r++) kill_run(r);
+    if (first_accept[0] != first_accept[1])
+      env.sb.fail($sformatf("position %0d: the first launch was accepted %0d cycles after the release in run 0 and %0d in run 1",
+                            position, first_accept[0], first_accept[1]));
+    for (int r = 0; r < Runs; r++) met &= kill_ok(r);
+    for (int sc = 0; sc < TbSubCores; sc++) begin
+      int off = issued[0][sc][0][kill_window] + issued[0][sc][0][kill_window + 1];
+      int on = issued[1][sc][0][kill_window] + issued[1][sc][0][kill_window + 1];
+      int taken = reclaimed[1][sc][Victim][kill_window - 1];
+      bit equal = trace_same(sc);
+      if (off != on)
+        env.sb.fail($sformatf("position %0d sub-core %0d: partition 0 issued %0d in windows %0d and %0d with slack reclaim clear, %0d with it set",
+                              position, sc, off, kill_window, kill_window + 1, on));
+      if (second_slack && taken == 0)
+        env.sb.fail($sformatf("position %0d sub-core %0d: partition 1 reclaimed nothing in window %0d, before the kill",
+                              position, sc, kill_window - 1));
+      if (!equal) changed_cases++;
+      if (on != off) differ_cases++;
+      if (on < off) begin
+        fell_cases++;
+        if (off - on > worst_fall) worst_fall = off - on;
+      end
+      met &= equal && off == on && (taken > 0 || !second_slack);
+      $display("RECLAIM_KILL_EXACT position=%0d subcore=%0d issued_off=%0d issued_on=%0d reclaimed_before=%0d trace=%s killing_off=%0d killing_on=%0d killed_retires_on=%0d result=%s",
+               position, sc, off, on, taken, equal ? "same" : "differs", disabled_at[0] - killing_at[0],
+               disabled_at[1] - killing_at[1], killed_retires[1],
+               equal && off == on && (taken > 0 || !second_slack) ? "MET" : "MISSED");
+    end
+    for (int r = 0; r < Runs; r++)
+      if (disabled_at[r] >= 0 && disabled_at[r] - killing_at[r] > longest_kill)
+        longest_kill = disabled_at[r] - killing_at[r];
+    if (!met) failed_positions.push_back(position);
+  endtask
+
+  virtual task run();
+    string failed = "";
+    env.start();
+    fork
+      watch_faults();
+      record();
+    join_none
+    watch_part[0] = 1;
+    watch_part[1] = 1;
+    kernels[0] = part0_kernel();
+    kernels[1] = part1_kernel();
+    $display("[test] %s: partition 0 kernel:\n%s", name, kernels[0].listing());
+    $display("[test] %s: partition 1 kernel:\n%s", name, kernels[1].listing());
+    $display("[test] %s: %0d kill positions in window %0d, I-cache latency 3, memory latency 4", name,
+             positions.size(), kill_window);
+    foreach (positions[i]) begin
+      position = positions[i];
+      judge_position();
+    end
+    env.final_checks();
+    foreach (failed_positions[i]) failed = {failed, $sformatf(" %0d", failed_positions[i])};
+    $display("RECLAIM_KILL_EXACT_SUMMARY positions=%0d failed=%0d%s cases=%0d trace_changed=%0d issues_differ=%0d issues_fell=%0d worst_fall=%0d longest_killing=%0d limit=%0d",
+             positions.size(), failed_positions.size(), failed_positions.size() > 0 ? {" at", failed} : "",
+             positions.size() * TbSubCores, changed_cases, differ_cases, fell_cases, worst_fall, longest_kill,
+             KillLimit);
   endtask
 endclass
 
@@ -493,6 +769,10 @@ function automatic ksc_test reclaim_test(string name, ksc_env env);
   case (name)
     "reclaim_exact_ffma", "reclaim_exact_iadd", "reclaim_exact_fadd", "reclaim_exact_mix", "reclaim_exact_ldg": begin
       automatic ksc_reclaim_exact_test t = new(env, name);
+      return t;
+    end
+    "reclaim_kill_exact": begin
+      automatic ksc_reclaim_kill_test t = new(env, name);
       return t;
     end
     "fault_cause_store": begin

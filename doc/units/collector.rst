@@ -189,10 +189,11 @@ and half 1 on consecutive cycles, so a pipe takes one instruction every two cycl
 registered before it leaves on ``int_req_o`` or ``fma_req_o``, one cycle after it is chosen, so the choice
 between the entries and the first stage of the pipe do not share a cycle.
 
-Every pipe has two pool credits, one per kind of result-pool entry. The ordinary credit starts at
-``PoolEntries`` (5) and the reclaim credit at ``ReclaimPoolEntries`` (1). Each drops by one when half 0
-of an entry of its kind is sent and rises by one for each pulse on its bit of ``int_pool_credit_i`` or
-``fma_pool_credit_i`` (``pool_credit_t``, with the bits ``ordinary`` and ``reclaim``).
+Every pipe has a pool credit for each kind of result-pool entry that a dispatch takes. The ordinary credit
+starts at ``PoolEntries`` (5) and the reclaim credit at ``ReclaimPoolEntries`` (1). Each drops by one when
+half 0 of an entry of its kind is sent and rises by one for each pulse on its bit of ``int_pool_credit_i``
+or ``fma_pool_credit_i`` (``pool_credit_t``, with the bits ``ordinary``, ``reclaim`` and ``drop``). The
+drop credit is described below.
 
 An ordinary entry starts half 0 in any cycle in which no half 1 is sent and the ordinary credit is above
 zero. When both ordinary entries wait, the entry with the larger rank key is sent first, and the one that
@@ -200,7 +201,8 @@ entered first wins between equal keys. A low-ranked entry can therefore never ho
 behind it for more than the one instruction already being sent. This is the choice made for the
 isolation of a high-ranked partition, in place of lending the waiting entry a higher rank.
 
-The reclaim place starts half 0 in cycle *k* when all of the following hold in *k*:
+An entry in the reclaim place whose partition is out of budget and not flushed starts half 0 in cycle *k*
+when all of the following hold in *k*:
 
 - no ordinary place is valid,
 - no in-budget instruction is pushed,
@@ -227,12 +229,42 @@ first cycle in which its partition is flushed, the entry is not sending its half
 above zero. The drop leaves from a register in the next cycle with ``meta.trap`` set to ``TRAP_KILLED``, or
 ``TRAP_FAULT`` if the entry holds a fault. An entry whose half 0 has been sent sends its half 1 as usual.
 
-A reclaimed unit of a flushed partition does not wait for the reclaim place either. It asks for the route
-of its staging queue only while the drop port can take it (the drop credit above zero and the reclaim place
-dropping nothing in that cycle), and a push of it goes to the drop port directly. The route choice ranks it
-below every in-budget unit, and an in-budget push can take a route at most in every other cycle while both
-ordinary places are full, so the drop waits a bounded number of cycles. Ordinary places of a flushed
-partition are sent down the pipe as killed entries by the rule for the ordinary places.
+A reclaimed unit of a flushed partition (``killed`` in the unit) does not wait for the reclaim place
+either. It asks for the route of its staging queue only while the drop port can take it (the drop credit
+above zero and the reclaim place dropping nothing in that cycle), and a push of it goes to the drop
+register directly. The route choice ranks it below every in-budget unit, but in-budget pushes can take the
+route in at most three cycles in a row. Once both ordinary places are full, a place is freed only in the
+cycle of its half 1, which is at most every other cycle, and the cycle in between has no in-budget request.
+Ordinary places of a flushed partition are sent down the pipe as killed entries by the rule for the
+ordinary places.
+
+The kill bound follows from these rules. Let *f* be the first cycle in which the flush of partition *p* is
+set (the cycle after ``part_flush_i[p]`` rises), with the drop credit of the pipe free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - *f*
+     - the reclaim place drops its entry of *p* (or sends its half 1, if its half 0 has been sent)
+   * - *f* + 1
+     - the drop on ``int_drop_o`` or ``fma_drop_o``
+   * - *f* + 3 + *D*
+     - the drop entry drains, and it retires killed in the next cycle
+   * - *f* + 5 + *D*
+     - the drop credit is free again
+   * - *f* + 8 + *D*
+     - latest push of the reclaim unit's instruction of *p* to the drop register, for a unit ready by
+       *f* + 5 + *D*
+   * - *f* + 12 + *D* + *D'*
+     - at the latest, the writeback's ``part_busy_o[p]`` no longer set by either instruction
+
+*D* and *D'* are the cycles in which the pool drains other entries ahead of each drop entry. Both are zero
+when nothing else in the pool is complete, and a killed entry leaves beside the pick in the first cycle in
+which its pool drains nothing, so each is at most 42 (Writeback arbiter, Pools). No step waits for an idle cycle of the pipe, so in-budget work that keeps the
+pipe busy does not hold the kill back. A pipe whose reclaim place is empty in *f* takes the unit's drop
+within three cycles of the unit being ready.
 
 Reclaimed work
 --------------
@@ -240,10 +272,12 @@ Reclaimed work
 An instruction issued with ``reclaimed`` set never changes the cycle of any event of an in-budget
 instruction of another partition in the collector. Every structure that the collector holds for more than a
 cycle has a copy kept for reclaimed instructions (the reclaim unit and the reclaim place of each staging
-queue with its own credit), and in-budget instructions never use these copies. The bank reads and the
+queue with its own credit, and the drop register with the drop credit), and in-budget instructions never
+use these copies. The bank reads and the
 hand-off routes are granted cycle by cycle, in-budget keys first, and keep no state between cycles. The
 two dispatch cycles of a pipe are the only hold of a fixed length, and the start rule above keeps them
-from an in-budget entry. A reclaimed instruction also changes no state that a later in-budget choice reads:
+from an in-budget entry. A killed reclaimed instruction takes no dispatch cycle at all, because it leaves
+through the drop port. A reclaimed instruction also changes no state that a later in-budget choice reads:
 
 - its allocation makes the reclaim unit younger than every other unit and leaves the order of the
   others as it was,
@@ -251,10 +285,10 @@ from an in-budget entry. A reclaimed instruction also changes no state that a la
 - it cannot take an ordinary place, so the order bit of the ordinary places and the ordinary credit
   move only with in-budget entries.
 
-A reclaimed unit that is lent the in-budget class by a younger unit of its own warp or memory queue
-competes as in-budget work of its own partition (see Rank inheritance). This arises only when that
-partition is in budget again, and the rule above does not cover the partitions that it then competes
-with.
+A reclaimed unit that is lent the in-budget class by a younger unit of its own warp or memory queue, and
+a reclaim place whose partition is in budget again, compete as in-budget work of their own partition (see
+Rank inheritance and Staging and dispatch). This arises only when that partition is in budget again, and
+the rule above does not cover the partitions that it then competes with.
 
 Traps
 -----
@@ -364,20 +398,35 @@ In the last case a reclaimed unit of partition 0 and an in-budget unit of partit
 Partition 1 must read first, and partition 0 must read first once an in-budget unit of the same warp,
 or an in-budget load of another warp of partition 0 behind a reclaimed load, waits behind it.
 
-The testbench ``dv/unit/cu/tb_ksc_cu_reclaim.sv`` (``make test-cu-reclaim``, four seeds, run by ``make
+The same testbench's writeback model takes drops on ``int_drop_o`` and ``fma_drop_o`` and returns their
+credit on the ``drop`` bit 1 to 8 cycles later. Every drop must be a reclaimed instruction of a partition
+flushed in the collector's view, with ``TRAP_KILLED``, or ``TRAP_FAULT`` where a fault was met, never more
+than ``DropPoolEntries`` outstanding per pipe, and every instruction must leave by exactly one of the pipe,
+a drop, ``mem_in_o`` and ``ctrl_in_o``. On every reclaimed half 0 it checks the start rule of the reclaim
+place from the ports: out of budget, no ordinary place valid and no in-budget push in that cycle, in budget
+again, no valid ordinary entry of its own or a better-ranked partition, and never an entry of a flushed
+partition. Two directed cases hold both reclaim places and the reclaim unit through a flush with the drop
+credits held back (both places must drop in the cycle after the first flushed cycle, the unit's drop two
+cycles after the credit returns), and let an in-budget-again entry pass a worse-ranked ordinary entry held
+without credit but never a better-ranked one.
+
+The testbench ``dv/unit/cu/tb_ksc_cu_reclaim.sv`` (``make test-cu-reclaim``, five runs, run by ``make
 test-cu``) drives two collectors with the same in-budget stream, and the second also takes reclaimed issues
 of one partition while its reclaim unit is free. In its first phase that partition is never flushed, and
 every in-budget output (halves on ``int_req_o`` and ``fma_req_o``, bank reads, ``mem_in_o``, ``ctrl_in_o``,
 ``cu_busy_o``, ``cu_part_o``, the other partitions' ``part_busy_o`` and ``region_fault_o``) must be equal in
-both collectors in every cycle. It then runs twelve flush rounds and four budget rounds. In each round
+both collectors in every cycle. It then runs twelve flush rounds and ten budget rounds. In each round
 in-budget INT and FMA traffic keeps both pipes busy and both reclaim places hold a reclaimed entry, with
-the rank fixed and one writeback delay for the round. The round then flushes the partition, with the
-reclaim unit also busy in every other round, or sets its ``rank.in_budget`` bit. Each place entry must send
-half 0 within 3 cycles of the change. In a flush, every reclaimed instruction must leave killed, and
-``part_busy_o`` must fall within 10 cycles, or the writeback delay plus 14 when the reclaim unit is busy,
-and the run stops at that bound. Both collectors must send the same in-budget halves with the same
-payloads, and the n-th in-budget half of a pipe may leave at most 2 cycles per flush or budget change after
-the other collector's n-th.
+the rank fixed and one writeback delay for the round. A flush round flushes the partition, with the reclaim
+unit also busy in every other round. Every in-budget output must stay equal in both collectors in every
+cycle, each place entry must have sent its half 0 before the flush reached it or drop two cycles after
+``part_flush_i`` rises, the reclaim unit's instruction must leave through a drop port, and ``part_busy_o``
+of the partition must fall within 8 cycles, or 9 cycles plus the writeback delay when the reclaim unit is
+busy. A budget round sets the partition's ``rank.in_budget`` bit. In the eight rounds in which only
+better-ranked partitions issue, every in-budget output must stay equal in every cycle, except for the
+half 0 of an entry pushed in the cycle in which the reclaim place starts, which the rule lets the reclaim
+place pass. In the two rounds in which every partition issues, the reclaim place competes as in-budget
+work of its partition, so the outputs are compared until its first half 0 and only reported after it.
 
 The collector's own assertions check the rules that the testbench sees only in part: a memory hand-off
 never passes an older memory unit of its partition, a unit whose younger unit of the same warp was in
@@ -385,9 +434,13 @@ budget in the cycle before arbitrates in budget, and an inherited key is never b
 Every grant of a bank read or a route goes only to requesting units, and to one unit at most whenever no
 two units each beat the other. For reclaimed work they check that an issue takes a unit of its own class,
 that every busy unit and every valid staging place holds an instruction of its own class, that a reclaim
-place starts half 0 only with no ordinary place valid, no in-budget push and no half 1 sent unless its
-partition is flushed or in budget again, that no ordinary place is valid while the reclaim place sends
-half 1 in other cases, and that both credits of each pipe stay between zero and their pool size.
+place of a partition out of budget starts half 0 only with no ordinary place valid, no in-budget push and
+no half 1 sent, that one in budget again starts only while every valid ordinary place holds a worse-ranked
+partition, that no reclaim place starts while its partition is flushed, and that no ordinary place is
+valid while the reclaim place sends a half 1 that it started out of budget. For drops they check that only
+a flushed reclaim place or a killed reclaimed unit is dropped, that the place and a push never drop in the
+same cycle, and that every drop carries ``TRAP_KILLED`` or ``TRAP_FAULT``. All three credits of each pipe
+must stay between zero and their pool size.
 
 ``make formal`` proves five rules without a bound (``doc/formal.rst``, proofs ``collector`` and
 ``collector_flow``). No unit reads or hands off while an older unit of its warp still has a read
@@ -413,9 +466,8 @@ Limitations
   issues. It checks the reclaim rule only through its means (the class of every unit and place and the
   start rule of the reclaim place), and ``tb_ksc_cu_reclaim``, which ``make test-cu`` also runs, makes
   that comparison.
-- After a flush or a new window has sent a reclaimed entry ahead, ``tb_ksc_cu_reclaim`` judges the lag
-  of the in-budget halves per pipe (the n-th half at most two cycles late per such event) and only
-  reports the halves that leave out of order. It saw 46 to 100 of them per seed, and single halves up to
-  69 cycles late.
+- In the budget rounds of ``tb_ksc_cu_reclaim`` in which worse-ranked partitions also issue, the
+  in-budget outputs are only reported once the reclaim place has started, because its start is then the
+  start of an in-budget entry of its partition.
 - A reclaim place of a partition that is out of budget and not flushed waits as long as in-budget entries
   keep its pipe busy, and the dependent instructions of its warp wait with it.

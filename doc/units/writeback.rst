@@ -97,6 +97,16 @@ holds a fault), with the scoreboard release of its ``wr_kind``. A drop and a hal
 arrive in the same cycle. The collector holds one drop credit per pool, so the drop entry is always free
 when a drop arrives.
 
+A drop entry or a reclaim entry of a flushed partition that needs no bank also leaves beside the pick. Once
+it has been complete for a cycle without being the pick, it drains in the first cycle in which its pool
+drains no other entry, and retires killed (or faulted) with its release and credit in the next cycle, as a
+picked entry would. The lowest such entry goes first. In that cycle the pool's retire lane, release and
+credit pulse are idle for every other entry, so no in-budget event moves. A pool takes at most one half 0
+every two cycles and one drop every three cycles, and holds seven entries, so it cannot drain in more than
+42 cycles in a row (*n* drains need *n* <= 7 + *n*/2 + *n*/3). A killed reclaimed instruction therefore
+leaves the pool within 44 cycles of becoming complete, even while ordinary entries keep losing their
+banks.
+
 The credit pulse (``int_pool_credit_o``, ``fma_pool_credit_o``, of type ``pool_credit_t``) goes out in
 the cycle after the entry drains, with the retire. Its ``ordinary`` bit is set for an ordinary entry, its
 ``reclaim`` bit for a reclaim entry and its ``drop`` bit for the drop entry, one bit at a time. Every retire record carries the ``win`` of the entry's ``meta``, killed and
@@ -249,13 +259,13 @@ write-back case under Limits. Each state that an in-budget decision reads is kep
    * - Reserved-cycle counter and clear wait
      - independent of grants, and a clear is never made to wait by a reclaimed request
    * - Age matrix
-     - the reclaim entry and the reclaim place have rows of their own, and an allocation sets only its
-       own row and column, so the order among ordinary requests is unchanged
+     - the reclaim and drop entries and the reclaim place have rows of their own, and an allocation sets
+       only its own row and column, so the order among ordinary requests is unchanged
    * - Load places and their credits
      - a reclaimed load write takes only the reclaim place and returns only ``ld_wr_reclaim_free_o``
    * - Retire lanes, scoreboard release, predicate writes
-     - one per pool per cycle, used by a reclaim entry only in a cycle in which that pool drains no
-       ordinary entry
+     - one per pool per cycle, used by a reclaim or drop entry only in a cycle in which that pool drains
+       no ordinary entry (picked, or beside the pick when killed)
    * - ``part_busy_o``
      - counts a reclaimed result or write only for its own partition
 
@@ -351,9 +361,12 @@ held write is granted or dropped only as the head of its bank, and that a droppe
 flushed owner. For reclaimed work it asserts that a reclaimed request is granted only without an ordinary
 request or a live clear at its bank, that the reclaim place is taken only while free and holds only a write
 with ``own_reclaimed``, that ``ld_wr_reclaim_free_o[b]`` follows each leave of the reclaim place, and that
-each credit pulse is of the kind of the entry that drained. The pools assert their assembly order, their
-one-hot pick, that every used entry holds a result of its own kind and that the key of a reclaim pick is
-its own reclaimed key while that of an ordinary pick is in budget.
+each credit pulse is of the kind of the entry that drained, with a drop entry retiring killed or faulted.
+The pools assert their assembly order, their one-hot pick, that every used entry holds a result of its own
+kind and that the key of a reclaim or drop pick is its own reclaimed key while that of an ordinary pick is
+in budget. They also assert that a drop arrives only with a drop entry free, carries a reclaimed
+instruction with ``TRAP_KILLED`` or ``TRAP_FAULT``, and needs no bank, and that half 0 never takes a drop
+entry.
 
 Testbench
 ---------
@@ -385,14 +398,21 @@ covers:
   entries wait for a blocked bank;
 * a reclaimed result and a reclaimed load for bank 0 beside a stream of in-budget results and loads to it,
   in which in-budget loads must be written while the reclaim place is held;
-* reclaimed load writes dropped by a flush.
+* reclaimed load writes dropped by a flush;
+* drops on both pools, at random in the bank-conflict traffic and under a flush, and in a directed case for
+  every ``wr_kind`` with ``TRAP_KILLED`` and ``TRAP_FAULT``, alone and beside an ordinary or a reclaimed
+  half 0 in the same cycle, each of which must retire 3 cycles after the drop into an idle pool with a zero
+  signature, no bank or predicate write, the release of its ``wr_kind`` and only the ``drop`` credit bit,
+  while the half 0 beside it still retires 4 cycles after its arrival;
+* a drop that drains while all five ordinary entries wait for a blocked bank.
 
 ``make test-wb`` also runs ``make test-wb-reclaim`` (three seeds), the testbench
 ``dv/unit/wb/tb_ksc_wb_reclaim.sv``. Two writeback arbiters take the same in-budget INT and FMA results
 against ordinary credits, and the same load writes against ``ld_wr_free_o``. Both also see the same clears,
 blocked cycles, lends and rank. The second one also takes reclaimed results into its reclaim entries against
 the reclaim credit, and load writes with ``own_reclaimed`` set against ``ld_wr_reclaim_free_o``, fitted into
-cycles that the in-budget traffic leaves free. The reclaiming partition is flushed now and then. In every
+cycles that the in-budget traffic leaves free, and drops of killed or faulted instructions in any cycle,
+beside in-budget half 0s. The reclaiming partition is flushed now and then. In every
 cycle the retire records, scoreboard releases, predicate and bank writes of in-budget results, ordinary
 credits, ``ld_wr_free_o``, ``clr_ready_o`` and the other partitions' ``part_busy_o`` must be equal in both.
 Every reclaimed result and load must be written and retired in the second arbiter, or retired killed or

@@ -51,31 +51,44 @@ Proofs
        units and the reclaim unit, 4 partitions), ``handoff`` with ``Units`` = 4 and the reclaim unit
      - three tasks: ``region`` and ``handoff``, k-induction with k = 2; ``handoff_bmc``, BMC from reset,
        8 cycles
-     - ``handoff``: per partition, every hand-off (half 0 on ``int_req_o`` or ``fma_req_o``, ``mem_in_o``,
-       ``ctrl_in_o``) is of an instruction that was issued and has not left yet, and while
-       ``part_busy_o[p]`` is low every issued instruction of *p* has left; a hand-off carries
+     - ``handoff``: per partition, every hand-off (half 0 on ``int_req_o`` or ``fma_req_o``, a drop on
+       ``int_drop_o`` or ``fma_drop_o``, ``mem_in_o``, ``ctrl_in_o``) is of an instruction that was issued
+       and has not left yet, and while ``part_busy_o[p]`` is low every issued instruction of *p* has left;
+       a hand-off carries
        ``TRAP_KILLED`` or ``TRAP_FAULT`` when its partition's flush was set where the collector samples it (one cycle
-       before the hand-off on ``mem_in_o`` and ``ctrl_in_o``, two before half 0 on the registered pipe
+       before the hand-off on ``mem_in_o`` and ``ctrl_in_o``, two before half 0 or a drop on the registered
        ports); a trapped hand-off carries an empty mask; every bank read is made for a partition that has
-       an instruction in the collector. ``region``: every bank read lies in its partition's region;
+       an instruction in the collector; a reclaimed half 0 never leaves when its partition's flush was set
+       two cycles before, in the cycle it started; a drop carries a reclaimed instruction with
+       ``TRAP_KILLED`` or ``TRAP_FAULT`` of a partition whose flush, as the collector samples it, was set
+       since the partition last held nothing. ``region``: every bank read lies in its partition's region;
        every hand-off without a trap that writes a register, both halves included, names a row in its
        partition's region; an issue that names a row outside its region pulses ``region_fault_o`` for its
        partition in the next cycle, and no other cycle has a region fault. Both: reclaimed instructions are
        held only in the reclaim unit and the reclaim places of the staging queues, and in-budget ones only
-       in the other units and places; a reclaim place starts half 0 only while no ordinary place of its
-       queue is valid and no in-budget instruction is pushed into the queue
+       in the other units and places; the reclaim place of a partition out of budget starts half 0 only
+       while no ordinary place of its queue is valid and no in-budget instruction is pushed into the
+       queue, and that of a partition in budget again only while every valid ordinary place holds an
+       entry of a worse-ranked partition (a smaller ``rank_key``)
    * - ``writeback``
-     - ``ksc_writeback``, full size (two pools of five ordinary entries and one reclaim entry)
+     - ``ksc_writeback``, full size (two pools of five ordinary entries, one reclaim entry and one drop
+       entry)
      - prove, k-induction, k = 2
-     - per partition, every retire is of a result whose half 0 arrived and that has not retired, and
-       while ``part_busy_o[p]`` is low every arrived result of *p* has retired or retires in that cycle;
+     - per partition, every retire is of a result whose half 0 arrived, or of a drop, that has not
+       retired, and while ``part_busy_o[p]`` is low every arrived result and drop of *p* has retired or
+       retires in that cycle;
        a retire has cause ``TRAP_KILLED`` or ``TRAP_FAULT`` when its partition was flushed in the cycle
        before, in which the registered retire was formed; no more results of a partition retire with
        ``TRAP_FAULT`` than arrived with it, and while ``part_busy_o[p]`` is low every one that arrived with
-       it has retired with it; a pool credit goes out exactly with each retire of its pool, of the reclaim
-       kind for a retire with ``reclaimed`` and of the ordinary kind otherwise; every occupied pool entry
-       holds a result of its own kind (a reclaim entry only a result with ``meta.reclaimed``); each
-       held count of the collector matches the entries of that kind in use plus the credit on its way,
+       it has retired with it; a pool credit of exactly one kind goes out with each retire of its pool,
+       the ordinary kind exactly for a retire without ``reclaimed``; a drop credit goes out only for a
+       drop of that pool and partition whose credit has not gone out, with cause ``TRAP_KILLED`` or
+       ``TRAP_FAULT``, and while ``part_busy_o[p]`` is low no drop of *p* waits for its credit; a drop
+       finds the drop entry of its pool free; the drop entry is never offered or granted a bank write;
+       every occupied pool entry
+       holds a result of its own kind (a reclaim or drop entry only one with ``meta.reclaimed``); each
+       held count of the collector, the drop count included, matches the entries of that kind in use
+       plus the credit on its way,
        and each bank's reclaim load place holds only a write with ``own_reclaimed``; a
        scoreboard release and a predicate write come only with a retire of the same slot on the same
        lane, the predicate write only without a trap; every bank write that was not granted to a clear
@@ -175,8 +188,8 @@ runs in the simulator as a concurrent assertion of the property module, like the
    * - ``HeldMatchesInside``
      - ``handoff``
      - per partition, the count of issued instructions that have not left equals the instructions in the
-       busy units, the control register, the staging entries and the output registers of the staging
-       queues, an entry whose half 0 is in the output register counted once
+       busy units, the control register, the staging entries, the output registers and the drop
+       registers of the staging queues, an entry whose half 0 is in the output register counted once
    * - ``FlushCopiesAgree``
      - ``handoff``
      - the flush delayed by the property module equals the collector's registered flush, and the flush copy
@@ -192,6 +205,10 @@ runs in the simulator as a concurrent assertion of the property module, like the
      - ``handoff``
      - a half 0 in an output register carries ``TRAP_KILLED`` or ``TRAP_FAULT`` when its partition's flush
        was set two cycles before, and a trapped half there has an empty mask
+   * - ``KilledUnitSawFlush``
+     - ``handoff``
+     - every busy unit marked killed belongs to a partition whose flush was set since the partition last
+       held nothing, the condition that ``DropOnlyKilledReclaimed`` checks on a drop
    * - ``HeldRowsInRegion``
      - ``region``
      - every row that a busy unit has still to read, and every destination row of an instruction without a
@@ -215,7 +232,7 @@ case in 2 seconds and timed out in the same step. ABC PDR on the same model did 
 161 and 226 seconds in three runs, too long for ``make formal``. With six units and four partitions the induction step gave no answer within about
 100 seconds, when it was stopped. With four units and four partitions it passed in under a minute. These
 runs were made before the reclaim unit was added. With four ordinary units, the reclaim unit and four
-partitions it passes in under 90 seconds, so ``make formal`` runs it at that size.
+partitions it passes in about two minutes, so ``make formal`` runs it at that size.
 
 In ``make formal`` the hand-off properties are therefore proved without a bound for four ordinary units
 and the reclaim unit. The unit logic is the same for every unit, but a fault that needs more than four
@@ -233,9 +250,10 @@ once, and together they took 188 and 151 seconds of task time, about 100 seconds
 each run. The last two were whole runs of ``make formal`` with ``FORMAL_JOBS=3``, with the collector's
 grant logic in ``ksc_cu_choose``, and the six tasks took 142 and 140 seconds of task time. These four
 runs were made before the reclaim unit and the reclaim places were added. The last column gives the times
-since then, from ``make formal-proofs`` with ``FORMAL_JOBS=2`` and only the collector tasks: one run of
-all six and an earlier run of ``region`` and ``handoff``. The hand-off induction with five units takes
-about twice as long as it did with four.
+on the present RTL, with the reclaim unit and the drop ports: first a run of ``make formal-proofs`` with
+``FORMAL_JOBS=2`` of the six tasks and ``writeback:prove`` at a load of seven to eleven, then, for the
+three ``collector_flow`` tasks, an earlier run of ``formal/run.py --jobs 3``. The hand-off induction
+with five units now takes about four times as long as it did with four.
 
 .. list-table::
    :header-rows: 1
@@ -244,54 +262,66 @@ about twice as long as it did with four.
      - Size
      - Engine
      - Times before the reclaim unit
-     - Times with it
+     - Times now
    * - ``collector:prove``
      - full
      - Yices, k = 4
      - 11 s, 11 s, 7 s, 8 s
-     - 6 s
+     - 9 s
    * - ``collector:order``
      - full
      - Yices, k = 2
      - 11 s, 9 s, 7 s, 8 s
-     - 7 s
+     - 10 s
    * - ``collector:rank``
      - full
      - Yices, k = 2
      - 15 s, 12 s, 9 s, 9 s
-     - 9 s
+     - 11 s
    * - ``collector_flow:region``
      - full
      - Bitwuzla, k = 2
      - 43 s, 35 s, 35 s, 34 s
-     - 50 s, 51 s
+     - 39 s, 30 s
    * - ``collector_flow:handoff``
      - four ordinary units
      - Bitwuzla, k = 2
      - 45 s, 35 s, 33 s, 30 s
-     - 79 s, 85 s
+     - 132 s, 120 s
    * - ``collector_flow:handoff_bmc``
      - full, 8 cycles
      - Bitwuzla
      - 64 s, 51 s, 51 s, 51 s
-     - 83 s
+     - 94 s, 84 s
 
 Every property of the collector proofs that is new or now proved without a bound was shown to fail on a
-deliberate test bug. Each bug below is applied by ``make formal-bugs-cu`` (``formal/test_bugs.py`` with the table ``formal/collector/bugs.py``) to its own copy of the
-tree, never to the product, and the copy runs the proof task of the property, its bounded task and
-``make formal-sim-cu``. On every bug but FC10 the proof task ends ``UNKNOWN``, because its two-cycle base
-case is too short to reach the bug, and its induction fails on the property or on one of its supporting
-invariants. On FC10 the four-cycle base case of ``collector:prove`` fails. The bounded task gives a counterexample from reset on the named property. The proofs check
-``RegionFaultFollowsIssue`` and ``NoRegionFaultOtherwise`` as one assertion, so FC9 stands for both, and
-the supporting invariants have no bugs of their own, although several of them fail with the bugs below.
-The simulator column lists the bound properties that failed. The collector testbench (``make test-cu``)
-fails on every one of these bugs, on FC10 to FC12 through the collector's own assertions. The outcomes
-below are of the last run of ``make formal-bugs-cu`` (``FORMAL_JOBS=2``, 332 seconds), the first with the
-reclaim unit. It caught every bug but FC8. On FC8 the proof and ``region_bmc`` fail only on the
-supporting invariant ``HeldRowsInRegion``, so ``DestInRegion`` itself fails only in ``make formal-sim-cu``
-and ``make formal-bugs-cu`` ends with an error. Before the reclaim unit, the counterexample of
-``region_bmc`` failed both at step 4. FC5 passed ``make formal-sim-cu`` in a run before that, and failed
-it on ``KilledWhenFlushed`` in the later ones.
+deliberate test bug. Each bug below is applied by ``make formal-bugs-cu`` (``formal/test_bugs.py`` with the
+table ``formal/collector/bugs.py``) to its own copy of the tree, never to the product, and the copy runs the
+proof task of the property, its bounded task and ``make formal-sim-cu``. A bug counts as caught only when
+its own property fails, in the bounded task from reset or in the proof task.
+
+Every task of ``collector``, ``collector_flow`` and ``writeback`` runs smtbmc with ``--keep-going``. A
+failing bounded task then goes on past its first counterexample and reports every assertion that fails
+within its depth, each at the first step at which it fails, with one trace per counterexample
+(``engine_0/trace0.vcd``, ``trace1.vcd`` and so on). Without it, BMC stops at the first failing step and
+names only the assertions that fail in the one trace the solver returns, so a supporting invariant that
+fails in the same step can hide the property. On FC8, for example, the first trace of ``region_bmc``
+at step 4 has the reclaim unit hand a memory instruction with a source row outside the region and no
+register write to ``mem_in_o``, which fails ``HeldRowsInRegion`` alone, and the next trace fails
+``DestInRegion`` at the same step. Which trace comes first is up to the solver and changes with the
+model, not with the design's behaviour. A proof that passes is not affected.
+
+On every bug but FC10 the proof task ends ``UNKNOWN``, because its two-cycle base case is too short to
+reach the bug, and its induction fails on the property or on one of its supporting invariants. On FC10 the
+four-cycle base case of ``collector:prove`` fails. The step column gives the first failing step of the
+named property in the bounded task, and the other properties that failed there are listed after it. The
+proofs check ``RegionFaultFollowsIssue`` and ``NoRegionFaultOtherwise`` as one assertion, so FC9 stands
+for both, and the supporting invariants have no bugs of their own, although several of them fail with the
+bugs below. The simulator column lists the bound properties that failed in ``make formal-sim-cu``. The
+outcomes below are of the last run of ``make formal-bugs-cu`` (``FORMAL_JOBS=3``, 819 seconds at a load of
+seven to eleven), which caught all 17 bugs. FC14 passes ``make formal-sim-cu``, so the collector
+testbench does not reach the case it plants.
+The collector testbench (``make test-cu``) was not run on the bugs.
 
 .. list-table:: Deliberate test bugs of the collector proofs (``make formal-bugs-cu``)
    :header-rows: 1
@@ -299,69 +329,132 @@ it on ``KilledWhenFlushed`` in the later ones.
 
    * - Bug
      - Property
-     - Change
-     - Bounded task
+     - Deliberate test bug, in the copy
+     - Bounded task, first failing step of the property
      - ``make formal-sim-cu``
    * - FC1
      - ``ReadInRegion``
      - a unit whose region check failed is not held back from its first read
-     - ``region_bmc`` fails at step 3
+     - ``region_bmc``, step 3
      - ``ReadInRegion``
    * - FC2
      - ``NoneLostWhenIdle``
      - the control register does not mark its partition busy
-     - ``handoff_bmc`` fails at step 5
+     - ``handoff_bmc``, step 5 (with ``RegionHeldInUse``)
      - ``NoneLostWhenIdle``
    * - FC3
      - ``IssueOrderInWarp``
      - a unit behind an older unit of its warp is not held back from its reads
-     - ``order_bmc`` fails at step 4
+     - ``order_bmc``, step 4
      - ``IssueOrderInWarp``
    * - FC4
      - ``RankInherited``
      - an older unit takes the class of the younger reclaimed units instead of the in-budget ones
-     - ``rank_bmc`` fails at step 5 (with ``KeysFollowRank``)
+     - ``rank_bmc``, step 5 (with ``KeysFollowRank``)
      - ``KeysFollowRank``, ``RankInherited``
    * - FC5
      - ``KilledWhenFlushed``
      - the control register does not apply the flush on its way out
-     - ``handoff_bmc`` fails at step 5
+     - ``handoff_bmc``, step 5
      - ``KilledWhenFlushed``
    * - FC6
      - ``TrappedLeavesEmpty``
      - a trapped memory hand-off keeps its execution mask
-     - ``handoff_bmc`` fails at step 4
+     - ``handoff_bmc``, step 4
      - ``TrappedLeavesEmpty``
    * - FC7
      - ``LeaveOnlyInside``
      - ``ctrl_in_o`` names the next partition
-     - ``handoff_bmc`` fails at step 5
+     - ``handoff_bmc``, step 5 (with six more)
      - ``LeaveOnlyInside`` and four more
    * - FC8
      - ``DestInRegion``
      - a failed region check does not set ``TRAP_FAULT``
-     - ``region_bmc`` fails at step 4 on ``HeldRowsInRegion`` only (not caught)
+     - ``region_bmc``, step 4 (with ``HeldRowsInRegion``)
      - ``DestInRegion``, ``HeldRowsInRegion``
    * - FC9
      - ``RegionFaultFollowsIssue``
      - ``region_fault_o`` is raised only for a source row outside the region
-     - ``region_bmc`` fails at step 3
+     - ``region_bmc``, step 3
      - ``RegionFaultFollowsIssue``
    * - FC10
      - ``UnitOfOwnClass``
      - an issue takes the lowest free unit of either class
-     - ``bmc`` fails at step 2
+     - ``bmc``, step 2
      - ``UnitOfOwnClass``, ``HeldInOwnClass``
    * - FC11
      - ``HeldInOwnClass``
      - every push into a staging queue goes to an ordinary place
-     - ``handoff_bmc`` fails at step 5
+     - ``handoff_bmc``, step 5 (with ``HeldMatchesInside``, ``NoneLostWhenIdle``, ``ReclaimNeverFlushed``)
      - ``HeldInOwnClass``, ``HeldMatchesInside``, ``NoneLostWhenIdle``
    * - FC12
      - ``ReclaimStartsAlone``
-     - the reclaim place starts half 0 in a cycle with an in-budget push
-     - ``handoff_bmc`` fails at step 5
+     - a reclaim place out of budget starts half 0 in a cycle with an in-budget push
+     - ``handoff_bmc``, step 5
      - ``ReclaimStartsAlone``
+   * - FC13
+     - ``ReclaimAgainRanked``
+     - a reclaim place in budget again also passes an ordinary entry of an equally ranked partition
+     - ``handoff_bmc``, step 6
+     - ``ReclaimAgainRanked``
+   * - FC14
+     - ``ReclaimNeverFlushed``
+     - a reclaim place out of budget starts half 0 while its partition is flushed
+     - ``handoff_bmc``, step 6 (with five more)
+     - passed
+   * - FC15
+     - ``DropOnlyKilledReclaimed``
+     - every reclaimed unit, killed or not, is pushed to the drop register
+     - ``handoff_bmc``, step 5
+     - ``DropOnlyKilledReclaimed``
+   * - FC16
+     - ``LeaveOnlyInside``
+     - a reclaim place stays valid when it sends its entry to the drop register
+     - ``handoff_bmc``, step 7 (with ``HeldMatchesInside``)
+     - ``HeldMatchesInside``, ``LeaveOnlyInside``
+   * - FC17
+     - ``NoneLostWhenIdle``
+     - a drop register does not mark its partition busy
+     - ``handoff_bmc``, step 5
+     - ``NoneLostWhenIdle``
+
+The properties of the writeback's drop entry have deliberate test bugs of their own, in
+``formal/writeback/bugs.py``, which ``make formal-bugs-wb`` runs in the same way with ``writeback:prove``,
+``writeback:bugs_bmc`` (BMC from reset, 8 cycles, the bounded task of these bugs alone) and
+``make formal-sim-wb``. The invariants of the wrapper are asserted in a few groups (``PendingInPools``,
+``LoadPlacesCounted``, ``CreditsMatchEntries``, ``EntriesConsistent``, ``HeldRowsInRegion``), because a
+bounded run that keeps going solves once for every assertion that fails, and with one assertion per
+entry and bank every failing entry cost a solve of about 40 seconds. Even with the groups, the bounded run of
+FW2 on the 12 cycles of ``writeback:bmc`` did not end within the 1,500 seconds of ``FORMAL_TIMEOUT``,
+which is why these bugs use ``bugs_bmc``. The outcomes below are of the last run of
+``make formal-bugs-wb`` (``FORMAL_JOBS=3``, 370 seconds at a load of about six), which caught all three.
+The proof task of each ends ``UNKNOWN`` on supporting invariants, and its induction does not fail on the
+bug's own property.
+
+.. list-table:: Deliberate test bugs of the writeback proof (``make formal-bugs-wb``)
+   :header-rows: 1
+   :widths: 6 20 32 22 20
+
+   * - Bug
+     - Property
+     - Deliberate test bug, in the copy
+     - Bounded task, first failing step of the property
+     - ``make formal-sim-wb``
+   * - FW1
+     - ``DropEntryFree``
+     - the drop credit goes out when the drop arrives, not when its entry drains
+     - ``bugs_bmc``, step 4 (with seven more)
+     - ``CreditWithRetire``, ``DropCreditPerDrop`` and three more
+   * - FW2
+     - ``DropCreditPerDrop``
+     - the drain of a reclaim entry also returns a drop credit
+     - ``bugs_bmc``, step 6 (with ``CreditWithRetire``, ``CreditsMatchEntries``, ``DropEntryFree``)
+     - ``CreditWithRetire``, ``DropCreditPerDrop`` and three more
+   * - FW3
+     - ``DropWritesNoBank``
+     - the drop entry stores its instruction without the trap
+     - ``bugs_bmc``, step 4 (with seven more)
+     - ``DropCreditPerDrop``, ``FaultOnlyWhenArrived``, ``FaultKeptOverKill``
 
 The memory tag proof has seven tasks, and ``make formal`` runs five of them. ``mem_tags:owner`` proves the
 ownership properties (taken only when free, accepted only while presented, freed once by its response) at
@@ -709,7 +802,9 @@ contracts of the neighbouring units.
        half 0 of a result without ``meta.reclaimed`` comes only while fewer than five such results of that
        pool are held, and of a reclaimed result only while none is held, as the collector's two credit
        counts ensure; a load write comes only while its bank has a place of its kind, two ordinary and
-       one for ``own_reclaimed``, as the memory pipe's credits ensure; a result without a trap that writes a register names a row in its partition's
+       one for ``own_reclaimed``, as the memory pipe's credits ensure; a drop comes only while none of that
+       pool is held, with ``meta.reclaimed`` and ``TRAP_KILLED`` or ``TRAP_FAULT``, as the collector's drop
+       credit and ``DropOnlyKilledReclaimed`` ensure; a result without a trap that writes a register names a row in its partition's
        region, which ``collector_flow`` proves for the collector's hand-off; the region of a partition
        changes only after a cycle in which it had no result in the pools and none arrived
    * - ``mem_tags``
@@ -790,15 +885,18 @@ Simulator runs
        ``DestInRegion``, ``ReadInRegion``, ``RegionFaultFollowsIssue``, ``NoRegionFaultOtherwise``,
        ``HeldMatchesInside``, ``OwnerMatchesUnit``, ``AgeOrderTotal``, ``PartitionInRange``,
        ``FlushCopiesAgree``, ``ControlFreesUnit``, ``StagingHalvesPaired``, ``StagingHalfKilled``,
-       ``StagingHalfMasked``, ``HeldRowsInRegion``, ``HeldInOwnClass``, ``ReclaimStartsAlone``; in the
-       RTL, ``PlaceHoldsOwnClass_A``, ``ReclaimStartsAlone_A``, ``OrdinaryNeverWaits_A`` and the credit
-       range checks of ``ksc_cu_staging``
+       ``StagingHalfMasked``, ``HeldRowsInRegion``, ``HeldInOwnClass``, ``ReclaimStartsAlone``,
+       ``ReclaimAgainRanked``, ``ReclaimNeverFlushed``, ``DropOnlyKilledReclaimed``,
+       ``KilledUnitSawFlush``; in the RTL, ``PlaceHoldsOwnClass_A``, ``ReclaimStartsAlone_A``,
+       ``ReclaimAgainBelowOwn_A``, ``ReclaimNeverFlushed_A``, ``OrdinaryNeverWaits_A``, the drop checks
+       and the credit range checks of ``ksc_cu_staging``
    * - ``writeback``
      - bound into ``tb_ksc_writeback`` without the region check, because that bench has no regions, and
        with the core's partition configuration into every top-level test through ``dv/tb/tb.f``
      - ``RetireOnlyPending``, ``NoneLostWhenIdle``, ``KilledWhenFlushed``, ``FaultOnlyWhenArrived``,
-       ``FaultKeptOverKill``, ``CreditWithRetire``, ``ReleaseWithRetire``, ``PredWriteWithCleanRetire``,
-       ``ResultWriteInRegion``
+       ``FaultKeptOverKill``, ``CreditWithRetire``, ``DropCreditPerDrop``, ``ReleaseWithRetire``,
+       ``PredWriteWithCleanRetire``, ``ResultWriteInRegion``. ``DropEntryFree``, ``DropWritesNoBank`` and
+       the held counts read the pools' state and are checked in the proof only
    * - ``scheduler``
      - bound into ``tb_ksc_scheduler``
      - ``BudgetPerWindow``, ``InBudgetIssueUnderBudget``, ``OneIssuePerCycle``, ``WindowFromReset``,
@@ -855,8 +953,8 @@ Running
      - runs the simulator runs only
    * - ``make formal-bugs``
      - runs every proof's deliberate test bugs, each in a copy of the tree, and fails when a bug is not
-       caught by its property (``make formal-bugs-cu``, ``make formal-bugs-div`` and
-       ``make formal-bugs-mem`` run one table each); it is not run in CI
+       caught by its property (``make formal-bugs-cu``, ``make formal-bugs-div``, ``make formal-bugs-wb``
+       and ``make formal-bugs-mem`` run one table each); it is not run in CI
    * - ``make formal-proofs``
      - runs the proofs only; ``FORMAL_TIMEOUT`` sets the limit per proof in seconds (1,500) and
        ``FORMAL_JOBS`` the number of proofs run at once (every core of the machine)
@@ -868,10 +966,13 @@ of that. Every one of the 17 tasks passed in both runs. The longest were ``mem_t
 seconds), ``divergence:reach`` (88.1 and 76.5 seconds) and ``mem_tags:counts`` (64.6 and 82.3 seconds).
 The six collector tasks took 140 to 188 seconds of task time together in four runs (see the collector
 times above). ``make formal-bugs`` with ``FORMAL_JOBS=3`` took 755 seconds at a load of ten to fourteen
-and caught all 35 bugs (9 of the collector, 8 of the divergence unit and 18 of the memory pipe).
+and caught all 35 bugs (9 of the collector, 8 of the divergence unit and 18 of the memory pipe). The
+whole target has not been run since the collector table grew to 17 bugs and the writeback table was
+added, and the runs of ``make formal-bugs-cu`` and ``make formal-bugs-wb`` are given with their tables.
 
 These figures are of the 17 tasks before the two-sub-core tasks were added, and the whole target has not
-been run since. The six memory tasks were run by ``formal/run.py --jobs 3`` on the final RTL at a load of
+been run since. With the drop entries, ``writeback:prove`` passed in 168.4 seconds through ``formal/run.py``
+alone. The six memory tasks were run by ``formal/run.py --jobs 3`` on the final RTL at a load of
 eighteen to twenty-seven, beside other work on the machine, and all passed: ``mem_tags:credit2`` in 181.8
 seconds, ``mem_tags:owner`` in 156.6, ``mem_tags:credit`` in 99.1, ``mem_tags:counts2`` in 89.5,
 ``mem_tags:counts`` in 77.3 and ``mem_tags:owner2`` in 305.9.
@@ -884,7 +985,8 @@ seventeen the same runs of ``mem_tags:owner`` and ``mem_tags:credit`` took 580.5
 or more of it in the front end.
 
 Each proof writes its log to ``build/formal/<proof>/<task>.log`` and its SymbiYosys folder beside it. A
-counterexample is in ``engine_0/trace.vcd`` of that folder. An induction failure (``UNKNOWN``) is not a
+counterexample is in ``engine_0/trace.vcd`` of that folder, or in ``engine_0/trace0.vcd`` onward for the
+tasks that keep going past a failure. An induction failure (``UNKNOWN``) is not a
 pass: the trace in ``engine_0/trace_induct.vcd`` starts from a state that may be unreachable, and it shows
 which invariant is missing. The ``bmc`` tasks of ``collector``, ``scheduler`` and ``divergence``, and
 ``order_bmc``, ``rank_bmc``, ``handoff_bmc`` and ``region_bmc`` of the collector, then look for a real

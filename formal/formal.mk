@@ -39,7 +39,7 @@ FORMAL_BIND_MEM2 := formal/mem_tags/ksc_mem_tags_bind2.sv formal/mem_tags/ksc_me
 .PHONY: formal formal-proofs formal-sim formal-sim-fifo formal-sim-age formal-sim-cu \
         formal-sim-sched formal-sim-mem formal-sim-mem-1 formal-sim-mem-2 formal-sim-div formal-sim-wb \
         formal-bugs formal-bugs-cu \
-        formal-bugs-div formal-bugs-mem
+        formal-bugs-div formal-bugs-wb formal-bugs-mem
 
 FORMAL_RUN = $(PYTHON) formal/run.py --build $(FORMAL_BUILD) --timeout $(FORMAL_TIMEOUT) \
              --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
@@ -88,13 +88,17 @@ formal-sim-mem-1 formal-sim-mem-2: formal-sim-mem-%:
 	  -G SubCores=$* --seed 3
 
 # Deliberate test bugs of the proofs, each in a copy of the tree (not run in CI)
-formal-bugs: formal-bugs-cu formal-bugs-div formal-bugs-mem
+formal-bugs: formal-bugs-cu formal-bugs-div formal-bugs-wb formal-bugs-mem
 
-formal-bugs-cu formal-bugs-div: formal-bugs-%:
+FORMAL_BUG_TABLE_cu := collector
+FORMAL_BUG_TABLE_div := divergence
+FORMAL_BUG_TABLE_wb := writeback
+
+formal-bugs-cu formal-bugs-div formal-bugs-wb: formal-bugs-%:
 	@echo "== formal: $* properties against deliberate test bugs"
 	@mkdir -p $(FORMAL_BUILD)/bugs/$*
-	$(PYTHON) formal/test_bugs.py --table formal/$(if $(filter cu,$*),collector,divergence)/bugs.py \
-	  --build $(FORMAL_BUILD)/bugs/$* --jobs $(FORMAL_JOBS)
+	$(PYTHON) formal/test_bugs.py --table formal/$(FORMAL_BUG_TABLE_$*)/bugs.py \
+	  --build $(FORMAL_BUILD)/bugs/$* --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
 
 formal-bugs-mem:
 	@echo "== formal: memory tag and credit properties against deliberate test bugs"

@@ -48,20 +48,42 @@ def prepare(work, mutant):
 
 
 def formal_failures(table, work, folder, task):
-    """Return the result, the failing properties and the step of one proof task."""
+    """Return the result of one proof task and the first failing step of each property."""
     log = work / "build" / "formal" / folder / f"{task}.log"
     status = work / "build" / "formal" / folder / task / f"{folder}_{task}" / "status"
     result = status.read_text().split()[0] if status.is_file() else "ERROR"
     text = log.read_text() if log.is_file() else ""
-    failed = set()
-    for source, line in re.findall(r"Assert failed in .*?: (\S+\.sv):(\d+)", text):
+    failed = {}
+
+    # Name each failing assertion of the log, with the first step the summary gives for it
+    summary = re.findall(r"failed assertion .*? at (\S+\.sv):(\d+)\S* step (\d+)", text)
+    found = re.findall(r"Assert failed in .*?: (\S+\.sv):(\d+)", text)
+    found += [(source, line) for source, line, _ in summary]
+    steps = {}
+    for source, line, step in summary:
+        steps.setdefault((source, line), int(step))
+    for source, line in found:
         if source not in table.SOURCES:
             continue
         source_folder, names = table.SOURCES[source]
         code = (work / "formal" / source_folder / source).read_text().splitlines()[int(line) - 1]
-        failed.update(name for token, name in names if re.search(rf"\b{token}\b", code))
-    found = re.search(r"failed assertion .* step (\d+)", text)
-    return result, failed, found.group(1) if found else ""
+        step = steps.get((source, line))
+        for token, name in names:
+            if re.search(rf"\b{token}\b", code):
+                known = failed.get(name)
+                if known is None or (step is not None and step < known):
+                    failed[name] = step
+    return result, failed
+
+
+def failures_text(result, failed, target, bounded):
+    """Describe a task's result, naming the failing properties, the step first for bounded runs."""
+    if not failed:
+        return result
+    names = ", ".join(sorted(failed))
+    if bounded and failed.get(target) is not None:
+        return f"{result}, {target} at step {failed[target]} ({names})"
+    return f"{result} ({names})"
 
 
 def sim_failures(table, output):
@@ -86,8 +108,8 @@ def run_one(table, build, mutant, timeout):
     subprocess.run([sys.executable, "formal/run.py", "--build", "build/formal", "--timeout",
                     str(timeout), "--jobs", "1", f"{folder}:{prove_task}", f"{folder}:{bmc_task}"],
                    cwd=work, capture_output=True, text=True, check=False)
-    prove, prove_failed, _ = formal_failures(table, work, folder, prove_task)
-    bmc, bmc_failed, step = formal_failures(table, work, folder, bmc_task)
+    prove, prove_failed = formal_failures(table, work, folder, prove_task)
+    bmc, bmc_failed = formal_failures(table, work, folder, bmc_task)
     sim = subprocess.run(["make", table.SIM_TARGET, "BUILD=build"], cwd=work,
                          capture_output=True, text=True, check=False)
     sim_names = sim_failures(table, sim.stdout + sim.stderr)
@@ -97,10 +119,14 @@ def run_one(table, build, mutant, timeout):
         sim_text = "failed: " + ", ".join(sim_names)
     else:
         sim_text = "failed: testbench checks only"
+
+    # Count a bug as caught only when its own property fails, in the bounded run from reset or in
+    # the proof. The bounded tasks keep going past the first failure, so a supporting invariant that
+    # fails in the same step does not hide the property.
     killed = (bmc == "FAIL" and target in bmc_failed) or \
              (prove != "PASS" and target in prove_failed)
-    prove_text = f"{prove} ({', '.join(sorted(prove_failed))})" if prove_failed else prove
-    bmc_text = f"{bmc} at step {step} ({', '.join(sorted(bmc_failed))})" if bmc_failed else bmc
+    prove_text = failures_text(prove, prove_failed, target, False)
+    bmc_text = failures_text(bmc, bmc_failed, target, True)
     print(f"mutants: {ident} done in {time.monotonic() - start:.0f} s: {prove_task} {prove_text}; "
           f"{bmc_task} {bmc_text}; simulator {sim_text}", flush=True)
     return ident, target, prove_text, bmc_text, sim_text, killed

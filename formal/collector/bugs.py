@@ -44,8 +44,29 @@ MUTANTS = [
      ".push_reclaimed_i(1'b0),"),
     ("FC12", "ReclaimStartsAlone", "collector_flow", "handoff", "handoff_bmc",
      "rtl/cu/ksc_cu_staging.sv",
-     "assign start_reclaim = (reclaim_due && !push) || reclaim_first;",
-     "assign start_reclaim = reclaim_due || reclaim_first;"),
+     "assign start_reclaim = (reclaim_due && !push) || start_again;",
+     "assign start_reclaim = reclaim_due || start_again;"),
+    ("FC13", "ReclaimAgainRanked", "collector_flow", "handoff", "handoff_bmc",
+     "rtl/cu/ksc_cu_staging.sv",
+     "assign ranked_below[e] = !valid_q[e] || (key[e] < reclaim_key);",
+     "assign ranked_below[e] = !valid_q[e] || (key[e] <= reclaim_key);"),
+    ("FC14", "ReclaimNeverFlushed", "collector_flow", "handoff", "handoff_bmc",
+     "rtl/cu/ksc_cu_staging.sv",
+     "assign reclaim_due = !second_q && !ordinary_valid && valid_q[ReclaimPlace] && "
+     "!reclaim_flushed &&",
+     "assign reclaim_due = !second_q && !ordinary_valid && valid_q[ReclaimPlace] &&"),
+    ("FC15", "DropOnlyKilledReclaimed", "collector_flow", "handoff", "handoff_bmc",
+     "rtl/cu/ksc_cu_handoff.sv",
+     "dropped[u] = reclaimed[u] && killed_i[u];",
+     "dropped[u] = reclaimed[u];"),
+    ("FC16", "LeaveOnlyInside", "collector_flow", "handoff", "handoff_bmc",
+     "rtl/cu/ksc_cu_staging.sv",
+     "valid_d[ReclaimPlace] = 1'b0;",
+     "valid_d[ReclaimPlace] = 1'b1;"),
+    ("FC17", "NoneLostWhenIdle", "collector_flow", "handoff", "handoff_bmc",
+     "rtl/cu/ksc_cu_staging.sv",
+     "part_busy_o[drop_q.meta.part] = 1'b1;",
+     "part_busy_o[drop_q.meta.part] = 1'b0;"),
 ]
 
 # Name the proofs' plain assertions by the signal they check
@@ -74,6 +95,10 @@ FORMAL_NAMES = [
     ("last_used_q", "RegionHeldInUse"),
     ("class_ok", "HeldInOwnClass"),
     ("reclaim_alone_ok", "ReclaimStartsAlone"),
+    ("reclaim_ranked_ok", "ReclaimAgainRanked"),
+    ("reclaim_unflushed_ok", "ReclaimNeverFlushed"),
+    ("drop_ok", "DropOnlyKilledReclaimed"),
+    ("killed_seen_ok", "KilledUnitSawFlush"),
 ]
 ORDER_NAMES = [
     ("class_ok", "UnitOfOwnClass"),

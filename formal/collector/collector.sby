@@ -18,7 +18,8 @@ rank_bmc: mode bmc
 rank_bmc: depth 8
 
 [engines]
-smtbmc yices
+# Keep going past the first failure, so that a bounded run reports every property that fails
+smtbmc --keep-going yices
 
 [script]
 ownership: read_slang -DFORMAL -DSYNTHESIS -I include --top ksc_collector_formal ksc_isa_pkg.sv ksc_pkg.sv ksc_age_matrix.sv ksc_cu_pkg.sv ksc_cu_staging.sv ksc_cu_issue.sv ksc_cu_order.sv ksc_cu_choose.sv ksc_cu_bank_read.sv ksc_cu_handoff.sv ksc_collector.sv ksc_collector_props.sv ksc_collector_order_props.sv ksc_collector_bind.sv ksc_collector_formal.sv

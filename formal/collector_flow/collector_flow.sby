@@ -19,7 +19,8 @@ region_bmc: mode bmc
 region_bmc: depth 10
 
 [engines]
-smtbmc bitwuzla
+# Keep going past the first failure, so that a bounded run reports every property that fails
+smtbmc --keep-going bitwuzla
 
 [script]
 # Four units for the hand-off, whose induction gives no answer with eight units and four partitions

@@ -14,6 +14,8 @@ bind ksc_collector ksc_collector_flow_props #(
     .rf_rd_req_i(rf_rd_req_o),
     .int_req_i(int_req_o),
     .fma_req_i(fma_req_o),
+    .int_drop_i(int_drop_o),
+    .fma_drop_i(fma_drop_o),
     .mem_in_i(mem_in_o),
     .ctrl_in_i(ctrl_in_o),
     .part_busy_i(part_busy_o),

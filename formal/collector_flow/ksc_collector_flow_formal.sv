@@ -27,6 +27,7 @@ module ksc_collector_flow_formal
   part_t [Units-1:0] cu_part;
   logic [ReclaimUnits-1:0] cu_reclaim_busy;
   pipe_req_t int_req, fma_req;
+  pipe_drop_t int_drop, fma_drop;
   mem_in_t mem_in;
   ctrl_in_t ctrl_in;
   logic [Parts-1:0] part_busy;
@@ -53,6 +54,8 @@ module ksc_collector_flow_formal
       .cu_reclaim_busy_o(cu_reclaim_busy),
       .int_req_o        (int_req),
       .fma_req_o        (fma_req),
+      .int_drop_o       (int_drop),
+      .fma_drop_o       (fma_drop),
       .int_pool_credit_i(int_pool_credit_i),
       .fma_pool_credit_i(fma_pool_credit_i),
       .mem_in_o         (mem_in),

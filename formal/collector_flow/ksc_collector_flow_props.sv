@@ -22,6 +22,8 @@ module ksc_collector_flow_props
     input rf_rd_req_t   [  NumBanks-1:0]                            rf_rd_req_i,
     input pipe_req_t                                                int_req_i,
     input pipe_req_t                                                fma_req_i,
+    input pipe_drop_t                                               int_drop_i,
+    input pipe_drop_t                                               fma_drop_i,
     input mem_in_t                                                  mem_in_i,
     input ctrl_in_t                                                 ctrl_in_i,
     input logic         [     Parts-1:0]                            part_busy_i,
@@ -53,9 +55,9 @@ module ksc_collector_flow_props
     input pipe_req_t    [StageCount-1:0]                            stage_req_i
 );
 
-  localparam int unsigned RouteCount = 4;
+  localparam int unsigned RouteCount = 6;
   localparam int unsigned CountW = 5;
-  localparam int unsigned MaxInside = Units + StageCount * StageDepth;
+  localparam int unsigned MaxInside = Units + StageCount * (StageDepth + 1);
   localparam int unsigned RegionW = RowW + 1;
 
   typedef logic [CountW-1:0] count_t;
@@ -69,7 +71,7 @@ module ksc_collector_flow_props
     return {bt[r[5:3]], r[2]};
   endfunction
 
-  // Instructions that leave the collector this cycle, one per route
+  // Instructions that leave the collector this cycle, one per route, the drops last
   logic  [RouteCount-1:0] leave;
   meta_t [RouteCount-1:0] leave_meta;
   logic  [RouteCount-1:0] leave_masked;
@@ -78,14 +80,20 @@ module ksc_collector_flow_props
   assign leave[1] = fma_req_i.valid && !fma_req_i.half;
   assign leave[2] = mem_in_i.valid;
   assign leave[3] = ctrl_in_i.valid;
+  assign leave[4] = int_drop_i.valid;
+  assign leave[5] = fma_drop_i.valid;
   assign leave_meta[0] = int_req_i.meta;
   assign leave_meta[1] = fma_req_i.meta;
   assign leave_meta[2] = mem_in_i.meta;
   assign leave_meta[3] = ctrl_in_i.meta;
+  assign leave_meta[4] = int_drop_i.meta;
+  assign leave_meta[5] = fma_drop_i.meta;
   assign leave_masked[0] = (int_req_i.mask == '0);
   assign leave_masked[1] = (fma_req_i.mask == '0);
   assign leave_masked[2] = (mem_in_i.mask == '0);
   assign leave_masked[3] = (ctrl_in_i.exec == '0);
+  assign leave_masked[4] = 1'b1;
+  assign leave_masked[5] = 1'b1;
 
   // Count the instructions of each partition between issue and hand-off
   count_t [Parts-1:0] inside_q, inside_d;
@@ -111,7 +119,7 @@ module ksc_collector_flow_props
   end
 
   // Delay the flush as the collector sees it. A unit hands off with the flush of the last cycle,
-  // and a staging queue's half reaches its port one cycle after it was formed.
+  // and a staging queue's half or drop reaches its port one cycle after it was formed.
   logic [Parts-1:0] flush1_q, flush2_q;
   logic [RouteCount-1:0][Parts-1:0] route_flush;
 
@@ -129,6 +137,8 @@ module ksc_collector_flow_props
   assign route_flush[1] = flush2_q;
   assign route_flush[2] = flush1_q;
   assign route_flush[3] = flush1_q;
+  assign route_flush[4] = flush2_q;
+  assign route_flush[5] = flush2_q;
 
   // Check each leaving instruction
   logic [RouteCount-1:0] killed_ok;
@@ -214,8 +224,14 @@ module ksc_collector_flow_props
                     (!fault_due_q || ((region_fault_i.part == fault_part_q) &&
                                       (region_fault_i.fault == FAULT_REGION)));
 
-  // Count what the units, the control register and the staging queues hold per partition. A
-  // staging entry whose half 0 sits in the output register is counted there and not twice.
+  // Count what the units, the control register, the staging queues and the drop registers hold
+  // per partition. A staging entry whose half 0 sits in the output register is counted there and
+  // not twice.
+  pipe_drop_t [StageCount-1:0] drop;
+
+  assign drop[0] = int_drop_i;
+  assign drop[1] = fma_drop_i;
+
   count_t [Parts-1:0] held;
 
   always_comb begin
@@ -228,6 +244,7 @@ module ksc_collector_flow_props
       for (int s = 0; s < StageCount; s++) begin
         held[p] += count_t'(stage_req_valid_i[s] && !stage_req_i[s].half &&
                             (stage_req_part_i[s] == part_t'(p)));
+        held[p] += count_t'(drop[s].valid && (drop[s].meta.part == part_t'(p)));
         for (int e = 0; e < StageDepth; e++) begin
           held[p] += count_t'(stage_valid_i[s][e] &&
                               !(stage_second_i[s] && (stage_index_i[s] == PlaceW'(e))) &&
@@ -263,6 +280,7 @@ module ksc_collector_flow_props
     ctrl_slot_ok = !ctrl_q_i.valid || (busy_i != '1);
     for (int s = 0; s < StageCount; s++) begin
       if (stage_req_valid_i[s] && (int'(stage_req_part_i[s]) >= Parts)) part_range_ok = 1'b0;
+      if (drop[s].valid && (int'(drop[s].meta.part) >= Parts)) part_range_ok = 1'b0;
       for (int e = 0; e < StageDepth; e++) begin
         if (stage_valid_i[s][e] && (int'(stage_meta_i[s][e].part) >= Parts)) part_range_ok = 1'b0;
       end
@@ -281,11 +299,9 @@ module ksc_collector_flow_props
     end
   end
 
-  // Check that reclaimed instructions hold only reclaim units and reclaim places, in-budget ones
-  // only ordinary units and places, and that a reclaim place starts only with no ordinary entry
-  // held or pushed
+  // Check that reclaimed instructions hold only reclaim units and reclaim places, and in-budget
+  // ones only ordinary units and places
   logic class_ok;
-  logic [StageCount-1:0] reclaim_alone_ok;
 
   always_comb begin
     class_ok = 1'b1;
@@ -298,10 +314,69 @@ module ksc_collector_flow_props
           class_ok = 1'b0;
         end
       end
-      reclaim_alone_ok[s] = !stage_start_reclaim_i[s] ||
-                            ((stage_valid_i[s][ReclaimPlace-1:0] == '0) && !stage_push_i[s]) ||
-                            flush_q_i[stage_meta_i[s][ReclaimPlace].part] ||
-                            rank_q_i.in_budget[stage_meta_i[s][ReclaimPlace].part];
+    end
+  end
+
+  // Check the start of a reclaim place. Out of budget it starts only with no ordinary entry held
+  // or pushed, in budget again only past ordinary entries of worse-ranked partitions, and a
+  // reclaimed half 0 never leaves for a partition that was flushed when it started.
+  logic [StageCount-1:0] reclaim_alone_ok;
+  logic [StageCount-1:0] reclaim_ranked_ok;
+  logic [StageCount-1:0] reclaim_unflushed_ok;
+  part_t [StageCount-1:0] reclaim_part;
+  pipe_req_t [StageCount-1:0] sent;
+
+  assign sent[0] = int_req_i;
+  assign sent[1] = fma_req_i;
+
+  always_comb begin
+    for (int s = 0; s < StageCount; s++) begin
+      reclaim_part[s] = stage_meta_i[s][ReclaimPlace].part;
+      reclaim_alone_ok[s] = !stage_start_reclaim_i[s] || rank_q_i.in_budget[reclaim_part[s]] ||
+                            ((stage_valid_i[s][ReclaimPlace-1:0] == '0) && !stage_push_i[s]);
+      reclaim_ranked_ok[s] = 1'b1;
+      for (int e = 0; e < ReclaimPlace; e++) begin
+        if (stage_start_reclaim_i[s] && rank_q_i.in_budget[reclaim_part[s]] &&
+            stage_valid_i[s][e] && (rank_key(rank_q_i, stage_meta_i[s][e].part, 1'b0) >=
+                                    rank_key(rank_q_i, reclaim_part[s], 1'b0))) begin
+          reclaim_ranked_ok[s] = 1'b0;
+        end
+      end
+      reclaim_unflushed_ok[s] = !(sent[s].valid && !sent[s].half && sent[s].meta.reclaimed &&
+                                  (int'(sent[s].meta.part) < Parts) &&
+                                  flush2_q[sent[s].meta.part]);
+    end
+  end
+
+  // Check that a drop is of a reclaimed instruction with a kill or a fault, whose partition was
+  // flushed since it last held nothing, and that every killed unit saw such a flush
+  logic [Parts-1:0] flush_seen_q;
+  logic [StageCount-1:0] drop_ok;
+  logic killed_seen_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_seen_q <= '0;
+    end else begin
+      for (int p = 0; p < Parts; p++) begin
+        flush_seen_q[p] <= flush1_q[p] || (flush_seen_q[p] && (inside_d[p] != '0));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < StageCount; s++) begin
+      drop_ok[s] = !drop[s].valid ||
+                   (drop[s].meta.reclaimed && (int'(drop[s].meta.part) < Parts) &&
+                    flush_seen_q[drop[s].meta.part] &&
+                    ((drop[s].meta.trap == TRAP_KILLED) || (drop[s].meta.trap == TRAP_FAULT)));
+    end
+    killed_seen_ok = 1'b1;
+    for (int u = 0; u < Units; u++) begin
+      if (busy_i[u] && killed_i[u] && (int'(info_i[u].meta.part) < Parts) &&
+          !flush_seen_q[info_i[u].meta.part]) begin
+        killed_seen_ok = 1'b0;
+      end
     end
   end
 
@@ -377,12 +452,16 @@ module ksc_collector_flow_props
       assert (halves_ok == '1);
       assert (stage_killed_ok == '1);
       assert (stage_masked_ok == '1);
+      assert (reclaim_unflushed_ok == '1);
+      assert (drop_ok == '1);
+      assert (killed_seen_ok);
 `endif
       assert (owner_ok);
       assert (part_range_ok);
       assert (age_ok);
       assert (class_ok);
       assert (reclaim_alone_ok == '1);
+      assert (reclaim_ranked_ok == '1);
 `ifndef FLOW_HANDOFF
       assert (dest_ok == '1);
       assert (half_one_ok);
@@ -439,6 +518,14 @@ module ksc_collector_flow_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) class_ok);
   ReclaimStartsAlone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_alone_ok == '1);
+  ReclaimAgainRanked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_ranked_ok == '1);
+  ReclaimNeverFlushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_unflushed_ok == '1);
+  DropOnlyKilledReclaimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_ok == '1);
+  KilledUnitSawFlush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) killed_seen_ok);
   NoRegionFaultOtherwise :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(issue_i.valid && (issue_i.inst.trap == TRAP_NONE) && issue_outside) |=>

@@ -6,6 +6,8 @@ bind ksc_subcore ksc_writeback_flow_props u_writeback_flow_props (
     .part_cfg_i          (part_cfg_i),
     .int_rsp_i           (u_writeback.int_rsp_i),
     .fma_rsp_i           (u_writeback.fma_rsp_i),
+    .int_drop_i          (u_writeback.int_drop_i),
+    .fma_drop_i          (u_writeback.fma_drop_i),
     .int_pool_credit_i   (u_writeback.int_pool_credit_o),
     .fma_pool_credit_i   (u_writeback.fma_pool_credit_o),
     .ld_wr_free_i        (u_writeback.ld_wr_free_o),

@@ -8,6 +8,8 @@ module ksc_writeback_flow_formal
     input part_cfg_t  [ NumParts-1:0] part_cfg_i,
     input pipe_rsp_t                  int_rsp_i,
     input pipe_rsp_t                  fma_rsp_i,
+    input pipe_drop_t                 int_drop_i,
+    input pipe_drop_t                 fma_drop_i,
     input ld_wr_t                     ld_wr_i,
     input ld_lend_t   [ NumBanks-1:0] ld_lend_i,
     input clr_req_t   [ NumBanks-1:0] clr_req_i,
@@ -19,9 +21,10 @@ module ksc_writeback_flow_formal
 
   localparam int unsigned NumLanes = 2;
   localparam int unsigned RegionW = RowW + 1;
-  localparam int unsigned Entries = PoolEntries + ReclaimPoolEntries;
+  localparam int unsigned Entries = PoolEntries + ReclaimPoolEntries + DropPoolEntries;
   localparam int unsigned EntryCountW = $clog2(PoolEntries + 1);
   localparam int unsigned ReclaimCountW = $clog2(ReclaimPoolEntries + 1);
+  localparam int unsigned DropCountW = $clog2(DropPoolEntries + 1);
 
   pool_credit_t int_pool_credit, fma_pool_credit;
   logic [NumBanks-1:0] ld_wr_free;
@@ -38,6 +41,8 @@ module ksc_writeback_flow_formal
       .rst_ni           (rst_ni),
       .int_rsp_i        (int_rsp_i),
       .fma_rsp_i        (fma_rsp_i),
+      .int_drop_i       (int_drop_i),
+      .fma_drop_i       (fma_drop_i),
       .int_pool_credit_o(int_pool_credit),
       .fma_pool_credit_o(fma_pool_credit),
       .ld_wr_i          (ld_wr_i),
@@ -65,6 +70,8 @@ module ksc_writeback_flow_formal
       .part_cfg_i       (part_cfg_i),
       .int_rsp_i        (int_rsp_i),
       .fma_rsp_i        (fma_rsp_i),
+      .int_drop_i       (int_drop_i),
+      .fma_drop_i       (fma_drop_i),
       .int_pool_credit_i(int_pool_credit),
       .fma_pool_credit_i(fma_pool_credit),
       .ld_wr_free_i     (ld_wr_free),
@@ -93,14 +100,18 @@ module ksc_writeback_flow_formal
 
   // Follow each pipe as the collector drives it: entries held of each kind and the last half 0
   pipe_rsp_t [NumLanes-1:0] rsp;
+  pipe_drop_t [NumLanes-1:0] drop;
   pool_credit_t [NumLanes-1:0] credit;
   logic [NumLanes-1:0][EntryCountW-1:0] held_q;
   logic [NumLanes-1:0][ReclaimCountW-1:0] reclaim_held_q;
+  logic [NumLanes-1:0][DropCountW-1:0] drop_held_q;
   logic [NumLanes-1:0] open_q;
   meta_t [NumLanes-1:0] open_meta_q;
 
   assign rsp[0] = int_rsp_i;
   assign rsp[1] = fma_rsp_i;
+  assign drop[0] = int_drop_i;
+  assign drop[1] = fma_drop_i;
   assign credit[0] = int_pool_credit;
   assign credit[1] = fma_pool_credit;
 
@@ -108,6 +119,7 @@ module ksc_writeback_flow_formal
     if (!rst_ni) begin
       held_q <= '0;
       reclaim_held_q <= '0;
+      drop_held_q <= '0;
       open_q <= '0;
       open_meta_q <= '0;
     end else begin
@@ -118,6 +130,7 @@ module ksc_writeback_flow_formal
         reclaim_held_q[k] <= reclaim_held_q[k] +
                              ReclaimCountW'(rsp[k].valid && !rsp[k].half && rsp[k].meta.reclaimed)
                              - ReclaimCountW'(credit[k].reclaim);
+        drop_held_q[k] <= drop_held_q[k] + DropCountW'(drop[k].valid) - DropCountW'(credit[k].drop);
         open_q[k] <= rsp[k].valid && !rsp[k].half;
         open_meta_q[k] <= rsp[k].meta;
       end
@@ -160,7 +173,9 @@ module ksc_writeback_flow_formal
   end
 
   // Keep the pipe contract: half 1 right after half 0 with the same facts, half 0 only with a
-  // credit, a clean register result only inside its region, and regions fixed while in use
+  // credit, a clean register result only inside its region, and regions fixed while in use. Keep
+  // the collector's drop contract: a drop only with its credit, of a killed or faulted reclaimed
+  // instruction.
   always_comb begin
     if (init_q) begin
       assume (!rst_ni);
@@ -190,6 +205,11 @@ module ksc_writeback_flow_formal
       end
       if (rsp[k].valid && !rsp[k].half && rsp[k].meta.reclaimed) begin
         assume (reclaim_held_q[k] < ReclaimCountW'(ReclaimPoolEntries));
+      end
+      if (drop[k].valid) begin
+        assume (drop_held_q[k] < DropCountW'(DropPoolEntries));
+        assume (drop[k].meta.reclaimed);
+        assume ((drop[k].meta.trap == TRAP_KILLED) || (drop[k].meta.trap == TRAP_FAULT));
       end
       if (rsp[k].valid && !rsp[k].half) begin
         if ((rsp[k].meta.trap == TRAP_NONE) && (rsp[k].meta.wr_kind == WR_REG)) begin
@@ -236,10 +256,12 @@ module ksc_writeback_flow_formal
   end
 
   logic [Entries-1:0] ordinary_entry;
+  logic [Entries-1:0] drop_entry;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       ordinary_entry[i] = (i < PoolEntries);
+      drop_entry[i] = (i >= PoolEntries + ReclaimPoolEntries);
     end
   end
 
@@ -252,6 +274,38 @@ module ksc_writeback_flow_formal
   assign retire_held[1] = u_wb.retire_q[1];
   assign pick_sel[0] = u_wb.g_pool[0].u_pool.pick_sel_q;
   assign pick_sel[1] = u_wb.g_pool[1].u_pool.pick_sel_q;
+
+  // Count each pool's drops of each partition, in the drop entry or with their credit on its way
+  logic [NumLanes-1:0][NumParts-1:0][1:0] dropped_by;
+
+  always_comb begin
+    for (int k = 0; k < NumLanes; k++) begin
+      for (int p = 0; p < NumParts; p++) begin
+        dropped_by[k][p] = 2'(u_wb.credit_q[k].drop && (retire_held[k].part == part_t'(p)));
+        for (int i = 0; i < Entries; i++) begin
+          dropped_by[k][p] += 2'(used[k][i] && drop_entry[i] &&
+                                 (entry_meta[k][i].part == part_t'(p)));
+        end
+      end
+    end
+  end
+
+  // Check that a drop finds the drop entry free, and that the drop entry never takes a bank
+  logic [NumLanes-1:0] drop_free_ok;
+  logic [NumLanes-1:0] drop_no_bank_ok;
+
+  always_comb begin
+    for (int k = 0; k < NumLanes; k++) begin
+      drop_free_ok[k] = !drop[k].valid || ((used[k] & drop_entry) != drop_entry);
+      drop_no_bank_ok[k] = ((pick_sel[k] & drop_entry) == '0) ||
+                           (!u_wb.pick_bank[k] && !u_wb.pick_writes[k]);
+      for (int b = 0; b < NumBanks; b++) begin
+        if (u_wb.grant_pool[b][k] && ((pick_sel[k] & drop_entry) != '0)) begin
+          drop_no_bank_ok[k] = 1'b0;
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
@@ -270,60 +324,83 @@ module ksc_writeback_flow_formal
     end
   end
 
+  // Gather the supporting invariants in a few groups, so that a bounded run that keeps going past
+  // a failure solves once per group and not once per entry
+  logic pending_ok;
+  logic [NumBanks-1:0] places_ok;
+  logic [NumLanes-1:0] credits_ok;
+  logic [NumLanes-1:0] entries_ok;
+  logic [NumLanes-1:0] rows_ok;
+
+  always_comb begin
+    pending_ok = (used_by == u_props.pending_q) && (faulted_by == u_props.faults_q);
+    for (int b = 0; b < NumBanks; b++) begin
+      places_ok[b] = (ld_credit_q[b] <= LdWrSlotW'(LdWrSlots)) &&
+                     (u_wb.load_count[b] <= LdWrSlotW'(LdWrSlots)) &&
+                     (CreditSumW'(ld_credit_q[b]) + CreditSumW'(u_wb.load_count[b]) +
+                      CreditSumW'(ld_wr_free[b]) == CreditSumW'(LdWrSlots)) &&
+                     (load_count_one[b] ? (load_held[b] == (LdWrSlots'(1) << load_head_idx[b])) :
+                                          ((load_held[b] == '0) || (load_held[b] == '1))) &&
+                     ((load_tail[b] == load_head_idx[b]) == !load_count_one[b]) &&
+                     (2'(ld_reclaim_credit_q[b]) + 2'(reclaim_held[b]) +
+                      2'(ld_wr_reclaim_free[b]) == 2'd1) &&
+                     (!reclaim_held[b] || u_wb.reclaim_load[b].own_reclaimed);
+    end
+    for (int k = 0; k < NumLanes; k++) begin
+      credits_ok[k] = (held_q[k] == EntryCountW'($countones(used[k] & ordinary_entry)) +
+                                    EntryCountW'(u_wb.credit_q[k].ordinary)) &&
+                      (32'(reclaim_held_q[k]) ==
+                       $countones(used[k] & ~ordinary_entry & ~drop_entry) +
+                       32'(u_wb.credit_q[k].reclaim)) &&
+                      (32'(drop_held_q[k]) ==
+                       $countones(used[k] & drop_entry) + 32'(u_wb.credit_q[k].drop)) &&
+                      ((u_wb.credit_q[k].ordinary || u_wb.credit_q[k].reclaim ||
+                        u_wb.credit_q[k].drop) == retire_held[k].valid) &&
+                      (!u_wb.credit_q[k].reclaim || retire_held[k].reclaimed) &&
+                      (!u_wb.credit_q[k].drop || retire_held[k].reclaimed) &&
+                      (!u_wb.credit_q[k].ordinary || !retire_held[k].reclaimed);
+      for (int p = 0; p < NumParts; p++) begin
+        if (2'(u_props.drops_q[k][p]) != dropped_by[k][p]) credits_ok[k] = 1'b0;
+      end
+
+      entries_ok[k] = ((pick_sel[k] & (pick_sel[k] - 1'b1)) == '0) &&
+                      ((full[k] & ~used[k]) == '0) &&
+                      (fill_open[k] == open_q[k]) &&
+                      (!open_q[k] || (32'(fill_idx[k]) < PoolEntries + ReclaimPoolEntries)) &&
+                      ((used[k] & ~full[k]) == (open_q[k] ? (Entries'(1) << fill_idx[k]) : '0)) &&
+                      (!open_q[k] || (entry_meta[k][fill_idx[k]] == open_meta_q[k]));
+      rows_ok[k] = 1'b1;
+      for (int i = 0; i < Entries; i++) begin
+        if (used[k][i] && (entry_meta[k][i].reclaimed != !ordinary_entry[i])) entries_ok[k] = 1'b0;
+        if (used[k][i] && drop_entry[i] && (entry_meta[k][i].trap != TRAP_KILLED) &&
+            (entry_meta[k][i].trap != TRAP_FAULT)) begin
+          entries_ok[k] = 1'b0;
+        end
+        for (int j = 0; j < Entries; j++) begin
+          if ((i != j) && used[k][i] && used[k][j] &&
+              (u_wb.older_q[k*Entries+i][k*Entries+j] ==
+               u_wb.older_q[k*Entries+j][k*Entries+i])) begin
+            entries_ok[k] = 1'b0;
+          end
+        end
+        if (used[k][i] && (entry_meta[k][i].trap == TRAP_NONE) &&
+            (entry_meta[k][i].wr_kind == WR_REG) &&
+            !in_region(entry_meta[k][i].dst_row, part_cfg_i[entry_meta[k][i].part])) begin
+          rows_ok[k] = 1'b0;
+        end
+      end
+    end
+  end
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      assert (used_by == u_props.pending_q);
-      assert (faulted_by == u_props.faults_q);
-      for (int b = 0; b < NumBanks; b++) begin
-        assert (ld_credit_q[b] <= LdWrSlotW'(LdWrSlots));
-        assert (u_wb.load_count[b] <= LdWrSlotW'(LdWrSlots));
-        assert (CreditSumW'(ld_credit_q[b]) + CreditSumW'(u_wb.load_count[b]) +
-                CreditSumW'(ld_wr_free[b]) == CreditSumW'(LdWrSlots));
-        if (load_count_one[b]) begin
-          assert (load_held[b] == (LdWrSlots'(1) << load_head_idx[b]));
-        end else begin
-          assert ((load_held[b] == '0) || (load_held[b] == '1));
-        end
-        assert ((load_tail[b] == load_head_idx[b]) == !load_count_one[b]);
-        assert (2'(ld_reclaim_credit_q[b]) + 2'(reclaim_held[b]) + 2'(ld_wr_reclaim_free[b]) ==
-                2'd1);
-        assert (!reclaim_held[b] || u_wb.reclaim_load[b].own_reclaimed);
-      end
-      for (int k = 0; k < NumLanes; k++) begin
-        assert (held_q[k] == EntryCountW'($countones(used[k] & ordinary_entry)) +
-                             EntryCountW'(u_wb.credit_q[k].ordinary));
-        assert (32'(reclaim_held_q[k]) ==
-                $countones(used[k] & ~ordinary_entry) + 32'(u_wb.credit_q[k].reclaim));
-        for (int i = 0; i < Entries; i++) begin
-          if (used[k][i]) begin
-            assert (entry_meta[k][i].reclaimed == !ordinary_entry[i]);
-          end
-        end
-        assert ((pick_sel[k] & (pick_sel[k] - 1'b1)) == '0);
-        for (int i = 0; i < Entries; i++) begin
-          for (int j = 0; j < Entries; j++) begin
-            if ((i != j) && used[k][i] && used[k][j]) begin
-              assert (u_wb.older_q[k*Entries+i][k*Entries+j] !=
-                      u_wb.older_q[k*Entries+j][k*Entries+i]);
-            end
-          end
-        end
-        assert ((u_wb.credit_q[k].ordinary || u_wb.credit_q[k].reclaim) == retire_held[k].valid);
-        assert (!u_wb.credit_q[k].reclaim || retire_held[k].reclaimed);
-        assert (!u_wb.credit_q[k].ordinary || !retire_held[k].reclaimed);
-        assert ((full[k] & ~used[k]) == '0);
-        assert (fill_open[k] == open_q[k]);
-        assert (!open_q[k] || (32'(fill_idx[k]) < Entries));
-        assert ((used[k] & ~full[k]) ==
-                (open_q[k] ? (Entries'(1) << fill_idx[k]) : '0));
-        assert (!open_q[k] || (entry_meta[k][fill_idx[k]] == open_meta_q[k]));
-        for (int i = 0; i < Entries; i++) begin
-          if (used[k][i] && (entry_meta[k][i].trap == TRAP_NONE) &&
-              (entry_meta[k][i].wr_kind == WR_REG)) begin
-            assert (in_region(entry_meta[k][i].dst_row, part_cfg_i[entry_meta[k][i].part]));
-          end
-        end
-      end
+      assert (drop_free_ok == '1);
+      assert (drop_no_bank_ok == '1);
+      assert (pending_ok);
+      assert (places_ok == '1);
+      assert (credits_ok == '1);
+      assert (entries_ok == '1);
+      assert (rows_ok == '1);
     end
   end
 

@@ -11,6 +11,8 @@ module ksc_writeback_flow_props
     input part_cfg_t  [ NumParts-1:0]   part_cfg_i,
     input pipe_rsp_t                    int_rsp_i,
     input pipe_rsp_t                    fma_rsp_i,
+    input pipe_drop_t                   int_drop_i,
+    input pipe_drop_t                   fma_drop_i,
     input pool_credit_t                 int_pool_credit_i,
     input pool_credit_t                 fma_pool_credit_i,
     input logic       [ NumBanks-1:0]   ld_wr_free_i,
@@ -28,17 +30,21 @@ module ksc_writeback_flow_props
 
   localparam int unsigned NumLanes = 2;
   localparam int unsigned CountW = 4;
+  localparam int unsigned DropCountW = $clog2(DropPoolEntries + 1);
+  localparam int unsigned Entries = PoolEntries + ReclaimPoolEntries + DropPoolEntries;
   localparam int unsigned RegionW = RowW + 1;
 
   typedef logic [CountW-1:0] count_t;
+  typedef logic [DropCountW-1:0] drop_count_t;
 
   function automatic logic in_region(input logic [RowW-1:0] row, input part_cfg_t cfg);
     return (RegionW'(row) >= {cfg.reg_base, 1'b0}) && (RegionW'(row) < {cfg.reg_limit, 1'b0});
   endfunction
 
-  // Results arriving and retiring on the INT and FMA lanes
+  // Results and drops arriving and retiring on the INT and FMA lanes
   logic [NumLanes-1:0] arrive;
   meta_t [NumLanes-1:0] arrive_meta;
+  pipe_drop_t [NumLanes-1:0] drop;
   retire_t [NumLanes-1:0] retire;
   sb_clr_t [NumLanes-1:0] released;
   pool_credit_t [NumLanes-1:0] credit;
@@ -47,6 +53,8 @@ module ksc_writeback_flow_props
   assign arrive[1] = fma_rsp_i.valid && !fma_rsp_i.half;
   assign arrive_meta[0] = int_rsp_i.meta;
   assign arrive_meta[1] = fma_rsp_i.meta;
+  assign drop[0] = int_drop_i;
+  assign drop[1] = fma_drop_i;
   assign retire[0] = int_retire_i;
   assign retire[1] = fma_retire_i;
   assign released[0] = int_sb_clr_i;
@@ -54,7 +62,7 @@ module ksc_writeback_flow_props
   assign credit[0] = int_pool_credit_i;
   assign credit[1] = fma_pool_credit_i;
 
-  // Count each partition's results between arrival and retire
+  // Count each partition's results and drops between arrival and retire
   count_t [NumParts-1:0] pending_q, pending_d;
   count_t [NumParts-1:0] retiring;
 
@@ -65,6 +73,7 @@ module ksc_writeback_flow_props
       for (int k = 0; k < NumLanes; k++) begin
         retiring[p] += count_t'(retire[k].valid && (retire[k].part == part_t'(p)));
         pending_d[p] += count_t'(arrive[k] && (arrive_meta[k].part == part_t'(p)));
+        pending_d[p] += count_t'(drop[k].valid && (drop[k].meta.part == part_t'(p)));
       end
       pending_d[p] -= retiring[p];
     end
@@ -91,6 +100,8 @@ module ksc_writeback_flow_props
                                 (retire[k].cause == TRAP_FAULT));
         faults_d[p] += count_t'(arrive[k] && (arrive_meta[k].part == part_t'(p)) &&
                                 (arrive_meta[k].trap == TRAP_FAULT));
+        faults_d[p] += count_t'(drop[k].valid && (drop[k].meta.part == part_t'(p)) &&
+                                (drop[k].meta.trap == TRAP_FAULT));
       end
       faults_d[p] -= faulting[p];
     end
@@ -101,6 +112,23 @@ module ksc_writeback_flow_props
       faults_q <= '0;
     end else begin
       faults_q <= faults_d;
+    end
+  end
+
+  // Count each pool's drops of each partition whose drop credit has not gone out
+  drop_count_t [NumLanes-1:0][NumParts-1:0] drops_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drops_q <= '0;
+    end else begin
+      for (int k = 0; k < NumLanes; k++) begin
+        for (int p = 0; p < NumParts; p++) begin
+          drops_q[k][p] <= drops_q[k][p]
+              + drop_count_t'(drop[k].valid && (drop[k].meta.part == part_t'(p)))
+              - drop_count_t'(credit[k].drop && (retire[k].part == part_t'(p)));
+        end
+      end
     end
   end
 
@@ -123,6 +151,7 @@ module ksc_writeback_flow_props
   logic [NumParts-1:0] fault_kept_ok;
   logic [NumLanes-1:0] killed_ok;
   logic [NumLanes-1:0] credit_ok;
+  logic [NumLanes-1:0] drop_credit_ok;
   logic [NumLanes-1:0] release_ok;
   logic [NumLanes-1:0] pred_ok;
   logic [NumLanes-1:0] clean_reg;
@@ -130,7 +159,7 @@ module ksc_writeback_flow_props
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
       retire_ok[p] = (retiring[p] <= pending_q[p]) &&
-                     (pending_q[p] <= count_t'(NumLanes * (PoolEntries + ReclaimPoolEntries)));
+                     (pending_q[p] <= count_t'(NumLanes * Entries));
       lost_ok[p]   = part_busy_i[p] || (pending_q[p] == retiring[p]);
       fault_ok[p]  = (faulting[p] <= faults_q[p]) && (faults_q[p] <= pending_q[p]);
       fault_kept_ok[p] = part_busy_i[p] || (faults_q[p] == faulting[p]);
@@ -139,8 +168,16 @@ module ksc_writeback_flow_props
       killed_ok[k] = !retire[k].valid || !last_flush_q[retire[k].part] ||
                      (retire[k].cause == TRAP_KILLED) || (retire[k].cause == TRAP_FAULT);
       credit_ok[k] = retire[k].valid ?
-                     ((credit[k].reclaim == retire[k].reclaimed) &&
-                      (credit[k].ordinary == !retire[k].reclaimed)) : (credit[k] == '0);
+                     ((2'(credit[k].ordinary) + 2'(credit[k].reclaim) + 2'(credit[k].drop) ==
+                       2'd1) && (credit[k].ordinary == !retire[k].reclaimed)) : (credit[k] == '0);
+      drop_credit_ok[k] = !credit[k].drop ||
+                          ((drops_q[k][retire[k].part] != '0) &&
+                           ((retire[k].cause == TRAP_KILLED) || (retire[k].cause == TRAP_FAULT)));
+      for (int p = 0; p < NumParts; p++) begin
+        drop_count_t leaving_now;
+        leaving_now = drop_count_t'(credit[k].drop && (retire[k].part == part_t'(p)));
+        if (!part_busy_i[p] && (drops_q[k][p] != leaving_now)) drop_credit_ok[k] = 1'b0;
+      end
       release_ok[k] = !released[k].valid ||
                       (retire[k].valid && (released[k].slot == retire[k].slot));
       clean_reg[k] = retire[k].valid && (retire[k].cause == TRAP_NONE) &&
@@ -185,6 +222,7 @@ module ksc_writeback_flow_props
       assert (fault_ok == '1);
       assert (fault_kept_ok == '1);
       assert (credit_ok == '1);
+      assert (drop_credit_ok == '1);
       assert (release_ok == '1);
       assert (pred_ok == '1);
       assert (write_ok == '1);
@@ -204,6 +242,8 @@ module ksc_writeback_flow_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) fault_kept_ok == '1);
   CreditWithRetire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_ok == '1);
+  DropCreditPerDrop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_credit_ok == '1);
   ReleaseWithRetire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_ok == '1);
   PredWriteWithCleanRetire :

@@ -8,6 +8,8 @@ bind ksc_writeback ksc_writeback_flow_props #(
     .part_cfg_i          ('0),
     .int_rsp_i           (int_rsp_i),
     .fma_rsp_i           (fma_rsp_i),
+    .int_drop_i          (int_drop_i),
+    .fma_drop_i          (fma_drop_i),
     .int_pool_credit_i   (int_pool_credit_o),
     .fma_pool_credit_i   (fma_pool_credit_o),
     .ld_wr_free_i        (ld_wr_free_o),

@@ -331,29 +331,23 @@ module ksc_mem_coalescer
   // Give an in-budget line the lowest free tag and a reclaimed line the highest. The sum of the
   // quotas is at most the number of tags, so the tags of in-budget lines stay those they would
   // take without reclaimed work, and the sender's order by tag number does not change.
-  logic low_any;
-  logic high_any;
   logic [MemTagW-1:0] low_tag;
   logic [MemTagW-1:0] high_tag;
 
   always_comb begin
-    low_any = 1'b0;
     low_tag = '0;
     for (int t = Tags - 1; t >= 0; t--) begin
       if (tag_free_i[t]) begin
-        low_any = 1'b1;
         low_tag = MemTagW'(t);
       end
     end
-    high_any = 1'b0;
     high_tag = '0;
     for (int t = 0; t < Tags; t++) begin
       if (tag_free_i[t]) begin
-        high_any = 1'b1;
         high_tag = MemTagW'(t);
       end
     end
-    tag_any  = bq_q[0].info.reclaimed ? high_any : low_any;
+    tag_any  = |tag_free_i;
     tag_pick = bq_q[0].info.reclaimed ? high_tag : low_tag;
   end
 
@@ -796,32 +790,46 @@ module ksc_mem_coalescer
     end
   end
 
-  // Tell the queue which contexts may be free in the next cycle. Every context that ctx_free_o
-  // will report is among them: an idle one, a coalescing one-line instruction, or one whose
-  // instruction enters the adders now with its lanes in one line by their raw addresses. A flush
-  // is left out, because a flushed partition's queue cannot be taken in the next cycle anyway.
-  logic [NumParts-1:0] one_line_next;
-  logic early_one_next;
+  // Tell the queue which contexts may be free in the next cycle, from registers alone, so that no
+  // path runs from an input of the coalescer to this output. An instruction enters a context only
+  // in the cycle after the queue saw it free, when it is idle or gathering its last line, and both
+  // count as free here, so the entry need not be seen. A context with its last line left counts as
+  // free whether stage A picks it now or not. Every context that ctx_free_o will report is among
+  // these. A flush is left out, because a flushed partition's queue cannot be taken in the next
+  // cycle anyway.
+  logic [NumParts-1:0] ctx_one_left;
 
-  assign early_one_next = gen_lo_any ? ((raw_and == raw_or) && (carry_and == carry_or)) :
-                                       early_one_q;
+  // Find the contexts whose remaining lanes lie in one line by the AND and the OR of their lines,
+  // which is shorter than the lowest lane's line and a compare
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      logic [LineAddrW-1:0] left_and;
+      logic [LineAddrW-1:0] left_or;
+      left_and = '1;
+      left_or  = '0;
+      for (int l = 0; l < WarpSize; l++) begin
+        if (remaining_q[p][l]) begin
+          left_and &= addr_q[p][l][DataW-1:LineOffW];
+          left_or |= addr_q[p][l][DataW-1:LineOffW];
+        end
+      end
+      ctx_one_left[p] = (remaining_q[p] == '0) || (left_and == left_or);
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
-      logic idle_next;
+      logic high_here;
+      logic one_line_next;
       logic coal_next;
-      logic gen_next;
-      one_line_next[p] = (gen_hi_any && (hi_ctx_q == PartW'(p))) ?
-          ((lo_key_and_q & hi_key_and) == (lo_key_or_q | hi_key_or)) : one_line_q[p];
-      gen_next = gen_lo_any && (gen_ctx == PartW'(p));
-      coal_next = !gen_next && ((gen_hi_any && (hi_ctx_q == PartW'(p)) &&
-                                 (info_q[p].trap == TRAP_NONE) && !misaligned_q[p] &&
-                                 (info_q[p].mask != '0)) ||
-                                ((state_q[p] == CTX_COAL) &&
-                                 !(pick_valid && (pick == PartW'(p)) && ctx_last[p])));
-      idle_next = !gen_next && !coal_next && (state_q[p] != CTX_GEN_HI || gen_hi_any);
-      ctx_free_next_o[p] = idle_next || (coal_next && one_line_next[p]) ||
-                           (gen_next && early_one_next);
+      high_here = gen_hi_any && (hi_ctx_q == PartW'(p));
+      one_line_next = high_here ? ((lo_key_and_q & hi_key_and) == (lo_key_or_q | hi_key_or)) :
+                                  one_line_q[p];
+      coal_next = (high_here && (info_q[p].trap == TRAP_NONE) && !misaligned_q[p] &&
+                   (info_q[p].mask != '0)) ||
+                  ((state_q[p] == CTX_COAL) && !ctx_one_left[p]);
+      ctx_free_next_o[p] = (coal_next && one_line_next) ||
+                           (!coal_next && ((state_q[p] != CTX_GEN_HI) || high_here));
     end
   end
 
@@ -878,6 +886,7 @@ module ksc_mem_coalescer
   `KSC_ASSERT_HANDSHAKE(RequestStable, mem_req_valid_o, mem_req_ready_i, mem_req_o)
   `KSC_ASSERT_IF(RequestHasLanes, b_advance, b_lanes != '0)
   `KSC_ASSERT_IF(TakeFreeTag, b_advance, tag_free_i[tag_pick])
+  `KSC_ASSERT(OneLeftMatchesLast, ctx_one_left == ctx_last)
   `KSC_ASSERT_IF(NoRequestBeforeIdle, mem_req_valid_o, req_enable_i)
 
 endmodule

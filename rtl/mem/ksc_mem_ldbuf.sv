@@ -221,22 +221,23 @@ module ksc_mem_ldbuf
   // Serve the in-budget tags of the best class round robin: the first at or after the pointer,
   // else the first. When that class has no ready load left, take the first ready in-budget load of
   // any class. Drop dead in-budget loads first. Reclaimed loads are dropped or sent only in a cycle
-  // without any of these, their best class lowest tag first, else the first ready one.
+  // without any of these, their best class lowest tag first, else the first ready one. The results
+  // of the searches are kept as nets, so that the copies of the read select below stay small.
   logic [Tags-1:0] send_req;
   logic [Tags-1:0] rr_mask_q;
-  logic above_any;
-  logic [TagW-1:0] above_tag;
-  logic first_any;
-  logic [TagW-1:0] first_tag;
-  logic other_any;
-  logic [TagW-1:0] other_tag;
-  logic budget_drop_any;
+  (* keep *) logic above_any;
+  (* keep *) logic [TagW-1:0] above_tag;
+  (* keep *) logic first_any;
+  (* keep *) logic [TagW-1:0] first_tag;
+  (* keep *) logic other_any;
+  (* keep *) logic [TagW-1:0] other_tag;
+  (* keep *) logic budget_drop_any;
   logic [TagW-1:0] budget_drop_tag;
-  logic reclaim_first_any;
-  logic [TagW-1:0] reclaim_first_tag;
-  logic reclaim_other_any;
-  logic [TagW-1:0] reclaim_other_tag;
-  logic reclaim_drop_any;
+  (* keep *) logic reclaim_first_any;
+  (* keep *) logic [TagW-1:0] reclaim_first_tag;
+  (* keep *) logic reclaim_other_any;
+  (* keep *) logic [TagW-1:0] reclaim_other_tag;
+  (* keep *) logic reclaim_drop_any;
   logic [TagW-1:0] reclaim_drop_tag;
   logic [Tags-1:0] above_hot;
   logic [Tags-1:0] first_hot;
@@ -342,8 +343,6 @@ module ksc_mem_ldbuf
   assign send_valid = send_budget || send_reclaim;
   assign drop_valid = budget_drop_any || drop_reclaim;
   assign drop_tag = budget_drop_any ? budget_drop_tag : reclaim_drop_tag;
-  assign send_tag = send_reclaim ? (reclaim_first_any ? reclaim_first_tag : reclaim_other_tag) :
-                    (above_any ? above_tag : (first_any ? first_tag : other_tag));
 
   // Move the pointer past a sent in-budget tag one cycle late, from the pick register, to keep the
   // comparison off the search. The picked tag is out of the search in that cycle anyway.
@@ -357,13 +356,39 @@ module ksc_mem_ldbuf
     end
   end
 
+  // Select the tag to read by one bit per search, formed from the any bits alone. The first ready
+  // tag above the pointer lies among the first of the best class, and that among all ready
+  // in-budget tags, so at most one bit is set. The tag differs from the picked one only in cycles
+  // that read nothing. Each slice of the buffer and the pick register read a copy of their own,
+  // because one gate driving the read address of all 17 macros was too slow.
+  localparam int unsigned Slices = 4;
+
+  (* dont_touch *) logic [Slices:0][TagW-1:0] read_tag;
+  (* dont_touch *) logic [Slices-1:0] read_valid;
+
+  always_comb begin
+    for (int c = 0; c <= Slices; c++) begin
+      read_tag[c] = ({TagW{above_any}} & above_tag) |
+                    ({TagW{first_any && !above_any}} & first_tag) |
+                    ({TagW{other_any && !first_any}} & other_tag) |
+                    ({TagW{!other_any && reclaim_first_any}} & reclaim_first_tag) |
+                    ({TagW{!other_any && !reclaim_first_any}} & reclaim_other_tag);
+    end
+    for (int c = 0; c < Slices; c++) begin
+      read_valid[c] = !budget_drop_any && (other_any || (reclaim_other_any && !reclaim_drop_any));
+    end
+  end
+
+  assign send_tag = read_tag[Slices];
+
   // Free the tag in the cycle after its data left the buffer or was dropped. It stays buffered in
   // the table until then and is kept out of the search by the pick register.
   assign release_valid_o = pick_q;
   assign release_tag_o   = MemTagW'(pick_tag_q);
 
-  // Read the picked load and note what its write needs
-  localparam int unsigned ZeroW = BufW;
+  // Read the picked load in slices of eight lanes, the lane mask in the last slice
+  localparam int unsigned SliceW = (WarpSize / Slices) * DataW;
+  logic [BufW-1:0] buf_wr;
   logic [BufW-1:0] buf_rd;
   logic [BankW-1:0] pick_bank;
   logic [RowW-1:0] pick_row;
@@ -372,19 +397,26 @@ module ksc_mem_ldbuf
   logic [TrkW-1:0] pick_entry;
   logic pick_reclaimed;
 
-  ksc_ram_1r1w #(
-      .Width(BufW),
-      .Depth(BufDepth)
-  ) u_buffer (
-      .clk_i    (clk_i),
-      .rd_en_i  (send_valid),
-      .rd_addr_i(BufAddrW'(send_tag)),
-      .rd_data_o(buf_rd),
-      .wr_en_i  (buf_wr_valid_i),
-      .wr_addr_i(BufAddrW'(buf_wr_tag_i)),
-      .wr_data_i({buf_wr_mask_i, buf_wr_data_i}),
-      .wr_mask_i({ZeroW{1'b1}})
-  );
+  assign buf_wr = {buf_wr_mask_i, buf_wr_data_i};
+
+  for (genvar s = 0; s < Slices; s++) begin : g_slice
+    localparam int unsigned Low = s * SliceW;
+    localparam int unsigned Width = (s == Slices - 1) ? (BufW - Low) : SliceW;
+
+    ksc_ram_1r1w #(
+        .Width(Width),
+        .Depth(BufDepth)
+    ) u_buffer (
+        .clk_i    (clk_i),
+        .rd_en_i  (read_valid[s]),
+        .rd_addr_i(BufAddrW'(read_tag[s])),
+        .rd_data_o(buf_rd[Low+:Width]),
+        .wr_en_i  (buf_wr_valid_i),
+        .wr_addr_i(BufAddrW'(buf_wr_tag_i)),
+        .wr_data_i(buf_wr[Low+:Width]),
+        .wr_mask_i({Width{1'b1}})
+    );
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -708,6 +740,8 @@ module ksc_mem_ldbuf
   `KSC_ASSERT_IF(WriteKindMatches, ld_wr_q.valid, !ld_wr_q.own_reclaimed ||
                  (ld_wr_q.reclaimed && (ld_wr_q.part == ld_wr_q.owner)))
   `KSC_ASSERT_IF(SendReady, send_valid, ready[send_tag])
+  `KSC_ASSERT_IF(ReadTagCopiesMatch, send_valid, read_tag == {(Slices + 1) {send_tag}})
+  `KSC_ASSERT(ReadValidCopiesMatch, read_valid == {Slices{send_valid}})
   `KSC_ASSERT(PickHotMatchesTag, pick_hot_q == (pick_q ? (Tags'(1) << pick_tag_q) : '0))
   for (genvar t = 0; t < Tags; t++) begin : g_tag
     `KSC_ASSERT_IF(PlaceFreeMatchesCount, tag_buffered_i[t] && !tag_reclaimed_i[t],

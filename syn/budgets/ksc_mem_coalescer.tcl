@@ -17,30 +17,30 @@
 #   line_valid_o (ksc_mem_tracker)
 
 set port_budgets {
-  {accept_orphan_o output bit 911.4}
+  {accept_orphan_o output bit 906.1}
   {accept_tag_o output bus 1378.2}
   {accept_valid_o output bit 931.0}
   {done_cause_o output bus 1450.0}
   {done_entry_o output bus 1450.0}
   {done_slot_o output bus 1450.0}
-  {held_i input bus 564.5}
+  {held_i input bus 570.1}
   {inst_entry_i input bus 1450.0}
   {inst_subcore_i input bus 1450.0}
   {part_busy_o output bus 1450.0}
-  {req_enable_i input bit 688.9}
-  {tag_free_i input bus 669.5}
-  {take_bank_o output bus 1295.4}
+  {req_enable_i input bit 638.4}
+  {tag_free_i input bus 619.0}
+  {take_bank_o output bus 1289.0}
   {take_entry_o output bus 1304.3}
-  {take_lanes_o output bus 1436.3}
-  {take_load_o output bit 1214.8}
-  {take_offsets_o output bus 1413.3}
-  {take_part_o output bus 1610.2}
-  {take_reclaimed_o output bit 1241.9}
-  {take_row_o output bus 1302.0}
-  {take_slot_o output bus 1304.3}
-  {take_subcore_o output bus 1324.7}
-  {take_tag_o output bus 1185.1}
-  {take_valid_o output bit 975.2}
+  {take_lanes_o output bus 1429.3}
+  {take_load_o output bit 1225.2}
+  {take_offsets_o output bus 1416.0}
+  {take_part_o output bus 1597.2}
+  {take_reclaimed_o output bit 1258.3}
+  {take_row_o output bus 1296.0}
+  {take_slot_o output bus 1304.5}
+  {take_subcore_o output bus 1322.4}
+  {take_tag_o output bus 1192.4}
+  {take_valid_o output bit 1019.1}
 }
 
 foreach budget $port_budgets {

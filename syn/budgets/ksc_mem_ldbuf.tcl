@@ -11,22 +11,22 @@
 set port_budgets {
   {buf_wr_data_i input bus 1476.9}
   {buf_wr_mask_i input bus 1080.8}
-  {buf_wr_tag_i input bus 1174.2}
-  {buf_wr_valid_i input bit 1675.4}
+  {buf_wr_tag_i input bus 1175.1}
+  {buf_wr_valid_i input bit 1676.1}
   {ld_done_entry_o output bus 1450.0}
   {ld_done_sig_o output bus 1450.0}
   {ld_done_slot_o output bus 1450.0}
   {ld_done_valid_o output bus 1450.0}
-  {release_tag_o output bus 1558.8}
-  {release_valid_o output bit 1521.8}
-  {tag_bank_i input bus 703.3}
-  {tag_buffered_i input bus 901.9}
-  {tag_entry_i input bus 1072.8}
-  {tag_part_i input bus 671.0}
-  {tag_reclaimed_i input bus 784.0}
-  {tag_row_i input bus 1074.3}
-  {tag_slot_i input bus 1056.5}
-  {tag_waiting_i input bus 1007.5}
+  {release_tag_o output bus 1561.8}
+  {release_valid_o output bit 1508.7}
+  {tag_bank_i input bus 710.1}
+  {tag_buffered_i input bus 894.6}
+  {tag_entry_i input bus 1073.0}
+  {tag_part_i input bus 666.0}
+  {tag_reclaimed_i input bus 788.1}
+  {tag_row_i input bus 1070.3}
+  {tag_slot_i input bus 1052.8}
+  {tag_waiting_i input bus 1000.2}
 }
 
 foreach budget $port_budgets {

@@ -9,42 +9,42 @@
 #   rsp_done_valid_o (ksc_mem_tracker)
 
 set port_budgets {
-  {accept_orphan_i input bit 1538.6}
+  {accept_orphan_i input bit 1543.9}
   {accept_tag_i input bus 1071.8}
   {accept_valid_i input bit 1519.0}
   {buf_wr_data_o output bus 973.1}
   {buf_wr_mask_o output bus 1369.2}
-  {buf_wr_tag_o output bus 1275.8}
-  {buf_wr_valid_o output bus 774.6}
-  {held_o output bus 1885.5}
+  {buf_wr_tag_o output bus 1274.9}
+  {buf_wr_valid_o output bus 773.9}
+  {held_o output bus 1879.9}
   {part_busy_o output bus 1450.0}
-  {release_tag_i input bus 891.2}
-  {release_valid_i input bus 928.2}
-  {req_enable_o output bit 1761.1}
+  {release_tag_i input bus 888.2}
+  {release_valid_i input bus 941.3}
+  {req_enable_o output bit 1811.6}
   {rsp_done_entry_o output bus 1450.0}
   {rsp_done_err_o output bit 1450.0}
   {rsp_done_slot_o output bus 1450.0}
-  {tag_bank_o output bus 1746.7}
-  {tag_buffered_o output bus 1548.1}
-  {tag_entry_o output bus 1377.2}
-  {tag_free_o output bus 1780.5}
-  {tag_part_o output bus 1779.0}
-  {tag_reclaimed_o output bus 1666.0}
-  {tag_row_o output bus 1375.7}
-  {tag_slot_o output bus 1393.5}
-  {tag_waiting_o output bus 1442.5}
-  {take_bank_i input bus 1154.6}
+  {tag_bank_o output bus 1739.9}
+  {tag_buffered_o output bus 1555.4}
+  {tag_entry_o output bus 1377.0}
+  {tag_free_o output bus 1831.0}
+  {tag_part_o output bus 1784.0}
+  {tag_reclaimed_o output bus 1661.9}
+  {tag_row_o output bus 1379.7}
+  {tag_slot_o output bus 1397.2}
+  {tag_waiting_o output bus 1449.8}
+  {take_bank_i input bus 1161.0}
   {take_entry_i input bus 1145.7}
-  {take_lanes_i input bus 1013.7}
-  {take_load_i input bit 1235.2}
-  {take_offsets_i input bus 1036.7}
-  {take_part_i input bus 839.8}
-  {take_reclaimed_i input bit 1208.1}
-  {take_row_i input bus 1148.0}
-  {take_slot_i input bus 1145.7}
-  {take_subcore_i input bus 1125.3}
-  {take_tag_i input bus 1264.9}
-  {take_valid_i input bit 1474.8}
+  {take_lanes_i input bus 1020.7}
+  {take_load_i input bit 1224.8}
+  {take_offsets_i input bus 1034.0}
+  {take_part_i input bus 852.8}
+  {take_reclaimed_i input bit 1191.7}
+  {take_row_i input bus 1154.0}
+  {take_slot_i input bus 1145.5}
+  {take_subcore_i input bus 1127.6}
+  {take_tag_i input bus 1257.6}
+  {take_valid_i input bit 1430.9}
 }
 
 foreach budget $port_budgets {

@@ -192,12 +192,25 @@ cycle, so a reclaimed take in cycle *k* would otherwise delay an in-budget queue
 * the coalescer reports that its partition's context may be free in *k* + 1 (``ctx_free_next_o``).
 
 An issue only takes a credit, and its instruction reaches the queue at its hand-off, so issues need no
-look-ahead. A flush in *k* makes the partition's queues ineligible in *k* + 1 and is left out. The context
-may be free in *k* + 1 when it will be idle, when it will be coalescing an instruction noted as one line, or
-when an instruction enters the adders in *k* whose active lanes share one line by their raw addresses. This
-covers every case of ``ctx_free_o`` one cycle later (checked by ``FreeForeseen``), so a reclaimed take never
-holds the adders from an in-budget queue. It can hold a reclaimed queue back in a cycle in which the
-in-budget queue then finds its context busy. In the cycle of an in-budget take, reclaimed queues lose by
+look-ahead. A flush in *k* makes the partition's queues ineligible in *k* + 1 and is left out.
+
+The coalescer forms ``ctx_free_next_o`` from its own registers alone, so no path runs from an input of the
+coalescer to that output. The context may be free in *k* + 1 when any of these holds in *k*:
+
+* it is idle, or it finishes its instruction at the adders without a request;
+* it coalesces, or its instruction in its high half will coalesce, and the instruction is noted as one line;
+* it coalesces and its remaining lanes fall in one line, whether or not stage A gathers that line in *k*.
+
+An instruction enters the adders in *k* only when the queue was taken in *k* - 1, and its context was then
+reported free, so in *k* the context is idle or coalesces a one-line instruction. Both cases count as possibly
+free, and the instruction port need not be seen. This covers every case of ``ctx_free_o`` one cycle later
+(checked by ``FreeForeseen``), so a reclaimed take never holds the adders from an in-budget queue.
+
+The look-ahead errs only toward free. It holds a reclaimed queue back in a cycle in which the in-budget queue
+then finds its context busy, for example behind an instruction of several lines that enters the adders in
+*k*, or behind a last line that stage A does not gather in *k*. Reclaimed takes can therefore come later than
+an exact look-ahead would allow them. The look-ahead only decides whether a reclaimed queue may be taken, so
+the rule for in-budget queues does not change. In the cycle of an in-budget take, reclaimed queues lose by
 their key anyway.
 
 Among the queues that can be taken, the queue of sub-core *s* and partition *p* with the largest
@@ -459,6 +472,14 @@ every buffered tag are current. The picked tag is held twice, as a
 number for the look-ups of the next cycle and as one bit per tag (``pick_hot_q``), which leaves it out of the
 next search without a decode at the start of that search.
 
+The tag to read is selected from the results of the searches by one bit per search, formed from their any
+bits alone. A tag from the pointer on lies among the first of its class, and that among all ready
+in-budget tags, so at most one of these bits is set. The read tag differs from the picked one only in cycles
+that read nothing. The buffer is built as four slices (lanes 0 to 7, 8 to 15 and 16 to 23 in four macros
+each, lanes 24 to 31 with the lane mask in five), and each slice and the pick register take their own copy
+of the read tag and read enable. With one read address for all 17 macros, synthesis drove it from one small
+gate, and the whole pipe missed 2.5 ns by 356.0 ps on that net.
+
 The sender works from the flush of the cycle before, and a load of a partition whose flush starts in the
 cycle of its pick is dropped in the next cycle instead of sent. The writeback arbiter returns the ordinary
 places of a bank in the order the writes were sent, so the pipe keeps a record per bank of the tracker
@@ -574,6 +595,10 @@ Assertions
        ``BestCopyMatches``
    * - the picked tag held as one bit per tag agrees with its number
      - ``PickHotMatchesTag``
+   * - every copy of the read tag and read enable agrees with the picked tag and the send
+     - ``ReadTagCopiesMatch``, ``ReadValidCopiesMatch``
+   * - the one-line test of the remaining lanes that the look-ahead reads agrees with stage A's last line
+     - ``OneLeftMatchesLast``
    * - the buffered flags of the table and of each sender equal the table's tag states and sub-cores
      - ``BufferedCopyMatches`` (in both modules)
    * - no load retires before its places came back
@@ -703,8 +728,9 @@ bugs, never switches in the product.
      - stage A picks contexts by age alone
      - partition 2 losing a stage A pick
 
-With T1, the run of two partitions taking turns took partition 1 498 and 1 times from sub-cores 0 and 1,
-and partition 2 0 and 497 times.
+With T1, the run of two partitions taking turns took partition 1 0 and 499 times from sub-cores 0 and 1,
+and partition 2 498 and 0 times. The 2:1 count reports a queue that was never served with a message of its
+own, and ``tie_bugs.sh`` accepts either message of that check.
 
 ``make test-mem-reclaim-bugs`` (``dv/unit/mem/reclaim_bugs.sh``) plants deliberate test bugs of the reclaim
 and flush rules in copies under ``$(BUILD)/mem/reclaim_bugs`` in the same way. R1 runs the two-sub-core
@@ -746,23 +772,19 @@ Timing
      - outside the pipe, in the slot manager (``held_q`` to ``trap_pc_q``). The estimate's worst path runs
        from ``psel_i`` to ``prdata_o``, and no path of the pipe is among those it lists
    * - ``make synth-unit UNIT=ksc_mem_pipe``
-     - +182.2 ps, layout estimate +2.5 ps
-     - ``u_ldbuf.tag_flush_q`` to ``u_ldbuf.tag_place_q`` of sub-core 0. The estimate's worst path runs from
-       ``issue_i``, at the core's input budget, into a tracker count
+     - +42.3 ps (+142.5 ps between registers), layout estimate +23.0 ps
+     - ``mem_in_i``, at the core's input budget, to ``u_queue.credit_q``. Between registers, from
+       ``trk_valid_q`` to ``retire_q`` in the tracker of sub-core 1. The estimate's from ``part_flush_i`` to
+       ``tag_place_q`` in the load-data buffer of sub-core 1
 
-Both rows are of the pipe at ``SubCores`` = 2, on the RTL before the reclaim places, the intake rule for
-reclaimed queues and the split search of the sender, and neither target has been run on the present RTL,
-nor have the layouts below. The second row is of the RTL in which the table registers its
-buffered flags and each sender keeps its own, and ``make synth`` has not been run again on that RTL. The
-sender's search starts from registers of each tag (Responses and the load-data buffer). On the RTL before
-the buffered flags, ``pick_tag_q`` was not among the ten worst endpoints of the pipe, whose tenth between
-registers had +269.7 ps. Before the copies of the bank, flush and class, the same target missed by 47.0 ps
-from ``u_ldbuf.pick_q`` to ``u_ldbuf.pick_tag_q``, and the whole core's estimate by 10.7 ps from ``agu_hi_q`` to
-``one_line_q``, the path that the line keys replace.
+The first row is of the RTL before the reclaim places, the intake rule for reclaimed queues and the split
+search of the sender, and ``make synth`` has not been run on the present RTL. The second row is of the
+present RTL at ``SubCores`` = 2 (547 thousand cells). No path of the load-data buffers is among its ten
+worst endpoints, and no path runs from the queues through the coalescer back into the queues.
 
-The queues alone were synthesized with ``make synth-unit UNIT=ksc_mem_queue`` (core port budgets), at two
-sub-cores with ``SYN_PARAMS_ksc_mem_queue=SubCores=2`` on the command line. The rows below are of the
-queue with a tie record per partition.
+The queues alone were synthesized with ``make synth-unit UNIT=ksc_mem_queue`` (core port budgets). The
+row of two sub-cores is of the present RTL. The row of one sub-core is of the queue with a tie record per
+partition before the intake rule for reclaimed queues, and it has not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -780,14 +802,11 @@ queue with a tie record per partition.
      - +28.8 ps
      - ``ctx_free_i`` to ``read_q``; the estimate's from ``mem_in_i`` into ``place_q``
    * - ``SubCores`` = 2
-     - 55,248
-     - 28,676
-     - +305.2 ps
-     - +50.2 ps
+     - 55,253
+     - 28,731
+     - +100.4 ps
+     - +31.2 ps
      - ``ctx_free_i`` to ``read_q``, also the estimate's
-
-With one tie record for all partitions, the same target had given +502.9 ps (layout estimate +16.1 ps) at
-one sub-core and +271.2 ps (+2.4 ps) at two, through a wrapper that set ``SubCores`` = 2.
 
 Layout of the sub-modules
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -796,7 +815,7 @@ Each sub-module is laid out on its own with ``make pnr-unit PNR_DESIGN=<module>`
 and ``syn/ksc_core.sdc``. Under the core's port budgets (40 % of the period on every input and output),
 ``ksc_mem_ldbuf`` missed by 350.9 ps from ``tag_buffered_i`` into its pick while its search read that port,
 although these nets run between registers of neighbouring sub-modules. With its own buffered flags it
-meets them with +206.4 ps, from ``tag_part_i`` to ``part_busy_o`` (``KSC_PORT_BUDGETS=0 make synth-unit
+meets them with +200.5 ps, from ``tag_part_i`` to ``part_busy_o`` (``KSC_PORT_BUDGETS=0 make synth-unit
 UNIT=ksc_mem_ldbuf``). The tracker and the instruction queues keep the core's budgets. For the coalescer, the tag table and the load-data buffer,
 ``syn/ksc_core.sdc`` sources the table ``syn/budgets/<module>.tcl``, which sets the largest delay of every
 port that joins another of these three sub-modules or the tracker and the queues. The ports of
@@ -840,6 +859,9 @@ the two layouts together:
    * - ``ksc_mem_coalescer``
      - ``inst_i``, ``inst_valid_i``
      - the low half's adders and the line check
+   * - ``ksc_mem_coalescer``
+     - ``ctx_free_next_o``
+     - the line of each context's remaining lanes and the high half's line keys, from registers
    * - ``ksc_mem_table``
      - ``rsp_done_valid_o``
      - masked by ``part_flush_i``
@@ -849,6 +871,8 @@ the two layouts together:
 
 The high half of an instruction at the adders works from registers that the low half loads, and its
 alignment is checked with the low half, so no output of the coalescer waits for the adders.
+``ctx_free_next_o`` is formed from registers of the coalescer alone, so no path runs from the queues
+through the coalescer back into the queues.
 
 ``ksc_mem_ldbuf`` is laid out at 30 % utilization instead of 40 % (``syn/config.mk``), so that the hold
 buffers in front of its 17 macros find room in the rows beside them. At 35 % its global routing failed on
@@ -899,15 +923,11 @@ its routing was then mended in place (``PNR_MEND_FLOW_ROUTE=1``, which ``syn/syn
 sub-module). Its worst setup path at WC runs from ``info_q`` to ``tag_part_o``, and its worst hold path at
 BC from ``take_tag_i`` to a write address of the offsets macro.
 
-The port budgets of ``syn/budgets`` were generated again from the netlists of the three sub-modules at
-``SubCores`` = 2 (the coalescer and the table with ``SYN_PARAMS`` of ``syn/syn.mk``). Every net between two
-of them fits in the period, so no net is split in the middle. The net ``tag_buffered`` (table to load-data
-buffer) was short by 124.3 ps while the sender's search started from it, because synthesis left one small
-gate of that search driving the read address of all 17 buffer macros. A register at the table's
-``tag_buffered_o`` alone left it short by 19.5 ps. With the sender's own buffered flags, only the rank lent
-to the banks reads that port. The script prints only the nets that are short, and the margins below, the
-time between a net's arrival and the latest arrival that its receiver allows, were printed by a copy of it
-with one line added:
+The port budgets of ``syn/budgets`` were generated again from the netlists of the three sub-modules of the
+present RTL at ``SubCores`` = 2 (the coalescer and the table with ``SYN_PARAMS`` of ``syn/syn.mk``). Every
+net between two of them fits in the period, so no net is split in the middle. The script prints only the nets that are short,
+and the margins below, the time between a net's arrival and the latest arrival that its receiver allows,
+were printed by a copy of it with one line added:
 
 .. list-table::
    :header-rows: 1
@@ -919,27 +939,58 @@ with one line added:
    * - ``take_valid``
      - ``ksc_mem_coalescer``
      - ``ksc_mem_table``
-     - 37.7
+     - 43.4
    * - ``accept_orphan``
      - ``ksc_mem_coalescer``
      - ``ksc_mem_table``
-     - 211.3
+     - 212.2
+   * - ``release_tag``
+     - ``ksc_mem_ldbuf``
+     - ``ksc_mem_table``
+     - 317.1
    * - ``buf_wr_data``
      - ``ksc_mem_table``
      - ``ksc_mem_ldbuf``
      - 346.3
-   * - ``release_tag``
-     - ``ksc_mem_ldbuf``
-     - ``ksc_mem_table``
-     - 360.9
    * - ``tag_part``
      - ``ksc_mem_table``
      - ``ksc_mem_ldbuf``
-     - 530.5
+     - 520.1
    * - ``tag_buffered``
      - ``ksc_mem_table``
      - ``ksc_mem_ldbuf``
-     - 1,034.1
+     - 1,075.3
+
+Under these budgets, ``make synth-unit`` gives the following (``SubCores`` = 2 for the coalescer and the
+table, slacks in ps).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-module
+     - Cells
+     - Worst setup slack
+     - Between registers
+     - Layout estimate
+     - Worst path
+   * - ``ksc_mem_coalescer``
+     - 82,034
+     - +151.2
+     - +751.1
+     - +28.1
+     - ``part_flush_i`` to ``take_valid_o``. The estimate's from ``remaining_q`` to ``line_last_o``
+   * - ``ksc_mem_ldbuf``
+     - 14,713
+     - +251.4
+     - +251.4
+     - +11.1
+     - ``pick_hot_q`` to ``tag_place_q``. The estimate's from ``part_flush_i`` to ``ld_wr_q``
+   * - ``ksc_mem_table``
+     - 28,266
+     - +314.8
+     - +1,287.0
+     - +0.4
+     - ``part_flush_i`` to ``rsp_done_valid_o``, also the estimate's
 
 The margin of ``buf_wr_data`` and ``accept_orphan`` is counted after the 800 ps that their receivers keep
 for hold buffers. The layouts above are of the one-sub-core RTL.

@@ -33,7 +33,7 @@ run t3_ctx_age_only ksc_mem_coalescer.sv &
 wait
 
 check t1_one_turn "OwnTieAlternates"
-check t1_one_turn "more than 2:1 apart"
+check t1_one_turn "more than 2:1 apart\|was never served"
 check t1_one_turn "won two ties of partition 2 in a row"
 check t1_one_turn "the model expected"
 check t2_offer_turn_only "took the queue turn of partition 2"

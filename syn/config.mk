@@ -51,6 +51,9 @@ PNR_UTILIZATION ?= 40
 # macros after 2,702 hold buffers.
 ifeq ($(DESIGN_NAME),ksc_mem_ldbuf)
   PNR_UTILIZATION := 30
+  # With a 20 ps margin its hold slack at the fast corner fell below zero after detailed routing, so its
+  # hold repair aims at 40 ps
+  HOLD_SLACK_MARGIN ?= 40
 endif
 # The completion merge is little more than paths from port to port, and the hold buffers on them at the
 # fast corner triple its cells, which filled the rows of a die at 40 %

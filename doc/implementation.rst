@@ -1323,8 +1323,11 @@ later commits leave unchanged: the collector with its reclaim unit and reclaim p
 arbiter with its reclaim entries and load places, the scheduler, fetch, the divergence unit, the memory
 tracker, queues, coalescer and load-data buffer, and the scoreboard, whose function argument was renamed.
 The memory pipe's budgets were generated again from that RTL first (``syn/port_budgets.py``), and the tag
-table was laid out again under its new budgets. Each ran on two threads, with other layouts and CI's
-stages sharing the machine, by the same targets as above::
+table was laid out again under its new budgets. The collector and the writeback arbiter (drop path and side
+drain), the coalescer (registered look-ahead) and the load-data buffer (read slices) changed again, the
+budgets were generated again, and those four and the tag table were laid out on the RTL of commit bdd7113,
+which their rows give. Each ran on one to four threads, with other layouts and CI's stages sharing the
+machine, by the same targets as above::
 
     make pnr-unit PNR_DESIGN=ksc_collector PNR_CORES=2
     make pnr-report PNR_UNITS=ksc_collector
@@ -1346,24 +1349,24 @@ stages sharing the machine, by the same targets as above::
      - Unrouted
      - Equivalence
    * - ``ksc_collector``
-     - 388,219
-     - 50,141
-     - 193.9
-     - 68.1
-     - 793.2
-     - 16.8
-     - 314
+     - 436,716
+     - 52,836
+     - 192.9
+     - 72.5
+     - 826.8
+     - 17.7
+     - 317
      - 0
      - 0
      - equivalent
    * - ``ksc_writeback``
-     - 213,801
-     - 25,705
-     - 339.0
-     - 65.5
-     - 888.6
-     - 12.3
-     - 214
+     - 212,005
+     - 25,648
+     - 293.0
+     - 61.4
+     - 887.2
+     - 12.4
+     - 215
      - 0
      - 0
      - equivalent
@@ -1434,47 +1437,48 @@ stages sharing the machine, by the same targets as above::
      - 0
      - equivalent
    * - ``ksc_mem_table``
-     - 51,830
-     - 6,549
-     - 50.0
-     - 74.5
-     - 251.2
-     - 18.4
+     - 52,406
+     - 6,586
+     - 31.1
+     - 71.7
+     - 243.2
+     - 13.1
      - 112
      - 0
      - 0
      - equivalent
    * - ``ksc_mem_coalescer``
-     - 123,356
-     - 14,683
-     - -25.6
-     - 67.9
-     - 205.2
-     - 12.6
-     - 196
+     - 124,259
+     - 15,159
+     - 68.6
+     - 47.6
+     - 245.5
+     - 6.7
+     - 174
      - 0
      - 0
      - equivalent
    * - ``ksc_mem_ldbuf``
-     - 38,869
-     - 8,848
-     - 121.8
-     - 13.9
-     - 407.0
-     - -23.3
+     - 38,462
+     - 8,879
+     - 69.7
+     - 50.8
+     - 429.3
+     - 37.8
      - 154
      - 0
      - 0
      - equivalent
 
-Every unit but the coalescer and the load-data buffer meets every layout target. The coalescer misses setup at WC on a path of its
-port clock, whose shortest period is 2,525.6 ps, so a port path under the regenerated budgets is 25.6 ps
-short. The first attempt, at the default utilization, missed by 52.6 ps, and the second, at
-``PNR_UTILIZATION=30``, by 25.6 ps, the figure in the table. Its new output ``ctx_free_next_o``, which the
-queues read to hold a reclaimed take back, is the port that the change added. Against the layouts of the
-RTL before, the worst setup slack at WC went from 191.6 to 193.9 ps in the collector, from 350.3 to 339.0 ps
-in the writeback, from 110.9 to 98.4 ps in the scheduler, from 306.4 to 292.8 ps in fetch, from 502.2 to
-481.0 ps in the divergence unit and from 168.1 to 150.2 ps in the tracker. ``make boundary`` passed on the same RTL.
+Every unit meets every layout target. Against the layouts of the RTL before exact slack reclaim, the worst
+setup slack at WC went from 191.6 to 192.9 ps in the collector, from 350.3 to 293.0 ps in the writeback,
+whose worst path now ends in the retire register through the side drain's choice, from 110.9 to 98.4 ps in
+the scheduler, from 306.4 to 292.8 ps in fetch, from 502.2 to 481.0 ps in the divergence unit and from
+168.1 to 150.2 ps in the tracker. ``make boundary`` passed on the RTL of commit 9a74ada and was not run on
+the later RTL. The collector took 766 s on two threads with a peak of 6.6 GB, the writeback 424 s on one
+thread, the coalescer 242 s and the tag table 240 s, and the load-data buffer 2,751 s on four threads with
+a peak of 6.3 GB. The routed netlist of each was proved equal to its RTL (206 s for the collector, 33 s for
+the writeback, 37 s for the coalescer and 12 s for the tag table).
 
 The divergence unit took four attempts. The stand-in router reached 21,004 violations after its first
 round and then ran out of memory at 9.2 GB in its second. The flow's router on the saved global routing
@@ -1484,27 +1488,22 @@ end-of-line violations on M5 remained at 40 %, and at 35 % none. Those settings 
 line for that run and are now the unit's own in ``syn/config.mk`` and ``syn/syn.mk``, from which the unit
 has not been laid out again. Its die grew from 143 to 153 um.
 
-In unit synthesis on this RTL, the collector's netlist misses its port budget by 71.0 ps (total negative
-slack 1,381 ps) on the path from ``info_q`` through the choice of the oldest ready memory instruction to
-``mem_in_o``, which now chooses among nine units. The layout estimate meets there by 33.7 ps and the routed
-layout by 194.1 ps.
+In unit synthesis of the present RTL, the collector's netlist meets with 129.2 ps toward ``mem_in_o`` and
+its layout estimate with 7.5 ps (from ``issue_i`` to the region-fault register), and the writeback's with
+177.7 and 30.3 ps (``make synth-unit``).
 
-``ksc_mem_ldbuf``, at its 30 % utilization, has 38,869 cells (8,848 um2, die 153.9 um), routed with no
-violation after the stand-in router's seventeenth round and proved equal to its RTL, and meets setup with
-121.8 ps at WC, but misses hold at BC by 23.3 ps on a path from a register to its output ``ld_wr_o``. The
-flow's hold repair stopped at its buffer limit, and the later repairs added 8,867 and 4,153 buffers. The
-layout took 103 minutes on two threads, so a second attempt (the detailed routing again from the saved
-global routing on four threads, as before) was not run.
+``ksc_mem_ldbuf`` is laid out at 30 % utilization with a hold margin of 40 ps (``syn/config.mk``). With the
+flow's margin of 20 ps its layout on earlier RTL missed hold at BC by 23.3 ps after detailed routing, on a
+path from a register to ``ld_wr_o``. At 40 ps the repairs after the clock tree added 4,861 and 11,760 hold
+buffers and the one at global routing 1,063 more, the router went from 8,146 violations after its first
+round to none after its eighth, and the layout meets hold at BC with 37.8 ps and setup at WC with 69.7 ps.
 
-The coalescer's miss lies on its new output ``ctx_free_next_o``, which is combinational from ``inst_i``
-and ``held_i`` and keeps the core's port budgets, so 450 ps are left from port to port and the path needs
-about 477 ps at WC. The coalescer alone already missed there in synthesis (-74.8 ps in the netlist, -177.6
-ps in the layout estimate), so layout settings cannot close it. In the whole pipe the path runs from the
-queues through the coalescer back into the queues, and only the whole pipe's synthesis times it. That
-synthesis (``make synth-unit UNIT=ksc_mem_pipe``, 550,666 cells) now misses 2.5 ns by 356.0 ps in its
-netlist (total negative slack 10,263 ps), from a load-data buffer's ``tag_own_q`` to ``pick_tag_q``, where
-one gate drives the read address of the buffer's 18 macros, while its layout estimate meets with 44.8 ps.
-The regenerated budgets report ``take_valid`` 44.4 ps short, split in the middle.
+The coalescer's look-ahead ``ctx_free_next_o`` is formed from its registers alone, so no path runs from the
+queues through the coalescer back into the queues. The coalescer alone meets with 151.2 ps in synthesis,
+the load-data buffer with 251.4 ps, now that each of its four macro slices has its own copy of the read
+tag, and the whole pipe (``make synth-unit UNIT=ksc_mem_pipe``) with 42.3 ps, from ``mem_in_i`` to a
+queue's credit. That figure moved between 36 and 123 ps over runs of nearly the same RTL. The budgets
+generated from it add up on every net between the sub-modules, ``take_valid`` with 43.4 ps to spare.
 
 All seventeen designs laid out on the RTL of release 1.0 met every layout target and were proved equal
 to their RTL (``ksc_safety`` and ``ksc_divergence`` were laid out and proved by the same targets). The
@@ -2046,8 +2045,8 @@ on the eight-core machine with no layout beside it (coverage 1,517 s, test 1,589
 time over 160 top-level tests. That meets the aim of 30 minutes on eight cores. The two-core aim was not
 measured on this RTL and is taken as unmet.
 
-With exact slack reclaim, ``.ci/run`` on a clean clone of commit 9f36f29 with ``HOME`` empty passed, with
-``make ci`` taking 3,412 s on the eight-core machine while layouts took four to six of its cores (coverage
-3,411 s, test 3,373 s, formal 1,007 s, mutants 933 s, lint 351 s and elaboration 13 s of wall time, side by
-side), with 8,283 s of the simulator's processor time over 170 top-level tests. The time on an idle machine
+On the present RTL, ``.ci/run`` on a clean clone of commit bdd7113 with ``HOME`` empty passed, with
+``make ci`` taking 3,053 s on the eight-core machine while layouts took four to six of its cores (test
+3,053 s, coverage 2,900 s, formal 845 s, mutants 725 s, lint 221 s and elaboration 8 s of wall time, side by
+side), with 6,337 s of the simulator's processor time over 172 top-level tests. The time on an idle machine
 was not measured.

@@ -1322,6 +1322,15 @@ which shows that the testbench repeats a run exactly.
        ``FADD R9, R9, R9`` in turn
    * - ``reclaim_exact_ldg``
      - eight warps per sub-core of ``LDG R10, [R3]`` followed by two ``IADD R8, R8, R10``, four times
+   * - ``reclaim_kill_exact``
+     - the kernels of ``reclaim_exact_ffma`` with the I-cache at 3 cycles and memory at 4. In window 2,
+       at one of 24 positions (100 to 951 in steps of 37), ``CMD`` of partition 1 is written with
+       ``kill`` in the same cycle of both runs. Partition 0's records must be equal through 300 cycles past
+       window 3 and its issues in windows 2 and 3 equal, in every sub-core. In both runs ``STATE`` must
+       show KILLING in the cycle after the write and DISABLED within 100 cycles, every warp of partition 1
+       must complete KILLED and no other completion may come, and partition 0 must retire while
+       partition 1 is KILLING. ``+KILL_AT=`` takes a list of positions. It prints a
+       ``RECLAIM_KILL_EXACT`` line per position and sub-core and a summary line
    * - ``fault_cause_store``
      - ``BUDGET`` 0 for partitions 2 and 3, 256 for partition 1 and 768 for partition 0, ``CTRL`` of
        partition 0 at level 3 and partition 1 at level 0, ``REGION`` of partition 1 blocks 20 to 21,
@@ -1335,10 +1344,11 @@ which shows that the testbench repeats a run exactly.
        halt with ``ecc_double``, exactly one of its retires must have cause fault and be the ``STG``, and
        every other retire with a trap cause must have cause killed. It prints a ``FAULT_CAUSE_STORE`` line
 
-All six tests run from seed 141 and are part of ``make test-top``, and ``reclaim_exact_ffma`` also runs
+All seven tests run from seed 141 and are part of ``make test-top``, and ``reclaim_exact_ffma`` also runs
 with one sub-core on seeds 141, 142, 143 and 146, which give I-cache latencies of 7, 9, 4 and 11 cycles.
-None takes more than 23 s of processor time. The figures are partition 0's issues in windows 2 to 4 of
-sub-cores 0 and 1, equal with slack reclaim clear and set.
+``reclaim_kill_exact`` also runs with one sub-core. It takes 116 s of processor time with two sub-cores and
+43 s with one, and no other test more than 23 s. The figures of the ``reclaim_exact_*`` tests are partition
+0's issues in windows 2 to 4 of sub-cores 0 and 1, equal with slack reclaim clear and set.
 
 .. list-table::
    :header-rows: 1
@@ -1357,6 +1367,13 @@ sub-cores 0 and 1, equal with slack reclaim clear and set.
      - 1,667 and 1,661, every record equal, 116 to 128 reclaimed per window
    * - ``make test-top-reclaim_exact_ldg``
      - 1,091 and 1,089, every record equal, 130 to 137 reclaimed per window
+   * - ``make test-top-reclaim_kill_exact``
+     - 48 of 48 cases (24 positions, two sub-cores) with partition 0's trace unchanged, 930 and 931 issues
+       in windows 2 and 3, KILLING for 24 cycles in both runs. On the RTL before the drop path, 19 of 24
+       positions failed, with partition 0's issues falling by up to 5
+   * - ``make test-top-s1-reclaim_kill_exact``
+     - 24 of 24 positions with the trace unchanged, KILLING for 16 cycles. On the RTL before the drop
+       path, 18 of 24 positions failed
    * - ``make test-top-fault_cause_store``
      - halted with ``ecc_double``, the ``STG`` retired with cause fault and no other retire had it
 

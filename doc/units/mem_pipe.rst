@@ -477,8 +477,7 @@ bits alone. A tag from the pointer on lies among the first of its class, and tha
 in-budget tags, so at most one of these bits is set. The read tag differs from the picked one only in cycles
 that read nothing. The buffer is built as four slices (lanes 0 to 7, 8 to 15 and 16 to 23 in four macros
 each, lanes 24 to 31 with the lane mask in five), and each slice and the pick register take their own copy
-of the read tag and read enable. With one read address for all 17 macros, synthesis drove it from one small
-gate, and the whole pipe missed 2.5 ns by 356.0 ps on that net.
+of the read tag and read enable, so that no single gate drives the read address of all 17 macros.
 
 The sender works from the flush of the cycle before, and a load of a partition whose flush starts in the
 cycle of its pick is dropped in the next cycle instead of sent. The writeback arbiter returns the ordinary

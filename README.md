@@ -163,13 +163,14 @@ and `WINDOW` registers wherever a test reads them.
 | Partition 0 (level 0, budget 256) while partitions 1 to 3 (levels 3, 1 and 1, budget 64) reclaim with divergent loops against a 400-cycle memory | at least 250 in every window, within 2% of its solo run | 256 in every window of each sub-core, 100% of solo | `make test-top-isolation_reclaim` |
 | Partitions 0 and 1 at budgets of 400 while partition 2 (level 3, budget 32) reclaims beside them | 400 each in every window, as with reclaim off | 400 each in every window of each sub-core; partition 2 reclaimed 21 to 29 per window (one sub-core: 400, 21 to 29) | `make test-top-reclaim_keep`, `make test-top-reclaim_keep_off`, `make test-top-s1-reclaim_keep` |
 | Partition 0 (budget 1,024, eight warps of dependent `FFMA`, `IADD`, `FADD`, mixed or `LDG` chains per sub-core) beside partition 1 (budget 0) with slack reclaim off and then on, from the same state | the same issues in every window, as with reclaim off | partition 0's retire trace equal record for record in every case, with two sub-cores and with one (four seeds for `FFMA`); 1,360 and 1,357 `FFMA` issues in windows 2 to 4 of the two sub-cores, partition 1 reclaiming 98 to 144 per window | `make test-top-reclaim_exact_ffma`, `_iadd`, `_fadd`, `_mix`, `_ldg`, `make test-top-s1-reclaim_exact_ffma` and `_142`, `_143`, `_146` |
+| The `FFMA` case with partition 1 killed in window 2, at 24 positions of the window, in the same cycle of both runs | partition 0's trace as with reclaim off, the kill finished while partition 0 runs | partition 0's retire trace equal record for record in all 48 cases with two sub-cores and all 24 with one, 930 and 931 issues in windows 2 and 3, KILLING for 24 cycles (16 with one sub-core) in both runs | `make test-top-reclaim_kill_exact`, `make test-top-s1-reclaim_kill_exact` |
 | A warp of a partition with collector minimum 0 while idle partitions hold minimums summing to 8 | completes | completes 109 cycles after its launch (107 after the other partitions' work has finished) | `make test-top-cu_min_idle`, `make test-top-cu_min_idle_after` |
 | An instruction whose operand read meets a double-bit error | retires with cause fault, the other flushed instructions with cause killed | as required, also for a store whose other operand arrives after the flush | `make test-top-fault_cause`, `make test-top-fault_cause_store` |
 | Partition 0 while partitions 1 to 3 keep one bank busy and partition 2's loads return to it | at least 250 in every window, within 2% of its solo run | 256 in every window of each sub-core, 100% of solo; probe load latency 31.3 cycles against 31.2 solo | `make test-top-isolation_bank_load` |
 | Memory instructions per cycle, one-line loads and stores, memory answering in 1 to 4 cycles | at least 0.45 with four partitions, 0.25 with one | 0.500 with four partitions, 0.500 with one whose warps run in both sub-cores | `make test-top-mem_issue_rate` |
 | Memory responses taken per cycle, memory answering in 1 to 4 cycles, loads of 32 lines | at least 0.9 over 4,096 cycles | 1.000 (the response port is ready in every cycle after reset, asserted in every test) | `make test-top-mem_rate` |
 | Control instructions per cycle through the divergence unit, single-pop streams on 32 warps | at least 0.9 | 0.989 while all 32 warps run | `make test-div` |
-| Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 193 to 196 slots per window in each sub-core (65 to 68 reclaimed), partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
+| Slack reclaim: idle slots taken by partition 0 (budget 128) beside partitions at their full budgets | only idle slots, never past the budget with reclaim off | 193 to 196 slots per window in each sub-core (65 to 67 reclaimed), partitions 1 and 2 at 256 and 128, 128 and no reclaim when off | `make test-top-reclaim` |
 | Warp instructions per cycle, random ALU and FMA mix, 24 resident warps | at least 0.8 | 0.868 and 0.873 with 24 warps in each of the two sub-cores, with the new opcodes in a fifth of the mix; 0.874 with one sub-core (`make test-top-s1-throughput`) | `make test-top-throughput` |
 | Warp instructions per cycle, random non-divergent mix in which every second FMA-pipe instruction is packed FP16 or `FDOT2` and every second INT-pipe instruction is `IDP4`, 24 resident warps in each sub-core | at least 0.8 in each | 0.885 and 0.859 (half of the body's FMA-pipe instructions packed FP16 or `FDOT2`, half of its INT-pipe instructions `IDP4`) | `make test-top-throughput_packed` |
 | Scrub loss on that mix | at most 2% | -0.02%, within noise (0.8847 without scrubbing, 0.8849 with it) | `make test-top-scrub_loss` |
@@ -186,25 +187,26 @@ and `WINDOW` registers wherever a test reads them.
 | Line and branch coverage of the RTL | 90% each | 99.1% lines, 99.0% branches, with two sub-cores, the new opcodes and exact slack reclaim | `make coverage` |
 | Test-plan cover points | all | 351 of 351 (90 of them on the new opcodes), with 4 more excluded as unreachable, each with its reason | `make coverage` |
 | Mutants killed | 30, two waived at most | 52 rows (six drawn on the new lines of the launch distributor, the completion merge and the safety manager's fault intake, and 16 on the lines added for the packed FP16 and dot-product instructions; M32, M34 and M36 follow their lines on the present RTL): 45 killed, 5 proved equivalent (M08, M16, M40, M45, M59), 2 waived (M01, M38; each a reset value overwritten before use) | `make mutants` |
-| Formal proofs | all decided, the isolation invariants without a bound | 19 of 19 tasks passed in `make ci` on the present RTL, the longest (`mem_tags:credit`) in 807.9 s beside the other stages: the collector's register region, issue order and rank inheritance, the memory tags' ownership and credits (the credits also per sub-core and partition with two sub-cores), the writeback and the scheduler budget unbounded at full size; the memory held-tag counts and quota unbounded with 8 tags (also with two sub-cores, with tag ownership per sub-core), the collector hand-off unbounded with 4 units and bounded to 8 cycles at full size, the reconvergence mask unbounded with two warps of four-entry stacks, and one cover run | `make formal` |
-| Deliberate test bugs of the proofs, one per new or changed property | each caught by its property | With two sub-cores: 41 of 41 caught (9 collector, 8 divergence, 24 memory, B13 and B16 on their present lines) on the RTL before the buffered flags changed; after it, B15, B20 (in a new form), B22 and B24, whose lines changed, and the new B25 were run again and caught. Release 1.0: 35 of 35 | `make formal-bugs` |
+| Formal proofs | all decided, the isolation invariants without a bound | 19 of 19 tasks passed in `make ci` on the present RTL, the longest (`mem_tags:credit`) in 361.1 s beside the other stages: the collector's register region, issue order and rank inheritance, the memory tags' ownership and credits (the credits also per sub-core and partition with two sub-cores), the writeback and the scheduler budget unbounded at full size; the memory held-tag counts and quota unbounded with 8 tags (also with two sub-cores, with tag ownership per sub-core), the collector hand-off unbounded with 4 units and bounded to 8 cycles at full size, the reconvergence mask unbounded with two warps of four-entry stacks, and one cover run | `make formal` |
+| Deliberate test bugs of the proofs, one per new or changed property | each caught by its property | With two sub-cores: 41 of 41 caught (9 collector, 8 divergence, 24 memory, B13 and B16 on their present lines) on the RTL before the buffered flags changed; after it, B15, B20 (in a new form), B22 and B24, whose lines changed, and the new B25 were run again and caught. On the present RTL: 17 of 17 collector bugs (FC8 on `DestInRegion` at step 4, FC13 to FC17 new), 3 of 3 writeback bugs and 8 of 8 divergence bugs caught, each failing its own property; the memory bugs were not run again. Release 1.0: 35 of 35 | `make formal-bugs-cu`, `make formal-bugs-wb`, `make formal-bugs-div`, `make formal-bugs` |
 | Combinational paths through a unit from an input to an output | only those listed with a reason | none but the four listed APB read paths of the safety manager and the listed port-to-port paths of the launch distributor and the completion merge (Architecture, Unit boundaries) | `make boundary` |
 | Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 55.8 ps with two sub-cores, the new opcodes and the present scheduler, fault-cause and merge RTL (total negative slack 0, RTL of commit 3517428), and 24.4 ps in the core's own section of the layout estimate; 2,365,888 cells, 421,251 registers, 205 macros. On the RTL of commit 86c53a5: 83.2 ps; before the new opcodes: 144.6 ps. The memory pipe alone: 182.2 ps (`make synth-unit UNIT=ksc_mem_pipe`). Release 1.0 with one sub-core: 122.3 ps | `make synth` |
 | Gate-level runs of that netlist | pass | on the RTL of commit 3517428, the smoke test (12 retires), `random_1` (904 retires, 472 in sub-core 0 and 432 in sub-core 1) and a reset from unknown values with every control output known in the 200 cycles after it all pass | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
-| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | On the present RTL (commit 9a74ada), every unit that exact slack reclaim changed was laid out again (setup ps WC, hold ps BC): `ksc_collector` (193.9, 16.8), `ksc_writeback` (339.0, 12.3), `ksc_divergence` (481.0, 15.0), `ksc_scheduler` (98.4, 16.3), `ksc_fetch` (292.8, 16.8), `ksc_scoreboard` (474.9, 20.3), `ksc_mem_tracker` (150.2, 16.0), `ksc_mem_queue` (212.3, 10.9) and, under the regenerated budgets, `ksc_mem_table` (50.0, 18.4) met every target and were proved equal to their RTL. `ksc_mem_coalescer` was proved equal to its RTL but misses setup at WC by 25.6 ps after two attempts, and `ksc_mem_ldbuf` (121.8 ps setup at WC) was proved equal but misses hold at BC by 23.3 ps after one attempt (Known issues). `ksc_launch_dist` (102.4, 17.5), `ksc_safety` (145.9, 18.5), `ksc_slot_manager` (311.2, 17.8), `ksc_int_pipe` (381.5, 12.2), `ksc_fma_pipe` (192.8, 5.8) and `ksc_done_merge` (331.1, 20.6), whose RTL has not changed since their layouts, keep them, and `ksc_rf_bank` and `ksc_rf_ctrl` keep their release 1.0 layouts (182.0 ps WC, 16.1 ps BC at worst). OpenROAD's design-rule check found no violation on the layouts of `ksc_launch_dist`, `ksc_done_merge`, `ksc_safety` and `ksc_slot_manager` and the earlier layout of `ksc_mem_table`, and was not run to its end on the layouts of this RTL | `make pnr-unit`, `make pnr-report`, `make eq-unit`, `make pnr-drc-openroad` |
+| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | On the present RTL (commit bdd7113), `ksc_collector` (192.9, 17.7 ps: setup at WC, hold at BC), `ksc_writeback` (293.0, 12.4), `ksc_mem_coalescer` (68.6, 6.7), `ksc_mem_ldbuf` (69.7, 37.8) and, under its regenerated budgets, `ksc_mem_table` (31.1, 13.1) were laid out again, met every target and were proved equal to their RTL. `ksc_divergence` (481.0, 15.0), `ksc_scheduler` (98.4, 16.3), `ksc_fetch` (292.8, 16.8), `ksc_scoreboard` (474.9, 20.3), `ksc_mem_tracker` (150.2, 16.0) and `ksc_mem_queue` (212.3, 10.9) keep their layouts of commit 9a74ada, whose RTL and budgets the later commits leave unchanged. `ksc_launch_dist` (102.4, 17.5), `ksc_safety` (145.9, 18.5), `ksc_slot_manager` (311.2, 17.8), `ksc_int_pipe` (381.5, 12.2), `ksc_fma_pipe` (192.8, 5.8) and `ksc_done_merge` (331.1, 20.6) keep older layouts of unchanged RTL, and `ksc_rf_bank` and `ksc_rf_ctrl` their release 1.0 layouts (182.0 ps WC, 16.1 ps BC at worst). OpenROAD's design-rule check found no violation on the present layout of `ksc_writeback` and on those of `ksc_launch_dist`, `ksc_done_merge`, `ksc_safety` and `ksc_slot_manager`, was stopped unfinished on that of `ksc_collector`, and was not run on the other layouts of this RTL | `make pnr-unit`, `make pnr-report`, `make eq-unit`, `make pnr-drc-openroad` |
 
 The Implementation document gives the layout of each unit, the RTL it was measured on, and what was not
 run.
 
 Release 1.0, with one sub-core, passed every check that the requirements ask of a release, on the RTL it was
 released with. The present RTL, with two sub-cores by default, the packed FP16 and dot-product instructions
-and exact slack reclaim, is not a release. On it (commit 9a74ada, whose RTL the later commits leave
-unchanged), CI's stages and the layouts of the units whose RTL changed were run as the rows above give.
-`make regress SEEDS=40`, `make synth` and the gate-level runs last passed on commit 3517428, before exact
-slack reclaim, and were not run again. The regression sets from seed 101 on and `make overrun` last passed
-on the RTL before the change of the memory pipe's buffered flags and the new opcodes, and `make
-formal-bugs` was run on this RTL only for the collector (FC8 not caught) and five memory bugs. Two layouts
-miss a timing target, and CI's time and some design-rule checks are open
+and exact slack reclaim, is not a release. On it (commit bdd7113, whose RTL the later commits leave
+unchanged), CI's stages and the layouts of the units whose RTL or budgets changed were run as the rows
+above give, and every laid-out unit meets its timing targets. `make regress SEEDS=40`, `make synth`, `make
+boundary` and the gate-level runs last passed on earlier RTL (commit 3517428 before exact slack reclaim, and
+commit 9a74ada for `make boundary`) and were not run again. The regression sets from seed 101 on and `make
+overrun` last passed on the RTL before the change of the memory pipe's buffered flags and the new opcodes,
+and the memory bugs of `make formal-bugs` were not run on this RTL. CI's time and some design-rule checks
+are open
 (Known issues). None of these is a missing feature, a known data corruption or a hang.
 
 ## Known issues
@@ -219,7 +221,7 @@ This is the project's one list of known issues. Each line gives the issue and it
   between the units is counted. Only the whole core's synthesis estimate (`make synth`) bounds these paths.
   The exception is the memory pipe's coalescer, tag table and load-data buffer, whose port budgets are
   generated from the whole pipe (`syn/budgets`) so that they add up within the period on the nets that
-  join them and on most of their nets toward the tracker and the queues. Ten of their ports keep the
+  join them and on most of their nets toward the tracker and the queues. Eleven of their ports keep the
   core's budgets (Memory pipe, Layout of the sub-modules). The register file is laid out as one bank, which
   stands for the four identical banks, and its control block. The whole core, the whole memory pipe and
   the whole register file have not been laid out, so recovery and removal of the per-unit reset stages
@@ -228,12 +230,11 @@ This is the project's one list of known issues. Each line gives the issue and it
   their pins lie between the tracks of the layer above (`syn/macro_pin_tracks.tcl`).
 - Two sub-cores, port budgets of the memory pipe's split layout: the budgets generated from the whole pipe
   (`syn/budgets`, Memory pipe, Layout of the sub-modules) add up within 2.5 ns on every net between two
-  separately laid-out sub-modules. The net `tag_buffered` was short by 124.3 ps, and by 19.5 ps with a
-  register at the table's `tag_buffered_o` alone, because synthesis left one small gate of the load-data
-  buffer's search driving the read address of all 17 buffer macros. Each load-data buffer now keeps its own
-  buffered flags for that search, and the net has 1,034.1 ps to spare. `take_valid` has the least margin,
-  37.7 ps. The coalescer's budgets changed with this (`take_part_o` and `take_tag_o` are 81.7 and 79.9 ps
-  tighter), and `ksc_mem_coalescer` was laid out again under them and met.
+  separately laid-out sub-modules. `take_valid` has the least margin, 43.4 ps, and `tag_buffered` 1,075.3
+  ps. The coalescer's look-ahead `ctx_free_next_o` is formed from its registers alone, so no path runs
+  from the queues through the coalescer back into the queues. The whole pipe's synthesis meets with 42.3 ps
+  (`make synth-unit UNIT=ksc_mem_pipe`, worst path from `mem_in_i` to a queue's credit), but its figure
+  moved between 36 and 123 ps over runs of nearly the same RTL, so the margin is small.
 - Two sub-cores, launch placement counts slots only. A partition's launcher must keep the rules of
   Interface, Launch distribution: the warps of one CTA back to back, a CTA index not reused while a
   previous CTA with that index and a barrier is resident, registers of every resident warp within the
@@ -252,19 +253,11 @@ This is the project's one list of known issues. Each line gives the issue and it
 - Two sub-cores, coverage: the coverage build has two sub-cores, so it does not count the one-sub-core
   branches of `ksc_core` and of the shared units, which `make test-top-s1-*` runs without coverage. The
   design cover point of fatal faults in both sub-cores in one cycle is not hit by a top-level test (the
-  safety unit testbench makes it). `meet_slot_relaunch` runs in the coverage build on seed 82, because
+  safety unit testbench makes it), nor is the writeback's side drain of a killed reclaimed entry
+  (`SideDrain_C`), whose lines only the writeback unit testbench reaches. `meet_slot_relaunch` runs in the coverage build on seed 82, because
   Verilator's stimulus from seed 81 reaches only two of the three relaunches that it requires. `sc_kill_holding` runs on seed 42 in both simulators, because the stimulus from seed 41, with the new opcodes in the flooding kernels, reaches no kill with a memory instruction of one sub-core in flight; the test fails when a seed does not reach that corner.
-- Layout of exact slack reclaim: `ksc_mem_coalescer` misses setup at the slow corner on a port path under
-  the regenerated budgets, by 52.6 ps at the default utilization and by 25.6 ps at 30%, its best figure
-  after two attempts (Implementation, Layout). Its new output `ctx_free_next_o`, which the queues read to
-  hold a reclaimed take back, is the port that the change added.
-  `ksc_mem_ldbuf` misses hold at the fast corner by 23.3 ps on a register-to-output path after one
-  attempt of 103 minutes, and no second attempt was run. The whole memory pipe's synthesis now misses
-  2.5 ns by 356.0 ps in its netlist, on a path where one gate drives the read address of a load-data
-  buffer's 18 macros (its layout estimate meets with 44.8 ps), and the regenerated budgets leave
-  `take_valid` 44.4 ps short.
 - Not run: `make pnr-drc-klayout`, and a layout of the whole core or the whole memory pipe. OpenROAD's
-  design-rule check was not run to its end on any layout of the present RTL (on `ksc_writeback` it was stopped unfinished), nor earlier on
+  design-rule check ran to its end on the present layout of `ksc_writeback` (1,042 markers, none found again in its own box), was stopped on that of `ksc_collector` after 478 of its 2,833 boxes were checked again (none of their markers found again), and was not run on the other layouts of the present RTL, nor earlier on
   the final layouts of `ksc_int_pipe` and `ksc_fma_pipe`, and it was stopped unfinished on an earlier
   layout of `ksc_mem_table`. The router of the flow reported no violation on each.
 - The binary16 element (`ksc_fma_half.sv`) and the FDOT2 datapath (`ksc_fma_dot.sv`) repeat the FP32
@@ -273,7 +266,9 @@ This is the project's one list of known issues. Each line gives the issue and it
   would share them.
 - The collector's lockstep reclaim testbench (`dv/unit/cu/tb_ksc_cu_reclaim.sv`) repeats the register-file
   and writeback models of the collector testbench, and the writeback's repeats parts of its own unit
-  testbench, which the repository's duplicate check reports. A shared model file would serve both.
+  testbench, which the repository's duplicate check reports. A shared model file would serve both. The
+  directed drop cases of the collector and writeback testbenches also repeat the wait for a partition to go
+  idle and a drive sequence of their own testbench.
 - The gate-level run of `random_1` executes 61 instructions of the new opcodes but no `HMUL2`
   (`make gl-smoke GL_TEST=random_1`).
 - The deep random test launches until every range that more launches can reach is met, so a seed that can
@@ -309,11 +304,11 @@ This is the project's one list of known issues. Each line gives the issue and it
   from the port `done_ready_i`, and the INT32 pipe's meets by only 6.0 ps. Alone, the layout estimates of
   the memory tracker, the collector, the scheduler, the INT32 and FMA pipes, fetch and the divergence unit
   meet by only 1.1, 4.2, 4.9, 8.9, 6.2, 9.0 and 5.6 ps, and those of the slot manager and the writeback arbiter by 7.4 and 17.6 ps
-  (`make synth-unit`). After layout each of these units met with 110.9 ps or more, and on the present RTL with 98.4 ps or more (the scheduler). On the present RTL, the collector's own netlist misses its port budget toward `mem_in_o` by 71.0 ps in unit synthesis, although its layout estimate meets by 33.7 ps and its routed layout by 194.1 ps.
+  (`make synth-unit`). After layout each of these units met with 110.9 ps or more, and on the present RTL with 98.4 ps or more (the scheduler). On the present RTL the collector's own netlist meets with 129.2 ps (toward `mem_in_o`) and its layout estimate with 7.5 ps (from `issue_i` to the region-fault register), and the writeback's with 177.7 and 30.3 ps (`make synth-unit`).
 - CI time: the aims are 30 minutes on eight cores and CI's limit of two hours on two cores. On the present
-  RTL, `.ci/run` on a clean clone of commit 9f36f29 with an empty `HOME` passed with `make ci` taking
-  3,412 s (56.9 minutes) on eight cores, while layouts took four to six of the cores (load 10 to 14), with
-  8,283 s of simulator processor time over 170 top-level tests. The eight-core aim was therefore not
+  RTL, `.ci/run` on a clean clone of commit bdd7113 with an empty `HOME` passed with `make ci` taking
+  3,053 s (50.9 minutes) on eight cores, while layouts took four to six of the cores (load up to 16), with
+  6,337 s of simulator processor time over 172 top-level tests. The eight-core aim was therefore not
   measured on an idle machine, where commit 9b2399e took 1,590 s with 160 tests, and is taken as unmet.
   The two-core aim was not measured on this RTL and is taken as unmet (Implementation, Run time of CI).
   Deep random tests in CI check 40,000 retires a seed, not the 100,000 that the test plan asks of a random
@@ -367,18 +362,16 @@ This is the project's one list of known issues. Each line gives the issue and it
 - Slack reclaim takes fewer idle slots than before it was made exact. One reclaim unit, one reclaim place
   per staging queue and one reclaim entry per result pool carry all reclaimed work, and a reclaimed
   dispatch waits for a cycle that no in-budget instruction can want. Beside partitions at their full
-  budgets, partition 0 reclaimed 65 to 68 slots per window against about 255 before
+  budgets, partition 0 reclaimed 65 to 67 slots per window against about 255 before
   (`make test-top-reclaim`). A reclaimed instruction waits as long as in-budget work keeps a resource busy,
   and the dependent instructions of its warp wait with it.
 - Slack reclaim, the limits of exactness (Architecture, Partition rank and isolation): a request held until
   it is accepted (I-cache and memory requests) cannot be withdrawn, so while the outside holds ready low
   an in-budget request waits behind a reclaimed one presented first. Completions leave a sub-core in finish
-  order, so a warp that finished by reclaimed issues can delay another partition's completion. A reclaim
-  place whose partition is flushed or is in budget again in a new window goes ahead of the ordinary places
-  once, so that a kill always finishes. That costs in-budget work one dispatch turn of the pipe, and the
-  waiting in-budget entries may then leave in another rank order (the collector's lockstep test saw single
-  halves up to 69 cycles late, reported and not judged, `make test-cu-reclaim`). A partition in budget
-  again lends its class to its own older reclaimed instructions. The register file holds a scrub
+  order, so a warp that finished by reclaimed issues can delay another partition's completion. A partition
+  in budget again lends its class to its own older reclaimed instructions, in its collector units and its
+  staging places, which then compete as its in-budget work. The exactness rule is stated for a partition
+  with budget 0. The register file holds a scrub
   write-back back for a cycle when any write reaches the bank, a reclaimed one included, so after a
   corrected single-bit error an in-budget write can slip a cycle (Writeback arbiter, Limits). A partition
   that issues both classes around a window boundary can change the tag numbers that other partitions get,
@@ -388,9 +381,12 @@ This is the project's one list of known issues. Each line gives the issue and it
   `InBudgetFlightCounts` and the writeback's fault-cause counts and reclaim-entry properties have no
   deliberate test bug in `make formal-bugs`. Three bugs planted on a private copy of the scheduler each left
   `scheduler:prove` unproved at the intended property (the induction failed) instead of failing from
-  reset. In `make formal-bugs-cu`, FC8 (`DestInRegion`) is no longer counted as caught, because the proofs
-  now fail first on the supporting invariant `HeldRowsInRegion` (the simulator run fails on
-  `DestInRegion`), so that target fails. The collector flow property of a flushed unit takes cause fault as
+  reset. The collector's `DropOnlyKilledReclaimed` takes a partition as flushed from its flush until it
+  next holds nothing, so a drop of an instruction issued after a flush ended while an older one of that
+  partition is still inside would not be caught, and that every drop's credit comes back is proved only as
+  a safety property (never more credits than drops). The deliberate test bug FC14 (a reclaim place that
+  starts while its partition is flushed) is caught by the proof but not by the collector testbench
+  (`make formal-sim-cu`). The collector flow property of a flushed unit takes cause fault as
   well as killed, so it no longer tells a wrongly kept fault from a real one, which only the collector
   testbench's model checks (`make test-cu`). `mem_tags:credit` now takes 10 to 14 minutes, so the default
   limit per proof is 1,500 seconds.

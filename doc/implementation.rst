@@ -1478,7 +1478,13 @@ the scheduler, from 306.4 to 292.8 ps in fetch, from 502.2 to 481.0 ps in the di
 the later RTL. The collector took 766 s on two threads with a peak of 6.6 GB, the writeback 424 s on one
 thread, the coalescer 242 s and the tag table 240 s, and the load-data buffer 2,751 s on four threads with
 a peak of 6.3 GB. The routed netlist of each was proved equal to its RTL (206 s for the collector, 33 s for
-the writeback, 37 s for the coalescer and 12 s for the tag table).
+the writeback, 37 s for the coalescer and 12 s for the tag table). OpenROAD's design-rule check
+(``make pnr-drc-openroad``) ran to its end on the writeback (1,042 markers in 77 minutes), the coalescer
+(1,276 markers in 60 minutes) and the tag table (828 markers in 21 minutes), and none of their markers was
+found again in its own box. On the collector it was stopped after 478 of its 2,833 boxes had been checked
+again, none of whose markers was found again, and on the load-data buffer it was not run. With a hold margin
+of 60 ps the load-data buffer met hold but missed setup at WC by 32.9 ps on the port path from
+``tag_part_i`` to ``part_busy_o``, where the hold repair had put two buffers, so its margin is 40 ps.
 
 The divergence unit took four attempts. The stand-in router reached 21,004 violations after its first
 round and then ran out of memory at 9.2 GB in its second. The flow's router on the saved global routing

@@ -192,7 +192,7 @@ and `WINDOW` registers wherever a test reads them.
 | Combinational paths through a unit from an input to an output | only those listed with a reason | none but the four listed APB read paths of the safety manager and the listed port-to-port paths of the launch distributor and the completion merge (Architecture, Unit boundaries) | `make boundary` |
 | Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 55.8 ps with two sub-cores, the new opcodes and the present scheduler, fault-cause and merge RTL (total negative slack 0, RTL of commit 3517428), and 24.4 ps in the core's own section of the layout estimate; 2,365,888 cells, 421,251 registers, 205 macros. On the RTL of commit 86c53a5: 83.2 ps; before the new opcodes: 144.6 ps. The memory pipe alone: 182.2 ps (`make synth-unit UNIT=ksc_mem_pipe`). Release 1.0 with one sub-core: 122.3 ps | `make synth` |
 | Gate-level runs of that netlist | pass | on the RTL of commit 3517428, the smoke test (12 retires), `random_1` (904 retires, 472 in sub-core 0 and 432 in sub-core 1) and a reset from unknown values with every control output known in the 200 cycles after it all pass | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
-| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | On the present RTL (commit bdd7113), `ksc_collector` (192.9, 17.7 ps: setup at WC, hold at BC), `ksc_writeback` (293.0, 12.4), `ksc_mem_coalescer` (68.6, 6.7), `ksc_mem_ldbuf` (69.7, 37.8) and, under its regenerated budgets, `ksc_mem_table` (31.1, 13.1) were laid out again, met every target and were proved equal to their RTL. `ksc_divergence` (481.0, 15.0), `ksc_scheduler` (98.4, 16.3), `ksc_fetch` (292.8, 16.8), `ksc_scoreboard` (474.9, 20.3), `ksc_mem_tracker` (150.2, 16.0) and `ksc_mem_queue` (212.3, 10.9) keep their layouts of commit 9a74ada, whose RTL and budgets the later commits leave unchanged. `ksc_launch_dist` (102.4, 17.5), `ksc_safety` (145.9, 18.5), `ksc_slot_manager` (311.2, 17.8), `ksc_int_pipe` (381.5, 12.2), `ksc_fma_pipe` (192.8, 5.8) and `ksc_done_merge` (331.1, 20.6) keep older layouts of unchanged RTL, and `ksc_rf_bank` and `ksc_rf_ctrl` their release 1.0 layouts (182.0 ps WC, 16.1 ps BC at worst). OpenROAD's design-rule check found no violation on the present layout of `ksc_writeback` and on those of `ksc_launch_dist`, `ksc_done_merge`, `ksc_safety` and `ksc_slot_manager`, was stopped unfinished on that of `ksc_collector`, and was not run on the other layouts of this RTL | `make pnr-unit`, `make pnr-report`, `make eq-unit`, `make pnr-drc-openroad` |
+| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | On the present RTL (commit bdd7113), `ksc_collector` (192.9, 17.7 ps: setup at WC, hold at BC), `ksc_writeback` (293.0, 12.4), `ksc_mem_coalescer` (68.6, 6.7), `ksc_mem_ldbuf` (69.7, 37.8) and, under its regenerated budgets, `ksc_mem_table` (31.1, 13.1) were laid out again, met every target and were proved equal to their RTL. `ksc_divergence` (481.0, 15.0), `ksc_scheduler` (98.4, 16.3), `ksc_fetch` (292.8, 16.8), `ksc_scoreboard` (474.9, 20.3), `ksc_mem_tracker` (150.2, 16.0) and `ksc_mem_queue` (212.3, 10.9) keep their layouts of commit 9a74ada, whose RTL and budgets the later commits leave unchanged. `ksc_launch_dist` (102.4, 17.5), `ksc_safety` (145.9, 18.5), `ksc_slot_manager` (311.2, 17.8), `ksc_int_pipe` (381.5, 12.2), `ksc_fma_pipe` (192.8, 5.8) and `ksc_done_merge` (331.1, 20.6) keep older layouts of unchanged RTL, and `ksc_rf_bank` and `ksc_rf_ctrl` their release 1.0 layouts (182.0 ps WC, 16.1 ps BC at worst). OpenROAD's design-rule check found no violation on the present layouts of `ksc_writeback`, `ksc_mem_coalescer` and `ksc_mem_table` and on those of `ksc_launch_dist`, `ksc_done_merge`, `ksc_safety` and `ksc_slot_manager`, was stopped unfinished on that of `ksc_collector`, and was not run on the other layouts of this RTL | `make pnr-unit`, `make pnr-report`, `make eq-unit`, `make pnr-drc-openroad` |
 
 The Implementation document gives the layout of each unit, the RTL it was measured on, and what was not
 run.
@@ -257,7 +257,7 @@ This is the project's one list of known issues. Each line gives the issue and it
   (`SideDrain_C`), whose lines only the writeback unit testbench reaches. `meet_slot_relaunch` runs in the coverage build on seed 82, because
   Verilator's stimulus from seed 81 reaches only two of the three relaunches that it requires. `sc_kill_holding` runs on seed 42 in both simulators, because the stimulus from seed 41, with the new opcodes in the flooding kernels, reaches no kill with a memory instruction of one sub-core in flight; the test fails when a seed does not reach that corner.
 - Not run: `make pnr-drc-klayout`, and a layout of the whole core or the whole memory pipe. OpenROAD's
-  design-rule check ran to its end on the present layout of `ksc_writeback` (1,042 markers, none found again in its own box), was stopped on that of `ksc_collector` after 478 of its 2,833 boxes were checked again (none of their markers found again), and was not run on the other layouts of the present RTL, nor earlier on
+  design-rule check ran to its end on the present layouts of `ksc_writeback`, `ksc_mem_coalescer` and `ksc_mem_table` (1,042, 1,276 and 828 markers, none found again in its own box), was stopped on that of `ksc_collector` after 478 of its 2,833 boxes were checked again (none of their markers found again), and was not run on the other layouts of the present RTL, nor earlier on
   the final layouts of `ksc_int_pipe` and `ksc_fma_pipe`, and it was stopped unfinished on an earlier
   layout of `ksc_mem_table`. The router of the flow reported no violation on each.
 - The binary16 element (`ksc_fma_half.sv`) and the FDOT2 datapath (`ksc_fma_dot.sv`) repeat the FP32

@@ -74,8 +74,13 @@ syn_cmd = mkdir -p $(3) && set -o pipefail && \
 
 .PHONY: synth synth-unit synth-units synth-resets pnr
 
+# The whole core fails on a negative setup slack of its netlist, or on a summary without one
 synth: $(SYN_BUILD)/$(TOP)/$(TOP).v
 	@cat $(SYN_BUILD)/$(TOP)/summary.txt
+	@awk '$$1 == "worst_setup_slack_ps" {found = 1; slack = $$2} \
+	  END {if (!found) {print "synth: no setup slack in the summary"; exit 1} \
+	       if (slack + 0 < 0) {print "synth: setup slack " slack " ps is negative"; exit 1}}' \
+	  $(SYN_BUILD)/$(TOP)/summary.txt
 
 $(SYN_BUILD)/$(TOP)/$(TOP).v: $(SYN_CORE_FILES) $(SYN_SCRIPT_DEPS)
 	@echo "== synth: $(TOP) at the slow corner, outputs in $(SYN_BUILD)/$(TOP)"
@@ -150,11 +155,11 @@ PNR_DESIGN ?= $(TOP)
 PNR_NETLIST = $(SYN_BUILD)/$(PNR_DESIGN)/$(PNR_DESIGN).v
 PNR_CORES ?= 2
 
-# Units laid out one by one. The register file is laid out as one of its four banks and its control
-# block, and the memory pipe as its five sub-modules.
-PNR_UNITS ?= ksc_scoreboard ksc_scheduler ksc_rf_bank ksc_rf_ctrl ksc_fma_pipe ksc_int_pipe \
-  ksc_collector ksc_divergence ksc_fetch ksc_mem_tracker ksc_mem_queue ksc_mem_coalescer ksc_mem_ldbuf \
-  ksc_mem_table ksc_safety ksc_slot_manager ksc_writeback ksc_launch_dist ksc_done_merge
+# Units laid out one by one, the longest first. The register file is laid out as one of its four banks and
+# its control block, and the memory pipe as its five sub-modules.
+PNR_UNITS ?= ksc_divergence ksc_rf_bank ksc_collector ksc_mem_ldbuf ksc_fma_pipe ksc_mem_table \
+  ksc_int_pipe ksc_mem_queue ksc_slot_manager ksc_fetch ksc_writeback ksc_mem_tracker ksc_mem_coalescer \
+  ksc_scoreboard ksc_rf_ctrl ksc_safety ksc_scheduler ksc_launch_dist ksc_done_merge
 
 # Clock tree insertion delay that the port constraints assume, in ps (see syn/ksc_core.sdc)
 PNR_CLOCK_INSERTION ?= $(if $(filter $(TOP),$(PNR_DESIGN)),700,250)
@@ -192,9 +197,10 @@ pnr_flow = KSC_CLOCK_INSERTION=$(PNR_CLOCK_INSERTION) TMPDIR=/tmp $(PNR_FLOW) \
   NUM_CORES=$(PNR_CORES) \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-.PHONY: pnr-unit pnr-units pnr-route-macros pnr-mend-route pnr-report pnr-checks pnr-drc
+.PHONY: pnr-layout pnr-unit pnr-route-macros pnr-mend-route pnr-report pnr-checks pnr-drc
 
-pnr:
+# Lay out the netlist that synthesis has already written for PNR_DESIGN
+pnr-layout:
 	@command -v $(PNR_RUN) > /dev/null || { echo "pnr: the router is not installed"; exit 1; }
 	@test -f $(PNR_NETLIST) || { echo "pnr: no netlist $(PNR_NETLIST), run synthesis first"; exit 1; }
 	@mkdir -p $(PNR_RESULTS) $(PNR_LOGS) $(PNR_REPORTS)
@@ -304,16 +310,7 @@ pnr-unit:
 	@test -n "$(filter-out $(TOP),$(PNR_DESIGN))" || { echo "pnr-unit: give PNR_DESIGN=<module>"; exit 1; }
 	@$(MAKE) --no-print-directory synth-unit UNIT=$(PNR_DESIGN) SYN_STAGES=1 > /dev/null
 	@rm -rf $(PNR_RESULTS) $(PNR_REPORTS) $(PNR_LOGS) $(PNR_OBJECTS)
-	@$(MAKE) --no-print-directory pnr PNR_DESIGN=$(PNR_DESIGN)
-
-# Every unit in turn, one at a time, then one line each
-pnr-units:
-	@failed=""; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit PNR_DESIGN=$$unit || failed="$$failed $$unit"; \
-	done; \
-	$(MAKE) --no-print-directory pnr-report; \
-	test -z "$$failed" || { echo "pnr-units: failed for$$failed"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-layout PNR_DESIGN=$(PNR_DESIGN)
 
 pnr-report:
 	@$(PYTHON) syn/pnr_report.py --work $(PNR_BUILD) $(PNR_UNITS)
@@ -371,3 +368,68 @@ gl-reset-x:
 	echo "   exit $$rc after $$(( $$(date +%s) - start )) s"; \
 	grep -h "^TEST " $(GL_BUILD)/reset_x.log; \
 	test $$rc = 0 && grep -q "^TEST .* PASSED" $(GL_BUILD)/reset_x.log
+
+# Release layout. Every unit of PNR_UNITS is synthesized alone, laid out, checked and proved equal to its
+# RTL, PNR_JOBS at a time, and the netlist of the whole core runs the gate-level smoke test and leaves reset
+# from unknown values. The target fails when any of these fails or leaves no result.
+PNR_JOBS ?= 3
+PNR_RUNS = $(PNR_BUILD)/runs
+PNR_RUN_DEPS := syn/syn.mk syn/config.mk $(SYN_SDC) $(wildcard syn/*.tcl syn/*.py syn/*.awk syn/budgets/*) \
+  tools/tools.mk $(wildcard tools/*.tcl)
+
+# Units whose routing holds 6 GB or more run one after another in a lane of their own, on more threads, so
+# that three layouts at once stay within 24 GB. The longest start first.
+PNR_LARGE_UNITS ?= ksc_divergence ksc_rf_bank ksc_collector
+PNR_LARGE_CORES ?= 4
+PNR_SMALL_UNITS = $(filter-out $(PNR_LARGE_UNITS),$(PNR_UNITS))
+PNR_GL_RUNS := gl-smoke gl-reset-x
+
+.PHONY: pnr pnr-lane-large
+
+pnr:
+	@command -v $(PNR_RUN) > /dev/null || { echo "pnr: the router is not installed"; exit 1; }
+	@mkdir -p $(PNR_RUNS)
+	@echo "== pnr: $(words $(PNR_UNITS)) units laid out alone, $(PNR_JOBS) at a time, logs in $(PNR_RUNS)"
+	-@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) pnr-lane-large \
+	  $(addprefix $(PNR_RUNS)/,$(addsuffix .done,$(PNR_SMALL_UNITS) $(PNR_GL_RUNS)))
+	@echo "== pnr results"
+	@$(PYTHON) syn/pnr_report.py --work $(PNR_BUILD) --runs $(PNR_RUNS) --gate-level $(PNR_GL_RUNS) -- $(PNR_UNITS)
+
+pnr-lane-large:
+	@failed=0; \
+	for unit in $(PNR_LARGE_UNITS); do \
+	  $(MAKE) --no-print-directory $(PNR_RUNS)/$$unit.done PNR_CORES=$(PNR_LARGE_CORES) || failed=1; \
+	done; \
+	exit $$failed
+
+# One unit: layout, then the proof of its routed netlist. The exit status of each is kept for the report,
+# and the stamp is written only when both pass.
+define pnr_run_rule
+$(PNR_RUNS)/$(1).done: $(call syn_unit_files,$(1)) $(PNR_RUN_DEPS)
+	@mkdir -p $(PNR_RUNS)
+	@rm -f $$@ $(PNR_RUNS)/$(1).layout_rc $(PNR_RUNS)/$(1).eq_rc
+	@echo "-- pnr: $(1) on $$(PNR_CORES) threads, log in $(PNR_RUNS)/$(1).log"
+	@start=$$$$(date +%s); \
+	$$(MAKE) --no-print-directory pnr-unit PNR_DESIGN=$(1) SYN_THREADS=$$(PNR_CORES) > $(PNR_RUNS)/$(1).log 2>&1; \
+	layout_rc=$$$$?; echo $$$$layout_rc > $(PNR_RUNS)/$(1).layout_rc; \
+	eq_rc=none; \
+	if [ $$$$layout_rc = 0 ]; then \
+	  $$(MAKE) --no-print-directory eq-unit PNR_DESIGN=$(1) >> $(PNR_RUNS)/$(1).log 2>&1; \
+	  eq_rc=$$$$?; echo $$$$eq_rc > $(PNR_RUNS)/$(1).eq_rc; \
+	fi; \
+	echo "-- pnr: $(1) layout exit $$$$layout_rc, proof exit $$$$eq_rc, after $$$$(( $$$$(date +%s) - start )) s"; \
+	test $$$$layout_rc = 0 && test $$$$eq_rc = 0 && touch $$@
+endef
+$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_run_rule,$(unit))))
+
+# Gate-level runs of the whole core's netlist, which make synth writes
+define pnr_gl_rule
+$(PNR_RUNS)/$(1).done: $(GL_NETLIST) $(PNR_RUN_DEPS)
+	@mkdir -p $(PNR_RUNS)
+	@rm -f $$@
+	@echo "-- pnr: $(1) on the netlist of $(TOP), log in $(PNR_RUNS)/$(1).log"
+	@$$(MAKE) --no-print-directory $(1) > $(PNR_RUNS)/$(1).log 2>&1; rc=$$$$?; \
+	echo "-- pnr: $(1) exit $$$$rc"; \
+	test $$$$rc = 0 && touch $$@
+endef
+$(foreach run,$(PNR_GL_RUNS),$(eval $(call pnr_gl_rule,$(run))))

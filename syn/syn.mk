@@ -79,12 +79,13 @@ synth: $(SYN_BUILD)/$(TOP)/$(TOP).v
 	@cat $(SYN_BUILD)/$(TOP)/summary.txt
 	@awk '$$1 == "worst_setup_slack_ps" {found = 1; slack = $$2} \
 	  END {if (!found) {print "synth: no setup slack in the summary"; exit 1} \
-	       if (slack + 0 < 0) {print "synth: setup slack " slack " ps is negative"; exit 1}}' \
+	       if (slack ~ /^-/ || slack + 0 < 0) {print "synth: setup slack " slack " ps is negative"; exit 1}}' \
 	  $(SYN_BUILD)/$(TOP)/summary.txt
 
+# Delete a netlist that a failed run may have left, so that no later target takes it
 $(SYN_BUILD)/$(TOP)/$(TOP).v: $(SYN_CORE_FILES) $(SYN_SCRIPT_DEPS)
 	@echo "== synth: $(TOP) at the slow corner, outputs in $(SYN_BUILD)/$(TOP)"
-	@$(call syn_cmd,$(TOP),$(SYN_CORE_FILES),$(SYN_BUILD)/$(TOP))
+	@$(call syn_cmd,$(TOP),$(SYN_CORE_FILES),$(SYN_BUILD)/$(TOP)) || { rm -f $@; exit 1; }
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=<module>"; exit 1; }
@@ -308,8 +309,8 @@ pnr-drc-klayout:
 # Synthesize and lay out one unit
 pnr-unit:
 	@test -n "$(filter-out $(TOP),$(PNR_DESIGN))" || { echo "pnr-unit: give PNR_DESIGN=<module>"; exit 1; }
-	@$(MAKE) --no-print-directory synth-unit UNIT=$(PNR_DESIGN) SYN_STAGES=1 > /dev/null
 	@rm -rf $(PNR_RESULTS) $(PNR_REPORTS) $(PNR_LOGS) $(PNR_OBJECTS)
+	@$(MAKE) --no-print-directory synth-unit UNIT=$(PNR_DESIGN) SYN_STAGES=1 > /dev/null
 	@$(MAKE) --no-print-directory pnr-layout PNR_DESIGN=$(PNR_DESIGN)
 
 pnr-report:
@@ -375,46 +376,54 @@ gl-reset-x:
 PNR_JOBS ?= 3
 PNR_RUNS = $(PNR_BUILD)/runs
 PNR_RUN_DEPS := syn/syn.mk syn/config.mk $(SYN_SDC) $(wildcard syn/*.tcl syn/*.py syn/*.awk syn/budgets/*) \
-  tools/tools.mk $(wildcard tools/*.tcl)
+  $(wildcard rtl/include/*) tools/tools.mk $(wildcard tools/*.tcl)
 
 # Units whose routing holds 6 GB or more run one after another in a lane of their own, on more threads, so
 # that three layouts at once stay within 24 GB. The longest start first.
 PNR_LARGE_UNITS ?= ksc_divergence ksc_rf_bank ksc_collector
 PNR_LARGE_CORES ?= 4
+PNR_LANE_UNITS = $(filter $(PNR_UNITS),$(PNR_LARGE_UNITS))
 PNR_SMALL_UNITS = $(filter-out $(PNR_LARGE_UNITS),$(PNR_UNITS))
-PNR_GL_RUNS := gl-smoke gl-reset-x
+PNR_GL_RUNS ?= gl-smoke gl-reset-x
 
 .PHONY: pnr pnr-lane-large
 
+# Start from no stamps, so that every run of the release lays out and proves every unit again
 pnr:
 	@command -v $(PNR_RUN) > /dev/null || { echo "pnr: the router is not installed"; exit 1; }
+	@rm -rf $(PNR_RUNS)
 	@mkdir -p $(PNR_RUNS)
 	@echo "== pnr: $(words $(PNR_UNITS)) units laid out alone, $(PNR_JOBS) at a time, logs in $(PNR_RUNS)"
-	-@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) pnr-lane-large \
-	  $(addprefix $(PNR_RUNS)/,$(addsuffix .done,$(PNR_SMALL_UNITS) $(PNR_GL_RUNS)))
-	@echo "== pnr results"
-	@$(PYTHON) syn/pnr_report.py --work $(PNR_BUILD) --runs $(PNR_RUNS) --gate-level $(PNR_GL_RUNS) -- $(PNR_UNITS)
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) pnr-lane-large \
+	  $(addprefix $(PNR_RUNS)/,$(addsuffix .done,$(PNR_SMALL_UNITS) $(PNR_GL_RUNS))) || status=1; \
+	echo "== pnr results"; \
+	$(PYTHON) syn/pnr_report.py --work $(PNR_BUILD) --runs $(PNR_RUNS) --gate-level $(PNR_GL_RUNS) -- $(PNR_UNITS) \
+	  || status=1; \
+	exit $$status
 
 pnr-lane-large:
 	@failed=0; \
-	for unit in $(PNR_LARGE_UNITS); do \
+	for unit in $(PNR_LANE_UNITS); do \
 	  $(MAKE) --no-print-directory $(PNR_RUNS)/$$unit.done PNR_CORES=$(PNR_LARGE_CORES) || failed=1; \
 	done; \
 	exit $$failed
 
 # One unit: layout, then the proof of its routed netlist. The exit status of each is kept for the report,
-# and the stamp is written only when both pass.
+# and the stamp is written only when both pass. The flow's own makefile runs one step at a time and stops
+# at its first error (-j1 -S), because a side output of one of its steps has no rule of its own and a
+# parallel make asks for it before the step has written it.
 define pnr_run_rule
 $(PNR_RUNS)/$(1).done: $(call syn_unit_files,$(1)) $(PNR_RUN_DEPS)
 	@mkdir -p $(PNR_RUNS)
 	@rm -f $$@ $(PNR_RUNS)/$(1).layout_rc $(PNR_RUNS)/$(1).eq_rc
 	@echo "-- pnr: $(1) on $$(PNR_CORES) threads, log in $(PNR_RUNS)/$(1).log"
 	@start=$$$$(date +%s); \
-	$$(MAKE) --no-print-directory pnr-unit PNR_DESIGN=$(1) SYN_THREADS=$$(PNR_CORES) > $(PNR_RUNS)/$(1).log 2>&1; \
+	$$(MAKE) --no-print-directory -j1 -S pnr-unit PNR_DESIGN=$(1) SYN_THREADS=$$(PNR_CORES) > $(PNR_RUNS)/$(1).log 2>&1; \
 	layout_rc=$$$$?; echo $$$$layout_rc > $(PNR_RUNS)/$(1).layout_rc; \
 	eq_rc=none; \
 	if [ $$$$layout_rc = 0 ]; then \
-	  $$(MAKE) --no-print-directory eq-unit PNR_DESIGN=$(1) >> $(PNR_RUNS)/$(1).log 2>&1; \
+	  $$(MAKE) --no-print-directory -j1 -S eq-unit PNR_DESIGN=$(1) >> $(PNR_RUNS)/$(1).log 2>&1; \
 	  eq_rc=$$$$?; echo $$$$eq_rc > $(PNR_RUNS)/$(1).eq_rc; \
 	fi; \
 	echo "-- pnr: $(1) layout exit $$$$layout_rc, proof exit $$$$eq_rc, after $$$$(( $$$$(date +%s) - start )) s"; \
@@ -428,7 +437,7 @@ $(PNR_RUNS)/$(1).done: $(GL_NETLIST) $(PNR_RUN_DEPS)
 	@mkdir -p $(PNR_RUNS)
 	@rm -f $$@
 	@echo "-- pnr: $(1) on the netlist of $(TOP), log in $(PNR_RUNS)/$(1).log"
-	@$$(MAKE) --no-print-directory $(1) > $(PNR_RUNS)/$(1).log 2>&1; rc=$$$$?; \
+	@$$(MAKE) --no-print-directory -j1 -S $(1) > $(PNR_RUNS)/$(1).log 2>&1; rc=$$$$?; \
 	echo "-- pnr: $(1) exit $$$$rc"; \
 	test $$$$rc = 0 && touch $$@
 endef

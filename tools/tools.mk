@@ -24,13 +24,15 @@ STA_RUN := sta -no_splash -exit
 # Place and route under OpenROAD-flow-scripts, with the router in place of openroad. Every step that
 # times the design first splits it into one mode per corner, whose virtual clock follows that corner's
 # clock tree (align_port_clock.tcl). Routing that comes back as DEF, and the router's own routing with
-# PNR_MEND_FLOW_ROUTE=1, is mended by the router's finish_route (mend_route.tcl).
+# PNR_MEND_FLOW_ROUTE=1, is mended by the router's finish_route (mend_route.tcl). The checks of a
+# finished layout count its open nets by the router's check_wiring (wiring_check.tcl).
 PNR_RUN := laypnr
 PNR_TIMED_STEPS := FLOORPLAN GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE \
   FINAL_REPORT
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$$(command -v $(PNR_RUN)) \
   $(foreach step,$(PNR_TIMED_STEPS),PRE_$(step)_TCL=$(CURDIR)/tools/align_port_clock.tcl) \
-  PNR_MEND_ROUTE_TCL=$(CURDIR)/tools/mend_route.tcl
+  PNR_MEND_ROUTE_TCL=$(CURDIR)/tools/mend_route.tcl \
+  PNR_WIRING_CHECK_TCL=$(CURDIR)/tools/wiring_check.tcl
 
 # Fail early on a machine without the tools
 .PHONY: tools-check

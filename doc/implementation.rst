@@ -15,8 +15,9 @@ You run synthesis of the whole core with::
 
 It reads the packages, the common blocks and every unit folder of ``rtl/`` with ``rtl/include`` as the
 include folder, and writes the netlist and its reports to ``build/synth/ksc_core/``. The run takes three to
-six minutes on four threads. For quick feedback on one unit, you synthesize that module alone from its own
-folder, the packages and the common blocks::
+six minutes on four threads. The target prints ``summary.txt`` and fails when the worst setup slack there
+is negative, or when the summary has no such line. For quick feedback on one unit, you synthesize that
+module alone from its own folder, the packages and the common blocks::
 
     make synth-unit UNIT=ksc_fma_pipe
 
@@ -132,9 +133,9 @@ The ports are timed against a virtual clock that arrives as late as the clock tr
 because the registers that drive and receive the ports are clocked by a tree of the same depth. Without it,
 every input misses hold by the whole insertion delay once the tree is built, and every output loses that
 much setup time. Before the tree exists, ``core_clk`` carries the same delay as an ideal latency, so
-synthesis sees both clocks aligned. The value is set by ``KSC_CLOCK_INSERTION``, which ``make pnr`` gives
-as 700 ps for the whole core and 250 ps for a unit (``PNR_CLOCK_INSERTION``). Both come from the trees that
-trial runs of ``make pnr`` built (the core's about 760 ps at its deepest register, ``ksc_rf_bank``'s about
+synthesis sees both clocks aligned. The value is set by ``KSC_CLOCK_INSERTION``, which ``make pnr-layout``
+gives as 700 ps for the whole core and 250 ps for a unit (``PNR_CLOCK_INSERTION``). Both come from the trees
+that trial layouts built (the core's about 760 ps at its deepest register, ``ksc_rf_bank``'s about
 275 ps).
 
 Layout times each corner in a timing mode of its own, which holds its own copy of these constraints, and
@@ -170,19 +171,129 @@ raises that limit for a trial run only, and ``summary.txt`` records the limit th
 Layout
 ------
 
-The core has more than a million cells (Results, Synthesis), so it is laid out unit by unit, as the
-requirements (Verification and sign-off) allow past 40,000 cells. Every unit is taken from the same
-``syn/config.mk`` and ``syn/ksc_core.sdc``. You lay out one unit, from its own synthesis to the checks of
-the routed result, with::
+The whole core has about 2.36 million cells after synthesis (Results, Synthesis), far more than the 40,000
+cells beyond which the requirements (Verification and sign-off) allow a block to be laid out unit by unit
+or at reduced size. A layout of the whole core (``make pnr-layout`` at its default design) stopped in
+global routing on congestion after 3.6 hours, with 44 GB in one process, which is more than the 24 GB of
+the machine. The core is therefore laid out unit by unit. Each unit is synthesized alone and laid out
+whole and at full size, from the same ``syn/config.mk`` and ``syn/ksc_core.sdc``. The register file is
+laid out as one of its four banks (``ksc_rf_bank``, which holds 20 macros) and its control block
+(``ksc_rf_ctrl``), and the memory pipe as its five sub-modules (Memory pipe, Layout of the sub-modules).
+
+You run the layout of a release with::
+
+    make pnr
+
+It takes the 19 units of ``PNR_UNITS``. These are the nine units of a sub-core besides the register file,
+the register file's bank and control block, the five sub-modules of the memory pipe, the safety manager,
+the launch distributor and the completion merge. Each unit is synthesized, laid out and checked by
+``make pnr-unit``, and its routed netlist is then proved equal to its RTL by ``make eq-unit``
+(Equivalence). The target also runs ``make gl-smoke`` and ``make gl-reset-x`` (Gate-level simulation) on
+the netlist of the whole core that ``make synth`` writes, and synthesizes the core first when that netlist
+is missing or older than its sources. At the end ``syn/pnr_report.py`` prints one line per unit, with the
+figures of Checks of the layout (below) and a proof column, and one line per gate-level run. ``make pnr``
+fails when any layout misses a check, any proof does not end equal, any gate-level run fails, or any of
+them leaves no result. The proof of a unit whose layout failed is not run, and its line says so.
+
+``make pnr`` does not check the setup slack of the core's netlist, so you also run ``make synth`` for a
+release. With an up-to-date netlist it only reads the summary.
+
+``make pnr`` runs ``PNR_JOBS`` jobs at a time. The units whose routing holds 6 GB or more run one after
+another in one lane, which counts as one job, so that three layouts at once stay within 24 GB. Each unit's
+synthesis runs on as many threads as its layout. A synthesis of the whole core for the gate-level runs
+also takes one job, on four threads (``SYN_THREADS``). ``PNR_UNITS`` is ordered longest first, so that no
+long unit starts last.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 30 45
+
+   * - Variable
+     - Default
+     - Use
+   * - ``PNR_UNITS``
+     - the 19 units above, from ``ksc_divergence`` to ``ksc_done_merge``
+     - units of ``make pnr`` and ``make pnr-report``
+   * - ``PNR_JOBS``
+     - 3
+     - jobs at a time
+   * - ``PNR_CORES``
+     - 2
+     - threads of each unit outside the lane of large units, and of ``make pnr-unit`` and ``make
+       pnr-layout``
+   * - ``PNR_LARGE_UNITS``
+     - ``ksc_divergence``, ``ksc_rf_bank``, ``ksc_collector``
+     - units that run one after another in one lane
+   * - ``PNR_LARGE_CORES``
+     - 4
+     - threads of each unit in that lane
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - File in ``build/pnr/runs/``
+     - Contents
+   * - ``<unit>.log``
+     - output of the unit's synthesis, layout, checks and proof
+   * - ``<unit>.layout_rc``, ``<unit>.eq_rc``
+     - exit status of the layout and of the proof, which the report reads (no ``.eq_rc`` when the layout
+       failed)
+   * - ``<unit>.done``
+     - stamp, written only when the layout and the proof both pass
+   * - ``gl-smoke.log``, ``gl-reset-x.log``
+     - output of each gate-level run, with a stamp ``gl-smoke.done`` or ``gl-reset-x.done`` when it passed
+
+``make pnr`` deletes ``build/pnr/runs/`` when it starts, so every run lays out and proves every unit again.
+It exits with an error when a unit's run or the report fails. Each stamp also depends on the unit's sources
+(its own folder in ``rtl/``, the packages, the common blocks and the include files), ``syn/syn.mk``,
+``syn/config.mk``, the constraints, the scripts and budgets in ``syn/`` and the files of ``tools/``, so that
+you can remake one stamp by name, for example ``make build/pnr/runs/ksc_fetch.done``. The flow's own
+makefile is called with ``-j1 -S``, because one of its steps writes a side file (the floorplan's
+``2_1_floorplan.sdc``) that has no rule of its own, and a parallel make asked for it before the step had
+run. The layouts themselves stay under ``build/pnr/`` as for a single unit (below).
+
+You lay out one unit, from its own synthesis to the checks of the routed result, with::
 
     make pnr-unit PNR_DESIGN=ksc_scoreboard
 
-``make pnr-units`` does the same for every unit in ``PNR_UNITS``, one at a time, and then prints one line
-per unit. The register file is laid out as one of its four banks (``ksc_rf_bank``), which holds its 20
-macros. ``make pnr`` lays out a netlist that synthesis has already written, ``ksc_core`` by default.
-Layout is run for a release and is not part of the per-landing checks. It runs on two threads
-(``PNR_CORES``), and its results, reports and logs go under ``build/pnr/`` (``results/asap7/<unit>/base``
-and so on).
+It deletes the unit's earlier layout first, runs on ``PNR_CORES`` threads, and writes its results, reports
+and logs under ``build/pnr/`` (``results/asap7/<unit>/base`` and so on). ``make eq-unit`` then proves it.
+``make pnr-layout PNR_DESIGN=<design>`` lays out a netlist that synthesis has already written, ``ksc_core``
+by default. ``make pnr-unit`` calls it after the unit's synthesis. Called alone, ``make pnr-layout`` keeps
+the earlier results (Routing at the macros). Both targets overwrite the layout that ``make pnr`` reports on
+without touching its stamps. Layout is run for a release and is not part of the per-landing checks.
+
+The two-sub-core core has 1,393 module instances, and 1,362 of them, with all 205 macros, lie inside one of
+the 19 units. Every unit instance in the core has the module, parameters and instances beneath it of the
+unit as it is synthesized alone. The eight banks of the two register files are ``ksc_rf_bank`` with no
+parameters set, so the one bank layout stands for all eight. The other 31 instances are ``ksc_core``, its
+two ``ksc_subcore``, the two ``ksc_regfile``, ``ksc_mem_pipe``, the reset synchronizer and 24 reset release
+stages. Their own statements hold about 90 cells, which only ``make synth`` and its gate-level runs
+contain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 42 18
+
+   * - Instance
+     - Logic outside every unit layout
+     - Cells (estimate)
+   * - ``ksc_core``
+     - OR of partition activity over both sub-cores and the shared units, reset gates on the outputs
+     - 30
+   * - ``ksc_core.u_reset_sync`` and four ``ksc_reset_stage`` of the shared units
+     - reset synchronizer and release stages
+     - 12 (6 registers)
+   * - ``ksc_subcore`` (two)
+     - ``part_busy_o``, the OR of fetch, collector and writeback, and ten ``ksc_reset_stage`` each
+     - 48 (20 registers)
+
+The fault merge of ``ksc_core`` and the statements of ``ksc_regfile`` and ``ksc_mem_pipe`` are wiring
+alone. The estimate comes from a Yosys mapping of the core with the 19 units as black boxes, not from the
+project's synthesis script. ``ksc_ram_1rw`` is instantiated nowhere in the core. Paths between units are
+timed only by ``make synth`` (Results, Layout), and recovery and removal of the release stages' resets
+after a clock tree of the core are timed by no layout.
 
 ``syn/config.mk`` holds the settings, in the flow's own variables.
 
@@ -228,12 +339,13 @@ The config reads the cell area from the unit's ``summary.txt`` and counts the po
 that die cannot hold every pin at 0.08 um of edge each (``PNR_PIN_EDGE``), the die grows until they can.
 Two layers at two tracks apart give about 0.055 um per pin, so a third of the places stay free for the
 corners and for access. The side is rounded up to a whole number of rows. The table gives the figures of
-the layouts in the Results section below, each on the RTL that its row there names.
+the release run of ``make pnr`` (Results, Layout), with the cell area of each unit's own synthesis.
 
-Two units take another utilization in ``syn/config.mk``. ``ksc_mem_ldbuf`` is laid out at 30 % (Memory
-pipe, Layout of the sub-modules). ``ksc_done_merge`` is laid out at 10 %, because nearly all of its logic
-lies on paths from port to port. The buffers that layout places on its ports and on those paths grow its
-88 cells to 363. At 40 %, an earlier form of the merge had a die 10.3 um wide whose rows left no room for
+Three units take another utilization in ``syn/config.mk``. ``ksc_mem_ldbuf`` is laid out at 30 % (Memory
+pipe, Layout of the sub-modules). ``ksc_divergence`` is laid out at 35 %, because at 40 % violations on M5
+remained beside its stack macros (Results, Layout). ``ksc_done_merge`` is laid out at 10 %, because nearly
+all of its logic lies on paths from port to port. The buffers that layout places on its ports and on
+those paths grow its 88 cells to 363. At 40 %, an earlier form of the merge had a die 10.3 um wide whose rows left no room for
 hold buffers, and its layout missed hold at BC by 6.4 ps.
 
 .. list-table::
@@ -245,71 +357,91 @@ hold buffers, and its layout missed hold at BC by 6.4 ps.
      - Cell area (um2)
      - Die side (um)
      - Set by
-   * - ``ksc_scoreboard``
-     - 8,273
-     - 3,563
-     - 165.5
-     - port bits
-   * - ``ksc_scheduler``
-     - 9,270
-     - 2,460
-     - 185.5
-     - port bits
-   * - ``ksc_safety``
-     - 1,068
-     - 807
-     - 49.1
+   * - ``ksc_divergence``
+     - 3,494
+     - 7,787
+     - 153.4
      - cell area
-   * - ``ksc_int_pipe``
-     - 2,318
-     - 11,653
-     - 174.7
+   * - ``ksc_rf_bank``
+     - 3,370
+     - 7,337
+     - 139.6
+     - cell area
+   * - ``ksc_collector``
+     - 14,216
+     - 39,209
+     - 317.2
+     - cell area
+   * - ``ksc_mem_ldbuf``
+     - 3,852
+     - 6,737
+     - 153.9
      - cell area
    * - ``ksc_fma_pipe``
      - 2,318
      - 32,124
      - 287.6
      - cell area
-   * - ``ksc_fetch``
-     - 15,444
-     - 8,049
-     - 309.2
-     - port bits
-   * - ``ksc_divergence``
-     - 3,494
-     - 7,747
-     - 143.4
+   * - ``ksc_mem_table``
+     - 4,228
+     - 4,671
+     - 112.3
      - cell area
-   * - ``ksc_collector``
-     - 14,039
-     - 32,322
-     - 288.4
+   * - ``ksc_int_pipe``
+     - 2,318
+     - 11,653
+     - 174.7
      - cell area
-   * - ``ksc_writeback``
-     - 8,999
-     - 14,019
-     - 191.4
+   * - ``ksc_mem_queue``
+     - 7,056
+     - 28,731
+     - 272.2
      - cell area
    * - ``ksc_slot_manager``
      - 4,998
      - 10,871
      - 169.0
      - cell area
-   * - ``ksc_rf_bank``
-     - 3,530
-     - 7,119
-     - 137.4
-     - cell area
-   * - ``ksc_rf_ctrl``
-     - 22,664
-     - 5,265
-     - 453.3
+   * - ``ksc_fetch``
+     - 15,444
+     - 8,057
+     - 309.1
      - port bits
-   * - ``ksc_mem_pipe``
-     - 8,138
-     - 25,817
-     - 258.1
+   * - ``ksc_writeback``
+     - 9,180
+     - 17,834
+     - 215.2
      - cell area
+   * - ``ksc_mem_tracker``
+     - 4,890
+     - 16,431
+     - 206.8
+     - cell area
+   * - ``ksc_mem_coalescer``
+     - 4,079
+     - 11,603
+     - 174.4
+     - cell area
+   * - ``ksc_scoreboard``
+     - 8,273
+     - 3,563
+     - 165.5
+     - port bits
+   * - ``ksc_rf_ctrl``
+     - 6,241
+     - 4,084
+     - 125.0
+     - port bits
+   * - ``ksc_safety``
+     - 1,068
+     - 807
+     - 49.1
+     - cell area
+   * - ``ksc_scheduler``
+     - 9,271
+     - 2,430
+     - 185.5
+     - port bits
    * - ``ksc_launch_dist``
      - 998
      - 1,075
@@ -319,13 +451,13 @@ hold buffers, and its layout missed hold at BC by 6.4 ps.
      - 262
      - 14
      - 15.9
-     - cell area at 10 %
+     - cell area
 
 Routing at the macros
 ~~~~~~~~~~~~~~~~~~~~~
 
 The flow's own detailed router does not close on the pins of ``fakeregfile_128x64`` (the Tools document
-records the failure). For a netlist that contains a macro, ``make pnr`` therefore stops the flow after
+records the failure). For a netlist that contains a macro, ``make pnr-layout`` therefore stops the flow after
 global routing, writes the global routing as DEF, routes it with OpenROAD's ``detailed_route`` and its
 guides (``syn/detail_route.tcl``), reads the routed DEF back (``syn/read_route.tcl``), mends it there
 (below) and lets the flow go on. Only detailed routing changes hands. ``PNR_MACRO_STANDIN=0`` routes such
@@ -336,8 +468,9 @@ macros) it held 6.6 GB in its first round and was stopped for lack of memory on 
 ``ksc_mem_pipe`` (282,000 nets, three macros) its pin access alone would have taken about three hours.
 The flow's own router closed ``ksc_divergence`` on earlier RTL with no violation, so that unit was
 then laid out with ``PNR_MACRO_STANDIN=0``. On later RTL it left violations at the macros, and the stand-in
-has routed ``ksc_divergence`` since, with a peak of 9.3 GB (Results, Layout). On ``ksc_mem_pipe`` the flow's
-router left 1,104 violations (below).
+routed ``ksc_divergence`` with a peak of 9.3 GB. In a later run the stand-in ran out of memory in its
+second round, so the unit is now routed by the flow's own router again, as the tag table is (below and
+Results, Layout). On ``ksc_mem_pipe`` the flow's router left 1,104 violations (below).
 
 The macro has 213 pins, each a 24 nm square on M4 at its left or right edge, on every third M4 track. M1
 to M3 are blocked over the whole macro and M4 from 0.1 um inside each edge, and the macro's own power
@@ -357,17 +490,20 @@ the macro comes too near the power stripes, and one that lengthens the stub beyo
 neighbouring wire at four of the seven pins.
 
 The same hook mends the routing of the flow's own router when you give ``PNR_MEND_FLOW_ROUTE=1``. ``make
-pnr`` then stops the flow after detailed routing, mends ``5_2_route.odb`` in place
+pnr-layout`` then stops the flow after detailed routing, mends ``5_2_route.odb`` in place
 (``syn/mend_flow_route.tcl``) and lets the flow go on. ``5_2_mend_route.log`` names the nets routed again
-and gives the count of violations left. ``ksc_mem_table`` is laid out this way (``PNR_MACRO_STANDIN=0``).
+and gives the count of violations left. ``ksc_mem_table`` and ``ksc_divergence`` are laid out this way, and
+``syn/syn.mk`` sets ``PNR_MACRO_STANDIN=0`` and ``PNR_MEND_FLOW_ROUTE=1`` for both. The flow's router lands
+vias on macro pins that an M5 track crosses, so ``syn/config.mk`` has their macros moved after placement
+until the pins lie midway between M5 tracks (``syn/macro_pin_tracks.tcl``).
 
 Detailed routing of ``ksc_rf_bank`` takes about 40 minutes on three threads, and the steps after it take
-about one. ``make pnr`` keeps a ``5_2_route.def`` that is newer than the global routing, so after a change
-of the later steps you rerun them alone with::
+about one. ``make pnr-layout`` keeps a ``5_2_route.def`` that is newer than the global routing, so after a
+change of the later steps you rerun them alone with::
 
-    make pnr PNR_DESIGN=ksc_rf_bank PNR_CORES=3
+    make pnr-layout PNR_DESIGN=ksc_rf_bank PNR_CORES=3
 
-``make pnr-unit`` deletes the unit's results first and always routes again.
+``make pnr-unit``, and so ``make pnr``, deletes the unit's results first and always routes again.
 
 Every path into a data, address or enable pin of the macro needs more than 100 ps at the fast corner,
 because the macro's Liberty asks 50 ps of hold and the constraints add 50 ps of uncertainty. The flow's
@@ -386,19 +522,50 @@ pool entry. An earlier layout without the second repair, on earlier RTL, missed 
 Checks of the layout
 ~~~~~~~~~~~~~~~~~~~~
 
-After the flow, ``syn/layout_checks.tcl`` reloads the final database with the extracted parasitics, splits
-the timing into the modes of the corners as the flow does, and writes
-``reports/asap7/<unit>/base/7_checks.rpt``. The script stops with an error when a corner has no scene of
-its own. The report holds the cells and their area (fill and tap cells left out), the die, the worst setup
-and hold slack at each corner with its endpoint, the signal nets of two or more pins that have no wire, and
-the number of design-rule violations found by checking the final database again (``7_drc.rpt``).
+After the flow, ``syn/layout_checks.tcl`` reloads the final database, splits the timing into the modes of
+the corners as the flow does, reads the extracted parasitics into the scene of every corner, and writes
+``reports/asap7/<unit>/base/7_checks.rpt``. It deletes the report of an earlier run first, and it stops
+with an error when a corner has no scene of its own, when the layout has no cells, or when a report that
+it reads has a line that it cannot parse. The report holds these lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Line
+     - Contents
+   * - ``cells``, ``area_um2``, ``die_um``
+     - cells and their area (fill and tap cells left out), and the die
+   * - ``setup_slack_ps``, ``hold_slack_ps``
+     - worst slack at each corner with its start and end point, rounded down to 0.1 ps, so that a slack a
+       few hundredths below zero reads negative
+   * - ``parasitics``
+     - routed nets of each corner's scene, and those of them without wire capacitance at early or late
+       timing
+   * - ``clock_period_ps``
+     - period of every clock in the mode of each corner
+   * - ``ports_without_delays``
+     - data ports of each mode that lack a minimum or a maximum input or output delay
+   * - ``unrouted_nets``
+     - signal nets of two or more pins that have no wire
+   * - ``open_nets``, ``wiring_faults``
+     - nets whose metal leaves a pin unconnected, and every fault of the router's own wiring check (dead
+       ends, rings and joints besides the opens), by the hook of ``tools/`` that ``PNR_WIRING_CHECK_TCL``
+       names
+   * - ``drc_violations``
+     - design-rule violations found by checking the final database again (``7_drc.rpt``), where every line
+       of that report must belong to a violation
+
 ``syn/pnr_report.py`` reads these reports and prints one line per unit::
 
     make pnr-report
 
-A unit passes when no slack is negative and it has no violation and no unrouted net. The script fails on a
-missing report, a line that it cannot parse, a missing figure or a unit that does not pass, and prints the
-reason on the unit's line.
+A unit passes when no slack is negative, every routed net of each scene has parasitics, every clock keeps
+its period of 2,500 ps, no port lacks a delay, and it has no violation, no unrouted and no open net. Dead
+ends, rings and joints alone do not fail a unit. The script fails on a missing report, a line that it
+cannot parse or that comes twice, a missing figure or a unit that does not pass, and prints the reasons on
+the unit's line. In ``make pnr`` it also reads the exit status of each layout and proof, and a unit passes
+only when both ended with 0.
 
 Two more checkers judge the design rules of a finished unit::
 
@@ -490,7 +657,8 @@ register unknown, holds the reset for 16 cycles with all inputs idle and then ch
 interrupt and status output for unknown bits in each of the 200 cycles after the reset ends. The outputs
 checked are ``launch_ready_o``, ``done_valid_o``, ``icache_req_valid_o``, ``icache_rsp_ready_o``,
 ``mem_req_valid_o``, ``mem_rsp_ready_o``, ``pready_o``, ``pslverr_o``, ``fault_status_o``, ``irq_o`` and the
-``valid`` bit of each ``retire_o`` entry. The logs go to ``build/gl/``.
+``valid`` bit of each ``retire_o`` entry. The logs go to ``build/gl/``. ``make pnr`` runs both targets
+as part of the release layout (Layout).
 
 Results
 -------
@@ -865,8 +1033,287 @@ registers are counted in all.
 Layout
 ~~~~~~
 
-Each unit below was laid out by ``make pnr-unit PNR_DESIGN=<unit>`` on two or three threads and checked by
-``make eq-unit PNR_DESIGN=<unit>``. ``make pnr-report`` printed the line of each unit. Slacks are in
+``make synth`` and then ``make pnr`` ran from a clean checkout of commit 0531fe3 on a machine with 8 cores
+and 24 GB, with ``PNR_JOBS`` at its default of 3. ``make synth`` met 2.5 ns with 83.6 ps (2,589,173 cells,
+456,445 registers, 205 macros) in 264 s. ``make pnr`` passed in 5,864 s (98 minutes). Every one of the 19
+units met every check of Checks of the layout (above) and was proved equal to its RTL, and the netlist of
+the whole core passed ``make gl-smoke`` (15 s) and ``make gl-reset-x`` (9 s). The table gives the line of
+each unit. Slacks are in picoseconds, WC is the slow corner and BC the fast one. The time of a unit covers
+its synthesis, layout, checks and proof. The machine used at most 14.3 GB at once (``free``, every 30 s),
+and one step of the flow at most 6.6 GB (the global routing of ``ksc_collector``). The run left 48 GB
+under ``build/``, 44 GB of it in the flow's results of every step, so ``make pnr`` needs about 50 GB of
+free disk. The later commits change only documents, so these are the layouts of the present RTL, flow and
+checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 7 7 6 7 6 6 5 5 5 8 8
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Die (um)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted, open
+     - Proof
+     - Threads
+     - Time (min)
+   * - ``ksc_divergence``
+     - 63,563
+     - 9,532
+     - 153
+     - 481.0
+     - 72.3
+     - 973.8
+     - 14.9
+     - 0
+     - 0, 0
+     - equal
+     - 4
+     - 5
+   * - ``ksc_rf_bank``
+     - 28,964
+     - 8,645
+     - 140
+     - 367.1
+     - 68.7
+     - 802.4
+     - 16.4
+     - 0
+     - 0, 0
+     - equal
+     - 4
+     - 40
+   * - ``ksc_collector``
+     - 436,716
+     - 52,836
+     - 317
+     - 192.8
+     - 72.4
+     - 826.7
+     - 17.7
+     - 0
+     - 0, 0
+     - equal
+     - 4
+     - 24
+   * - ``ksc_mem_ldbuf``
+     - 38,462
+     - 8,879
+     - 154
+     - 69.6
+     - 50.7
+     - 429.2
+     - 37.8
+     - 0
+     - 0, 0
+     - equal
+     - 2
+     - 89
+   * - ``ksc_fma_pipe``
+     - 288,600
+     - 36,662
+     - 288
+     - 192.8
+     - 73.2
+     - 831.7
+     - 5.7
+     - 0
+     - 0, 0
+     - equal
+     - 2
+     - 20
+   * - ``ksc_mem_table``
+     - 52,406
+     - 6,586
+     - 112
+     - 31.0
+     - 71.6
+     - 243.1
+     - 13.0
+     - 0
+     - 0, 0
+     - equal
+     - 2
+     - 7
+   * - ``ksc_int_pipe``
+     - 107,258
+     - 13,699
+     - 175
+     - 381.5
+     - 78.3
+     - 944.7
+     - 12.2
+     - 0
+     - 0, 0
+     - equal
+     - 2
+     - 8
+   * - ``ksc_mem_queue``
+     - 350,122
+     - 42,342
+     - 272
+     - 212.2
+     - 56.5
+     - 824.1
+     - 10.9
+     - 0
+     - 0, 0
+     - equal
+     - 2
+     - 18
+   * - ``ksc_slot_manager``
+     - 105,401
+     - 12,932
+     - 169
+     - 311.2
+     - 71.7
+     - 887.2
+     - 17.8
+     - 0
+     - 0, 0
+     - equal
+     - 2
+     - 10
+   * - ``ksc_fetch``
+     - 97,617
+     - 11,740
+     - 309
+     - 292.7
+     - 68.6
+     - 846.4
+     - 16.8
+     - 0
+     - 0, 0
+     - equal
+     - 2
+     - 9
+   * - ``ksc_writeback``
+     - 212,005
+     - 25,648
+     - 215
+     - 292.9
+     - 61.3
+     - 887.1
+     - 12.3
+     - 0
+     - 0, 0
+     - equal
+     - 2
+     - 13
+   * - ``ksc_mem_tracker``
+     - 155,353
+     - 19,267
+     - 207
+     - 150.2
+     - 71.1
+     - 287.3
+     - 16.0
+     - 0
+     - 0, 0
+     - equal
+     - 2
+     - 15
+   * - ``ksc_mem_coalescer``
+     - 124,259
+     - 15,159
+     - 174
+     - 68.5
+     - 47.5
+     - 245.4
+     - 6.6
+     - 0
+     - 0, 0
+     - equal
+     - 2
+     - 12
+   * - ``ksc_scoreboard``
+     - 32,563
+     - 4,025
+     - 166
+     - 474.8
+     - 84.0
+     - 965.3
+     - 20.2
+     - 0
+     - 0, 0
+     - equal
+     - 2
+     - 5
+   * - ``ksc_rf_ctrl``
+     - 45,880
+     - 5,730
+     - 125
+     - 181.9
+     - 54.1
+     - 325.2
+     - 16.1
+     - 0
+     - 0, 0
+     - equal
+     - 2
+     - 6
+   * - ``ksc_safety``
+     - 8,456
+     - 1,035
+     - 49
+     - 145.9
+     - 79.9
+     - 297.4
+     - 18.4
+     - 0
+     - 0, 0
+     - equal
+     - 2
+     - 2
+   * - ``ksc_scheduler``
+     - 28,851
+     - 3,362
+     - 185
+     - 98.4
+     - 70.9
+     - 764.5
+     - 16.3
+     - 0
+     - 0, 0
+     - equal
+     - 2
+     - 4
+   * - ``ksc_launch_dist``
+     - 11,683
+     - 1,434
+     - 56
+     - 102.3
+     - 78.3
+     - 267.9
+     - 17.4
+     - 0
+     - 0, 0
+     - equal
+     - 2
+     - 2
+   * - ``ksc_done_merge``
+     - 363
+     - 34
+     - 16
+     - 331.1
+     - 57.4
+     - 393.7
+     - 20.5
+     - 0
+     - 0, 0
+     - equal
+     - 2
+     - 1
+
+The rest of this section records the earlier runs of single units, each by ``make pnr-unit
+PNR_DESIGN=<unit>`` on two or three threads and ``make eq-unit PNR_DESIGN=<unit>``, with the line of each
+unit from ``make pnr-report``. Their figures are those of the RTL and flow of their rows, before the
+checks of port delays, clock periods, parasitics per corner and open nets were added. Slacks are in
 picoseconds, WC is the slow corner and BC the fast one. A unit's ports carry the core's port budgets
 (``syn/ksc_core.sdc``). DRC is the count of the final check of the flow (``layout_checks.tcl``).
 
@@ -1239,7 +1686,7 @@ with 9 % of the die over capacity beside the macros at its right-hand edge, so i
 instead, which ``syn/config.mk`` now sets. Its global routing then passed with 1,836 hold buffers added. The
 first run of the stand-in router's detailed routing, on two threads, was stopped at 70 % of its second
 round with 4,901 violations, and the detailed routing was run again from the saved global routing on four
-threads (``make pnr PNR_DESIGN=ksc_mem_ldbuf PNR_CORES=4``). It went from 7,866 violations after its first
+threads (``make pnr-layout PNR_DESIGN=ksc_mem_ldbuf PNR_CORES=4``). It went from 7,866 violations after its first
 round to none in 53 minutes, with a peak of 6.6 GB. The layout meets every layout target, with 112.7 ps of
 setup slack at WC and 6.4 ps of hold slack at BC, and ``make eq-unit PNR_DESIGN=ksc_mem_ldbuf`` proved it
 equal to its RTL. Its OpenROAD design-rule check has not been run.
@@ -1513,9 +1960,9 @@ generated from it add up on every net between the sub-modules, ``take_valid`` wi
 
 All seventeen designs laid out on the RTL of release 1.0 met every layout target and were proved equal
 to their RTL (``ksc_safety`` and ``ksc_divergence`` were laid out and proved by the same targets). The
-memory pipe was laid out as its five sub-modules and the register file as its bank and its control block,
-so that every gate of that core lay in a routed layout that met the targets (``ksc_rf_bank`` stands for
-the four identical banks). The eight units whose synthesis rows were of release 1.0 are ``ksc_collector``,
+memory pipe was laid out as its five sub-modules and the register file as its bank and its control block
+(``ksc_rf_bank`` stands for the four identical banks). Every gate of that core outside ``ksc_core``,
+``ksc_subcore`` and their reset stages lay in a routed layout that met the targets. The eight units whose synthesis rows were of release 1.0 are ``ksc_collector``,
 ``ksc_fetch``, ``ksc_fma_pipe``, ``ksc_int_pipe``, ``ksc_scheduler``, ``ksc_scoreboard``,
 ``ksc_slot_manager`` and ``ksc_writeback``. In the final constraints that ``make pnr-unit`` wrote for
 them (``6_final.sdc``), every port bit but ``clk_i`` has a minimum and a maximum delay of its own. Each of

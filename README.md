@@ -106,11 +106,16 @@ failing cases, each with its fix and its test. The documents are kept in these f
 | Tools | `tools/README.rst` |
 
 The RTL file list of the core is `rtl/ksc_core.f`, and `include/ksc_regs.h` is the register header for
-software. The Implementation document describes synthesis and layout, which take the whole core from one
-configuration and constraint file in `syn/`. The register file is laid out as one bank (`ksc_rf_bank`,
-which stands for its four identical banks and holds 20 macros) and its control block (`ksc_rf_ctrl`), and
-`ksc_regfile` only connects them. The memory pipe is laid out as its five sub-modules, with port budgets
-generated from the whole pipe where they join (`syn/budgets`). The tools that run each step, and
+software. The Implementation document describes synthesis and layout. Synthesis takes the whole core. The
+core is too large to route whole on the layout machine, so it is laid out unit by unit (Implementation,
+Layout). `make synth` and then `make pnr` run the release layout, which took 98 minutes on 8 cores and
+24 GB and needs about 50 GB of free disk under `build/`. Each of 19 units is synthesized alone and laid out whole and at full size, from the one
+configuration `syn/config.mk` and the one constraint file `syn/ksc_core.sdc`. These are the nine units of a
+sub-core besides the register file, the register file's bank and control block, the five sub-modules of
+the memory pipe, the safety manager, the launch distributor and the completion merge. The bank
+(`ksc_rf_bank`, with 20 macros) stands for the four identical banks, and `ksc_regfile` only connects them
+and the control block (`ksc_rf_ctrl`). The memory pipe's sub-modules carry port budgets generated from the
+whole pipe where they join (`syn/budgets`). The tools that run each step, and
 everything that names them, are kept in `tools/` and listed in the Tools document.
 The FMA testbench takes its expected values from Berkeley SoftFloat through the `softfloatpy` package,
 which `.ci/run` installs, and those of `FDOT2` from an exact rational sum (`dv/fma/fp16_ref.py`).
@@ -128,10 +133,11 @@ which `.ci/run` installs, and those of `FDOT2` from an exact rational sum (`dv/f
 | `make formal` | the formal proofs of `formal/` and the simulator runs of their properties |
 | `make formal-bugs` | the deliberate test bugs of the proofs, each on a copy of the tree, which their properties must catch (not run in CI) |
 | `make ci` | lint, elab, test, mutants, coverage and formal side by side on `JOBS` slots (every processor by default), with a pass or fail line and the wall time of each; this is the test command that CI runs |
-| `make synth` | synthesis of the full core at 2.5 ns (not run in CI) |
+| `make synth` | synthesis of the full core at 2.5 ns, failing on a negative worst setup slack (not run in CI) |
 | `make boundary` | synthesis of each unit alone, failing on a path through a unit that Architecture, Unit boundaries does not list (not run in CI) |
 | `make overrun` | the isolation tests and a deep random seed on a copy of the tree with a deliberate budget overrun of one issue, which every run must catch (not run in CI) |
-| `make pnr-unit PNR_DESIGN=<unit>`, `make pnr-units` | place and route unit by unit, one line per unit (not run in CI) |
+| `make pnr` | the release layout: synthesis, place and route, checks and equivalence proof of each of the 19 units alone, in three jobs at a time, and the gate-level runs of the whole core's netlist, with one line per unit and per run (not run in CI) |
+| `make pnr-unit PNR_DESIGN=<unit>` | synthesis, place and route and checks of one unit (not run in CI) |
 | `make eq-unit PNR_DESIGN=<unit>` | equivalence of a routed unit with its RTL (not run in CI) |
 | `make gl-smoke`, `make gl-reset-x` | the smoke test and a reset from unknown values on the synthesized core (not run in CI) |
 
@@ -190,23 +196,24 @@ and `WINDOW` registers wherever a test reads them.
 | Formal proofs | all decided, the isolation invariants without a bound | 19 of 19 tasks passed in `make ci` on the present RTL, the longest (`mem_tags:credit`) in 361.1 s beside the other stages: the collector's register region, issue order and rank inheritance, the memory tags' ownership and credits (the credits also per sub-core and partition with two sub-cores), the writeback and the scheduler budget unbounded at full size; the memory held-tag counts and quota unbounded with 8 tags (also with two sub-cores, with tag ownership per sub-core), the collector hand-off unbounded with 4 units and bounded to 8 cycles at full size, the reconvergence mask unbounded with two warps of four-entry stacks, and one cover run | `make formal` |
 | Deliberate test bugs of the proofs, one per new or changed property | each caught by its property | With two sub-cores: 41 of 41 caught (9 collector, 8 divergence, 24 memory, B13 and B16 on their present lines) on the RTL before the buffered flags changed; after it, B15, B20 (in a new form), B22 and B24, whose lines changed, and the new B25 were run again and caught. On the present RTL: 17 of 17 collector bugs (FC8 on `DestInRegion` at step 4, FC13 to FC17 new), 3 of 3 writeback bugs and 8 of 8 divergence bugs caught, each failing its own property; the memory bugs were not run again. Release 1.0: 35 of 35 | `make formal-bugs-cu`, `make formal-bugs-wb`, `make formal-bugs-div`, `make formal-bugs` |
 | Combinational paths through a unit from an input to an output | only those listed with a reason | none but the four listed APB read paths of the safety manager and the listed port-to-port paths of the launch distributor and the completion merge (Architecture, Unit boundaries) | `make boundary` |
-| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 55.8 ps with two sub-cores, the new opcodes and the present scheduler, fault-cause and merge RTL (total negative slack 0, RTL of commit 3517428), and 24.4 ps in the core's own section of the layout estimate; 2,365,888 cells, 421,251 registers, 205 macros. On the RTL of commit 86c53a5: 83.2 ps; before the new opcodes: 144.6 ps. The memory pipe alone: 182.2 ps (`make synth-unit UNIT=ksc_mem_pipe`). Release 1.0 with one sub-core: 122.3 ps | `make synth` |
-| Gate-level runs of that netlist | pass | on the RTL of commit 3517428, the smoke test (12 retires), `random_1` (904 retires, 472 in sub-core 0 and 432 in sub-core 1) and a reset from unknown values with every control output known in the 200 cycles after it all pass | `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
-| Units laid out on this RTL, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | On the present RTL (commit bdd7113), `ksc_collector` (192.9, 17.7 ps: setup at WC, hold at BC), `ksc_writeback` (293.0, 12.4), `ksc_mem_coalescer` (68.6, 6.7), `ksc_mem_ldbuf` (69.7, 37.8) and, under its regenerated budgets, `ksc_mem_table` (31.1, 13.1) were laid out again, met every target and were proved equal to their RTL. `ksc_divergence` (481.0, 15.0), `ksc_scheduler` (98.4, 16.3), `ksc_fetch` (292.8, 16.8), `ksc_scoreboard` (474.9, 20.3), `ksc_mem_tracker` (150.2, 16.0) and `ksc_mem_queue` (212.3, 10.9) keep their layouts of commit 9a74ada, whose RTL and budgets the later commits leave unchanged. `ksc_launch_dist` (102.4, 17.5), `ksc_safety` (145.9, 18.5), `ksc_slot_manager` (311.2, 17.8), `ksc_int_pipe` (381.5, 12.2), `ksc_fma_pipe` (192.8, 5.8) and `ksc_done_merge` (331.1, 20.6) keep older layouts of unchanged RTL, and `ksc_rf_bank` and `ksc_rf_ctrl` their release 1.0 layouts (182.0 ps WC, 16.1 ps BC at worst). OpenROAD's design-rule check found no violation on the present layouts of `ksc_writeback`, `ksc_mem_coalescer` and `ksc_mem_table` and on those of `ksc_launch_dist`, `ksc_done_merge`, `ksc_safety` and `ksc_slot_manager`, was stopped unfinished on that of `ksc_collector`, and was not run on the other layouts of this RTL | `make pnr-unit`, `make pnr-report`, `make eq-unit`, `make pnr-drc-openroad` |
+| Worst setup slack of the whole core after synthesis, slow corner | 0 ps at 2.5 ns | 83.6 ps on the present RTL (total negative slack 0; 2,589,173 cells, 456,445 registers, 205 macros; 264 s on four threads). On the RTL of commit 3517428: 55.8 ps; before the new opcodes: 144.6 ps. The memory pipe alone: 182.2 ps on earlier RTL (`make synth-unit UNIT=ksc_mem_pipe`). Release 1.0 with one sub-core: 122.3 ps | `make synth` |
+| Gate-level runs of that netlist | pass | on the present RTL, within `make pnr`, the smoke test and a reset from unknown values with every control output known in the 200 cycles after it pass; on the RTL of commit 3517428 also `random_1` (904 retires, 472 in sub-core 0 and 432 in sub-core 1) | `make pnr`, `make gl-smoke`, `make gl-smoke GL_TEST=random_1`, `make gl-reset-x` |
+| Release layout of the 19 units, at the slow and fast corners | every net routed, no router violation, no negative setup or hold slack, separate minimum and maximum delays on all ports, each routed netlist proved equal to its RTL | `make synth` then `make pnr` from a clean checkout of commit 0531fe3 (8 cores, 24 GB): all 19 units met every check and were proved equal, in 98 minutes. Least setup slack at WC 31.0 ps (`ksc_mem_table`), least hold slack at BC 5.7 ps (`ksc_fma_pipe`); no design-rule violation, unrouted or open net, or port without delays in any unit; every clock at 2,500 ps in both modes (Implementation, Results, Layout). OpenROAD's own design-rule check (`make pnr-drc-openroad`) was not run on these layouts | `make pnr`, `make pnr-unit`, `make pnr-report`, `make eq-unit` |
 
 The Implementation document gives the layout of each unit, the RTL it was measured on, and what was not
 run.
 
 Release 1.0, with one sub-core, passed every check that the requirements ask of a release, on the RTL it was
 released with. The present RTL, with two sub-cores by default, the packed FP16 and dot-product instructions
-and exact slack reclaim, is not a release. On it (commit bdd7113, whose RTL the later commits leave
-unchanged), CI's stages and the layouts of the units whose RTL or budgets changed were run as the rows
-above give, and every laid-out unit meets its timing targets. `make regress SEEDS=40`, `make synth`, `make
-boundary` and the gate-level runs last passed on earlier RTL (commit 3517428 before exact slack reclaim, and
-commit 9a74ada for `make boundary`) and were not run again. The regression sets from seed 101 on and `make
-overrun` last passed on the RTL before the change of the memory pipe's buffered flags and the new opcodes,
-and the memory bugs of `make formal-bugs` were not run on this RTL. CI's time and some design-rule checks
-are open
+and exact slack reclaim, is not a release. On it, `make synth` and then `make pnr` pass from a clean
+checkout (commit 0531fe3, whose RTL, flow and checks the later commits leave unchanged): the core meets
+2.5 ns after synthesis, all 19 units are laid out and proved equal to their RTL, and the core's netlist
+passes the gate-level smoke test and the reset from unknown values. CI's stages were last run as the rows
+above give. `make regress SEEDS=40` and `make boundary` last passed on earlier RTL (commit 3517428 before
+exact slack reclaim, and commit 9a74ada for `make boundary`) and were not run again. The regression sets
+from seed 101 on and `make overrun` last passed on the RTL before the change of the memory pipe's buffered
+flags and the new opcodes, and the memory bugs of `make formal-bugs` were not run on this RTL. CI's time
+and some design-rule checks are open
 (Known issues). None of these is a missing feature, a known data corruption or a hang.
 
 ## Known issues
@@ -222,12 +229,17 @@ This is the project's one list of known issues. Each line gives the issue and it
   The exception is the memory pipe's coalescer, tag table and load-data buffer, whose port budgets are
   generated from the whole pipe (`syn/budgets`) so that they add up within the period on the nets that
   join them and on most of their nets toward the tracker and the queues. Eleven of their ports keep the
-  core's budgets (Memory pipe, Layout of the sub-modules). The register file is laid out as one bank, which
-  stands for the four identical banks, and its control block. The whole core, the whole memory pipe and
-  the whole register file have not been laid out, so recovery and removal of the per-unit reset stages
-  after the clock tree are not measured either (Implementation, Layout). The tag table needs its router's
-  leftover markers mended in place (`PNR_MEND_FLOW_ROUTE=1`, which `syn/syn.mk` sets for it), and its macros moved after placement so that
-  their pins lie between the tracks of the layer above (`syn/macro_pin_tracks.tcl`).
+  core's budgets (Memory pipe, Layout of the sub-modules). No unit layout contains the about 90 cells of
+  `ksc_core` and `ksc_subcore` themselves (the reset synchronizer and the 24 release stages, the OR of
+  partition activity and the reset gates on the outputs), which only `make synth` and its gate-level runs
+  contain, and the eight register-file banks are copies of the one laid-out `ksc_rf_bank`. A layout of the
+  whole core stopped in global routing on congestion after 3.6 hours with 44 GB in one process, more than
+  the 24 GB of the layout machine (Implementation, Layout), and the whole memory pipe and the whole
+  register file have not been laid out, so recovery and removal of the per-unit reset stages after the
+  clock tree are not measured either. The tag table needs its router's leftover
+  markers mended in place (`PNR_MEND_FLOW_ROUTE=1`, which `syn/syn.mk` sets for it), and its macros moved
+  after placement so that their pins lie between the tracks of the layer above
+  (`syn/macro_pin_tracks.tcl`). `syn/syn.mk` and `syn/config.mk` route the divergence unit in the same way.
 - Two sub-cores, port budgets of the memory pipe's split layout: the budgets generated from the whole pipe
   (`syn/budgets`, Memory pipe, Layout of the sub-modules) add up within 2.5 ns on every net between two
   separately laid-out sub-modules. `take_valid` has the least margin, 43.4 ps, and `tag_buffered` 1,075.3
@@ -256,8 +268,9 @@ This is the project's one list of known issues. Each line gives the issue and it
   safety unit testbench makes it), nor is the writeback's side drain of a killed reclaimed entry
   (`SideDrain_C`), whose lines only the writeback unit testbench reaches. `meet_slot_relaunch` runs in the coverage build on seed 82, because
   Verilator's stimulus from seed 81 reaches only two of the three relaunches that it requires. `sc_kill_holding` runs on seed 42 in both simulators, because the stimulus from seed 41, with the new opcodes in the flooding kernels, reaches no kill with a memory instruction of one sub-core in flight; the test fails when a seed does not reach that corner.
-- Not run: `make pnr-drc-klayout`, and a layout of the whole core or the whole memory pipe. OpenROAD's
-  design-rule check ran to its end on the present layouts of `ksc_writeback`, `ksc_mem_coalescer` and `ksc_mem_table` (1,042, 1,276 and 828 markers, none found again in its own box), was stopped on that of `ksc_collector` after 478 of its 2,833 boxes were checked again (none of their markers found again), and was not run on the other layouts of the present RTL, nor earlier on
+- Not run: `make pnr-drc-klayout`, a layout of the whole memory pipe, a layout of the whole core to its
+  end (Implementation, Layout), and `make pnr-drc-openroad` on the layouts of the release run of `make pnr`.
+  OpenROAD's design-rule check ran to its end on earlier layouts of the present RTL of `ksc_writeback`, `ksc_mem_coalescer` and `ksc_mem_table` (1,042, 1,276 and 828 markers, none found again in its own box), was stopped on that of `ksc_collector` after 478 of its 2,833 boxes were checked again (none of their markers found again), and was not run on the other layouts of the present RTL, nor earlier on
   the final layouts of `ksc_int_pipe` and `ksc_fma_pipe`, and it was stopped unfinished on an earlier
   layout of `ksc_mem_table`. The router of the flow reported no violation on each.
 - The binary16 element (`ksc_fma_half.sv`) and the FDOT2 datapath (`ksc_fma_dot.sv`) repeat the FP32
